@@ -1,0 +1,8 @@
+# ============================================================================
+# conftest.py : pytest set-up for the testbench
+# ============================================================================
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent / "lib"))

@@ -1,0 +1,134 @@
+# ============================================================================
+# mrx_runner.py : Verilator build and cocotb run for unit and top tests
+# ============================================================================
+
+import os
+import zlib
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+REPO = Path(__file__).resolve().parents[2]
+RTL = REPO / "rtl"
+BUILD = Path(os.environ.get("MRX_BUILD", REPO / "build"))
+
+LARGE = {"NUM_ANT": 4, "NUM_LAYER": 2, "FFT_LOG2_MAX": 12}
+SMALL = {"NUM_ANT": 2, "NUM_LAYER": 1, "FFT_LOG2_MAX": 11}
+
+
+def filelist(name):
+    """Source paths of an rtl/*.f list, relative entries taken from rtl/."""
+    paths = []
+    for line in (RTL / name).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line or line.startswith("+incdir") or line.startswith("-"):
+            continue
+        paths.append(RTL / line)
+    return paths
+
+
+def run(
+    toplevel,
+    sources,
+    test_module,
+    build_name,
+    parameters=None,
+    checkers=(),
+    testcase=None,
+    seed=None,
+    extra_args=(),
+    extra_env=None,
+    timeout_s=None,
+    defines=None,
+):
+    """Build toplevel with Verilator (assertions on, random initial state) and run test_module.
+
+    sources and checkers are paths relative to the repository root or absolute.
+    The seed defaults to a hash of build_name so every run is repeatable.
+    """
+    build_dir = BUILD / "sim" / build_name
+    srcs = [Path(s) if Path(s).is_absolute() else REPO / s for s in sources]
+    srcs += [Path(c) if Path(c).is_absolute() else REPO / c for c in checkers]
+    args = [
+        "--assert",
+        "--x-initial",
+        "unique",
+        "--x-assign",
+        "unique",
+        "-Wno-fatal",
+        "-Wno-WIDTH",
+        "-Wno-UNUSED",
+        "-Wno-PINCONNECTEMPTY",
+        "-Wno-TIMESCALEMOD",
+        "--timescale",
+        "1ns/1ps",
+        "-j",
+        str(min(4, os.cpu_count() or 1)),
+        "-O2",
+    ]
+    args += list(extra_args)
+    if seed is None:
+        seed = zlib.crc32(build_name.encode()) & 0x7FFFFFFF
+    runner = get_runner("verilator")
+    runner.build(
+        sources=srcs,
+        includes=[RTL / "common"],
+        hdl_toplevel=toplevel,
+        parameters=parameters or {},
+        defines=defines or {},
+        build_args=args,
+        build_dir=build_dir,
+        always=False,
+        timescale=("1ns", "1ps"),
+    )
+    test_dir = Path(test_module.__file__).parent if hasattr(test_module, "__file__") else None
+    module_name = test_module.__name__ if hasattr(test_module, "__name__") else test_module
+    env = {
+        "PYTHONPATH": os.pathsep.join(
+            [str(REPO / "dv" / "lib"), str(test_dir or REPO), os.environ.get("PYTHONPATH", "")]
+        ),
+        "MRX_SEED": str(seed),
+    }
+    if extra_env:
+        env.update(extra_env)
+    if timeout_s:
+        env["MRX_TIMEOUT_S"] = str(timeout_s)
+    return runner.test(
+        hdl_toplevel=toplevel,
+        test_module=module_name.split(".")[-1],
+        testcase=testcase,
+        build_dir=build_dir,
+        test_dir=build_dir,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed or 1}"],
+        extra_env=env,
+    )
+
+
+def run_icarus(toplevel, sources, test_module, build_name, parameters=None, testcase=None, defines=None):
+    """Build toplevel with Icarus Verilog and run test_module (gate-level and race checks)."""
+    build_dir = BUILD / "sim" / build_name
+    srcs = [Path(s) if Path(s).is_absolute() else REPO / s for s in sources]
+    runner = get_runner("icarus")
+    runner.build(
+        sources=srcs,
+        includes=[RTL / "common"],
+        hdl_toplevel=toplevel,
+        parameters=parameters or {},
+        defines=defines or {},
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+    )
+    test_dir = Path(test_module.__file__).parent
+    env = {
+        "PYTHONPATH": os.pathsep.join([str(REPO / "dv" / "lib"), str(test_dir), os.environ.get("PYTHONPATH", "")]),
+        "MRX_SEED": str(zlib.crc32(build_name.encode()) & 0x7FFFFFFF),
+    }
+    return runner.test(
+        hdl_toplevel=toplevel,
+        test_module=test_module.__name__.split(".")[-1],
+        testcase=testcase,
+        build_dir=build_dir,
+        test_dir=build_dir,
+        extra_env=env,
+    )

@@ -1,0 +1,299 @@
+# ============================================================================
+# test_common.py : tests of the common library modules
+# ============================================================================
+
+import os
+import random
+import sys
+from collections import deque
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+
+import mrx_runner
+
+SEED = int(os.environ.get("MRX_SEED", "1"))
+MACROS = ["syn/macros/fakeram7_2048x39.v", "syn/macros/fakeram7_256x32.v", "syn/macros/fakeregfile_128x64.v"]
+
+
+async def watchdog(dut, cycles):
+    await ClockCycles(dut.clk, cycles)
+    assert False, f"watchdog: test still running after {cycles} cycles"
+
+
+async def start(dut, watchdog_cycles=200000):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    cocotb.start_soon(watchdog(dut, watchdog_cycles))
+
+
+# ----------------------------------------------------------------------------
+# FIFO
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def fifo_random(dut):
+    await start(dut)
+    rng = random.Random(SEED)
+    depth = int(dut.DEPTH.value)
+    width = int(dut.DATA_W.value)
+    model = deque()
+    dut.rst_n.value = 0
+    dut.s_valid.value = 0
+    dut.m_ready.value = 0
+    dut.s_data.value = 0
+    await ClockCycles(dut.clk, 3)
+    dut.rst_n.value = 1
+    for cycle in range(6000):
+        in_reset = 3000 <= cycle < 3004
+        dut.rst_n.value = 0 if in_reset else 1
+        push_rate = 0.9 if (cycle // 500) % 2 else 0.3
+        s_valid = rng.random() < push_rate
+        m_ready = rng.random() < 0.6
+        data = rng.getrandbits(width)
+        dut.s_valid.value = int(s_valid)
+        dut.s_data.value = data
+        dut.m_ready.value = int(m_ready)
+        await FallingEdge(dut.clk)
+        if in_reset:
+            model.clear()
+            await RisingEdge(dut.clk)
+            continue
+        assert int(dut.level.value) == len(model)
+        assert int(dut.s_ready.value) == int(len(model) < depth)
+        assert int(dut.m_valid.value) == int(len(model) > 0)
+        if model:
+            assert int(dut.m_data.value) == model[0]
+            if m_ready:
+                model.popleft()
+        if s_valid and int(dut.s_ready.value):
+            model.append(data)
+        await RisingEdge(dut.clk)
+
+
+# ----------------------------------------------------------------------------
+# RAM wrappers
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def ram_sp_random(dut):
+    await start(dut)
+    rng = random.Random(SEED)
+    depth = int(dut.DEPTH.value)
+    width = int(dut.DATA_W.value)
+    model = {}
+    pool = rng.sample(range(depth), min(depth, 96)) + [0, depth - 1]
+    pending = deque([None])
+    last_read = None
+    checked = 0
+    dut.enable.value = 0
+    dut.write.value = 0
+    await ClockCycles(dut.clk, 2)
+    for _ in range(4000):
+        enable = rng.random() < 0.8
+        write = rng.random() < 0.5
+        addr = rng.choice(pool)
+        data = rng.getrandbits(width)
+        dut.enable.value = int(enable)
+        dut.write.value = int(write)
+        dut.addr.value = addr
+        dut.wdata.value = data
+        await RisingEdge(dut.clk)
+        expected = None
+        if enable and write:
+            model[addr] = data
+        elif enable:
+            expected = model.get(addr)
+        pending.append(("read", expected) if enable and not write else None)
+        done = pending.popleft()
+        await FallingEdge(dut.clk)
+        if done is not None:
+            last_read = done[1]
+        if last_read is not None:
+            assert int(dut.rdata.value) == last_read
+            checked += 1
+    assert checked > 1000
+
+
+@cocotb.test()
+async def ram_1r1w_random(dut):
+    await start(dut)
+    rng = random.Random(SEED)
+    depth = int(dut.DEPTH.value)
+    width = int(dut.DATA_W.value)
+    model = {}
+    pending = deque([None])
+    last_read = None
+    checked = 0
+    dut.wr_enable.value = 0
+    dut.rd_enable.value = 0
+    await ClockCycles(dut.clk, 2)
+    for _ in range(4000):
+        wr = rng.random() < 0.5
+        rd = rng.random() < 0.6
+        waddr = rng.randrange(depth)
+        raddr = waddr if rng.random() < 0.2 else rng.randrange(depth)
+        data = rng.getrandbits(width)
+        dut.wr_enable.value = int(wr)
+        dut.wr_addr.value = waddr
+        dut.wr_data.value = data
+        dut.rd_enable.value = int(rd)
+        dut.rd_addr.value = raddr
+        await RisingEdge(dut.clk)
+        expected = model.get(raddr) if rd else None
+        if wr:
+            model[waddr] = data
+        pending.append(("read", expected) if rd else None)
+        done = pending.popleft()
+        await FallingEdge(dut.clk)
+        if done is not None:
+            last_read = done[1]
+        if last_read is not None:
+            assert int(dut.rd_data.value) == last_read
+            checked += 1
+    assert checked > 1000
+
+
+# ----------------------------------------------------------------------------
+# Leading-zero count
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def lzc_values(dut):
+    width = int(dut.WIDTH.value)
+    rng = random.Random(SEED)
+    values = [0, (1 << width) - 1] + [1 << b for b in range(width)]
+    values += [rng.getrandbits(width) >> rng.randrange(width) for _ in range(2000)]
+    for value in values:
+        dut.value.value = value
+        await Timer(1, unit="ns")
+        expected = width - value.bit_length()
+        assert int(dut.count.value) == expected, f"lzc({value:#x})"
+        assert int(dut.zero.value) == int(value == 0)
+
+
+# ----------------------------------------------------------------------------
+# Synchronizer
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def sync2_delay(dut):
+    await start(dut)
+    rng = random.Random(SEED)
+    width = int(dut.WIDTH.value)
+    dut.rst_n.value = 0
+    dut.data_in.value = (1 << width) - 1
+    await ClockCycles(dut.clk, 2)
+    await FallingEdge(dut.clk)
+    assert int(dut.data_out.value) == 0
+    dut.rst_n.value = 1
+    history = deque([0, 0])
+    for _ in range(500):
+        value = rng.getrandbits(width)
+        dut.data_in.value = value
+        await FallingEdge(dut.clk)
+        history.append(value)
+        history.popleft()
+        assert int(dut.data_out.value) == history[0]
+
+
+# ----------------------------------------------------------------------------
+# Clock gate
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def gate_no_race(dut):
+    await start(dut)
+    rng = random.Random(SEED)
+    dut.rst_n.value = 0
+    dut.enable.value = 0
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    enabled = 0
+    for _ in range(2000):
+        enable = rng.random() < 0.4
+        dut.enable.value = int(enable)
+        await FallingEdge(dut.clk)
+        if enable:
+            enabled += 1
+            # The gated flop must see the source value from before the shared edge
+            assert int(dut.gated_copy.value) == (int(dut.free_count.value) - 1) % 256
+        assert int(dut.gated_edges.value) == enabled % 256
+    assert enabled > 500
+
+
+# ----------------------------------------------------------------------------
+# pytest entries
+# ----------------------------------------------------------------------------
+THIS = sys.modules[__name__]
+
+
+@pytest.mark.parametrize("depth", [4, 16])
+def test_fifo(depth):
+    mrx_runner.run(
+        "mrx_fifo",
+        ["rtl/common/mrx_fifo.v"],
+        THIS,
+        f"common_fifo_{depth}",
+        parameters={"DATA_W": 12, "DEPTH": depth},
+        testcase="fifo_random",
+    )
+
+
+@pytest.mark.parametrize("view", ["array", "macro"])
+@pytest.mark.parametrize("shape", [(24, 64), (72, 512), (40, 4096)])
+def test_ram_sp(view, shape):
+    width, depth = shape
+    mrx_runner.run(
+        "mrx_ram_sp",
+        ["rtl/common/mrx_ram_sp.v", "rtl/common/mrx_ram_sp_macro.v"] + MACROS,
+        THIS,
+        f"common_ram_sp_{view}_{width}x{depth}",
+        parameters={"DATA_W": width, "DEPTH": depth},
+        defines={"MRX_SRAM_MACROS": 1} if view == "macro" else {},
+        testcase="ram_sp_random",
+    )
+
+
+@pytest.mark.parametrize("view", ["array", "macro"])
+@pytest.mark.parametrize("shape", [(20, 32), (100, 384)])
+def test_ram_1r1w(view, shape):
+    width, depth = shape
+    mrx_runner.run(
+        "mrx_ram_1r1w",
+        ["rtl/common/mrx_ram_1r1w.v", "rtl/common/mrx_ram_1r1w_macro.v"] + MACROS,
+        THIS,
+        f"common_ram_1r1w_{view}_{width}x{depth}",
+        parameters={"DATA_W": width, "DEPTH": depth},
+        defines={"MRX_SRAM_MACROS": 1} if view == "macro" else {},
+        testcase="ram_1r1w_random",
+    )
+
+
+@pytest.mark.parametrize("width", [8, 37])
+def test_lzc(width):
+    mrx_runner.run(
+        "mrx_lzc",
+        ["rtl/common/mrx_lzc.v"],
+        THIS,
+        f"common_lzc_{width}",
+        parameters={"WIDTH": width},
+        testcase="lzc_values",
+    )
+
+
+def test_sync2():
+    mrx_runner.run(
+        "mrx_sync2",
+        ["rtl/common/mrx_sync2.v"],
+        THIS,
+        "common_sync2",
+        parameters={"WIDTH": 3},
+        testcase="sync2_delay",
+    )
+
+
+@pytest.mark.parametrize("simulator", ["verilator", "icarus"])
+def test_clock_gate(simulator):
+    sources = ["rtl/common/mrx_clock_gate.v", "dv/units/common/mrx_gate_harness.v"]
+    if simulator == "verilator":
+        mrx_runner.run("mrx_gate_harness", sources, THIS, "common_gate", testcase="gate_no_race")
+    else:
+        mrx_runner.run_icarus("mrx_gate_harness", sources, THIS, "common_gate_icarus", testcase="gate_no_race")

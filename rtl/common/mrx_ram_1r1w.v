@@ -1,0 +1,66 @@
+// ============================================================================
+// mrx_ram_1r1w.v : one-read one-write RAM wrapper, two-cycle read
+// ============================================================================
+
+module mrx_ram_1r1w #(
+    parameter integer DATA_W = 32,
+    parameter integer DEPTH  = 256,
+    parameter integer ADDR_W = $clog2(DEPTH)
+) (
+    input  wire              clk,
+    input  wire              wr_enable,
+    input  wire [ADDR_W-1:0] wr_addr,
+    input  wire [DATA_W-1:0] wr_data,
+    input  wire              rd_enable,
+    input  wire [ADDR_W-1:0] rd_addr,
+    output reg  [DATA_W-1:0] rd_data
+);
+
+`ifdef MRX_SRAM_MACROS
+  localparam integer USE_MACRO = (DATA_W * DEPTH > 4096) ? 1 : 0;
+`else
+  localparam integer USE_MACRO = 0;
+`endif
+
+  reg               read_pending_reg;
+  wire [DATA_W-1:0] array_rdata;
+
+  always @(posedge clk) begin
+    read_pending_reg <= rd_enable;
+  end
+
+  // Output register
+  always @(posedge clk) begin
+    if (read_pending_reg) rd_data <= array_rdata;
+  end
+
+  generate
+    if (USE_MACRO != 0) begin : g_macro
+      mrx_ram_1r1w_macro #(
+          .DATA_W(DATA_W),
+          .DEPTH (DEPTH),
+          .ADDR_W(ADDR_W)
+      ) u_macro (
+          .clk      (clk),
+          .wr_enable(wr_enable),
+          .wr_addr  (wr_addr),
+          .wr_data  (wr_data),
+          .rd_enable(rd_enable),
+          .rd_addr  (rd_addr),
+          .rd_data  (array_rdata)
+      );
+    end else begin : g_array
+      reg [DATA_W-1:0] storage  [0:DEPTH-1];
+      reg [DATA_W-1:0] read_reg;
+
+      // Read before write, so a same-address read returns the old word
+      always @(posedge clk) begin
+        if (rd_enable) read_reg <= storage[rd_addr];
+        if (wr_enable) storage[wr_addr] <= wr_data;
+      end
+
+      assign array_rdata = read_reg;
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,23 @@
+// ============================================================================
+// fakeram7_256x32.v : simulation model of the ASAP7 fakeram7_256x32 macro
+// ============================================================================
+
+module fakeram7_256x32 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 7:0] addr_in,
+    input  wire [31:0] wd_in,
+    output reg  [31:0] rd_out
+);
+
+  reg [31:0] storage[0:255];
+
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) storage[addr_in] <= wd_in;
+      rd_out <= storage[addr_in];
+    end
+  end
+
+endmodule
