@@ -1,0 +1,34 @@
+# ============================================================================
+# Makefile : lint, elaboration, test and sign-off targets
+# ============================================================================
+
+SHELL := /bin/bash
+JOBS  ?= $(shell nproc)
+
+# Design tops checked by lint and elab
+TOPS  ?= mrx_ctl mrx_fe mrx_sync mrx_cp mrx_fft mrx_map mrx_ls mrx_tfit mrx_ffit mrx_eq mrx_llr
+
+# ----------------------------------------------------------------------------
+# Per-landing checks
+# ----------------------------------------------------------------------------
+.PHONY: ci lint elab test formal clean
+
+ci: lint elab test
+
+lint:
+	scripts/lint.sh $(TOPS)
+
+elab:
+	scripts/elab.sh $(TOPS)
+
+test:
+	python3 -m pytest -q -n $(JOBS) dv
+
+# ----------------------------------------------------------------------------
+# Proofs
+# ----------------------------------------------------------------------------
+formal:
+	scripts/formal.sh
+
+clean:
+	rm -rf build

@@ -1,0 +1,548 @@
+.. ============================================================================
+.. interface.rst : ports, registers, tables, descriptor and unit links
+.. ============================================================================
+
+==============================
+Malambo-RX Interface Datasheet
+==============================
+
+1 Design
+========
+
+Malambo-RX is an OFDM inner receiver. Time-domain samples from up to four
+antennas enter on one AXI4-Stream each, are synchronized, framed, transformed
+by one shared FFT, mapped into pilots and data resource elements (REs),
+channel-estimated by least-squares line fits over pilots, equalized by MMSE
+and demapped to 8-bit log-likelihood ratios (LLRs) on one AXI4-Stream. A
+128-bit AXI4 master writes reports to memory, and an APB4 port holds the
+registers and tables.
+
+Both builds come from one RTL, set by the three parameters in the table
+below.
+
+============== ========== ========== ==========================================
+Parameter      Large      Small      Meaning
+============== ========== ========== ==========================================
+NUM_ANT        4          2          Antennas (A)
+NUM_LAYER      2          1          Spatial layers (L)
+FFT_LOG2_MAX   12         11         log2 of the largest FFT size (N_max)
+Core clock     491.52 MHz 245.76 MHz clk, four clocks per antenna sample
+============== ========== ========== ==========================================
+
+In this document N is the FFT size of a frame (128 to N_max), G the guard
+length (N/4, N/8, N/16 or N/32), S the cluster size (8 to 32 subcarriers) and
+T = 4(N+G) the symbol period in core clocks.
+
+1.1 Numbers and conventions
+---------------------------
+
+A complex value of 16-bit I and Q occupies 32 bits with I in bits 15:0 and Q
+in bits 31:16, both two's complement. An angle of 16 bits covers one turn, so
+2^16 is 2*pi. Rounding is to nearest with ties away from zero unless a unit's
+section says otherwise. Sample indices are 32-bit counters of sample periods
+that wrap, and they are compared by their signed difference.
+
+Subcarriers are numbered by their logical index sc = (k + N/2) mod N, where k
+is the FFT bin, so sc ascends with frequency and sc = N/2 is DC. Clusters are
+contiguous runs of S subcarriers: cluster c holds subcarriers
+FIRST_SC + c*S to FIRST_SC + c*S + S - 1, for c from 0 to NUM_CLUSTERS - 1,
+and must lie inside [0, N). Positions inside a cluster are counted from 0, so
+the first reference document's pilots at positions 5 and 9 (counted from 1)
+are pattern positions 4 and 8.
+
+Data REs carry Gray-mapped square QAM with unit average power. For 2^q points
+(q = 2, 4, 6 or 8) bits b0 to b(q-1) of an RE are mapped with b0, b2, ...
+on I and b1, b3, ... on Q. On each axis with bits (s, a1, ..., a(m-1)),
+m = q/2, the level is (1 - 2s) * A_m, where A_1 = 1 and
+A_k = 2^(k-1) - (1 - 2*a1) * A_(k-1)(a2, ...). The point is
+(I + jQ) / sqrt(2(4^m - 1)/3). An LLR is positive when its bit is more likely
+0.
+
+A pilot of layer l is boost_l * exp(j*pi*p/4), where p is the 3-bit pilot
+sequence value. The channel estimate of an RE is therefore expressed in the
+units of the FFT output per unit transmitted amplitude.
+
+2 Clocks, resets and power
+==========================
+
+All logic runs on clk except the APB side of the bridge, which runs on pclk.
+The two clocks are asynchronous. Every register is reset synchronously by the
+active-low reset of its own domain (rst_n for clk, presetn for pclk). Control
+state is reset, and no behaviour depends on initial values.
+
+The table below lists what each port does while each reset is asserted.
+
+===================== ========================== ==============================
+Port                  rst_n asserted             presetn asserted
+===================== ========================== ==============================
+s_axis_ant_tready     low                        unaffected
+m_axis_llr_tvalid     low                        unaffected
+m_axi_awvalid, wvalid low                        unaffected
+m_axi_bready          low                        unaffected
+irq                   low                        unaffected
+rf_gain, rf_ant_en    reset values               unaffected
+APB                   every transfer ends with   the bridge returns to idle
+                      PSLVERR
+===================== ========================== ==============================
+
+2.1 APB bridge
+--------------
+
+An APB transfer crosses to the core by a four-phase request and acknowledge
+handshake, idle low on both sides, through two-flop synchronizers. Each side
+receives a synchronized indication that the other domain is in reset and
+holds its handshake flops cleared while it sees it. The core acts only on a
+request that it has seen low since its own reset ended, and the bridge raises
+a request only while the acknowledge is low.
+
+The core-in-reset indication is held by a core flop that is set by rst_n and
+cleared only once the core sees the request low. A core reset of any length,
+even one clk cycle between two pclk edges, is therefore seen by the bridge,
+which ends a pending transfer with PSLVERR and drops its request. When
+presetn alone is asserted, the bridge returns to idle, and a request that had
+already crossed completes in the core with its response discarded. The first
+access after either reset ends is served normally.
+
+2.2 Clock gates
+---------------
+
+Each unit, and each antenna lane of mrx_fe and mrx_cp, runs on its own gated
+clock from one latch-based gate module (mrx_clock_gate). A unit computes its
+enable from its input valid, its own busy state and table requests that
+address it, so the first cycle of new work is always clocked. Every enable is
+also forced on while rst_n is asserted, including those of powered-down
+lanes, so every flop sees its synchronous reset. The enabled-cycle counters
+count only cycles outside reset.
+
+The table below lists the gate indices used by the counters.
+
+===== ================= ===========================================
+Index Gate              Unit part
+===== ================= ===========================================
+0     FE                NCO, CORDIC and sample index of mrx_fe
+1-4   FE_LANE0-3        input lane of antenna 0 to 3
+5     SYNC_CP           CP autocorrelator
+6     SYNC_XC           cross-correlator
+7     CP                framing, window queue and interleaver
+8-11  CP_LANE0-3        window FIFO of antenna 0 to 3
+12    FFT               mrx_fft
+13    MAP               mrx_map
+14    LS                mrx_ls
+15    TFIT              mrx_tfit
+16    FFIT              mrx_ffit
+17    EQ                mrx_eq
+18    LLR               mrx_llr
+19    DMA               report DMA of mrx_ctl
+===== ================= ===========================================
+
+Lane gates above NUM_ANT are absent and their counters read zero.
+
+3 Ports of mrx_top
+==================
+
+The table below lists the ports. Widths use A = NUM_ANT.
+
+===================== ====== ======== =========================================
+Port                  Dir    Width    Description
+===================== ====== ======== =========================================
+clk                   in     1        core clock
+rst_n                 in     1        core reset, synchronous, active low
+pclk                  in     1        APB clock
+presetn               in     1        APB reset, synchronous, active low
+scan_enable           in     1        forces every clock gate open (test)
+s_axis_ant_tdata      in     32*A     antenna a in bits 32a+31:32a
+s_axis_ant_tvalid     in     A        one per antenna
+s_axis_ant_tready     out    A        one per antenna
+s_apb_paddr           in     24       byte address
+s_apb_psel            in     1
+s_apb_penable         in     1
+s_apb_pwrite          in     1
+s_apb_pwdata          in     32
+s_apb_pstrb           in     4        byte strobes (only all-ones is legal)
+s_apb_pprot           in     3        ignored
+s_apb_prdata          out    32
+s_apb_pready          out    1
+s_apb_pslverr         out    1
+m_axis_llr_tdata      out    64       LLR i in bits 8i+7:8i
+m_axis_llr_tkeep      out    8
+m_axis_llr_tlast      out    1        last beat of a packet
+m_axis_llr_tuser      out    32       see 3.2
+m_axis_llr_tvalid     out    1
+m_axis_llr_tready     in     1
+m_axi_aw*             out/in          AXI4 write address (see 3.3)
+m_axi_w*              out/in          AXI4 write data, 128 bits
+m_axi_b*              in/out          AXI4 write response
+m_axi_ar*, m_axi_r*   out/in          read channels, present and idle
+irq                   out    1        level, active high
+rf_gain               out    8        gain word to the RF front end
+rf_ant_en             out    A        per-antenna RF enables
+===================== ====== ======== =========================================
+
+3.1 Antenna input
+-----------------
+
+Each antenna stream carries one complex sample per beat (I in bits 15:0, Q in
+bits 31:16). TLAST, TKEEP and TUSER are absent. A beat is accepted when
+tvalid and tready are both high. tready is low only while the antenna's
+16-entry input FIFO is full or rst_n is asserted. A full FIFO counts stall
+cycles (events STALL0 to STALL3). An antenna that is powered down keeps
+tready high and its samples are discarded before its lane.
+
+3.2 LLR output
+--------------
+
+LLRs leave in packets, each holding the LLRs of one layer of one cluster of
+one data symbol, layer 0 before layer 1 and clusters in ascending order.
+Inside a packet REs ascend in subcarrier and the LLRs of each RE follow in bit
+order b0 first, packed without gaps across REs, byte 0 of a beat first. TLAST
+marks the last beat of a packet, and TKEEP marks the valid bytes of a partial
+last beat (contiguous from byte 0). TUSER is constant over a packet and has
+the fields in the table below.
+
+======== ========= ============================================================
+Bits     Field     Meaning
+======== ========= ============================================================
+7:0      FRAME     frame count (FRAME of the descriptor)
+15:8     SYMBOL    symbol index in the frame
+24:16    CLUSTER   cluster index c
+25       LAYER     layer
+29:26    USER      user from the symbol schedule
+30       EOS       last packet of the symbol
+31       ERASE     the packet's LLRs are forced to zero
+======== ========= ============================================================
+
+The payload is stable while tvalid is high and tready low.
+
+3.3 Report master
+-----------------
+
+The report master uses the AXI4 write channels with 4-bit IDs (always 0),
+32-bit addresses, INCR bursts of at most 16 beats of 128 bits that never
+cross a 4 KB boundary, AWSIZE = 4, AWCACHE = 4'b0011, AWPROT = 3'b000 and
+WSTRB all ones. Read channels are present with arvalid and rready held low.
+The report DMA is described in its own section.
+
+4 Symbol descriptor
+===================
+
+mrx_cp captures a descriptor when a symbol starts, from the active frame set
+and the symbol schedule table. It travels with the symbol through every
+unit, and no unit reads a per-frame register for a symbol in flight. The
+descriptor is 176 bits wide with the fields in the table below. Field names
+are those of rtl/common/mrx_defs.vh.
+
+=========== ======= ===========================================================
+Bits        Field   Meaning
+=========== ======= ===========================================================
+7:0         FRAME   frame count, incremented at every frame start
+15:8        SYMBOL  symbol index in the frame
+16          BANK    table bank of the frame
+20:17       FFT_LOG2  log2 N, 7 to FFT_LOG2_MAX
+22:21       GUARD   0: N/4, 1: N/8, 2: N/16, 3: N/32
+33:23       WIN_OFFSET  FFT window offset into the prefix, 0 to G
+35:34       KIND    0 skip, 1 data, 2 preamble
+36          PRE_LAYER  layer of a preamble symbol
+37          BURST_START  first symbol of a burst
+38          BURST_END  last symbol of a burst
+46:39       BURST_SYM  symbol index in its burst (pattern row is this mod P)
+47          SEG_START  a fit segment starts here
+51:48       USER    user
+53:52       MOD0    layer-0 modulation: 0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM
+55:54       MOD1    layer-1 modulation
+57:56       FIT_MODE  0 time fit, 1 linear fallback, 2 ML smoothing
+61:58       LB      fit lookback
+64:62       LA      fit lookahead
+68:65       ANT_MASK  antennas active for this symbol
+71:69       REPORT  bit 0 noise record, bit 1 SINR record, bit 2 snapshot
+75:72       STEP_ACC  signed sum of timing steps since the burst start
+76          DROP    marker of a dropped symbol, no data follows
+82:77       CLUSTER_SIZE  S
+94:83       FIRST_SC  first subcarrier of cluster 0
+104:95      NUM_CLUSTERS  1 to 512
+106:105     PERIOD  pattern period P - 1
+122:107     RBOOST0  1/boost of layer 0, unsigned 2.14
+138:123     RBOOST1  1/boost of layer 1, unsigned 2.14
+142:139     FFT_SHIFT  FFT output scale (see the FFT section)
+166:143     NOISE_FLOOR  noise power floor (see the equalizer section)
+170:167     LLR_SHIFT  LLR scale (see the demapper section)
+173:171     ML_M    preambles per layer in ML mode, M - 1
+174         FRAME_LAST  last symbol of the frame
+175         reserved, zero
+=========== ======= ===========================================================
+
+SEG_START is set on a burst start, on a timing step, on a change of ANT_MASK
+and on the first symbol after a dropped symbol. Skip symbols have no
+descriptor downstream of mrx_cp. A dropped symbol continues as a marker
+(DROP set) through every later unit in order, so segment ends, slot releases
+and bank retirement happen in order whatever was dropped. mrx_map also
+removes the phase ramp exp(-j*2*pi*k*STEP_ACC/N) of the accumulated timing
+steps from every RE of bin k, so estimates kept across a step stay valid.
+
+5 Unit links
+============
+
+Every link below runs on clk. A link with valid and ready transfers a beat on
+a cycle where both are high, and its payload is stable while valid is high
+and ready low. A link with valid only has a consumer that accepts every beat.
+Symbols pass every link in order, and within a symbol antennas ascend.
+
+5.1 mrx_fe to mrx_sync and mrx_cp
+---------------------------------
+
+Valid only. Sample k of every running antenna leaves on consecutive beats in
+ascending antenna order, then sample k+1. Sample k of every antenna has been
+derotated by the same NCO phase.
+
+============= ====== ==========================================================
+Signal        Width  Meaning
+============= ====== ==========================================================
+fe_valid      1      beat valid
+fe_ant        2      antenna
+fe_index      32     global sample index k
+fe_data       32     derotated sample, 16-bit I/Q
+fe_running    A      lanes that are running
+============= ====== ==========================================================
+
+5.2 mrx_sync to mrx_cp
+----------------------
+
+sync_start_valid pulses once per detected frame with sync_start_index, the
+sample index of the first prefix sample of symbol 0 (the peak plus the
+signed FRAME_OFFSET of the search set). sync_step_valid with sync_step
+(2-bit signed, -1 or +1) requests a timing step at the next symbol boundary
+(tracking). mrx_cp returns cp_framing (high while a frame is being framed)
+and cp_frame_end (a pulse after the last symbol of a frame). A start index
+that has already passed when it reaches mrx_cp is rejected like a frame that
+fails its checks.
+
+5.3 mrx_ctl to mrx_cp
+---------------------
+
+On a frame start mrx_cp pulses cp_frame_req. mrx_ctl answers within four
+cycles with ctl_frame_ack and ctl_frame_ok. When the frame is accepted, the
+committed set (or, if none is committed, the active set) is the active set,
+FRAME has been incremented, and act_tmpl (a descriptor with the frame-level
+fields filled in), act_num_symbols and act_continue describe the frame until
+the next ack. mrx_cp reads schedule entries by sched_rd_en, sched_rd_bank and
+sched_rd_addr, with sched_rd_data two cycles later. It reports every captured
+non-skip descriptor by desc_capture_valid with its bank, and mrx_llr reports
+each retired symbol (sent, dropped or marker) by retire_valid with its bank.
+mrx_ctl counts the symbols in flight per bank from these.
+
+5.4 mrx_cp to mrx_fft
+---------------------
+
+A window starts with a beat that has sof set and transfers when cp_fft_valid
+and fft_cp_ready are both high. The remaining N - 1 samples follow on the
+next N - 1 clocks with cp_fft_valid high, and ready is not sampled for them.
+eof marks the last sample. A marker is one beat with sof, eof and marker
+set and no samples. ready is low while a window of the presented size
+cannot yet enter.
+
+============= ====== ==========================================================
+Signal        Width  Meaning
+============= ====== ==========================================================
+cp_fft_valid  1
+fft_cp_ready  1      sampled on sof beats only
+cp_fft_sof    1      first sample of a window
+cp_fft_eof    1      last sample of a window
+cp_fft_marker 1      a marker beat
+cp_fft_ant    2      antenna of the window
+cp_fft_desc   176    descriptor, valid on sof
+cp_fft_peak   16     largest abs(I) or abs(Q) in the window, valid on sof
+cp_fft_data   32     time sample
+============= ====== ==========================================================
+
+5.5 mrx_fft to mrx_map
+----------------------
+
+The FFT output ping-pong buffer has two halves of N_max words, each owned by
+one side at a time. When a frame is complete in a half, fft_map_valid rises
+with the half, antenna, descriptor, marker flag and the frame exponent
+fft_map_exp (5-bit signed), and stays high until mrx_map pulses map_fft_done,
+which returns the half. A marker occupies no half. mrx_map reads by
+map_fft_rd_en, map_fft_rd_half and map_fft_rd_addr (the FFT bin), and
+fft_map_rd_data is valid exactly two cycles later.
+
+5.6 mrx_map and mrx_ls to mrx_tfit
+----------------------------------
+
+After each antenna frame of a symbol is in the pilot history, mrx_ls pulses
+ls_tfit_valid with the descriptor, the antenna and the history slot
+(ls_tfit_slot, 4 bits). A marker is passed the same way with DROP set and no
+slot. mrx_tfit reads the history by tfit_hist_rd_en, tfit_hist_rd_ant,
+tfit_hist_rd_slot and tfit_hist_rd_cluster (the ordinal of the cluster among
+the allocated clusters), one request per clock, and ls_hist_rd_data returns
+the up to four raw pilot estimates of that cluster in that symbol, in
+ascending position order in 32-bit lanes, three cycles later. A pulse on
+tfit_hist_free releases the oldest history slot.
+
+For every data symbol and every active antenna, mrx_tfit then sends mrx_ls
+its fitted line at the symbol together with the symbol's own raw pilot, one
+per pilot of the symbol, on tfit_ls_valid with tfit_ls_ant, tfit_ls_fit,
+tfit_ls_raw and tfit_ls_last (the last beat of that antenna). An antenna with
+no pilot in the symbol sends one beat with tfit_ls_empty set.
+
+5.7 mrx_ls to mrx_eq
+--------------------
+
+One common phase error per data symbol, in symbol order, on ls_eq_cpe_valid
+and eq_ls_cpe_ready, with ls_eq_cpe_angle (16 bits) and ls_eq_cpe_phasor, the
+value exp(-j*angle) in signed 2.14 I/Q.
+
+5.8 Data RE buffer (mrx_map to mrx_eq)
+--------------------------------------
+
+mrx_map writes the data REs of every mapped data symbol, for all active
+antennas, in symbol and subcarrier order into a circular buffer of
+8 * N_max RE addresses per antenna. mrx_eq reads by eq_rebuf_rd_en and
+eq_rebuf_rd_addr, at most once every two clocks, and map_rebuf_rd_data
+returns the RE of every antenna (antenna a in bits 32a+31:32a) three cycles
+later. eq_rebuf_rd_ptr is the release pointer (modulo twice the capacity):
+every RE before it is free. mrx_map allocates by RE count, so a small symbol
+takes only its own REs.
+
+5.9 mrx_ffit to mrx_eq
+----------------------
+
+Valid and ready, one beat per data RE, packetized by symbol. The first beat
+of a symbol has sos set and carries the descriptor, the last has eos set. A
+symbol with no data RE to equalize (a preamble, a symbol whose clusters are
+all erased without REs, or a marker) is one beat with sos, eos and marker
+set.
+
+================== ========= ==================================================
+Signal             Width     Meaning
+================== ========= ==================================================
+ffit_eq_valid      1
+eq_ffit_ready      1
+ffit_eq_sos        1         first beat of a symbol
+ffit_eq_eos        1         last beat of a symbol
+ffit_eq_marker     1         beat without an RE
+ffit_eq_desc       176       descriptor, valid on sos
+ffit_eq_cluster    9         cluster index c
+ffit_eq_soc        1         first RE of a cluster
+ffit_eq_eoc        1         last RE of a cluster
+ffit_eq_sc         12        subcarrier
+ffit_eq_h          32*A*L    H of antenna a, layer l at bits 32(aL+l)+31:32(aL+l)
+ffit_eq_noise      32        the cluster's noise power estimate
+ffit_eq_erase      1         the cluster is erased
+================== ========= ==================================================
+
+5.10 Tables, registers, events and gates
+----------------------------------------
+
+mrx_ctl drives one table request bus to every unit: tbl_req_valid (one
+cycle), tbl_req_write, tbl_req_bank, tbl_req_id (6 bits), tbl_req_addr (14
+bits) and tbl_req_wdata (32 bits). The unit that owns the id answers within
+eight cycles with one pulse on its tbl_rsp_valid and, for a read, the data on
+its tbl_rsp_rdata. Other units may snoop writes of a table they also need.
+A request that no unit answers ends with PSLVERR.
+
+Each unit receives its immediate control words as cfg (16 words of 32 bits)
+and returns 16 status words as sts. It pulses events (32-bit vector, indices
+in section 8) and exports its clock-gate enables.
+
+6 Registers
+===========
+
+.. include:: interface/ctl.rst
+
+7 Tables
+========
+
+Every table is double-banked. Firmware writes the bank named by BANK in the
+shadow set. A bank is busy while the committed set or the active set of a
+running frame names it, or while any symbol in flight names it, and an APB
+write to a busy bank ends with PSLVERR with the table unchanged. Reads are
+always allowed. Table words are addressed at
+0x800000 + bank * 0x400000 + id * 0x10000 + index * 4.
+
+The table below lists the tables and their owners. Each table's encoding is
+given in its unit's section.
+
+====== ============== ========= ===============================================
+Id     Table          Owner     Capacity per bank
+====== ============== ========= ===============================================
+0x00   SCHED          mrx_ctl   256 symbol entries
+0x04   SYNC_SEQ       mrx_sync  256 samples of 4-bit I/Q
+0x10   CLUSTER        mrx_map   512 cluster entries
+0x11   PATTERN        mrx_map   4 rows of 32 positions
+0x12   PILOT_SEQ      mrx_map   4 rows x 2 layers x N_max 3-bit values
+0x1C   TFIT_WEIGHT    mrx_tfit  256 shapes of 28 weights
+0x1D   TFIT_SHAPE     mrx_tfit  shape selection
+0x1E   TFIT_SCALE     mrx_tfit  noise scale per shape
+0x1F   TFIT_RECIP     mrx_tfit  reciprocals of pilot spacing
+0x24   FFIT_WEIGHT    mrx_ffit  frequency weight sets
+0x25   FFIT_MASK      mrx_ffit  present-stream mask to weight set
+0x26   ML_TAPS        mrx_ffit  SRRC taps and Q
+====== ============== ========= ===============================================
+
+8 Errors and events
+===================
+
+Every condition in the table below sets a sticky bit in EVENT_STATUS,
+increments its counter and raises irq while its EVENT_MASK bit is set.
+
+===== =========== ===========================================================
+Index Event       Condition and action
+===== =========== ===========================================================
+0-3   STALL0-3    input FIFO of antenna a full for a cycle (counted per cycle)
+4     CP_DROP     no window FIFO space: the symbol is dropped for every antenna
+5     MAP_DROP    no data RE space or history slot: the symbol is dropped
+6     ML_DROP     ML preamble with no free bank: dropped, burst data erased
+7     ERASE       present-stream mask with no weight set: cluster erased
+8     REJECT      frame start rejected by its checks
+9     SYNC_LOST   tracking peak missing for the firmware count of frames
+10    REPORT_DROP report ring or record FIFO full: record dropped
+11    AXI_ERROR   write response error: the DMA stops until cleared
+12    RANK        determinant below the reciprocal's range: SINRs forced to 0
+13    CLIP        an FFT output sample saturated (counted per sample)
+14    SYNC_FOUND  a frame start was found
+15    FRAME_START a frame started
+16    FRAME_END   a frame ended
+17    APB_ERROR   a transfer ended with PSLVERR
+18    DC_CLIP     DC removal output saturated
+19    LLR_SAT     an LLR saturated
+===== =========== ===========================================================
+
+A dropped symbol produces no LLR. Its descriptor continues as a marker, so
+later symbols are unaffected.
+
+9 Capacity rules and frame-start checks
+=======================================
+
+A frame start is rejected (event REJECT, framing waits for the next sync
+peak) when the set to be made active breaks any rule in the table below.
+
+==== ==========================================================================
+Rule Condition that rejects
+==== ==========================================================================
+R1   FFT_LOG2 outside 7 to FFT_LOG2_MAX, or WIN_OFFSET greater than G
+R2   CLUSTER_SIZE outside 8 to 32, or the clusters do not fit inside [0, N)
+R3   a cluster row with more than min(4, S/4) pilot REs summed over layers
+R4   more than min(8, S/2) distinct pilot positions over all rows and layers
+R5   LB + LA + 1 greater than 14, or LA greater than 6
+R6   LA lower than the previous frame's LA and fewer leading skip symbols
+     than the difference
+R7   a pilot of layer 1 in the small build, or NUM_SYMBOLS of 0
+==== ==========================================================================
+
+10 Units
+========
+
+.. include:: interface/fe.rst
+.. include:: interface/sync.rst
+.. include:: interface/cp.rst
+.. include:: interface/fft.rst
+.. include:: interface/map.rst
+.. include:: interface/ls.rst
+.. include:: interface/tfit.rst
+.. include:: interface/ffit.rst
+.. include:: interface/eq.rst
+.. include:: interface/llr.rst
+
+11 Common library
+=================
+
+.. include:: interface/common.rst
