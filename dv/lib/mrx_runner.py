@@ -9,11 +9,21 @@ from pathlib import Path
 from cocotb_tools.runner import get_runner
 
 REPO = Path(__file__).resolve().parents[2]
-RTL = REPO / "rtl"
+RTL = Path(os.environ.get("MRX_RTL", REPO / "rtl"))
 BUILD = Path(os.environ.get("MRX_BUILD", REPO / "build"))
 
 LARGE = {"NUM_ANT": 4, "NUM_LAYER": 2, "FFT_LOG2_MAX": 12}
 SMALL = {"NUM_ANT": 2, "NUM_LAYER": 1, "FFT_LOG2_MAX": 11}
+
+
+def resolve(path):
+    """Absolute path of a source; rtl/ paths follow MRX_RTL so a mutated copy can stand in."""
+    path = Path(path)
+    if path.is_absolute():
+        return path
+    if path.parts and path.parts[0] == "rtl":
+        return RTL.joinpath(*path.parts[1:])
+    return REPO / path
 
 
 def filelist(name):
@@ -47,8 +57,7 @@ def run(
     The seed defaults to a hash of build_name so every run is repeatable.
     """
     build_dir = BUILD / "sim" / build_name
-    srcs = [Path(s) if Path(s).is_absolute() else REPO / s for s in sources]
-    srcs += [Path(c) if Path(c).is_absolute() else REPO / c for c in checkers]
+    srcs = [resolve(s) for s in sources] + [resolve(c) for c in checkers]
     args = [
         "--assert",
         "--x-initial",
@@ -78,7 +87,7 @@ def run(
         defines=defines or {},
         build_args=args,
         build_dir=build_dir,
-        always=False,
+        always=True,
         timescale=("1ns", "1ps"),
     )
     test_dir = Path(test_module.__file__).parent if hasattr(test_module, "__file__") else None
@@ -108,7 +117,7 @@ def run(
 def run_icarus(toplevel, sources, test_module, build_name, parameters=None, testcase=None, defines=None):
     """Build toplevel with Icarus Verilog and run test_module (gate-level and race checks)."""
     build_dir = BUILD / "sim" / build_name
-    srcs = [Path(s) if Path(s).is_absolute() else REPO / s for s in sources]
+    srcs = [resolve(s) for s in sources]
     runner = get_runner("icarus")
     runner.build(
         sources=srcs,

@@ -1,0 +1,217 @@
+.. ============================================================================
+.. cp.rst : cp section of the interface datasheet
+.. ============================================================================
+
+10.3 mrx_cp
+-----------
+
+mrx_cp frames the derotated sample stream into symbols, cuts the FFT window
+of every non-skip symbol out of each active antenna, stores the windows in
+one window FIFO per antenna and hands them to the FFT in symbol order and,
+within a symbol, in ascending antenna order. It captures the descriptor of
+every symbol and owns no table.
+
+The unit has four parts. The framer follows the sample index, runs the frame
+start handshake with mrx_sync and mrx_ctl and marks every fe beat with the
+windows it belongs to. One lane per antenna writes marked samples into its
+window FIFO. The window queue keeps each symbol's descriptor, the peak of
+each of its windows and its drop state. The interleaver reads the queue and
+streams windows or markers to the FFT.
+
+10.3.1 Ports
+~~~~~~~~~~~~
+
+The table below lists the ports beyond the unit shell. Link signals are
+defined in sections 5.1 to 5.4.
+
+===================== ====== ========= ========================================
+Port                  Dir    Width     Description
+===================== ====== ========= ========================================
+fe_*                  in               fe link (5.1)
+sync_start_valid      in     1         frame start found (5.2)
+sync_start_index      in     32        first prefix sample of symbol 0
+sync_step_valid       in     1         timing step request
+sync_step             in     2         -1 (2'b11) or +1 (2'b01), others ignored
+cp_framing            out    1         high from an accepted start to frame end
+cp_frame_end          out    1         pulse after the last symbol of a frame
+cp_frame_req          out    1         frame start request (5.3)
+ctl_frame_*, act_*    in               frame answer and active set (5.3)
+sched_rd_*            out/in           schedule read, data two cycles later
+desc_capture_valid    out    1         a non-skip descriptor was captured
+desc_capture_bank     out    1         its bank
+pm_ant_active         in     A         antennas the power manager keeps on
+cp_fft_*, fft_cp_*    out/in           FFT link (5.4)
+gate_en               out    A+1       bit 0 CP, bit 1+a CP_LANEa
+events                out    32        CP_DROP at index 4, other bits 0
+===================== ====== ========= ========================================
+
+10.3.2 Framing
+~~~~~~~~~~~~~~
+
+Symbol j of a frame occupies samples [s_j, s_j+G+N) and
+s_(j+1) = s_j + G + N + step_j. Its window is [s_j+G-off, s_j+G-off+N), where
+off is WIN_OFFSET. N, G and off are taken from act_tmpl when the frame is
+accepted and hold for the whole frame. The framer counts positions inside a
+symbol from the fe beats, so the sample index must advance by exactly one
+between distinct indices while a frame is framed. At least one antenna must
+therefore run while framing.
+
+A frame starts as follows:
+
+1. sync_start_valid is taken only while no frame is framed or requested. A
+   start index at or before the last index seen on the fe link is dropped
+   and counted in STS1, with no request.
+2. cp_frame_req is pulsed. An answer with ctl_frame_ok low ends the attempt
+   and framing waits for the next start.
+3. An accepted frame arms the framer, and entry 0 of the schedule is read
+   from the frame's bank. Symbol 0 begins on the fe beat whose index equals
+   the start index. If that index passes while the request is pending, or
+   before the schedule entry has returned, the start is dropped and counted
+   in STS1.
+
+A step request is applied to the end of the current symbol if it is pulsed
+no later than the clock on which the fe beat of sample s_j+G+N-2 is
+presented, and otherwise to the end of the next symbol. A later request
+before the same boundary replaces an earlier one.
+
+When the last symbol of a frame begins, a frame with act_continue set pulses
+cp_frame_req at once, and the answer describes the next frame. The next
+frame begins on the sample after the last symbol, with no search and no
+start index. cp_frame_end is pulsed on that sample. If act_continue was
+clear or the answer was not ok, cp_framing falls on that sample and mrx_sync
+searches again.
+
+A window that ends after the frame (off = 0 after a step of -1) completes on
+the next sample. After an offset change between continued frames the first
+window of the new frame can begin on the last sample of the previous window,
+and that sample is then written into both windows.
+
+10.3.3 Descriptor capture
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A descriptor is formed on the first sample of every symbol. It copies
+act_tmpl and replaces the fields in the table below. desc_capture_valid is
+pulsed for every captured non-skip symbol, and skip symbols leave no trace
+after the framer.
+
+============ ==================================================================
+Field        Value
+============ ==================================================================
+SYMBOL       symbol index in the frame
+KIND         schedule entry bits 1:0
+PRE_LAYER    schedule entry bit 2
+BURST_START  schedule entry bit 3
+BURST_END    schedule entry bit 4
+USER         schedule entry bits 8:5
+MOD0, MOD1   schedule entry bits 10:9 and 12:11
+REPORT       schedule entry bits 15:13
+BURST_SYM    0 at a burst start, otherwise the previous symbol's value plus 1
+STEP_ACC     0 at a burst start, otherwise the previous value plus the step at
+             the boundary before this symbol, saturated to -8 and +7
+SEG_START    set on a burst start, when a step was applied since the last
+             captured symbol, when ANT_MASK differs from the last captured
+             symbol, or on the first symbol after a dropped or lost symbol
+ANT_MASK     pm_ant_active AND fe_running on the symbol's first sample
+DROP         0 (1 on a marker)
+FRAME_LAST   set on the last symbol of the frame
+reserved     0
+============ ==================================================================
+
+BURST_SYM and STEP_ACC advance on every symbol, skip symbols included, and
+they carry over from one frame to the next. SEG_START after a drop is set on
+the FFT link when the next symbol is issued, because the drop can be found
+after that symbol has been captured.
+
+10.3.4 Window FIFO
+~~~~~~~~~~~~~~~~~~
+
+Each antenna has a window FIFO of 2*N_max samples in one single-port RAM of
+four-sample words (mrx_ram_sp, N_max/2 words of 128 bits). Writes take
+priority over reads. A word is released as soon as it has been read into
+the lane's four-word output buffer, so space returns one word at a time as
+the FFT reads. Windows are stored back to back, and a window is committed to
+the reader when its last word is written.
+
+A window that finds its FIFO full when it writes a word is discarded, and its
+write pointer returns to the window start. The whole symbol is then dropped.
+Lanes still writing the symbol discard their windows, lanes that have already
+committed them skip them when the symbol is issued, event CP_DROP is pulsed
+once and STS2 counts it. A lane in ANT_MASK must deliver every sample of its
+window, because the symbol completes only when every lane in the mask has
+closed its window.
+
+10.3.5 Window queue and interleaver
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window queue holds 64 symbols. Each entry keeps the descriptor, the
+peak of every window (the largest abs(I) or abs(Q) in it) and the drop
+state, and it holds up to 64 windows per antenna. An entry is reserved when
+the descriptor is captured. A non-skip symbol that finds the queue full is
+lost. It is neither captured nor sent as a marker, CP_DROP is pulsed and
+STS3 counts it.
+
+The interleaver issues symbols in capture order. A complete symbol is sent
+as one window per antenna of ANT_MASK in ascending order, each starting with
+a sof beat that waits for fft_cp_ready and followed by N - 1 samples on
+consecutive clocks. The next window can start on the clock after an eof. A
+dropped symbol, and a symbol whose ANT_MASK is empty, is sent as one marker
+beat with DROP set, and the empty mask raises no CP_DROP.
+
+10.3.6 Control and status words
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+mrx_cp reads no cfg word, since every frame parameter arrives in act_tmpl.
+The status words are listed in the table below. Counters wrap.
+
+====== ======= =================================================================
+Word   Bits    Meaning
+====== ======= =================================================================
+STS0   0       cp_framing
+STS0   1       a window is being written
+STS0   15:8    queue entries reserved and not yet read by the interleaver
+STS1   15:0    frame starts dropped because their index had passed
+STS2   15:0    symbols dropped for window FIFO overflow
+STS3   15:0    symbols lost for a full window queue
+STS4   31:0    windows sent to the FFT
+STS5   15:0    markers sent to the FFT
+====== ======= =================================================================
+
+10.3.7 Clock gates
+~~~~~~~~~~~~~~~~~~
+
+The CP gate is enabled by an fe beat, a sync start, a frame answer, or any
+framing, queue or interleaver work in progress. A lane gate is enabled by a
+marked beat of its antenna or by data or work held in the lane. A lane whose
+antenna is outside every ANT_MASK therefore sees no enabled cycle once its
+FIFO is empty.
+
+10.3.8 Verification
+~~~~~~~~~~~~~~~~~~~
+
+The unit tests run with ``python3 -m pytest dv/units/cp``. A scoreboard built
+from the framing rules above checks that every sample reaches the FFT link
+exactly once for each window that contains it, with its antenna, index,
+descriptor and window peak, and that nothing else reaches the link. The
+cases cover skip and preamble symbols, continued frames of 512, 128, 512 and
+2048 points, steps of -1 and +1 with the window at both ends of the prefix,
+antenna mask changes including an empty mask, overflow drops under a stalled
+FFT, reset under traffic, a first-cycle start after reset, passed and
+rejected starts, bursty fe beats, and a 4096 to 128 to 4096 point change at
+G = N/32 with the FFT holding smaller windows back.
+
+The proofs are run by ``make formal``. The proof of mrx_fifo
+(dv/formal/fifo) follows one nondeterministically chosen word and shows
+without bound that it leaves exactly once, in order, with its data, and that
+the occupancy never differs from the count of accepted words. The proof of
+the window FIFO and interleaver (dv/formal/cp) drives two lanes and the
+interleaver at N_max = 16 with windows of 4 and 8 samples, random masks,
+shared samples, overflow and random ready. It follows one chosen sample and
+shows that it appears at most once, with its data, antenna and index, and
+that it has appeared before the next symbol is issued unless its symbol was
+sent as a marker. The same harness checks stream contiguity and stability
+while a sof beat is held. This check is bounded at a depth of 20 cycles,
+which covers about two windows of 4 samples, and it is not an unbounded
+proof. Stability, contiguity and the lane pointer bookkeeping also run as
+concurrent assertions in the bound checker during every unit test. The
+tracked-sample property has no concurrent assertion, and in simulation it is
+covered by the scoreboard.

@@ -1,0 +1,656 @@
+# ============================================================================
+# test_cp.py : mrx_cp framing, window FIFO and interleaver tests
+# ============================================================================
+
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "lib"))
+
+from model_cp import (  # noqa: E402
+    KIND_DATA,
+    KIND_PREAMBLE,
+    KIND_SKIP,
+    DescModel,
+    Frame,
+    expected_items,
+    get_field,
+    sample,
+    sched_entry,
+    set_field,
+    timeline,
+)
+
+CP_DROP = 4
+
+# ----------------------------------------------------------------------------
+# Bench
+# ----------------------------------------------------------------------------
+
+
+class Bench:
+    """Drives the fe, sync, ctl and pm inputs and records the FFT link, one loop per clock."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.num_ant = len(dut.fe_running)
+        self.running = (1 << self.num_ant) - 1
+        self.pm = self.running
+        self.index = 1000
+        self.beats = []
+        self.frames = []
+        self.frame_acks = 0
+        self.ctl_ok = True
+        self.ack_delay = None
+        self.sched_pipe = [None, None]
+        self.sched = []
+        self.ready_prob = 1.0
+        self.ready = 0
+        self.ready_rule = None
+        self.stall_until = 0
+        self.cycle = 0
+        self.jitter = 0.0
+        self.actions = {}
+        self.items = []
+        self.current = None
+        self.events = 0
+        self.captures = []
+        self.frame_ends = 0
+        self.frame_reqs = 0
+        self.in_reset = False
+        self.last_large_end = -(10**9)
+        self.last_size = 0
+
+    # Inputs idle
+    def idle(self):
+        d = self.dut
+        d.rst_n.value = 0
+        d.fe_valid.value = 0
+        d.fe_ant.value = 0
+        d.fe_index.value = 0
+        d.fe_data.value = 0
+        d.fe_running.value = self.running
+        d.sync_start_valid.value = 0
+        d.sync_start_index.value = 0
+        d.sync_step_valid.value = 0
+        d.sync_step.value = 0
+        d.ctl_frame_ack.value = 0
+        d.ctl_frame_ok.value = 0
+        d.act_tmpl.value = 0
+        d.act_num_symbols.value = 0
+        d.act_continue.value = 0
+        d.sched_rd_data.value = 0
+        d.pm_ant_active.value = self.pm
+        d.fft_cp_ready.value = 0
+        d.scan_enable.value = 0
+        d.cfg.value = 0
+
+    async def start(self):
+        self.idle()
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        await self.reset(8)
+
+    async def reset(self, cycles):
+        self.dut.rst_n.value = 0
+        self.in_reset = True
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+            self.dut.fe_valid.value = 0
+            self.dut.fft_cp_ready.value = 0
+            assert int(self.dut.cp_fft_valid.value) == 0 or self.cycle == 0 or _ == 0
+            gates = int(self.dut.gate_en.value)
+            assert gates == (1 << (self.num_ant + 1)) - 1, "gate enables must be forced in reset"
+        self.dut.rst_n.value = 1
+        self.in_reset = False
+        self.current = None
+        self.sched_pipe = [None, None]
+        self.ack_delay = None
+
+    def at(self, index, action):
+        self.actions.setdefault(index, []).append(action)
+
+    def queue_samples(self, count):
+        """Beats for count samples, four clocks per sample, with optional jitter."""
+        slack = 0
+        for _ in range(count):
+            k = self.index
+            ants = [a for a in range(self.num_ant) if self.running >> a & 1]
+            first = True
+            for a in ants:
+                self.beats.append((a, k, first))
+                first = False
+            pad = 4 - len(ants)
+            if self.jitter and self.rng.random() < self.jitter:
+                extra = self.rng.randint(1, 6)
+                pad += extra
+                slack += extra
+            elif slack and pad > 0:
+                take = min(slack, pad)
+                pad -= take
+                slack -= take
+            for _ in range(max(0, pad)):
+                self.beats.append(None)
+            self.index += 1
+
+    def ready_now(self):
+        if self.cycle < self.stall_until:
+            return 0
+        if self.ready_rule is not None and not self.ready_rule():
+            return 0
+        return 1 if self.rng.random() < self.ready_prob else 0
+
+    async def run(self, limit):
+        d = self.dut
+        for _ in range(limit):
+            await FallingEdge(d.clk)
+            self.cycle += 1
+            self.ready = self.ready_now()
+            d.fft_cp_ready.value = self.ready
+            self.monitor()
+            d.sync_start_valid.value = 0
+            d.sync_step_valid.value = 0
+            d.ctl_frame_ack.value = 0
+
+            # ctl answer
+            if int(d.cp_frame_req.value):
+                self.frame_reqs += 1
+                self.ack_delay = self.rng.randint(1, 4)
+            elif self.ack_delay is not None:
+                self.ack_delay -= 1
+            if self.ack_delay == 0:
+                self.ack_delay = None
+                d.ctl_frame_ack.value = 1
+                ok = self.ctl_ok and self.frame_acks < len(self.frames)
+                d.ctl_frame_ok.value = int(ok)
+                if ok:
+                    f = self.frames[self.frame_acks]
+                    self.frame_acks += 1
+                    d.act_tmpl.value = f.template()
+                    d.act_num_symbols.value = f.num_symbols
+                    d.act_continue.value = int(f.cont)
+                    self.sched = f.sched
+
+            # Schedule read, two cycles
+            self.sched_pipe.insert(0, None)
+            if int(d.sched_rd_en.value):
+                self.sched_pipe[0] = int(d.sched_rd_addr.value)
+            addr = self.sched_pipe.pop()
+            d.sched_rd_data.value = self.sched[addr] if addr is not None else 0
+
+            if int(d.desc_capture_valid.value):
+                self.captures.append(int(d.desc_capture_bank.value))
+            if int(d.cp_frame_end.value):
+                self.frame_ends += 1
+            if int(d.events.value) >> CP_DROP & 1:
+                self.events += 1
+
+            # fe beat and timed actions
+            if self.beats:
+                beat = self.beats.pop(0)
+                if beat is None:
+                    d.fe_valid.value = 0
+                else:
+                    a, k, first = beat
+                    if first:
+                        for act in self.actions.pop(k, []):
+                            act()
+                    d.fe_valid.value = 1
+                    d.fe_ant.value = a
+                    d.fe_index.value = k
+                    d.fe_data.value = sample(a, k)
+                    d.fe_running.value = self.running
+            else:
+                d.fe_valid.value = 0
+            d.pm_ant_active.value = self.pm
+            if not self.beats and self.current is None and self.drained():
+                return
+        raise AssertionError("watchdog: cycle bound reached")
+
+    def drained(self):
+        return int(self.dut.cp_fft_valid.value) == 0 and int(self.dut.sts.value) >> 8 & 0xFF == 0
+
+    def monitor(self):
+        d = self.dut
+        valid = int(d.cp_fft_valid.value)
+        if self.current is not None:
+            desc, ant, data, n = self.current
+            assert valid, "window must stream on consecutive clocks"
+            assert not int(d.cp_fft_sof.value)
+            data.append(int(d.cp_fft_data.value))
+            eof = int(d.cp_fft_eof.value)
+            assert eof == (len(data) == n), "eof must mark sample N-1"
+            if eof:
+                self.items.append(("window", desc, ant, data, self.current_peak))
+                self.current = None
+                if n > self.last_size:
+                    self.last_large_end = self.cycle
+                self.last_size = n
+            return
+        if not valid:
+            return
+        assert int(d.cp_fft_sof.value), "a window starts with sof"
+        if not self.ready:
+            return
+        desc = int(d.cp_fft_desc.value)
+        if int(d.cp_fft_marker.value):
+            assert int(d.cp_fft_eof.value)
+            self.items.append(("marker", desc, None, None, None))
+            return
+        n = 1 << get_field(desc, "FFT_LOG2")
+        self.current = (desc, int(d.cp_fft_ant.value), [int(d.cp_fft_data.value)], n)
+        self.current_peak = int(d.cp_fft_peak.value)
+
+    def start_frame(self, at_index, start_index):
+        def pulse():
+            self.dut.sync_start_valid.value = 1
+            self.dut.sync_start_index.value = start_index
+
+        self.at(at_index, pulse)
+
+    def plan_steps_and_masks(self, symbols):
+        for sym in symbols:
+            if sym.step:
+                mid = sym.start + (sym.g + sym.n) // 2
+
+                def pulse(step=sym.step):
+                    self.dut.sync_step_valid.value = 1
+                    self.dut.sync_step.value = step & 3
+
+                self.at(mid, pulse)
+
+            def set_pm(pm=sym.pm):
+                self.pm = pm
+
+            self.at(sym.start - 8, set_pm)
+
+
+def check_items(bench, expected, allow_drops=False):
+    got = bench.items
+    k = 0
+    prev_marker = False
+    markers = 0
+    empty = 0
+    for desc, windows in expected:
+        assert k < len(got), f"missing symbol {get_field(desc, 'SYMBOL')}"
+        kind, gdesc, _, _, _ = got[k]
+        if not windows:
+            # A symbol with no active antenna leaves as a marker without a drop event
+            assert kind == "marker" and gdesc == set_field(desc, "DROP", 1), "empty-mask marker"
+            k += 1
+            empty += 1
+            prev_marker = True
+            continue
+        if kind == "marker":
+            assert allow_drops, "unexpected drop marker"
+            assert gdesc == set_field(desc, "DROP", 1), "marker descriptor"
+            k += 1
+            markers += 1
+            prev_marker = True
+            continue
+        want = desc
+        if prev_marker:
+            want = set_field(want, "SEG_START", 1)
+        for ant, data, peak in windows:
+            kind, gdesc, gant, gdata, gpeak = got[k]
+            assert kind == "window", "window expected"
+            assert gdesc == want, (
+                f"descriptor of symbol {get_field(desc, 'SYMBOL')}: "
+                f"{gdesc:#046x} != {want:#046x}"
+            )
+            assert gant == ant, f"antenna {gant} != {ant}"
+            assert len(gdata) == len(data)
+            bad = [q for q in range(len(data)) if gdata[q] != data[q]]
+            assert not bad, f"symbol {get_field(desc, 'SYMBOL')} ant {ant}: samples {bad[:8]} differ"
+            assert gpeak == peak, f"peak {gpeak} != {peak}"
+            k += 1
+        prev_marker = False
+    assert k == len(got), f"{len(got) - k} unexpected items on the FFT link"
+    assert bench.events == markers, f"CP_DROP events {bench.events} != markers {markers}"
+    assert len(bench.captures) == len(expected), "one capture per non-skip symbol"
+    return markers
+
+
+def make_frame(rng, log2n, guard, offset, sched, cont=False, bank=0, frame=0, steps=None, masks=None):
+    tmpl = rng.getrandbits(176)
+    tmpl = set_field(tmpl, "BANK", bank)
+    tmpl = set_field(tmpl, "FRAME", frame)
+    return Frame(tmpl, log2n, guard, offset, sched, cont, steps or {}, masks or {})
+
+
+def data_sched(count, burst_at=(0,), skips=(), pre=()):
+    out = []
+    for j in range(count):
+        if j in skips:
+            out.append(sched_entry(KIND_SKIP))
+            continue
+        kind = KIND_PREAMBLE if j in pre else KIND_DATA
+        out.append(
+            sched_entry(
+                kind,
+                pre_layer=j & 1,
+                burst_start=int(j in burst_at),
+                burst_end=int(j + 1 in burst_at or j == count - 1),
+                user=(j * 3) & 15,
+                mod0=j & 3,
+                mod1=(j >> 1) & 3,
+                report=j & 7,
+            )
+        )
+    return out
+
+
+async def run_chain(bench, frames, lead=40, tail=600, limit=400000, model=None):
+    """Frames joined by continue, started by one sync start; returns expected items."""
+    start = bench.index + lead
+    bench.frames += frames
+    symbols, end = timeline(frames, start, bench.pm)
+    bench.start_frame(bench.index + 2, start)
+    bench.plan_steps_and_masks(symbols)
+    bench.queue_samples(end - bench.index + tail)
+    expected, model = expected_items(frames, symbols, bench.running, model)
+    await bench.run(limit)
+    return expected, model, symbols
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_basic_frame(dut):
+    """One frame with skip, data and preamble symbols, and framing stops after it."""
+    b = Bench(dut, 11)
+    await b.start()
+    f = make_frame(b.rng, 8, 1, 9, data_sched(6, skips=(2,), pre=(0,)), bank=1)
+    exp, _, symbols = await run_chain(b, [f])
+    check_items(b, exp)
+    assert b.frame_ends == 1
+    assert b.captures == [1] * 5, "one capture per non-skip symbol, with its bank"
+    assert int(dut.cp_framing.value) == 0
+
+
+@cocotb.test()
+async def test_first_cycle_after_reset(dut):
+    """Beats and a sync start on the first cycle after reset."""
+    b = Bench(dut, 12)
+    b.idle()
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    f = make_frame(b.rng, 7, 3, 2, data_sched(3))
+    b.frames.append(f)
+    start = b.index + 30
+    symbols, end = timeline([f], start, b.pm)
+    exp, _ = expected_items([f], symbols, b.running)
+    b.queue_samples(end - b.index + 400)
+    b.dut.sync_start_valid.value = 1
+    b.dut.sync_start_index.value = start
+    await b.reset(5)
+    d = b.dut
+    d.sync_start_valid.value = 1
+    d.sync_start_index.value = start
+    a, k, _ = b.beats.pop(0)
+    d.fe_valid.value = 1
+    d.fe_ant.value = a
+    d.fe_index.value = k
+    d.fe_data.value = sample(a, k)
+    await b.run(100000)
+    check_items(b, exp)
+
+
+@cocotb.test()
+async def test_continue_and_sizes(dut):
+    """512, 128 and 512 points joined by continue, with offset changes and a one-sample overlap."""
+    b = Bench(dut, 13)
+    await b.start()
+    b.ready_prob = 0.9
+    frames = [
+        make_frame(b.rng, 9, 1, 0, data_sched(4), cont=True, bank=0, frame=1, steps={3: -1}),
+        make_frame(b.rng, 7, 3, 4, data_sched(5, skips=(1,)), cont=True, bank=1, frame=2),
+        make_frame(b.rng, 9, 2, 17, data_sched(3, burst_at=(0, 2)), cont=False, bank=0, frame=3),
+    ]
+    exp, _, _ = await run_chain(b, frames)
+    check_items(b, exp)
+    assert b.frame_ends == 3
+    assert b.frame_reqs == 3
+
+
+@cocotb.test()
+async def test_timing_steps(dut):
+    """Steps of -1 and +1 with the window at both ends of the prefix."""
+    b = Bench(dut, 14)
+    await b.start()
+    frames = [
+        make_frame(b.rng, 8, 1, 0, data_sched(6), cont=True, steps={0: -1, 1: -1, 3: 1}),
+        make_frame(b.rng, 8, 1, 32, data_sched(6, burst_at=(0, 3)), cont=True,
+                   steps={1: 1, 2: -1, 4: -1, 5: -1}),
+        make_frame(b.rng, 7, 0, 32, data_sched(3), steps={0: -1}),
+    ]
+    exp, _, _ = await run_chain(b, frames)
+    check_items(b, exp)
+    steps = [get_field(d, "STEP_ACC") for d, _ in exp]
+    assert any(s != 0 for s in steps)
+
+
+@cocotb.test()
+async def test_antenna_mask(dut):
+    """pm_ant_active changes between symbols, including an empty mask."""
+    b = Bench(dut, 15)
+    await b.start()
+    full = b.running
+    masks = {0: full, 1: 1, 2: 2 if b.num_ant > 1 else 1, 3: full, 4: 0, 5: full}
+    f = make_frame(b.rng, 7, 1, 8, data_sched(7), masks=masks)
+    exp, _, _ = await run_chain(b, [f])
+    assert sum(1 for d, w in exp if not w) == 1
+    check_items(b, exp)
+
+
+@cocotb.test()
+async def test_overflow_drop(dut):
+    """FFT ready held low until the window FIFO overflows, then released."""
+    b = Bench(dut, 16)
+    await b.start()
+    n_max = 1 << int(os.environ.get("MRX_FFT_LOG2_MAX", "11"))
+    f = make_frame(b.rng, 9, 1, 20, data_sched(4 * n_max // 512 + 6))
+    b.stall_until = 4 * (512 + 64) * (2 * n_max // 512 + 3)
+    exp, _, _ = await run_chain(b, [f])
+    markers = check_items(b, exp, allow_drops=True)
+    assert markers >= 1, "the stall must overflow the window FIFO"
+    assert int(dut.sts.value) >> 64 & 0xFFFF == markers
+
+
+@cocotb.test()
+async def test_reset_under_traffic(dut):
+    """Reset in the middle of a frame, then a clean frame."""
+    b = Bench(dut, 17)
+    await b.start()
+    b.ready_prob = 0.7
+    f = make_frame(b.rng, 8, 1, 10, data_sched(6))
+    b.frames.append(f)
+    start = b.index + 30
+    b.start_frame(b.index + 2, start)
+    b.queue_samples(900)
+    for _ in range(2600):
+        await FallingEdge(dut.clk)
+        b.cycle += 1
+        b.ready = b.ready_now()
+        dut.fft_cp_ready.value = b.ready
+        b.monitor()
+        if int(dut.cp_frame_req.value):
+            b.ack_delay = 1
+        if b.ack_delay == 0:
+            dut.ctl_frame_ack.value = 1
+            dut.ctl_frame_ok.value = 1
+            dut.act_tmpl.value = f.template()
+            dut.act_num_symbols.value = f.num_symbols
+            b.sched = f.sched
+            b.frame_acks = 1
+            b.ack_delay = None
+        else:
+            dut.ctl_frame_ack.value = 0
+            if b.ack_delay is not None:
+                b.ack_delay -= 1
+        dut.sync_start_valid.value = 0
+        b.sched_pipe.insert(0, None)
+        if int(dut.sched_rd_en.value):
+            b.sched_pipe[0] = int(dut.sched_rd_addr.value)
+        addr = b.sched_pipe.pop()
+        dut.sched_rd_data.value = b.sched[addr] if addr is not None else 0
+        beat = b.beats.pop(0)
+        if beat and beat[2]:
+            for act in b.actions.pop(beat[1], []):
+                act()
+        dut.fe_valid.value = int(beat is not None)
+        if beat:
+            dut.fe_ant.value = beat[0]
+            dut.fe_index.value = beat[1]
+            dut.fe_data.value = sample(beat[0], beat[1])
+    assert b.items, "some windows must have left before the reset"
+    await b.reset(6)
+    assert int(dut.cp_framing.value) == 0
+    b.beats = []
+    b.items = []
+    b.current = None
+    b.frames = []
+    b.frame_acks = 0
+    b.events = 0
+    f2 = make_frame(b.rng, 7, 2, 3, data_sched(4))
+    exp, _, _ = await run_chain(b, [f2], model=DescModel())
+    check_items(b, exp)
+
+
+@cocotb.test()
+async def test_late_and_rejected_start(dut):
+    """A start index already passed is dropped and counted, a rejected start is not framed."""
+    b = Bench(dut, 18)
+    await b.start()
+    f = make_frame(b.rng, 7, 1, 5, data_sched(2))
+    b.frames.append(f)
+    b.start_frame(b.index + 20, b.index + 10)
+    b.queue_samples(200)
+    await b.run(20000)
+    assert b.frame_reqs == 0 and not b.items
+    assert int(dut.sts.value) >> 32 & 0xFFFF == 1
+    b.ctl_ok = False
+    b.start_frame(b.index + 5, b.index + 60)
+    b.queue_samples(200)
+    await b.run(20000)
+    assert b.frame_reqs == 1 and not b.items and int(dut.cp_framing.value) == 0
+    b.ctl_ok = True
+    exp, _, _ = await run_chain(b, [f])
+    check_items(b, exp)
+
+
+@cocotb.test()
+async def test_jitter(dut):
+    """fe beats with bursts and gaps, FFT ready on half the cycles."""
+    b = Bench(dut, 19)
+    await b.start()
+    b.jitter = 0.2
+    b.ready_prob = 0.5
+    frames = [
+        make_frame(b.rng, 8, 0, 40, data_sched(4), cont=True, steps={1: 1}),
+        make_frame(b.rng, 7, 1, 16, data_sched(4), steps={2: -1}),
+    ]
+    exp, _, _ = await run_chain(b, frames)
+    check_items(b, exp)
+
+
+@cocotb.test()
+async def test_size_2048(dut):
+    """One frame at 2048 points after a 128-point frame."""
+    b = Bench(dut, 20)
+    await b.start()
+    frames = [
+        make_frame(b.rng, 7, 3, 1, data_sched(3), cont=True),
+        make_frame(b.rng, 11, 3, 60, data_sched(2)),
+    ]
+    exp, _, _ = await run_chain(b, frames)
+    check_items(b, exp)
+
+
+@cocotb.test()
+async def test_size_drop_large(dut):
+    """4096 to 128 and back to 4096 points at G = N/32 with the FFT holding small frames."""
+    b = Bench(dut, 21)
+    await b.start()
+
+    def fft_rule():
+        # A smaller window waits until the larger one has cleared the pipeline
+        if b.current is not None or not int(dut.cp_fft_valid.value):
+            return True
+        n = 1 << get_field(int(dut.cp_fft_desc.value), "FFT_LOG2")
+        if int(dut.cp_fft_marker.value) or n >= b.last_size:
+            return True
+        return b.cycle - b.last_large_end >= b.last_size
+
+    b.ready_rule = fft_rule
+    frames = [
+        make_frame(b.rng, 12, 3, 64, data_sched(2), cont=True),
+        make_frame(b.rng, 7, 3, 2, data_sched(30), cont=True),
+        make_frame(b.rng, 12, 3, 64, data_sched(2)),
+    ]
+    exp, _, _ = await run_chain(b, frames, limit=600000)
+    check_items(b, exp)
+
+
+# ----------------------------------------------------------------------------
+# pytest entries
+# ----------------------------------------------------------------------------
+REPO = Path(__file__).resolve().parents[3]
+SMALL_TESTS = [
+    "test_basic_frame",
+    "test_first_cycle_after_reset",
+    "test_continue_and_sizes",
+    "test_timing_steps",
+    "test_antenna_mask",
+    "test_overflow_drop",
+    "test_reset_under_traffic",
+    "test_late_and_rejected_start",
+    "test_jitter",
+    "test_size_2048",
+]
+LARGE_TESTS = ["test_basic_frame", "test_timing_steps", "test_size_drop_large"]
+
+
+def _sources():
+    import mrx_runner
+
+    common = ["mrx_clock_gate.v", "mrx_ram_sp.v", "mrx_ram_1r1w.v"]
+    return [REPO / "rtl" / "common" / c for c in common] + mrx_runner.filelist("cp/cp.f")
+
+
+def _run(build, params, tests):
+    import mrx_runner
+
+    mrx_runner.run(
+        toplevel="mrx_cp",
+        sources=_sources(),
+        test_module=sys.modules[__name__],
+        build_name=build,
+        parameters=params,
+        checkers=["dv/sva/mrx_cp_checker.sv"],
+        testcase=tests,
+        extra_env={"MRX_FFT_LOG2_MAX": str(params["FFT_LOG2_MAX"])},
+    )
+
+
+def _select(tests):
+    only = os.environ.get("MRX_CP_TESTS")
+    return only.split(",") if only else tests
+
+
+def test_cp_small():
+    _run("cp_small", {"NUM_ANT": 2, "FFT_LOG2_MAX": 11}, _select(SMALL_TESTS))
+
+
+def test_cp_large():
+    _run("cp_large", {"NUM_ANT": 4, "FFT_LOG2_MAX": 12}, _select(LARGE_TESTS))

@@ -1,0 +1,4 @@
+cp/mrx_cp_framer.v
+cp/mrx_cp_lane.v
+cp/mrx_cp_interleave.v
+cp/mrx_cp.v

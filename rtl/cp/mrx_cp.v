@@ -1,0 +1,324 @@
+// ============================================================================
+// mrx_cp.v : symbol framing, window FIFOs and antenna interleaver
+// ============================================================================
+
+`include "mrx_defs.vh"
+
+module mrx_cp #(
+    parameter integer NUM_ANT      = 4,
+    parameter integer FFT_LOG2_MAX = 12,
+    parameter integer QUEUE_LOG2   = 6
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire scan_enable,
+
+    // control and status
+    input  wire [`MRX_CFG_WORDS*32-1:0] cfg,
+    output wire [`MRX_CFG_WORDS*32-1:0] sts,
+    output wire [  `MRX_NUM_EVENTS-1:0] events,
+    output wire [            NUM_ANT:0] gate_en,
+
+    // fe link
+    input wire               fe_valid,
+    input wire [        1:0] fe_ant,
+    input wire [       31:0] fe_index,
+    input wire [       31:0] fe_data,
+    input wire [NUM_ANT-1:0] fe_running,
+
+    // sync link
+    input  wire        sync_start_valid,
+    input  wire [31:0] sync_start_index,
+    input  wire        sync_step_valid,
+    input  wire [ 1:0] sync_step,
+    output wire        cp_framing,
+    output wire        cp_frame_end,
+
+    // ctl frame link
+    output wire                   cp_frame_req,
+    input  wire                   ctl_frame_ack,
+    input  wire                   ctl_frame_ok,
+    input  wire [`MRX_DESC_W-1:0] act_tmpl,
+    input  wire [            8:0] act_num_symbols,
+    input  wire                   act_continue,
+    output wire                   sched_rd_en,
+    output wire                   sched_rd_bank,
+    output wire [            7:0] sched_rd_addr,
+    input  wire [           15:0] sched_rd_data,
+    output wire                   desc_capture_valid,
+    output wire                   desc_capture_bank,
+    input  wire [    NUM_ANT-1:0] pm_ant_active,
+
+    // FFT link
+    output wire                   cp_fft_valid,
+    input  wire                   fft_cp_ready,
+    output wire                   cp_fft_sof,
+    output wire                   cp_fft_eof,
+    output wire                   cp_fft_marker,
+    output wire [            1:0] cp_fft_ant,
+    output wire [`MRX_DESC_W-1:0] cp_fft_desc,
+    output wire [           15:0] cp_fft_peak,
+    output wire [           31:0] cp_fft_data
+);
+
+  // --------------------------------------------------------------------------
+  // Geometry
+  // --------------------------------------------------------------------------
+  localparam integer Q = QUEUE_LOG2;
+  localparam integer PTR_W = FFT_LOG2_MAX;
+
+  // --------------------------------------------------------------------------
+  // Clock gates
+  // --------------------------------------------------------------------------
+  wire               core_clk;
+  wire [NUM_ANT-1:0] lane_clk;
+  wire               core_enable;
+  wire [NUM_ANT-1:0] lane_enable;
+
+  mrx_clock_gate u_core_gate (
+      .clk        (clk),
+      .enable     (core_enable),
+      .test_enable(scan_enable),
+      .gated_clk  (core_clk)
+  );
+
+  // --------------------------------------------------------------------------
+  // Framer
+  // --------------------------------------------------------------------------
+  wire                   queue_full;
+  wire [          Q-1:0] queue_tail;
+  wire [            Q:0] queue_level;
+  wire                   cap_valid;
+  wire [`MRX_DESC_W-1:0] cap_desc;
+  wire [    NUM_ANT-1:0] cap_mask;
+  wire                   beat_valid;
+  wire [            1:0] beat_ant;
+  wire [           31:0] beat_data;
+  wire [           15:0] beat_mag;
+  wire                   beat_wr_old;
+  wire                   beat_close;
+  wire                   beat_wr_new;
+  wire [          Q-1:0] beat_entry_new;
+  wire                   late_start;
+  wire                   lost_symbol;
+  wire                   framer_busy;
+
+  mrx_cp_framer #(
+      .NUM_ANT     (NUM_ANT),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX),
+      .QUEUE_LOG2  (QUEUE_LOG2)
+  ) u_framer (
+      .clk               (core_clk),
+      .rst_n             (rst_n),
+      .fe_valid          (fe_valid),
+      .fe_ant            (fe_ant),
+      .fe_index          (fe_index),
+      .fe_data           (fe_data),
+      .fe_running        (fe_running),
+      .sync_start_valid  (sync_start_valid),
+      .sync_start_index  (sync_start_index),
+      .sync_step_valid   (sync_step_valid),
+      .sync_step         (sync_step),
+      .cp_framing        (cp_framing),
+      .cp_frame_end      (cp_frame_end),
+      .cp_frame_req      (cp_frame_req),
+      .ctl_frame_ack     (ctl_frame_ack),
+      .ctl_frame_ok      (ctl_frame_ok),
+      .act_tmpl          (act_tmpl),
+      .act_num_symbols   (act_num_symbols),
+      .act_continue      (act_continue),
+      .sched_rd_en       (sched_rd_en),
+      .sched_rd_bank     (sched_rd_bank),
+      .sched_rd_addr     (sched_rd_addr),
+      .sched_rd_data     (sched_rd_data),
+      .desc_capture_valid(desc_capture_valid),
+      .desc_capture_bank (desc_capture_bank),
+      .pm_ant_active     (pm_ant_active),
+      .queue_full        (queue_full),
+      .queue_tail        (queue_tail),
+      .cap_valid         (cap_valid),
+      .cap_desc          (cap_desc),
+      .cap_mask          (cap_mask),
+      .beat_valid        (beat_valid),
+      .beat_ant          (beat_ant),
+      .beat_data         (beat_data),
+      .beat_mag          (beat_mag),
+      .beat_wr_old       (beat_wr_old),
+      .beat_close        (beat_close),
+      .beat_wr_new       (beat_wr_new),
+      .beat_entry_new    (beat_entry_new),
+      .late_start        (late_start),
+      .lost_symbol       (lost_symbol),
+      .busy              (framer_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Window FIFO lanes
+  // --------------------------------------------------------------------------
+  wire [   NUM_ANT-1:0] close_valid;
+  wire [ NUM_ANT*Q-1:0] close_entry;
+  wire [NUM_ANT*16-1:0] close_peak;
+  wire [   NUM_ANT-1:0] overflow_valid;
+  wire [ NUM_ANT*Q-1:0] overflow_entry;
+  wire [   NUM_ANT-1:0] open_valid;
+  wire [ NUM_ANT*Q-1:0] open_entry;
+  wire [   NUM_ANT-1:0] discard;
+  wire [   NUM_ANT-1:0] rd_ready;
+  wire [NUM_ANT*32-1:0] rd_data;
+  wire [   NUM_ANT-1:0] rd_pop;
+  wire [   NUM_ANT-1:0] rd_skip;
+  wire [     PTR_W-1:0] rd_skip_words;
+  wire [   NUM_ANT-1:0] lane_busy;
+  wire [   NUM_ANT-1:0] lane_beat;
+
+  genvar a;
+  generate
+    for (a = 0; a < NUM_ANT; a = a + 1) begin : g_lane
+      assign lane_beat[a]   = beat_valid & (beat_ant == a) & (beat_wr_old | beat_wr_new);
+      assign lane_enable[a] = ~rst_n | lane_busy[a] | lane_beat[a];
+
+      mrx_clock_gate u_gate (
+          .clk        (clk),
+          .enable     (lane_enable[a]),
+          .test_enable(scan_enable),
+          .gated_clk  (lane_clk[a])
+      );
+
+      mrx_cp_lane #(
+          .FFT_LOG2_MAX(FFT_LOG2_MAX),
+          .QUEUE_LOG2  (QUEUE_LOG2),
+          .PTR_W       (PTR_W)
+      ) u_lane (
+          .clk           (lane_clk[a]),
+          .rst_n         (rst_n),
+          .beat_valid    (beat_valid & (beat_ant == a)),
+          .beat_data     (beat_data),
+          .beat_mag      (beat_mag),
+          .beat_wr_old   (beat_wr_old),
+          .beat_close    (beat_close),
+          .beat_wr_new   (beat_wr_new),
+          .beat_entry_new(beat_entry_new),
+          .discard       (discard[a]),
+          .open_valid    (open_valid[a]),
+          .open_entry    (open_entry[a*Q+:Q]),
+          .close_valid   (close_valid[a]),
+          .close_entry   (close_entry[a*Q+:Q]),
+          .close_peak    (close_peak[a*16+:16]),
+          .overflow_valid(overflow_valid[a]),
+          .overflow_entry(overflow_entry[a*Q+:Q]),
+          .rd_pop        (rd_pop[a]),
+          .rd_skip       (rd_skip[a]),
+          .rd_skip_words (rd_skip_words),
+          .rd_ready      (rd_ready[a]),
+          .rd_data       (rd_data[a*32+:32]),
+          .busy          (lane_busy[a])
+      );
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Window queue and interleaver
+  // --------------------------------------------------------------------------
+  wire drop_event;
+  wire window_issued;
+  wire marker_issued;
+  wire issue_busy;
+
+  mrx_cp_interleave #(
+      .NUM_ANT     (NUM_ANT),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX),
+      .QUEUE_LOG2  (QUEUE_LOG2),
+      .PTR_W       (PTR_W)
+  ) u_interleave (
+      .clk           (core_clk),
+      .rst_n         (rst_n),
+      .cap_valid     (cap_valid),
+      .cap_desc      (cap_desc),
+      .cap_mask      (cap_mask),
+      .queue_full    (queue_full),
+      .queue_tail    (queue_tail),
+      .queue_level   (queue_level),
+      .close_valid   (close_valid),
+      .close_entry   (close_entry),
+      .close_peak    (close_peak),
+      .overflow_valid(overflow_valid),
+      .overflow_entry(overflow_entry),
+      .open_valid    (open_valid),
+      .open_entry    (open_entry),
+      .discard       (discard),
+      .rd_ready      (rd_ready),
+      .rd_data       (rd_data),
+      .rd_pop        (rd_pop),
+      .rd_skip       (rd_skip),
+      .rd_skip_words (rd_skip_words),
+      .cp_fft_valid  (cp_fft_valid),
+      .fft_cp_ready  (fft_cp_ready),
+      .cp_fft_sof    (cp_fft_sof),
+      .cp_fft_eof    (cp_fft_eof),
+      .cp_fft_marker (cp_fft_marker),
+      .cp_fft_ant    (cp_fft_ant),
+      .cp_fft_desc   (cp_fft_desc),
+      .cp_fft_peak   (cp_fft_peak),
+      .cp_fft_data   (cp_fft_data),
+      .drop_event    (drop_event),
+      .window_issued (window_issued),
+      .marker_issued (marker_issued),
+      .busy          (issue_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Status counters
+  // --------------------------------------------------------------------------
+  reg [15:0] late_count_reg;
+  reg [15:0] drop_count_reg;
+  reg [15:0] lost_count_reg;
+  reg [31:0] window_count_reg;
+  reg [15:0] marker_count_reg;
+  reg        drop_pulse_reg;
+
+  always @(posedge core_clk) begin
+    if (!rst_n) begin
+      late_count_reg   <= 16'd0;
+      drop_count_reg   <= 16'd0;
+      lost_count_reg   <= 16'd0;
+      window_count_reg <= 32'd0;
+      marker_count_reg <= 16'd0;
+      drop_pulse_reg   <= 1'b0;
+    end else begin
+      drop_pulse_reg <= drop_event | lost_symbol;
+      if (late_start) late_count_reg <= late_count_reg + 1'b1;
+      if (drop_event) drop_count_reg <= drop_count_reg + 1'b1;
+      if (lost_symbol) lost_count_reg <= lost_count_reg + 1'b1;
+      if (window_issued) window_count_reg <= window_count_reg + 1'b1;
+      if (marker_issued) marker_count_reg <= marker_count_reg + 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Gate enables, status and events
+  // --------------------------------------------------------------------------
+  assign core_enable = ~rst_n | fe_valid | sync_start_valid | ctl_frame_ack | framer_busy |
+      issue_busy | drop_pulse_reg | (|close_valid) | (|overflow_valid);
+
+  assign gate_en = {lane_enable, core_enable};
+
+  assign sts[0*32+:32] = {
+    16'd0, {(8 - (Q + 1)) {1'b0}}, queue_level, 6'd0, |open_valid, cp_framing
+  };
+  assign sts[1*32+:32] = {16'd0, late_count_reg};
+  assign sts[2*32+:32] = {16'd0, drop_count_reg};
+  assign sts[3*32+:32] = {16'd0, lost_count_reg};
+  assign sts[4*32+:32] = window_count_reg;
+  assign sts[5*32+:32] = {16'd0, marker_count_reg};
+  assign sts[`MRX_CFG_WORDS*32-1:6*32] = {(`MRX_CFG_WORDS - 6) * 32{1'b0}};
+
+  assign events = {
+    {(`MRX_NUM_EVENTS - `MRX_EVT_CP_DROP - 1) {1'b0}}, drop_pulse_reg, {`MRX_EVT_CP_DROP{1'b0}}
+  };
+
+  // Every frame parameter arrives in the template, so no control word is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_cfg = ^cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
