@@ -2,6 +2,8 @@
 # mrx_runner.py : Verilator build and cocotb run for unit and top tests
 # ============================================================================
 
+import fcntl
+import hashlib
 import os
 import zlib
 from pathlib import Path
@@ -79,17 +81,30 @@ def run(
     if seed is None:
         seed = zlib.crc32(build_name.encode()) & 0x7FFFFFFF
     runner = get_runner("verilator")
-    runner.build(
-        sources=srcs,
-        includes=[RTL / "common"],
-        hdl_toplevel=toplevel,
-        parameters=parameters or {},
-        defines=defines or {},
-        build_args=args,
-        build_dir=build_dir,
-        always=True,
-        timescale=("1ns", "1ps"),
-    )
+    build_dir.mkdir(parents=True, exist_ok=True)
+    digest = hashlib.sha256()
+    for path in srcs + sorted((RTL / "common").glob("*.vh")):
+        digest.update(str(path).encode())
+        digest.update(path.read_bytes())
+    digest.update(repr((toplevel, sorted((parameters or {}).items()), sorted((defines or {}).items()), args)).encode())
+    stamp = build_dir / ".mrx_stamp"
+    # One build per build_name at a time, and only when a source changed
+    with open(build_dir / ".mrx_lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not stamp.exists() or stamp.read_text() != digest.hexdigest():
+            stamp.unlink(missing_ok=True)
+            runner.build(
+                sources=srcs,
+                includes=[RTL / "common"],
+                hdl_toplevel=toplevel,
+                parameters=parameters or {},
+                defines=defines or {},
+                build_args=args,
+                build_dir=build_dir,
+                always=True,
+                timescale=("1ns", "1ps"),
+            )
+            stamp.write_text(digest.hexdigest())
     test_dir = Path(test_module.__file__).parent if hasattr(test_module, "__file__") else None
     module_name = test_module.__name__ if hasattr(test_module, "__name__") else test_module
     env = {
@@ -100,14 +115,17 @@ def run(
     }
     if extra_env:
         env.update(extra_env)
+    run_dir = build_dir / f"run_{testcase or 'all'}_{os.getpid()}"
+    run_dir.mkdir(parents=True, exist_ok=True)
     if timeout_s:
         env["MRX_TIMEOUT_S"] = str(timeout_s)
     return runner.test(
         hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
         test_module=module_name.split(".")[-1],
         testcase=testcase,
         build_dir=build_dir,
-        test_dir=build_dir,
+        test_dir=run_dir,
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed or 1}"],
         extra_env=env,
