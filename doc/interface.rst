@@ -315,6 +315,11 @@ and cp_frame_end (a pulse after the last symbol of a frame). A start index
 that has already passed when it reaches mrx_cp is rejected like a frame that
 fails its checks.
 
+mrx_sync also drives the frequency correction of the NCO in mrx_fe.
+sync_nco_valid (one cycle) with sync_nco_delta (32 bits) replaces the
+correction C, in units of 2^-32 cycle per sample, that mrx_fe adds to its
+NCO_FREQ word.
+
 5.3 mrx_ctl to mrx_cp
 ---------------------
 

@@ -6,3 +6,6 @@ common/mrx_ram_sp.v
 common/mrx_ram_sp_macro.v
 common/mrx_ram_1r1w.v
 common/mrx_ram_1r1w_macro.v
+common/mrx_cordic.v
+common/mrx_recip.v
+common/mrx_recip_seed.v

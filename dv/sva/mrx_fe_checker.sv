@@ -1,0 +1,98 @@
+// ============================================================================
+// mrx_fe_checker.sv : bound assertions for mrx_fe
+// ============================================================================
+
+module mrx_fe_checker #(
+    parameter integer NUM_ANT = 4
+) (
+    input wire               clk,
+    input wire               rst_n,
+    input wire [NUM_ANT-1:0] s_axis_ant_tvalid,
+    input wire [NUM_ANT-1:0] s_axis_ant_tready,
+    input wire [NUM_ANT-1:0] pm_ant_active,
+    input wire [NUM_ANT-1:0] active_reg,
+    input wire [NUM_ANT-1:0] lane_pop,
+    input wire [NUM_ANT-1:0] lane_head_valid,
+    input wire [NUM_ANT-1:0] pop_lane,
+    input wire [NUM_ANT-1:0] running_reg,
+    input wire [NUM_ANT-1:0] joining_reg,
+    input wire [  NUM_ANT:0] gate_en,
+    input wire [       31:0] events,
+    input wire               fe_valid,
+    input wire [        1:0] fe_ant,
+    input wire [       31:0] fe_index,
+    input wire [NUM_ANT-1:0] fe_running
+);
+
+  reg        seen_reg;
+  reg [31:0] last_index_reg;
+  reg [ 1:0] last_ant_reg;
+  reg        reset_seen = 1'b0;
+
+  // Nothing is checked before the first reset
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) seen_reg <= 1'b0;
+    else if (fe_valid) begin
+      seen_reg       <= 1'b1;
+      last_index_reg <= fe_index;
+      last_ant_reg   <= fe_ant;
+    end
+  end
+
+  wire [31:0] index_step = fe_index - last_index_reg;
+
+  // Reset behaviour
+  assert property (@(posedge clk) !rst_n |-> s_axis_ant_tready == '0);
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |=> !fe_valid);
+
+  // Lane FIFOs and barrier
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (lane_pop & ~lane_head_valid) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(pop_lane));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (running_reg & joining_reg) == '0);
+
+  // Output order
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fe_valid && seen_reg |-> (index_step == 0 && fe_ant > last_ant_reg) ||
+                               (index_step != 0 && !index_step[31]));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fe_valid |-> fe_running[fe_ant]);
+
+  // Power-down and events
+  genvar lane;
+  generate
+    for (lane = 0; lane < NUM_ANT; lane = lane + 1) begin : g_lane
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          !pm_ant_active[lane] && !active_reg[lane] |-> !gate_en[lane+1]);
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          !active_reg[lane] |-> s_axis_ant_tready[lane]);
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
+          rst_n
+      ) |-> events[lane] == $past(
+          s_axis_ant_tvalid[lane] && !s_axis_ant_tready[lane]
+      ));
+    end
+  endgenerate
+
+endmodule
+
+module mrx_fe_lane_checker (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       dc_valid_reg,
+    input wire [4:0] level,
+    input wire       pop,
+    input wire       head_valid
+);
+
+  reg reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) dc_valid_reg |-> level < 5'd16);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop |-> head_valid);
+
+endmodule
+
+bind mrx_fe mrx_fe_checker #(.NUM_ANT(NUM_ANT)) u_fe_checker (.*);
+bind mrx_fe_lane mrx_fe_lane_checker u_lane_checker (.*);

@@ -1,0 +1,185 @@
+# ============================================================================
+# model_sync.py : NumPy reference model of sync acquisition
+# ============================================================================
+
+import numpy as np
+from numpy.lib.stride_tricks import sliding_window_view
+
+SEQ_TAPS = 256
+SEGMENT = 32
+PRIME = SEQ_TAPS - 1
+
+
+# ----------------------------------------------------------------------------
+# Number formats
+# ----------------------------------------------------------------------------
+def reduce(values, shift, bits):
+    """Arithmetic shift right and saturation of I and Q to signed bits."""
+    top = (1 << (bits - 1)) - 1
+    re = np.clip(np.floor_divide(values.real.astype(np.int64), 1 << shift), -top - 1, top)
+    im = np.clip(np.floor_divide(values.imag.astype(np.int64), 1 << shift), -top - 1, top)
+    return re, im
+
+
+def saturate(value, low, high):
+    return max(low, min(high, int(value)))
+
+
+def guard_length(fft_log2, guard):
+    return 1 << (fft_log2 - guard - 2)
+
+
+# ----------------------------------------------------------------------------
+# CP autocorrelator
+# ----------------------------------------------------------------------------
+def cp_search(samples, start, fft_log2, guard, sample_shift, metric_shift, window, threshold):
+    """Metric of every candidate period and the peak, from the sample streams of the enabled antennas.
+
+    samples[a][j] is the sample of index start + j. Returns a dict with the
+    candidate indices, scaled sums, magnitudes, acceptance and the peak.
+    """
+    n = 1 << fft_log2
+    g = guard_length(fft_log2, guard)
+    length = min(len(s) for s in samples)
+    total_re = np.zeros(length, dtype=np.int64)
+    total_im = np.zeros(length, dtype=np.int64)
+    total_energy = np.zeros(length, dtype=np.int64)
+    for stream in samples:
+        re, im = reduce(np.asarray(stream[:length]), sample_shift, 8)
+        product_re = np.zeros(length, dtype=np.int64)
+        product_im = np.zeros(length, dtype=np.int64)
+        energy = np.zeros(length, dtype=np.int64)
+        product_re[n:] = re[n:] * re[:-n] + im[n:] * im[:-n]
+        product_im[n:] = im[n:] * re[:-n] - re[n:] * im[:-n]
+        energy[n:] = re[n:] ** 2 + im[n:] ** 2 + re[:-n] ** 2 + im[:-n] ** 2
+        kernel = np.ones(g, dtype=np.int64)
+        total_re += np.convolve(product_re, kernel)[:length]
+        total_im += np.convolve(product_im, kernel)[:length]
+        total_energy += np.convolve(energy, kernel)[:length]
+    first = n + g - 1
+    offsets = np.arange(first, min(first + window, length))
+    scaled_re = np.array([saturate(v >> metric_shift, -32768, 32767) for v in total_re[offsets]])
+    scaled_im = np.array([saturate(v >> metric_shift, -32768, 32767) for v in total_im[offsets]])
+    scaled_energy = np.array([saturate(v >> (metric_shift + 1), 0, 65535) for v in total_energy[offsets]])
+    magnitude = np.minimum(np.hypot(scaled_re, scaled_im), 32767)
+    accepted = magnitude * 65536 >= scaled_energy * threshold
+    peak = int(np.argmax(magnitude))
+    angle = np.arctan2(scaled_im[peak], scaled_re[peak]) / (2 * np.pi) * 65536
+    return {
+        "offsets": offsets,
+        "magnitude": magnitude,
+        "accepted": accepted,
+        "peak_offset": int(offsets[peak]),
+        "peak_accepted": bool(accepted[peak]),
+        "peak_angle": float(angle),
+        "done_offset": first + window - 1,
+    }
+
+
+def fraction_correction(angle, fft_log2):
+    """Frequency word step of a fractional estimate given as a 16-bit angle."""
+    return (int(round(angle)) << (16 - fft_log2)) & 0xFFFFFFFF
+
+
+# ----------------------------------------------------------------------------
+# Cross-correlator
+# ----------------------------------------------------------------------------
+def xc_search(samples, sequence_i, sequence_q, seq_len, sample_shift, window, threshold):
+    """Segment sums, metric and peak over the window; samples[a][j] has offset j from the window start."""
+    segments_used = seq_len // SEGMENT
+    used = segments_used * SEGMENT
+    tap_i = np.zeros(SEQ_TAPS, dtype=np.int64)
+    tap_q = np.zeros(SEQ_TAPS, dtype=np.int64)
+    tap_i[:used] = np.asarray(sequence_i[:used], dtype=np.int64)
+    tap_q[:used] = np.asarray(sequence_q[:used], dtype=np.int64)
+    length = min(min(len(s) for s in samples), window)
+    metric = np.zeros(length - PRIME, dtype=np.int64)
+    energy = np.zeros(length - PRIME, dtype=np.int64)
+    segments = []
+    for stream in samples:
+        re, im = reduce(np.asarray(stream[:length]), sample_shift, 4)
+        window_re = sliding_window_view(re, SEQ_TAPS)
+        window_im = sliding_window_view(im, SEQ_TAPS)
+        product_re = window_re * tap_i + window_im * tap_q
+        product_im = window_im * tap_i - window_re * tap_q
+        seg_re = product_re.reshape(-1, 8, SEGMENT).sum(axis=2)
+        seg_im = product_im.reshape(-1, 8, SEGMENT).sum(axis=2)
+        metric += (seg_re**2 + seg_im**2).sum(axis=1)
+        energy += (window_re[:, :used] ** 2 + window_im[:, :used] ** 2).sum(axis=1)
+        segments.append((seg_re, seg_im))
+    peak = int(np.argmax(metric))
+    limit = (int(energy[peak]) >> 2) * threshold
+    return {
+        "metric": metric,
+        "energy": energy,
+        "peak_offset": peak + PRIME,
+        "peak_metric": int(metric[peak]),
+        "found": int(metric[peak]) >= limit,
+        "segments": [(re[peak], im[peak]) for re, im in segments],
+    }
+
+
+def coarse_offset(segments, seq_len, fft_log2):
+    """Phase progression of the captured segment sums, and the integer offset it rounds to."""
+    segments_used = seq_len // SEGMENT
+    total_re = 0
+    total_im = 0
+    for seg_re, seg_im in segments:
+        for s in range(segments_used - 1):
+            late = (int(seg_re[s + 1]), int(seg_im[s + 1]))
+            early = (int(seg_re[s]), int(seg_im[s]))
+            total_re += (late[0] * early[0] + late[1] * early[1]) >> 4
+            total_im += (late[1] * early[0] - late[0] * early[1]) >> 4
+    angle = np.arctan2(total_im, total_re) / (2 * np.pi) * 65536
+    shift = 21 - fft_log2
+    integer = (int(round(angle)) + (1 << (shift - 1))) >> shift
+    subcarriers = angle * (1 << fft_log2) / 2**21
+    return angle, integer, subcarriers
+
+
+def integer_correction(integer, fft_log2):
+    return (integer << (32 - fft_log2)) & 0xFFFFFFFF
+
+
+# ----------------------------------------------------------------------------
+# Test signal
+# ----------------------------------------------------------------------------
+def ofdm_symbol(rng, n, g):
+    bins = (rng.choice([-1, 1], size=n) + 1j * rng.choice([-1, 1], size=n)) / np.sqrt(2)
+    bins[0] = 0
+    body = np.fft.ifft(bins) * np.sqrt(n)
+    return np.concatenate([body[-g:], body])
+
+
+def frame_stream(rng, n, g, preamble, data_symbols, frames, lead_symbols):
+    """Lead-in data symbols, then frames of one preamble and data symbols. Returns samples and frame starts."""
+    parts = [ofdm_symbol(rng, n, g) for _ in range(lead_symbols)]
+    starts = []
+    position = lead_symbols * (n + g)
+    for _ in range(frames):
+        starts.append(position)
+        parts.append(np.concatenate([preamble[-g:], preamble]))
+        parts.extend(ofdm_symbol(rng, n, g) for _ in range(data_symbols))
+        position += (1 + data_symbols) * (n + g)
+    return np.concatenate(parts), starts
+
+
+def quantize_sequence(preamble, seq_len, scale):
+    """4-bit I/Q sequence from the first seq_len samples of the preamble body."""
+    values = preamble[:seq_len] * scale
+    seq_i = np.clip(np.round(values.real), -8, 7).astype(int)
+    seq_q = np.clip(np.round(values.imag), -8, 7).astype(int)
+    return seq_i, seq_q
+
+
+def channel(rng, signal, num_ant, amplitude, snr_db, cfo_subcarriers, n, phase0=0.0):
+    """Flat channel per antenna with a random phase, carrier offset and AWGN."""
+    k = np.arange(len(signal))
+    rotated = signal * np.exp(2j * np.pi * (cfo_subcarriers * k / n + phase0))
+    noise_power = 10 ** (-snr_db / 10)
+    streams = []
+    for _ in range(num_ant):
+        gain = np.exp(2j * np.pi * rng.uniform())
+        noise = (rng.standard_normal(len(signal)) + 1j * rng.standard_normal(len(signal))) * np.sqrt(noise_power / 2)
+        streams.append(amplitude * (rotated * gain + noise))
+    return streams

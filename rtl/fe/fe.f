@@ -1,0 +1,2 @@
+fe/mrx_fe_lane.v
+fe/mrx_fe.v

@@ -1,0 +1,562 @@
+// ============================================================================
+// mrx_sync_cp.v : cyclic-prefix autocorrelator and peak search
+// ============================================================================
+
+module mrx_sync_cp #(
+    parameter integer NUM_ANT      = 4,
+    parameter integer FFT_LOG2_MAX = 12
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               arm,
+    input  wire               enable,
+    input  wire [        3:0] fft_log2,
+    input  wire [        1:0] guard,
+    input  wire [        3:0] sample_shift,
+    input  wire [        3:0] metric_shift,
+    input  wire [       23:0] window_length,
+    input  wire [       15:0] threshold,
+    input  wire [NUM_ANT-1:0] ant_mask,
+    input  wire               fe_valid,
+    // The upper antenna bit is unused in a two-antenna build
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [        1:0] fe_ant,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [       31:0] fe_index,
+    input  wire [       31:0] fe_data,
+    input  wire [NUM_ANT-1:0] fe_running,
+    output wire               busy,
+    output reg                done,
+    output reg                found,
+    output reg  [       31:0] peak_index,
+    output reg  [       15:0] peak_magnitude,
+    output reg  [       15:0] peak_angle,
+    output reg  [       31:0] done_index
+);
+
+  // --------------------------------------------------------------------------
+  // Widths
+  // --------------------------------------------------------------------------
+  localparam integer ANT_BITS = (NUM_ANT > 2) ? 2 : 1;
+  localparam integer DELAY_ADDR_W = ANT_BITS + FFT_LOG2_MAX;
+  localparam integer GUARD_ADDR_W = ANT_BITS + FFT_LOG2_MAX - 2;
+  localparam integer SMALL_W = 8;
+  localparam integer TERM_W = 2 * SMALL_W + 2;
+  localparam integer SUM_W = 32;
+  localparam integer TAG_W = 32 + 16 + 2;
+  localparam integer INFLIGHT_W = 5;
+
+  // --------------------------------------------------------------------------
+  // Geometry of the search set
+  // --------------------------------------------------------------------------
+  wire    [         4:0] guard_log2 = {1'b0, fft_log2} - {3'd0, guard} - 5'd2;
+  wire    [        31:0] fft_size = 32'd1 << fft_log2;
+  wire    [        31:0] guard_size = 32'd1 << guard_log2;
+  wire    [        31:0] prime_length = fft_size + guard_size - 32'd1;
+  wire    [ NUM_ANT-1:0] lanes = ant_mask & fe_running;
+  wire    [ NUM_ANT-1:0] lowest_lane = lanes & ~(lanes - 1'b1);
+
+  reg     [ANT_BITS-1:0] highest_ant;
+  reg     [ANT_BITS-1:0] lowest_ant;
+  integer                scan;
+
+  always @(*) begin
+    highest_ant = {ANT_BITS{1'b0}};
+    lowest_ant  = {ANT_BITS{1'b0}};
+    for (scan = 0; scan < NUM_ANT; scan = scan + 1) begin
+      if (lanes[scan]) highest_ant = scan[ANT_BITS-1:0];
+      if (lowest_lane[scan]) lowest_ant = scan[ANT_BITS-1:0];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reduced samples
+  // --------------------------------------------------------------------------
+  function automatic [SMALL_W-1:0] reduce(input [15:0] value, input [3:0] shift);
+    reg signed [15:0] shifted;
+    begin
+      shifted = $signed(value) >>> shift;
+      if (shifted > 16'sd127) reduce = 8'h7f;
+      else if (shifted < -16'sd128) reduce = 8'h80;
+      else reduce = shifted[SMALL_W-1:0];
+    end
+  endfunction
+
+  // A search starts on the lowest antenna so every period it sums is whole
+  reg         armed_reg;
+  reg  [31:0] start_index_reg;
+  wire        is_lowest = (fe_ant[ANT_BITS-1:0] == lowest_ant);
+  wire        is_highest = (fe_ant[ANT_BITS-1:0] == highest_ant);
+  wire        take = enable & fe_valid & lanes[fe_ant[ANT_BITS-1:0]] & (~armed_reg | is_lowest);
+  wire [31:0] offset_now = armed_reg ? 32'd0 : fe_index - start_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) armed_reg <= 1'b0;
+    else if (arm) armed_reg <= 1'b1;
+    else if (take) armed_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (take && armed_reg) start_index_reg <= fe_index;
+  end
+
+  // Stage 0
+  reg                s0_valid_reg;
+  reg [ SMALL_W-1:0] s0_i_reg;
+  reg [ SMALL_W-1:0] s0_q_reg;
+  reg [ANT_BITS-1:0] s0_ant_reg;
+  reg [        31:0] s0_index_reg;
+  reg [        31:0] s0_offset_reg;
+  reg                s0_last_reg;
+  reg                s0_first_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) s0_valid_reg <= 1'b0;
+    else s0_valid_reg <= take;
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      s0_i_reg      <= reduce(fe_data[15:0], sample_shift);
+      s0_q_reg      <= reduce(fe_data[31:16], sample_shift);
+      s0_ant_reg    <= fe_ant[ANT_BITS-1:0];
+      s0_index_reg  <= fe_index;
+      s0_offset_reg <= offset_now;
+      s0_last_reg   <= is_highest;
+      s0_first_reg  <= armed_reg;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Delay lines
+  // --------------------------------------------------------------------------
+  wire [FFT_LOG2_MAX-1:0] delay_offset = s0_index_reg[FFT_LOG2_MAX-1:0] & fft_size[FFT_LOG2_MAX-1:0] - 1'b1;
+  wire [FFT_LOG2_MAX-3:0] guard_offset = s0_index_reg[FFT_LOG2_MAX-3:0] & guard_size[FFT_LOG2_MAX-3:0] - 1'b1;
+  wire [DELAY_ADDR_W-1:0] delay_addr = {s0_ant_reg, delay_offset};
+  wire [2*SMALL_W-1:0] delayed_n;
+
+  mrx_ram_1r1w #(
+      .DATA_W(2 * SMALL_W),
+      .DEPTH (NUM_ANT << FFT_LOG2_MAX),
+      .ADDR_W(DELAY_ADDR_W)
+  ) u_delay_n (
+      .clk      (clk),
+      .wr_enable(s0_valid_reg),
+      .wr_addr  (delay_addr),
+      .wr_data  ({s0_q_reg, s0_i_reg}),
+      .rd_enable(s0_valid_reg),
+      .rd_addr  (delay_addr),
+      .rd_data  (delayed_n)
+  );
+
+  reg                    s1_valid_reg;
+  reg                    s2_valid_reg;
+  reg [   2*SMALL_W-1:0] s1_sample_reg;
+  reg [   2*SMALL_W-1:0] s2_sample_reg;
+  reg [GUARD_ADDR_W-1:0] s1_guard_addr_reg;
+  reg [GUARD_ADDR_W-1:0] s2_guard_addr_reg;
+  reg [            31:0] s1_index_reg;
+  reg [            31:0] s2_index_reg;
+  reg                    s1_last_reg;
+  reg                    s2_last_reg;
+  reg                    s1_first_reg;
+  reg                    s2_first_reg;
+  reg                    s1_add_reg;
+  reg                    s2_add_reg;
+  reg                    s1_sub_reg;
+  reg                    s2_sub_reg;
+  reg [            31:0] s1_window_offset_reg;
+  reg [            31:0] s2_window_offset_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= s0_valid_reg;
+      s2_valid_reg <= s1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s0_valid_reg) begin
+      s1_sample_reg        <= {s0_q_reg, s0_i_reg};
+      s1_guard_addr_reg    <= {s0_ant_reg, guard_offset};
+      s1_index_reg         <= s0_index_reg;
+      s1_last_reg          <= s0_last_reg;
+      s1_first_reg         <= s0_first_reg;
+      s1_add_reg           <= (s0_offset_reg >= fft_size);
+      s1_sub_reg           <= (s0_offset_reg >= fft_size + guard_size);
+      s1_window_offset_reg <= s0_offset_reg - prime_length;
+    end
+    if (s1_valid_reg) begin
+      s2_sample_reg        <= s1_sample_reg;
+      s2_guard_addr_reg    <= s1_guard_addr_reg;
+      s2_index_reg         <= s1_index_reg;
+      s2_last_reg          <= s1_last_reg;
+      s2_first_reg         <= s1_first_reg;
+      s2_add_reg           <= s1_add_reg;
+      s2_sub_reg           <= s1_sub_reg;
+      s2_window_offset_reg <= s1_window_offset_reg;
+    end
+  end
+
+  // Pairs of x(k) and x(k-N) wait G samples to leave the running sum
+  wire [4*SMALL_W-1:0] delayed_g;
+
+  mrx_ram_1r1w #(
+      .DATA_W(4 * SMALL_W),
+      .DEPTH (NUM_ANT << (FFT_LOG2_MAX - 2)),
+      .ADDR_W(GUARD_ADDR_W)
+  ) u_delay_g (
+      .clk      (clk),
+      .wr_enable(s2_valid_reg),
+      .wr_addr  (s2_guard_addr_reg),
+      .wr_data  ({delayed_n, s2_sample_reg}),
+      .rd_enable(s2_valid_reg),
+      .rd_addr  (s2_guard_addr_reg),
+      .rd_data  (delayed_g)
+  );
+
+  reg                 s3_valid_reg;
+  reg                 s4_valid_reg;
+  reg [4*SMALL_W-1:0] s3_pair_reg;
+  reg [4*SMALL_W-1:0] s4_pair_reg;
+  reg [         31:0] s3_index_reg;
+  reg [         31:0] s4_index_reg;
+  reg                 s3_last_reg;
+  reg                 s4_last_reg;
+  reg                 s3_first_reg;
+  reg                 s4_first_reg;
+  reg                 s3_add_reg;
+  reg                 s4_add_reg;
+  reg                 s3_sub_reg;
+  reg                 s4_sub_reg;
+  reg [         31:0] s3_window_offset_reg;
+  reg [         31:0] s4_window_offset_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid_reg <= 1'b0;
+      s4_valid_reg <= 1'b0;
+    end else begin
+      s3_valid_reg <= s2_valid_reg;
+      s4_valid_reg <= s3_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_valid_reg) begin
+      s3_pair_reg          <= {delayed_n, s2_sample_reg};
+      s3_index_reg         <= s2_index_reg;
+      s3_last_reg          <= s2_last_reg;
+      s3_first_reg         <= s2_first_reg;
+      s3_add_reg           <= s2_add_reg;
+      s3_sub_reg           <= s2_sub_reg;
+      s3_window_offset_reg <= s2_window_offset_reg;
+    end
+    if (s3_valid_reg) begin
+      s4_pair_reg          <= s3_pair_reg;
+      s4_index_reg         <= s3_index_reg;
+      s4_last_reg          <= s3_last_reg;
+      s4_first_reg         <= s3_first_reg;
+      s4_add_reg           <= s3_add_reg;
+      s4_sub_reg           <= s3_sub_reg;
+      s4_window_offset_reg <= s3_window_offset_reg;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Products
+  // --------------------------------------------------------------------------
+  // Each pair is {x(k-N) Q, x(k-N) I, x(k) Q, x(k) I}
+  wire signed [SMALL_W-1:0] new_ai = s4_pair_reg[SMALL_W-1:0];
+  wire signed [SMALL_W-1:0] new_aq = s4_pair_reg[2*SMALL_W-1:SMALL_W];
+  wire signed [SMALL_W-1:0] new_bi = s4_pair_reg[3*SMALL_W-1:2*SMALL_W];
+  wire signed [SMALL_W-1:0] new_bq = s4_pair_reg[4*SMALL_W-1:3*SMALL_W];
+  wire signed [SMALL_W-1:0] old_ai = delayed_g[SMALL_W-1:0];
+  wire signed [SMALL_W-1:0] old_aq = delayed_g[2*SMALL_W-1:SMALL_W];
+  wire signed [SMALL_W-1:0] old_bi = delayed_g[3*SMALL_W-1:2*SMALL_W];
+  wire signed [SMALL_W-1:0] old_bq = delayed_g[4*SMALL_W-1:3*SMALL_W];
+
+  reg                       p_valid_reg;
+  reg signed  [ TERM_W-1:0] p_new_reg                                   [0:7];
+  reg signed  [ TERM_W-1:0] p_old_reg                                   [0:7];
+  reg         [       31:0] p_index_reg;
+  reg                       p_last_reg;
+  reg                       p_first_reg;
+  reg                       p_add_reg;
+  reg                       p_sub_reg;
+  reg         [       31:0] p_window_offset_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) p_valid_reg <= 1'b0;
+    else p_valid_reg <= s4_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (s4_valid_reg) begin
+      p_new_reg[0]        <= new_ai * new_bi;
+      p_new_reg[1]        <= new_aq * new_bq;
+      p_new_reg[2]        <= new_aq * new_bi;
+      p_new_reg[3]        <= new_ai * new_bq;
+      p_new_reg[4]        <= new_ai * new_ai;
+      p_new_reg[5]        <= new_aq * new_aq;
+      p_new_reg[6]        <= new_bi * new_bi;
+      p_new_reg[7]        <= new_bq * new_bq;
+      p_old_reg[0]        <= old_ai * old_bi;
+      p_old_reg[1]        <= old_aq * old_bq;
+      p_old_reg[2]        <= old_aq * old_bi;
+      p_old_reg[3]        <= old_ai * old_bq;
+      p_old_reg[4]        <= old_ai * old_ai;
+      p_old_reg[5]        <= old_aq * old_aq;
+      p_old_reg[6]        <= old_bi * old_bi;
+      p_old_reg[7]        <= old_bq * old_bq;
+      p_index_reg         <= s4_index_reg;
+      p_last_reg          <= s4_last_reg;
+      p_first_reg         <= s4_first_reg;
+      p_add_reg           <= s4_add_reg;
+      p_sub_reg           <= s4_sub_reg;
+      p_window_offset_reg <= s4_window_offset_reg;
+    end
+  end
+
+  // Terms entering and leaving the sums
+  reg                     t_valid_reg;
+  reg signed [TERM_W-1:0] t_new_re_reg;
+  reg signed [TERM_W-1:0] t_new_im_reg;
+  reg signed [TERM_W-1:0] t_new_energy_reg;
+  reg signed [TERM_W-1:0] t_old_re_reg;
+  reg signed [TERM_W-1:0] t_old_im_reg;
+  reg signed [TERM_W-1:0] t_old_energy_reg;
+  reg        [      31:0] t_index_reg;
+  reg                     t_last_reg;
+  reg                     t_first_reg;
+  reg        [      31:0] t_window_offset_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) t_valid_reg <= 1'b0;
+    else t_valid_reg <= p_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (p_valid_reg) begin
+      if (p_add_reg) begin
+        t_new_re_reg     <= p_new_reg[0] + p_new_reg[1];
+        t_new_im_reg     <= p_new_reg[2] - p_new_reg[3];
+        t_new_energy_reg <= p_new_reg[4] + p_new_reg[5] + p_new_reg[6] + p_new_reg[7];
+      end else begin
+        t_new_re_reg     <= {TERM_W{1'b0}};
+        t_new_im_reg     <= {TERM_W{1'b0}};
+        t_new_energy_reg <= {TERM_W{1'b0}};
+      end
+      if (p_sub_reg) begin
+        t_old_re_reg     <= p_old_reg[0] + p_old_reg[1];
+        t_old_im_reg     <= p_old_reg[2] - p_old_reg[3];
+        t_old_energy_reg <= p_old_reg[4] + p_old_reg[5] + p_old_reg[6] + p_old_reg[7];
+      end else begin
+        t_old_re_reg     <= {TERM_W{1'b0}};
+        t_old_im_reg     <= {TERM_W{1'b0}};
+        t_old_energy_reg <= {TERM_W{1'b0}};
+      end
+      t_index_reg         <= p_index_reg;
+      t_last_reg          <= p_last_reg;
+      t_first_reg         <= p_first_reg;
+      t_window_offset_reg <= p_window_offset_reg;
+    end
+  end
+
+  reg                   d_valid_reg;
+  reg signed [TERM_W:0] d_re_reg;
+  reg signed [TERM_W:0] d_im_reg;
+  reg signed [TERM_W:0] d_energy_reg;
+  reg        [    31:0] d_index_reg;
+  reg                   d_last_reg;
+  reg                   d_first_reg;
+  reg        [    31:0] d_window_offset_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) d_valid_reg <= 1'b0;
+    else d_valid_reg <= t_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (t_valid_reg) begin
+      d_re_reg            <= t_new_re_reg - t_old_re_reg;
+      d_im_reg            <= t_new_im_reg - t_old_im_reg;
+      d_energy_reg        <= t_new_energy_reg - t_old_energy_reg;
+      d_index_reg         <= t_index_reg;
+      d_last_reg          <= t_last_reg;
+      d_first_reg         <= t_first_reg;
+      d_window_offset_reg <= t_window_offset_reg;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Running sums over G samples and antennas
+  // --------------------------------------------------------------------------
+  reg sum_valid_reg;
+  reg signed [SUM_W-1:0] sum_re_reg;
+  reg signed [SUM_W-1:0] sum_im_reg;
+  reg signed [SUM_W-1:0] sum_energy_reg;
+  reg [31:0] sum_index_reg;
+  reg [31:0] sum_window_offset_reg;
+
+  wire signed [SUM_W-1:0] d_re_wide = {{(SUM_W - TERM_W - 1) {d_re_reg[TERM_W]}}, d_re_reg};
+  wire signed [SUM_W-1:0] d_im_wide = {{(SUM_W - TERM_W - 1) {d_im_reg[TERM_W]}}, d_im_reg};
+  wire signed [SUM_W-1:0] d_energy_wide = {
+    {(SUM_W - TERM_W - 1) {d_energy_reg[TERM_W]}}, d_energy_reg
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) sum_valid_reg <= 1'b0;
+    else sum_valid_reg <= d_valid_reg & d_last_reg;
+  end
+
+  // The first beat of a search starts the sums from zero
+  always @(posedge clk) begin
+    if (d_valid_reg) begin
+      sum_re_reg            <= (d_first_reg ? {SUM_W{1'b0}} : sum_re_reg) + d_re_wide;
+      sum_im_reg            <= (d_first_reg ? {SUM_W{1'b0}} : sum_im_reg) + d_im_wide;
+      sum_energy_reg        <= (d_first_reg ? {SUM_W{1'b0}} : sum_energy_reg) + d_energy_wide;
+      sum_index_reg         <= d_index_reg;
+      sum_window_offset_reg <= d_window_offset_reg;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Metric
+  // --------------------------------------------------------------------------
+  function automatic [15:0] saturate16(input [SUM_W-1:0] value);
+    begin
+      if (!value[SUM_W-1] && value[SUM_W-2:15] != {(SUM_W - 16) {1'b0}}) saturate16 = 16'h7fff;
+      else if (value[SUM_W-1] && value[SUM_W-2:15] != {(SUM_W - 16) {1'b1}}) saturate16 = 16'h8000;
+      else saturate16 = value[15:0];
+    end
+  endfunction
+
+  wire signed [SUM_W-1:0] scaled_re = sum_re_reg >>> metric_shift;
+  wire signed [SUM_W-1:0] scaled_im = sum_im_reg >>> metric_shift;
+  wire signed [SUM_W-1:0] scaled_energy = sum_energy_reg >>> (metric_shift + 5'd1);
+  wire        [     15:0] energy_unsigned = (scaled_energy[SUM_W-1:16] != {(SUM_W - 16) {1'b0}}) ?
+                                            16'hffff : scaled_energy[15:0];
+  wire window_in = ~sum_window_offset_reg[31] & (sum_window_offset_reg < {8'd0, window_length});
+  wire window_last = (sum_window_offset_reg == {8'd0, window_length} - 32'd1);
+
+  reg vector_valid_reg;
+  reg [15:0] vector_re_reg;
+  reg [15:0] vector_im_reg;
+  reg [TAG_W-1:0] vector_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) vector_valid_reg <= 1'b0;
+    else vector_valid_reg <= sum_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (sum_valid_reg) begin
+      vector_re_reg  <= saturate16(scaled_re);
+      vector_im_reg  <= saturate16(scaled_im);
+      vector_tag_reg <= {window_last, window_in, energy_unsigned, sum_index_reg};
+    end
+  end
+
+  wire             polar_valid;
+  wire [     15:0] polar_magnitude;
+  wire [     15:0] polar_angle;
+  wire [TAG_W-1:0] polar_tag;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mrx_cordic #(
+      .WIDTH  (16),
+      .ANGLE_W(16),
+      .STAGES (16),
+      .TAG_W  (TAG_W)
+  ) u_polar (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (vector_valid_reg),
+      .in_vectoring(1'b1),
+      .in_x        (vector_re_reg),
+      .in_y        (vector_im_reg),
+      .in_angle    (16'd0),
+      .in_tag      (vector_tag_reg),
+      .out_valid   (polar_valid),
+      .out_x       (polar_magnitude),
+      .out_y       (),
+      .out_angle   (polar_angle),
+      .out_tag     (polar_tag)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Threshold against half the energy
+  reg        limit_valid_reg;
+  reg [31:0] limit_reg;
+  reg [15:0] limit_magnitude_reg;
+  reg [15:0] limit_angle_reg;
+  reg [31:0] limit_index_reg;
+  reg        limit_in_reg;
+  reg        limit_last_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) limit_valid_reg <= 1'b0;
+    else limit_valid_reg <= polar_valid;
+  end
+
+  always @(posedge clk) begin
+    if (polar_valid) begin
+      limit_reg           <= polar_tag[47:32] * threshold;
+      limit_magnitude_reg <= polar_magnitude;
+      limit_angle_reg     <= polar_angle;
+      limit_index_reg     <= polar_tag[31:0];
+      limit_in_reg        <= polar_tag[48];
+      limit_last_reg      <= polar_tag[49];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Peak search
+  // --------------------------------------------------------------------------
+  reg  seen_reg;
+  wire better = limit_in_reg & (!seen_reg | (limit_magnitude_reg > peak_magnitude));
+
+  always @(posedge clk) begin
+    if (!rst_n || arm) begin
+      seen_reg <= 1'b0;
+      done     <= 1'b0;
+      found    <= 1'b0;
+    end else begin
+      done <= limit_valid_reg & limit_last_reg;
+      if (limit_valid_reg && better) begin
+        seen_reg <= 1'b1;
+        found    <= ({limit_magnitude_reg, 16'd0} >= limit_reg);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (limit_valid_reg && better) begin
+      peak_index     <= limit_index_reg;
+      peak_magnitude <= limit_magnitude_reg;
+      peak_angle     <= limit_angle_reg;
+    end
+    if (limit_valid_reg && limit_last_reg) done_index <= limit_index_reg;
+  end
+
+  // --------------------------------------------------------------------------
+  // Activity
+  // --------------------------------------------------------------------------
+  reg [INFLIGHT_W-1:0] inflight_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) inflight_reg <= {INFLIGHT_W{1'b0}};
+    else
+      inflight_reg <= inflight_reg + {{(INFLIGHT_W - 1) {1'b0}}, vector_valid_reg} -
+                         {{(INFLIGHT_W - 1) {1'b0}}, polar_valid};
+  end
+
+  assign busy = arm | s0_valid_reg | s1_valid_reg | s2_valid_reg | s3_valid_reg | s4_valid_reg |
+                p_valid_reg | t_valid_reg | d_valid_reg | sum_valid_reg | vector_valid_reg |
+                (inflight_reg != {INFLIGHT_W{1'b0}}) | limit_valid_reg | done;
+
+endmodule

@@ -1,0 +1,4 @@
+sync/mrx_sync_cp.v
+sync/mrx_sync_freq.v
+sync/mrx_sync_xc.v
+sync/mrx_sync.v
