@@ -1,0 +1,271 @@
+.. ============================================================================
+.. map.rst : map section of the interface datasheet
+.. ============================================================================
+
+10.5 mrx_map
+------------
+
+mrx_map reads every frame from its half of the FFT output buffer, visits only
+the allocated clusters in ascending subcarrier order at one RE per clock,
+removes the phase ramp of the accumulated timing steps and classifies each RE
+by the pattern row of its symbol. Data REs are written into the data RE
+buffer, pilots go to mrx_ls with their 8-PSK sequence value and layer, and
+null REs are discarded. mrx_map also owns the admission of every symbol. A
+symbol is admitted or dropped whole when its first antenna frame starts, and
+every descriptor (data, preamble or marker) is passed on to mrx_ls in order.
+
+10.5.1 Ports
+~~~~~~~~~~~~
+
+The unit has the shell ports of every unit (clk, rst_n, scan_enable, cfg,
+sts, events, gate_en and the table bus), the FFT link of section 5.5 and the
+data RE buffer read port of section 5.8. The table below lists the ports
+beyond the shell. Widths use A = NUM_ANT and M = FFT_LOG2_MAX.
+
+===================== ====== ========= ==========================================
+Port                  Dir    Width     Description
+===================== ====== ========= ==========================================
+fft_map_valid         in     1         a frame is complete in a half
+fft_map_half          in     1         half holding the frame
+fft_map_ant           in     2         antenna of the frame
+fft_map_desc          in     176       descriptor of the frame
+fft_map_marker        in     1         marker beat without samples
+fft_map_exp           in     5         frame exponent (not used by mrx_map)
+map_fft_done          out    1         one-cycle pulse returning the half
+map_fft_rd_en         out    1         read request
+map_fft_rd_half       out    1         half read
+map_fft_rd_addr       out    M         FFT bin read
+fft_map_rd_data       in     32        RE, two cycles after the request
+eq_rebuf_rd_en        in     1         data RE buffer read request
+eq_rebuf_rd_addr      in     M+3       RE address
+eq_rebuf_rd_ptr       in     M+4       release pointer, modulo 16 * N_max
+map_rebuf_rd_data     out    32*A      RE of every antenna, three cycles later
+chk_bank              in     1         bank of the layout to check
+chk_cluster_size      in     6         S of the layout to check
+map_chk_ok            out    1         the layout keeps rules R3, R4 and R7
+map_ls_*              out              link to mrx_ls (10.5.8)
+ls_map_hist_free      in     1         a history slot was released
+===================== ====== ========= ==========================================
+
+10.5.2 Tables
+~~~~~~~~~~~~~
+
+Every table word is addressed by its index (section 7). Bits that a table
+does not define are ignored on a write and read as zero. A write to an index
+outside the table is ignored, and a read of it returns zero. Both banks are
+held inside mrx_map, and the bank of a frame is the BANK field of its
+descriptor. CLUSTER and PATTERN requests are answered one cycle after the
+request, and PILOT_SEQ requests at most five cycles after it, because the
+mapper yields the pilot sequence RAM within one cycle.
+
+The table below gives the encoding of the three tables.
+
+========== ================ ========= ==========================================
+Table      Index            Bits      Content
+========== ================ ========= ==========================================
+CLUSTER    c, 0 to 511      0         cluster c is allocated
+PATTERN    2r + h, 0 to 7   2i+1:2i   type of position 16h + i in row r
+PILOT_SEQ  1024r + 512l + w 3j+2:3j   sequence value p of subcarrier 8w + j,
+                                      row r and layer l
+========== ================ ========= ==========================================
+
+A PATTERN type is 0 for data, 1 for null, 2 for a pilot of layer 0 and 3 for
+a pilot of layer 1. Positions at or above S are never visited. PILOT_SEQ
+holds eight 3-bit values per word in bits 23:0, and w runs from 0 to
+N_max/8 - 1. The small build stores layer 0 only, so its layer-1 words read
+as zero.
+
+10.5.3 Layout check
+~~~~~~~~~~~~~~~~~~~
+
+mrx_ctl presents chk_bank and chk_cluster_size, and map_chk_ok is valid two
+cycles after they are held. The check runs on the ungated clock and covers
+all four PATTERN rows of the bank, whatever the period, so rows beyond P - 1
+must also obey the rules (firmware can fill them with nulls). Only positions
+below S count. The layout is refused when any of the conditions in the table
+below holds.
+
+==== ==========================================================================
+Rule Condition that refuses
+==== ==========================================================================
+R3   a row holds more than min(4, floor(S/4)) pilots of both layers together
+R4   the rows together hold more than min(8, floor(S/2)) distinct streams,
+     where a stream is a (position, layer) pair
+R7   a pilot of layer 1 in a build with NUM_LAYER = 1
+==== ==========================================================================
+
+10.5.4 Mapping order and classification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The allocated clusters c below NUM_CLUSTERS are visited in ascending order,
+and positions 0 to S - 1 of each in ascending order, so subcarriers ascend.
+The RE of subcarrier sc is read from bin k = (sc + N/2) mod N. The pattern
+row of a symbol is r = BURST_SYM mod P. In a data symbol the type of an RE is
+the PATTERN entry of row r at its position. In a preamble every RE of an
+allocated cluster is a pilot of layer PRE_LAYER. The sequence value of a
+pilot of layer l at subcarrier sc is PILOT_SEQ entry (r, l, sc).
+
+map_fft_done is high for one cycle when a frame has been read, or at once for
+a frame that is not mapped. mrx_map samples fft_map_valid again in the cycle
+after the pulse, so the FFT must have lowered it or presented its next frame
+by then.
+
+10.5.5 Ramp removal
+~~~~~~~~~~~~~~~~~~~
+
+When STEP_ACC (s, signed) is zero every RE passes unchanged. Otherwise the RE
+y of bin k is multiplied by exp(j*2*pi*u/4096), where u = ((-k*s) mod N) *
+4096/N, which equals exp(-j*2*pi*k*s/N) exactly. The phasor comes from the
+quarter-wave table Q(v) = round(16384 * sin(2*pi*v/4096)) for v from 0 to
+1024, held as a generated constant table. With q = floor(u/1024) and
+v = u mod 1024 the phasor (C, S) is given in the table below.
+
+===== =================== ===================
+q     C                   S
+===== =================== ===================
+0     Q(1024 - v)         Q(v)
+1     -Q(v)               Q(1024 - v)
+2     -Q(1024 - v)        -Q(v)
+3     Q(v)                -Q(1024 - v)
+===== =================== ===================
+
+The output is I = sat(rnd(yI*C - yQ*S)) and Q = sat(rnd(yI*S + yQ*C)), where
+rnd divides by 2^14 and rounds to nearest with ties away from zero, and sat
+limits to [-32768, 32767]. Pilots leave for mrx_ls after this step.
+
+10.5.6 Data RE buffer
+~~~~~~~~~~~~~~~~~~~~~
+
+Each antenna has one single-port RAM of 4 * N_max words, each word holding
+two REs (the even RE address in bits 31:0 and the odd one in bits 63:32), so
+a buffer holds 8 * N_max REs. The write pointer counts REs modulo
+16 * N_max, and the RE address is the pointer modulo 8 * N_max. A symbol
+takes its data REs from the write pointer upwards, identically for every
+antenna of the symbol, in subcarrier order, and the next symbol follows
+without a gap. Because the RAM has no write mask, a frame that ends on an even
+address writes its last word with zero in the odd lane, and the next symbol
+rewrites that word with the same even RE, which mrx_map keeps per antenna.
+
+A read on eq_rebuf_rd_en is served in the next cycle on every antenna RAM,
+and map_rebuf_rd_data is valid three cycles after the request and held until
+the next read returns. Reads must be at least two cycles apart. A read has
+priority over a write in its cycle, and the write waits in a staging queue
+of eight words. The mapper stops issuing reads while four words wait, so the
+last word of a frame is in the RAM within 20 cycles after the END beat of that
+frame. mrx_eq must not read an RE earlier than that.
+
+10.5.7 Admission and drop rules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first antenna frame of a symbol is the frame whose antenna is the lowest
+set bit of ANT_MASK. A data or preamble symbol is checked for space by the
+rules in the table below in the cycle after its first frame is accepted, or
+later if the first frame of the previous symbol has not yet closed its
+counts. Every rule is conservative, because the exact counts are known only
+when the frame has been mapped.
+
+============================= ================================================
+Resource                      Condition for admission
+============================= ================================================
+Data RE buffer (data only)    write pointer - eq_rebuf_rd_ptr, modulo
+                              16 * N_max, is at most 8 * N_max - N
+History slot                  fewer than 15 slots are in use
+History space                 pilots in use are at most 4 * N_max - N/4 for a
+                              data symbol and 4 * N_max - N for a preamble
+============================= ================================================
+
+An admitted symbol takes the next history slot (slot numbers run 0 to 14 and
+wrap) and its space. When its first antenna frame ends, the pilot and RE
+counts are corrected to the numbers actually written. A slot and its pilots
+are freed by ls_map_hist_free, oldest first.
+
+A symbol that fails any rule is dropped whole. Event MAP_DROP is pulsed once,
+and one marker (the descriptor with DROP set) is passed to mrx_ls in place of
+the frame. Every later frame of a symbol that was not admitted (its FRAME and
+SYMBOL differ from those of the last admitted symbol) is returned to the FFT
+without reads and without a beat to mrx_ls. A marker that arrives from the
+FFT is passed on with DROP set in the same way. A skip descriptor is returned
+without reads or beats.
+
+10.5.8 Link to mrx_ls
+~~~~~~~~~~~~~~~~~~~~~
+
+The link is valid only, because mrx_ls accepts a beat on every cycle. Every
+frame is one START beat, its pilots in subcarrier order and one END beat,
+and a marker is one MARKER beat. The table below lists the signals.
+
+=================== ====== =====================================================
+Signal              Width  Meaning
+=================== ====== =====================================================
+map_ls_valid        1      beat valid
+map_ls_type         2      0 PILOT, 1 START, 2 END, 3 MARKER
+map_ls_ant          2      antenna of the frame
+map_ls_desc         176    descriptor (START, END and MARKER)
+map_ls_first        1      first antenna frame of the symbol (START)
+map_ls_slot         4      history slot (START and END)
+map_ls_base         M+2    pilot store address of the first pilot (START)
+map_ls_stride       6      pilots per allocated cluster (START)
+map_ls_layer        1      layer (PILOT)
+map_ls_seq          3      sequence value p (PILOT)
+map_ls_data         32     pilot RE after ramp removal (PILOT)
+=================== ====== =====================================================
+
+The stride is the number of pilots of row r inside a cluster for a data
+symbol and S for a preamble.
+
+10.5.9 Control and status words
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+mrx_map uses no cfg word. The table below lists its status words. The words
+not listed read as zero.
+
+===== ====================================================================
+Word  Content
+===== ====================================================================
+0     data RE buffer write pointer (bits M+3:0)
+1     history slots in use (bits 3:0) and next slot (bits 11:8)
+2     history pilots in use (bits M+2:0)
+3     frames mapped, wrapping 32-bit count
+4     symbols dropped, wrapping 32-bit count
+===== ====================================================================
+
+10.5.10 Rate and clock gating
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A frame is read at one RE per clock. Between the last read of one frame and
+the first read of the next, six cycles pass (the half is returned, the next
+descriptor is accepted and decided, and its first cluster is found). A frame
+therefore takes its number of allocated REs plus six cycles when the next
+frame is waiting. Unallocated clusters cost no read cycle, only one scan
+cycle per 32 clusters without an allocated one.
+
+The table below gives the cycles per frame measured by the map_frame_rate
+test (make test) at N = 128 with every subcarrier allocated, against the
+share of a symbol period that each frame may take with all antennas active.
+
+===== ================ =========== =========== =========== ===========
+Build Cycles per frame G = N/4     G = N/8     G = N/16    G = N/32
+===== ================ =========== =========== =========== ===========
+Large 134              160         144         136         132
+Small 134              320         288         272         264
+===== ================ =========== =========== =========== ===========
+
+The large build therefore falls two cycles per frame short at 128 points
+with G = N/32 when all 128 subcarriers are allocated. The test is kept as an
+expected failure, and the shortfall is listed as a known issue.
+
+The gate of mrx_map (index 13) is enabled while a frame is offered or in
+flight, while a table request or a data RE buffer access is in progress, and
+for the cycle of ls_map_hist_free. The layout check runs on the ungated
+clock. The table below gives the enabled fraction of cycles measured by the
+map_gate_activity test (make test) with every tenth cluster of 16
+subcarriers allocated, N = 512, G = N/8, all antennas active and one frame
+per antenna every symbol period. The requirements set 15 % for mrx_map
+through mrx_llr.
+
+=========== ==================
+Build       Enabled cycles
+=========== ==================
+Large       10.1 %
+Small       5.1 %
+=========== ==================

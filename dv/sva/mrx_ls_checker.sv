@@ -1,0 +1,74 @@
+// ============================================================================
+// mrx_ls_checker.sv : bound assertions of mrx_ls
+// ============================================================================
+
+module mrx_ls_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        note_push,
+    input logic        note_ready,
+    input logic        note_pop,
+    input logic        note_valid,
+    input logic        orphan_beat,
+    input logic        queue_overflow,
+    input logic        out_push,
+    input logic        out_ready,
+    input logic        cpe_valid,
+    input logic        cpe_ready,
+    input logic [15:0] cpe_angle,
+    input logic [31:0] cpe_phasor,
+    input logic        tfit_hist_free,
+    input logic        map_ls_valid,
+    input logic        gate_en
+);
+
+  // Frame notices
+  a_note_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) note_push |-> note_ready);
+  a_note_token_matched :
+  assert property (@(posedge clk) disable iff (!rst_n) note_pop |-> note_valid);
+
+  // CPE queues
+  a_no_orphan_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) !orphan_beat);
+  a_symbol_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow);
+  a_out_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready);
+
+  // CPE link stability
+  a_cpe_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpe_valid && !cpe_ready |=> cpe_valid && $stable(
+      cpe_angle
+  ) && $stable(
+      cpe_phasor
+  ));
+
+  // Inputs that must be clocked
+  a_free_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n) tfit_hist_free |-> gate_en);
+  a_link_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n) map_ls_valid |-> gate_en);
+
+endmodule
+
+bind mrx_ls mrx_ls_checker u_ls_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .note_push     (in_note),
+    .note_ready    (note_ready),
+    .note_pop      (raw_note),
+    .note_valid    (note_valid),
+    .orphan_beat   (orphan_beat),
+    .queue_overflow(queue_overflow),
+    .out_push      (u_cpe.phasor_valid),
+    .out_ready     (u_cpe.out_ready),
+    .cpe_valid     (ls_eq_cpe_valid),
+    .cpe_ready     (eq_ls_cpe_ready),
+    .cpe_angle     (ls_eq_cpe_angle),
+    .cpe_phasor    (ls_eq_cpe_phasor),
+    .tfit_hist_free(tfit_hist_free),
+    .map_ls_valid  (map_ls_valid),
+    .gate_en       (gate_en[0])
+);

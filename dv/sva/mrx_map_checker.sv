@@ -1,0 +1,106 @@
+// ============================================================================
+// mrx_map_checker.sv : bound assertions of mrx_map
+// ============================================================================
+
+module mrx_map_checker #(
+    parameter integer FFT_LOG2_MAX = 12
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    fft_map_valid,
+    input logic                    map_fft_done,
+    input logic                    map_fft_rd_en,
+    input logic                    eq_rebuf_rd_en,
+    input logic                    tbl_rsp_valid,
+    input logic                    map_ls_valid,
+    input logic [             1:0] map_ls_type,
+    input logic                    drop_event,
+    input logic                    stage_push,
+    input logic                    stage_ready,
+    input logic                    context_push,
+    input logic                    context_ready,
+    input logic                    finder_push,
+    input logic                    finder_ready,
+    input logic [             3:0] slots_used,
+    input logic [FFT_LOG2_MAX+2:0] hist_used,
+    input logic [FFT_LOG2_MAX+3:0] rebuf_wr_ptr,
+    input logic [FFT_LOG2_MAX+3:0] rebuf_rd_ptr,
+    input logic                    hist_free,
+    input logic                    gate_en
+);
+
+  localparam logic [FFT_LOG2_MAX+3:0] REBUF_CAPACITY = 1 << (FFT_LOG2_MAX + 3);
+  localparam logic [FFT_LOG2_MAX+2:0] HIST_CAPACITY = 1 << (FFT_LOG2_MAX + 2);
+
+  // FFT half ownership
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) map_fft_done |=> !map_fft_done);
+  a_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) map_fft_done |-> fft_map_valid);
+  a_read_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) map_fft_rd_en |-> fft_map_valid);
+
+  // Data RE buffer
+  a_eq_read_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_rebuf_rd_en |=> !eq_rebuf_rd_en);
+  a_stage_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_push |-> stage_ready);
+  a_rebuf_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rebuf_wr_ptr - rebuf_rd_ptr) <= REBUF_CAPACITY);
+
+  // Frame context queue
+  a_context_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) context_push |-> context_ready);
+
+  // Cluster queue
+  a_finder_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) finder_push |-> finder_ready);
+
+  // History slots
+  a_slots_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) slots_used == 4'd15 |=> slots_used != 4'd0);
+  a_hist_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) hist_used <= HIST_CAPACITY);
+  a_free_needs_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) hist_free |-> slots_used != 4'd0);
+
+  // Pulses and markers
+  a_table_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_rsp_valid |=> !tbl_rsp_valid);
+  a_drop_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_event |-> map_ls_valid && map_ls_type == 2'd3);
+  a_drop_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_event |=> !drop_event);
+  a_ls_needs_clock :
+  assert property (@(posedge clk) disable iff (!rst_n) map_ls_valid |-> gate_en);
+
+endmodule
+
+bind mrx_map mrx_map_checker #(
+    .FFT_LOG2_MAX(FFT_LOG2_MAX)
+) u_map_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .fft_map_valid (fft_map_valid),
+    .map_fft_done  (map_fft_done),
+    .map_fft_rd_en (map_fft_rd_en),
+    .eq_rebuf_rd_en(eq_rebuf_rd_en),
+    .tbl_rsp_valid (tbl_rsp_valid),
+    .map_ls_valid  (map_ls_valid),
+    .map_ls_type   (map_ls_type),
+    .drop_event    (drop_event),
+    .stage_push    (push_valid),
+    .stage_ready   (stage_ready),
+    .context_push  (u_output.ctx_push),
+    .context_ready (u_output.ctx_ready),
+    .finder_push   (u_finder.found_valid_reg),
+    .finder_ready  (u_finder.queue_s_ready),
+    .slots_used    (slots_used_reg),
+    .hist_used     (hist_used_reg),
+    .rebuf_wr_ptr  (rebuf_wr_ptr_reg),
+    .rebuf_rd_ptr  (eq_rebuf_rd_ptr),
+    .hist_free     (ls_map_hist_free),
+    .gate_en       (gate_en[0])
+);

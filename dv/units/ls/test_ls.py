@@ -1,0 +1,491 @@
+# ============================================================================
+# test_ls.py : unit tests of mrx_ls against its reference model
+# ============================================================================
+
+import cmath
+import math
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parent / "map"))
+
+import mrx_runner  # noqa: E402
+from model_ls import (  # noqa: E402
+    History,
+    angle_error,
+    cpe_reference,
+    cpe_sums,
+    pack_iq,
+    raw_estimate,
+    unpack_iq,
+)
+from model_map import KIND_DATA, KIND_PREAMBLE, desc_field, pack_desc, with_drop  # noqa: E402
+
+SEED = int(os.environ.get("MRX_SEED", "1"))
+BEAT_PILOT, BEAT_START, BEAT_END, BEAT_MARKER = 0, 1, 2, 3
+ANGLE_BOUND = 4
+PHASOR_BOUND = 8
+
+
+# ----------------------------------------------------------------------------
+# Testbench
+# ----------------------------------------------------------------------------
+class LsBench:
+    def __init__(self, dut, watchdog_cycles):
+        self.dut = dut
+        self.num_ant = int(dut.NUM_ANT.value)
+        self.num_layer = int(dut.NUM_LAYER.value)
+        self.log2_max = int(dut.FFT_LOG2_MAX.value)
+        self.history = History(self.num_ant, self.log2_max)
+        self.link = []
+        self.notes = []
+        self.reads = []
+        self.read_results = []
+        self.tfit = []
+        self.cpes = []
+        self.ready_rate = 1.0
+        self.rng = random.Random(SEED)
+        self.in_reset = False
+        self.agents_running = False
+        self.reset_cycles = 0
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        cocotb.start_soon(self.watchdog(watchdog_cycles))
+
+    async def watchdog(self, cycles):
+        await ClockCycles(self.dut.clk, cycles)
+        assert False, f"watchdog: test still running after {cycles} cycles"
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.map_ls_valid.value = 0
+        dut.map_ls_type.value = 0
+        dut.map_ls_ant.value = 0
+        dut.map_ls_desc.value = 0
+        dut.map_ls_first.value = 0
+        dut.map_ls_slot.value = 0
+        dut.map_ls_base.value = 0
+        dut.map_ls_stride.value = 0
+        dut.map_ls_layer.value = 0
+        dut.map_ls_seq.value = 0
+        dut.map_ls_data.value = 0
+        dut.tfit_hist_rd_en.value = 0
+        dut.tfit_hist_rd_ant.value = 0
+        dut.tfit_hist_rd_slot.value = 0
+        dut.tfit_hist_rd_cluster.value = 0
+        dut.tfit_hist_free.value = 0
+        dut.tfit_ls_valid.value = 0
+        dut.tfit_ls_ant.value = 0
+        dut.tfit_ls_fit.value = 0
+        dut.tfit_ls_raw.value = 0
+        dut.tfit_ls_last.value = 0
+        dut.tfit_ls_empty.value = 0
+        dut.eq_ls_cpe_ready.value = 0
+
+    async def reset(self, cycles=4):
+        dut = self.dut
+        self.in_reset = True
+        dut.rst_n.value = 0
+        dut.scan_enable.value = 0
+        dut.cfg.value = 0
+        self.idle_inputs()
+        if self.agents_running:
+            # The driver releases reset and sends queued traffic in the same cycle
+            self.reset_cycles = cycles
+            while self.in_reset:
+                await FallingEdge(dut.clk)
+            return
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.in_reset = False
+
+    def start_agents(self):
+        self.agents_running = True
+        cocotb.start_soon(self.driver())
+        cocotb.start_soon(self.monitor())
+
+    async def driver(self):
+        dut = self.dut
+        read_pipe = [None, None, None]
+        while True:
+            await FallingEdge(dut.clk)
+            # history read data three cycles after the request
+            done = read_pipe.pop(0)
+            if done is not None:
+                word = int(dut.ls_hist_rd_data.value)
+                self.read_results.append((done, [(word >> (32 * i)) & 0xFFFFFFFF for i in range(4)]))
+            if self.in_reset:
+                if self.reset_cycles != 1:
+                    self.reset_cycles = max(0, self.reset_cycles - 1)
+                    read_pipe.append(None)
+                    continue
+                self.reset_cycles = 0
+                dut.rst_n.value = 1
+                self.in_reset = False
+            if self.reads:
+                request = self.reads.pop(0)
+                dut.tfit_hist_rd_en.value = 1
+                dut.tfit_hist_rd_ant.value = request[0]
+                dut.tfit_hist_rd_slot.value = request[1]
+                dut.tfit_hist_rd_cluster.value = request[2]
+                read_pipe.append(request)
+            else:
+                dut.tfit_hist_rd_en.value = 0
+                read_pipe.append(None)
+            # map link, one beat per cycle
+            if self.link:
+                beat = self.link.pop(0)
+                dut.map_ls_valid.value = 1
+                for name, value in beat.items():
+                    getattr(dut, "map_ls_" + name).value = value
+            else:
+                dut.map_ls_valid.value = 0
+            # tfit beats, a pause entry holds them back until a condition holds
+            if self.tfit and callable(self.tfit[0]):
+                if self.tfit[0]():
+                    self.tfit.pop(0)
+                dut.tfit_ls_valid.value = 0
+            elif self.tfit:
+                ant, fit, raw, last, empty = self.tfit.pop(0)
+                dut.tfit_ls_valid.value = 1
+                dut.tfit_ls_ant.value = ant
+                dut.tfit_ls_fit.value = fit
+                dut.tfit_ls_raw.value = raw
+                dut.tfit_ls_last.value = int(last)
+                dut.tfit_ls_empty.value = int(empty)
+            else:
+                dut.tfit_ls_valid.value = 0
+            # The ready driven here meets the valid of this cycle at the next edge
+            ready = self.rng.random() < self.ready_rate
+            dut.eq_ls_cpe_ready.value = int(ready)
+            if ready and int(dut.ls_eq_cpe_valid.value):
+                self.cpes.append((int(dut.ls_eq_cpe_angle.value), int(dut.ls_eq_cpe_phasor.value)))
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if self.in_reset:
+                continue
+            if int(dut.ls_tfit_valid.value):
+                self.notes.append((int(dut.ls_tfit_desc.value), int(dut.ls_tfit_ant.value),
+                                   int(dut.ls_tfit_slot.value)))
+
+    async def settle(self, limit=200000):
+        for _ in range(limit):
+            if not (self.link or self.reads or self.tfit):
+                break
+            await FallingEdge(self.dut.clk)
+        await ClockCycles(self.dut.clk, 60)
+
+    # A frame as mrx_map sends it, with the model fed in the same order
+    def frame(self, desc, ant, first, slot, base, stride, pilots):
+        self.link.append({"type": BEAT_START, "ant": ant, "desc": desc, "first": int(first), "slot": slot,
+                          "base": base, "stride": stride})
+        preamble = desc_field(desc, "KIND") == KIND_PREAMBLE
+        if first:
+            self.history.describe(slot, base, stride, preamble)
+        for index, (layer, seq, data) in enumerate(pilots):
+            self.link.append({"type": BEAT_PILOT, "ant": ant, "layer": layer, "seq": seq, "data": data})
+            rboost = desc_field(desc, "RBOOST1" if layer else "RBOOST0")
+            self.history.write(ant, base + index, raw_estimate(data, seq, rboost))
+        self.link.append({"type": BEAT_END, "ant": ant, "desc": desc})
+        return (desc, ant, slot)
+
+    def marker(self, desc, ant):
+        self.link.append({"type": BEAT_MARKER, "ant": ant, "desc": with_drop(desc)})
+        return (with_drop(desc), ant, 0)
+
+
+def symbol_desc(rng, symbol, mask, kind=KIND_DATA, fit_mode=0):
+    # odd boosts make ties in the second rounding step as well
+    return pack_desc(FRAME=3, SYMBOL=symbol, KIND=kind, ANT_MASK=mask, FIT_MODE=fit_mode, FFT_LOG2=8,
+                     RBOOST0=rng.randrange(1 << 16) | 1, RBOOST1=rng.randrange(1 << 16) | 1, CLUSTER_SIZE=16)
+
+
+def random_pilot(rng, num_layer, scale=32767):
+    return (rng.randrange(num_layer), rng.randrange(8),
+            pack_iq(rng.randint(-scale - 1, scale), rng.randint(-scale - 1, scale)))
+
+
+def antennas(mask):
+    return [a for a in range(4) if mask >> a & 1]
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def ls_raw_and_history(dut):
+    """Raw estimates and cluster read-back over data and preamble slots."""
+    bench = LsBench(dut, 500000)
+    rng = random.Random(SEED)
+    await bench.reset()
+    bench.start_agents()
+    full_mask = (1 << bench.num_ant) - 1
+    expected_notes = []
+    base = 0
+    layout = {}
+    for slot in range(12):
+        preamble = slot == 4
+        mask = full_mask if slot % 3 else rng.randint(1, full_mask)
+        clusters = rng.randint(1, 20)
+        stride = 16 if preamble else rng.randint(0, 4)
+        desc = symbol_desc(rng, slot, mask, KIND_PREAMBLE if preamble else KIND_DATA)
+        count = clusters * stride
+        for index, ant in enumerate(antennas(mask)):
+            pilots = [random_pilot(rng, bench.num_layer) for _ in range(count)]
+            # values of +-8192 at odd sequence values land on rounding ties
+            for p in range(0, count, 3):
+                tie = pack_iq(rng.choice([8192, -8192, 0]), rng.choice([8192, -8192, 0]))
+                pilots[p] = (rng.randrange(bench.num_layer), rng.choice([1, 3, 5, 7]), tie)
+            expected_notes.append(bench.frame(desc, ant, index == 0, slot, base, stride, pilots))
+        if slot == 7:
+            expected_notes.append(bench.marker(desc, 0))
+        layout[slot] = (mask, clusters, stride, preamble)
+        base = (base + count) % bench.history.capacity
+    for slot, (mask, clusters, stride, preamble) in layout.items():
+        if not preamble:
+            await send_symbol_beats(bench, mask, {a: [] for a in antennas(mask)}, rng)
+    await bench.settle()
+    assert bench.notes == expected_notes
+    requests = []
+    for slot, (mask, clusters, stride, preamble) in layout.items():
+        groups = (clusters * stride + 3) // 4 if preamble else clusters
+        for ant in antennas(mask):
+            for cluster in range(groups):
+                requests.append((ant, slot, cluster))
+    rng.shuffle(requests)
+    bench.reads = list(requests)
+    await bench.settle()
+    assert len(bench.read_results) == len(requests)
+    for request, lanes in bench.read_results:
+        want = bench.history.read(*request)
+        for lane, value in enumerate(want):
+            if value is not None:
+                assert lanes[lane] == value, f"read {request} lane {lane}: {lanes[lane]:#x} != {value:#x}"
+
+
+@cocotb.test()
+async def ls_slot_ring_wrap(dut):
+    """Slot numbers wrap after 15 and pilot addresses wrap around the store."""
+    bench = LsBench(dut, 800000)
+    rng = random.Random(SEED + 1)
+    await bench.reset()
+    bench.start_agents()
+    capacity = bench.history.capacity
+    base = capacity - 37
+    layout = {}
+    expected_notes = []
+    for symbol in range(40):
+        slot = symbol % 15
+        clusters = rng.randint(5, 30)
+        stride = rng.randint(1, 4)
+        desc = symbol_desc(rng, symbol, 1)
+        pilots = [random_pilot(rng, bench.num_layer) for _ in range(clusters * stride)]
+        expected_notes.append(bench.frame(desc, 0, True, slot, base, stride, pilots))
+        await send_symbol_beats(bench, 1, {0: []}, rng)
+        layout[slot] = (clusters, stride)
+        base = (base + clusters * stride) % capacity
+        if symbol == 3:
+            base = capacity - 11
+        if symbol % 4 == 3:
+            await bench.settle()
+    await bench.settle()
+    assert bench.notes == expected_notes
+    bench.reads = [(0, slot, c) for slot, (clusters, stride) in layout.items() for c in range(clusters)]
+    expected = list(bench.reads)
+    await bench.settle()
+    assert [r for r, _ in bench.read_results] == expected
+    for request, lanes in bench.read_results:
+        assert lanes == bench.history.read(*request), f"read {request}"
+
+
+async def send_symbol_beats(bench, mask, beats_by_ant, rng, hold_last_until=None):
+    """tfit beats of one symbol, antennas ascending; the last antenna may wait for a CPE."""
+    active = antennas(mask)
+    bench.tfit.append(lambda: not bench.link)
+    for ant in active:
+        if hold_last_until is not None and ant == active[-1] and len(active) > 1:
+            bench.tfit.append(hold_last_until)
+        beats = beats_by_ant[ant]
+        if not beats:
+            bench.tfit.append((ant, 0, 0, True, True))
+            continue
+        for index, (fit, raw) in enumerate(beats):
+            bench.tfit.append((ant, fit, raw, index == len(beats) - 1, False))
+
+
+def admit_symbols(bench, rng, descs):
+    for desc in descs:
+        mask = desc_field(desc, "ANT_MASK")
+        for index, ant in enumerate(antennas(mask)):
+            bench.frame(desc, ant, index == 0, 0, 0, 0, [])
+
+
+def check_cpe(observed, sums, linear):
+    angle, phasor = observed
+    ref_angle, (ref_i, ref_q) = cpe_reference(sums[0], sums[1], linear)
+    if linear or sums == (0, 0):
+        assert angle == 0 and phasor == 16384, f"forced zero CPE gave {angle}, {phasor:#x}"
+        return 0.0
+    error = angle_error(angle, ref_angle)
+    assert error <= ANGLE_BOUND, f"angle {angle} vs {ref_angle:.2f}"
+    pi, pq = unpack_iq(phasor)
+    assert abs(pi - ref_i) <= PHASOR_BOUND and abs(pq - ref_q) <= PHASOR_BOUND, \
+        f"phasor ({pi}, {pq}) vs ({ref_i:.1f}, {ref_q:.1f})"
+    return error
+
+
+@cocotb.test()
+async def ls_cpe_float(dut):
+    """CPE of random symbols against the float reference, with forced zeros."""
+    bench = LsBench(dut, 800000)
+    rng = random.Random(SEED + 2)
+    await bench.reset()
+    bench.start_agents()
+    bench.ready_rate = 0.5
+    full_mask = (1 << bench.num_ant) - 1
+    descs = []
+    expected = []
+    worst = 0.0
+    for symbol in range(60):
+        mask = rng.randint(1, full_mask)
+        linear = symbol % 11 == 5
+        desc = symbol_desc(rng, symbol, mask, fit_mode=1 if linear else 0)
+        descs.append(desc)
+        scale = rng.choice([30, 400, 8000, 32767])
+        beats_by_ant = {}
+        for ant in antennas(mask):
+            count = 0 if (symbol % 13 == 7) else rng.randint(0, 40)
+            beats_by_ant[ant] = [(pack_iq(rng.randint(-scale, scale), rng.randint(-scale, scale)),
+                                  pack_iq(rng.randint(-scale, scale), rng.randint(-scale, scale)))
+                                 for _ in range(count)]
+        flat = [(ant, fit, raw) for ant in antennas(mask) for fit, raw in beats_by_ant[ant]]
+        expected.append((cpe_sums(flat, mask), linear))
+        admit_symbols(bench, rng, [desc])
+        await send_symbol_beats(bench, mask, beats_by_ant, rng)
+        # mrx_map admits at most 15 symbols ahead of the fits
+        if symbol % 12 == 11:
+            await bench.settle()
+    # a dropped symbol and a preamble get no CPE
+    bench.marker(symbol_desc(rng, 90, 1), 0)
+    admit_symbols(bench, rng, [symbol_desc(rng, 91, 1, kind=KIND_PREAMBLE)])
+    await bench.settle()
+    assert (int(dut.sts.value) >> 32) & 0xFFFFFFFF == len(expected)
+    assert len(bench.cpes) == len(expected), f"{len(bench.cpes)} CPEs for {len(expected)} symbols"
+    for observed, (sums, linear) in zip(bench.cpes, expected):
+        worst = max(worst, check_cpe(observed, sums, linear))
+    dut._log.info(f"largest CPE angle error {worst:.2f} LSB of 2^16 per turn")
+
+
+@cocotb.test()
+async def ls_cpe_bursts_dr02(dut):
+    """Back-to-back bursts of two users with their own channels and a per-symbol phase error."""
+    bench = LsBench(dut, 800000)
+    rng = random.Random(SEED + 3)
+    await bench.reset()
+    bench.start_agents()
+    full_mask = (1 << bench.num_ant) - 1
+    active = antennas(full_mask)
+    symbol = 0
+    for burst in range(2):
+        # skip symbols before the burst leave the unit idle
+        await ClockCycles(dut.clk, 300)
+        channel = {a: [cmath.rect(rng.uniform(2000, 9000), rng.uniform(-math.pi, math.pi)) for _ in range(24)]
+                   for a in active}
+        for position in range(4):
+            phase = rng.uniform(-0.6, 0.6)
+            desc = symbol_desc(rng, symbol, full_mask)
+            admit_symbols(bench, rng, [desc])
+            beats_by_ant = {}
+            for ant in active:
+                beats = []
+                for h in channel[ant]:
+                    noise = complex(rng.gauss(0, 30), rng.gauss(0, 30))
+                    # the last antenna sees a wrong phase, which must not enter the CPE
+                    offset = 2.0 if (ant == active[-1] and len(active) > 1) else 0.0
+                    raw = h * cmath.exp(1j * (phase + offset)) + noise
+                    beats.append((pack_iq(round(h.real), round(h.imag)), pack_iq(round(raw.real), round(raw.imag))))
+                beats_by_ant[ant] = beats
+            count_before = len(bench.cpes) + 1
+            await send_symbol_beats(bench, full_mask, beats_by_ant, rng,
+                                    hold_last_until=lambda n=count_before: len(bench.cpes) >= n)
+            await bench.settle()
+            assert len(bench.cpes) == symbol + 1, f"no CPE for symbol {symbol} before its last antenna"
+            angle = bench.cpes[-1][0]
+            flat = [(ant, fit, raw) for ant in active for fit, raw in beats_by_ant[ant]]
+            check_cpe(bench.cpes[-1], cpe_sums(flat, full_mask), False)
+            measured = (angle if angle < 32768 else angle - 65536) * 2 * math.pi / 65536
+            assert abs(measured - phase) < 0.05, f"burst {burst} symbol {position}: {measured:.3f} vs {phase:.3f}"
+            symbol += 1
+
+
+@cocotb.test()
+async def ls_reset_under_traffic(dut):
+    """Reset in mid-frame and mid-CPE, then traffic from the first cycle after reset."""
+    bench = LsBench(dut, 500000)
+    rng = random.Random(SEED + 4)
+    await bench.reset()
+    bench.start_agents()
+    desc = symbol_desc(rng, 0, 1)
+    bench.frame(desc, 0, True, 0, 0, 4, [random_pilot(rng, bench.num_layer) for _ in range(200)])
+    await send_symbol_beats(bench, 1, {0: [(pack_iq(100, 0), pack_iq(0, 100))] * 50}, rng)
+    await ClockCycles(dut.clk, 60)
+    await FallingEdge(dut.clk)
+    # traffic queued now leaves in the first cycle after the reset
+    bench.link = []
+    bench.tfit = []
+    bench.history = History(bench.num_ant, bench.log2_max)
+    desc = symbol_desc(rng, 1, 1)
+    expected = [bench.frame(desc, 0, True, 3, 100, 2, [random_pilot(rng, bench.num_layer) for _ in range(10)])]
+    beats = [(pack_iq(1000, 0), pack_iq(0, 1000))] * 3
+    await send_symbol_beats(bench, 1, {0: beats}, rng)
+    await bench.reset(cycles=2)
+    bench.notes = []
+    bench.cpes = []
+    bench.read_results = []
+    await bench.settle()
+    assert bench.notes == expected
+    assert len(bench.cpes) == 1
+    check_cpe(bench.cpes[0], cpe_sums([(0, f, r) for f, r in beats], 1), False)
+    bench.reads = [(0, 3, c) for c in range(5)]
+    await bench.settle()
+    for request, lanes in bench.read_results:
+        assert lanes == bench.history.read(*request)
+
+
+# ----------------------------------------------------------------------------
+# pytest entry points
+# ----------------------------------------------------------------------------
+SOURCES = [
+    "rtl/common/mrx_clock_gate.v",
+    "rtl/common/mrx_fifo.v",
+    "rtl/common/mrx_lzc.v",
+    "rtl/common/mrx_cordic.v",
+    "rtl/common/mrx_ram_1r1w.v",
+    "rtl/common/mrx_ram_1r1w_macro.v",
+] + [str(p) for p in mrx_runner.filelist("ls/ls.f")]
+CHECKERS = ["dv/sva/mrx_ls_checker.sv"]
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_ls(build):
+    parameters = mrx_runner.LARGE if build == "large" else mrx_runner.SMALL
+    mrx_runner.run(
+        toplevel="mrx_ls",
+        sources=SOURCES,
+        test_module=sys.modules[__name__],
+        build_name=f"ls_{build}",
+        parameters=parameters,
+        checkers=CHECKERS,
+    )

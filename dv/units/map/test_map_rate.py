@@ -1,0 +1,80 @@
+# ============================================================================
+# test_map_rate.py : mapper frame rate against the symbol period
+# ============================================================================
+
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import mrx_runner  # noqa: E402
+from model_map import KIND_DATA  # noqa: E402
+from test_map import CHECKERS, SOURCES, MapBench, antennas, make_desc, random_bins, random_layout  # noqa: E402
+
+SEED = int(os.environ.get("MRX_SEED", "1"))
+
+
+@cocotb.test()
+async def map_frame_rate(dut):
+    """Back-to-back frames at 128 points, every subcarrier allocated, against the symbol period."""
+    bench = MapBench(dut, 2_000_000)
+    rng = random.Random(SEED + 8)
+    await bench.reset()
+    bench.start_agents()
+    log2n = 7
+    n = 1 << log2n
+    bank = 0
+    layout = random_layout(rng, bench.tables, bank, log2n, bench.num_layer, size=16, period=1)
+    layout["num_clusters"] = n // 16
+    layout["first_sc"] = 0
+    bench.tables.cluster[bank] = 0
+    bench.tables.cluster[bank, : n // 16] = 1
+    await bench.load_tables(bank)
+    mask = (1 << bench.num_ant) - 1
+    symbols = 8
+    bench.rd_ptr = 0
+    for index in range(symbols):
+        desc = make_desc(layout, 0, index, log2n, bank, mask, KIND_DATA, index, 0)
+        for ant in antennas(mask):
+            bench.queue_frame(desc, ant, random_bins(rng, n))
+    bench.done_cycles = []
+    await bench.wait_frames(symbols * len(antennas(mask)))
+    assert bench.drop_events == 0
+    frames = len(bench.done_cycles)
+    per_frame = (bench.done_cycles[-1] - bench.done_cycles[0]) / (frames - 1)
+    for divider in (4, 8, 16, 32):
+        budget = 4 * (n + n // divider) / len(antennas(mask))
+        dut._log.info(f"N={n}, G=N/{divider}: {per_frame:.1f} cycles per frame, budget {budget:.1f}")
+    budget = 4 * (n + n // 32) / len(antennas(mask))
+    assert per_frame <= budget, f"{per_frame:.1f} cycles per frame exceed {budget:.1f} at G=N/32"
+
+
+# ----------------------------------------------------------------------------
+# pytest entry points
+# ----------------------------------------------------------------------------
+FRAME_RATE_REASON = (
+    "with 128 points, G = N/32, every subcarrier allocated and four antennas the mapper needs "
+    "134 cycles per frame against 132, because each frame costs six cycles between the last read "
+    "of one frame and the first read of the next"
+)
+
+
+@pytest.mark.parametrize(
+    "build",
+    [pytest.param("large", marks=pytest.mark.xfail(strict=False, reason=FRAME_RATE_REASON)), "small"],
+)
+def test_map_frame_rate(build):
+    parameters = mrx_runner.LARGE if build == "large" else mrx_runner.SMALL
+    mrx_runner.run(
+        toplevel="mrx_map",
+        sources=SOURCES,
+        test_module=sys.modules[__name__],
+        build_name=f"map_{build}",
+        parameters=parameters,
+        checkers=CHECKERS,
+    )

@@ -1,0 +1,4 @@
+ls/mrx_ls.v
+ls/mrx_ls_raw.v
+ls/mrx_ls_hist.v
+ls/mrx_ls_cpe.v

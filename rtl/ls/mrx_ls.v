@@ -1,0 +1,317 @@
+// ============================================================================
+// mrx_ls.v : raw pilot estimates, pilot history and CPE
+// ============================================================================
+
+`include "mrx_defs.vh"
+
+module mrx_ls #(
+    parameter integer NUM_ANT      = 4,
+    parameter integer NUM_LAYER    = 2,
+    parameter integer FFT_LOG2_MAX = 12
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    scan_enable,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // No control word is defined for this unit
+    input  wire [       16*32-1:0] cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [       16*32-1:0] sts,
+    output wire [            31:0] events,
+    output wire [             0:0] gate_en,
+    // link from mrx_map
+    input  wire                    map_ls_valid,
+    input  wire [             1:0] map_ls_type,
+    input  wire [             1:0] map_ls_ant,
+    input  wire [ `MRX_DESC_W-1:0] map_ls_desc,
+    input  wire                    map_ls_first,
+    input  wire [             3:0] map_ls_slot,
+    input  wire [FFT_LOG2_MAX+1:0] map_ls_base,
+    input  wire [             5:0] map_ls_stride,
+    input  wire                    map_ls_layer,
+    input  wire [             2:0] map_ls_seq,
+    input  wire [            31:0] map_ls_data,
+    output reg                     ls_map_hist_free,
+    // link to mrx_tfit
+    output reg                     ls_tfit_valid,
+    output reg  [ `MRX_DESC_W-1:0] ls_tfit_desc,
+    output reg  [             1:0] ls_tfit_ant,
+    output reg  [             3:0] ls_tfit_slot,
+    input  wire                    tfit_hist_rd_en,
+    input  wire [             1:0] tfit_hist_rd_ant,
+    input  wire [             3:0] tfit_hist_rd_slot,
+    input  wire [             8:0] tfit_hist_rd_cluster,
+    output wire [           127:0] ls_hist_rd_data,
+    input  wire                    tfit_hist_free,
+    input  wire                    tfit_ls_valid,
+    input  wire [             1:0] tfit_ls_ant,
+    input  wire [            31:0] tfit_ls_fit,
+    input  wire [            31:0] tfit_ls_raw,
+    input  wire                    tfit_ls_last,
+    input  wire                    tfit_ls_empty,
+    // link to mrx_eq
+    output wire                    ls_eq_cpe_valid,
+    input  wire                    eq_ls_cpe_ready,
+    output wire [            15:0] ls_eq_cpe_angle,
+    output wire [            31:0] ls_eq_cpe_phasor
+);
+
+  localparam integer PTR_W = FFT_LOG2_MAX + 2;
+  localparam integer NOTE_W = `MRX_DESC_W + 2 + 4;
+  localparam integer NOTE_DEPTH = 4;
+
+  localparam [1:0] BEAT_PILOT = 2'd0;
+  localparam [1:0] BEAT_START = 2'd1;
+  localparam [1:0] BEAT_END = 2'd2;
+  localparam [1:0] BEAT_MARKER = 2'd3;
+
+  // --------------------------------------------------------------------------
+  // Clock gate
+  // --------------------------------------------------------------------------
+  wire gated_clk;
+  wire gate_enable;
+
+  mrx_clock_gate u_gate (
+      .clk        (clk),
+      .enable     (gate_enable),
+      .test_enable(scan_enable),
+      .gated_clk  (gated_clk)
+  );
+
+  assign gate_en[0] = gate_enable;
+
+  // --------------------------------------------------------------------------
+  // Beat intake
+  // --------------------------------------------------------------------------
+  reg                   in_valid_reg;
+  reg [            1:0] in_type_reg;
+  reg [            1:0] in_ant_reg;
+  reg [`MRX_DESC_W-1:0] in_desc_reg;
+  reg                   in_first_reg;
+  reg [            3:0] in_slot_reg;
+  reg [      PTR_W-1:0] in_base_reg;
+  reg [            5:0] in_stride_reg;
+  reg                   in_layer_reg;
+  reg [            2:0] in_seq_reg;
+  reg [           31:0] in_data_reg;
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) in_valid_reg <= 1'b0;
+    else in_valid_reg <= map_ls_valid;
+  end
+
+  always @(posedge gated_clk) begin
+    if (map_ls_valid) begin
+      in_type_reg   <= map_ls_type;
+      in_ant_reg    <= map_ls_ant;
+      in_first_reg  <= map_ls_first;
+      in_slot_reg   <= map_ls_slot;
+      in_base_reg   <= map_ls_base;
+      in_stride_reg <= map_ls_stride;
+      in_layer_reg  <= map_ls_layer;
+      in_seq_reg    <= map_ls_seq;
+      in_data_reg   <= map_ls_data;
+    end
+    if (map_ls_valid && map_ls_type != BEAT_PILOT) in_desc_reg <= map_ls_desc;
+  end
+
+  wire in_pilot = in_valid_reg & (in_type_reg == BEAT_PILOT);
+  wire in_start = in_valid_reg & (in_type_reg == BEAT_START);
+  wire in_note = in_valid_reg & ((in_type_reg == BEAT_END) | (in_type_reg == BEAT_MARKER));
+  wire in_marker = in_valid_reg & (in_type_reg == BEAT_MARKER);
+  wire in_data_symbol = (in_desc_reg[`MRX_DESC_KIND] == `MRX_KIND_DATA) & ~in_desc_reg[`MRX_DESC_DROP];
+  wire in_preamble = (in_desc_reg[`MRX_DESC_KIND] == `MRX_KIND_PREAMBLE);
+
+  // --------------------------------------------------------------------------
+  // Frame state
+  // --------------------------------------------------------------------------
+  reg [PTR_W-1:0] frame_base_reg;
+  reg [PTR_W-1:0] frame_count_reg;
+  reg [1:0] frame_ant_reg;
+  reg [15:0] rboost0_reg;
+  reg [15:0] rboost1_reg;
+
+  always @(posedge gated_clk) begin
+    if (in_start) begin
+      frame_base_reg  <= in_base_reg;
+      frame_count_reg <= {PTR_W{1'b0}};
+      frame_ant_reg   <= in_ant_reg;
+      rboost0_reg     <= in_desc_reg[`MRX_DESC_RBOOST0];
+      rboost1_reg     <= in_desc_reg[`MRX_DESC_RBOOST1];
+    end else if (in_pilot) begin
+      frame_count_reg <= frame_count_reg + {{(PTR_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  wire [PTR_W-1:0] pilot_addr = frame_base_reg + frame_count_reg;
+  wire [     15:0] pilot_rboost = (in_layer_reg && NUM_LAYER > 1) ? rboost1_reg : rboost0_reg;
+
+  // --------------------------------------------------------------------------
+  // Raw estimate
+  // --------------------------------------------------------------------------
+  localparam integer TAG_W = 1 + 2 + PTR_W;
+
+  wire             raw_valid;
+  wire [     31:0] raw_data;
+  wire [TAG_W-1:0] raw_tag;
+
+  mrx_ls_raw #(
+      .TAG_W(TAG_W)
+  ) u_raw (
+      .clk      (gated_clk),
+      .rst_n    (rst_n),
+      .in_valid (in_pilot | in_note),
+      .in_data  (in_data_reg),
+      .in_seq   (in_seq_reg),
+      .in_rboost(pilot_rboost),
+      .in_tag   ({in_note, frame_ant_reg, pilot_addr}),
+      .out_valid(raw_valid),
+      .out_raw  (raw_data),
+      .out_tag  (raw_tag)
+  );
+
+  wire              raw_note = raw_valid & raw_tag[TAG_W-1];
+  wire              raw_write = raw_valid & ~raw_tag[TAG_W-1];
+  wire [       1:0] raw_ant = raw_tag[PTR_W+:2];
+  wire [ PTR_W-1:0] raw_addr = raw_tag[PTR_W-1:0];
+
+  // --------------------------------------------------------------------------
+  // Frame notices
+  // --------------------------------------------------------------------------
+  wire              note_valid;
+  // Ready and level are observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire              note_ready;
+  wire [NOTE_W-1:0] note_data;
+  wire [       2:0] note_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [       3:0] note_slot = in_marker ? 4'd0 : in_slot_reg;
+
+  // END and MARKER wait here while their token follows the last pilot through u_raw
+  mrx_fifo #(
+      .DATA_W (NOTE_W),
+      .DEPTH  (NOTE_DEPTH),
+      .LEVEL_W(3)
+  ) u_notes (
+      .clk    (gated_clk),
+      .rst_n  (rst_n),
+      .s_valid(in_note),
+      .s_ready(note_ready),
+      .s_data ({in_desc_reg, in_ant_reg, note_slot}),
+      .m_valid(note_valid),
+      .m_ready(raw_note),
+      .m_data (note_data),
+      .level  (note_level)
+  );
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      ls_tfit_valid <= 1'b0;
+    end else begin
+      ls_tfit_valid <= raw_note;
+    end
+  end
+
+  always @(posedge gated_clk) begin
+    if (raw_note) begin
+      ls_tfit_desc <= note_data[NOTE_W-1-:`MRX_DESC_W];
+      ls_tfit_ant  <= note_data[5:4];
+      ls_tfit_slot <= note_data[3:0];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // History
+  // --------------------------------------------------------------------------
+  wire hist_busy;
+
+  mrx_ls_hist #(
+      .NUM_ANT     (NUM_ANT),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX),
+      .PTR_W       (PTR_W)
+  ) u_hist (
+      .clk          (gated_clk),
+      .rst_n        (rst_n),
+      .meta_write   (in_start & in_first_reg),
+      .meta_slot    (in_slot_reg),
+      .meta_base    (in_base_reg),
+      .meta_stride  (in_stride_reg),
+      .meta_preamble(in_preamble),
+      .wr_valid     (raw_write),
+      .wr_ant       (raw_ant),
+      .wr_addr      (raw_addr),
+      .wr_data      (raw_data),
+      .rd_en        (tfit_hist_rd_en),
+      .rd_ant       (tfit_hist_rd_ant),
+      .rd_slot      (tfit_hist_rd_slot),
+      .rd_cluster   (tfit_hist_rd_cluster),
+      .rd_data      (ls_hist_rd_data),
+      .busy         (hist_busy)
+  );
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) ls_map_hist_free <= 1'b0;
+    else ls_map_hist_free <= tfit_hist_free;
+  end
+
+  // --------------------------------------------------------------------------
+  // Common phase error
+  // --------------------------------------------------------------------------
+  wire [5:0] symbols_waiting;
+  wire       cpe_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Protocol errors of mrx_tfit and mrx_map, observed by the bound checker
+  wire       orphan_beat;
+  wire       queue_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mrx_ls_cpe u_cpe (
+      .clk           (gated_clk),
+      .rst_n         (rst_n),
+      .symbol_valid  (in_start & in_first_reg & in_data_symbol),
+      .symbol_mask   (in_desc_reg[`MRX_DESC_ANT_MASK]),
+      .symbol_linear (in_desc_reg[`MRX_DESC_FIT_MODE] == `MRX_FIT_LINEAR),
+      .symbol_level  (symbols_waiting),
+      .beat_valid    (tfit_ls_valid),
+      .beat_ant      (tfit_ls_ant),
+      .beat_fit      (tfit_ls_fit),
+      .beat_raw      (tfit_ls_raw),
+      .beat_last     (tfit_ls_last),
+      .beat_empty    (tfit_ls_empty),
+      .cpe_valid     (ls_eq_cpe_valid),
+      .cpe_ready     (eq_ls_cpe_ready),
+      .cpe_angle     (ls_eq_cpe_angle),
+      .cpe_phasor    (ls_eq_cpe_phasor),
+      .busy          (cpe_busy),
+      .orphan_beat   (orphan_beat),
+      .queue_overflow(queue_overflow)
+  );
+
+  // --------------------------------------------------------------------------
+  // Counters, status and gate enable
+  // --------------------------------------------------------------------------
+  reg [31:0] pilots_count_reg;
+  reg [31:0] cpe_count_reg;
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      pilots_count_reg <= 32'd0;
+      cpe_count_reg    <= 32'd0;
+    end else begin
+      if (raw_write) pilots_count_reg <= pilots_count_reg + 32'd1;
+      if (ls_eq_cpe_valid & eq_ls_cpe_ready) cpe_count_reg <= cpe_count_reg + 32'd1;
+    end
+  end
+
+  wire raw_busy = in_valid_reg | note_valid | ls_tfit_valid;
+
+  assign gate_enable = ~rst_n | map_ls_valid | raw_busy | tfit_hist_rd_en | hist_busy | tfit_hist_free |
+      ls_map_hist_free | tfit_ls_valid | cpe_busy | (ls_eq_cpe_valid & eq_ls_cpe_ready);
+
+  assign events = 32'd0;
+  assign sts[0*32+:32] = pilots_count_reg;
+  assign sts[1*32+:32] = cpe_count_reg;
+  assign sts[2*32+:32] = {26'd0, symbols_waiting};
+  assign sts[16*32-1:3*32] = {(13 * 32) {1'b0}};
+
+endmodule

@@ -1,0 +1,164 @@
+// ============================================================================
+// mrx_ls_hist.v : pilot history store and cluster reads
+// ============================================================================
+
+module mrx_ls_hist #(
+    parameter integer NUM_ANT      = 4,
+    parameter integer FFT_LOG2_MAX = 12,
+    parameter integer PTR_W        = FFT_LOG2_MAX + 2
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    // slot description
+    input  wire             meta_write,
+    input  wire [      3:0] meta_slot,
+    input  wire [PTR_W-1:0] meta_base,
+    input  wire [      5:0] meta_stride,
+    input  wire             meta_preamble,
+    // pilot writes
+    input  wire             wr_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Antenna numbers at or above NUM_ANT do not occur
+    input  wire [      1:0] wr_ant,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [PTR_W-1:0] wr_addr,
+    input  wire [     31:0] wr_data,
+    // cluster reads
+    input  wire             rd_en,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [      1:0] rd_ant,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [      3:0] rd_slot,
+    input  wire [      8:0] rd_cluster,
+    output wire [    127:0] rd_data,
+    output wire             busy
+);
+
+  localparam integer NUM_SLOTS = 15;
+  localparam integer ANT_W = (NUM_ANT > 1) ? $clog2(NUM_ANT) : 1;
+  localparam integer WORD_W = PTR_W - 2;
+  localparam integer RAM_ADDR_W = ANT_W + WORD_W;
+  localparam integer RAM_DEPTH = 1 << RAM_ADDR_W;
+
+  // --------------------------------------------------------------------------
+  // Slot table
+  // --------------------------------------------------------------------------
+  reg     [PTR_W-1:0] slot_base_reg  [0:NUM_SLOTS-1];
+  reg     [      2:0] slot_stride_reg[0:NUM_SLOTS-1];
+  reg                 slot_full_reg  [0:NUM_SLOTS-1];
+
+  integer             slot;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
+        slot_base_reg[slot]   <= {PTR_W{1'b0}};
+        slot_stride_reg[slot] <= 3'd0;
+        slot_full_reg[slot]   <= 1'b0;
+      end
+    end else if (meta_write && meta_slot < NUM_SLOTS[3:0]) begin
+      slot_base_reg[meta_slot] <= meta_base;
+      slot_stride_reg[meta_slot] <= (meta_preamble || meta_stride > 6'd4) ? 3'd4 : meta_stride[2:0];
+      slot_full_reg[meta_slot] <= meta_preamble;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Read address
+  // --------------------------------------------------------------------------
+  reg             request_reg;
+  reg [ANT_W-1:0] request_ant_reg;
+  reg [      3:0] request_slot_reg;
+  reg [      8:0] request_cluster_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) request_reg <= 1'b0;
+    else request_reg <= rd_en;
+  end
+
+  always @(posedge clk) begin
+    if (rd_en) begin
+      request_ant_reg     <= rd_ant[ANT_W-1:0];
+      request_slot_reg    <= (rd_slot < NUM_SLOTS[3:0]) ? rd_slot : 4'd0;
+      request_cluster_reg <= rd_cluster;
+    end
+  end
+
+  wire [PTR_W-1:0] read_base = slot_base_reg[request_slot_reg];
+  wire [2:0] read_stride = slot_stride_reg[request_slot_reg];
+  wire [11:0] read_offset = request_cluster_reg * read_stride;
+  wire [PTR_W-1:0] read_first = read_base + {{(PTR_W - 12) {1'b0}}, read_offset};
+  wire [1:0] rotation = read_first[1:0];
+
+  // Lanes at or above the stride of a data slot read as zero
+  wire [      3:0] lane_keep = slot_full_reg[request_slot_reg] ? 4'b1111 :
+      (read_stride >= 3'd4) ? 4'b1111 : (read_stride == 3'd3) ? 4'b0111 :
+      (read_stride == 3'd2) ? 4'b0011 : (read_stride == 3'd1) ? 4'b0001 : 4'b0000;
+
+  reg [1:0] rotation_d1_reg;
+  reg [1:0] rotation_d2_reg;
+  reg [3:0] keep_d1_reg;
+  reg [3:0] keep_d2_reg;
+
+  always @(posedge clk) begin
+    rotation_d1_reg <= rotation;
+    rotation_d2_reg <= rotation_d1_reg;
+    keep_d1_reg     <= lane_keep;
+    keep_d2_reg     <= keep_d1_reg;
+  end
+
+  reg read_d1_reg;
+  reg read_d2_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_d1_reg <= 1'b0;
+      read_d2_reg <= 1'b0;
+    end else begin
+      read_d1_reg <= request_reg;
+      read_d2_reg <= read_d1_reg;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Banks
+  // --------------------------------------------------------------------------
+  wire [31:0] bank_data[0:3];
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 4; bank = bank + 1) begin : g_bank
+      wire [1:0] lane = bank[1:0] - rotation;
+      // The two low bits select the bank and are dropped from the word address
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [PTR_W-1:0] lane_addr = read_first + {{(PTR_W - 2) {1'b0}}, lane};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      mrx_ram_1r1w #(
+          .DATA_W(32),
+          .DEPTH (RAM_DEPTH),
+          .ADDR_W(RAM_ADDR_W)
+      ) u_ram (
+          .clk      (clk),
+          .wr_enable(wr_valid & (wr_addr[1:0] == bank)),
+          .wr_addr  ({wr_ant[ANT_W-1:0], wr_addr[PTR_W-1:2]}),
+          .wr_data  (wr_data),
+          .rd_enable(request_reg),
+          .rd_addr  ({request_ant_reg, lane_addr[PTR_W-1:2]}),
+          .rd_data  (bank_data[bank])
+      );
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Lane order
+  // --------------------------------------------------------------------------
+  genvar lane_index;
+  generate
+    for (lane_index = 0; lane_index < 4; lane_index = lane_index + 1) begin : g_lane
+      wire [1:0] source = rotation_d2_reg + lane_index[1:0];
+      assign rd_data[32*lane_index+:32] = keep_d2_reg[lane_index] ? bank_data[source] : 32'd0;
+    end
+  endgenerate
+
+  assign busy = request_reg | read_d1_reg | read_d2_reg;
+
+endmodule

@@ -1,0 +1,702 @@
+// ============================================================================
+// mrx_map.v : RE mapper, data RE buffer and symbol admission
+// ============================================================================
+
+`include "mrx_defs.vh"
+
+module mrx_map #(
+    parameter integer NUM_ANT      = 4,
+    parameter integer NUM_LAYER    = 2,
+    parameter integer FFT_LOG2_MAX = 12
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    scan_enable,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // No control word is defined for this unit
+    input  wire [       16*32-1:0] cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [       16*32-1:0] sts,
+    output wire [            31:0] events,
+    output wire [             0:0] gate_en,
+    // table bus
+    input  wire                    tbl_req_valid,
+    input  wire                    tbl_req_write,
+    input  wire                    tbl_req_bank,
+    input  wire [             5:0] tbl_req_id,
+    input  wire [            13:0] tbl_req_addr,
+    input  wire [            31:0] tbl_req_wdata,
+    output wire                    tbl_rsp_valid,
+    output wire [            31:0] tbl_rsp_rdata,
+    // FFT output buffer
+    input  wire                    fft_map_valid,
+    input  wire                    fft_map_half,
+    input  wire [             1:0] fft_map_ant,
+    input  wire [ `MRX_DESC_W-1:0] fft_map_desc,
+    input  wire                    fft_map_marker,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The frame exponent is not needed by the mapper
+    input  wire [             4:0] fft_map_exp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output reg                     map_fft_done,
+    output wire                    map_fft_rd_en,
+    output wire                    map_fft_rd_half,
+    output wire [FFT_LOG2_MAX-1:0] map_fft_rd_addr,
+    input  wire [            31:0] fft_map_rd_data,
+    // layout check
+    input  wire                    chk_bank,
+    input  wire [             5:0] chk_cluster_size,
+    output wire                    map_chk_ok,
+    // data RE buffer read port
+    input  wire                    eq_rebuf_rd_en,
+    input  wire [FFT_LOG2_MAX+2:0] eq_rebuf_rd_addr,
+    input  wire [FFT_LOG2_MAX+3:0] eq_rebuf_rd_ptr,
+    output wire [  32*NUM_ANT-1:0] map_rebuf_rd_data,
+    // link to mrx_ls
+    output wire                    map_ls_valid,
+    output wire [             1:0] map_ls_type,
+    output wire [             1:0] map_ls_ant,
+    output wire [ `MRX_DESC_W-1:0] map_ls_desc,
+    output wire                    map_ls_first,
+    output wire [             3:0] map_ls_slot,
+    output wire [FFT_LOG2_MAX+1:0] map_ls_base,
+    output wire [             5:0] map_ls_stride,
+    output wire                    map_ls_layer,
+    output wire [             2:0] map_ls_seq,
+    output wire [            31:0] map_ls_data,
+    input  wire                    ls_map_hist_free
+);
+
+  // --------------------------------------------------------------------------
+  // Widths and encodings
+  // --------------------------------------------------------------------------
+  localparam integer M = FFT_LOG2_MAX;
+  localparam integer RE_PTR_W = M + 4;
+  localparam integer HIST_PTR_W = M + 2;
+  localparam integer HIST_USED_W = M + 3;
+  localparam integer SLOT_COUNT_W = M + 1;
+  localparam integer LAYER_W = (NUM_LAYER > 1) ? 1 : 0;
+  localparam integer SEQ_ADDR_W = 1 + 2 + LAYER_W + M - 3;
+  localparam integer NUM_SLOTS = 15;
+  localparam [3:0] LAST_SLOT = 4'd14;
+  localparam integer STAGE_LEVEL_W = 4;
+  localparam integer STAGE_HOLD_LEVEL = 4;
+
+  localparam [1:0] TOKEN_START = 2'd1;
+  localparam [1:0] TOKEN_END = 2'd2;
+  localparam [1:0] TOKEN_MARKER = 2'd3;
+
+  localparam [2:0] S_IDLE = 3'd0;
+  localparam [2:0] S_DECIDE = 3'd1;
+  localparam [2:0] S_RUN = 3'd2;
+  localparam [2:0] S_END = 3'd3;
+  localparam [2:0] S_RELEASE = 3'd4;
+
+  // --------------------------------------------------------------------------
+  // Clock gate
+  // --------------------------------------------------------------------------
+  wire gated_clk;
+  wire gate_enable;
+
+  mrx_clock_gate u_gate (
+      .clk        (clk),
+      .enable     (gate_enable),
+      .test_enable(scan_enable),
+      .gated_clk  (gated_clk)
+  );
+
+  assign gate_en[0] = gate_enable;
+
+  // --------------------------------------------------------------------------
+  // Frame capture
+  // --------------------------------------------------------------------------
+  reg [2:0] state_reg;
+  reg [`MRX_DESC_W-1:0] desc_reg;
+  wire capture = (state_reg == S_IDLE) & fft_map_valid;
+
+  // The frame in capture is taken straight from the link, so its tables and
+  // cluster scan start in the cycle it is accepted
+  wire next_bank = capture ? fft_map_desc[`MRX_DESC_BANK] : desc_reg[`MRX_DESC_BANK];
+  wire [9:0] next_num_clusters = capture ? fft_map_desc[`MRX_DESC_NUM_CLUSTERS] :
+      desc_reg[`MRX_DESC_NUM_CLUSTERS];
+
+  // --------------------------------------------------------------------------
+  // Tables and layout check
+  // --------------------------------------------------------------------------
+  wire tables_busy;
+  wire [511:0] cluster_map;
+  wire [511:0] pattern_both;
+  wire seq_stall;
+  wire seq_rd_en;
+  wire [SEQ_ADDR_W-1:0] seq_rd_addr;
+  wire [23:0] seq_rd_data;
+
+  mrx_map_tables #(
+      .NUM_LAYER   (NUM_LAYER),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX),
+      .SEQ_ADDR_W  (SEQ_ADDR_W)
+  ) u_tables (
+      .clk          (gated_clk),
+      .rst_n        (rst_n),
+      .tbl_req_valid(tbl_req_valid),
+      .tbl_req_write(tbl_req_write),
+      .tbl_req_bank (tbl_req_bank),
+      .tbl_req_id   (tbl_req_id),
+      .tbl_req_addr (tbl_req_addr),
+      .tbl_req_wdata(tbl_req_wdata),
+      .tbl_rsp_valid(tbl_rsp_valid),
+      .tbl_rsp_rdata(tbl_rsp_rdata),
+      .busy         (tables_busy),
+      .frame_bank   (next_bank),
+      .cluster_map  (cluster_map),
+      .pattern_both (pattern_both),
+      .seq_stall    (seq_stall),
+      .seq_rd_en    (seq_rd_en),
+      .seq_rd_addr  (seq_rd_addr),
+      .seq_rd_data  (seq_rd_data)
+  );
+
+  // The check runs on clk because mrx_ctl asks while the unit may be idle
+  mrx_map_check #(
+      .NUM_LAYER(NUM_LAYER)
+  ) u_check (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pattern_both    (pattern_both),
+      .chk_bank        (chk_bank),
+      .chk_cluster_size(chk_cluster_size),
+      .chk_ok          (map_chk_ok)
+  );
+
+  // --------------------------------------------------------------------------
+  // Descriptor fields
+  // --------------------------------------------------------------------------
+  wire [ 3:0] desc_log2 = desc_reg[`MRX_DESC_FFT_LOG2];
+  wire [ 1:0] desc_kind = desc_reg[`MRX_DESC_KIND];
+  wire [ 5:0] desc_size = desc_reg[`MRX_DESC_CLUSTER_SIZE];
+  wire [ 3:0] desc_step = desc_reg[`MRX_DESC_STEP_ACC];
+  wire [15:0] desc_id = {desc_reg[`MRX_DESC_FRAME], desc_reg[`MRX_DESC_SYMBOL]};
+  wire        desc_preamble = (desc_kind == `MRX_KIND_PREAMBLE);
+  wire        desc_data = (desc_kind == `MRX_KIND_DATA);
+  wire [ M:0] fft_size = {{M{1'b0}}, 1'b1} << desc_log2;
+
+  wire [ 1:0] next_kind = fft_map_desc[`MRX_DESC_KIND];
+  wire [ 3:0] angle_shift = 4'd12 - fft_map_desc[`MRX_DESC_FFT_LOG2];
+
+  function [1:0] lowest_antenna;
+    input [3:0] mask;
+    begin
+      if (mask[0]) lowest_antenna = 2'd0;
+      else if (mask[1]) lowest_antenna = 2'd1;
+      else if (mask[2]) lowest_antenna = 2'd2;
+      else if (mask[3]) lowest_antenna = 2'd3;
+      else lowest_antenna = 2'd0;
+    end
+  endfunction
+
+  // Base-4 digits each weigh 1 modulo 3
+  function [1:0] mod_three;
+    input [7:0] value;
+    reg [3:0] digits;
+    begin
+      digits = {2'd0, value[1:0]} + {2'd0, value[3:2]} + {2'd0, value[5:4]} + {2'd0, value[7:6]};
+      case (digits)
+        4'd0, 4'd3, 4'd6, 4'd9, 4'd12: mod_three = 2'd0;
+        4'd1, 4'd4, 4'd7, 4'd10: mod_three = 2'd1;
+        default: mod_three = 2'd2;
+      endcase
+    end
+  endfunction
+
+  function [1:0] pattern_row;
+    input [7:0] burst_sym;
+    input [1:0] period;
+    begin
+      case (period)
+        2'd0: pattern_row = 2'd0;
+        2'd1: pattern_row = {1'b0, burst_sym[0]};
+        2'd2: pattern_row = mod_three(burst_sym);
+        default: pattern_row = burst_sym[1:0];
+      endcase
+    end
+  endfunction
+
+  // Pilots of one row inside a cluster
+  function [5:0] row_pilot_count;
+    input [63:0] row_pattern;
+    input [5:0] size;
+    integer position;
+    begin
+      row_pilot_count = 6'd0;
+      for (position = 0; position < 32; position = position + 1)
+      if ((position < size) && row_pattern[2*position+1]) row_pilot_count = row_pilot_count + 6'd1;
+    end
+  endfunction
+
+  wire [1:0] next_row = pattern_row(
+      fft_map_desc[`MRX_DESC_BURST_SYM], fft_map_desc[`MRX_DESC_PERIOD]
+  );
+  wire [255:0] next_patterns = fft_map_desc[`MRX_DESC_BANK] ? pattern_both[511:256] : pattern_both[255:0];
+
+  reg half_reg;
+  reg [1:0] ant_reg;
+  reg marker_reg;
+  reg first_reg;
+  reg same_admitted_reg;
+  reg [1:0] row_reg;
+  reg [63:0] row_pattern_reg;
+  reg rotate_reg;
+  reg [3:0] angle_shift_reg;
+  reg [RE_PTR_W-1:0] rebuf_used_reg;
+  reg [RE_PTR_W-1:0] rebuf_wr_ptr_reg;
+  reg admitted_valid_reg;
+  reg [15:0] admitted_id_reg;
+
+  always @(posedge gated_clk) begin
+    if (capture) begin
+      desc_reg <= fft_map_desc;
+      half_reg <= fft_map_half;
+      ant_reg <= fft_map_ant;
+      marker_reg <= fft_map_marker;
+      first_reg <= (fft_map_ant == lowest_antenna(fft_map_desc[`MRX_DESC_ANT_MASK]));
+      same_admitted_reg <= admitted_valid_reg &&
+          (admitted_id_reg == {fft_map_desc[`MRX_DESC_FRAME], fft_map_desc[`MRX_DESC_SYMBOL]});
+      row_reg <= next_row;
+      row_pattern_reg <= next_patterns[next_row*64+:64];
+      rotate_reg <= (fft_map_desc[`MRX_DESC_STEP_ACC] != 4'd0);
+      angle_shift_reg <= angle_shift;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Admission state
+  // --------------------------------------------------------------------------
+  reg [3:0] slots_used_reg;
+  reg [3:0] next_slot_reg;
+  reg [3:0] oldest_slot_reg;
+  reg [HIST_USED_W-1:0] hist_used_reg;
+  reg [HIST_PTR_W-1:0] hist_head_reg;
+  reg [SLOT_COUNT_W-1:0] slot_count_reg[0:NUM_SLOTS-1];
+  reg [RE_PTR_W-1:0] sym_rebuf_base_reg;
+  reg [HIST_PTR_W-1:0] sym_hist_base_reg;
+  reg [3:0] sym_slot_reg;
+  reg close_pending_reg;
+  reg [31:0] frames_count_reg;
+  reg [31:0] drops_count_reg;
+
+  wire [5:0] row_pilots = row_pilot_count(row_pattern_reg, desc_size);
+  wire [5:0] stride = desc_preamble ? desc_size : row_pilots;
+  wire [SLOT_COUNT_W-1:0] pilot_bound = desc_preamble ? fft_size : {2'b00, fft_size[M:2]};
+  wire [M+4:0] rebuf_need = {4'd0, fft_size} + {1'b0, rebuf_used_reg};
+  wire [M+4:0] rebuf_capacity = {{4{1'b0}}, 1'b1, {M{1'b0}}} << 3;
+  wire [  HIST_USED_W:0] hist_need = {1'b0, hist_used_reg} +
+      {{(HIST_USED_W - SLOT_COUNT_W + 1) {1'b0}}, pilot_bound};
+  wire [HIST_USED_W:0] hist_capacity = {{(HIST_USED_W - M) {1'b0}}, 1'b1, {M{1'b0}}} << 2;
+  wire rebuf_ok = !desc_data || (rebuf_need <= rebuf_capacity);
+  wire hist_ok = (slots_used_reg < NUM_SLOTS[3:0]) && (hist_need <= hist_capacity);
+
+  // A first frame waits until the first frame before it has closed its counts
+  wire in_decide = (state_reg == S_DECIDE);
+  wire mappable = ~marker_reg & (desc_data | desc_preamble);
+  wire decide_wait = in_decide & mappable & first_reg & close_pending_reg;
+  wire decide = in_decide & ~decide_wait;
+  wire admit = decide & mappable & first_reg & rebuf_ok & hist_ok;
+  wire drop = decide & mappable & first_reg & ~(rebuf_ok & hist_ok);
+  wire follow = decide & mappable & ~first_reg & same_admitted_reg;
+  wire emit_marker = decide & (marker_reg | drop);
+  wire start_frame = admit | follow;
+
+  wire close_valid;
+  wire [3:0] close_slot;
+  wire [M:0] close_pilots;
+  wire [M:0] close_data;
+  wire release_slot = ls_map_hist_free & (slots_used_reg != 4'd0);
+  wire [SLOT_COUNT_W-1:0] released_count = slot_count_reg[oldest_slot_reg];
+  wire [SLOT_COUNT_W-1:0] close_bound = slot_count_reg[close_slot];
+  wire [HIST_USED_W-1:0] hist_added = admit ? {{(HIST_USED_W - SLOT_COUNT_W) {1'b0}}, pilot_bound} :
+      close_valid ? {{(HIST_USED_W - SLOT_COUNT_W) {1'b0}}, close_pilots} -
+      {{(HIST_USED_W - SLOT_COUNT_W) {1'b0}}, close_bound} : {HIST_USED_W{1'b0}};
+  wire [HIST_USED_W-1:0] hist_removed = release_slot ?
+      {{(HIST_USED_W - SLOT_COUNT_W) {1'b0}}, released_count} : {HIST_USED_W{1'b0}};
+
+  // Follows every pointer update, so a decision never sees a count older than a cycle
+  wire [RE_PTR_W-1:0] rebuf_wr_ptr_next = close_valid ?
+      rebuf_wr_ptr_reg + {3'd0, close_data} : rebuf_wr_ptr_reg;
+
+  always @(posedge gated_clk) begin
+    rebuf_used_reg <= rebuf_wr_ptr_next - eq_rebuf_rd_ptr;
+  end
+
+  integer slot;
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      rebuf_wr_ptr_reg   <= {RE_PTR_W{1'b0}};
+      slots_used_reg     <= 4'd0;
+      next_slot_reg      <= 4'd0;
+      oldest_slot_reg    <= 4'd0;
+      hist_used_reg      <= {HIST_USED_W{1'b0}};
+      hist_head_reg      <= {HIST_PTR_W{1'b0}};
+      admitted_valid_reg <= 1'b0;
+      close_pending_reg  <= 1'b0;
+      frames_count_reg   <= 32'd0;
+      drops_count_reg    <= 32'd0;
+      for (slot = 0; slot < NUM_SLOTS; slot = slot + 1)
+      slot_count_reg[slot] <= {SLOT_COUNT_W{1'b0}};
+    end else begin
+      hist_used_reg  <= hist_used_reg + hist_added - hist_removed;
+      slots_used_reg <= slots_used_reg + {3'd0, admit} - {3'd0, release_slot};
+      if (release_slot)
+        oldest_slot_reg <= (oldest_slot_reg == LAST_SLOT) ? 4'd0 : oldest_slot_reg + 4'd1;
+
+      if (admit) begin
+        next_slot_reg                 <= (next_slot_reg == LAST_SLOT) ? 4'd0 : next_slot_reg + 4'd1;
+        slot_count_reg[next_slot_reg] <= pilot_bound;
+        admitted_valid_reg            <= 1'b1;
+        close_pending_reg             <= 1'b1;
+      end
+
+      if (drop) begin
+        admitted_valid_reg <= 1'b0;
+        drops_count_reg    <= drops_count_reg + 32'd1;
+      end
+
+      if (close_valid) begin
+        close_pending_reg          <= 1'b0;
+        slot_count_reg[close_slot] <= close_pilots;
+        hist_head_reg              <= hist_head_reg + {1'b0, close_pilots};
+        rebuf_wr_ptr_reg           <= rebuf_wr_ptr_next;
+      end
+
+      if (map_fft_done) frames_count_reg <= frames_count_reg + 32'd1;
+    end
+  end
+
+  always @(posedge gated_clk) begin
+    if (admit) begin
+      sym_rebuf_base_reg <= rebuf_wr_ptr_reg;
+      sym_hist_base_reg  <= hist_head_reg;
+      sym_slot_reg       <= next_slot_reg;
+      admitted_id_reg    <= desc_id;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Cluster scan
+  // --------------------------------------------------------------------------
+  wire finder_valid;
+  wire [11:0] finder_sc;
+  wire finder_done;
+  wire        finder_start = capture & ~fft_map_marker &
+      ((next_kind == `MRX_KIND_DATA) | (next_kind == `MRX_KIND_PREAMBLE));
+  wire in_run = (state_reg == S_RUN);
+  wire [STAGE_LEVEL_W-1:0] stage_level;
+  wire stall = seq_stall | (stage_level >= STAGE_HOLD_LEVEL[STAGE_LEVEL_W-1:0]);
+
+  reg cur_valid_reg;
+  reg [11:0] cur_sc_reg;
+  reg [4:0] cur_pos_reg;
+
+  // A cluster's first RE is issued straight from the queue head
+  wire issue_head = in_run & ~cur_valid_reg & finder_valid & ~stall;
+  wire issue_cur = in_run & cur_valid_reg & ~stall;
+  wire cluster_end = (cur_pos_reg == desc_size[4:0] - 5'd1);
+  wire pop_cluster = issue_head | (issue_cur & cluster_end & finder_valid);
+  wire issue = issue_head | issue_cur;
+
+  mrx_map_finder u_finder (
+      .clk         (gated_clk),
+      .rst_n       (rst_n),
+      .start       (finder_start),
+      .cluster_map (cluster_map),
+      .num_clusters(next_num_clusters),
+      .cluster_size(desc_size),
+      .first_sc    (desc_reg[`MRX_DESC_FIRST_SC]),
+      .m_valid     (finder_valid),
+      .m_ready     (pop_cluster),
+      .m_first_sc  (finder_sc),
+      .done        (finder_done)
+  );
+
+  // --------------------------------------------------------------------------
+  // Frame state machine
+  // --------------------------------------------------------------------------
+  wire run_finished = in_run & ~cur_valid_reg & finder_done;
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      state_reg    <= S_IDLE;
+      map_fft_done <= 1'b0;
+    end else begin
+      map_fft_done <= 1'b0;
+      case (state_reg)
+        S_IDLE:  if (fft_map_valid) state_reg <= S_DECIDE;
+        S_DECIDE: begin
+          if (decide) begin
+            state_reg    <= start_frame ? S_RUN : S_RELEASE;
+            map_fft_done <= ~start_frame;
+          end
+        end
+        S_RUN:   if (run_finished) state_reg <= S_END;
+        // The half returns when the read data of the last RE has arrived
+        S_END: begin
+          state_reg    <= S_RELEASE;
+          map_fft_done <= 1'b1;
+        end
+        default: state_reg <= S_IDLE;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // RE issue
+  // --------------------------------------------------------------------------
+  wire [11:0] issue_sc = issue_head ? finder_sc : cur_sc_reg;
+  wire [4:0] issue_pos = issue_head ? 5'd0 : cur_pos_reg;
+  wire       [ 1:0] issue_type = desc_preamble ? {1'b1, desc_reg[`MRX_DESC_PRE_LAYER]} :
+      row_pattern_reg[2*issue_pos+:2];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Subcarriers of the small build fit in FFT_LOG2_MAX bits, so bit 11 is unused there
+  wire [11:0] issue_bin = issue_sc ^ (12'd1 << (desc_log2 - 4'd1));
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      cur_valid_reg <= 1'b0;
+    end else begin
+      if (issue_head) cur_valid_reg <= 1'b1;
+      else if (issue_cur & cluster_end) cur_valid_reg <= finder_valid;
+    end
+  end
+
+  always @(posedge gated_clk) begin
+    if (issue_head) begin
+      cur_sc_reg  <= finder_sc + 12'd1;
+      cur_pos_reg <= 5'd1;
+    end else if (issue_cur & cluster_end) begin
+      cur_sc_reg  <= finder_sc;
+      cur_pos_reg <= 5'd0;
+    end else if (issue_cur) begin
+      cur_sc_reg  <= cur_sc_reg + 12'd1;
+      cur_pos_reg <= cur_pos_reg + 5'd1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Pipeline: A read, B angle, C data, D products, E sums, F rounded
+  // --------------------------------------------------------------------------
+  reg          a_valid_reg;
+  reg          a_token_reg;
+  reg  [  1:0] a_kind_reg;
+  reg  [M-1:0] a_bin_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [ 11:0] a_sc_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg          b_valid_reg;
+  reg          b_token_reg;
+  reg  [  1:0] b_kind_reg;
+  reg  [  2:0] b_sc_low_reg;
+  reg  [ 11:0] b_angle_reg;
+  reg          c_valid_reg;
+  reg          c_token_reg;
+  reg  [  1:0] c_kind_reg;
+  reg  [  2:0] c_sc_low_reg;
+  reg          d_valid_reg;
+  reg          d_token_reg;
+  reg  [  1:0] d_kind_reg;
+  reg  [  2:0] d_seq_reg;
+  reg          e_valid_reg;
+  reg          e_token_reg;
+  reg  [  1:0] e_kind_reg;
+  reg  [  2:0] e_seq_reg;
+  reg          f_valid_reg;
+  reg          f_token_reg;
+  reg  [  1:0] f_kind_reg;
+  reg  [  2:0] f_seq_reg;
+  wire [ 31:0] f_data;
+
+  // START and MARKER tokens enter from the decision, END after the last RE
+  wire         inject_start = start_frame;
+  wire         inject_marker = emit_marker;
+  wire         inject_end = run_finished;
+  wire         inject = inject_start | inject_marker | inject_end;
+  wire [  1:0] inject_kind = inject_start ? TOKEN_START : inject_marker ? TOKEN_MARKER : TOKEN_END;
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      a_valid_reg <= 1'b0;
+      b_valid_reg <= 1'b0;
+      c_valid_reg <= 1'b0;
+      d_valid_reg <= 1'b0;
+      e_valid_reg <= 1'b0;
+      f_valid_reg <= 1'b0;
+    end else begin
+      a_valid_reg <= issue | inject;
+      b_valid_reg <= a_valid_reg;
+      c_valid_reg <= b_valid_reg;
+      d_valid_reg <= c_valid_reg;
+      e_valid_reg <= d_valid_reg;
+      f_valid_reg <= e_valid_reg;
+    end
+  end
+
+  always @(posedge gated_clk) begin
+    a_token_reg <= inject;
+    a_kind_reg  <= inject ? inject_kind : issue_type;
+    if (issue) begin
+      a_sc_reg  <= issue_sc;
+      a_bin_reg <= issue_bin[M-1:0];
+    end
+  end
+
+  assign map_fft_rd_en   = a_valid_reg & ~a_token_reg;
+  assign map_fft_rd_half = half_reg;
+  assign map_fft_rd_addr = a_bin_reg;
+
+  generate
+    if (LAYER_W != 0) begin : g_seq_two_layer
+      assign seq_rd_addr = {desc_reg[`MRX_DESC_BANK], row_reg, a_kind_reg[0], a_sc_reg[M-1:3]};
+    end else begin : g_seq_one_layer
+      assign seq_rd_addr = {desc_reg[`MRX_DESC_BANK], row_reg, a_sc_reg[M-1:3]};
+    end
+  endgenerate
+
+  assign seq_rd_en = a_valid_reg & ~a_token_reg & a_kind_reg[1];
+
+  // Only the angle modulo one turn is kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [16:0] ramp_product = $signed({{(13 - M) {1'b0}}, a_bin_reg}) * $signed(desc_step);
+  wire        [16:0] ramp_negated = -ramp_product;
+  wire        [16:0] ramp_scaled = ramp_negated << angle_shift_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge gated_clk) begin
+    b_token_reg  <= a_token_reg;
+    b_kind_reg   <= a_kind_reg;
+    b_sc_low_reg <= a_sc_reg[2:0];
+    b_angle_reg  <= ramp_scaled[11:0];
+    c_token_reg  <= b_token_reg;
+    c_kind_reg   <= b_kind_reg;
+    c_sc_low_reg <= b_sc_low_reg;
+    d_token_reg  <= c_token_reg;
+    d_kind_reg   <= c_kind_reg;
+    d_seq_reg    <= seq_rd_data[3*c_sc_low_reg+:3];
+    e_token_reg  <= d_token_reg;
+    e_kind_reg   <= d_kind_reg;
+    e_seq_reg    <= d_seq_reg;
+    f_token_reg  <= e_token_reg;
+    f_kind_reg   <= e_kind_reg;
+    f_seq_reg    <= e_seq_reg;
+  end
+
+  mrx_map_rotate u_rotate (
+      .clk        (gated_clk),
+      .bypass     (~rotate_reg),
+      .angle_index(b_angle_reg),
+      .data_in    (fft_map_rd_data),
+      .data_out   (f_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Output stage and data RE buffer
+  // --------------------------------------------------------------------------
+  reg  [`MRX_DESC_W-1:0] marker_desc;
+  wire                   push_valid;
+  wire [            1:0] push_ant;
+  wire [          M+1:0] push_addr;
+  wire [           63:0] push_data;
+  wire                   drop_event;
+  wire                   output_busy;
+
+  always @(*) begin
+    marker_desc = desc_reg;
+    marker_desc[`MRX_DESC_DROP] = 1'b1;
+  end
+
+  mrx_map_output #(
+      .NUM_ANT     (NUM_ANT),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_output (
+      .clk           (gated_clk),
+      .rst_n         (rst_n),
+      .ctx_push      (start_frame | emit_marker),
+      .ctx_desc      (emit_marker ? marker_desc : desc_reg),
+      .ctx_ant       (ant_reg),
+      .ctx_first     (first_reg),
+      .ctx_drop      (drop),
+      .ctx_slot      (admit ? next_slot_reg : sym_slot_reg),
+      .ctx_hist_base (admit ? hist_head_reg : sym_hist_base_reg),
+      .ctx_stride    (stride),
+      .ctx_rebuf_base(admit ? rebuf_wr_ptr_reg : sym_rebuf_base_reg),
+      .f_valid       (f_valid_reg),
+      .f_token       (f_token_reg),
+      .f_kind        (f_kind_reg),
+      .f_seq         (f_seq_reg),
+      .f_data        (f_data),
+      .push_valid    (push_valid),
+      .push_ant      (push_ant),
+      .push_addr     (push_addr),
+      .push_data     (push_data),
+      .map_ls_valid  (map_ls_valid),
+      .map_ls_type   (map_ls_type),
+      .map_ls_ant    (map_ls_ant),
+      .map_ls_desc   (map_ls_desc),
+      .map_ls_first  (map_ls_first),
+      .map_ls_slot   (map_ls_slot),
+      .map_ls_base   (map_ls_base),
+      .map_ls_stride (map_ls_stride),
+      .map_ls_layer  (map_ls_layer),
+      .map_ls_seq    (map_ls_seq),
+      .map_ls_data   (map_ls_data),
+      .close_valid   (close_valid),
+      .close_slot    (close_slot),
+      .close_pilots  (close_pilots),
+      .close_data    (close_data),
+      .drop_event    (drop_event),
+      .busy          (output_busy)
+  );
+
+  wire rebuf_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker only, the issue hold keeps the queue from filling
+  wire stage_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mrx_map_rebuf #(
+      .NUM_ANT     (NUM_ANT),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX),
+      .LEVEL_W     (STAGE_LEVEL_W)
+  ) u_rebuf (
+      .clk     (gated_clk),
+      .rst_n   (rst_n),
+      .wr_valid(push_valid),
+      .wr_ant  (push_ant),
+      .wr_addr (push_addr),
+      .wr_data (push_data),
+      .wr_level(stage_level),
+      .wr_ready(stage_ready),
+      .rd_en   (eq_rebuf_rd_en),
+      .rd_addr (eq_rebuf_rd_addr),
+      .rd_data (map_rebuf_rd_data),
+      .busy    (rebuf_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Gate enable, events and status
+  // --------------------------------------------------------------------------
+  wire pipe_busy = a_valid_reg | b_valid_reg | c_valid_reg | d_valid_reg | e_valid_reg | f_valid_reg;
+  wire table_request = tbl_req_valid & ((tbl_req_id == `MRX_TBL_CLUSTER) |
+      (tbl_req_id == `MRX_TBL_PATTERN) | (tbl_req_id == `MRX_TBL_PILOT_SEQ));
+
+  assign gate_enable = ~rst_n | fft_map_valid | (state_reg != S_IDLE) | pipe_busy | output_busy |
+      table_request | tables_busy | eq_rebuf_rd_en | rebuf_busy | ls_map_hist_free | map_fft_done;
+
+  assign events = {{(31 - `MRX_EVT_MAP_DROP) {1'b0}}, drop_event, {`MRX_EVT_MAP_DROP{1'b0}}};
+
+  assign sts[0*32+:32] = {{(32 - RE_PTR_W) {1'b0}}, rebuf_wr_ptr_reg};
+  assign sts[1*32+:32] = {20'd0, next_slot_reg, 4'd0, slots_used_reg};
+  assign sts[2*32+:32] = {{(32 - HIST_USED_W) {1'b0}}, hist_used_reg};
+  assign sts[3*32+:32] = frames_count_reg;
+  assign sts[4*32+:32] = drops_count_reg;
+  assign sts[16*32-1:5*32] = {(11 * 32) {1'b0}};
+
+endmodule

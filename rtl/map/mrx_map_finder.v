@@ -1,0 +1,132 @@
+// ============================================================================
+// mrx_map_finder.v : ascending scan of the allocated clusters
+// ============================================================================
+
+module mrx_map_finder (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         start,
+    input  wire [511:0] cluster_map,
+    input  wire [  9:0] num_clusters,
+    input  wire [  5:0] cluster_size,
+    input  wire [ 11:0] first_sc,
+    output wire         m_valid,
+    input  wire         m_ready,
+    output wire [ 11:0] m_first_sc,
+    output wire         done
+);
+
+  localparam integer QUEUE_DEPTH = 4;
+  localparam integer LEVEL_W = 3;
+  localparam integer LAST_WORD = 15;
+
+  // --------------------------------------------------------------------------
+  // Word scan
+  // --------------------------------------------------------------------------
+  reg                scanning_reg;
+  reg  [        3:0] word_index_reg;
+  reg  [       31:0] word_reg;
+  reg                found_valid_reg;
+  reg  [        8:0] found_cluster_reg;
+
+  wire [LEVEL_W-1:0] queue_level;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker only, hold keeps the queue from filling
+  wire               queue_s_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  LEVEL_W:0] queue_claim = {1'b0, queue_level} + {{LEVEL_W{1'b0}}, found_valid_reg};
+  wire               hold = (queue_claim >= QUEUE_DEPTH[LEVEL_W:0]);
+
+  // Clusters at or above NUM_CLUSTERS are masked when a word is loaded
+  function [31:0] word_mask;
+    input [9:0] clusters;
+    input [3:0] word;
+    reg [9:0] remaining;
+    integer bit_index;
+    begin
+      remaining = (clusters > {1'b0, word, 5'd0}) ? clusters - {1'b0, word, 5'd0} : 10'd0;
+      for (bit_index = 0; bit_index < 32; bit_index = bit_index + 1) begin
+        word_mask[bit_index] = (remaining > bit_index[9:0]);
+      end
+    end
+  endfunction
+
+  wire [3:0] next_word_index = word_index_reg + 4'd1;
+  wire [31:0] next_word = cluster_map[next_word_index*32+:32] & word_mask(
+      num_clusters, next_word_index
+  );
+  wire [31:0] first_word = cluster_map[31:0] & word_mask(num_clusters, 4'd0);
+
+  // Lowest set bit
+  reg [4:0] lowest_bit;
+  integer scan_index;
+  always @(*) begin
+    lowest_bit = 5'd0;
+    for (scan_index = 31; scan_index >= 0; scan_index = scan_index - 1) begin
+      if (word_reg[scan_index]) lowest_bit = scan_index[4:0];
+    end
+  end
+
+  wire word_empty = (word_reg == 32'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scanning_reg    <= 1'b0;
+      word_index_reg  <= 4'd0;
+      word_reg        <= 32'd0;
+      found_valid_reg <= 1'b0;
+    end else begin
+      found_valid_reg <= 1'b0;
+      if (start) begin
+        scanning_reg   <= 1'b1;
+        word_index_reg <= 4'd0;
+        word_reg       <= first_word;
+      end else if (scanning_reg && !hold) begin
+        if (word_empty) begin
+          if (word_index_reg == LAST_WORD[3:0]) begin
+            scanning_reg <= 1'b0;
+          end else begin
+            word_index_reg <= next_word_index;
+            word_reg       <= next_word;
+          end
+        end else begin
+          found_valid_reg <= 1'b1;
+          word_reg        <= word_reg & (word_reg - 32'd1);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    found_cluster_reg <= {word_index_reg, lowest_bit};
+  end
+
+  // --------------------------------------------------------------------------
+  // Cluster start and queue
+  // --------------------------------------------------------------------------
+  // Clusters lie inside [0, N), so the offset fits in 12 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [14:0] cluster_offset = found_cluster_reg * cluster_size;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [11:0] cluster_first_sc = first_sc + cluster_offset[11:0];
+
+  mrx_fifo #(
+      .DATA_W (12),
+      .DEPTH  (QUEUE_DEPTH),
+      .LEVEL_W(LEVEL_W)
+  ) u_queue (
+      .clk    (clk),
+      // A new frame discards the clusters left by a frame that was not mapped
+      .rst_n  (rst_n & ~start),
+      .s_valid(found_valid_reg),
+      .s_ready(queue_s_ready),
+      .s_data (cluster_first_sc),
+      .m_valid(m_valid),
+      .m_ready(m_ready),
+      .m_data (m_first_sc),
+      .level  (queue_level)
+  );
+
+  assign done = ~scanning_reg & ~found_valid_reg & ~m_valid;
+
+endmodule
