@@ -1,0 +1,254 @@
+.. ============================================================================
+.. tfit.rst : tfit section of the interface datasheet
+.. ============================================================================
+
+10.7 mrx_tfit
+-------------
+
+mrx_tfit fits a least-squares line along time through every pilot stream of
+every allocated cluster and antenna, evaluates it at the data symbol, and
+writes the stream values into a stream buffer of two symbol slots that
+mrx_ffit reads. The residual of each fit is formed in the same pass and
+gives the cluster noise estimate. The unit reads the pilot history of mrx_ls
+and never holds up mrx_map. It runs on the TFIT gate.
+
+10.7.1 Streams and windows
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stream is a distinct (position, layer) pair that holds a pilot in at least
+one of the four rows of the PATTERN table of the symbol's bank. Streams are
+numbered from 0 in ascending order of position, with layer 0 before layer 1
+at one position, and the capacity rules allow at most eight (NS). The
+history returns the pilots of one row in ascending position order, so pilot
+k of row r belongs to the k-th stream of that row. Rows at and past P take
+part in the stream list, so they must hold no pilot position that rows 0 to
+P - 1 lack. The unit keeps its own copy of PATTERN from the table writes and
+derives the stream list again within 70 cycles of a write.
+
+Symbols are grouped into fit segments. A data symbol in FIT_MODE 0 or 1 starts
+a segment when SEG_START is set or when the symbol before it ended a segment.
+A segment ends at a data symbol with BURST_END or FRAME_LAST set, before a
+data symbol with SEG_START set, and before any DROP marker, preamble or
+symbol in FIT_MODE 2. The window of data symbol m is [m - LB, m + LA]
+clipped to its segment. In this section lb and la are the clipped lookback
+and lookahead, W = lb + la + 1 is the window length, window term i (0 to
+W - 1) is symbol m - lb + i and its time is t = i - lb. The pattern row of a
+symbol is BURST_SYM mod P.
+
+The fit of m for antenna a starts once antenna a of symbol m + la is in the
+history. When the segment end is known before m + LA has arrived, la is
+already clipped, so every remaining fit of the segment starts without waiting
+for a later symbol. Fits run in symbol order and, within a symbol, in
+ascending order of the antennas in ANT_MASK.
+
+10.7.2 Shape selection
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each stream of a symbol has its own shape, which selects its weights and its
+noise scale. The shape depends on la, lb, the stream's layer and its pilot
+timing relative to m, given by the 4-bit mask rot. Bit k of rot is set when
+the stream has a pilot in row (row(m) + k) mod P. Because P is fixed per
+bank, rot together with la and lb gives the exact pilot times of the window.
+The shape is
+
+  shape = (BASE[la * 16 + lb] + CLASS[layer * 16 + rot]) mod 256
+
+with BASE and CLASS read from TFIT_SHAPE. The unit counts the window pilots n
+of every stream. A stream with n = 0 is absent, its value is zero and its
+bit in the present mask is clear. Only streams with n of 3 or more
+contribute a residual.
+
+10.7.3 Tables
+~~~~~~~~~~~~~
+
+Every table is double-banked, and the descriptor's BANK selects the bank of a
+symbol. A read returns the stored bits (sign-extended for weights) and zero
+elsewhere. A write or read outside the listed indices is answered and
+ignored. Every request is answered three cycles after it is presented.
+
+The table below lists the TFIT_WEIGHT (0x1C) layout.
+
+============== ========== ======================================================
+Index          Bits       Content
+============== ========== ======================================================
+shape*32+2i    23:0       slope weight wa of term i, signed, 18 fraction bits
+shape*32+2i+1  23:0       intercept weight wb of term i, signed, 18 fraction bits
+============== ========== ======================================================
+
+Terms 14 and 15 of a shape are unused. The weights are the rows of
+(A^T A)^-1 A^T for the times t of the shape's pilots, with zero for the terms
+without a pilot, so the intercept is the line at m. A one-pilot shape has an
+intercept weight of 1 and a slope weight of 0.
+
+The table below lists the TFIT_SHAPE (0x1D) layout.
+
+============== ========== ======================================================
+Index          Bits       Content
+============== ========== ======================================================
+la*16+lb       7:0        BASE, la 0 to 6, lb 0 to 13
+128+layer*16+r 7:0        CLASS of layer 0 or 1 and rot r
+============== ========== ======================================================
+
+The table below lists the TFIT_SCALE (0x1E) and TFIT_RECIP (0x1F) layouts.
+
+======== ============== ====== =================================================
+Table    Index          Bits   Content
+======== ============== ====== =================================================
+SCALE    shape          17:0   noise scale of the shape, unsigned, 14 fraction
+                               bits (normally 1 / (n - 2) in the noise unit)
+RECIP    d (1 to 14)    19:0   1/d, unsigned, 18 fraction bits
+RECIP    32+k-1         19:0   1/k for k = 1 to 32, unsigned, 18 fraction bits
+======== ============== ====== =================================================
+
+The unit also snoops writes of two tables of mrx_map. From PATTERN (0x11) it
+takes bits 1:0 of index row*32 + position. From CLUSTER (0x10) it takes bit 0
+of index c as the allocation flag of cluster c, and cluster ordinals count
+the allocated clusters from 0 to NUM_CLUSTERS - 1.
+
+10.7.4 Arithmetic
+~~~~~~~~~~~~~~~~~
+
+Raw pilots p are 16-bit I/Q. Every right shift by s below rounds by adding
+2^(s-1) before an arithmetic shift (ties toward plus infinity), and sat(x, w)
+clamps to the signed w-bit range. Each stream is summed over the window terms
+that hold its pilot, with slope weights wa, intercept weights wb and times t.
+The residual sums use the pilots relative to the stream's first window pilot
+c (q = p - c), because sums of the raw pilots would cancel to a few bits at
+30 dB SNR. The table below gives the arithmetic, in which every sum is exact.
+
+==================== ==========================================================
+Quantity             Definition
+==================== ==========================================================
+A, B                 sum of wa*p and sum of wb*p (I and Q separately)
+SWA, SWB             sum of wa and sum of wb
+value v              sat((B >> 18), 16), zero for an absent stream
+a6, b6               sat(((A - c*SWA) >> 12), 24), sat(((B - c*SWB) >> 12), 24)
+SP, STP, SQ          sum of q, sum of t*q and sum of qI^2 + qQ^2
+X                    a6I*STPI + a6Q*STPQ + b6I*SPI + b6Q*SPQ
+R                    max(0, min(SQ*64 - X, 2^42 - 1))
+Rs                   min((R * SCALE[shape]) >> 14, 2^46 - 1)
+==================== ==========================================================
+
+The cluster sum Q adds Rs over every stream with n >= 3, first over the
+streams of one antenna in stream order and then over the antennas in
+ascending order, and is clamped to 2^43 - 1 after every addition. k counts
+those terms. The noise estimate is min((Q * RECIP[32 + k - 1]) >> 24,
+2^32 - 1). When k is zero the cluster keeps its estimate of the previous
+symbol of its segment, or takes NOISE_FLOOR (zero-extended) at the segment's
+first symbol. With SCALE = 1/(n - 2), RECIP as listed and pilots of about
+4096 LSB, the estimate must be within 1% of the mean over the cluster's
+streams and antennas of the exact least-squares residual divided by n - 2,
+from 0 to 30 dB SNR. The largest error measured is 0.04%, at 30 dB (make
+test, noise_versus_snr).
+
+In FIT_MODE 1 each stream takes the nearest window pilot at or before m (term
+i1) and the nearest after m (term i2). With both, the intercept weights are
+2^18 - f at i1 and f at i2, where f = (lb - i1) * RECIP[i2 - i1], and zero
+elsewhere. With only one of them, that term gets 2^18. The slope weights are
+zero, no residual is formed, and the noise estimate is NOISE_FLOOR.
+
+Symbols in FIT_MODE 2 are not fitted, because ML smoothing is not built yet.
+Their stream values are zero, their noise is NOISE_FLOOR and mrx_ffit erases
+their clusters.
+
+10.7.5 Link to mrx_ls
+~~~~~~~~~~~~~~~~~~~~~
+
+For each data symbol in FIT_MODE 0 and each active antenna, the unit sends
+one tfit_ls beat per pilot of the symbol's own row, in cluster order and then
+pilot order, with the stream value v as tfit_ls_fit and the raw pilot at t = 0
+as tfit_ls_raw. tfit_ls_last marks the antenna's last beat. An antenna with
+no pilot in the row, and every antenna of a symbol in FIT_MODE 1 or 2, sends
+one beat with tfit_ls_empty and tfit_ls_last set. The link has no ready, and
+tfit_hist_rd_cluster is 9 bits wide.
+
+One tfit_hist_free pulse is sent for every symbol that arrived with a history
+slot (every notice without DROP), in arrival order, once no later window can
+read it. A symbol's notices for several antennas count as one symbol, so
+mrx_ls must release the symbol's slots of every antenna on one pulse.
+
+10.7.6 Stream buffer and link to mrx_ffit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The buffer has two slots, used in turn. A data symbol takes the next slot
+before its first fit and waits while mrx_ffit still owns it, so a slot is
+never overwritten. Stream s of allocated cluster ordinal o is stored at
+address o*NS + s, with antenna a in bits 32a+31:32a of the read word. A
+cluster word holds the cluster index c in bits 40:32 and the noise estimate
+in bits 31:0.
+
+The table below lists the link signals. FL is FFT_LOG2_MAX. Both read ports
+return data two cycles after the request.
+
+===================== ======== ================================================
+Signal                Width    Meaning
+===================== ======== ================================================
+tfit_ffit_valid       1        a symbol record is offered
+ffit_tfit_ready       1        the record is taken
+tfit_ffit_desc        176      descriptor
+tfit_ffit_info        25       record fields, see the next table
+tfit_ffit_done        2x10     per slot, cluster ordinals written for every
+                               active antenna (slot 1 in bits 19:10)
+tfit_ffit_final       2        per slot, every cluster of the symbol is written
+ffit_tfit_rd_en       1        stream read
+ffit_tfit_rd_slot     1
+ffit_tfit_rd_addr     FL-1     o*NS + s
+tfit_ffit_rd_data     32*A     stream values of every antenna
+ffit_tfit_crd_en      1        cluster word read
+ffit_tfit_crd_slot    1
+ffit_tfit_crd_addr    FL-3     ordinal o
+tfit_ffit_crd_data    41       cluster index and noise
+ffit_tfit_free        1        releases the oldest slot held by mrx_ffit
+===================== ======== ================================================
+
+Every symbol gives one record, in symbol order. The record of a data symbol is
+offered once its slot is taken, before its fits end. Its slot's
+tfit_ffit_done and tfit_ffit_final are cleared when the slot is taken. The
+table below lists the fields of tfit_ffit_info.
+
+====== ========= ==============================================================
+Bits   Field     Meaning
+====== ========= ==============================================================
+0      MARKER    no stream slot and no RE (DROP marker, preamble or other kind)
+1      ERASE     FIT_MODE 2, every cluster erased
+2      SLOT      stream slot of the symbol
+4:3    ROW       pattern row of the symbol
+8:5    NS        number of streams
+16:9   PRESENT   streams with at least one window pilot
+24:17  LAYER1    streams of layer 1
+====== ========= ==============================================================
+
+10.7.7 Control and status
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit uses no control word and raises no event. The table below lists its
+status words, and words not listed read zero.
+
+===== ====== ==================================================================
+Word  Bits   Content
+===== ====== ==================================================================
+0     31:0   data symbols fitted (wraps)
+1     31:0   cycles a fit waited for a free stream slot (wraps)
+2     0      symbol queue overflow (sticky until reset)
+2     13:8   symbols held in the queue
+===== ====== ==================================================================
+
+10.7.8 Limits
+~~~~~~~~~~~~~
+
+The symbol queue holds 32 symbols. It overflows only when more than 17 DROP
+markers arrive while the fits wait for a stream slot. The overflowing notice
+is lost and status word 2 flags it.
+
+One history read is issued per clock, so a cluster takes max(W, NS, 1) read
+cycles per antenna. The weights of a symbol are loaded once before its first
+antenna, in about 4W + 2NS + 20 cycles, and each antenna's fit ends with a
+drain of about 30 cycles. With 16 allocated clusters of 16 subcarriers, four
+antennas, four streams and W = 14, one symbol's fit takes 1124 cycles
+(make test, fit_rate). That is within the symbol period at N = 256 for
+G = N/8 and longer guards (T = 1152), and exceeds it for G = N/16 and N/32.
+The fixed cost per symbol and per antenna does not shrink with N. Estimated
+from these cycle counts (not measured), the fit of a fully allocated symbol
+with W = 14 at N = 128 is longer than T for every guard, and from N = 512 it
+is shorter than T for every guard. Eight-subcarrier clusters with a
+14-symbol window take 1.75 times the map pass per antenna.

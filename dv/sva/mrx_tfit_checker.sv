@@ -1,0 +1,105 @@
+// ============================================================================
+// mrx_tfit_checker.sv : mrx_tfit link, slot and pipeline assertions
+// ============================================================================
+
+module mrx_tfit_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         tbl_req_valid,
+    input logic [  5:0] tbl_req_id,
+    input logic         tbl_rsp_valid,
+    input logic         tfit_ffit_valid,
+    input logic         ffit_tfit_ready,
+    input logic [200:0] tfit_ffit_payload,
+    input logic         slot_reset,
+    input logic         slot_reset_index,
+    input logic [  1:0] slot_busy,
+    input logic         snapshot,
+    input logic         finish_active,
+    input logic         finish_last,
+    input logic         queue_store,
+    input logic [  5:0] queue_level,
+    input logic         hist_rd_en,
+    input logic         tfit_hist_free,
+    input logic         ls_tfit_valid
+);
+
+  wire owned = tbl_req_valid && (tbl_req_id >= 6'h1C) && (tbl_req_id <= 6'h1F);
+
+  // Table bus answers three cycles after an owned request and never otherwise
+  property p_table_answer;
+    @(posedge clk) disable iff (!rst_n) owned |-> ##3 tbl_rsp_valid;
+  endproperty
+  a_table_answer :
+  assert property (p_table_answer);
+
+  property p_table_unasked;
+    @(posedge clk) disable iff (!rst_n) tbl_rsp_valid |-> $past(
+        owned, 3
+    );
+  endproperty
+  a_table_unasked :
+  assert property (p_table_unasked);
+
+  // Record link holds its payload while stalled
+  property p_record_stable;
+    @(posedge clk) disable iff (!rst_n)
+      tfit_ffit_valid && !ffit_tfit_ready |=> tfit_ffit_valid && $stable(
+        tfit_ffit_payload
+    );
+  endproperty
+  a_record_stable :
+  assert property (p_record_stable);
+
+  // A stream slot is taken only while mrx_ffit does not own it
+  property p_slot_free_on_take;
+    @(posedge clk) disable iff (!rst_n) slot_reset |-> !slot_busy[slot_reset_index];
+  endproperty
+  a_slot_free_on_take :
+  assert property (p_slot_free_on_take);
+
+  // The finisher never loses a snapshot
+  property p_snapshot_spacing;
+    @(posedge clk) disable iff (!rst_n) finish_active && !finish_last |-> !snapshot;
+  endproperty
+  a_snapshot_spacing :
+  assert property (p_snapshot_spacing);
+
+  // The symbol queue never takes a 33rd entry
+  property p_queue_bound;
+    @(posedge clk) disable iff (!rst_n) queue_level <= 6'd32;
+  endproperty
+  a_queue_bound :
+  assert property (p_queue_bound);
+
+  property p_free_needs_entry;
+    @(posedge clk) disable iff (!rst_n) tfit_hist_free |-> $past(
+        queue_level
+    ) != 6'd0;
+  endproperty
+  a_free_needs_entry :
+  assert property (p_free_needs_entry);
+
+endmodule
+
+bind mrx_tfit mrx_tfit_checker u_tfit_checker (
+    .clk              (gated_clk),
+    .rst_n            (rst_n),
+    .tbl_req_valid    (tbl_req_valid),
+    .tbl_req_id       (tbl_req_id),
+    .tbl_rsp_valid    (tbl_rsp_valid),
+    .tfit_ffit_valid  (tfit_ffit_valid),
+    .ffit_tfit_ready  (ffit_tfit_ready),
+    .tfit_ffit_payload({tfit_ffit_info, tfit_ffit_desc}),
+    .slot_reset       (slot_reset),
+    .slot_reset_index (slot_reset_index),
+    .slot_busy        (u_engine.slot_busy_reg),
+    .snapshot         (u_datapath.snapshot),
+    .finish_active    (u_datapath.finish_active_reg),
+    .finish_last      (u_datapath.finish_last),
+    .queue_store      (u_sched.arrival_store),
+    .queue_level      (queue_level),
+    .hist_rd_en       (tfit_hist_rd_en),
+    .tfit_hist_free   (tfit_hist_free),
+    .ls_tfit_valid    (ls_tfit_valid)
+);

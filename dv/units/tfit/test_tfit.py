@@ -1,0 +1,515 @@
+# ============================================================================
+# test_tfit.py : mrx_tfit unit tests against least squares
+# ============================================================================
+
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+import cocotb
+from cocotb.triggers import FallingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from model_tfit import (  # noqa: E402
+    FIT_LINEAR,
+    FIT_ML,
+    TBL_TFIT_RECIP,
+    TBL_TFIT_SCALE,
+    TBL_TFIT_SHAPE,
+    TBL_TFIT_WEIGHT,
+    TimeFitModel,
+    derive_streams,
+    is_fitted,
+    make_time_tables,
+)
+from tfit_harness import (  # noqa: E402
+    TfitHarness,
+    env_params,
+    make_pilots,
+    make_symbols,
+    worked_pattern,
+)
+
+NOISE_TOLERANCE = 0.01
+
+
+# ----------------------------------------------------------------------------
+# Scenario
+# ----------------------------------------------------------------------------
+async def run_scenario(
+    dut,
+    symbols,
+    alloc,
+    snr_db=30.0,
+    spacing=40,
+    lb_max=5,
+    la_max=4,
+    pattern=None,
+    hold_cycles=0,
+    bound=200000,
+    harness=None,
+    seed=1,
+    banks=None,
+):
+    """Sends symbols, collects records and beats, and checks them.
+
+    banks maps a table bank to (pattern, tables, alloc) for symbols with BANK set;
+    otherwise every symbol uses bank 0 with pattern and alloc.
+    """
+    num_ant, fft_log2_max = env_params()
+    if banks is None:
+        pattern = pattern or worked_pattern()
+        period = symbols[0]["PERIOD"] + 1
+        banks = {0: (pattern, make_time_tables(pattern, period, lb_max, la_max), alloc)}
+    rng = np.random.default_rng(seed)
+
+    # Frames never share a segment, so each frame is modelled on its own
+    expected, pilots, patterns, allocs = {}, {}, {}, {}
+    groups = []
+    for index, symbol in enumerate(symbols):
+        if not groups or symbols[groups[-1][-1]]["FRAME"] != symbol["FRAME"]:
+            groups.append([])
+        groups[-1].append(index)
+    for group in groups:
+        bank = symbols[group[0]].get("BANK", 0)
+        bank_pattern, bank_tables, bank_alloc = banks[bank]
+        subset = [symbols[k] for k in group]
+        ordinals = int(sum(bank_alloc))
+        group_pilots = make_pilots(rng, subset, bank_pattern, num_ant, ordinals, snr_db)
+        model = TimeFitModel(bank_pattern, bank_tables, num_ant, ordinals)
+        for local, result in model.expect(subset, group_pilots).items():
+            expected[group[local]] = result
+        for (local, ant), value in group_pilots.items():
+            pilots[(group[local], ant)] = value
+        for k in group:
+            patterns[k] = bank_pattern
+            allocs[k] = bank_alloc
+
+    if harness is None:
+        harness = TfitHarness(dut, num_ant, fft_log2_max)
+        await harness.start()
+        for bank, (bank_pattern, bank_tables, bank_alloc) in banks.items():
+            await harness.load_tables(bank_pattern, bank_tables, bank_alloc, bank)
+    harness.hold_cycles = hold_cycles
+    dog = cocotb.start_soon(harness.watchdog(bound))
+    record_base = len(harness.records)
+    beat_base = len(harness.beats)
+    for index, symbol in enumerate(symbols):
+        await harness.send_symbol(symbol, pilots, index, spacing)
+    last_arrival = harness.cycle
+    while len(harness.records) < record_base + len(symbols):
+        await FallingEdge(dut.clk)
+    expected_beats = sum(
+        bin(s["ANT_MASK"] & ((1 << num_ant) - 1)).count("1") for s in symbols if is_fitted(s)
+    )
+    while sum(b[3] for b in harness.beats[beat_base:]) < expected_beats:
+        await FallingEdge(dut.clk)
+    for _ in range(50):
+        await FallingEdge(dut.clk)
+    assert int(dut.gate_en.value) == 0, "clock enable still on with no work"
+    dog.cancel()
+    check(harness, symbols, allocs, expected, harness.records[record_base:], harness.beats[beat_base:],
+          patterns, num_ant)
+    return harness, expected, last_arrival
+
+
+def close(a, b, tolerance):
+    return abs(a.real - b.real) <= tolerance and abs(a.imag - b.imag) <= tolerance
+
+
+def check(harness, symbols, allocs, expected, records, beats, patterns, num_ant):
+    errors = list(harness.errors)
+    assert len(records) == len(symbols), "one record per symbol"
+    beat_position = 0
+    for index, (symbol, record) in enumerate(zip(symbols, records)):
+        streams, _, _ = derive_streams(patterns[index])
+        cluster_index = [c for c, flag in enumerate(allocs[index]) if flag]
+        if not is_fitted(symbol):
+            if not record["marker"]:
+                errors.append(f"symbol {index}: expected a marker record")
+            continue
+        result = expected[index]
+        if record["marker"]:
+            errors.append(f"symbol {index}: data symbol sent as marker")
+            continue
+        if record["erase"] != int(result["mode"] == FIT_ML):
+            errors.append(f"symbol {index}: erase flag {record['erase']}")
+        if record["present"] != result["present"]:
+            errors.append(f"symbol {index}: present {record['present']:#x} != {result['present']:#x}")
+        if record["ns"] != len(streams) or record["row"] != result["row"]:
+            errors.append(f"symbol {index}: ns {record['ns']} row {record['row']}")
+        if record["done"] != len(cluster_index):
+            errors.append(f"symbol {index}: {record['done']} clusters written")
+        ants = [a for a in range(num_ant) if symbol["ANT_MASK"] >> a & 1]
+        for ant in ants:
+            for ordinal in range(len(cluster_index)):
+                for stream in range(len(streams)):
+                    key = (ant, ordinal, stream)
+                    got = record["values"].get(key)
+                    if got is None:
+                        continue
+                    if got != result["values"][key]:
+                        errors.append(f"symbol {index} {key}: {got} != bit-true {result['values'][key]}")
+                    if result["mode"] != FIT_ML and not close(got, result["lstsq"][key], 1.0):
+                        errors.append(f"symbol {index} {key}: {got} vs lstsq {result['lstsq'][key]}")
+        for ordinal, (cluster, noise) in enumerate(record["clusters"]):
+            if cluster != cluster_index[ordinal]:
+                errors.append(f"symbol {index}: cluster {cluster} at ordinal {ordinal}")
+            if noise != result["noise"][ordinal]:
+                errors.append(f"symbol {index}: noise {noise} != bit-true {result['noise'][ordinal]}")
+            reference = result["noise_lstsq"][ordinal]
+            if reference is not None:
+                harness.noise_errors.append(abs(noise - reference) / max(reference, 1.0))
+            if reference is not None and abs(noise - reference) > NOISE_TOLERANCE * reference + 1:
+                errors.append(f"symbol {index}: noise {noise} vs lstsq {reference:.1f}")
+        for ant in ants:
+            wanted = result["beats"][ant]
+            if not wanted:
+                beat = beats[beat_position]
+                beat_position += 1
+                if not (beat[0] == ant and beat[3] == 1 and beat[4] == 1):
+                    errors.append(f"symbol {index} antenna {ant}: expected one empty beat, got {beat}")
+                continue
+            for number, (fit, raw) in enumerate(wanted):
+                beat = beats[beat_position]
+                beat_position += 1
+                last = int(number == len(wanted) - 1)
+                if beat[0] != ant or beat[1] != fit or beat[2] != raw or beat[3] != last or beat[4]:
+                    errors.append(f"symbol {index} antenna {ant} beat {number}: {beat} != {(fit, raw, last)}")
+    if beat_position != len(beats):
+        errors.append(f"{len(beats) - beat_position} unexpected tfit_ls beats")
+    if errors:
+        for line in errors[:30]:
+            harness.dut._log.error(line)
+        raise AssertionError(f"{len(errors)} mismatches, first: {errors[0]}")
+
+
+def default_alloc(clusters=6):
+    return [1, 0, 1, 1, 0, 1][:clusters]
+
+
+def all_ants():
+    num_ant, _ = env_params()
+    return (1 << num_ant) - 1
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def worked_layout(dut):
+    """Worked layout, 10-symbol window, a 12-symbol burst clipped at both ends."""
+    symbols = make_symbols([12], lb=5, la=4, ant_mask=all_ants(), clusters=6)
+    await run_scenario(dut, symbols, default_alloc())
+
+
+@cocotb.test()
+async def short_bursts(dut):
+    """LA = 0 at burst starts and bursts of one to four symbols."""
+    symbols = make_symbols([1, ("gap", 2), 2, ("pre",), 3, ("gap", 3), 4], lb=5, la=4,
+                           ant_mask=all_ants(), clusters=6)
+    await run_scenario(dut, symbols, default_alloc())
+    symbols = make_symbols([4, ("gap", 1), 3], lb=3, la=0, ant_mask=all_ants(), clusters=6)
+    await run_scenario(dut, symbols, default_alloc(), lb_max=3, la_max=0, seed=2)
+
+
+@cocotb.test()
+async def segment_release(dut):
+    """A burst before skip symbols, a drop marker mid-burst and a frame end."""
+    symbols = make_symbols([9, ("gap", 4), 3, ("frame",), 5], lb=5, la=4, ant_mask=all_ants(),
+                           clusters=6)
+    # symbol 4 of the first burst is dropped, and the next one starts a segment
+    symbols[4] = dict(symbols[4], DROP=1)
+    symbols[5]["SEG_START"] = 1
+    symbols[9]["PAUSE"] = 4000
+    symbols[12]["PAUSE"] = 4000
+    symbols[-1]["FRAME_LAST"] = 1
+    harness, _, _ = await run_scenario(dut, symbols, default_alloc())
+    # every fit of a burst is done before the next burst arrives
+    for first_of_next, burst in ((9, range(0, 9)), (12, range(9, 12))):
+        taken = [harness.records[k]["done_cycle"] for k in burst]
+        assert max(taken) < harness.arrivals[first_of_next], f"burst before symbol {first_of_next} held back"
+
+
+@cocotb.test()
+async def stream_slot_held(dut):
+    """The consumer holds each stream slot, so fits wait and never overwrite."""
+    symbols = make_symbols([8], lb=5, la=4, ant_mask=all_ants(), clusters=6)
+    harness, _, _ = await run_scenario(dut, symbols, default_alloc(), hold_cycles=3000, spacing=10)
+    waits = int(harness.dut.sts.value) >> 32 & 0xFFFFFFFF
+    assert waits > 0, "fits never waited for a stream slot"
+
+
+@cocotb.test()
+async def linear_fallback(dut):
+    """FIT_MODE 1 against numpy interpolation between the nearest pilots."""
+    symbols = make_symbols([7], lb=5, la=4, ant_mask=all_ants(), clusters=6, mode=FIT_LINEAR)
+    await run_scenario(dut, symbols, default_alloc())
+
+
+@cocotb.test()
+async def ml_mode_erased(dut):
+    """FIT_MODE 2 symbols pass as erased records with zero streams."""
+    symbols = make_symbols([3], lb=5, la=4, ant_mask=all_ants(), clusters=6, mode=FIT_ML)
+    await run_scenario(dut, symbols, default_alloc())
+
+
+@cocotb.test()
+async def noise_versus_snr(dut):
+    """Noise estimate against lstsq residuals from 0 to 30 dB SNR."""
+    harness = None
+    for number, snr_db in enumerate((0.0, 10.0, 20.0, 30.0)):
+        symbols = make_symbols([10], lb=5, la=4, ant_mask=all_ants(), clusters=6)
+        for symbol in symbols:
+            symbol["FRAME"] = number
+        if harness is None:
+            num_ant, fft_log2_max = env_params()
+            harness = TfitHarness(dut, num_ant, fft_log2_max)
+            await harness.start()
+            await harness.load_tables(worked_pattern(), make_time_tables(worked_pattern(), 2, 5, 4),
+                                      default_alloc())
+        harness.noise_errors = []
+        await run_scenario(dut, symbols, default_alloc(), snr_db=snr_db, harness=harness, seed=10 + number)
+        cocotb.log.info(f"{snr_db:.0f} dB: largest noise error {100 * max(harness.noise_errors):.3f}% "
+                        f"over {len(harness.noise_errors)} clusters")
+
+
+def period_pattern(period):
+    """Two layers over P rows, rows past P repeating row 0."""
+    pattern = [[0] * 32 for _ in range(4)]
+    layouts = {
+        3: [[(2, 2), (10, 3)], [(6, 2)], [(2, 2), (14, 3)]],
+        4: [[(0, 2), (8, 3)], [(4, 2)], [(0, 2), (12, 3)], [(4, 2), (8, 2), (15, 3)]],
+    }[period]
+    for row in range(4):
+        for position, kind in layouts[row % period if row < period else 0]:
+            pattern[row][position] = kind
+    return pattern
+
+
+@cocotb.test()
+async def longer_periods(dut):
+    """Pattern periods of three and four with two layers and antennas with gaps."""
+    num_ant, fft_log2_max = env_params()
+    mask = 0b1010 if num_ant == 4 else 0b10
+    harness = TfitHarness(dut, num_ant, fft_log2_max)
+    await harness.start()
+    for number, (period, lb, la) in enumerate(((3, 4, 2), (4, 2, 2))):
+        pattern = period_pattern(period)
+        await harness.load_tables(pattern, make_time_tables(pattern, period, lb, la), default_alloc())
+        symbols = make_symbols([14, ("gap", 2), 3], lb=lb, la=la, ant_mask=mask, clusters=6,
+                               period=period)
+        for symbol in symbols:
+            symbol["FRAME"] = number
+        await run_scenario(dut, symbols, default_alloc(), pattern=pattern, lb_max=lb, la_max=la,
+                           harness=harness, seed=20 + number)
+
+
+@cocotb.test()
+async def bank_change(dut):
+    """Back-to-back frames on two banks with different patterns and allocations."""
+    num_ant, _ = env_params()
+    first = worked_pattern()
+    second = period_pattern(3)
+    banks = {
+        0: (first, make_time_tables(first, 2, 5, 4), default_alloc()),
+        1: (second, make_time_tables(second, 3, 4, 2), [0, 1, 1, 0, 1, 1, 1, 0]),
+    }
+    symbols = make_symbols([5], lb=5, la=4, ant_mask=all_ants(), clusters=6)
+    symbols[-1]["FRAME_LAST"] = 1
+    later = make_symbols([6, ("gap", 1), 4], lb=4, la=2, ant_mask=all_ants(), clusters=8, period=3,
+                         frame=1)
+    for symbol in later:
+        symbol["BANK"] = 1
+    await run_scenario(dut, symbols + later, None, banks=banks, spacing=10)
+
+
+def every_row_pattern():
+    """Period one: pilots at positions 0, 5, 10 and 15 on every symbol."""
+    pattern = [[0] * 32 for _ in range(4)]
+    for row in range(4):
+        for position in (0, 5, 10, 15):
+            pattern[row][position] = 2
+    return pattern
+
+
+@cocotb.test()
+async def window_extremes(dut):
+    """Fourteen-term windows: LB = 13 with LA = 0, and LB = 0 with LA = 6."""
+    num_ant, fft_log2_max = env_params()
+    harness = TfitHarness(dut, num_ant, fft_log2_max)
+    await harness.start()
+    pattern = every_row_pattern()
+    for number, (lb, la) in enumerate(((13, 0), (0, 6))):
+        await harness.load_tables(pattern, make_time_tables(pattern, 1, lb, la), default_alloc())
+        symbols = make_symbols([16], lb=lb, la=la, ant_mask=all_ants(), clusters=6, period=1)
+        for symbol in symbols:
+            symbol["FRAME"] = number
+        await run_scenario(dut, symbols, default_alloc(), pattern=pattern, lb_max=lb, la_max=la,
+                           harness=harness, seed=30 + number, spacing=20)
+
+
+@cocotb.test()
+async def long_run(dut):
+    """Seventy-five symbols, so every queue pointer wraps."""
+    symbols = make_symbols([25, ("gap", 3), 25, ("drop",), 24], lb=3, la=2, ant_mask=all_ants(),
+                           clusters=6)
+    await run_scenario(dut, symbols, default_alloc(), spacing=4, lb_max=3, la_max=2, bound=600000)
+
+
+@cocotb.test()
+async def fit_rate(dut):
+    """Full allocation, 14-symbol window: a symbol's fit against the symbol period."""
+    num_ant, _ = env_params()
+    alloc = [1] * 16
+    symbols = make_symbols([24], lb=9, la=4, ant_mask=all_ants(), clusters=16)
+    harness, _, _ = await run_scenario(dut, symbols, alloc, spacing=2, lb_max=9, la_max=4, bound=400000)
+    ends = [b for b in harness.beats if b[3]]
+    cycles = harness.beat_cycles
+    # symbols 10 to 19 have the full window
+    per_symbol = (cycles[num_ant * 20 - 1] - cycles[num_ant * 10 - 1]) / 10
+    # N = 256, G = N/8: T = 4 * (N + G) clocks
+    period = 4 * (256 + 32)
+    cocotb.log.info(f"fit of one symbol, {num_ant} antennas, 16 clusters, W = 14: {per_symbol:.0f} cycles, T = {period}")
+    assert len(ends) == num_ant * 24
+    assert per_symbol <= period, f"{per_symbol} cycles per symbol"
+
+
+@cocotb.test()
+async def table_access(dut):
+    """Reads return what was written, one answer per request within eight cycles."""
+    num_ant, fft_log2_max = env_params()
+    harness = TfitHarness(dut, num_ant, fft_log2_max)
+    await harness.start()
+    rng = np.random.default_rng(5)
+    cases = [
+        (TBL_TFIT_WEIGHT, 0 * 32 + 0, 0xFFFFFF, 24, True),
+        (TBL_TFIT_WEIGHT, 255 * 32 + 27, 0x123456, 24, True),
+        (TBL_TFIT_SHAPE, 3, 0x5A, 8, False),
+        (TBL_TFIT_SHAPE, 128 + 31, 0xA5, 8, False),
+        (TBL_TFIT_SCALE, 200, 0x2ABCD, 18, False),
+        (TBL_TFIT_RECIP, 63, 0xFEDCB, 20, False),
+    ]
+    for bank in (0, 1):
+        for table_id, index, word, width, signed in cases:
+            word = int(rng.integers(0, 1 << width)) if bank else word
+            await harness.table_write_many(table_id, {index: word}, bank)
+            answers = await harness.table_read(table_id, index, bank)
+            assert len(answers) == 1, f"table {table_id:#x}: {len(answers)} answers"
+            value = answers[0][1]
+            if signed and word >> (width - 1):
+                word |= 0xFFFFFFFF ^ ((1 << width) - 1)
+            assert value == word, f"table {table_id:#x} index {index}: {value:#x} != {word:#x}"
+    answers = await harness.table_read(0x24, 0, 0)
+    assert not answers, "answered a table of another unit"
+
+
+@cocotb.test()
+async def reset_under_traffic(dut):
+    """Reset in mid-burst, then a table write and a notice in the first cycle after reset."""
+    num_ant, fft_log2_max = env_params()
+    harness = TfitHarness(dut, num_ant, fft_log2_max)
+    await harness.start()
+    pattern = worked_pattern()
+    tables = make_time_tables(pattern, 2, 5, 4)
+    await harness.load_tables(pattern, tables, default_alloc())
+    symbols = make_symbols([8], lb=5, la=4, ant_mask=all_ants(), clusters=6)
+    pilots = make_pilots(np.random.default_rng(3), symbols, pattern, num_ant, 4, 30.0)
+    for index in range(4):
+        await harness.send_symbol(symbols[index], pilots, index, 20)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    harness.idle_inputs()
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    harness.outstanding.clear()
+    harness.history.clear()
+    harness.records.clear()
+    harness.beats.clear()
+    harness.next_slot = 0
+    dut.rst_n.value = 1
+    # first cycle after reset: a pattern write
+    dut.tbl_req_valid.value = 1
+    dut.tbl_req_write.value = 1
+    dut.tbl_req_id.value = 0x11
+    dut.tbl_req_addr.value = 4
+    dut.tbl_req_wdata.value = 2
+    await FallingEdge(dut.clk)
+    dut.tbl_req_valid.value = 0
+    assert int(dut.tfit_ffit_valid.value) == 0 and int(dut.tfit_ls_valid.value) == 0
+    await harness.load_tables(pattern, tables, default_alloc())
+    symbols = make_symbols([6], lb=5, la=4, ant_mask=all_ants(), clusters=6)
+    for symbol in symbols:
+        symbol["FRAME"] = 7
+    await run_scenario(dut, symbols, default_alloc(), harness=harness, seed=4)
+
+
+# ----------------------------------------------------------------------------
+# pytest entry
+# ----------------------------------------------------------------------------
+REPO = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(REPO / "dv" / "lib"))
+
+TESTS = [
+    "worked_layout",
+    "short_bursts",
+    "segment_release",
+    "stream_slot_held",
+    "linear_fallback",
+    "ml_mode_erased",
+    "noise_versus_snr",
+    "table_access",
+    "reset_under_traffic",
+    "fit_rate",
+    "longer_periods",
+    "bank_change",
+    "long_run",
+    "window_extremes",
+]
+
+
+def sources():
+    import mrx_runner
+
+    common = [
+        "rtl/common/mrx_ram_sp.v",
+        "rtl/common/mrx_ram_sp_macro.v",
+        "rtl/common/mrx_ram_1r1w.v",
+        "rtl/common/mrx_ram_1r1w_macro.v",
+        "rtl/common/mrx_fifo.v",
+        "rtl/common/mrx_clock_gate.v",
+    ]
+    return common + [str(p) for p in mrx_runner.filelist("tfit/tfit.f")]
+
+
+def run_build(params, name, testcase):
+    import mrx_runner
+
+    extra_env = {"MRX_NUM_ANT": str(params["NUM_ANT"]), "MRX_FFT_LOG2_MAX": str(params["FFT_LOG2_MAX"])}
+    mrx_runner.run(
+        toplevel="mrx_tfit",
+        sources=sources(),
+        test_module=sys.modules[__name__],
+        build_name=name,
+        parameters=params,
+        checkers=["dv/sva/mrx_tfit_checker.sv"],
+        testcase=testcase,
+        extra_env=extra_env,
+    )
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_tfit_large(testcase):
+    import mrx_runner
+
+    run_build(mrx_runner.LARGE, "tfit_large", testcase)
+
+
+@pytest.mark.parametrize("testcase", ["worked_layout", "short_bursts", "reset_under_traffic"])
+def test_tfit_small(testcase):
+    import mrx_runner
+
+    run_build(mrx_runner.SMALL, "tfit_small", testcase)

@@ -1,0 +1,397 @@
+# ============================================================================
+# tfit_harness.py : drivers and models around mrx_tfit
+# ============================================================================
+
+import os
+
+import numpy as np
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from model_tfit import (
+    DESC_FIELDS,
+    TBL_CLUSTER,
+    TBL_PATTERN,
+    KIND_DATA,
+    derive_streams,
+    pack_desc,
+    pattern_row,
+    pattern_table,
+    unpack_iq,
+)
+
+HIST_LATENCY = 3
+READ_LATENCY = 2
+HISTORY_SLOTS = 15
+
+
+def env_params():
+    num_ant = int(os.environ.get("MRX_NUM_ANT", "4"))
+    fft_log2_max = int(os.environ.get("MRX_FFT_LOG2_MAX", "12"))
+    return num_ant, fft_log2_max
+
+
+# ----------------------------------------------------------------------------
+# Patterns
+# ----------------------------------------------------------------------------
+def worked_pattern():
+    """Pilots at positions 4 and 8 on even rows, 0 and 12 on odd rows."""
+    pattern = [[0] * 32 for _ in range(4)]
+    for row in range(4):
+        for position in range(14, 32):
+            pattern[row][position] = 1
+    for row in (0, 2):
+        pattern[row][4] = 2
+        pattern[row][8] = 2
+    for row in (1, 3):
+        pattern[row][0] = 2
+        pattern[row][12] = 2
+    return pattern
+
+
+# ----------------------------------------------------------------------------
+# Stimulus
+# ----------------------------------------------------------------------------
+def make_symbols(bursts, lb, la, ant_mask, clusters, period=2, mode=0, floor=1000, frame=0):
+    """bursts: list of lengths, or ("drop",), ("pre",), ("gap", n). Returns symbol dicts."""
+    symbols = []
+    number = 0
+    for burst in bursts:
+        if isinstance(burst, tuple):
+            if burst[0] == "drop":
+                symbols.append(dict(KIND=KIND_DATA, DROP=1, SYMBOL=number, FRAME=frame, BURST_SYM=0,
+                                    PERIOD=period - 1, LB=lb, LA=la, ANT_MASK=ant_mask,
+                                    NUM_CLUSTERS=clusters, NOISE_FLOOR=floor))
+                number += 1
+            elif burst[0] == "pre":
+                symbols.append(dict(KIND=2, SYMBOL=number, FRAME=frame, BURST_SYM=0, PERIOD=period - 1,
+                                    LB=lb, LA=la, ANT_MASK=ant_mask, NUM_CLUSTERS=clusters,
+                                    NOISE_FLOOR=floor))
+                number += 1
+            elif burst[0] == "gap":
+                number += burst[1]
+            elif burst[0] == "frame":
+                frame += 1
+                number = 0
+                if symbols:
+                    symbols[-1]["FRAME_LAST"] = 1
+            continue
+        for k in range(burst):
+            symbols.append(dict(
+                KIND=KIND_DATA, SYMBOL=number, FRAME=frame, BURST_SYM=k, PERIOD=period - 1,
+                BURST_START=int(k == 0), BURST_END=int(k == burst - 1), SEG_START=int(k == 0),
+                LB=lb, LA=la, ANT_MASK=ant_mask, NUM_CLUSTERS=clusters, FIT_MODE=mode,
+                NOISE_FLOOR=floor))
+            number += 1
+    return symbols
+
+
+def make_pilots(rng, symbols, pattern, num_ant, ordinals, snr_db, amplitude=4096.0):
+    """Raw pilots per (symbol, antenna): a line in time plus a bend and AWGN."""
+    streams, _, row_stream = derive_streams(pattern)
+    n_streams = len(streams)
+    start = rng.normal(size=(num_ant, ordinals, n_streams, 2)) @ np.array([1, 1j])
+    slope = rng.normal(size=(num_ant, ordinals, n_streams, 2)) @ np.array([1, 1j])
+    start *= amplitude / np.sqrt(2)
+    slope *= amplitude * 0.02
+    sigma = amplitude * 10 ** (-snr_db / 20)
+    pilots = {}
+    for index, symbol in enumerate(symbols):
+        if symbol.get("DROP", 0):
+            continue
+        row = pattern_row(symbol)
+        for ant in range(num_ant):
+            if not symbol["ANT_MASK"] >> ant & 1:
+                continue
+            lanes = row_stream[row] if symbol["KIND"] == KIND_DATA else []
+            values = np.zeros((ordinals, max(1, len(lanes))), dtype=complex)
+            for lane, stream in enumerate(lanes):
+                clean = start[ant, :, stream] + slope[ant, :, stream] * index
+                clean += 0.002 * amplitude * np.sin(0.3 * index + stream)
+                noise = sigma / np.sqrt(2) * (rng.normal(size=ordinals) + 1j * rng.normal(size=ordinals))
+                sample = clean + noise
+                values[:, lane] = np.clip(np.round(sample.real), -32768, 32767) + 1j * np.clip(
+                    np.round(sample.imag), -32768, 32767)
+            pilots[(index, ant)] = values[:, : len(lanes)] if lanes else values[:, :0]
+    return pilots
+
+
+# ----------------------------------------------------------------------------
+# Harness
+# ----------------------------------------------------------------------------
+class TfitHarness:
+    def __init__(self, dut, num_ant, fft_log2_max):
+        self.dut = dut
+        self.num_ant = num_ant
+        self.fft_log2_max = fft_log2_max
+        self.cycle = 0
+        self.history = {}
+        self.slot_owner = {}
+        self.outstanding = []
+        self.next_slot = 0
+        self.pending_reads = []
+        self.table_responses = 0
+        self.table_requests = 0
+        self.table_read_data = []
+        self.beats = []
+        self.records = []
+        self.hold_cycles = 0
+        self.ready_probability = 1.0
+        self.rng = np.random.default_rng(int(os.environ.get("MRX_SEED", "1")))
+        self.errors = []
+        self.free_pulses = 0
+        self.slot_free_log = []
+        self.consumer_enabled = True
+        self.arrivals = []
+        self.beat_cycles = []
+        self.noise_errors = []
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        self.idle_inputs()
+        self.dut.rst_n.value = 0
+        for _ in range(5):
+            await RisingEdge(self.dut.clk)
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        cocotb.start_soon(self.cycle_counter())
+        cocotb.start_soon(self.history_responder())
+        cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.consumer())
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.scan_enable.value = 0
+        dut.cfg.value = 0
+        dut.tbl_req_valid.value = 0
+        dut.tbl_req_write.value = 0
+        dut.tbl_req_bank.value = 0
+        dut.tbl_req_id.value = 0
+        dut.tbl_req_addr.value = 0
+        dut.tbl_req_wdata.value = 0
+        dut.ls_tfit_valid.value = 0
+        dut.ls_tfit_desc.value = 0
+        dut.ls_tfit_ant.value = 0
+        dut.ls_tfit_slot.value = 0
+        dut.ls_hist_rd_data.value = 0
+        dut.ffit_tfit_ready.value = 0
+        dut.ffit_tfit_rd_en.value = 0
+        dut.ffit_tfit_rd_slot.value = 0
+        dut.ffit_tfit_rd_addr.value = 0
+        dut.ffit_tfit_crd_en.value = 0
+        dut.ffit_tfit_crd_slot.value = 0
+        dut.ffit_tfit_crd_addr.value = 0
+        dut.ffit_tfit_free.value = 0
+
+    async def cycle_counter(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    async def watchdog(self, bound):
+        start = self.cycle
+        while self.cycle - start < bound:
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"watchdog: no completion within {bound} cycles")
+
+    # ------------------------------------------------------------------
+    # Table bus
+    # ------------------------------------------------------------------
+    async def table_write_many(self, table_id, entries, bank=0):
+        dut = self.dut
+        for index, word in entries.items():
+            await FallingEdge(dut.clk)
+            dut.tbl_req_valid.value = 1
+            dut.tbl_req_write.value = 1
+            dut.tbl_req_bank.value = bank
+            dut.tbl_req_id.value = table_id
+            dut.tbl_req_addr.value = index
+            dut.tbl_req_wdata.value = int(word) & 0xFFFFFFFF
+            self.table_requests += 1 if table_id in (0x1C, 0x1D, 0x1E, 0x1F) else 0
+        await FallingEdge(dut.clk)
+        dut.tbl_req_valid.value = 0
+        for _ in range(12):
+            await FallingEdge(dut.clk)
+
+    async def table_read(self, table_id, index, bank=0):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.tbl_req_valid.value = 1
+        dut.tbl_req_write.value = 0
+        dut.tbl_req_bank.value = bank
+        dut.tbl_req_id.value = table_id
+        dut.tbl_req_addr.value = index
+        await FallingEdge(dut.clk)
+        dut.tbl_req_valid.value = 0
+        answers = []
+        for wait in range(1, 9):
+            if int(dut.tbl_rsp_valid.value):
+                answers.append((wait, int(dut.tbl_rsp_rdata.value)))
+            await FallingEdge(dut.clk)
+        return answers
+
+    async def load_tables(self, pattern, tables, alloc, bank=0):
+        await self.table_write_many(TBL_PATTERN, pattern_table(pattern), bank)
+        await self.table_write_many(TBL_CLUSTER, {c: int(flag) for c, flag in enumerate(alloc)}, bank)
+        for table_id, entries in tables.items():
+            await self.table_write_many(table_id, entries, bank)
+
+    # ------------------------------------------------------------------
+    # Pilot history
+    # ------------------------------------------------------------------
+    async def history_responder(self):
+        dut = self.dut
+        queue = [None] * HIST_LATENCY
+        while True:
+            await FallingEdge(dut.clk)
+            request = None
+            if int(dut.tfit_hist_rd_en.value):
+                ant = int(dut.tfit_hist_rd_ant.value)
+                slot = int(dut.tfit_hist_rd_slot.value)
+                ordinal = int(dut.tfit_hist_rd_cluster.value)
+                if (ant, slot) not in self.history:
+                    self.errors.append(f"read of empty history slot {slot} antenna {ant}")
+                    request = 0
+                else:
+                    if slot not in self.outstanding:
+                        self.errors.append(f"read of freed history slot {slot}")
+                    values = self.history[(ant, slot)]
+                    word = 0
+                    for lane in range(4):
+                        if lane < values.shape[1] and ordinal < values.shape[0]:
+                            sample = values[ordinal, lane]
+                            lane_word = ((int(sample.imag) & 0xFFFF) << 16) | (int(sample.real) & 0xFFFF)
+                        else:
+                            lane_word = int(self.rng.integers(0, 1 << 32))
+                        word |= lane_word << (32 * lane)
+                    request = word
+            queue.append(request)
+            data = queue.pop(0)
+            dut.ls_hist_rd_data.value = data if data is not None else int(self.rng.integers(0, 1 << 62))
+
+    async def send_symbol(self, symbol, pilots, index, spacing):
+        """Pulses ls_tfit_valid for every active antenna of one symbol."""
+        dut = self.dut
+        fields = {k: v for k, v in symbol.items() if k in DESC_FIELDS}
+        desc = pack_desc(**fields)
+        for _ in range(symbol.get("PAUSE", 0)):
+            await FallingEdge(dut.clk)
+        self.arrivals.append(self.cycle)
+        drop = symbol.get("DROP", 0)
+        if not drop:
+            while len(self.outstanding) >= HISTORY_SLOTS:
+                await FallingEdge(dut.clk)
+            slot = self.next_slot
+            self.next_slot = (self.next_slot + 1) % HISTORY_SLOTS
+            self.outstanding.append(slot)
+        ants = [a for a in range(self.num_ant) if symbol["ANT_MASK"] >> a & 1] if not drop else [0]
+        for ant in ants:
+            if not drop:
+                self.history[(ant, slot)] = pilots[(index, ant)]
+            await FallingEdge(dut.clk)
+            dut.ls_tfit_valid.value = 1
+            dut.ls_tfit_desc.value = desc
+            dut.ls_tfit_ant.value = ant
+            dut.ls_tfit_slot.value = slot if not drop else 0
+            await FallingEdge(dut.clk)
+            dut.ls_tfit_valid.value = 0
+            for _ in range(spacing):
+                await FallingEdge(dut.clk)
+
+    # ------------------------------------------------------------------
+    # Outputs
+    # ------------------------------------------------------------------
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.tfit_ls_valid.value):
+                self.beats.append((
+                    int(dut.tfit_ls_ant.value),
+                    complex(*unpack_iq(int(dut.tfit_ls_fit.value))),
+                    complex(*unpack_iq(int(dut.tfit_ls_raw.value))),
+                    int(dut.tfit_ls_last.value),
+                    int(dut.tfit_ls_empty.value),
+                ))
+                if int(dut.tfit_ls_last.value):
+                    self.beat_cycles.append(self.cycle)
+            if int(dut.tfit_hist_free.value):
+                if not self.outstanding:
+                    self.errors.append("history free with no slot outstanding")
+                else:
+                    self.outstanding.pop(0)
+                self.free_pulses += 1
+
+    async def consumer(self):
+        """Takes records, reads the stream slot once final, then frees it."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if not self.consumer_enabled or not int(dut.tfit_ffit_valid.value):
+                continue
+            if self.rng.random() > self.ready_probability:
+                continue
+            info = int(dut.tfit_ffit_info.value)
+            desc = int(dut.tfit_ffit_desc.value)
+            dut.ffit_tfit_ready.value = 1
+            await FallingEdge(dut.clk)
+            dut.ffit_tfit_ready.value = 0
+            record = dict(info=info, desc=desc, marker=info & 1, erase=info >> 1 & 1,
+                          slot=info >> 2 & 1, row=info >> 3 & 3, ns=info >> 5 & 15,
+                          present=info >> 9 & 255, layer1=info >> 17 & 255, cycle=self.cycle)
+            if not record["marker"]:
+                slot = record["slot"]
+                while not (int(dut.tfit_ffit_final.value) >> slot & 1):
+                    await FallingEdge(dut.clk)
+                done = (int(dut.tfit_ffit_done.value) >> (10 * slot)) & 0x3FF
+                record["done"] = done
+                record["values"] = await self.read_slot(slot, done, record["ns"])
+                record["clusters"] = await self.read_clusters(slot, done)
+                for _ in range(self.hold_cycles):
+                    await FallingEdge(dut.clk)
+                dut.ffit_tfit_free.value = 1
+                await FallingEdge(dut.clk)
+                dut.ffit_tfit_free.value = 0
+            record["done_cycle"] = self.cycle
+            self.records.append(record)
+
+    async def read_slot(self, slot, ordinals, streams):
+        dut = self.dut
+        values = {}
+        addresses = [(o, s) for o in range(ordinals) for s in range(streams)]
+        issued = []
+        for step in range(len(addresses) + READ_LATENCY - 1):
+            if step < len(addresses):
+                ordinal, stream = addresses[step]
+                dut.ffit_tfit_rd_en.value = 1
+                dut.ffit_tfit_rd_slot.value = slot
+                dut.ffit_tfit_rd_addr.value = ordinal * streams + stream
+                issued.append((ordinal, stream))
+            else:
+                dut.ffit_tfit_rd_en.value = 0
+            await FallingEdge(dut.clk)
+            if step >= READ_LATENCY - 1:
+                ordinal, stream = issued[step - READ_LATENCY + 1]
+                word = int(dut.tfit_ffit_rd_data.value)
+                for ant in range(self.num_ant):
+                    values[(ant, ordinal, stream)] = complex(*unpack_iq((word >> (32 * ant)) & 0xFFFFFFFF))
+        dut.ffit_tfit_rd_en.value = 0
+        return values
+
+    async def read_clusters(self, slot, ordinals):
+        dut = self.dut
+        words = []
+        for step in range(ordinals + READ_LATENCY - 1):
+            if step < ordinals:
+                dut.ffit_tfit_crd_en.value = 1
+                dut.ffit_tfit_crd_slot.value = slot
+                dut.ffit_tfit_crd_addr.value = step
+            else:
+                dut.ffit_tfit_crd_en.value = 0
+            await FallingEdge(dut.clk)
+            if step >= READ_LATENCY - 1:
+                word = int(dut.tfit_ffit_crd_data.value)
+                words.append((word >> 32, word & 0xFFFFFFFF))
+        dut.ffit_tfit_crd_en.value = 0
+        return words

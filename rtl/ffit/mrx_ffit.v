@@ -1,0 +1,606 @@
+// ============================================================================
+// mrx_ffit.v : frequency line fit and equalizer feed
+// ============================================================================
+
+`include "mrx_defs.vh"
+
+module mrx_ffit #(
+    parameter integer NUM_ANT      = 4,
+    parameter integer NUM_LAYER    = 2,
+    parameter integer FFT_LOG2_MAX = 12
+) (
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            scan_enable,
+    input  wire [   `MRX_CFG_WORDS*32-1:0] cfg,
+    output wire [   `MRX_CFG_WORDS*32-1:0] sts,
+    output wire [     `MRX_NUM_EVENTS-1:0] events,
+    output wire [                     0:0] gate_en,
+    // table bus
+    input  wire                            tbl_req_valid,
+    input  wire                            tbl_req_write,
+    input  wire                            tbl_req_bank,
+    input  wire [                     5:0] tbl_req_id,
+    input  wire [                    13:0] tbl_req_addr,
+    input  wire [                    31:0] tbl_req_wdata,
+    output wire                            tbl_rsp_valid,
+    output wire [                    31:0] tbl_rsp_rdata,
+    // stream buffer link from mrx_tfit
+    input  wire                            tfit_ffit_valid,
+    output wire                            ffit_tfit_ready,
+    input  wire [         `MRX_DESC_W-1:0] tfit_ffit_desc,
+    input  wire [                    24:0] tfit_ffit_info,
+    input  wire [                    19:0] tfit_ffit_done,
+    input  wire [                     1:0] tfit_ffit_final,
+    output wire                            ffit_tfit_rd_en,
+    output wire                            ffit_tfit_rd_slot,
+    output wire [        FFT_LOG2_MAX-2:0] ffit_tfit_rd_addr,
+    input  wire [          32*NUM_ANT-1:0] tfit_ffit_rd_data,
+    output wire                            ffit_tfit_crd_en,
+    output wire                            ffit_tfit_crd_slot,
+    output wire [        FFT_LOG2_MAX-4:0] ffit_tfit_crd_addr,
+    input  wire [                    40:0] tfit_ffit_crd_data,
+    output reg                             ffit_tfit_free,
+    // equalizer link
+    output wire                            ffit_eq_valid,
+    input  wire                            eq_ffit_ready,
+    output wire                            ffit_eq_sos,
+    output wire                            ffit_eq_eos,
+    output wire                            ffit_eq_marker,
+    output wire [         `MRX_DESC_W-1:0] ffit_eq_desc,
+    output wire [                     8:0] ffit_eq_cluster,
+    output wire                            ffit_eq_soc,
+    output wire                            ffit_eq_eoc,
+    output wire [                    11:0] ffit_eq_sc,
+    output wire [32*NUM_ANT*NUM_LAYER-1:0] ffit_eq_h,
+    output wire [                    31:0] ffit_eq_noise,
+    output wire                            ffit_eq_erase
+);
+
+  localparam integer PAIRS = NUM_ANT * NUM_LAYER;
+  localparam integer CLUSTER_W = FFT_LOG2_MAX - 3;
+  localparam integer COEF_W = 96 * PAIRS;
+
+  wire gated_clk;
+
+  // --------------------------------------------------------------------------
+  // Pattern snoop
+  // --------------------------------------------------------------------------
+  reg [255:0] pattern_reg[0:1];
+  wire pattern_write = tbl_req_valid & tbl_req_write & (tbl_req_id == `MRX_TBL_PATTERN) &
+      (tbl_req_addr[13:7] == 7'd0);
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      pattern_reg[0] <= 256'd0;
+      pattern_reg[1] <= 256'd0;
+    end else if (pattern_write) begin
+      pattern_reg[tbl_req_bank][{tbl_req_addr[6:0], 1'b0}+:2] <= tbl_req_wdata[1:0];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Tables
+  // --------------------------------------------------------------------------
+  wire        mask_rd_en;
+  wire [ 9:0] mask_rd_addr;
+  wire        mask_rd_grant;
+  wire [ 6:0] mask_data;
+  wire        weight_rd_en;
+  wire [10:0] weight_rd_addr;
+  wire        weight_rd_grant;
+  wire [23:0] weight_data;
+  wire        busy_tables;
+
+  mrx_ffit_tables u_tables (
+      .clk            (gated_clk),
+      .rst_n          (rst_n),
+      .tbl_req_valid  (tbl_req_valid),
+      .tbl_req_write  (tbl_req_write),
+      .tbl_req_bank   (tbl_req_bank),
+      .tbl_req_id     (tbl_req_id),
+      .tbl_req_addr   (tbl_req_addr),
+      .tbl_req_wdata  (tbl_req_wdata),
+      .tbl_rsp_valid  (tbl_rsp_valid),
+      .tbl_rsp_rdata  (tbl_rsp_rdata),
+      .mask_rd_en     (mask_rd_en),
+      .mask_rd_addr   (mask_rd_addr),
+      .mask_rd_grant  (mask_rd_grant),
+      .mask_data      (mask_data),
+      .weight_rd_en   (weight_rd_en),
+      .weight_rd_addr (weight_rd_addr),
+      .weight_rd_grant(weight_rd_grant),
+      .weight_data    (weight_data),
+      .busy           (busy_tables)
+  );
+
+  // --------------------------------------------------------------------------
+  // Symbol control
+  // --------------------------------------------------------------------------
+  localparam [2:0] SYM_IDLE = 3'd0, SYM_DECIDE = 3'd1, SYM_SETUP = 3'd2, SYM_RUN = 3'd3,
+      SYM_DRAIN = 3'd4, SYM_MARKER = 3'd5;
+
+  reg     [            2:0] sym_state_reg;
+  reg     [`MRX_DESC_W-1:0] desc_reg;
+  reg     [           24:0] info_reg;
+  reg     [           31:0] data_mask_reg;
+  reg                       erase_reg;
+  reg                       mask_invalid_reg;
+  reg     [           31:0] symbols_sent_reg;
+
+  wire                      info_marker = info_reg[0];
+  wire                      info_erase = info_reg[1];
+  wire                      info_slot = info_reg[2];
+  wire    [            1:0] info_row = info_reg[4:3];
+  wire    [            3:0] info_streams = info_reg[8:5];
+  wire    [            7:0] info_present = info_reg[16:9];
+  wire    [            7:0] info_layer1 = info_reg[24:17];
+  wire                      desc_bank = desc_reg[`MRX_DESC_BANK];
+  wire    [            5:0] cluster_size = desc_reg[`MRX_DESC_CLUSTER_SIZE];
+  wire    [    NUM_ANT-1:0] ant_mask = desc_reg[65+NUM_ANT-1:65];
+  wire    [            9:0] slot_done = info_slot ? tfit_ffit_done[19:10] : tfit_ffit_done[9:0];
+  wire                      slot_final = tfit_ffit_final[info_slot];
+
+  // Data positions of the symbol's row inside the cluster
+  reg     [           31:0] data_mask_now;
+  integer                   position;
+  always @(*) begin
+    for (position = 0; position < 32; position = position + 1) begin
+      data_mask_now[position] = (pattern_reg[desc_bank][{info_row, position[4:0], 1'b0}+:2] ==
+                                 `MRX_RE_DATA) && (position < cluster_size);
+    end
+  end
+
+  wire setup_done;
+  wire run_done;
+  wire marker_taken;
+  wire free_now;
+
+  assign ffit_tfit_ready = rst_n & (sym_state_reg == SYM_IDLE) & tfit_ffit_valid;
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      sym_state_reg    <= SYM_IDLE;
+      desc_reg         <= {`MRX_DESC_W{1'b0}};
+      info_reg         <= 25'd0;
+      data_mask_reg    <= 32'd0;
+      symbols_sent_reg <= 32'd0;
+    end else begin
+      case (sym_state_reg)
+        SYM_IDLE: begin
+          if (tfit_ffit_valid) begin
+            desc_reg      <= tfit_ffit_desc;
+            info_reg      <= tfit_ffit_info;
+            sym_state_reg <= SYM_DECIDE;
+          end
+        end
+        SYM_DECIDE: begin
+          data_mask_reg <= data_mask_now;
+          if (info_marker) sym_state_reg <= SYM_MARKER;
+          else if (data_mask_now == 32'd0) sym_state_reg <= SYM_DRAIN;
+          else sym_state_reg <= SYM_SETUP;
+        end
+        SYM_SETUP: if (setup_done) sym_state_reg <= SYM_RUN;
+        SYM_RUN: begin
+          if (run_done) begin
+            sym_state_reg    <= SYM_IDLE;
+            symbols_sent_reg <= symbols_sent_reg + 32'd1;
+          end else if (free_now && (slot_done == 10'd0)) begin
+            sym_state_reg <= SYM_MARKER;
+          end
+        end
+        SYM_DRAIN: if (slot_final) sym_state_reg <= SYM_MARKER;
+        SYM_MARKER: begin
+          if (marker_taken) begin
+            sym_state_reg    <= SYM_IDLE;
+            symbols_sent_reg <= symbols_sent_reg + 32'd1;
+          end
+        end
+        default:   sym_state_reg <= SYM_IDLE;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Weight set of each layer
+  // --------------------------------------------------------------------------
+  localparam [1:0] SET_MASK = 2'd0, SET_WEIGHT = 2'd1, SET_END = 2'd2;
+
+  reg [1:0] set_phase_reg;
+  reg [5:0] set_issue_reg;
+  reg [5:0] set_return_reg;
+  reg [1:0] set_valid_reg;
+  reg [5:0] set_tag_reg[0:1];
+  reg [5:0] layer_set_reg[0:1];
+  reg [1:0] layer_valid_reg;
+  reg [23:0] weight_reg[0:31];
+  reg setup_done_reg;
+
+  wire in_setup = (sym_state_reg == SYM_SETUP);
+  wire [5:0] mask_total = NUM_LAYER[5:0];
+  wire [5:0] weight_total = 6'd16 * NUM_LAYER[5:0];
+  wire [5:0] set_total = (set_phase_reg == SET_MASK) ? mask_total : weight_total;
+  wire set_want = in_setup & (set_phase_reg != SET_END) & (set_issue_reg < set_total) & !info_erase;
+  wire set_layer = (set_phase_reg == SET_MASK) ? set_issue_reg[0] : set_issue_reg[4];
+  wire [7:0] layer_mask = info_present & (set_layer ? info_layer1 : ~info_layer1);
+
+  assign mask_rd_en     = set_want & (set_phase_reg == SET_MASK);
+  assign mask_rd_addr   = {desc_bank, set_layer, layer_mask};
+  assign weight_rd_en   = set_want & (set_phase_reg == SET_WEIGHT);
+  assign weight_rd_addr = {desc_bank, layer_set_reg[set_layer], set_issue_reg[3:0]};
+
+  wire set_issue = (mask_rd_en & mask_rd_grant) | (weight_rd_en & weight_rd_grant);
+  wire set_drained = (set_issue_reg == set_total) & (set_return_reg == set_total);
+  wire [4:0] return_tag = set_tag_reg[1][4:0];
+  integer index;
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      set_phase_reg <= SET_MASK;
+      set_issue_reg <= 6'd0;
+      set_return_reg <= 6'd0;
+      set_valid_reg <= 2'b00;
+      set_tag_reg[0] <= 6'd0;
+      set_tag_reg[1] <= 6'd0;
+      layer_set_reg[0] <= 6'd0;
+      layer_set_reg[1] <= 6'd0;
+      layer_valid_reg <= 2'b00;
+      setup_done_reg <= 1'b0;
+      for (index = 0; index < 32; index = index + 1) weight_reg[index] <= 24'd0;
+    end else begin
+      set_valid_reg  <= {set_valid_reg[0], set_issue};
+      set_tag_reg[0] <= set_issue_reg;
+      set_tag_reg[1] <= set_tag_reg[0];
+      setup_done_reg <= 1'b0;
+      if (!in_setup) begin
+        set_phase_reg  <= SET_MASK;
+        set_issue_reg  <= 6'd0;
+        set_return_reg <= 6'd0;
+      end else if (info_erase) begin
+        if (!setup_done_reg) setup_done_reg <= 1'b1;
+      end else begin
+        if (set_issue) set_issue_reg <= set_issue_reg + 6'd1;
+        if (set_valid_reg[1]) begin
+          set_return_reg <= set_return_reg + 6'd1;
+          if (set_phase_reg == SET_MASK) begin
+            layer_set_reg[return_tag[0]]   <= mask_data[5:0];
+            layer_valid_reg[return_tag[0]] <= mask_data[6];
+          end else begin
+            weight_reg[return_tag[4:0]] <= weight_data;
+          end
+        end
+        if (set_phase_reg == SET_END) begin
+          if (!setup_done_reg) setup_done_reg <= 1'b1;
+        end else if (set_drained) begin
+          set_phase_reg  <= set_phase_reg + 2'd1;
+          set_issue_reg  <= 6'd0;
+          set_return_reg <= 6'd0;
+        end
+      end
+    end
+  end
+
+  assign setup_done = setup_done_reg;
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      erase_reg        <= 1'b0;
+      mask_invalid_reg <= 1'b0;
+    end else if (setup_done_reg) begin
+      mask_invalid_reg <= !info_erase & ((NUM_LAYER > 1) ? !(&layer_valid_reg) : !layer_valid_reg[0]);
+      erase_reg <= info_erase | ((NUM_LAYER > 1) ? !(&layer_valid_reg) : !layer_valid_reg[0]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Cluster coefficients
+  // --------------------------------------------------------------------------
+  wire [        767:0] weights;
+  wire                 entry_valid;
+  wire [   COEF_W-1:0] entry_coef;
+  wire [          8:0] entry_cluster;
+  wire [         31:0] entry_noise;
+  wire [CLUSTER_W-1:0] entry_ordinal;
+  wire [         11:0] entry_sc;
+  wire                 buffer_pop;
+  wire                 coef_write;
+  wire                 coef_blocked;
+  wire [         31:0] erased_count;
+
+  genvar weight_index;
+  generate
+    for (weight_index = 0; weight_index < 32; weight_index = weight_index + 1) begin : g_weights
+      assign weights[weight_index*24+:24] = weight_reg[weight_index];
+    end
+  endgenerate
+
+  mrx_ffit_coef #(
+      .NUM_ANT     (NUM_ANT),
+      .NUM_LAYER   (NUM_LAYER),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_coef (
+      .clk               (gated_clk),
+      .rst_n             (rst_n),
+      .run               (sym_state_reg == SYM_RUN),
+      .drain_done        ((sym_state_reg == SYM_DRAIN) && slot_final),
+      .info_streams      (info_streams),
+      .info_slot         (info_slot),
+      .slot_done         (slot_done),
+      .slot_final        (slot_final),
+      .weights           (weights),
+      .first_sc          (desc_reg[`MRX_DESC_FIRST_SC]),
+      .cluster_size      (cluster_size),
+      .mask_invalid      (mask_invalid_reg),
+      .ffit_tfit_rd_en   (ffit_tfit_rd_en),
+      .ffit_tfit_rd_slot (ffit_tfit_rd_slot),
+      .ffit_tfit_rd_addr (ffit_tfit_rd_addr),
+      .tfit_ffit_rd_data (tfit_ffit_rd_data),
+      .ffit_tfit_crd_en  (ffit_tfit_crd_en),
+      .ffit_tfit_crd_slot(ffit_tfit_crd_slot),
+      .ffit_tfit_crd_addr(ffit_tfit_crd_addr),
+      .tfit_ffit_crd_data(tfit_ffit_crd_data),
+      .ffit_tfit_free    (ffit_tfit_free),
+      .buffer_pop        (buffer_pop),
+      .entry_valid       (entry_valid),
+      .entry_coef        (entry_coef),
+      .entry_cluster     (entry_cluster),
+      .entry_noise       (entry_noise),
+      .entry_ordinal     (entry_ordinal),
+      .entry_sc          (entry_sc),
+      .coef_write        (coef_write),
+      .erased_count      (erased_count),
+      .blocked           (coef_blocked)
+  );
+
+  assign free_now = ffit_tfit_free;
+
+  integer       item;
+
+  // --------------------------------------------------------------------------
+  // RE beats: position, product, output
+  // --------------------------------------------------------------------------
+  reg     [4:0] emit_position_reg;
+  reg           emit_started_reg;
+  reg           symbol_started_reg;
+
+  // Next data position at or after the current one
+  reg     [4:0] next_position;
+  reg           next_found;
+  reg     [4:0] after_position;
+  reg           after_found;
+  always @(*) begin
+    next_found     = 1'b0;
+    next_position  = 5'd0;
+    after_found    = 1'b0;
+    after_position = 5'd0;
+    for (position = 31; position >= 0; position = position - 1) begin
+      if (data_mask_reg[position] && (position >= emit_position_reg)) begin
+        next_found    = 1'b1;
+        next_position = position[4:0];
+      end
+    end
+    for (position = 31; position >= 0; position = position - 1) begin
+      if (data_mask_reg[position] && (position > next_position)) begin
+        after_found    = 1'b1;
+        after_position = position[4:0];
+      end
+    end
+  end
+
+  wire current_valid = entry_valid & (sym_state_reg == SYM_RUN);
+  wire [10:0] next_ordinal = {{(11 - CLUSTER_W) {1'b0}}, entry_ordinal} + 11'd1;
+  wire more_clusters = next_ordinal < {1'b0, slot_done};
+  wire no_more = !more_clusters & slot_final;
+  wire last_in_cluster = !after_found;
+  wire end_known = !last_in_cluster | more_clusters | no_more;
+
+  // Stall-able pipeline: P1 position and coefficients, P2 sums, P3 output
+  reg p1_valid_reg;
+  reg p2_valid_reg;
+  reg out_valid_reg;
+  wire advance = !out_valid_reg | eq_ffit_ready;
+  wire issue = advance & current_valid & next_found & end_known;
+
+  assign buffer_pop = issue & last_in_cluster;
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      emit_position_reg  <= 5'd0;
+      emit_started_reg   <= 1'b0;
+      symbol_started_reg <= 1'b0;
+    end else if (sym_state_reg != SYM_RUN) begin
+      emit_position_reg  <= 5'd0;
+      emit_started_reg   <= 1'b0;
+      symbol_started_reg <= 1'b0;
+    end else if (issue) begin
+      symbol_started_reg <= 1'b1;
+      if (last_in_cluster) begin
+        emit_position_reg <= 5'd0;
+        emit_started_reg  <= 1'b0;
+      end else begin
+        emit_position_reg <= after_position;
+        emit_started_reg  <= 1'b1;
+      end
+    end
+  end
+
+  reg        [  COEF_W-1:0] p1_coef_reg;
+  reg        [         4:0] p1_position_reg;
+  reg                       p1_sos_reg;
+  reg                       p1_eos_reg;
+  reg                       p1_soc_reg;
+  reg                       p1_eoc_reg;
+  reg        [         8:0] p1_cluster_reg;
+  reg        [        31:0] p1_noise_reg;
+  reg        [        11:0] p1_sc_reg;
+
+  reg        [60*PAIRS-1:0] p2_sum_reg;
+  reg                       p2_sos_reg;
+  reg                       p2_eos_reg;
+  reg                       p2_soc_reg;
+  reg                       p2_eoc_reg;
+  reg        [         8:0] p2_cluster_reg;
+  reg        [        31:0] p2_noise_reg;
+  reg        [        11:0] p2_sc_reg;
+
+  reg        [32*PAIRS-1:0] out_h_reg;
+  reg                       out_sos_reg;
+  reg                       out_eos_reg;
+  reg                       out_marker_reg;
+  reg                       out_soc_reg;
+  reg                       out_eoc_reg;
+  reg        [         8:0] out_cluster_reg;
+  reg        [        31:0] out_noise_reg;
+  reg        [        11:0] out_sc_reg;
+  reg                       out_erase_reg;
+
+  // Line at the position, A + x*B, per antenna and layer
+  reg        [60*PAIRS-1:0] p2_sum_next;
+  reg signed [        29:0] slope_i;
+  reg signed [        29:0] slope_q;
+  reg signed [        29:0] intercept_i;
+  reg signed [        29:0] intercept_q;
+  always @(*) begin
+    for (item = 0; item < PAIRS; item = item + 1) begin
+      slope_i = $signed(p1_coef_reg[item*96+48+:24]) * $signed({1'b0, p1_position_reg});
+      slope_q = $signed(p1_coef_reg[item*96+72+:24]) * $signed({1'b0, p1_position_reg});
+      intercept_i = {{6{p1_coef_reg[item*96+23]}}, p1_coef_reg[item*96+:24]};
+      intercept_q = {{6{p1_coef_reg[item*96+47]}}, p1_coef_reg[item*96+24+:24]};
+      p2_sum_next[item*60+:30] = intercept_i + slope_i;
+      p2_sum_next[item*60+30+:30] = intercept_q + slope_q;
+    end
+  end
+
+  function automatic [15:0] round_channel(input signed [29:0] sum);
+    reg signed [30:0] rounded;
+    begin
+      rounded = ($signed({sum[29], sum}) + 31'sd32) >>> 6;
+      if (rounded > 31'sd32767) round_channel = 16'h7fff;
+      else if (rounded < -31'sd32768) round_channel = 16'h8000;
+      else round_channel = rounded[15:0];
+    end
+  endfunction
+
+  reg [32*PAIRS-1:0] out_h_next;
+  always @(*) begin
+    for (item = 0; item < PAIRS; item = item + 1) begin
+      if (erase_reg || !ant_mask[item/NUM_LAYER]) out_h_next[item*32+:32] = 32'd0;
+      else
+        out_h_next[item*32+:32] = {
+          round_channel(p2_sum_reg[item*60+30+:30]), round_channel(p2_sum_reg[item*60+:30])
+        };
+    end
+  end
+
+  reg marker_sent_reg;
+  wire marker_load = (sym_state_reg == SYM_MARKER) & advance & !p1_valid_reg & !p2_valid_reg &
+      !marker_sent_reg;
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) marker_sent_reg <= 1'b0;
+    else if (sym_state_reg != SYM_MARKER) marker_sent_reg <= 1'b0;
+    else if (marker_load) marker_sent_reg <= 1'b1;
+  end
+
+  assign marker_taken = marker_sent_reg & !out_valid_reg;
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      p1_valid_reg  <= 1'b0;
+      p2_valid_reg  <= 1'b0;
+      out_valid_reg <= 1'b0;
+    end else if (advance) begin
+      p1_valid_reg  <= issue;
+      p2_valid_reg  <= p1_valid_reg;
+      out_valid_reg <= p2_valid_reg | marker_load;
+    end
+  end
+
+  always @(posedge gated_clk) begin
+    if (advance) begin
+      p1_coef_reg     <= entry_coef;
+      p1_position_reg <= next_position;
+      p1_sos_reg      <= !symbol_started_reg;
+      p1_eos_reg      <= last_in_cluster & no_more;
+      p1_soc_reg      <= !emit_started_reg;
+      p1_eoc_reg      <= last_in_cluster;
+      p1_cluster_reg  <= entry_cluster;
+      p1_noise_reg    <= entry_noise;
+      p1_sc_reg       <= entry_sc + {7'd0, next_position};
+
+      p2_sum_reg      <= p2_sum_next;
+      p2_sos_reg      <= p1_sos_reg;
+      p2_eos_reg      <= p1_eos_reg;
+      p2_soc_reg      <= p1_soc_reg;
+      p2_eoc_reg      <= p1_eoc_reg;
+      p2_cluster_reg  <= p1_cluster_reg;
+      p2_noise_reg    <= p1_noise_reg;
+      p2_sc_reg       <= p1_sc_reg;
+
+      out_h_reg       <= marker_load ? {32 * PAIRS{1'b0}} : out_h_next;
+      out_sos_reg     <= marker_load | p2_sos_reg;
+      out_eos_reg     <= marker_load | p2_eos_reg;
+      out_marker_reg  <= marker_load;
+      out_soc_reg     <= !marker_load & p2_soc_reg;
+      out_eoc_reg     <= !marker_load & p2_eoc_reg;
+      out_cluster_reg <= marker_load ? 9'd0 : p2_cluster_reg;
+      out_noise_reg   <= marker_load ? 32'd0 : p2_noise_reg;
+      out_sc_reg      <= marker_load ? 12'd0 : p2_sc_reg;
+      out_erase_reg   <= !marker_load & erase_reg;
+    end
+  end
+
+  // The symbol ends when its last beat is accepted
+  assign run_done        = (sym_state_reg == SYM_RUN) & out_valid_reg & eq_ffit_ready & out_eos_reg;
+
+  assign ffit_eq_valid   = out_valid_reg;
+  assign ffit_eq_sos     = out_sos_reg;
+  assign ffit_eq_eos     = out_eos_reg;
+  assign ffit_eq_marker  = out_marker_reg;
+  assign ffit_eq_desc    = desc_reg;
+  assign ffit_eq_cluster = out_cluster_reg;
+  assign ffit_eq_soc     = out_soc_reg;
+  assign ffit_eq_eoc     = out_eoc_reg;
+  assign ffit_eq_sc      = out_sc_reg;
+  assign ffit_eq_h       = out_h_reg;
+  assign ffit_eq_noise   = out_noise_reg;
+  assign ffit_eq_erase   = out_erase_reg;
+
+  // --------------------------------------------------------------------------
+  // Events, status and clock gate
+  // --------------------------------------------------------------------------
+  reg erase_event_reg;
+  always @(posedge gated_clk) begin
+    if (!rst_n) erase_event_reg <= 1'b0;
+    else erase_event_reg <= coef_write & mask_invalid_reg;
+  end
+
+  assign events = {
+    {(`MRX_NUM_EVENTS - `MRX_EVT_ERASE - 1) {1'b0}}, erase_event_reg, {`MRX_EVT_ERASE{1'b0}}
+  };
+  assign sts = {{14{32'd0}}, erased_count, symbols_sent_reg};
+
+  // The gate stays closed while waiting for mrx_tfit or for a stalled equalizer
+  wire emit_blocked = !p1_valid_reg & !p2_valid_reg & !out_valid_reg &
+      !(current_valid & next_found & end_known);
+  wire waiting_tfit = ((sym_state_reg == SYM_RUN) & coef_blocked & emit_blocked) |
+      ((sym_state_reg == SYM_DRAIN) & !slot_final);
+  wire stalled = (sym_state_reg == SYM_RUN) & out_valid_reg & !eq_ffit_ready & coef_blocked;
+  wire gate_enable = !rst_n | tfit_ffit_valid | tbl_req_valid | busy_tables | erase_event_reg |
+      ffit_tfit_free | ((sym_state_reg != SYM_IDLE) & !waiting_tfit & !stalled);
+
+  mrx_clock_gate u_gate (
+      .clk        (clk),
+      .enable     (gate_enable),
+      .test_enable(scan_enable),
+      .gated_clk  (gated_clk)
+  );
+
+  assign gate_en = gate_enable;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Control words are not used by this unit
+  wire unused_cfg = ^cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,333 @@
+// ============================================================================
+// mrx_ffit_coef.v : stream reads and per-cluster line coefficients
+// ============================================================================
+
+`include "mrx_defs.vh"
+
+module mrx_ffit_coef #(
+    parameter integer NUM_ANT      = 4,
+    parameter integer NUM_LAYER    = 2,
+    parameter integer FFT_LOG2_MAX = 12
+) (
+    input  wire                            clk,
+    input  wire                            rst_n,
+    // symbol
+    input  wire                            run,
+    input  wire                            drain_done,
+    input  wire [                     3:0] info_streams,
+    input  wire                            info_slot,
+    input  wire [                     9:0] slot_done,
+    input  wire                            slot_final,
+    input  wire [                   767:0] weights,
+    input  wire [                    11:0] first_sc,
+    input  wire [                     5:0] cluster_size,
+    input  wire                            mask_invalid,
+    // stream buffer
+    output wire                            ffit_tfit_rd_en,
+    output wire                            ffit_tfit_rd_slot,
+    output wire [        FFT_LOG2_MAX-2:0] ffit_tfit_rd_addr,
+    input  wire [          32*NUM_ANT-1:0] tfit_ffit_rd_data,
+    output wire                            ffit_tfit_crd_en,
+    output wire                            ffit_tfit_crd_slot,
+    output wire [        FFT_LOG2_MAX-4:0] ffit_tfit_crd_addr,
+    input  wire [                    40:0] tfit_ffit_crd_data,
+    output reg                             ffit_tfit_free,
+    // oldest coefficient entry
+    input  wire                            buffer_pop,
+    output wire                            entry_valid,
+    output wire [96*NUM_ANT*NUM_LAYER-1:0] entry_coef,
+    output wire [                     8:0] entry_cluster,
+    output wire [                    31:0] entry_noise,
+    output wire [        FFT_LOG2_MAX-4:0] entry_ordinal,
+    output wire [                    11:0] entry_sc,
+    output wire                            coef_write,
+    output reg  [                    31:0] erased_count,
+    output wire                            blocked
+);
+
+  localparam integer PAIRS = NUM_ANT * NUM_LAYER;
+  localparam integer CLUSTER_W = FFT_LOG2_MAX - 3;
+  localparam integer BASE_W = FFT_LOG2_MAX - 1;
+
+  // --------------------------------------------------------------------------
+  // Cluster coefficients
+  // --------------------------------------------------------------------------
+  localparam [1:0] COEF_WAIT = 2'd0, COEF_READ = 2'd1, COEF_DRAIN = 2'd2, COEF_END = 2'd3;
+
+  reg  [          1:0] coef_state_reg;
+  reg  [CLUSTER_W-1:0] coef_ordinal_reg;
+  reg  [   BASE_W-1:0] coef_base_reg;
+  reg  [          3:0] coef_step_reg;
+  reg  [          3:0] coef_drain_reg;
+  wire [          3:0] coef_steps = (info_streams != 4'd0) ? info_streams : 4'd1;
+  wire                 coef_running = run;
+  wire                 buffer_space;
+
+  wire                 cluster_ready = ({{(10 - CLUSTER_W) {1'b0}}, coef_ordinal_reg} < slot_done);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      coef_state_reg   <= COEF_WAIT;
+      coef_ordinal_reg <= {CLUSTER_W{1'b0}};
+      coef_base_reg    <= {BASE_W{1'b0}};
+      coef_step_reg    <= 4'd0;
+      coef_drain_reg   <= 4'd0;
+      ffit_tfit_free   <= 1'b0;
+    end else begin
+      ffit_tfit_free <= 1'b0;
+      if (!coef_running) begin
+        coef_state_reg   <= COEF_WAIT;
+        coef_ordinal_reg <= {CLUSTER_W{1'b0}};
+        coef_base_reg    <= {BASE_W{1'b0}};
+        if (drain_done) ffit_tfit_free <= 1'b1;
+      end else begin
+        case (coef_state_reg)
+          COEF_WAIT: begin
+            if (cluster_ready && buffer_space) begin
+              coef_state_reg <= COEF_READ;
+              coef_step_reg  <= 4'd0;
+            end else if (!cluster_ready && slot_final) begin
+              coef_state_reg <= COEF_END;
+              ffit_tfit_free <= 1'b1;
+            end
+          end
+          COEF_READ: begin
+            coef_step_reg <= coef_step_reg + 4'd1;
+            if (coef_step_reg == coef_steps - 4'd1) begin
+              coef_state_reg <= COEF_DRAIN;
+              coef_drain_reg <= 4'd0;
+            end
+          end
+          COEF_DRAIN: begin
+            coef_drain_reg <= coef_drain_reg + 4'd1;
+            if (coef_write) begin
+              coef_state_reg   <= COEF_WAIT;
+              coef_ordinal_reg <= coef_ordinal_reg + 1'b1;
+              coef_base_reg    <= coef_base_reg + {{(BASE_W - 4) {1'b0}}, info_streams};
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  wire coef_reading = coef_running & (coef_state_reg == COEF_READ);
+
+  assign ffit_tfit_rd_en    = coef_reading & (coef_step_reg < info_streams);
+  assign ffit_tfit_rd_slot  = info_slot;
+  assign ffit_tfit_rd_addr  = coef_base_reg + {{(BASE_W - 4) {1'b0}}, coef_step_reg};
+  assign ffit_tfit_crd_en   = coef_reading & (coef_step_reg == 4'd0);
+  assign ffit_tfit_crd_slot = info_slot;
+  assign ffit_tfit_crd_addr = coef_ordinal_reg;
+
+  // Read tags: valid, first, last, stream
+  reg [6:0] read_tag_reg[1:4];
+  wire [6:0] read_tag_now = {
+    coef_reading,
+    coef_step_reg == 4'd0,
+    coef_step_reg == coef_steps - 4'd1,
+    coef_step_reg < info_streams,
+    coef_step_reg[2:0]
+  };
+  integer stage;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (stage = 1; stage <= 4; stage = stage + 1) read_tag_reg[stage] <= 7'd0;
+    end else begin
+      read_tag_reg[1] <= read_tag_now;
+      for (stage = 2; stage <= 4; stage = stage + 1) read_tag_reg[stage] <= read_tag_reg[stage-1];
+    end
+  end
+
+  // Cluster word arrives with read_tag_reg[2]
+  reg [40:0] cluster_word_reg;
+  always @(posedge clk) begin
+    if (read_tag_reg[2][6] && read_tag_reg[2][5]) cluster_word_reg <= tfit_ffit_crd_data;
+  end
+
+  // Products of every antenna and layer, valid with read_tag_reg[4]
+  wire [2:0] data_stream = read_tag_reg[2][2:0];
+  wire signed [39:0] prod_a_i[0:PAIRS-1];
+  wire signed [39:0] prod_a_q[0:PAIRS-1];
+  wire signed [39:0] prod_b_i[0:PAIRS-1];
+  wire signed [39:0] prod_b_q[0:PAIRS-1];
+  reg signed [43:0] sum_a_i_reg[0:PAIRS-1];
+  reg signed [43:0] sum_a_q_reg[0:PAIRS-1];
+  reg signed [43:0] sum_b_i_reg[0:PAIRS-1];
+  reg signed [43:0] sum_b_q_reg[0:PAIRS-1];
+
+  genvar pair;
+  generate
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
+      localparam integer ANT = pair / NUM_LAYER;
+      localparam integer LAYER = pair % NUM_LAYER;
+      wire [31:0] value = tfit_ffit_rd_data[ANT*32+:32];
+      wire signed [15:0] value_i = read_tag_reg[2][3] ? value[15:0] : 16'sd0;
+      wire signed [15:0] value_q = read_tag_reg[2][3] ? value[31:16] : 16'sd0;
+      wire [23:0] weight_a = weights[(LAYER*16+data_stream*2)*24+:24];
+      wire [23:0] weight_b = weights[(LAYER*16+data_stream*2+1)*24+:24];
+
+      mrx_tfit_mul #(
+          .A_W(24),
+          .B_W(16)
+      ) u_mul_a_i (
+          .clk    (clk),
+          .enable (1'b1),
+          .a      (weight_a),
+          .b      (value_i),
+          .product(prod_a_i[pair])
+      );
+
+      mrx_tfit_mul #(
+          .A_W(24),
+          .B_W(16)
+      ) u_mul_a_q (
+          .clk    (clk),
+          .enable (1'b1),
+          .a      (weight_a),
+          .b      (value_q),
+          .product(prod_a_q[pair])
+      );
+
+      mrx_tfit_mul #(
+          .A_W(24),
+          .B_W(16)
+      ) u_mul_b_i (
+          .clk    (clk),
+          .enable (1'b1),
+          .a      (weight_b),
+          .b      (value_i),
+          .product(prod_b_i[pair])
+      );
+
+      mrx_tfit_mul #(
+          .A_W(24),
+          .B_W(16)
+      ) u_mul_b_q (
+          .clk    (clk),
+          .enable (1'b1),
+          .a      (weight_b),
+          .b      (value_q),
+          .product(prod_b_q[pair])
+      );
+
+      // Sums restart at the first stream of a cluster
+      always @(posedge clk) begin
+        if (read_tag_reg[4][6]) begin
+          if (read_tag_reg[4][5]) begin
+            sum_a_i_reg[pair] <= {{4{prod_a_i[pair][39]}}, prod_a_i[pair]};
+            sum_a_q_reg[pair] <= {{4{prod_a_q[pair][39]}}, prod_a_q[pair]};
+            sum_b_i_reg[pair] <= {{4{prod_b_i[pair][39]}}, prod_b_i[pair]};
+            sum_b_q_reg[pair] <= {{4{prod_b_q[pair][39]}}, prod_b_q[pair]};
+          end else begin
+            sum_a_i_reg[pair] <= sum_a_i_reg[pair] + {{4{prod_a_i[pair][39]}}, prod_a_i[pair]};
+            sum_a_q_reg[pair] <= sum_a_q_reg[pair] + {{4{prod_a_q[pair][39]}}, prod_a_q[pair]};
+            sum_b_i_reg[pair] <= sum_b_i_reg[pair] + {{4{prod_b_i[pair][39]}}, prod_b_i[pair]};
+            sum_b_q_reg[pair] <= sum_b_q_reg[pair] + {{4{prod_b_q[pair][39]}}, prod_b_q[pair]};
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Sums complete the cycle after the last stream leaves read_tag_reg[4]
+  reg sums_ready_reg;
+  always @(posedge clk) begin
+    if (!rst_n) sums_ready_reg <= 1'b0;
+    else sums_ready_reg <= read_tag_reg[4][6] & read_tag_reg[4][4];
+  end
+
+  assign coef_write = sums_ready_reg;
+
+  function automatic signed [23:0] round_coefficient(input signed [43:0] sum);
+    reg signed [44:0] rounded;
+    begin
+      rounded = ($signed({sum[43], sum}) + 45'sd2048) >>> 12;
+      if (rounded > 45'sd8388607) round_coefficient = 24'sh7fffff;
+      else if (rounded < -45'sd8388608) round_coefficient = 24'sh800000;
+      else round_coefficient = rounded[23:0];
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Coefficient buffer, two clusters
+  // --------------------------------------------------------------------------
+  localparam integer COEF_W = 96 * PAIRS;
+
+  reg     [   COEF_W-1:0] buffer_coef_reg   [0:1];
+  reg     [          8:0] buffer_cluster_reg[0:1];
+  reg     [         31:0] buffer_noise_reg  [0:1];
+  reg     [CLUSTER_W-1:0] buffer_ordinal_reg[0:1];
+  reg     [         11:0] buffer_sc_reg     [0:1];
+  reg     [          1:0] buffer_valid_reg;
+  reg                     buffer_write_reg;
+  reg                     buffer_read_reg;
+  reg     [   COEF_W-1:0] coef_now;
+  integer                 item;
+
+  always @(*) begin
+    for (item = 0; item < PAIRS; item = item + 1) begin
+      coef_now[item*96+:24]    = round_coefficient(sum_a_i_reg[item]);
+      coef_now[item*96+24+:24] = round_coefficient(sum_a_q_reg[item]);
+      coef_now[item*96+48+:24] = round_coefficient(sum_b_i_reg[item]);
+      coef_now[item*96+72+:24] = round_coefficient(sum_b_q_reg[item]);
+    end
+  end
+
+  wire [11:0] cluster_sc = first_sc + cluster_word_reg[40:32] * {6'd0, cluster_size};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      buffer_valid_reg <= 2'b00;
+      buffer_write_reg <= 1'b0;
+      buffer_read_reg <= 1'b0;
+      erased_count <= 32'd0;
+    end else begin
+      if (!run) begin
+        buffer_valid_reg <= 2'b00;
+        buffer_write_reg <= 1'b0;
+        buffer_read_reg  <= 1'b0;
+      end else begin
+        if (coef_write) begin
+          buffer_valid_reg[buffer_write_reg] <= 1'b1;
+          buffer_write_reg <= ~buffer_write_reg;
+          if (mask_invalid) erased_count <= erased_count + 32'd1;
+        end
+        if (buffer_pop) begin
+          buffer_valid_reg[buffer_read_reg] <= 1'b0;
+          buffer_read_reg <= ~buffer_read_reg;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (coef_write) begin
+      buffer_coef_reg[buffer_write_reg]    <= coef_now;
+      buffer_cluster_reg[buffer_write_reg] <= cluster_word_reg[40:32];
+      buffer_noise_reg[buffer_write_reg]   <= cluster_word_reg[31:0];
+      buffer_ordinal_reg[buffer_write_reg] <= coef_ordinal_reg;
+      buffer_sc_reg[buffer_write_reg]      <= cluster_sc;
+    end
+  end
+
+  assign buffer_space  = !buffer_valid_reg[buffer_write_reg];
+
+  assign entry_valid   = buffer_valid_reg[buffer_read_reg];
+  assign entry_coef    = buffer_coef_reg[buffer_read_reg];
+  assign entry_cluster = buffer_cluster_reg[buffer_read_reg];
+  assign entry_noise   = buffer_noise_reg[buffer_read_reg];
+  assign entry_ordinal = buffer_ordinal_reg[buffer_read_reg];
+  assign entry_sc      = buffer_sc_reg[buffer_read_reg];
+
+  // Nothing can move until mrx_tfit writes a cluster or the entries drain
+  wire reads_in_flight = read_tag_reg[1][6] | read_tag_reg[2][6] | read_tag_reg[3][6] |
+      read_tag_reg[4][6] | sums_ready_reg;
+
+  assign blocked = !reads_in_flight & ((coef_state_reg == COEF_END) |
+      ((coef_state_reg == COEF_WAIT) & !(cluster_ready & buffer_space) &
+       (cluster_ready | !slot_final)));
+
+endmodule

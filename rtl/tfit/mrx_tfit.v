@@ -1,0 +1,530 @@
+// ============================================================================
+// mrx_tfit.v : time line fit, noise estimate and stream buffer
+// ============================================================================
+
+`include "mrx_defs.vh"
+
+module mrx_tfit #(
+    parameter integer NUM_ANT      = 4,
+    // Kept for the common unit shell, the time fit is the same for every layer
+    /* verilator lint_off UNUSEDPARAM */
+    parameter integer NUM_LAYER    = 2,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter integer FFT_LOG2_MAX = 12
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         scan_enable,
+    input  wire [`MRX_CFG_WORDS*32-1:0] cfg,
+    output wire [`MRX_CFG_WORDS*32-1:0] sts,
+    output wire [  `MRX_NUM_EVENTS-1:0] events,
+    output wire [                  0:0] gate_en,
+    // table bus
+    input  wire                         tbl_req_valid,
+    input  wire                         tbl_req_write,
+    input  wire                         tbl_req_bank,
+    input  wire [                  5:0] tbl_req_id,
+    input  wire [                 13:0] tbl_req_addr,
+    input  wire [                 31:0] tbl_req_wdata,
+    output wire                         tbl_rsp_valid,
+    output wire [                 31:0] tbl_rsp_rdata,
+    // pilot history
+    input  wire                         ls_tfit_valid,
+    input  wire [      `MRX_DESC_W-1:0] ls_tfit_desc,
+    input  wire [                  1:0] ls_tfit_ant,
+    input  wire [                  3:0] ls_tfit_slot,
+    output wire                         tfit_hist_rd_en,
+    output wire [                  1:0] tfit_hist_rd_ant,
+    output wire [                  3:0] tfit_hist_rd_slot,
+    output wire [                  8:0] tfit_hist_rd_cluster,
+    input  wire [                127:0] ls_hist_rd_data,
+    output wire                         tfit_hist_free,
+    // fitted line to mrx_ls
+    output wire                         tfit_ls_valid,
+    output wire [                  1:0] tfit_ls_ant,
+    output wire [                 31:0] tfit_ls_fit,
+    output wire [                 31:0] tfit_ls_raw,
+    output wire                         tfit_ls_last,
+    output wire                         tfit_ls_empty,
+    // stream buffer link to mrx_ffit
+    output wire                         tfit_ffit_valid,
+    input  wire                         ffit_tfit_ready,
+    output wire [      `MRX_DESC_W-1:0] tfit_ffit_desc,
+    output wire [                 24:0] tfit_ffit_info,
+    output wire [                 19:0] tfit_ffit_done,
+    output wire [                  1:0] tfit_ffit_final,
+    input  wire                         ffit_tfit_rd_en,
+    input  wire                         ffit_tfit_rd_slot,
+    input  wire [     FFT_LOG2_MAX-2:0] ffit_tfit_rd_addr,
+    output wire [       32*NUM_ANT-1:0] tfit_ffit_rd_data,
+    input  wire                         ffit_tfit_crd_en,
+    input  wire                         ffit_tfit_crd_slot,
+    input  wire [     FFT_LOG2_MAX-4:0] ffit_tfit_crd_addr,
+    output wire [                 40:0] tfit_ffit_crd_data,
+    input  wire                         ffit_tfit_free
+);
+
+  localparam integer CLUSTER_W = FFT_LOG2_MAX - 3;
+
+  // --------------------------------------------------------------------------
+  // Clock gate
+  // --------------------------------------------------------------------------
+  wire gated_clk;
+  wire busy_sched;
+  wire busy_engine;
+  wire busy_datapath;
+  wire busy_tables;
+  wire busy_pattern;
+  reg [1:0] read_tail_reg;
+
+  wire       link_activity = ffit_tfit_rd_en | ffit_tfit_crd_en | ffit_tfit_free |
+      (tfit_ffit_valid & ffit_tfit_ready);
+  wire       gate_enable = !rst_n | ls_tfit_valid | tbl_req_valid | link_activity |
+      (read_tail_reg != 2'b00) | busy_sched | busy_engine | busy_datapath | busy_tables |
+      busy_pattern;
+
+  always @(posedge clk) begin
+    if (!rst_n) read_tail_reg <= 2'b00;
+    else read_tail_reg <= {read_tail_reg[0], ffit_tfit_rd_en | ffit_tfit_crd_en};
+  end
+
+  mrx_clock_gate u_gate (
+      .clk        (clk),
+      .enable     (gate_enable),
+      .test_enable(scan_enable),
+      .gated_clk  (gated_clk)
+  );
+
+  assign gate_en = gate_enable;
+
+  // --------------------------------------------------------------------------
+  // Pattern, allocation and tables
+  // --------------------------------------------------------------------------
+  wire                 pattern_bank;
+  wire [          3:0] stream_count;
+  wire [          7:0] stream_layer1;
+  wire [         31:0] stream_rows;
+  wire [         11:0] row_count;
+  wire [         47:0] row_stream;
+  wire                 alloc_bank;
+  wire [CLUSTER_W-1:0] alloc_index;
+  wire                 alloc_flag;
+
+  mrx_tfit_pattern #(
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_pattern (
+      .clk          (gated_clk),
+      .rst_n        (rst_n),
+      .tbl_req_valid(tbl_req_valid),
+      .tbl_req_write(tbl_req_write),
+      .tbl_req_bank (tbl_req_bank),
+      .tbl_req_id   (tbl_req_id),
+      .tbl_req_addr (tbl_req_addr),
+      .tbl_req_wdata(tbl_req_wdata[1:0]),
+      .bank         (pattern_bank),
+      .stream_count (stream_count),
+      .stream_layer1(stream_layer1),
+      .stream_rows  (stream_rows),
+      .row_count    (row_count),
+      .row_stream   (row_stream),
+      .alloc_bank   (alloc_bank),
+      .alloc_index  (alloc_index),
+      .alloc_flag   (alloc_flag),
+      .busy         (busy_pattern)
+  );
+
+  wire        weight_rd_en;
+  wire [12:0] weight_rd_addr;
+  wire        weight_rd_grant;
+  wire [23:0] weight_a;
+  wire [23:0] weight_b;
+  wire        shape_rd_en;
+  wire [ 8:0] shape_rd_addr;
+  wire        shape_rd_grant;
+  wire [ 7:0] shape_data;
+  wire        scale_rd_en;
+  wire [ 8:0] scale_rd_addr;
+  wire        scale_rd_grant;
+  wire [17:0] scale_data;
+  wire [ 5:0] recip_spacing_index;
+  wire [19:0] recip_spacing;
+  wire [ 5:0] recip_count_index;
+  wire [19:0] recip_count;
+  wire        run_bank;
+
+  mrx_tfit_tables u_tables (
+      .clk                (gated_clk),
+      .rst_n              (rst_n),
+      .tbl_req_valid      (tbl_req_valid),
+      .tbl_req_write      (tbl_req_write),
+      .tbl_req_bank       (tbl_req_bank),
+      .tbl_req_id         (tbl_req_id),
+      .tbl_req_addr       (tbl_req_addr),
+      .tbl_req_wdata      (tbl_req_wdata),
+      .tbl_rsp_valid      (tbl_rsp_valid),
+      .tbl_rsp_rdata      (tbl_rsp_rdata),
+      .weight_rd_en       (weight_rd_en),
+      .weight_rd_addr     (weight_rd_addr),
+      .weight_rd_grant    (weight_rd_grant),
+      .weight_a           (weight_a),
+      .weight_b           (weight_b),
+      .shape_rd_en        (shape_rd_en),
+      .shape_rd_addr      (shape_rd_addr),
+      .shape_rd_grant     (shape_rd_grant),
+      .shape_data         (shape_data),
+      .scale_rd_en        (scale_rd_en),
+      .scale_rd_addr      (scale_rd_addr),
+      .scale_rd_grant     (scale_rd_grant),
+      .scale_data         (scale_data),
+      .recip_bank         (run_bank),
+      .recip_spacing_index(recip_spacing_index),
+      .recip_spacing      (recip_spacing),
+      .recip_count_index  (recip_count_index),
+      .recip_count        (recip_count),
+      .busy               (busy_tables)
+  );
+
+  // --------------------------------------------------------------------------
+  // Symbol queue
+  // --------------------------------------------------------------------------
+  wire                   job_valid;
+  wire                   job_done;
+  wire                   job_record_only;
+  wire [            1:0] job_ant;
+  wire                   job_first;
+  wire                   job_last;
+  wire                   job_seg_first;
+  wire [            3:0] job_lb;
+  wire [            2:0] job_la;
+  wire [           55:0] job_window_slot;
+  wire [           27:0] job_window_row;
+  wire [`MRX_DESC_W-1:0] job_desc;
+  wire [            5:0] queue_level;
+  wire                   queue_overflow;
+
+  mrx_tfit_sched #(
+      .NUM_ANT(NUM_ANT)
+  ) u_sched (
+      .clk            (gated_clk),
+      .rst_n          (rst_n),
+      .ls_tfit_valid  (ls_tfit_valid),
+      .ls_tfit_desc   (ls_tfit_desc),
+      .ls_tfit_ant    (ls_tfit_ant),
+      .ls_tfit_slot   (ls_tfit_slot),
+      .tfit_hist_free (tfit_hist_free),
+      .job_valid      (job_valid),
+      .job_done       (job_done),
+      .job_record_only(job_record_only),
+      .job_ant        (job_ant),
+      .job_first      (job_first),
+      .job_last       (job_last),
+      .job_seg_first  (job_seg_first),
+      .job_lb         (job_lb),
+      .job_la         (job_la),
+      .job_window_slot(job_window_slot),
+      .job_window_row (job_window_row),
+      .job_desc       (job_desc),
+      .queue_level    (queue_level),
+      .overflow       (queue_overflow),
+      .busy           (busy_sched)
+  );
+
+  // --------------------------------------------------------------------------
+  // Job control and setup
+  // --------------------------------------------------------------------------
+  wire         record_valid;
+  wire         record_ready;
+  wire [ 24:0] record_info;
+  wire         slot_reset;
+  wire         slot_reset_index;
+  wire         job_slot;
+  wire         run_start;
+  wire         run_mode_fit;
+  wire [  3:0] run_lb;
+  wire [  3:0] run_terms;
+  wire [  3:0] run_streams;
+  wire [  7:0] run_present;
+  wire [  7:0] run_residual;
+  wire [  1:0] run_row;
+  wire [ 11:0] run_row_count;
+  wire [ 47:0] run_row_stream;
+  wire [ 27:0] run_window_row;
+  wire [ 55:0] run_window_slot;
+  wire [143:0] run_scale;
+  wire [  1:0] run_ant;
+  wire         run_first_ant;
+  wire         run_last_ant;
+  wire         run_seg_first;
+  wire [ 23:0] run_noise_floor;
+  wire         run_complete;
+  wire         cache_rd_en;
+  wire [  3:0] cache_rd_addr;
+  wire [191:0] cache_rd_data;
+  wire         walk_valid;
+  wire         walk_ready;
+  wire         walk_end;
+  wire [  8:0] walk_cluster;
+  wire [ 31:0] fitted_count;
+  wire [ 31:0] slot_wait_count;
+
+  mrx_tfit_engine #(
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_engine (
+      .clk                (gated_clk),
+      .rst_n              (rst_n),
+      .job_valid          (job_valid),
+      .job_done           (job_done),
+      .job_record_only    (job_record_only),
+      .job_ant            (job_ant),
+      .job_first          (job_first),
+      .job_last           (job_last),
+      .job_seg_first      (job_seg_first),
+      .job_lb             (job_lb),
+      .job_la             (job_la),
+      .job_window_slot    (job_window_slot),
+      .job_window_row     (job_window_row),
+      .job_desc           (job_desc),
+      .pattern_bank       (pattern_bank),
+      .stream_count       (stream_count),
+      .stream_layer1      (stream_layer1),
+      .stream_rows        (stream_rows),
+      .row_count          (row_count),
+      .row_stream         (row_stream),
+      .alloc_bank         (alloc_bank),
+      .alloc_index        (alloc_index),
+      .alloc_flag         (alloc_flag),
+      .weight_rd_en       (weight_rd_en),
+      .weight_rd_addr     (weight_rd_addr),
+      .weight_rd_grant    (weight_rd_grant),
+      .weight_a           (weight_a),
+      .weight_b           (weight_b),
+      .shape_rd_en        (shape_rd_en),
+      .shape_rd_addr      (shape_rd_addr),
+      .shape_rd_grant     (shape_rd_grant),
+      .shape_data         (shape_data),
+      .scale_rd_en        (scale_rd_en),
+      .scale_rd_addr      (scale_rd_addr),
+      .scale_rd_grant     (scale_rd_grant),
+      .scale_data         (scale_data),
+      .recip_spacing_index(recip_spacing_index),
+      .recip_spacing      (recip_spacing),
+      .record_valid       (record_valid),
+      .record_ready       (record_ready),
+      .record_info        (record_info),
+      .slot_free          (ffit_tfit_free),
+      .slot_reset         (slot_reset),
+      .slot_reset_index   (slot_reset_index),
+      .job_slot           (job_slot),
+      .run_start          (run_start),
+      .run_mode_fit       (run_mode_fit),
+      .run_lb             (run_lb),
+      .run_terms          (run_terms),
+      .run_streams        (run_streams),
+      .run_present        (run_present),
+      .run_residual       (run_residual),
+      .run_row            (run_row),
+      .run_row_count      (run_row_count),
+      .run_row_stream     (run_row_stream),
+      .run_window_row     (run_window_row),
+      .run_window_slot    (run_window_slot),
+      .run_scale          (run_scale),
+      .run_ant            (run_ant),
+      .run_first_ant      (run_first_ant),
+      .run_last_ant       (run_last_ant),
+      .run_seg_first      (run_seg_first),
+      .run_noise_floor    (run_noise_floor),
+      .run_bank           (run_bank),
+      .run_complete       (run_complete),
+      .cache_rd_en        (cache_rd_en),
+      .cache_rd_addr      (cache_rd_addr),
+      .cache_rd_data      (cache_rd_data),
+      .walk_valid         (walk_valid),
+      .walk_ready         (walk_ready),
+      .walk_end           (walk_end),
+      .walk_cluster       (walk_cluster),
+      .fitted_count       (fitted_count),
+      .slot_wait_count    (slot_wait_count),
+      .busy               (busy_engine)
+  );
+
+  // Cluster walk queue
+  wire       walk_out_valid;
+  wire       walk_out_ready;
+  wire [9:0] walk_out_data;
+  wire [2:0] walk_level;
+
+  mrx_fifo #(
+      .DATA_W (10),
+      .DEPTH  (4),
+      .LEVEL_W(3)
+  ) u_walk_fifo (
+      .clk    (gated_clk),
+      .rst_n  (rst_n),
+      .s_valid(walk_valid),
+      .s_ready(walk_ready),
+      .s_data ({walk_end, walk_cluster}),
+      .m_valid(walk_out_valid),
+      .m_ready(walk_out_ready),
+      .m_data (walk_out_data),
+      .level  (walk_level)
+  );
+
+  // Record queue
+  wire [2:0] record_level;
+
+  mrx_fifo #(
+      .DATA_W (`MRX_DESC_W + 25),
+      .DEPTH  (4),
+      .LEVEL_W(3)
+  ) u_record_fifo (
+      .clk    (gated_clk),
+      .rst_n  (rst_n),
+      .s_valid(record_valid),
+      .s_ready(record_ready),
+      .s_data ({record_info, job_desc}),
+      .m_valid(tfit_ffit_valid),
+      .m_ready(ffit_tfit_ready),
+      .m_data ({tfit_ffit_info, tfit_ffit_desc}),
+      .level  (record_level)
+  );
+
+  // --------------------------------------------------------------------------
+  // Fit datapath
+  // --------------------------------------------------------------------------
+  wire                    stream_wr_en;
+  wire [             1:0] stream_wr_ant;
+  wire [FFT_LOG2_MAX-1:0] stream_wr_addr;
+  wire [            31:0] stream_wr_data;
+  wire                    cluster_wr_en;
+  wire [FFT_LOG2_MAX-3:0] cluster_wr_addr;
+  wire [            40:0] cluster_wr_data;
+  wire                    progress_inc;
+
+  mrx_tfit_datapath #(
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_datapath (
+      .clk                 (gated_clk),
+      .rst_n               (rst_n),
+      .run_start           (run_start),
+      .run_mode_fit        (run_mode_fit),
+      .run_lb              (run_lb),
+      .run_terms           (run_terms),
+      .run_streams         (run_streams),
+      .run_present         (run_present),
+      .run_residual        (run_residual),
+      .run_row             (run_row),
+      .run_row_count       (run_row_count),
+      .run_row_stream      (run_row_stream),
+      .run_window_row      (run_window_row),
+      .run_window_slot     (run_window_slot),
+      .run_scale           (run_scale),
+      .run_ant             (run_ant),
+      .run_first_ant       (run_first_ant),
+      .run_last_ant        (run_last_ant),
+      .run_seg_first       (run_seg_first),
+      .run_noise_floor     (run_noise_floor),
+      .run_slot            (job_slot),
+      .run_complete        (run_complete),
+      .walk_valid          (walk_out_valid),
+      .walk_ready          (walk_out_ready),
+      .walk_end            (walk_out_data[9]),
+      .walk_cluster        (walk_out_data[8:0]),
+      .cache_rd_en         (cache_rd_en),
+      .cache_rd_addr       (cache_rd_addr),
+      .cache_rd_data       (cache_rd_data),
+      .tfit_hist_rd_en     (tfit_hist_rd_en),
+      .tfit_hist_rd_ant    (tfit_hist_rd_ant),
+      .tfit_hist_rd_slot   (tfit_hist_rd_slot),
+      .tfit_hist_rd_cluster(tfit_hist_rd_cluster),
+      .ls_hist_rd_data     (ls_hist_rd_data),
+      .recip_count_index   (recip_count_index),
+      .recip_count         (recip_count),
+      .stream_wr_en        (stream_wr_en),
+      .stream_wr_ant       (stream_wr_ant),
+      .stream_wr_addr      (stream_wr_addr),
+      .stream_wr_data      (stream_wr_data),
+      .cluster_wr_en       (cluster_wr_en),
+      .cluster_wr_addr     (cluster_wr_addr),
+      .cluster_wr_data     (cluster_wr_data),
+      .progress_inc        (progress_inc),
+      .tfit_ls_valid       (tfit_ls_valid),
+      .tfit_ls_ant         (tfit_ls_ant),
+      .tfit_ls_fit         (tfit_ls_fit),
+      .tfit_ls_raw         (tfit_ls_raw),
+      .tfit_ls_last        (tfit_ls_last),
+      .tfit_ls_empty       (tfit_ls_empty),
+      .busy                (busy_datapath)
+  );
+
+  // --------------------------------------------------------------------------
+  // Stream buffer
+  // --------------------------------------------------------------------------
+  genvar ant;
+  generate
+    for (ant = 0; ant < NUM_ANT; ant = ant + 1) begin : g_stream
+      mrx_ram_1r1w #(
+          .DATA_W(32),
+          .DEPTH (1 << FFT_LOG2_MAX),
+          .ADDR_W(FFT_LOG2_MAX)
+      ) u_stream_ram (
+          .clk      (gated_clk),
+          .wr_enable(stream_wr_en & (stream_wr_ant == ant)),
+          .wr_addr  (stream_wr_addr),
+          .wr_data  (stream_wr_data),
+          .rd_enable(ffit_tfit_rd_en),
+          .rd_addr  ({ffit_tfit_rd_slot, ffit_tfit_rd_addr}),
+          .rd_data  (tfit_ffit_rd_data[ant*32+:32])
+      );
+    end
+  endgenerate
+
+  mrx_ram_1r1w #(
+      .DATA_W(41),
+      .DEPTH (1 << (CLUSTER_W + 1)),
+      .ADDR_W(CLUSTER_W + 1)
+  ) u_cluster_ram (
+      .clk      (gated_clk),
+      .wr_enable(cluster_wr_en),
+      .wr_addr  (cluster_wr_addr),
+      .wr_data  (cluster_wr_data),
+      .rd_enable(ffit_tfit_crd_en),
+      .rd_addr  ({ffit_tfit_crd_slot, ffit_tfit_crd_addr}),
+      .rd_data  (tfit_ffit_crd_data)
+  );
+
+  // Progress per slot
+  reg [9:0] done_reg  [0:1];
+  reg [1:0] final_reg;
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      done_reg[0] <= 10'd0;
+      done_reg[1] <= 10'd0;
+      final_reg   <= 2'b00;
+    end else begin
+      if (slot_reset) begin
+        done_reg[slot_reset_index]  <= 10'd0;
+        final_reg[slot_reset_index] <= 1'b0;
+      end
+      if (progress_inc) done_reg[job_slot] <= done_reg[job_slot] + 10'd1;
+      if (run_complete & run_last_ant) final_reg[job_slot] <= 1'b1;
+    end
+  end
+
+  assign tfit_ffit_done = {done_reg[1], done_reg[0]};
+  assign tfit_ffit_final = final_reg;
+
+  // --------------------------------------------------------------------------
+  // Status
+  // --------------------------------------------------------------------------
+  assign sts = {
+    {13{32'd0}}, {18'd0, queue_level, 7'd0, queue_overflow}, slot_wait_count, fitted_count
+  };
+  assign events = {`MRX_NUM_EVENTS{1'b0}};
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // No control word, and the queue levels are not needed
+  wire unused_inputs = ^{cfg, walk_level, record_level};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

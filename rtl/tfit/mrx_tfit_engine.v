@@ -1,0 +1,554 @@
+// ============================================================================
+// mrx_tfit_engine.v : job control, weight setup and history reads
+// ============================================================================
+
+`include "mrx_defs.vh"
+
+module mrx_tfit_engine #(
+    parameter integer FFT_LOG2_MAX = 12
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    // job from the queue
+    input  wire                    job_valid,
+    output wire                    job_done,
+    input  wire                    job_record_only,
+    input  wire [             1:0] job_ant,
+    input  wire                    job_first,
+    input  wire                    job_last,
+    input  wire                    job_seg_first,
+    input  wire [             3:0] job_lb,
+    input  wire [             2:0] job_la,
+    input  wire [            55:0] job_window_slot,
+    input  wire [            27:0] job_window_row,
+    input  wire [ `MRX_DESC_W-1:0] job_desc,
+    // stream list
+    output wire                    pattern_bank,
+    input  wire [             3:0] stream_count,
+    input  wire [             7:0] stream_layer1,
+    input  wire [            31:0] stream_rows,
+    input  wire [            11:0] row_count,
+    input  wire [            47:0] row_stream,
+    output wire                    alloc_bank,
+    output wire [FFT_LOG2_MAX-4:0] alloc_index,
+    input  wire                    alloc_flag,
+    // table reads
+    output reg                     weight_rd_en,
+    output reg  [            12:0] weight_rd_addr,
+    input  wire                    weight_rd_grant,
+    input  wire [            23:0] weight_a,
+    input  wire [            23:0] weight_b,
+    output reg                     shape_rd_en,
+    output reg  [             8:0] shape_rd_addr,
+    input  wire                    shape_rd_grant,
+    input  wire [             7:0] shape_data,
+    output reg                     scale_rd_en,
+    output reg  [             8:0] scale_rd_addr,
+    input  wire                    scale_rd_grant,
+    input  wire [            17:0] scale_data,
+    output wire [             5:0] recip_spacing_index,
+    input  wire [            19:0] recip_spacing,
+    // record to mrx_ffit
+    output wire                    record_valid,
+    input  wire                    record_ready,
+    output wire [            24:0] record_info,
+    // stream slots
+    input  wire                    slot_free,
+    output wire                    slot_reset,
+    output wire                    slot_reset_index,
+    output wire                    job_slot,
+    // run control towards the datapath
+    output wire                    run_start,
+    output wire                    run_mode_fit,
+    output wire [             3:0] run_lb,
+    output wire [             3:0] run_terms,
+    output wire [             3:0] run_streams,
+    output wire [             7:0] run_present,
+    output wire [             7:0] run_residual,
+    output wire [             1:0] run_row,
+    output wire [            11:0] run_row_count,
+    output wire [            47:0] run_row_stream,
+    output wire [            27:0] run_window_row,
+    output wire [            55:0] run_window_slot,
+    output wire [           143:0] run_scale,
+    output wire [             1:0] run_ant,
+    output wire                    run_first_ant,
+    output wire                    run_last_ant,
+    output wire                    run_seg_first,
+    output wire [            23:0] run_noise_floor,
+    output wire                    run_bank,
+    input  wire                    run_complete,
+    // weight cache read by the datapath
+    input  wire                    cache_rd_en,
+    input  wire [             3:0] cache_rd_addr,
+    output wire [           191:0] cache_rd_data,
+    // cluster walk
+    output wire                    walk_valid,
+    input  wire                    walk_ready,
+    output wire                    walk_end,
+    output wire [             8:0] walk_cluster,
+    // status
+    output reg  [            31:0] fitted_count,
+    output reg  [            31:0] slot_wait_count,
+    output wire                    busy
+);
+
+  // --------------------------------------------------------------------------
+  // Job state
+  // --------------------------------------------------------------------------
+  localparam [2:0] JOB_IDLE = 3'd0, JOB_SLOT = 3'd1, JOB_SETUP = 3'd2, JOB_RECORD = 3'd3,
+      JOB_RUN = 3'd4, JOB_WAIT = 3'd5, JOB_DONE = 3'd6;
+
+  reg  [ 2:0] job_state_reg;
+  reg         record_only_reg;
+  reg  [ 1:0] ant_reg;
+  reg         first_reg;
+  reg         last_reg;
+  reg         seg_first_reg;
+  reg  [ 3:0] lb_reg;
+  reg  [ 2:0] la_reg;
+  reg  [55:0] window_slot_reg;
+  reg  [27:0] window_row_reg;
+  reg         bank_reg;
+  reg  [ 1:0] mode_reg;
+  reg  [ 1:0] period_reg;
+  reg  [ 9:0] num_clusters_reg;
+  reg  [23:0] noise_floor_reg;
+  reg  [ 1:0] slot_busy_reg;
+  reg         next_slot_reg;
+  reg         slot_reg;
+  reg         setup_done;
+
+  wire        oldest_slot = slot_busy_reg[next_slot_reg] ? next_slot_reg : ~next_slot_reg;
+  wire [ 3:0] terms = (mode_reg == `MRX_FIT_ML) ? 4'd0 : (lb_reg + {1'b0, la_reg} + 4'd1);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_state_reg    <= JOB_IDLE;
+      record_only_reg  <= 1'b0;
+      ant_reg          <= 2'd0;
+      first_reg        <= 1'b0;
+      last_reg         <= 1'b0;
+      seg_first_reg    <= 1'b1;
+      lb_reg           <= 4'd0;
+      la_reg           <= 3'd0;
+      window_slot_reg  <= 56'd0;
+      window_row_reg   <= 28'd0;
+      bank_reg         <= 1'b0;
+      mode_reg         <= 2'd0;
+      period_reg       <= 2'd0;
+      num_clusters_reg <= 10'd0;
+      noise_floor_reg  <= 24'd0;
+      slot_busy_reg    <= 2'b00;
+      next_slot_reg    <= 1'b0;
+      slot_reg         <= 1'b0;
+      fitted_count     <= 32'd0;
+      slot_wait_count  <= 32'd0;
+    end else begin
+      if (slot_free) slot_busy_reg[oldest_slot] <= 1'b0;
+      case (job_state_reg)
+        JOB_IDLE: begin
+          if (job_valid) begin
+            record_only_reg  <= job_record_only;
+            ant_reg          <= job_ant;
+            first_reg        <= job_first;
+            last_reg         <= job_last;
+            seg_first_reg    <= job_seg_first;
+            lb_reg           <= job_lb;
+            la_reg           <= job_la;
+            window_slot_reg  <= job_window_slot;
+            window_row_reg   <= job_window_row;
+            bank_reg         <= job_desc[`MRX_DESC_BANK];
+            mode_reg         <= job_desc[`MRX_DESC_FIT_MODE];
+            period_reg       <= job_desc[`MRX_DESC_PERIOD];
+            num_clusters_reg <= job_desc[`MRX_DESC_NUM_CLUSTERS];
+            noise_floor_reg  <= job_desc[`MRX_DESC_NOISE_FLOOR];
+            if (job_record_only) job_state_reg <= JOB_RECORD;
+            else if (job_first) job_state_reg <= JOB_SLOT;
+            else job_state_reg <= JOB_RUN;
+          end
+        end
+        JOB_SLOT: begin
+          if (!slot_busy_reg[next_slot_reg]) begin
+            slot_busy_reg[next_slot_reg] <= 1'b1;
+            slot_reg                     <= next_slot_reg;
+            next_slot_reg                <= ~next_slot_reg;
+            job_state_reg                <= JOB_SETUP;
+          end else begin
+            slot_wait_count <= slot_wait_count + 32'd1;
+          end
+        end
+        JOB_SETUP: if (setup_done) job_state_reg <= JOB_RECORD;
+        JOB_RECORD: begin
+          if (record_ready) job_state_reg <= record_only_reg ? JOB_DONE : JOB_RUN;
+        end
+        JOB_RUN:   job_state_reg <= JOB_WAIT;
+        JOB_WAIT: begin
+          if (run_complete) begin
+            job_state_reg <= JOB_DONE;
+            if (last_reg) fitted_count <= fitted_count + 32'd1;
+          end
+        end
+        default:   job_state_reg <= JOB_IDLE;
+      endcase
+    end
+  end
+
+  assign job_done         = (job_state_reg == JOB_DONE);
+  assign slot_reset       = (job_state_reg == JOB_SLOT) & !slot_busy_reg[next_slot_reg];
+  assign job_slot         = slot_reg;
+  assign slot_reset_index = next_slot_reg;
+  assign record_valid     = (job_state_reg == JOB_RECORD);
+  assign run_start        = (job_state_reg == JOB_RUN);
+
+  // --------------------------------------------------------------------------
+  // Window presence per stream
+  // --------------------------------------------------------------------------
+  assign pattern_bank     = bank_reg;
+
+  wire [1:0] row_m = window_row_reg[lb_reg*2+:2];
+
+  // Row of pattern offset k from m, modulo P
+  function automatic [1:0] row_offset(input [1:0] row, input [1:0] offset, input [1:0] period_m1);
+    reg [2:0] sum;
+    begin
+      sum = {1'b0, row} + {1'b0, offset};
+      case (period_m1)
+        2'd0: row_offset = 2'd0;
+        2'd1: row_offset = {1'b0, sum[0]};
+        2'd2: begin
+          case (sum)
+            3'd1, 3'd4: row_offset = 2'd1;
+            3'd2, 3'd5: row_offset = 2'd2;
+            default: row_offset = 2'd0;
+          endcase
+        end
+        default: row_offset = sum[1:0];
+      endcase
+    end
+  endfunction
+
+  reg [13:0] presence   [0:7];
+  reg [ 3:0] pilot_count[0:7];
+  reg [ 3:0] rot        [0:7];
+  reg [ 3:0] before_term[0:7];
+  reg [ 3:0] after_term [0:7];
+  reg [ 7:0] has_before;
+  reg [ 7:0] has_after;
+  integer stream, term, offset;
+
+  always @(*) begin
+    for (stream = 0; stream < 8; stream = stream + 1) begin
+      presence[stream]    = 14'd0;
+      pilot_count[stream] = 4'd0;
+      before_term[stream] = 4'd0;
+      after_term[stream]  = 4'd0;
+      has_before[stream]  = 1'b0;
+      has_after[stream]   = 1'b0;
+      for (term = 0; term < 14; term = term + 1) begin
+        if ((term < terms) && (stream < stream_count) &&
+            stream_rows[{stream[2:0], window_row_reg[term*2+:2]}]) begin
+          presence[stream][term] = 1'b1;
+          pilot_count[stream]    = pilot_count[stream] + 4'd1;
+          if (term <= lb_reg) begin
+            before_term[stream] = term[3:0];
+            has_before[stream]  = 1'b1;
+          end
+        end
+      end
+      for (term = 13; term >= 0; term = term - 1) begin
+        if (presence[stream][term] && (term > lb_reg)) begin
+          after_term[stream] = term[3:0];
+          has_after[stream]  = 1'b1;
+        end
+      end
+      for (offset = 0; offset < 4; offset = offset + 1) begin
+        rot[stream][offset] = stream_rows[{
+          stream[2:0], row_offset(row_m, offset[1:0], period_reg)
+        }];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Setup sequencer
+  // --------------------------------------------------------------------------
+  localparam [2:0] SETUP_BASE = 3'd0, SETUP_CLASS = 3'd1, SETUP_SCALE = 3'd2,
+      SETUP_WEIGHT = 3'd3, SETUP_FACTOR = 3'd4, SETUP_LINEAR = 3'd5, SETUP_END = 3'd6;
+
+  reg [2:0] setup_phase_reg;
+  reg [5:0] issue_count_reg;
+  reg [5:0] return_count_reg;
+  reg [1:0] return_valid_reg;
+  reg [5:0] return_tag_reg[0:1];
+  reg [7:0] base_reg;
+  reg [7:0] shape_reg[0:7];
+  reg [17:0] scale_reg[0:7];
+  reg [19:0] factor_reg[0:7];
+  reg [143:0] hold_reg;
+  reg [7:0] present_reg;
+  reg [7:0] residual_reg;
+  wire in_setup = (job_state_reg == JOB_SETUP);
+  wire mode_fit = (mode_reg == `MRX_FIT_TIME);
+  wire mode_linear = (mode_reg == `MRX_FIT_LINEAR);
+
+  // Phase sizes
+  wire [5:0] class_total = {2'd0, stream_count};
+  wire [5:0] weight_total = {terms, 2'b00};
+  wire [5:0] phase_total = (setup_phase_reg == SETUP_BASE) ? 6'd1 :
+      (setup_phase_reg == SETUP_WEIGHT) ? weight_total : class_total;
+  wire       phase_reads = (setup_phase_reg == SETUP_BASE) | (setup_phase_reg == SETUP_CLASS) |
+      (setup_phase_reg == SETUP_SCALE) | (setup_phase_reg == SETUP_WEIGHT);
+  wire want_issue = in_setup & phase_reads & (issue_count_reg < phase_total);
+
+  // Term and lane of a weight read
+  wire [3:0] issue_term = issue_count_reg[5:2];
+  wire [1:0] issue_lane = issue_count_reg[1:0];
+  wire [1:0] issue_row = window_row_reg[issue_term*2+:2];
+  wire [2:0] issue_stream = row_stream[issue_row*12+issue_lane*3+:3];
+
+  always @(*) begin
+    weight_rd_en   = 1'b0;
+    weight_rd_addr = {bank_reg, shape_reg[issue_stream], issue_term};
+    shape_rd_en    = 1'b0;
+    shape_rd_addr  = {bank_reg, 1'b0, la_reg, lb_reg};
+    scale_rd_en    = 1'b0;
+    scale_rd_addr  = {bank_reg, shape_reg[issue_count_reg[2:0]]};
+    if (want_issue) begin
+      case (setup_phase_reg)
+        SETUP_BASE: shape_rd_en = 1'b1;
+        SETUP_CLASS: begin
+          shape_rd_en = 1'b1;
+          shape_rd_addr = {
+            bank_reg, 3'b100, stream_layer1[issue_count_reg[2:0]], rot[issue_count_reg[2:0]]
+          };
+        end
+        SETUP_SCALE: scale_rd_en = 1'b1;
+        default: weight_rd_en = 1'b1;
+      endcase
+    end
+  end
+
+  wire granted = (setup_phase_reg == SETUP_SCALE) ? scale_rd_grant :
+      (setup_phase_reg == SETUP_WEIGHT) ? weight_rd_grant : shape_rd_grant;
+  wire issue = want_issue & granted;
+  wire phase_drained = (issue_count_reg == phase_total) & (return_count_reg == phase_total);
+
+  // Linear weights of one term
+  wire [3:0] linear_term = issue_count_reg[3:0];
+  wire [1:0] linear_row = window_row_reg[linear_term*2+:2];
+  reg [191:0] linear_word;
+  integer lane;
+  reg [2:0] lane_stream;
+  always @(*) begin
+    linear_word = 192'd0;
+    for (lane = 0; lane < 4; lane = lane + 1) begin
+      lane_stream = row_stream[linear_row*12+lane*3+:3];
+      if (lane < row_count[linear_row*3+:3]) begin
+        if (has_before[lane_stream] && (before_term[lane_stream] == linear_term))
+          linear_word[lane*48+24+:24] = has_after[lane_stream] ?
+              24'd262144 - {4'd0, factor_reg[lane_stream]} : 24'd262144;
+        else if (has_after[lane_stream] && (after_term[lane_stream] == linear_term))
+          linear_word[lane*48+24+:24] = has_before[lane_stream] ?
+              {4'd0, factor_reg[lane_stream]} : 24'd262144;
+      end
+    end
+  end
+
+  // Interpolation factor of one stream
+  wire [ 2:0] factor_stream = issue_count_reg[2:0];
+  wire [ 3:0] factor_gap = after_term[factor_stream] - before_term[factor_stream];
+  wire [ 3:0] factor_distance = lb_reg - before_term[factor_stream];
+  wire [19:0] factor_product = recip_spacing * {16'd0, factor_distance};
+  assign recip_spacing_index = {2'd0, factor_gap};
+
+  // Returned data
+  wire [5:0] return_tag = return_tag_reg[1];
+  wire [1:0] return_lane = return_tag[1:0];
+  wire [3:0] return_term = return_tag[5:2];
+  wire [1:0] return_row = window_row_reg[return_term*2+:2];
+  wire return_lane_used = {1'b0, return_lane} < row_count[return_row*3+:3];
+
+  wire cache_write = in_setup & (((setup_phase_reg == SETUP_WEIGHT) & return_valid_reg[1] &
+      (return_lane == 2'd3)) | ((setup_phase_reg == SETUP_LINEAR) & (issue_count_reg < {2'd0, terms})));
+  wire [3:0] cache_write_addr = (setup_phase_reg == SETUP_LINEAR) ? linear_term : return_term;
+  wire [191:0] weight_word = {return_lane_used ? {weight_b, weight_a} : 48'd0, hold_reg[143:0]};
+  wire [191:0] cache_write_data = (setup_phase_reg == SETUP_LINEAR) ? linear_word : weight_word;
+
+  integer index;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      setup_phase_reg  <= SETUP_BASE;
+      issue_count_reg  <= 6'd0;
+      return_count_reg <= 6'd0;
+      return_valid_reg <= 2'b00;
+      base_reg         <= 8'd0;
+      present_reg      <= 8'd0;
+      residual_reg     <= 8'd0;
+      setup_done       <= 1'b0;
+      for (index = 0; index < 8; index = index + 1) begin
+        shape_reg[index]  <= 8'd0;
+        scale_reg[index]  <= 18'd0;
+        factor_reg[index] <= 20'd0;
+      end
+      return_tag_reg[0] <= 6'd0;
+      return_tag_reg[1] <= 6'd0;
+      hold_reg <= 144'd0;
+    end else begin
+      return_valid_reg  <= {return_valid_reg[0], issue};
+      return_tag_reg[0] <= issue_count_reg;
+      return_tag_reg[1] <= return_tag_reg[0];
+      setup_done        <= 1'b0;
+      if (!in_setup) begin
+        setup_phase_reg  <= mode_fit ? SETUP_BASE : mode_linear ? SETUP_FACTOR : SETUP_END;
+        issue_count_reg  <= 6'd0;
+        return_count_reg <= 6'd0;
+      end else begin
+        if (issue) issue_count_reg <= issue_count_reg + 6'd1;
+        if (return_valid_reg[1]) begin
+          return_count_reg <= return_count_reg + 6'd1;
+          case (setup_phase_reg)
+            SETUP_BASE:  base_reg <= shape_data;
+            SETUP_CLASS: shape_reg[return_tag[2:0]] <= base_reg + shape_data;
+            SETUP_SCALE: scale_reg[return_tag[2:0]] <= scale_data;
+            default: begin
+              if (return_lane != 2'd3)
+                hold_reg[return_lane*48+:48] <= return_lane_used ? {weight_b, weight_a} : 48'd0;
+            end
+          endcase
+        end
+        case (setup_phase_reg)
+          SETUP_FACTOR: begin
+            factor_reg[factor_stream] <= factor_product[19:0];
+            issue_count_reg <= issue_count_reg + 6'd1;
+            if (issue_count_reg == 6'd7) begin
+              setup_phase_reg <= SETUP_LINEAR;
+              issue_count_reg <= 6'd0;
+            end
+          end
+          SETUP_LINEAR: begin
+            issue_count_reg <= issue_count_reg + 6'd1;
+            if (issue_count_reg >= {2'd0, terms}) setup_phase_reg <= SETUP_END;
+          end
+          SETUP_END: begin
+            if (!setup_done) setup_done <= 1'b1;
+          end
+          default: begin
+            if (phase_drained) begin
+              issue_count_reg <= 6'd0;
+              return_count_reg <= 6'd0;
+              setup_phase_reg  <= (setup_phase_reg == SETUP_WEIGHT) ? SETUP_END :
+                  setup_phase_reg + 3'd1;
+            end
+          end
+        endcase
+        for (index = 0; index < 8; index = index + 1) begin
+          present_reg[index]  <= pilot_count[index] != 4'd0;
+          residual_reg[index] <= mode_fit & (pilot_count[index] >= 4'd3);
+        end
+      end
+    end
+  end
+
+  mrx_ram_sp #(
+      .DATA_W(192),
+      .DEPTH (16),
+      .ADDR_W(4)
+  ) u_cache (
+      .clk   (clk),
+      .enable(cache_write | cache_rd_en),
+      .write (cache_write),
+      .addr  (cache_write ? cache_write_addr : cache_rd_addr),
+      .wdata (cache_write_data),
+      .rdata (cache_rd_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Record
+  // --------------------------------------------------------------------------
+  wire record_marker = record_only_reg;
+  wire record_erase = !record_only_reg & (mode_reg == `MRX_FIT_ML);
+  assign record_info = {
+    stream_layer1,
+    record_erase ? 8'd0 : present_reg,
+    stream_count,
+    row_m,
+    slot_reg,
+    record_erase,
+    record_marker
+  };
+
+  // --------------------------------------------------------------------------
+  // Cluster walk
+  // --------------------------------------------------------------------------
+  localparam [1:0] WALK_IDLE = 2'd0, WALK_SCAN = 2'd1, WALK_END = 2'd2;
+
+  reg [1:0] walk_state_reg;
+  reg [9:0] walk_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_state_reg <= WALK_IDLE;
+      walk_index_reg <= 10'd0;
+    end else begin
+      case (walk_state_reg)
+        WALK_IDLE: begin
+          walk_index_reg <= 10'd0;
+          if (run_start) walk_state_reg <= (num_clusters_reg == 10'd0) ? WALK_END : WALK_SCAN;
+        end
+        WALK_SCAN: begin
+          if (walk_ready | !alloc_flag) begin
+            walk_index_reg <= walk_index_reg + 10'd1;
+            if (walk_index_reg == num_clusters_reg - 10'd1) walk_state_reg <= WALK_END;
+          end
+        end
+        WALK_END: if (walk_ready) walk_state_reg <= WALK_IDLE;
+        default:  walk_state_reg <= WALK_IDLE;
+      endcase
+    end
+  end
+
+  assign alloc_bank   = bank_reg;
+  assign alloc_index  = walk_index_reg[FFT_LOG2_MAX-4:0];
+  assign walk_valid   = ((walk_state_reg == WALK_SCAN) & alloc_flag) | (walk_state_reg == WALK_END);
+  assign walk_end     = (walk_state_reg == WALK_END);
+  assign walk_cluster = walk_index_reg[8:0];
+
+  // --------------------------------------------------------------------------
+  // Run parameters
+  // --------------------------------------------------------------------------
+  genvar g;
+  generate
+    for (g = 0; g < 8; g = g + 1) begin : g_run
+      assign run_scale[g*18+:18] = scale_reg[g];
+    end
+  endgenerate
+
+  assign run_mode_fit    = mode_fit;
+  assign run_lb          = lb_reg;
+  assign run_terms       = terms;
+  assign run_streams     = stream_count;
+  assign run_present     = (mode_reg == `MRX_FIT_ML) ? 8'd0 : present_reg;
+  assign run_residual    = residual_reg;
+  assign run_row         = row_m;
+  assign run_row_count   = row_count;
+  assign run_row_stream  = row_stream;
+  assign run_window_row  = window_row_reg;
+  assign run_ant         = ant_reg;
+  assign run_first_ant   = first_reg;
+  assign run_last_ant    = last_reg;
+  assign run_seg_first   = seg_first_reg;
+  assign run_noise_floor = noise_floor_reg;
+  assign run_bank        = bank_reg;
+
+  assign run_window_slot = window_slot_reg;
+
+  assign busy            = (job_state_reg != JOB_IDLE) | (walk_state_reg != WALK_IDLE) | job_valid;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the fit fields of the descriptor are used here
+  wire unused_desc = ^{job_desc[175:167], job_desc[142:107], job_desc[94:58], job_desc[55:17],
+                       job_desc[15:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,475 @@
+// ============================================================================
+// mrx_tfit_residual.v : fit residual and cluster noise estimate
+// ============================================================================
+
+`include "mrx_defs.vh"
+
+module mrx_tfit_residual #(
+    parameter integer FFT_LOG2_MAX = 12
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    // one stream per clock from the finisher
+    input  wire                    stream_valid,
+    input  wire                    stream_first,
+    input  wire                    stream_last,
+    input  wire                    stream_residual,
+    input  wire [            17:0] stream_scale,
+    input  wire [             8:0] stream_cluster,
+    input  wire [FFT_LOG2_MAX-4:0] stream_ordinal,
+    input  wire [            43:0] sum_a_i,
+    input  wire [            43:0] sum_a_q,
+    input  wire [            43:0] sum_b_i,
+    input  wire [            43:0] sum_b_q,
+    input  wire [            27:0] sum_wa,
+    input  wire [            27:0] sum_wb,
+    input  wire [            36:0] sum_sq,
+    input  wire [            25:0] sum_tp_i,
+    input  wire [            25:0] sum_tp_q,
+    input  wire [            20:0] sum_p_i,
+    input  wire [            20:0] sum_p_q,
+    input  wire [            31:0] sum_reference,
+    // job
+    input  wire                    run_mode_fit,
+    input  wire                    run_first_ant,
+    input  wire                    run_last_ant,
+    input  wire                    run_seg_first,
+    input  wire [            23:0] run_noise_floor,
+    input  wire                    run_slot,
+    output wire [             5:0] recip_count_index,
+    input  wire [            19:0] recip_count,
+    // cluster words
+    output reg                     cluster_wr_en,
+    output reg  [FFT_LOG2_MAX-3:0] cluster_wr_addr,
+    output reg  [            40:0] cluster_wr_data,
+    output reg                     progress_inc,
+    output wire                    cluster_closed,
+    output wire                    busy
+);
+
+  localparam integer CLUSTER_W = FFT_LOG2_MAX - 3;
+
+  function automatic signed [23:0] round_coefficient(input signed [44:0] sum);
+    reg signed [45:0] rounded;
+    begin
+      rounded = ($signed({sum[44], sum}) + 46'sd2048) >>> 12;
+      if (rounded > 46'sd8388607) round_coefficient = 24'sh7fffff;
+      else if (rounded < -46'sd8388608) round_coefficient = 24'sh800000;
+      else round_coefficient = rounded[23:0];
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Residual
+  // --------------------------------------------------------------------------
+  // Coefficients of the centred pilots, A - c*sum(wa) and B - c*sum(wb)
+  wire signed [43:0] shift_a_i;
+  wire signed [43:0] shift_a_q;
+  wire signed [43:0] shift_b_i;
+  wire signed [43:0] shift_b_q;
+  wire [31:0] f0_reference = sum_reference;
+
+  mrx_tfit_mul #(
+      .A_W(28),
+      .B_W(16)
+  ) u_shift_a_i (
+      .clk    (clk),
+      .enable (1'b1),
+      .a      (sum_wa),
+      .b      (f0_reference[15:0]),
+      .product(shift_a_i)
+  );
+
+  mrx_tfit_mul #(
+      .A_W(28),
+      .B_W(16)
+  ) u_shift_a_q (
+      .clk    (clk),
+      .enable (1'b1),
+      .a      (sum_wa),
+      .b      (f0_reference[31:16]),
+      .product(shift_a_q)
+  );
+
+  mrx_tfit_mul #(
+      .A_W(28),
+      .B_W(16)
+  ) u_shift_b_i (
+      .clk    (clk),
+      .enable (1'b1),
+      .a      (sum_wb),
+      .b      (f0_reference[15:0]),
+      .product(shift_b_i)
+  );
+
+  mrx_tfit_mul #(
+      .A_W(28),
+      .B_W(16)
+  ) u_shift_b_q (
+      .clk    (clk),
+      .enable (1'b1),
+      .a      (sum_wb),
+      .b      (f0_reference[31:16]),
+      .product(shift_b_q)
+  );
+
+  reg signed [43:0] f1_a_i_reg;
+  reg signed [43:0] f1_a_q_reg;
+  reg signed [43:0] f1_b_i_reg;
+  reg signed [43:0] f1_b_q_reg;
+  reg signed [43:0] f2_a_i;
+  reg signed [43:0] f2_a_q;
+  reg signed [43:0] f2_b_i;
+  reg signed [43:0] f2_b_q;
+  reg        [36:0] sq_reg     [1:8];
+  reg        [25:0] tp_i_reg   [1:4];
+  reg        [25:0] tp_q_reg   [1:4];
+  reg        [20:0] p_i_reg    [1:4];
+  reg        [20:0] p_q_reg    [1:4];
+  reg signed [44:0] f3_a_i_reg;
+  reg signed [44:0] f3_a_q_reg;
+  reg signed [44:0] f3_b_i_reg;
+  reg signed [44:0] f3_b_q_reg;
+  reg signed [23:0] f4_a_i_reg;
+  reg signed [23:0] f4_a_q_reg;
+  reg signed [23:0] f4_b_i_reg;
+  reg signed [23:0] f4_b_q_reg;
+  integer           delay;
+
+  always @(posedge clk) begin
+    f1_a_i_reg  <= sum_a_i;
+    f1_a_q_reg  <= sum_a_q;
+    f1_b_i_reg  <= sum_b_i;
+    f1_b_q_reg  <= sum_b_q;
+    f2_a_i      <= f1_a_i_reg;
+    f2_a_q      <= f1_a_q_reg;
+    f2_b_i      <= f1_b_i_reg;
+    f2_b_q      <= f1_b_q_reg;
+    sq_reg[1]   <= sum_sq;
+    tp_i_reg[1] <= sum_tp_i;
+    tp_q_reg[1] <= sum_tp_q;
+    p_i_reg[1]  <= sum_p_i;
+    p_q_reg[1]  <= sum_p_q;
+    for (delay = 2; delay <= 4; delay = delay + 1) begin
+      tp_i_reg[delay] <= tp_i_reg[delay-1];
+      tp_q_reg[delay] <= tp_q_reg[delay-1];
+      p_i_reg[delay]  <= p_i_reg[delay-1];
+      p_q_reg[delay]  <= p_q_reg[delay-1];
+    end
+    for (delay = 2; delay <= 8; delay = delay + 1) sq_reg[delay] <= sq_reg[delay-1];
+    f3_a_i_reg <= $signed({f2_a_i[43], f2_a_i}) - $signed({shift_a_i[43], shift_a_i});
+    f3_a_q_reg <= $signed({f2_a_q[43], f2_a_q}) - $signed({shift_a_q[43], shift_a_q});
+    f3_b_i_reg <= $signed({f2_b_i[43], f2_b_i}) - $signed({shift_b_i[43], shift_b_i});
+    f3_b_q_reg <= $signed({f2_b_q[43], f2_b_q}) - $signed({shift_b_q[43], shift_b_q});
+    f4_a_i_reg <= round_coefficient(f3_a_i_reg);
+    f4_a_q_reg <= round_coefficient(f3_a_q_reg);
+    f4_b_i_reg <= round_coefficient(f3_b_i_reg);
+    f4_b_q_reg <= round_coefficient(f3_b_q_reg);
+  end
+
+  wire signed [49:0] cross_a_i;
+  wire signed [49:0] cross_a_q;
+  wire signed [44:0] cross_b_i;
+  wire signed [44:0] cross_b_q;
+
+  mrx_tfit_mul #(
+      .A_W(24),
+      .B_W(26)
+  ) u_cross_a_i (
+      .clk    (clk),
+      .enable (1'b1),
+      .a      (f4_a_i_reg),
+      .b      (tp_i_reg[4]),
+      .product(cross_a_i)
+  );
+
+  mrx_tfit_mul #(
+      .A_W(24),
+      .B_W(26)
+  ) u_cross_a_q (
+      .clk    (clk),
+      .enable (1'b1),
+      .a      (f4_a_q_reg),
+      .b      (tp_q_reg[4]),
+      .product(cross_a_q)
+  );
+
+  mrx_tfit_mul #(
+      .A_W(24),
+      .B_W(21)
+  ) u_cross_b_i (
+      .clk    (clk),
+      .enable (1'b1),
+      .a      (f4_b_i_reg),
+      .b      (p_i_reg[4]),
+      .product(cross_b_i)
+  );
+
+  mrx_tfit_mul #(
+      .A_W(24),
+      .B_W(21)
+  ) u_cross_b_q (
+      .clk    (clk),
+      .enable (1'b1),
+      .a      (f4_b_q_reg),
+      .b      (p_q_reg[4]),
+      .product(cross_b_q)
+  );
+
+  // Metadata travelling with the residual, meta_reg[k] is k stages after F0
+  localparam integer META_W = 1 + 1 + 1 + 1 + 18 + 9 + CLUSTER_W;
+  localparam integer META_STAGES = 14;
+  reg     [META_W-1:0] meta_reg    [1:META_STAGES];
+  integer              delay_stage;
+
+  `define META_VALID(m) m[META_W-1]
+  `define META_FIRST(m) m[META_W-2]
+  `define META_LAST(m) m[META_W-3]
+  `define META_RESIDUAL(m) m[META_W-4]
+  `define META_SCALE(m) m[META_W-5-:18]
+  `define META_CLUSTER(m) m[CLUSTER_W+8-:9]
+  `define META_ORDINAL(m) m[CLUSTER_W-1:0]
+
+  wire [META_W-1:0] meta_now = {
+    stream_valid,
+    stream_first,
+    stream_last,
+    stream_residual,
+    stream_scale,
+    stream_cluster,
+    stream_ordinal
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (delay_stage = 1; delay_stage <= META_STAGES; delay_stage = delay_stage + 1)
+      meta_reg[delay_stage] <= {META_W{1'b0}};
+    end else begin
+      meta_reg[1] <= meta_now;
+      for (delay_stage = 2; delay_stage <= META_STAGES; delay_stage = delay_stage + 1)
+      meta_reg[delay_stage] <= meta_reg[delay_stage-1];
+    end
+  end
+
+  // Products line up with meta_reg[6]
+  reg signed [50:0] cross_a_reg;
+  reg signed [50:0] cross_b_reg;
+  reg signed [51:0] cross_reg;
+  reg        [41:0] residual_reg;
+
+  always @(posedge clk) begin
+    cross_a_reg <= {cross_a_i[49], cross_a_i} + {cross_a_q[49], cross_a_q};
+    cross_b_reg <= {{6{cross_b_i[44]}}, cross_b_i} + {{6{cross_b_q[44]}}, cross_b_q};
+    cross_reg   <= {cross_a_reg[50], cross_a_reg} + {cross_b_reg[50], cross_b_reg};
+  end
+
+  wire signed [53:0] residual_full = $signed(
+      {11'd0, sq_reg[8], 6'd0}
+  ) - $signed(
+      {{2{cross_reg[51]}}, cross_reg}
+  );
+
+  always @(posedge clk) begin
+    if (residual_full[53]) residual_reg <= 42'd0;
+    else if (residual_full[52:42] != 11'd0) residual_reg <= {42{1'b1}};
+    else residual_reg <= residual_full[41:0];
+  end
+
+  // Scaled residual, meta_reg[9] lines up with residual_reg
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Products keep a sign bit that is always clear, and rounding drops low bits
+  wire signed [61:0] scaled_product;
+  wire [META_W-1:0] meta_scale = meta_reg[9];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mrx_tfit_mul #(
+      .A_W(19),
+      .B_W(43)
+  ) u_scale (
+      .clk    (clk),
+      .enable (1'b1),
+      .a      ({1'b0, `META_SCALE(meta_scale)}),
+      .b      ({1'b0, residual_reg}),
+      .product(scaled_product)
+  );
+
+  // meta_reg[11] lines up with scaled_product
+  wire [META_W-1:0] meta_scaled = meta_reg[11];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [      60:0] scaled_sum = scaled_product[60:0] + 61'd8192;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [      46:0] scaled_rounded = scaled_sum[60:14];
+  reg  [      45:0] scaled_reg;
+  reg  [      42:0] cluster_sum_reg;
+  reg  [       5:0] cluster_count_reg;
+
+  always @(posedge clk) begin
+    if (!`META_RESIDUAL(meta_scaled)) scaled_reg <= 46'd0;
+    else if (scaled_rounded[46]) scaled_reg <= {46{1'b1}};
+    else scaled_reg <= scaled_rounded[45:0];
+  end
+
+  // meta_reg[12] lines up with scaled_reg
+  wire [META_W-1:0] meta_sum = meta_reg[12];
+  wire [46:0] cluster_sum_next = (
+  `META_FIRST(meta_sum)
+  ? 47'd0 : {4'd0, cluster_sum_reg}) + {1'b0, scaled_reg};
+  wire [5:0] cluster_count_next = (
+  `META_FIRST(meta_sum)
+  ? 6'd0 : cluster_count_reg) + {5'd0,
+  `META_RESIDUAL(meta_sum)
+  };
+
+  always @(posedge clk) begin
+    if (`META_VALID(meta_sum)) begin
+      cluster_sum_reg   <= (cluster_sum_next[46:43] != 4'd0) ? {43{1'b1}} : cluster_sum_next[42:0];
+      cluster_count_reg <= cluster_count_next;
+    end
+  end
+  // --------------------------------------------------------------------------
+  // Cluster noise across antennas
+  // --------------------------------------------------------------------------
+  // Word: last estimate, partial sum, partial count
+  localparam integer PART_W = 32 + 43 + 6;
+  wire [   META_W-1:0] meta_close = meta_reg[13];
+  wire                 partial_read = `META_VALID(meta_reg[11]) & `META_LAST(meta_reg[11]);
+  wire [   PART_W-1:0] partial_rdata;
+  reg                  partial_wr_en;
+  reg  [CLUSTER_W-1:0] partial_wr_addr;
+  reg  [   PART_W-1:0] partial_wr_data;
+
+  mrx_ram_1r1w #(
+      .DATA_W(PART_W),
+      .DEPTH (1 << CLUSTER_W),
+      .ADDR_W(CLUSTER_W)
+  ) u_partial (
+      .clk      (clk),
+      .wr_enable(partial_wr_en),
+      .wr_addr  (partial_wr_addr),
+      .wr_data  (partial_wr_data),
+      .rd_enable(partial_read),
+      .rd_addr  (`META_ORDINAL(meta_reg[11])),
+      .rd_data  (partial_rdata)
+  );
+
+  // meta_close lines up with cluster_sum_reg and partial_rdata
+  wire close_now = `META_VALID(meta_close) & `META_LAST(meta_close);
+  wire [43:0] total_sum = (run_first_ant ? 44'd0 : {1'b0, partial_rdata[48:6]}) +
+      {1'b0, cluster_sum_reg};
+  wire [ 6:0] total_count = (run_first_ant ? 7'd0 : {1'b0, partial_rdata[5:0]}) +
+      {1'b0, cluster_count_reg};
+
+  reg n0_valid_reg;
+  reg [42:0] n0_sum_reg;
+  reg [5:0] n0_count_reg;
+  reg [31:0] n0_last_reg;
+  reg [8:0] n0_cluster_reg;
+  reg [CLUSTER_W-1:0] n0_ordinal_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) n0_valid_reg <= 1'b0;
+    else n0_valid_reg <= close_now;
+    n0_sum_reg     <= total_sum[43] ? {43{1'b1}} : total_sum[42:0];
+    n0_count_reg   <= total_count[6] ? 6'd63 : total_count[5:0];
+    n0_last_reg    <= partial_rdata[PART_W-1-:32];
+    n0_cluster_reg <= `META_CLUSTER(meta_close);
+    n0_ordinal_reg <= `META_ORDINAL(meta_close);
+  end
+
+  assign recip_count_index = 6'd32 + n0_count_reg - 6'd1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [64:0] noise_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mrx_tfit_mul #(
+      .A_W(21),
+      .B_W(44)
+  ) u_noise (
+      .clk    (clk),
+      .enable (1'b1),
+      .a      ({1'b0, recip_count}),
+      .b      ({1'b0, n0_sum_reg}),
+      .product(noise_product)
+  );
+
+  reg n1_valid_reg;
+  reg n2_valid_reg;
+  reg [5:0] n1_count_reg;
+  reg [5:0] n2_count_reg;
+  reg [31:0] n1_last_reg;
+  reg [31:0] n2_last_reg;
+  reg [8:0] n1_cluster_reg;
+  reg [8:0] n2_cluster_reg;
+  reg [CLUSTER_W-1:0] n1_ordinal_reg;
+  reg [CLUSTER_W-1:0] n2_ordinal_reg;
+  reg n3_valid_reg;
+  reg [31:0] n3_noise_reg;
+  reg [8:0] n3_cluster_reg;
+  reg [CLUSTER_W-1:0] n3_ordinal_reg;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [63:0] noise_sum = noise_product[63:0] + 64'd8388608;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [39:0] noise_rounded = noise_sum[63:24];
+  wire [31:0] noise_fitted = (noise_rounded[39:32] != 8'd0) ? 32'hffff_ffff : noise_rounded[31:0];
+  wire [31:0] noise_floor = {8'd0, run_noise_floor};
+  wire [31:0] noise_final = !run_mode_fit ? noise_floor : (n2_count_reg != 6'd0) ? noise_fitted :
+      run_seg_first ? noise_floor : n2_last_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      n1_valid_reg <= 1'b0;
+      n2_valid_reg <= 1'b0;
+      n3_valid_reg <= 1'b0;
+    end else begin
+      n1_valid_reg <= n0_valid_reg;
+      n2_valid_reg <= n1_valid_reg;
+      n3_valid_reg <= n2_valid_reg;
+    end
+    n1_count_reg   <= n0_count_reg;
+    n2_count_reg   <= n1_count_reg;
+    n1_last_reg    <= n0_last_reg;
+    n2_last_reg    <= n1_last_reg;
+    n1_cluster_reg <= n0_cluster_reg;
+    n2_cluster_reg <= n1_cluster_reg;
+    n1_ordinal_reg <= n0_ordinal_reg;
+    n2_ordinal_reg <= n1_ordinal_reg;
+    n3_noise_reg   <= noise_final;
+    n3_cluster_reg <= n2_cluster_reg;
+    n3_ordinal_reg <= n2_ordinal_reg;
+  end
+
+  // Writes: partial for earlier antennas, estimate for the last one
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      partial_wr_en <= 1'b0;
+      cluster_wr_en <= 1'b0;
+      progress_inc  <= 1'b0;
+    end else begin
+      partial_wr_en <= run_last_ant ? n3_valid_reg : n0_valid_reg;
+      cluster_wr_en <= run_last_ant & n3_valid_reg;
+      progress_inc  <= run_last_ant & n3_valid_reg;
+    end
+    partial_wr_addr <= run_last_ant ? n3_ordinal_reg : n0_ordinal_reg;
+    partial_wr_data <= run_last_ant ? {n3_noise_reg, 49'd0} : {n0_last_reg, n0_sum_reg, n0_count_reg};
+    cluster_wr_addr <= {run_slot, n3_ordinal_reg};
+    cluster_wr_data <= {n3_cluster_reg, n3_noise_reg};
+  end
+
+  assign cluster_closed = n3_valid_reg;
+  assign busy = (|{meta_reg[1][META_W-1], meta_reg[2][META_W-1], meta_reg[3][META_W-1],
+                   meta_reg[4][META_W-1], meta_reg[5][META_W-1], meta_reg[6][META_W-1],
+                   meta_reg[7][META_W-1], meta_reg[8][META_W-1], meta_reg[9][META_W-1],
+                   meta_reg[10][META_W-1], meta_reg[11][META_W-1], meta_reg[12][META_W-1],
+                   meta_reg[13][META_W-1], meta_reg[14][META_W-1]}) |
+      n0_valid_reg | n1_valid_reg | n2_valid_reg | n3_valid_reg | partial_wr_en | cluster_wr_en;
+
+  `undef META_VALID
+  `undef META_FIRST
+  `undef META_LAST
+  `undef META_RESIDUAL
+  `undef META_SCALE
+  `undef META_CLUSTER
+  `undef META_ORDINAL
+
+endmodule

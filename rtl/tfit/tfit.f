@@ -1,0 +1,11 @@
+// ============================================================================
+// tfit.f : mrx_tfit sources
+// ============================================================================
+tfit/mrx_tfit_mul.v
+tfit/mrx_tfit_pattern.v
+tfit/mrx_tfit_tables.v
+tfit/mrx_tfit_sched.v
+tfit/mrx_tfit_engine.v
+tfit/mrx_tfit_residual.v
+tfit/mrx_tfit_datapath.v
+tfit/mrx_tfit.v
