@@ -23,7 +23,7 @@ for top in "$@"; do
       echo "hierarchy -check -top $top"
       echo "proc"
       # The clock gate holds the only intended latch
-      echo "select -assert-none */t:\$dlatch */t:\$adlatch */t:\$dlatchsr mrx_clock_gate/* %d"
+      echo "select -assert-none */t:\$dlatch */t:\$adlatch %u */t:\$dlatchsr %u mrx_clock_gate/* %d"
       echo "select -assert-none */w:* a:init %i"
       echo "flatten"
       echo "opt_clean"

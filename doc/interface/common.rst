@@ -74,4 +74,4 @@ derotator of mrx_fe.
 ---------------
 
 mrx_recip is the table-seeded reciprocal with one Newton step used by the
-equalizer. Its arithmetic and error bound are given with mrx_eq.
+equalizer. Its arithmetic and error bound are given in section 10.9.4.

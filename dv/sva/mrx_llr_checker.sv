@@ -1,0 +1,92 @@
+// ============================================================================
+// mrx_llr_checker.sv : port and buffer assertions for mrx_llr
+// ============================================================================
+
+module mrx_llr_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        eq_llr_valid,
+    input logic        llr_eq_ready,
+    input logic        eq_llr_marker,
+    input logic        eq_llr_eos,
+    input logic        eq_llr_eoc,
+    input logic [63:0] m_axis_llr_tdata,
+    input logic [ 7:0] m_axis_llr_tkeep,
+    input logic        m_axis_llr_tlast,
+    input logic [31:0] m_axis_llr_tuser,
+    input logic        m_axis_llr_tvalid,
+    input logic        m_axis_llr_tready,
+    input logic        demap_valid,
+    input logic        entry_s_ready,
+    input logic        take_re,
+    input logic [ 4:0] write_index_reg,
+    input logic [ 1:0] half_full_reg,
+    input logic [ 0:0] gate_en
+);
+
+  // Checks start after the first reset, because inputs are random before it
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  // Ports closed in reset
+  assert property (@(posedge clk) !rst_n |-> !m_axis_llr_tvalid && !llr_eq_ready);
+
+  // AXI4-Stream payload stable while stalled
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_axis_llr_tvalid && !m_axis_llr_tready |=> m_axis_llr_tvalid
+          && $stable(
+      {m_axis_llr_tdata, m_axis_llr_tkeep, m_axis_llr_tlast, m_axis_llr_tuser}
+  ));
+
+  // TKEEP contiguous from byte 0, partial only on the last beat
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_axis_llr_tvalid |-> (m_axis_llr_tkeep != 8'h00)
+          && ((m_axis_llr_tkeep & (m_axis_llr_tkeep + 8'h01)) == 8'h00));
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_axis_llr_tvalid && !m_axis_llr_tlast |-> m_axis_llr_tkeep == 8'hff);
+
+  // Erased packets carry zero LLRs
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_axis_llr_tvalid && m_axis_llr_tuser[31] |-> m_axis_llr_tdata == 64'd0);
+
+  // The last RE of a symbol closes its cluster
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      eq_llr_valid && !eq_llr_marker && eq_llr_eos |-> eq_llr_eoc);
+
+  // A cluster holds at most 32 REs
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      take_re && write_index_reg == 5'd31 |-> eq_llr_eoc);
+
+  // Credits never overflow the entry FIFO
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) demap_valid |-> entry_s_ready);
+
+  // The gate is open whenever work is offered or buffered
+  assert property (@(posedge clk) (eq_llr_valid || !rst_n || half_full_reg != 2'b00) |-> gate_en[0]);
+
+endmodule
+
+bind mrx_llr mrx_llr_checker u_mrx_llr_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .eq_llr_valid     (eq_llr_valid),
+    .llr_eq_ready     (llr_eq_ready),
+    .eq_llr_marker    (eq_llr_marker),
+    .eq_llr_eos       (eq_llr_eos),
+    .eq_llr_eoc       (eq_llr_eoc),
+    .m_axis_llr_tdata (m_axis_llr_tdata),
+    .m_axis_llr_tkeep (m_axis_llr_tkeep),
+    .m_axis_llr_tlast (m_axis_llr_tlast),
+    .m_axis_llr_tuser (m_axis_llr_tuser),
+    .m_axis_llr_tvalid(m_axis_llr_tvalid),
+    .m_axis_llr_tready(m_axis_llr_tready),
+    .demap_valid      (demap_valid),
+    .entry_s_ready    (entry_s_ready),
+    .take_re          (take_re),
+    .write_index_reg  (write_index_reg),
+    .half_full_reg    (half_full_reg),
+    .gate_en          (gate_en)
+);

@@ -1,0 +1,401 @@
+# ============================================================================
+# test_llr.py : mrx_llr against the max-log and packet models
+# ============================================================================
+
+import os
+import sys
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parent / "eq"))
+import mrx_desc  # noqa: E402
+import model_llr  # noqa: E402
+
+EVT_LLR_SAT = 19
+
+
+# ----------------------------------------------------------------------------
+# Stimulus and expected output
+# ----------------------------------------------------------------------------
+class Stream:
+    def __init__(self, layers):
+        self.layers = layers
+        self.beats = []
+        self.packets = []
+        self.saturations = 0
+        self.symbol_banks = []
+        self.marker_banks = []
+        self.symbols = 0
+
+    def add_marker(self, bank=0, kind=mrx_desc.KIND_DATA):
+        desc = mrx_desc.pack(SYMBOL=self.symbols % 256, KIND=kind, DROP=1, BANK=bank)
+        self.symbols += 1
+        self.beats.append(dict(sos=1, eos=1, marker=1, desc=desc, cluster=0, soc=0, eoc=0, erase=0,
+                               symbol=[(0, 0)] * self.layers, sinr=[0] * self.layers))
+        self.marker_banks.append(bank)
+
+    def add_symbol(self, rng, clusters, mods, shift, frame=0, user=0, bank=0, erase=(), symbol_scale=1.0,
+                   sinr_range=(0, 16), sizes=None, erase_positions=()):
+        number = self.symbols % 256
+        self.symbols += 1
+        desc = mrx_desc.pack(FRAME=frame, SYMBOL=number, USER=user, BANK=bank, KIND=mrx_desc.KIND_DATA,
+                             MOD0=mods[0], MOD1=mods[-1], LLR_SHIFT=shift)
+        cluster_ids = sorted(rng.choice(np.arange(512), clusters, replace=False))
+        first = True
+        for position, cluster in enumerate(cluster_ids):
+            erased = cluster in erase or position in erase_positions
+            size = int(sizes[position]) if sizes is not None else int(rng.integers(1, 33))
+            res = []
+            for index in range(size):
+                symbols = []
+                sinrs = []
+                for layer in range(self.layers):
+                    bits = mods[layer] + 1
+                    levels = np.arange(-(2**bits) + 1, 2**bits, 2) / np.sqrt(2 * (4**bits - 1) / 3)
+                    point = (rng.choice(levels) + 1j * rng.choice(levels)) * symbol_scale
+                    point += (rng.standard_normal() + 1j * rng.standard_normal()) * 0.1
+                    pair = (int(np.clip(round(point.real * 4096), -32768, 32767)),
+                            int(np.clip(round(point.imag * 4096), -32768, 32767)))
+                    symbols.append(pair)
+                    exponent = int(rng.integers(sinr_range[0], sinr_range[1]))
+                    fraction = int(rng.integers(2048, 4096)) if exponent else int(rng.integers(0, 4096))
+                    sinrs.append((exponent << 12) | fraction)
+                res.append((symbols, sinrs))
+                last_symbol = position == clusters - 1 and index == size - 1
+                self.beats.append(dict(sos=int(first), eos=int(last_symbol), marker=0,
+                                       desc=desc if first else 0, cluster=int(cluster),
+                                       soc=int(index == 0), eoc=int(index == size - 1),
+                                       erase=int(erased), symbol=symbols, sinr=sinrs))
+                first = False
+            for layer in range(self.layers):
+                llrs = []
+                for symbols, sinrs in res:
+                    values, saturated = model_llr.demap(symbols[layer][0], symbols[layer][1], sinrs[layer],
+                                                        mods[layer], shift, erase=erased)
+                    llrs += values
+                    self.saturations += int(saturated)
+                eos = position == clusters - 1 and layer == self.layers - 1
+                word = model_llr.tuser(frame, number, int(cluster), layer, user, eos, erased)
+                self.packets.append(model_llr.packet_beats(llrs, word))
+        self.symbol_banks.append(bank)
+
+    def expected_beats(self):
+        return [beat for packet in self.packets for beat in packet]
+
+
+# ----------------------------------------------------------------------------
+# Port models
+# ----------------------------------------------------------------------------
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.layers = int(os.environ["MRX_NUM_LAYER"])
+        self.rng = np.random.default_rng(seed)
+        self.beats = []
+        self.retires = []
+        self.saturations = 0
+        self.cycle = 0
+        self.done_cycles = []
+
+    async def start(self, cycles):
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        cocotb.start_soon(self.watchdog(cycles))
+        cocotb.start_soon(self.monitor())
+
+    async def watchdog(self, cycles):
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"watchdog expired after {cycles} cycles")
+
+    async def reset(self, cycles=4):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.scan_enable.value = 0
+        dut.cfg.value = 0
+        dut.eq_llr_valid.value = 0
+        dut.m_axis_llr_tready.value = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def monitor(self):
+        dut = self.dut
+        previous = None
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.cycle += 1
+            if not int(dut.rst_n.value):
+                previous = None
+                continue
+            if (int(dut.events.value) >> EVT_LLR_SAT) & 1:
+                self.saturations += 1
+            if int(dut.retire_valid.value):
+                self.retires.append((self.cycle, int(dut.retire_bank.value)))
+            valid = int(dut.m_axis_llr_tvalid.value)
+            payload = (int(dut.m_axis_llr_tdata.value), int(dut.m_axis_llr_tkeep.value),
+                       int(dut.m_axis_llr_tlast.value), int(dut.m_axis_llr_tuser.value)) if valid else None
+            if previous is not None:
+                assert valid and payload == previous, "payload changed while stalled"
+            if valid and int(dut.m_axis_llr_tready.value):
+                self.beats.append(payload)
+                if payload[2] and (payload[3] >> 30) & 1:
+                    self.done_cycles.append(self.cycle)
+                previous = None
+            else:
+                previous = payload if valid else None
+
+    async def drive_input(self, beats, valid_prob=1.0, spacing=1):
+        dut = self.dut
+        index = 0
+        holding = False
+        gap = 0
+        while index < len(beats):
+            valid = holding or (gap == 0 and self.rng.random() < valid_prob)
+            if valid:
+                beat = beats[index]
+                for name in ("sos", "eos", "marker", "desc", "cluster", "soc", "eoc", "erase"):
+                    getattr(dut, f"eq_llr_{name}").value = beat[name]
+                symbol_word = 0
+                sinr_word = 0
+                for layer in range(self.layers):
+                    pair = beat["symbol"][layer]
+                    symbol_word |= ((pair[0] & 0xFFFF) | ((pair[1] & 0xFFFF) << 16)) << (32 * layer)
+                    sinr_word |= beat["sinr"][layer] << (16 * layer)
+                dut.eq_llr_symbol.value = symbol_word
+                dut.eq_llr_sinr.value = sinr_word
+            dut.eq_llr_valid.value = int(valid)
+            await ReadOnly()
+            taken = valid and int(dut.llr_eq_ready.value)
+            await RisingEdge(dut.clk)
+            holding = valid and not taken
+            gap = max(gap - 1, 0)
+            if taken:
+                index += 1
+                gap = spacing - 1
+        dut.eq_llr_valid.value = 0
+
+    async def drive_ready(self, ready_prob):
+        dut = self.dut
+        while True:
+            dut.m_axis_llr_tready.value = int(self.rng.random() < ready_prob)
+            await RisingEdge(dut.clk)
+
+    async def wait_for(self, count, limit=200000):
+        for _ in range(limit):
+            if len(self.beats) >= count:
+                break
+            await RisingEdge(self.dut.clk)
+        for _ in range(10):
+            await RisingEdge(self.dut.clk)
+        assert len(self.beats) == count, f"{len(self.beats)} beats for {count} expected"
+
+    def check(self, stream, check_saturation=True):
+        """Compare beats, LLR_SAT pulses and retirements with the model."""
+        expected = stream.expected_beats()
+        assert len(self.beats) == len(expected)
+        for number, (got, want) in enumerate(zip(self.beats, expected)):
+            assert got == want, (
+                f"beat {number}: got data {got[0]:016x} keep {got[1]:02x} last {got[2]} user {got[3]:08x}, "
+                f"expected data {want[0]:016x} keep {want[1]:02x} last {want[2]} user {want[3]:08x}")
+        if check_saturation:
+            assert self.saturations == stream.saturations, (
+                f"{self.saturations} LLR_SAT pulses for {stream.saturations} saturated REs")
+        retired = sorted(bank for _, bank in self.retires)
+        assert retired == sorted(stream.symbol_banks + stream.marker_banks), "retirements differ"
+        retire_cycles = {cycle for cycle, _ in self.retires}
+        for cycle in self.done_cycles:
+            assert cycle + 1 in retire_cycles, f"no retirement after the last packet at cycle {cycle}"
+
+
+def seed_of(name):
+    return int(os.environ.get("MRX_SEED", "1")) + sum(map(ord, name))
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def every_modulation(dut):
+    """Every modulation and LLR_SHIFT, bit-exact LLRs and packet format."""
+    bench = Bench(dut, seed_of("every_modulation"))
+    await bench.start(100000)
+    await bench.reset()
+    stream = Stream(bench.layers)
+    for mod in range(4):
+        for shift in (0, 4, 9):
+            mods = [mod, (mod + 1) % 4][: bench.layers]
+            stream.add_symbol(bench.rng, clusters=3, mods=mods, shift=shift, frame=mod * 7 + 1,
+                              user=(mod + shift) % 16, bank=shift & 1, sinr_range=(0, 12))
+    cocotb.start_soon(bench.drive_ready(1.0))
+    await bench.drive_input(stream.beats)
+    await bench.wait_for(len(stream.expected_beats()))
+    bench.check(stream)
+    status = int(dut.sts.value)
+    assert status & 0xFFFFFFFF == len(bench.beats), "status word 0 is not the beat count"
+    assert (status >> 32) & 0xFFFFFFFF == len(stream.packets), "status word 1 is not the packet count"
+
+
+@cocotb.test()
+async def saturation(dut):
+    """High SINR and large symbols saturate to +-127 and pulse LLR_SAT."""
+    bench = Bench(dut, seed_of("saturation"))
+    await bench.start(60000)
+    await bench.reset()
+    stream = Stream(bench.layers)
+    for mod in range(4):
+        stream.add_symbol(bench.rng, clusters=2, mods=[mod] * bench.layers, shift=12, symbol_scale=3.0,
+                          sinr_range=(10, 16))
+    cocotb.start_soon(bench.drive_ready(1.0))
+    await bench.drive_input(stream.beats)
+    await bench.wait_for(len(stream.expected_beats()))
+    bench.check(stream)
+    assert stream.saturations > 0
+    data = [beat[0] for beat in bench.beats]
+    assert any(((word >> (8 * lane)) & 0xFF) in (0x7F, 0x81) for word in data for lane in range(8))
+    assert all(((word >> (8 * lane)) & 0xFF) != 0x80 for word in data for lane in range(8)), "-128 produced"
+
+
+@cocotb.test()
+async def erasure_and_markers(dut):
+    """Erased clusters give zero LLRs with ERASE set, markers retire on arrival."""
+    bench = Bench(dut, seed_of("erasure_and_markers"))
+    await bench.start(60000)
+    await bench.reset()
+    stream = Stream(bench.layers)
+    rng = bench.rng
+    stream.add_marker(bank=1)
+    stream.add_symbol(rng, clusters=4, mods=[2] * bench.layers, shift=5, bank=0, erase=())
+    stream.add_marker(bank=0, kind=mrx_desc.KIND_PREAMBLE)
+    stream.add_symbol(rng, clusters=4, mods=[3] * bench.layers, shift=5, bank=1, erase=())
+    # Erase every cluster of the next symbol and one of the last
+    stream.add_symbol(rng, clusters=3, mods=[1] * bench.layers, shift=7, bank=1, sizes=[5, 9, 3],
+                      erase=set(range(512)))
+    stream.add_marker(bank=1)
+    last_start = len(stream.beats)
+    stream.add_symbol(rng, clusters=3, mods=[0] * bench.layers, shift=3, bank=0, sizes=[4, 4, 4],
+                      erase_positions=(1,))
+    middle = stream.beats[last_start + 4]["cluster"]
+    cocotb.start_soon(bench.drive_ready(0.6))
+    await bench.drive_input(stream.beats, valid_prob=0.7)
+    await bench.wait_for(len(stream.expected_beats()))
+    bench.check(stream)
+    erased = [beat for beat in bench.beats if (beat[3] >> 31) & 1]
+    assert erased and all(beat[0] == 0 for beat in erased)
+    assert any(((beat[3] >> 16) & 0x1FF) == middle for beat in erased)
+
+
+@cocotb.test()
+async def backpressure(dut):
+    """Random input valid and a 20% ready sink keep every beat and the payload stable."""
+    bench = Bench(dut, seed_of("backpressure"))
+    await bench.start(150000)
+    await bench.reset()
+    stream = Stream(bench.layers)
+    for number in range(8):
+        mods = [int(m) for m in bench.rng.integers(0, 4, bench.layers)]
+        stream.add_symbol(bench.rng, clusters=3, mods=mods, shift=int(bench.rng.integers(0, 10)),
+                          bank=number & 1)
+        if number % 3 == 0:
+            stream.add_marker(bank=number & 1)
+    cocotb.start_soon(bench.drive_ready(0.2))
+    await bench.drive_input(stream.beats, valid_prob=0.8)
+    await bench.wait_for(len(stream.expected_beats()))
+    bench.check(stream)
+
+
+@cocotb.test()
+async def full_rate(dut):
+    """256-QAM on every layer with one RE per two clocks fills the port at L/2 beats per clock."""
+    bench = Bench(dut, seed_of("full_rate"))
+    await bench.start(40000)
+    await bench.reset()
+    stream = Stream(bench.layers)
+    for _ in range(4):
+        stream.add_symbol(bench.rng, clusters=8, mods=[3] * bench.layers, shift=4, sizes=[32] * 8)
+    cocotb.start_soon(bench.drive_ready(1.0))
+    start = bench.cycle
+    await bench.drive_input(stream.beats, spacing=2)
+    expected = stream.expected_beats()
+    await bench.wait_for(len(expected))
+    bench.check(stream)
+    res = sum(1 for beat in stream.beats if not beat["marker"])
+    rate = len(expected) / (bench.done_cycles[-1] - start)
+    dut._log.info("%d beats for %d REs in %d clocks: %.3f beats per clock",
+                  len(expected), res, bench.done_cycles[-1] - start, rate)
+    assert rate >= 0.95 * bench.layers / 2
+
+
+@cocotb.test()
+async def reset_under_traffic(dut):
+    """Reset in mid-stream, then a new stream whose first beat is offered in the first cycle."""
+    bench = Bench(dut, seed_of("reset_under_traffic"))
+    await bench.start(60000)
+    await bench.reset()
+    first = Stream(bench.layers)
+    for _ in range(3):
+        first.add_symbol(bench.rng, clusters=3, mods=[2] * bench.layers, shift=4)
+    ready_task = cocotb.start_soon(bench.drive_ready(0.5))
+    input_task = cocotb.start_soon(bench.drive_input(first.beats))
+    for _ in range(70):
+        await RisingEdge(dut.clk)
+    input_task.cancel()
+    ready_task.cancel()
+    dut.rst_n.value = 0
+    dut.eq_llr_valid.value = 0
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.m_axis_llr_tvalid.value) == 0 and int(dut.llr_eq_ready.value) == 0
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    second = Stream(bench.layers)
+    for _ in range(3):
+        second.add_symbol(bench.rng, clusters=3, mods=[1] * bench.layers, shift=6)
+    dut.rst_n.value = 1
+    bench.beats.clear()
+    bench.retires.clear()
+    bench.done_cycles.clear()
+    bench.saturations = 0
+    cocotb.start_soon(bench.drive_ready(0.7))
+    await bench.drive_input(second.beats)
+    await bench.wait_for(len(second.expected_beats()))
+    bench.check(second)
+
+
+# ----------------------------------------------------------------------------
+# pytest entry points
+# ----------------------------------------------------------------------------
+def _run(build, parameters):
+    sys.path.insert(0, str(HERE.parents[1] / "lib"))
+    import mrx_runner
+
+    sources = ["rtl/common/mrx_clock_gate.v", "rtl/common/mrx_fifo.v", "rtl/common/mrx_ram_1r1w.v",
+               "rtl/common/mrx_ram_1r1w_macro.v"]
+    sources += [str(path) for path in mrx_runner.filelist("llr/llr.f")]
+    mrx_runner.run(
+        toplevel="mrx_llr",
+        sources=sources,
+        test_module=sys.modules[__name__],
+        build_name=f"llr_{build}",
+        parameters={"NUM_LAYER": parameters["NUM_LAYER"]},
+        checkers=["dv/sva/mrx_llr_checker.sv"],
+        extra_env={f"MRX_{name}": str(value) for name, value in parameters.items()},
+    )
+
+
+def test_llr_large():
+    import mrx_runner
+
+    _run("large", mrx_runner.LARGE)
+
+
+def test_llr_small():
+    import mrx_runner
+
+    _run("small", mrx_runner.SMALL)

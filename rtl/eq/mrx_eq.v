@@ -1,0 +1,404 @@
+// ============================================================================
+// mrx_eq.v : MMSE equalizer unit
+// ============================================================================
+
+`include "mrx_defs.vh"
+
+module mrx_eq #(
+    parameter integer NUM_ANT      = 4,
+    parameter integer NUM_LAYER    = 2,
+    parameter integer FFT_LOG2_MAX = 12
+) (
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            scan_enable,
+    input  wire [               16*32-1:0] cfg,
+    output wire [               16*32-1:0] sts,
+    output wire [                    31:0] events,
+    output wire [                     0:0] gate_en,
+    // H from mrx_ffit
+    input  wire                            ffit_eq_valid,
+    output wire                            eq_ffit_ready,
+    input  wire                            ffit_eq_sos,
+    input  wire                            ffit_eq_eos,
+    input  wire                            ffit_eq_marker,
+    input  wire [         `MRX_DESC_W-1:0] ffit_eq_desc,
+    input  wire [                     8:0] ffit_eq_cluster,
+    input  wire                            ffit_eq_soc,
+    input  wire                            ffit_eq_eoc,
+    input  wire [                    11:0] ffit_eq_sc,
+    input  wire [32*NUM_ANT*NUM_LAYER-1:0] ffit_eq_h,
+    input  wire [                    31:0] ffit_eq_noise,
+    input  wire                            ffit_eq_erase,
+    // CPE from mrx_ls
+    input  wire                            ls_eq_cpe_valid,
+    output wire                            eq_ls_cpe_ready,
+    input  wire [                    15:0] ls_eq_cpe_angle,
+    input  wire [                    31:0] ls_eq_cpe_phasor,
+    // Data RE buffer
+    output wire                            eq_rebuf_rd_en,
+    output wire [        FFT_LOG2_MAX+2:0] eq_rebuf_rd_addr,
+    output wire [        FFT_LOG2_MAX+3:0] eq_rebuf_rd_ptr,
+    input  wire [          32*NUM_ANT-1:0] map_rebuf_rd_data,
+    // Symbols to mrx_llr
+    output wire                            eq_llr_valid,
+    input  wire                            llr_eq_ready,
+    output wire                            eq_llr_sos,
+    output wire                            eq_llr_eos,
+    output wire                            eq_llr_marker,
+    output wire [         `MRX_DESC_W-1:0] eq_llr_desc,
+    output wire [                     8:0] eq_llr_cluster,
+    output wire                            eq_llr_soc,
+    output wire                            eq_llr_eoc,
+    output wire                            eq_llr_erase,
+    output wire [        32*NUM_LAYER-1:0] eq_llr_symbol,
+    output wire [        16*NUM_LAYER-1:0] eq_llr_sinr
+);
+
+  localparam integer A = NUM_ANT;
+  localparam integer L = NUM_LAYER;
+  localparam integer ADDR_W = FFT_LOG2_MAX + 3;
+  localparam integer PTR_W = ADDR_W + 1;
+  localparam integer TAG_W = 15;
+  localparam integer OUT_W = TAG_W + 48 * L;
+  localparam integer FIFO_DEPTH = 32;
+  localparam integer LEVEL_W = 6;
+  localparam integer DESC_DEPTH = 8;
+  localparam integer DESC_LEVEL_W = 4;
+  localparam integer READ_DELAY = 3;
+
+  // Tag fields
+  localparam integer TAG_MARKER = 14;
+  localparam integer TAG_SOS = 13;
+  localparam integer TAG_EOS = 12;
+  localparam integer TAG_SOC = 11;
+  localparam integer TAG_EOC = 10;
+  localparam integer TAG_ERASE = 9;
+
+  // --------------------------------------------------------------------------
+  // Clock gate
+  // --------------------------------------------------------------------------
+  wire gated_clk;
+  wire busy;
+  wire gate_enable = !rst_n | ffit_eq_valid | ls_eq_cpe_valid | busy;
+
+  mrx_clock_gate u_gate (
+      .clk        (clk),
+      .enable     (gate_enable),
+      .test_enable(scan_enable),
+      .gated_clk  (gated_clk)
+  );
+
+  assign gate_en = gate_enable;
+
+  // --------------------------------------------------------------------------
+  // Input acceptance
+  // --------------------------------------------------------------------------
+  reg cpe_full_reg;
+  reg [31:0] cpe_phasor_reg;
+  reg [31:0] symbol_phasor_reg;
+  reg [23:0] noise_floor_reg;
+  reg [A-1:0] ant_mask_reg;
+  reg cooldown_reg;
+  reg [5:0] inflight_reg;
+  wire [LEVEL_W-1:0] fifo_level;
+  wire desc_s_ready;
+
+  wire is_re = !ffit_eq_marker;
+  wire needs_cpe = ffit_eq_sos && !ffit_eq_desc[`MRX_DESC_DROP]
+      && (ffit_eq_desc[`MRX_DESC_KIND] == `MRX_KIND_DATA);
+  wire cpe_ok = !needs_cpe || cpe_full_reg;
+  wire spacing_ok = !cooldown_reg;
+  wire [6:0] credit_used = {1'b0, inflight_reg} + {1'b0, fifo_level};
+  wire credit_ok = credit_used < FIFO_DEPTH[6:0];
+  wire desc_ok = !ffit_eq_sos || desc_s_ready;
+  wire ready = rst_n && cpe_ok && spacing_ok && credit_ok && desc_ok;
+  wire accept = ffit_eq_valid && ready;
+  wire take_cpe = ls_eq_cpe_valid && eq_ls_cpe_ready;
+
+  assign eq_ffit_ready   = ready;
+  assign eq_ls_cpe_ready = rst_n && !cpe_full_reg;
+
+  wire [ 23:0] noise_floor = ffit_eq_sos ? ffit_eq_desc[`MRX_DESC_NOISE_FLOOR] : noise_floor_reg;
+  wire [  3:0] desc_ant_mask = ffit_eq_desc[`MRX_DESC_ANT_MASK];
+  wire [A-1:0] ant_mask = ffit_eq_sos ? desc_ant_mask[A-1:0] : ant_mask_reg;
+  wire [ 31:0] phasor = needs_cpe ? cpe_phasor_reg : symbol_phasor_reg;
+  wire [ 31:0] noise_floor_wide = {8'd0, noise_floor};
+  wire [ 31:0] noise_power = (ffit_eq_noise > noise_floor_wide) ? ffit_eq_noise : noise_floor_wide;
+
+  // CPE holding register
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      cpe_full_reg <= 1'b0;
+    end else if (take_cpe) begin
+      cpe_full_reg <= 1'b1;
+    end else if (accept && needs_cpe) begin
+      cpe_full_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge gated_clk) begin
+    if (take_cpe) cpe_phasor_reg <= ls_eq_cpe_phasor;
+  end
+
+  // Per-symbol state
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      cooldown_reg      <= 1'b0;
+      noise_floor_reg   <= 24'd0;
+      ant_mask_reg      <= {A{1'b0}};
+      symbol_phasor_reg <= 32'd0;
+    end else begin
+      cooldown_reg <= accept;
+      if (accept && ffit_eq_sos) begin
+        noise_floor_reg <= noise_floor;
+        ant_mask_reg    <= ant_mask;
+      end
+      if (accept && needs_cpe) symbol_phasor_reg <= cpe_phasor_reg;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Read of the data RE buffer
+  // --------------------------------------------------------------------------
+  reg                  read_en_reg;
+  reg [    ADDR_W-1:0] read_addr_reg;
+  reg [     PTR_W-1:0] release_ptr_reg;
+  reg [READ_DELAY-1:0] read_pending_reg;
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      read_en_reg      <= 1'b0;
+      read_addr_reg    <= {ADDR_W{1'b0}};
+      release_ptr_reg  <= {PTR_W{1'b0}};
+      read_pending_reg <= {READ_DELAY{1'b0}};
+    end else begin
+      read_en_reg      <= accept && is_re;
+      read_pending_reg <= {read_pending_reg[READ_DELAY-2:0], read_en_reg};
+      if (read_en_reg) read_addr_reg <= read_addr_reg + 1'b1;
+      if (read_pending_reg[READ_DELAY-1]) release_ptr_reg <= release_ptr_reg + 1'b1;
+    end
+  end
+
+  assign eq_rebuf_rd_en   = read_en_reg;
+  assign eq_rebuf_rd_addr = read_addr_reg;
+  assign eq_rebuf_rd_ptr  = release_ptr_reg;
+
+  // --------------------------------------------------------------------------
+  // Beat delay to the returning RE
+  // --------------------------------------------------------------------------
+  reg [READ_DELAY:0] beat_valid_reg;
+  reg [TAG_W-1:0] beat_tag_reg[0:READ_DELAY];
+  reg [32*A*L-1:0] beat_h_reg[0:READ_DELAY];
+  reg [31:0] beat_noise_reg[0:READ_DELAY];
+  reg [31:0] beat_phasor_reg[0:READ_DELAY];
+  reg [A-1:0] beat_mask_reg[0:READ_DELAY];
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) beat_valid_reg <= {(READ_DELAY + 1) {1'b0}};
+    else beat_valid_reg <= {beat_valid_reg[READ_DELAY-1:0], accept};
+  end
+
+  always @(posedge gated_clk) begin : p_beat_delay
+    integer step;
+
+    beat_tag_reg[0] <= {
+      ffit_eq_marker,
+      ffit_eq_sos,
+      ffit_eq_eos,
+      ffit_eq_soc,
+      ffit_eq_eoc,
+      ffit_eq_erase,
+      ffit_eq_cluster
+    };
+    beat_h_reg[0] <= ffit_eq_h;
+    beat_noise_reg[0] <= noise_power;
+    beat_phasor_reg[0] <= phasor;
+    beat_mask_reg[0] <= ffit_eq_marker ? {A{1'b0}} : ant_mask;
+    for (step = 1; step <= READ_DELAY; step = step + 1) begin
+      beat_tag_reg[step]    <= beat_tag_reg[step-1];
+      beat_h_reg[step]      <= beat_h_reg[step-1];
+      beat_noise_reg[step]  <= beat_noise_reg[step-1];
+      beat_phasor_reg[step] <= beat_phasor_reg[step-1];
+      beat_mask_reg[step]   <= beat_mask_reg[step-1];
+    end
+  end
+
+  // Absent antennas
+  wire [32*A*L-1:0] masked_h;
+  wire [  32*A-1:0] masked_y;
+
+  genvar ant;
+  generate
+    for (ant = 0; ant < A; ant = ant + 1) begin : g_mask
+      assign masked_h[32*L*ant+:32*L] = beat_mask_reg[READ_DELAY][ant] ?
+          beat_h_reg[READ_DELAY][32*L*ant+:32*L] : {(32 * L) {1'b0}};
+      assign masked_y[32*ant+:32] = beat_mask_reg[READ_DELAY][ant] ?
+          map_rebuf_rd_data[32*ant+:32] : 32'd0;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Arithmetic
+  // --------------------------------------------------------------------------
+  wire             gram_valid;
+  wire [TAG_W-1:0] gram_tag;
+  wire [ 16*L-1:0] gram_power;
+  wire [     15:0] gram_noise;
+  wire [     15:0] gram_noise_mant;
+  wire [      4:0] gram_noise_diff;
+  wire [     31:0] gram_cross;
+  wire [     31:0] gram_det;
+  wire [ 32*L-1:0] gram_noise_power;
+  wire [     31:0] gram_noise_sq;
+  wire [ 32*L-1:0] gram_z;
+
+  mrx_eq_gram #(
+      .NUM_ANT  (A),
+      .NUM_LAYER(L),
+      .TAG_W    (TAG_W)
+  ) u_gram (
+      .clk            (gated_clk),
+      .rst_n          (rst_n),
+      .in_valid       (beat_valid_reg[READ_DELAY]),
+      .in_tag         (beat_tag_reg[READ_DELAY]),
+      .in_h           (masked_h),
+      .in_y           (masked_y),
+      .in_noise       (beat_noise_reg[READ_DELAY]),
+      .in_phasor      (beat_phasor_reg[READ_DELAY]),
+      .out_valid      (gram_valid),
+      .out_tag        (gram_tag),
+      .out_power      (gram_power),
+      .out_noise      (gram_noise),
+      .out_noise_mant (gram_noise_mant),
+      .out_noise_diff (gram_noise_diff),
+      .out_cross      (gram_cross),
+      .out_det        (gram_det),
+      .out_noise_power(gram_noise_power),
+      .out_noise_sq   (gram_noise_sq),
+      .out_z          (gram_z)
+  );
+
+  wire             solve_valid;
+  wire [TAG_W-1:0] solve_tag;
+  wire [ 32*L-1:0] solve_symbol;
+  wire [ 16*L-1:0] solve_sinr;
+  wire             solve_rank;
+
+  mrx_eq_solve #(
+      .NUM_LAYER(L),
+      .TAG_W    (TAG_W)
+  ) u_solve (
+      .clk           (gated_clk),
+      .rst_n         (rst_n),
+      .in_valid      (gram_valid),
+      .in_tag        (gram_tag),
+      .in_power      (gram_power),
+      .in_noise      (gram_noise),
+      .in_noise_mant (gram_noise_mant),
+      .in_noise_diff (gram_noise_diff),
+      .in_cross      (gram_cross),
+      .in_det        (gram_det),
+      .in_noise_power(gram_noise_power),
+      .in_noise_sq   (gram_noise_sq),
+      .in_z          (gram_z),
+      .out_valid     (solve_valid),
+      .out_tag       (solve_tag),
+      .out_symbol    (solve_symbol),
+      .out_sinr      (solve_sinr),
+      .out_rank      (solve_rank)
+  );
+
+  // --------------------------------------------------------------------------
+  // Output FIFO and descriptor queue
+  // --------------------------------------------------------------------------
+  wire                    out_valid;
+  wire [       OUT_W-1:0] out_data;
+  wire                    out_take = eq_llr_valid && llr_eq_ready;
+
+  // Credits keep the FIFO from filling, so its ready is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                    fifo_s_ready;
+  wire [DESC_LEVEL_W-1:0] desc_level;
+  wire                    desc_m_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mrx_fifo #(
+      .DATA_W (OUT_W),
+      .DEPTH  (FIFO_DEPTH),
+      .LEVEL_W(LEVEL_W)
+  ) u_out_fifo (
+      .clk    (gated_clk),
+      .rst_n  (rst_n),
+      .s_valid(solve_valid),
+      .s_ready(fifo_s_ready),
+      .s_data ({solve_sinr, solve_symbol, solve_tag}),
+      .m_valid(out_valid),
+      .m_ready(llr_eq_ready),
+      .m_data (out_data),
+      .level  (fifo_level)
+  );
+
+  mrx_fifo #(
+      .DATA_W (`MRX_DESC_W),
+      .DEPTH  (DESC_DEPTH),
+      .LEVEL_W(DESC_LEVEL_W)
+  ) u_desc_fifo (
+      .clk    (gated_clk),
+      .rst_n  (rst_n),
+      .s_valid(accept && ffit_eq_sos),
+      .s_ready(desc_s_ready),
+      .s_data (ffit_eq_desc),
+      .m_valid(desc_m_valid),
+      .m_ready(out_take && eq_llr_sos),
+      .m_data (eq_llr_desc),
+      .level  (desc_level)
+  );
+
+  assign eq_llr_valid   = rst_n && out_valid;
+  assign eq_llr_marker  = out_data[TAG_MARKER];
+  assign eq_llr_sos     = out_data[TAG_SOS];
+  assign eq_llr_eos     = out_data[TAG_EOS];
+  assign eq_llr_soc     = out_data[TAG_SOC];
+  assign eq_llr_eoc     = out_data[TAG_EOC];
+  assign eq_llr_erase   = out_data[TAG_ERASE];
+  assign eq_llr_cluster = out_data[8:0];
+  assign eq_llr_symbol  = out_data[TAG_W+:32*L];
+  assign eq_llr_sinr    = out_data[TAG_W+32*L+:16*L];
+
+  // --------------------------------------------------------------------------
+  // Credits, status and events
+  // --------------------------------------------------------------------------
+  reg [31:0] re_count_reg;
+  reg        rank_event_reg;
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      inflight_reg   <= 6'd0;
+      re_count_reg   <= 32'd0;
+      rank_event_reg <= 1'b0;
+    end else begin
+      inflight_reg   <= inflight_reg + {5'd0, accept} - {5'd0, solve_valid};
+      rank_event_reg <= solve_valid && solve_rank && !solve_tag[TAG_MARKER];
+      if (solve_valid && !solve_tag[TAG_MARKER]) re_count_reg <= re_count_reg + 1'b1;
+    end
+  end
+
+  assign busy = (inflight_reg != 6'd0) || out_valid || cooldown_reg || (|read_pending_reg)
+      || read_en_reg;
+
+  wire waiting_cpe = ffit_eq_valid && needs_cpe && !cpe_full_reg;
+
+  // The RE that raised the pulse sits in the FIFO, so the clock runs on and clears it
+  assign events = {{(31 - `MRX_EVT_RANK) {1'b0}}, rank_event_reg, {`MRX_EVT_RANK{1'b0}}};
+
+  assign sts[31:0] = re_count_reg;
+  assign sts[63:32] = {18'd0, fifo_level, 7'd0, waiting_cpe};
+  assign sts[16*32-1:64] = {(14 * 32) {1'b0}};
+
+  // Unused inputs
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_inputs = |{cfg, ffit_eq_sc, ls_eq_cpe_angle, desc_ant_mask};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,661 @@
+// ============================================================================
+// mrx_eq_gram.v : Gram terms, minors, normalization and CPE rotation
+// ============================================================================
+
+module mrx_eq_gram #(
+    parameter integer NUM_ANT   = 4,
+    parameter integer NUM_LAYER = 2,
+    parameter integer TAG_W     = 16
+) (
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            in_valid,
+    input  wire [               TAG_W-1:0] in_tag,
+    input  wire [32*NUM_ANT*NUM_LAYER-1:0] in_h,
+    input  wire [          32*NUM_ANT-1:0] in_y,
+    input  wire [                    31:0] in_noise,
+    input  wire [                    31:0] in_phasor,
+    output wire                            out_valid,
+    output wire [               TAG_W-1:0] out_tag,
+    output wire [        16*NUM_LAYER-1:0] out_power,
+    output wire [                    15:0] out_noise,
+    output wire [                    15:0] out_noise_mant,
+    output wire [                     4:0] out_noise_diff,
+    output wire [                    31:0] out_cross,
+    output wire [                    31:0] out_det,
+    output wire [        32*NUM_LAYER-1:0] out_noise_power,
+    output wire [                    31:0] out_noise_sq,
+    output wire [        32*NUM_LAYER-1:0] out_z
+);
+
+  localparam integer A = NUM_ANT;
+  localparam integer L = NUM_LAYER;
+  localparam integer SLOTS = A / 2;
+  localparam integer PAIRS = (L == 2) ? A * (A - 1) / 2 : 1;
+  localparam integer PAIR_SLOTS = (PAIRS + 1) / 2;
+  localparam integer PROD_W = 32;
+  localparam integer ANT_P_W = 32;
+  localparam integer SUM_W = 35;
+  localparam integer MINOR_W = 34;
+  localparam integer T_W = 35;
+  localparam integer LZ_W = 6;
+  localparam integer SHIFT_W = 5;
+  localparam integer NORM_BITS = 15;
+  localparam integer STAGES = 15;
+
+  // Antennas of pair index k, in the order (0,1), (0,2), ..., (A-2,A-1)
+  function automatic integer pair_first;
+    input integer index;
+    integer first, second, count;
+    begin
+      pair_first = 0;
+      count = 0;
+      for (first = 0; first < A; first = first + 1)
+      for (second = first + 1; second < A; second = second + 1) begin
+        if (count == index) pair_first = first;
+        count = count + 1;
+      end
+    end
+  endfunction
+
+  function automatic integer pair_second;
+    input integer index;
+    integer first, second, count;
+    begin
+      pair_second = 1;
+      count = 0;
+      for (first = 0; first < A; first = first + 1)
+      for (second = first + 1; second < A; second = second + 1) begin
+        if (count == index) pair_second = second;
+        count = count + 1;
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Valid and tag pipeline
+  // --------------------------------------------------------------------------
+  reg [STAGES-1:0] valid_reg;
+  reg [TAG_W-1:0] tag_reg[0:STAGES-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) valid_reg <= {STAGES{1'b0}};
+    else valid_reg <= {valid_reg[STAGES-2:0], in_valid};
+  end
+
+  always @(posedge clk) begin : p_tag
+    integer stage;
+
+    tag_reg[0] <= in_tag;
+    for (stage = 1; stage < STAGES; stage = stage + 1) tag_reg[stage] <= tag_reg[stage-1];
+  end
+
+  assign out_valid = valid_reg[STAGES-1];
+  assign out_tag   = tag_reg[STAGES-1];
+
+  // --------------------------------------------------------------------------
+  // Input register, held for both phases
+  // --------------------------------------------------------------------------
+  // Beats arrive at most every second clock, so the per-antenna products are
+  // formed for half of the antennas in each of two phases.
+  reg [32*A*L-1:0] h_r1;
+  reg [  32*A-1:0] y_r1;
+  reg [      31:0] noise_r1;
+  reg [      31:0] phasor_r1;
+  reg              phase_reg;
+
+  always @(posedge clk) begin
+    if (in_valid) begin
+      h_r1      <= in_h;
+      y_r1      <= in_y;
+      noise_r1  <= in_noise;
+      phasor_r1 <= in_phasor;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) phase_reg <= 1'b0;
+    else phase_reg <= valid_reg[0];
+  end
+
+  // --------------------------------------------------------------------------
+  // Per-antenna products and sums
+  // --------------------------------------------------------------------------
+  wire [SUM_W-1:0] slot_power[0:SLOTS*L-1];
+  wire signed [SUM_W-1:0] slot_z_i[0:SLOTS*L-1];
+  wire signed [SUM_W-1:0] slot_z_q[0:SLOTS*L-1];
+
+  genvar slot, layer;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+      wire [31:0] y_first = y_r1[32*slot+:32];
+      wire [31:0] y_second = y_r1[32*(slot+SLOTS)+:32];
+      wire signed [15:0] y_i = phase_reg ? y_second[15:0] : y_first[15:0];
+      wire signed [15:0] y_q = phase_reg ? y_second[31:16] : y_first[31:16];
+      for (layer = 0; layer < L; layer = layer + 1) begin : g_layer
+        wire [31:0] h_first = h_r1[32*(slot*L+layer)+:32];
+        wire [31:0] h_second = h_r1[32*((slot+SLOTS)*L+layer)+:32];
+        wire signed [15:0] h_i = phase_reg ? h_second[15:0] : h_first[15:0];
+        wire signed [15:0] h_q = phase_reg ? h_second[31:16] : h_first[31:16];
+
+        // Products
+        reg signed [PROD_W-1:0] ii_r2, qq_r2, iy_r2, qyq_r2, iyq_r2, qyi_r2;
+
+        always @(posedge clk) begin
+          ii_r2  <= h_i * h_i;
+          qq_r2  <= h_q * h_q;
+          iy_r2  <= h_i * y_i;
+          qyq_r2 <= h_q * y_q;
+          iyq_r2 <= h_i * y_q;
+          qyi_r2 <= h_q * y_i;
+        end
+
+        // Sums, z = conj(h) * y
+        reg [ANT_P_W-1:0] power_r3;
+        reg signed [PROD_W:0] z_i_r3, z_q_r3;
+
+        always @(posedge clk) begin
+          power_r3 <= ii_r2 + qq_r2;
+          z_i_r3   <= iy_r2 + qyq_r2;
+          z_q_r3   <= iyq_r2 - qyi_r2;
+        end
+
+        assign slot_power[slot*L+layer] = {{(SUM_W - ANT_P_W) {1'b0}}, power_r3};
+        assign slot_z_i[slot*L+layer]   = {{(SUM_W - PROD_W - 1) {z_i_r3[PROD_W]}}, z_i_r3};
+        assign slot_z_q[slot*L+layer]   = {{(SUM_W - PROD_W - 1) {z_q_r3[PROD_W]}}, z_q_r3};
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Slot sums and phase accumulation
+  // --------------------------------------------------------------------------
+  reg phase_r2, phase_r3, phase_r4;
+
+  always @(posedge clk) begin
+    phase_r2 <= phase_reg;
+    phase_r3 <= phase_r2;
+    phase_r4 <= phase_r3;
+  end
+
+  reg [SUM_W-1:0] power_r4[0:L-1], power_hold[0:L-1], power_r5[0:L-1];
+  reg signed [SUM_W-1:0] z_i_r4[0:L-1], z_i_hold[0:L-1], z_i_r5[0:L-1];
+  reg signed [SUM_W-1:0] z_q_r4[0:L-1], z_q_hold[0:L-1], z_q_r5[0:L-1];
+
+  always @(posedge clk) begin : p_slot_sum
+    integer lay;
+
+    for (lay = 0; lay < L; lay = lay + 1) begin
+      power_r4[lay] <= slot_power[lay] + ((SLOTS > 1) ? slot_power[(SLOTS-1)*L+lay] : 0);
+      z_i_r4[lay]   <= slot_z_i[lay] + ((SLOTS > 1) ? slot_z_i[(SLOTS-1)*L+lay] : 0);
+      z_q_r4[lay]   <= slot_z_q[lay] + ((SLOTS > 1) ? slot_z_q[(SLOTS-1)*L+lay] : 0);
+    end
+  end
+
+  always @(posedge clk) begin : p_accumulate
+    integer lay;
+
+    for (lay = 0; lay < L; lay = lay + 1) begin
+      if (!phase_r4) begin
+        power_hold[lay] <= power_r4[lay];
+        z_i_hold[lay]   <= z_i_r4[lay];
+        z_q_hold[lay]   <= z_q_r4[lay];
+      end
+      power_r5[lay] <= power_hold[lay] + power_r4[lay];
+      z_i_r5[lay]   <= z_i_hold[lay] + z_i_r4[lay];
+      z_q_r5[lay]   <= z_q_hold[lay] + z_q_r4[lay];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Cross term and minors (two layers)
+  // --------------------------------------------------------------------------
+  wire signed [  SUM_W-1:0] cross_i_r5;
+  wire signed [  SUM_W-1:0] cross_q_r5;
+  wire signed [MINOR_W-1:0] minor_i_r5 [0:PAIRS-1];
+  wire signed [MINOR_W-1:0] minor_q_r5 [0:PAIRS-1];
+
+  generate
+    if (L == 2) begin : g_two_layers
+      wire signed [SUM_W-1:0] slot_c_i[0:SLOTS-1];
+      wire signed [SUM_W-1:0] slot_c_q[0:SLOTS-1];
+
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_cross
+        wire [63:0] h_first = h_r1[64*slot+:64];
+        wire [63:0] h_second = h_r1[64*(slot+SLOTS)+:64];
+        wire [63:0] h_pair = phase_reg ? h_second : h_first;
+        wire signed [15:0] h0_i = h_pair[15:0];
+        wire signed [15:0] h0_q = h_pair[31:16];
+        wire signed [15:0] h1_i = h_pair[47:32];
+        wire signed [15:0] h1_q = h_pair[63:48];
+
+        // c = conj(h0) * h1
+        reg signed [PROD_W-1:0] ii_r2, qq_r2, iq_r2, qi_r2;
+        reg signed [PROD_W:0] c_i_r3, c_q_r3;
+
+        always @(posedge clk) begin
+          ii_r2  <= h0_i * h1_i;
+          qq_r2  <= h0_q * h1_q;
+          iq_r2  <= h0_i * h1_q;
+          qi_r2  <= h0_q * h1_i;
+          c_i_r3 <= ii_r2 + qq_r2;
+          c_q_r3 <= iq_r2 - qi_r2;
+        end
+
+        assign slot_c_i[slot] = {{(SUM_W - PROD_W - 1) {c_i_r3[PROD_W]}}, c_i_r3};
+        assign slot_c_q[slot] = {{(SUM_W - PROD_W - 1) {c_q_r3[PROD_W]}}, c_q_r3};
+      end
+
+      reg signed [SUM_W-1:0] c_i_r4, c_q_r4, c_i_hold, c_q_hold, c_i_r5, c_q_r5;
+
+      always @(posedge clk) begin
+        c_i_r4 <= slot_c_i[0] + ((SLOTS > 1) ? slot_c_i[SLOTS-1] : 0);
+        c_q_r4 <= slot_c_q[0] + ((SLOTS > 1) ? slot_c_q[SLOTS-1] : 0);
+        if (!phase_r4) begin
+          c_i_hold <= c_i_r4;
+          c_q_hold <= c_q_r4;
+        end
+        c_i_r5 <= c_i_hold + c_i_r4;
+        c_q_r5 <= c_q_hold + c_q_r4;
+      end
+
+      assign cross_i_r5 = c_i_r5;
+      assign cross_q_r5 = c_q_r5;
+
+      // Minors h(a,0) h(b,1) - h(a,1) h(b,0), half of the pairs per phase
+      genvar pair_slot;
+      for (pair_slot = 0; pair_slot < PAIR_SLOTS; pair_slot = pair_slot + 1) begin : g_minor
+        localparam integer PAIR0 = pair_slot;
+        localparam integer PAIR1 = (pair_slot + PAIR_SLOTS < PAIRS) ? pair_slot + PAIR_SLOTS : pair_slot;
+        localparam integer FIRST0 = pair_first(PAIR0);
+        localparam integer SECOND0 = pair_second(PAIR0);
+        localparam integer FIRST1 = pair_first(PAIR1);
+        localparam integer SECOND1 = pair_second(PAIR1);
+
+        wire [63:0] a_both = phase_reg ? h_r1[64*FIRST1+:64] : h_r1[64*FIRST0+:64];
+        wire [63:0] b_both = phase_reg ? h_r1[64*SECOND1+:64] : h_r1[64*SECOND0+:64];
+        wire signed [15:0] a0_i = a_both[15:0];
+        wire signed [15:0] a0_q = a_both[31:16];
+        wire signed [15:0] a1_i = a_both[47:32];
+        wire signed [15:0] a1_q = a_both[63:48];
+        wire signed [15:0] b0_i = b_both[15:0];
+        wire signed [15:0] b0_q = b_both[31:16];
+        wire signed [15:0] b1_i = b_both[47:32];
+        wire signed [15:0] b1_q = b_both[63:48];
+
+        reg signed [PROD_W-1:0] p_ii_r2, p_qq_r2, p_iq_r2, p_qi_r2;
+        reg signed [PROD_W-1:0] q_ii_r2, q_qq_r2, q_iq_r2, q_qi_r2;
+        reg signed [PROD_W:0] p_i_r3, p_q_r3, q_i_r3, q_q_r3;
+        reg signed [MINOR_W-1:0]
+            m_i_r4, m_q_r4, m_i_hold, m_q_hold, m0_i_r5, m0_q_r5, m1_i_r5, m1_q_r5;
+
+        always @(posedge clk) begin
+          p_ii_r2 <= a0_i * b1_i;
+          p_qq_r2 <= a0_q * b1_q;
+          p_iq_r2 <= a0_i * b1_q;
+          p_qi_r2 <= a0_q * b1_i;
+          q_ii_r2 <= a1_i * b0_i;
+          q_qq_r2 <= a1_q * b0_q;
+          q_iq_r2 <= a1_i * b0_q;
+          q_qi_r2 <= a1_q * b0_i;
+          p_i_r3  <= p_ii_r2 - p_qq_r2;
+          p_q_r3  <= p_iq_r2 + p_qi_r2;
+          q_i_r3  <= q_ii_r2 - q_qq_r2;
+          q_q_r3  <= q_iq_r2 + q_qi_r2;
+          m_i_r4  <= p_i_r3 - q_i_r3;
+          m_q_r4  <= p_q_r3 - q_q_r3;
+          if (!phase_r4) begin
+            m_i_hold <= m_i_r4;
+            m_q_hold <= m_q_r4;
+          end
+          m0_i_r5 <= m_i_hold;
+          m0_q_r5 <= m_q_hold;
+          m1_i_r5 <= m_i_r4;
+          m1_q_r5 <= m_q_r4;
+        end
+
+        assign minor_i_r5[PAIR0] = m0_i_r5;
+        assign minor_q_r5[PAIR0] = m0_q_r5;
+        if (PAIR1 != PAIR0) begin : g_second_phase
+          assign minor_i_r5[PAIR1] = m1_i_r5;
+          assign minor_q_r5[PAIR1] = m1_q_r5;
+        end else begin : g_no_second_phase
+          // A two-antenna build has a single pair, formed in the first phase
+          /* verilator lint_off UNUSEDSIGNAL */
+          wire unused_second = |{m1_i_r5, m1_q_r5};
+          /* verilator lint_on UNUSEDSIGNAL */
+        end
+      end
+    end else begin : g_one_layer
+      assign cross_i_r5    = {SUM_W{1'b0}};
+      assign cross_q_r5    = {SUM_W{1'b0}};
+      assign minor_i_r5[0] = {MINOR_W{1'b0}};
+      assign minor_q_r5[0] = {MINOR_W{1'b0}};
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Noise delay to the power sums
+  // --------------------------------------------------------------------------
+  reg [31:0] noise_r2, noise_r3, noise_r4, noise_r5;
+  reg [31:0] phasor_r2, phasor_r3, phasor_r4, phasor_r5;
+
+  always @(posedge clk) begin
+    noise_r2  <= noise_r1;
+    noise_r3  <= noise_r2;
+    noise_r4  <= noise_r3;
+    noise_r5  <= noise_r4;
+    phasor_r2 <= phasor_r1;
+    phasor_r3 <= phasor_r2;
+    phasor_r4 <= phasor_r3;
+    phasor_r5 <= phasor_r4;
+  end
+
+  // --------------------------------------------------------------------------
+  // Normalization shift
+  // --------------------------------------------------------------------------
+  reg [SUM_W-1:0] power_max_r6;
+  reg [SUM_W-1:0] power_r6[0:L-1], power_r7[0:L-1], power_r8[0:L-1];
+  reg signed [SUM_W-1:0] z_i_r6[0:L-1], z_i_r7[0:L-1], z_i_r8[0:L-1];
+  reg signed [SUM_W-1:0] z_q_r6[0:L-1], z_q_r7[0:L-1], z_q_r8[0:L-1];
+  reg signed [SUM_W-1:0] cross_i_r6, cross_i_r7, cross_i_r8;
+  reg signed [SUM_W-1:0] cross_q_r6, cross_q_r7, cross_q_r8;
+  reg signed [MINOR_W-1:0] minor_i_r6[0:PAIRS-1], minor_i_r7[0:PAIRS-1], minor_i_r8[0:PAIRS-1];
+  reg signed [MINOR_W-1:0] minor_q_r6[0:PAIRS-1], minor_q_r7[0:PAIRS-1], minor_q_r8[0:PAIRS-1];
+  reg [31:0] noise_r6, noise_r7, noise_r8;
+  reg [31:0] phasor_r6, phasor_r7, phasor_r8;
+  reg [T_W-1:0] total_r7;
+  reg [SHIFT_W-1:0] shift_r8;
+
+  wire [LZ_W-1:0] total_lz;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire total_zero;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mrx_lzc #(
+      .WIDTH  (T_W),
+      .COUNT_W(LZ_W)
+  ) u_total_lzc (
+      .value(total_r7),
+      .count(total_lz),
+      .zero (total_zero)
+  );
+
+  // The noise power keeps its own 15-bit mantissa for the SINR, because at high
+  // SNR the common shift leaves it with only a few bits.
+  wire [LZ_W-1:0] noise_lz;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire noise_zero;
+  wire [LZ_W-1:0] noise_shift_next = (noise_lz >= 6'd17) ? {LZ_W{1'b0}} : (6'd17 - noise_lz);
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [SHIFT_W-1:0] noise_shift_r8;
+
+  mrx_lzc #(
+      .WIDTH  (32),
+      .COUNT_W(LZ_W)
+  ) u_noise_lzc (
+      .value(noise_r7),
+      .count(noise_lz),
+      .zero (noise_zero)
+  );
+
+  always @(posedge clk) begin
+    noise_shift_r8 <= noise_shift_next[SHIFT_W-1:0];
+  end
+
+  // Shift so that the total fits in 15 bits: s = max(0, 20 - lz)
+  localparam integer LZ_KEEP_INT = T_W - NORM_BITS;
+  localparam [LZ_W-1:0] LZ_KEEP = LZ_KEEP_INT[LZ_W-1:0];
+  wire [LZ_W-1:0] shift_next = (total_lz >= LZ_KEEP) ? {LZ_W{1'b0}} : (LZ_KEEP - total_lz);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire shift_next_unused = shift_next[LZ_W-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin : p_normalize_shift
+    integer lay, pair;
+
+    power_max_r6 <= (L == 2 && power_r5[L-1] > power_r5[0]) ? power_r5[L-1] : power_r5[0];
+    total_r7     <= power_max_r6 + {{(T_W - 32) {1'b0}}, noise_r6};
+    shift_r8     <= shift_next[SHIFT_W-1:0];
+    for (lay = 0; lay < L; lay = lay + 1) begin
+      power_r6[lay] <= power_r5[lay];
+      power_r7[lay] <= power_r6[lay];
+      power_r8[lay] <= power_r7[lay];
+      z_i_r6[lay]   <= z_i_r5[lay];
+      z_i_r7[lay]   <= z_i_r6[lay];
+      z_i_r8[lay]   <= z_i_r7[lay];
+      z_q_r6[lay]   <= z_q_r5[lay];
+      z_q_r7[lay]   <= z_q_r6[lay];
+      z_q_r8[lay]   <= z_q_r7[lay];
+    end
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin
+      minor_i_r6[pair] <= minor_i_r5[pair];
+      minor_i_r7[pair] <= minor_i_r6[pair];
+      minor_i_r8[pair] <= minor_i_r7[pair];
+      minor_q_r6[pair] <= minor_q_r5[pair];
+      minor_q_r7[pair] <= minor_q_r6[pair];
+      minor_q_r8[pair] <= minor_q_r7[pair];
+    end
+    cross_i_r6 <= cross_i_r5;
+    cross_i_r7 <= cross_i_r6;
+    cross_i_r8 <= cross_i_r7;
+    cross_q_r6 <= cross_q_r5;
+    cross_q_r7 <= cross_q_r6;
+    cross_q_r8 <= cross_q_r7;
+    noise_r6   <= noise_r5;
+    noise_r7   <= noise_r6;
+    noise_r8   <= noise_r7;
+    phasor_r6  <= phasor_r5;
+    phasor_r7  <= phasor_r6;
+    phasor_r8  <= phasor_r7;
+  end
+
+  // --------------------------------------------------------------------------
+  // Normalized terms
+  // --------------------------------------------------------------------------
+  function automatic signed [15:0] saturate16;
+    input signed [SUM_W-1:0] value;
+    begin
+      if (value > 32767) saturate16 = 16'sh7fff;
+      else if (value < -32768) saturate16 = 16'sh8000;
+      else saturate16 = value[15:0];
+    end
+  endfunction
+
+  reg [15:0] power_r9[0:L-1];
+  reg [15:0] noise_r9;
+  reg [15:0] noise_mant_r9;
+  reg [SHIFT_W-1:0] noise_diff_r9;
+  reg signed [15:0] cross_i_r9, cross_q_r9;
+  reg signed [15:0] minor_i_r9[0:PAIRS-1], minor_q_r9[0:PAIRS-1];
+  reg signed [15:0] z_i_r9[0:L-1], z_q_r9[0:L-1];
+  reg [31:0] phasor_r9;
+
+  wire [SHIFT_W:0] z_shift = {1'b0, shift_r8} + {{(SHIFT_W - 1) {1'b0}}, 2'd2};
+
+  // The bounds of the normalization keep every truncated value in 16 bits
+  /* verilator lint_off WIDTHTRUNC */
+  always @(posedge clk) begin : p_normalize
+    integer lay, pair;
+
+    for (lay = 0; lay < L; lay = lay + 1) begin
+      power_r9[lay] <= power_r8[lay] >> shift_r8;
+      z_i_r9[lay]   <= saturate16(z_i_r8[lay] >>> z_shift);
+      z_q_r9[lay]   <= saturate16(z_q_r8[lay] >>> z_shift);
+    end
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin
+      minor_i_r9[pair] <= minor_i_r8[pair] >>> shift_r8;
+      minor_q_r9[pair] <= minor_q_r8[pair] >>> shift_r8;
+    end
+    noise_r9 <= noise_r8 >> shift_r8;
+    noise_mant_r9 <= noise_r8 >> noise_shift_r8;
+    noise_diff_r9 <= shift_r8 - noise_shift_r8;
+    cross_i_r9 <= cross_i_r8 >>> shift_r8;
+    cross_q_r9 <= cross_q_r8 >>> shift_r8;
+    phasor_r9 <= phasor_r8;
+  end
+  /* verilator lint_on WIDTHTRUNC */
+
+  // --------------------------------------------------------------------------
+  // Squares, noise products and rotation products
+  // --------------------------------------------------------------------------
+  reg [31:0] minor_sq_i_r10[0:PAIRS-1], minor_sq_q_r10[0:PAIRS-1];
+  reg [31:0] noise_power_r10[0:L-1];
+  reg [31:0] noise_sq_r10;
+  reg signed [31:0] rot_ii_r10[0:L-1], rot_qq_r10[0:L-1], rot_iq_r10[0:L-1], rot_qi_r10[0:L-1];
+  reg [15:0] power_r10 [0:L-1];
+  reg [15:0] noise_r10;
+  reg [15:0] noise_mant_r10, noise_mant_r11, noise_mant_r12, noise_mant_r13, noise_mant_r14;
+  reg [SHIFT_W-1:0] noise_diff_r10, noise_diff_r11, noise_diff_r12, noise_diff_r13, noise_diff_r14;
+  reg signed [15:0] cross_i_r10, cross_q_r10;
+
+  wire signed [15:0] phasor_i = phasor_r9[15:0];
+  wire signed [15:0] phasor_q = phasor_r9[31:16];
+
+  always @(posedge clk) begin : p_products
+    integer lay, pair;
+
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin
+      minor_sq_i_r10[pair] <= minor_i_r9[pair] * minor_i_r9[pair];
+      minor_sq_q_r10[pair] <= minor_q_r9[pair] * minor_q_r9[pair];
+    end
+    for (lay = 0; lay < L; lay = lay + 1) begin
+      noise_power_r10[lay] <= noise_r9 * power_r9[lay];
+      rot_ii_r10[lay]      <= z_i_r9[lay] * phasor_i;
+      rot_qq_r10[lay]      <= z_q_r9[lay] * phasor_q;
+      rot_iq_r10[lay]      <= z_i_r9[lay] * phasor_q;
+      rot_qi_r10[lay]      <= z_q_r9[lay] * phasor_i;
+      power_r10[lay]       <= power_r9[lay];
+    end
+    noise_sq_r10 <= noise_r9 * noise_r9;
+    noise_r10    <= noise_r9;
+    noise_mant_r10 <= noise_mant_r9;
+    noise_diff_r10 <= noise_diff_r9;
+    cross_i_r10  <= cross_i_r9;
+    cross_q_r10  <= cross_q_r9;
+  end
+
+  // --------------------------------------------------------------------------
+  // Rotation sums and squared minors
+  // --------------------------------------------------------------------------
+  reg [32:0] minor_sq_r11[0:7];
+  reg signed [15:0] z_i_r11[0:L-1], z_q_r11[0:L-1];
+  reg [31:0] noise_power_r11[0:L-1];
+  reg [31:0] noise_sq_r11;
+  reg [15:0] power_r11[0:L-1];
+  reg [15:0] noise_r11;
+  reg signed [15:0] cross_i_r11, cross_q_r11;
+
+  wire signed [SUM_W-1:0] rot_i_sum[0:L-1];
+  wire signed [SUM_W-1:0] rot_q_sum[0:L-1];
+
+  generate
+    for (layer = 0; layer < L; layer = layer + 1) begin : g_rot
+      assign rot_i_sum[layer] = {{(SUM_W - 32) {rot_ii_r10[layer][31]}}, rot_ii_r10[layer]}
+          - {{(SUM_W - 32) {rot_qq_r10[layer][31]}}, rot_qq_r10[layer]};
+      assign rot_q_sum[layer] = {{(SUM_W - 32) {rot_iq_r10[layer][31]}}, rot_iq_r10[layer]}
+          + {{(SUM_W - 32) {rot_qi_r10[layer][31]}}, rot_qi_r10[layer]};
+    end
+  endgenerate
+
+  always @(posedge clk) begin : p_rotate
+    integer lay, pair;
+
+    for (pair = 0; pair < 8; pair = pair + 1) begin
+      if (L == 2 && pair < PAIRS) minor_sq_r11[pair] <= minor_sq_i_r10[pair] + minor_sq_q_r10[pair];
+      else minor_sq_r11[pair] <= 33'd0;
+    end
+    for (lay = 0; lay < L; lay = lay + 1) begin
+      z_i_r11[lay]         <= saturate16(rot_i_sum[lay] >>> 14);
+      z_q_r11[lay]         <= saturate16(rot_q_sum[lay] >>> 14);
+      noise_power_r11[lay] <= noise_power_r10[lay];
+      power_r11[lay]       <= power_r10[lay];
+    end
+    noise_sq_r11 <= noise_sq_r10;
+    noise_r11    <= noise_r10;
+    noise_mant_r11 <= noise_mant_r10;
+    noise_diff_r11 <= noise_diff_r10;
+    cross_i_r11  <= cross_i_r10;
+    cross_q_r11  <= cross_q_r10;
+  end
+
+  // --------------------------------------------------------------------------
+  // Determinant adder tree
+  // --------------------------------------------------------------------------
+  reg [33:0] det_quad_r12[0:3];
+  reg [34:0] det_half_r13[0:1];
+  reg [35:0] det_r14;
+  reg [15:0] power_r12[0:L-1], power_r13[0:L-1], power_r14[0:L-1];
+  reg [15:0] noise_r12, noise_r13, noise_r14;
+  reg [31:0] noise_power_r12[0:L-1], noise_power_r13[0:L-1], noise_power_r14[0:L-1];
+  reg [31:0] noise_sq_r12, noise_sq_r13, noise_sq_r14;
+  reg signed [15:0] cross_i_r12, cross_i_r13, cross_i_r14;
+  reg signed [15:0] cross_q_r12, cross_q_r13, cross_q_r14;
+  reg signed [15:0] z_i_r12[0:L-1], z_i_r13[0:L-1], z_i_r14[0:L-1];
+  reg signed [15:0] z_q_r12[0:L-1], z_q_r13[0:L-1], z_q_r14[0:L-1];
+
+  always @(posedge clk) begin : p_det_tree
+    integer lay, pair;
+
+    for (pair = 0; pair < 4; pair = pair + 1)
+    det_quad_r12[pair] <= minor_sq_r11[2*pair] + minor_sq_r11[2*pair+1];
+    det_half_r13[0] <= det_quad_r12[0] + det_quad_r12[1];
+    det_half_r13[1] <= det_quad_r12[2] + det_quad_r12[3];
+    det_r14 <= det_half_r13[0] + det_half_r13[1];
+    for (lay = 0; lay < L; lay = lay + 1) begin
+      power_r12[lay]       <= power_r11[lay];
+      power_r13[lay]       <= power_r12[lay];
+      power_r14[lay]       <= power_r13[lay];
+      noise_power_r12[lay] <= noise_power_r11[lay];
+      noise_power_r13[lay] <= noise_power_r12[lay];
+      noise_power_r14[lay] <= noise_power_r13[lay];
+      z_i_r12[lay]         <= z_i_r11[lay];
+      z_i_r13[lay]         <= z_i_r12[lay];
+      z_i_r14[lay]         <= z_i_r13[lay];
+      z_q_r12[lay]         <= z_q_r11[lay];
+      z_q_r13[lay]         <= z_q_r12[lay];
+      z_q_r14[lay]         <= z_q_r13[lay];
+    end
+    noise_r12    <= noise_r11;
+    noise_r13    <= noise_r12;
+    noise_r14    <= noise_r13;
+    noise_mant_r12 <= noise_mant_r11;
+    noise_mant_r13 <= noise_mant_r12;
+    noise_mant_r14 <= noise_mant_r13;
+    noise_diff_r12 <= noise_diff_r11;
+    noise_diff_r13 <= noise_diff_r12;
+    noise_diff_r14 <= noise_diff_r13;
+    noise_sq_r12 <= noise_sq_r11;
+    noise_sq_r13 <= noise_sq_r12;
+    noise_sq_r14 <= noise_sq_r13;
+    cross_i_r12  <= cross_i_r11;
+    cross_i_r13  <= cross_i_r12;
+    cross_i_r14  <= cross_i_r13;
+    cross_q_r12  <= cross_q_r11;
+    cross_q_r13  <= cross_q_r12;
+    cross_q_r14  <= cross_q_r13;
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  generate
+    for (layer = 0; layer < L; layer = layer + 1) begin : g_out
+      assign out_power[16*layer+:16]       = power_r14[layer];
+      assign out_z[32*layer+:32]           = {z_q_r14[layer], z_i_r14[layer]};
+      assign out_noise_power[32*layer+:32] = noise_power_r14[layer];
+    end
+  endgenerate
+
+  // The determinant is below 2^31 by the normalization bound
+  assign out_det = det_r14[31:0];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire det_high_unused = |det_r14[35:32];
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign out_noise = noise_r14;
+  assign out_noise_mant = noise_mant_r14;
+  assign out_noise_diff = noise_diff_r14;
+  assign out_noise_sq = noise_sq_r14;
+  assign out_cross = {cross_q_r14, cross_i_r14};
+
+endmodule

@@ -1,0 +1,410 @@
+// ============================================================================
+// mrx_llr_demap.v : pipelined max-log demapper for one layer of an RE
+// ============================================================================
+
+module mrx_llr_demap #(
+    parameter integer TAG_W = 40
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             in_valid,
+    input  wire [TAG_W-1:0] in_tag,
+    input  wire [     31:0] in_symbol,
+    input  wire [     15:0] in_sinr,
+    input  wire [      1:0] in_mod,
+    input  wire [      3:0] in_shift,
+    input  wire             in_erase,
+    output wire             out_valid,
+    output wire [TAG_W-1:0] out_tag,
+    output wire [     63:0] out_llr,
+    output wire [      3:0] out_count,
+    output wire             out_saturated
+);
+
+  localparam integer STAGES = 12;
+  localparam integer GRID_W = 18;
+  localparam integer METRIC_W = 25;
+  localparam integer DELTA_W = 26;
+  localparam integer PRODUCT_W = 42;
+  localparam integer LEVELS = 8;
+  localparam signed [METRIC_W-1:0] METRIC_MAX = {1'b0, {(METRIC_W - 1) {1'b1}}};
+
+  // Scale from unit power to odd integer levels, and its inverse square
+  localparam [15:0] KC_QPSK = 16'd5793;
+  localparam [15:0] KC_QAM16 = 16'd12953;
+  localparam [15:0] KC_QAM64 = 16'd26545;
+  localparam [15:0] KC_QAM256 = 16'd53405;
+  localparam [15:0] RK_QPSK = 16'd32768;
+  localparam [15:0] RK_QAM16 = 16'd6554;
+  localparam [15:0] RK_QAM64 = 16'd1560;
+  localparam [15:0] RK_QAM256 = 16'd386;
+
+  // Magnitude levels 1, 3, ..., 15 (bit i is level 2i+1) per bits per axis
+  localparam [7:0] VALID_M1 = 8'b0000_0001;
+  localparam [7:0] VALID_M2 = 8'b0000_0011;
+  localparam [7:0] VALID_M3 = 8'b0000_1111;
+  localparam [7:0] VALID_M4 = 8'b1111_1111;
+  localparam [7:0] A1_M2 = 8'b0000_0010;
+  localparam [7:0] A1_M3 = 8'b0000_1100;
+  localparam [7:0] A2_M3 = 8'b0000_1001;
+  localparam [7:0] A1_M4 = 8'b1111_0000;
+  localparam [7:0] A2_M4 = 8'b1100_0011;
+  localparam [7:0] A3_M4 = 8'b1001_1001;
+
+  // --------------------------------------------------------------------------
+  // Valid and tag pipeline
+  // --------------------------------------------------------------------------
+  reg [STAGES-1:0] valid_reg;
+  reg [ TAG_W-1:0] tag_reg   [0:STAGES-1];
+  reg [       1:0] mod_reg   [0:STAGES-1];
+  reg [       3:0] shift_reg [0:STAGES-1];
+  reg [       3:0] exp_reg   [0:STAGES-1];
+  reg              erase_reg [0:STAGES-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) valid_reg <= {STAGES{1'b0}};
+    else valid_reg <= {valid_reg[STAGES-2:0], in_valid};
+  end
+
+  always @(posedge clk) begin : p_tag
+    integer stage;
+
+    tag_reg[0]   <= in_tag;
+    mod_reg[0]   <= in_mod;
+    shift_reg[0] <= in_shift;
+    exp_reg[0]   <= in_sinr[15:12];
+    erase_reg[0] <= in_erase;
+    for (stage = 1; stage < STAGES; stage = stage + 1) begin
+      tag_reg[stage]   <= tag_reg[stage-1];
+      mod_reg[stage]   <= mod_reg[stage-1];
+      shift_reg[stage] <= shift_reg[stage-1];
+      exp_reg[stage]   <= exp_reg[stage-1];
+      erase_reg[stage] <= erase_reg[stage-1];
+    end
+  end
+
+  assign out_valid = valid_reg[STAGES-1];
+  assign out_tag   = tag_reg[STAGES-1];
+
+  // --------------------------------------------------------------------------
+  // Grid scaling and SINR scale
+  // --------------------------------------------------------------------------
+  reg [15:0] kc_next;
+  reg [15:0] rk_next;
+
+  always @(*) begin
+    case (in_mod)
+      2'd0: begin
+        kc_next = KC_QPSK;
+        rk_next = RK_QPSK;
+      end
+      2'd1: begin
+        kc_next = KC_QAM16;
+        rk_next = RK_QAM16;
+      end
+      2'd2: begin
+        kc_next = KC_QAM64;
+        rk_next = RK_QAM64;
+      end
+      default: begin
+        kc_next = KC_QAM256;
+        rk_next = RK_QAM256;
+      end
+    endcase
+  end
+
+  reg signed [31:0] grid_product_r1                         [0:1];
+  reg        [15:0] scale_product_r1;
+  wire       [27:0] scale_product = in_sinr[11:0] * rk_next;
+
+  always @(posedge clk) begin
+    grid_product_r1[0] <= $signed(in_symbol[15:0]) * $signed({1'b0, kc_next});
+    grid_product_r1[1] <= $signed(in_symbol[31:16]) * $signed({1'b0, kc_next});
+    scale_product_r1   <= scale_product[27:12];
+  end
+
+  reg signed  [GRID_W-1:0] grid_r2                                 [0:1];
+  reg         [GRID_W-1:0] magnitude_r2                            [0:1];
+  reg         [      15:0] scale_r2;
+
+  // Grid values keep 10 fraction bits and fit in 18 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        [      11:0] scale_product_low = scale_product[11:0];
+  wire signed [      31:0] grid_full                               [0:1];
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign grid_full[0] = grid_product_r1[0] >>> 14;
+  assign grid_full[1] = grid_product_r1[1] >>> 14;
+
+  always @(posedge clk) begin : p_grid_value
+    integer axis;
+
+    for (axis = 0; axis < 2; axis = axis + 1) begin
+      grid_r2[axis] <= grid_full[axis][GRID_W-1:0];
+      magnitude_r2[axis] <= grid_full[axis][GRID_W-1] ? -grid_full[axis][GRID_W-1:0]
+          : grid_full[axis][GRID_W-1:0];
+    end
+    scale_r2 <= scale_product_r1;
+  end
+
+  reg [15:0] scale_reg[3:STAGES-1];
+
+  always @(posedge clk) begin : p_scale_delay
+    integer stage;
+
+    scale_reg[3] <= scale_r2;
+    for (stage = 4; stage < STAGES; stage = stage + 1) scale_reg[stage] <= scale_reg[stage-1];
+  end
+
+  // --------------------------------------------------------------------------
+  // Level metrics L^2 - 2 L x, masked to the members of each bit set
+  // --------------------------------------------------------------------------
+  reg [7:0] valid_levels;
+  reg [7:0] a1_levels;
+  reg [7:0] a2_levels;
+  reg [7:0] a3_levels;
+
+  always @(*) begin
+    case (mod_reg[1])
+      2'd0: begin
+        valid_levels = VALID_M1;
+        a1_levels    = 8'd0;
+        a2_levels    = 8'd0;
+        a3_levels    = 8'd0;
+      end
+      2'd1: begin
+        valid_levels = VALID_M2;
+        a1_levels    = A1_M2;
+        a2_levels    = 8'd0;
+        a3_levels    = 8'd0;
+      end
+      2'd2: begin
+        valid_levels = VALID_M3;
+        a1_levels    = A1_M3;
+        a2_levels    = A2_M3;
+        a3_levels    = 8'd0;
+      end
+      default: begin
+        valid_levels = VALID_M4;
+        a1_levels    = A1_M4;
+        a2_levels    = A2_M4;
+        a3_levels    = A3_M4;
+      end
+    endcase
+  end
+
+  function automatic signed [METRIC_W-1:0] metric;
+    input integer odd_level;
+    input signed [GRID_W:0] grid;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg signed [31:0] wide;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      wide   = (odd_level * odd_level * 1024) - (2 * odd_level) * grid;
+      metric = wide[METRIC_W-1:0];
+    end
+  endfunction
+
+  // One metric per level and sign, shared by every tree that uses it
+  wire signed [METRIC_W-1:0] metric_positive [0:1][0:LEVELS-1];
+  wire signed [METRIC_W-1:0] metric_negative [0:1][0:LEVELS-1];
+  wire signed [METRIC_W-1:0] metric_magnitude[0:1][0:LEVELS-1];
+
+  genvar axis_index, level_index;
+  generate
+    for (axis_index = 0; axis_index < 2; axis_index = axis_index + 1) begin : g_metric_axis
+      for (level_index = 0; level_index < LEVELS; level_index = level_index + 1) begin : g_metric
+        assign metric_positive[axis_index][level_index] = metric(
+            2 * level_index + 1, {grid_r2[axis_index][GRID_W-1], grid_r2[axis_index]}
+        );
+        assign metric_negative[axis_index][level_index] = metric(
+            -(2 * level_index + 1), {grid_r2[axis_index][GRID_W-1], grid_r2[axis_index]}
+        );
+        assign metric_magnitude[axis_index][level_index] = metric(
+            2 * level_index + 1, {1'b0, magnitude_r2[axis_index]}
+        );
+      end
+    end
+  endgenerate
+
+  // Side 0 holds the tree entries of bit value 0 and side 1 those of value 1.
+  // Tree 0 is the sign bit and trees 1 to 3 are the magnitude bits a1 to a3.
+  // Magnitude bits are folded onto |x|, where the nearer of +L and -L wins.
+  reg signed [METRIC_W-1:0] entry_r3[0:1][0:3][0:1][0:LEVELS-1];
+
+  always @(posedge clk) begin : p_metrics
+    integer axis, bit_index, level;
+
+    for (axis = 0; axis < 2; axis = axis + 1) begin
+      for (level = 0; level < LEVELS; level = level + 1) begin
+        entry_r3[axis][0][0][level] <= valid_levels[level] ?
+            metric_positive[axis][level] : METRIC_MAX;
+        entry_r3[axis][0][1][level] <= valid_levels[level] ?
+            metric_negative[axis][level] : METRIC_MAX;
+        for (bit_index = 1; bit_index < 4; bit_index = bit_index + 1) begin
+          entry_r3[axis][bit_index][0][level] <= member(
+              valid_levels, a1_levels, a2_levels, a3_levels, bit_index[1:0], level[2:0], 1'b0
+          ) ? metric_magnitude[axis][level] : METRIC_MAX;
+          entry_r3[axis][bit_index][1][level] <= member(
+              valid_levels, a1_levels, a2_levels, a3_levels, bit_index[1:0], level[2:0], 1'b1
+          ) ? metric_magnitude[axis][level] : METRIC_MAX;
+        end
+      end
+    end
+  end
+
+  function automatic member;
+    input [7:0] valid_set;
+    input [7:0] a1_set;
+    input [7:0] a2_set;
+    input [7:0] a3_set;
+    input [1:0] bit_number;
+    input [2:0] level_number;
+    input value;
+    reg bit_of_level;
+    begin
+      case (bit_number)
+        2'd1: bit_of_level = a1_set[level_number];
+        2'd2: bit_of_level = a2_set[level_number];
+        default: bit_of_level = a3_set[level_number];
+      endcase
+      member = valid_set[level_number] && (bit_of_level == value);
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Minimum trees, one level per stage
+  // --------------------------------------------------------------------------
+  function automatic signed [METRIC_W-1:0] smaller;
+    input signed [METRIC_W-1:0] first;
+    input signed [METRIC_W-1:0] second;
+    begin
+      smaller = (second < first) ? second : first;
+    end
+  endfunction
+
+  reg signed [METRIC_W-1:0] quad_r4[0:1][0:3][0:1] [0:3];
+  reg signed [METRIC_W-1:0] pair_r5[0:1][0:3][0:1] [0:1];
+  reg signed [METRIC_W-1:0] min_r6 [0:1][0:3][0:1];
+
+  always @(posedge clk) begin : p_min_tree
+    integer axis, level, side, tree;
+
+    for (axis = 0; axis < 2; axis = axis + 1) begin
+      for (tree = 0; tree < 4; tree = tree + 1) begin
+        for (side = 0; side < 2; side = side + 1) begin
+          for (level = 0; level < 4; level = level + 1)
+          quad_r4[axis][tree][side][level] <= smaller(
+              entry_r3[axis][tree][side][2*level], entry_r3[axis][tree][side][2*level+1]
+          );
+          for (level = 0; level < 2; level = level + 1)
+          pair_r5[axis][tree][side][level] <= smaller(
+              quad_r4[axis][tree][side][2*level], quad_r4[axis][tree][side][2*level+1]
+          );
+          min_r6[axis][tree][side] <= smaller(
+              pair_r5[axis][tree][side][0], pair_r5[axis][tree][side][1]
+          );
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Bit metric and split product with the SINR scale
+  // --------------------------------------------------------------------------
+  reg signed [DELTA_W-1:0] delta_r7[0:7];
+  reg signed [29:0] high_r8[0:7];
+  reg [27:0] low_r8[0:7];
+  reg [28:0] low_sum_r9[0:7];
+  reg signed [13:0] high_r9[0:7];
+  reg signed [PRODUCT_W-1:0] product_r10[0:7];
+
+  // LLR k of the RE is bit k/2 of axis k%2
+  always @(posedge clk) begin : p_scale_product
+    integer bit_index;
+
+    for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+      delta_r7[bit_index] <= {min_r6[bit_index%2][bit_index/2][1][METRIC_W-1],
+                              min_r6[bit_index%2][bit_index/2][1]}
+          - {min_r6[bit_index%2][bit_index/2][0][METRIC_W-1], min_r6[bit_index%2][bit_index/2][0]};
+      high_r8[bit_index] <= $signed(
+          {1'b0, scale_reg[7]}
+      ) * $signed(
+          delta_r7[bit_index][DELTA_W-1:12]
+      );
+      low_r8[bit_index] <= scale_reg[7] * delta_r7[bit_index][11:0];
+
+      // The 42-bit sum is split at bit 28 so each stage holds one short add
+      low_sum_r9[bit_index] <= {1'b0, low_r8[bit_index]} + {high_r8[bit_index][15:0], 12'd0};
+      high_r9[bit_index] <= high_r8[bit_index][29:16];
+      product_r10[bit_index] <= {
+        high_r9[bit_index] + {13'd0, low_sum_r9[bit_index][28]}, low_sum_r9[bit_index][27:0]
+      };
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Scaling by 2^(E + LLR_SHIFT - 30) and saturation
+  // --------------------------------------------------------------------------
+  reg [7:0] llr_r11[0:7];
+  reg [7:0] saturated_r11;
+
+  wire [5:0] scale_shift = 6'd30 - {2'b00, exp_reg[9]} - {2'b00, shift_reg[9]};
+
+  // Returns {saturated, llr}
+  function automatic [8:0] clamp_llr;
+    input signed [PRODUCT_W-1:0] product;
+    input [5:0] amount;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg signed [PRODUCT_W-1:0] scaled;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      scaled = product >>> amount;
+      if (scaled > 127) clamp_llr = {1'b1, 8'sd127};
+      else if (scaled < -127) clamp_llr = {1'b1, -8'sd127};
+      else clamp_llr = {1'b0, scaled[7:0]};
+    end
+  endfunction
+
+  always @(posedge clk) begin : p_saturate
+    integer bit_index;
+
+    for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+      if (erase_reg[9]) {saturated_r11[bit_index], llr_r11[bit_index]} <= 9'd0;
+      else
+        {saturated_r11[bit_index], llr_r11[bit_index]} <= clamp_llr(
+            product_r10[bit_index], scale_shift
+        );
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output
+  // --------------------------------------------------------------------------
+  reg [63:0] llr_r12;
+  reg [ 3:0] count_r12;
+  reg        saturated_r12;
+  reg [ 7:0] used_bits;
+
+  always @(*) begin
+    case (mod_reg[10])
+      2'd0: used_bits = 8'h03;
+      2'd1: used_bits = 8'h0f;
+      2'd2: used_bits = 8'h3f;
+      default: used_bits = 8'hff;
+    endcase
+  end
+
+  always @(posedge clk) begin : p_output
+    integer bit_index;
+
+    for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1)
+    llr_r12[8*bit_index+:8] <= used_bits[bit_index] ? llr_r11[bit_index] : 8'd0;
+    count_r12     <= {mod_reg[10], 1'b0} + 4'd2;
+    saturated_r12 <= |(saturated_r11 & used_bits);
+  end
+
+  assign out_llr       = llr_r12;
+  assign out_count     = count_r12;
+  assign out_saturated = saturated_r12;
+
+endmodule
