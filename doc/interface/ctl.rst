@@ -1,0 +1,330 @@
+.. ============================================================================
+.. ctl.rst : ctl section of the interface datasheet
+.. ============================================================================
+
+mrx_ctl holds every register and the symbol schedule table in the core clock
+domain. APB transfers reach it through the bridge of section 2.1, and each
+one is executed by a single access engine, one transfer at a time. Register
+accesses finish in the core within three clk cycles of the request arriving,
+and table accesses are passed to the owning unit over the table bus. The unit
+also keeps the shadow and active frame sets, answers frame requests from
+mrx_cp, counts symbols in flight per bank, and holds the event status,
+interrupt and counters. mrx_ctl is not clock-gated.
+
+6.1 Ports
+---------
+
+The table below lists the ports of mrx_ctl that are not APB ports (section 3)
+or frame links (section 5.3). Widths use A = NUM_ANT.
+
+=================== ====== ======== ===========================================
+Port                Dir    Width    Description
+=================== ====== ======== ===========================================
+irq                 out    1        EVENT_STATUS and EVENT_MASK have a common bit
+rf_gain             out    8        RF_GAIN.GAIN
+rf_ant_en           out    A        RF_ANT_EN.EN
+pm_ant_active       out    A        ANT_ACTIVE.ACTIVE, to mrx_fe and mrx_cp
+frame_enable        out    1        CONTROL.FRAME_EN
+tbl_req_*           out             table request bus (section 5.10)
+tbl_rsp_valid       in     1        OR of the answers of every table owner
+tbl_rsp_rdata       in     32       OR of the read data of every table owner
+cfg_<unit>          out    16*32    control words of the unit (section 6.6)
+sts_<unit>          in     16*32    status words of the unit
+unit_events         in     32       OR of the events of every unit
+gate_en             in     20       gate enables at the indices of section 2.2
+srch_fft_log2       out    4        FFT_LOG2 of the search set
+srch_guard          out    2        GUARD of the search set
+srch_bank           out    1        BANK of the search set
+srch_frame_offset   out    16       FRAME_OFFSET of the search set
+srch_seq_len        out    9        SEQ_LEN of the search set
+chk_bank            out    1        BANK of the set under check
+chk_cluster_size    out    6        CLUSTER_SIZE of the set under check
+map_chk_ok          in     1        rules R3, R4 and the layer-1 part of R7 hold
+=================== ====== ======== ===========================================
+
+A table owner drives tbl_rsp_valid and tbl_rsp_rdata to zero except in its
+answer cycle, so the top level can OR them. Every unit of the <unit> ports is
+one of fe, sync, cp, fft, map, ls, tfit, ffit, eq and llr. The search set is
+the committed set if one is committed, otherwise the active set, and its
+outputs are registered, so they follow a COMMIT or a frame start one cycle
+later.
+
+6.2 Register access
+-------------------
+
+Every register is 32 bits wide at a word-aligned byte address. A transfer
+completes with PSLVERR in the cases listed below. The event APB_ERROR is
+raised for each of them except the last, and not for a response that is
+discarded after presetn.
+
+* The address is not mapped, or not word-aligned.
+* A write has PSTRB other than 4'b1111. Nothing is written.
+* A write to the shadow frame set while it is committed. Nothing is written.
+* A WITHDRAW write while a frame start is checking the committed set.
+* A table write to a busy bank (section 6.8). No table request is issued.
+* A table request that no unit answers within 16 clk cycles.
+* A table index of 256 or more in the SCHED table.
+* The core is in reset.
+
+Writes to read-only registers complete without error and change nothing.
+PPROT is ignored.
+
+A transfer that starts while the bridge sees the core-in-reset indication
+waits up to 16 pclk cycles for the indication to clear and then completes
+with PSLVERR. The indication trails the end of a core reset by its
+synchronizers, so an access in the first cycle after rst_n is released is
+served normally as long as pclk is no faster than clk. A transfer that is
+pending in the core when rst_n is asserted completes with PSLVERR.
+
+The APB reset indication is held by a pclk flop that is set by presetn and
+cleared only once the core has echoed it back through a second synchronizer.
+While the core sees it, the core holds its acknowledge low and accepts no
+request, and a response to a request accepted earlier is discarded. The
+bridge raises a new request only after the echo has also been seen low
+again, so a presetn of any length cannot pair a new request with an old
+acknowledge. A transfer that arrives during this exchange is held in wait
+states until it ends.
+
+6.3 Register map
+----------------
+
+The table below lists the registers. Reset values are zero unless the table
+gives another.
+
+======== ================= ====== ============ ================================
+Address  Register          Access Reset        Description
+======== ================= ====== ============ ================================
+0x000000 ID                RO     0x4D525800   block identifier
+0x000004 VERSION           RO     0x00010000   MAJOR in 31:16, MINOR in 15:0
+0x000008 BUILD             RO     build        build parameters
+0x000010 CONTROL           RW                  framing control
+0x000014 STATUS            RO                  frame and bank state
+0x000018 INFLIGHT          RO                  symbols in flight per bank
+0x00001C SCHED_LEAD        RO                  leading skip entries per bank
+0x000020 EVENT_STATUS      W1C                 sticky event bits
+0x000024 EVENT_MASK        RW                  interrupt enables
+0x000028 COUNTER_CLEAR     WO                  counter clear strobes
+0x000030 RF_GAIN           RW                  GAIN in 7:0
+0x000034 RF_ANT_EN         RW                  EN in A-1:0
+0x000038 ANT_ACTIVE        RW     all A ones   ACTIVE in A-1:0
+0x000100 EVENT_COUNT[e]    RO                  at 0x000100 + 4e, e = 0 to 31
+0x000180 GATE_COUNT[g]     RO                  at 0x000180 + 4g, g = 0 to 19
+0x000200 FRAME_*           RW                  shadow frame set (section 6.4)
+0x000240 COMMIT            RW                  commit of the shadow set
+0x000300 ACTIVE_*          RO                  active frame set
+0x001000 UNIT_CFG[u][i]    RW                  at 0x001000 + 0x100u + 4i
+0x001080 UNIT_STS[u][i]    RO                  at 0x001080 + 0x100u + 4i
+0x800000 tables            RW                  section 7
+======== ================= ====== ============ ================================
+
+The table below gives the fields of the control and status registers. Bits
+not listed read zero and ignore writes.
+
+============= ====== ============= ============================================
+Register      Bits   Field         Meaning
+============= ====== ============= ============================================
+BUILD         3:0    NUM_ANT       parameter NUM_ANT
+BUILD         7:4    NUM_LAYER     parameter NUM_LAYER
+BUILD         11:8   FFT_LOG2_MAX  parameter FFT_LOG2_MAX
+CONTROL       0      FRAME_EN      frame requests may be accepted
+CONTROL       1      LOST_CONTINUE 1: SYNC_LOST leaves FRAME_EN set
+STATUS        0      COMMITTED     the shadow set is committed
+STATUS        1      RUNNING       a frame is running
+STATUS        2      ACTIVE_BANK   BANK of the active set
+STATUS        5:4    BANK_BUSY     bit 4 bank 0 busy, bit 5 bank 1 busy
+STATUS        15:8   FRAME         frame count of the active set
+INFLIGHT      9:0    BANK0         symbols in flight naming bank 0
+INFLIGHT      25:16  BANK1         symbols in flight naming bank 1
+SCHED_LEAD    8:0    BANK0         leading skip entries of bank 0, 0 to 256
+SCHED_LEAD    24:16  BANK1         leading skip entries of bank 1, 0 to 256
+COUNTER_CLEAR 0      EVENTS        write 1 to clear every EVENT_COUNT
+COUNTER_CLEAR 1      GATES         write 1 to clear every GATE_COUNT
+COMMIT        0      COMMIT        write 1 to commit, reads the commit state
+COMMIT        1      WITHDRAW      write 1 (with COMMIT 0) to withdraw
+============= ====== ============= ============================================
+
+A frame is running from its accepted start until the event FRAME_END.
+When SYNC_LOST is raised while LOST_CONTINUE is 0, FRAME_EN is cleared, and
+mrx_ctl refuses frame requests until firmware sets it again.
+
+6.4 Frame sets
+--------------
+
+The shadow set is written by firmware at 0x000200 and the active set, with
+the same layout, is read at 0x000300. The table below gives the layout.
+Field encodings are those of the descriptor (section 4).
+
+====== ============= ====== ============ ======================================
+Offset Word          Bits   Field        Range
+====== ============= ====== ============ ======================================
+0x00   FRAME_FFT     3:0    FFT_LOG2     7 to FFT_LOG2_MAX
+0x00   FRAME_FFT     9:8    GUARD        0 to 3
+0x00   FRAME_FFT     26:16  WIN_OFFSET   0 to G
+0x04   FRAME_CTRL    0      BANK         table bank
+0x04   FRAME_CTRL    8      CONTINUE     act_continue
+0x04   FRAME_CTRL    24:16  NUM_SYMBOLS  1 to 256
+0x08   FRAME_CLUSTER 5:0    CLUSTER_SIZE 8 to 32
+0x08   FRAME_CLUSTER 19:8   FIRST_SC     0 to N-1
+0x08   FRAME_CLUSTER 29:20  NUM_CLUSTERS 1 to 512
+0x0C   FRAME_FIT     1:0    FIT_MODE
+0x0C   FRAME_FIT     7:4    LB
+0x0C   FRAME_FIT     10:8   LA           0 to 6
+0x0C   FRAME_FIT     13:12  PERIOD       P - 1
+0x0C   FRAME_FIT     18:16  ML_M         M - 1
+0x10   FRAME_SCALE   3:0    FFT_SHIFT
+0x10   FRAME_SCALE   11:8   LLR_SHIFT
+0x14   FRAME_RBOOST  15:0   RBOOST0      unsigned 2.14
+0x14   FRAME_RBOOST  31:16  RBOOST1      unsigned 2.14
+0x18   FRAME_NOISE   23:0   NOISE_FLOOR
+0x1C   FRAME_SYNC    15:0   FRAME_OFFSET signed
+0x1C   FRAME_SYNC    24:16  SEQ_LEN      1 to 256
+====== ============= ====== ============ ======================================
+
+Firmware writes the shadow set and then writes COMMIT. From then until a
+frame start takes it, the shadow set refuses writes with PSLVERR and keeps
+its contents. On cp_frame_req the candidate is chosen: the shadow set if it
+is committed in that cycle, otherwise the active set. mrx_ctl answers four
+cycles after the request cycle with ctl_frame_ack. It drives chk_bank and
+chk_cluster_size from the candidate from the cycle after the request and
+samples map_chk_ok two cycles later.
+
+The frame is accepted when FRAME_EN is set, map_chk_ok is high, and the
+candidate keeps rules R1, R2, R5, R6 and the NUM_SYMBOLS part of R7 of
+section 9. A NUM_CLUSTERS of 0 is treated as breaking R2. R6 compares the
+candidate's LA with the LA of the active set and counts leading skip entries
+of the candidate's bank, capped at NUM_SYMBOLS. On acceptance ctl_frame_ok
+is high with the ack, the candidate is copied to the active set, FRAME is
+incremented (the first frame after reset is 1), a committed candidate is
+uncommitted, RUNNING is set and FRAME_START is raised. Otherwise REJECT is
+raised and nothing else changes. A rejected committed set stays committed,
+and firmware withdraws it with COMMIT.WITHDRAW to edit it.
+
+From the accept, act_tmpl carries FRAME, BANK, FFT_LOG2, GUARD, WIN_OFFSET,
+FIT_MODE, LB, LA, CLUSTER_SIZE, FIRST_SC, NUM_CLUSTERS, PERIOD, RBOOST0,
+RBOOST1, FFT_SHIFT, NOISE_FLOOR, LLR_SHIFT and ML_M of the active set, and
+every other descriptor field is zero. act_num_symbols and act_continue come
+from the active set too. A new cp_frame_req must not arrive before the ack of
+the previous one.
+
+6.5 Symbol schedule table
+-------------------------
+
+The SCHED table (id 0x00) holds 256 entries of 16 bits per bank in two
+single-port RAMs, one per bank. The table below gives the entry format.
+
+====== ============ ============================================================
+Bits   Field        Meaning
+====== ============ ============================================================
+1:0    KIND         0 skip, 1 data, 2 preamble
+2      PRE_LAYER    layer of a preamble
+3      BURST_START  first symbol of a burst
+4      BURST_END    last symbol of a burst
+8:5    USER         user
+10:9   MOD0         layer-0 modulation
+12:11  MOD1         layer-1 modulation
+15:13  REPORT       report requests
+====== ============ ============================================================
+
+mrx_cp reads an entry with sched_rd_en, and sched_rd_data is valid two
+cycles later. An APB access of the same bank waits for a cycle in which
+mrx_cp does not read it. Reads of bits 31:16 return zero, and writes ignore
+them. SCHED requests also appear on the table bus so that other units can
+snoop them, but no other unit answers id 0x00.
+
+mrx_ctl keeps a flag per entry that is set when the entry is written with
+KIND 0. SCHED_LEAD counts the flags set from entry 0 up to the first clear
+one, and it follows a write three cycles later. The flags are cleared by
+rst_n while the RAM contents are kept, so after a core reset firmware must
+write the schedule again before the counts mean anything.
+
+6.6 Unit control and status words
+---------------------------------
+
+Unit u has 16 read-write control words at 0x001000 + 0x100u + 4i, driven
+on bits 32i+31:32i of cfg_<unit>, and 16 read-only status words at
+0x001080 + 0x100u + 4i, read from sts_<unit>. The unit numbers are fe 0,
+sync 1, cp 2, fft 3, map 4, ls 5, tfit 6, ffit 7, eq 8 and llr 9. A write
+reaches cfg_<unit> in the cycle after it is executed. Each unit's section
+defines its words.
+
+6.7 Events, interrupt and counters
+----------------------------------
+
+unit_events is registered on entry, so a pulse at the port in cycle t is
+applied in cycle t+1. REJECT, FRAME_START and APB_ERROR come from mrx_ctl
+itself. An applied event sets its EVENT_STATUS bit and increments its
+EVENT_COUNT, which is 32 bits wide and wraps. irq is registered and equals
+the OR of EVENT_STATUS AND EVENT_MASK of the previous cycle. It is low while
+rst_n is asserted.
+
+GATE_COUNT[g] counts the clk cycles in which gate_en[g] is high and rst_n is
+released, so the forced enables of a reset are not counted. Gate enables are
+registered on entry, and the count of a cycle lands two cycles later. Lane
+gates at or above NUM_ANT read zero.
+
+6.8 Bank busy and table requests
+--------------------------------
+
+A bank is busy while the committed shadow set names it, while a running
+frame's active set names it, while INFLIGHT of the bank is not zero, or from
+a cp_frame_req until its ack when the candidate names it. INFLIGHT of a bank
+is incremented by desc_capture_valid and decremented by retire_valid with
+that bank. A retire with a count of zero, and no capture on the same bank in
+that cycle, is an error of the sender and leaves the count at zero.
+
+A table write to a busy bank completes with PSLVERR and issues no request.
+The check is made in the cycle the write is decided, and a write to another
+unit's table reaches its owner up to eight cycles later. A SCHED write that
+still waits for its RAM (section 6.5) is checked again in every cycle until
+it is performed, and it completes with PSLVERR if its bank has become busy.
+Reads are always issued. Every other table access issues one request on the
+table bus, and the transfer completes with the first tbl_rsp_valid from the
+cycle of the request to 15 cycles later. A late answer is ignored.
+
+6.9 Concurrent requests
+-----------------------
+
+The table below gives the outcome wherever two requests meet on one register
+or resource in the same clk cycle.
+
+======================================== ======================================
+Requests in the same cycle               Outcome
+======================================== ======================================
+EVENT_STATUS write one and the event     the bit stays set
+COUNTER_CLEAR and an event or gate cycle the counter reads 1 afterwards
+CONTROL write and SYNC_LOST              FRAME_EN is cleared, LOST_CONTINUE
+                                         takes the written value
+COMMIT write and cp_frame_req            the frame takes the set that was
+                                         committed before, and the new commit
+                                         waits for the next frame start
+COMMIT write and an accept that takes    the commit is cleared
+the committed set
+Shadow write and an accept that takes    the write is refused with PSLVERR
+the committed set
+Table write and desc_capture_valid or    the bank counts as busy and the write
+cp_frame_req on its bank                 is refused with PSLVERR
+desc_capture_valid and retire_valid on   INFLIGHT of the bank is unchanged
+one bank
+SCHED access and sched_rd_en on one bank mrx_cp reads first
+FRAME_END and an accepted frame start    RUNNING stays set
+======================================== ======================================
+
+A SCHED write at least one cycle before a cp_frame_req that names its bank
+is seen by the R6 check of that request.
+
+6.10 Verification
+-----------------
+
+The unit tests (dv/units/ctl/test_ctl.py, run with
+``python3 -m pytest -q dv/units/ctl``) exercise every register class, the
+table bus with a test responder, the schedule table and its read port, bank
+busy, every frame-start rule at its boundary, commit against frame starts,
+and resets of each domain alone. Of the meets in section 6.9, the tests force
+the same cycle for EVENT_STATUS against its event, COUNTER_CLEAR against an
+event (not a gate cycle), CONTROL against SYNC_LOST, COMMIT against
+cp_frame_req and desc_capture_valid against a table write. The other meets
+are not forced by any test. Both builds are run with pclk at 10.07 ns
+against clk at 2 ns, and the presetn test is run again with pclk at 1.13 ns
+so that a new request can follow a discarded one while the core is still
+busy. The bound checkers of dv/sva/mrx_ctl_*checker.sv are active in every
+run.

@@ -1,0 +1,1071 @@
+# ============================================================================
+# test_ctl.py : mrx_ctl unit tests
+# ============================================================================
+
+import logging
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotbext.apb import ApbBus, ApbMaster
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "lib"))
+
+import model_ctl  # noqa: E402
+from model_ctl import RegisterModel, frame_rules, lead_skips, regmap, set_to_words  # noqa: E402
+
+CLK_PS = 2000
+PCLK_PS = int(os.environ.get("MRX_CTL_PCLK_PS", "10070"))
+WATCHDOG_CYCLES = 400_000
+
+EVT_REJECT = 8
+EVT_SYNC_LOST = 9
+EVT_FRAME_START = 15
+EVT_FRAME_END = 16
+EVT_APB_ERROR = 17
+CTL_EVENTS = (EVT_REJECT, EVT_FRAME_START, EVT_APB_ERROR)
+
+RESPONDER_IDS = (0x04, 0x10, 0x1C)
+UNOWNED_ID = 0x3F
+SCHED_ID = 0x00
+
+UNITS = ["fe", "sync", "cp", "fft", "map", "ls", "tfit", "ffit", "eq", "llr"]
+
+
+def params():
+    return tuple(int(x) for x in os.environ["MRX_CTL_PARAMS"].split(","))
+
+
+def table_addr(bank, table_id, index):
+    return (regmap.TABLE_BASE + regmap.TABLE_BANK_STRIDE * bank + regmap.TABLE_ID_STRIDE * table_id
+            + 4 * index)
+
+
+VALID_SET = {
+    "FFT_LOG2": 8, "GUARD": 1, "WIN_OFFSET": 16, "BANK": 0, "CONTINUE": 0, "NUM_SYMBOLS": 14,
+    "CLUSTER_SIZE": 16, "FIRST_SC": 8, "NUM_CLUSTERS": 15, "FIT_MODE": 0, "LB": 4, "LA": 2,
+    "PERIOD": 1, "ML_M": 0, "FFT_SHIFT": 3, "LLR_SHIFT": 5, "RBOOST0": 0x3000,
+    "RBOOST1": 0x2D41, "NOISE_FLOOR": 0x000123, "FRAME_OFFSET": 0xFFF0, "SEQ_LEN": 128,
+}
+
+
+# ----------------------------------------------------------------------------
+# Environment
+# ----------------------------------------------------------------------------
+class Env:
+    def __init__(self, dut):
+        self.dut = dut
+        self.num_ant, self.num_layer, self.fft_log2_max = params()
+        self.rng = random.Random(int(os.environ.get("MRX_SEED", "1")))
+        self.model = RegisterModel(*params())
+        self.table_mem = {}
+        self.table_log = []
+        self.responder_delay = None
+        self.sts = {}
+
+    async def start(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.presetn.value = 0
+        for name in ("cp_frame_req", "sched_rd_en", "sched_rd_bank", "sched_rd_addr",
+                     "desc_capture_valid", "desc_capture_bank", "retire_valid", "retire_bank",
+                     "unit_events", "gate_en", "tbl_rsp_valid", "tbl_rsp_rdata"):
+            getattr(dut, name).value = 0
+        dut.map_chk_ok.value = 1
+        for index, unit in enumerate(UNITS):
+            words = [self.rng.getrandbits(32) for _ in range(16)]
+            self.sts[index] = words
+            getattr(dut, f"sts_{unit}").value = sum(w << (32 * i) for i, w in enumerate(words))
+        self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.pclk, seednum=1)
+        self.apb.return_int = True
+        self.apb.log.setLevel(logging.WARNING)
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
+        cocotb.start_soon(Clock(dut.pclk, PCLK_PS, unit="ps").start())
+        cocotb.start_soon(self.watchdog())
+        cocotb.start_soon(self.responder())
+        await self.reset()
+
+    async def watchdog(self):
+        await ClockCycles(self.dut.clk, WATCHDOG_CYCLES)
+        raise AssertionError("watchdog: test exceeded its cycle bound")
+
+    async def reset(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.presetn.value = 0
+        await ClockCycles(dut.pclk, 4)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await FallingEdge(dut.pclk)
+        dut.presetn.value = 1
+        self.reset_model()
+
+    def reset_model(self):
+        self.model = RegisterModel(*params())
+        for unit, words in self.sts.items():
+            for word, value in enumerate(words):
+                addr = regmap.UNIT_BASE + regmap.UNIT_STRIDE * unit + regmap.UNIT_STS_OFFSET
+                self.model.regs[addr + 4 * word]["value"] = value
+
+    async def responder(self):
+        """Tiny table owner for a few ids, answering after a random delay."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if not dut.tbl_req_valid.value:
+                continue
+            table_id = int(dut.tbl_req_id.value)
+            key = (int(dut.tbl_req_bank.value), table_id, int(dut.tbl_req_addr.value))
+            write = int(dut.tbl_req_write.value)
+            wdata = int(dut.tbl_req_wdata.value)
+            self.table_log.append((write, key, wdata))
+            if table_id not in RESPONDER_IDS:
+                continue
+            delay = self.responder_delay or self.rng.randint(1, 8)
+            for _ in range(delay - 1):
+                await FallingEdge(dut.clk)
+            if write:
+                self.table_mem[key] = wdata
+                dut.tbl_rsp_rdata.value = self.rng.getrandbits(32)
+            else:
+                dut.tbl_rsp_rdata.value = self.table_mem.get(key, 0)
+            dut.tbl_rsp_valid.value = 1
+            await FallingEdge(dut.clk)
+            dut.tbl_rsp_valid.value = 0
+
+    async def read(self, addr, error=False):
+        return await self.apb.read(addr, error_expected=error)
+
+    async def write(self, addr, data, error=False, strb=-1):
+        await self.apb.write(addr, data, strb=strb, error_expected=error)
+
+    async def check_read(self, addr):
+        value = await self.read(addr)
+        expected = self.model.read(addr)
+        assert value == expected, (
+            f"{self.model.name(addr)} @0x{addr:06x}: read 0x{value:08x}, expected 0x{expected:08x}")
+
+    async def write_set(self, fields):
+        for offset, value in set_to_words(fields).items():
+            await self.write(regmap.SHADOW_BASE + offset, value)
+            assert not self.model.write(regmap.SHADOW_BASE + offset, value)
+
+    async def pulse(self, name, value=1, cycles=1):
+        signal = getattr(self.dut, name)
+        await FallingEdge(self.dut.clk)
+        signal.value = value
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+        signal.value = 0
+
+    async def frame_start(self, map_ok=1):
+        """Pulse cp_frame_req; return (ok, cycles to ack, chk_bank, chk_cluster_size)."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.map_chk_ok.value = map_ok
+        dut.cp_frame_req.value = 1
+        await FallingEdge(dut.clk)
+        dut.cp_frame_req.value = 0
+        chk = (int(dut.chk_bank.value), int(dut.chk_cluster_size.value))
+        for cycles in range(1, 9):
+            if dut.ctl_frame_ack.value:
+                return int(dut.ctl_frame_ok.value), cycles, chk
+            await FallingEdge(dut.clk)
+        raise AssertionError("no ctl_frame_ack within 8 cycles")
+
+    async def write_sched(self, bank, entries, start=0):
+        for index, entry in enumerate(entries):
+            await self.write(table_addr(bank, SCHED_ID, start + index), entry)
+
+
+def abort_master(env):
+    """Drop the APB master's transfer in progress, as its own reset would."""
+    env.apb.clear()
+    env.apb._restart()
+    bus = env.apb.bus
+    bus.psel.value = 0
+    bus.penable.value = 0
+
+
+# ----------------------------------------------------------------------------
+# Registers
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_register_reset_values(dut):
+    env = Env(dut)
+    await env.start()
+    for addr in sorted(env.model.regs):
+        await env.check_read(addr)
+    assert int(dut.irq.value) == 0
+    assert int(dut.rf_gain.value) == 0
+    assert int(dut.rf_ant_en.value) == 0
+    assert int(dut.pm_ant_active.value) == (1 << env.num_ant) - 1
+
+
+@cocotb.test()
+async def test_register_read_write(dut):
+    env = Env(dut)
+    await env.start()
+    model = env.model
+    skip = {"EVENT_STATUS", "COUNTER_CLEAR", "COMMIT", "CONTROL"}
+    addrs = [a for a in sorted(model.regs) if model.name(a) not in skip]
+    env.rng.shuffle(addrs)
+    for addr in addrs:
+        value = env.rng.getrandbits(32)
+        await env.write(addr, value)
+        assert not model.write(addr, value)
+    for addr in sorted(addrs):
+        await env.check_read(addr)
+
+    # Unit words reach their ports
+    for index, unit in enumerate(UNITS):
+        port = int(getattr(dut, f"cfg_{unit}").value)
+        for word in range(16):
+            addr = regmap.UNIT_BASE + regmap.UNIT_STRIDE * index + 4 * word
+            assert (port >> (32 * word)) & 0xFFFFFFFF == model.read(addr), f"cfg_{unit}[{word}]"
+    assert int(dut.rf_gain.value) == model.read(0x030)
+    assert int(dut.rf_ant_en.value) == model.read(0x034)
+    assert int(dut.pm_ant_active.value) == model.read(0x038)
+
+    # Partial strobes are refused and change nothing
+    target = regmap.UNIT_BASE + 4
+    for strb in (0x0, 0x1, 0x7, 0xE):
+        await env.write(target, env.rng.getrandbits(32), error=True, strb=strb)
+    await env.check_read(target)
+
+    # Search set follows the active set while nothing is committed
+    assert int(dut.srch_fft_log2.value) == 0
+
+
+@cocotb.test()
+async def test_unmapped_addresses(dut):
+    env = Env(dut)
+    await env.start()
+    unmapped = [0x00000C, 0x00002C, 0x00003C, 0x000040, 0x0000FC, 0x0001D0, 0x0001FC, 0x000220,
+                0x00023C, 0x000244, 0x000320, 0x000340, 0x000FFC, 0x001040, 0x00107C, 0x0010C0,
+                0x001A00, 0x001F80, 0x002000, 0x100000, 0x7FFFFC, 0x000002, 0x001001]
+    for addr in unmapped:
+        assert not env.model.mapped(addr)
+        await env.read(addr, error=True)
+        await env.write(addr, 0xFFFFFFFF, error=True)
+    await ClockCycles(dut.clk, 3)
+    assert await env.read(0x020) == 1 << EVT_APB_ERROR
+    assert await env.read(0x100 + 4 * EVT_APB_ERROR) == 2 * len(unmapped)
+    for addr in sorted(env.model.regs)[:7]:
+        await env.check_read(addr)
+
+
+# ----------------------------------------------------------------------------
+# Tables
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_table_access(dut):
+    env = Env(dut)
+    await env.start()
+    expected = {}
+    for _ in range(40):
+        key = (env.rng.randint(0, 1), env.rng.choice(RESPONDER_IDS), env.rng.randint(0, 511))
+        value = env.rng.getrandbits(32)
+        await env.write(table_addr(*key), value)
+        expected[key] = value
+        assert env.table_log[-1] == (1, key, value)
+    for key, value in expected.items():
+        assert await env.read(table_addr(*key)) == value
+        assert env.table_log[-1][:2] == (0, key)
+
+    # Unanswered id and slow answers
+    await env.read(table_addr(0, UNOWNED_ID, 3), error=True)
+    await env.write(table_addr(1, UNOWNED_ID, 3), 5, error=True)
+    env.responder_delay = 8
+    key = (1, 0x10, 77)
+    await env.write(table_addr(*key), 0x12345678)
+    assert await env.read(table_addr(*key)) == 0x12345678
+    env.responder_delay = None
+
+    # Partial strobes on a table write
+    await env.write(table_addr(0, 0x10, 9), 1, error=True, strb=0x3)
+
+
+@cocotb.test()
+async def test_sched_table(dut):
+    env = Env(dut)
+    await env.start()
+    sched = {0: [0] * 256, 1: [0] * 256}
+    written = {0: set(), 1: set()}
+
+    async def put(bank, index, entry):
+        await env.write(table_addr(bank, SCHED_ID, index), entry)
+        sched[bank][index] = entry
+        written[bank].add(index)
+
+    async def check_lead():
+        await ClockCycles(dut.clk, 4)
+        value = await env.read(0x01C)
+        lead = [lead_skips([sched[b][i] if i in written[b] else 1 for i in range(256)])
+                for b in (0, 1)]
+        assert value & 0x1FF == lead[0] and (value >> 16) & 0x1FF == lead[1], (
+            f"SCHED_LEAD 0x{value:08x}, expected {lead}")
+
+    await check_lead()
+    for index in range(6):
+        await put(0, index, env.rng.getrandbits(16) & ~0x3)
+    await put(0, 6, (env.rng.getrandbits(14) << 2) | 1)
+    await check_lead()
+    await put(1, 0, 2)
+    await check_lead()
+    await put(0, 3, 0x40 | 2)
+    await check_lead()
+    await put(0, 3, 0x40)
+    await check_lead()
+
+    # A whole bank of skips
+    for index in range(256):
+        await put(1, index, (env.rng.getrandbits(14) << 2))
+    await check_lead()
+    await put(1, 200, 1)
+    await check_lead()
+
+    # Random contents through APB and through the mrx_cp read port at once
+    for _ in range(60):
+        bank = env.rng.randint(0, 1)
+        await put(bank, env.rng.randint(0, 255), env.rng.getrandbits(16))
+    stop = False
+
+    async def cp_reader():
+        checked = 0
+        pipe = [None, None]
+        while not stop or any(p is not None for p in pipe):
+            await FallingEdge(dut.clk)
+            if pipe[1] is not None:
+                bank, index = pipe[1]
+                data = int(dut.sched_rd_data.value)
+                assert data == sched[bank][index], f"sched_rd bank {bank} entry {index}"
+                checked += 1
+            issue = None
+            if not stop and env.rng.random() < 0.5:
+                issue = (env.rng.randint(0, 1), env.rng.choice(sorted(written[0] & written[1])))
+            dut.sched_rd_en.value = int(issue is not None)
+            if issue is not None:
+                dut.sched_rd_bank.value = issue[0]
+                dut.sched_rd_addr.value = issue[1]
+            pipe = [issue, pipe[0]]
+        return checked
+
+    reader = cocotb.start_soon(cp_reader())
+    for _ in range(40):
+        bank = env.rng.randint(0, 1)
+        index = env.rng.choice(sorted(written[bank]))
+        assert await env.read(table_addr(bank, SCHED_ID, index)) == sched[bank][index]
+    stop = True
+    checked = await reader
+    dut.sched_rd_en.value = 0
+    assert checked > 50
+
+    # Out of range entries
+    await env.write(table_addr(0, SCHED_ID, 256), 1, error=True)
+    await env.read(table_addr(1, SCHED_ID, 300), error=True)
+
+
+@cocotb.test()
+async def test_busy_bank(dut):
+    env = Env(dut)
+    await env.start()
+    key0 = (0, 0x10, 5)
+    key1 = (1, 0x10, 5)
+    await env.write(table_addr(*key0), 0xA0)
+    await env.write(table_addr(*key1), 0xB0)
+
+    # Symbols in flight on bank 1
+    for _ in range(3):
+        await env.pulse("desc_capture_valid")
+    dut.desc_capture_bank.value = 1
+    for _ in range(3):
+        await env.pulse("desc_capture_valid")
+    dut.desc_capture_bank.value = 0
+    assert await env.read(0x018) == (3 << 16) | 3
+    assert (await env.read(0x014) >> 4) & 3 == 3
+    await env.write(table_addr(*key1), 0xB1, error=True)
+    await env.write(table_addr(1, SCHED_ID, 0), 1, error=True)
+    assert await env.read(table_addr(*key1)) == 0xB0
+    for _ in range(3):
+        await env.pulse("retire_valid")
+    assert await env.read(0x018) == 3 << 16
+    await env.write(table_addr(*key0), 0xA1)
+    dut.retire_bank.value = 1
+    for _ in range(3):
+        await env.pulse("retire_valid")
+    dut.retire_bank.value = 0
+    assert await env.read(0x018) == 0
+    await env.write(table_addr(*key1), 0xB2)
+
+    # Committed set naming bank 1
+    fields = dict(VALID_SET, BANK=1)
+    await env.write_set(fields)
+    await env.write(0x240, 1)
+    await env.write(table_addr(*key1), 0xB3, error=True)
+    await env.write(table_addr(*key0), 0xA2)
+    await env.write(0x240, 2)
+    await env.write(table_addr(*key1), 0xB4)
+
+    # Running frame on bank 1 until FRAME_END
+    await env.write(0x010, 1)
+    await env.write(0x240, 1)
+    ok, _, _ = await env.frame_start()
+    assert ok
+    assert (await env.read(0x014)) & 0x3 == 0x2
+    await env.write(table_addr(*key1), 0xB5, error=True)
+    await env.write(table_addr(*key0), 0xA3)
+    await env.pulse("unit_events", 1 << EVT_FRAME_END)
+    await ClockCycles(dut.clk, 3)
+    assert (await env.read(0x014)) & 0x2 == 0
+    await env.write(table_addr(*key1), 0xB6)
+    assert await env.read(table_addr(*key1)) == 0xB6
+
+    # A symbol captured in the cycle the write is decided makes the bank busy
+    async def capture_in_exec():
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.u_regs.state_reg.value) == 1:
+                dut.desc_capture_valid.value = 1
+                await FallingEdge(dut.clk)
+                dut.desc_capture_valid.value = 0
+                return
+
+    task = cocotb.start_soon(capture_in_exec())
+    await env.write(table_addr(*key0), 0xA4, error=True)
+    await task
+    assert await env.read(0x018) == 1
+    assert await env.read(table_addr(*key0)) == 0xA3
+
+    # A SCHED write held off by mrx_cp reads is refused once a frame request
+    # makes its bank busy
+    sched_key = table_addr(1, SCHED_ID, 9)
+    await env.write(sched_key, 0x0101)
+    dut.sched_rd_bank.value = 1
+    dut.sched_rd_addr.value = 0
+    dut.sched_rd_en.value = 1
+    task = cocotb.start_soon(env.write(sched_key, 0x0202, error=True))
+    while int(dut.u_regs.state_reg.value) != 3:
+        await FallingEdge(dut.clk)
+    await ClockCycles(dut.clk, 2)
+    ok, _, _ = await env.frame_start()
+    assert ok
+    await task
+    dut.sched_rd_en.value = 0
+    assert await env.read(sched_key) == 0x0101
+
+
+# ----------------------------------------------------------------------------
+# Frame start
+# ----------------------------------------------------------------------------
+async def try_frame(env, fields, map_ok=1, lead=None):
+    """Commit fields, start a frame and check the outcome against the model."""
+    dut = env.dut
+    model = env.model
+    prev_la = model_ctl.words_to_set(model.active_words())["LA"]
+    await env.write_set(fields)
+    await env.write(0x240, 1)
+    model.write(0x240, 1)
+    assert int(dut.srch_fft_log2.value) == fields["FFT_LOG2"]
+    assert int(dut.srch_guard.value) == fields["GUARD"]
+    assert int(dut.srch_bank.value) == fields["BANK"]
+    assert int(dut.srch_frame_offset.value) == fields["FRAME_OFFSET"]
+    assert int(dut.srch_seq_len.value) == fields["SEQ_LEN"]
+    before = int(dut.act_tmpl.value)
+    await env.write(0x020, 0xFFFFFFFF)
+    broken = frame_rules(fields, prev_la, lead if lead is not None else 0, env.fft_log2_max)
+    frame_enable = model.read(0x010) & 1
+    expect_ok = not broken and map_ok and frame_enable
+    ok, cycles, chk = await env.frame_start(map_ok)
+    assert cycles <= 4, f"ack after {cycles} cycles"
+    assert chk == (fields["BANK"], fields["CLUSTER_SIZE"])
+    assert ok == expect_ok, f"ok {ok}, expected {expect_ok} (rules broken {broken})"
+    await ClockCycles(dut.clk, 3)
+    status = await env.read(0x020)
+    if expect_ok:
+        env.frames += 1
+        model.committed = False
+        model.set_active(set_to_words(fields))
+        expected = model_ctl.template(fields, env.frames)
+        assert int(dut.act_tmpl.value) == expected, "act_tmpl"
+        assert int(dut.act_num_symbols.value) == fields["NUM_SYMBOLS"]
+        assert int(dut.act_continue.value) == fields["CONTINUE"]
+        assert status >> EVT_FRAME_START & 1 and not status >> EVT_REJECT & 1
+        assert await env.read(0x014) >> 8 & 0xFF == env.frames & 0xFF
+    else:
+        assert int(dut.act_tmpl.value) == before
+        assert status >> EVT_REJECT & 1 and not status >> EVT_FRAME_START & 1
+        assert await env.read(0x240) == 1
+        await env.write(0x240, 2)
+        model.write(0x240, 2)
+    for addr in range(regmap.ACTIVE_BASE, regmap.ACTIVE_BASE + 0x20, 4):
+        await env.check_read(addr)
+    return ok
+
+
+@cocotb.test()
+async def test_frame_rules(dut):
+    env = Env(dut)
+    await env.start()
+    env.frames = 0
+    await env.write(0x010, 1)
+    env.model.write(0x010, 1)
+    maximum = env.fft_log2_max
+    size = 1 << maximum
+    cases = [
+        {},
+        {"FFT_LOG2": 6}, {"FFT_LOG2": 7, "NUM_CLUSTERS": 7}, {"FFT_LOG2": maximum},
+        {"FFT_LOG2": maximum + 1},
+        {"WIN_OFFSET": 32}, {"WIN_OFFSET": 33},
+        {"FFT_LOG2": 7, "GUARD": 3, "WIN_OFFSET": 4, "NUM_CLUSTERS": 7},
+        {"FFT_LOG2": 7, "GUARD": 3, "WIN_OFFSET": 5, "NUM_CLUSTERS": 7},
+        {"FFT_LOG2": maximum, "GUARD": 0, "WIN_OFFSET": size // 4},
+        {"FFT_LOG2": maximum, "GUARD": 0, "WIN_OFFSET": size // 4 + 1},
+        {"CLUSTER_SIZE": 7}, {"CLUSTER_SIZE": 8}, {"CLUSTER_SIZE": 32, "NUM_CLUSTERS": 7},
+        {"CLUSTER_SIZE": 33, "NUM_CLUSTERS": 1},
+        {"FIRST_SC": 16, "NUM_CLUSTERS": 15}, {"FIRST_SC": 17, "NUM_CLUSTERS": 15},
+        {"NUM_CLUSTERS": 0},
+        {"FFT_LOG2": maximum, "FIRST_SC": 0, "CLUSTER_SIZE": 8, "NUM_CLUSTERS": 512},
+        {"FFT_LOG2": maximum, "FIRST_SC": size - 32 * 16, "CLUSTER_SIZE": 32, "NUM_CLUSTERS": 16},
+        {"FFT_LOG2": maximum, "FIRST_SC": size - 32 * 16 + 1, "CLUSTER_SIZE": 32,
+         "NUM_CLUSTERS": 16},
+        {"LB": 11, "LA": 2}, {"LB": 12, "LA": 2}, {"LB": 7, "LA": 6}, {"LB": 0, "LA": 7},
+        {"NUM_SYMBOLS": 0}, {"NUM_SYMBOLS": 1}, {"NUM_SYMBOLS": 256},
+    ]
+    for case in cases:
+        await try_frame(env, dict(VALID_SET, **case))
+
+    # Layout check from mrx_map and framing enable
+    await try_frame(env, dict(VALID_SET), map_ok=0)
+    await env.write(0x010, 0)
+    env.model.write(0x010, 0)
+    await try_frame(env, dict(VALID_SET))
+    await env.write(0x010, 1)
+    env.model.write(0x010, 1)
+
+    # R6: LA falls from 5 to 2, leading skips of the new bank decide
+    await try_frame(env, dict(VALID_SET, LA=5, LB=4, BANK=0))
+    for lead, symbols in ((2, 14), (3, 14), (5, 2), (4, 3), (3, 3)):
+        entries = [0] * lead + [1]
+        await env.write_sched(1, entries)
+        await ClockCycles(dut.clk, 4)
+        assert (await env.read(0x01C) >> 16) & 0x1FF == lead
+        ok = await try_frame(env, dict(VALID_SET, LA=2, LB=4, BANK=1, NUM_SYMBOLS=symbols),
+                             lead=lead)
+        if ok:
+            await try_frame(env, dict(VALID_SET, LA=5, LB=4, BANK=0))
+        await env.pulse("unit_events", 1 << EVT_FRAME_END)
+
+    # Reuse of the active set when nothing is committed
+    before = int(dut.act_tmpl.value)
+    ok, _, chk = await env.frame_start()
+    assert ok and chk[1] == model_ctl.words_to_set(env.model.active_words())["CLUSTER_SIZE"]
+    env.frames += 1
+    assert int(dut.act_tmpl.value) == (before & ~0xFF) | (env.frames & 0xFF)
+
+
+@cocotb.test()
+async def test_commit_against_frame_start(dut):
+    """Frame starts land between firmware writes, with and without a commit."""
+    env = Env(dut)
+    await env.start()
+    await env.write(0x010, 1)
+    sets = [dict(VALID_SET, FFT_LOG2=8 + (i % 2), WIN_OFFSET=10 + i, RBOOST0=0x1000 + i,
+                 NOISE_FLOOR=0x10000 + 3 * i, SEQ_LEN=100 + i, FIRST_SC=i)
+            for i in range(6)]
+    await env.write_set(sets[0])
+    await env.write(0x240, 1)
+    ok, _, _ = await env.frame_start()
+    assert ok
+    taken = []
+    state = {"stop": False, "pause": False, "idle": True}
+
+    async def requester():
+        while not state["stop"]:
+            await ClockCycles(dut.clk, env.rng.randint(5, 60))
+            if state["pause"]:
+                state["idle"] = True
+                continue
+            state["idle"] = False
+            ok, _, _ = await env.frame_start()
+            assert ok
+            taken.append(int(dut.act_tmpl.value) & ~0xFF)
+            state["idle"] = state["pause"]
+
+    task = cocotb.start_soon(requester())
+    templates = [model_ctl.template(s, 0) for s in sets]
+    for index in range(1, len(sets)):
+        fields = sets[index]
+        while await env.read(0x240) & 1:
+            pass
+        start = len(taken)
+        for offset, value in set_to_words(fields).items():
+            await env.write(regmap.SHADOW_BASE + offset, value)
+        assert all(t == templates[index - 1] for t in taken[start:]), "frame took a partial set"
+
+        # With frame starts held off, a committed set refuses writes
+        state["pause"] = True
+        while not state["idle"]:
+            await ClockCycles(dut.clk, 1)
+        await env.write(0x240, 1)
+        await env.write(regmap.SHADOW_BASE + 0x14, 0x55555555, error=True)
+        assert await env.read(regmap.SHADOW_BASE + 0x14) == set_to_words(fields)[0x14]
+        assert await env.read(0x014) & 1
+        state["pause"] = False
+    while await env.read(0x240) & 1:
+        pass
+    state["stop"] = True
+    await task
+    allowed = set(templates)
+    assert all(t in allowed for t in taken), "a frame ran on a set that was never complete"
+    order = [templates.index(t) for t in taken]
+    assert order == sorted(order), f"sets taken out of order: {order}"
+    assert set(order) == set(range(len(sets))), f"some committed sets never ran: {set(order)}"
+
+    # A COMMIT write in the same cycle as a frame request leaves the commit for the next start
+    fields = dict(VALID_SET, RBOOST1=0x7777)
+    await env.write_set(fields)
+
+    async def request_at_commit():
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.u_regs.state_reg.value) == 1:
+                dut.cp_frame_req.value = 1
+                await FallingEdge(dut.clk)
+                dut.cp_frame_req.value = 0
+                return
+
+    before = int(dut.act_tmpl.value) & ~0xFF
+    meet = cocotb.start_soon(request_at_commit())
+    await env.write(0x240, 1)
+    await meet
+    await ClockCycles(dut.clk, 6)
+    assert int(dut.act_tmpl.value) & ~0xFF == before, "the meeting frame took the new commit"
+    assert await env.read(0x240) == 1
+    ok, _, _ = await env.frame_start()
+    assert ok and int(dut.act_tmpl.value) & ~0xFF == model_ctl.template(fields, 0)
+    assert await env.read(0x240) == 0
+
+
+# ----------------------------------------------------------------------------
+# Events, interrupt and counters
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_events_and_irq(dut):
+    env = Env(dut)
+    await env.start()
+    unit_bits = [b for b in range(32) if b not in CTL_EVENTS]
+    counts = [0] * 32
+    status = 0
+
+    async def drive(cycles, density):
+        nonlocal status
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            value = 0
+            for bit in unit_bits:
+                if env.rng.random() < density:
+                    value |= 1 << bit
+            dut.unit_events.value = value
+            for bit in unit_bits:
+                if value >> bit & 1:
+                    counts[bit] += 1
+            status |= value
+        await FallingEdge(dut.clk)
+        dut.unit_events.value = 0
+        await ClockCycles(dut.clk, 3)
+
+    await drive(300, 0.05)
+    assert await env.read(0x020) == status
+    for bit in range(32):
+        assert await env.read(0x100 + 4 * bit) == counts[bit], f"EVENT_COUNT{bit}"
+
+    # Mask and interrupt
+    assert int(dut.irq.value) == 0
+    mask = 1 << unit_bits[3]
+    await env.write(0x024, mask)
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.irq.value) == int(bool(status & mask))
+    await env.write(0x020, mask)
+    status &= ~mask
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.irq.value) == 0
+    assert await env.read(0x020) == status
+    await env.pulse("unit_events", mask)
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.irq.value) == 1
+    status |= mask
+    counts[unit_bits[3]] += 1
+
+    # Write one to clear only the written bits
+    clear = env.rng.getrandbits(32)
+    await env.write(0x020, clear)
+    status &= ~clear
+    assert await env.read(0x020) == status
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.irq.value) == int(bool(status & mask))
+
+    # Counter clear of events leaves gate counters alone
+    dut.gate_en.value = 1
+    await ClockCycles(dut.clk, 10)
+    dut.gate_en.value = 0
+    await env.write(0x028, 1)
+    for bit in range(32):
+        assert await env.read(0x100 + 4 * bit) == 0
+    assert await env.read(0x180) >= 10
+
+    # The core's own events: APB_ERROR on PSLVERR
+    await env.write(0x020, 0xFFFFFFFF)
+    await env.read(0x00000C, error=True)
+    await env.read(0x00000C, error=True)
+    await ClockCycles(dut.clk, 3)
+    assert await env.read(0x020) == 1 << EVT_APB_ERROR
+    assert await env.read(0x100 + 4 * EVT_APB_ERROR) == 2
+
+    # Counting resumes from the clear
+    counts = [0] * 32
+    counts[EVT_APB_ERROR] = 2
+    status = 0
+    await env.write(0x020, 0xFFFFFFFF)
+    await drive(200, 0.2)
+    assert await env.read(0x020) == status
+    for bit in range(32):
+        assert await env.read(0x100 + 4 * bit) == counts[bit], f"EVENT_COUNT{bit}"
+
+
+@cocotb.test()
+async def test_sync_lost_control(dut):
+    env = Env(dut)
+    await env.start()
+    await env.write(0x010, 1)
+    assert int(dut.frame_enable.value) == 1
+    await env.pulse("unit_events", 1 << EVT_SYNC_LOST)
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.frame_enable.value) == 0
+    assert await env.read(0x010) == 0
+    await env.write(0x010, 3)
+    await env.pulse("unit_events", 1 << EVT_SYNC_LOST)
+    await ClockCycles(dut.clk, 3)
+    assert await env.read(0x010) == 3
+
+    # A CONTROL write meeting sync lost: framing ends disabled
+    await env.write(0x010, 0)
+
+    async def lost_at_write():
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.u_bridge.req_core.value) and int(dut.u_regs.state_reg.value) == 0:
+                dut.unit_events.value = 1 << EVT_SYNC_LOST
+                await FallingEdge(dut.clk)
+                dut.unit_events.value = 0
+                return
+
+    task = cocotb.start_soon(lost_at_write())
+    await env.write(0x010, 1)
+    await task
+    await ClockCycles(dut.clk, 3)
+    assert await env.read(0x010) == 0
+
+
+async def meet_trial(env, offset, bit, clear_addr, clear_data):
+    """Pulse event `bit` at `offset` cycles from the request reaching the core.
+
+    Returns the cycles in which the event and the write take effect. Both are
+    counted at falling edges: a write takes effect at the rising edge after the
+    falling edge where wr_en is seen, and an event pulse takes effect at the
+    rising edge after the falling edge where its registered copy is first seen.
+    """
+    dut = env.dut
+    cycle = {"now": 0, "event": None, "write": None}
+
+    async def clock():
+        while True:
+            await FallingEdge(dut.clk)
+            cycle["now"] += 1
+            if int(dut.u_regs.wr_en.value) and cycle["write"] is None:
+                cycle["write"] = cycle["now"]
+            if int(dut.unit_events_reg.value) >> bit & 1 and cycle["event"] is None:
+                cycle["event"] = cycle["now"]
+
+    async def inject():
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.u_bridge.u_sync_req.stage1_reg.value):
+                break
+        for _ in range(offset):
+            await FallingEdge(dut.clk)
+        dut.unit_events.value = 1 << bit
+        await FallingEdge(dut.clk)
+        dut.unit_events.value = 0
+
+    clock_task = cocotb.start_soon(clock())
+    inject_task = cocotb.start_soon(inject())
+    await env.write(clear_addr, clear_data)
+    await inject_task
+    await ClockCycles(dut.clk, 4)
+    clock_task.cancel()
+    return cycle["event"], cycle["write"]
+
+
+@cocotb.test()
+async def test_event_clear_meets(dut):
+    """Same-cycle meets of an event with its W1C clear and with COUNTER_CLEAR."""
+    env = Env(dut)
+    await env.start()
+    bit = 5
+    seen_meet = {"status": False, "count": False}
+    for offset in range(0, 5):
+        # Status bit: W1C against the event
+        await env.pulse("unit_events", 1 << bit)
+        applied, write = await meet_trial(env, offset, bit, 0x020, 1 << bit)
+        expected = 1 if applied >= write else 0
+        seen_meet["status"] |= applied == write
+        assert (await env.read(0x020)) >> bit & 1 == expected, (
+            f"offset {offset}: event applied {applied}, clear {write}")
+
+        # Counter: COUNTER_CLEAR against the event
+        await env.pulse("unit_events", 1 << bit)
+        applied, write = await meet_trial(env, offset, bit, 0x028, 1)
+        expected = 1 if applied >= write else 0
+        seen_meet["count"] |= applied == write
+        assert await env.read(0x100 + 4 * bit) == expected, (
+            f"offset {offset}: event applied {applied}, clear {write}")
+        await env.write(0x020, 0xFFFFFFFF)
+    assert all(seen_meet.values()), f"no same-cycle meet was produced: {seen_meet}"
+
+
+@cocotb.test()
+async def test_gate_counters(dut):
+    env = Env(dut)
+    await env.start()
+    present = [True] * 20
+    for lane in range(4):
+        if lane >= env.num_ant:
+            present[1 + lane] = False
+            present[8 + lane] = False
+    counts = [0] * 20
+
+    async def drive(cycles):
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            value = env.rng.getrandbits(20)
+            dut.gate_en.value = value
+            for gate in range(20):
+                if present[gate] and value >> gate & 1:
+                    counts[gate] += 1
+        await FallingEdge(dut.clk)
+        dut.gate_en.value = 0
+        await ClockCycles(dut.clk, 3)
+
+    await drive(500)
+    for gate in range(20):
+        assert await env.read(0x180 + 4 * gate) == counts[gate], f"GATE_COUNT{gate}"
+
+    # Enables forced on during reset are not counted
+    dut.gate_en.value = (1 << 20) - 1
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 20)
+    await FallingEdge(dut.clk)
+    dut.gate_en.value = 0
+    dut.rst_n.value = 1
+    await ClockCycles(dut.clk, 3)
+    for gate in range(20):
+        assert await env.read(0x180 + 4 * gate) == 0, f"GATE_COUNT{gate} after reset"
+
+    counts = [0] * 20
+    await drive(100)
+    await env.write(0x028, 2)
+    for gate in range(20):
+        assert await env.read(0x180 + 4 * gate) == 0
+
+
+# ----------------------------------------------------------------------------
+# Resets of one domain
+# ----------------------------------------------------------------------------
+async def traffic(env, count):
+    """count checked writes and reads to unit control words."""
+    for index in range(count):
+        addr = regmap.UNIT_BASE + regmap.UNIT_STRIDE * env.rng.randint(0, 9) + 4 * env.rng.randint(0, 15)
+        if index % 2 == 0:
+            value = env.rng.getrandbits(32)
+            await env.write(addr, value)
+            env.model.write(addr, value)
+        else:
+            await env.check_read(addr)
+
+
+@cocotb.test()
+async def test_presetn_alone(dut):
+    env = Env(dut)
+    await env.start()
+    for count in (1, 2, 3, 4, 7, 8):
+        await traffic(env, count)
+
+        # A write in flight when presetn is asserted
+        addr = regmap.UNIT_BASE + 4 * count
+        old = env.model.read(addr)
+        new = env.rng.getrandbits(32)
+        pending = cocotb.start_soon(env.write(addr, new))
+        await ClockCycles(dut.pclk, 1 + count % 3)
+        await FallingEdge(dut.pclk)
+        dut.presetn.value = 0
+        abort_master(env)
+        pending.cancel()
+        await ClockCycles(dut.pclk, 1 + count % 2)
+        await FallingEdge(dut.pclk)
+        dut.presetn.value = 1
+
+        # Access in the first cycle after the reset ends
+        await first_access_after_presetn(env, count)
+        landed = await env.read(addr)
+        assert landed in (old, new), f"interrupted write left 0x{landed:08x}"
+        env.model.write(addr, landed)
+
+        # A slow table read in the core when presetn is asserted: its answer
+        # must not complete the next transfer
+        key = (1, 0x10, count)
+        env.table_mem[key] = 0xC0DE0000 | count
+        env.responder_delay = 8
+        pending = cocotb.start_soon(env.read(table_addr(*key)))
+        while not dut.tbl_req_valid.value:
+            await FallingEdge(dut.clk)
+        await FallingEdge(dut.pclk)
+        dut.presetn.value = 0
+        abort_master(env)
+        pending.cancel()
+        await FallingEdge(dut.pclk)
+        dut.presetn.value = 1
+        await first_access_after_presetn(env, count + 8)
+        env.responder_delay = None
+        await traffic(env, 4)
+    for addr in sorted(env.model.regs):
+        if env.model.name(addr).startswith(("CFG", "STS")):
+            await env.check_read(addr)
+
+
+async def first_access_after_presetn(env, index):
+    """Write and read back a control word, starting in the first pclk cycle."""
+    probe = regmap.UNIT_BASE + 0x100 + 4 * (index % 16)
+    value = env.rng.getrandbits(32)
+    await env.write(probe, value)
+    env.model.write(probe, value)
+    await env.check_read(probe)
+
+
+async def pending_table_read(env):
+    """Start a table read that its owner answers after 8 cycles.
+
+    Returns once the core has issued the request, so a core reset in the
+    next few cycles lands while the transfer waits in the core. The read
+    ends with PSLVERR only if the reset is seen.
+    """
+    dut = env.dut
+    env.responder_delay = 8
+    task = cocotb.start_soon(env.read(table_addr(0, 0x10, 1), error=True))
+    while True:
+        await FallingEdge(dut.clk)
+        if dut.tbl_req_valid.value:
+            return task
+
+
+@cocotb.test()
+async def test_rst_n_alone(dut):
+    env = Env(dut)
+    await env.start()
+    for count in (1, 2, 3, 4, 5, 6):
+        await traffic(env, count)
+
+        # Core reset while a transfer waits in the core: it ends with PSLVERR
+        task = await pending_table_read(env)
+        await ClockCycles(dut.clk, count)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 300)
+        env.responder_delay = None
+
+        # A transfer during the reset ends with PSLVERR
+        await task
+        await env.read(0x000, error=True)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        env.reset_model()
+
+        # Access in the first cycle after the reset ends
+        await env.check_read(0x000)
+        await env.check_read(regmap.UNIT_BASE + 4 * count)
+        await traffic(env, 4)
+
+
+@cocotb.test()
+async def test_rst_n_one_cycle_pulse(dut):
+    """A one-cycle core reset while an access is pending ends it with PSLVERR."""
+    env = Env(dut)
+    await env.start()
+    for count in (1, 2, 3, 4):
+        await traffic(env, count)
+        task = await pending_table_read(env)
+        await ClockCycles(dut.clk, count)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await ClockCycles(dut.clk, 10)
+        env.responder_delay = None
+        env.reset_model()
+        await task
+        await env.check_read(0x004)
+        await traffic(env, 3)
+
+
+# ----------------------------------------------------------------------------
+# pytest entries
+# ----------------------------------------------------------------------------
+SOURCES = ["rtl/common/mrx_sync2.v", "rtl/common/mrx_ram_sp.v", "rtl/common/mrx_ram_sp_macro.v"]
+
+
+def _run(build, values, testcase=None, pclk_ps=None):
+    import mrx_runner
+
+    sources = SOURCES + [str(p) for p in mrx_runner.filelist("ctl/ctl.f")]
+    mrx_runner.run(
+        toplevel="mrx_ctl",
+        sources=sources,
+        test_module=sys.modules[__name__],
+        build_name=build,
+        parameters=values,
+        checkers=[f"dv/sva/mrx_ctl_{name}.sv" for name in
+                  ("checker", "bridge_checker", "event_checker", "frame_checker")],
+        extra_args=["--public-flat-rw"],
+        testcase=testcase,
+        extra_env={
+            "MRX_CTL_PARAMS": ",".join(str(values[k]) for k in
+                                       ("NUM_ANT", "NUM_LAYER", "FFT_LOG2_MAX")),
+            "MRX_CTL_PCLK_PS": str(pclk_ps or PCLK_PS),
+        },
+    )
+
+
+def test_ctl_large():
+    import mrx_runner
+
+    _run("ctl_large", mrx_runner.LARGE)
+
+
+def test_ctl_small():
+    import mrx_runner
+
+    _run("ctl_small", mrx_runner.SMALL)
+
+
+def test_ctl_fast_pclk():
+    """presetn alone with pclk faster than clk, so a new request can follow a
+    discarded one while the core is still busy with it."""
+    import mrx_runner
+
+    _run("ctl_fast_pclk", mrx_runner.LARGE, testcase="test_presetn_alone", pclk_ps=1130)

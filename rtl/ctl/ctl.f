@@ -1,0 +1,6 @@
+ctl/mrx_ctl_bridge.v
+ctl/mrx_ctl_regs.v
+ctl/mrx_ctl_frame.v
+ctl/mrx_ctl_sched.v
+ctl/mrx_ctl_event.v
+ctl/mrx_ctl.v

@@ -1,0 +1,357 @@
+// ============================================================================
+// mrx_ctl.v : control unit, registers, tables, frames and events
+// ============================================================================
+
+`include "mrx_defs.vh"
+
+module mrx_ctl #(
+    parameter integer NUM_ANT      = 4,
+    parameter integer NUM_LAYER    = 2,
+    parameter integer FFT_LOG2_MAX = 12
+) (
+    // APB
+    input  wire                    pclk,
+    input  wire                    presetn,
+    input  wire [`MRX_PADDR_W-1:0] s_apb_paddr,
+    input  wire                    s_apb_psel,
+    input  wire                    s_apb_penable,
+    input  wire                    s_apb_pwrite,
+    input  wire [            31:0] s_apb_pwdata,
+    input  wire [             3:0] s_apb_pstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Protection attributes are accepted and ignored
+    input  wire [             2:0] s_apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [            31:0] s_apb_prdata,
+    output wire                    s_apb_pready,
+    output wire                    s_apb_pslverr,
+
+    // Core
+    input wire clk,
+    input wire rst_n,
+
+    // RF and power
+    output wire               irq,
+    output wire [        7:0] rf_gain,
+    output wire [NUM_ANT-1:0] rf_ant_en,
+    output wire [NUM_ANT-1:0] pm_ant_active,
+    output wire               frame_enable,
+
+    // Table bus
+    output wire                       tbl_req_valid,
+    output wire                       tbl_req_write,
+    output wire                       tbl_req_bank,
+    output wire [  `MRX_TBL_ID_W-1:0] tbl_req_id,
+    output wire [`MRX_TBL_ADDR_W-1:0] tbl_req_addr,
+    output wire [               31:0] tbl_req_wdata,
+    input  wire                       tbl_rsp_valid,
+    input  wire [               31:0] tbl_rsp_rdata,
+
+    // Unit control and status words
+    output wire [16*32-1:0] cfg_fe,
+    output wire [16*32-1:0] cfg_sync,
+    output wire [16*32-1:0] cfg_cp,
+    output wire [16*32-1:0] cfg_fft,
+    output wire [16*32-1:0] cfg_map,
+    output wire [16*32-1:0] cfg_ls,
+    output wire [16*32-1:0] cfg_tfit,
+    output wire [16*32-1:0] cfg_ffit,
+    output wire [16*32-1:0] cfg_eq,
+    output wire [16*32-1:0] cfg_llr,
+    input  wire [16*32-1:0] sts_fe,
+    input  wire [16*32-1:0] sts_sync,
+    input  wire [16*32-1:0] sts_cp,
+    input  wire [16*32-1:0] sts_fft,
+    input  wire [16*32-1:0] sts_map,
+    input  wire [16*32-1:0] sts_ls,
+    input  wire [16*32-1:0] sts_tfit,
+    input  wire [16*32-1:0] sts_ffit,
+    input  wire [16*32-1:0] sts_eq,
+    input  wire [16*32-1:0] sts_llr,
+
+    // Events and gates
+    input wire [`MRX_NUM_EVENTS-1:0] unit_events,
+    input wire [ `MRX_NUM_GATES-1:0] gate_en,
+
+    // Frame link to mrx_cp
+    input  wire                   cp_frame_req,
+    output wire                   ctl_frame_ack,
+    output wire                   ctl_frame_ok,
+    output wire [`MRX_DESC_W-1:0] act_tmpl,
+    output wire [            8:0] act_num_symbols,
+    output wire                   act_continue,
+    input  wire                   sched_rd_en,
+    input  wire                   sched_rd_bank,
+    input  wire [            7:0] sched_rd_addr,
+    output wire [           15:0] sched_rd_data,
+    input  wire                   desc_capture_valid,
+    input  wire                   desc_capture_bank,
+    input  wire                   retire_valid,
+    input  wire                   retire_bank,
+
+    // Search set to mrx_sync
+    output wire [ 3:0] srch_fft_log2,
+    output wire [ 1:0] srch_guard,
+    output wire        srch_bank,
+    output wire [15:0] srch_frame_offset,
+    output wire [ 8:0] srch_seq_len,
+
+    // Layout check with mrx_map
+    output wire       chk_bank,
+    output wire [5:0] chk_cluster_size,
+    input  wire       map_chk_ok
+);
+
+  // --------------------------------------------------------------------------
+  // Interconnect
+  // --------------------------------------------------------------------------
+  wire                       core_req_valid;
+  wire [   `MRX_PADDR_W-1:0] core_req_addr;
+  wire                       core_req_write;
+  wire [               31:0] core_req_wdata;
+  wire                       core_req_strb_ok;
+  wire                       core_rsp_valid;
+  wire [               31:0] core_rsp_rdata;
+  wire                       core_rsp_error;
+  wire                       core_apb_error;
+
+  wire                       wr_en;
+  wire [   `MRX_PADDR_W-1:0] wr_addr;
+  wire [               31:0] wr_data;
+  wire [   `MRX_PADDR_W-1:0] rd_addr;
+  wire [               31:0] frame_rd_data;
+  wire                       frame_rd_hit;
+  wire                       frame_wr_error;
+  wire [               31:0] event_rd_data;
+  wire                       event_rd_hit;
+
+  wire                       committed;
+  wire                       running;
+  wire                       active_bank;
+  wire [                7:0] frame_count;
+  wire [                1:0] bank_busy;
+  wire [                1:0] bank_busy_now;
+  wire [                9:0] inflight0;
+  wire [                9:0] inflight1;
+  wire [                8:0] lead_skip0;
+  wire [                8:0] lead_skip1;
+  wire                       evt_frame_start;
+  wire                       evt_reject;
+
+  wire                       sched_valid;
+  wire                       sched_hold;
+  wire                       sched_granted;
+  wire                       sched_write;
+  wire                       sched_bank;
+  wire [                7:0] sched_index;
+  wire [               15:0] sched_wdata;
+  wire                       sched_done;
+  wire [               15:0] sched_rdata;
+
+  wire [         10*512-1:0] cfg_all;
+  wire [         10*512-1:0] sts_all;
+
+  reg  [`MRX_NUM_EVENTS-1:0] unit_events_reg;
+  reg  [`MRX_NUM_EVENTS-1:0] ctl_events;
+  wire [`MRX_NUM_EVENTS-1:0] all_events;
+
+  // Unit events are registered on entry and applied one cycle later
+  always @(posedge clk) begin
+    if (!rst_n) unit_events_reg <= {`MRX_NUM_EVENTS{1'b0}};
+    else unit_events_reg <= unit_events;
+  end
+
+  always @(*) begin
+    ctl_events                       = {`MRX_NUM_EVENTS{1'b0}};
+    ctl_events[`MRX_EVT_REJECT]      = evt_reject;
+    ctl_events[`MRX_EVT_FRAME_START] = evt_frame_start;
+    ctl_events[`MRX_EVT_APB_ERROR]   = core_apb_error;
+  end
+
+  assign all_events = unit_events_reg | ctl_events;
+
+  assign sts_all = {
+    sts_llr, sts_eq, sts_ffit, sts_tfit, sts_ls, sts_map, sts_fft, sts_cp, sts_sync, sts_fe
+  };
+  assign cfg_fe = cfg_all[0*512+:512];
+  assign cfg_sync = cfg_all[1*512+:512];
+  assign cfg_cp = cfg_all[2*512+:512];
+  assign cfg_fft = cfg_all[3*512+:512];
+  assign cfg_map = cfg_all[4*512+:512];
+  assign cfg_ls = cfg_all[5*512+:512];
+  assign cfg_tfit = cfg_all[6*512+:512];
+  assign cfg_ffit = cfg_all[7*512+:512];
+  assign cfg_eq = cfg_all[8*512+:512];
+  assign cfg_llr = cfg_all[9*512+:512];
+
+  // --------------------------------------------------------------------------
+  // Units
+  // --------------------------------------------------------------------------
+  mrx_ctl_bridge u_bridge (
+      .pclk            (pclk),
+      .presetn         (presetn),
+      .s_apb_paddr     (s_apb_paddr),
+      .s_apb_psel      (s_apb_psel),
+      .s_apb_penable   (s_apb_penable),
+      .s_apb_pwrite    (s_apb_pwrite),
+      .s_apb_pwdata    (s_apb_pwdata),
+      .s_apb_pstrb     (s_apb_pstrb),
+      .s_apb_prdata    (s_apb_prdata),
+      .s_apb_pready    (s_apb_pready),
+      .s_apb_pslverr   (s_apb_pslverr),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .core_req_valid  (core_req_valid),
+      .core_req_addr   (core_req_addr),
+      .core_req_write  (core_req_write),
+      .core_req_wdata  (core_req_wdata),
+      .core_req_strb_ok(core_req_strb_ok),
+      .core_rsp_valid  (core_rsp_valid),
+      .core_rsp_rdata  (core_rsp_rdata),
+      .core_rsp_error  (core_rsp_error),
+      .core_apb_error  (core_apb_error)
+  );
+
+  mrx_ctl_regs #(
+      .NUM_ANT     (NUM_ANT),
+      .NUM_LAYER   (NUM_LAYER),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_regs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req_valid     (core_req_valid),
+      .req_addr      (core_req_addr),
+      .req_write     (core_req_write),
+      .req_wdata     (core_req_wdata),
+      .req_strb_ok   (core_req_strb_ok),
+      .rsp_valid     (core_rsp_valid),
+      .rsp_rdata     (core_rsp_rdata),
+      .rsp_error     (core_rsp_error),
+      .wr_en         (wr_en),
+      .wr_addr       (wr_addr),
+      .wr_data       (wr_data),
+      .rd_addr       (rd_addr),
+      .frame_rd_data (frame_rd_data),
+      .frame_rd_hit  (frame_rd_hit),
+      .frame_wr_error(frame_wr_error),
+      .event_rd_data (event_rd_data),
+      .event_rd_hit  (event_rd_hit),
+      .committed     (committed),
+      .running       (running),
+      .active_bank   (active_bank),
+      .frame_count   (frame_count),
+      .bank_busy     (bank_busy),
+      .bank_busy_now (bank_busy_now),
+      .inflight0     (inflight0),
+      .inflight1     (inflight1),
+      .lead_skip0    (lead_skip0),
+      .lead_skip1    (lead_skip1),
+      .sync_lost     (unit_events_reg[`MRX_EVT_SYNC_LOST]),
+      .frame_enable  (frame_enable),
+      .rf_gain       (rf_gain),
+      .rf_ant_en     (rf_ant_en),
+      .pm_ant_active (pm_ant_active),
+      .cfg_all       (cfg_all),
+      .sts_all       (sts_all),
+      .tbl_req_valid (tbl_req_valid),
+      .tbl_req_write (tbl_req_write),
+      .tbl_req_bank  (tbl_req_bank),
+      .tbl_req_id    (tbl_req_id),
+      .tbl_req_addr  (tbl_req_addr),
+      .tbl_req_wdata (tbl_req_wdata),
+      .tbl_rsp_valid (tbl_rsp_valid),
+      .tbl_rsp_rdata (tbl_rsp_rdata),
+      .sched_valid   (sched_valid),
+      .sched_hold    (sched_hold),
+      .sched_granted (sched_granted),
+      .sched_write   (sched_write),
+      .sched_bank    (sched_bank),
+      .sched_index   (sched_index),
+      .sched_wdata   (sched_wdata),
+      .sched_done    (sched_done),
+      .sched_rdata   (sched_rdata)
+  );
+
+  mrx_ctl_frame #(
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_frame (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .wr_en             (wr_en),
+      .wr_addr           (wr_addr),
+      .wr_data           (wr_data),
+      .wr_error          (frame_wr_error),
+      .rd_addr           (rd_addr),
+      .rd_data           (frame_rd_data),
+      .rd_hit            (frame_rd_hit),
+      .frame_enable      (frame_enable),
+      .frame_end         (unit_events_reg[`MRX_EVT_FRAME_END]),
+      .cp_frame_req      (cp_frame_req),
+      .ctl_frame_ack     (ctl_frame_ack),
+      .ctl_frame_ok      (ctl_frame_ok),
+      .act_tmpl          (act_tmpl),
+      .act_num_symbols   (act_num_symbols),
+      .act_continue      (act_continue),
+      .chk_bank          (chk_bank),
+      .chk_cluster_size  (chk_cluster_size),
+      .map_chk_ok        (map_chk_ok),
+      .lead_skip0        (lead_skip0),
+      .lead_skip1        (lead_skip1),
+      .evt_frame_start   (evt_frame_start),
+      .evt_reject        (evt_reject),
+      .srch_fft_log2     (srch_fft_log2),
+      .srch_guard        (srch_guard),
+      .srch_bank         (srch_bank),
+      .srch_frame_offset (srch_frame_offset),
+      .srch_seq_len      (srch_seq_len),
+      .desc_capture_valid(desc_capture_valid),
+      .desc_capture_bank (desc_capture_bank),
+      .retire_valid      (retire_valid),
+      .retire_bank       (retire_bank),
+      .committed         (committed),
+      .running           (running),
+      .active_bank       (active_bank),
+      .frame_count       (frame_count),
+      .bank_busy         (bank_busy),
+      .bank_busy_now     (bank_busy_now),
+      .inflight0         (inflight0),
+      .inflight1         (inflight1)
+  );
+
+  mrx_ctl_sched u_sched (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sched_rd_en   (sched_rd_en),
+      .sched_rd_bank (sched_rd_bank),
+      .sched_rd_addr (sched_rd_addr),
+      .sched_rd_data (sched_rd_data),
+      .access_valid  (sched_valid),
+      .access_hold   (sched_hold),
+      .access_granted(sched_granted),
+      .access_write  (sched_write),
+      .access_bank   (sched_bank),
+      .access_index  (sched_index),
+      .access_wdata  (sched_wdata),
+      .access_done   (sched_done),
+      .access_rdata  (sched_rdata),
+      .lead_skip0    (lead_skip0),
+      .lead_skip1    (lead_skip1)
+  );
+
+  mrx_ctl_event #(
+      .NUM_ANT(NUM_ANT)
+  ) u_event (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .events (all_events),
+      .gate_en(gate_en),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .rd_addr(rd_addr),
+      .rd_data(event_rd_data),
+      .rd_hit (event_rd_hit),
+      .irq    (irq)
+  );
+
+endmodule
