@@ -6,7 +6,7 @@ SHELL := /bin/bash
 JOBS  ?= $(shell nproc)
 
 # Design tops checked by lint and elab
-TOPS  ?= mrx_ctl mrx_fe mrx_sync mrx_cp mrx_fft mrx_map mrx_ls mrx_tfit mrx_ffit mrx_eq mrx_llr
+TOPS  ?= mrx_top mrx_ctl mrx_fe mrx_sync mrx_cp mrx_fft mrx_map mrx_ls mrx_tfit mrx_ffit mrx_eq mrx_llr
 
 # ----------------------------------------------------------------------------
 # Per-landing checks

@@ -1,7 +1,11 @@
+// ============================================================================
+// common.f : source list of the common library
+// ============================================================================
 common/mrx_clock_gate.v
 common/mrx_sync2.v
 common/mrx_fifo.v
 common/mrx_lzc.v
+common/mrx_mul_split.v
 common/mrx_ram_sp.v
 common/mrx_ram_sp_macro.v
 common/mrx_ram_1r1w.v

@@ -1,0 +1,885 @@
+// ============================================================================
+// mrx_top.v : Malambo-RX inner receiver top level
+// ============================================================================
+
+`include "mrx_defs.vh"
+
+module mrx_top #(
+    parameter integer NUM_ANT      = 4,
+    parameter integer NUM_LAYER    = 2,
+    parameter integer FFT_LOG2_MAX = 12
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire pclk,
+    input wire presetn,
+    input wire scan_enable,
+
+    // Antenna streams
+    input  wire [32*NUM_ANT-1:0] s_axis_ant_tdata,
+    input  wire [   NUM_ANT-1:0] s_axis_ant_tvalid,
+    output wire [   NUM_ANT-1:0] s_axis_ant_tready,
+
+    // Registers and tables
+    input  wire [`MRX_PADDR_W-1:0] s_apb_paddr,
+    input  wire                    s_apb_psel,
+    input  wire                    s_apb_penable,
+    input  wire                    s_apb_pwrite,
+    input  wire [            31:0] s_apb_pwdata,
+    input  wire [             3:0] s_apb_pstrb,
+    input  wire [             2:0] s_apb_pprot,
+    output wire [            31:0] s_apb_prdata,
+    output wire                    s_apb_pready,
+    output wire                    s_apb_pslverr,
+
+    // Soft bits
+    output wire [63:0] m_axis_llr_tdata,
+    output wire [ 7:0] m_axis_llr_tkeep,
+    output wire        m_axis_llr_tlast,
+    output wire [31:0] m_axis_llr_tuser,
+    output wire        m_axis_llr_tvalid,
+    input  wire        m_axis_llr_tready,
+
+    // Report master
+    output wire [  3:0] m_axi_awid,
+    output wire [ 31:0] m_axi_awaddr,
+    output wire [  7:0] m_axi_awlen,
+    output wire [  2:0] m_axi_awsize,
+    output wire [  1:0] m_axi_awburst,
+    output wire         m_axi_awlock,
+    output wire [  3:0] m_axi_awcache,
+    output wire [  2:0] m_axi_awprot,
+    output wire         m_axi_awvalid,
+    input  wire         m_axi_awready,
+    output wire [127:0] m_axi_wdata,
+    output wire [ 15:0] m_axi_wstrb,
+    output wire         m_axi_wlast,
+    output wire         m_axi_wvalid,
+    input  wire         m_axi_wready,
+    input  wire [  3:0] m_axi_bid,
+    input  wire [  1:0] m_axi_bresp,
+    input  wire         m_axi_bvalid,
+    output wire         m_axi_bready,
+    output wire [  3:0] m_axi_arid,
+    output wire [ 31:0] m_axi_araddr,
+    output wire [  7:0] m_axi_arlen,
+    output wire [  2:0] m_axi_arsize,
+    output wire [  1:0] m_axi_arburst,
+    output wire         m_axi_arlock,
+    output wire [  3:0] m_axi_arcache,
+    output wire [  2:0] m_axi_arprot,
+    output wire         m_axi_arvalid,
+    input  wire         m_axi_arready,
+    input  wire [  3:0] m_axi_rid,
+    input  wire [127:0] m_axi_rdata,
+    input  wire [  1:0] m_axi_rresp,
+    input  wire         m_axi_rlast,
+    input  wire         m_axi_rvalid,
+    output wire         m_axi_rready,
+
+    // RF control
+    output wire               irq,
+    output wire [        7:0] rf_gain,
+    output wire [NUM_ANT-1:0] rf_ant_en
+);
+
+  localparam integer CFG_W = `MRX_CFG_WORDS * 32;
+  localparam integer DESC_W = `MRX_DESC_W;
+  localparam integer REBUF_ADDR_W = FFT_LOG2_MAX + 3;
+
+  // ==========================================================================
+  // Control fabric
+  // ==========================================================================
+  wire [          CFG_W-1:0] cfg_fe;
+  wire [          CFG_W-1:0] cfg_sync;
+  wire [          CFG_W-1:0] cfg_cp;
+  wire [          CFG_W-1:0] cfg_fft;
+  wire [          CFG_W-1:0] cfg_map;
+  wire [          CFG_W-1:0] cfg_ls;
+  wire [          CFG_W-1:0] cfg_tfit;
+  wire [          CFG_W-1:0] cfg_ffit;
+  wire [          CFG_W-1:0] cfg_eq;
+  wire [          CFG_W-1:0] cfg_llr;
+  wire [          CFG_W-1:0] sts_fe;
+  wire [          CFG_W-1:0] sts_sync;
+  wire [          CFG_W-1:0] sts_cp;
+  wire [          CFG_W-1:0] sts_fft;
+  wire [          CFG_W-1:0] sts_map;
+  wire [          CFG_W-1:0] sts_ls;
+  wire [          CFG_W-1:0] sts_tfit;
+  wire [          CFG_W-1:0] sts_ffit;
+  wire [          CFG_W-1:0] sts_eq;
+  wire [          CFG_W-1:0] sts_llr;
+
+  wire [`MRX_NUM_EVENTS-1:0] events_fe;
+  wire [`MRX_NUM_EVENTS-1:0] events_sync;
+  wire [`MRX_NUM_EVENTS-1:0] events_cp;
+  wire [`MRX_NUM_EVENTS-1:0] events_fft;
+  wire [`MRX_NUM_EVENTS-1:0] events_map;
+  wire [`MRX_NUM_EVENTS-1:0] events_ls;
+  wire [`MRX_NUM_EVENTS-1:0] events_tfit;
+  wire [`MRX_NUM_EVENTS-1:0] events_ffit;
+  wire [`MRX_NUM_EVENTS-1:0] events_eq;
+  wire [`MRX_NUM_EVENTS-1:0] events_llr;
+  wire [`MRX_NUM_EVENTS-1:0] unit_events;
+
+  wire [          NUM_ANT:0] gate_en_fe;
+  wire [                1:0] gate_en_sync;
+  wire [          NUM_ANT:0] gate_en_cp;
+  wire                       gate_en_fft;
+  wire                       gate_en_map;
+  wire                       gate_en_ls;
+  wire                       gate_en_tfit;
+  wire                       gate_en_ffit;
+  wire                       gate_en_eq;
+  wire                       gate_en_llr;
+  wire [ `MRX_NUM_GATES-1:0] gate_en;
+
+  wire                       tbl_req_valid;
+  wire                       tbl_req_write;
+  wire                       tbl_req_bank;
+  wire [  `MRX_TBL_ID_W-1:0] tbl_req_id;
+  wire [`MRX_TBL_ADDR_W-1:0] tbl_req_addr;
+  wire [               31:0] tbl_req_wdata;
+  wire                       tbl_rsp_valid_sync;
+  wire [               31:0] tbl_rsp_rdata_sync;
+  wire                       tbl_rsp_valid_map;
+  wire [               31:0] tbl_rsp_rdata_map;
+  wire                       tbl_rsp_valid_tfit;
+  wire [               31:0] tbl_rsp_rdata_tfit;
+  wire                       tbl_rsp_valid_ffit;
+  wire [               31:0] tbl_rsp_rdata_ffit;
+  wire                       tbl_rsp_valid;
+  wire [               31:0] tbl_rsp_rdata;
+
+  wire [        NUM_ANT-1:0] pm_ant_active;
+
+  // CONTROL.FRAME_EN already gates frame acceptance inside mrx_ctl
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                       frame_enable;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Event and response merge
+  assign unit_events = events_fe | events_sync | events_cp | events_fft | events_map |
+      events_ls | events_tfit | events_ffit | events_eq | events_llr;
+
+  assign tbl_rsp_valid = tbl_rsp_valid_sync | tbl_rsp_valid_map | tbl_rsp_valid_tfit |
+      tbl_rsp_valid_ffit;
+  assign tbl_rsp_rdata = ({32{tbl_rsp_valid_sync}} & tbl_rsp_rdata_sync) |
+      ({32{tbl_rsp_valid_map}} & tbl_rsp_rdata_map) |
+      ({32{tbl_rsp_valid_tfit}} & tbl_rsp_rdata_tfit) |
+      ({32{tbl_rsp_valid_ffit}} & tbl_rsp_rdata_ffit);
+
+  // Gate enables in counter order
+  assign gate_en[`MRX_GATE_FE] = gate_en_fe[0];
+  assign gate_en[`MRX_GATE_FE_LANE0+3:`MRX_GATE_FE_LANE0] = {
+    {(4 - NUM_ANT) {1'b0}}, gate_en_fe[NUM_ANT:1]
+  };
+  assign gate_en[`MRX_GATE_SYNC_CP] = gate_en_sync[0];
+  assign gate_en[`MRX_GATE_SYNC_XC] = gate_en_sync[1];
+  assign gate_en[`MRX_GATE_CP] = gate_en_cp[0];
+  assign gate_en[`MRX_GATE_CP_LANE0+3:`MRX_GATE_CP_LANE0] = {
+    {(4 - NUM_ANT) {1'b0}}, gate_en_cp[NUM_ANT:1]
+  };
+  assign gate_en[`MRX_GATE_FFT] = gate_en_fft;
+  assign gate_en[`MRX_GATE_MAP] = gate_en_map;
+  assign gate_en[`MRX_GATE_LS] = gate_en_ls;
+  assign gate_en[`MRX_GATE_TFIT] = gate_en_tfit;
+  assign gate_en[`MRX_GATE_FFIT] = gate_en_ffit;
+  assign gate_en[`MRX_GATE_EQ] = gate_en_eq;
+  assign gate_en[`MRX_GATE_LLR] = gate_en_llr;
+  assign gate_en[`MRX_GATE_DMA] = 1'b0;
+
+  // ==========================================================================
+  // Unit links
+  // ==========================================================================
+  wire                            fe_valid;
+  wire [          `MRX_ANT_W-1:0] fe_ant;
+  wire [        `MRX_INDEX_W-1:0] fe_index;
+  wire [       `MRX_SAMPLE_W-1:0] fe_data;
+  wire [             NUM_ANT-1:0] fe_running;
+  wire                            sync_nco_valid;
+  wire [                    31:0] sync_nco_delta;
+
+  wire [                     3:0] srch_fft_log2;
+  wire [                     1:0] srch_guard;
+  wire                            srch_bank;
+  wire [                    15:0] srch_frame_offset;
+  wire [                     8:0] srch_seq_len;
+  wire                            sync_start_valid;
+  wire [        `MRX_INDEX_W-1:0] sync_start_index;
+  wire                            sync_step_valid;
+  wire [                     1:0] sync_step;
+  wire                            cp_framing;
+  wire                            cp_frame_end;
+
+  wire                            cp_frame_req;
+  wire                            ctl_frame_ack;
+  wire                            ctl_frame_ok;
+  wire [              DESC_W-1:0] act_tmpl;
+  wire [                     8:0] act_num_symbols;
+  wire                            act_continue;
+  wire                            sched_rd_en;
+  wire                            sched_rd_bank;
+  wire [                     7:0] sched_rd_addr;
+  wire [                    15:0] sched_rd_data;
+  wire                            desc_capture_valid;
+  wire                            desc_capture_bank;
+  wire                            retire_valid;
+  wire                            retire_bank;
+  wire                            chk_bank;
+  wire [                     5:0] chk_cluster_size;
+  wire                            map_chk_ok;
+
+  wire                            cp_fft_valid;
+  wire                            fft_cp_ready;
+  wire                            cp_fft_sof;
+  wire                            cp_fft_eof;
+  wire                            cp_fft_marker;
+  wire [                     1:0] cp_fft_ant;
+  wire [              DESC_W-1:0] cp_fft_desc;
+  wire [                    15:0] cp_fft_peak;
+  wire [                    31:0] cp_fft_data;
+
+  wire                            fft_map_valid;
+  wire                            fft_map_half;
+  wire [                     1:0] fft_map_ant;
+  wire [              DESC_W-1:0] fft_map_desc;
+  wire                            fft_map_marker;
+  wire [                     4:0] fft_map_exp;
+  wire                            map_fft_done;
+  wire                            map_fft_rd_en;
+  wire                            map_fft_rd_half;
+  wire [        FFT_LOG2_MAX-1:0] map_fft_rd_addr;
+  wire [                    31:0] fft_map_rd_data;
+
+  wire                            map_ls_valid;
+  wire [                     1:0] map_ls_type;
+  wire [                     1:0] map_ls_ant;
+  wire [              DESC_W-1:0] map_ls_desc;
+  wire                            map_ls_first;
+  wire [                     3:0] map_ls_slot;
+  wire [        FFT_LOG2_MAX+1:0] map_ls_base;
+  wire [                     5:0] map_ls_stride;
+  wire                            map_ls_layer;
+  wire [                     2:0] map_ls_seq;
+  wire [                    31:0] map_ls_data;
+  wire                            ls_map_hist_free;
+
+  wire                            eq_rebuf_rd_en;
+  wire [        REBUF_ADDR_W-1:0] eq_rebuf_rd_addr;
+  wire [          REBUF_ADDR_W:0] eq_rebuf_rd_ptr;
+  wire [          32*NUM_ANT-1:0] map_rebuf_rd_data;
+
+  wire                            ls_tfit_valid;
+  wire [              DESC_W-1:0] ls_tfit_desc;
+  wire [                     1:0] ls_tfit_ant;
+  wire [                     3:0] ls_tfit_slot;
+  wire                            tfit_hist_rd_en;
+  wire [                     1:0] tfit_hist_rd_ant;
+  wire [                     3:0] tfit_hist_rd_slot;
+  wire [                     8:0] tfit_hist_rd_cluster;
+  wire [                   127:0] ls_hist_rd_data;
+  wire                            tfit_hist_free;
+  wire                            tfit_ls_valid;
+  wire [                     1:0] tfit_ls_ant;
+  wire [                    31:0] tfit_ls_fit;
+  wire [                    31:0] tfit_ls_raw;
+  wire                            tfit_ls_last;
+  wire                            tfit_ls_empty;
+
+  wire                            ls_eq_cpe_valid;
+  wire                            eq_ls_cpe_ready;
+  wire [                    15:0] ls_eq_cpe_angle;
+  wire [                    31:0] ls_eq_cpe_phasor;
+
+  wire                            tfit_ffit_valid;
+  wire                            ffit_tfit_ready;
+  wire [              DESC_W-1:0] tfit_ffit_desc;
+  wire [                    24:0] tfit_ffit_info;
+  wire [                    19:0] tfit_ffit_done;
+  wire [                     1:0] tfit_ffit_final;
+  wire                            ffit_tfit_rd_en;
+  wire                            ffit_tfit_rd_slot;
+  wire [        FFT_LOG2_MAX-2:0] ffit_tfit_rd_addr;
+  wire [          32*NUM_ANT-1:0] tfit_ffit_rd_data;
+  wire                            ffit_tfit_crd_en;
+  wire                            ffit_tfit_crd_slot;
+  wire [        FFT_LOG2_MAX-4:0] ffit_tfit_crd_addr;
+  wire [                    40:0] tfit_ffit_crd_data;
+  wire                            ffit_tfit_free;
+
+  wire                            ffit_eq_valid;
+  wire                            eq_ffit_ready;
+  wire                            ffit_eq_sos;
+  wire                            ffit_eq_eos;
+  wire                            ffit_eq_marker;
+  wire [              DESC_W-1:0] ffit_eq_desc;
+  wire [                     8:0] ffit_eq_cluster;
+  wire                            ffit_eq_soc;
+  wire                            ffit_eq_eoc;
+  wire [                    11:0] ffit_eq_sc;
+  wire [32*NUM_ANT*NUM_LAYER-1:0] ffit_eq_h;
+  wire [                    31:0] ffit_eq_noise;
+  wire                            ffit_eq_erase;
+
+  wire                            eq_llr_valid;
+  wire                            llr_eq_ready;
+  wire                            eq_llr_sos;
+  wire                            eq_llr_eos;
+  wire                            eq_llr_marker;
+  wire [              DESC_W-1:0] eq_llr_desc;
+  wire [                     8:0] eq_llr_cluster;
+  wire                            eq_llr_soc;
+  wire                            eq_llr_eoc;
+  wire                            eq_llr_erase;
+  wire [        32*NUM_LAYER-1:0] eq_llr_symbol;
+  wire [        16*NUM_LAYER-1:0] eq_llr_sinr;
+
+  // ==========================================================================
+  // Report master, idle until the report DMA exists
+  // ==========================================================================
+  assign m_axi_awid    = 4'd0;
+  assign m_axi_awaddr  = 32'd0;
+  assign m_axi_awlen   = 8'd0;
+  assign m_axi_awsize  = 3'd4;
+  assign m_axi_awburst = 2'b01;
+  assign m_axi_awlock  = 1'b0;
+  assign m_axi_awcache = 4'b0011;
+  assign m_axi_awprot  = 3'b000;
+  assign m_axi_awvalid = 1'b0;
+  assign m_axi_wdata   = 128'd0;
+  assign m_axi_wstrb   = 16'hFFFF;
+  assign m_axi_wlast   = 1'b0;
+  assign m_axi_wvalid  = 1'b0;
+  assign m_axi_bready  = 1'b0;
+  assign m_axi_arid    = 4'd0;
+  assign m_axi_araddr  = 32'd0;
+  assign m_axi_arlen   = 8'd0;
+  assign m_axi_arsize  = 3'd4;
+  assign m_axi_arburst = 2'b01;
+  assign m_axi_arlock  = 1'b0;
+  assign m_axi_arcache = 4'b0011;
+  assign m_axi_arprot  = 3'b000;
+  assign m_axi_arvalid = 1'b0;
+  assign m_axi_rready  = 1'b0;
+
+  // Response inputs have no load until the report DMA is built
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_axi_inputs = ^{
+    m_axi_awready,
+    m_axi_wready,
+    m_axi_bid,
+    m_axi_bresp,
+    m_axi_bvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Units
+  // ==========================================================================
+  mrx_ctl #(
+      .NUM_ANT     (NUM_ANT),
+      .NUM_LAYER   (NUM_LAYER),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_ctl (
+      .pclk              (pclk),
+      .presetn           (presetn),
+      .s_apb_paddr       (s_apb_paddr),
+      .s_apb_psel        (s_apb_psel),
+      .s_apb_penable     (s_apb_penable),
+      .s_apb_pwrite      (s_apb_pwrite),
+      .s_apb_pwdata      (s_apb_pwdata),
+      .s_apb_pstrb       (s_apb_pstrb),
+      .s_apb_pprot       (s_apb_pprot),
+      .s_apb_prdata      (s_apb_prdata),
+      .s_apb_pready      (s_apb_pready),
+      .s_apb_pslverr     (s_apb_pslverr),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .irq               (irq),
+      .rf_gain           (rf_gain),
+      .rf_ant_en         (rf_ant_en),
+      .pm_ant_active     (pm_ant_active),
+      .frame_enable      (frame_enable),
+      .tbl_req_valid     (tbl_req_valid),
+      .tbl_req_write     (tbl_req_write),
+      .tbl_req_bank      (tbl_req_bank),
+      .tbl_req_id        (tbl_req_id),
+      .tbl_req_addr      (tbl_req_addr),
+      .tbl_req_wdata     (tbl_req_wdata),
+      .tbl_rsp_valid     (tbl_rsp_valid),
+      .tbl_rsp_rdata     (tbl_rsp_rdata),
+      .cfg_fe            (cfg_fe),
+      .cfg_sync          (cfg_sync),
+      .cfg_cp            (cfg_cp),
+      .cfg_fft           (cfg_fft),
+      .cfg_map           (cfg_map),
+      .cfg_ls            (cfg_ls),
+      .cfg_tfit          (cfg_tfit),
+      .cfg_ffit          (cfg_ffit),
+      .cfg_eq            (cfg_eq),
+      .cfg_llr           (cfg_llr),
+      .sts_fe            (sts_fe),
+      .sts_sync          (sts_sync),
+      .sts_cp            (sts_cp),
+      .sts_fft           (sts_fft),
+      .sts_map           (sts_map),
+      .sts_ls            (sts_ls),
+      .sts_tfit          (sts_tfit),
+      .sts_ffit          (sts_ffit),
+      .sts_eq            (sts_eq),
+      .sts_llr           (sts_llr),
+      .unit_events       (unit_events),
+      .gate_en           (gate_en),
+      .cp_frame_req      (cp_frame_req),
+      .ctl_frame_ack     (ctl_frame_ack),
+      .ctl_frame_ok      (ctl_frame_ok),
+      .act_tmpl          (act_tmpl),
+      .act_num_symbols   (act_num_symbols),
+      .act_continue      (act_continue),
+      .sched_rd_en       (sched_rd_en),
+      .sched_rd_bank     (sched_rd_bank),
+      .sched_rd_addr     (sched_rd_addr),
+      .sched_rd_data     (sched_rd_data),
+      .desc_capture_valid(desc_capture_valid),
+      .desc_capture_bank (desc_capture_bank),
+      .retire_valid      (retire_valid),
+      .retire_bank       (retire_bank),
+      .srch_fft_log2     (srch_fft_log2),
+      .srch_guard        (srch_guard),
+      .srch_bank         (srch_bank),
+      .srch_frame_offset (srch_frame_offset),
+      .srch_seq_len      (srch_seq_len),
+      .chk_bank          (chk_bank),
+      .chk_cluster_size  (chk_cluster_size),
+      .map_chk_ok        (map_chk_ok)
+  );
+
+  mrx_fe #(
+      .NUM_ANT(NUM_ANT)
+  ) u_fe (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .scan_enable      (scan_enable),
+      .cfg              (cfg_fe),
+      .sts              (sts_fe),
+      .events           (events_fe),
+      .gate_en          (gate_en_fe),
+      .s_axis_ant_tdata (s_axis_ant_tdata),
+      .s_axis_ant_tvalid(s_axis_ant_tvalid),
+      .s_axis_ant_tready(s_axis_ant_tready),
+      .pm_ant_active    (pm_ant_active),
+      .sync_nco_valid   (sync_nco_valid),
+      .sync_nco_delta   (sync_nco_delta),
+      .fe_valid         (fe_valid),
+      .fe_ant           (fe_ant),
+      .fe_index         (fe_index),
+      .fe_data          (fe_data),
+      .fe_running       (fe_running)
+  );
+
+  mrx_sync #(
+      .NUM_ANT     (NUM_ANT),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_sync (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .scan_enable      (scan_enable),
+      .cfg              (cfg_sync),
+      .sts              (sts_sync),
+      .events           (events_sync),
+      .gate_en          (gate_en_sync),
+      .tbl_req_valid    (tbl_req_valid),
+      .tbl_req_write    (tbl_req_write),
+      .tbl_req_bank     (tbl_req_bank),
+      .tbl_req_id       (tbl_req_id),
+      .tbl_req_addr     (tbl_req_addr),
+      .tbl_req_wdata    (tbl_req_wdata),
+      .tbl_rsp_valid    (tbl_rsp_valid_sync),
+      .tbl_rsp_rdata    (tbl_rsp_rdata_sync),
+      .fe_valid         (fe_valid),
+      .fe_ant           (fe_ant),
+      .fe_index         (fe_index),
+      .fe_data          (fe_data),
+      .fe_running       (fe_running),
+      .srch_fft_log2    (srch_fft_log2),
+      .srch_guard       (srch_guard),
+      .srch_bank        (srch_bank),
+      .srch_frame_offset(srch_frame_offset),
+      .srch_seq_len     (srch_seq_len),
+      .cp_framing       (cp_framing),
+      .cp_frame_end     (cp_frame_end),
+      .sync_start_valid (sync_start_valid),
+      .sync_start_index (sync_start_index),
+      .sync_step_valid  (sync_step_valid),
+      .sync_step        (sync_step),
+      .sync_nco_valid   (sync_nco_valid),
+      .sync_nco_delta   (sync_nco_delta)
+  );
+
+  mrx_cp #(
+      .NUM_ANT     (NUM_ANT),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_cp (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .scan_enable       (scan_enable),
+      .cfg               (cfg_cp),
+      .sts               (sts_cp),
+      .events            (events_cp),
+      .gate_en           (gate_en_cp),
+      .fe_valid          (fe_valid),
+      .fe_ant            (fe_ant),
+      .fe_index          (fe_index),
+      .fe_data           (fe_data),
+      .fe_running        (fe_running),
+      .sync_start_valid  (sync_start_valid),
+      .sync_start_index  (sync_start_index),
+      .sync_step_valid   (sync_step_valid),
+      .sync_step         (sync_step),
+      .cp_framing        (cp_framing),
+      .cp_frame_end      (cp_frame_end),
+      .cp_frame_req      (cp_frame_req),
+      .ctl_frame_ack     (ctl_frame_ack),
+      .ctl_frame_ok      (ctl_frame_ok),
+      .act_tmpl          (act_tmpl),
+      .act_num_symbols   (act_num_symbols),
+      .act_continue      (act_continue),
+      .sched_rd_en       (sched_rd_en),
+      .sched_rd_bank     (sched_rd_bank),
+      .sched_rd_addr     (sched_rd_addr),
+      .sched_rd_data     (sched_rd_data),
+      .desc_capture_valid(desc_capture_valid),
+      .desc_capture_bank (desc_capture_bank),
+      .pm_ant_active     (pm_ant_active),
+      .cp_fft_valid      (cp_fft_valid),
+      .fft_cp_ready      (fft_cp_ready),
+      .cp_fft_sof        (cp_fft_sof),
+      .cp_fft_eof        (cp_fft_eof),
+      .cp_fft_marker     (cp_fft_marker),
+      .cp_fft_ant        (cp_fft_ant),
+      .cp_fft_desc       (cp_fft_desc),
+      .cp_fft_peak       (cp_fft_peak),
+      .cp_fft_data       (cp_fft_data)
+  );
+
+  mrx_fft #(
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_fft (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .scan_enable    (scan_enable),
+      .cfg            (cfg_fft),
+      .sts            (sts_fft),
+      .events         (events_fft),
+      .gate_en        (gate_en_fft),
+      .cp_fft_valid   (cp_fft_valid),
+      .fft_cp_ready   (fft_cp_ready),
+      .cp_fft_sof     (cp_fft_sof),
+      .cp_fft_eof     (cp_fft_eof),
+      .cp_fft_marker  (cp_fft_marker),
+      .cp_fft_ant     (cp_fft_ant),
+      .cp_fft_desc    (cp_fft_desc),
+      .cp_fft_peak    (cp_fft_peak),
+      .cp_fft_data    (cp_fft_data),
+      .fft_map_valid  (fft_map_valid),
+      .fft_map_half   (fft_map_half),
+      .fft_map_ant    (fft_map_ant),
+      .fft_map_desc   (fft_map_desc),
+      .fft_map_marker (fft_map_marker),
+      .fft_map_exp    (fft_map_exp),
+      .map_fft_done   (map_fft_done),
+      .map_fft_rd_en  (map_fft_rd_en),
+      .map_fft_rd_half(map_fft_rd_half),
+      .map_fft_rd_addr(map_fft_rd_addr),
+      .fft_map_rd_data(fft_map_rd_data)
+  );
+
+  mrx_map #(
+      .NUM_ANT     (NUM_ANT),
+      .NUM_LAYER   (NUM_LAYER),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_map (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .scan_enable      (scan_enable),
+      .cfg              (cfg_map),
+      .sts              (sts_map),
+      .events           (events_map),
+      .gate_en          (gate_en_map),
+      .tbl_req_valid    (tbl_req_valid),
+      .tbl_req_write    (tbl_req_write),
+      .tbl_req_bank     (tbl_req_bank),
+      .tbl_req_id       (tbl_req_id),
+      .tbl_req_addr     (tbl_req_addr),
+      .tbl_req_wdata    (tbl_req_wdata),
+      .tbl_rsp_valid    (tbl_rsp_valid_map),
+      .tbl_rsp_rdata    (tbl_rsp_rdata_map),
+      .fft_map_valid    (fft_map_valid),
+      .fft_map_half     (fft_map_half),
+      .fft_map_ant      (fft_map_ant),
+      .fft_map_desc     (fft_map_desc),
+      .fft_map_marker   (fft_map_marker),
+      .fft_map_exp      (fft_map_exp),
+      .map_fft_done     (map_fft_done),
+      .map_fft_rd_en    (map_fft_rd_en),
+      .map_fft_rd_half  (map_fft_rd_half),
+      .map_fft_rd_addr  (map_fft_rd_addr),
+      .fft_map_rd_data  (fft_map_rd_data),
+      .chk_bank         (chk_bank),
+      .chk_cluster_size (chk_cluster_size),
+      .map_chk_ok       (map_chk_ok),
+      .eq_rebuf_rd_en   (eq_rebuf_rd_en),
+      .eq_rebuf_rd_addr (eq_rebuf_rd_addr),
+      .eq_rebuf_rd_ptr  (eq_rebuf_rd_ptr),
+      .map_rebuf_rd_data(map_rebuf_rd_data),
+      .map_ls_valid     (map_ls_valid),
+      .map_ls_type      (map_ls_type),
+      .map_ls_ant       (map_ls_ant),
+      .map_ls_desc      (map_ls_desc),
+      .map_ls_first     (map_ls_first),
+      .map_ls_slot      (map_ls_slot),
+      .map_ls_base      (map_ls_base),
+      .map_ls_stride    (map_ls_stride),
+      .map_ls_layer     (map_ls_layer),
+      .map_ls_seq       (map_ls_seq),
+      .map_ls_data      (map_ls_data),
+      .ls_map_hist_free (ls_map_hist_free)
+  );
+
+  mrx_ls #(
+      .NUM_ANT     (NUM_ANT),
+      .NUM_LAYER   (NUM_LAYER),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_ls (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .scan_enable         (scan_enable),
+      .cfg                 (cfg_ls),
+      .sts                 (sts_ls),
+      .events              (events_ls),
+      .gate_en             (gate_en_ls),
+      .map_ls_valid        (map_ls_valid),
+      .map_ls_type         (map_ls_type),
+      .map_ls_ant          (map_ls_ant),
+      .map_ls_desc         (map_ls_desc),
+      .map_ls_first        (map_ls_first),
+      .map_ls_slot         (map_ls_slot),
+      .map_ls_base         (map_ls_base),
+      .map_ls_stride       (map_ls_stride),
+      .map_ls_layer        (map_ls_layer),
+      .map_ls_seq          (map_ls_seq),
+      .map_ls_data         (map_ls_data),
+      .ls_map_hist_free    (ls_map_hist_free),
+      .ls_tfit_valid       (ls_tfit_valid),
+      .ls_tfit_desc        (ls_tfit_desc),
+      .ls_tfit_ant         (ls_tfit_ant),
+      .ls_tfit_slot        (ls_tfit_slot),
+      .tfit_hist_rd_en     (tfit_hist_rd_en),
+      .tfit_hist_rd_ant    (tfit_hist_rd_ant),
+      .tfit_hist_rd_slot   (tfit_hist_rd_slot),
+      .tfit_hist_rd_cluster(tfit_hist_rd_cluster),
+      .ls_hist_rd_data     (ls_hist_rd_data),
+      .tfit_hist_free      (tfit_hist_free),
+      .tfit_ls_valid       (tfit_ls_valid),
+      .tfit_ls_ant         (tfit_ls_ant),
+      .tfit_ls_fit         (tfit_ls_fit),
+      .tfit_ls_raw         (tfit_ls_raw),
+      .tfit_ls_last        (tfit_ls_last),
+      .tfit_ls_empty       (tfit_ls_empty),
+      .ls_eq_cpe_valid     (ls_eq_cpe_valid),
+      .eq_ls_cpe_ready     (eq_ls_cpe_ready),
+      .ls_eq_cpe_angle     (ls_eq_cpe_angle),
+      .ls_eq_cpe_phasor    (ls_eq_cpe_phasor)
+  );
+
+  mrx_tfit #(
+      .NUM_ANT     (NUM_ANT),
+      .NUM_LAYER   (NUM_LAYER),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_tfit (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .scan_enable         (scan_enable),
+      .cfg                 (cfg_tfit),
+      .sts                 (sts_tfit),
+      .events              (events_tfit),
+      .gate_en             (gate_en_tfit),
+      .tbl_req_valid       (tbl_req_valid),
+      .tbl_req_write       (tbl_req_write),
+      .tbl_req_bank        (tbl_req_bank),
+      .tbl_req_id          (tbl_req_id),
+      .tbl_req_addr        (tbl_req_addr),
+      .tbl_req_wdata       (tbl_req_wdata),
+      .tbl_rsp_valid       (tbl_rsp_valid_tfit),
+      .tbl_rsp_rdata       (tbl_rsp_rdata_tfit),
+      .ls_tfit_valid       (ls_tfit_valid),
+      .ls_tfit_desc        (ls_tfit_desc),
+      .ls_tfit_ant         (ls_tfit_ant),
+      .ls_tfit_slot        (ls_tfit_slot),
+      .tfit_hist_rd_en     (tfit_hist_rd_en),
+      .tfit_hist_rd_ant    (tfit_hist_rd_ant),
+      .tfit_hist_rd_slot   (tfit_hist_rd_slot),
+      .tfit_hist_rd_cluster(tfit_hist_rd_cluster),
+      .ls_hist_rd_data     (ls_hist_rd_data),
+      .tfit_hist_free      (tfit_hist_free),
+      .tfit_ls_valid       (tfit_ls_valid),
+      .tfit_ls_ant         (tfit_ls_ant),
+      .tfit_ls_fit         (tfit_ls_fit),
+      .tfit_ls_raw         (tfit_ls_raw),
+      .tfit_ls_last        (tfit_ls_last),
+      .tfit_ls_empty       (tfit_ls_empty),
+      .tfit_ffit_valid     (tfit_ffit_valid),
+      .ffit_tfit_ready     (ffit_tfit_ready),
+      .tfit_ffit_desc      (tfit_ffit_desc),
+      .tfit_ffit_info      (tfit_ffit_info),
+      .tfit_ffit_done      (tfit_ffit_done),
+      .tfit_ffit_final     (tfit_ffit_final),
+      .ffit_tfit_rd_en     (ffit_tfit_rd_en),
+      .ffit_tfit_rd_slot   (ffit_tfit_rd_slot),
+      .ffit_tfit_rd_addr   (ffit_tfit_rd_addr),
+      .tfit_ffit_rd_data   (tfit_ffit_rd_data),
+      .ffit_tfit_crd_en    (ffit_tfit_crd_en),
+      .ffit_tfit_crd_slot  (ffit_tfit_crd_slot),
+      .ffit_tfit_crd_addr  (ffit_tfit_crd_addr),
+      .tfit_ffit_crd_data  (tfit_ffit_crd_data),
+      .ffit_tfit_free      (ffit_tfit_free)
+  );
+
+  mrx_ffit #(
+      .NUM_ANT     (NUM_ANT),
+      .NUM_LAYER   (NUM_LAYER),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_ffit (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .scan_enable       (scan_enable),
+      .cfg               (cfg_ffit),
+      .sts               (sts_ffit),
+      .events            (events_ffit),
+      .gate_en           (gate_en_ffit),
+      .tbl_req_valid     (tbl_req_valid),
+      .tbl_req_write     (tbl_req_write),
+      .tbl_req_bank      (tbl_req_bank),
+      .tbl_req_id        (tbl_req_id),
+      .tbl_req_addr      (tbl_req_addr),
+      .tbl_req_wdata     (tbl_req_wdata),
+      .tbl_rsp_valid     (tbl_rsp_valid_ffit),
+      .tbl_rsp_rdata     (tbl_rsp_rdata_ffit),
+      .tfit_ffit_valid   (tfit_ffit_valid),
+      .ffit_tfit_ready   (ffit_tfit_ready),
+      .tfit_ffit_desc    (tfit_ffit_desc),
+      .tfit_ffit_info    (tfit_ffit_info),
+      .tfit_ffit_done    (tfit_ffit_done),
+      .tfit_ffit_final   (tfit_ffit_final),
+      .ffit_tfit_rd_en   (ffit_tfit_rd_en),
+      .ffit_tfit_rd_slot (ffit_tfit_rd_slot),
+      .ffit_tfit_rd_addr (ffit_tfit_rd_addr),
+      .tfit_ffit_rd_data (tfit_ffit_rd_data),
+      .ffit_tfit_crd_en  (ffit_tfit_crd_en),
+      .ffit_tfit_crd_slot(ffit_tfit_crd_slot),
+      .ffit_tfit_crd_addr(ffit_tfit_crd_addr),
+      .tfit_ffit_crd_data(tfit_ffit_crd_data),
+      .ffit_tfit_free    (ffit_tfit_free),
+      .ffit_eq_valid     (ffit_eq_valid),
+      .eq_ffit_ready     (eq_ffit_ready),
+      .ffit_eq_sos       (ffit_eq_sos),
+      .ffit_eq_eos       (ffit_eq_eos),
+      .ffit_eq_marker    (ffit_eq_marker),
+      .ffit_eq_desc      (ffit_eq_desc),
+      .ffit_eq_cluster   (ffit_eq_cluster),
+      .ffit_eq_soc       (ffit_eq_soc),
+      .ffit_eq_eoc       (ffit_eq_eoc),
+      .ffit_eq_sc        (ffit_eq_sc),
+      .ffit_eq_h         (ffit_eq_h),
+      .ffit_eq_noise     (ffit_eq_noise),
+      .ffit_eq_erase     (ffit_eq_erase)
+  );
+
+  mrx_eq #(
+      .NUM_ANT     (NUM_ANT),
+      .NUM_LAYER   (NUM_LAYER),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_eq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .scan_enable      (scan_enable),
+      .cfg              (cfg_eq),
+      .sts              (sts_eq),
+      .events           (events_eq),
+      .gate_en          (gate_en_eq),
+      .ffit_eq_valid    (ffit_eq_valid),
+      .eq_ffit_ready    (eq_ffit_ready),
+      .ffit_eq_sos      (ffit_eq_sos),
+      .ffit_eq_eos      (ffit_eq_eos),
+      .ffit_eq_marker   (ffit_eq_marker),
+      .ffit_eq_desc     (ffit_eq_desc),
+      .ffit_eq_cluster  (ffit_eq_cluster),
+      .ffit_eq_soc      (ffit_eq_soc),
+      .ffit_eq_eoc      (ffit_eq_eoc),
+      .ffit_eq_sc       (ffit_eq_sc),
+      .ffit_eq_h        (ffit_eq_h),
+      .ffit_eq_noise    (ffit_eq_noise),
+      .ffit_eq_erase    (ffit_eq_erase),
+      .ls_eq_cpe_valid  (ls_eq_cpe_valid),
+      .eq_ls_cpe_ready  (eq_ls_cpe_ready),
+      .ls_eq_cpe_angle  (ls_eq_cpe_angle),
+      .ls_eq_cpe_phasor (ls_eq_cpe_phasor),
+      .eq_rebuf_rd_en   (eq_rebuf_rd_en),
+      .eq_rebuf_rd_addr (eq_rebuf_rd_addr),
+      .eq_rebuf_rd_ptr  (eq_rebuf_rd_ptr),
+      .map_rebuf_rd_data(map_rebuf_rd_data),
+      .eq_llr_valid     (eq_llr_valid),
+      .llr_eq_ready     (llr_eq_ready),
+      .eq_llr_sos       (eq_llr_sos),
+      .eq_llr_eos       (eq_llr_eos),
+      .eq_llr_marker    (eq_llr_marker),
+      .eq_llr_desc      (eq_llr_desc),
+      .eq_llr_cluster   (eq_llr_cluster),
+      .eq_llr_soc       (eq_llr_soc),
+      .eq_llr_eoc       (eq_llr_eoc),
+      .eq_llr_erase     (eq_llr_erase),
+      .eq_llr_symbol    (eq_llr_symbol),
+      .eq_llr_sinr      (eq_llr_sinr)
+  );
+
+  mrx_llr #(
+      .NUM_LAYER(NUM_LAYER)
+  ) u_llr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .scan_enable      (scan_enable),
+      .cfg              (cfg_llr),
+      .sts              (sts_llr),
+      .events           (events_llr),
+      .gate_en          (gate_en_llr),
+      .eq_llr_valid     (eq_llr_valid),
+      .llr_eq_ready     (llr_eq_ready),
+      .eq_llr_sos       (eq_llr_sos),
+      .eq_llr_eos       (eq_llr_eos),
+      .eq_llr_marker    (eq_llr_marker),
+      .eq_llr_desc      (eq_llr_desc),
+      .eq_llr_cluster   (eq_llr_cluster),
+      .eq_llr_soc       (eq_llr_soc),
+      .eq_llr_eoc       (eq_llr_eoc),
+      .eq_llr_erase     (eq_llr_erase),
+      .eq_llr_symbol    (eq_llr_symbol),
+      .eq_llr_sinr      (eq_llr_sinr),
+      .m_axis_llr_tdata (m_axis_llr_tdata),
+      .m_axis_llr_tkeep (m_axis_llr_tkeep),
+      .m_axis_llr_tlast (m_axis_llr_tlast),
+      .m_axis_llr_tuser (m_axis_llr_tuser),
+      .m_axis_llr_tvalid(m_axis_llr_tvalid),
+      .m_axis_llr_tready(m_axis_llr_tready),
+      .retire_valid     (retire_valid),
+      .retire_bank      (retire_bank)
+  );
+
+endmodule

@@ -1,0 +1,4 @@
+// ============================================================================
+// top.f : source list of the top level
+// ============================================================================
+top/mrx_top.v
