@@ -369,6 +369,13 @@ which returns the half. A marker occupies no half. mrx_map reads by
 map_fft_rd_en, map_fft_rd_half and map_fft_rd_addr (the FFT bin), and
 fft_map_rd_data is valid exactly two cycles later.
 
+Unless LATE_CLAIM is set in cfg word 0 of mrx_fft, mrx_map must pulse
+map_fft_done no later than N + MAP_LAG cycles after the first cycle of
+fft_map_valid for a frame, and no later than MAP_LAG cycles after it for a
+marker, where MAP_LAG is bits 15:8 of that word and a value of 0 selects 5
+cycles. The FFT claims an output half when a window enters, ahead of its
+return, and this bound is what makes the claim safe.
+
 5.6 mrx_map and mrx_ls to mrx_tfit
 ----------------------------------
 

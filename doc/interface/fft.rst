@@ -63,7 +63,9 @@ I and Q as 18-bit two's complement values (W = 18).
 P (c = 16 for P = 0). The input shift is s = min(15, max(0, c - 1)). Each
 sample x of the window becomes z = x * 2^(s+1) in both I and Q. The peak must
 bound every sample of its window, so the normalized components stay within
-[-2^16, 2^16).
+[-2^16, 2^16). A sample above the peak overflows the datapath and is not
+detected by the unit, so the bound checker asserts abs(I) <= P and
+abs(Q) <= P on every sample of every window (a contract on mrx_cp).
 
 **Stages.** Stages are numbered by their delay exponent d, so stage d has
 delay 2^d. A frame of size 2^L uses stages d = L-1 down to 0 in that order,
@@ -177,49 +179,70 @@ while the frame that holds it first has not been presented, so the FFT never
 writes a half owned by mrx_map and two frames never write one half between
 two returns. SymbiYosys proves these rules without a depth bound on the
 isolated ownership logic (``make formal``), and the bound checker asserts
-them in every simulation.
+them in every simulation. The same proof and checker also cover progress of
+a returned half: in the cycle after map_fft_done returns a frame, no write
+to its half is held back, whichever frame holds the half next. The response
+bound is one cycle, and the proof is unbounded.
 
-By default a window can claim only a half that no entry holds. Because a
-frame holds its half from its acceptance to its return, about 3N cycles,
-two frames then take about 2.7N cycles in steady state (measured below).
+A window may claim a half that a frame still holds, so that a half is
+written again soon after mrx_map returns it. This relies on the return
+bound of section 10.4.6, which is the reset default. With LATE_CLAIM set, a
+window claims only a half that no entry holds. A frame then holds its half
+from its acceptance to its return, about 3N cycles, and two frames take
+about 2.7N cycles in steady state.
 
-10.4.6 Early claim
-~~~~~~~~~~~~~~~~~~
+10.4.6 Return bound
+~~~~~~~~~~~~~~~~~~~
 
-With EARLY_CLAIM set, mrx_map must return a frame no later than
-N + MAP_LAG cycles after the first cycle of its fft_map_valid, and a marker
-no later than MAP_LAG cycles after it. The FFT then knows a deadline for the
-return of every queued entry. An entry is presented once its last bin is
-written and the entry ahead of it is returned, so its deadline is the later
-of these two times plus its own hold. A window may claim a half that a frame
-still holds when the holder's deadline falls before the window's first
-write, and the half passes from one frame to the next on the return. Each
-half can carry one such claim at a time.
+Unless LATE_CLAIM is set, mrx_map must pulse map_fft_done for a frame no
+later than N + MAP_LAG cycles after the first cycle of its fft_map_valid,
+and for a marker no later than MAP_LAG cycles after it. MAP_LAG is the
+field of cfg word 0, and a field of 0 selects 5 cycles. A reader that issues
+one request per cycle from the cycle after fft_map_valid rises and returns
+the frame when the last read data has arrived holds a frame for N + 3
+cycles. Reads issued up to and including the cycle of map_fft_done are
+served.
+
+The FFT keeps an upper bound on the return of every queued entry. An entry
+is presented once its last bin is written and the entry ahead of it has
+returned, so its bound is the later of these two times plus its own hold.
+A window may claim a held half when the holder's bound falls before the
+window's first write, and the half then passes from one frame to the next
+on the return. Each half can carry one such claim at a time. The bound and
+hold are taken at acceptance, so a change of MAP_LAG applies to later
+windows.
 
 When mrx_map breaks the bound, the late frame keeps its half, the writes of
 the next frame into that half are dropped and counted in status word 4, and
-ownership is never shared. The bins of that frame are then wrong.
+ownership is never shared. The bins of that frame are then wrong. A mapper
+that cannot keep the bound must run with LATE_CLAIM set or with a larger
+MAP_LAG.
 
 The table below gives the accepted window rate in cycles per window, with
-windows offered back to back, MAP_LAG = 8 and a testbench mrx_map that
-reads one bin per cycle and returns each frame N + 3 cycles after its
-presentation. The figures were measured by ``make test``
-(test_early_claim_throughput, test_early_claim_rate_256 and
-test_fft_rate_128). The required rate is one window per 4(N + N/8)/A cycles
-for A antennas, and one per N + N/32 cycles for the steady state at guard
-N/32.
+windows offered back to back and a testbench mrx_map that reads one bin per
+cycle and holds each frame for N + 3 cycles. The figures were measured by
+``make test`` (test_default_throughput, test_default_rate_256,
+test_default_rate_128 and test_fft_rate_128). The required rate is one
+window per 4(N + N/8)/A cycles for A antennas at N_max, and one per
+N + N/32 cycles for the steady state at guard N/32.
 
-====== ====== =================== ===================== ====================
-Build  Size   Early claim         Claim on return       Required
-====== ====== =================== ===================== ====================
-Large  4096   4102.7              5485.7                4608
-Small  2048   2054.7              2754.3                4608
-Both   256    263.0               394.1                 264
-Large  128    135.0               not measured          132 (not met)
-====== ====== =================== ===================== ====================
+====== ====== ===================== ============== ==========
+Build  Size   Reset default         LATE_CLAIM     Required
+====== ====== ===================== ============== ==========
+Large  4096   4100.0                5485.7         4608
+Small  2048   2052.0                2754.3         4608
+Both   256    260.0                 394.1          264
+Both   128    132.0                 not measured   132
+====== ====== ===================== ============== ==========
 
-The 128-point rate at guard N/32 is not met. The testbench mrx_map alone
-needs N + 4 cycles per frame, and the conservative deadlines add three more.
+A larger MAP_LAG lowers the rate even when mrx_map returns early, because
+a window is accepted only when the latest return that MAP_LAG allows still
+frees its half in time. At 128 points the same testbench
+mrx_map gives 134.2 cycles per window with MAP_LAG = 8, which misses the
+132-cycle slot (test_fft_rate_128, kept as an expected failure). A
+testbench mrx_map that returns every frame exactly at its bound (MAP_LAG of
+3, 5 and 9) loses no write, and the rate is then one window per
+N + MAP_LAG + 1 cycles (test_map_at_bound).
 
 10.4.7 Control and status words
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -230,8 +253,8 @@ words are ignored.
 ====== ============ ===========================================================
 Bits   Field        Meaning
 ====== ============ ===========================================================
-0      EARLY_CLAIM  allow a window to claim a held half (section 10.4.6)
-15:8   MAP_LAG      return bound of mrx_map beyond N, in cycles
+0      LATE_CLAIM   claim only a half that no entry holds (section 10.4.5)
+15:8   MAP_LAG      return bound of mrx_map beyond N, in cycles (0 selects 5)
 ====== ============ ===========================================================
 
 The table below lists the status words. Words not listed read as zero, and

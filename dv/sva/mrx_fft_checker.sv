@@ -31,7 +31,10 @@ module mrx_fft_checker #(
     input wire [  1:0] map_owned,
     input wire [  1:0] claimed,
     input wire [  1:0] reclaimed,
-    input wire [  1:0] write_slot
+    input wire [  1:0] write_slot,
+    input wire [  1:0] alloc_slot,
+    input wire         alloc_half,
+    input wire         write_blocked
 );
 
   localparam integer LOG2_MIN = 7;
@@ -69,6 +72,34 @@ module mrx_fft_checker #(
   window_eof_on_last :
   assert property (@(posedge clk) disable iff (off)
       samples_left != 0 |-> cp_fft_eof == (samples_left == 1));
+
+  // --------------------------------------------------------------------------
+  // Input peak contract
+  // --------------------------------------------------------------------------
+  // A sample above the presented peak overflows the normalized datapath
+  // without any other sign, so the contract is checked on every sample.
+  function automatic [16:0] magnitude(input [15:0] value);
+    magnitude = value[15] ? 17'd65536 - {1'b0, value} : {1'b0, value};
+  endfunction
+
+  reg [15:0] window_peak;
+
+  always @(posedge clk) begin
+    if (accept && !cp_fft_marker) window_peak <= cp_fft_peak;
+  end
+
+  wire [16:0] sample_i_size = magnitude(cp_fft_data[15:0]);
+  wire [16:0] sample_q_size = magnitude(cp_fft_data[31:16]);
+
+  first_sample_within_peak :
+  assert property (@(posedge clk) disable iff (off)
+      accept && !cp_fft_marker |->
+      sample_i_size <= {1'b0, cp_fft_peak} && sample_q_size <= {1'b0, cp_fft_peak});
+
+  sample_within_peak :
+  assert property (@(posedge clk) disable iff (off)
+      samples_left != 0 |->
+      sample_i_size <= {1'b0, window_peak} && sample_q_size <= {1'b0, window_peak});
 
   marker_single_beat :
   assert property (@(posedge clk) disable iff (off)
@@ -164,6 +195,26 @@ module mrx_fft_checker #(
   endgenerate
 
   // --------------------------------------------------------------------------
+  // Progress of a returned half
+  // --------------------------------------------------------------------------
+  // The cycle after mrx_map returns a frame, the FFT may write its half again
+  // and no write to it is held back.
+  reg slot_half[0:3];
+
+  always @(posedge clk) begin
+    if (accept && !cp_fft_marker) slot_half[alloc_slot] <= alloc_half;
+  end
+
+  generate
+    for (half = 0; half < 2; half = half + 1) begin : g_return
+      half_back_after_return :
+      assert property (@(posedge clk) disable iff (off)
+          returned && fft_map_half == half |=>
+          !(write_blocked && slot_half[write_slot] == half));
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
   // Events
   // --------------------------------------------------------------------------
   only_clip_event :
@@ -200,5 +251,8 @@ bind mrx_fft mrx_fft_checker #(
     .map_owned      (map_owned),
     .claimed        (claimed),
     .reclaimed      (reclaimed),
-    .write_slot     (write_slot)
+    .write_slot     (write_slot),
+    .alloc_slot     (alloc_slot),
+    .alloc_half     (alloc_half),
+    .write_blocked  (write_blocked)
 );

@@ -568,22 +568,26 @@ module mrx_fft #(
   // --------------------------------------------------------------------------
   // Early claim
   // --------------------------------------------------------------------------
-  // With EARLY_CLAIM set, mrx_map returns a frame within N + MAP_LAG cycles
-  // of its presentation and a marker within MAP_LAG cycles. Every queued
-  // entry then has a return deadline, kept in deadline_reg as cycles from
-  // now. An entry is presented once its last bin is written and the entry
-  // ahead of it has returned, so its deadline is the later of the two plus
-  // its own hold. A frame may claim a half that another frame still holds
-  // when the holder's deadline falls before the new frame's first write.
+  // Unless LATE_CLAIM is set, mrx_map returns a frame within N + lag cycles of
+  // its presentation and a marker within lag cycles. deadline_reg then bounds
+  // the cycles from now to the return of every queued entry. An entry is
+  // presented once its last bin is written and the entry ahead of it has
+  // returned, so its bound is the later of the two plus its own hold. A frame
+  // may claim a held half when the holder returns before the frame's first
+  // write.
   localparam integer ENTRIES = 1 << SLOT_W;
+  localparam [LAG_W-1:0] DEFAULT_LAG = 8'd5;
 
-  wire early_enable = cfg[0];
-  wire [LAG_W-1:0] map_lag = cfg[15:8];
+  wire late_claim = cfg[0];
+  wire [LAG_W-1:0] lag_field = cfg[15:8];
+  wire [LAG_W-1:0] map_lag = (lag_field == {LAG_W{1'b0}}) ? DEFAULT_LAG : lag_field;
   wire [DEADLINE_W-1:0] first_write_table[0:15];
   wire [DEADLINE_W-1:0] offered_size = {{(DEADLINE_W - 1) {1'b0}}, 1'b1} << offered_log2;
   wire [DEADLINE_W-1:0] offered_hold = (cp_fft_marker ? {DEADLINE_W{1'b0}} : offered_size) +
                                        {{(DEADLINE_W - LAG_W) {1'b0}}, map_lag};
-  wire [DEADLINE_W-1:0] offered_written = first_write_table[offered_log2] + offered_size;
+  // Cycles from the cycle after the sof beat to the last write of the frame
+  wire [DEADLINE_W-1:0] offered_written = first_write_table[offered_log2] + offered_size -
+                                          {{(DEADLINE_W - 2) {1'b0}}, 2'd2};
   reg [DEADLINE_W-1:0] deadline_reg[0:ENTRIES-1];
   reg [DEADLINE_W-1:0] written_left_reg[0:ENTRIES-1];
   reg [DEADLINE_W-1:0] hold_reg[0:ENTRIES-1];
@@ -599,16 +603,20 @@ module mrx_fft #(
     end
   endgenerate
 
+  // Each bound is exact for the next cycle, so a predecessor's bound this
+  // cycle already includes the one cycle from its return to the presentation.
   genvar slot;
   generate
     for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_deadline
       localparam [SLOT_W-1:0] SELF = slot;
       localparam [SLOT_W-1:0] AHEAD = slot - 1;
       wire is_head = (head_slot == SELF);
+      wire shown_now = is_head && head_valid;
       wire [DEADLINE_W-1:0] written_next = (written_left_reg[slot] != {DEADLINE_W{1'b0}}) ?
           written_left_reg[slot] - 1'b1 : {DEADLINE_W{1'b0}};
-      wire [DEADLINE_W-1:0] shown_next = (deadline_reg[slot] != {DEADLINE_W{1'b0}}) ?
-          deadline_reg[slot] - 1'b1 : {DEADLINE_W{1'b0}};
+      wire [DEADLINE_W-1:0] shown_base = shown_reg[slot] ? deadline_reg[slot] : hold_reg[slot];
+      wire [DEADLINE_W-1:0] shown_next = (shown_base != {DEADLINE_W{1'b0}}) ?
+          shown_base - 1'b1 : {DEADLINE_W{1'b0}};
       wire [DEADLINE_W-1:0] waiting = (!is_head && deadline_reg[AHEAD] > written_left_reg[slot]) ?
           deadline_reg[AHEAD] : written_left_reg[slot];
 
@@ -625,8 +633,8 @@ module mrx_fft #(
           deadline_reg[slot]     <= {DEADLINE_W{1'b1}};
         end else begin
           written_left_reg[slot] <= written_next;
-          shown_reg[slot]        <= is_head && head_valid;
-          if (is_head && head_valid && shown_reg[slot]) deadline_reg[slot] <= shown_next;
+          shown_reg[slot]        <= shown_now;
+          if (shown_now) deadline_reg[slot] <= shown_next;
           else deadline_reg[slot] <= waiting + hold_reg[slot];
         end
       end
@@ -641,7 +649,7 @@ module mrx_fft #(
       end
 
       assign holder_deadline[half] = deadline_reg[holder_reg[half]];
-      assign early_ok[half] = early_enable && !reclaimed[half] &&
+      assign early_ok[half] = !late_claim && !reclaimed[half] &&
           (holder_deadline[half] < first_write_table[offered_log2]);
     end
   endgenerate

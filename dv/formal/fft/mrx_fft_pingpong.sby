@@ -1,5 +1,5 @@
 # ============================================================================
-# mrx_fft_pingpong.sby : unbounded ownership proof of the FFT ping-pong
+# mrx_fft_pingpong.sby : ownership and return proof of the FFT ping-pong
 # ============================================================================
 
 [options]

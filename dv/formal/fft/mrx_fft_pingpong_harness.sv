@@ -164,6 +164,27 @@ module mrx_fft_pingpong_harness #(
     end
   endgenerate
 
+  // --------------------------------------------------------------------------
+  // Progress of a returned half
+  // --------------------------------------------------------------------------
+  // In the cycle after mrx_map returns a frame, no write to its half is held
+  // back, whichever frame holds the half next.
+  wire push = alloc_valid && (alloc_marker ? can_alloc_marker : can_alloc_frame);
+  reg  slot_half                                                                 [0:DEPTH-1];
+  reg  past_returned;
+  reg  past_return_half;
+
+  always @(posedge clk) begin
+    if (push) slot_half[alloc_slot] <= alloc_half;
+    past_returned    <= returned;
+    past_return_half <= head_half;
+  end
+
+  always @(*) begin
+    if (past_checked && rst_n && past_returned)
+      assert (!(write_blocked && slot_half[write_slot] == past_return_half));
+  end
+
   // A presented entry stays presented, unchanged, until it is returned
   always @(*) begin
     if (past_checked && rst_n && past_head_valid && !past_done) begin

@@ -4,6 +4,7 @@
 
 import os
 import random
+import re
 import xml.etree.ElementTree as ElementTree
 from collections import deque
 from pathlib import Path
@@ -32,6 +33,8 @@ LOG2_MIN = 7
 SQNR_BOUND_DB = 54.0
 TINY_ERROR_BOUND = 1.5
 TWIDDLE_LATENCY = 7
+LATE_CLAIM = 1
+DEFAULT_MAP_LAG = 5
 
 
 def set_field(value, field, content):
@@ -173,7 +176,7 @@ class Bench:
         self.dut.cfg.value = self.cfg
         self.dut.clk.value = 0
         await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        start_clock(self.dut)
         cocotb.start_soon(watchdog(self.dut, watchdog_cycles))
         await ClockCycles(self.dut.clk, 4)
         await FallingEdge(self.dut.clk)
@@ -393,6 +396,17 @@ class Bench:
         item.result = real + 1j * imag
 
 
+RUNNING_CLOCK = []
+
+
+def start_clock(dut):
+    """One clock per cocotb test, also when a test restarts the bench."""
+    if RUNNING_CLOCK and RUNNING_CLOCK[0]._task is not None and not RUNNING_CLOCK[0]._task.done():
+        return
+    RUNNING_CLOCK[:] = [Clock(dut.clk, 2, unit="ns")]
+    RUNNING_CLOCK[0].start()
+
+
 async def watchdog(dut, cycles):
     await ClockCycles(dut.clk, cycles)
     assert False, f"watchdog: test still running after {cycles} cycles"
@@ -419,7 +433,7 @@ def expect_clean(bench):
 @cocotb.test()
 async def test_fft_sizes(dut):
     """Every size with random, tone and tiny inputs, shuffled, against the model and NumPy."""
-    bench = Bench(dut, SEED + 1, map_delay=(0, 6), read_gap=0.1)
+    bench = Bench(dut, SEED + 1, map_delay=(0, 6), read_gap=0.1, cfg=LATE_CLAIM)
     rng = np.random.default_rng(SEED + 1)
     items = []
     tag = 0
@@ -495,7 +509,7 @@ async def test_ready_rule_and_latency(dut):
 @cocotb.test()
 async def test_markers_in_order(dut):
     """Markers between small frames keep their order and take no half."""
-    bench = Bench(dut, SEED + 3, map_delay=(0, 20), read_gap=0.3, done_delay=(0, 10))
+    bench = Bench(dut, SEED + 3, map_delay=(0, 20), read_gap=0.3, done_delay=(0, 10), cfg=lag_cfg(255))
     rng = np.random.default_rng(SEED + 3)
     items = []
     for index in range(24):
@@ -521,7 +535,7 @@ async def test_markers_in_order(dut):
 @cocotb.test()
 async def test_clipping_and_exponent(dut):
     """FFT_SHIFT too small for the input: clipped bins are counted once each."""
-    bench = Bench(dut, SEED + 4)
+    bench = Bench(dut, SEED + 4, cfg=lag_cfg(16))
     rng = np.random.default_rng(SEED + 4)
     items = []
     expected_clips = 0
@@ -550,7 +564,7 @@ async def test_clipping_and_exponent(dut):
 @cocotb.test()
 async def test_map_backpressure(dut):
     """Slow map side: ready falls while both halves are held, nothing is lost."""
-    bench = Bench(dut, SEED + 5, map_delay=(50, 400), read_gap=0.5, done_delay=(0, 60))
+    bench = Bench(dut, SEED + 5, map_delay=(50, 400), read_gap=0.5, done_delay=(0, 60), cfg=LATE_CLAIM)
     rng = np.random.default_rng(SEED + 5)
     items = []
     for index in range(14):
@@ -574,7 +588,7 @@ async def test_map_backpressure(dut):
 @cocotb.test()
 async def test_reset_under_traffic(dut):
     """Reset mid-frame and mid-read, then a window on the first cycle after reset."""
-    bench = Bench(dut, SEED + 6, map_delay=(0, 10), read_gap=0.2)
+    bench = Bench(dut, SEED + 6, map_delay=(0, 10), read_gap=0.2, cfg=lag_cfg(255))
     rng = np.random.default_rng(SEED + 6)
     items = []
     for index in range(6):
@@ -610,8 +624,8 @@ async def test_reset_under_traffic(dut):
     assert after[0].accept_cycle == reset_cycle + 2, "first window after reset not accepted at once"
 
 
-def early_cfg(map_lag):
-    return 1 | (map_lag << 8)
+def lag_cfg(map_lag):
+    return map_lag << 8
 
 
 async def back_to_back(dut, cfg, count, log2_size, seed, **map_options):
@@ -635,52 +649,72 @@ def mean_interval(items):
     return (settled[-1].accept_cycle - settled[0].accept_cycle) / (len(settled) - 1)
 
 
-async def measure_rate(dut, cfg, log2_size, count, seed):
+async def measure_rate(dut, cfg, log2_size, count, seed, done_delay=0):
     size = 1 << log2_size
-    bench, items = await back_to_back(dut, cfg, count, log2_size, seed, map_delay=(0, 0), done_delay=(0, 0))
+    bench, items = await back_to_back(dut, cfg, count, log2_size, seed, map_delay=(0, 0),
+                                      done_delay=(done_delay, done_delay))
     expect_clean(bench)
     assert int(dut.sts.value) >> 128 & 0xFFFFFFFF == 0, "a write was held back"
     interval = mean_interval(items)
-    mode = "early claim" if cfg & 1 else "claim on return"
+    mode = "late claim" if cfg & LATE_CLAIM else f"early claim, MAP_LAG field {cfg >> 8 & 0xFF}"
     hold = max(item.done_cycle - item.valid_cycle for item in items)
-    dut._log.info(f"THROUGHPUT N={size} {mode}: {interval:.1f} cycles per frame, map hold {hold}")
-    return interval
+    dut._log.info(f"THROUGHPUT N={size} {mode}: {interval:.1f} cycles per frame, map hold N+{hold - size}")
+    return interval, hold
 
 
 @cocotb.test()
-async def test_early_claim_throughput(dut):
-    """Largest size, map side returning within N + MAP_LAG: the build's symbol rate is kept."""
+async def test_default_throughput(dut):
+    """Largest size with reset defaults: the build's symbol rate is kept."""
     log2_size = int(dut.FFT_LOG2_MAX.value)
     size = 1 << log2_size
-    interval = await measure_rate(dut, early_cfg(8), log2_size, 8, SEED + 7)
+    interval, _ = await measure_rate(dut, 0, log2_size, 8, SEED + 7)
     # every active antenna within a symbol of 4(N + N/8) clocks
     antennas = 4 if log2_size == 12 else 2
     budget = 4 * (size + size / 8) / antennas
     assert interval <= budget, f"{interval:.1f} cycles per frame at N={size}, budget {budget:.1f}"
-    await measure_rate(dut, 0, log2_size, 8, SEED + 7)
+    await measure_rate(dut, LATE_CLAIM, log2_size, 8, SEED + 7)
 
 
 @cocotb.test()
-async def test_early_claim_rate_256(dut):
-    """N=256 back to back: four frames per symbol of 4(N + N/32) clocks."""
+async def test_default_rate_256(dut):
+    """N=256 back to back with reset defaults: four frames per symbol of 4(N + N/32) clocks."""
     size = 256
-    interval = await measure_rate(dut, early_cfg(8), 8, 16, SEED + 9)
+    interval, _ = await measure_rate(dut, 0, 8, 16, SEED + 9)
     assert interval <= size * (1 + 1 / 32), f"{interval:.1f} cycles per frame at N={size}"
-    await measure_rate(dut, 0, 8, 16, SEED + 9)
+    await measure_rate(dut, LATE_CLAIM, 8, 16, SEED + 9)
+
+
+@cocotb.test()
+async def test_default_rate_128(dut):
+    """N=128 back to back with reset defaults: four frames per symbol of 4(N + N/32) clocks."""
+    size = 128
+    interval, hold = await measure_rate(dut, 0, 7, 16, SEED + 10)
+    assert hold <= size + DEFAULT_MAP_LAG, f"the testbench map side held a frame for {hold} cycles"
+    assert interval <= size * (1 + 1 / 32), f"{interval:.1f} cycles per frame at N={size}"
 
 
 @cocotb.test(skip=os.environ.get("MRX_FFT_RATE_128") != "1")
 async def test_early_claim_rate_128(dut):
-    """N=128 back to back: four frames per symbol of 4(N + N/32) clocks."""
+    """N=128 back to back with MAP_LAG = 8: four frames per symbol of 4(N + N/32) clocks."""
     size = 128
-    interval = await measure_rate(dut, early_cfg(8), 7, 16, SEED + 10)
+    interval, _ = await measure_rate(dut, lag_cfg(8), 7, 16, SEED + 10)
     assert interval <= size * (1 + 1 / 32), f"{interval:.1f} cycles per frame at N={size}"
+
+
+@cocotb.test()
+async def test_map_at_bound(dut):
+    """The map side returns every frame exactly at N + MAP_LAG: no write is ever held back."""
+    for cfg, done_delay in ((0, DEFAULT_MAP_LAG - 3), (lag_cfg(3), 0), (lag_cfg(9), 6)):
+        lag = (cfg >> 8 & 0xFF) or DEFAULT_MAP_LAG
+        for log2_size in (LOG2_MIN, LOG2_MIN + 1):
+            _, hold = await measure_rate(dut, cfg, log2_size, 10, SEED + 11 + log2_size, done_delay)
+            assert hold == (1 << log2_size) + lag, f"hold {hold} is not N + {lag}"
 
 
 @cocotb.test()
 async def test_early_claim_late_map(dut):
     """A map side that breaks its return bound loses writes but never shares a half."""
-    bench = Bench(dut, SEED + 8, cfg=early_cfg(0), map_delay=(100, 200), done_delay=(0, 0))
+    bench = Bench(dut, SEED + 8, map_delay=(100, 200), done_delay=(0, 0))
     bench.check_data = False
     rng = np.random.default_rng(SEED + 8)
     for index in range(8):
@@ -692,6 +726,27 @@ async def test_early_claim_late_map(dut):
     expect_clean(bench)
     assert len(bench.finished) == 8
     assert int(dut.sts.value) >> 128 & 0xFFFFFFFF > 0, "no write was held back"
+
+
+@cocotb.test(skip=os.environ.get("MRX_FFT_PEAK_PROBE") != "1")
+async def test_understated_peak(dut):
+    """A copy of a valid window with its peak understated must trip the checker."""
+    bench = Bench(dut, SEED + 12, map_delay=(0, 0), done_delay=(0, 0))
+    rng = np.random.default_rng(SEED + 12)
+    real, imag = random_frame(rng, LOG2_MIN)
+    good = Item("frame", bench.frame_desc(LOG2_MIN, 7, 0), 0, LOG2_MIN, real, imag, label="good")
+    wrong = Item("frame", bench.frame_desc(LOG2_MIN, 7, 1), 0, LOG2_MIN, real.copy(), imag.copy(),
+                 label="understated peak")
+    wrong.peak = good.peak // 4
+    assert max(np.max(np.abs(real)), np.max(np.abs(imag))) > wrong.peak
+    bench.add(good)
+    await bench.start(watchdog_cycles=20000)
+    await bench.run()
+    expect_clean(bench)
+    dut._log.info("PEAK PROBE: valid window returned")
+    bench.add(wrong)
+    await bench.run()
+    dut._log.info("PEAK PROBE: the understated window passed without an assertion")
 
 
 # ----------------------------------------------------------------------------
@@ -725,8 +780,10 @@ TESTS = [
     "test_clipping_and_exponent",
     "test_map_backpressure",
     "test_reset_under_traffic",
-    "test_early_claim_throughput",
-    "test_early_claim_rate_256",
+    "test_default_throughput",
+    "test_default_rate_256",
+    "test_default_rate_128",
+    "test_map_at_bound",
     "test_early_claim_late_map",
 ]
 
@@ -760,8 +817,9 @@ def test_fft(build):
 
 @pytest.mark.xfail(
     strict=False,
-    reason="at N=128 the testbench map side alone needs N + 4 cycles per frame, and the FFT "
-    "adds its deadline margin, against a 132-cycle slot at guard N/32",
+    reason="with MAP_LAG = 8 the frame ahead may return as late as its bound allows, so a window "
+    "can claim a held half only 134 cycles after the previous one; the 132-cycle slot is met at "
+    "the default lag (test_default_rate_128)",
 )
 def test_fft_rate_128():
     import sys
@@ -782,3 +840,32 @@ def test_fft_rate_128():
     ran, failed = results_of(results)
     assert ran == ["test_early_claim_rate_128"], "the rate test did not run"
     assert not failed
+
+
+def test_fft_peak_contract(capfd):
+    """The checker stops the simulation on a window whose presented peak is too small."""
+    import sys
+
+    sys.path.insert(0, str(HERE.parents[1] / "lib"))
+    import mrx_runner
+
+    # The assertion stops the simulator, which the runner reports as an error
+    with pytest.raises(RuntimeError):
+        mrx_runner.run(
+            toplevel="mrx_fft",
+            sources=fft_sources(),
+            test_module=sys.modules[__name__],
+            build_name="fft_large",
+            parameters={"FFT_LOG2_MAX": mrx_runner.LARGE["FFT_LOG2_MAX"]},
+            checkers=["dv/sva/mrx_fft_checker.sv"],
+            testcase="test_understated_peak",
+            extra_env={"MRX_FFT_PEAK_PROBE": "1"},
+        )
+    output = capfd.readouterr()
+    log = output.out + output.err
+    valid_done = log.find("PEAK PROBE: valid window returned")
+    fired = re.search(r"Assertion failed in \S*u_checker\.(first_)?sample_within_peak", log)
+    assert valid_done >= 0, "the valid window did not complete"
+    assert fired, "the peak assertion did not fire"
+    assert fired.start() > valid_done, "the valid window tripped the peak check"
+    assert "passed without an assertion" not in log
