@@ -231,44 +231,44 @@ unit, and no unit reads a per-frame register for a symbol in flight. The
 descriptor is 176 bits wide with the fields in the table below. Field names
 are those of rtl/common/mrx_defs.vh.
 
-=========== ======= ===========================================================
-Bits        Field   Meaning
-=========== ======= ===========================================================
-7:0         FRAME   frame count, incremented at every frame start
-15:8        SYMBOL  symbol index in the frame
-16          BANK    table bank of the frame
-20:17       FFT_LOG2  log2 N, 7 to FFT_LOG2_MAX
-22:21       GUARD   0: N/4, 1: N/8, 2: N/16, 3: N/32
-33:23       WIN_OFFSET  FFT window offset into the prefix, 0 to G
-35:34       KIND    0 skip, 1 data, 2 preamble
-36          PRE_LAYER  layer of a preamble symbol
-37          BURST_START  first symbol of a burst
-38          BURST_END  last symbol of a burst
-46:39       BURST_SYM  symbol index in its burst (pattern row is this mod P)
-47          SEG_START  a fit segment starts here
-51:48       USER    user
-53:52       MOD0    layer-0 modulation: 0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM
-55:54       MOD1    layer-1 modulation
-57:56       FIT_MODE  0 time fit, 1 linear fallback, 2 ML smoothing
-61:58       LB      fit lookback
-64:62       LA      fit lookahead
-68:65       ANT_MASK  antennas active for this symbol
-71:69       REPORT  bit 0 noise record, bit 1 SINR record, bit 2 snapshot
-75:72       STEP_ACC  signed sum of timing steps since the burst start
-76          DROP    marker of a dropped symbol, no data follows
+=========== ============= ====================================================
+Bits        Field         Meaning
+=========== ============= ====================================================
+7:0         FRAME         frame count, incremented at every frame start
+15:8        SYMBOL        symbol index in the frame
+16          BANK          table bank of the frame
+20:17       FFT_LOG2      log2 N, 7 to FFT_LOG2_MAX
+22:21       GUARD         0: N/4, 1: N/8, 2: N/16, 3: N/32
+33:23       WIN_OFFSET    FFT window offset into the prefix, 0 to G
+35:34       KIND          0 skip, 1 data, 2 preamble
+36          PRE_LAYER     layer of a preamble symbol
+37          BURST_START   first symbol of a burst
+38          BURST_END     last symbol of a burst
+46:39       BURST_SYM     symbol index in its burst (pattern row is this mod P)
+47          SEG_START     a fit segment starts here
+51:48       USER          user
+53:52       MOD0          layer-0 modulation: 0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM
+55:54       MOD1          layer-1 modulation
+57:56       FIT_MODE      0 time fit, 1 linear fallback, 2 ML smoothing
+61:58       LB            fit lookback
+64:62       LA            fit lookahead
+68:65       ANT_MASK      antennas active for this symbol
+71:69       REPORT        bit 0 noise record, bit 1 SINR record, bit 2 snapshot
+75:72       STEP_ACC      signed sum of timing steps since the burst start
+76          DROP          marker of a dropped symbol, no data follows
 82:77       CLUSTER_SIZE  S
-94:83       FIRST_SC  first subcarrier of cluster 0
+94:83       FIRST_SC      first subcarrier of cluster 0
 104:95      NUM_CLUSTERS  1 to 512
-106:105     PERIOD  pattern period P - 1
-122:107     RBOOST0  1/boost of layer 0, unsigned 2.14
-138:123     RBOOST1  1/boost of layer 1, unsigned 2.14
-142:139     FFT_SHIFT  FFT output scale (see the FFT section)
-166:143     NOISE_FLOOR  noise power floor (see the equalizer section)
-170:167     LLR_SHIFT  LLR scale (see the demapper section)
-173:171     ML_M    preambles per layer in ML mode, M - 1
-174         FRAME_LAST  last symbol of the frame
-175         reserved, zero
-=========== ======= ===========================================================
+106:105     PERIOD        pattern period P - 1
+122:107     RBOOST0       1/boost of layer 0, unsigned 2.14
+138:123     RBOOST1       1/boost of layer 1, unsigned 2.14
+142:139     FFT_SHIFT     FFT output scale (see the FFT section)
+166:143     NOISE_FLOOR   noise power floor (see the equalizer section)
+170:167     LLR_SHIFT     LLR scale (see the demapper section)
+173:171     ML_M          preambles per layer in ML mode, M - 1
+174         FRAME_LAST    last symbol of the frame
+175         reserved,     zero
+=========== ============= ====================================================
 
 SEG_START is set on a burst start, on a timing step, on a change of ANT_MASK
 and on the first symbol after a dropped symbol. Skip symbols have no
