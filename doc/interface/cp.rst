@@ -133,14 +133,49 @@ the FFT reads. Windows are stored back to back, and a window is committed to
 the reader when its last word is written.
 
 A window that finds its FIFO full when it writes a word is discarded, and its
-write pointer returns to the window start. The whole symbol is then dropped.
-Lanes still writing the symbol discard their windows, lanes that have already
-committed them skip them when the symbol is issued, event CP_DROP is pulsed
-once and STS2 counts it. A lane in ANT_MASK must deliver every sample of its
-window, because the symbol completes only when every lane in the mask has
-closed its window.
+write pointer returns to the window start. The whole symbol is then dropped
+as described in 10.3.5.
 
-10.3.5 Window queue and interleaver
+10.3.5 Dropped symbols
+~~~~~~~~~~~~~~~~~~~~~~
+
+A symbol is dropped for every antenna when one of its windows cannot be
+completed. It keeps its queue entry and is sent to the FFT as one marker beat
+with DROP set, so every later unit sees it in order. Lanes still writing the
+symbol discard their windows, and lanes that have already committed them skip
+them when the marker is issued. STS2 counts the dropped symbols. The table
+below lists the causes.
+
+================= ============================================================
+Cause             Condition
+================= ============================================================
+overflow          a lane finds its window FIFO full when it writes a word
+missed sample     a lane in ANT_MASK delivers no beat for a sample of its window
+================= ============================================================
+
+A lane in ANT_MASK must deliver every sample of its window. The framer keeps
+the set of lanes that delivered the current sample index, and when the next
+index arrives it compares that set with the mask of every window that the
+previous sample belonged to. A lane that is missing drops the window's symbol,
+and from that sample on the lane gets no further beat of the window, so a gap
+never enters its FIFO. This covers an antenna that is powered down by
+pm_ant_active part way through a window (mrx_fe stops its beats in the next
+sample period), a lane that mrx_fe stops for any other reason, and single
+missing samples. A lane that returns inside the window is not written again
+until the next symbol. Because ANT_MASK is sampled on the first sample of a
+symbol, a change of pm_ant_active takes effect at the next symbol boundary,
+and a change that falls inside a window drops that window's symbol.
+
+The check runs when a later index arrives, which relies on the rule of 10.3.2
+that at least one antenna runs while a frame is framed. If every lane stops,
+the open window waits until samples resume.
+
+Event CP_DROP is pulsed once for every dropped symbol and once for every
+symbol lost to a full window queue (10.3.6). Up to three drops and one loss
+can be found in the same cycle, and they are queued so that each leaves as its
+own pulse on consecutive cycles.
+
+10.3.6 Window queue and interleaver
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The window queue holds 64 symbols. Each entry keeps the descriptor, the
@@ -148,7 +183,10 @@ peak of every window (the largest abs(I) or abs(Q) in it) and the drop
 state, and it holds up to 64 windows per antenna. An entry is reserved when
 the descriptor is captured. A non-skip symbol that finds the queue full is
 lost. It is neither captured nor sent as a marker, CP_DROP is pulsed and
-STS3 counts it.
+STS3 counts it. desc_capture_valid is pulsed only for a symbol that has taken
+an entry, and every such symbol reaches the FFT link exactly once, as its
+windows or as a marker. mrx_ctl therefore never counts a lost symbol as in
+flight on its bank.
 
 The interleaver issues symbols in capture order. A complete symbol is sent
 as one window per antenna of ANT_MASK in ascending order, each starting with
@@ -157,7 +195,7 @@ consecutive clocks. The next window can start on the clock after an eof. A
 dropped symbol, and a symbol whose ANT_MASK is empty, is sent as one marker
 beat with DROP set, and the empty mask raises no CP_DROP.
 
-10.3.6 Control and status words
+10.3.7 Control and status words
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 mrx_cp reads no cfg word, since every frame parameter arrives in act_tmpl.
@@ -170,13 +208,13 @@ STS0   0       cp_framing
 STS0   1       a window is being written
 STS0   15:8    queue entries reserved and not yet read by the interleaver
 STS1   15:0    frame starts dropped because their index had passed
-STS2   15:0    symbols dropped for window FIFO overflow
+STS2   15:0    symbols dropped for window FIFO overflow or a missed sample
 STS3   15:0    symbols lost for a full window queue
 STS4   31:0    windows sent to the FFT
 STS5   15:0    markers sent to the FFT
 ====== ======= =================================================================
 
-10.3.7 Clock gates
+10.3.8 Clock gates
 ~~~~~~~~~~~~~~~~~~
 
 The CP gate is enabled by an fe beat, a sync start, a frame answer, or any
@@ -185,7 +223,7 @@ marked beat of its antenna or by data or work held in the lane. A lane whose
 antenna is outside every ANT_MASK therefore sees no enabled cycle once its
 FIFO is empty.
 
-10.3.8 Verification
+10.3.9 Verification
 ~~~~~~~~~~~~~~~~~~~
 
 The unit tests run with ``python3 -m pytest dv/units/cp``. A scoreboard built
@@ -197,21 +235,54 @@ cases cover skip and preamble symbols, continued frames of 512, 128, 512 and
 antenna mask changes including an empty mask, overflow drops under a stalled
 FFT, reset under traffic, a first-cycle start after reset, passed and
 rejected starts, bursty fe beats, and a 4096 to 128 to 4096 point change at
-G = N/32 with the FFT holding smaller windows back.
+G = N/32 with the FFT holding smaller windows back. Two further cases cover
+the drop rules of 10.3.5 and 10.3.6. In the first, the FFT is stalled until
+the window queue is full, and the test checks that the number of
+desc_capture_valid pulses equals the number of symbols that reach the link as
+windows or markers, and that STS2, STS3 and the CP_DROP pulses agree with
+them. In the second, a lane in ANT_MASK stops by a power-down in the middle
+of a window, misses three samples in the middle of a window, misses only the
+last sample and misses only the first sample, and each of these symbols must
+leave as a marker while the others are sent whole.
+
+The bound checker runs in every unit test. Besides stream stability,
+contiguity and the lane pointer bookkeeping, it holds the exactly-once
+property as concurrent assertions. It numbers captured symbols and the
+symbols that start on the link, and asserts that no symbol starts on the
+link without an outstanding capture. A free-running LFSR picks a marked
+beat whenever no sample is being followed. The checker then asserts that
+the sample appears on the link at most once, at its antenna and position in
+the window and with its data, and that by the time the next symbol starts it
+has appeared or its symbol has left as a marker.
 
 The proofs are run by ``make formal``. The proof of mrx_fifo
 (dv/formal/fifo) follows one nondeterministically chosen word and shows
 without bound that it leaves exactly once, in order, with its data, and that
-the occupancy never differs from the count of accepted words. The proof of
+the occupancy never differs from the count of accepted words. The harness of
 the window FIFO and interleaver (dv/formal/cp) drives two lanes and the
 interleaver at N_max = 16 with windows of 4 and 8 samples, random masks,
-shared samples, overflow and random ready. It follows one chosen sample and
-shows that it appears at most once, with its data, antenna and index, and
-that it has appeared before the next symbol is issued unless its symbol was
-sent as a marker. The same harness checks stream contiguity and stability
-while a sof beat is held. This check is bounded at a depth of 20 cycles,
-which covers about two windows of 4 samples, and it is not an unbounded
-proof. Stability, contiguity and the lane pointer bookkeeping also run as
-concurrent assertions in the bound checker during every unit test. The
-tracked-sample property has no concurrent assertion, and in simulation it is
-covered by the scoreboard.
+shared samples, overflow, drop requests for the open window at any sample
+boundary and random ready. It follows one chosen sample with the same
+properties as the bound checker, and it checks stream contiguity and
+stability while a sof beat is held. The results are listed in the table
+below.
+
+============================= ============ ===================================
+Check                         Engine       Result
+============================= ============ ===================================
+exactly-once, unbounded       abc pdr      not closed (see below)
+exactly-once, bounded         smtbmc       no failure up to depth 25
+                              bitwuzla
+tracked sample reaches link   smtbmc       reached at step 15
+                              bitwuzla
+tracked sample in a marker    smtbmc       reached at step 18
+                              bitwuzla
+============================= ============ ===================================
+
+The check of the window FIFO and interleaver is therefore bounded at a depth
+of 25 cycles, which covers about three windows of 4 samples, and it is not an
+unbounded proof. abc pdr was run on the same harness for 30 minutes and had
+neither proved nor refuted the properties. The bounded depth is the deepest
+that finishes in about five minutes. The two lanes are driven directly, so
+the framer's detection of a missed sample is covered by the unit tests and
+the bound checker only.

@@ -115,7 +115,10 @@ def run(
     }
     if extra_env:
         env.update(extra_env)
-    run_dir = build_dir / f"run_{testcase or 'all'}_{os.getpid()}"
+    label = testcase if isinstance(testcase, str) else ",".join(testcase or ["all"])
+    if len(label) > 40:
+        label = hashlib.sha256(label.encode()).hexdigest()[:12]
+    run_dir = build_dir / f"run_{label}_{os.getpid()}"
     run_dir.mkdir(parents=True, exist_ok=True)
     if timeout_s:
         env["MRX_TIMEOUT_S"] = str(timeout_s)

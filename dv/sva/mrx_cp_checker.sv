@@ -4,26 +4,37 @@
 
 module mrx_cp_checker #(
     parameter integer NUM_ANT      = 4,
-    parameter integer FFT_LOG2_MAX = 12
+    parameter integer FFT_LOG2_MAX = 12,
+    parameter integer QUEUE_LOG2   = 6
 ) (
-    input wire             clk,
-    input wire             rst_n,
-    input wire [NUM_ANT:0] gate_en,
-    input wire             fe_valid,
-    input wire [     31:0] fe_index,
-    input wire             cp_framing,
-    input wire             cp_frame_req,
-    input wire             ctl_frame_ack,
-    input wire             sched_rd_en,
-    input wire             cp_fft_valid,
-    input wire             fft_cp_ready,
-    input wire             cp_fft_sof,
-    input wire             cp_fft_eof,
-    input wire             cp_fft_marker,
-    input wire [      1:0] cp_fft_ant,
-    input wire [    175:0] cp_fft_desc,
-    input wire [     15:0] cp_fft_peak,
-    input wire [     31:0] cp_fft_data
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire [     NUM_ANT:0] gate_en,
+    input wire                  cap_valid,
+    input wire [QUEUE_LOG2-1:0] queue_tail,
+    input wire                  beat_valid,
+    input wire [           1:0] beat_ant,
+    input wire [          31:0] beat_data,
+    input wire                  beat_wr_old,
+    input wire                  beat_wr_new,
+    input wire [QUEUE_LOG2-1:0] beat_entry_new,
+    input wire [   NUM_ANT-1:0] open_valid,
+    input wire [   NUM_ANT-1:0] discard,
+    input wire                  fe_valid,
+    input wire [          31:0] fe_index,
+    input wire                  cp_framing,
+    input wire                  cp_frame_req,
+    input wire                  ctl_frame_ack,
+    input wire                  sched_rd_en,
+    input wire                  cp_fft_valid,
+    input wire                  fft_cp_ready,
+    input wire                  cp_fft_sof,
+    input wire                  cp_fft_eof,
+    input wire                  cp_fft_marker,
+    input wire [           1:0] cp_fft_ant,
+    input wire [         175:0] cp_fft_desc,
+    input wire [          15:0] cp_fft_peak,
+    input wire [          31:0] cp_fft_data
 );
 
   // --------------------------------------------------------------------------
@@ -86,6 +97,157 @@ module mrx_cp_checker #(
   window_antenna_in_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
       accept_sof |-> cp_fft_desc[65+cp_fft_ant] && !cp_fft_desc[76]);
+
+  // --------------------------------------------------------------------------
+  // Symbols in capture order
+  // --------------------------------------------------------------------------
+  // Every capture gets a sequence number, and the link numbers its symbols in
+  // the order they start. A new symbol starts with a marker, a new descriptor
+  // or an antenna that does not ascend.
+  localparam integer Q = QUEUE_LOG2;
+  localparam integer ENTRIES = 1 << Q;
+  localparam integer SEQ_W = Q + 2;
+
+  reg [SEQ_W-1:0] cap_seq_reg;
+  reg [SEQ_W-1:0] link_seq_reg;
+  reg [SEQ_W-1:0] seq_by_entry[0:ENTRIES-1];
+  reg link_open_reg;
+  reg [15:0] link_id_reg;
+  reg [1:0] link_ant_reg;
+  reg [SEQ_W-1:0] cur_seq_reg;
+  reg [CNT_W-1:0] out_pos_reg;
+
+  wire accept_head = cp_fft_valid & cp_fft_sof & fft_cp_ready;
+  wire             symbol_start = accept_head & (~link_open_reg | cp_fft_marker |
+      (cp_fft_desc[15:0] != link_id_reg) | (cp_fft_ant <= link_ant_reg));
+  wire [SEQ_W-1:0] beat_seq = symbol_start ? link_seq_reg : cur_seq_reg;
+  wire [SEQ_W-1:0] outstanding = cap_seq_reg - link_seq_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cap_seq_reg   <= {SEQ_W{1'b0}};
+      link_seq_reg  <= {SEQ_W{1'b0}};
+      link_open_reg <= 1'b0;
+      link_id_reg   <= 16'd0;
+      link_ant_reg  <= 2'd0;
+      cur_seq_reg   <= {SEQ_W{1'b0}};
+      out_pos_reg   <= {CNT_W{1'b0}};
+    end else begin
+      if (cap_valid) cap_seq_reg <= cap_seq_reg + 1'b1;
+      if (symbol_start) begin
+        link_seq_reg <= link_seq_reg + 1'b1;
+        cur_seq_reg  <= link_seq_reg;
+      end
+      if (accept_head) begin
+        link_open_reg <= ~cp_fft_marker;
+        link_id_reg   <= cp_fft_desc[15:0];
+        link_ant_reg  <= cp_fft_ant;
+      end
+      if (accept_sof) out_pos_reg <= {{(CNT_W - 1) {1'b0}}, 1'b1};
+      else if (streaming) out_pos_reg <= out_pos_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cap_valid) seq_by_entry[queue_tail] <= cap_seq_reg;
+  end
+
+  // --------------------------------------------------------------------------
+  // Tracked sample
+  // --------------------------------------------------------------------------
+  // A marked beat is picked by a free-running LFSR whenever no sample is
+  // tracked, and followed until the symbol after its own starts on the link.
+  // A beat of an old window counts only while its lane still holds the window,
+  // because a dropped window can be sent as a marker before its last beat.
+  reg [15:0] lfsr_reg;
+  reg [Q-1:0] lane_entry_reg[0:NUM_ANT-1];
+  reg [CNT_W-1:0] lane_pos_reg[0:NUM_ANT-1];
+  reg tracked_reg;
+  reg [SEQ_W-1:0] t_seq_reg;
+  reg [1:0] t_ant_reg;
+  reg [CNT_W-1:0] t_pos_reg;
+  reg [31:0] t_data_reg;
+  reg t_seen_reg;
+  reg t_dropped_reg;
+  integer a;
+
+  wire pick = ~tracked_reg & beat_valid & (lfsr_reg[2:0] == 3'd0);
+  wire lane_holds = open_valid[beat_ant] & ~discard[beat_ant];
+  wire pick_old = pick & beat_wr_old & lane_holds & ~(beat_wr_new & lfsr_reg[3]);
+  wire pick_new = pick & beat_wr_new & ~pick_old;
+  wire [Q-1:0] pick_entry = pick_old ? lane_entry_reg[beat_ant] : beat_entry_new;
+  wire [CNT_W-1:0] pick_pos = pick_old ? lane_pos_reg[beat_ant] : {CNT_W{1'b0}};
+  wire [SEQ_W-1:0] pick_seq = (cap_valid && queue_tail == pick_entry) ? cap_seq_reg :
+      seq_by_entry[pick_entry];
+
+  wire data_beat = accept_sof | streaming;
+  wire [CNT_W-1:0] beat_pos = accept_sof ? {CNT_W{1'b0}} : out_pos_reg;
+  wire             hit = tracked_reg & data_beat & (beat_seq == t_seq_reg) &
+      (cp_fft_ant == t_ant_reg) & (beat_pos == t_pos_reg);
+  wire passed = tracked_reg & symbol_start & (link_seq_reg == t_seq_reg + 1'b1);
+  wire dropped = tracked_reg & accept_head & cp_fft_marker & (beat_seq == t_seq_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lfsr_reg      <= 16'hACE1;
+      tracked_reg   <= 1'b0;
+      t_seq_reg     <= {SEQ_W{1'b0}};
+      t_ant_reg     <= 2'd0;
+      t_pos_reg     <= {CNT_W{1'b0}};
+      t_data_reg    <= 32'd0;
+      t_seen_reg    <= 1'b0;
+      t_dropped_reg <= 1'b0;
+      for (a = 0; a < NUM_ANT; a = a + 1) begin
+        lane_entry_reg[a] <= {Q{1'b0}};
+        lane_pos_reg[a]   <= {CNT_W{1'b0}};
+      end
+    end else begin
+      lfsr_reg <= {lfsr_reg[14:0], lfsr_reg[15] ^ lfsr_reg[13] ^ lfsr_reg[12] ^ lfsr_reg[10]};
+
+      // Window and position of every marked beat, per lane
+      if (beat_valid && beat_wr_old) lane_pos_reg[beat_ant] <= lane_pos_reg[beat_ant] + 1'b1;
+      if (beat_valid && beat_wr_new) begin
+        lane_entry_reg[beat_ant] <= beat_entry_new;
+        lane_pos_reg[beat_ant]   <= {{(CNT_W - 1) {1'b0}}, 1'b1};
+      end
+
+      if (pick_old || pick_new) begin
+        tracked_reg   <= 1'b1;
+        t_seq_reg     <= pick_seq;
+        t_ant_reg     <= beat_ant;
+        t_pos_reg     <= pick_pos;
+        t_data_reg    <= beat_data;
+        t_seen_reg    <= 1'b0;
+        t_dropped_reg <= 1'b0;
+      end else if (passed) begin
+        tracked_reg <= 1'b0;
+      end else begin
+        if (hit) t_seen_reg <= 1'b1;
+        if (dropped) t_dropped_reg <= 1'b1;
+      end
+    end
+  end
+
+  // A captured symbol reaches the link once, as windows or a marker
+  symbol_was_captured :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      symbol_start |-> outstanding != {SEQ_W{1'b0}});
+
+  // The tracked sample reaches the link once, at its antenna and position, with its data
+  tracked_sample_data :
+  assert property (@(posedge clk) disable iff (!rst_n) hit |-> cp_fft_data == t_data_reg);
+
+  tracked_sample_once :
+  assert property (@(posedge clk) disable iff (!rst_n) hit |-> !t_seen_reg && !t_dropped_reg);
+
+  tracked_sample_arrives :
+  assert property (@(posedge clk) disable iff (!rst_n) passed |-> t_seen_reg || t_dropped_reg);
+
+  tracked_sample_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) passed && t_seen_reg);
+
+  tracked_sample_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) passed && t_dropped_reg);
 
   // --------------------------------------------------------------------------
   // Frame and fe links
@@ -178,7 +340,8 @@ endmodule
 
 bind mrx_cp mrx_cp_checker #(
     .NUM_ANT     (NUM_ANT),
-    .FFT_LOG2_MAX(FFT_LOG2_MAX)
+    .FFT_LOG2_MAX(FFT_LOG2_MAX),
+    .QUEUE_LOG2  (QUEUE_LOG2)
 ) u_mrx_cp_checker (.*);
 
 bind mrx_cp_lane mrx_cp_lane_checker #(.PTR_W(PTR_W)) u_mrx_cp_lane_checker (.*);

@@ -99,6 +99,8 @@ module mrx_cp #(
   wire                   beat_close;
   wire                   beat_wr_new;
   wire [          Q-1:0] beat_entry_new;
+  wire [            1:0] miss_valid;
+  wire [        2*Q-1:0] miss_entry;
   wire                   late_start;
   wire                   lost_symbol;
   wire                   framer_busy;
@@ -147,6 +149,8 @@ module mrx_cp #(
       .beat_close        (beat_close),
       .beat_wr_new       (beat_wr_new),
       .beat_entry_new    (beat_entry_new),
+      .miss_valid        (miss_valid),
+      .miss_entry        (miss_entry),
       .late_start        (late_start),
       .lost_symbol       (lost_symbol),
       .busy              (framer_busy)
@@ -219,10 +223,10 @@ module mrx_cp #(
   // --------------------------------------------------------------------------
   // Window queue and interleaver
   // --------------------------------------------------------------------------
-  wire drop_event;
-  wire window_issued;
-  wire marker_issued;
-  wire issue_busy;
+  wire [1:0] new_drops;
+  wire       window_issued;
+  wire       marker_issued;
+  wire       issue_busy;
 
   mrx_cp_interleave #(
       .NUM_ANT     (NUM_ANT),
@@ -251,6 +255,8 @@ module mrx_cp #(
       .rd_pop        (rd_pop),
       .rd_skip       (rd_skip),
       .rd_skip_words (rd_skip_words),
+      .miss_valid    (miss_valid),
+      .miss_entry    (miss_entry),
       .cp_fft_valid  (cp_fft_valid),
       .fft_cp_ready  (fft_cp_ready),
       .cp_fft_sof    (cp_fft_sof),
@@ -260,7 +266,7 @@ module mrx_cp #(
       .cp_fft_desc   (cp_fft_desc),
       .cp_fft_peak   (cp_fft_peak),
       .cp_fft_data   (cp_fft_data),
-      .drop_event    (drop_event),
+      .new_drops     (new_drops),
       .window_issued (window_issued),
       .marker_issued (marker_issued),
       .busy          (issue_busy)
@@ -269,12 +275,17 @@ module mrx_cp #(
   // --------------------------------------------------------------------------
   // Status counters
   // --------------------------------------------------------------------------
-  reg [15:0] late_count_reg;
-  reg [15:0] drop_count_reg;
-  reg [15:0] lost_count_reg;
-  reg [31:0] window_count_reg;
-  reg [15:0] marker_count_reg;
-  reg        drop_pulse_reg;
+  reg  [15:0] late_count_reg;
+  reg  [15:0] drop_count_reg;
+  reg  [15:0] lost_count_reg;
+  reg  [31:0] window_count_reg;
+  reg  [15:0] marker_count_reg;
+  reg  [ 2:0] drop_pending_reg;
+
+  // Up to three drops and a lost symbol can meet in one cycle, and each one
+  // leaves as its own CP_DROP pulse.
+  wire        drop_pulse = (drop_pending_reg != 3'd0);
+  wire [ 2:0] drop_arrivals = {1'b0, new_drops} + {2'b00, lost_symbol};
 
   always @(posedge core_clk) begin
     if (!rst_n) begin
@@ -283,11 +294,11 @@ module mrx_cp #(
       lost_count_reg   <= 16'd0;
       window_count_reg <= 32'd0;
       marker_count_reg <= 16'd0;
-      drop_pulse_reg   <= 1'b0;
+      drop_pending_reg <= 3'd0;
     end else begin
-      drop_pulse_reg <= drop_event | lost_symbol;
+      drop_pending_reg <= drop_pending_reg + drop_arrivals - {2'b00, drop_pulse};
       if (late_start) late_count_reg <= late_count_reg + 1'b1;
-      if (drop_event) drop_count_reg <= drop_count_reg + 1'b1;
+      drop_count_reg <= drop_count_reg + {14'd0, new_drops};
       if (lost_symbol) lost_count_reg <= lost_count_reg + 1'b1;
       if (window_issued) window_count_reg <= window_count_reg + 1'b1;
       if (marker_issued) marker_count_reg <= marker_count_reg + 1'b1;
@@ -298,7 +309,7 @@ module mrx_cp #(
   // Gate enables, status and events
   // --------------------------------------------------------------------------
   assign core_enable = ~rst_n | fe_valid | sync_start_valid | ctl_frame_ack | framer_busy |
-      issue_busy | drop_pulse_reg | (|close_valid) | (|overflow_valid);
+      issue_busy | drop_pulse | (|close_valid) | (|overflow_valid);
 
   assign gate_en = {lane_enable, core_enable};
 
@@ -313,7 +324,7 @@ module mrx_cp #(
   assign sts[`MRX_CFG_WORDS*32-1:6*32] = {(`MRX_CFG_WORDS - 6) * 32{1'b0}};
 
   assign events = {
-    {(`MRX_NUM_EVENTS - `MRX_EVT_CP_DROP - 1) {1'b0}}, drop_pulse_reg, {`MRX_EVT_CP_DROP{1'b0}}
+    {(`MRX_NUM_EVENTS - `MRX_EVT_CP_DROP - 1) {1'b0}}, drop_pulse, {`MRX_EVT_CP_DROP{1'b0}}
   };
 
   // Every frame parameter arrives in the template, so no control word is used

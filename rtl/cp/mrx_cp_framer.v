@@ -59,6 +59,10 @@ module mrx_cp_framer #(
     output wire                  beat_wr_new,
     output wire [QUEUE_LOG2-1:0] beat_entry_new,
 
+    // windows with a lane that missed a sample
+    output wire [             1:0] miss_valid,
+    output wire [2*QUEUE_LOG2-1:0] miss_entry,
+
     // status
     output wire late_start,
     output wire lost_symbol,
@@ -149,6 +153,12 @@ module mrx_cp_framer #(
   reg smp_last_reg, smp_last_next;
   reg smp_new_reg, smp_new_next;
   reg [Q-1:0] smp_entry_new_reg, smp_entry_new_next;
+  reg [Q-1:0] smp_entry_old_reg, smp_entry_old_next;
+  reg [NUM_ANT-1:0] got_reg, got_next;
+  reg miss_open_reg, miss_open_next;
+  reg [Q-1:0] miss_open_entry_reg, miss_open_entry_next;
+  reg miss_closed_reg, miss_closed_next;
+  reg [Q-1:0] miss_closed_entry_reg, miss_closed_entry_next;
   reg [NUM_ANT-1:0] smp_mask_old_reg, smp_mask_old_next;
   reg [NUM_ANT-1:0] smp_mask_new_reg, smp_mask_new_next;
 
@@ -190,6 +200,8 @@ module mrx_cp_framer #(
   wire [15:0] abs_q = s1_data_reg[31] ? (~s1_data_reg[31:16] + 1'b1) : s1_data_reg[31:16];
   wire [15:0] s1_mag = (abs_i > abs_q) ? abs_i : abs_q;
 
+  localparam [2:0] ANT_COUNT = NUM_ANT[2:0];
+  wire in_range = ({1'b0, s1_ant_reg} < ANT_COUNT);
   wire new_sample = s1_valid_reg & (~seen_reg | (s1_index_reg != last_index_reg));
   wire [31:0] start_distance = start_index_reg - last_index_reg;
   wire start_ahead = ~start_distance[31] & (start_distance != 32'd0);
@@ -218,6 +230,10 @@ module mrx_cp_framer #(
   reg [Q-1:0] cls_entry_new;
   reg [NUM_ANT-1:0] cls_mask_old;
   reg [NUM_ANT-1:0] cls_mask_new;
+  reg [NUM_ANT-1:0] gap_open;
+  reg [NUM_ANT-1:0] gap_closed;
+  reg [NUM_ANT-1:0] beat_onehot;
+  integer a;
   reg [`MRX_DESC_W-1:0] desc;
 
   always @* begin
@@ -259,6 +275,12 @@ module mrx_cp_framer #(
     smp_last_next = smp_last_reg;
     smp_new_next = smp_new_reg;
     smp_entry_new_next = smp_entry_new_reg;
+    smp_entry_old_next = smp_entry_old_reg;
+    got_next = got_reg;
+    miss_open_next = 1'b0;
+    miss_open_entry_next = miss_open_entry_reg;
+    miss_closed_next = 1'b0;
+    miss_closed_entry_next = miss_closed_entry_reg;
     smp_mask_old_next = smp_mask_old_reg;
     smp_mask_new_next = smp_mask_new_reg;
     burst_sym_next = burst_sym_reg;
@@ -294,6 +316,9 @@ module mrx_cp_framer #(
     cls_entry_new = smp_entry_new_reg;
     cls_mask_old = smp_mask_old_reg;
     cls_mask_new = smp_mask_new_reg;
+    gap_open = {NUM_ANT{1'b0}};
+    gap_closed = {NUM_ANT{1'b0}};
+    beat_onehot = {NUM_ANT{1'b0}};
     desc = act_tmpl;
 
     // Sample index tracking
@@ -507,16 +532,33 @@ module mrx_cp_framer #(
       end
     end
 
+    // Lanes that delivered the current sample
+    for (a = 0; a < NUM_ANT; a = a + 1) beat_onehot[a] = s1_valid_reg && (s1_ant_reg == a[1:0]);
+    got_next = new_sample ? beat_onehot : (got_reg | beat_onehot);
+
+    // A masked lane that missed the previous sample drops its windows and
+    // gets no further beat of them, so a gap never reaches a lane FIFO.
+    if (new_sample) begin
+      gap_open = open_valid_reg ? (open_mask_reg & ~got_reg) : {NUM_ANT{1'b0}};
+      gap_closed = (smp_old_reg && smp_last_reg) ? (smp_mask_old_reg & ~got_reg) : {NUM_ANT{1'b0}};
+      miss_open_next = (gap_open != {NUM_ANT{1'b0}});
+      miss_open_entry_next = open_entry_reg;
+      miss_closed_next = (gap_closed != {NUM_ANT{1'b0}});
+      miss_closed_entry_next = smp_entry_old_reg;
+    end
+
     // Window marking of a new sample
     if (new_sample) begin
       cls_old = open_valid_reg;
       cls_last = open_valid_reg && (open_left_reg == {{(POS_W - 1) {1'b0}}, 1'b1});
-      cls_mask_old = open_mask_reg;
+      cls_mask_old = open_mask_reg & ~gap_open;
       cls_new = 1'b0;
       cls_entry_new = open_entry_reg;
       cls_mask_new = {NUM_ANT{1'b0}};
+      smp_entry_old_next = open_entry_reg;
       if (open_valid_reg) begin
         open_left_next = open_left_reg - 1'b1;
+        open_mask_next = cls_mask_old;
         if (cls_last) open_valid_next = 1'b0;
       end
       if ((state_next == ST_RUN) && (pos_next == f_win_pos) &&
@@ -583,6 +625,12 @@ module mrx_cp_framer #(
       smp_last_reg <= 1'b0;
       smp_new_reg <= 1'b0;
       smp_entry_new_reg <= {Q{1'b0}};
+      smp_entry_old_reg <= {Q{1'b0}};
+      got_reg <= {NUM_ANT{1'b0}};
+      miss_open_reg <= 1'b0;
+      miss_open_entry_reg <= {Q{1'b0}};
+      miss_closed_reg <= 1'b0;
+      miss_closed_entry_reg <= {Q{1'b0}};
       smp_mask_old_reg <= {NUM_ANT{1'b0}};
       smp_mask_new_reg <= {NUM_ANT{1'b0}};
       burst_sym_reg <= 8'd0;
@@ -638,6 +686,12 @@ module mrx_cp_framer #(
       smp_last_reg <= smp_last_next;
       smp_new_reg <= smp_new_next;
       smp_entry_new_reg <= smp_entry_new_next;
+      smp_entry_old_reg <= smp_entry_old_next;
+      got_reg <= got_next;
+      miss_open_reg <= miss_open_next;
+      miss_open_entry_reg <= miss_open_entry_next;
+      miss_closed_reg <= miss_closed_next;
+      miss_closed_entry_reg <= miss_closed_entry_next;
       smp_mask_old_reg <= smp_mask_old_next;
       smp_mask_new_reg <= smp_mask_new_next;
       burst_sym_reg <= burst_sym_next;
@@ -658,8 +712,6 @@ module mrx_cp_framer #(
   // --------------------------------------------------------------------------
   // Input and marked beat stages
   // --------------------------------------------------------------------------
-  localparam [2:0] ANT_COUNT = NUM_ANT[2:0];
-  wire in_range = ({1'b0, s1_ant_reg} < ANT_COUNT);
   reg [3:0] old_mask4;
   reg [3:0] new_mask4;
 
@@ -724,10 +776,13 @@ module mrx_cp_framer #(
   assign beat_close = s2_close_reg;
   assign beat_wr_new = s2_wr_new_reg;
   assign beat_entry_new = s2_entry_new_reg;
+  assign miss_valid = {miss_closed_reg, miss_open_reg};
+  assign miss_entry = {miss_closed_entry_reg, miss_open_entry_reg};
   assign late_start = late_reg;
   assign lost_symbol = lost_reg;
   assign busy = (state_reg != ST_IDLE) | s1_valid_reg | s2_valid_reg | open_valid_reg |
-      frame_req_reg | frame_end_reg | capture_reg | late_reg | lost_reg | sched_en_reg |
+      frame_req_reg | frame_end_reg | capture_reg | late_reg | lost_reg | miss_open_reg |
+      miss_closed_reg | sched_en_reg |
       sched_pend1_reg | sched_pend2_reg;
 
 endmodule

@@ -36,6 +36,10 @@ module mrx_cp_interleave #(
     output wire [           NUM_ANT-1:0] rd_skip,
     output wire [             PTR_W-1:0] rd_skip_words,
 
+    // windows the framer drops for a missed sample
+    input wire [             1:0] miss_valid,
+    input wire [2*QUEUE_LOG2-1:0] miss_entry,
+
     // FFT link
     output wire                   cp_fft_valid,
     input  wire                   fft_cp_ready,
@@ -48,7 +52,7 @@ module mrx_cp_interleave #(
     output wire [           31:0] cp_fft_data,
 
     // status
-    output wire drop_event,
+    output wire [1:0] new_drops,
     output wire window_issued,
     output wire marker_issued,
     output wire busy
@@ -79,7 +83,7 @@ module mrx_cp_interleave #(
   reg     [NUM_ANT-1:0] closed_reg;
   reg     [PEAKS_W-1:0] peaks_reg;
   reg                   prev_drop_reg;
-  reg                   drop_event_reg;
+  reg     [        1:0] new_drops_reg;
 
   wire    [      Q-1:0] collect_entry = collect_reg[Q-1:0];
   wire    [        Q:0] level = tail_reg - head_reg;
@@ -89,7 +93,9 @@ module mrx_cp_interleave #(
   reg     [PEAKS_W-1:0] peaks_next;
   reg                   open_on_entry;
   reg                   close_on_entry;
-  reg                   drop_rise;
+  reg                   overflow_rise;
+  reg     [      Q-1:0] overflow_at;
+  reg     [        1:0] miss_rise;
   integer               a;
   integer               k;
 
@@ -98,7 +104,8 @@ module mrx_cp_interleave #(
     peaks_next = peaks_reg;
     open_on_entry = 1'b0;
     close_on_entry = 1'b0;
-    drop_rise = 1'b0;
+    overflow_rise = 1'b0;
+    overflow_at = {Q{1'b0}};
     for (a = 0; a < NUM_ANT; a = a + 1) begin
       if (close_valid[a] && close_entry[a*Q+:Q] == collect_entry) begin
         closed_next[a] = 1'b1;
@@ -106,8 +113,17 @@ module mrx_cp_interleave #(
         close_on_entry = 1'b1;
       end
       if (open_valid[a] && open_entry[a*Q+:Q] == collect_entry) open_on_entry = 1'b1;
-      if (overflow_valid[a] && !entry_drop_reg[overflow_entry[a*Q+:Q]]) drop_rise = 1'b1;
+      if (overflow_valid[a] && !entry_drop_reg[overflow_entry[a*Q+:Q]]) begin
+        overflow_rise = 1'b1;
+        overflow_at   = overflow_entry[a*Q+:Q];
+      end
     end
+
+    // Lane beats are serial, so at most one lane overflows in a cycle
+    miss_rise[0] = miss_valid[0] && !entry_drop_reg[miss_entry[0+:Q]] &&
+        !(overflow_rise && overflow_at == miss_entry[0+:Q]);
+    miss_rise[1] = miss_valid[1] && !entry_drop_reg[miss_entry[Q+:Q]] &&
+        !(overflow_rise && overflow_at == miss_entry[Q+:Q]);
   end
 
   wire collect_pending = (collect_reg != tail_reg);
@@ -128,11 +144,14 @@ module mrx_cp_interleave #(
       closed_reg <= {NUM_ANT{1'b0}};
       peaks_reg <= {PEAKS_W{1'b0}};
       prev_drop_reg <= 1'b0;
-      drop_event_reg <= 1'b0;
+      new_drops_reg <= 2'd0;
     end else begin
-      drop_event_reg <= drop_rise;
+      new_drops_reg <= {1'b0, overflow_rise} + {1'b0, miss_rise[0]} + {1'b0, miss_rise[1]};
       for (k = 0; k < NUM_ANT; k = k + 1) begin
         if (overflow_valid[k]) entry_drop_reg[overflow_entry[k*Q+:Q]] <= 1'b1;
+      end
+      for (k = 0; k < 2; k = k + 1) begin
+        if (miss_valid[k]) entry_drop_reg[miss_entry[k*Q+:Q]] <= 1'b1;
       end
       if (cap_valid) begin
         tail_reg <= tail_reg + 1'b1;
@@ -266,6 +285,16 @@ module mrx_cp_interleave #(
   wire take_next = next_valid_reg & (~cur_valid_reg | symbol_done);
   wire [1:0] pop_lane = cur_stream_reg ? cur_lane_reg : pick;
 
+  // Popped sample, selected by compare so a lane number past NUM_ANT reads zero
+  reg [31:0] pop_data;
+  integer s;
+  always @* begin
+    pop_data = 32'd0;
+    for (s = 0; s < NUM_ANT; s = s + 1) begin
+      if (pop_lane == s[1:0]) pop_data = rd_data[s*32+:32];
+    end
+  end
+
   genvar l;
   generate
     for (l = 0; l < NUM_ANT; l = l + 1) begin : g_lane_cmd
@@ -346,7 +375,7 @@ module mrx_cp_interleave #(
           out_ant_reg  <= 2'd0;
           out_peak_reg <= 16'd0;
         end
-        if (beat_sof || beat_data) out_data_reg <= rd_data[pop_lane*32+:32];
+        if (beat_sof || beat_data) out_data_reg <= pop_data;
         else if (beat_marker) out_data_reg <= 32'd0;
       end
     end
@@ -380,10 +409,11 @@ module mrx_cp_interleave #(
   assign cp_fft_desc = out_desc_reg;
   assign cp_fft_peak = out_peak_reg;
   assign cp_fft_data = out_data_reg;
-  assign drop_event = drop_event_reg;
+  assign new_drops = new_drops_reg;
   assign window_issued = window_issued_reg;
   assign marker_issued = marker_issued_reg;
   assign busy = (tail_reg != head_reg) | fetch_pend1_reg | fetch_pend2_reg | next_valid_reg |
-      cur_valid_reg | out_valid_reg | drop_event_reg | window_issued_reg | marker_issued_reg;
+      cur_valid_reg | out_valid_reg | (new_drops_reg != 2'd0) | window_issued_reg |
+      marker_issued_reg;
 
 endmodule

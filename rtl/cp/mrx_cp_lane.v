@@ -122,8 +122,10 @@ module mrx_cp_lane #(
       end
     end
 
-    // New window, after the old one has taken the same sample
+    // New window, after the old one has taken the same sample. An old window
+    // still open here missed its last sample, so its words are given back.
     if (beat_valid && beat_wr_new) begin
+      if (open_next) wr_ptr_next = start_ptr_reg;
       open_next = 1'b1;
       entry_next = beat_entry_new;
       start_ptr_next = wr_ptr_next;

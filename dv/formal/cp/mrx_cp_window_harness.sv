@@ -12,7 +12,8 @@ module mrx_cp_window_harness (
     input wire [ 1:0] mask_select,
     input wire [31:0] data,
     input wire        ready,
-    input wire        track_now
+    input wire        track_now,
+    input wire        abort
 );
 
   localparam integer NUM_ANT = 2;
@@ -38,6 +39,7 @@ module mrx_cp_window_harness (
   reg [3:0] win_last_reg;
   reg [3:0] win_seq_reg;
   reg [1:0] win_mask_reg;
+  reg [Q-1:0] win_entry_reg;
   reg [3:0] seq_reg;
   reg smp_old_reg;
   reg smp_last_reg;
@@ -80,6 +82,7 @@ module mrx_cp_window_harness (
       win_last_reg <= 4'd3;
       win_seq_reg <= 4'd0;
       win_mask_reg <= 2'b00;
+      win_entry_reg <= {Q{1'b0}};
       seq_reg <= 4'd0;
       smp_old_reg <= 1'b0;
       smp_last_reg <= 1'b0;
@@ -112,6 +115,7 @@ module mrx_cp_window_harness (
           win_last_reg <= size_select ? 4'd7 : 4'd3;
           win_seq_reg <= seq_reg;
           win_mask_reg <= new_mask;
+          win_entry_reg <= queue_tail;
           seq_reg <= seq_reg + 1'b1;
         end
       end
@@ -144,6 +148,11 @@ module mrx_cp_window_harness (
   wire [   NUM_ANT-1:0] rd_skip;
   wire [     PTR_W-1:0] rd_skip_words;
   wire [   NUM_ANT-1:0] lane_busy;
+
+  // The framer drops an open window when the next sample shows that a lane
+  // missed one, so the request comes with the first beat of a sample.
+  wire [           1:0] miss_valid = {1'b0, abort & first_beat & win_open_reg};
+  wire [       2*Q-1:0] miss_entry = {{Q{1'b0}}, win_entry_reg};
 
   genvar a;
   generate
@@ -188,7 +197,7 @@ module mrx_cp_window_harness (
   wire [`MRX_DESC_W-1:0] out_desc;
   wire [           15:0] out_peak;
   wire [           31:0] out_data;
-  wire                   drop_event;
+  wire [            1:0] new_drops;
   wire                   window_issued;
   wire                   marker_issued;
   wire                   issue_busy;
@@ -220,6 +229,8 @@ module mrx_cp_window_harness (
       .rd_pop        (rd_pop),
       .rd_skip       (rd_skip),
       .rd_skip_words (rd_skip_words),
+      .miss_valid    (miss_valid),
+      .miss_entry    (miss_entry),
       .cp_fft_valid  (out_valid),
       .fft_cp_ready  (ready),
       .cp_fft_sof    (out_sof),
@@ -229,7 +240,7 @@ module mrx_cp_window_harness (
       .cp_fft_desc   (out_desc),
       .cp_fft_peak   (out_peak),
       .cp_fft_data   (out_data),
-      .drop_event    (drop_event),
+      .new_drops     (new_drops),
       .window_issued (window_issued),
       .marker_issued (marker_issued),
       .busy          (issue_busy)
@@ -246,7 +257,9 @@ module mrx_cp_window_harness (
   reg t_seen_reg;
   reg t_dropped_reg;
 
-  wire track_old = track_now & ~tracked_reg & beat_wr_old;
+  // An old-window beat counts only while its lane still holds the window
+  wire track_old = track_now & ~tracked_reg & beat_wr_old & open_valid[beat_ant] &
+      ~discard[beat_ant];
   wire track_new = track_now & ~tracked_reg & ~beat_wr_old & beat_wr_new;
 
   // Output position
@@ -310,7 +323,7 @@ module mrx_cp_window_harness (
   // --------------------------------------------------------------------------
   // History for stability
   // --------------------------------------------------------------------------
-  reg held_reg;
+  reg held_reg = 1'b0;
   reg [`MRX_DESC_W+52:0] held_payload_reg;
   wire [`MRX_DESC_W+52:0] payload = {
     out_sof, out_eof, out_marker, out_ant, out_desc, out_peak, out_data
@@ -338,6 +351,10 @@ module mrx_cp_window_harness (
       if (stream_reg) assert (out_valid && !out_sof);
       if (stream_reg) assert (out_eof == (o_pos_reg == o_last_reg));
       if (held_reg) assert (out_valid && payload == held_payload_reg);
+
+      // The tracked sample reaches the FFT link, or leaves in a marker, within the depth
+      cover (hit);
+      cover (passed && t_dropped_reg);
     end
   end
 

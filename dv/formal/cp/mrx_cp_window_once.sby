@@ -1,13 +1,15 @@
 # ============================================================================
-# mrx_cp_window_once.sby : bounded exactly-once check, depth 20
+# mrx_cp_window_once.sby : bounded exactly-once check, depth 25
 # ============================================================================
+# abc pdr does not close on this harness, so the check is bounded. Depth 25 is
+# the deepest that bitwuzla finishes in about five minutes.
 
 [options]
 mode bmc
-depth 20
+depth 25
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read -formal -I. mrx_ram_sp.v mrx_ram_1r1w.v
@@ -15,6 +17,7 @@ read -formal -I. mrx_cp_lane.v mrx_cp_interleave.v
 read -formal -I. mrx_cp_window_harness.sv
 prep -top mrx_cp_window_harness
 memory_map
+setundef -undriven -anyseq
 
 [files]
 ../../../rtl/common/mrx_defs.vh

@@ -118,15 +118,19 @@ class Bench:
     def at(self, index, action):
         self.actions.setdefault(index, []).append(action)
 
-    def queue_samples(self, count):
-        """Beats for count samples, four clocks per sample, with optional jitter."""
+    def queue_samples(self, count, lanes=None):
+        """Beats for count samples, four clocks per sample, with optional jitter.
+
+        lanes, if given, maps a sample index to the mask of antennas that deliver it.
+        """
         slack = 0
         for _ in range(count):
             k = self.index
-            ants = [a for a in range(self.num_ant) if self.running >> a & 1]
+            run = lanes(k) if lanes else self.running
+            ants = [a for a in range(self.num_ant) if run >> a & 1]
             first = True
             for a in ants:
-                self.beats.append((a, k, first))
+                self.beats.append((a, k, first, run))
                 first = False
             pad = 4 - len(ants)
             if self.jitter and self.rng.random() < self.jitter:
@@ -199,7 +203,7 @@ class Bench:
                 if beat is None:
                     d.fe_valid.value = 0
                 else:
-                    a, k, first = beat
+                    a, k, first, run = beat
                     if first:
                         for act in self.actions.pop(k, []):
                             act()
@@ -207,7 +211,7 @@ class Bench:
                     d.fe_ant.value = a
                     d.fe_index.value = k
                     d.fe_data.value = sample(a, k)
-                    d.fe_running.value = self.running
+                    d.fe_running.value = run
             else:
                 d.fe_valid.value = 0
             d.pm_ant_active.value = self.pm
@@ -348,14 +352,19 @@ def data_sched(count, burst_at=(0,), skips=(), pre=()):
     return out
 
 
-async def run_chain(bench, frames, lead=40, tail=600, limit=400000, model=None):
-    """Frames joined by continue, started by one sync start; returns expected items."""
+async def run_chain(bench, frames, lead=40, tail=600, limit=400000, model=None, setup=None):
+    """Frames joined by continue, started by one sync start; returns expected items.
+
+    setup, if given, is called with the symbol timeline and returns the lanes map of
+    queue_samples.
+    """
     start = bench.index + lead
     bench.frames += frames
     symbols, end = timeline(frames, start, bench.pm)
     bench.start_frame(bench.index + 2, start)
     bench.plan_steps_and_masks(symbols)
-    bench.queue_samples(end - bench.index + tail)
+    lanes = setup(symbols) if setup else None
+    bench.queue_samples(end - bench.index + tail, lanes)
     expected, model = expected_items(frames, symbols, bench.running, model)
     await bench.run(limit)
     return expected, model, symbols
@@ -397,7 +406,7 @@ async def test_first_cycle_after_reset(dut):
     d = b.dut
     d.sync_start_valid.value = 1
     d.sync_start_index.value = start
-    a, k, _ = b.beats.pop(0)
+    a, k, _, _ = b.beats.pop(0)
     d.fe_valid.value = 1
     d.fe_ant.value = a
     d.fe_index.value = k
@@ -577,9 +586,12 @@ async def test_size_2048(dut):
     check_items(b, exp)
 
 
-@cocotb.test()
+@cocotb.test(skip=os.environ.get("MRX_FFT_LOG2_MAX", "11") != "12")
 async def test_size_drop_large(dut):
-    """4096 to 128 and back to 4096 points at G = N/32 with the FFT holding small frames."""
+    """4096 to 128 and back to 4096 points at G = N/32 with the FFT holding small frames.
+
+    Only the large build holds 4096-point windows, so the small build skips this case.
+    """
     b = Bench(dut, 21)
     await b.start()
 
@@ -602,23 +614,116 @@ async def test_size_drop_large(dut):
     check_items(b, exp)
 
 
+def prev_symbol(by_symbol, sym):
+    """The non-skip symbol before sym in the frame."""
+    earlier = [s for s in by_symbol if s < sym]
+    return max(earlier) if earlier else None
+
+
+@cocotb.test()
+async def test_queue_full_lost(dut):
+    """FFT ready held low until the window queue is full, then every capture is accounted for."""
+    b = Bench(dut, 22)
+    await b.start()
+    count = 84
+    f = make_frame(b.rng, 7, 3, 2, data_sched(count, skips=(3, 40), burst_at=(0, 50)))
+    b.stall_until = 4 * 132 * 78
+    exp, _, _ = await run_chain(b, [f], limit=200000)
+
+    # Symbols that reached the link, as windows or a marker
+    by_symbol = {get_field(d, "SYMBOL"): (d, w) for d, w in exp}
+    seen = []
+    markers = 0
+    k = 0
+    got = b.items
+    while k < len(got):
+        kind, gdesc, _, _, _ = got[k]
+        sym = get_field(gdesc, "SYMBOL")
+        assert sym in by_symbol, f"symbol {sym} is not a non-skip symbol of the frame"
+        assert not seen or sym > seen[-1], f"symbol {sym} out of order"
+        desc, windows = by_symbol[sym]
+        if seen and seen[-1] != prev_symbol(by_symbol, sym):
+            assert get_field(gdesc, "SEG_START"), f"symbol {sym} after a lost symbol starts a segment"
+        if kind == "marker":
+            assert set_field(gdesc, "SEG_START", 0) == set_field(
+                set_field(desc, "DROP", 1), "SEG_START", 0
+            ), "marker descriptor"
+            markers += 1
+            k += 1
+        else:
+            for ant, data, peak in windows:
+                kind, gdesc, gant, gdata, gpeak = got[k]
+                assert kind == "window" and get_field(gdesc, "SYMBOL") == sym
+                assert set_field(gdesc, "SEG_START", 0) == set_field(desc, "SEG_START", 0)
+                assert gant == ant and gdata == data and gpeak == peak, f"symbol {sym} ant {ant}"
+                k += 1
+        seen.append(sym)
+
+    lost = len(exp) - len(seen)
+    sts = int(dut.sts.value)
+    assert lost >= 1, "the stall must fill the window queue"
+    assert len(b.captures) == len(seen), (
+        f"{len(b.captures)} captures but {len(seen)} symbols reached the FFT link"
+    )
+    assert sts >> 96 & 0xFFFF == lost, "STS3 counts the lost symbols"
+    assert sts >> 64 & 0xFFFF == markers, "STS2 counts the overflow drops"
+    assert b.events == markers + lost, "one CP_DROP per dropped or lost symbol"
+
+
+@cocotb.test()
+async def test_lane_stops(dut):
+    """A masked lane stops delivering samples part way through a window."""
+    b = Bench(dut, 23)
+    await b.start()
+    full = b.running
+    last = 1 << (b.num_ant - 1)
+    masks = {0: full, 2: full & ~last, 3: full}
+    f = make_frame(b.rng, 8, 1, 10, data_sched(9), masks=masks)
+    plan = {}
+
+    def setup(symbols):
+        # Symbol 1: the last antenna is powered down in the middle of its window
+        down = symbols[1].window + 100
+        up = symbols[3].start - 8
+
+        def power_down():
+            b.pm = full & ~last
+
+        b.at(down, power_down)
+        # Symbol 4: antenna 0 misses three samples and comes back
+        gap = range(symbols[4].window + 60, symbols[4].window + 63)
+        # Symbol 6: antenna 0 misses only the last sample of the window
+        tail = symbols[6].window + symbols[6].n - 1
+        # Symbol 7: antenna 0 misses only the first sample of the window
+        head = symbols[7].window
+        plan["dropped"] = {1, 4, 6, 7}
+
+        def lanes(k):
+            run = full
+            if down <= k < up:
+                run &= ~last
+            if k in gap or k in (tail, head):
+                run &= ~1
+            return run
+
+        return lanes
+
+    exp, _, _ = await run_chain(b, [f], setup=setup)
+    markers = [get_field(d, "SYMBOL") for kind, d, _, _, _ in b.items if kind == "marker"]
+    assert set(markers) == plan["dropped"], f"markers for symbols {markers}"
+    check_items(b, exp, allow_drops=True)
+    assert int(dut.sts.value) >> 64 & 0xFFFF == len(plan["dropped"])
+
+
 # ----------------------------------------------------------------------------
 # pytest entries
 # ----------------------------------------------------------------------------
 REPO = Path(__file__).resolve().parents[3]
-SMALL_TESTS = [
-    "test_basic_frame",
-    "test_first_cycle_after_reset",
-    "test_continue_and_sizes",
-    "test_timing_steps",
-    "test_antenna_mask",
-    "test_overflow_drop",
-    "test_reset_under_traffic",
-    "test_late_and_rejected_start",
-    "test_jitter",
-    "test_size_2048",
-]
-LARGE_TESTS = ["test_basic_frame", "test_timing_steps", "test_size_drop_large"]
+
+# The small build runs every case of the module, which keeps the run directory
+# name short, and test_size_drop_large skips itself there.
+SMALL_TESTS = None
+LARGE_TESTS = ["test_basic_frame", "test_timing_steps", "test_size_drop_large", "test_lane_stops"]
 
 
 def _sources():

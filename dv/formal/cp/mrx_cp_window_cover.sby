@@ -1,0 +1,27 @@
+# ============================================================================
+# mrx_cp_window_cover.sby : tracked sample reaches the FFT link
+# ============================================================================
+# Both covers must be reached within the depth of the bounded check.
+
+[options]
+mode cover
+depth 25
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read -formal -I. mrx_ram_sp.v mrx_ram_1r1w.v
+read -formal -I. mrx_cp_lane.v mrx_cp_interleave.v
+read -formal -I. mrx_cp_window_harness.sv
+prep -top mrx_cp_window_harness
+memory_map
+setundef -undriven -anyseq
+
+[files]
+../../../rtl/common/mrx_defs.vh
+../../../rtl/common/mrx_ram_sp.v
+../../../rtl/common/mrx_ram_1r1w.v
+../../../rtl/cp/mrx_cp_lane.v
+../../../rtl/cp/mrx_cp_interleave.v
+mrx_cp_window_harness.sv
