@@ -93,7 +93,7 @@ ID     Tests
 DR-01  tfit:segment_release; top:bursts_before_skip
 DR-02  ls:ls_cpe_bursts_dr02; top:two_users_back_to_back
 DR-04  ctl:test_presetn_alone, test_rst_n_alone; top:core_reset_mid_traffic, apb_reset_mid_traffic
-DR-05  sync:carrier_offsets at 256 points; the 4096-point sweep is not yet written
+DR-05  sync:carrier_offsets at 256 points; sync:offset_sweep at 2048 and 4096 points (model error rate at 0 dB is an expected failure)
 DR-06  ctl:test_commit_against_frame_start
 DR-07  ctl:test_commit_against_frame_start (search set); top:end_to_end at 128 and 512 points; tracking is not built
 DR-08  tfit:short_bursts, worked_layout; ffit:absent_streams_and_erase; top:lookahead_zero_short_bursts
