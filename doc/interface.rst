@@ -379,14 +379,16 @@ return, and this bound is what makes the claim safe.
 5.6 mrx_map and mrx_ls to mrx_tfit
 ----------------------------------
 
-After each antenna frame of a symbol is in the pilot history, mrx_ls pulses
-ls_tfit_valid with the descriptor, the antenna and the history slot
+After each antenna frame of a symbol is in the pilot history, mrx_ls
+pulses ls_tfit_valid with the descriptor, the antenna and the history slot
 (ls_tfit_slot, 4 bits). A marker is passed the same way with DROP set and no
 slot. mrx_tfit reads the history by tfit_hist_rd_en, tfit_hist_rd_ant,
 tfit_hist_rd_slot and tfit_hist_rd_cluster (the ordinal of the cluster among
-the allocated clusters), one request per clock, and ls_hist_rd_data returns
-the up to four raw pilot estimates of that cluster in that symbol, in
-ascending position order in 32-bit lanes, three cycles later. A pulse on
+the allocated clusters), one request per clock. Three cycles later
+ls_hist_rd_data returns four consecutive raw pilot estimates of that symbol
+in 32-bit lanes, starting at the first pilot of that cluster. Lanes past the
+cluster's own pilots hold the first pilots of the following clusters, so one
+read serves two clusters of up to two pilots each. A pulse on
 tfit_hist_free releases the oldest history slot.
 
 For every data symbol and every active antenna, mrx_tfit then sends mrx_ls

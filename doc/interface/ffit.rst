@@ -39,8 +39,8 @@ it is ignored. The table below lists their layout.
 ============= ================= ====== ========================================
 Table         Index             Bits   Content
 ============= ================= ====== ========================================
-FFIT_WEIGHT   set*16 + 2s       23:0   wA of stream s, signed, 18 fraction bits
-FFIT_WEIGHT   set*16 + 2s + 1   23:0   wB of stream s, signed, 18 fraction bits
+FFIT_WEIGHT   set*16 + 2s       31:0   wA of stream s, signed, 24 fraction bits
+FFIT_WEIGHT   set*16 + 2s + 1   31:0   wB of stream s, signed, 24 fraction bits
 FFIT_MASK     layer*256 + mask  6:0    bit 6 valid, bits 5:0 set (0 to 63)
 ============= ================= ====== ========================================
 
@@ -53,8 +53,19 @@ symbol's row.
 
 Shifts round as in 10.7.4. For each antenna and layer the sums SA and SB of
 wA*v and wB*v over the NS streams (16-bit I/Q values v, zero for absent
-streams) are exact. Then A6 = sat(SA >> 12, 24) and B6 = sat(SB >> 12, 24),
-and the channel at position x is h = sat((A6 + x*B6) >> 6, 16) for I and Q.
+streams) are exact. Then A8 = sat(SA >> 16, 32) and B8 = sat(SB >> 16, 32),
+and the channel at position x is h = sat((A8 + x*B8) >> 8, 16) for I and Q.
+
+The weights carry 24 fraction bits because the line is extrapolated to
+positions outside the pilots, where a weight error is multiplied by up to 31
+positions and eight full-scale streams. With weights rounded to nearest, the
+error of h against the exact least-squares line is below 0.82 LSB for any
+weight set and any 16-bit stream values, and is below 1 LSB after clamping the
+exact line to the 16-bit range. No intermediate saturates for weight sets of
+a least-squares line. The largest error measured over every mask of eight
+streams, in a spread layout and one with all pilots at positions 24 to 31, is
+0.57 LSB for uniform stream values up to 8000, 16000 and 32767 (make test,
+full_range_lstsq).
 
 10.8.4 Output
 ~~~~~~~~~~~~~
@@ -67,7 +78,7 @@ allocated clusters or without a data position in its row send one beat with
 sos, eos and marker set. Beats advance at most one per clock.
 
 The latency from the cycle a cluster's word is written for the last antenna
-to its first RE beat is 13 cycles with four streams and the equalizer ready
+to its first RE beat is 14 cycles with four streams and the equalizer ready
 (make test, trailing_latency). It includes one read cycle per stream.
 
 10.8.5 Control and status

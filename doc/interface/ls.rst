@@ -88,11 +88,14 @@ base + j * stride + stride - 1 in ascending position order.
 A read of slot s and cluster j returns the estimates at addresses
 base + j*t + i (modulo 4 * N_max) in lane i, three cycles after the request,
 where t is the stride for a data slot and 4 for a preamble slot. In a data
-slot lanes at or above the stride read as zero. A preamble slot is therefore
-read in groups of four pilots, and the 9-bit cluster field reaches its first
-2048 pilots only. Reads may be issued on every cycle, and a read of a pilot
-in the cycle it is written returns the old value, so a slot must be read
-only after its frame has been reported on ls_tfit_valid.
+slot the lanes at and above the stride therefore hold the first pilots of
+the following clusters, so a slot with a stride of one or two returns two
+or four clusters in one read. Past the last pilot of a slot the lanes hold
+whatever the store contains. A preamble slot is read in groups of four
+pilots, and the 9-bit cluster field reaches its first 2048 pilots only.
+Reads may be issued on every cycle, and a read of a pilot in the cycle it is
+written returns the old value, so a slot must be read only after its frame
+has been reported on ls_tfit_valid.
 
 ls_tfit_valid pulses once per START/END pair from mrx_map, after the last
 pilot of the frame is written, and once per marker.

@@ -154,12 +154,22 @@ their clusters.
 10.7.5 Link to mrx_ls
 ~~~~~~~~~~~~~~~~~~~~~
 
+A history read of slot s and cluster ordinal o returns four consecutive
+pilots of the slot, starting at the first pilot of allocated cluster o
+(section 10.6.3). When every row of the PATTERN table holds at most two
+pilots and NS is at most four, the unit runs in pair mode. It then reads
+ordinals 0, 2, 4 and so on, and takes the pilots of cluster o + 1 from the
+lanes past the stride of each window symbol, so one read carries four window
+terms also for two-pilot rows. The last cluster of an odd count is read
+alone. Lanes past the pilots of the clusters being fitted are ignored.
+
 For each data symbol in FIT_MODE 0 and each active antenna, the unit sends
 one tfit_ls beat per pilot of the symbol's own row, in cluster order and then
 pilot order, with the stream value v as tfit_ls_fit and the raw pilot at t = 0
 as tfit_ls_raw. tfit_ls_last marks the antenna's last beat. An antenna with
 no pilot in the row, and every antenna of a symbol in FIT_MODE 1 or 2, sends
-one beat with tfit_ls_empty and tfit_ls_last set. The link has no ready, and
+one beat with tfit_ls_empty and tfit_ls_last set. The beats of one antenna
+never interleave with those of another. The link has no ready, and
 tfit_hist_rd_cluster is 9 bits wide.
 
 One tfit_hist_free pulse is sent for every symbol that arrived with a history
@@ -233,22 +243,55 @@ Word  Bits   Content
 2     13:8   symbols held in the queue
 ===== ====== ==================================================================
 
-10.7.8 Limits
-~~~~~~~~~~~~~
+10.7.8 Throughput
+~~~~~~~~~~~~~~~~~
 
-The symbol queue holds 32 symbols. It overflows only when more than 17 DROP
-markers arrive while the fits wait for a stream slot. The overflowing notice
-is lost and status word 2 flags it.
+One history read is issued per clock. A cluster, or a pair of clusters in
+pair mode, takes max(W, k*NS, 1) read cycles per antenna, where k is the
+number of clusters read together. The cluster walk hands over both clusters
+of a pair at once. The weights of a symbol are loaded
+while the previous symbol's last antenna is fitted, into the second bank of
+the weight cache. The reads of an antenna start as soon as the previous
+antenna's reads have been issued, but never less than 12 cycles after the
+previous start, so that an antenna's partial noise sum of a cluster is
+written before the next antenna reads it. A symbol's first antenna waits
+until the previous symbol has drained completely, which with the antenna
+changes adds about 46 cycles per symbol.
 
-One history read is issued per clock, so a cluster takes max(W, NS, 1) read
-cycles per antenna. The weights of a symbol are loaded once before its first
-antenna, in about 4W + 2NS + 20 cycles, and each antenna's fit ends with a
-drain of about 30 cycles. With 16 allocated clusters of 16 subcarriers, four
-antennas, four streams and W = 14, one symbol's fit takes 1124 cycles
-(make test, fit_rate). That is within the symbol period at N = 256 for
-G = N/8 and longer guards (T = 1152), and exceeds it for G = N/16 and N/32.
-The fixed cost per symbol and per antenna does not shrink with N. Estimated
-from these cycle counts (not measured), the fit of a fully allocated symbol
-with W = 14 at N = 128 is longer than T for every guard, and from N = 512 it
-is shorter than T for every guard. Eight-subcarrier clusters with a
-14-symbol window take 1.75 times the map pass per antenna.
+The table below gives the fit time of one fully allocated symbol with a
+14-symbol window (LB = 9, LA = 4) and four antennas, measured as the spacing
+of consecutive symbols fitted back to back (make test, fit_rate). The map
+passes are four times the REs of one antenna, and T = 4(N + G) is 640, 1280
+and 2560 clocks at G = N/4 and 528, 1056 and 2112 clocks at G = N/32.
+
+=============================================== ======== ======== ========
+Layout                                          N = 128  N = 256  N = 512
+=============================================== ======== ======== ========
+16-subcarrier clusters, two pilots per row      278      502      950
+16-subcarrier clusters, four pilots per row     494      942      1838
+8-subcarrier clusters, two pilots per row       502      950      1846
+Map passes, 16-subcarrier clusters              512      1024     2048
+Map passes, 8-subcarrier clusters               512      1024     2048
+=============================================== ======== ======== ========
+
+Every measured value is below T at every listed guard and within 64 cycles
+of the map passes, the limits that fit_rate checks.
+
+10.7.9 Symbol queue
+~~~~~~~~~~~~~~~~~~~
+
+The symbol queue holds 32 symbols, from the oldest symbol that a window can
+still read to the newest notice. Behind a fit with a 14-symbol window that
+waits for a stream slot it holds 17 DROP markers (make test, marker_margin).
+A notice that finds the queue full is lost, and status word 2 flags it.
+
+The number of such markers is not bounded by the rules upstream. A fit
+waits for a stream slot only while mrx_ffit holds both slots, that is while
+the equalizer is stalled by the LLR sink, and once the data RE buffer is full
+mrx_map turns every symbol of the stall into a DROP marker. With the sink
+ready on a fraction r of cycles, a slot is held for up to about 2N/r clocks
+(the LLR beats of one symbol of 256-QAM on two layers), so about 1/(2r)
+markers arrive per held slot. This exceeds 17 when r is below about 3%, and
+a sink that stops for longer than 17 symbol periods always exceeds it. The
+marker_flood test (make test) sends 40 markers during such a stall and fails
+on the lost notices. It is kept as a known failure.

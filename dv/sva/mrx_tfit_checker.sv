@@ -21,7 +21,14 @@ module mrx_tfit_checker (
     input logic [  5:0] queue_level,
     input logic         hist_rd_en,
     input logic         tfit_hist_free,
-    input logic         ls_tfit_valid
+    input logic         ls_tfit_valid,
+    input logic         partial_write,
+    input logic         final_write,
+    input logic         end_beat,
+    input logic         stream_beat,
+    input logic         tfit_ls_valid,
+    input logic         tfit_ls_last,
+    input logic [  1:0] tfit_ls_ant
 );
 
   wire owned = tbl_req_valid && (tbl_req_id >= 6'h1C) && (tbl_req_id <= 6'h1F);
@@ -80,6 +87,39 @@ module mrx_tfit_checker (
   a_free_needs_entry :
   assert property (p_free_needs_entry);
 
+
+  // Overlapped antennas never write the partial noise RAM in one cycle
+  property p_partial_single_writer;
+    @(posedge clk) disable iff (!rst_n) !(partial_write && final_write);
+  endproperty
+  a_partial_single_writer :
+  assert property (p_partial_single_writer);
+
+  // An antenna's end beat is queued behind its last stream beat
+  property p_end_after_beats;
+    @(posedge clk) disable iff (!rst_n) !(end_beat && stream_beat);
+  endproperty
+  a_end_after_beats :
+  assert property (p_end_after_beats);
+
+  // Beats of one antenna to mrx_ls are not interleaved with another's
+  logic       beat_open;
+  logic [1:0] beat_ant;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_open <= 1'b0;
+      beat_ant  <= 2'd0;
+    end else if (tfit_ls_valid) begin
+      beat_open <= !tfit_ls_last;
+      beat_ant  <= tfit_ls_ant;
+    end
+  end
+
+  property p_antenna_beats_together;
+    @(posedge clk) disable iff (!rst_n) tfit_ls_valid && beat_open |-> tfit_ls_ant == beat_ant;
+  endproperty
+  a_antenna_beats_together :
+  assert property (p_antenna_beats_together);
 endmodule
 
 bind mrx_tfit mrx_tfit_checker u_tfit_checker (
@@ -101,5 +141,12 @@ bind mrx_tfit mrx_tfit_checker u_tfit_checker (
     .queue_level      (queue_level),
     .hist_rd_en       (tfit_hist_rd_en),
     .tfit_hist_free   (tfit_hist_free),
-    .ls_tfit_valid    (ls_tfit_valid)
+    .ls_tfit_valid    (ls_tfit_valid),
+    .partial_write    (u_datapath.u_residual.partial_write),
+    .final_write      (u_datapath.u_residual.final_write),
+    .end_beat         (u_datapath.f0_end_reg),
+    .stream_beat      (u_datapath.f0_beat_reg),
+    .tfit_ls_valid    (tfit_ls_valid),
+    .tfit_ls_last     (tfit_ls_last),
+    .tfit_ls_ant      (tfit_ls_ant)
 );

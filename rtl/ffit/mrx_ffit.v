@@ -59,7 +59,7 @@ module mrx_ffit #(
 
   localparam integer PAIRS = NUM_ANT * NUM_LAYER;
   localparam integer CLUSTER_W = FFT_LOG2_MAX - 3;
-  localparam integer COEF_W = 96 * PAIRS;
+  localparam integer COEF_W = 128 * PAIRS;
 
   wire gated_clk;
 
@@ -89,7 +89,7 @@ module mrx_ffit #(
   wire        weight_rd_en;
   wire [10:0] weight_rd_addr;
   wire        weight_rd_grant;
-  wire [23:0] weight_data;
+  wire [31:0] weight_data;
   wire        busy_tables;
 
   mrx_ffit_tables u_tables (
@@ -213,7 +213,7 @@ module mrx_ffit #(
   reg [5:0] set_tag_reg[0:1];
   reg [5:0] layer_set_reg[0:1];
   reg [1:0] layer_valid_reg;
-  reg [23:0] weight_reg[0:31];
+  reg [31:0] weight_reg[0:31];
   reg setup_done_reg;
 
   wire in_setup = (sym_state_reg == SYM_SETUP);
@@ -246,7 +246,7 @@ module mrx_ffit #(
       layer_set_reg[1] <= 6'd0;
       layer_valid_reg <= 2'b00;
       setup_done_reg <= 1'b0;
-      for (index = 0; index < 32; index = index + 1) weight_reg[index] <= 24'd0;
+      for (index = 0; index < 32; index = index + 1) weight_reg[index] <= 32'd0;
     end else begin
       set_valid_reg  <= {set_valid_reg[0], set_issue};
       set_tag_reg[0] <= set_issue_reg;
@@ -295,7 +295,7 @@ module mrx_ffit #(
   // --------------------------------------------------------------------------
   // Cluster coefficients
   // --------------------------------------------------------------------------
-  wire [        767:0] weights;
+  wire [       1023:0] weights;
   wire                 entry_valid;
   wire [   COEF_W-1:0] entry_coef;
   wire [          8:0] entry_cluster;
@@ -310,7 +310,7 @@ module mrx_ffit #(
   genvar weight_index;
   generate
     for (weight_index = 0; weight_index < 32; weight_index = weight_index + 1) begin : g_weights
-      assign weights[weight_index*24+:24] = weight_reg[weight_index];
+      assign weights[weight_index*32+:32] = weight_reg[weight_index];
     end
   endgenerate
 
@@ -394,9 +394,10 @@ module mrx_ffit #(
   wire last_in_cluster = !after_found;
   wire end_known = !last_in_cluster | more_clusters | no_more;
 
-  // Stall-able pipeline: P1 position and coefficients, P2 sums, P3 output
+  // Stall-able pipeline: P1 position and coefficients, P2 slope products, P3 sums, output
   reg p1_valid_reg;
   reg p2_valid_reg;
+  reg p3_valid_reg;
   reg out_valid_reg;
   wire advance = !out_valid_reg | eq_ffit_ready;
   wire issue = advance & current_valid & next_found & end_known;
@@ -434,7 +435,8 @@ module mrx_ffit #(
   reg        [        31:0] p1_noise_reg;
   reg        [        11:0] p1_sc_reg;
 
-  reg        [60*PAIRS-1:0] p2_sum_reg;
+  reg        [74*PAIRS-1:0] p2_slope_reg;
+  reg        [64*PAIRS-1:0] p2_intercept_reg;
   reg                       p2_sos_reg;
   reg                       p2_eos_reg;
   reg                       p2_soc_reg;
@@ -442,6 +444,15 @@ module mrx_ffit #(
   reg        [         8:0] p2_cluster_reg;
   reg        [        31:0] p2_noise_reg;
   reg        [        11:0] p2_sc_reg;
+
+  reg        [60*PAIRS-1:0] p3_sum_reg;
+  reg                       p3_sos_reg;
+  reg                       p3_eos_reg;
+  reg                       p3_soc_reg;
+  reg                       p3_eoc_reg;
+  reg        [         8:0] p3_cluster_reg;
+  reg        [        31:0] p3_noise_reg;
+  reg        [        11:0] p3_sc_reg;
 
   reg        [32*PAIRS-1:0] out_h_reg;
   reg                       out_sos_reg;
@@ -454,30 +465,37 @@ module mrx_ffit #(
   reg        [        11:0] out_sc_reg;
   reg                       out_erase_reg;
 
-  // Line at the position, A + x*B, per antenna and layer
-  reg        [60*PAIRS-1:0] p2_sum_next;
-  reg signed [        29:0] slope_i;
-  reg signed [        29:0] slope_q;
-  reg signed [        29:0] intercept_i;
-  reg signed [        29:0] intercept_q;
+  // Slope times position, then the line A + x*B with its rounding constant
+  reg        [74*PAIRS-1:0] p2_slope_next;
+  reg        [64*PAIRS-1:0] p2_intercept_next;
+  reg        [60*PAIRS-1:0] p3_sum_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The eight fraction bits are dropped once the rounding constant is in
+  reg signed [        37:0] line_i;
+  reg signed [        37:0] line_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   always @(*) begin
     for (item = 0; item < PAIRS; item = item + 1) begin
-      slope_i = $signed(p1_coef_reg[item*96+48+:24]) * $signed({1'b0, p1_position_reg});
-      slope_q = $signed(p1_coef_reg[item*96+72+:24]) * $signed({1'b0, p1_position_reg});
-      intercept_i = {{6{p1_coef_reg[item*96+23]}}, p1_coef_reg[item*96+:24]};
-      intercept_q = {{6{p1_coef_reg[item*96+47]}}, p1_coef_reg[item*96+24+:24]};
-      p2_sum_next[item*60+:30] = intercept_i + slope_i;
-      p2_sum_next[item*60+30+:30] = intercept_q + slope_q;
+      p2_slope_next[item*74+:37] = $signed(p1_coef_reg[item*128+64+:32]) *
+          $signed({1'b0, p1_position_reg});
+      p2_slope_next[item*74+37+:37] = $signed(p1_coef_reg[item*128+96+:32]) *
+          $signed({1'b0, p1_position_reg});
+      p2_intercept_next[item*64+:64] = p1_coef_reg[item*128+:64];
+      line_i = $signed({{6{p2_intercept_reg[item*64+31]}}, p2_intercept_reg[item*64+:32]}) +
+          $signed({p2_slope_reg[item*74+36], p2_slope_reg[item*74+:37]}) + 38'sd128;
+      line_q = $signed({{6{p2_intercept_reg[item*64+63]}}, p2_intercept_reg[item*64+32+:32]}) +
+          $signed({p2_slope_reg[item*74+73], p2_slope_reg[item*74+37+:37]}) + 38'sd128;
+      p3_sum_next[item*60+:30] = line_i[37:8];
+      p3_sum_next[item*60+30+:30] = line_q[37:8];
     end
   end
 
-  function automatic [15:0] round_channel(input signed [29:0] sum);
-    reg signed [30:0] rounded;
+  // The rounding constant was added before the shift
+  function automatic [15:0] round_channel(input signed [29:0] shifted);
     begin
-      rounded = ($signed({sum[29], sum}) + 31'sd32) >>> 6;
-      if (rounded > 31'sd32767) round_channel = 16'h7fff;
-      else if (rounded < -31'sd32768) round_channel = 16'h8000;
-      else round_channel = rounded[15:0];
+      if (shifted > 30'sd32767) round_channel = 16'h7fff;
+      else if (shifted < -30'sd32768) round_channel = 16'h8000;
+      else round_channel = shifted[15:0];
     end
   endfunction
 
@@ -487,14 +505,14 @@ module mrx_ffit #(
       if (erase_reg || !ant_mask[item/NUM_LAYER]) out_h_next[item*32+:32] = 32'd0;
       else
         out_h_next[item*32+:32] = {
-          round_channel(p2_sum_reg[item*60+30+:30]), round_channel(p2_sum_reg[item*60+:30])
+          round_channel(p3_sum_reg[item*60+30+:30]), round_channel(p3_sum_reg[item*60+:30])
         };
     end
   end
 
   reg marker_sent_reg;
   wire marker_load = (sym_state_reg == SYM_MARKER) & advance & !p1_valid_reg & !p2_valid_reg &
-      !marker_sent_reg;
+      !p3_valid_reg & !marker_sent_reg;
 
   always @(posedge gated_clk) begin
     if (!rst_n) marker_sent_reg <= 1'b0;
@@ -508,45 +526,57 @@ module mrx_ffit #(
     if (!rst_n) begin
       p1_valid_reg  <= 1'b0;
       p2_valid_reg  <= 1'b0;
+      p3_valid_reg  <= 1'b0;
       out_valid_reg <= 1'b0;
     end else if (advance) begin
       p1_valid_reg  <= issue;
       p2_valid_reg  <= p1_valid_reg;
-      out_valid_reg <= p2_valid_reg | marker_load;
+      p3_valid_reg  <= p2_valid_reg;
+      out_valid_reg <= p3_valid_reg | marker_load;
     end
   end
 
   always @(posedge gated_clk) begin
     if (advance) begin
-      p1_coef_reg     <= entry_coef;
-      p1_position_reg <= next_position;
-      p1_sos_reg      <= !symbol_started_reg;
-      p1_eos_reg      <= last_in_cluster & no_more;
-      p1_soc_reg      <= !emit_started_reg;
-      p1_eoc_reg      <= last_in_cluster;
-      p1_cluster_reg  <= entry_cluster;
-      p1_noise_reg    <= entry_noise;
-      p1_sc_reg       <= entry_sc + {7'd0, next_position};
+      p1_coef_reg      <= entry_coef;
+      p1_position_reg  <= next_position;
+      p1_sos_reg       <= !symbol_started_reg;
+      p1_eos_reg       <= last_in_cluster & no_more;
+      p1_soc_reg       <= !emit_started_reg;
+      p1_eoc_reg       <= last_in_cluster;
+      p1_cluster_reg   <= entry_cluster;
+      p1_noise_reg     <= entry_noise;
+      p1_sc_reg        <= entry_sc + {7'd0, next_position};
 
-      p2_sum_reg      <= p2_sum_next;
-      p2_sos_reg      <= p1_sos_reg;
-      p2_eos_reg      <= p1_eos_reg;
-      p2_soc_reg      <= p1_soc_reg;
-      p2_eoc_reg      <= p1_eoc_reg;
-      p2_cluster_reg  <= p1_cluster_reg;
-      p2_noise_reg    <= p1_noise_reg;
-      p2_sc_reg       <= p1_sc_reg;
+      p2_slope_reg     <= p2_slope_next;
+      p2_intercept_reg <= p2_intercept_next;
+      p2_sos_reg       <= p1_sos_reg;
+      p2_eos_reg       <= p1_eos_reg;
+      p2_soc_reg       <= p1_soc_reg;
+      p2_eoc_reg       <= p1_eoc_reg;
+      p2_cluster_reg   <= p1_cluster_reg;
+      p2_noise_reg     <= p1_noise_reg;
+      p2_sc_reg        <= p1_sc_reg;
 
-      out_h_reg       <= marker_load ? {32 * PAIRS{1'b0}} : out_h_next;
-      out_sos_reg     <= marker_load | p2_sos_reg;
-      out_eos_reg     <= marker_load | p2_eos_reg;
-      out_marker_reg  <= marker_load;
-      out_soc_reg     <= !marker_load & p2_soc_reg;
-      out_eoc_reg     <= !marker_load & p2_eoc_reg;
-      out_cluster_reg <= marker_load ? 9'd0 : p2_cluster_reg;
-      out_noise_reg   <= marker_load ? 32'd0 : p2_noise_reg;
-      out_sc_reg      <= marker_load ? 12'd0 : p2_sc_reg;
-      out_erase_reg   <= !marker_load & erase_reg;
+      p3_sum_reg       <= p3_sum_next;
+      p3_sos_reg       <= p2_sos_reg;
+      p3_eos_reg       <= p2_eos_reg;
+      p3_soc_reg       <= p2_soc_reg;
+      p3_eoc_reg       <= p2_eoc_reg;
+      p3_cluster_reg   <= p2_cluster_reg;
+      p3_noise_reg     <= p2_noise_reg;
+      p3_sc_reg        <= p2_sc_reg;
+
+      out_h_reg        <= marker_load ? {32 * PAIRS{1'b0}} : out_h_next;
+      out_sos_reg      <= marker_load | p3_sos_reg;
+      out_eos_reg      <= marker_load | p3_eos_reg;
+      out_marker_reg   <= marker_load;
+      out_soc_reg      <= !marker_load & p3_soc_reg;
+      out_eoc_reg      <= !marker_load & p3_eoc_reg;
+      out_cluster_reg  <= marker_load ? 9'd0 : p3_cluster_reg;
+      out_noise_reg    <= marker_load ? 32'd0 : p3_noise_reg;
+      out_sc_reg       <= marker_load ? 12'd0 : p3_sc_reg;
+      out_erase_reg    <= !marker_load & erase_reg;
     end
   end
 
@@ -581,7 +611,7 @@ module mrx_ffit #(
   assign sts = {{14{32'd0}}, erased_count, symbols_sent_reg};
 
   // The gate stays closed while waiting for mrx_tfit or for a stalled equalizer
-  wire emit_blocked = !p1_valid_reg & !p2_valid_reg & !out_valid_reg &
+  wire emit_blocked = !p1_valid_reg & !p2_valid_reg & !p3_valid_reg & !out_valid_reg &
       !(current_valid & next_found & end_known);
   wire waiting_tfit = ((sym_state_reg == SYM_RUN) & coef_blocked & emit_blocked) |
       ((sym_state_reg == SYM_DRAIN) & !slot_final);

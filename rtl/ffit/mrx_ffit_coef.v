@@ -9,40 +9,40 @@ module mrx_ffit_coef #(
     parameter integer NUM_LAYER    = 2,
     parameter integer FFT_LOG2_MAX = 12
 ) (
-    input  wire                            clk,
-    input  wire                            rst_n,
+    input  wire                             clk,
+    input  wire                             rst_n,
     // symbol
-    input  wire                            run,
-    input  wire                            drain_done,
-    input  wire [                     3:0] info_streams,
-    input  wire                            info_slot,
-    input  wire [                     9:0] slot_done,
-    input  wire                            slot_final,
-    input  wire [                   767:0] weights,
-    input  wire [                    11:0] first_sc,
-    input  wire [                     5:0] cluster_size,
-    input  wire                            mask_invalid,
+    input  wire                             run,
+    input  wire                             drain_done,
+    input  wire [                      3:0] info_streams,
+    input  wire                             info_slot,
+    input  wire [                      9:0] slot_done,
+    input  wire                             slot_final,
+    input  wire [                   1023:0] weights,
+    input  wire [                     11:0] first_sc,
+    input  wire [                      5:0] cluster_size,
+    input  wire                             mask_invalid,
     // stream buffer
-    output wire                            ffit_tfit_rd_en,
-    output wire                            ffit_tfit_rd_slot,
-    output wire [        FFT_LOG2_MAX-2:0] ffit_tfit_rd_addr,
-    input  wire [          32*NUM_ANT-1:0] tfit_ffit_rd_data,
-    output wire                            ffit_tfit_crd_en,
-    output wire                            ffit_tfit_crd_slot,
-    output wire [        FFT_LOG2_MAX-4:0] ffit_tfit_crd_addr,
-    input  wire [                    40:0] tfit_ffit_crd_data,
-    output reg                             ffit_tfit_free,
+    output wire                             ffit_tfit_rd_en,
+    output wire                             ffit_tfit_rd_slot,
+    output wire [         FFT_LOG2_MAX-2:0] ffit_tfit_rd_addr,
+    input  wire [           32*NUM_ANT-1:0] tfit_ffit_rd_data,
+    output wire                             ffit_tfit_crd_en,
+    output wire                             ffit_tfit_crd_slot,
+    output wire [         FFT_LOG2_MAX-4:0] ffit_tfit_crd_addr,
+    input  wire [                     40:0] tfit_ffit_crd_data,
+    output reg                              ffit_tfit_free,
     // oldest coefficient entry
-    input  wire                            buffer_pop,
-    output wire                            entry_valid,
-    output wire [96*NUM_ANT*NUM_LAYER-1:0] entry_coef,
-    output wire [                     8:0] entry_cluster,
-    output wire [                    31:0] entry_noise,
-    output wire [        FFT_LOG2_MAX-4:0] entry_ordinal,
-    output wire [                    11:0] entry_sc,
-    output wire                            coef_write,
-    output reg  [                    31:0] erased_count,
-    output wire                            blocked
+    input  wire                             buffer_pop,
+    output wire                             entry_valid,
+    output wire [128*NUM_ANT*NUM_LAYER-1:0] entry_coef,
+    output wire [                      8:0] entry_cluster,
+    output wire [                     31:0] entry_noise,
+    output wire [         FFT_LOG2_MAX-4:0] entry_ordinal,
+    output wire [                     11:0] entry_sc,
+    output wire                             coef_write,
+    output reg  [                     31:0] erased_count,
+    output wire                             blocked
 );
 
   localparam integer PAIRS = NUM_ANT * NUM_LAYER;
@@ -149,14 +149,14 @@ module mrx_ffit_coef #(
 
   // Products of every antenna and layer, valid with read_tag_reg[4]
   wire [2:0] data_stream = read_tag_reg[2][2:0];
-  wire signed [39:0] prod_a_i[0:PAIRS-1];
-  wire signed [39:0] prod_a_q[0:PAIRS-1];
-  wire signed [39:0] prod_b_i[0:PAIRS-1];
-  wire signed [39:0] prod_b_q[0:PAIRS-1];
-  reg signed [43:0] sum_a_i_reg[0:PAIRS-1];
-  reg signed [43:0] sum_a_q_reg[0:PAIRS-1];
-  reg signed [43:0] sum_b_i_reg[0:PAIRS-1];
-  reg signed [43:0] sum_b_q_reg[0:PAIRS-1];
+  wire signed [47:0] prod_a_i[0:PAIRS-1];
+  wire signed [47:0] prod_a_q[0:PAIRS-1];
+  wire signed [47:0] prod_b_i[0:PAIRS-1];
+  wire signed [47:0] prod_b_q[0:PAIRS-1];
+  reg signed [50:0] sum_a_i_reg[0:PAIRS-1];
+  reg signed [50:0] sum_a_q_reg[0:PAIRS-1];
+  reg signed [50:0] sum_b_i_reg[0:PAIRS-1];
+  reg signed [50:0] sum_b_q_reg[0:PAIRS-1];
 
   genvar pair;
   generate
@@ -166,11 +166,11 @@ module mrx_ffit_coef #(
       wire [31:0] value = tfit_ffit_rd_data[ANT*32+:32];
       wire signed [15:0] value_i = read_tag_reg[2][3] ? value[15:0] : 16'sd0;
       wire signed [15:0] value_q = read_tag_reg[2][3] ? value[31:16] : 16'sd0;
-      wire [23:0] weight_a = weights[(LAYER*16+data_stream*2)*24+:24];
-      wire [23:0] weight_b = weights[(LAYER*16+data_stream*2+1)*24+:24];
+      wire [31:0] weight_a = weights[(LAYER*16+data_stream*2)*32+:32];
+      wire [31:0] weight_b = weights[(LAYER*16+data_stream*2+1)*32+:32];
 
-      mrx_tfit_mul #(
-          .A_W(24),
+      mrx_mul_split #(
+          .A_W(32),
           .B_W(16)
       ) u_mul_a_i (
           .clk    (clk),
@@ -180,8 +180,8 @@ module mrx_ffit_coef #(
           .product(prod_a_i[pair])
       );
 
-      mrx_tfit_mul #(
-          .A_W(24),
+      mrx_mul_split #(
+          .A_W(32),
           .B_W(16)
       ) u_mul_a_q (
           .clk    (clk),
@@ -191,8 +191,8 @@ module mrx_ffit_coef #(
           .product(prod_a_q[pair])
       );
 
-      mrx_tfit_mul #(
-          .A_W(24),
+      mrx_mul_split #(
+          .A_W(32),
           .B_W(16)
       ) u_mul_b_i (
           .clk    (clk),
@@ -202,8 +202,8 @@ module mrx_ffit_coef #(
           .product(prod_b_i[pair])
       );
 
-      mrx_tfit_mul #(
-          .A_W(24),
+      mrx_mul_split #(
+          .A_W(32),
           .B_W(16)
       ) u_mul_b_q (
           .clk    (clk),
@@ -217,15 +217,15 @@ module mrx_ffit_coef #(
       always @(posedge clk) begin
         if (read_tag_reg[4][6]) begin
           if (read_tag_reg[4][5]) begin
-            sum_a_i_reg[pair] <= {{4{prod_a_i[pair][39]}}, prod_a_i[pair]};
-            sum_a_q_reg[pair] <= {{4{prod_a_q[pair][39]}}, prod_a_q[pair]};
-            sum_b_i_reg[pair] <= {{4{prod_b_i[pair][39]}}, prod_b_i[pair]};
-            sum_b_q_reg[pair] <= {{4{prod_b_q[pair][39]}}, prod_b_q[pair]};
+            sum_a_i_reg[pair] <= {{3{prod_a_i[pair][47]}}, prod_a_i[pair]};
+            sum_a_q_reg[pair] <= {{3{prod_a_q[pair][47]}}, prod_a_q[pair]};
+            sum_b_i_reg[pair] <= {{3{prod_b_i[pair][47]}}, prod_b_i[pair]};
+            sum_b_q_reg[pair] <= {{3{prod_b_q[pair][47]}}, prod_b_q[pair]};
           end else begin
-            sum_a_i_reg[pair] <= sum_a_i_reg[pair] + {{4{prod_a_i[pair][39]}}, prod_a_i[pair]};
-            sum_a_q_reg[pair] <= sum_a_q_reg[pair] + {{4{prod_a_q[pair][39]}}, prod_a_q[pair]};
-            sum_b_i_reg[pair] <= sum_b_i_reg[pair] + {{4{prod_b_i[pair][39]}}, prod_b_i[pair]};
-            sum_b_q_reg[pair] <= sum_b_q_reg[pair] + {{4{prod_b_q[pair][39]}}, prod_b_q[pair]};
+            sum_a_i_reg[pair] <= sum_a_i_reg[pair] + {{3{prod_a_i[pair][47]}}, prod_a_i[pair]};
+            sum_a_q_reg[pair] <= sum_a_q_reg[pair] + {{3{prod_a_q[pair][47]}}, prod_a_q[pair]};
+            sum_b_i_reg[pair] <= sum_b_i_reg[pair] + {{3{prod_b_i[pair][47]}}, prod_b_i[pair]};
+            sum_b_q_reg[pair] <= sum_b_q_reg[pair] + {{3{prod_b_q[pair][47]}}, prod_b_q[pair]};
           end
         end
       end
@@ -241,20 +241,20 @@ module mrx_ffit_coef #(
 
   assign coef_write = sums_ready_reg;
 
-  function automatic signed [23:0] round_coefficient(input signed [43:0] sum);
-    reg signed [44:0] rounded;
+  function automatic signed [31:0] round_coefficient(input signed [50:0] sum);
+    reg signed [51:0] rounded;
     begin
-      rounded = ($signed({sum[43], sum}) + 45'sd2048) >>> 12;
-      if (rounded > 45'sd8388607) round_coefficient = 24'sh7fffff;
-      else if (rounded < -45'sd8388608) round_coefficient = 24'sh800000;
-      else round_coefficient = rounded[23:0];
+      rounded = ($signed({sum[50], sum}) + 52'sd32768) >>> 16;
+      if (rounded > 52'sh0_0000_7fff_ffff) round_coefficient = 32'sh7fffffff;
+      else if (rounded < -52'sh0_0000_8000_0000) round_coefficient = 32'sh80000000;
+      else round_coefficient = rounded[31:0];
     end
   endfunction
 
   // --------------------------------------------------------------------------
   // Coefficient buffer, two clusters
   // --------------------------------------------------------------------------
-  localparam integer COEF_W = 96 * PAIRS;
+  localparam integer COEF_W = 128 * PAIRS;
 
   reg     [   COEF_W-1:0] buffer_coef_reg   [0:1];
   reg     [          8:0] buffer_cluster_reg[0:1];
@@ -269,10 +269,10 @@ module mrx_ffit_coef #(
 
   always @(*) begin
     for (item = 0; item < PAIRS; item = item + 1) begin
-      coef_now[item*96+:24]    = round_coefficient(sum_a_i_reg[item]);
-      coef_now[item*96+24+:24] = round_coefficient(sum_a_q_reg[item]);
-      coef_now[item*96+48+:24] = round_coefficient(sum_b_i_reg[item]);
-      coef_now[item*96+72+:24] = round_coefficient(sum_b_q_reg[item]);
+      coef_now[item*128+:32]    = round_coefficient(sum_a_i_reg[item]);
+      coef_now[item*128+32+:32] = round_coefficient(sum_a_q_reg[item]);
+      coef_now[item*128+64+:32] = round_coefficient(sum_b_i_reg[item]);
+      coef_now[item*128+96+:32] = round_coefficient(sum_b_q_reg[item]);
     end
   end
 

@@ -23,7 +23,7 @@ module mrx_ffit_tables (
     input  wire        weight_rd_en,
     input  wire [10:0] weight_rd_addr,
     output wire        weight_rd_grant,
-    output wire [23:0] weight_data,
+    output wire [31:0] weight_data,
     output wire        busy
 );
 
@@ -40,7 +40,7 @@ module mrx_ffit_tables (
   // RAMs
   // --------------------------------------------------------------------------
   mrx_ram_sp #(
-      .DATA_W(24),
+      .DATA_W(32),
       .DEPTH (2048),
       .ADDR_W(11)
   ) u_weight (
@@ -48,7 +48,7 @@ module mrx_ffit_tables (
       .enable(weight_access | weight_rd_en),
       .write (weight_access & tbl_req_write),
       .addr  (weight_access ? {tbl_req_bank, tbl_req_addr[9:0]} : weight_rd_addr),
-      .wdata (tbl_req_wdata[23:0]),
+      .wdata (tbl_req_wdata),
       .rdata (weight_data)
   );
 
@@ -87,17 +87,12 @@ module mrx_ffit_tables (
       read_weight_reg <= {read_weight_reg[0], weight_access & !tbl_req_write};
       read_mask_reg   <= {read_mask_reg[0], mask_access & !tbl_req_write};
       tbl_rsp_valid   <= respond_reg[1];
-      if (read_weight_reg[1]) tbl_rsp_rdata <= {{8{weight_data[23]}}, weight_data};
+      if (read_weight_reg[1]) tbl_rsp_rdata <= weight_data;
       else if (read_mask_reg[1]) tbl_rsp_rdata <= {25'd0, mask_data};
       else tbl_rsp_rdata <= 32'd0;
     end
   end
 
   assign busy = own | (respond_reg != 3'd0) | tbl_rsp_valid;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the low bits of a table word are stored
-  wire unused_wdata = ^tbl_req_wdata[31:24];
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -45,7 +45,6 @@ module mrx_ls_hist #(
   // --------------------------------------------------------------------------
   reg     [PTR_W-1:0] slot_base_reg  [0:NUM_SLOTS-1];
   reg     [      2:0] slot_stride_reg[0:NUM_SLOTS-1];
-  reg                 slot_full_reg  [0:NUM_SLOTS-1];
 
   integer             slot;
   always @(posedge clk) begin
@@ -53,12 +52,10 @@ module mrx_ls_hist #(
       for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
         slot_base_reg[slot]   <= {PTR_W{1'b0}};
         slot_stride_reg[slot] <= 3'd0;
-        slot_full_reg[slot]   <= 1'b0;
       end
     end else if (meta_write && meta_slot < NUM_SLOTS[3:0]) begin
       slot_base_reg[meta_slot] <= meta_base;
       slot_stride_reg[meta_slot] <= (meta_preamble || meta_stride > 6'd4) ? 3'd4 : meta_stride[2:0];
-      slot_full_reg[meta_slot] <= meta_preamble;
     end
   end
 
@@ -89,21 +86,12 @@ module mrx_ls_hist #(
   wire [PTR_W-1:0] read_first = read_base + {{(PTR_W - 12) {1'b0}}, read_offset};
   wire [1:0] rotation = read_first[1:0];
 
-  // Lanes at or above the stride of a data slot read as zero
-  wire [      3:0] lane_keep = slot_full_reg[request_slot_reg] ? 4'b1111 :
-      (read_stride >= 3'd4) ? 4'b1111 : (read_stride == 3'd3) ? 4'b0111 :
-      (read_stride == 3'd2) ? 4'b0011 : (read_stride == 3'd1) ? 4'b0001 : 4'b0000;
-
   reg [1:0] rotation_d1_reg;
   reg [1:0] rotation_d2_reg;
-  reg [3:0] keep_d1_reg;
-  reg [3:0] keep_d2_reg;
 
   always @(posedge clk) begin
     rotation_d1_reg <= rotation;
     rotation_d2_reg <= rotation_d1_reg;
-    keep_d1_reg     <= lane_keep;
-    keep_d2_reg     <= keep_d1_reg;
   end
 
   reg read_d1_reg;
@@ -155,7 +143,7 @@ module mrx_ls_hist #(
   generate
     for (lane_index = 0; lane_index < 4; lane_index = lane_index + 1) begin : g_lane
       wire [1:0] source = rotation_d2_reg + lane_index[1:0];
-      assign rd_data[32*lane_index+:32] = keep_d2_reg[lane_index] ? bank_data[source] : 32'd0;
+      assign rd_data[32*lane_index+:32] = bank_data[source];
     end
   endgenerate
 

@@ -146,11 +146,15 @@ module mrx_tfit #(
   wire [ 8:0] scale_rd_addr;
   wire        scale_rd_grant;
   wire [17:0] scale_data;
+  wire        recip_spacing_bank;
   wire [ 5:0] recip_spacing_index;
   wire [19:0] recip_spacing;
   wire [ 5:0] recip_count_index;
   wire [19:0] recip_count;
   wire        run_bank;
+  wire        run_cache_bank;
+  wire        tail_slot;
+  wire        tail_bank;
 
   mrx_tfit_tables u_tables (
       .clk                (gated_clk),
@@ -176,9 +180,10 @@ module mrx_tfit #(
       .scale_rd_addr      (scale_rd_addr),
       .scale_rd_grant     (scale_rd_grant),
       .scale_data         (scale_data),
-      .recip_bank         (run_bank),
+      .recip_spacing_bank (recip_spacing_bank),
       .recip_spacing_index(recip_spacing_index),
       .recip_spacing      (recip_spacing),
+      .recip_count_bank   (tail_bank),
       .recip_count_index  (recip_count_index),
       .recip_count        (recip_count),
       .busy               (busy_tables)
@@ -201,6 +206,7 @@ module mrx_tfit #(
   wire [`MRX_DESC_W-1:0] job_desc;
   wire [            5:0] queue_level;
   wire                   queue_overflow;
+  wire                   reads_busy;
 
   mrx_tfit_sched #(
       .NUM_ANT(NUM_ANT)
@@ -214,6 +220,7 @@ module mrx_tfit #(
       .tfit_hist_free (tfit_hist_free),
       .job_valid      (job_valid),
       .job_done       (job_done),
+      .retire_hold    (reads_busy),
       .job_record_only(job_record_only),
       .job_ant        (job_ant),
       .job_first      (job_first),
@@ -256,14 +263,18 @@ module mrx_tfit #(
   wire         run_last_ant;
   wire         run_seg_first;
   wire [ 23:0] run_noise_floor;
-  wire         run_complete;
+  wire         run_ready;
+  wire         symbol_complete;
   wire         cache_rd_en;
-  wire [  3:0] cache_rd_addr;
+  wire [  4:0] cache_rd_addr;
   wire [191:0] cache_rd_data;
   wire         walk_valid;
   wire         walk_ready;
   wire         walk_end;
   wire [  8:0] walk_cluster;
+  wire         walk_has_second;
+  wire [  8:0] walk_second;
+  wire         run_pair;
   wire [ 31:0] fitted_count;
   wire [ 31:0] slot_wait_count;
 
@@ -306,6 +317,7 @@ module mrx_tfit #(
       .scale_rd_addr      (scale_rd_addr),
       .scale_rd_grant     (scale_rd_grant),
       .scale_data         (scale_data),
+      .recip_spacing_bank (recip_spacing_bank),
       .recip_spacing_index(recip_spacing_index),
       .recip_spacing      (recip_spacing),
       .record_valid       (record_valid),
@@ -334,7 +346,10 @@ module mrx_tfit #(
       .run_seg_first      (run_seg_first),
       .run_noise_floor    (run_noise_floor),
       .run_bank           (run_bank),
-      .run_complete       (run_complete),
+      .run_cache_bank     (run_cache_bank),
+      .run_pair           (run_pair),
+      .run_ready          (run_ready),
+      .symbol_complete    (symbol_complete),
       .cache_rd_en        (cache_rd_en),
       .cache_rd_addr      (cache_rd_addr),
       .cache_rd_data      (cache_rd_data),
@@ -342,19 +357,21 @@ module mrx_tfit #(
       .walk_ready         (walk_ready),
       .walk_end           (walk_end),
       .walk_cluster       (walk_cluster),
+      .walk_has_second    (walk_has_second),
+      .walk_second        (walk_second),
       .fitted_count       (fitted_count),
       .slot_wait_count    (slot_wait_count),
       .busy               (busy_engine)
   );
 
   // Cluster walk queue
-  wire       walk_out_valid;
-  wire       walk_out_ready;
-  wire [9:0] walk_out_data;
-  wire [2:0] walk_level;
+  wire        walk_out_valid;
+  wire        walk_out_ready;
+  wire [19:0] walk_out_data;
+  wire [ 2:0] walk_level;
 
   mrx_fifo #(
-      .DATA_W (10),
+      .DATA_W (20),
       .DEPTH  (4),
       .LEVEL_W(3)
   ) u_walk_fifo (
@@ -362,7 +379,7 @@ module mrx_tfit #(
       .rst_n  (rst_n),
       .s_valid(walk_valid),
       .s_ready(walk_ready),
-      .s_data ({walk_end, walk_cluster}),
+      .s_data ({walk_end, walk_has_second, walk_second, walk_cluster}),
       .m_valid(walk_out_valid),
       .m_ready(walk_out_ready),
       .m_data (walk_out_data),
@@ -424,10 +441,19 @@ module mrx_tfit #(
       .run_seg_first       (run_seg_first),
       .run_noise_floor     (run_noise_floor),
       .run_slot            (job_slot),
-      .run_complete        (run_complete),
+      .run_cache_bank      (run_cache_bank),
+      .run_pair            (run_pair),
+      .run_bank            (run_bank),
+      .run_ready           (run_ready),
+      .reads_busy          (reads_busy),
+      .symbol_complete     (symbol_complete),
+      .tail_slot           (tail_slot),
+      .tail_bank           (tail_bank),
       .walk_valid          (walk_out_valid),
       .walk_ready          (walk_out_ready),
-      .walk_end            (walk_out_data[9]),
+      .walk_end            (walk_out_data[19]),
+      .walk_has_second     (walk_out_data[18]),
+      .walk_second         (walk_out_data[17:9]),
       .walk_cluster        (walk_out_data[8:0]),
       .cache_rd_en         (cache_rd_en),
       .cache_rd_addr       (cache_rd_addr),
@@ -506,8 +532,8 @@ module mrx_tfit #(
         done_reg[slot_reset_index]  <= 10'd0;
         final_reg[slot_reset_index] <= 1'b0;
       end
-      if (progress_inc) done_reg[job_slot] <= done_reg[job_slot] + 10'd1;
-      if (run_complete & run_last_ant) final_reg[job_slot] <= 1'b1;
+      if (progress_inc) done_reg[tail_slot] <= done_reg[tail_slot] + 10'd1;
+      if (symbol_complete) final_reg[tail_slot] <= 1'b1;
     end
   end
 

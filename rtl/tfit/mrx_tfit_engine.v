@@ -46,6 +46,7 @@ module mrx_tfit_engine #(
     output reg  [             8:0] scale_rd_addr,
     input  wire                    scale_rd_grant,
     input  wire [            17:0] scale_data,
+    output wire                    recip_spacing_bank,
     output wire [             5:0] recip_spacing_index,
     input  wire [            19:0] recip_spacing,
     // record to mrx_ffit
@@ -77,16 +78,21 @@ module mrx_tfit_engine #(
     output wire                    run_seg_first,
     output wire [            23:0] run_noise_floor,
     output wire                    run_bank,
-    input  wire                    run_complete,
+    output wire                    run_cache_bank,
+    output wire                    run_pair,
+    input  wire                    run_ready,
+    input  wire                    symbol_complete,
     // weight cache read by the datapath
     input  wire                    cache_rd_en,
-    input  wire [             3:0] cache_rd_addr,
+    input  wire [             4:0] cache_rd_addr,
     output wire [           191:0] cache_rd_data,
     // cluster walk
     output wire                    walk_valid,
     input  wire                    walk_ready,
     output wire                    walk_end,
     output wire [             8:0] walk_cluster,
+    output wire                    walk_has_second,
+    output wire [             8:0] walk_second,
     // status
     output reg  [            31:0] fitted_count,
     output reg  [            31:0] slot_wait_count,
@@ -97,7 +103,7 @@ module mrx_tfit_engine #(
   // Job state
   // --------------------------------------------------------------------------
   localparam [2:0] JOB_IDLE = 3'd0, JOB_SLOT = 3'd1, JOB_SETUP = 3'd2, JOB_RECORD = 3'd3,
-      JOB_RUN = 3'd4, JOB_WAIT = 3'd5, JOB_DONE = 3'd6;
+      JOB_RUN = 3'd4, JOB_DONE = 3'd5;
 
   reg  [ 2:0] job_state_reg;
   reg         record_only_reg;
@@ -117,6 +123,7 @@ module mrx_tfit_engine #(
   reg  [ 1:0] slot_busy_reg;
   reg         next_slot_reg;
   reg         slot_reg;
+  reg         cache_bank_reg;
   reg         setup_done;
 
   wire        oldest_slot = slot_busy_reg[next_slot_reg] ? next_slot_reg : ~next_slot_reg;
@@ -142,10 +149,12 @@ module mrx_tfit_engine #(
       slot_busy_reg    <= 2'b00;
       next_slot_reg    <= 1'b0;
       slot_reg         <= 1'b0;
+      cache_bank_reg   <= 1'b0;
       fitted_count     <= 32'd0;
       slot_wait_count  <= 32'd0;
     end else begin
       if (slot_free) slot_busy_reg[oldest_slot] <= 1'b0;
+      if (symbol_complete) fitted_count <= fitted_count + 32'd1;
       case (job_state_reg)
         JOB_IDLE: begin
           if (job_valid) begin
@@ -164,8 +173,10 @@ module mrx_tfit_engine #(
             num_clusters_reg <= job_desc[`MRX_DESC_NUM_CLUSTERS];
             noise_floor_reg  <= job_desc[`MRX_DESC_NOISE_FLOOR];
             if (job_record_only) job_state_reg <= JOB_RECORD;
-            else if (job_first) job_state_reg <= JOB_SLOT;
-            else job_state_reg <= JOB_RUN;
+            else if (job_first) begin
+              job_state_reg  <= JOB_SLOT;
+              cache_bank_reg <= ~cache_bank_reg;
+            end else job_state_reg <= JOB_RUN;
           end
         end
         JOB_SLOT: begin
@@ -182,13 +193,7 @@ module mrx_tfit_engine #(
         JOB_RECORD: begin
           if (record_ready) job_state_reg <= record_only_reg ? JOB_DONE : JOB_RUN;
         end
-        JOB_RUN:   job_state_reg <= JOB_WAIT;
-        JOB_WAIT: begin
-          if (run_complete) begin
-            job_state_reg <= JOB_DONE;
-            if (last_reg) fitted_count <= fitted_count + 32'd1;
-          end
-        end
+        JOB_RUN:   if (run_ready) job_state_reg <= JOB_DONE;
         default:   job_state_reg <= JOB_IDLE;
       endcase
     end
@@ -199,7 +204,7 @@ module mrx_tfit_engine #(
   assign job_slot         = slot_reg;
   assign slot_reset_index = next_slot_reg;
   assign record_valid     = (job_state_reg == JOB_RECORD);
-  assign run_start        = (job_state_reg == JOB_RUN);
+  assign run_start        = (job_state_reg == JOB_RUN) & run_ready;
 
   // --------------------------------------------------------------------------
   // Window presence per stream
@@ -361,6 +366,7 @@ module mrx_tfit_engine #(
   wire [ 3:0] factor_distance = lb_reg - before_term[factor_stream];
   wire [19:0] factor_product = recip_spacing * {16'd0, factor_distance};
   assign recip_spacing_index = {2'd0, factor_gap};
+  assign recip_spacing_bank  = bank_reg;
 
   // Returned data
   wire [5:0] return_tag = return_tag_reg[1];
@@ -450,17 +456,19 @@ module mrx_tfit_engine #(
     end
   end
 
-  mrx_ram_sp #(
+  // Two banks, so the next symbol's weights load while this one is read
+  mrx_ram_1r1w #(
       .DATA_W(192),
-      .DEPTH (16),
-      .ADDR_W(4)
+      .DEPTH (32),
+      .ADDR_W(5)
   ) u_cache (
-      .clk   (clk),
-      .enable(cache_write | cache_rd_en),
-      .write (cache_write),
-      .addr  (cache_write ? cache_write_addr : cache_rd_addr),
-      .wdata (cache_write_data),
-      .rdata (cache_rd_data)
+      .clk      (clk),
+      .wr_enable(cache_write),
+      .wr_addr  ({cache_bank_reg, cache_write_addr}),
+      .wr_data  (cache_write_data),
+      .rd_enable(cache_rd_en),
+      .rd_addr  (cache_rd_addr),
+      .rd_data  (cache_rd_data)
   );
 
   // --------------------------------------------------------------------------
@@ -485,34 +493,68 @@ module mrx_tfit_engine #(
 
   reg [1:0] walk_state_reg;
   reg [9:0] walk_index_reg;
+  reg [9:0] walk_clusters_reg;
+  reg walk_bank_reg;
+  reg walk_pair_reg;
+  reg walk_held_reg;
+  reg [8:0] walk_held_cluster_reg;
+
+  // Pair mode: rows of at most two pilots and at most four streams, so one
+  // history read of four consecutive pilots holds two clusters.
+  wire      pair_mode = (stream_count != 4'd0) && (stream_count <= 4'd4) &&
+      (row_count[2:0] <= 3'd2) && (row_count[5:3] <= 3'd2) && (row_count[8:6] <= 3'd2) &&
+      (row_count[11:9] <= 3'd2);
+
+  // In pair mode the walk holds one allocated cluster until it finds the next
+  wire walk_take = (walk_state_reg == WALK_SCAN) & alloc_flag;
+  wire walk_hold = walk_take & walk_pair_reg & !walk_held_reg;
+  wire walk_push = (walk_take & !walk_hold) | (walk_state_reg == WALK_END);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      walk_state_reg <= WALK_IDLE;
-      walk_index_reg <= 10'd0;
+      walk_state_reg        <= WALK_IDLE;
+      walk_index_reg        <= 10'd0;
+      walk_clusters_reg     <= 10'd0;
+      walk_bank_reg         <= 1'b0;
+      walk_pair_reg         <= 1'b0;
+      walk_held_reg         <= 1'b0;
+      walk_held_cluster_reg <= 9'd0;
     end else begin
+      if (walk_hold) begin
+        walk_held_reg         <= 1'b1;
+        walk_held_cluster_reg <= walk_index_reg[8:0];
+      end else if (walk_push & walk_ready) begin
+        walk_held_reg <= 1'b0;
+      end
       case (walk_state_reg)
         WALK_IDLE: begin
           walk_index_reg <= 10'd0;
-          if (run_start) walk_state_reg <= (num_clusters_reg == 10'd0) ? WALK_END : WALK_SCAN;
-        end
-        WALK_SCAN: begin
-          if (walk_ready | !alloc_flag) begin
-            walk_index_reg <= walk_index_reg + 10'd1;
-            if (walk_index_reg == num_clusters_reg - 10'd1) walk_state_reg <= WALK_END;
+          if (run_start) begin
+            walk_state_reg    <= (num_clusters_reg == 10'd0) ? WALK_END : WALK_SCAN;
+            walk_clusters_reg <= num_clusters_reg;
+            walk_bank_reg     <= bank_reg;
+            walk_pair_reg     <= pair_mode;
           end
         end
-        WALK_END: if (walk_ready) walk_state_reg <= WALK_IDLE;
+        WALK_SCAN: begin
+          if (walk_ready | !alloc_flag | walk_hold) begin
+            walk_index_reg <= walk_index_reg + 10'd1;
+            if (walk_index_reg == walk_clusters_reg - 10'd1) walk_state_reg <= WALK_END;
+          end
+        end
+        WALK_END: if (walk_ready & !walk_held_reg) walk_state_reg <= WALK_IDLE;
         default:  walk_state_reg <= WALK_IDLE;
       endcase
     end
   end
 
-  assign alloc_bank   = bank_reg;
-  assign alloc_index  = walk_index_reg[FFT_LOG2_MAX-4:0];
-  assign walk_valid   = ((walk_state_reg == WALK_SCAN) & alloc_flag) | (walk_state_reg == WALK_END);
-  assign walk_end     = (walk_state_reg == WALK_END);
-  assign walk_cluster = walk_index_reg[8:0];
+  assign alloc_bank      = walk_bank_reg;
+  assign alloc_index     = walk_index_reg[FFT_LOG2_MAX-4:0];
+  assign walk_valid      = walk_push;
+  assign walk_end        = (walk_state_reg == WALK_END) & !walk_held_reg;
+  assign walk_cluster    = walk_held_reg ? walk_held_cluster_reg : walk_index_reg[8:0];
+  assign walk_has_second = walk_held_reg & (walk_state_reg == WALK_SCAN);
+  assign walk_second     = walk_index_reg[8:0];
 
   // --------------------------------------------------------------------------
   // Run parameters
@@ -540,6 +582,8 @@ module mrx_tfit_engine #(
   assign run_seg_first   = seg_first_reg;
   assign run_noise_floor = noise_floor_reg;
   assign run_bank        = bank_reg;
+  assign run_cache_bank  = cache_bank_reg;
+  assign run_pair        = pair_mode;
 
   assign run_window_slot = window_slot_reg;
 

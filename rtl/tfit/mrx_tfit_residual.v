@@ -13,6 +13,8 @@ module mrx_tfit_residual #(
     input  wire                    stream_valid,
     input  wire                    stream_first,
     input  wire                    stream_last,
+    input  wire                    stream_first_ant,
+    input  wire                    stream_last_ant,
     input  wire                    stream_residual,
     input  wire [            17:0] stream_scale,
     input  wire [             8:0] stream_cluster,
@@ -31,8 +33,6 @@ module mrx_tfit_residual #(
     input  wire [            31:0] sum_reference,
     // job
     input  wire                    run_mode_fit,
-    input  wire                    run_first_ant,
-    input  wire                    run_last_ant,
     input  wire                    run_seg_first,
     input  wire [            23:0] run_noise_floor,
     input  wire                    run_slot,
@@ -43,7 +43,6 @@ module mrx_tfit_residual #(
     output reg  [FFT_LOG2_MAX-3:0] cluster_wr_addr,
     output reg  [            40:0] cluster_wr_data,
     output reg                     progress_inc,
-    output wire                    cluster_closed,
     output wire                    busy
 );
 
@@ -69,7 +68,7 @@ module mrx_tfit_residual #(
   wire signed [43:0] shift_b_q;
   wire [31:0] f0_reference = sum_reference;
 
-  mrx_tfit_mul #(
+  mrx_mul_split #(
       .A_W(28),
       .B_W(16)
   ) u_shift_a_i (
@@ -80,7 +79,7 @@ module mrx_tfit_residual #(
       .product(shift_a_i)
   );
 
-  mrx_tfit_mul #(
+  mrx_mul_split #(
       .A_W(28),
       .B_W(16)
   ) u_shift_a_q (
@@ -91,7 +90,7 @@ module mrx_tfit_residual #(
       .product(shift_a_q)
   );
 
-  mrx_tfit_mul #(
+  mrx_mul_split #(
       .A_W(28),
       .B_W(16)
   ) u_shift_b_i (
@@ -102,7 +101,7 @@ module mrx_tfit_residual #(
       .product(shift_b_i)
   );
 
-  mrx_tfit_mul #(
+  mrx_mul_split #(
       .A_W(28),
       .B_W(16)
   ) u_shift_b_q (
@@ -172,7 +171,7 @@ module mrx_tfit_residual #(
   wire signed [44:0] cross_b_i;
   wire signed [44:0] cross_b_q;
 
-  mrx_tfit_mul #(
+  mrx_mul_split #(
       .A_W(24),
       .B_W(26)
   ) u_cross_a_i (
@@ -183,7 +182,7 @@ module mrx_tfit_residual #(
       .product(cross_a_i)
   );
 
-  mrx_tfit_mul #(
+  mrx_mul_split #(
       .A_W(24),
       .B_W(26)
   ) u_cross_a_q (
@@ -194,7 +193,7 @@ module mrx_tfit_residual #(
       .product(cross_a_q)
   );
 
-  mrx_tfit_mul #(
+  mrx_mul_split #(
       .A_W(24),
       .B_W(21)
   ) u_cross_b_i (
@@ -205,7 +204,7 @@ module mrx_tfit_residual #(
       .product(cross_b_i)
   );
 
-  mrx_tfit_mul #(
+  mrx_mul_split #(
       .A_W(24),
       .B_W(21)
   ) u_cross_b_q (
@@ -217,7 +216,7 @@ module mrx_tfit_residual #(
   );
 
   // Metadata travelling with the residual, meta_reg[k] is k stages after F0
-  localparam integer META_W = 1 + 1 + 1 + 1 + 18 + 9 + CLUSTER_W;
+  localparam integer META_W = 1 + 1 + 1 + 1 + 1 + 1 + 18 + 9 + CLUSTER_W;
   localparam integer META_STAGES = 14;
   reg     [META_W-1:0] meta_reg    [1:META_STAGES];
   integer              delay_stage;
@@ -226,7 +225,9 @@ module mrx_tfit_residual #(
   `define META_FIRST(m) m[META_W-2]
   `define META_LAST(m) m[META_W-3]
   `define META_RESIDUAL(m) m[META_W-4]
-  `define META_SCALE(m) m[META_W-5-:18]
+  `define META_FIRST_ANT(m) m[META_W-5]
+  `define META_LAST_ANT(m) m[META_W-6]
+  `define META_SCALE(m) m[META_W-7-:18]
   `define META_CLUSTER(m) m[CLUSTER_W+8-:9]
   `define META_ORDINAL(m) m[CLUSTER_W-1:0]
 
@@ -235,6 +236,8 @@ module mrx_tfit_residual #(
     stream_first,
     stream_last,
     stream_residual,
+    stream_first_ant,
+    stream_last_ant,
     stream_scale,
     stream_cluster,
     stream_ordinal
@@ -282,7 +285,7 @@ module mrx_tfit_residual #(
   wire [META_W-1:0] meta_scale = meta_reg[9];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  mrx_tfit_mul #(
+  mrx_mul_split #(
       .A_W(19),
       .B_W(43)
   ) u_scale (
@@ -354,12 +357,14 @@ module mrx_tfit_residual #(
 
   // meta_close lines up with cluster_sum_reg and partial_rdata
   wire close_now = `META_VALID(meta_close) & `META_LAST(meta_close);
-  wire [43:0] total_sum = (run_first_ant ? 44'd0 : {1'b0, partial_rdata[48:6]}) +
+  wire close_first_ant = `META_FIRST_ANT(meta_close);
+  wire [43:0] total_sum = (close_first_ant ? 44'd0 : {1'b0, partial_rdata[48:6]}) +
       {1'b0, cluster_sum_reg};
-  wire [ 6:0] total_count = (run_first_ant ? 7'd0 : {1'b0, partial_rdata[5:0]}) +
+  wire [ 6:0] total_count = (close_first_ant ? 7'd0 : {1'b0, partial_rdata[5:0]}) +
       {1'b0, cluster_count_reg};
 
   reg n0_valid_reg;
+  reg n0_last_ant_reg;
   reg [42:0] n0_sum_reg;
   reg [5:0] n0_count_reg;
   reg [31:0] n0_last_reg;
@@ -369,11 +374,12 @@ module mrx_tfit_residual #(
   always @(posedge clk) begin
     if (!rst_n) n0_valid_reg <= 1'b0;
     else n0_valid_reg <= close_now;
-    n0_sum_reg     <= total_sum[43] ? {43{1'b1}} : total_sum[42:0];
-    n0_count_reg   <= total_count[6] ? 6'd63 : total_count[5:0];
-    n0_last_reg    <= partial_rdata[PART_W-1-:32];
-    n0_cluster_reg <= `META_CLUSTER(meta_close);
-    n0_ordinal_reg <= `META_ORDINAL(meta_close);
+    n0_sum_reg      <= total_sum[43] ? {43{1'b1}} : total_sum[42:0];
+    n0_count_reg    <= total_count[6] ? 6'd63 : total_count[5:0];
+    n0_last_reg     <= partial_rdata[PART_W-1-:32];
+    n0_cluster_reg  <= `META_CLUSTER(meta_close);
+    n0_last_ant_reg <= `META_LAST_ANT(meta_close);
+    n0_ordinal_reg  <= `META_ORDINAL(meta_close);
   end
 
   assign recip_count_index = 6'd32 + n0_count_reg - 6'd1;
@@ -381,7 +387,7 @@ module mrx_tfit_residual #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [64:0] noise_product;
   /* verilator lint_on UNUSEDSIGNAL */
-  mrx_tfit_mul #(
+  mrx_mul_split #(
       .A_W(21),
       .B_W(44)
   ) u_noise (
@@ -394,6 +400,9 @@ module mrx_tfit_residual #(
 
   reg n1_valid_reg;
   reg n2_valid_reg;
+  reg n1_last_ant_reg;
+  reg n2_last_ant_reg;
+  reg n3_last_ant_reg;
   reg [5:0] n1_count_reg;
   reg [5:0] n2_count_reg;
   reg [31:0] n1_last_reg;
@@ -426,6 +435,9 @@ module mrx_tfit_residual #(
       n2_valid_reg <= n1_valid_reg;
       n3_valid_reg <= n2_valid_reg;
     end
+    n1_last_ant_reg <= n0_last_ant_reg;
+    n2_last_ant_reg <= n1_last_ant_reg;
+    n3_last_ant_reg <= n2_last_ant_reg;
     n1_count_reg   <= n0_count_reg;
     n2_count_reg   <= n1_count_reg;
     n1_last_reg    <= n0_last_reg;
@@ -439,24 +451,28 @@ module mrx_tfit_residual #(
     n3_ordinal_reg <= n2_ordinal_reg;
   end
 
-  // Writes: partial for earlier antennas, estimate for the last one
+  // Writes: partial for earlier antennas, estimate for the last one. The two
+  // never coincide, because every cluster of an earlier antenna is ahead of
+  // the last antenna's clusters in the pipeline.
+  wire final_write = n3_valid_reg & n3_last_ant_reg;
+  wire partial_write = n0_valid_reg & !n0_last_ant_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       partial_wr_en <= 1'b0;
       cluster_wr_en <= 1'b0;
       progress_inc  <= 1'b0;
     end else begin
-      partial_wr_en <= run_last_ant ? n3_valid_reg : n0_valid_reg;
-      cluster_wr_en <= run_last_ant & n3_valid_reg;
-      progress_inc  <= run_last_ant & n3_valid_reg;
+      partial_wr_en <= final_write | partial_write;
+      cluster_wr_en <= final_write;
+      progress_inc  <= final_write;
     end
-    partial_wr_addr <= run_last_ant ? n3_ordinal_reg : n0_ordinal_reg;
-    partial_wr_data <= run_last_ant ? {n3_noise_reg, 49'd0} : {n0_last_reg, n0_sum_reg, n0_count_reg};
+    partial_wr_addr <= final_write ? n3_ordinal_reg : n0_ordinal_reg;
+    partial_wr_data <= final_write ? {n3_noise_reg, 49'd0} : {n0_last_reg, n0_sum_reg, n0_count_reg};
     cluster_wr_addr <= {run_slot, n3_ordinal_reg};
     cluster_wr_data <= {n3_cluster_reg, n3_noise_reg};
   end
 
-  assign cluster_closed = n3_valid_reg;
   assign busy = (|{meta_reg[1][META_W-1], meta_reg[2][META_W-1], meta_reg[3][META_W-1],
                    meta_reg[4][META_W-1], meta_reg[5][META_W-1], meta_reg[6][META_W-1],
                    meta_reg[7][META_W-1], meta_reg[8][META_W-1], meta_reg[9][META_W-1],
@@ -468,6 +484,8 @@ module mrx_tfit_residual #(
   `undef META_FIRST
   `undef META_LAST
   `undef META_RESIDUAL
+  `undef META_FIRST_ANT
+  `undef META_LAST_ANT
   `undef META_SCALE
   `undef META_CLUSTER
   `undef META_ORDINAL

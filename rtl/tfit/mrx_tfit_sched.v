@@ -18,6 +18,7 @@ module mrx_tfit_sched #(
     // next job
     output wire                   job_valid,
     input  wire                   job_done,
+    input  wire                   retire_hold,
     output wire                   job_record_only,
     output wire [            1:0] job_ant,
     output wire                   job_first,
@@ -218,7 +219,10 @@ module mrx_tfit_sched #(
   wire closed_before_job = |(seg_last_rotated & before_job);
   wire [4:0] reference_index = job_present ? job_index : (tail_reg[4:0] - 5'd1);
   wire [3:0] reference_lb = lb_reg[reference_index];
-  wire retire = (job_offset != 6'd0) & (closed_before_job | (job_offset > {2'd0, reference_lb}));
+  // A job leaves the queue when its reads start, so nothing retires while
+  // reads are in flight
+  wire retire = !retire_hold & (job_offset != 6'd0) &
+      (closed_before_job | (job_offset > {2'd0, reference_lb}));
 
   // --------------------------------------------------------------------------
   // Sequencing

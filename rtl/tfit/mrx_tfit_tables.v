@@ -31,9 +31,10 @@ module mrx_tfit_tables (
     output wire        scale_rd_grant,
     output wire [17:0] scale_data,
     // reciprocals, combinational
-    input  wire        recip_bank,
+    input  wire        recip_spacing_bank,
     input  wire [ 5:0] recip_spacing_index,
     output wire [19:0] recip_spacing,
+    input  wire        recip_count_bank,
     input  wire [ 5:0] recip_count_index,
     output wire [19:0] recip_count,
     output wire        busy
@@ -135,8 +136,8 @@ module mrx_tfit_tables (
     end
   end
 
-  assign recip_spacing = recip_reg[{recip_bank, recip_spacing_index}];
-  assign recip_count   = recip_reg[{recip_bank, recip_count_index}];
+  assign recip_spacing = recip_reg[{recip_spacing_bank, recip_spacing_index}];
+  assign recip_count   = recip_reg[{recip_count_bank, recip_count_index}];
 
   // --------------------------------------------------------------------------
   // Response, three cycles after the request

@@ -1,7 +1,6 @@
 // ============================================================================
 // tfit.f : mrx_tfit sources
 // ============================================================================
-tfit/mrx_tfit_mul.v
 tfit/mrx_tfit_pattern.v
 tfit/mrx_tfit_tables.v
 tfit/mrx_tfit_sched.v

@@ -6,6 +6,7 @@ import numpy as np
 
 TBL_FFIT_WEIGHT = 0x24
 TBL_FFIT_MASK = 0x25
+WEIGHT_FRACTION = 24
 
 
 def shift_round(value, shift):
@@ -54,10 +55,10 @@ def make_freq_tables(stream_positions, masks_by_layer, missing=()):
             for s in range(8):
                 wa = wb = 0
                 if s in streams:
-                    wa = int(np.round(intercept[streams.index(s)] * (1 << 18)))
-                    wb = int(np.round(slope[streams.index(s)] * (1 << 18)))
-                weight_table[set_index * 16 + 2 * s] = wa & 0xFFFFFF
-                weight_table[set_index * 16 + 2 * s + 1] = wb & 0xFFFFFF
+                    wa = int(np.round(intercept[streams.index(s)] * (1 << WEIGHT_FRACTION)))
+                    wb = int(np.round(slope[streams.index(s)] * (1 << WEIGHT_FRACTION)))
+                weight_table[set_index * 16 + 2 * s] = wa & 0xFFFFFFFF
+                weight_table[set_index * 16 + 2 * s + 1] = wb & 0xFFFFFFFF
             mask_table[layer * 256 + mask] = 0x40 | set_index
             set_index += 1
     assert set_index <= 64
@@ -76,13 +77,13 @@ class FreqFitModel:
         number = entry & 0x3F
         weights = []
         for s in range(8):
-            wa = to_signed(self.tables[TBL_FFIT_WEIGHT].get(number * 16 + 2 * s, 0), 24)
-            wb = to_signed(self.tables[TBL_FFIT_WEIGHT].get(number * 16 + 2 * s + 1, 0), 24)
+            wa = to_signed(self.tables[TBL_FFIT_WEIGHT].get(number * 16 + 2 * s, 0), 32)
+            wb = to_signed(self.tables[TBL_FFIT_WEIGHT].get(number * 16 + 2 * s + 1, 0), 32)
             weights.append((wa, wb))
         return weights
 
     def coefficients(self, weights, values, n_streams):
-        """values[s]: complex int stream value. Returns (A6, B6) complex ints."""
+        """values[s]: complex int stream value. Returns (A8, B8) complex ints."""
         sums = [0, 0, 0, 0]
         for s in range(n_streams):
             wa, wb = weights[s]
@@ -91,14 +92,14 @@ class FreqFitModel:
             sums[1] += wa * int(v.imag)
             sums[2] += wb * int(v.real)
             sums[3] += wb * int(v.imag)
-        a6 = complex(sat(shift_round(sums[0], 12), 24), sat(shift_round(sums[1], 12), 24))
-        b6 = complex(sat(shift_round(sums[2], 12), 24), sat(shift_round(sums[3], 12), 24))
-        return a6, b6
+        a8 = complex(sat(shift_round(sums[0], 16), 32), sat(shift_round(sums[1], 16), 32))
+        b8 = complex(sat(shift_round(sums[2], 16), 32), sat(shift_round(sums[3], 16), 32))
+        return a8, b8
 
     @staticmethod
-    def evaluate(a6, b6, x):
-        real = sat(shift_round(int(a6.real) + x * int(b6.real), 6), 16)
-        imag = sat(shift_round(int(a6.imag) + x * int(b6.imag), 6), 16)
+    def evaluate(a8, b8, x):
+        real = sat(shift_round(int(a8.real) + x * int(b8.real), 8), 16)
+        imag = sat(shift_round(int(a8.imag) + x * int(b8.imag), 8), 16)
         return complex(real, imag)
 
     def erased(self, present, layer1):

@@ -573,8 +573,8 @@ async def table_access(dut):
     await harness.start()
     for bank in (0, 1):
         for table_id, index, word, expected in (
-            (TBL_FFIT_WEIGHT, 5, 0x800001, 0xFF800001),
-            (TBL_FFIT_WEIGHT, 1023, 0x7FFFFF, 0x7FFFFF),
+            (TBL_FFIT_WEIGHT, 5, 0x80000001, 0x80000001),
+            (TBL_FFIT_WEIGHT, 1023, 0x7FFFFFFF, 0x7FFFFFFF),
             (TBL_FFIT_MASK, 300, 0x5F, 0x5F),
         ):
             await harness.table_write_many(table_id, {index: word}, bank)
@@ -619,6 +619,120 @@ async def reset_under_traffic(dut):
     await run_records(harness, records, pattern, model)
 
 
+def interleaved_pattern(row0, row1, cluster_size=32):
+    """Layer 0 pilots of row 0 and row 1 at the given positions, period 2."""
+    pattern = [[0] * 32 for _ in range(4)]
+    for row in range(4):
+        for position in range(cluster_size, 32):
+            pattern[row][position] = 1
+        for position in (row0 if row % 2 == 0 else row1):
+            pattern[row][position] = 2
+    return pattern
+
+
+def uniform_record(rng, pattern, symbol_number, row, present, num_ant, amplitudes, cluster_size=32):
+    streams, _, _ = derive_streams(pattern)
+    desc = pack_desc(KIND=1, SYMBOL=symbol_number & 0xFF, BURST_SYM=row, PERIOD=1,
+                     ANT_MASK=(1 << num_ant) - 1, CLUSTER_SIZE=cluster_size, FIRST_SC=0,
+                     NUM_CLUSTERS=1)
+    values = {}
+    for ant in range(num_ant):
+        amplitude = amplitudes[ant % len(amplitudes)]
+        for s in range(len(streams)):
+            if present >> s & 1:
+                values[(ant, 0, s)] = complex(int(rng.integers(-amplitude, amplitude + 1)),
+                                              int(rng.integers(-amplitude, amplitude + 1)))
+    return dict(desc=desc, marker=0, erase=0, row=row, ns=len(streams), present=present, layer1=0,
+                values=values, clusters=[(0, 1234)], ordinals=1, ant_mask=(1 << num_ant) - 1,
+                cluster_size=cluster_size, first_sc=0, amplitudes=amplitudes)
+
+
+def clamp16(value):
+    return min(32767.0, max(-32768.0, value))
+
+
+@cocotb.test()
+async def full_range_lstsq(dut):
+    """Uniform stream values up to full scale, every mask of two layouts, against lstsq.
+
+    Each antenna takes one amplitude, so one symbol per mask covers all of them.
+    """
+    num_ant, num_layer, _ = env_params()
+    layouts = [
+        ("spread", [1, 9, 17, 25], [5, 13, 21, 29]),
+        ("edge", [24, 26, 28, 30], [25, 27, 29, 31]),
+    ]
+    amplitudes = (8000, 16000, 32767)
+    rng = np.random.default_rng(7)
+    harness = FfitHarness(dut)
+    await harness.start()
+    harness.cluster_gap = 2
+    worst = {}
+    errors = []
+    symbol_number = 0
+    for name, row0, row1 in layouts:
+        pattern = interleaved_pattern(row0, row1)
+        streams, _, _ = derive_streams(pattern)
+        positions = [p for p, _ in streams]
+        await harness.table_write_many(TBL_PATTERN, pattern_table(pattern))
+        masks = list(range(1, 1 << len(streams)))
+        for start in range(0, len(masks), 60):
+            batch = masks[start:start + 60]
+            tables = make_freq_tables(positions, layer_masks(num_layer, batch))
+            for table_id, entries in tables.items():
+                await harness.table_write_many(table_id, entries)
+            model = FreqFitModel(tables, num_layer)
+            records = []
+            for mask in batch:
+                records.append(uniform_record(rng, pattern, symbol_number, symbol_number % 2, mask,
+                                              num_ant, amplitudes))
+                symbol_number += 1
+            dog = cocotb.start_soon(harness.watchdog(200 * len(records) + 2000))
+            base = len(harness.beats)
+            for record in records:
+                harness.post(record)
+            wanted = sum(len(expected_beats(r, pattern, model, num_ant, num_layer)) for r in records)
+            while len(harness.beats) - base < wanted:
+                await FallingEdge(dut.clk)
+            dog.cancel()
+            got = harness.beats[base:]
+            if len(got) != wanted:
+                errors.append(f"{name}: {len(got)} beats, {wanted} expected")
+                continue
+            index = 0
+            for record in records:
+                used = [s for s in range(len(streams)) if record["present"] >> s & 1]
+                data_positions = [x for x in range(32) if pattern[record["row"]][x] == 0]
+                for x in data_positions:
+                    beat = got[index]
+                    index += 1
+                    for ant in range(num_ant):
+                        values = [record["values"][(ant, 0, s)] for s in used]
+                        ref = lstsq_channel([positions[s] for s in used], values, x)
+                        h = beat["h"][ant * num_layer]
+                        every = [record["values"].get((ant, 0, s), 0j) for s in range(len(streams))]
+                        a8, b8 = model.coefficients(model.weight_set(0, record["present"]), every,
+                                                    len(streams))
+                        if h != model.evaluate(a8, b8, x) and len(errors) < 2000:
+                            errors.append(f"{name} mask {record['present']:#04x} x {x} ant {ant}: "
+                                          f"{h} != bit-true {model.evaluate(a8, b8, x)}")
+                        error = max(abs(h.real - clamp16(ref.real)), abs(h.imag - clamp16(ref.imag)))
+                        amplitude = record["amplitudes"][ant % len(record["amplitudes"])]
+                        key = (name, amplitude)
+                        worst[key] = max(worst.get(key, 0.0), error)
+                        if error > 1.0 and len(errors) < 2000:
+                            errors.append(f"{name} mask {record['present']:#04x} amplitude "
+                                          f"{amplitude} x {x} ant {ant}: {h} vs lstsq {ref}")
+    for key in sorted(worst):
+        cocotb.log.warning(f"largest error against lstsq, {key[0]} layout at +/-{key[1]}: "
+                           f"{worst[key]:.3f} LSB")
+    errors.extend(harness.errors)
+    if errors:
+        for line in errors[:20]:
+            dut._log.error(line)
+        raise AssertionError(f"{len(errors)} values off lstsq by more than 1 LSB, first: {errors[0]}")
+
+
 # ----------------------------------------------------------------------------
 # pytest entry
 # ----------------------------------------------------------------------------
@@ -633,6 +747,7 @@ TESTS = [
     "trailing_latency",
     "table_access",
     "reset_under_traffic",
+    "full_range_lstsq",
 ]
 
 
@@ -643,6 +758,7 @@ def run_build(params, name, testcase):
         "rtl/common/mrx_ram_sp.v",
         "rtl/common/mrx_ram_sp_macro.v",
         "rtl/common/mrx_clock_gate.v",
+        "rtl/common/mrx_mul_split.v",
     ]
     extra_env = {
         "MRX_NUM_ANT": str(params["NUM_ANT"]),

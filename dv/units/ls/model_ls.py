@@ -70,13 +70,8 @@ class History:
         base, stride, preamble = self.slots[slot]
         step = 4 if preamble or stride > 4 else stride
         first = base + cluster * step
-        lanes = []
-        for lane in range(4):
-            if preamble or lane < step:
-                lanes.append(self.store[ant].get((first + lane) % self.capacity))
-            else:
-                lanes.append(0)
-        return lanes
+        # Four consecutive pilots, so lanes past the stride hold the next clusters
+        return [self.store[ant].get((first + lane) % self.capacity) for lane in range(4)]
 
 
 # ----------------------------------------------------------------------------

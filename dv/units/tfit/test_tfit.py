@@ -359,22 +359,98 @@ async def long_run(dut):
     await run_scenario(dut, symbols, default_alloc(), spacing=4, lb_max=3, la_max=2, bound=600000)
 
 
+RATE_SIZES = (128, 256, 512)
+RATE_CONSTANT = 64
+
+
+def eight_pattern():
+    """8-subcarrier clusters: pilots at 1 and 5 on even symbols, 3 and 7 on odd ones."""
+    pattern = [[0] * 32 for _ in range(4)]
+    for row in range(4):
+        for position in range(8, 32):
+            pattern[row][position] = 1
+        for position in ((1, 5) if row % 2 == 0 else (3, 7)):
+            pattern[row][position] = 2
+    return pattern
+
+
 @cocotb.test()
 async def fit_rate(dut):
-    """Full allocation, 14-symbol window: a symbol's fit against the symbol period."""
-    num_ant, _ = env_params()
-    alloc = [1] * 16
-    symbols = make_symbols([24], lb=9, la=4, ant_mask=all_ants(), clusters=16)
-    harness, _, _ = await run_scenario(dut, symbols, alloc, spacing=2, lb_max=9, la_max=4, bound=400000)
-    ends = [b for b in harness.beats if b[3]]
-    cycles = harness.beat_cycles
-    # symbols 10 to 19 have the full window
-    per_symbol = (cycles[num_ant * 20 - 1] - cycles[num_ant * 10 - 1]) / 10
-    # N = 256, G = N/8: T = 4 * (N + G) clocks
-    period = 4 * (256 + 32)
-    cocotb.log.info(f"fit of one symbol, {num_ant} antennas, 16 clusters, W = 14: {per_symbol:.0f} cycles, T = {period}")
-    assert len(ends) == num_ant * 24
-    assert per_symbol <= period, f"{per_symbol} cycles per symbol"
+    """Full allocation, 14-symbol window: fit time of one symbol per symbol period.
+
+    Symbols arrive back to back, so the spacing of the last beats of
+    consecutive symbols is the fit time of one symbol. It must not exceed
+    T = 4(N + G) at N = 128, 256 and 512 with G = N/4 and N/32, nor the map
+    passes of the active antennas by more than RATE_CONSTANT cycles.
+    """
+    num_ant, fft_log2_max = env_params()
+    harness = TfitHarness(dut, num_ant, fft_log2_max)
+    await harness.start()
+    layouts = [
+        ("two pilots per row, 16-subcarrier clusters", worked_pattern(), 16, 2),
+        ("four pilots per row, 16-subcarrier clusters", every_row_pattern(), 16, 1),
+        ("two pilots per row, 8-subcarrier clusters", eight_pattern(), 8, 2),
+    ]
+    failures = []
+    number = 0
+    for name, pattern, cluster_size, period in layouts:
+        for size in RATE_SIZES:
+            clusters = size // cluster_size
+            alloc = [1] * clusters
+            await harness.load_tables(pattern, make_time_tables(pattern, period, 9, 4), alloc)
+            symbols = make_symbols([16], lb=9, la=4, ant_mask=all_ants(), clusters=clusters,
+                                   period=period)
+            for symbol in symbols:
+                symbol["FRAME"] = number
+            beat_base = len(harness.beat_cycles)
+            await run_scenario(dut, symbols, alloc, spacing=2, lb_max=9, la_max=4, bound=400000,
+                               harness=harness, seed=40 + number, pattern=pattern)
+            number += 1
+            cycles = harness.beat_cycles[beat_base:]
+            # symbols 9 to 11 have the full window, and their last beats close each symbol
+            per_symbol = (cycles[num_ant * 12 - 1] - cycles[num_ant * 10 - 1]) / 2
+            map_pass = num_ant * clusters * cluster_size
+            cocotb.log.warning(f"{name}, N = {size}, {num_ant} antennas, {clusters} clusters, W = 14: "
+                               f"{per_symbol:.0f} cycles per symbol, map passes {map_pass}")
+            if per_symbol > map_pass + RATE_CONSTANT:
+                failures.append(f"{name}, N = {size}: {per_symbol:.0f} > {map_pass} + {RATE_CONSTANT}")
+            for guard in (size // 4, size // 32):
+                period_cycles = 4 * (size + guard)
+                if per_symbol > period_cycles:
+                    failures.append(f"{name}, N = {size}, G = {guard}: {per_symbol:.0f} > T = {period_cycles}")
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
+async def short_antenna_jobs(dut):
+    """One allocated cluster and a three-symbol window: antenna jobs shorter than their spacing."""
+    num_ant, fft_log2_max = env_params()
+    pattern = every_row_pattern()
+    symbols = make_symbols([8], lb=2, la=0, ant_mask=all_ants(), clusters=1, period=1)
+    await run_scenario(dut, symbols, [1], pattern=pattern, lb_max=2, la_max=0, spacing=1)
+
+
+async def marker_flood_case(dut, markers):
+    """A 14-symbol window whose fits wait for a stream slot while markers arrive."""
+    pattern = every_row_pattern()
+    symbols = make_symbols([14] + [("drop",)] * markers, lb=13, la=0, ant_mask=all_ants(), clusters=2,
+                           period=1)
+    await run_scenario(dut, symbols, [1, 1], pattern=pattern, lb_max=13, la_max=0, hold_cycles=1500,
+                       spacing=4, bound=60000)
+    overflow = int(dut.sts.value) >> 64 & 1
+    assert not overflow, "symbol queue overflow flagged"
+
+
+@cocotb.test()
+async def marker_margin(dut):
+    """Seventeen markers behind a full window of waiting fits fit in the symbol queue."""
+    await marker_flood_case(dut, 17)
+
+
+@cocotb.test()
+async def marker_flood(dut):
+    """Forty markers while the fits wait for a stream slot, as a long decoder stall gives."""
+    await marker_flood_case(dut, 40)
 
 
 @cocotb.test()
@@ -468,6 +544,16 @@ TESTS = [
     "bank_change",
     "long_run",
     "window_extremes",
+    "short_antenna_jobs",
+    "marker_margin",
+    pytest.param(
+        "marker_flood",
+        marks=pytest.mark.xfail(
+            strict=False,
+            reason="the 32-entry symbol queue overflows when more than 17 DROP markers arrive while "
+            "fits wait for a stream slot, and nothing upstream bounds the markers of a long stall",
+        ),
+    ),
 ]
 
 
@@ -481,6 +567,7 @@ def sources():
         "rtl/common/mrx_ram_1r1w_macro.v",
         "rtl/common/mrx_fifo.v",
         "rtl/common/mrx_clock_gate.v",
+        "rtl/common/mrx_mul_split.v",
     ]
     return common + [str(p) for p in mrx_runner.filelist("tfit/tfit.f")]
 

@@ -256,11 +256,15 @@ class TfitHarness:
                 else:
                     if slot not in self.outstanding:
                         self.errors.append(f"read of freed history slot {slot}")
+                    # Four consecutive pilots from the cluster's first, as mrx_ls
+                    # stores a symbol's clusters back to back
                     values = self.history[(ant, slot)]
+                    flat = values.reshape(-1)
+                    first = ordinal * values.shape[1]
                     word = 0
                     for lane in range(4):
-                        if lane < values.shape[1] and ordinal < values.shape[0]:
-                            sample = values[ordinal, lane]
+                        if first + lane < flat.size:
+                            sample = flat[first + lane]
                             lane_word = ((int(sample.imag) & 0xFFFF) << 16) | (int(sample.real) & 0xFFFF)
                         else:
                             lane_word = int(self.rng.integers(0, 1 << 32))

@@ -1,8 +1,8 @@
 // ============================================================================
-// mrx_tfit_mul.v : signed multiply split over two stages
+// mrx_mul_split.v : signed multiply split over two stages
 // ============================================================================
 
-module mrx_tfit_mul #(
+module mrx_mul_split #(
     parameter integer A_W = 24,
     parameter integer B_W = 16
 ) (
