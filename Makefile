@@ -11,7 +11,7 @@ TOPS  ?= mrx_top mrx_ctl mrx_fe mrx_sync mrx_cp mrx_fft mrx_map mrx_ls mrx_tfit 
 # ----------------------------------------------------------------------------
 # Per-landing checks
 # ----------------------------------------------------------------------------
-.PHONY: ci lint elab test formal clean
+.PHONY: ci lint elab test mutants formal clean
 
 ci: lint elab test
 
@@ -23,6 +23,9 @@ elab:
 
 test:
 	python3 -m pytest -q -n $(JOBS) dv
+
+mutants:
+	python3 scripts/mutants.py run --jobs $(JOBS)
 
 # ----------------------------------------------------------------------------
 # Proofs

@@ -29,7 +29,7 @@ for top in "$@"; do
       echo "opt_clean"
       echo "check -assert"
     } > "$script"
-    if yosys -q -l "$script.log" -s "$script" > /dev/null; then
+    if yosys -q -l "$script.log" -s "$script" > /dev/null 2>&1; then
       echo "elab: $top ($build) clean"
     else
       echo "elab: $top ($build) FAILED"

@@ -158,19 +158,55 @@ def draw(args):
     print(f"mutants: table has {len(rows)} rows")
 
 
+def locate(lines, row):
+    """Index of the row's line: its own number, or the one unique line with its text after edits above it."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def builds(rtl, unit):
+    """Whether the mutated unit still elaborates in Verilator with both parameter sets."""
+    files = []
+    for listing in (rtl / "common" / "common.f", rtl / unit / f"{unit}.f"):
+        for line in listing.read_text().splitlines():
+            line = line.split("//")[0].strip()
+            if line:
+                files.append(str(rtl / line))
+    for params in (["-GNUM_ANT=4", "-GNUM_LAYER=2", "-GFFT_LOG2_MAX=12"], ["-GNUM_ANT=2", "-GNUM_LAYER=1", "-GFFT_LOG2_MAX=11"]):
+        top = rtl / unit / f"mrx_{unit}.v"
+        header = top.read_text()
+        flags = [p for p in params if p[2:].split("=")[0] in header]
+        result = subprocess.run(
+            ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", f"-I{rtl / 'common'}", *flags,
+             "--top-module", f"mrx_{unit}", *files],
+            capture_output=True,
+            text=True,
+            timeout=300,
+        )
+        if result.returncode != 0:
+            return False
+    return True
+
+
 def run_one(row, units):
     work = Path(tempfile.mkdtemp(prefix=f"mrx_{row['id']}_", dir=os.environ.get("TMPDIR", "/tmp")))
     rtl = work / "rtl"
     shutil.copytree(REPO / "rtl", rtl)
     target = rtl / Path(row["file"]).relative_to("rtl")
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = locate(lines, row)
+    if index is None:
         shutil.rmtree(work)
         return row["id"], "line gone"
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
+    if not builds(rtl, row["unit"]):
+        shutil.rmtree(work, ignore_errors=True)
+        return row["id"], "build error"
     env = dict(os.environ, MRX_RTL=str(rtl), MRX_BUILD=str(work / "build"))
     result = subprocess.run(
         [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
@@ -209,6 +245,34 @@ def run(args):
     return 1 if survivors else 0
 
 
+def prove(args):
+    """Equivalence of a mutated module with the original by eqy."""
+    row = next(r for r in read_table() if r["id"] == args.id)
+    work = REPO / "build" / "eqy" / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    source = REPO / row["file"]
+    lines = source.read_text().splitlines(keepends=True)
+    index = locate(lines, row)
+    if index is None:
+        print(f"mutants: {row['id']} line gone")
+        return 1
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    (work / "gate.v").write_text("".join(lines))
+    module = re.search(r"^module\s+(\w+)", source.read_text(), re.M).group(1)
+    others = " ".join(str(p) for p in sorted((REPO / "rtl" / "common").glob("*.v")))
+    params = "chparam -set NUM_ANT 4 -set NUM_LAYER 2 " + module
+    side = "read_verilog -I{inc} {others} {design}\n" + params + "\nprep -top " + module + "\n"
+    config = "[gold]\n" + side.format(inc=REPO / "rtl" / "common", others=others, design=source)
+    config += "\n[gate]\n" + side.format(inc=REPO / "rtl" / "common", others=others, design=work / "gate.v")
+    config += "\n[strategy sat]\nuse sat\ndepth 5\n"
+    (work / "prove.eqy").write_text(config)
+    result = subprocess.run(["eqy", "-f", "prove.eqy"], cwd=work, capture_output=True, text=True)
+    print(result.stdout.strip().splitlines()[-1] if result.stdout else result.stderr)
+    return 0 if "DONE (PASS" in result.stdout else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -218,10 +282,14 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="+", default=UNITS)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    prove_parser = sub.add_parser("prove")
+    prove_parser.add_argument("id")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "prove":
+        return prove(args)
     return run(args)
 
 
