@@ -69,6 +69,8 @@ class Bench:
         self.in_reset = False
         self.last_large_end = -(10**9)
         self.last_size = 0
+        self.idle_ok = None
+        self.ctl_log = []
 
     # Inputs idle
     def idle(self):
@@ -163,6 +165,17 @@ class Bench:
             d.sync_start_valid.value = 0
             d.sync_step_valid.value = 0
             d.ctl_frame_ack.value = 0
+            if self.idle_ok is not None:
+                d.ctl_frame_ok.value = self.idle_ok
+
+            # Schedule reads against pending requests
+            # The clock that drives the ack still counts as waiting, because the
+            # framer samples the ack on the next edge.
+            waiting = self.ack_delay is not None or int(d.cp_frame_req.value)
+            if int(d.sched_rd_en.value):
+                self.ctl_log.append(
+                    ("read", int(d.sched_rd_bank.value), int(d.sched_rd_addr.value), bool(waiting))
+                )
 
             # ctl answer
             if int(d.cp_frame_req.value):
@@ -175,6 +188,8 @@ class Bench:
                 d.ctl_frame_ack.value = 1
                 ok = self.ctl_ok and self.frame_acks < len(self.frames)
                 d.ctl_frame_ok.value = int(ok)
+                bank = get_field(self.frames[self.frame_acks].tmpl, "BANK") if ok else None
+                self.ctl_log.append(("answer", int(ok), bank, False))
                 if ok:
                     f = self.frames[self.frame_acks]
                     self.frame_acks += 1
@@ -612,6 +627,39 @@ async def test_size_drop_large(dut):
     ]
     exp, _, _ = await run_chain(b, frames, limit=600000)
     check_items(b, exp)
+
+
+@cocotb.test()
+async def test_answer_needs_ack(dut):
+    """ctl_frame_ok held high between acks is ignored until the continuation is answered."""
+    b = Bench(dut, 24)
+    await b.start()
+    b.idle_ok = 1
+    frames = [
+        make_frame(b.rng, 7, 2, 6, data_sched(3), cont=True, bank=0, frame=1),
+        make_frame(b.rng, 7, 1, 0, data_sched(2), cont=True, bank=1, frame=2),
+        make_frame(b.rng, 7, 3, 4, data_sched(2, skips=(0,)), cont=False, bank=0, frame=3),
+    ]
+    exp, _, _ = await run_chain(b, frames)
+    check_items(b, exp)
+    assert b.frame_ends == 3 and b.frame_reqs == 3
+
+    # Read order against the answers
+    answers = [entry for entry in b.ctl_log if entry[0] == "answer"]
+    assert [entry[2] for entry in answers] == [get_field(f.tmpl, "BANK") for f in frames]
+
+    # No read is legal before the answer, because every entry of the current
+    # frame has been used and the bank of the next one is not yet known.
+    early = [entry for entry in b.ctl_log if entry[0] == "read" and entry[3]]
+    assert not early, f"schedule read before the frame answer: {early}"
+    for position, entry in enumerate(b.ctl_log):
+        if entry[0] != "answer":
+            continue
+        following = [e for e in b.ctl_log[position + 1:] if e[0] == "read"]
+        assert following, "an accepted frame must read its schedule"
+        assert following[0][1:3] == (entry[2], 0), (
+            f"first read after the answer is bank {following[0][1]} entry {following[0][2]}"
+        )
 
 
 def prev_symbol(by_symbol, sym):
