@@ -5,13 +5,17 @@
 SHELL := /bin/bash
 JOBS  ?= $(shell nproc)
 
+# Top and build of the sign-off targets
+TOP   ?= mrx_top
+BUILD ?= large
+
 # Design tops checked by lint and elab
 TOPS  ?= mrx_top mrx_ctl mrx_fe mrx_sync mrx_cp mrx_fft mrx_map mrx_ls mrx_tfit mrx_ffit mrx_eq mrx_llr
 
 # ----------------------------------------------------------------------------
 # Per-landing checks
 # ----------------------------------------------------------------------------
-.PHONY: ci lint elab test mutants formal clean
+.PHONY: ci lint elab test mutants formal synth pnr gls clean
 
 ci: lint elab test
 
@@ -32,6 +36,18 @@ mutants:
 # ----------------------------------------------------------------------------
 formal:
 	scripts/formal.sh
+
+# ----------------------------------------------------------------------------
+# Sign-off, outside the per-landing checks
+# ----------------------------------------------------------------------------
+synth:
+	scripts/synth.sh $(TOP) $(BUILD)
+
+pnr:
+	scripts/pnr.sh $(TOP) $(BUILD)
+
+gls:
+	scripts/gls.sh $(TOP) $(BUILD)
 
 clean:
 	rm -rf build

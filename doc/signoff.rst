@@ -1,0 +1,320 @@
+.. ============================================================================
+.. signoff.rst : ASAP7 synthesis, layout and gate-level checks
+.. ============================================================================
+
+=============================
+Malambo-RX Sign-off Datasheet
+=============================
+
+1 Design
+========
+
+Every top of Malambo-RX, whether mrx_top or a unit top such as mrx_fft, is
+taken through the OpenROAD flow scripts on the ASAP7 PDK from one
+configuration (syn/config.mk) and one constraint file (syn/constraint.sdc).
+The top is chosen by DESIGN_NAME and the build by BUILD (large or small). The
+file list and top parameters come from the same .f lists as lint, through
+scripts/design_files.sh. The define MRX_SRAM_MACROS selects the synthesis
+view of mrx_ram_sp and mrx_ram_1r1w, which tiles every writable array over
+4,096 bits from the platform macros fakeram7_2048x39, fakeram7_256x32 and
+fakeregfile_128x64. The simulation models of these macros are in syn/macros.
+
+The table below lists the flow settings that differ from the platform
+defaults.
+
+===================== ===================== ==========================================
+Setting               Value                 Reason
+===================== ===================== ==========================================
+SYNTH_HDL_FRONTEND    slang                 same parser as lint
+SYNTH_ARGS            -noabc                mapping is left to the flow's own
+                                            timing-driven ABC script
+ADDER_MAP_FILE        empty                 adders keep the Kogge-Stone carry map
+                                            instead of chains of full-adder cells
+SYNTH_MEMORY_MAX_BITS 32768                 constant tables are inferred as ROMs
+                                            and become logic
+CORNERS               WC BC                 WC is SS at 0.63 V and 100 C, BC is FF
+                                            at 0.77 V and 25 C
+CORNER                WC                    timing-driven steps use the slow corner
+CORE_UTILIZATION      40 %
+PLACE_DENSITY         0.60
+MACRO_PLACE_HALO      2 um by 2 um
+GDS_ALLOW_EMPTY       fake.*                the fakeram macros have no layout
+===================== ===================== ==========================================
+
+Only RVT cells are used, as in the platform default. The raised memory
+limit admits large ROMs, so make synth checks the flow's memory listing
+itself and fails on any writable array over 4,096 bits (one that bypasses
+the RAM wrappers).
+
+2 Constraints
+=============
+
+2.1 Clocks
+----------
+
+The table below lists the clocks. ASAP7 times are in picoseconds.
+
+====== ====== ====================== ====================== ===================
+Clock  Port   Large build            Small build            Domain
+====== ====== ====================== ====================== ===================
+clk    clk    2034 ps (491.52 MHz)   4069 ps (245.76 MHz)   core
+pclk   pclk   10000 ps (100 MHz)     10000 ps (100 MHz)     APB side of bridge
+====== ====== ====================== ====================== ===================
+
+The clk periods are the specified frequencies rounded down to a whole
+picosecond. pclk is declared only on tops that have the port (mrx_ctl and
+mrx_top).
+
+2.2 Port budgets
+----------------
+
+Every port other than a clock has a maximum and a minimum delay relative to
+its own clock. The APB ports (s_apb_*) and presetn belong to pclk, and every
+other port to clk. The table below gives the budgets as a share of the
+clock period.
+
+=================== ============= ============= ==============================
+Port group          Max delay     Min delay     Note
+=================== ============= ============= ==============================
+Data inputs         30 %          5 %
+Data outputs        30 %          -5 %          the block covers the hold
+                                                share of the receiving input
+rst_n, presetn      40 %          5 %           timed as data
+=================== ============= ============= ==============================
+
+Every input is driven by BUFx2_ASAP7_75t_R, and every output carries 3.9 fF
+(about four buffer inputs). Because unit budgets are applied to every port
+of a unit top, a unit run also times its links to neighbouring units, which
+are flop-to-flop paths once the block is assembled.
+
+2.3 Timing exceptions
+---------------------
+
+The constraint file contains one exception, listed in the table below.
+
+=========================================== ===================================
+Exception                                   Reason
+=========================================== ===================================
+set_clock_groups -asynchronous clk and pclk the APB bridge crosses each control
+                                            bit through mrx_sync2, and its
+                                            address and data words are held
+                                            stable for the whole four-phase
+                                            handshake
+=========================================== ===================================
+
+Note that STA does not check the crossing itself. Its safety rests on the
+handshake described in the Malambo-RX Interface Datasheet, section 2.1
+(APB bridge).
+
+2.4 Clock gates
+---------------
+
+Each mrx_clock_gate is mapped to a negative-level latch (DLLx1_ASAP7_75t_R)
+and an AND2 cell, and the gated clock is propagated through the AND2 by STA.
+A latch that borrows time reports exactly zero slack. The reports therefore
+list the worst latch check on a line of its own and give the worst other
+check (flop, output and clock-gating checks) as the setup slack.
+
+3 Running the flow
+==================
+
+Each target works in build/flow/<top>_<build>, with TOP and BUILD as make
+variables. The table below lists the targets.
+
+========== ==================== ==============================================
+Target     Script               Result
+========== ==================== ==============================================
+make synth scripts/synth.sh     synthesis and STA of the netlist at WC, with
+                                cells, area and the worst setup path
+make pnr   scripts/pnr.sh       the whole flow to the final layout, then STA
+                                with OpenRCX parasitics at WC and BC, routed
+                                nets and router DRC count
+make gls   scripts/gls.sh       Icarus simulation of the netlist from unknown
+                                state through reset
+========== ==================== ==============================================
+
+make pnr fails unless every net is routed, the router leaves no DRC
+violation, check_setup finds no unclocked or unconstrained point and no
+setup or hold slack is negative at either corner. make gls
+uses the ASAP7 RVT cell models and empty.v of the platform, the macro models
+of syn/macros and a testbench syn/<top>_gls_tb.v. It holds every input idle,
+asserts both resets for 16 pclk cycles and fails if any control output, or
+any configuration word, is unknown in the 64 clk cycles after reset. Only
+mrx_ctl has such a testbench so far.
+
+The synthesis figures are taken before placement, with ideal clocks and no
+wire load. They show where the logic depth lies and not the final timing.
+
+4 Results
+=========
+
+4.1 Unit synthesis
+------------------
+
+The unit tops that existed and passed lint were synthesized for the large
+build. The table below gives the figures printed by make synth TOP=<unit>
+BUILD=large at the WC corner. Setup slack is the worst of every check
+other than latch borrowing, and internal slack is the worst
+register-to-register path. Flops counts every sequential cell, the
+clock-gate latches included.
+
+======== ======== ========= ====== ========== ======== ========= ========
+Unit     Cells    Cell area Flops  Macros     Macro    Setup     Internal
+                  (um2)                       area     slack     slack
+                                              (um2)    (ps)      (ps)
+======== ======== ========= ====== ========== ======== ========= ========
+mrx_ctl  109121   15205     19838  0          0        746.8     937.6
+mrx_fft  83000    12175     12732  31         23028    142.4     465.3
+mrx_cp   30862    4311      5595   21         55596    290.0     968.7
+mrx_fe   58065    7595      6330   0          0        -49.4     483.3
+mrx_eq   231715   31165     20424  0          0        181.2     181.2
+mrx_map  49847    6202      5490   68         230315   -517.6    -517.6
+mrx_ls   88887    9948      5740   512        143819   -5703.4   -5703.4
+mrx_tfit 266208   34278     27274  160        69933    -675.8    -358.4
+mrx_llr  87241    11859     12299  2          562      274.8     701.1
+======== ======== ========= ====== ========== ======== ========= ========
+
+Every clock-gate latch in these units reports zero slack, which means it
+borrows time within its limit. mrx_ctl, mrx_ls and mrx_tfit contain no
+latch. The table below names the worst path behind each slack figure.
+
+======== ======== ==================================== ==========================================================
+Unit     Slack    Startpoint                           Endpoint
+======== ======== ==================================== ==========================================================
+mrx_ctl  setup    sched_rd_en (port)                   u_sched.g_bank[1].u_ram.array_rdata[6]
+mrx_ctl  internal u_frame.span_reg[0]                  u_frame.r2_bad_reg
+mrx_fft  setup    cp_fft_desc[17] (port)               fft_cp_ready (port)
+mrx_fft  internal g_stage[6].g_twiddle.u_twiddle       g_stage[6].g_twiddle.u_twiddle.rr_high_reg[28]
+                  .operand_re_reg[3]
+mrx_cp   setup    rst_n (port)                         gate_en[1] (port)
+mrx_cp   internal g_lane[2].u_lane.free_ptr_reg[2]     g_lane[2].u_lane.u_ram.g_macro.u_macro.g_rows[0]
+                                                       .g_cols[0].g_deep.u_tile/addr_in[1]
+mrx_fe   setup    cfg[5] (port)                        g_lane[3].u_lane.dc_acc_i_reg[28]
+mrx_fe   internal g_lane[2].u_lane.dc_acc_q_reg[2]     g_lane[2].u_lane.dc_acc_q_reg[28]
+mrx_eq   setup    u_gram.phasor_r9[22]                 u_gram.rot_qq_r10[0][30]
+mrx_map  setup    _87503_ (flop)                       u_rebuf.g_ant[0].u_ram.g_macro.u_macro.g_rows[0]
+                                                       .g_cols[0].g_deep.u_tile/addr_in[10]
+mrx_ls   setup    _165067_ (flop)                      u_hist.g_bank[2].u_ram.g_macro.u_macro.g_rows[0]
+                                                       .g_cols[0].u_tile/raddr_in[6]
+mrx_tfit setup    ffit_tfit_rd_addr[0] (port)          g_stream[0].u_stream_ram.g_macro.u_macro.g_rows[0]
+                                                       .g_cols[0].u_tile/raddr_in[0]
+mrx_tfit internal u_datapath.u_residual                u_datapath.u_residual.u_noise.high_reg[40]
+                  .n0_count_reg[1]
+mrx_llr  setup    rst_n (port)                         gate_en (port)
+mrx_llr  internal u_demap.scale_reg[0][112]            u_demap.low_r8[1][26]
+======== ======== ==================================== ==========================================================
+
+Every unit above except mrx_fe, mrx_map, mrx_ls and mrx_tfit has
+positive slack at 491.52 MHz before placement. mrx_fe misses by 49.4 ps
+on a path from its cfg input through the carry chain of the DC
+accumulator, because the
+configuration word reaches the adder without a register in between. Its
+internal paths have 483.3 ps of slack. The smallest other margins are the
+mrx_eq rotation stage (181.2 ps) and a combinational path from the
+cp_fft_desc input to the fft_cp_ready output of mrx_fft (142.4 ps), which
+spends 60 % of the period in port budgets. The rst_n to gate_en paths of
+mrx_cp and mrx_llr are also combinational from input to output, because
+each exported gate enable includes !rst_n.
+
+mrx_tfit has the only failing register-to-register path. It runs from
+n0_count_reg through about 50 cells of the residual noise datapath into
+u_noise.high_reg and arrives at 2373.6 ps, so that stage misses by
+358.4 ps and needs another pipeline register.
+
+The mrx_map and mrx_ls figures, and the port figure of mrx_tfit, are
+dominated by wiring, not logic. In each, a RAM address reaches many macro
+pins through one unbuffered gate or port, which STA charges with its full
+load before placement buffers the net.
+In mrx_map the net has 64 loads and costs 2.07 ns after logic that
+arrives at 435.1 ps. In mrx_ls it has 128 loads and costs 4.2 ns after
+logic that arrives at 930.5 ps. In mrx_tfit the ffit_tfit_rd_addr input
+drives 128 macro pins directly and costs 2.05 ns.
+
+The macro counts of mrx_map and mrx_ls are large. The history RAM of mrx_ls
+holds 65,536 words of 32 bits in 512 fakeregfile_128x64 macros, each half
+used because the tiles are 64 bits wide, and mrx_map uses 68
+fakeram7_2048x39 macros. In both units the macros take 14 times or more
+the area of the standard cells, so the size and tiling of these RAMs need
+a second look.
+
+The mrx_ctl and mrx_fft figures come from the same flow steps and report
+script run by hand before scripts/synth.sh was complete, mrx_ctl with
+SYNTH_MEMORY_MAX_BITS set to 8192 in the environment. make synth on
+mrx_ctl stops at the writable-array check (section 5).
+
+4.2 Layout
+----------
+
+No layout has completed. make pnr TOP=mrx_cp BUILD=small was run twice to
+prove the flow on a unit with macros, and both runs stopped in detailed
+placement. The table below gives how far each run went.
+
+============ ================= ================================================
+Utilization  Stopped in        Cause
+============ ================= ================================================
+40 %         CTS               6,909 hold buffers were inserted after the clock
+                               tree, and 105 of them could not be legalized
+30 %         placement         5 flops of lane 0 could not be legalized next
+                               to the macros
+============ ================= ================================================
+
+The first run reached clock-tree synthesis with 33,827 placed instances
+and 35 macros (fakeram7_256x32 and fakeregfile_128x64 tiles). Before hold
+repair its worst hold slack was -349.3 ps, on flops fed directly from
+input ports and on macro data inputs. An STA probe of the stopped database
+gave a clk insertion delay of 552 ps to 903 ps at WC and 332 ps to 687 ps
+at BC. Input minimum delays are referenced to the ideal clock edge, so
+most of this insertion delay appears as hold violation at input flops,
+although a neighbouring unit on the same balanced tree would launch that
+late as well. config.mk keeps 40 %, the value of the first run.
+
+4.3 Gate-level check
+--------------------
+
+The table below gives the result of make gls TOP=mrx_ctl BUILD=large on
+the synthesized netlist of the large build.
+
+======== ========= ====================================================
+Unit     Netlist   Result
+======== ========= ====================================================
+mrx_ctl  synthesis pass, every control output and configuration word
+                   known in the 64 clk cycles after reset
+======== ========= ====================================================
+
+The same testbench with rst_n never asserted was run once on this netlist
+as a probe, and it failed on unknown outputs, so the check can fail.
+
+5 Known limitations
+===================
+
+The items below were not run or did not pass.
+
+* mrx_top was not synthesized or laid out, so the full-size design has no
+  make synth or make pnr figure yet. Its file list appeared only after the
+  unit runs, and a run of its size did not fit the time available on a
+  shared machine.
+* mrx_sync and mrx_ffit have no synthesis figure. mrx_sync did not pass
+  lint when the runs were made, and mrx_ffit was not reached in the time
+  available.
+* No unit was synthesized for the small build, except mrx_cp as part of
+  the layout runs in section 4.2.
+* mrx_ctl fails the writable-array check of make synth. Its configuration
+  array (u_regs.cfg_reg) is a register bank with every word read in
+  parallel, but it is written as a Verilog array, so Yosys infers it as a
+  memory of 8,192 bits. Yosys does not infer a memory from a flat vector,
+  so declaring the bank as one vector clears the check. Its two schedule
+  banks of 256 x 16 bits are exactly 4,096 bits each, so they are built
+  from flops and not from macros, and they account for 8,192 of its
+  19,838 flops.
+* make pnr has not passed on any top, so no figure for routed nets, router
+  DRC or post-route slack exists (section 4.2). The runs point to two
+  changes, neither tried yet: port delays referenced to a virtual clock
+  whose source latency models the insertion delay of the neighbouring
+  units, and macro placement settings that leave no pockets too small to
+  legalize.
+* Hold is not checked at synthesis, because clocks are ideal there.
+* The clk to pclk crossing is excluded from STA by the clock groups, and no
+  CDC tool is run on it.
+* make gls has a testbench for mrx_ctl only, and it was run on the
+  synthesized netlist only. The top-level test of the synthesized netlist
+  that a release needs has not been run.

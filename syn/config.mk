@@ -1,0 +1,79 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for every Malambo-RX top
+# ============================================================================
+
+MRX_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# ----------------------------------------------------------------------------
+# Design and build
+# ----------------------------------------------------------------------------
+export PLATFORM        = asap7
+export DESIGN_NAME    ?= mrx_top
+export BUILD          ?= large
+export DESIGN_NICKNAME = $(DESIGN_NAME)_$(BUILD)
+
+ifeq ($(BUILD),large)
+  export MRX_CLK_PERIOD = 2034
+else ifeq ($(BUILD),small)
+  export MRX_CLK_PERIOD = 4069
+else
+  $(error BUILD must be large or small, not '$(BUILD)')
+endif
+
+# First line of design_files.sh holds -GNAME=VALUE flags, the rest are files
+MRX_DESIGN_LIST := $(shell $(MRX_ROOT)/scripts/design_files.sh $(DESIGN_NAME) $(BUILD))
+MRX_FLAGS       := $(filter -G%,$(MRX_DESIGN_LIST))
+
+ifeq ($(filter %.v,$(MRX_DESIGN_LIST)),)
+  $(error no source files found for $(DESIGN_NAME) ($(BUILD)))
+endif
+
+export VERILOG_FILES        = $(filter-out -G%,$(MRX_DESIGN_LIST))
+export VERILOG_INCLUDE_DIRS = $(MRX_ROOT)/rtl/common
+export VERILOG_DEFINES      = -DMRX_SRAM_MACROS
+export VERILOG_TOP_PARAMS   = $(subst =, ,$(patsubst -G%,%,$(MRX_FLAGS)))
+export SDC_FILE             = $(MRX_ROOT)/syn/constraint.sdc
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND     = slang
+export SYNTH_ARGS             = -noabc
+export ABC_CLOCK_PERIOD_IN_PS = $(MRX_CLK_PERIOD)
+
+# Constant tables such as the FFT twiddles are inferred as ROMs and become
+# logic, and the RAM wrappers put every writable array over 4,096 bits into
+# macros, so the flow's memory limit is raised only to admit the ROMs
+export SYNTH_MEMORY_MAX_BITS ?= 32768
+
+# Left empty so adders keep the flow's Kogge-Stone carry map instead of
+# chains of the platform's full-adder cells
+export ADDER_MAP_FILE :=
+
+# ----------------------------------------------------------------------------
+# SRAM macros
+# ----------------------------------------------------------------------------
+MRX_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64
+
+export ADDITIONAL_LEFS = $(foreach macro,$(MRX_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MRX_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.60
+export MACRO_PLACE_HALO  = 2 2
+
+export TMPDIR = /tmp
