@@ -395,7 +395,8 @@ For every data symbol and every active antenna, mrx_tfit then sends mrx_ls
 its fitted line at the symbol together with the symbol's own raw pilot, one
 per pilot of the symbol, on tfit_ls_valid with tfit_ls_ant, tfit_ls_fit,
 tfit_ls_raw and tfit_ls_last (the last beat of that antenna). An antenna with
-no pilot in the symbol sends one beat with tfit_ls_empty set.
+no pilot in the symbol sends one beat with tfit_ls_empty set. tfit_ls_last
+and tfit_ls_empty are low on every cycle without tfit_ls_valid.
 
 5.7 mrx_ls to mrx_eq
 --------------------

@@ -262,7 +262,9 @@ def prove(args):
     (work / "gate.v").write_text("".join(lines))
     module = re.search(r"^module\s+(\w+)", source.read_text(), re.M).group(1)
     others = " ".join(str(p) for p in sorted((REPO / "rtl" / "common").glob("*.v")))
-    params = "chparam -set NUM_ANT 4 -set NUM_LAYER 2 " + module
+    declared = [name for name in ("NUM_ANT", "NUM_LAYER", "FFT_LOG2_MAX") if re.search(rf"parameter[^;]*\b{name}\b", source.read_text())]
+    values = {"NUM_ANT": 4, "NUM_LAYER": 2, "FFT_LOG2_MAX": 12}
+    params = ("chparam " + " ".join(f"-set {name} {values[name]}" for name in declared) + " " + module) if declared else ""
     side = "read_verilog -I{inc} {others} {design}\n" + params + "\nprep -top " + module + "\n"
     config = "[gold]\n" + side.format(inc=REPO / "rtl" / "common", others=others, design=source)
     config += "\n[gate]\n" + side.format(inc=REPO / "rtl" / "common", others=others, design=work / "gate.v")

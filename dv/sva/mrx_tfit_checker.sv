@@ -120,6 +120,10 @@ module mrx_tfit_checker (
   endproperty
   a_antenna_beats_together :
   assert property (p_antenna_beats_together);
+
+  // Beat flags are low between beats
+  a_last_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) tfit_ls_last |-> tfit_ls_valid);
 endmodule
 
 bind mrx_tfit mrx_tfit_checker u_tfit_checker (

@@ -246,7 +246,7 @@ module mrx_tfit_sched #(
       has_slot_reg         <= {DEPTH{1'b0}};
       overflow             <= 1'b0;
       tfit_hist_free       <= 1'b0;
-      desc_wait_reg        <= 2'd0;
+      desc_wait_reg        <= 2'd2;
       retired_seg_last_reg <= 1'b1;
     end else begin
       tfit_hist_free <= 1'b0;

@@ -10,7 +10,7 @@ import numpy as np
 import pytest
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
@@ -197,10 +197,12 @@ class FfitHarness:
     async def link(self):
         dut = self.dut
         presented = None
+        taken = False
         while True:
             await FallingEdge(dut.clk)
             if not int(dut.rst_n.value):
                 presented = None
+                taken = False
                 dut.tfit_ffit_valid.value = 0
                 continue
             # clusters of each owned slot become ready one by one
@@ -223,8 +225,9 @@ class FfitHarness:
                 self.slot_busy[oldest] = False
                 self.slot_record[oldest] = None
                 self.frees += 1
-            if presented is not None and int(dut.ffit_tfit_ready.value):
+            if presented is not None and taken:
                 presented = None
+                taken = False
                 dut.tfit_ffit_valid.value = 0
                 self.drive_progress()
                 continue
@@ -251,6 +254,11 @@ class FfitHarness:
                 dut.tfit_ffit_desc.value = record["desc"]
                 dut.tfit_ffit_info.value = info
             self.drive_progress()
+
+            # ready depends on valid in the same cycle, so it is read after the inputs settle
+            if presented is not None:
+                await ReadOnly()
+                taken = bool(int(dut.ffit_tfit_ready.value))
 
     async def responder(self):
         dut = self.dut
@@ -567,6 +575,40 @@ async def trailing_latency(dut):
 
 
 @cocotb.test()
+async def progress_with_link_idle(dut):
+    """Clusters written after the record is taken start on progress alone."""
+    num_ant, num_layer, _ = env_params()
+    pattern = worked_pattern()
+    harness, model = await setup(dut, pattern, layer_masks(num_layer, [0b1111]))
+    harness.cluster_gap = 60
+    rng = np.random.default_rng(8)
+    record = make_record(rng, pattern, 0, 1, 0b1111, [1, 0, 1, 1, 1], num_ant)
+
+    # record offered but not taken
+    waiting_cycles = 0
+
+    async def count_waiting():
+        nonlocal waiting_cycles
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.tfit_ffit_valid.value) and not int(dut.ffit_tfit_ready.value):
+                waiting_cycles += 1
+
+    counter = cocotb.start_soon(count_waiting())
+    await run_records(harness, [record], pattern, model, bound=2000)
+    counter.cancel()
+    assert waiting_cycles == 0, f"record link held valid for {waiting_cycles} cycles after the transfer"
+
+    # cluster start after its write
+    firsts = [b["cycle"] for b in harness.beats if b["soc"]]
+    written = [cycle for cycle, slot, done in harness.progress_log]
+    assert len(firsts) == len(written) == record["ordinals"], f"{len(firsts)} clusters, {len(written)} written"
+    latency = [first - cycle for first, cycle in zip(firsts, written)]
+    assert max(latency) <= 16, f"latency {latency}"
+
+
+@cocotb.test()
 async def table_access(dut):
     """Reads return what was written, one answer per request."""
     harness = FfitHarness(dut)
@@ -745,6 +787,7 @@ TESTS = [
     "markers_and_empty",
     "backpressure",
     "trailing_latency",
+    "progress_with_link_idle",
     "table_access",
     "reset_under_traffic",
     "full_range_lstsq",
