@@ -143,7 +143,7 @@ def draw(args):
             continue
         rows.append(
             {
-                "id": f"M{len(rows) + 1:02d}",
+                "id": f"M{max([int(r['id'][1:]) for r in rows] + [0]) + 1:02d}",
                 "unit": unit,
                 "file": path,
                 "line": str(number),
