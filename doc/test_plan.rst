@@ -102,7 +102,7 @@ cover them.
 ==== ======================================== ==================================================== ========
 ID   Feature or acceptance criterion          Test                                                 Status
 ==== ======================================== ==================================================== ========
-F1   Chain end to end at 128, 256 and 512     top::test_end_to_end                                 written
+F1   Chain end to end at 128, 256 and 512     top::test_end_to_end                                 runs
      points, both builds, LLRs equal to the
      bit-true model, hard decisions equal to
      the bits
@@ -111,7 +111,7 @@ F2   Gray QAM of the datasheet, unit power    models::test_gray_mapper_matches_r
 F3   FFT against numpy.fft                    bittrue::test_fft_matches_numpy                      runs
 F4   Fits equal the least-squares solution    bittrue::test_time_fit_matches_lstsq                 runs
      within one LSB (time fit)
-F5   Fits equal the least-squares solution    bittrue::test_frequency_fit_matches_lstsq            xfail
+F5   Fits equal the least-squares solution    bittrue::test_frequency_fit_matches_lstsq            runs
      within one LSB (frequency fit)
 F6   Channel-estimate MSE of the fixed-point  bittrue::test_chain_channel_mse_within_0p3_db        runs
      chain within 0.3 dB of the float model,
@@ -124,19 +124,19 @@ F9   ML smoothing error within 0.5 dB of the  models::test_ml_error_variance_mat
      average divides it by M within 0.3 dB
      (float model)
 F10  ML smoothing in the RTL                  top::test_ml_burst_with_drop                         xfail
-F11  Worked layout of the first reference     top::test_worked_layout,                             written,
+F11  Worked layout of the first reference     top::test_worked_layout,                             runs,
      document, 10-symbol window, four streams bittrue::test_worked_layout_recovers_four_streams    runs
      recovered
 F12  Throughput at 4096 points, guard 1/8,    none                                                 none
      two 256-QAM layers, sink ready on 70%
-F13  Latency within two symbol periods after  top::test_latency_sink_ready                         written
+F13  Latency within two symbol periods after  top::test_latency_sink_ready                         xfail
      the last sample of symbol n + LA
 F14  Power with 10% of clusters allocated     none                                                 none
 F15  Powered-down antennas get no enabled     none                                                 none
      cycle
-F16  Reset of each domain alone, mid-traffic, top::test_core_reset_mid_traffic,                    written
+F16  Reset of each domain alone, mid-traffic, top::test_core_reset_mid_traffic,                    runs
      access in the first cycle after it       top::test_apb_reset_mid_traffic
-F17  Backpressure on the LLR port             top::test_backpressure_random                        written
+F17  Backpressure on the LLR port             top::test_backpressure_random                        runs
 F18  Max-log LLR scaled by SINR, 8-bit        bittrue::test_demapper_matches_maxlog,               runs
      saturation                               bittrue::test_chain_llrs_follow_float_model
 F19  Jakes fading bounded by the Doppler      models::test_jakes_spectrum_is_bounded_by_doppler,   runs
@@ -152,15 +152,15 @@ The table below lists the corner cases of the requirements.
 ==== ======================================== ==================================================== ========
 ID   Corner case                              Test                                                 Status
 ==== ======================================== ==================================================== ========
-C1   Frequency offset near half a subcarrier  top::test_frequency_offset_half_subcarrier           written
+C1   Frequency offset near half a subcarrier  top::test_frequency_offset_half_subcarrier           runs
 C2   Window step across the prefix boundary   none                                                 none
      mid-burst
 C3   One allocated cluster at the band edge   none                                                 none
-C4   FFT-size and pattern change between      top::test_fft_size_decrease (size only)              written
+C4   FFT-size and pattern change between      top::test_fft_size_decrease (size only)              xfail
      frames under traffic
-C5   Rank-deficient channel                   top::test_rank_deficient_channel,                    written,
+C5   Rank-deficient channel                   top::test_rank_deficient_channel,                    xfail,
                                               bittrue::test_rank_deficient_channel_gives_zero      runs
-C6   Burst shorter than the fit window        top::test_lookahead_zero_short_bursts                written
+C6   Burst shorter than the fit window        top::test_lookahead_zero_short_bursts                xfail
 ==== ======================================== ==================================================== ========
 
 5 Design review findings
@@ -171,28 +171,28 @@ The table below lists the tests for the findings of the design review.
 ====== ========================================== ========================================== ========
 ID     Case to cover                              Test                                       Status
 ====== ========================================== ========================================== ========
-DR-01  Bursts ending before skip symbols, every   top::test_bursts_before_skip               written
+DR-01  Bursts ending before skip symbols, every   top::test_bursts_before_skip               runs
        tail symbol delivered
-DR-02  Back-to-back bursts of two users with      top::test_two_users_back_to_back           written
+DR-02  Back-to-back bursts of two users with      top::test_two_users_back_to_back           xfail
        different channels and per-symbol phase
 DR-03  Two ML bursts back to back                 none (ML mode not built)                   none
-DR-04  presetn alone and rst_n alone after odd    top::test_core_reset_mid_traffic,          written
+DR-04  presetn alone and rst_n alone after odd    top::test_core_reset_mid_traffic,          runs
        and even transfer counts (parity is        top::test_apb_reset_mid_traffic
        controlled for presetn only)
-DR-05  Offsets of k + 0.5 +- 0.05 subcarriers     top::test_frequency_offset_half_subcarrier written
+DR-05  Offsets of k + 0.5 +- 0.05 subcarriers     top::test_frequency_offset_half_subcarrier runs
        (256 points only)
 DR-06  Frame starts forced between writes, with   none                                       none
        and without commit
-DR-07  Acquisition with non-default N and G       top::test_end_to_end at 128 and 512        written
-DR-08  Worked layout with LA = 0, bursts of one   top::test_lookahead_zero_short_bursts      written
+DR-07  Acquisition with non-default N and G       top::test_end_to_end at 128 and 512        runs
+DR-08  Worked layout with LA = 0, bursts of one   top::test_lookahead_zero_short_bursts      xfail
        to four symbols
-DR-09  Sink ready on 20% until symbols drop       top::test_backpressure_drop                written
+DR-09  Sink ready on 20% until symbols drop       top::test_backpressure_drop                xfail
 DR-10  4096 to 128 and back at G = N/32           none                                       none
 DR-11  ML burst at 128 points, G = N/32           none (ML mode not built)                   none
 DR-12  Residual from the same pass, 0 to 30 dB    bittrue::test_time_fit_residual_precision  runs
-DR-13  Latency at every size and guard            top::test_latency_sink_ready (128 points,  written
+DR-13  Latency at every size and guard            top::test_latency_sink_ready (128 points,  xfail
                                                   guards 1/4 and 1/32)
-DR-14  Rank-deficient channel, floor at minimum   top::test_rank_deficient_channel           written
+DR-14  Rank-deficient channel, floor at minimum   top::test_rank_deficient_channel           xfail
 DR-15  Bursts of two to four symbols at a known   none                                       none
        SNR, noise estimate within tolerance
 DR-16  LA decrease with and without skip symbols  none                                       none
@@ -206,18 +206,18 @@ The table below lists the directed tests for the cases of the second review.
 ==== ============================================ ========================================== ========
 ID   Case                                         Test                                       Status
 ==== ============================================ ========================================== ========
-SR1  4096 to 128 points with LA = 6 right after   top::test_fft_size_decrease                written
+SR1  4096 to 128 points with LA = 6 right after   top::test_fft_size_decrease                xfail
      a burst end drops no symbol over the next
      100 symbols
 SR2  A dropped symbol in an ML burst neither      top::test_ml_burst_with_drop               xfail
      stalls the receiver nor leaks a bank
-SR3  Every clock-gate enable is forced on during  top::test_gates_open_in_reset              written
+SR3  Every clock-gate enable is forced on during  top::test_gates_open_in_reset              runs
      reset, so powered-down lanes reset
 SR4  Timing step after the preamble of an ML      none (ML mode not built)                   none
      burst, ramp removed by mrx_map
-SR5  Integer offset is the cross-correlator's     top::test_frequency_offset_half_subcarrier written
+SR5  Integer offset is the cross-correlator's     top::test_frequency_offset_half_subcarrier runs
      estimate rounded directly
-SR6  One-cycle core reset during a pending APB    top::test_one_cycle_core_reset_during_apb  written
+SR6  One-cycle core reset during a pending APB    top::test_one_cycle_core_reset_during_apb  runs
      access ends it with PSLVERR, next access
      works
 ==== ============================================ ========================================== ========

@@ -64,13 +64,15 @@ The table below gives the encoding of the three tables.
 Table      Index            Bits      Content
 ========== ================ ========= ==========================================
 CLUSTER    c, 0 to 511      0         cluster c is allocated
-PATTERN    2r + h, 0 to 7   2i+1:2i   type of position 16h + i in row r
+PATTERN    32r + i          1:0       type of position i (0 to 31) in row r
 PILOT_SEQ  1024r + 512l + w 3j+2:3j   sequence value p of subcarrier 8w + j,
                                       row r and layer l
 ========== ================ ========= ==========================================
 
 A PATTERN type is 0 for data, 1 for null, 2 for a pilot of layer 0 and 3 for
-a pilot of layer 1. Positions at or above S are never visited. PILOT_SEQ
+a pilot of layer 1. Bits 31:2 of a PATTERN word are ignored on write and read
+as zero. mrx_tfit and mrx_ffit snoop the same writes, so every unit sees one
+entry per position. Positions at or above S are never visited. PILOT_SEQ
 holds eight 3-bit values per word in bits 23:0, and w runs from 0 to
 N_max/8 - 1. The small build stores layer 0 only, so its layer-1 words read
 as zero.

@@ -3,6 +3,7 @@
 # ============================================================================
 
 import re
+from dataclasses import dataclass
 from pathlib import Path
 
 import numpy as np
@@ -13,10 +14,6 @@ from .frame import FIT_LINEAR
 
 REPO = Path(__file__).resolve().parents[2]
 HEADER = REPO / "sw" / "mrx_regs.h"
-
-
-class SpecificationGap(NotImplementedError):
-    """Raised where the datasheet does not yet define what firmware must write."""
 
 
 # ----------------------------------------------------------------------------
@@ -110,18 +107,15 @@ def cluster_words(layout):
 
 
 def pattern_words(layout):
-    """Four rows, rows at or above P repeat row r mod P so the layout check
-    and the stream list see the same streams."""
+    """One entry per row and position (index 32r + i). Rows at or above P
+    repeat row r mod P so the layout check and the stream list see the same
+    streams, and positions at or above S are data."""
     words = {}
     for row in range(4):
         source = layout.pattern[row % layout.period]
-        for half in range(2):
-            word = 0
-            for i in range(16):
-                position = 16 * half + i
-                if position < layout.cluster_size:
-                    word |= (int(source[position]) & 3) << (2 * i)
-            words[2 * row + half] = word
+        for position in range(32):
+            kind = int(source[position]) & 3 if position < layout.cluster_size else 0
+            words[32 * row + position] = kind
     return words
 
 
@@ -218,8 +212,8 @@ def ffit_tables(frame):
                 weights[number * 16 + 2 * slot] = 0
                 weights[number * 16 + 2 * slot + 1] = 0
             for n, wa, wb in zip(members, weight_a, weight_b):
-                weights[number * 16 + 2 * n] = signed_word(wa, 24)
-                weights[number * 16 + 2 * n + 1] = signed_word(wb, 24)
+                weights[number * 16 + 2 * n] = signed_word(wa, 32)
+                weights[number * 16 + 2 * n + 1] = signed_word(wb, 32)
             mask_table[layer * 256 + mask] = 0x40 | number
             number += 1
     if number > 64:
@@ -228,7 +222,53 @@ def ffit_tables(frame):
 
 
 def sync_seq_words(sequence):
-    raise SpecificationGap("the SYNC_SEQ word encoding is not given in the sync section")
+    """SYNC_SEQ entries: I in bits 3:0 and Q in bits 7:4, two's complement."""
+    words = {}
+    for index, value in enumerate(sequence):
+        words[index] = (int(np.real(value)) & 0xF) | ((int(np.imag(value)) & 0xF) << 4)
+    return words
+
+
+# ----------------------------------------------------------------------------
+# Acquisition
+# ----------------------------------------------------------------------------
+UNIT_FE = 0
+UNIT_SYNC = 1
+
+
+@dataclass
+class SyncSetup:
+    """Control words of the sync section's acquisition."""
+
+    cp_window: int
+    xc_start: int
+    xc_window: int
+    cp_shift: int = 8
+    cp_metric_shift: int = 2
+    xc_shift: int = 11
+    ant_mask: int = 0xF
+    cp_thresh: int = 0x8000
+    xc_thresh: int = 1000
+    frame_timeout: int = 1 << 20
+
+    def control(self, framing):
+        return (
+            int(framing)
+            | (self.cp_shift & 0xF) << 4
+            | (self.cp_metric_shift & 0xF) << 8
+            | (self.xc_shift & 0xF) << 12
+            | (self.ant_mask & 0xF) << 16
+        )
+
+    def words(self):
+        return {
+            1: self.cp_window & 0xFFFFFF,
+            2: self.cp_thresh & 0xFFFF,
+            3: self.xc_start & 0xFFFFFF,
+            4: self.xc_window & 0xFFFFFF,
+            5: self.xc_thresh & 0xFFFF,
+            6: self.frame_timeout & 0xFFFFFF,
+        }
 
 
 # ----------------------------------------------------------------------------
@@ -237,7 +277,10 @@ def sync_seq_words(sequence):
 class FrameSetup:
     """Registers and table words that configure one frame in one bank."""
 
-    def __init__(self, frame, bank, regs, fft_shift=4, llr_shift=4, noise_floor=1, frame_offset=0, sync=None):
+    def __init__(
+        self, frame, bank, regs, fft_shift=4, llr_shift=4, noise_floor=1, frame_offset=0, sync=None, follow=False
+    ):
+        self.follow = follow
         self.frame = frame
         self.bank = bank
         self.regs = regs
@@ -272,8 +315,10 @@ class FrameSetup:
             | regs.field("FRAME_FFT", "GUARD", frame.guard)
             | regs.field("FRAME_FFT", "WIN_OFFSET", frame.win_offset)
         )
-        words[regs["FRAME_CTRL"]] = regs.field("FRAME_CTRL", "BANK", self.bank) | regs.field(
-            "FRAME_CTRL", "NUM_SYMBOLS", len(frame.symbols)
+        words[regs["FRAME_CTRL"]] = (
+            regs.field("FRAME_CTRL", "BANK", self.bank)
+            | regs.field("FRAME_CTRL", "CONTINUE", int(self.follow))
+            | regs.field("FRAME_CTRL", "NUM_SYMBOLS", len(frame.symbols))
         )
         words[regs["FRAME_CLUSTER"]] = (
             regs.field("FRAME_CLUSTER", "CLUSTER_SIZE", layout.cluster_size)
@@ -322,10 +367,10 @@ class Firmware:
         self.regs = regs or RegisterMap()
 
     async def write(self, address, word, error_expected=False):
-        await self.apb.write(address, int(word) & 0xFFFFFFFF, error_expected=error_expected)
+        await self.apb.write(int(address), int(word) & 0xFFFFFFFF, error_expected=error_expected)
 
     async def read(self, address, error_expected=False):
-        value = await self.apb.read(address, error_expected=error_expected)
+        value = await self.apb.read(int(address), error_expected=error_expected)
         return int.from_bytes(value, "little") if isinstance(value, (bytes, bytearray)) else int(value)
 
     async def load(self, setup):
@@ -334,6 +379,15 @@ class Firmware:
 
     async def commit(self):
         await self.write(self.regs["COMMIT"], 1)
+
+    async def configure_sync(self, setup):
+        """Search words first, then FRAMING_EN, which starts the search."""
+        for index, word in sorted(setup.words().items()):
+            await self.write(self.regs.unit_cfg(UNIT_SYNC, index), word)
+        await self.write(self.regs.unit_cfg(UNIT_SYNC, 0), setup.control(True))
+
+    async def unit_status(self, unit, index):
+        return await self.read(self.regs.unit_sts(unit, index))
 
     async def enable_framing(self, continue_on_loss=False):
         word = self.regs.field("CONTROL", "FRAME_EN", 1) | self.regs.field("CONTROL", "LOST_CONTINUE", continue_on_loss)

@@ -66,6 +66,7 @@ class Stream:
     gain: float
     frames: list
     channels: list
+    beacon_start: int = -1
 
 
 def run_stream(
@@ -79,13 +80,31 @@ def run_stream(
     symbol_phase=None,
     user_channel=None,
     phase_spread=np.pi / 32,
+    beacon_copies=0,
+    beacon_gap=0,
 ):
     """Frames back to back after a lead-in of noise. channel_configs holds one
     channel per user; user_channel maps a symbol's user to its channel (all
     users share channel 0 without it). symbol_phase, when given, is a random
-    generator that rotates every symbol by its own phase."""
+    generator that rotates every symbol by its own phase.
+
+    With beacon_copies, that many copies of the first frame's sync symbol end
+    the lead-in, followed by beacon_gap silent samples. The receiver's frame
+    start is found after its correlation window has closed, so acquisition
+    uses the beacon and places the start on the first frame."""
     layers = max(f.num_layer for f in frames)
-    pieces = [np.zeros((layers, lead_in), dtype=complex)]
+    lead = np.zeros((layers, lead_in), dtype=complex)
+    beacon_start = -1
+    if beacon_copies:
+        first = modulate(frames[0], seed=seed, sync=sync)
+        symbol = first.samples[:, : frames[0].symbol_length]
+        beacon_start = lead_in - beacon_copies * symbol.shape[1] - beacon_gap
+        if beacon_start < 0:
+            raise ValueError("the lead-in cannot hold the beacon")
+        for copy in range(beacon_copies):
+            start = beacon_start + copy * symbol.shape[1]
+            lead[: frames[0].num_layer, start : start + symbol.shape[1]] = symbol
+    pieces = [lead]
     placed = []
     owner = [np.zeros(lead_in, dtype=np.int64)]
     position = lead_in
@@ -127,4 +146,4 @@ def run_stream(
         delay = channels[0].bulk_delay + channel_configs[0].timing_offset
         window = offset + signal.symbol_start + frame.guard_size - frame.win_offset + delay
         out.append(StreamFrame(frame=frame, signal=signal, offset=offset, window_start=window))
-    return Stream(received=received, gain=gain, frames=out, channels=channels)
+    return Stream(received=received, gain=gain, frames=out, channels=channels, beacon_start=beacon_start)

@@ -130,15 +130,10 @@ def test_time_fit_residual_precision(snr, bias_db):
                 _, residual = tfit.fit_stream(pilots, slope, intercept, lb)
                 design = np.stack([times, np.ones(count)], axis=1)
                 solution = np.linalg.lstsq(design, samples, rcond=None)[0]
-                ratios.append(residual / 16 / np.sum(np.abs(samples - design @ solution) ** 2))
+                ratios.append(residual / 64 / np.sum(np.abs(samples - design @ solution) ** 2))
     assert abs(10 * np.log10(np.mean(ratios))) <= bias_db
 
 
-@pytest.mark.xfail(
-    strict=False,
-    reason="frequency fit rounding reaches 1.5 LSB at stream values of 8000, and A6 saturates "
-    "on extrapolated intercepts at 16000",
-)
 @pytest.mark.parametrize("amplitude", [4000, 8000, 16000])
 def test_frequency_fit_matches_lstsq(amplitude):
     rng = np.random.default_rng(amplitude)
@@ -166,11 +161,11 @@ def test_frequency_fit_matches_lstsq(amplitude):
 
 def test_noise_estimate_is_mean_of_scaled_residuals():
     recip = tfit.recip_table()
-    residuals = [160000, 320000, 16 * 5000]
+    residuals = [640000, 1280000, 64 * 5000]
     scale = 16384 // 2
     scaled = [tfit.scaled_residual(r, scale) for r in residuals]
     noise = tfit.noise_estimate(scaled, recip)
-    assert noise == pytest.approx(np.mean(residuals) / 16 / 2, rel=1e-4)
+    assert noise == pytest.approx(np.mean(residuals) / 64 / 2, rel=1e-4)
     assert tfit.noise_estimate([], recip) is None
 
 

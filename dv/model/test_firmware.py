@@ -84,8 +84,8 @@ def test_frequency_sets_fit_present_streams():
         if len(members) == 1:
             rows = np.array([[1.0], [0.0]])
         for column, n in enumerate(members):
-            assert signed(tables["FFIT_WEIGHT"][number * 16 + 2 * n], 24) / 2**18 == pytest.approx(rows[0, column], abs=2**-18)
-            assert signed(tables["FFIT_WEIGHT"][number * 16 + 2 * n + 1], 24) / 2**18 == pytest.approx(rows[1, column], abs=2**-18)
+            assert signed(tables["FFIT_WEIGHT"][number * 16 + 2 * n], 32) / 2**24 == pytest.approx(rows[0, column], abs=2**-24)
+            assert signed(tables["FFIT_WEIGHT"][number * 16 + 2 * n + 1], 32) / 2**24 == pytest.approx(rows[1, column], abs=2**-24)
     assert 0 not in tables["FFIT_MASK"], "a used layer without streams must erase"
     assert tables["FFIT_MASK"][256] & 0x40, "the unused layer needs a valid set for mask 0"
 
@@ -95,8 +95,7 @@ def test_pattern_and_pilot_words_decode():
     words = pattern_words(layout)
     for row in range(4):
         for position in range(layout.cluster_size):
-            word = words[2 * row + position // 16]
-            assert (word >> (2 * (position % 16))) & 3 == layout.pattern[row % layout.period, position]
+            assert words[32 * row + position] == layout.pattern[row % layout.period, position]
     pilots = pilot_seq_words(layout, 256, 2)
     for row in range(4):
         for layer in range(2):

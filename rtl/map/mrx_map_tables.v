@@ -17,7 +17,10 @@ module mrx_map_tables #(
     input  wire                  tbl_req_bank,
     input  wire [           5:0] tbl_req_id,
     input  wire [          13:0] tbl_req_addr,
+    // No table of the unit has a field above bit 23
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [          31:0] tbl_req_wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
     output reg                   tbl_rsp_valid,
     output reg  [          31:0] tbl_rsp_rdata,
     output wire                  busy,
@@ -44,7 +47,7 @@ module mrx_map_tables #(
   wire is_seq = tbl_req_valid & (tbl_req_id == `MRX_TBL_PILOT_SEQ);
 
   wire cluster_in_range = (tbl_req_addr < 14'd512);
-  wire pattern_in_range = (tbl_req_addr < 14'd8);
+  wire pattern_in_range = (tbl_req_addr < 14'd128);
   wire seq_layer_ok = (NUM_LAYER > 1) ? 1'b1 : ~tbl_req_addr[9];
   wire seq_word_ok = ({5'd0, tbl_req_addr[8:0]} < (14'd1 << WORD_W));
   wire seq_in_range = (tbl_req_addr[13:12] == 2'd0) & seq_layer_ok & seq_word_ok;
@@ -58,7 +61,7 @@ module mrx_map_tables #(
   reg [255:0] pattern_bank1_reg;
 
   wire [8:0] cluster_index = tbl_req_addr[8:0];
-  wire [2:0] pattern_index = tbl_req_addr[2:0];
+  wire [6:0] pattern_index = tbl_req_addr[6:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -72,8 +75,8 @@ module mrx_map_tables #(
         else cluster_bank0_reg[cluster_index] <= tbl_req_wdata[0];
       end
       if (is_pattern & pattern_in_range) begin
-        if (tbl_req_bank) pattern_bank1_reg[pattern_index*32+:32] <= tbl_req_wdata;
-        else pattern_bank0_reg[pattern_index*32+:32] <= tbl_req_wdata;
+        if (tbl_req_bank) pattern_bank1_reg[pattern_index*2+:2] <= tbl_req_wdata[1:0];
+        else pattern_bank0_reg[pattern_index*2+:2] <= tbl_req_wdata[1:0];
       end
     end
   end
@@ -158,7 +161,7 @@ module mrx_map_tables #(
         tbl_rsp_rdata <= {31'd0, cluster_in_range & cluster_read_bank[cluster_index]};
       end else if (is_pattern) begin
         tbl_rsp_valid <= 1'b1;
-        tbl_rsp_rdata <= pattern_in_range ? pattern_read_bank[pattern_index*32+:32] : 32'd0;
+        tbl_rsp_rdata <= {30'd0, pattern_in_range ? pattern_read_bank[pattern_index*2+:2] : 2'd0};
       end else if (is_seq & ~seq_in_range) begin
         tbl_rsp_valid <= 1'b1;
         tbl_rsp_rdata <= 32'd0;

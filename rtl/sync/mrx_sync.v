@@ -142,6 +142,11 @@ module mrx_sync #(
   wire [31:0] sequence_end = xc_peak_index - SEQ_TAPS + {23'd0, seq_len_reg};
   wire [31:0] start_distance = fe_index - sync_start_index;
 
+  // Armed only in WAIT, because the APPLY cycle still compares against the
+  // start index of the previous attempt
+  wire wait_timeout = (state_reg == STATE_WAIT) & fe_valid & ~start_distance[31] &
+      (start_distance > {8'd0, frame_timeout});
+
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg        <= STATE_IDLE;
@@ -162,7 +167,7 @@ module mrx_sync #(
       cp_arm_reg       <= 1'b0;
       xc_arm_reg       <= 1'b0;
       freq_start_reg   <= 1'b0;
-      timeout_reg      <= fe_valid & ~start_distance[31] & (start_distance > {8'd0, frame_timeout});
+      timeout_reg      <= wait_timeout;
       if (!framing_enable) state_reg <= STATE_IDLE;
       else begin
         case (state_reg)

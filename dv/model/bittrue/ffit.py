@@ -6,7 +6,7 @@ import numpy as np
 
 from .arith import round_half_away, round_up, saturate
 
-WEIGHT_ONE = 1 << 18
+WEIGHT_ONE = 1 << 24
 
 
 def weight_set(positions):
@@ -28,7 +28,7 @@ def channel(values, weight_a, weight_b, positions_out):
     for axis in range(2):
         sa = sum(int(w) * v[axis] for w, v in zip(weight_a, values))
         sb = sum(int(w) * v[axis] for w, v in zip(weight_b, values))
-        sums.append((int(saturate(round_up(sa, 12), 24)), int(saturate(round_up(sb, 12), 24))))
+        sums.append((int(saturate(round_up(sa, 16), 32)), int(saturate(round_up(sb, 16), 32))))
     for x in positions_out:
-        out.append(tuple(int(saturate(round_up(a6 + x * b6, 6), 16)) for a6, b6 in sums))
+        out.append(tuple(int(saturate(round_up(a8 + x * b8, 8), 16)) for a8, b8 in sums))
     return out

@@ -52,38 +52,48 @@ def shape_weights(la, lb, rot, period):
 # Fit arithmetic
 # ----------------------------------------------------------------------------
 def fit_stream(pilots, slope, intercept, lb):
-    """pilots: {term i: (I, Q)}. Returns the value v and the unscaled residual R."""
+    """pilots: {term i: (I, Q)}. Returns the value v and the unscaled residual R.
+    The residual sums use the pilots relative to the first window pilot."""
+    first = pilots[min(pilots)]
     sum_a = [0, 0]
     sum_b = [0, 0]
+    sum_wa = 0
+    sum_wb = 0
     sp = [0, 0]
     stp = [0, 0]
     sq = 0
     for i, (pi, pq) in pilots.items():
         t = i - lb
+        sum_wa += int(slope[i])
+        sum_wb += int(intercept[i])
         for axis, p in enumerate((pi, pq)):
+            q = p - first[axis]
             sum_a[axis] += int(slope[i]) * p
             sum_b[axis] += int(intercept[i]) * p
-            sp[axis] += p
-            stp[axis] += t * p
-        sq += pi * pi + pq * pq
+            sp[axis] += q
+            stp[axis] += t * q
+            sq += q * q
     value = tuple(int(saturate(round_up(b, 18), 16)) for b in sum_b)
-    a4 = [int(saturate(round_up(a, 14), 22)) for a in sum_a]
-    b4 = [int(saturate(round_up(b, 14), 22)) for b in sum_b]
-    x = a4[0] * stp[0] + a4[1] * stp[1] + b4[0] * sp[0] + b4[1] * sp[1]
-    residual = max(0, min(sq * 16 - x, (1 << 40) - 1))
+    a6 = [int(saturate(round_up(sum_a[axis] - first[axis] * sum_wa, 12), 24)) for axis in range(2)]
+    b6 = [int(saturate(round_up(sum_b[axis] - first[axis] * sum_wb, 12), 24)) for axis in range(2)]
+    x = a6[0] * stp[0] + a6[1] * stp[1] + b6[0] * sp[0] + b6[1] * sp[1]
+    residual = max(0, min(sq * 64 - x, (1 << 42) - 1))
     return value, residual
 
 
 def scaled_residual(residual, scale):
-    return min(int(round_up(residual * scale, 14)), (1 << 44) - 1)
+    return min(int(round_up(residual * scale, 14)), (1 << 46) - 1)
 
 
 def noise_estimate(scaled, recip):
-    """Cluster noise from the scaled residuals of its n >= 3 streams."""
+    """Cluster noise from the scaled residuals of its n >= 3 streams, the
+    sum clamped after every addition."""
     if not scaled:
         return None
-    total = min(sum(scaled), (1 << 41) - 1)
-    return min(int(round_up(total * recip[32 + len(scaled) - 1], 22)), (1 << 32) - 1)
+    total = 0
+    for value in scaled:
+        total = min(total + value, (1 << 43) - 1)
+    return min(int(round_up(total * recip[32 + len(scaled) - 1], 24)), (1 << 32) - 1)
 
 
 def recip_table():

@@ -152,14 +152,7 @@ class Tables:
         return [(c, int(self.cluster[bank, c])) for c in range(512)]
 
     def pattern_words(self, bank):
-        words = []
-        for row in range(4):
-            for half in range(2):
-                word = 0
-                for i in range(16):
-                    word |= int(self.pattern[bank, row, 16 * half + i]) << (2 * i)
-                words.append((2 * row + half, word))
-        return words
+        return [(32 * row + position, int(self.pattern[bank, row, position])) for row in range(4) for position in range(32)]
 
     def pilot_seq_words(self, bank, num_layer):
         words = []

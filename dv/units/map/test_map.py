@@ -576,11 +576,11 @@ async def map_tables_and_check(dut):
     assert await bench.table(TBL_CLUSTER, 0, 600, write=False) == 0
     for _ in range(20):
         bank = rng.randrange(2)
-        index = rng.randrange(8)
+        index = rng.randrange(128)
         word = rng.getrandbits(32)
         await bench.table(TBL_PATTERN, bank, index, word)
-        assert await bench.table(TBL_PATTERN, bank, index, write=False) == word
-    assert await bench.table(TBL_PATTERN, 0, 8, write=False) == 0
+        assert await bench.table(TBL_PATTERN, bank, index, write=False) == word & 3
+    assert await bench.table(TBL_PATTERN, 0, 128, write=False) == 0
     for _ in range(20):
         bank = rng.randrange(2)
         row = rng.randrange(4)

@@ -40,6 +40,7 @@ FRAME_LENGTH = (1 + DATA_SYMBOLS) * SYMBOL
 TBL_SYNC_SEQ = 0x04
 EVT_SYNC_FOUND = 14
 TIMEOUT = 1 << 20
+STATE_WAIT = 7
 
 
 def metric_shift(num_ant):
@@ -76,10 +77,10 @@ class Harness:
         self.cycle = 0
         self.responses = 0
 
-    def set_cfg(self, enable=1, cp_threshold=CP_THRESHOLD, xc_threshold=XC_THRESHOLD):
+    def set_cfg(self, enable=1, cp_threshold=CP_THRESHOLD, xc_threshold=XC_THRESHOLD, timeout=TIMEOUT):
         ctrl = (enable & 1) | (CP_SHIFT << 4) | (metric_shift(self.num_ant) << 8) | (XC_SHIFT << 12)
         ctrl |= ((1 << self.num_ant) - 1) << 16
-        words = [ctrl, CP_WINDOW, cp_threshold, XC_START, XC_WINDOW, xc_threshold, TIMEOUT]
+        words = [ctrl, CP_WINDOW, cp_threshold, XC_START, XC_WINDOW, xc_threshold, timeout]
         value = 0
         for index, word in enumerate(words):
             value |= (word & 0xFFFFFFFF) << (32 * index)
@@ -371,6 +372,37 @@ async def reset_under_traffic(dut):
     await harness.drive([s[:length] for s in streams])
     await ClockCycles(dut.clk, 200)
     check_acquisition(dut, harness, starts, seq_i, seq_q, seq_len, 0.0)
+
+
+@cocotb.test()
+async def wait_after_timed_out_start(dut):
+    """A start found after an attempt whose start had passed waits for
+    cp_framing. The first attempt's start lies 32768 samples back, so it times
+    out at once, and the second start must not be timed out against it."""
+    seed = int(os.environ.get("MRX_SEED", "1")) + 40
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    cocotb.start_soon(watchdog(dut, 100000))
+    seq_len = 128
+    harness = await start(dut, seq_len)
+    streams, _, seq_i, seq_q = make_signal(seed, harness.num_ant, seq_len, 10.0, 0.0)
+    await harness.load_sequence(0, seq_i, seq_q)
+    dut.srch_frame_offset.value = 0x8000
+    harness.set_cfg(enable=1, timeout=4096)
+
+    async def restore_offset():
+        while not harness.starts:
+            await RisingEdge(dut.clk)
+        harness.set_search()
+
+    cocotb.start_soon(restore_offset())
+    await ClockCycles(dut.clk, 8)
+    await harness.drive([s[: LEAD_SYMBOLS * SYMBOL + 3 * FRAME_LENGTH] for s in streams])
+    await ClockCycles(dut.clk, 200)
+    harness.monitor_task.cancel()
+    status = int(dut.sts.value)
+    assert len(harness.starts) == 2, f"{len(harness.starts)} frame starts, expected 2"
+    assert status >> 16 & 0xFFFF == 2, f"{status >> 16 & 0xFFFF} attempts, expected 2"
+    assert status & 0xF == STATE_WAIT, f"state {status & 0xF} after the second start, expected WAIT"
 
 
 # ----------------------------------------------------------------------------
