@@ -77,6 +77,13 @@ ANT_MASK carry zero. A DROP marker, a preamble, and a data symbol without
 allocated clusters or without a data position in its row send one beat with
 sos, eos and marker set. Beats advance at most one per clock.
 
+A stream slot is freed once the last cluster of the symbol has been read,
+which is usually before the last beats are sent. mrx_tfit can then give the
+slot to a later symbol and clear its tfit_ffit_done and tfit_ffit_final. From
+the free on, the unit therefore ends the symbol on the number of clusters it
+has read and ignores the progress of that slot. This holds for any sequence of
+FFT sizes and cluster counts, including a small symbol after a large one.
+
 The latency from the cycle a cluster's word is written for the last antenna
 to its first RE beat is 14 cycles with four streams and the equalizer ready
 (make test, trailing_latency). It includes one read cycle per stream.

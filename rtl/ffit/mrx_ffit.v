@@ -120,30 +120,39 @@ module mrx_ffit #(
   localparam [2:0] SYM_IDLE = 3'd0, SYM_DECIDE = 3'd1, SYM_SETUP = 3'd2, SYM_RUN = 3'd3,
       SYM_DRAIN = 3'd4, SYM_MARKER = 3'd5;
 
-  reg     [            2:0] sym_state_reg;
-  reg     [`MRX_DESC_W-1:0] desc_reg;
-  reg     [           24:0] info_reg;
-  reg     [           31:0] data_mask_reg;
-  reg                       erase_reg;
-  reg                       mask_invalid_reg;
-  reg     [           31:0] symbols_sent_reg;
+  reg  [            2:0] sym_state_reg;
+  reg  [`MRX_DESC_W-1:0] desc_reg;
+  reg  [           24:0] info_reg;
+  reg  [           31:0] data_mask_reg;
+  reg                    erase_reg;
+  reg                    mask_invalid_reg;
+  reg  [           31:0] symbols_sent_reg;
 
-  wire                      info_marker = info_reg[0];
-  wire                      info_erase = info_reg[1];
-  wire                      info_slot = info_reg[2];
-  wire    [            1:0] info_row = info_reg[4:3];
-  wire    [            3:0] info_streams = info_reg[8:5];
-  wire    [            7:0] info_present = info_reg[16:9];
-  wire    [            7:0] info_layer1 = info_reg[24:17];
-  wire                      desc_bank = desc_reg[`MRX_DESC_BANK];
-  wire    [            5:0] cluster_size = desc_reg[`MRX_DESC_CLUSTER_SIZE];
-  wire    [    NUM_ANT-1:0] ant_mask = desc_reg[65+NUM_ANT-1:65];
-  wire    [            9:0] slot_done = info_slot ? tfit_ffit_done[19:10] : tfit_ffit_done[9:0];
-  wire                      slot_final = tfit_ffit_final[info_slot];
+  wire                   info_marker = info_reg[0];
+  wire                   info_erase = info_reg[1];
+  wire                   info_slot = info_reg[2];
+  wire [            1:0] info_row = info_reg[4:3];
+  wire [            3:0] info_streams = info_reg[8:5];
+  wire [            7:0] info_present = info_reg[16:9];
+  wire [            7:0] info_layer1 = info_reg[24:17];
+  wire                   desc_bank = desc_reg[`MRX_DESC_BANK];
+  wire [            5:0] cluster_size = desc_reg[`MRX_DESC_CLUSTER_SIZE];
+  wire [    NUM_ANT-1:0] ant_mask = desc_reg[65+NUM_ANT-1:65];
+  wire [            9:0] link_done = info_slot ? tfit_ffit_done[19:10] : tfit_ffit_done[9:0];
+  wire                   link_final = tfit_ffit_final[info_slot];
+  wire                   slot_released;
+  wire [            9:0] released_count;
+  wire [            9:0] slot_done;
+  wire                   slot_final;
+
+  // Once the slot is freed, mrx_tfit can give it to a later symbol and clear its progress
+  // while the last clusters are still sent. The count held at the free is used instead.
+  assign slot_done  = slot_released ? released_count : link_done;
+  assign slot_final = slot_released | link_final;
 
   // Data positions of the symbol's row inside the cluster
-  reg     [           31:0] data_mask_now;
-  integer                   position;
+  reg     [31:0] data_mask_now;
+  integer        position;
   always @(*) begin
     for (position = 0; position < 32; position = position + 1) begin
       data_mask_now[position] = (pattern_reg[desc_bank][{info_row, position[4:0], 1'b0}+:2] ==
@@ -348,6 +357,8 @@ module mrx_ffit #(
       .entry_ordinal     (entry_ordinal),
       .entry_sc          (entry_sc),
       .coef_write        (coef_write),
+      .released          (slot_released),
+      .released_count    (released_count),
       .erased_count      (erased_count),
       .blocked           (coef_blocked)
   );

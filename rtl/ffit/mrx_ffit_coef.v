@@ -41,12 +41,15 @@ module mrx_ffit_coef #(
     output wire [         FFT_LOG2_MAX-4:0] entry_ordinal,
     output wire [                     11:0] entry_sc,
     output wire                             coef_write,
+    output wire                             released,
+    output wire [                      9:0] released_count,
     output reg  [                     31:0] erased_count,
     output wire                             blocked
 );
 
   localparam integer PAIRS = NUM_ANT * NUM_LAYER;
   localparam integer CLUSTER_W = FFT_LOG2_MAX - 3;
+  localparam integer COUNT_W = CLUSTER_W + 1;
   localparam integer BASE_W = FFT_LOG2_MAX - 1;
 
   // --------------------------------------------------------------------------
@@ -54,21 +57,23 @@ module mrx_ffit_coef #(
   // --------------------------------------------------------------------------
   localparam [1:0] COEF_WAIT = 2'd0, COEF_READ = 2'd1, COEF_DRAIN = 2'd2, COEF_END = 2'd3;
 
-  reg  [          1:0] coef_state_reg;
-  reg  [CLUSTER_W-1:0] coef_ordinal_reg;
-  reg  [   BASE_W-1:0] coef_base_reg;
-  reg  [          3:0] coef_step_reg;
-  reg  [          3:0] coef_drain_reg;
-  wire [          3:0] coef_steps = (info_streams != 4'd0) ? info_streams : 4'd1;
-  wire                 coef_running = run;
-  wire                 buffer_space;
+  reg  [        1:0] coef_state_reg;
+  reg  [COUNT_W-1:0] coef_ordinal_reg;
+  reg  [ BASE_W-1:0] coef_base_reg;
+  reg  [        3:0] coef_step_reg;
+  reg  [        3:0] coef_drain_reg;
+  wire [        3:0] coef_steps = (info_streams != 4'd0) ? info_streams : 4'd1;
+  wire               coef_running = run;
+  wire               buffer_space;
 
-  wire                 cluster_ready = ({{(10 - CLUSTER_W) {1'b0}}, coef_ordinal_reg} < slot_done);
+  // The count is one bit wider than the cluster index so it can reach a full cluster count
+  wire [       10:0] ordinal_wide = {{(11 - COUNT_W) {1'b0}}, coef_ordinal_reg};
+  wire               cluster_ready = (ordinal_wide < {1'b0, slot_done});
 
   always @(posedge clk) begin
     if (!rst_n) begin
       coef_state_reg   <= COEF_WAIT;
-      coef_ordinal_reg <= {CLUSTER_W{1'b0}};
+      coef_ordinal_reg <= {COUNT_W{1'b0}};
       coef_base_reg    <= {BASE_W{1'b0}};
       coef_step_reg    <= 4'd0;
       coef_drain_reg   <= 4'd0;
@@ -77,7 +82,7 @@ module mrx_ffit_coef #(
       ffit_tfit_free <= 1'b0;
       if (!coef_running) begin
         coef_state_reg   <= COEF_WAIT;
-        coef_ordinal_reg <= {CLUSTER_W{1'b0}};
+        coef_ordinal_reg <= {COUNT_W{1'b0}};
         coef_base_reg    <= {BASE_W{1'b0}};
         if (drain_done) ffit_tfit_free <= 1'b1;
       end else begin
@@ -114,12 +119,16 @@ module mrx_ffit_coef #(
 
   wire coef_reading = coef_running & (coef_state_reg == COEF_READ);
 
+  // Cluster count of a slot already handed back
+  assign released           = coef_running & (coef_state_reg == COEF_END);
+  assign released_count     = ordinal_wide[9:0];
+
   assign ffit_tfit_rd_en    = coef_reading & (coef_step_reg < info_streams);
   assign ffit_tfit_rd_slot  = info_slot;
   assign ffit_tfit_rd_addr  = coef_base_reg + {{(BASE_W - 4) {1'b0}}, coef_step_reg};
   assign ffit_tfit_crd_en   = coef_reading & (coef_step_reg == 4'd0);
   assign ffit_tfit_crd_slot = info_slot;
-  assign ffit_tfit_crd_addr = coef_ordinal_reg;
+  assign ffit_tfit_crd_addr = coef_ordinal_reg[CLUSTER_W-1:0];
 
   // Read tags: valid, first, last, stream
   reg [6:0] read_tag_reg[1:4];
@@ -308,7 +317,7 @@ module mrx_ffit_coef #(
       buffer_coef_reg[buffer_write_reg]    <= coef_now;
       buffer_cluster_reg[buffer_write_reg] <= cluster_word_reg[40:32];
       buffer_noise_reg[buffer_write_reg]   <= cluster_word_reg[31:0];
-      buffer_ordinal_reg[buffer_write_reg] <= coef_ordinal_reg;
+      buffer_ordinal_reg[buffer_write_reg] <= coef_ordinal_reg[CLUSTER_W-1:0];
       buffer_sc_reg[buffer_write_reg]      <= cluster_sc;
     end
   end

@@ -96,6 +96,9 @@ class FfitHarness:
         self.rng = np.random.default_rng(int(os.environ.get("MRX_SEED", "1")))
         self.progress_log = []
         self.frees = 0
+        # records queued ahead of the handshake, 0 takes a slot only when its record is offered
+        self.record_depth = 0
+        self.record_fifo = []
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -190,6 +193,19 @@ class FfitHarness:
     def post(self, record):
         self.queue.append(record)
 
+    def take_slot(self, record):
+        if self.slot_busy[self.next_slot]:
+            return False
+        slot = self.next_slot
+        self.next_slot = 1 - self.next_slot
+        self.slot_busy[slot] = True
+        self.slot_record[slot] = record
+        record["slot"] = slot
+        record["timer"] = self.cluster_gap
+        self.done[slot] = 0
+        self.final[slot] = 0
+        return True
+
     def drive_progress(self):
         self.dut.tfit_ffit_done.value = (self.done[1] << 10) | self.done[0]
         self.dut.tfit_ffit_final.value = (self.final[1] << 1) | self.final[0]
@@ -231,21 +247,21 @@ class FfitHarness:
                 dut.tfit_ffit_valid.value = 0
                 self.drive_progress()
                 continue
-            if presented is None and self.queue:
-                record = self.queue[0]
-                if not record["marker"]:
-                    if self.slot_busy[self.next_slot]:
-                        self.drive_progress()
-                        continue
-                    slot = self.next_slot
-                    self.next_slot = 1 - self.next_slot
-                    self.slot_busy[slot] = True
-                    self.slot_record[slot] = record
-                    record["slot"] = slot
-                    record["timer"] = self.cluster_gap
-                    self.done[slot] = 0
-                    self.final[slot] = 0
-                self.queue.pop(0)
+
+            # mrx_tfit takes a slot as soon as it is free and queues the record behind it
+            if self.record_depth:
+                while self.queue and len(self.record_fifo) < self.record_depth:
+                    if not self.queue[0]["marker"] and not self.take_slot(self.queue[0]):
+                        break
+                    self.record_fifo.append(self.queue.pop(0))
+            source = self.record_fifo if self.record_depth else self.queue
+
+            if presented is None and source:
+                record = source[0]
+                if not self.record_depth and not record["marker"] and not self.take_slot(record):
+                    self.drive_progress()
+                    continue
+                source.pop(0)
                 presented = record
                 info = (record["marker"] | record["erase"] << 1 | record.get("slot", 0) << 2
                         | record["row"] << 3 | record["ns"] << 5 | record["present"] << 9
@@ -343,13 +359,13 @@ class FfitHarness:
 # Records and expectations
 # ----------------------------------------------------------------------------
 def make_record(rng, pattern, symbol_number, row, present, alloc, num_ant, ant_mask=None,
-                erase=0, marker=0, cluster_size=14, first_sc=10, amplitude=4096.0):
+                erase=0, marker=0, cluster_size=14, first_sc=10, amplitude=4096.0, bank=0):
     streams, _, _ = derive_streams(pattern)
     layer1 = sum(1 << s for s, (_, layer) in enumerate(streams) if layer)
     ant_mask = (1 << num_ant) - 1 if ant_mask is None else ant_mask
     desc = pack_desc(KIND=1, SYMBOL=symbol_number, BURST_SYM=row, PERIOD=1, ANT_MASK=ant_mask,
                      CLUSTER_SIZE=cluster_size, FIRST_SC=first_sc, NUM_CLUSTERS=len(alloc),
-                     DROP=marker)
+                     DROP=marker, BANK=bank)
     clusters = [c for c, flag in enumerate(alloc) if flag]
     values = {}
     for ant in range(num_ant):
@@ -453,6 +469,7 @@ async def run_records(harness, records, pattern, model, bound=100000):
     for _ in range(40):
         await FallingEdge(harness.dut.clk)
     assert int(harness.dut.gate_en.value) == 0, "clock enable still on with no work"
+    assert not any(harness.slot_busy), f"stream slots still owned: {harness.slot_busy}"
     dog.cancel()
     beats = harness.beats
     harness.beats = beats[base:]
@@ -640,6 +657,7 @@ async def reset_under_traffic(dut):
         await FallingEdge(dut.clk)
     dut.rst_n.value = 0
     harness.queue.clear()
+    harness.record_fifo.clear()
     for _ in range(3):
         await FallingEdge(dut.clk)
     harness.slot_busy = [False, False]
@@ -659,6 +677,68 @@ async def reset_under_traffic(dut):
         await harness.table_write_many(table_id, entries)
     records = [make_record(rng, pattern, 10 + k, k % 2, 0b1111, alloc, num_ant) for k in range(2)]
     await run_records(harness, records, pattern, model)
+
+
+@cocotb.test()
+async def size_decrease(dut):
+    """A symbol of the largest FFT size is followed by 128-point symbols of the other bank.
+
+    Slots are taken as soon as they are freed, as the record queue of mrx_tfit allows, so the
+    slot of the large symbol is cleared and refilled while its last clusters are still sent.
+    """
+    num_ant, num_layer, fft_log2_max = env_params()
+    pattern = two_layer_pattern() if num_layer > 1 else worked_pattern(16)
+    streams, _, _ = derive_streams(pattern)
+    positions = [p for p, _ in streams]
+    all_layer0 = sum(1 << s for s, (_, layer) in enumerate(streams) if layer == 0)
+    all_layer1 = sum(1 << s for s, (_, layer) in enumerate(streams) if layer == 1)
+    masks = layer_masks(num_layer, [all_layer0], [all_layer1])
+    harness, model = await setup(dut, pattern, masks)
+
+    # second bank for the small frame
+    await harness.table_write_many(TBL_PATTERN, pattern_table(pattern), bank=1)
+    for table_id, entries in make_freq_tables(positions, masks).items():
+        await harness.table_write_many(table_id, entries, bank=1)
+
+    harness.record_depth = 4
+    harness.cluster_gap = 2
+    rng = np.random.default_rng(9)
+    present = all_layer0 | all_layer1
+    large = [1] * ((1 << fft_log2_max) // 16)
+    small = [1] * (128 // 16)
+    records = [make_record(rng, pattern, 0, 0, present, large, num_ant, cluster_size=16, first_sc=0)]
+    for k in range(6):
+        records.append(make_record(rng, pattern, 1 + k, (k + 1) % 2, present, small, num_ant,
+                                   cluster_size=16, first_sc=0, bank=1))
+    await run_records(harness, records, pattern, model, bound=40000)
+
+
+@cocotb.test()
+async def largest_cluster_count(dut):
+    """Every cluster of the largest FFT size at the smallest cluster size, then a small symbol."""
+    num_ant, num_layer, fft_log2_max = env_params()
+
+    # 8-subcarrier clusters, pilots at 1 and 5 or 3 and 7
+    pattern = [[1] * 32 for _ in range(4)]
+    for row in range(4):
+        for position in range(8):
+            pattern[row][position] = 0
+    for row in (0, 2):
+        pattern[row][1] = 2
+        pattern[row][5] = 2
+    for row in (1, 3):
+        pattern[row][3] = 2
+        pattern[row][7] = 2
+    harness, model = await setup(dut, pattern, layer_masks(num_layer, [0b1111]))
+    harness.record_depth = 4
+    harness.cluster_gap = 2
+    rng = np.random.default_rng(10)
+    largest = [1] * ((1 << fft_log2_max) // 8)
+    records = [
+        make_record(rng, pattern, 0, 0, 0b1111, largest, num_ant, cluster_size=8, first_sc=0),
+        make_record(rng, pattern, 1, 1, 0b1111, [1] * 16, num_ant, cluster_size=8, first_sc=0),
+    ]
+    await run_records(harness, records, pattern, model, bound=40000)
 
 
 def interleaved_pattern(row0, row1, cluster_size=32):
@@ -791,6 +871,8 @@ TESTS = [
     "table_access",
     "reset_under_traffic",
     "full_range_lstsq",
+    "size_decrease",
+    "largest_cluster_count",
 ]
 
 
@@ -827,7 +909,8 @@ def test_ffit_large(testcase):
     run_build(mrx_runner.LARGE, "ffit_large", testcase)
 
 
-@pytest.mark.parametrize("testcase", ["worked_layout", "backpressure", "markers_and_empty"])
+@pytest.mark.parametrize("testcase", ["worked_layout", "backpressure", "markers_and_empty",
+                                      "size_decrease", "largest_cluster_count"])
 def test_ffit_small(testcase):
     import mrx_runner
 
