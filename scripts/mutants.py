@@ -208,14 +208,19 @@ def run_one(row, units):
         shutil.rmtree(work, ignore_errors=True)
         return row["id"], "build error"
     env = dict(os.environ, MRX_RTL=str(rtl), MRX_BUILD=str(work / "build"))
-    result = subprocess.run(
-        [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
-        cwd=REPO,
-        env=env,
-        capture_output=True,
-        text=True,
-        timeout=900,
-    )
+    try:
+        result = subprocess.run(
+            [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
+            cwd=REPO,
+            env=env,
+            capture_output=True,
+            text=True,
+            timeout=1800,
+        )
+    except subprocess.TimeoutExpired:
+        # A wall-clock time-out is no kill: only the testbench's cycle watchdog counts
+        shutil.rmtree(work, ignore_errors=True)
+        return row["id"], "timeout"
     shutil.rmtree(work, ignore_errors=True)
     tail = result.stdout.strip().splitlines()[-1:] or [""]
     if "error" in tail[0] and "failed" not in tail[0]:
@@ -236,6 +241,9 @@ def run(args):
         waived = bool(row["waiver"])
         print(f"{row['id']}\t{row['unit']}\t{status}{' (waived: ' + row['waiver'] + ')' if waived and status != 'killed' else ''}")
         if status == "survived" and not waived:
+            survivors += 1
+        if status == "timeout":
+            print(f"mutants: {row['id']} timed out, which is no kill")
             survivors += 1
         if status in ("build error", "line gone"):
             print(f"mutants: {row['id']} is {status} and must leave the table")

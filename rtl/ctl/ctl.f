@@ -1,3 +1,6 @@
+// ============================================================================
+// ctl.f : source list of mrx_ctl
+// ============================================================================
 ctl/mrx_ctl_bridge.v
 ctl/mrx_ctl_regs.v
 ctl/mrx_ctl_frame.v

@@ -1,3 +1,6 @@
+// ============================================================================
+// fft.f : source list of mrx_fft
+// ============================================================================
 fft/mrx_fft_twiddle_rom.v
 fft/mrx_fft_delay.v
 fft/mrx_fft_stage.v

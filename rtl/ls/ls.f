@@ -1,3 +1,6 @@
+// ============================================================================
+// ls.f : source list of mrx_ls
+// ============================================================================
 ls/mrx_ls.v
 ls/mrx_ls_raw.v
 ls/mrx_ls_hist.v

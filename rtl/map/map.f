@@ -1,3 +1,6 @@
+// ============================================================================
+// map.f : source list of mrx_map
+// ============================================================================
 map/mrx_map.v
 map/mrx_map_tables.v
 map/mrx_map_check.v

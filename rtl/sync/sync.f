@@ -1,3 +1,6 @@
+// ============================================================================
+// sync.f : source list of mrx_sync
+// ============================================================================
 sync/mrx_sync_cp.v
 sync/mrx_sync_freq.v
 sync/mrx_sync_xc.v
