@@ -1078,8 +1078,8 @@ drop_hangs = pytest.mark.xfail(
 )
 size_change_framing = pytest.mark.xfail(
     strict=False,
-    reason="mrx_ffit_checker a_framing fails at 1083087 ns after the 4096 to 128 point change: a beat "
-    "on the ffit to eq link breaks the symbol framing",
+    reason="after the 4096 to 128 point change no LLR leaves after 1.11 ms and the cycle watchdog "
+    "fires at 2.82 ms (a stall; the earlier ffit framing break is fixed), cause not isolated",
 )
 
 
