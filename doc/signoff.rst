@@ -170,7 +170,7 @@ mrx_fe   58065    7595      6330   0          0        -49.4     483.3
 mrx_eq   231715   31165     20424  0          0        181.2     181.2
 mrx_map  49847    6202      5490   68         230315   -517.6    -517.6
 mrx_ls   88887    9948      5740   512        143819   -5703.4   -5703.4
-mrx_tfit 266208   34278     27274  160        69933    -675.8    -358.4
+mrx_tfit 266306   34381     27530  160        69933    -675.8    -190.3
 mrx_llr  87241    11859     12299  2          562      274.8     701.1
 ======== ======== ========= ====== ========== ======== ========= ========
 
@@ -198,8 +198,7 @@ mrx_ls   setup    _165067_ (flop)                      u_hist.g_bank[2].u_ram.g_
                                                        .g_cols[0].u_tile/raddr_in[6]
 mrx_tfit setup    ffit_tfit_rd_addr[0] (port)          g_stream[0].u_stream_ram.g_macro.u_macro.g_rows[0]
                                                        .g_cols[0].u_tile/raddr_in[0]
-mrx_tfit internal u_datapath.u_residual                u_datapath.u_residual.u_noise.high_reg[40]
-                  .n0_count_reg[1]
+mrx_tfit internal u_datapath.valid_d2_reg[1]            u_datapath.snap_sum[6][393]
 mrx_llr  setup    rst_n (port)                         gate_en (port)
 mrx_llr  internal u_demap.scale_reg[0][112]            u_demap.low_r8[1][26]
 ======== ======== ==================================== ==========================================================
@@ -216,10 +215,14 @@ spends 60 % of the period in port budgets. The rst_n to gate_en paths of
 mrx_cp and mrx_llr are also combinational from input to output, because
 each exported gate enable includes !rst_n.
 
-mrx_tfit has the only failing register-to-register path. It runs from
-n0_count_reg through about 50 cells of the residual noise datapath into
-u_noise.high_reg and arrives at 2373.6 ps, so that stage misses by
-358.4 ps and needs another pipeline register.
+mrx_tfit has the only failing register-to-register paths. The residual
+noise stage, which missed by 358.4 ps, was split (a registered reciprocal
+lookup and four partial products over two adder stages) and now has
+279.8 ps of slack. The worst path is now in the stream sums of the time-fit
+datapath, from valid_d2_reg into snap_sum, at -190.3 ps, and three residual
+paths still miss by 86.6 to 142.5 ps (the 54-bit residual subtract and the
+sum shifts). All mrx_tfit figures are from make synth TOP=mrx_tfit
+BUILD=large after that change.
 
 The mrx_map and mrx_ls figures, and the port figure of mrx_tfit, are
 dominated by wiring, not logic. In each, a RAM address reaches many macro

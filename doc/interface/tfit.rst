@@ -256,7 +256,7 @@ antenna's reads have been issued, but never less than 12 cycles after the
 previous start, so that an antenna's partial noise sum of a cluster is
 written before the next antenna reads it. A symbol's first antenna waits
 until the previous symbol has drained completely, which with the antenna
-changes adds about 46 cycles per symbol.
+changes adds about 47 cycles per symbol.
 
 The table below gives the fit time of one fully allocated symbol with a
 14-symbol window (LB = 9, LA = 4) and four antennas, measured as the spacing
@@ -267,9 +267,9 @@ and 2560 clocks at G = N/4 and 528, 1056 and 2112 clocks at G = N/32.
 =============================================== ======== ======== ========
 Layout                                          N = 128  N = 256  N = 512
 =============================================== ======== ======== ========
-16-subcarrier clusters, two pilots per row      278      502      950
-16-subcarrier clusters, four pilots per row     494      942      1838
-8-subcarrier clusters, two pilots per row       502      950      1846
+16-subcarrier clusters, two pilots per row      279      503      951
+16-subcarrier clusters, four pilots per row     495      943      1839
+8-subcarrier clusters, two pilots per row       503      951      1847
 Map passes, 16-subcarrier clusters              512      1024     2048
 Map passes, 8-subcarrier clusters               512      1024     2048
 =============================================== ======== ======== ========

@@ -384,77 +384,111 @@ module mrx_tfit_residual #(
 
   assign recip_count_index = 6'd32 + n0_count_reg - 6'd1;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [64:0] noise_product;
-  /* verilator lint_on UNUSEDSIGNAL */
-  mrx_mul_split #(
-      .A_W(21),
-      .B_W(44)
-  ) u_noise (
-      .clk    (clk),
-      .enable (1'b1),
-      .a      ({1'b0, recip_count}),
-      .b      ({1'b0, n0_sum_reg}),
-      .product(noise_product)
-  );
-
+  // Reciprocal lookup
   reg n1_valid_reg;
-  reg n2_valid_reg;
   reg n1_last_ant_reg;
+  reg [19:0] n1_recip_reg;
+  reg [42:0] n1_sum_reg;
+  reg [5:0] n1_count_reg;
+  reg [31:0] n1_last_reg;
+  reg [8:0] n1_cluster_reg;
+  reg [CLUSTER_W-1:0] n1_ordinal_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) n1_valid_reg <= 1'b0;
+    else n1_valid_reg <= n0_valid_reg;
+    n1_last_ant_reg <= n0_last_ant_reg;
+    n1_recip_reg    <= recip_count;
+    n1_sum_reg      <= n0_sum_reg;
+    n1_count_reg    <= n0_count_reg;
+    n1_last_reg     <= n0_last_reg;
+    n1_cluster_reg  <= n0_cluster_reg;
+    n1_ordinal_reg  <= n0_ordinal_reg;
+  end
+
+  // Noise multiply
+  // Four 20 x 11 bit partial products and two adder stages form the product,
+  // because one 21 x 22 bit multiply does not fit a stage. The rounding
+  // constant is added in the low pair sum.
+  localparam [42:0] NOISE_ROUND = 43'd8388608;
+
+  reg [30:0] noise_part0_reg;
+  reg [30:0] noise_part1_reg;
+  reg [30:0] noise_part2_reg;
+  reg [29:0] noise_part3_reg;
+  reg [42:0] noise_low_reg;
+  reg [40:0] noise_high_reg;
+
+  always @(posedge clk) begin
+    noise_part0_reg <= n1_recip_reg * n1_sum_reg[10:0];
+    noise_part1_reg <= n1_recip_reg * n1_sum_reg[21:11];
+    noise_part2_reg <= n1_recip_reg * n1_sum_reg[32:22];
+    noise_part3_reg <= n1_recip_reg * n1_sum_reg[42:33];
+  end
+
+  always @(posedge clk) begin
+    noise_low_reg  <= {12'd0, noise_part0_reg} + {1'b0, noise_part1_reg, 11'd0} + NOISE_ROUND;
+    noise_high_reg <= {10'd0, noise_part2_reg} + {noise_part3_reg, 11'd0};
+  end
+
+  reg n2_valid_reg;
+  reg n3_valid_reg;
   reg n2_last_ant_reg;
   reg n3_last_ant_reg;
-  reg [5:0] n1_count_reg;
+  reg n4_last_ant_reg;
   reg [5:0] n2_count_reg;
-  reg [31:0] n1_last_reg;
+  reg [5:0] n3_count_reg;
   reg [31:0] n2_last_reg;
-  reg [8:0] n1_cluster_reg;
+  reg [31:0] n3_last_reg;
   reg [8:0] n2_cluster_reg;
-  reg [CLUSTER_W-1:0] n1_ordinal_reg;
-  reg [CLUSTER_W-1:0] n2_ordinal_reg;
-  reg n3_valid_reg;
-  reg [31:0] n3_noise_reg;
   reg [8:0] n3_cluster_reg;
+  reg [CLUSTER_W-1:0] n2_ordinal_reg;
   reg [CLUSTER_W-1:0] n3_ordinal_reg;
+  reg n4_valid_reg;
+  reg [31:0] n4_noise_reg;
+  reg [8:0] n4_cluster_reg;
+  reg [CLUSTER_W-1:0] n4_ordinal_reg;
 
+  // Rounded estimate, pair sums line up with n3
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [63:0] noise_sum = noise_product[63:0] + 64'd8388608;
+  wire [63:0] noise_sum = {noise_high_reg, 22'd0} + {21'd0, noise_low_reg};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [39:0] noise_rounded = noise_sum[63:24];
   wire [31:0] noise_fitted = (noise_rounded[39:32] != 8'd0) ? 32'hffff_ffff : noise_rounded[31:0];
   wire [31:0] noise_floor = {8'd0, run_noise_floor};
-  wire [31:0] noise_final = !run_mode_fit ? noise_floor : (n2_count_reg != 6'd0) ? noise_fitted :
-      run_seg_first ? noise_floor : n2_last_reg;
+  wire [31:0] noise_final = !run_mode_fit ? noise_floor : (n3_count_reg != 6'd0) ? noise_fitted :
+      run_seg_first ? noise_floor : n3_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      n1_valid_reg <= 1'b0;
       n2_valid_reg <= 1'b0;
       n3_valid_reg <= 1'b0;
+      n4_valid_reg <= 1'b0;
     end else begin
-      n1_valid_reg <= n0_valid_reg;
       n2_valid_reg <= n1_valid_reg;
       n3_valid_reg <= n2_valid_reg;
+      n4_valid_reg <= n3_valid_reg;
     end
-    n1_last_ant_reg <= n0_last_ant_reg;
     n2_last_ant_reg <= n1_last_ant_reg;
     n3_last_ant_reg <= n2_last_ant_reg;
-    n1_count_reg   <= n0_count_reg;
-    n2_count_reg   <= n1_count_reg;
-    n1_last_reg    <= n0_last_reg;
-    n2_last_reg    <= n1_last_reg;
-    n1_cluster_reg <= n0_cluster_reg;
-    n2_cluster_reg <= n1_cluster_reg;
-    n1_ordinal_reg <= n0_ordinal_reg;
-    n2_ordinal_reg <= n1_ordinal_reg;
-    n3_noise_reg   <= noise_final;
-    n3_cluster_reg <= n2_cluster_reg;
-    n3_ordinal_reg <= n2_ordinal_reg;
+    n4_last_ant_reg <= n3_last_ant_reg;
+    n2_count_reg    <= n1_count_reg;
+    n3_count_reg    <= n2_count_reg;
+    n2_last_reg     <= n1_last_reg;
+    n3_last_reg     <= n2_last_reg;
+    n2_cluster_reg  <= n1_cluster_reg;
+    n3_cluster_reg  <= n2_cluster_reg;
+    n2_ordinal_reg  <= n1_ordinal_reg;
+    n3_ordinal_reg  <= n2_ordinal_reg;
+    n4_noise_reg    <= noise_final;
+    n4_cluster_reg  <= n3_cluster_reg;
+    n4_ordinal_reg  <= n3_ordinal_reg;
   end
 
   // Writes: partial for earlier antennas, estimate for the last one. The two
   // never coincide, because every cluster of an earlier antenna is ahead of
   // the last antenna's clusters in the pipeline.
-  wire final_write = n3_valid_reg & n3_last_ant_reg;
+  wire final_write = n4_valid_reg & n4_last_ant_reg;
   wire partial_write = n0_valid_reg & !n0_last_ant_reg;
 
   always @(posedge clk) begin
@@ -467,10 +501,10 @@ module mrx_tfit_residual #(
       cluster_wr_en <= final_write;
       progress_inc  <= final_write;
     end
-    partial_wr_addr <= final_write ? n3_ordinal_reg : n0_ordinal_reg;
-    partial_wr_data <= final_write ? {n3_noise_reg, 49'd0} : {n0_last_reg, n0_sum_reg, n0_count_reg};
-    cluster_wr_addr <= {run_slot, n3_ordinal_reg};
-    cluster_wr_data <= {n3_cluster_reg, n3_noise_reg};
+    partial_wr_addr <= final_write ? n4_ordinal_reg : n0_ordinal_reg;
+    partial_wr_data <= final_write ? {n4_noise_reg, 49'd0} : {n0_last_reg, n0_sum_reg, n0_count_reg};
+    cluster_wr_addr <= {run_slot, n4_ordinal_reg};
+    cluster_wr_data <= {n4_cluster_reg, n4_noise_reg};
   end
 
   assign busy = (|{meta_reg[1][META_W-1], meta_reg[2][META_W-1], meta_reg[3][META_W-1],
@@ -478,7 +512,8 @@ module mrx_tfit_residual #(
                    meta_reg[7][META_W-1], meta_reg[8][META_W-1], meta_reg[9][META_W-1],
                    meta_reg[10][META_W-1], meta_reg[11][META_W-1], meta_reg[12][META_W-1],
                    meta_reg[13][META_W-1], meta_reg[14][META_W-1]}) |
-      n0_valid_reg | n1_valid_reg | n2_valid_reg | n3_valid_reg | partial_wr_en | cluster_wr_en;
+      n0_valid_reg | n1_valid_reg | n2_valid_reg | n3_valid_reg | n4_valid_reg | partial_wr_en |
+      cluster_wr_en;
 
   `undef META_VALID
   `undef META_FIRST
