@@ -146,7 +146,7 @@ or a feature not yet built.
   times the stated figure, and 4-bit quantization sets a floor near 0.1
   subcarrier at 4096 points (test_sync_sweep, model-rate cases).
 - Unit synthesis at 491.52 MHz misses in mrx_fe (DC accumulator fed from a
-  control word), mrx_tfit (residual noise path) and in mrx_map, mrx_ls and
+  control word), mrx_tfit (stream sums, -190 ps, and residual subtract) and in mrx_map, mrx_ls and
   mrx_tfit where one RAM address drives 64 to 512 macro pins; mrx_ls uses
   512 register-file macros. Layout has not completed on any top (hold
   repair after clock-tree synthesis), so make pnr has no result.
@@ -154,5 +154,10 @@ or a feature not yet built.
   timing rule, and its SINR word saturates near 45 dB.
 - The window FIFO and interleaver proof is bounded (depth 25); pdr did not
   decide it. Coverage and formal do not run in CI yet.
+- make mutants is not in CI yet. Its first run killed 21 of 30; the
+  survivors now have tests (M03, M06, M10), an eqy proof (M26) or one of the
+  two waivers (M15, M19). A second full run did not finish: one mrx_tfit
+  mutant exceeded the wall-clock limit on a loaded machine, which counts as
+  no kill, so the table has no complete clean run yet.
 - After a core reset the schedule table's leading-skip count is wrong until
   firmware rewrites the schedule.
