@@ -28,6 +28,20 @@ def resolve(path):
     return REPO / path
 
 
+def default_seed(build_name):
+    """Repeatable seed of a build, a hash of its name."""
+    return zlib.crc32(build_name.encode()) & 0x7FFFFFFF
+
+
+def run_env(test_module, seed):
+    """Environment of a cocotb run: the library and the test's own folder on the path."""
+    test_dir = Path(test_module.__file__).parent if hasattr(test_module, "__file__") else REPO
+    return {
+        "PYTHONPATH": os.pathsep.join([str(REPO / "dv" / "lib"), str(test_dir), os.environ.get("PYTHONPATH", "")]),
+        "MRX_SEED": str(seed),
+    }
+
+
 def filelist(name):
     """Source paths of an rtl/*.f list, relative entries taken from rtl/."""
     paths = []
@@ -50,7 +64,6 @@ def run(
     seed=None,
     extra_args=(),
     extra_env=None,
-    timeout_s=None,
     defines=None,
 ):
     """Build toplevel with Verilator (assertions on, random initial state) and run test_module.
@@ -79,7 +92,7 @@ def run(
     ]
     args += list(extra_args)
     if seed is None:
-        seed = zlib.crc32(build_name.encode()) & 0x7FFFFFFF
+        seed = default_seed(build_name)
     runner = get_runner("verilator")
     build_dir.mkdir(parents=True, exist_ok=True)
     digest = hashlib.sha256()
@@ -105,14 +118,8 @@ def run(
                 timescale=("1ns", "1ps"),
             )
             stamp.write_text(digest.hexdigest())
-    test_dir = Path(test_module.__file__).parent if hasattr(test_module, "__file__") else None
     module_name = test_module.__name__ if hasattr(test_module, "__name__") else test_module
-    env = {
-        "PYTHONPATH": os.pathsep.join(
-            [str(REPO / "dv" / "lib"), str(test_dir or REPO), os.environ.get("PYTHONPATH", "")]
-        ),
-        "MRX_SEED": str(seed),
-    }
+    env = run_env(test_module, seed)
     if extra_env:
         env.update(extra_env)
     label = testcase if isinstance(testcase, str) else ",".join(testcase or ["all"])
@@ -120,8 +127,6 @@ def run(
         label = hashlib.sha256(label.encode()).hexdigest()[:12]
     run_dir = build_dir / f"run_{label}_{os.getpid()}"
     run_dir.mkdir(parents=True, exist_ok=True)
-    if timeout_s:
-        env["MRX_TIMEOUT_S"] = str(timeout_s)
     return runner.test(
         hdl_toplevel=toplevel,
         hdl_toplevel_lang="verilog",
@@ -149,11 +154,7 @@ def run_icarus(toplevel, sources, test_module, build_name, parameters=None, test
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
     )
-    test_dir = Path(test_module.__file__).parent
-    env = {
-        "PYTHONPATH": os.pathsep.join([str(REPO / "dv" / "lib"), str(test_dir), os.environ.get("PYTHONPATH", "")]),
-        "MRX_SEED": str(zlib.crc32(build_name.encode()) & 0x7FFFFFFF),
-    }
+    env = run_env(test_module, default_seed(build_name))
     return runner.test(
         hdl_toplevel=toplevel,
         test_module=test_module.__name__.split(".")[-1],
