@@ -1,0 +1,43 @@
+# ============================================================================
+# mrx_bench.py : clock, reset and watchdog start-up of a unit bench
+# ============================================================================
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
+
+CLK_PERIOD_NS = 2
+
+
+async def watchdog(clk, cycles, name="test"):
+    """Fail the running test once it has spent cycles clocks."""
+    await ClockCycles(clk, cycles)
+    raise AssertionError(f"watchdog: {name} still running after {cycles} cycles")
+
+
+async def reset(clk, rst_n, cycles=4):
+    """Hold rst_n low for cycles clocks and release it on a falling edge."""
+    rst_n.value = 0
+    await ClockCycles(clk, cycles)
+    await FallingEdge(clk)
+    rst_n.value = 1
+
+
+async def start(dut, watchdog_cycles, reset_cycles=4, period_ns=CLK_PERIOD_NS, clk=None, rst_n=None, idle=None):
+    """Drive reset and the idle inputs before the first edge, then start the
+    clock and the watchdog and release reset.
+
+    idle maps input names to the values they hold from time zero.
+    """
+    clk = dut.clk if clk is None else clk
+    rst_n = dut.rst_n if rst_n is None else rst_n
+
+    # Reset and idle inputs are set before the first edge
+    rst_n.value = 0
+    for name, value in (idle or {}).items():
+        getattr(dut, name).value = value
+    await Timer(1, unit="ns")
+
+    cocotb.start_soon(Clock(clk, period_ns, unit="ns").start())
+    cocotb.start_soon(watchdog(clk, watchdog_cycles))
+    await reset(clk, rst_n, reset_cycles)
