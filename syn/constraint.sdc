@@ -16,10 +16,23 @@ set reset_min_share  0.05
 set driving_cell     BUFx2_ASAP7_75t_R
 set output_load      3.9
 
+# Clock-tree insertion delay of the neighbouring units that drive and
+# receive the data ports, early and late
+set insertion_early  500
+set insertion_late   900
+
 # ----------------------------------------------------------------------------
 # Clocks
 # ----------------------------------------------------------------------------
 create_clock -name clk -period $clk_period [get_ports clk]
+
+# Data ports are timed against a virtual copy of clk that carries the
+# insertion delay of the neighbouring units. Referenced to the ideal edge,
+# every input flop needed hundreds of picoseconds of hold buffers that the
+# assembled block does not need.
+create_clock -name clk_port -period $clk_period
+set_clock_latency -source -early $insertion_early [get_clocks clk_port]
+set_clock_latency -source -late  $insertion_late  [get_clocks clk_port]
 
 set pclk_port [get_ports -quiet pclk]
 if { [llength $pclk_port] > 0 } {
@@ -28,7 +41,7 @@ if { [llength $pclk_port] > 0 } {
   # The APB bridge crosses every control bit through mrx_sync2, and its
   # address and data words are held stable for the whole four-phase
   # handshake, so no path between clk and pclk is timed.
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+  set_clock_groups -asynchronous -group [get_clocks {clk clk_port}] -group [get_clocks pclk]
 }
 
 # ----------------------------------------------------------------------------
@@ -94,13 +107,13 @@ proc budget_outputs { ports clock period max_share min_share } {
   set_output_delay -min [expr { -$period * $min_share }] -clock $clock $ports
 }
 
-budget_inputs  $clk_data_inputs  clk  $clk_period  $data_max_share  $data_min_share
-budget_outputs $clk_outputs      clk  $clk_period  $data_max_share  $data_min_share
+budget_inputs  $clk_data_inputs  clk_port $clk_period  $data_max_share  $data_min_share
+budget_outputs $clk_outputs      clk_port $clk_period  $data_max_share  $data_min_share
 budget_inputs  $pclk_data_inputs pclk $pclk_period $data_max_share  $data_min_share
 budget_outputs $pclk_outputs     pclk $pclk_period $data_max_share  $data_min_share
 
 # Resets are synchronous, so they are timed as data with a larger outside share
-budget_inputs  [get_ports -quiet rst_n]   clk  $clk_period  $reset_max_share $reset_min_share
+budget_inputs  [get_ports -quiet rst_n]   clk_port $clk_period  $reset_max_share $reset_min_share
 budget_inputs  [get_ports -quiet presetn] pclk $pclk_period $reset_max_share $reset_min_share
 
 # ----------------------------------------------------------------------------
