@@ -158,13 +158,11 @@ the set of lanes that delivered the current sample index, and when the next
 index arrives it compares that set with the mask of every window that the
 previous sample belonged to. A lane that is missing drops the window's symbol,
 and from that sample on the lane gets no further beat of the window, so a gap
-never enters its FIFO. This covers an antenna that is powered down by
-pm_ant_active part way through a window (mrx_fe stops its beats in the next
-sample period), a lane that mrx_fe stops for any other reason, and single
-missing samples. A lane that returns inside the window is not written again
-until the next symbol. Because ANT_MASK is sampled on the first sample of a
-symbol, a change of pm_ant_active takes effect at the next symbol boundary,
-and a change that falls inside a window drops that window's symbol.
+never enters its FIFO. This covers a lane that mrx_fe stops part way
+through a window and single missing samples. A lane that returns inside the
+window is not written again until the next symbol. A change of the power
+manager's request never causes such a gap, because mrx_ctl keeps an antenna
+powered while it is in cp_ant_hold (10.3.9).
 
 The check runs when a later index arrives, which relies on the rule of 10.3.2
 that at least one antenna runs while a frame is framed. If every lane stops,
@@ -221,10 +219,32 @@ The CP gate is enabled by an fe beat, a sync start, a frame answer, or any
 framing, queue or interleaver work in progress. A lane gate is enabled by a
 marked beat of its antenna or by data or work held in the lane. A lane whose
 antenna is outside every ANT_MASK therefore sees no enabled cycle once its
-FIFO is empty.
+FIFO is empty. A powered-down antenna is outside the ANT_MASK of every
+symbol captured after its power-down, so its lane gate stays off from the
+cycle in which the FFT has read its last window, and the interleaver gives
+it no FFT slot.
 
-10.3.9 Verification
-~~~~~~~~~~~~~~~~~~~
+10.3.9 Power hold
+~~~~~~~~~~~~~~~~~
+
+mrx_ctl powers an antenna while pm_ant_request or cp_ant_hold holds it
+(section 6.10). cp_ant_hold is the OR of the ANT_MASK of the current symbol,
+from its first sample until the next symbol starts or framing stops, and
+the mask of the window that is being written. It is driven from registers,
+so it holds an antenna from the cycle after the symbol start that put it in
+ANT_MASK. A request that falls inside a symbol therefore removes the antenna
+from the next symbol's ANT_MASK, and mrx_fe stops its lane only after the
+last sample of the last window that contains it has reached the framer. No
+symbol is dropped for a change of pm_ant_request. A request that rises
+inside a symbol takes effect at the first symbol start at which fe_running
+holds the antenna.
+
+cp_sym_start is pulsed for one cycle in the cycle after every symbol start
+of the framer, skip symbols and symbols lost to a full queue included.
+mrx_ctl runs antenna selection on it.
+
+10.3.10 Verification
+~~~~~~~~~~~~~~~~~~~~
 
 The unit tests run with ``python3 -m pytest dv/units/cp``. A scoreboard built
 from the framing rules above checks that every sample reaches the FFT link
@@ -240,10 +260,14 @@ the drop rules of 10.3.5 and 10.3.6. In the first, the FFT is stalled until
 the window queue is full, and the test checks that the number of
 desc_capture_valid pulses equals the number of symbols that reach the link as
 windows or markers, and that STS2, STS3 and the CP_DROP pulses agree with
-them. In the second, a lane in ANT_MASK stops by a power-down in the middle
-of a window, misses three samples in the middle of a window, misses only the
-last sample and misses only the first sample, and each of these symbols must
-leave as a marker while the others are sent whole.
+them. In the second, a lane in ANT_MASK stops in the middle of a window,
+misses three samples in the middle of a window, misses only the last sample
+and misses only the first sample, and each of these symbols must leave as a
+marker while the others are sent whole. A third case changes pm_ant_request
+inside windows and prefixes, with a model of mrx_ctl and mrx_fe that powers
+a lane down only when neither the request nor cp_ant_hold holds it, and
+checks that no symbol is dropped and that ANT_MASK changes only at symbol
+starts.
 
 The bound checker runs in every unit test. Besides stream stability,
 contiguity and the lane pointer bookkeeping, it holds the exactly-once

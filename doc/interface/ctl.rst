@@ -8,8 +8,9 @@ one is executed by a single access engine, one transfer at a time. Register
 accesses finish in the core within three clk cycles of the request arriving,
 and table accesses are passed to the owning unit over the table bus. The unit
 also keeps the shadow and active frame sets, answers frame requests from
-mrx_cp, counts symbols in flight per bank, and holds the event status,
-interrupt and counters. mrx_ctl is not clock-gated.
+mrx_cp, counts symbols in flight per bank, holds the event status,
+interrupt and counters, and contains the power manager (AGC and antenna
+selection, section 6.10). mrx_ctl is not clock-gated.
 
 6.1 Ports
 ---------
@@ -21,9 +22,16 @@ or frame links (section 5.3). Widths use A = NUM_ANT.
 Port                Dir    Width    Description
 =================== ====== ======== ===========================================
 irq                 out    1        EVENT_STATUS and EVENT_MASK have a common bit
-rf_gain             out    8        RF_GAIN.GAIN
-rf_ant_en           out    A        RF_ANT_EN.EN
-pm_ant_active       out    A        ANT_ACTIVE.ACTIVE, to mrx_fe and mrx_cp
+rf_gain             out    8        gain word (section 6.10.2)
+rf_ant_en           out    A        RF_ANT_EN.EN AND the applied power state
+pm_ant_request      out    A        requested power state, to mrx_cp
+pm_ant_active       out    A        applied power state, to mrx_fe
+cp_ant_hold         in     A        antennas mrx_cp still needs samples of
+cp_sym_start        in     1        pulse on every symbol start of mrx_cp
+tfit_snr_valid      in     1        antenna SNR from mrx_tfit (section 6.10.4)
+tfit_snr_ant        in     2        antenna of the SNR
+tfit_snr_signal     in     32       signal power, unsigned
+tfit_snr_resid      in     32       residual power, unsigned
 frame_enable        out    1        CONTROL.FRAME_EN
 tbl_req_*           out             table request bus (section 5.10)
 tbl_rsp_valid       in     1        OR of the answers of every table owner
@@ -104,9 +112,20 @@ Address  Register          Access Reset        Description
 0x000020 EVENT_STATUS      W1C                 sticky event bits
 0x000024 EVENT_MASK        RW                  interrupt enables
 0x000028 COUNTER_CLEAR     WO                  counter clear strobes
-0x000030 RF_GAIN           RW                  GAIN in 7:0
-0x000034 RF_ANT_EN         RW                  EN in A-1:0
-0x000038 ANT_ACTIVE        RW     all A ones   ACTIVE in A-1:0
+0x000030 RF_GAIN           RW                  gain word (section 6.10.2)
+0x000034 RF_ANT_EN         RW                  RF enables (section 6.10.1)
+0x000038 ANT_ACTIVE        RW     all A ones   allowed antennas (section 6.10.1)
+0x00003C ANT_STATUS        RO     see 6.10.1   power state (section 6.10.1)
+0x0000C0 AGC_CTRL          RW                  AGC enable and step
+0x0000C4 AGC_LIMIT         RW     0x0000FF00   gain limits
+0x0000C8 AGC_LOW           RW                  lower level target
+0x0000CC AGC_HIGH          RW                  upper level target
+0x0000D0 AGC_PERIOD        RW                  update period in acquisition
+0x0000D4 AGC_LEVEL         RO                  level of the last decision
+0x0000D8 ANT_SEL           RW                  antenna selection control
+0x0000DC ANT_PROBE         RW                  probe interval and period
+0x0000E0 ANT_SNR_SIG[a]    RO                  at 0x0000E0 + 8a, a = 0 to 3
+0x0000E4 ANT_SNR_RES[a]    RO                  at 0x0000E4 + 8a, a = 0 to 3
 0x000100 EVENT_COUNT[e]    RO                  at 0x000100 + 4e, e = 0 to 31
 0x000180 GATE_COUNT[g]     RO                  at 0x000180 + 4g, g = 0 to 19
 0x000200 FRAME_*           RW                  shadow frame set (section 6.4)
@@ -137,11 +156,17 @@ INFLIGHT      9:0    BANK0         symbols in flight naming bank 0
 INFLIGHT      25:16  BANK1         symbols in flight naming bank 1
 SCHED_LEAD    8:0    BANK0         leading skip entries of bank 0, 0 to 256
 SCHED_LEAD    24:16  BANK1         leading skip entries of bank 1, 0 to 256
+EVENT_STATUS  19:0   EVENTS        one bit per event of section 8
+EVENT_MASK    19:0   EVENTS        one enable per event of section 8
 COUNTER_CLEAR 0      EVENTS        write 1 to clear every EVENT_COUNT
 COUNTER_CLEAR 1      GATES         write 1 to clear every GATE_COUNT
 COMMIT        0      COMMIT        write 1 to commit, reads the commit state
 COMMIT        1      WITHDRAW      write 1 (with COMMIT 0) to withdraw
 ============= ====== ============= ============================================
+
+Events 20 to 31 are not defined, so their EVENT_STATUS and EVENT_MASK bits
+and their EVENT_COUNT words read zero. SCHED_LEAD reads 0x01000100 after
+rst_n, because a core reset clears the schedule table (section 6.5).
 
 A frame is running from its accepted start until the event FRAME_END.
 When SYNC_LOST is raised while LOST_CONTINUE is 0, FRAME_EN is cleared, and
@@ -209,8 +234,9 @@ the previous one.
 6.5 Symbol schedule table
 -------------------------
 
-The SCHED table (id 0x00) holds 256 entries of 16 bits per bank in two
-single-port RAMs, one per bank. The table below gives the entry format.
+The SCHED table (id 0x00) holds 256 entries of 16 bits per bank. Both banks
+share one single-port RAM of 512 words (mrx_ram_sp), with the bank as the
+top address bit. The table below gives the entry format.
 
 ====== ============ ============================================================
 Bits   Field        Meaning
@@ -225,27 +251,55 @@ Bits   Field        Meaning
 15:13  REPORT       report requests
 ====== ============ ============================================================
 
-mrx_cp reads an entry with sched_rd_en, and sched_rd_data is valid two
-cycles later. An APB access of the same bank waits for a cycle in which
-mrx_cp does not read it. Reads of bits 31:16 return zero, and writes ignore
-them. SCHED requests also appear on the table bus so that other units can
-snoop them, but no other unit answers id 0x00.
+mrx_cp reads an entry with sched_rd_en, and sched_rd_data is valid three
+cycles later. The request is registered in front of the RAM and the RAM
+output is registered, so a read is never held off. An APB access of either
+bank waits for a cycle in which mrx_cp does not read. Reads of bits 31:16
+return zero, and writes ignore them. SCHED requests also appear on the table
+bus so that other units can snoop them, but no other unit answers id 0x00.
 
-mrx_ctl keeps a flag per entry that is set when the entry is written with
-KIND 0. SCHED_LEAD counts the flags set from entry 0 up to the first clear
-one, and it follows a write three cycles later. The flags are cleared by
-rst_n while the RAM contents are kept, so after a core reset firmware must
-write the schedule again before the counts mean anything.
+A core reset clears the table. From the end of rst_n every entry of both
+banks reads as zero (KIND 0, skip) at both ports. The clear writes one RAM
+word in every cycle in which mrx_cp does not read, so it takes at least 512
+cycles. Until it ends, an APB access of the table waits, and an mrx_cp read
+of an entry that is not cleared yet returns zero.
+
+mrx_ctl keeps a flag per entry that is set while the entry holds KIND 0.
+SCHED_LEAD counts the flags set from entry 0 up to the first clear one, and
+it follows a write three cycles later. rst_n sets every flag, in line with
+the cleared table, so SCHED_LEAD reads 256 for both banks after a core
+reset and always agrees with the table contents.
 
 6.6 Unit control and status words
 ---------------------------------
 
-Unit u has 16 read-write control words at 0x001000 + 0x100u + 4i, driven
-on bits 32i+31:32i of cfg_<unit>, and 16 read-only status words at
+Unit u has 16 control words at 0x001000 + 0x100u + 4i, driven on bits
+32i+31:32i of cfg_<unit>, and 16 read-only status words at
 0x001080 + 0x100u + 4i, read from sts_<unit>. The unit numbers are fe 0,
 sync 1, cp 2, fft 3, map 4, ls 5, tfit 6, ffit 7, eq 8 and llr 9. A write
-reaches cfg_<unit> in the cycle after it is executed. Each unit's section
-defines its words.
+reaches cfg_<unit> in the cycle after it is executed. Only the fields that a
+unit's section defines are held. Every other bit of a control word reads
+zero, ignores writes and is driven as zero. The table below lists the held
+bits, and every word not listed is held at zero.
+
+====== ====== ============ ====================================================
+Unit   Word   Held bits    Fields
+====== ====== ============ ====================================================
+fe     0      0x00000FF1   DC_ENABLE, DC_SHIFT, POWER_LOG2
+fe     1      0xFFFFFFFF   NCO_FREQ
+sync   0      0x000FFFF3   FRAMING_EN, TRACK_EN, shifts, ANT_MASK
+sync   1      0x00FFFFFF   CP_WINDOW
+sync   2      0x0000FFFF   CP_THRESH
+sync   3      0x00FFFFFF   XC_START
+sync   4      0x00FFFFFF   XC_WINDOW
+sync   5      0x0000FFFF   XC_THRESH
+sync   6      0x00FFFFFF   FRAME_TIMEOUT
+sync   8      0x00FFFFFF   TRACK_CP_WINDOW
+sync   9      0x00FFFFFF   TRACK_XC_WINDOW
+sync   10     0x00FFFFFF   TRACK_GAIN
+sync   11     0x000000FF   TRACK_LOST
+fft    0      0x0000FF01   LATE_CLAIM, MAP_LAG
+====== ====== ============ ====================================================
 
 6.7 Events, interrupt and counters
 ----------------------------------
@@ -305,14 +359,173 @@ Table write and desc_capture_valid or    the bank counts as busy and the write
 cp_frame_req on its bank                 is refused with PSLVERR
 desc_capture_valid and retire_valid on   INFLIGHT of the bank is unchanged
 one bank
-SCHED access and sched_rd_en on one bank mrx_cp reads first
+SCHED access and sched_rd_en             mrx_cp reads first
 FRAME_END and an accepted frame start    RUNNING stays set
+RF_GAIN write and an AGC update          the written value is kept
+ANT_ACTIVE or ANT_SEL write and the      the decision uses the old value, and
+application of a decision                the write applies from the next cycle
+tfit_snr_valid and cp_sym_start          the decision uses the previous SNR
 ======================================== ======================================
 
 A SCHED write at least one cycle before a cp_frame_req that names its bank
 is seen by the R6 check of that request.
 
-6.10 Verification
+6.10 Power manager
+------------------
+
+The power manager sets the gain word, decides which antennas are powered
+and drives the RF enables. It works on three masks of A bits. The allowed
+mask is ANT_ACTIVE. The requested mask (pm_ant_request) is the allowed mask
+when antenna selection is off, and the result of the selection (section
+6.10.3) when it is on. The applied mask (pm_ant_active) is the OR of the
+requested mask and cp_ant_hold, registered, so an antenna stays powered
+while mrx_cp still needs samples of it.
+
+mrx_cp takes ANT_MASK of every symbol from pm_ant_request at the symbol's
+first sample (section 10.3.3), so the antennas of a symbol change only at
+a symbol boundary. An antenna that is requested again is powered at once,
+and it is in ANT_MASK from the first symbol that starts after its lane in
+mrx_fe has joined (section 10.1.4), normally the next one. An antenna that is no longer requested stays in the applied mask until
+mrx_cp has received the last sample of the last window that contains it,
+and only then is its lane in mrx_fe stopped and its RF enable lowered. No
+symbol is dropped for a change of the requested mask.
+
+6.10.1 Power registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+The table below gives the fields of the power and RF registers. Bits not
+listed read zero and ignore writes. Fields of A bits have bits for absent
+antennas at zero.
+
+============ ====== ============= ==============================================
+Register     Bits   Field         Meaning
+============ ====== ============= ==============================================
+RF_GAIN      7:0    GAIN          gain word on rf_gain
+RF_ANT_EN    A-1:0  EN            rf_ant_en = EN AND the applied mask
+ANT_ACTIVE   A-1:0  ACTIVE        allowed mask, reset all ones
+ANT_STATUS   3:0    REQUEST       requested mask (pm_ant_request)
+ANT_STATUS   7:4    APPLIED       applied mask (pm_ant_active)
+ANT_STATUS   11:8   SELECTED      selected set K of section 6.10.3
+ANT_STATUS   16     PROBING       a probe is running
+AGC_CTRL     0      ENABLE        1: the AGC updates GAIN
+AGC_CTRL     15:8   STEP          gain change per update
+AGC_LIMIT    7:0    MIN           lowest gain the AGC sets, reset 0
+AGC_LIMIT    15:8   MAX           highest gain the AGC sets, reset 255
+AGC_LOW      31:0   LOW           level below which the gain rises
+AGC_HIGH     31:0   HIGH          level above which the gain falls
+AGC_PERIOD   23:0   PERIOD        clk cycles per update in acquisition
+AGC_LEVEL    31:0   LEVEL         level L of the last update
+ANT_SEL      0      ENABLE        1: antenna selection on
+ANT_SEL      6:4    MIN_ACTIVE    antennas kept active, 0 counts as 1
+ANT_SEL      11:8   HYST          hysteresis code H, 0 for none
+ANT_PROBE    15:0   INTERVAL      symbols between probes
+ANT_PROBE    31:16  PERIOD        symbols per probe, 0 for no probe
+ANT_SNR_SIG  31:0   SIGNAL        last tfit_snr_signal of antenna a
+ANT_SNR_RES  31:0   RESID         last tfit_snr_resid of antenna a
+============ ====== ============= ==============================================
+
+rf_ant_en is registered and follows the applied mask and RF_ANT_EN one
+cycle later. After rst_n, REQUEST, APPLIED and SELECTED hold A ones,
+PROBING is clear and every ANT_SNR word reads zero.
+
+6.10.2 AGC
+~~~~~~~~~~
+
+With AGC_CTRL.ENABLE set, the gain word is updated only on the triggers
+below, and never otherwise.
+
+* Frame boundary: every FRAME_END event (section 6.7).
+* Acquisition: while STATUS.RUNNING is clear and PERIOD is not zero, once
+  every PERIOD cycles. A counter is held at zero while RUNNING is set, while
+  ENABLE is clear or while PERIOD is zero, and otherwise counts clk cycles.
+  In the cycle in which it holds PERIOD - 1 it triggers an update and
+  returns to zero.
+
+An update compares the level L, the largest POWER[a] (sts_fe word a, section
+10.1.2) over the antennas of the applied mask, or zero when the mask is
+empty, with the two targets. The new gain is computed without wrap from the
+gain word G as
+
+* min(max(G - STEP, MIN), MAX) when L > HIGH,
+* min(max(G + STEP, MIN), MAX) when L < LOW,
+* G otherwise.
+
+The gain therefore never leaves [MIN, MAX] through an update, and a gain
+outside the limits is brought to the nearer limit by the first update that
+moves it. If MIN is above MAX, an update that moves the gain sets MAX.
+AGC_LEVEL takes L on every update.
+
+A FRAME_END pulse at the unit_events port in cycle t changes rf_gain in
+cycle t + 3 and uses the POWER words and the applied mask of cycle t - 3.
+An acquisition update triggered in cycle t changes rf_gain in cycle t + 3
+and uses the POWER words of cycle t - 3. A firmware write of RF_GAIN sets
+the gain word whatever ENABLE holds. POWER reflects a new gain only after a
+complete power window of mrx_fe, so PERIOD must be longer than that window.
+
+6.10.3 Antenna selection
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Antenna selection ranks the allowed antennas by their last SNR, keeps the
+strongest MIN_ACTIVE of them powered and powers the rest down. It runs on
+the symbol starts of mrx_cp (cp_sym_start, one pulse per symbol, skip
+symbols included), which are at least one symbol period apart.
+
+The SNR of antenna a is the pair (S_a, R_a) of its last tfit_snr_signal and
+tfit_snr_resid (section 6.10.4), zero after rst_n. A pair of (0, 0) counts as
+(0, 1). With H the hysteresis code and K the selected set, the effective
+signal is E_a = min(S_a + (S_a >> (H - 1)), 2^32 - 1) when H is not zero
+and a is in K, and E_a = S_a otherwise. Antenna a beats antenna b when
+E_a * R_b > E_b * R_a, or when the products are equal and a < b. The
+products are exact 64-bit products, and no divide is used. Among the
+allowed antennas, the rank of a is the number of allowed antennas that beat
+it. A selection sets K to the allowed antennas of rank below
+n = min(max(MIN_ACTIVE, 1), number of allowed antennas). An antenna outside
+K therefore returns only when its SNR exceeds that of an antenna in K by the
+factor 1 + 2^-(H - 1) (3.0 dB for H = 1, 1.8 dB for H = 2, 1.0 dB for H = 3).
+
+The selection state is K, a flag PROBING, a flag DUE and a 16-bit counter C.
+While ANT_SEL.ENABLE is clear, K holds every antenna, PROBING and C are
+zero and DUE is set. On each symbol start while ENABLE is set, the state
+changes as follows, with P the probe PERIOD and I the probe INTERVAL.
+
+1. PROBING set: C = C + 1. When C equals P, PROBING and C are cleared and a
+   selection is made.
+2. PROBING clear, P not zero, and DUE set or C + 1 at least I: PROBING is
+   set, and C and DUE are cleared.
+3. Otherwise C = C + 1 and a selection is made.
+
+The requested mask is the allowed mask while ENABLE is clear or PROBING is
+set, and the allowed mask AND K otherwise. A probe therefore covers exactly
+P symbols with every allowed antenna, starting with the symbol after the
+start that set PROBING, and I symbols (at least one) with the selected set
+lie between two probes. The first symbol start after ENABLE is set begins a
+probe, unless P is zero.
+
+Every change caused by a symbol start, of K, PROBING, C and the requested
+mask, takes effect exactly 32 cycles after the cp_sym_start pulse at the
+port. A selection uses the SNR pairs, K, H, MIN_ACTIVE and the allowed mask
+of the pulse cycle. The new requested mask reaches ANT_MASK from the next
+symbol start on. An SNR arriving in the cycle of the pulse is used from the
+next decision. A write of ANT_ACTIVE or ANT_SEL changes the requested mask
+in the next cycle. Because the probe results of an antenna reach mrx_ctl
+only after its fits, which trail the symbol by LA symbols and the pipeline,
+a probe should last at least LA + 3 symbols. A probe that ends before then
+is still correct, and a late SNR acts from the next selection.
+
+6.10.4 SNR link from mrx_tfit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Once per fitted data symbol and active antenna, mrx_tfit pulses
+tfit_snr_valid for one cycle with tfit_snr_ant and two 32-bit unsigned sums
+in the units of the squared 16-bit I/Q of the stream values. tfit_snr_signal
+is the sum over the symbol's streams of abs(fitted value at m)^2, and
+tfit_snr_resid is that antenna's residual sum over its clusters. Both
+saturate at 2^32 - 1. A symbol whose shapes carry no residual (fewer than
+three pilots) gives no pulse, so the antenna keeps its previous SNR. The
+link is valid only, and mrx_ctl stores the pair of the antenna in the cycle
+after the pulse, whatever ANT_SEL holds.
+
+6.11 Verification
 -----------------
 
 The unit tests (dv/units/ctl/test_ctl.py, run with
