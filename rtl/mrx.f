@@ -18,6 +18,9 @@ ctl/mrx_ctl_regs.v
 ctl/mrx_ctl_frame.v
 ctl/mrx_ctl_sched.v
 ctl/mrx_ctl_event.v
+ctl/mrx_ctl_agc.v
+ctl/mrx_ctl_antsel.v
+ctl/mrx_ctl_power.v
 ctl/mrx_ctl.v
 fe/mrx_fe_lane.v
 fe/mrx_fe.v

@@ -26,14 +26,26 @@ REGISTERS = [
     ("STATUS", 0x014, "RO", 0, [("COMMITTED", 0, 1), ("RUNNING", 1, 1), ("ACTIVE_BANK", 2, 1),
                                 ("BANK_BUSY", 4, 2), ("FRAME", 8, 8)]),
     ("INFLIGHT", 0x018, "RO", 0, [("BANK0", 0, 10), ("BANK1", 16, 10)]),
-    ("SCHED_LEAD", 0x01C, "RO", 0, [("BANK0", 0, 9), ("BANK1", 16, 9)]),
-    ("EVENT_STATUS", 0x020, "W1C", 0, [("EVENTS", 0, 32)]),
-    ("EVENT_MASK", 0x024, "RW", 0, [("EVENTS", 0, 32)]),
+    ("SCHED_LEAD", 0x01C, "RO", 0x01000100, [("BANK0", 0, 9), ("BANK1", 16, 9)]),
+    ("EVENT_STATUS", 0x020, "W1C", 0, [("EVENTS", 0, 20)]),
+    ("EVENT_MASK", 0x024, "RW", 0, [("EVENTS", 0, 20)]),
     ("COUNTER_CLEAR", 0x028, "WO", 0, [("EVENTS", 0, 1), ("GATES", 1, 1)]),
     ("RF_GAIN", 0x030, "RW", 0, [("GAIN", 0, 8)]),
     ("RF_ANT_EN", 0x034, "RW", 0, [("EN", 0, "NUM_ANT")]),
     ("ANT_ACTIVE", 0x038, "RW", "ANT_ONES", [("ACTIVE", 0, "NUM_ANT")]),
+    ("ANT_STATUS", 0x03C, "RO", "ANT_STATUS", [("REQUEST", 0, "NUM_ANT"), ("APPLIED", 4, "NUM_ANT"),
+                                              ("SELECTED", 8, "NUM_ANT"), ("PROBING", 16, 1)]),
+    ("AGC_CTRL", 0x0C0, "RW", 0, [("ENABLE", 0, 1), ("STEP", 8, 8)]),
+    ("AGC_LIMIT", 0x0C4, "RW", 0x0000FF00, [("MIN", 0, 8), ("MAX", 8, 8)]),
+    ("AGC_LOW", 0x0C8, "RW", 0, [("LOW", 0, 32)]),
+    ("AGC_HIGH", 0x0CC, "RW", 0, [("HIGH", 0, 32)]),
+    ("AGC_PERIOD", 0x0D0, "RW", 0, [("PERIOD", 0, 24)]),
+    ("AGC_LEVEL", 0x0D4, "RO", 0, [("LEVEL", 0, 32)]),
+    ("ANT_SEL", 0x0D8, "RW", 0, [("ENABLE", 0, 1), ("MIN_ACTIVE", 4, 3), ("HYST", 8, 4)]),
+    ("ANT_PROBE", 0x0DC, "RW", 0, [("INTERVAL", 0, 16), ("PERIOD", 16, 16)]),
 ]
+
+REGISTERS_BY_NAME = {name: offset for name, offset, _, _, _ in REGISTERS}
 
 # Frame set words, placed at SHADOW_BASE (read-write) and ACTIVE_BASE (read-only)
 SHADOW_BASE = 0x200
@@ -53,6 +65,8 @@ COMMIT = ("COMMIT", 0x240, "RW", 0, [("COMMIT", 0, 1), ("WITHDRAW", 1, 1)])
 # Arrays: name, base, count, stride
 EVENT_COUNT = ("EVENT_COUNT", 0x100, 32, 4)
 GATE_COUNT = ("GATE_COUNT", 0x180, 20, 4)
+ANT_SNR_SIG = ("ANT_SNR_SIG", 0x0E0, 4, 8)
+ANT_SNR_RES = ("ANT_SNR_RES", 0x0E4, 4, 8)
 
 # Unit blocks
 UNITS = ["FE", "SYNC", "CP", "FFT", "MAP", "LS", "TFIT", "FFIT", "EQ", "LLR"]
@@ -61,6 +75,17 @@ UNIT_STRIDE = 0x100
 UNIT_CFG_OFFSET = 0x00
 UNIT_STS_OFFSET = 0x80
 UNIT_WORDS = 16
+
+# Bits held in each unit's control words, from the unit sections; every
+# word not listed is held at zero
+UNIT_CFG_MASKS = {
+    ("FE", 0): 0x00000FF1, ("FE", 1): 0xFFFFFFFF,
+    ("SYNC", 0): 0x000FFFF3, ("SYNC", 1): 0x00FFFFFF, ("SYNC", 2): 0x0000FFFF,
+    ("SYNC", 3): 0x00FFFFFF, ("SYNC", 4): 0x00FFFFFF, ("SYNC", 5): 0x0000FFFF,
+    ("SYNC", 6): 0x00FFFFFF, ("SYNC", 8): 0x00FFFFFF, ("SYNC", 9): 0x00FFFFFF,
+    ("SYNC", 10): 0x00FFFFFF, ("SYNC", 11): 0x000000FF,
+    ("FFT", 0): 0x0000FF01,
+}
 
 # Tables
 TABLE_BASE = 0x800000
@@ -102,6 +127,9 @@ def reset_value(reset, num_ant, num_layer, fft_log2_max):
         return num_ant | (num_layer << 4) | (fft_log2_max << 8)
     if reset == "ANT_ONES":
         return (1 << num_ant) - 1
+    if reset == "ANT_STATUS":
+        ones = (1 << num_ant) - 1
+        return ones | ones << 4 | ones << 8
     return reset
 
 
@@ -150,7 +178,7 @@ def header(num_ant):
     lines.append("")
 
     lines.append("/* Counter arrays */")
-    for name, base, count, stride in (EVENT_COUNT, GATE_COUNT):
+    for name, base, count, stride in (EVENT_COUNT, GATE_COUNT, ANT_SNR_SIG, ANT_SNR_RES):
         define(lines, f"MRX_{name}(i)", f"(0x{base:06X}u + {stride}u * (unsigned)(i))")
         define(lines, f"MRX_{name}_NUM", f"{count}u")
     lines.append("")
@@ -165,6 +193,8 @@ def header(num_ant):
            f"(0x{UNIT_BASE:06X}u + 0x{UNIT_STRIDE:X}u * (unsigned)(u) + 0x{UNIT_STS_OFFSET:02X}u"
            " + 4u * (unsigned)(i))")
     define(lines, "MRX_UNIT_WORDS", f"{UNIT_WORDS}u")
+    for (unit, word), mask in UNIT_CFG_MASKS.items():
+        define(lines, f"MRX_UNIT_CFG_{unit}{word}_HELD", f"0x{mask:08X}u")
     lines.append("")
 
     lines.append("/* Tables */")

@@ -52,14 +52,14 @@
 #define MRX_SCHED_LEAD_BANK0_MASK                    0x000001FFu
 #define MRX_SCHED_LEAD_BANK1_SHIFT                   16u
 #define MRX_SCHED_LEAD_BANK1_MASK                    0x01FF0000u
-#define MRX_SCHED_LEAD_RESET                         0x00000000u
+#define MRX_SCHED_LEAD_RESET                         0x01000100u
 #define MRX_EVENT_STATUS                             0x000020u
 #define MRX_EVENT_STATUS_EVENTS_SHIFT                0u
-#define MRX_EVENT_STATUS_EVENTS_MASK                 0xFFFFFFFFu
+#define MRX_EVENT_STATUS_EVENTS_MASK                 0x000FFFFFu
 #define MRX_EVENT_STATUS_RESET                       0x00000000u
 #define MRX_EVENT_MASK                               0x000024u
 #define MRX_EVENT_MASK_EVENTS_SHIFT                  0u
-#define MRX_EVENT_MASK_EVENTS_MASK                   0xFFFFFFFFu
+#define MRX_EVENT_MASK_EVENTS_MASK                   0x000FFFFFu
 #define MRX_EVENT_MASK_RESET                         0x00000000u
 #define MRX_COUNTER_CLEAR                            0x000028u
 #define MRX_COUNTER_CLEAR_EVENTS_SHIFT               0u
@@ -78,6 +78,57 @@
 #define MRX_ANT_ACTIVE                               0x000038u
 #define MRX_ANT_ACTIVE_ACTIVE_SHIFT                  0u
 #define MRX_ANT_ACTIVE_ACTIVE_MASK                   0x0000000Fu
+#define MRX_ANT_STATUS                               0x00003Cu
+#define MRX_ANT_STATUS_REQUEST_SHIFT                 0u
+#define MRX_ANT_STATUS_REQUEST_MASK                  0x0000000Fu
+#define MRX_ANT_STATUS_APPLIED_SHIFT                 4u
+#define MRX_ANT_STATUS_APPLIED_MASK                  0x000000F0u
+#define MRX_ANT_STATUS_SELECTED_SHIFT                8u
+#define MRX_ANT_STATUS_SELECTED_MASK                 0x00000F00u
+#define MRX_ANT_STATUS_PROBING_SHIFT                 16u
+#define MRX_ANT_STATUS_PROBING_MASK                  0x00010000u
+#define MRX_AGC_CTRL                                 0x0000C0u
+#define MRX_AGC_CTRL_ENABLE_SHIFT                    0u
+#define MRX_AGC_CTRL_ENABLE_MASK                     0x00000001u
+#define MRX_AGC_CTRL_STEP_SHIFT                      8u
+#define MRX_AGC_CTRL_STEP_MASK                       0x0000FF00u
+#define MRX_AGC_CTRL_RESET                           0x00000000u
+#define MRX_AGC_LIMIT                                0x0000C4u
+#define MRX_AGC_LIMIT_MIN_SHIFT                      0u
+#define MRX_AGC_LIMIT_MIN_MASK                       0x000000FFu
+#define MRX_AGC_LIMIT_MAX_SHIFT                      8u
+#define MRX_AGC_LIMIT_MAX_MASK                       0x0000FF00u
+#define MRX_AGC_LIMIT_RESET                          0x0000FF00u
+#define MRX_AGC_LOW                                  0x0000C8u
+#define MRX_AGC_LOW_LOW_SHIFT                        0u
+#define MRX_AGC_LOW_LOW_MASK                         0xFFFFFFFFu
+#define MRX_AGC_LOW_RESET                            0x00000000u
+#define MRX_AGC_HIGH                                 0x0000CCu
+#define MRX_AGC_HIGH_HIGH_SHIFT                      0u
+#define MRX_AGC_HIGH_HIGH_MASK                       0xFFFFFFFFu
+#define MRX_AGC_HIGH_RESET                           0x00000000u
+#define MRX_AGC_PERIOD                               0x0000D0u
+#define MRX_AGC_PERIOD_PERIOD_SHIFT                  0u
+#define MRX_AGC_PERIOD_PERIOD_MASK                   0x00FFFFFFu
+#define MRX_AGC_PERIOD_RESET                         0x00000000u
+#define MRX_AGC_LEVEL                                0x0000D4u
+#define MRX_AGC_LEVEL_LEVEL_SHIFT                    0u
+#define MRX_AGC_LEVEL_LEVEL_MASK                     0xFFFFFFFFu
+#define MRX_AGC_LEVEL_RESET                          0x00000000u
+#define MRX_ANT_SEL                                  0x0000D8u
+#define MRX_ANT_SEL_ENABLE_SHIFT                     0u
+#define MRX_ANT_SEL_ENABLE_MASK                      0x00000001u
+#define MRX_ANT_SEL_MIN_ACTIVE_SHIFT                 4u
+#define MRX_ANT_SEL_MIN_ACTIVE_MASK                  0x00000070u
+#define MRX_ANT_SEL_HYST_SHIFT                       8u
+#define MRX_ANT_SEL_HYST_MASK                        0x00000F00u
+#define MRX_ANT_SEL_RESET                            0x00000000u
+#define MRX_ANT_PROBE                                0x0000DCu
+#define MRX_ANT_PROBE_INTERVAL_SHIFT                 0u
+#define MRX_ANT_PROBE_INTERVAL_MASK                  0x0000FFFFu
+#define MRX_ANT_PROBE_PERIOD_SHIFT                   16u
+#define MRX_ANT_PROBE_PERIOD_MASK                    0xFFFF0000u
+#define MRX_ANT_PROBE_RESET                          0x00000000u
 #define MRX_FRAME_FFT                                0x000200u
 #define MRX_FRAME_FFT_FFT_LOG2_SHIFT                 0u
 #define MRX_FRAME_FFT_FFT_LOG2_MASK                  0x0000000Fu
@@ -204,6 +255,10 @@
 #define MRX_EVENT_COUNT_NUM                          32u
 #define MRX_GATE_COUNT(i)                            (0x000180u + 4u * (unsigned)(i))
 #define MRX_GATE_COUNT_NUM                           20u
+#define MRX_ANT_SNR_SIG(i)                           (0x0000E0u + 8u * (unsigned)(i))
+#define MRX_ANT_SNR_SIG_NUM                          4u
+#define MRX_ANT_SNR_RES(i)                           (0x0000E4u + 8u * (unsigned)(i))
+#define MRX_ANT_SNR_RES_NUM                          4u
 
 /* Unit blocks */
 #define MRX_UNIT_FE                                  0u
@@ -219,6 +274,20 @@
 #define MRX_UNIT_CFG(u, i)                           (0x001000u + 0x100u * (unsigned)(u) + 0x00u + 4u * (unsigned)(i))
 #define MRX_UNIT_STS(u, i)                           (0x001000u + 0x100u * (unsigned)(u) + 0x80u + 4u * (unsigned)(i))
 #define MRX_UNIT_WORDS                               16u
+#define MRX_UNIT_CFG_FE0_HELD                        0x00000FF1u
+#define MRX_UNIT_CFG_FE1_HELD                        0xFFFFFFFFu
+#define MRX_UNIT_CFG_SYNC0_HELD                      0x000FFFF3u
+#define MRX_UNIT_CFG_SYNC1_HELD                      0x00FFFFFFu
+#define MRX_UNIT_CFG_SYNC2_HELD                      0x0000FFFFu
+#define MRX_UNIT_CFG_SYNC3_HELD                      0x00FFFFFFu
+#define MRX_UNIT_CFG_SYNC4_HELD                      0x00FFFFFFu
+#define MRX_UNIT_CFG_SYNC5_HELD                      0x0000FFFFu
+#define MRX_UNIT_CFG_SYNC6_HELD                      0x00FFFFFFu
+#define MRX_UNIT_CFG_SYNC8_HELD                      0x00FFFFFFu
+#define MRX_UNIT_CFG_SYNC9_HELD                      0x00FFFFFFu
+#define MRX_UNIT_CFG_SYNC10_HELD                     0x00FFFFFFu
+#define MRX_UNIT_CFG_SYNC11_HELD                     0x000000FFu
+#define MRX_UNIT_CFG_FFT0_HELD                       0x0000FF01u
 
 /* Tables */
 #define MRX_TBL_SCHED                                0x00u

@@ -5,8 +5,8 @@
 module mrx_ctl_event_checker (
     input logic        clk,
     input logic        rst_n,
-    input logic [31:0] status_reg,
-    input logic [31:0] mask_reg,
+    input logic [19:0] status_reg,
+    input logic [19:0] mask_reg,
     input logic [31:0] events,
     input logic        irq
 );
@@ -22,7 +22,7 @@ module mrx_ctl_event_checker (
 
   a_event_sets_status :
   assert property (@(posedge clk) disable iff (!rst_n || !core_started) ##1 (($past(
-      events
+      events[19:0]
   ) & ~status_reg) == 0));
 
 endmodule

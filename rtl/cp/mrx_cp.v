@@ -47,7 +47,11 @@ module mrx_cp #(
     input  wire [           15:0] sched_rd_data,
     output wire                   desc_capture_valid,
     output wire                   desc_capture_bank,
-    input  wire [    NUM_ANT-1:0] pm_ant_active,
+
+    // power manager
+    input  wire [NUM_ANT-1:0] pm_ant_request,
+    output wire [NUM_ANT-1:0] cp_ant_hold,
+    output wire               cp_sym_start,
 
     // FFT link
     output wire                   cp_fft_valid,
@@ -135,7 +139,9 @@ module mrx_cp #(
       .sched_rd_data     (sched_rd_data),
       .desc_capture_valid(desc_capture_valid),
       .desc_capture_bank (desc_capture_bank),
-      .pm_ant_active     (pm_ant_active),
+      .pm_ant_request    (pm_ant_request),
+      .cp_ant_hold       (cp_ant_hold),
+      .cp_sym_start      (cp_sym_start),
       .queue_full        (queue_full),
       .queue_tail        (queue_tail),
       .cap_valid         (cap_valid),

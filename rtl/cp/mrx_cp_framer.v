@@ -40,7 +40,11 @@ module mrx_cp_framer #(
     input  wire [           15:0] sched_rd_data,
     output wire                   desc_capture_valid,
     output wire                   desc_capture_bank,
-    input  wire [    NUM_ANT-1:0] pm_ant_active,
+
+    // power manager
+    input  wire [NUM_ANT-1:0] pm_ant_request,
+    output wire [NUM_ANT-1:0] cp_ant_hold,
+    output wire               cp_sym_start,
 
     // window queue
     input  wire                   queue_full,
@@ -129,7 +133,7 @@ module mrx_cp_framer #(
 
   reg [15:0] sched_entry_reg, sched_entry_next;
   reg sched_ready_reg, sched_ready_next;
-  reg sched_pend1_reg, sched_pend2_reg;
+  reg sched_pend1_reg, sched_pend2_reg, sched_pend3_reg;
   reg sched_en_reg, sched_en_next;
   reg sched_bank_reg, sched_bank_next;
   reg [7:0] sched_addr_reg, sched_addr_next;
@@ -175,6 +179,7 @@ module mrx_cp_framer #(
   reg [NUM_ANT-1:0] cap_mask_reg, cap_mask_next;
   reg late_reg, late_next;
   reg lost_reg, lost_next;
+  reg sym_start_reg;
 
   // Input stage
   reg s1_valid_reg;
@@ -306,7 +311,7 @@ module mrx_cp_framer #(
     f_n_m1 = cur_n_m1_reg;
     kind = sched_entry_reg[1:0];
     burst_start = sched_entry_reg[3];
-    mask = pm_ant_active & s1_running_reg;
+    mask = pm_ant_request & s1_running_reg;
     mask4 = 4'd0;
     take = 1'b0;
     step_sum = 4'd0;
@@ -329,7 +334,7 @@ module mrx_cp_framer #(
     end
 
     // Schedule read return
-    if (sched_pend2_reg) begin
+    if (sched_pend3_reg) begin
       sched_entry_next = sched_rd_data;
       sched_ready_next = 1'b1;
     end
@@ -605,6 +610,7 @@ module mrx_cp_framer #(
       sched_ready_reg <= 1'b0;
       sched_pend1_reg <= 1'b0;
       sched_pend2_reg <= 1'b0;
+      sched_pend3_reg <= 1'b0;
       sched_en_reg <= 1'b0;
       sched_bank_reg <= 1'b0;
       sched_addr_reg <= 8'd0;
@@ -645,6 +651,7 @@ module mrx_cp_framer #(
       cap_mask_reg <= {NUM_ANT{1'b0}};
       late_reg <= 1'b0;
       lost_reg <= 1'b0;
+      sym_start_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
       cont_reg <= cont_next;
@@ -666,6 +673,7 @@ module mrx_cp_framer #(
       sched_ready_reg <= sched_ready_next;
       sched_pend1_reg <= sched_en_reg;
       sched_pend2_reg <= sched_pend1_reg;
+      sched_pend3_reg <= sched_pend2_reg;
       sched_en_reg <= sched_en_next;
       sched_bank_reg <= sched_bank_next;
       sched_addr_reg <= sched_addr_next;
@@ -706,6 +714,7 @@ module mrx_cp_framer #(
       cap_mask_reg <= cap_mask_next;
       late_reg <= late_next;
       lost_reg <= lost_next;
+      sym_start_reg <= do_symbol;
     end
   end
 
@@ -782,7 +791,12 @@ module mrx_cp_framer #(
   assign lost_symbol = lost_reg;
   assign busy = (state_reg != ST_IDLE) | s1_valid_reg | s2_valid_reg | open_valid_reg |
       frame_req_reg | frame_end_reg | capture_reg | late_reg | lost_reg | miss_open_reg |
-      miss_closed_reg | sched_en_reg |
-      sched_pend1_reg | sched_pend2_reg;
+      miss_closed_reg | sched_en_reg | sched_pend1_reg | sched_pend2_reg | sched_pend3_reg |
+      sym_start_reg;
+
+  // The current symbol's antennas and the open window stay powered
+  assign cp_ant_hold = ((state_reg == ST_RUN) ? sym_mask_reg : {NUM_ANT{1'b0}}) |
+      (open_valid_reg ? open_mask_reg : {NUM_ANT{1'b0}});
+  assign cp_sym_start = sym_start_reg;
 
 endmodule

@@ -34,8 +34,17 @@ module mrx_ctl #(
     output wire               irq,
     output wire [        7:0] rf_gain,
     output wire [NUM_ANT-1:0] rf_ant_en,
+    output wire [NUM_ANT-1:0] pm_ant_request,
     output wire [NUM_ANT-1:0] pm_ant_active,
+    input  wire [NUM_ANT-1:0] cp_ant_hold,
+    input  wire               cp_sym_start,
     output wire               frame_enable,
+
+    // Antenna SNR from mrx_tfit
+    input wire        tfit_snr_valid,
+    input wire [ 1:0] tfit_snr_ant,
+    input wire [31:0] tfit_snr_signal,
+    input wire [31:0] tfit_snr_resid,
 
     // Table bus
     output wire                       tbl_req_valid,
@@ -124,6 +133,8 @@ module mrx_ctl #(
   wire                       frame_wr_error;
   wire [               31:0] event_rd_data;
   wire                       event_rd_hit;
+  wire [               31:0] power_rd_data;
+  wire                       power_rd_hit;
 
   wire                       committed;
   wire                       running;
@@ -236,6 +247,8 @@ module mrx_ctl #(
       .frame_wr_error(frame_wr_error),
       .event_rd_data (event_rd_data),
       .event_rd_hit  (event_rd_hit),
+      .power_rd_data (power_rd_data),
+      .power_rd_hit  (power_rd_hit),
       .committed     (committed),
       .running       (running),
       .active_bank   (active_bank),
@@ -248,9 +261,6 @@ module mrx_ctl #(
       .lead_skip1    (lead_skip1),
       .sync_lost     (unit_events_reg[`MRX_EVT_SYNC_LOST]),
       .frame_enable  (frame_enable),
-      .rf_gain       (rf_gain),
-      .rf_ant_en     (rf_ant_en),
-      .pm_ant_active (pm_ant_active),
       .cfg_all       (cfg_all),
       .sts_all       (sts_all),
       .tbl_req_valid (tbl_req_valid),
@@ -336,6 +346,35 @@ module mrx_ctl #(
       .access_rdata  (sched_rdata),
       .lead_skip0    (lead_skip0),
       .lead_skip1    (lead_skip1)
+  );
+
+  // --------------------------------------------------------------------------
+  // Power manager
+  // --------------------------------------------------------------------------
+  mrx_ctl_power #(
+      .NUM_ANT(NUM_ANT)
+  ) u_power (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wr_en          (wr_en),
+      .wr_addr        (wr_addr),
+      .wr_data        (wr_data),
+      .rd_addr        (rd_addr),
+      .rd_data        (power_rd_data),
+      .rd_hit         (power_rd_hit),
+      .running        (running),
+      .frame_end      (unit_events_reg[`MRX_EVT_FRAME_END]),
+      .power_words    (sts_fe[32*NUM_ANT-1:0]),
+      .cp_ant_hold    (cp_ant_hold),
+      .cp_sym_start   (cp_sym_start),
+      .tfit_snr_valid (tfit_snr_valid),
+      .tfit_snr_ant   (tfit_snr_ant),
+      .tfit_snr_signal(tfit_snr_signal),
+      .tfit_snr_resid (tfit_snr_resid),
+      .rf_gain        (rf_gain),
+      .rf_ant_en      (rf_ant_en),
+      .pm_ant_request (pm_ant_request),
+      .pm_ant_active  (pm_ant_active)
   );
 
   mrx_ctl_event #(

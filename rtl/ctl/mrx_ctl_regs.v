@@ -32,6 +32,8 @@ module mrx_ctl_regs #(
     input  wire                    frame_wr_error,
     input  wire [            31:0] event_rd_data,
     input  wire                    event_rd_hit,
+    input  wire [            31:0] power_rd_data,
+    input  wire                    power_rd_hit,
 
     // Status sources
     input wire       committed,
@@ -47,12 +49,9 @@ module mrx_ctl_regs #(
     input wire       sync_lost,
 
     // Control outputs
-    output wire               frame_enable,
-    output wire [        7:0] rf_gain,
-    output wire [NUM_ANT-1:0] rf_ant_en,
-    output wire [NUM_ANT-1:0] pm_ant_active,
-    output wire [ 10*512-1:0] cfg_all,
-    input  wire [ 10*512-1:0] sts_all,
+    output wire              frame_enable,
+    output wire [10*512-1:0] cfg_all,
+    input  wire [10*512-1:0] sts_all,
 
     // Table bus
     output reg                        tbl_req_valid,
@@ -86,9 +85,6 @@ module mrx_ctl_regs #(
   localparam [`MRX_PADDR_W-1:0] STATUS_ADDR = 24'h000014;
   localparam [`MRX_PADDR_W-1:0] INFLIGHT_ADDR = 24'h000018;
   localparam [`MRX_PADDR_W-1:0] SCHED_LEAD_ADDR = 24'h00001C;
-  localparam [`MRX_PADDR_W-1:0] RF_GAIN_ADDR = 24'h000030;
-  localparam [`MRX_PADDR_W-1:0] RF_ANT_EN_ADDR = 24'h000034;
-  localparam [`MRX_PADDR_W-1:0] ANT_ACTIVE_ADDR = 24'h000038;
 
   localparam [31:0] ID_VALUE = 32'h4D52_5800;
   localparam [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -122,7 +118,7 @@ module mrx_ctl_regs #(
   wire        exec = (state_reg == S_EXEC);
   wire        own_hit;
   wire [31:0] own_rd_data;
-  wire        mapped = aligned & (own_hit | frame_rd_hit | event_rd_hit);
+  wire        mapped = aligned & (own_hit | frame_rd_hit | event_rd_hit | power_rd_hit);
   wire        table_refused = req_write & bank_busy_now[table_bank];
   wire        sched_range = (table_index[13:8] == 6'd0);
 
@@ -214,6 +210,7 @@ module mrx_ctl_regs #(
     if (exec) begin
       if (own_hit) rsp_rdata <= own_rd_data;
       else if (frame_rd_hit) rsp_rdata <= frame_rd_data;
+      else if (power_rd_hit) rsp_rdata <= power_rd_data;
       else rsp_rdata <= event_rd_data;
     end else if (state_reg == S_TABLE && tbl_rsp_valid) begin
       rsp_rdata <= req_write ? 32'd0 : tbl_rsp_rdata;
@@ -235,65 +232,83 @@ module mrx_ctl_regs #(
   assign sched_wdata   = req_wdata[15:0];
 
   // --------------------------------------------------------------------------
-  // Control and RF registers
+  // Control register
   // --------------------------------------------------------------------------
-  reg                frame_enable_reg;
-  reg                lost_continue_reg;
-  reg  [        7:0] rf_gain_reg;
-  reg  [NUM_ANT-1:0] rf_ant_en_reg;
-  reg  [NUM_ANT-1:0] ant_active_reg;
+  reg  frame_enable_reg;
+  reg  lost_continue_reg;
 
-  wire               control_write = wr_en & (req_addr == CONTROL_ADDR);
+  wire control_write = wr_en & (req_addr == CONTROL_ADDR);
 
   // Sync lost stops framing even against a CONTROL write in the same cycle
   always @(posedge clk) begin
     if (!rst_n) begin
       frame_enable_reg  <= 1'b0;
       lost_continue_reg <= 1'b0;
-      rf_gain_reg       <= 8'd0;
-      rf_ant_en_reg     <= {NUM_ANT{1'b0}};
-      ant_active_reg    <= {NUM_ANT{1'b1}};
     end else begin
       if (control_write) lost_continue_reg <= wr_data[1];
 
       if (sync_lost && !lost_continue_reg) frame_enable_reg <= 1'b0;
       else if (control_write) frame_enable_reg <= wr_data[0];
-
-      if (wr_en && req_addr == RF_GAIN_ADDR) rf_gain_reg <= wr_data[7:0];
-      if (wr_en && req_addr == RF_ANT_EN_ADDR) rf_ant_en_reg <= wr_data[NUM_ANT-1:0];
-      if (wr_en && req_addr == ANT_ACTIVE_ADDR) ant_active_reg <= wr_data[NUM_ANT-1:0];
     end
   end
 
-  assign frame_enable  = frame_enable_reg;
-  assign rf_gain       = rf_gain_reg;
-  assign rf_ant_en     = rf_ant_en_reg;
-  assign pm_ant_active = ant_active_reg;
+  assign frame_enable = frame_enable_reg;
 
   // --------------------------------------------------------------------------
   // Unit control words
   // --------------------------------------------------------------------------
-  reg [31:0] cfg_reg[0:NUM_UNITS*UNIT_WORDS-1];
+  // Only the fields that the unit sections define are held, so every other
+  // bit has no flop and reads zero. Each word is a register of its own to
+  // keep the bank out of memory inference.
+  localparam [NUM_UNITS*UNIT_WORDS*32-1:0] CFG_MASKS = {
+    // llr, eq, ffit, tfit, ls, map
+    {6 * UNIT_WORDS{32'h0000_0000}},
+    // fft
+    {(UNIT_WORDS - 1) {32'h0000_0000}},
+    32'h0000_FF01,
+    // cp
+    {UNIT_WORDS{32'h0000_0000}},
+    // sync, words 15 down to 0
+    {4{32'h0000_0000}},
+    32'h0000_00FF,
+    32'h00FF_FFFF,
+    32'h00FF_FFFF,
+    32'h00FF_FFFF,
+    32'h0000_0000,
+    32'h00FF_FFFF,
+    32'h0000_FFFF,
+    32'h00FF_FFFF,
+    32'h00FF_FFFF,
+    32'h0000_FFFF,
+    32'h00FF_FFFF,
+    32'h000F_FFF3,
+    // fe
+    {(UNIT_WORDS - 2) {32'h0000_0000}},
+    32'hFFFF_FFFF,
+    32'h0000_0FF1
+  };
 
   wire unit_page = (req_addr[23:12] == UNIT_PAGE) & (req_addr[11:8] <= LAST_UNIT);
   wire unit_cfg = unit_page & (req_addr[7:6] == 2'b00);
   wire unit_sts = unit_page & (req_addr[7:6] == 2'b10);
   wire [7:0] unit_word = {req_addr[11:8], req_addr[5:2]};
 
-  integer w;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (w = 0; w < NUM_UNITS * UNIT_WORDS; w = w + 1) cfg_reg[w] <= 32'd0;
-    end else if (wr_en && unit_cfg) begin
-      cfg_reg[unit_word] <= wr_data;
-    end
-  end
-
   genvar word;
   generate
     for (word = 0; word < NUM_UNITS * UNIT_WORDS; word = word + 1) begin : g_cfg
-      assign cfg_all[32*word+:32] = cfg_reg[word];
+      localparam [31:0] MASK = CFG_MASKS[32*word+:32];
+      if (MASK != 32'd0) begin : g_held
+        reg [31:0] word_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) word_reg <= 32'd0;
+          else if (wr_en && unit_cfg && unit_word == word) word_reg <= wr_data & MASK;
+        end
+
+        assign cfg_all[32*word+:32] = word_reg & MASK;
+      end else begin : g_none
+        assign cfg_all[32*word+:32] = 32'd0;
+      end
     end
   endgenerate
 
@@ -315,12 +330,9 @@ module mrx_ctl_regs #(
       own_data = {16'd0, frame_count, 2'd0, bank_busy, 1'b0, active_bank, running, committed};
       INFLIGHT_ADDR: own_data = {6'd0, inflight1, 6'd0, inflight0};
       SCHED_LEAD_ADDR: own_data = {7'd0, lead_skip1, 7'd0, lead_skip0};
-      RF_GAIN_ADDR: own_data = {24'd0, rf_gain_reg};
-      RF_ANT_EN_ADDR: own_data[NUM_ANT-1:0] = rf_ant_en_reg;
-      ANT_ACTIVE_ADDR: own_data[NUM_ANT-1:0] = ant_active_reg;
       default: begin
         if (unit_cfg) begin
-          own_data = cfg_reg[unit_word];
+          own_data = cfg_all[32*unit_word+:32];
         end else if (unit_sts) begin
           own_data = sts_all[32*unit_word+:32];
         end else begin

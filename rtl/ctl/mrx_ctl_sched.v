@@ -8,7 +8,7 @@ module mrx_ctl_sched (
     input wire clk,
     input wire rst_n,
 
-    // mrx_cp read port
+    // mrx_cp read port, data three cycles after the request
     input  wire        sched_rd_en,
     input  wire        sched_rd_bank,
     input  wire [ 7:0] sched_rd_addr,
@@ -30,79 +30,99 @@ module mrx_ctl_sched (
 );
 
   localparam integer ENTRIES = 256;
+  localparam integer WORDS = 2 * ENTRIES;
+  localparam integer ADDR_W = 9;
   localparam integer GROUPS = 16;
   localparam integer GROUP_W = 16;
 
   // --------------------------------------------------------------------------
-  // Access arbitration
+  // Reset clear
   // --------------------------------------------------------------------------
-  reg        issued_reg;
-  reg        read_wait_reg;
-  reg        access_bank_reg;
-  reg  [1:0] cp_bank_pipe_reg;
+  // A core reset clears the table, so the skip flags set by the same reset
+  // agree with the RAM from the first cycle on
+  reg  [ADDR_W:0] clear_ptr_reg;
+  wire            clearing = ~clear_ptr_reg[ADDR_W];
+  wire            clear_slot = clearing & ~sched_rd_en;
 
-  wire       cp_conflict = sched_rd_en & (sched_rd_bank == access_bank);
-  wire       grant = access_valid & ~access_hold & ~issued_reg & ~cp_conflict;
+  always @(posedge clk) begin
+    if (!rst_n) clear_ptr_reg <= {(ADDR_W + 1) {1'b0}};
+    else if (clear_slot) clear_ptr_reg <= clear_ptr_reg + 1'b1;
+  end
 
-  // A read is done in the cycle its data leaves the RAM, before a later
-  // mrx_cp read of the same bank can replace it
+  // --------------------------------------------------------------------------
+  // Port arbitration: mrx_cp, then the clear, then APB
+  // --------------------------------------------------------------------------
+  reg issued_reg;
+  reg [1:0] read_pipe_reg;
+
+  wire grant = access_valid & ~access_hold & ~issued_reg & ~sched_rd_en & ~clearing;
+  wire [ADDR_W-1:0] cp_addr = {sched_rd_bank, sched_rd_addr};
+  wire [ADDR_W-1:0] access_addr = {access_bank, access_index};
+  wire cp_stale = clearing & (cp_addr >= clear_ptr_reg[ADDR_W-1:0]);
+
+  // A read is done in the cycle its data leaves the RAM
   always @(posedge clk) begin
     if (!rst_n) begin
       issued_reg    <= 1'b0;
-      read_wait_reg <= 1'b0;
+      read_pipe_reg <= 2'b00;
       access_done   <= 1'b0;
     end else begin
-      access_done   <= 1'b0;
-      read_wait_reg <= 1'b0;
-      if (grant) begin
-        issued_reg <= 1'b1;
-        if (access_write) access_done <= 1'b1;
-        else read_wait_reg <= 1'b1;
-      end else if (read_wait_reg) begin
-        access_done <= 1'b1;
-      end else if (access_done) begin
-        issued_reg <= 1'b0;
-      end
+      read_pipe_reg <= {read_pipe_reg[0], grant & ~access_write};
+      access_done   <= (grant & access_write) | read_pipe_reg[1];
+      if (grant) issued_reg <= 1'b1;
+      else if (access_done) issued_reg <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Registered RAM request
+  // --------------------------------------------------------------------------
+  reg              ram_enable_reg;
+  reg              ram_write_reg;
+  reg [ADDR_W-1:0] ram_addr_reg;
+  reg [      15:0] ram_wdata_reg;
+  reg [       2:0] stale_pipe_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ram_enable_reg <= 1'b0;
+      ram_write_reg  <= 1'b0;
+      stale_pipe_reg <= 3'b000;
+    end else begin
+      ram_enable_reg <= sched_rd_en | clear_slot | grant;
+      ram_write_reg  <= ~sched_rd_en & (clear_slot | (grant & access_write));
+      stale_pipe_reg <= {stale_pipe_reg[1:0], sched_rd_en & cp_stale};
     end
   end
 
   always @(posedge clk) begin
-    if (grant) access_bank_reg <= access_bank;
-    cp_bank_pipe_reg <= {cp_bank_pipe_reg[0], sched_rd_bank};
+    if (sched_rd_en) ram_addr_reg <= cp_addr;
+    else if (clearing) ram_addr_reg <= clear_ptr_reg[ADDR_W-1:0];
+    else ram_addr_reg <= access_addr;
+    ram_wdata_reg <= clearing ? 16'd0 : access_wdata;
   end
 
-  // --------------------------------------------------------------------------
-  // Table banks
-  // --------------------------------------------------------------------------
-  wire [15:0] bank_rdata[0:1];
+  wire [15:0] ram_rdata;
 
-  genvar bank;
-  generate
-    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      wire cp_hit = sched_rd_en & (sched_rd_bank == bank);
-      wire apb_hit = grant & (access_bank == bank);
-
-      mrx_ram_sp #(
-          .DATA_W(16),
-          .DEPTH (ENTRIES),
-          .ADDR_W(8)
-      ) u_ram (
-          .clk   (clk),
-          .enable(cp_hit | apb_hit),
-          .write (apb_hit & access_write),
-          .addr  (cp_hit ? sched_rd_addr : access_index),
-          .wdata (access_wdata),
-          .rdata (bank_rdata[bank])
-      );
-    end
-  endgenerate
+  mrx_ram_sp #(
+      .DATA_W(16),
+      .DEPTH (WORDS),
+      .ADDR_W(ADDR_W)
+  ) u_ram (
+      .clk   (clk),
+      .enable(ram_enable_reg),
+      .write (ram_write_reg),
+      .addr  (ram_addr_reg),
+      .wdata (ram_wdata_reg),
+      .rdata (ram_rdata)
+  );
 
   assign access_granted = grant;
-  assign sched_rd_data  = bank_rdata[cp_bank_pipe_reg[1]];
-  assign access_rdata   = bank_rdata[access_bank_reg];
+  assign sched_rd_data  = ram_rdata & {16{~stale_pipe_reg[2]}};
+  assign access_rdata   = ram_rdata;
 
   // --------------------------------------------------------------------------
-  // Skip vectors and leading-skip counts
+  // Skip flags and leading-skip counts
   // --------------------------------------------------------------------------
   reg [ENTRIES-1:0] skip_reg      [0:1];
   reg [ GROUPS-1:0] group_full    [0:1];
@@ -115,11 +135,11 @@ module mrx_ctl_sched (
 
   integer b, g, i, rb, rg, pb, pg;
 
-  // Vector follows every granted write
+  // Flags follow every granted write and start all set with the cleared table
   always @(posedge clk) begin
     if (!rst_n) begin
-      skip_reg[0] <= {ENTRIES{1'b0}};
-      skip_reg[1] <= {ENTRIES{1'b0}};
+      skip_reg[0] <= {ENTRIES{1'b1}};
+      skip_reg[1] <= {ENTRIES{1'b1}};
     end else if (grant && access_write) begin
       skip_reg[access_bank][access_index] <= (access_wdata[1:0] == `MRX_KIND_SKIP);
     end
@@ -143,7 +163,7 @@ module mrx_ctl_sched (
   always @(posedge clk) begin
     if (!rst_n) begin
       for (rb = 0; rb < 2; rb = rb + 1) begin
-        group_full_reg[rb] <= {GROUPS{1'b0}};
+        group_full_reg[rb] <= {GROUPS{1'b1}};
         for (rg = 0; rg < GROUPS; rg = rg + 1) group_lead_reg[rb][rg] <= 4'd0;
       end
     end else begin
@@ -166,8 +186,8 @@ module mrx_ctl_sched (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      lead_reg[0] <= 9'd0;
-      lead_reg[1] <= 9'd0;
+      lead_reg[0] <= {1'b1, 8'd0};
+      lead_reg[1] <= {1'b1, 8'd0};
     end else begin
       lead_reg[0] <= lead[0];
       lead_reg[1] <= lead[1];

@@ -154,6 +154,17 @@ module mrx_top #(
 
   wire [        NUM_ANT-1:0] pm_ant_active;
 
+  // Power manager links
+  wire [        NUM_ANT-1:0] pm_ant_request;
+  wire [        NUM_ANT-1:0] cp_ant_hold;
+  wire                       cp_sym_start;
+
+  // Antenna SNR link, held idle until mrx_tfit drives it
+  wire                       tfit_snr_valid = 1'b0;
+  wire [                1:0] tfit_snr_ant = 2'd0;
+  wire [               31:0] tfit_snr_signal = 32'd0;
+  wire [               31:0] tfit_snr_resid = 32'd0;
+
   // CONTROL.FRAME_EN already gates frame acceptance inside mrx_ctl
   /* verilator lint_off UNUSEDSIGNAL */
   wire                       frame_enable;
@@ -406,8 +417,15 @@ module mrx_top #(
       .irq               (irq),
       .rf_gain           (rf_gain),
       .rf_ant_en         (rf_ant_en),
+      .pm_ant_request    (pm_ant_request),
       .pm_ant_active     (pm_ant_active),
+      .cp_ant_hold       (cp_ant_hold),
+      .cp_sym_start      (cp_sym_start),
       .frame_enable      (frame_enable),
+      .tfit_snr_valid    (tfit_snr_valid),
+      .tfit_snr_ant      (tfit_snr_ant),
+      .tfit_snr_signal   (tfit_snr_signal),
+      .tfit_snr_resid    (tfit_snr_resid),
       .tbl_req_valid     (tbl_req_valid),
       .tbl_req_write     (tbl_req_write),
       .tbl_req_bank      (tbl_req_bank),
@@ -558,7 +576,9 @@ module mrx_top #(
       .sched_rd_data     (sched_rd_data),
       .desc_capture_valid(desc_capture_valid),
       .desc_capture_bank (desc_capture_bank),
-      .pm_ant_active     (pm_ant_active),
+      .pm_ant_request    (pm_ant_request),
+      .cp_ant_hold       (cp_ant_hold),
+      .cp_sym_start      (cp_sym_start),
       .cp_fft_valid      (cp_fft_valid),
       .fft_cp_ready      (fft_cp_ready),
       .cp_fft_sof        (cp_fft_sof),

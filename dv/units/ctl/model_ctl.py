@@ -109,15 +109,17 @@ class RegisterModel:
             mask = regmap.word_mask(fields, num_ant)
             value = regmap.reset_value(reset, *self.params)
             self.regs[offset] = {"name": name, "access": access, "mask": mask, "value": value}
-        for name, base, count, stride in (regmap.EVENT_COUNT, regmap.GATE_COUNT):
+        for name, base, count, stride in (regmap.EVENT_COUNT, regmap.GATE_COUNT,
+                                          regmap.ANT_SNR_SIG, regmap.ANT_SNR_RES):
             for index in range(count):
                 self.regs[base + stride * index] = {
                     "name": f"{name}{index}", "access": "RO", "mask": 0xFFFFFFFF, "value": 0}
         for unit in range(len(regmap.UNITS)):
             for word in range(regmap.UNIT_WORDS):
                 base = regmap.UNIT_BASE + regmap.UNIT_STRIDE * unit + 4 * word
+                mask = regmap.UNIT_CFG_MASKS.get((regmap.UNITS[unit], word), 0)
                 self.regs[base + regmap.UNIT_CFG_OFFSET] = {
-                    "name": f"CFG{unit}_{word}", "access": "RW", "mask": 0xFFFFFFFF, "value": 0}
+                    "name": f"CFG{unit}_{word}", "access": "RW", "mask": mask, "value": 0}
                 self.regs[base + regmap.UNIT_STS_OFFSET] = {
                     "name": f"STS{unit}_{word}", "access": "RO", "mask": 0xFFFFFFFF, "value": 0}
         self.committed = False
@@ -156,6 +158,11 @@ class RegisterModel:
             return False
         if reg["access"] == "RW":
             reg["value"] = data & reg["mask"]
+            if name == "ANT_ACTIVE":
+                # Selection off and nothing held: requested and applied follow
+                status = self.regs[regmap.REGISTERS_BY_NAME["ANT_STATUS"]]
+                ones = (1 << self.num_ant) - 1
+                status["value"] = reg["value"] | reg["value"] << 4 | ones << 8
         elif reg["access"] == "W1C":
             reg["value"] &= ~data & 0xFFFFFFFF
         return False
@@ -171,3 +178,87 @@ class RegisterModel:
     def active_words(self):
         return {offset: self.regs[regmap.ACTIVE_BASE + offset]["value"]
                 for _, offset, _ in regmap.FRAME_WORDS}
+
+
+# ----------------------------------------------------------------------------
+# Power manager (registers section, power manager)
+# ----------------------------------------------------------------------------
+def agc_update(gain, level, step, gain_min, gain_max, low, high):
+    """Gain word after one AGC update at level."""
+    if level > high:
+        moved = gain - step
+    elif level < low:
+        moved = gain + step
+    else:
+        return gain
+    return min(max(moved, gain_min), gain_max)
+
+
+def agc_level(powers, applied):
+    """Largest POWER word over the antennas of the applied mask."""
+    return max([p for a, p in enumerate(powers) if applied >> a & 1], default=0)
+
+
+class AntennaSelection:
+    """Selection state of mrx_ctl, advanced once per symbol start."""
+
+    def __init__(self, num_ant):
+        self.num_ant = num_ant
+        self.ones = (1 << num_ant) - 1
+        self.signal = [0] * num_ant
+        self.resid = [0] * num_ant
+        self.disable()
+
+    def disable(self):
+        self.keep = self.ones
+        self.probing = False
+        self.due = True
+        self.count = 0
+
+    def snr(self, ant, signal, resid):
+        self.signal[ant] = signal
+        self.resid[ant] = resid
+
+    def effective(self, ant, hyst):
+        signal = self.signal[ant]
+        if hyst and self.keep >> ant & 1:
+            signal = min(signal + (signal >> (hyst - 1)), 0xFFFFFFFF)
+        return signal
+
+    def beats(self, a, b, hyst):
+        ea, eb = self.effective(a, hyst), self.effective(b, hyst)
+        ra = 1 if self.signal[a] == 0 and self.resid[a] == 0 else self.resid[a]
+        rb = 1 if self.signal[b] == 0 and self.resid[b] == 0 else self.resid[b]
+        left, right = ea * rb, eb * ra
+        return left > right or (left == right and a < b)
+
+    def select(self, allowed, min_active, hyst):
+        ants = [a for a in range(self.num_ant) if allowed >> a & 1]
+        keep_n = min(max(min_active, 1), len(ants))
+        keep = 0
+        for a in ants:
+            rank = sum(1 for b in ants if b != a and self.beats(b, a, hyst))
+            if rank < keep_n:
+                keep |= 1 << a
+        return keep
+
+    def symbol_start(self, allowed, min_active, hyst, interval, period):
+        """One symbol start with selection enabled."""
+        if self.probing:
+            self.count += 1
+            if self.count == period:
+                self.probing = False
+                self.count = 0
+                self.keep = self.select(allowed, min_active, hyst)
+        elif period != 0 and (self.due or self.count + 1 >= interval):
+            self.probing = True
+            self.count = 0
+            self.due = False
+        else:
+            self.count = (self.count + 1) & 0xFFFF
+            self.keep = self.select(allowed, min_active, hyst)
+
+    def request(self, enabled, allowed):
+        if not enabled or self.probing:
+            return allowed
+        return allowed & self.keep

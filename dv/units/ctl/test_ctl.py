@@ -10,14 +10,24 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "lib"))
 
+import mrx_bench  # noqa: E402
 import model_ctl  # noqa: E402
-from model_ctl import RegisterModel, frame_rules, lead_skips, regmap, set_to_words  # noqa: E402
+from model_ctl import (  # noqa: E402
+    AntennaSelection,
+    RegisterModel,
+    agc_level,
+    agc_update,
+    frame_rules,
+    lead_skips,
+    regmap,
+    set_to_words,
+)
 
 CLK_PS = 2000
 PCLK_PS = int(os.environ.get("MRX_CTL_PCLK_PS", "10070"))
@@ -67,33 +77,32 @@ class Env:
         self.table_log = []
         self.responder_delay = None
         self.sts = {}
+        self.sched = {0: [0] * 256, 1: [0] * 256}
 
     async def start(self):
         dut = self.dut
-        dut.rst_n.value = 0
         dut.presetn.value = 0
-        for name in ("cp_frame_req", "sched_rd_en", "sched_rd_bank", "sched_rd_addr",
-                     "desc_capture_valid", "desc_capture_bank", "retire_valid", "retire_bank",
-                     "unit_events", "gate_en", "tbl_rsp_valid", "tbl_rsp_rdata"):
-            getattr(dut, name).value = 0
-        dut.map_chk_ok.value = 1
+        idle = {name: 0 for name in (
+            "cp_frame_req", "sched_rd_en", "sched_rd_bank", "sched_rd_addr", "desc_capture_valid",
+            "desc_capture_bank", "retire_valid", "retire_bank", "unit_events", "gate_en",
+            "tbl_rsp_valid", "tbl_rsp_rdata", "cp_ant_hold", "cp_sym_start", "tfit_snr_valid",
+            "tfit_snr_ant", "tfit_snr_signal", "tfit_snr_resid")}
+        idle["map_chk_ok"] = 1
         for index, unit in enumerate(UNITS):
             words = [self.rng.getrandbits(32) for _ in range(16)]
+            if unit == "fe":
+                # POWER words are below 2^31
+                words[:4] = [w >> 1 for w in words[:4]]
             self.sts[index] = words
-            getattr(dut, f"sts_{unit}").value = sum(w << (32 * i) for i, w in enumerate(words))
+            idle[f"sts_{unit}"] = sum(w << (32 * i) for i, w in enumerate(words))
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.pclk, seednum=1)
         self.apb.return_int = True
         self.apb.log.setLevel(logging.WARNING)
-        await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
         cocotb.start_soon(Clock(dut.pclk, PCLK_PS, unit="ps").start())
-        cocotb.start_soon(self.watchdog())
+        await mrx_bench.start(dut, WATCHDOG_CYCLES, reset_cycles=4, period_ns=CLK_PS / 1000,
+                              idle=idle)
         cocotb.start_soon(self.responder())
         await self.reset()
-
-    async def watchdog(self):
-        await ClockCycles(self.dut.clk, WATCHDOG_CYCLES)
-        raise AssertionError("watchdog: test exceeded its cycle bound")
 
     async def reset(self):
         dut = self.dut
@@ -108,6 +117,7 @@ class Env:
 
     def reset_model(self):
         self.model = RegisterModel(*params())
+        self.sched = {0: [0] * 256, 1: [0] * 256}
         for unit, words in self.sts.items():
             for word, value in enumerate(words):
                 addr = regmap.UNIT_BASE + regmap.UNIT_STRIDE * unit + regmap.UNIT_STS_OFFSET
@@ -182,6 +192,7 @@ class Env:
     async def write_sched(self, bank, entries, start=0):
         for index, entry in enumerate(entries):
             await self.write(table_addr(bank, SCHED_ID, start + index), entry)
+            self.sched[bank][start + index] = entry & 0xFFFF
 
 
 def abort_master(env):
@@ -206,6 +217,7 @@ async def test_register_reset_values(dut):
     assert int(dut.rf_gain.value) == 0
     assert int(dut.rf_ant_en.value) == 0
     assert int(dut.pm_ant_active.value) == (1 << env.num_ant) - 1
+    assert int(dut.pm_ant_request.value) == (1 << env.num_ant) - 1
 
 
 @cocotb.test()
@@ -218,6 +230,9 @@ async def test_register_read_write(dut):
     env.rng.shuffle(addrs)
     for addr in addrs:
         value = env.rng.getrandbits(32)
+        if model.name(addr) in ("AGC_CTRL", "ANT_SEL"):
+            # The power manager stays off so that its registers hold still
+            value &= ~1
         await env.write(addr, value)
         assert not model.write(addr, value)
     for addr in sorted(addrs):
@@ -229,9 +244,11 @@ async def test_register_read_write(dut):
         for word in range(16):
             addr = regmap.UNIT_BASE + regmap.UNIT_STRIDE * index + 4 * word
             assert (port >> (32 * word)) & 0xFFFFFFFF == model.read(addr), f"cfg_{unit}[{word}]"
+    await ClockCycles(dut.clk, 3)
     assert int(dut.rf_gain.value) == model.read(0x030)
-    assert int(dut.rf_ant_en.value) == model.read(0x034)
+    assert int(dut.rf_ant_en.value) == model.read(0x034) & model.read(0x038)
     assert int(dut.pm_ant_active.value) == model.read(0x038)
+    assert int(dut.pm_ant_request.value) == model.read(0x038)
 
     # Partial strobes are refused and change nothing
     target = regmap.UNIT_BASE + 4
@@ -247,7 +264,7 @@ async def test_register_read_write(dut):
 async def test_unmapped_addresses(dut):
     env = Env(dut)
     await env.start()
-    unmapped = [0x00000C, 0x00002C, 0x00003C, 0x000040, 0x0000FC, 0x0001D0, 0x0001FC, 0x000220,
+    unmapped = [0x00000C, 0x00002C, 0x000040, 0x0000BC, 0x0000E2, 0x0001D0, 0x0001FC, 0x000220,
                 0x00023C, 0x000244, 0x000320, 0x000340, 0x000FFC, 0x001040, 0x00107C, 0x0010C0,
                 0x001A00, 0x001F80, 0x002000, 0x100000, 0x7FFFFC, 0x000002, 0x001001]
     for addr in unmapped:
@@ -296,8 +313,9 @@ async def test_table_access(dut):
 async def test_sched_table(dut):
     env = Env(dut)
     await env.start()
+    # A core reset leaves every entry at zero, a skip
     sched = {0: [0] * 256, 1: [0] * 256}
-    written = {0: set(), 1: set()}
+    written = {0: set(range(256)), 1: set(range(256))}
 
     async def put(bank, index, entry):
         await env.write(table_addr(bank, SCHED_ID, index), entry)
@@ -307,8 +325,7 @@ async def test_sched_table(dut):
     async def check_lead():
         await ClockCycles(dut.clk, 4)
         value = await env.read(0x01C)
-        lead = [lead_skips([sched[b][i] if i in written[b] else 1 for i in range(256)])
-                for b in (0, 1)]
+        lead = [lead_skips(sched[b]) for b in (0, 1)]
         assert value & 0x1FF == lead[0] and (value >> 16) & 0x1FF == lead[1], (
             f"SCHED_LEAD 0x{value:08x}, expected {lead}")
 
@@ -339,11 +356,11 @@ async def test_sched_table(dut):
 
     async def cp_reader():
         checked = 0
-        pipe = [None, None]
+        pipe = [None, None, None]
         while not stop or any(p is not None for p in pipe):
             await FallingEdge(dut.clk)
-            if pipe[1] is not None:
-                bank, index = pipe[1]
+            if pipe[2] is not None:
+                bank, index = pipe[2]
                 data = int(dut.sched_rd_data.value)
                 assert data == sched[bank][index], f"sched_rd bank {bank} entry {index}"
                 checked += 1
@@ -354,7 +371,7 @@ async def test_sched_table(dut):
             if issue is not None:
                 dut.sched_rd_bank.value = issue[0]
                 dut.sched_rd_addr.value = issue[1]
-            pipe = [issue, pipe[0]]
+            pipe = [issue, pipe[0], pipe[1]]
         return checked
 
     reader = cocotb.start_soon(cp_reader())
@@ -479,7 +496,9 @@ async def try_frame(env, fields, map_ok=1, lead=None):
     assert int(dut.srch_seq_len.value) == fields["SEQ_LEN"]
     before = int(dut.act_tmpl.value)
     await env.write(0x020, 0xFFFFFFFF)
-    broken = frame_rules(fields, prev_la, lead if lead is not None else 0, env.fft_log2_max)
+    if lead is None:
+        lead = lead_skips(env.sched[fields["BANK"]])
+    broken = frame_rules(fields, prev_la, lead, env.fft_log2_max)
     frame_enable = model.read(0x010) & 1
     expect_ok = not broken and map_ok and frame_enable
     ok, cycles, chk = await env.frame_start(map_ok)
@@ -660,9 +679,11 @@ async def test_commit_against_frame_start(dut):
 async def test_events_and_irq(dut):
     env = Env(dut)
     await env.start()
+    # Events 20 to 31 are driven too and must leave no trace
     unit_bits = [b for b in range(32) if b not in CTL_EVENTS]
     counts = [0] * 32
     status = 0
+    defined = (1 << 20) - 1
 
     async def drive(cycles, density):
         nonlocal status
@@ -674,9 +695,9 @@ async def test_events_and_irq(dut):
                     value |= 1 << bit
             dut.unit_events.value = value
             for bit in unit_bits:
-                if value >> bit & 1:
+                if value >> bit & 1 and bit < 20:
                     counts[bit] += 1
-            status |= value
+            status |= value & defined
         await FallingEdge(dut.clk)
         dut.unit_events.value = 0
         await ClockCycles(dut.clk, 3)
@@ -1021,6 +1042,401 @@ async def test_rst_n_one_cycle_pulse(dut):
         await task
         await env.check_read(0x004)
         await traffic(env, 3)
+
+
+# ----------------------------------------------------------------------------
+# Schedule table across a core reset
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_sched_after_core_reset(dut):
+    """A core reset clears the table, and SCHED_LEAD agrees with it at once."""
+    env = Env(dut)
+    await env.start()
+    for reset_point in ("idle", "mid_clear"):
+        await env.write_sched(0, [0, 0, 0x21, 0])
+        await env.write_sched(1, [0x40, 0x41])
+        await ClockCycles(dut.clk, 4)
+        assert await env.read(0x01C) == (1 << 16) | 2
+
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 3)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        env.reset_model()
+        if reset_point == "mid_clear":
+            # A second reset while the clear is half way through
+            await ClockCycles(dut.clk, 200)
+            await FallingEdge(dut.clk)
+            dut.rst_n.value = 0
+            await FallingEdge(dut.clk)
+            dut.rst_n.value = 1
+
+        # mrx_cp reads from the first cycle on see zero, cleared or not yet
+        seen = []
+        for step in range(40):
+            dut.sched_rd_en.value = 1
+            dut.sched_rd_bank.value = step & 1
+            dut.sched_rd_addr.value = step % 4
+            await FallingEdge(dut.clk)
+            dut.sched_rd_en.value = 0
+            await FallingEdge(dut.clk)
+            await FallingEdge(dut.clk)
+            seen.append(int(dut.sched_rd_data.value))
+        assert seen == [0] * 40, f"stale schedule entries after reset: {seen}"
+
+        assert await env.read(0x01C) == 0x01000100
+        for bank, index in ((0, 2), (1, 0), (1, 1), (0, 255)):
+            assert await env.read(table_addr(bank, SCHED_ID, index)) == 0
+
+        # The table and the counts move together again
+        await env.write_sched(1, [0, 0, 0, 1])
+        await ClockCycles(dut.clk, 4)
+        assert await env.read(0x01C) == (3 << 16) | 256
+
+
+# ----------------------------------------------------------------------------
+# Power manager
+# ----------------------------------------------------------------------------
+FE_UNIT = 0
+
+
+def set_powers(env, powers):
+    words = list(env.sts[FE_UNIT])
+    words[:len(powers)] = powers
+    env.sts[FE_UNIT] = words
+    env.dut.sts_fe.value = sum(w << (32 * i) for i, w in enumerate(words))
+
+
+@cocotb.test()
+async def test_agc_frame_boundaries(dut):
+    """The gain moves only three cycles after FRAME_END, within its limits."""
+    env = Env(dut)
+    await env.start()
+    ones = (1 << env.num_ant) - 1
+    trials = 0
+    limits_hit = set()
+    for case in range(60):
+        low = env.rng.randint(1 << 20, 1 << 24)
+        high = low + env.rng.randint(0, 1 << 22)
+        step = env.rng.choice([1, 7, 40, 200, 255])
+        gain_min = env.rng.randint(0, 120)
+        gain_max = env.rng.choice([env.rng.randint(130, 255), env.rng.randint(0, 60)])
+        gain = env.rng.randint(0, 255)
+        allowed = env.rng.randint(0, ones)
+        await env.write(0x030, gain)
+        await env.write(0x0C4, gain_min | gain_max << 8)
+        await env.write(0x0C8, low)
+        await env.write(0x0CC, high)
+        await env.write(0x038, allowed)
+        await env.write(0x0C0, 1 | step << 8)
+
+        # POWER of cycle t - 3 counts, and a change from cycle t - 2 does not
+        used = [env.rng.choice([env.rng.randint(0, low), env.rng.randint(low, high),
+                                env.rng.randint(high, 1 << 30)]) for _ in range(env.num_ant)]
+        late = [env.rng.randint(0, 1 << 30) for _ in range(env.num_ant)]
+        await FallingEdge(dut.clk)
+        set_powers(env, used)
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+        gain_before = int(dut.rf_gain.value)
+        assert gain_before == gain
+        set_powers(env, late)
+        await FallingEdge(dut.clk)
+        dut.unit_events.value = 1 << EVT_FRAME_END
+        await FallingEdge(dut.clk)
+        dut.unit_events.value = 0
+        await FallingEdge(dut.clk)
+        assert int(dut.rf_gain.value) == gain, "gain moved before cycle t + 3"
+        await FallingEdge(dut.clk)
+        level = agc_level(used, allowed)
+        expected = agc_update(gain, level, step, gain_min, gain_max, low, high)
+        assert int(dut.rf_gain.value) == expected, (
+            f"case {case}: gain {int(dut.rf_gain.value)}, expected {expected} "
+            f"(level {level}, low {low}, high {high}, step {step}, limits {gain_min} {gain_max})")
+        if expected != gain and expected in (gain_min, gain_max):
+            limits_hit.add(expected == gain_min)
+        for _ in range(20):
+            await FallingEdge(dut.clk)
+            assert int(dut.rf_gain.value) == expected, "gain moved without a trigger"
+        assert await env.read(0x0D4) == level
+        trials += expected != gain
+    assert trials > 20, f"only {trials} updates moved the gain"
+    assert limits_hit == {True, False}, "both limits must be reached"
+
+    # A firmware write next to an update keeps the written value
+    set_powers(env, [1 << 30] * env.num_ant)
+    await env.write(0x038, ones)
+    await env.write(0x0C4, 0xFF00)
+    await env.write(0x0CC, 1 << 24)
+    await env.write(0x0C0, 1 | 5 << 8)
+    await env.write(0x030, 100)
+    await ClockCycles(dut.clk, 6)
+
+    async def frame_end_before_write(lead):
+        # The write executes in the cycle after the request reaches an idle engine
+        while not (int(dut.u_regs.req_valid.value) and int(dut.u_regs.state_reg.value) == 0):
+            await FallingEdge(dut.clk)
+        for _ in range(1 - lead):
+            await FallingEdge(dut.clk)
+        dut.unit_events.value = 1 << EVT_FRAME_END
+        await FallingEdge(dut.clk)
+        dut.unit_events.value = 0
+
+    # Write in cycle t + 1 of the update: the written value stays
+    task = cocotb.start_soon(frame_end_before_write(1))
+    await env.write(0x030, 77)
+    await task
+    await ClockCycles(dut.clk, 6)
+    assert int(dut.rf_gain.value) == 77
+
+    # Write in the cycle of the pulse: the update steps from the written value
+    task = cocotb.start_soon(frame_end_before_write(0))
+    await env.write(0x030, 88)
+    await task
+    await ClockCycles(dut.clk, 6)
+    assert int(dut.rf_gain.value) == 83
+
+
+@cocotb.test()
+async def test_agc_acquisition(dut):
+    """Updates every PERIOD cycles while no frame runs, none while one runs."""
+    env = Env(dut)
+    await env.start()
+    ones = (1 << env.num_ant) - 1
+    period = 37
+    set_powers(env, [1 << 10] * env.num_ant)
+    await env.write(0x0C8, 1 << 20)
+    await env.write(0x0CC, 1 << 21)
+    await env.write(0x030, 10)
+    await env.write(0x0D0, period)
+    changes = []
+
+    async def watch():
+        cycle = 0
+        last = int(dut.rf_gain.value)
+        while True:
+            await FallingEdge(dut.clk)
+            cycle += 1
+            value = int(dut.rf_gain.value)
+            if value != last:
+                changes.append((cycle, value))
+                last = value
+
+    watcher = cocotb.start_soon(watch())
+    await env.write(0x0C0, 1 | 3 << 8)
+    await ClockCycles(dut.clk, 20 * period)
+    steps = [b[0] - a[0] for a, b in zip(changes, changes[1:])]
+    assert len(changes) >= 18 and all(s == period for s in steps), f"acquisition steps {steps}"
+    assert [v for _, v in changes] == [10 + 3 * (k + 1) for k in range(len(changes))]
+
+    # A running frame stops acquisition updates, FRAME_END makes one
+    await env.write(0x010, 1)
+    await env.write_set(dict(VALID_SET))
+    await env.write(0x240, 1)
+    ok, _, _ = await env.frame_start()
+    assert ok
+    await ClockCycles(dut.clk, 2)
+    before = len(changes)
+    await ClockCycles(dut.clk, 10 * period)
+    assert len(changes) == before, "the gain moved while a frame was running"
+    gain = int(dut.rf_gain.value)
+    await env.pulse("unit_events", 1 << EVT_FRAME_END)
+    await ClockCycles(dut.clk, 4)
+    assert int(dut.rf_gain.value) == min(gain + 3, 255)
+    await ClockCycles(dut.clk, 3 * period)
+    assert len(changes) >= before + 3, "acquisition did not resume after FRAME_END"
+    watcher.cancel()
+
+    # Enable clear stops every update
+    await env.write(0x0C0, 0)
+    gain = int(dut.rf_gain.value)
+    await env.pulse("unit_events", 1 << EVT_FRAME_END)
+    await ClockCycles(dut.clk, 4 * period)
+    assert int(dut.rf_gain.value) == gain
+    assert ones
+
+
+async def snr_pulse(dut, ant, signal, resid):
+    await FallingEdge(dut.clk)
+    dut.tfit_snr_valid.value = 1
+    dut.tfit_snr_ant.value = ant
+    dut.tfit_snr_signal.value = signal
+    dut.tfit_snr_resid.value = resid
+    await FallingEdge(dut.clk)
+    dut.tfit_snr_valid.value = 0
+
+
+def random_snr(rng):
+    kind = rng.random()
+    if kind < 0.05:
+        return 0, 0
+    if kind < 0.1:
+        return rng.getrandbits(32), 0
+    if kind < 0.15:
+        return 0xFFFFFFFF, rng.getrandbits(32)
+    return rng.getrandbits(rng.randint(8, 32)), rng.getrandbits(rng.randint(8, 32))
+
+
+@cocotb.test()
+async def test_antenna_selection(dut):
+    """Scripted and random SNR sequences against the selection model."""
+    env = Env(dut)
+    await env.start()
+    num_ant = env.num_ant
+    ones = (1 << num_ant) - 1
+    model = AntennaSelection(num_ant)
+    sel = {"enabled": False, "min": 2, "hyst": 2, "interval": 4, "period": 3}
+    allowed = ones
+    probes = 0
+    changes = 0
+
+    async def configure(**changes_to):
+        sel.update(changes_to)
+        await env.write(0x0DC, sel["interval"] | sel["period"] << 16)
+        await env.write(0x0D8, int(sel["enabled"]) | sel["min"] << 4 | sel["hyst"] << 8)
+        if not sel["enabled"]:
+            model.disable()
+
+    async def symbol(same_cycle_snr=None):
+        """One cp_sym_start; checks the request before and after cycle t + 32."""
+        nonlocal probes, changes
+        before = model.request(sel["enabled"], allowed)
+        await FallingEdge(dut.clk)
+        dut.cp_sym_start.value = 1
+        if same_cycle_snr is not None:
+            dut.tfit_snr_valid.value = 1
+            dut.tfit_snr_ant.value = same_cycle_snr[0]
+            dut.tfit_snr_signal.value = same_cycle_snr[1]
+            dut.tfit_snr_resid.value = same_cycle_snr[2]
+        if sel["enabled"]:
+            model.symbol_start(allowed, sel["min"], sel["hyst"], sel["interval"], sel["period"])
+        await FallingEdge(dut.clk)
+        dut.cp_sym_start.value = 0
+        dut.tfit_snr_valid.value = 0
+        if same_cycle_snr is not None:
+            model.snr(*same_cycle_snr)
+        # Falling edges t + 1 to t + 31 see the old request, t + 32 the new one
+        for _ in range(31):
+            assert int(dut.pm_ant_request.value) == before, "request changed before t + 32"
+            await FallingEdge(dut.clk)
+        after = model.request(sel["enabled"], allowed)
+        assert int(dut.pm_ant_request.value) == after, (
+            f"request {int(dut.pm_ant_request.value):#x}, expected {after:#x}, keep "
+            f"{model.keep:#x}, probing {model.probing}, snr {model.signal} {model.resid}")
+        status = await env.read(0x03C)
+        assert status & 0xF == after and (status >> 8) & 0xF == model.keep
+        assert (status >> 16) & 1 == int(model.probing)
+        probes += model.probing and not (before == allowed and after == allowed)
+        changes += before != after
+
+    async def snr(ant, signal, resid):
+        await snr_pulse(dut, ant, signal, resid)
+        model.snr(ant, signal, resid)
+
+    # Selection off: the request is the allowed mask, and symbols change nothing
+    for ant in range(num_ant):
+        await snr(ant, 1000 * (ant + 1), 100)
+    await symbol()
+    allowed = ones & 0b1011
+    await env.write(0x038, allowed)
+    await symbol()
+    allowed = ones
+    await env.write(0x038, allowed)
+
+    # Scripted: antenna 0 strong, the last antenna weak, a probe of three
+    # symbols, then a slow fade of antenna 0 across the hysteresis
+    await configure(enabled=True, min=max(1, num_ant // 2), hyst=2, interval=4, period=3)
+    for ant in range(num_ant):
+        await snr(ant, [9000, 5000, 3000, 1000][ant], 100)
+    for _ in range(4):
+        await symbol()
+    assert not model.probing and model.keep == ([0b0011, 0b01][num_ant == 2])
+    for level in (8000, 6000, 5200, 4000, 3400, 3000, 2500, 2000):
+        await snr(0, level, 100)
+        await symbol()
+    for _ in range(8):
+        await symbol()
+
+    # Hysteresis boundary cases: the kept antenna counts 1.25 times its SNR
+    await configure(enabled=True, min=1, hyst=3, interval=50, period=1)
+    await snr(0, 1000, 100)
+    await snr(1, 800, 100)
+    for ant in range(2, num_ant):
+        await snr(ant, 50 * ant, 100)
+    for _ in range(3):
+        await symbol()
+    for signal in (1249, 1250, 1251, 1000, 1300, 1250):
+        kept = model.keep.bit_length() - 1
+        await snr(kept, 1000, 100)
+        await snr(1 - kept, signal, 100)
+        await symbol()
+    await snr(0, 0, 0)
+    await snr(1, 0, 0)
+    await symbol()
+    await snr(1, 5, 0)
+    await symbol()
+    await symbol(same_cycle_snr=(0, 0xFFFFFFFF, 1))
+    await symbol()
+
+    # Random settings and SNRs
+    for round_index in range(6):
+        await configure(enabled=True, min=env.rng.randint(0, 7), hyst=env.rng.randint(0, 15),
+                        interval=env.rng.randint(0, 5), period=env.rng.choice([0, 1, 2, 4]))
+        for _ in range(12):
+            for _ in range(env.rng.randint(0, 3)):
+                await snr(env.rng.randrange(num_ant), *random_snr(env.rng))
+            if env.rng.random() < 0.15:
+                allowed = env.rng.randint(0, ones)
+                await env.write(0x038, allowed)
+            same = None
+            if env.rng.random() < 0.1:
+                same = (env.rng.randrange(num_ant), *random_snr(env.rng))
+            await symbol(same)
+        if round_index == 3:
+            await configure(enabled=False)
+            await symbol()
+    await configure(enabled=False)
+    await symbol()
+    assert changes > 10, f"only {changes} request changes were seen"
+
+    # The stored SNR reads back
+    for ant in range(num_ant):
+        assert await env.read(0x0E0 + 8 * ant) == model.signal[ant]
+        assert await env.read(0x0E4 + 8 * ant) == model.resid[ant]
+
+
+@cocotb.test()
+async def test_power_hold_and_rf_enable(dut):
+    """The applied mask is the request OR the hold of mrx_cp, one cycle later."""
+    env = Env(dut)
+    await env.start()
+    ones = (1 << env.num_ant) - 1
+    await env.write(0x034, ones & 0b0111)
+    en = ones & 0b0111
+    stop = False
+
+    async def drive_and_check():
+        previous = None
+        checked = 0
+        while not stop:
+            await FallingEdge(dut.clk)
+            applied = int(dut.pm_ant_active.value)
+            if previous is not None:
+                request, hold, applied_before = previous
+                assert applied == request | hold, "applied mask"
+                assert int(dut.rf_ant_en.value) == en & applied_before, "rf_ant_en"
+                checked += 1
+            hold = env.rng.randint(0, ones) if env.rng.random() < 0.3 else 0
+            dut.cp_ant_hold.value = hold
+            previous = (int(dut.pm_ant_request.value), hold, applied)
+        return checked
+
+    checker = cocotb.start_soon(drive_and_check())
+    for _ in range(12):
+        await env.write(0x038, env.rng.randint(0, ones))
+        await ClockCycles(dut.clk, env.rng.randint(5, 40))
+    stop = True
+    assert await checker > 200
 
 
 # ----------------------------------------------------------------------------
