@@ -459,8 +459,11 @@ A FRAME_END pulse at the unit_events port in cycle t changes rf_gain in
 cycle t + 3 and uses the POWER words and the applied mask of cycle t - 3.
 An acquisition update triggered in cycle t changes rf_gain in cycle t + 3
 and uses the POWER words of cycle t - 3. A firmware write of RF_GAIN sets
-the gain word whatever ENABLE holds. POWER reflects a new gain only after a
-complete power window of mrx_fe, so PERIOD must be longer than that window.
+the gain word whatever ENABLE holds. A write executed in cycle t + 1 or
+t + 2 of an update cancels it, and a write executed in cycle t or earlier
+gives the gain G that the update starts from. POWER reflects a new gain
+only after a complete power window of mrx_fe, so PERIOD must be longer than
+that window.
 
 6.10.3 Antenna selection
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -506,7 +509,7 @@ mask, takes effect exactly 32 cycles after the cp_sym_start pulse at the
 port. A selection uses the SNR pairs, K, H, MIN_ACTIVE and the allowed mask
 of the pulse cycle. The new requested mask reaches ANT_MASK from the next
 symbol start on. An SNR arriving in the cycle of the pulse is used from the
-next decision. A write of ANT_ACTIVE or ANT_SEL changes the requested mask
+next decision. Clearing ENABLE abandons a decision in progress. A write of ANT_ACTIVE or ANT_SEL changes the requested mask
 in the next cycle. Because the probe results of an antenna reach mrx_ctl
 only after its fits, which trail the symbol by LA symbols and the pipeline,
 a probe should last at least LA + 3 symbols. A probe that ends before then
@@ -530,9 +533,21 @@ after the pulse, whatever ANT_SEL holds.
 
 The unit tests (dv/units/ctl/test_ctl.py, run with
 ``python3 -m pytest -q dv/units/ctl``) exercise every register class, the
-table bus with a test responder, the schedule table and its read port, bank
-busy, every frame-start rule at its boundary, commit against frame starts,
-and resets of each domain alone. Of the meets in section 6.9, the tests force
+table bus with a test responder, the schedule table and its read port, the
+schedule table and SCHED_LEAD after a core reset (also one that lands
+during the clear), bank busy, every frame-start rule at its boundary,
+commit against frame starts, and resets of each domain alone. The power
+manager tests check against a model written from section 6.10 that the
+gain word moves exactly three cycles after FRAME_END with the POWER words
+of cycle t - 3, stays within its limits (both limits reached, and MIN above
+MAX), follows PERIOD in acquisition and holds still while a frame runs,
+and that a RF_GAIN write in cycle t or t + 1 of an update behaves as stated.
+The selection test runs a scripted SNR sequence (a probe, a fade across the
+hysteresis, the boundary of the factor 1.25, zero pairs and an SNR in the
+cycle of the pulse) and random settings, and checks pm_ant_request in
+cycles t + 31 and t + 32 of every symbol start and ANT_STATUS after it. A
+further test checks the applied mask and rf_ant_en cycle by cycle against
+random cp_ant_hold. Of the meets in section 6.9, the tests force
 the same cycle for EVENT_STATUS against its event, COUNTER_CLEAR against an
 event (not a gate cycle), CONTROL against SYNC_LOST, COMMIT against
 cp_frame_req and desc_capture_valid against a table write. The other meets

@@ -25,7 +25,7 @@ Port                Dir    Width  Description
 s_axis_ant_tdata    in     32*A   antenna a in bits 32a+31:32a (section 3.1)
 s_axis_ant_tvalid   in     A
 s_axis_ant_tready   out    A
-pm_ant_active       in     A      antennas powered up by mrx_ctl
+pm_ant_active       in     A      applied power state from mrx_ctl
 sync_nco_valid      in     1      load sync_nco_delta
 sync_nco_delta      in     32     NCO correction from mrx_sync
 fe_*                out           fe link (section 5.1)
@@ -101,8 +101,10 @@ so four running lanes carry one sample per clock without a bubble. The index
 of a period is the count of periods since reset. After reset every antenna
 with pm_ant_active high is running and its first sample is index 0.
 
-A lane leaves the running set on the first clock after its pm_ant_active
-bit falls. A period in progress then completes without it, and its FIFO
+pm_ant_active is the applied mask of the power manager (section 6.10), which
+falls only after mrx_cp has received the last sample of every window that
+holds the antenna. A lane leaves the running set on the first clock after
+its pm_ant_active bit falls. A period in progress then completes without it, and its FIFO
 content is left in place and discarded later. While the bit is low the
 lane gate gets no enabled cycle. The DC accumulator keeps its value across
 the power-down, and the power window restarts on power-up.

@@ -11,6 +11,10 @@ module mrx_cp_checker #(
     input wire                  rst_n,
     input wire [     NUM_ANT:0] gate_en,
     input wire                  cap_valid,
+    input wire [         175:0] cap_desc,
+    input wire [   NUM_ANT-1:0] pm_ant_request,
+    input wire [   NUM_ANT-1:0] cp_ant_hold,
+    input wire                  cp_sym_start,
     input wire [QUEUE_LOG2-1:0] queue_tail,
     input wire                  beat_valid,
     input wire [           1:0] beat_ant,
@@ -258,6 +262,24 @@ module mrx_cp_checker #(
   index_advances_while_framing :
   assert property (@(posedge clk) disable iff (!rst_n)
       new_index && cp_framing |-> fe_index == last_index_reg + 32'd1);
+
+  // --------------------------------------------------------------------------
+  // Power hold
+  // --------------------------------------------------------------------------
+  // ANT_MASK comes from the request of the capture cycle, and the captured
+  // antennas are held from the cycle after
+  wire [3:0] cap_mask = cap_desc[68:65];
+
+  mask_from_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 cap_valid |-> (cap_mask[NUM_ANT-1:0] & ~$past(pm_ant_request)) == 0);
+
+  captured_antennas_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_valid |-> (cap_mask[NUM_ANT-1:0] & ~cp_ant_hold) == 0);
+
+  symbol_start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cp_sym_start |=> !cp_sym_start);
 
   // --------------------------------------------------------------------------
   // Reset

@@ -9,12 +9,12 @@ from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "lib"))
 
+import mrx_bench  # noqa: E402
 from model_cp import (  # noqa: E402
     KIND_DATA,
     KIND_PREAMBLE,
@@ -30,6 +30,8 @@ from model_cp import (  # noqa: E402
 )
 
 CP_DROP = 4
+WATCHDOG_CYCLES = 3_000_000
+SCHED_LATENCY = 3
 
 # ----------------------------------------------------------------------------
 # Bench
@@ -51,7 +53,7 @@ class Bench:
         self.frame_acks = 0
         self.ctl_ok = True
         self.ack_delay = None
-        self.sched_pipe = [None, None]
+        self.sched_pipe = [None] * SCHED_LATENCY
         self.sched = []
         self.ready_prob = 1.0
         self.ready = 0
@@ -71,6 +73,13 @@ class Bench:
         self.last_size = 0
         self.idle_ok = None
         self.ctl_log = []
+        self.fe_model = False
+        self.fe_power = self.running
+        self.power_pipe = [self.running, self.running]
+        self.sample_power = self.running
+        self.sym_starts = 0
+        self.hold_log = []
+        self.fe_beats = [0] * 4
 
     # Inputs idle
     def idle(self):
@@ -91,14 +100,14 @@ class Bench:
         d.act_num_symbols.value = 0
         d.act_continue.value = 0
         d.sched_rd_data.value = 0
-        d.pm_ant_active.value = self.pm
+        d.pm_ant_request.value = self.pm
         d.fft_cp_ready.value = 0
         d.scan_enable.value = 0
         d.cfg.value = 0
 
     async def start(self):
         self.idle()
-        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        await mrx_bench.start(self.dut, WATCHDOG_CYCLES, reset_cycles=2)
         await self.reset(8)
 
     async def reset(self, cycles):
@@ -114,7 +123,7 @@ class Bench:
         self.dut.rst_n.value = 1
         self.in_reset = False
         self.current = None
-        self.sched_pipe = [None, None]
+        self.sched_pipe = [None] * SCHED_LATENCY
         self.ack_delay = None
 
     def at(self, index, action):
@@ -198,7 +207,7 @@ class Bench:
                     d.act_continue.value = int(f.cont)
                     self.sched = f.sched
 
-            # Schedule read, two cycles
+            # Schedule read, three cycles
             self.sched_pipe.insert(0, None)
             if int(d.sched_rd_en.value):
                 self.sched_pipe[0] = int(d.sched_rd_addr.value)
@@ -211,6 +220,15 @@ class Bench:
                 self.frame_ends += 1
             if int(d.events.value) >> CP_DROP & 1:
                 self.events += 1
+            if int(d.cp_sym_start.value):
+                self.sym_starts += 1
+
+            # mrx_ctl registers the request OR the hold, and mrx_fe stops or
+            # restarts a lane one cycle after that, at a sample boundary
+            hold = int(d.cp_ant_hold.value)
+            self.fe_power = self.power_pipe.pop(0)
+            self.power_pipe.append(self.pm | hold)
+            self.hold_log.append(hold)
 
             # fe beat and timed actions
             if self.beats:
@@ -222,14 +240,21 @@ class Bench:
                     if first:
                         for act in self.actions.pop(k, []):
                             act()
-                    d.fe_valid.value = 1
-                    d.fe_ant.value = a
-                    d.fe_index.value = k
-                    d.fe_data.value = sample(a, k)
-                    d.fe_running.value = run
+                        self.sample_power = self.fe_power
+                    if self.fe_model:
+                        run &= self.sample_power
+                    if run >> a & 1:
+                        self.fe_beats[a] += 1
+                        d.fe_valid.value = 1
+                        d.fe_ant.value = a
+                        d.fe_index.value = k
+                        d.fe_data.value = sample(a, k)
+                        d.fe_running.value = run
+                    else:
+                        d.fe_valid.value = 0
             else:
                 d.fe_valid.value = 0
-            d.pm_ant_active.value = self.pm
+            d.pm_ant_request.value = self.pm
             if not self.beats and self.current is None and self.drained():
                 return
         raise AssertionError("watchdog: cycle bound reached")
@@ -408,16 +433,14 @@ async def test_first_cycle_after_reset(dut):
     """Beats and a sync start on the first cycle after reset."""
     b = Bench(dut, 12)
     b.idle()
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     f = make_frame(b.rng, 7, 3, 2, data_sched(3))
     b.frames.append(f)
     start = b.index + 30
     symbols, end = timeline([f], start, b.pm)
     exp, _ = expected_items([f], symbols, b.running)
     b.queue_samples(end - b.index + 400)
-    b.dut.sync_start_valid.value = 1
-    b.dut.sync_start_index.value = start
-    await b.reset(5)
+    await mrx_bench.start(dut, WATCHDOG_CYCLES, reset_cycles=5,
+                          idle={"sync_start_valid": 1, "sync_start_index": start})
     d = b.dut
     d.sync_start_valid.value = 1
     d.sync_start_index.value = start
@@ -466,7 +489,7 @@ async def test_timing_steps(dut):
 
 @cocotb.test()
 async def test_antenna_mask(dut):
-    """pm_ant_active changes between symbols, including an empty mask."""
+    """pm_ant_request changes between symbols, including an empty mask."""
     b = Bench(dut, 15)
     await b.start()
     full = b.running
@@ -730,7 +753,7 @@ async def test_lane_stops(dut):
     plan = {}
 
     def setup(symbols):
-        # Symbol 1: the last antenna is powered down in the middle of its window
+        # Symbol 1: the last antenna stops in the middle of its window
         down = symbols[1].window + 100
         up = symbols[3].start - 8
 
@@ -763,6 +786,89 @@ async def test_lane_stops(dut):
     assert int(dut.sts.value) >> 64 & 0xFFFF == len(plan["dropped"])
 
 
+@cocotb.test()
+async def test_power_change_no_drop(dut):
+    """pm_ant_request changes inside windows, prefixes and at symbol starts.
+
+    A model of mrx_ctl and mrx_fe powers a lane down only when neither the
+    request nor cp_ant_hold holds it, and stops its beats from the next
+    sample. No symbol may be dropped, and ANT_MASK follows the request at
+    every symbol start.
+    """
+    b = Bench(dut, 31)
+    await b.start()
+    b.fe_model = True
+    b.ready_prob = 0.8
+    full = b.running
+    frames = [
+        make_frame(b.rng, 8, 1, 10, data_sched(10, skips=(4,)), cont=True, bank=0, frame=1),
+        make_frame(b.rng, 7, 2, 0, data_sched(10), bank=1, frame=2, steps={2: -1, 5: -1, 7: 1}),
+    ]
+    start = b.index + 40
+    b.frames += frames
+    symbols, end = timeline(frames, start, b.pm)
+    b.start_frame(b.index + 2, start)
+
+    # Timing steps at mid-symbol, as the other cases do
+    for sym in symbols:
+        if sym.step:
+            def pulse(step=sym.step):
+                b.dut.sync_step_valid.value = 1
+                b.dut.sync_step.value = step & 3
+
+            b.at(sym.start + (sym.g + sym.n) // 2, pulse)
+
+    # One request change per symbol, at a point that rotates through the
+    # window middle, the window end, the prefix, the last sample and the
+    # first sample of the next symbol
+    changes = []
+    pm = full
+    for j in range(1, len(symbols)):
+        prev, nxt = symbols[j - 1], symbols[j]
+        point = j % 5
+        if point == 0:
+            index = prev.window + prev.n // 2
+        elif point == 1:
+            index = prev.window + prev.n - 1
+        elif point == 2:
+            index = prev.start + 3
+        elif point == 3:
+            index = nxt.start - 1
+        else:
+            index = nxt.start
+        if index > nxt.start - 4:
+            # A rise this close to the symbol start would meet the lane join,
+            # which mrx_fe takes a few samples for
+            new = pm & b.rng.randint(1, full)
+            new = new or (pm & -pm)
+        else:
+            new = b.rng.randint(1, full)
+        changes.append((index, new))
+        pm = new
+
+    for index, value in changes:
+        def set_pm(value=value):
+            b.pm = value
+
+        b.at(index, set_pm)
+    for sym in symbols:
+        sym.pm = full
+        for index, value in changes:
+            if index <= sym.start:
+                sym.pm = value
+    b.queue_samples(end - b.index + 600)
+    expected, _ = expected_items(frames, symbols, b.running)
+    await b.run(600000)
+    check_items(b, expected)
+    assert b.events == 0, "a power change dropped a symbol"
+    assert b.sym_starts == len(symbols), f"{b.sym_starts} cp_sym_start pulses for {len(symbols)} symbols"
+    masks = [get_field(d, "ANT_MASK") for d, _ in expected]
+    assert len(set(masks)) > 2, f"the request must vary, masks {masks}"
+    assert min(b.fe_beats[:b.num_ant]) < max(b.fe_beats[:b.num_ant]), (
+        "the fe model must have stopped a lane")
+    assert int(dut.cp_ant_hold.value) == 0, "no hold once framing has stopped"
+
+
 # ----------------------------------------------------------------------------
 # pytest entries
 # ----------------------------------------------------------------------------
@@ -771,7 +877,8 @@ REPO = Path(__file__).resolve().parents[3]
 # The small build runs every case of the module, which keeps the run directory
 # name short, and test_size_drop_large skips itself there.
 SMALL_TESTS = None
-LARGE_TESTS = ["test_basic_frame", "test_timing_steps", "test_size_drop_large", "test_lane_stops"]
+LARGE_TESTS = ["test_basic_frame", "test_timing_steps", "test_size_drop_large", "test_lane_stops",
+               "test_power_change_no_drop"]
 
 
 def _sources():
