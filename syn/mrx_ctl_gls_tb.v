@@ -10,7 +10,7 @@ module mrx_ctl_gls_tb #(
 );
 
   localparam integer WORD_BITS = 16 * 32;
-  localparam integer CONTROL_W = 64 + 2 * NUM_ANT;
+  localparam integer CONTROL_W = 64 + 3 * NUM_ANT;
   localparam integer RESET_CYCLES = 16;
   localparam integer CHECK_CYCLES = 64;
 
@@ -46,6 +46,7 @@ module mrx_ctl_gls_tb #(
   wire irq;
   wire [7:0] rf_gain;
   wire [NUM_ANT-1:0] rf_ant_en;
+  wire [NUM_ANT-1:0] pm_ant_request;
   wire [NUM_ANT-1:0] pm_ant_active;
   wire frame_enable;
   wire tbl_req_valid;
@@ -96,8 +97,15 @@ module mrx_ctl_gls_tb #(
       .irq               (irq),
       .rf_gain           (rf_gain),
       .rf_ant_en         (rf_ant_en),
+      .pm_ant_request    (pm_ant_request),
       .pm_ant_active     (pm_ant_active),
+      .cp_ant_hold       ({NUM_ANT{1'b0}}),
+      .cp_sym_start      (1'b0),
       .frame_enable      (frame_enable),
+      .tfit_snr_valid    (1'b0),
+      .tfit_snr_ant      (2'd0),
+      .tfit_snr_signal   (32'd0),
+      .tfit_snr_resid    (32'd0),
       .tbl_req_valid     (tbl_req_valid),
       .tbl_req_write     (tbl_req_write),
       .tbl_req_bank      (tbl_req_bank),
@@ -165,6 +173,7 @@ module mrx_ctl_gls_tb #(
     irq,
     rf_gain,
     rf_ant_en,
+    pm_ant_request,
     pm_ant_active,
     frame_enable,
     tbl_req_valid,

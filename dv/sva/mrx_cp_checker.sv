@@ -15,6 +15,8 @@ module mrx_cp_checker #(
     input wire [   NUM_ANT-1:0] pm_ant_request,
     input wire [   NUM_ANT-1:0] cp_ant_hold,
     input wire                  cp_sym_start,
+    input wire [   NUM_ANT-1:0] lane_busy,
+    input wire [   NUM_ANT-1:0] lane_enable,
     input wire [QUEUE_LOG2-1:0] queue_tail,
     input wire                  beat_valid,
     input wire [           1:0] beat_ant,
@@ -277,6 +279,18 @@ module mrx_cp_checker #(
   captured_antennas_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       cap_valid |-> (cap_mask[NUM_ANT-1:0] & ~cp_ant_hold) == 0);
+
+  // A lane that is neither requested nor held gets beats from no window, so
+  // its gate opens only to drain data it already holds
+  genvar lane;
+  generate
+    for (lane = 0; lane < NUM_ANT; lane = lane + 1) begin : g_lane_power
+      unpowered_lane_idle :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !$past(pm_ant_request[lane]) && !$past(cp_ant_hold[lane]) && !lane_busy[lane] |->
+          !lane_enable[lane]);
+    end
+  endgenerate
 
   symbol_start_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cp_sym_start |=> !cp_sym_start);

@@ -143,13 +143,13 @@ module mrx_ctl_antsel #(
   // --------------------------------------------------------------------------
   // Snapshot and hysteresis boost
   // --------------------------------------------------------------------------
-  reg  [            31:0] snap_signal_reg[0:MAX_ANT-1];
+  // The snapshot signal is boosted in place, so it holds E after T_BOOST
+  reg  [            31:0] eff_reg        [0:MAX_ANT-1];
   reg  [            31:0] snap_resid_reg [0:MAX_ANT-1];
-  reg  [            31:0] snap_shift_reg [0:MAX_ANT-1];
+  reg  [             3:0] snap_shift_reg;
   reg  [     MAX_ANT-1:0] snap_boost_reg;
   reg  [     MAX_ANT-1:0] snap_allowed_reg;
   reg  [             2:0] snap_keep_n_reg;
-  reg  [            31:0] eff_reg        [0:MAX_ANT-1];
 
   wire [             3:0] hyst_shift = hyst - 4'd1;
   // Masks are padded to four antennas, the upper pad bits are unused
@@ -165,35 +165,29 @@ module mrx_ctl_antsel #(
 
   integer s;
 
-  // A pair of (0, 0) counts as zero SNR
-  always @(posedge clk) begin
-    if (start) begin
-      for (s = 0; s < MAX_ANT; s = s + 1) begin
-        snap_signal_reg[s] <= signal_now[s];
-        snap_resid_reg[s] <= (signal_now[s] == 32'd0 && resid_now[s] == 32'd0) ?
-            32'd1 : resid_now[s];
-        snap_shift_reg[s] <= signal_now[s] >> hyst_shift;
-      end
-      snap_boost_reg   <= keep_four & {MAX_ANT{hyst != 4'd0}};
-      snap_allowed_reg <= allowed_four;
-      snap_keep_n_reg  <= (min_kept < allowed_count) ? min_kept : allowed_count;
-    end
-  end
-
   reg [32:0] boosted[0:MAX_ANT-1];
 
   always @(*) begin
     for (s = 0; s < MAX_ANT; s = s + 1) begin
-      boosted[s] = {1'b0, snap_signal_reg[s]} + {1'b0, snap_shift_reg[s]};
+      boosted[s] = {1'b0, eff_reg[s]} + {1'b0, eff_reg[s] >> snap_shift_reg};
     end
   end
 
+  // A pair of (0, 0) counts as zero SNR
   always @(posedge clk) begin
-    if (busy_reg && timer_reg == T_BOOST) begin
+    if (start) begin
       for (s = 0; s < MAX_ANT; s = s + 1) begin
-        if (!snap_boost_reg[s]) eff_reg[s] <= snap_signal_reg[s];
-        else if (boosted[s][32]) eff_reg[s] <= 32'hFFFF_FFFF;
-        else eff_reg[s] <= boosted[s][31:0];
+        eff_reg[s] <= signal_now[s];
+        snap_resid_reg[s] <= (signal_now[s] == 32'd0 && resid_now[s] == 32'd0) ?
+            32'd1 : resid_now[s];
+      end
+      snap_shift_reg   <= hyst_shift;
+      snap_boost_reg   <= keep_four & {MAX_ANT{hyst != 4'd0}};
+      snap_allowed_reg <= allowed_four;
+      snap_keep_n_reg  <= (min_kept < allowed_count) ? min_kept : allowed_count;
+    end else if (busy_reg && timer_reg == T_BOOST) begin
+      for (s = 0; s < MAX_ANT; s = s + 1) begin
+        if (snap_boost_reg[s]) eff_reg[s] <= boosted[s][32] ? 32'hFFFF_FFFF : boosted[s][31:0];
       end
     end
   end

@@ -95,8 +95,8 @@ module mrx_ctl_frame #(
   localparam [4:0] WINDOW_MAX = 5'd14;
   localparam [2:0] LA_MAX = 3'd6;
 
-  reg [31:0] shadow_reg[0:SET_WORDS-1];
-  reg [31:0] active_reg[0:SET_WORDS-1];
+  wire [31:0] shadow_word[0:SET_WORDS-1];
+  wire [31:0] active_word[0:SET_WORDS-1];
   reg [31:0] cand_word[0:SET_WORDS-1];
   reg committed_reg;
 
@@ -116,17 +116,17 @@ module mrx_ctl_frame #(
 
   assign wr_error = shadow_locked | withdraw_refused;
 
-  integer k, c, m;
+  integer c;
 
   always @(*) begin
     rd_hit  = 1'b0;
     rd_data = 32'd0;
     if (rd_addr[23:5] == SHADOW_BASE[23:5]) begin
       rd_hit  = 1'b1;
-      rd_data = shadow_reg[rd_addr[4:2]];
+      rd_data = shadow_word[rd_addr[4:2]];
     end else if (rd_addr[23:5] == ACTIVE_BASE[23:5]) begin
       rd_hit  = 1'b1;
-      rd_data = active_reg[rd_addr[4:2]];
+      rd_data = active_word[rd_addr[4:2]];
     end else if (rd_addr == COMMIT_ADDR) begin
       rd_hit  = 1'b1;
       rd_data = {31'd0, committed_reg};
@@ -138,7 +138,7 @@ module mrx_ctl_frame #(
   // --------------------------------------------------------------------------
   always @(*) begin
     for (c = 0; c < SET_WORDS; c = c + 1) begin
-      cand_word[c] = cand_committed_reg ? shadow_reg[c] : active_reg[c];
+      cand_word[c] = cand_committed_reg ? shadow_word[c] : active_word[c];
     end
   end
 
@@ -152,8 +152,8 @@ module mrx_ctl_frame #(
   wire [ 9:0] cand_num_clusters = cand_word[W_CLUSTER][29:20];
   wire [ 3:0] cand_lb = cand_word[W_FIT][7:4];
   wire [ 2:0] cand_la = cand_word[W_FIT][10:8];
-  wire [ 2:0] prev_la = active_reg[W_FIT][10:8];
-  wire        search_bank = committed_reg ? shadow_reg[W_CTRL][0] : active_reg[W_CTRL][0];
+  wire [ 2:0] prev_la = active_word[W_FIT][10:8];
+  wire        search_bank = committed_reg ? shadow_word[W_CTRL][0] : active_word[W_CTRL][0];
 
   assign chk_bank         = cand_bank;
   assign chk_cluster_size = cand_cluster_size;
@@ -246,13 +246,28 @@ module mrx_ctl_frame #(
   reg [7:0] frame_count_reg;
   reg       running_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (k = 0; k < SET_WORDS; k = k + 1) shadow_reg[k] <= 32'd0;
-    end else if (wr_shadow && !committed_reg) begin
-      shadow_reg[wr_word] <= wr_data & WORD_MASKS[32*wr_word+:32];
+  // Each set word keeps flops only for its defined fields
+  genvar word;
+  generate
+    for (word = 0; word < SET_WORDS; word = word + 1) begin : g_set
+      localparam [31:0] MASK = WORD_MASKS[32*word+:32];
+      reg [31:0] shadow_word_reg;
+      reg [31:0] active_word_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) shadow_word_reg <= 32'd0;
+        else if (wr_shadow && !committed_reg && wr_word == word) shadow_word_reg <= wr_data & MASK;
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) active_word_reg <= 32'd0;
+        else if (accept) active_word_reg <= cand_word[word] & MASK;
+      end
+
+      assign shadow_word[word] = shadow_word_reg & MASK;
+      assign active_word[word] = active_word_reg & MASK;
     end
-  end
+  endgenerate
 
   // A frame start that takes the committed set clears the commit, even
   // against a COMMIT write in the same cycle
@@ -270,14 +285,10 @@ module mrx_ctl_frame #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (m = 0; m < SET_WORDS; m = m + 1) active_reg[m] <= 32'd0;
       frame_count_reg <= 8'd0;
       running_reg     <= 1'b0;
     end else begin
-      if (accept) begin
-        for (m = 0; m < SET_WORDS; m = m + 1) active_reg[m] <= cand_word[m];
-        frame_count_reg <= frame_count_reg + 8'd1;
-      end
+      if (accept) frame_count_reg <= frame_count_reg + 8'd1;
 
       if (accept) running_reg <= 1'b1;
       else if (frame_end) running_reg <= 1'b0;
@@ -292,28 +303,28 @@ module mrx_ctl_frame #(
   always @(*) begin
     tmpl                         = {`MRX_DESC_W{1'b0}};
     tmpl[`MRX_DESC_FRAME]        = frame_count_reg;
-    tmpl[`MRX_DESC_BANK]         = active_reg[W_CTRL][0];
-    tmpl[`MRX_DESC_FFT_LOG2]     = active_reg[W_FFT][3:0];
-    tmpl[`MRX_DESC_GUARD]        = active_reg[W_FFT][9:8];
-    tmpl[`MRX_DESC_WIN_OFFSET]   = active_reg[W_FFT][26:16];
-    tmpl[`MRX_DESC_FIT_MODE]     = active_reg[W_FIT][1:0];
-    tmpl[`MRX_DESC_LB]           = active_reg[W_FIT][7:4];
-    tmpl[`MRX_DESC_LA]           = active_reg[W_FIT][10:8];
-    tmpl[`MRX_DESC_PERIOD]       = active_reg[W_FIT][13:12];
-    tmpl[`MRX_DESC_ML_M]         = active_reg[W_FIT][18:16];
-    tmpl[`MRX_DESC_CLUSTER_SIZE] = active_reg[W_CLUSTER][5:0];
-    tmpl[`MRX_DESC_FIRST_SC]     = active_reg[W_CLUSTER][19:8];
-    tmpl[`MRX_DESC_NUM_CLUSTERS] = active_reg[W_CLUSTER][29:20];
-    tmpl[`MRX_DESC_FFT_SHIFT]    = active_reg[W_SCALE][3:0];
-    tmpl[`MRX_DESC_LLR_SHIFT]    = active_reg[W_SCALE][11:8];
-    tmpl[`MRX_DESC_RBOOST0]      = active_reg[W_RBOOST][15:0];
-    tmpl[`MRX_DESC_RBOOST1]      = active_reg[W_RBOOST][31:16];
-    tmpl[`MRX_DESC_NOISE_FLOOR]  = active_reg[W_NOISE][23:0];
+    tmpl[`MRX_DESC_BANK]         = active_word[W_CTRL][0];
+    tmpl[`MRX_DESC_FFT_LOG2]     = active_word[W_FFT][3:0];
+    tmpl[`MRX_DESC_GUARD]        = active_word[W_FFT][9:8];
+    tmpl[`MRX_DESC_WIN_OFFSET]   = active_word[W_FFT][26:16];
+    tmpl[`MRX_DESC_FIT_MODE]     = active_word[W_FIT][1:0];
+    tmpl[`MRX_DESC_LB]           = active_word[W_FIT][7:4];
+    tmpl[`MRX_DESC_LA]           = active_word[W_FIT][10:8];
+    tmpl[`MRX_DESC_PERIOD]       = active_word[W_FIT][13:12];
+    tmpl[`MRX_DESC_ML_M]         = active_word[W_FIT][18:16];
+    tmpl[`MRX_DESC_CLUSTER_SIZE] = active_word[W_CLUSTER][5:0];
+    tmpl[`MRX_DESC_FIRST_SC]     = active_word[W_CLUSTER][19:8];
+    tmpl[`MRX_DESC_NUM_CLUSTERS] = active_word[W_CLUSTER][29:20];
+    tmpl[`MRX_DESC_FFT_SHIFT]    = active_word[W_SCALE][3:0];
+    tmpl[`MRX_DESC_LLR_SHIFT]    = active_word[W_SCALE][11:8];
+    tmpl[`MRX_DESC_RBOOST0]      = active_word[W_RBOOST][15:0];
+    tmpl[`MRX_DESC_RBOOST1]      = active_word[W_RBOOST][31:16];
+    tmpl[`MRX_DESC_NOISE_FLOOR]  = active_word[W_NOISE][23:0];
   end
 
   assign act_tmpl        = tmpl;
-  assign act_num_symbols = active_reg[W_CTRL][24:16];
-  assign act_continue    = active_reg[W_CTRL][8];
+  assign act_num_symbols = active_word[W_CTRL][24:16];
+  assign act_continue    = active_word[W_CTRL][8];
 
   // --------------------------------------------------------------------------
   // Search set
@@ -326,17 +337,17 @@ module mrx_ctl_frame #(
       srch_frame_offset <= 16'd0;
       srch_seq_len      <= 9'd0;
     end else if (committed_reg) begin
-      srch_fft_log2     <= shadow_reg[W_FFT][3:0];
-      srch_guard        <= shadow_reg[W_FFT][9:8];
-      srch_bank         <= shadow_reg[W_CTRL][0];
-      srch_frame_offset <= shadow_reg[W_SYNC][15:0];
-      srch_seq_len      <= shadow_reg[W_SYNC][24:16];
+      srch_fft_log2     <= shadow_word[W_FFT][3:0];
+      srch_guard        <= shadow_word[W_FFT][9:8];
+      srch_bank         <= shadow_word[W_CTRL][0];
+      srch_frame_offset <= shadow_word[W_SYNC][15:0];
+      srch_seq_len      <= shadow_word[W_SYNC][24:16];
     end else begin
-      srch_fft_log2     <= active_reg[W_FFT][3:0];
-      srch_guard        <= active_reg[W_FFT][9:8];
-      srch_bank         <= active_reg[W_CTRL][0];
-      srch_frame_offset <= active_reg[W_SYNC][15:0];
-      srch_seq_len      <= active_reg[W_SYNC][24:16];
+      srch_fft_log2     <= active_word[W_FFT][3:0];
+      srch_guard        <= active_word[W_FFT][9:8];
+      srch_bank         <= active_word[W_CTRL][0];
+      srch_frame_offset <= active_word[W_SYNC][15:0];
+      srch_seq_len      <= active_word[W_SYNC][24:16];
     end
   end
 
@@ -373,8 +384,8 @@ module mrx_ctl_frame #(
   // a table write already makes its bank busy for that write
   always @(*) begin
     for (n = 0; n < 2; n = n + 1) begin
-      busy[n] = (committed_reg && shadow_reg[W_CTRL][0] == n[0]) ||
-          (running_reg && active_reg[W_CTRL][0] == n[0]) || (inflight_reg[n] != 10'd0);
+      busy[n] = (committed_reg && shadow_word[W_CTRL][0] == n[0]) ||
+          (running_reg && active_word[W_CTRL][0] == n[0]) || (inflight_reg[n] != 10'd0);
       busy_now[n] = busy[n] || (desc_capture_valid && desc_capture_bank == n[0]) ||
           (eval_pending && cand_bank == n[0]) || (cp_frame_req && search_bank == n[0]);
     end
@@ -382,7 +393,7 @@ module mrx_ctl_frame #(
 
   assign committed     = committed_reg;
   assign running       = running_reg;
-  assign active_bank   = active_reg[W_CTRL][0];
+  assign active_bank   = active_word[W_CTRL][0];
   assign frame_count   = frame_count_reg;
   assign bank_busy     = busy;
   assign bank_busy_now = busy_now;
