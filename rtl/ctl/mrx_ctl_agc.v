@@ -34,14 +34,14 @@ module mrx_ctl_agc #(
   // --------------------------------------------------------------------------
   // Level: largest power of the powered antennas
   // --------------------------------------------------------------------------
-  reg [31:0] power_reg[0:MAX_ANT-1];
-  reg [31:0] pair_max_reg[0:1];
-  reg [31:0] level_reg;
-  reg        above_reg;
-  reg        below_reg;
-  reg [31:0] level_held_reg;
+  reg     [31:0] power_reg      [0:MAX_ANT-1];
+  reg     [31:0] pair_max_reg   [        0:1];
+  reg     [31:0] level_reg;
+  reg            above_reg;
+  reg            below_reg;
+  reg     [31:0] level_held_reg;
 
-  integer a;
+  integer        a;
 
   always @(posedge clk) begin
     for (a = 0; a < MAX_ANT; a = a + 1) begin
@@ -80,18 +80,18 @@ module mrx_ctl_agc #(
   // --------------------------------------------------------------------------
   // Update
   // --------------------------------------------------------------------------
-  reg  [7:0] gain_reg;
-  reg        move_reg;
-  reg  [9:0] moved_reg;
+  reg  [ 7:0] gain_reg;
+  reg         move_reg;
+  reg  [ 9:0] moved_reg;
   reg  [31:0] level_out_reg;
 
-  wire       trigger = enable & (frame_end | acq_tick_reg);
-  wire [9:0] gain_wide = {2'b00, gain_reg};
-  wire [9:0] step_wide = {2'b00, step};
-  wire [9:0] min_wide = {2'b00, gain_min};
-  wire [9:0] max_wide = {2'b00, gain_max};
-  wire [9:0] raised = (moved_reg[9] || moved_reg < min_wide) ? min_wide : moved_reg;
-  wire [7:0] clamped = (raised > max_wide) ? gain_max : raised[7:0];
+  wire        trigger = enable & (frame_end | acq_tick_reg);
+  wire [ 9:0] gain_wide = {2'b00, gain_reg};
+  wire [ 9:0] step_wide = {2'b00, step};
+  wire [ 9:0] min_wide = {2'b00, gain_min};
+  wire [ 9:0] max_wide = {2'b00, gain_max};
+  wire [ 9:0] raised = (moved_reg[9] || moved_reg < min_wide) ? min_wide : moved_reg;
+  wire [ 7:0] clamped = (raised > max_wide) ? gain_max : raised[7:0];
 
   // A firmware write cancels an update still in flight
   always @(posedge clk) begin

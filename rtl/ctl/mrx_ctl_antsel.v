@@ -144,24 +144,24 @@ module mrx_ctl_antsel #(
   // Snapshot and hysteresis boost
   // --------------------------------------------------------------------------
   // The snapshot signal is boosted in place, so it holds E after T_BOOST
-  reg  [            31:0] eff_reg        [0:MAX_ANT-1];
-  reg  [            31:0] snap_resid_reg [0:MAX_ANT-1];
-  reg  [             3:0] snap_shift_reg;
-  reg  [     MAX_ANT-1:0] snap_boost_reg;
-  reg  [     MAX_ANT-1:0] snap_allowed_reg;
-  reg  [             2:0] snap_keep_n_reg;
+  reg [31:0] eff_reg[0:MAX_ANT-1];
+  reg [31:0] snap_resid_reg[0:MAX_ANT-1];
+  reg [3:0] snap_shift_reg;
+  reg [MAX_ANT-1:0] snap_boost_reg;
+  reg [MAX_ANT-1:0] snap_allowed_reg;
+  reg [2:0] snap_keep_n_reg;
 
-  wire [             3:0] hyst_shift = hyst - 4'd1;
+  wire [3:0] hyst_shift = hyst - 4'd1;
   // Masks are padded to four antennas, the upper pad bits are unused
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MAX_ANT+NUM_ANT-1:0] allowed_pad = {{MAX_ANT{1'b0}}, allowed};
   wire [MAX_ANT+NUM_ANT-1:0] keep_pad = {{MAX_ANT{1'b0}}, keep_reg};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [     MAX_ANT-1:0] allowed_four = allowed_pad[MAX_ANT-1:0];
-  wire [     MAX_ANT-1:0] keep_four = keep_pad[MAX_ANT-1:0];
+  wire [MAX_ANT-1:0] allowed_four = allowed_pad[MAX_ANT-1:0];
+  wire [MAX_ANT-1:0] keep_four = keep_pad[MAX_ANT-1:0];
   wire [             2:0] allowed_count = {2'd0, allowed_four[0]} + {2'd0, allowed_four[1]} +
       {2'd0, allowed_four[2]} + {2'd0, allowed_four[3]};
-  wire [             2:0] min_kept = (min_active == 3'd0) ? 3'd1 : min_active;
+  wire [2:0] min_kept = (min_active == 3'd0) ? 3'd1 : min_active;
 
   integer s;
 
@@ -197,19 +197,19 @@ module mrx_ctl_antsel #(
   // --------------------------------------------------------------------------
   // Slot 2p multiplies E of the first antenna of pair p by R of the second,
   // and slot 2p+1 the reverse
-  wire       slot_valid = busy_reg & (timer_reg >= T_FIRST_SLOT) & (timer_reg <= T_LAST_SLOT);
-  wire [3:0] slot = timer_reg[3:0] - T_FIRST_SLOT[3:0];
-  wire [2:0] slot_pair = slot[3:1];
-  wire [1:0] first_ant = PAIR_A[2*slot_pair+:2];
-  wire [1:0] second_ant = PAIR_B[2*slot_pair+:2];
-  wire [1:0] signal_ant = slot[0] ? second_ant : first_ant;
-  wire [1:0] resid_ant = slot[0] ? first_ant : second_ant;
+  wire        slot_valid = busy_reg & (timer_reg >= T_FIRST_SLOT) & (timer_reg <= T_LAST_SLOT);
+  wire [ 3:0] slot = timer_reg[3:0] - T_FIRST_SLOT[3:0];
+  wire [ 2:0] slot_pair = slot[3:1];
+  wire [ 1:0] first_ant = PAIR_A[2*slot_pair+:2];
+  wire [ 1:0] second_ant = PAIR_B[2*slot_pair+:2];
+  wire [ 1:0] signal_ant = slot[0] ? second_ant : first_ant;
+  wire [ 1:0] resid_ant = slot[0] ? first_ant : second_ant;
 
-  reg        op_valid_reg;
-  reg        op_second_reg;
-  reg [ 2:0] op_pair_reg;
-  reg [31:0] op_x_reg;
-  reg [31:0] op_y_reg;
+  reg         op_valid_reg;
+  reg         op_second_reg;
+  reg  [ 2:0] op_pair_reg;
+  reg  [31:0] op_x_reg;
+  reg  [31:0] op_y_reg;
 
   always @(posedge clk) begin
     if (!rst_n) op_valid_reg <= 1'b0;
@@ -293,12 +293,12 @@ module mrx_ctl_antsel #(
   // --------------------------------------------------------------------------
   // Pair comparison
   // --------------------------------------------------------------------------
-  reg [63:0] first_prod_reg;
-  reg        cmp_valid_reg;
-  reg [ 2:0] cmp_pair_reg;
-  reg        cmp_high_gt_reg;
-  reg        cmp_high_eq_reg;
-  reg        cmp_low_ge_reg;
+  reg [     63:0] first_prod_reg;
+  reg             cmp_valid_reg;
+  reg [      2:0] cmp_pair_reg;
+  reg             cmp_high_gt_reg;
+  reg             cmp_high_eq_reg;
+  reg             cmp_low_ge_reg;
   reg [PAIRS-1:0] beats_reg;
 
   always @(posedge clk) begin
@@ -316,7 +316,8 @@ module mrx_ctl_antsel #(
 
   // The lower antenna of a pair wins a tie
   always @(posedge clk) begin
-    if (cmp_valid_reg) beats_reg[cmp_pair_reg] <= cmp_high_gt_reg | (cmp_high_eq_reg & cmp_low_ge_reg);
+    if (cmp_valid_reg)
+      beats_reg[cmp_pair_reg] <= cmp_high_gt_reg | (cmp_high_eq_reg & cmp_low_ge_reg);
   end
 
   // --------------------------------------------------------------------------
@@ -333,11 +334,9 @@ module mrx_ctl_antsel #(
     for (r = 0; r < MAX_ANT; r = r + 1) rank[r] = 3'd0;
     for (p = 0; p < PAIRS; p = p + 1) begin
       if (beats_reg[p]) begin
-        if (snap_allowed_reg[PAIR_A[2*p+:2]])
-          rank[PAIR_B[2*p+:2]] = rank[PAIR_B[2*p+:2]] + 3'd1;
+        if (snap_allowed_reg[PAIR_A[2*p+:2]]) rank[PAIR_B[2*p+:2]] = rank[PAIR_B[2*p+:2]] + 3'd1;
       end else begin
-        if (snap_allowed_reg[PAIR_B[2*p+:2]])
-          rank[PAIR_A[2*p+:2]] = rank[PAIR_A[2*p+:2]] + 3'd1;
+        if (snap_allowed_reg[PAIR_B[2*p+:2]]) rank[PAIR_A[2*p+:2]] = rank[PAIR_A[2*p+:2]] + 3'd1;
       end
     end
   end

@@ -60,10 +60,10 @@ module mrx_ctl_event #(
   reg                       irq_reg;
   reg  [     NUM_GATES-1:0] gate_reg;
 
-  wire                  status_clear = wr_en & (wr_addr == EVENT_STATUS_ADDR);
-  wire                  mask_write = wr_en & (wr_addr == EVENT_MASK_ADDR);
-  wire                  event_clear = wr_en & (wr_addr == COUNTER_CLEAR_ADDR) & wr_data[0];
-  wire                  gate_clear = wr_en & (wr_addr == COUNTER_CLEAR_ADDR) & wr_data[1];
+  wire                      status_clear = wr_en & (wr_addr == EVENT_STATUS_ADDR);
+  wire                      mask_write = wr_en & (wr_addr == EVENT_MASK_ADDR);
+  wire                      event_clear = wr_en & (wr_addr == COUNTER_CLEAR_ADDR) & wr_data[0];
+  wire                      gate_clear = wr_en & (wr_addr == COUNTER_CLEAR_ADDR) & wr_data[1];
 
   // An event in the same cycle as its write-one-to-clear leaves the bit set
   always @(posedge clk) begin
@@ -93,7 +93,7 @@ module mrx_ctl_event #(
   // --------------------------------------------------------------------------
   // Undefined events and absent lanes keep no counter and read zero
   wire [32*NUM_EVENTS-1:0] event_counts;
-  wire [ 32*NUM_GATES-1:0] gate_counts;
+  wire [32*NUM_GATES-1:0] gate_counts;
 
   genvar count;
   generate

@@ -123,15 +123,15 @@ module mrx_ctl_power #(
   // --------------------------------------------------------------------------
   // AGC and antenna selection
   // --------------------------------------------------------------------------
-  wire [             7:0] gain;
-  wire [            31:0] agc_level;
-  wire [     NUM_ANT-1:0] request;
-  wire [     NUM_ANT-1:0] selected;
-  wire                    probing;
-  wire [  32*NUM_ANT-1:0] snr_signal_words;
-  wire [  32*NUM_ANT-1:0] snr_resid_words;
-  reg  [     NUM_ANT-1:0] applied_reg;
-  reg  [     NUM_ANT-1:0] rf_ant_en_reg;
+  wire [           7:0] gain;
+  wire [          31:0] agc_level;
+  wire [   NUM_ANT-1:0] request;
+  wire [   NUM_ANT-1:0] selected;
+  wire                  probing;
+  wire [32*NUM_ANT-1:0] snr_signal_words;
+  wire [32*NUM_ANT-1:0] snr_resid_words;
+  reg  [   NUM_ANT-1:0] applied_reg;
+  reg  [   NUM_ANT-1:0] rf_ant_en_reg;
 
   mrx_ctl_agc #(
       .NUM_ANT(NUM_ANT)
@@ -205,12 +205,11 @@ module mrx_ctl_power #(
   wire [MAX_ANT+NUM_ANT-1:0] rf_ant_en_pad = {{MAX_ANT{1'b0}}, rf_ant_en_cfg_reg};
   wire [MAX_ANT+NUM_ANT-1:0] allowed_pad = {{MAX_ANT{1'b0}}, allowed_reg};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [            1:0] snr_ant = rd_addr[4:3];
-  wire                   snr_hit = (rd_addr[23:5] == ANT_SNR_BASE[23:5]) & (rd_addr[1:0] == 2'd0);
+  wire [1:0] snr_ant = rd_addr[4:3];
+  wire snr_hit = (rd_addr[23:5] == ANT_SNR_BASE[23:5]) & (rd_addr[1:0] == 2'd0);
   wire [32*MAX_ANT-1:0] signal_pad = {{(32 * (MAX_ANT - NUM_ANT)) {1'b0}}, snr_signal_words};
   wire [32*MAX_ANT-1:0] resid_pad = {{(32 * (MAX_ANT - NUM_ANT)) {1'b0}}, snr_resid_words};
-  wire [           31:0] snr_word = rd_addr[2] ? resid_pad[32*snr_ant+:32] :
-      signal_pad[32*snr_ant+:32];
+  wire [31:0] snr_word = rd_addr[2] ? resid_pad[32*snr_ant+:32] : signal_pad[32*snr_ant+:32];
 
   always @(*) begin
     rd_hit  = 1'b1;
