@@ -509,11 +509,15 @@ mask, takes effect exactly 32 cycles after the cp_sym_start pulse at the
 port. A selection uses the SNR pairs, K, H, MIN_ACTIVE and the allowed mask
 of the pulse cycle. The new requested mask reaches ANT_MASK from the next
 symbol start on. An SNR arriving in the cycle of the pulse is used from the
-next decision. Clearing ENABLE abandons a decision in progress. A write of ANT_ACTIVE or ANT_SEL changes the requested mask
-in the next cycle. Because the probe results of an antenna reach mrx_ctl
-only after its fits, which trail the symbol by LA symbols and the pipeline,
-a probe should last at least LA + 3 symbols. A probe that ends before then
-is still correct, and a late SNR acts from the next selection.
+next decision. Clearing ENABLE abandons a decision in progress. A write of
+ANT_ACTIVE or ANT_SEL changes the requested mask in the next cycle.
+
+The probe results of an antenna reach mrx_ctl only after its fits, which
+trail the symbol by LA symbols and the pipeline, so a probe should last at
+least LA + 3 symbols. A shorter probe still works, and an SNR that arrives
+after it acts from the next selection. A change of ANT_MASK ends the fit
+segment (SEG_START, section 4), so the windows of the probe symbols are
+clipped to the probe.
 
 6.10.4 SNR link from mrx_tfit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
