@@ -42,7 +42,7 @@ desc_capture_bank     out    1         its bank
 pm_ant_active         in     A         antennas the power manager keeps on
 cp_fft_*, fft_cp_*    out/in           FFT link (5.4)
 gate_en               out    A+1       bit 0 CP, bit 1+a CP_LANEa
-events                out    32        CP_DROP at index 4, other bits 0
+events                out    32        CP_DROP (index 4), FRAME_END (index 16)
 ===================== ====== ========= ========================================
 
 10.3.2 Framing
@@ -80,6 +80,11 @@ frame begins on the sample after the last symbol, with no search and no
 start index. cp_frame_end is pulsed on that sample. If act_continue was
 clear or the answer was not ok, cp_framing falls on that sample and mrx_sync
 searches again.
+
+Event FRAME_END is pulsed with every cp_frame_end, and also in the cycle
+after an accepted start is dropped in step 3. Every accepted frame therefore
+raises exactly one FRAME_END, which mrx_ctl uses for STATUS.RUNNING and the
+AGC.
 
 A window that ends after the frame (off = 0 after a step of -1) completes on
 the next sample. After an offset change between continued frames the first

@@ -168,7 +168,11 @@ Events 20 to 31 are not defined, so their EVENT_STATUS and EVENT_MASK bits
 and their EVENT_COUNT words read zero. SCHED_LEAD reads 0x01000100 after
 rst_n, because a core reset clears the schedule table (section 6.5).
 
-A frame is running from its accepted start until the event FRAME_END.
+A frame is running from its accepted start until its FRAME_END event, which
+mrx_cp raises once for every accepted frame (section 10.3.2). A continued
+frame is accepted during the last symbol of the frame before it, so the
+FRAME_END of that earlier frame leaves RUNNING set when a later frame has
+already been accepted.
 When SYNC_LOST is raised while LOST_CONTINUE is 0, FRAME_EN is cleared, and
 mrx_ctl refuses frame requests until firmware sets it again.
 

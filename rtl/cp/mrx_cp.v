@@ -106,6 +106,7 @@ module mrx_cp #(
   wire [            1:0] miss_valid;
   wire [        2*Q-1:0] miss_entry;
   wire                   late_start;
+  wire                   armed_drop;
   wire                   lost_symbol;
   wire                   framer_busy;
 
@@ -158,6 +159,7 @@ module mrx_cp #(
       .miss_valid        (miss_valid),
       .miss_entry        (miss_entry),
       .late_start        (late_start),
+      .armed_drop        (armed_drop),
       .lost_symbol       (lost_symbol),
       .busy              (framer_busy)
   );
@@ -329,9 +331,16 @@ module mrx_cp #(
   assign sts[5*32+:32] = {16'd0, marker_count_reg};
   assign sts[`MRX_CFG_WORDS*32-1:6*32] = {(`MRX_CFG_WORDS - 6) * 32{1'b0}};
 
-  assign events = {
-    {(`MRX_NUM_EVENTS - `MRX_EVT_CP_DROP - 1) {1'b0}}, drop_pulse, {`MRX_EVT_CP_DROP{1'b0}}
-  };
+  // Every accepted frame ends with one FRAME_END, also one whose start passed
+  reg [`MRX_NUM_EVENTS-1:0] event_bits;
+
+  always @(*) begin
+    event_bits                       = {`MRX_NUM_EVENTS{1'b0}};
+    event_bits[`MRX_EVT_CP_DROP]     = drop_pulse;
+    event_bits[`MRX_EVT_FRAME_END]   = cp_frame_end | armed_drop;
+  end
+
+  assign events = event_bits;
 
   // Every frame parameter arrives in the template, so no control word is used
   /* verilator lint_off UNUSEDSIGNAL */

@@ -69,6 +69,7 @@ module mrx_cp_framer #(
 
     // status
     output wire late_start,
+    output wire armed_drop,
     output wire lost_symbol,
     output wire busy
 );
@@ -179,6 +180,7 @@ module mrx_cp_framer #(
   reg [NUM_ANT-1:0] cap_mask_reg, cap_mask_next;
   reg late_reg, late_next;
   reg lost_reg, lost_next;
+  reg armed_drop_reg, armed_drop_next;
   reg sym_start_reg;
 
   // Input stage
@@ -300,6 +302,7 @@ module mrx_cp_framer #(
     cap_mask_next = cap_mask_reg;
     late_next = 1'b0;
     lost_next = 1'b0;
+    armed_drop_next = 1'b0;
 
     do_symbol = 1'b0;
     frame_switch = 1'b0;
@@ -383,7 +386,8 @@ module mrx_cp_framer #(
 
       ST_ARMED: begin
         if (start_seen_reg) begin
-          late_next  = 1'b1;
+          late_next = 1'b1;
+          armed_drop_next = 1'b1;
           state_next = ST_IDLE;
         end else if (new_sample && s1_index_reg == start_index_reg) begin
           if (sched_ready_reg) begin
@@ -395,7 +399,8 @@ module mrx_cp_framer #(
             step_pending_next = 2'b00;
             state_next = ST_RUN;
           end else begin
-            late_next  = 1'b1;
+            late_next = 1'b1;
+            armed_drop_next = 1'b1;
             state_next = ST_IDLE;
           end
         end
@@ -651,6 +656,7 @@ module mrx_cp_framer #(
       cap_mask_reg <= {NUM_ANT{1'b0}};
       late_reg <= 1'b0;
       lost_reg <= 1'b0;
+      armed_drop_reg <= 1'b0;
       sym_start_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
@@ -714,6 +720,7 @@ module mrx_cp_framer #(
       cap_mask_reg <= cap_mask_next;
       late_reg <= late_next;
       lost_reg <= lost_next;
+      armed_drop_reg <= armed_drop_next;
       sym_start_reg <= do_symbol;
     end
   end
@@ -788,9 +795,11 @@ module mrx_cp_framer #(
   assign miss_valid = {miss_closed_reg, miss_open_reg};
   assign miss_entry = {miss_closed_entry_reg, miss_open_entry_reg};
   assign late_start = late_reg;
+  assign armed_drop = armed_drop_reg;
   assign lost_symbol = lost_reg;
   assign busy = (state_reg != ST_IDLE) | s1_valid_reg | s2_valid_reg | open_valid_reg |
-      frame_req_reg | frame_end_reg | capture_reg | late_reg | lost_reg | miss_open_reg |
+      frame_req_reg | frame_end_reg | capture_reg | late_reg | armed_drop_reg | lost_reg |
+      miss_open_reg |
       miss_closed_reg | sched_en_reg | sched_pend1_reg | sched_pend2_reg | sched_pend3_reg |
       sym_start_reg;
 

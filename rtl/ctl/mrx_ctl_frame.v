@@ -245,6 +245,7 @@ module mrx_ctl_frame #(
   // --------------------------------------------------------------------------
   reg [7:0] frame_count_reg;
   reg       running_reg;
+  reg       successor_reg;
 
   // Each set word keeps flops only for its defined fields
   genvar word;
@@ -287,11 +288,21 @@ module mrx_ctl_frame #(
     if (!rst_n) begin
       frame_count_reg <= 8'd0;
       running_reg     <= 1'b0;
+      successor_reg   <= 1'b0;
     end else begin
       if (accept) frame_count_reg <= frame_count_reg + 8'd1;
 
-      if (accept) running_reg <= 1'b1;
-      else if (frame_end) running_reg <= 1'b0;
+      // A continued frame is accepted before the end of the frame it
+      // follows, so that end leaves RUNNING set
+      if (accept && !frame_end) begin
+        successor_reg <= running_reg;
+        running_reg   <= 1'b1;
+      end else if (frame_end && !accept) begin
+        successor_reg <= 1'b0;
+        running_reg   <= successor_reg;
+      end else if (accept) begin
+        running_reg <= 1'b1;
+      end
     end
   end
 

@@ -30,6 +30,7 @@ from model_cp import (  # noqa: E402
 )
 
 CP_DROP = 4
+FRAME_END = 16
 WATCHDOG_CYCLES = 3_000_000
 SCHED_LATENCY = 3
 
@@ -80,6 +81,8 @@ class Bench:
         self.sym_starts = 0
         self.hold_log = []
         self.fe_beats = [0] * 4
+        self.frame_end_events = 0
+        self.fixed_ack_delay = None
 
     # Inputs idle
     def idle(self):
@@ -189,7 +192,7 @@ class Bench:
             # ctl answer
             if int(d.cp_frame_req.value):
                 self.frame_reqs += 1
-                self.ack_delay = self.rng.randint(1, 4)
+                self.ack_delay = self.fixed_ack_delay or self.rng.randint(1, 4)
             elif self.ack_delay is not None:
                 self.ack_delay -= 1
             if self.ack_delay == 0:
@@ -220,6 +223,8 @@ class Bench:
                 self.frame_ends += 1
             if int(d.events.value) >> CP_DROP & 1:
                 self.events += 1
+            if int(d.events.value) >> FRAME_END & 1:
+                self.frame_end_events += 1
             if int(d.cp_sym_start.value):
                 self.sym_starts += 1
 
@@ -468,6 +473,7 @@ async def test_continue_and_sizes(dut):
     check_items(b, exp)
     assert b.frame_ends == 3
     assert b.frame_reqs == 3
+    assert b.frame_end_events == 3, "one FRAME_END per continued frame"
 
 
 @cocotb.test()
@@ -594,6 +600,19 @@ async def test_late_and_rejected_start(dut):
     b.ctl_ok = True
     exp, _, _ = await run_chain(b, [f])
     check_items(b, exp)
+    assert b.frame_end_events == 1, "one FRAME_END for the one accepted frame"
+
+    # An accepted start whose index passes before the answer raises FRAME_END
+    b.fixed_ack_delay = 4
+    b.frames.append(f)
+    acks = b.frame_acks
+    b.start_frame(b.index + 5, b.index + 6)
+    b.queue_samples(200)
+    await b.run(20000)
+    assert b.frame_acks == acks + 1, "the late start must have been accepted"
+    assert int(dut.sts.value) >> 32 & 0xFFFF == 2
+    assert b.frame_end_events == 2, "an accepted start that passed raises FRAME_END"
+    assert int(dut.cp_framing.value) == 0
 
 
 @cocotb.test()

@@ -672,6 +672,47 @@ async def test_commit_against_frame_start(dut):
     assert await env.read(0x240) == 0
 
 
+@cocotb.test()
+async def test_running_across_continued_frames(dut):
+    """The FRAME_END of a frame whose successor is accepted leaves RUNNING set."""
+    env = Env(dut)
+    await env.start()
+    await env.write(0x010, 1)
+    await env.write_set(dict(VALID_SET))
+    await env.write(0x240, 1)
+
+    async def running():
+        await ClockCycles(dut.clk, 3)
+        return (await env.read(0x014)) >> 1 & 1
+
+    ok, _, _ = await env.frame_start()
+    assert ok and await running() == 1
+    ok, _, _ = await env.frame_start()
+    assert ok
+    await env.pulse("unit_events", 1 << EVT_FRAME_END)
+    assert await running() == 1, "the continued frame is still running"
+    await env.pulse("unit_events", 1 << EVT_FRAME_END)
+    assert await running() == 0
+    await env.pulse("unit_events", 1 << EVT_FRAME_END)
+    assert await running() == 0
+
+    # A FRAME_END applied in the cycle of an accept keeps RUNNING set. The
+    # event is registered on entry, so it is pulsed one cycle ahead.
+    async def end_at_accept():
+        while not int(dut.u_frame.stage_reg.value) >> 1 & 1:
+            await FallingEdge(dut.clk)
+        dut.unit_events.value = 1 << EVT_FRAME_END
+        await FallingEdge(dut.clk)
+        dut.unit_events.value = 0
+
+    task = cocotb.start_soon(end_at_accept())
+    ok, _, _ = await env.frame_start()
+    await task
+    assert ok and await running() == 1
+    await env.pulse("unit_events", 1 << EVT_FRAME_END)
+    assert await running() == 0
+
+
 # ----------------------------------------------------------------------------
 # Events, interrupt and counters
 # ----------------------------------------------------------------------------
