@@ -272,7 +272,8 @@ marker while the others are sent whole. A third case changes pm_ant_request
 inside windows and prefixes, with a model of mrx_ctl and mrx_fe that powers
 a lane down only when neither the request nor cp_ant_hold holds it, and
 checks that no symbol is dropped and that ANT_MASK changes only at symbol
-starts.
+starts. The frame cases count one FRAME_END per accepted frame, also for an
+accepted start whose index passes before the answer.
 
 The bound checker runs in every unit test. Besides stream stability,
 contiguity and the lane pointer bookkeeping, it holds the exactly-once

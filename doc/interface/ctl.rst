@@ -543,7 +543,8 @@ The unit tests (dv/units/ctl/test_ctl.py, run with
 ``python3 -m pytest -q dv/units/ctl``) exercise every register class, the
 table bus with a test responder, the schedule table and its read port, the
 schedule table and SCHED_LEAD after a core reset (also one that lands
-during the clear), bank busy, every frame-start rule at its boundary,
+during the clear), RUNNING across continued frames and with a FRAME_END in
+the cycle of an accept, bank busy, every frame-start rule at its boundary,
 commit against frame starts, and resets of each domain alone. The power
 manager tests check against a model written from section 6.10 that the
 gain word moves exactly three cycles after FRAME_END with the POWER words

@@ -1243,7 +1243,6 @@ async def test_agc_acquisition(dut):
     """Updates every PERIOD cycles while no frame runs, none while one runs."""
     env = Env(dut)
     await env.start()
-    ones = (1 << env.num_ant) - 1
     period = 37
     set_powers(env, [1 << 10] * env.num_ant)
     await env.write(0x0C8, 1 << 20)
@@ -1294,7 +1293,6 @@ async def test_agc_acquisition(dut):
     await env.pulse("unit_events", 1 << EVT_FRAME_END)
     await ClockCycles(dut.clk, 4 * period)
     assert int(dut.rf_gain.value) == gain
-    assert ones
 
 
 async def snr_pulse(dut, ant, signal, resid):
