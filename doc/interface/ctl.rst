@@ -467,7 +467,9 @@ the gain word whatever ENABLE holds. A write executed in cycle t + 1 or
 t + 2 of an update cancels it, and a write executed in cycle t or earlier
 gives the gain G that the update starts from. POWER reflects a new gain
 only after a complete power window of mrx_fe, so PERIOD must be longer than
-that window.
+that window. The POWER word of an antenna that has just been powered up
+holds its value from before the power-down until its first window
+completes, and the AGC uses it as it is.
 
 6.10.3 Antenna selection
 ~~~~~~~~~~~~~~~~~~~~~~~~
