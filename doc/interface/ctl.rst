@@ -389,10 +389,11 @@ mrx_cp takes ANT_MASK of every symbol from pm_ant_request at the symbol's
 first sample (section 10.3.3), so the antennas of a symbol change only at
 a symbol boundary. An antenna that is requested again is powered at once,
 and it is in ANT_MASK from the first symbol that starts after its lane in
-mrx_fe has joined (section 10.1.4), normally the next one. An antenna that is no longer requested stays in the applied mask until
-mrx_cp has received the last sample of the last window that contains it,
-and only then is its lane in mrx_fe stopped and its RF enable lowered. No
-symbol is dropped for a change of the requested mask.
+mrx_fe has joined (section 10.1.4), normally the next one. An antenna that
+is no longer requested stays in the applied mask until mrx_cp has received
+the last sample of the last window that contains it, and only then is its
+lane in mrx_fe stopped and its RF enable lowered. No symbol is dropped for
+a change of the requested mask.
 
 6.10.1 Power registers
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -455,9 +456,9 @@ gain word G as
 * G otherwise.
 
 The gain therefore never leaves [MIN, MAX] through an update, and a gain
-outside the limits is brought to the nearer limit by the first update that
-moves it. If MIN is above MAX, an update that moves the gain sets MAX.
-AGC_LEVEL takes L on every update.
+outside the limits is brought inside them by the first update that moves
+it. If MIN is above MAX, an update that moves the gain sets MAX. AGC_LEVEL
+takes L on every trigger, whether the gain moves or not.
 
 A FRAME_END pulse at the unit_events port in cycle t changes rf_gain in
 cycle t + 3 and uses the POWER words and the applied mask of cycle t - 3.
