@@ -104,8 +104,8 @@ with pm_ant_active high is running and its first sample is index 0.
 pm_ant_active is the applied mask of the power manager (section 6.10), which
 falls only after mrx_cp has received the last sample of every window that
 holds the antenna. A lane leaves the running set on the first clock after
-its pm_ant_active bit falls. A period in progress then completes without it, and its FIFO
-content is left in place and discarded later. While the bit is low the
+its pm_ant_active bit falls. A period in progress then completes without
+it, and its FIFO content is left in place and discarded later. While the bit is low the
 lane gate gets no enabled cycle. The DC accumulator keeps its value across
 the power-down, and the power window restarts on power-up.
 
