@@ -210,7 +210,7 @@ def run_one(row, units):
     env = dict(os.environ, MRX_RTL=str(rtl), MRX_BUILD=str(work / "build"))
     try:
         result = subprocess.run(
-            [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
+            [sys.executable, "-m", "pytest", "-q", "-x", "-rf", "-p", "no:cacheprovider", row["test"]],
             cwd=REPO,
             env=env,
             capture_output=True,
@@ -225,7 +225,10 @@ def run_one(row, units):
     tail = result.stdout.strip().splitlines()[-1:] or [""]
     if "error" in tail[0] and "failed" not in tail[0]:
         return row["id"], "build error"
-    return row["id"], "killed" if result.returncode != 0 else "survived"
+    if result.returncode == 0:
+        return row["id"], "survived"
+    failed = [line.split()[1] for line in result.stdout.splitlines() if line.startswith("FAILED ")]
+    return row["id"], "killed by " + failed[0] if failed else "killed"
 
 
 def run(args):
@@ -239,7 +242,9 @@ def run(args):
     for row in rows:
         status = results[row["id"]]
         waived = bool(row["waiver"])
-        print(f"{row['id']}\t{row['unit']}\t{status}{' (waived: ' + row['waiver'] + ')' if waived and status != 'killed' else ''}")
+        print(f"{row['id']}\t{row['unit']}\t{status}{' (waived: ' + row['waiver'] + ')' if waived and not status.startswith('killed') else ''}")
+        if args.record and status.startswith("killed by ") and "::" not in row["test"]:
+            row["test"] = status[len("killed by "):]
         if status == "survived" and not waived:
             survivors += 1
         if status == "timeout":
@@ -248,7 +253,11 @@ def run(args):
         if status in ("build error", "line gone"):
             print(f"mutants: {row['id']} is {status} and must leave the table")
             survivors += 1
-    killed = sum(1 for status in results.values() if status == "killed")
+    killed = sum(1 for status in results.values() if status.startswith("killed"))
+    if args.record:
+        # Narrow each folder entry to the test case that killed the mutant
+        recorded = {row["id"]: row for row in rows}
+        write_table([recorded.get(row["id"], row) for row in read_table()])
     print(f"mutants: {killed} killed, {survivors} unresolved, {len(rows)} run")
     return 1 if survivors else 0
 
@@ -292,6 +301,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="+", default=UNITS)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("--record", action="store_true", help="write the killing test case into the table")
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("id")
     args = parser.parse_args()
