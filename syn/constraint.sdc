@@ -17,9 +17,8 @@ set driving_cell     BUFx2_ASAP7_75t_R
 set output_load      3.9
 
 # Clock-tree insertion delay of the neighbouring units that drive and
-# receive the data ports, early and late
-set insertion_early  500
-set insertion_late   900
+# receive the data ports
+set insertion_delay  700
 
 # ----------------------------------------------------------------------------
 # Clocks
@@ -29,10 +28,11 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Data ports are timed against a virtual copy of clk that carries the
 # insertion delay of the neighbouring units. Referenced to the ideal edge,
 # every input flop needed hundreds of picoseconds of hold buffers that the
-# assembled block does not need.
+# assembled block does not need. One value serves launch and capture, since
+# an early and a late value on the same clock add their difference as skew
+# to every feed-through and output hold check.
 create_clock -name clk_port -period $clk_period
-set_clock_latency -source -early $insertion_early [get_clocks clk_port]
-set_clock_latency -source -late  $insertion_late  [get_clocks clk_port]
+set_clock_latency -source $insertion_delay [get_clocks clk_port]
 
 set pclk_port [get_ports -quiet pclk]
 if { [llength $pclk_port] > 0 } {
