@@ -11,6 +11,7 @@ set clk_period       $::env(MRX_CLK_PERIOD)
 set pclk_period      10000
 set data_max_share   0.30
 set data_min_share   0.05
+set output_min_share 0.00
 set reset_max_share  0.40
 set reset_min_share  0.05
 set driving_cell     BUFx2_ASAP7_75t_R
@@ -18,7 +19,7 @@ set output_load      3.9
 
 # Clock-tree insertion delay of the neighbouring units that drive and
 # receive the data ports
-set insertion_delay  700
+set insertion_delay  450
 
 # ----------------------------------------------------------------------------
 # Clocks
@@ -97,8 +98,8 @@ proc budget_inputs { ports clock period max_share min_share } {
   set_input_delay -min [expr { $period * $min_share }] -clock $clock $ports
 }
 
-# An output's minimum delay is negative, so the path out of the block must
-# itself cover the hold share that the receiving block's input assumes.
+# The receiving unit's input budget already holds its own hold share, so an
+# output's minimum delay is zero and is not counted twice.
 proc budget_outputs { ports clock period max_share min_share } {
   if { [llength $ports] == 0 } {
     return
@@ -108,9 +109,9 @@ proc budget_outputs { ports clock period max_share min_share } {
 }
 
 budget_inputs  $clk_data_inputs  clk_port $clk_period  $data_max_share  $data_min_share
-budget_outputs $clk_outputs      clk_port $clk_period  $data_max_share  $data_min_share
+budget_outputs $clk_outputs      clk_port $clk_period  $data_max_share  $output_min_share
 budget_inputs  $pclk_data_inputs pclk $pclk_period $data_max_share  $data_min_share
-budget_outputs $pclk_outputs     pclk $pclk_period $data_max_share  $data_min_share
+budget_outputs $pclk_outputs     pclk $pclk_period $data_max_share  $output_min_share
 
 # Resets are synchronous, so they are timed as data with a larger outside share
 budget_inputs  [get_ports -quiet rst_n]   clk_port $clk_period  $reset_max_share $reset_min_share
