@@ -37,8 +37,9 @@ events              out    32     STALL0 to STALL(A-1) and DC_CLIP
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The control words are listed in the table below. Words 2 to 15 are
-reserved. The DC and power fields apply to the next sample of each lane, and
-NCO_FREQ as given in 10.1.5.
+reserved. Each lane registers DC_ENABLE and DC_SHIFT, so they apply to the
+samples it accepts from the clock on which the new word reaches it. POWER_LOG2
+applies to the next sample of each lane, and NCO_FREQ as given in 10.1.5.
 
 ====== ========== ====== ==================================================
 Word   Field      Bits   Meaning
@@ -169,6 +170,10 @@ lane holds a sample, a period or derotation is in flight, or a lane is
 changing power state. The frequency word and the sync correction live on
 the free-running clock so a period that follows an idle stretch already
 uses the current F. Every enable is forced on while rst_n is asserted.
+
+The power meter squares its operands from the DC output register, which
+loads only with a sample, so the multipliers hold their inputs while the lane
+is idle. The bound checker asserts this on every clock without a sample.
 
 STALLa and DC_CLIP are one-clock pulses registered on the free-running
 clock. DC_CLIP is the OR over the powered-up lanes and counts one per

@@ -11,8 +11,10 @@ symbol boundary and the fractional offset, which is corrected in the NCO of
 mrx_fe at once. A cross-correlator then searches for the loaded sync
 sequence in the corrected stream. Its peak sets the frame start, and the
 phase progression of its segment sums gives the integer offset, which is
-corrected as well. Tracking is not built yet. Its control words are
-reserved in 10.2.2 and sync_step_valid stays low.
+corrected as well. While mrx_cp frames, tracking keeps the symbol timing
+and the carrier offset locked (10.2.8). Both correlators then run only in
+short windows around the expected symbol boundaries and frame starts, and
+both are clock-gated outside their windows.
 
 10.2.1 Ports
 ~~~~~~~~~~~~
@@ -30,18 +32,19 @@ srch_bank           in     1      table bank of the search set
 srch_frame_offset   in     16     FRAME_OFFSET, signed
 srch_seq_len        in     9      SEQ_LEN
 cp_framing          in     1      mrx_cp is framing (section 5.2)
-cp_frame_end        in     1      end of a frame, not used by acquisition
+cp_frame_end        in     1      end of a frame, not used
+act_num_symbols     in     9      NUM_SYMBOLS of the active set (5.3)
 sync_start_valid    out    1      frame start found (section 5.2)
 sync_start_index    out    32     sample index of the frame start
-sync_step_valid     out    1      timing step, held low
-sync_step           out    2      held at 0
+sync_step_valid     out    1      timing step request (10.2.8)
+sync_step           out    2      -1 (2'b11) or +1 (2'b01)
 sync_nco_valid      out    1      sync_nco_delta is valid
 sync_nco_delta      out    32     NCO correction C to mrx_fe
 tbl_req_*           in            table requests (section 5.10)
 tbl_rsp_valid       out    1      answer to a SYNC_SEQ request
 tbl_rsp_rdata       out    32     read data
 gate_en             out    2      bit 0 SYNC_CP, bit 1 SYNC_XC
-events              out    32     SYNC_FOUND at index 14, other bits 0
+events              out    32     SYNC_LOST at 9, SYNC_FOUND at 14, others 0
 =================== ====== ====== =============================================
 
 sync_nco_delta carries the whole correction C in 2^-32 cycle per sample,
@@ -51,14 +54,14 @@ until the next pulse.
 10.2.2 Control and status words
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The control words are listed in the table below. Words 8 to 11 are reserved
-for tracking and have no effect. Words 7 and 12 to 15 are reserved.
+The control words are listed in the table below. Words 7 and 12 to 15 are
+reserved.
 
 ====== ================ ====== ===============================================
 Word   Field            Bits   Meaning
 ====== ================ ====== ===============================================
 0      FRAMING_EN       0      1: acquire, 0: stop at once and stay idle
-0      TRACK_EN         1      reserved for tracking
+0      TRACK_EN         1      1: track while mrx_cp frames (10.2.8)
 0      CP_SHIFT         7:4    right shift to 8-bit CP samples
 0      CP_METRIC_SHIFT  11:8   right shift of P and E to 16 bits
 0      XC_SHIFT         15:12  right shift to 4-bit XC samples
@@ -70,13 +73,15 @@ Word   Field            Bits   Meaning
 5      XC_THRESH        15:0   XC acceptance, unsigned integer
 6      FRAME_TIMEOUT    23:0   periods after the start index to wait for
                                 cp_framing
-8      TRACK_CP_WINDOW  23:0   reserved for tracking
-9      TRACK_XC_WINDOW  23:0   reserved for tracking
-10     TRACK_GAIN       23:0   reserved for tracking (loop gains)
-11     TRACK_LOST       7:0    reserved for tracking (frames to SYNC_LOST)
+8      TRACK_CP_WINDOW  11:0   W, CP window half-width in samples
+9      TRACK_XC_WINDOW  11:0   V, XC window half-width in periods
+10     FREQ_P           3:0    proportional shift p, 15 turns the path off
+10     FREQ_I           7:4    integral shift i, 15 turns the path off
+10     STEP_LIMIT       15:8   T, accumulator limit for a step, 0: no step
+11     TRACK_LOST       7:0    missed frames to SYNC_LOST, 0: never
 ====== ================ ====== ===============================================
 
-The status words are listed in the table below. Words 9 to 15 read zero.
+The status words are listed in the table below. Words 14 and 15 read zero.
 
 ====== =============== ========================================================
 Word   Name            Meaning
@@ -90,7 +95,16 @@ Word   Name            Meaning
 6      COARSE          bits 15:0 coarse angle, 31:16 integer offset (signed)
 7      CORRECTION      correction C last sent
 8      START           last sync_start_index
+9      TRACK_TIME      bits 15:0 e of the last tracked CP search, 31:16 A
+10     TRACK_COUNT     bits 15:0 tracked CP searches, 23:16 frames missed in a
+                       row, bit 24 last CP peak accepted, bit 25 tracking
+11     TRACK_FREQ      integrator I
+12     TRACK_SYMBOL    s of the symbol the tracker is in
+13     TRACK_XC        bits 15:0 e of the last accepted XC peak, 31:16 tracked
+                       XC searches
 ====== =============== ========================================================
+
+Signed fields are two's complement. Counters wrap.
 
 10.2.3 SYNC_SEQ table
 ~~~~~~~~~~~~~~~~~~~~~
@@ -117,8 +131,8 @@ Code State     Action
 3    XC        XC search (10.2.6)
 4    FREQ      acceptance and coarse frequency (10.2.7)
 5, 6 APPLY     integer correction, sync_start_valid and SYNC_FOUND
-7    WAIT      waiting for cp_framing to rise
-8    FRAMING   waiting for cp_framing to fall
+7    WAIT      waiting for cp_framing to rise, tracking when TRACK_EN is set
+8    FRAMING   waiting for cp_framing to fall, tracking when TRACK_EN is set
 ==== ========= ================================================================
 
 A CP or XC peak below its threshold returns to START. In WAIT, an fe beat
@@ -131,28 +145,36 @@ with fe beats, so a stream that stops leaves the unit in its state.
 10.2.5 CP autocorrelator
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Only beats of antennas in ANT_MASK and fe_running are used. The search
-begins on the first such beat of the lowest used antenna after START, with
-index s0, and every period from there is summed whole. Each part of a
+Only beats of antennas in ANT_MASK and fe_running are used. Each part of a
 sample is reduced to x = sat8(d >>> CP_SHIFT). For every antenna and period
-j with j - s0 >= N,
+j,
 
 * c(j) = x(j) * conj(x(j-N)), with both parts exact,
 * e(j) = abs(x(j))^2 + abs(x(j-N))^2.
 
-P(k) and E(k) are the sums of c and e over the periods k-G+1 to k and over
-the used antennas. They are kept as running sums, with a delay line of N
-samples and one of G sample pairs per antenna in 1R1W RAM. The candidate
-periods are those with k - s0 - (N+G-1) in [0, CP_WINDOW). For each,
+A search is set by its origin q, the first period whose product it sums,
+and its number of candidates K. P(k) and E(k) are the sums of c and e over
+the periods max(q, k-G+1) to k and over the used antennas. The candidates
+are the periods k = q + G - 1 + m with m from 0 to K - 1. For each,
 Ps = sat16(P >>> CP_METRIC_SHIFT) per part and
 Es = min(E >> (CP_METRIC_SHIFT+1), 65535), so Es is half the energy. The
 CORDIC of 10.1.5 in vectoring mode gives abs(Ps) and its angle t in 2^-16
 turn. The peak is the first candidate with the largest abs(Ps), and it is
 accepted when abs(Ps) * 2^16 >= Es * CP_THRESH.
 
-When the last candidate has been evaluated and the peak is accepted,
-C is increased by t * 2^(16 - log2 N), which is the fractional offset
-t / 2^16 subcarriers, and sync_nco_valid is pulsed.
+The running sums need x(j-N) for every summed period, so every sample from
+q - N on must have been taken. Samples are written into a delay line of
+N_max samples per antenna at the index modulo N_max, and each product pair
+into a line of N_max/4 pairs at the index modulo N_max/4, both in 1R1W RAM.
+The lines therefore do not depend on N or G, and a search can use samples
+that were taken for an earlier one.
+
+In acquisition the search begins on the first used beat of the lowest used
+antenna after START, with index s0, and takes every period from s0 to its
+last candidate, so every period is summed whole. Its origin is q = s0 + N
+and K = CP_WINDOW. When the last candidate has been evaluated and the peak
+is accepted, C is increased by t * 2^(16 - log2 N), which is the fractional
+offset t / 2^16 subcarriers, and sync_nco_valid is pulsed.
 
 10.2.6 Cross-correlator
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -171,8 +193,9 @@ with exact integer parts. The metric is M(k), the sum of the squared parts of
 every seg over segments and used antennas, and E(k) is the sum of
 abs(r_a(k-255+j))^2 over j < 32S and the used antennas. One antenna sample is
 correlated against all 256 taps in one clock, and the correlator takes one
-beat per clock. The first 255 periods of the window fill the history, so
-the candidates are the periods with k - k0 in [255, XC_WINDOW). The peak
+beat per clock. Only beats of periods inside the window are taken. The first
+255 periods of the window fill the history, so the candidates are the
+periods with k - k0 in [255, XC_WINDOW). The peak
 kp is the first candidate with the largest M, and its segment sums are
 kept for every antenna. It is accepted when M >= (E >> 2) * XC_THRESH.
 
@@ -208,11 +231,144 @@ square root of the combined SNR at 4096 points, so a whole subcarrier is
 resolved reliably only at moderate SNR there. The metric loses less than
 1 dB for a residual offset of up to N/128 subcarriers.
 
-10.2.8 Clock gates
-~~~~~~~~~~~~~~~~~~
+10.2.8 Tracking
+~~~~~~~~~~~~~~~
 
-The SYNC_CP gate is enabled on an fe beat during the CP state, on the arming
-clock and while the CP pipeline holds work. The SYNC_XC gate is enabled on
-an fe beat during the XC state, while the XC pipeline or the frequency step
-holds work, and on a SYNC_SEQ table request. Both are forced on while
-rst_n is asserted. The state machine runs on the free-running clock.
+Tracking follows the frames that mrx_cp frames from a start found by
+acquisition. It runs in WAIT and FRAMING if TRACK_EN is set on the
+sync_start_valid pulse, and it stops when the state leaves them or TRACK_EN
+is cleared. An armed search is then abandoned.
+
+**Symbol timing.** The tracker keeps its own copy of the symbol boundaries.
+Symbol 0 of the first frame starts at s_0 = sync_start_index, and
+
+  s_(j+1) = s_j + N_j + G_j + step_j,
+
+where step_j is the step the tracker requested for the end of symbol j (0 if
+none). The tracker enters symbol j+1 on the first fe beat whose index equals
+s_(j+1). A frame has the act_num_symbols value seen on the beat that enters
+its first symbol, and the next frame begins right after its last symbol, as
+for a continued frame (10.3.2). The first frame has the N and G of the
+search set held for the attempt, and every later frame those of the set held
+for it as described below.
+
+**CP search per symbol.** Symbol j gets one CP search with origin
+q_j = s_j + N_j - W and K = 2W + 1, so its candidates are the periods
+s_j + N_j + G_j - 1 + m for m from -W to W, centred on the last sample of
+the symbol. The autocorrelator takes the beats of the periods in
+[s_j - W, s_j + G_j + W) and [s_j + N_j - W, s_j + N_j + G_j + W), the prefix
+and its copy. While the tracker is in symbol j it takes a beat whose period
+lies in either window of symbol j or in the first window of symbol j+1, and
+no other beat. The search of symbol j is armed when the result of the search
+of symbol j-1 is known. The timing error of the search is
+
+  e_j = kp - (s_j + N_j + G_j - 1),
+
+where kp is the period of its peak, so e_j lies in [-W, W]. W must keep
+2W + G <= N/2 for every tracked N and G. The result of a search is known
+within 48 clocks of the beat of its last candidate.
+
+**Timing loop.** The tracker keeps a signed 16-bit accumulator A, which is 0
+when tracking begins, and d, the step it requested from the previous search
+(0 at first). With T = STEP_LIMIT, each search j with an accepted peak
+computes A' = sat16(A + e_j - d) and then
+
+* d_j = +1 and A = A' - T if T > 0 and A' >= T,
+* d_j = -1 and A = A' + T if T > 0 and A' <= -T,
+* d_j = 0 and A = A' otherwise.
+
+A search whose peak is not accepted leaves A unchanged and gives d_j = 0.
+The term -d removes the step that has been requested but is not yet seen in
+e_j. A nonzero d_j is sent on sync_step_valid and sync_step when the result
+is known. The request reaches mrx_cp after sample s_j + N_j + G_j - 2, so
+mrx_cp applies it at the end of symbol j+1 (10.3.2), and step_(j+1) = d_j,
+also when symbol j+1 is the first symbol of the next frame. A result that is
+known only after the tracker has entered symbol j+2 sends no step.
+
+**Frequency loop.** The integrator I is set to C when tracking begins. Each
+search j with an accepted peak and CP angle t updates
+
+* u = t * 2^(16 - log2 N_j), with t signed, modulo 2^32,
+* I = I + (u >>> i) modulo 2^32, unless i = 15,
+* C = I + (u >>> p) modulo 2^32, or C = I if p = 15,
+
+where >>> is an arithmetic shift (rounded down), i = FREQ_I and p = FREQ_P.
+sync_nco_valid is pulsed with sync_nco_delta = C, and CORRECTION shows C.
+u is the residual offset measured by the search in 2^-32 cycle per sample,
+so i = 0 with p = 15 removes it within one symbol.
+
+**Search set of the next frame.** When the result of the search of symbol j
+is known and symbol j+1 is the last symbol of its frame, the tracker holds
+the search set (srch_*). mrx_ctl drives the committed set there, or the
+active set if none is committed, which is the set that it takes for the
+next frame on the request mrx_cp sends when symbol j+1 begins (5.3). The
+held N and G apply to the symbols of the next frame, and the held bank,
+SEQ_LEN and FRAME_OFFSET to its XC search. Firmware therefore commits the
+set of a frame before the second-to-last symbol of the frame before it
+begins, and does not commit again until that frame has started.
+
+**XC search per frame.** At the same moment the start of the next frame,
+S = s_(j+1) + N_(j+1) + G_(j+1) + d_j, is known. The cross-correlator is
+armed for the expected peak kp0 = S + 256 - SEQ_LEN - FRAME_OFFSET, from
+which the rule of 10.2.7 gives S. Its window is [kp0 - 255 - V, kp0 + V], so
+the candidates are the periods kp0 - V to kp0 + V, and the search otherwise
+works as in 10.2.6 with the held bank and SEQ_LEN. The window must open at
+least W + 64 periods after s_(j+1). A frame whose search accepts a peak is
+found, and TRACK_XC shows kp - kp0. COARSE is updated, and C is not. When
+the search of the previous frame, with its acceptance, has not ended by then,
+no search is armed and the frame counts as neither found nor missed. The
+first frame has no XC search, since acquisition has just found it.
+
+**Sync lost.** A frame whose XC search accepts no peak is missed. When
+TRACK_LOST is not 0 and the number of frames missed in a row reaches it,
+SYNC_LOST is pulsed and the count restarts from 0. A found frame clears the
+count. LOST_CONTINUE in the CONTROL register of mrx_ctl decides what follows
+(6.3). At 1, framing and tracking continue. At 0, mrx_ctl clears FRAME_EN
+and refuses the continuation request of the current frame, so mrx_cp stops
+framing at its end, cp_framing falls and mrx_sync returns to START.
+Acquisition then runs again, and mrx_ctl rejects its frame starts until
+firmware sets FRAME_EN.
+
+10.2.9 Clock gates and operand isolation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The SYNC_CP gate is enabled on every clock on which the CP autocorrelator
+takes a beat, on the clock that arms a search and while its pipeline holds a
+beat, which ends at most 48 clocks after the last beat taken. The SYNC_XC
+gate is enabled on every clock on which the cross-correlator takes a beat,
+on an arming clock, while its pipeline or the acceptance step holds work,
+which ends at most 160 clocks after the last beat taken, and on a SYNC_SEQ
+table request. Beats outside the windows of 10.2.5, 10.2.6 and 10.2.8 are
+not taken, so neither gate opens for them. Both gates are forced on while
+rst_n is asserted. The state machine and the tracker run on the
+free-running clock.
+
+Every multiplier takes its operands from registers that load only on the
+clock before the multiplier's valid, so they hold while it is idle. The
+table below lists them. The bound checker asserts for each that its data
+operands are unchanged on every clock with its valid low.
+
+================ ====================================== =====================
+Multiplier       Operands                               Valid
+================ ====================================== =====================
+CP products      x(k), x(k-N) of a new pair             pair enters the sums
+CP products      pair leaving the sums, from the G line same
+CP limit         Es of a candidate, CP_THRESH           CORDIC output
+XC taps          sample history of one antenna, taps    tap stage
+XC squares       segment sums of one antenna            square stage
+Frequency cross  two neighbouring segment sums          pair stage
+Frequency limit  E of the peak, XC_THRESH               limit step
+================ ====================================== =====================
+
+10.2.10 Verification
+~~~~~~~~~~~~~~~~~~~~
+
+The unit tests run with ``python3 -m pytest dv/units/sync``. Acquisition is
+checked against the model of 10.2.5 to 10.2.7. The tracking tests drive
+continued frames whose symbol timing drifts by steps of -1 and +1 and carry a
+residual carrier offset, with the fe NCO emulated by the testbench. A model
+written from 10.2.8 replays the windows, the searches and both loops on the
+driven samples, and every step, NCO word and SYNC_LOST pulse must match it.
+Magnitudes and angles come from the CORDIC, so the model accepts the
+tolerance of 10.1.5 for them. Gate cycles are counted against the window
+lengths of the model.
