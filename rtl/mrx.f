@@ -24,6 +24,7 @@ fe/mrx_fe.v
 sync/mrx_sync_cp.v
 sync/mrx_sync_freq.v
 sync/mrx_sync_xc.v
+sync/mrx_sync_track.v
 sync/mrx_sync.v
 cp/mrx_cp_framer.v
 cp/mrx_cp_lane.v

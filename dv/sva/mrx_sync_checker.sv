@@ -11,8 +11,10 @@ module mrx_sync_checker (
     input wire        sync_start_valid,
     input wire        sync_nco_valid,
     input wire        sync_step_valid,
+    input wire [ 1:0] sync_step,
     input wire [31:0] events,
-    input wire [ 3:0] state_reg
+    input wire [ 3:0] state_reg,
+    input wire        track_active
 );
 
   reg reset_seen = 1'b0;
@@ -36,10 +38,93 @@ module mrx_sync_checker (
       sync_start_valid == events[14]);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       sync_start_valid |-> sync_nco_valid);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !sync_step_valid);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) state_reg <= 4'd8);
   assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |=> !sync_start_valid);
+
+  // Steps and sync loss come only from tracking
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      sync_step_valid |-> sync_step == 2'b01 || sync_step == 2'b11);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      sync_step_valid |=> !sync_step_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      sync_step_valid || events[9] |-> $past(track_active));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      track_active |-> state_reg == 4'd7 || state_reg == 4'd8);
+
+endmodule
+
+module mrx_sync_cp_checker (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        s4_valid_reg,
+    input wire [31:0] s4_pair_reg,
+    input wire [31:0] delayed_g,
+    input wire        polar_valid,
+    input wire [49:0] polar_tag
+);
+
+  reg reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  // Operand isolation of the product and limit multipliers
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !s4_valid_reg && $past(rst_n) |-> $stable(s4_pair_reg));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !s4_valid_reg && $past(rst_n) |-> $stable(delayed_g));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !polar_valid && $past(rst_n) |-> $stable(polar_tag[47:32]));
+
+endmodule
+
+module mrx_sync_xc_checker (
+    input wire           clk,
+    input wire           rst_n,
+    input wire           x1_valid_reg,
+    input wire [2047:0]  window,
+    input wire           x4_valid_reg,
+    input wire [223:0]   x4_segments_reg
+);
+
+  reg reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  // Operand isolation of the tap and square multipliers
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !x1_valid_reg && $past(rst_n) |-> $stable(window));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !x4_valid_reg && $past(rst_n) |-> $stable(x4_segments_reg));
+
+endmodule
+
+module mrx_sync_freq_checker (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        pair_valid_reg,
+    input wire [13:0] pair_early_re_reg,
+    input wire [13:0] pair_early_im_reg,
+    input wire [13:0] pair_late_re_reg,
+    input wire [13:0] pair_late_im_reg,
+    input wire [ 2:0] freq_state_reg,
+    input wire [15:0] energy_operand_reg
+);
+
+  reg reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  // Operand isolation of the cross and limit multipliers
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !pair_valid_reg && $past(rst_n) |-> $stable(
+      {pair_early_re_reg, pair_early_im_reg, pair_late_re_reg, pair_late_im_reg}
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      freq_state_reg != 3'd1 && $past(rst_n) |-> $stable(energy_operand_reg));
 
 endmodule
 
 bind mrx_sync mrx_sync_checker u_sync_checker (.*);
+bind mrx_sync_cp mrx_sync_cp_checker u_cp_checker (.*);
+bind mrx_sync_xc mrx_sync_xc_checker u_xc_checker (.*);
+bind mrx_sync_freq mrx_sync_freq_checker u_freq_checker (.*);

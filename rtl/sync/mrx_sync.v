@@ -1,5 +1,5 @@
 // ============================================================================
-// mrx_sync.v : frame acquisition by CP and sequence correlation
+// mrx_sync.v : frame acquisition and tracking by CP and sequence
 // ============================================================================
 
 `include "mrx_defs.vh"
@@ -11,7 +11,7 @@ module mrx_sync #(
     input  wire                         clk,
     input  wire                         rst_n,
     input  wire                         scan_enable,
-    // Words 7 to 15 are reserved or hold tracking fields not used here
+    // Words 7 and 12 to 15 are reserved
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`MRX_CFG_WORDS*32-1:0] cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -41,6 +41,7 @@ module mrx_sync #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                         cp_frame_end,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                  8:0] act_num_symbols,
     output reg                          sync_start_valid,
     output reg  [     `MRX_INDEX_W-1:0] sync_start_index,
     output wire                         sync_step_valid,
@@ -59,13 +60,18 @@ module mrx_sync #(
   localparam integer WORD_XC_WINDOW = 4;
   localparam integer WORD_XC_THRESH = 5;
   localparam integer WORD_TIMEOUT = 6;
+  localparam integer WORD_TRACK_CP = 8;
+  localparam integer WORD_TRACK_XC = 9;
+  localparam integer WORD_TRACK_GAIN = 10;
+  localparam integer WORD_TRACK_LOST = 11;
   localparam integer SEQ_TAPS = 256;
 
-  // TRACK_ENABLE (bit 1) belongs to tracking, which is not built
+  // Bits 3:2 and those above ANT_MASK are reserved
   /* verilator lint_off UNUSEDSIGNAL */
   wire [       31:0] ctrl_word = cfg[WORD_CTRL*32+:32];
   /* verilator lint_on UNUSEDSIGNAL */
   wire               framing_enable = ctrl_word[0];
+  wire               track_enable = ctrl_word[1];
   wire [        3:0] cp_sample_shift = ctrl_word[7:4];
   wire [        3:0] cp_metric_shift = ctrl_word[11:8];
   wire [        3:0] xc_sample_shift = ctrl_word[15:12];
@@ -76,6 +82,12 @@ module mrx_sync #(
   wire [       23:0] xc_window = cfg[WORD_XC_WINDOW*32+:24];
   wire [       15:0] xc_threshold = cfg[WORD_XC_THRESH*32+:16];
   wire [       23:0] frame_timeout = cfg[WORD_TIMEOUT*32+:24];
+  wire [       11:0] track_cp_half = cfg[WORD_TRACK_CP*32+:12];
+  wire [       11:0] track_xc_half = cfg[WORD_TRACK_XC*32+:12];
+  wire [        3:0] freq_p_shift = cfg[WORD_TRACK_GAIN*32+:4];
+  wire [        3:0] freq_i_shift = cfg[WORD_TRACK_GAIN*32+4+:4];
+  wire [        7:0] step_limit = cfg[WORD_TRACK_GAIN*32+8+:8];
+  wire [        7:0] lost_limit = cfg[WORD_TRACK_LOST*32+:8];
 
   // --------------------------------------------------------------------------
   // Acquisition states
@@ -122,6 +134,29 @@ module mrx_sync #(
   wire xc_freq_done;
   wire xc_found;
   wire [15:0] xc_coarse_angle;
+  wire cp_taking;
+  wire xc_taking;
+  wire track_active;
+  wire track_cp_arm;
+  wire [31:0] track_cp_origin;
+  wire [23:0] track_cp_window;
+  wire [3:0] track_cp_fft_log2;
+  wire [1:0] track_cp_guard;
+  wire track_cp_sample_enable;
+  wire track_xc_arm;
+  wire [31:0] track_xc_start;
+  wire [23:0] track_xc_window;
+  wire track_xc_bank;
+  wire [8:0] track_xc_seq_len;
+  wire track_xc_freq_start;
+  wire track_nco_valid;
+  wire [31:0] track_nco_delta;
+  wire track_lost;
+  wire [31:0] track_status_time;
+  wire [31:0] track_status_count;
+  wire [31:0] track_status_freq;
+  wire [31:0] track_status_symbol;
+  wire [31:0] track_status_xc;
 
   // Fractional offset is angle/2pi subcarriers, so the frequency word moves
   // by angle * 2^(16 - log2 N)
@@ -168,6 +203,11 @@ module mrx_sync #(
       xc_arm_reg       <= 1'b0;
       freq_start_reg   <= 1'b0;
       timeout_reg      <= wait_timeout;
+      if (track_nco_valid) begin
+        correction_reg <= track_nco_delta;
+        sync_nco_valid <= 1'b1;
+        sync_nco_delta <= track_nco_delta;
+      end
       if (!framing_enable) state_reg <= STATE_IDLE;
       else begin
         case (state_reg)
@@ -240,9 +280,11 @@ module mrx_sync #(
   // --------------------------------------------------------------------------
   // Clock gates
   // --------------------------------------------------------------------------
-  wire cp_enable = ~rst_n | cp_arm_reg | cp_busy | ((state_reg == STATE_CP) & fe_valid);
-  wire xc_enable = ~rst_n | xc_arm_reg | xc_busy | freq_start_reg |
-                   ((state_reg == STATE_XC) & fe_valid) |
+  wire cp_arm = cp_arm_reg | track_cp_arm;
+  wire xc_arm = xc_arm_reg | track_xc_arm;
+  wire freq_start = freq_start_reg | track_xc_freq_start;
+  wire cp_enable = ~rst_n | cp_arm | cp_busy | cp_taking;
+  wire xc_enable = ~rst_n | xc_arm | xc_busy | freq_start | xc_taking |
                    (tbl_req_valid & (tbl_req_id == `MRX_TBL_SYNC_SEQ));
   wire cp_gated_clk;
   wire xc_gated_clk;
@@ -272,13 +314,16 @@ module mrx_sync #(
   ) u_cp (
       .clk           (cp_gated_clk),
       .rst_n         (rst_n),
-      .arm           (cp_arm_reg),
-      .enable        (state_reg == STATE_CP),
-      .fft_log2      (fft_log2_reg),
-      .guard         (guard_reg),
+      .arm           (cp_arm),
+      .enable        ((state_reg == STATE_CP) | track_active),
+      .track         (track_active),
+      .origin        (track_cp_origin),
+      .sample_enable (track_cp_sample_enable),
+      .fft_log2      (track_active ? track_cp_fft_log2 : fft_log2_reg),
+      .guard         (track_active ? track_cp_guard : guard_reg),
       .sample_shift  (cp_sample_shift),
       .metric_shift  (cp_metric_shift),
-      .window_length (cp_window),
+      .window_length (track_active ? track_cp_window : cp_window),
       .threshold     (cp_threshold),
       .ant_mask      (ant_mask),
       .fe_valid      (fe_valid),
@@ -286,6 +331,7 @@ module mrx_sync #(
       .fe_index      (fe_index),
       .fe_data       (fe_data),
       .fe_running    (fe_running),
+      .taking        (cp_taking),
       .busy          (cp_busy),
       .done          (cp_done),
       .found         (cp_found),
@@ -300,13 +346,13 @@ module mrx_sync #(
   ) u_xc (
       .clk          (xc_gated_clk),
       .rst_n        (rst_n),
-      .arm          (xc_arm_reg),
-      .enable       (state_reg == STATE_XC),
-      .start_index  (xc_start_reg),
-      .bank         (bank_reg),
-      .seq_len      (seq_len_reg),
+      .arm          (xc_arm),
+      .enable       ((state_reg == STATE_XC) | track_active),
+      .start_index  (track_active ? track_xc_start : xc_start_reg),
+      .bank         (track_active ? track_xc_bank : bank_reg),
+      .seq_len      (track_active ? track_xc_seq_len : seq_len_reg),
       .sample_shift (xc_sample_shift),
-      .window_length(xc_window),
+      .window_length(track_active ? track_xc_window : xc_window),
       .threshold    (xc_threshold),
       .ant_mask     (ant_mask),
       .fe_valid     (fe_valid),
@@ -314,7 +360,7 @@ module mrx_sync #(
       .fe_index     (fe_index),
       .fe_data      (fe_data),
       .fe_running   (fe_running),
-      .freq_start   (freq_start_reg),
+      .freq_start   (freq_start),
       .tbl_req_valid(tbl_req_valid),
       .tbl_req_write(tbl_req_write),
       .tbl_req_bank (tbl_req_bank),
@@ -323,6 +369,7 @@ module mrx_sync #(
       .tbl_req_wdata(tbl_req_wdata),
       .tbl_rsp_valid(tbl_rsp_valid),
       .tbl_rsp_rdata(tbl_rsp_rdata),
+      .taking       (xc_taking),
       .busy         (xc_busy),
       .done         (xc_done),
       .peak_index   (xc_peak_index),
@@ -334,11 +381,70 @@ module mrx_sync #(
   );
 
   // --------------------------------------------------------------------------
-  // Status, events and tracking outputs
+  // Tracking
   // --------------------------------------------------------------------------
-  assign sync_step_valid = 1'b0;
-  assign sync_step = 2'b00;
+  wire track_run = framing_enable & track_enable &
+                   ((state_reg == STATE_WAIT) | (state_reg == STATE_FRAMING));
 
+  mrx_sync_track u_track (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (track_run),
+      .start           (sync_start_valid),
+      .start_index     (sync_start_index),
+      .start_fft_log2  (fft_log2_reg),
+      .start_guard     (guard_reg),
+      .start_correction(correction_reg),
+      .cp_half         (track_cp_half),
+      .xc_half         (track_xc_half),
+      .freq_p_shift    (freq_p_shift),
+      .freq_i_shift    (freq_i_shift),
+      .step_limit      (step_limit),
+      .lost_limit      (lost_limit),
+      .act_num_symbols (act_num_symbols),
+      .srch_fft_log2   (srch_fft_log2),
+      .srch_guard      (srch_guard),
+      .srch_bank       (srch_bank),
+      .srch_frame_offset(srch_frame_offset),
+      .srch_seq_len    (srch_seq_len),
+      .fe_valid        (fe_valid),
+      .fe_index        (fe_index),
+      .cp_arm          (track_cp_arm),
+      .cp_origin       (track_cp_origin),
+      .cp_window       (track_cp_window),
+      .cp_fft_log2     (track_cp_fft_log2),
+      .cp_guard        (track_cp_guard),
+      .cp_sample_enable(track_cp_sample_enable),
+      .cp_done         (cp_done),
+      .cp_found        (cp_found),
+      .cp_peak_index   (cp_peak_index),
+      .cp_peak_angle   (cp_peak_angle),
+      .xc_arm          (track_xc_arm),
+      .xc_start        (track_xc_start),
+      .xc_window       (track_xc_window),
+      .xc_bank         (track_xc_bank),
+      .xc_seq_len      (track_xc_seq_len),
+      .xc_freq_start   (track_xc_freq_start),
+      .xc_done         (xc_done),
+      .xc_freq_done    (xc_freq_done),
+      .xc_found        (xc_found),
+      .xc_peak_index   (xc_peak_index),
+      .step_valid      (sync_step_valid),
+      .step            (sync_step),
+      .nco_valid       (track_nco_valid),
+      .nco_delta       (track_nco_delta),
+      .lost            (track_lost),
+      .active          (track_active),
+      .status_time     (track_status_time),
+      .status_count    (track_status_count),
+      .status_freq     (track_status_freq),
+      .status_symbol   (track_status_symbol),
+      .status_xc       (track_status_xc)
+  );
+
+  // --------------------------------------------------------------------------
+  // Status and events
+  // --------------------------------------------------------------------------
   assign sts[0*32+:32] = {attempts_reg, 12'd0, state_reg};
   assign sts[1*32+:32] = cp_peak_index;
   assign sts[2*32+:32] = {cp_peak_angle, cp_peak_magnitude};
@@ -348,12 +454,19 @@ module mrx_sync #(
   assign sts[6*32+:32] = {integer_offset_reg, coarse_angle_reg};
   assign sts[7*32+:32] = correction_reg;
   assign sts[8*32+:32] = sync_start_index;
-  assign sts[`MRX_CFG_WORDS*32-1:9*32] = {(`MRX_CFG_WORDS - 9) * 32{1'b0}};
+  assign sts[9*32+:32] = track_status_time;
+  assign sts[10*32+:32] = track_status_count;
+  assign sts[11*32+:32] = track_status_freq;
+  assign sts[12*32+:32] = track_status_symbol;
+  assign sts[13*32+:32] = track_status_xc;
+  assign sts[`MRX_CFG_WORDS*32-1:14*32] = {(`MRX_CFG_WORDS - 14) * 32{1'b0}};
 
   assign events = {
     {(`MRX_NUM_EVENTS - `MRX_EVT_SYNC_FOUND - 1) {1'b0}},
     found_event_reg,
-    {`MRX_EVT_SYNC_FOUND{1'b0}}
+    {(`MRX_EVT_SYNC_FOUND - `MRX_EVT_SYNC_LOST - 1) {1'b0}},
+    track_lost,
+    {`MRX_EVT_SYNC_LOST{1'b0}}
   };
 
 endmodule

@@ -10,6 +10,9 @@ module mrx_sync_cp #(
     input  wire               rst_n,
     input  wire               arm,
     input  wire               enable,
+    input  wire               track,
+    input  wire [       31:0] origin,
+    input  wire               sample_enable,
     input  wire [        3:0] fft_log2,
     input  wire [        1:0] guard,
     input  wire [        3:0] sample_shift,
@@ -25,6 +28,7 @@ module mrx_sync_cp #(
     input  wire [       31:0] fe_index,
     input  wire [       31:0] fe_data,
     input  wire [NUM_ANT-1:0] fe_running,
+    output wire               taking,
     output wire               busy,
     output reg                done,
     output reg                found,
@@ -52,7 +56,6 @@ module mrx_sync_cp #(
   wire    [         4:0] guard_log2 = {1'b0, fft_log2} - {3'd0, guard} - 5'd2;
   wire    [        31:0] fft_size = 32'd1 << fft_log2;
   wire    [        31:0] guard_size = 32'd1 << guard_log2;
-  wire    [        31:0] prime_length = fft_size + guard_size - 32'd1;
   wire    [ NUM_ANT-1:0] lanes = ant_mask & fe_running;
   wire    [ NUM_ANT-1:0] lowest_lane = lanes & ~(lanes - 1'b1);
 
@@ -69,6 +72,13 @@ module mrx_sync_cp #(
     end
   end
 
+  // N + G - 1 needs no carry, because G - 1 sits below the single bit of N
+  reg [31:0] span_reg;
+
+  always @(posedge clk) begin
+    span_reg <= (fft_size | (guard_size - 32'd1)) + {8'd0, window_length};
+  end
+
   // --------------------------------------------------------------------------
   // Reduced samples
   // --------------------------------------------------------------------------
@@ -82,33 +92,55 @@ module mrx_sync_cp #(
     end
   endfunction
 
-  // A search starts on the lowest antenna so every period it sums is whole
+  // --------------------------------------------------------------------------
+  // Intake
+  // --------------------------------------------------------------------------
+  // Offsets count from the origin, the first period whose product is summed.
+  // Acquisition sets it from the first beat, tracking gets it from the
+  // tracker together with its own sample windows.
   reg         armed_reg;
-  reg  [31:0] start_index_reg;
+  reg  [31:0] origin_reg;
+  reg  [31:0] end_reg;
   wire        is_lowest = (fe_ant[ANT_BITS-1:0] == lowest_ant);
   wire        is_highest = (fe_ant[ANT_BITS-1:0] == highest_ant);
-  wire        take = enable & fe_valid & lanes[fe_ant[ANT_BITS-1:0]] & (~armed_reg | is_lowest);
-  wire [31:0] offset_now = armed_reg ? 32'd0 : fe_index - start_index_reg;
+  wire        lane_beat = enable & fe_valid & lanes[fe_ant[ANT_BITS-1:0]];
+  wire [31:0] offset_now = fe_index - origin_reg;
+  // Only the sign of the distance to the end is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] end_distance = end_reg + ~fe_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        acquire_take = armed_reg ? is_lowest : ~end_distance[31];
+  wire        take = lane_beat & (track ? sample_enable : acquire_take);
+  wire        first_now = armed_reg & (track ? (is_lowest & ~offset_now[31]) : 1'b1);
 
   always @(posedge clk) begin
     if (!rst_n) armed_reg <= 1'b0;
     else if (arm) armed_reg <= 1'b1;
-    else if (take) armed_reg <= 1'b0;
+    else if (take && first_now) armed_reg <= 1'b0;
   end
 
   always @(posedge clk) begin
-    if (take && armed_reg) start_index_reg <= fe_index;
+    if (arm && track) origin_reg <= origin;
+    else if (take && armed_reg && !track) begin
+      origin_reg <= fe_index + fft_size;
+      end_reg    <= fe_index + span_reg;
+    end
   end
 
+  assign taking = take;
+
   // Stage 0
-  reg                s0_valid_reg;
-  reg [ SMALL_W-1:0] s0_i_reg;
-  reg [ SMALL_W-1:0] s0_q_reg;
-  reg [ANT_BITS-1:0] s0_ant_reg;
-  reg [        31:0] s0_index_reg;
-  reg [        31:0] s0_offset_reg;
-  reg                s0_last_reg;
-  reg                s0_first_reg;
+  reg                    s0_valid_reg;
+  reg [     SMALL_W-1:0] s0_i_reg;
+  reg [     SMALL_W-1:0] s0_q_reg;
+  reg [    ANT_BITS-1:0] s0_ant_reg;
+  reg [            31:0] s0_index_reg;
+  reg [            31:0] s0_offset_reg;
+  reg                    s0_last_reg;
+  reg                    s0_first_reg;
+  reg [DELAY_ADDR_W-1:0] s0_write_addr_reg;
+  reg [DELAY_ADDR_W-1:0] s0_read_addr_reg;
+  wire [FFT_LOG2_MAX-1:0] delayed_index = fe_index[FFT_LOG2_MAX-1:0] - fft_size[FFT_LOG2_MAX-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) s0_valid_reg <= 1'b0;
@@ -117,22 +149,23 @@ module mrx_sync_cp #(
 
   always @(posedge clk) begin
     if (take) begin
-      s0_i_reg      <= reduce(fe_data[15:0], sample_shift);
-      s0_q_reg      <= reduce(fe_data[31:16], sample_shift);
-      s0_ant_reg    <= fe_ant[ANT_BITS-1:0];
-      s0_index_reg  <= fe_index;
-      s0_offset_reg <= offset_now;
-      s0_last_reg   <= is_highest;
-      s0_first_reg  <= armed_reg;
+      s0_i_reg          <= reduce(fe_data[15:0], sample_shift);
+      s0_q_reg          <= reduce(fe_data[31:16], sample_shift);
+      s0_ant_reg        <= fe_ant[ANT_BITS-1:0];
+      s0_index_reg      <= fe_index;
+      s0_offset_reg     <= (armed_reg && !track) ? (32'd0 - fft_size) : offset_now;
+      s0_last_reg       <= is_highest;
+      s0_first_reg      <= first_now;
+      s0_write_addr_reg <= {fe_ant[ANT_BITS-1:0], fe_index[FFT_LOG2_MAX-1:0]};
+      s0_read_addr_reg  <= {fe_ant[ANT_BITS-1:0], delayed_index};
     end
   end
 
   // --------------------------------------------------------------------------
   // Delay lines
   // --------------------------------------------------------------------------
-  wire [FFT_LOG2_MAX-1:0] delay_offset = s0_index_reg[FFT_LOG2_MAX-1:0] & fft_size[FFT_LOG2_MAX-1:0] - 1'b1;
-  wire [FFT_LOG2_MAX-3:0] guard_offset = s0_index_reg[FFT_LOG2_MAX-3:0] & guard_size[FFT_LOG2_MAX-3:0] - 1'b1;
-  wire [DELAY_ADDR_W-1:0] delay_addr = {s0_ant_reg, delay_offset};
+  // Both lines are addressed by the index modulo their depth, so a sample
+  // taken for one search serves the next one whatever its N and G
   wire [2*SMALL_W-1:0] delayed_n;
 
   mrx_ram_1r1w #(
@@ -142,19 +175,23 @@ module mrx_sync_cp #(
   ) u_delay_n (
       .clk      (clk),
       .wr_enable(s0_valid_reg),
-      .wr_addr  (delay_addr),
+      .wr_addr  (s0_write_addr_reg),
       .wr_data  ({s0_q_reg, s0_i_reg}),
       .rd_enable(s0_valid_reg),
-      .rd_addr  (delay_addr),
+      .rd_addr  (s0_read_addr_reg),
       .rd_data  (delayed_n)
   );
+
+  wire [FFT_LOG2_MAX-3:0] guard_index = s0_index_reg[FFT_LOG2_MAX-3:0] - guard_size[FFT_LOG2_MAX-3:0];
 
   reg                    s1_valid_reg;
   reg                    s2_valid_reg;
   reg [   2*SMALL_W-1:0] s1_sample_reg;
   reg [   2*SMALL_W-1:0] s2_sample_reg;
-  reg [GUARD_ADDR_W-1:0] s1_guard_addr_reg;
-  reg [GUARD_ADDR_W-1:0] s2_guard_addr_reg;
+  reg [GUARD_ADDR_W-1:0] s1_guard_write_reg;
+  reg [GUARD_ADDR_W-1:0] s2_guard_write_reg;
+  reg [GUARD_ADDR_W-1:0] s1_guard_read_reg;
+  reg [GUARD_ADDR_W-1:0] s2_guard_read_reg;
   reg [            31:0] s1_index_reg;
   reg [            31:0] s2_index_reg;
   reg                    s1_last_reg;
@@ -181,17 +218,19 @@ module mrx_sync_cp #(
   always @(posedge clk) begin
     if (s0_valid_reg) begin
       s1_sample_reg        <= {s0_q_reg, s0_i_reg};
-      s1_guard_addr_reg    <= {s0_ant_reg, guard_offset};
+      s1_guard_write_reg   <= {s0_ant_reg, s0_index_reg[FFT_LOG2_MAX-3:0]};
+      s1_guard_read_reg    <= {s0_ant_reg, guard_index};
       s1_index_reg         <= s0_index_reg;
       s1_last_reg          <= s0_last_reg;
       s1_first_reg         <= s0_first_reg;
-      s1_add_reg           <= (s0_offset_reg >= fft_size);
-      s1_sub_reg           <= (s0_offset_reg >= fft_size + guard_size);
-      s1_window_offset_reg <= s0_offset_reg - prime_length;
+      s1_add_reg           <= ~s0_offset_reg[31];
+      s1_sub_reg           <= ~s0_offset_reg[31] & (s0_offset_reg >= guard_size);
+      s1_window_offset_reg <= s0_offset_reg - guard_size + 32'd1;
     end
     if (s1_valid_reg) begin
       s2_sample_reg        <= s1_sample_reg;
-      s2_guard_addr_reg    <= s1_guard_addr_reg;
+      s2_guard_write_reg   <= s1_guard_write_reg;
+      s2_guard_read_reg    <= s1_guard_read_reg;
       s2_index_reg         <= s1_index_reg;
       s2_last_reg          <= s1_last_reg;
       s2_first_reg         <= s1_first_reg;
@@ -211,10 +250,10 @@ module mrx_sync_cp #(
   ) u_delay_g (
       .clk      (clk),
       .wr_enable(s2_valid_reg),
-      .wr_addr  (s2_guard_addr_reg),
+      .wr_addr  (s2_guard_write_reg),
       .wr_data  ({delayed_n, s2_sample_reg}),
       .rd_enable(s2_valid_reg),
-      .rd_addr  (s2_guard_addr_reg),
+      .rd_addr  (s2_guard_read_reg),
       .rd_data  (delayed_g)
   );
 

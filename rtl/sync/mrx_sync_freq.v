@@ -48,7 +48,12 @@ module mrx_sync_freq #(
   reg [2:0] freq_state_reg;
   reg [2:0] drain_reg;
   reg [31:0] limit_reg;
-  wire [15:0] energy_scaled = peak_energy[17:2];
+  reg  [15:0] energy_operand_reg;
+
+  // Operand isolation of the limit multiplier
+  always @(posedge clk) begin
+    if (freq_state_reg == FREQ_IDLE && start) energy_operand_reg <= peak_energy[17:2];
+  end
 
   reg [ANT_BITS-1:0] step_ant;
   reg [2:0] step_segment;
@@ -128,7 +133,7 @@ module mrx_sync_freq #(
                                      {{(FREQ_W - 2 * SEG_W) {cross_ri_reg[2*SEG_W-1]}}, cross_ri_reg};
 
   always @(posedge clk) begin
-    if (freq_state_reg == FREQ_LIMIT) limit_reg <= energy_scaled * threshold;
+    if (freq_state_reg == FREQ_LIMIT) limit_reg <= energy_operand_reg * threshold;
     if (freq_state_reg == FREQ_CHECK) begin
       step_ant     <= {ANT_BITS{1'b0}};
       step_segment <= 3'd0;

@@ -41,6 +41,7 @@ module mrx_sync_xc #(
     /* verilator lint_on UNUSEDSIGNAL */
     output reg                tbl_rsp_valid,
     output reg  [       31:0] tbl_rsp_rdata,
+    output wire               taking,
     output wire               busy,
     output reg                done,
     output reg  [       31:0] peak_index,
@@ -150,6 +151,8 @@ module mrx_sync_xc #(
   wire [31:0] offset_now = fe_index - start_index;
   wire        take = enable & fe_valid & lanes[fe_ant[ANT_BITS-1:0]] & ~offset_now[31] &
                      (offset_now < {8'd0, window_length});
+
+  assign taking = take;
 
   reg x0_valid_reg;
   reg [7:0] x0_sample_reg;

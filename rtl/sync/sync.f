@@ -4,4 +4,5 @@
 sync/mrx_sync_cp.v
 sync/mrx_sync_freq.v
 sync/mrx_sync_xc.v
+sync/mrx_sync_track.v
 sync/mrx_sync.v

@@ -516,6 +516,7 @@ module mrx_top #(
       .srch_seq_len     (srch_seq_len),
       .cp_framing       (cp_framing),
       .cp_frame_end     (cp_frame_end),
+      .act_num_symbols  (act_num_symbols),
       .sync_start_valid (sync_start_valid),
       .sync_start_index (sync_start_index),
       .sync_step_valid  (sync_step_valid),

@@ -417,6 +417,7 @@ SOURCES = [
     "rtl/sync/mrx_sync_cp.v",
     "rtl/sync/mrx_sync_freq.v",
     "rtl/sync/mrx_sync_xc.v",
+    "rtl/sync/mrx_sync_track.v",
     "rtl/sync/mrx_sync.v",
 ]
 
