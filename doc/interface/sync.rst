@@ -302,22 +302,27 @@ is known and symbol j+1 is the last symbol of its frame, the tracker holds
 the search set (srch_*). mrx_ctl drives the committed set there, or the
 active set if none is committed, which is the set that it takes for the
 next frame on the request mrx_cp sends when symbol j+1 begins (5.3). The
-held N and G apply to the symbols of the next frame, and the held bank,
-SEQ_LEN and FRAME_OFFSET to its XC search. Firmware therefore commits the
-set of a frame before the second-to-last symbol of the frame before it
-begins, and does not commit again until that frame has started.
+held N, G, bank, SEQ_LEN and FRAME_OFFSET become those of the next frame
+when the tracker enters it. Firmware therefore commits the set of a frame
+before the second-to-last symbol of the frame before it begins, and does
+not commit again until that frame has started. Every tracked frame must
+have at least two symbols.
 
-**XC search per frame.** At the same moment the start of the next frame,
-S = s_(j+1) + N_(j+1) + G_(j+1) + d_j, is known. The cross-correlator is
-armed for the expected peak kp0 = S + 256 - SEQ_LEN - FRAME_OFFSET, from
-which the rule of 10.2.7 gives S. Its window is [kp0 - 255 - V, kp0 + V], so
-the candidates are the periods kp0 - V to kp0 + V, and the search otherwise
-works as in 10.2.6 with the held bank and SEQ_LEN. The window must open at
-least W + 64 periods after s_(j+1). A frame whose search accepts a peak is
-found, and TRACK_XC shows kp - kp0. COARSE is updated, and C is not. When
-the search of the previous frame, with its acceptance, has not ended by then,
-no search is armed and the frame counts as neither found nor missed. The
-first frame has no XC search, since acquisition has just found it.
+**XC search per frame.** By the rule of 10.2.7 the sequence of a frame
+announces the start of the frame after it. When the tracker enters the first
+symbol of a frame, at s, with the frame's M symbols, N, G, bank, SEQ_LEN and
+FRAME_OFFSET, the cross-correlator is armed for the expected peak
+
+  kp0 = s + M * (N + G) + 256 - SEQ_LEN - FRAME_OFFSET,
+
+which is where a peak announcing the nominal start of the next frame lies.
+Its window is [kp0 - 255 - V, kp0 + V], so the candidates are the periods
+kp0 - V to kp0 + V, and the search otherwise works as in 10.2.6 with the
+frame's bank and SEQ_LEN. The window must open at least 8 periods after s.
+A frame whose search accepts a peak is found, and TRACK_XC shows kp - kp0.
+COARSE and C are left unchanged. When the search of the previous frame, with
+its acceptance, has not ended by then, no search is armed and the frame
+counts as neither found nor missed.
 
 **Sync lost.** A frame whose XC search accepts no peak is missed. When
 TRACK_LOST is not 0 and the number of frames missed in a row reaches it,

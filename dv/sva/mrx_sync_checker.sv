@@ -49,7 +49,7 @@ module mrx_sync_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       sync_step_valid || events[9] |-> $past(track_active));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      track_active |-> state_reg == 4'd7 || state_reg == 4'd8);
+      track_active |-> $past(state_reg == 4'd7 || state_reg == 4'd8));
 
 endmodule
 

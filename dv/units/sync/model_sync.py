@@ -183,3 +183,116 @@ def channel(rng, signal, num_ant, amplitude, snr_db, cfo_subcarriers, n, phase0=
         noise = (rng.standard_normal(len(signal)) + 1j * rng.standard_normal(len(signal))) * np.sqrt(noise_power / 2)
         streams.append(amplitude * (rotated * gain + noise))
     return streams
+
+
+# ----------------------------------------------------------------------------
+# Tracking
+# ----------------------------------------------------------------------------
+STEP_LATE = 1
+STEP_EARLY = -1
+SHIFT_OFF = 15
+
+
+def wrap32(value):
+    return int(value) & 0xFFFFFFFF
+
+
+def signed32(value):
+    value = wrap32(value)
+    return value - (1 << 32) if value >> 31 else value
+
+
+def saturate16(value):
+    return max(-32768, min(32767, int(value)))
+
+
+def cp_track_search(driven, symbol_start, fft_log2, guard, half, sample_shift, metric_shift, threshold):
+    """One tracking CP search of the symbol that starts at symbol_start.
+
+    driven[a][k] is the sample of index k on antenna a. Returns the candidate
+    periods, their magnitudes and angles (floating point), the peak and its
+    timing error, and the margin to the runner-up so near-ties can be told.
+    """
+    n = 1 << fft_log2
+    g = guard_length(fft_log2, guard)
+    origin = symbol_start + n - half
+    count = 2 * half + 1
+    periods = np.arange(origin, origin + g - 1 + count)
+    total_re = np.zeros(len(periods), dtype=np.int64)
+    total_im = np.zeros(len(periods), dtype=np.int64)
+    total_energy = np.zeros(len(periods), dtype=np.int64)
+    for stream in driven:
+        now = np.array([stream[k] for k in periods])
+        old = np.array([stream[k - n] for k in periods])
+        re, im = reduce(now, sample_shift, 8)
+        old_re, old_im = reduce(old, sample_shift, 8)
+        total_re += re * old_re + im * old_im
+        total_im += im * old_re - re * old_im
+        total_energy += re**2 + im**2 + old_re**2 + old_im**2
+    kernel = np.ones(g, dtype=np.int64)
+    sums_re = np.convolve(total_re, kernel)[g - 1 : g - 1 + count]
+    sums_im = np.convolve(total_im, kernel)[g - 1 : g - 1 + count]
+    sums_energy = np.convolve(total_energy, kernel)[g - 1 : g - 1 + count]
+    scaled_re = np.array([saturate(v >> metric_shift, -32768, 32767) for v in sums_re])
+    scaled_im = np.array([saturate(v >> metric_shift, -32768, 32767) for v in sums_im])
+    scaled_energy = np.array([saturate(v >> (metric_shift + 1), 0, 65535) for v in sums_energy])
+    magnitude = np.hypot(scaled_re, scaled_im)
+    peak = int(np.argmax(magnitude))
+    ordered = np.sort(magnitude)
+    return {
+        "candidates": periods[g - 1 :],
+        "magnitude": magnitude,
+        "peak_error": peak - half,
+        "peak_magnitude": float(magnitude[peak]),
+        "runner_up": float(ordered[-2]) if len(ordered) > 1 else 0.0,
+        "angle": float(np.arctan2(scaled_im[peak], scaled_re[peak]) / (2 * np.pi) * 65536),
+        "accepted": bool(magnitude[peak] * 65536 >= scaled_energy[peak] * threshold),
+        "energy": int(scaled_energy[peak]),
+        "scaled": (int(scaled_re[peak]), int(scaled_im[peak])),
+    }
+
+
+def cp_track_windows(symbol_start, fft_log2, guard, half):
+    """Periods of the prefix window and of the copy window of one symbol."""
+    n = 1 << fft_log2
+    g = guard_length(fft_log2, guard)
+    return (symbol_start - half, symbol_start + g + half), (symbol_start + n - half, symbol_start + n + g + half)
+
+
+class TrackLoops:
+    """Timing accumulator and NCO loop, updated from the error and angle of each search."""
+
+    def __init__(self, correction, step_limit, freq_p, freq_i):
+        self.accumulator = 0
+        self.last_step = 0
+        self.integral = wrap32(correction)
+        self.step_limit = step_limit
+        self.freq_p = freq_p
+        self.freq_i = freq_i
+
+    def update(self, accepted, error, angle, fft_log2):
+        """Returns the requested step and the new correction C, or None when nothing is sent."""
+        if not accepted:
+            self.last_step = 0
+            return 0, None
+        total = saturate16(self.accumulator + error - self.last_step)
+        step = 0
+        if self.step_limit and total >= self.step_limit:
+            step, total = STEP_LATE, total - self.step_limit
+        elif self.step_limit and total <= -self.step_limit:
+            step, total = STEP_EARLY, total + self.step_limit
+        self.accumulator = total
+        self.last_step = step
+        residual = signed32(int(angle) << (16 - fft_log2))
+        if self.freq_i != SHIFT_OFF:
+            self.integral = wrap32(self.integral + (residual >> self.freq_i))
+        correction = self.integral
+        if self.freq_p != SHIFT_OFF:
+            correction = wrap32(correction + (residual >> self.freq_p))
+        return step, correction
+
+
+def xc_track_window(frame_start, seq_len, frame_offset, half):
+    """Expected peak and window [first, last] of the XC search of a frame start."""
+    expected = frame_start + SEQ_TAPS - seq_len - frame_offset
+    return expected, expected - PRIME - half, expected + half

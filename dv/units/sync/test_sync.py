@@ -10,12 +10,12 @@ import numpy as np
 import pytest
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "lib"))
 
+import mrx_bench  # noqa: E402
 import model_sync  # noqa: E402
 
 # ----------------------------------------------------------------------------
@@ -56,9 +56,28 @@ def to_signed(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
-async def watchdog(dut, cycles):
-    await ClockCycles(dut.clk, cycles)
-    raise AssertionError(f"watchdog expired after {cycles} cycles")
+IDLE_INPUTS = {
+    "scan_enable": 0,
+    "fe_valid": 0,
+    "fe_ant": 0,
+    "fe_index": 0,
+    "fe_data": 0,
+    "tbl_req_valid": 0,
+    "tbl_req_write": 0,
+    "tbl_req_bank": 0,
+    "tbl_req_id": 0,
+    "tbl_req_addr": 0,
+    "tbl_req_wdata": 0,
+    "cp_framing": 0,
+    "cp_frame_end": 0,
+    "act_num_symbols": 1,
+    "cfg": 0,
+}
+
+
+async def bench(dut, cycles):
+    """Clock, watchdog and a first reset with every input idle."""
+    await mrx_bench.start(dut, cycles, idle=IDLE_INPUTS)
 
 
 class Harness:
@@ -77,10 +96,13 @@ class Harness:
         self.cycle = 0
         self.responses = 0
 
-    def set_cfg(self, enable=1, cp_threshold=CP_THRESHOLD, xc_threshold=XC_THRESHOLD, timeout=TIMEOUT):
+    def set_cfg(self, enable=1, cp_threshold=CP_THRESHOLD, xc_threshold=XC_THRESHOLD, timeout=TIMEOUT, track=None):
         ctrl = (enable & 1) | (CP_SHIFT << 4) | (metric_shift(self.num_ant) << 8) | (XC_SHIFT << 12)
         ctrl |= ((1 << self.num_ant) - 1) << 16
         words = [ctrl, CP_WINDOW, cp_threshold, XC_START, XC_WINDOW, xc_threshold, timeout]
+        if track is not None:
+            words[0] |= 2
+            words += [0, track["cp_half"], track["xc_half"], track["gain"], track["lost"]]
         value = 0
         for index, word in enumerate(words):
             value |= (word & 0xFFFFFFFF) << (32 * index)
@@ -173,29 +195,16 @@ class Harness:
             assert entry == expected, f"table entry {index} read {entry:#x} expected {expected:#x}"
 
 
-async def start(dut, seq_len, bank=0):
-    harness = Harness(dut, seq_len)
-    dut.rst_n.value = 0
-    dut.scan_enable.value = 0
-    dut.fe_valid.value = 0
-    dut.fe_ant.value = 0
-    dut.fe_index.value = 0
-    dut.fe_data.value = 0
+async def start(dut, seq_len, bank=0, harness_class=Harness):
+    """Reset with idle inputs and a fresh harness monitoring the outputs."""
+    harness = harness_class(dut, seq_len)
+    for name, value in IDLE_INPUTS.items():
+        getattr(dut, name).value = value
     dut.fe_running.value = (1 << harness.num_ant) - 1
-    dut.tbl_req_valid.value = 0
-    dut.tbl_req_write.value = 0
-    dut.tbl_req_bank.value = 0
-    dut.tbl_req_id.value = 0
-    dut.tbl_req_addr.value = 0
-    dut.tbl_req_wdata.value = 0
-    dut.cp_framing.value = 0
-    dut.cp_frame_end.value = 0
     harness.set_cfg(enable=0)
     harness.set_search(bank)
-    monitor = cocotb.start_soon(harness.monitor())
-    await ClockCycles(dut.clk, 4)
-    dut.rst_n.value = 1
-    harness.monitor_task = monitor
+    harness.monitor_task = cocotb.start_soon(harness.monitor())
+    await mrx_bench.reset(dut.clk, dut.rst_n)
     return harness
 
 
@@ -283,8 +292,7 @@ def check_acquisition(dut, harness, starts, seq_i, seq_q, seq_len, cfo):
 async def detect_flat_awgn(dut):
     """Detection and timing at 256 points, flat channel, 10 dB SNR, bursty beats, against the model and the truth."""
     seed = int(os.environ.get("MRX_SEED", "1"))
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-    cocotb.start_soon(watchdog(dut, 80000))
+    await bench(dut, 80000)
     seq_len = 128
     harness, starts, seq_i, seq_q = await acquire(dut, seed, seq_len, 10.0, 0.0, gaps=True)
     check_acquisition(dut, harness, starts, seq_i, seq_q, seq_len, 0.0)
@@ -298,8 +306,7 @@ async def carrier_offsets(dut):
     """
     seed = int(os.environ.get("MRX_SEED", "1")) + 10
     rng = np.random.default_rng(seed)
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-    cocotb.start_soon(watchdog(dut, 400000))
+    await bench(dut, 400000)
     results = []
     trials = range(-2, 3) if len(dut.fe_running) > 2 else (-2, 2)
     for trial, k in enumerate(trials):
@@ -317,8 +324,7 @@ async def carrier_offsets(dut):
 async def threshold_no_peak(dut):
     """Noise alone, and data symbols without the sequence, give no frame start."""
     seed = int(os.environ.get("MRX_SEED", "1")) + 20
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-    cocotb.start_soon(watchdog(dut, 200000))
+    await bench(dut, 200000)
     seq_len = 128
     for preamble, noise_only in ((True, True), (False, False)):
         dut.rst_n.value = 0
@@ -345,8 +351,7 @@ async def threshold_no_peak(dut):
 async def reset_under_traffic(dut):
     """Reset in mid-search, a table write in the first cycle after it, and a clean acquisition afterwards."""
     seed = int(os.environ.get("MRX_SEED", "1")) + 30
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-    cocotb.start_soon(watchdog(dut, 100000))
+    await bench(dut, 100000)
     seq_len = 64
     harness = await start(dut, seq_len)
     streams, starts, seq_i, seq_q = make_signal(seed, harness.num_ant, seq_len, 10.0, 0.0)
@@ -380,8 +385,7 @@ async def wait_after_timed_out_start(dut):
     cp_framing. The first attempt's start lies 32768 samples back, so it times
     out at once, and the second start must not be timed out against it."""
     seed = int(os.environ.get("MRX_SEED", "1")) + 40
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-    cocotb.start_soon(watchdog(dut, 100000))
+    await bench(dut, 100000)
     seq_len = 128
     harness = await start(dut, seq_len)
     streams, _, seq_i, seq_q = make_signal(seed, harness.num_ant, seq_len, 10.0, 0.0)

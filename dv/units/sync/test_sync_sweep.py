@@ -11,13 +11,13 @@ import numpy as np
 import pytest
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "lib"))
 
 import model_sync  # noqa: E402
+import mrx_bench  # noqa: E402
 import mrx_runner  # noqa: E402
 import test_sync as base  # noqa: E402
 
@@ -288,25 +288,12 @@ class SweepHarness(base.Harness):
 
 async def reset(dut, plan, bank):
     harness = SweepHarness(dut, plan)
-    dut.rst_n.value = 0
-    dut.scan_enable.value = 0
-    dut.fe_valid.value = 0
-    dut.fe_ant.value = 0
-    dut.fe_index.value = 0
-    dut.fe_data.value = 0
+    for name, value in base.IDLE_INPUTS.items():
+        getattr(dut, name).value = value
     dut.fe_running.value = (1 << harness.num_ant) - 1
-    dut.tbl_req_valid.value = 0
-    dut.tbl_req_write.value = 0
-    dut.tbl_req_bank.value = 0
-    dut.tbl_req_id.value = 0
-    dut.tbl_req_addr.value = 0
-    dut.tbl_req_wdata.value = 0
-    dut.cp_framing.value = 0
-    dut.cp_frame_end.value = 0
     harness.set_cfg(enable=0)
     harness.set_search(bank)
-    await ClockCycles(dut.clk, 4)
-    dut.rst_n.value = 1
+    await mrx_bench.reset(dut.clk, dut.rst_n)
     harness.monitor_task = cocotb.start_soon(harness.monitor())
     return harness
 
@@ -377,9 +364,8 @@ async def offset_sweep(dut):
     seed = int(os.environ.get("MRX_SEED", "1")) + 100 * snr_index
     num_ant = len(dut.fe_running)
     plan = plan_for(num_ant)
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     per_trial = plan.length * num_ant + 4000
-    cocotb.start_soon(base.watchdog(dut, 2 * per_trial * len(OFFSET_STEPS)))
+    await base.bench(dut, 2 * per_trial * len(OFFSET_STEPS))
 
     problems = []
     results = []
