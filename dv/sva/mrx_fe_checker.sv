@@ -77,12 +77,15 @@ module mrx_fe_checker #(
 endmodule
 
 module mrx_fe_lane_checker (
-    input wire       clk,
-    input wire       rst_n,
-    input wire       dc_valid_reg,
-    input wire [4:0] level,
-    input wire       pop,
-    input wire       head_valid
+    input wire        clk,
+    input wire        rst_n,
+    input wire        lane_rst_n,
+    input wire        dc_valid_reg,
+    input wire [15:0] dc_out_i_reg,
+    input wire [15:0] dc_out_q_reg,
+    input wire [ 4:0] level,
+    input wire        pop,
+    input wire        head_valid
 );
 
   reg reset_seen = 1'b0;
@@ -91,6 +94,10 @@ module mrx_fe_lane_checker (
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) dc_valid_reg |-> level < 5'd16);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop |-> head_valid);
+
+  // Operand isolation of the power meter squares
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !dc_valid_reg && $past(lane_rst_n) |-> $stable({dc_out_i_reg, dc_out_q_reg}));
 
 endmodule
 

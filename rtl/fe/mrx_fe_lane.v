@@ -60,6 +60,21 @@ module mrx_fe_lane (
   // --------------------------------------------------------------------------
   // DC removal
   // --------------------------------------------------------------------------
+  // The control word is registered next to the filter, so the path from
+  // mrx_ctl ends here and the accumulator loop starts from flops only
+  reg dc_enable_reg;
+  reg [3:0] dc_shift_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dc_enable_reg <= 1'b0;
+      dc_shift_reg  <= 4'd0;
+    end else begin
+      dc_enable_reg <= dc_enable;
+      dc_shift_reg  <= dc_shift;
+    end
+  end
+
   reg signed [ACC_W-1:0] dc_acc_i_reg;
   reg signed [ACC_W-1:0] dc_acc_q_reg;
   reg dc_valid_reg;
@@ -69,10 +84,10 @@ module mrx_fe_lane (
   reg [SAMPLE_W-1:0] dc_i_reg;
   reg [SAMPLE_W-1:0] dc_q_reg;
 
-  wire signed [ACC_W-1:0] dc_wide_i = dc_acc_i_reg >>> dc_shift;
-  wire signed [ACC_W-1:0] dc_wide_q = dc_acc_q_reg >>> dc_shift;
-  wire signed [SAMPLE_W-1:0] dc_i = dc_enable ? dc_wide_i[SAMPLE_W-1:0] : {SAMPLE_W{1'b0}};
-  wire signed [SAMPLE_W-1:0] dc_q = dc_enable ? dc_wide_q[SAMPLE_W-1:0] : {SAMPLE_W{1'b0}};
+  wire signed [ACC_W-1:0] dc_wide_i = dc_acc_i_reg >>> dc_shift_reg;
+  wire signed [ACC_W-1:0] dc_wide_q = dc_acc_q_reg >>> dc_shift_reg;
+  wire signed [SAMPLE_W-1:0] dc_i = dc_enable_reg ? dc_wide_i[SAMPLE_W-1:0] : {SAMPLE_W{1'b0}};
+  wire signed [SAMPLE_W-1:0] dc_q = dc_enable_reg ? dc_wide_q[SAMPLE_W-1:0] : {SAMPLE_W{1'b0}};
   wire signed [SAMPLE_W:0] difference_i = input_i_reg - dc_i;
   wire signed [SAMPLE_W:0] difference_q = input_q_reg - dc_q;
   wire clip_i = (difference_i > SAMPLE_MAX) | (difference_i < SAMPLE_MIN);
@@ -89,15 +104,15 @@ module mrx_fe_lane (
     else dc_valid_reg <= input_valid_reg;
   end
 
-  // The estimate update is a three-operand add in one stage because the
-  // filter closes its loop at one sample per clock. It maps to one
-  // carry-save row ahead of a single 32-bit adder.
+  // The update closes the filter loop at one sample per clock, so it stays a
+  // single stage: a carry-save row ahead of one 32-bit adder. Splitting the
+  // loop would change the result for back-to-back samples.
   always @(posedge clk) begin
     if (!rst_n) begin
       dc_acc_i_reg <= {ACC_W{1'b0}};
       dc_acc_q_reg <= {ACC_W{1'b0}};
     end else if (input_valid_reg) begin
-      if (dc_enable) begin
+      if (dc_enable_reg) begin
         dc_acc_i_reg <= dc_acc_i_reg + input_i_wide - dc_wide_i;
         dc_acc_q_reg <= dc_acc_q_reg + input_q_wide - dc_wide_q;
       end else begin

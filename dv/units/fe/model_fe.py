@@ -17,12 +17,14 @@ def wrap32(value):
 def dc_remove(samples, enable, shift):
     """Bit-true DC removal of a lane's pushed samples.
 
-    samples is a sequence of complex integers. Returns the output samples, a
-    clip flag per sample and the DC value subtracted from each sample.
+    samples is a sequence of complex integers. shift is one DC_SHIFT for all
+    samples or a list with one per sample. Returns the output samples, a clip
+    flag per sample and the DC value subtracted from each sample.
     """
+    shifts = list(shift) if isinstance(shift, (list, tuple)) else [shift] * len(samples)
     acc = [0, 0]
     out, clips, dcs = [], [], []
-    for sample in samples:
+    for sample, shift in zip(samples, shifts):
         parts = (int(sample.real), int(sample.imag))
         result, estimate, clipped = [], [], False
         for axis in range(2):

@@ -10,12 +10,12 @@ import numpy as np
 import pytest
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "lib"))
 
+import mrx_bench  # noqa: E402
 import model_fe  # noqa: E402
 
 # ----------------------------------------------------------------------------
@@ -48,11 +48,6 @@ def set_cfg(dut, dc_enable=1, dc_shift=6, power_log2=4, freq=0):
     dut.cfg.value = ctrl | ((freq & 0xFFFFFFFF) << 32)
 
 
-async def watchdog(dut, cycles):
-    await ClockCycles(dut.clk, cycles)
-    raise AssertionError(f"watchdog expired after {cycles} cycles")
-
-
 class Harness:
     """Drives the antenna streams and records every output beat and event."""
 
@@ -69,6 +64,7 @@ class Harness:
         self.cycle = 0
         self.gate_cycles = np.zeros(self.num_ant + 1, dtype=int)
         self.release_cycle = None
+        self.at_cycle = {}
 
     def offer(self, ant, samples, starts):
         self.queues[ant].extend(zip(starts, samples))
@@ -94,6 +90,9 @@ class Harness:
                 assert ready == 0, "tready high during reset"
             await RisingEdge(dut.clk)
             self.cycle += 1
+            action = self.at_cycle.pop(self.cycle, None)
+            if action is not None:
+                action()
             for ant in range(self.num_ant):
                 if valid >> ant & 1:
                     if ready >> ant & 1:
@@ -156,20 +155,20 @@ class Harness:
         await ClockCycles(self.dut.clk, idle_cycles)
 
 
-async def start(dut, seed, active=None, **cfg):
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+async def start(dut, seed, watchdog_cycles, active=None, **cfg):
+    """Clock, watchdog and reset through mrx_bench, with the harness running from reset."""
     harness = Harness(dut, seed)
-    dut.rst_n.value = 0
-    dut.scan_enable.value = 0
-    dut.sync_nco_valid.value = 0
-    dut.sync_nco_delta.value = 0
-    dut.pm_ant_active.value = (1 << harness.num_ant) - 1 if active is None else active
+    idle = {
+        "scan_enable": 0,
+        "sync_nco_valid": 0,
+        "sync_nco_delta": 0,
+        "s_axis_ant_tvalid": 0,
+        "pm_ant_active": (1 << harness.num_ant) - 1 if active is None else active,
+    }
     set_cfg(dut, **cfg)
-    dut.s_axis_ant_tvalid.value = 0
+    await mrx_bench.start(dut, watchdog_cycles, reset_cycles=5, idle=idle)
     cocotb.start_soon(harness.drive())
     cocotb.start_soon(harness.monitor())
-    await ClockCycles(dut.clk, 5)
-    dut.rst_n.value = 1
     return harness
 
 
@@ -220,8 +219,7 @@ async def lockstep_stream(dut):
     seed = int(os.environ.get("MRX_SEED", "1"))
     freq = 0x0123_4567
     dc_shift, power_log2 = 5, 4
-    cocotb.start_soon(watchdog(dut, 30000))
-    harness = await start(dut, seed, dc_enable=1, dc_shift=dc_shift, power_log2=power_log2, freq=freq)
+    harness = await start(dut, seed, 30000, dc_enable=1, dc_shift=dc_shift, power_log2=power_log2, freq=freq)
     num_ant = harness.num_ant
     count = 600
     dc = [(1500, -700), (-300, 2500), (0, 0), (4000, 4000)]
@@ -250,8 +248,7 @@ async def lockstep_stream(dut):
 async def full_rate_no_bubbles(dut):
     """Every lane holding data, the derotator carries one sample per clock without bubbles."""
     seed = int(os.environ.get("MRX_SEED", "1")) + 1
-    cocotb.start_soon(watchdog(dut, 20000))
-    harness = await start(dut, seed, dc_enable=0, freq=0x4000_0000)
+    harness = await start(dut, seed, 20000, dc_enable=0, freq=0x4000_0000)
     num_ant = harness.num_ant
     count = 400
     streams = harness.lockstep(count, period=4, jitter=0)
@@ -272,8 +269,7 @@ async def full_rate_no_bubbles(dut):
 async def backpressure_and_stall(dut):
     """One antenna runs ahead, fills its lane and stalls, and no sample is lost."""
     seed = int(os.environ.get("MRX_SEED", "1")) + 2
-    cocotb.start_soon(watchdog(dut, 20000))
-    harness = await start(dut, seed, dc_enable=0, freq=0)
+    harness = await start(dut, seed, 20000, dc_enable=0, freq=0)
     num_ant = harness.num_ant
     count = 80
     streams = harness.lockstep(count, period=1, jitter=0, antennas=[0])
@@ -299,10 +295,9 @@ async def backpressure_and_stall(dut):
 async def nco_tone_derotation(dut):
     """A tone at the NCO frequency leaves as a constant."""
     seed = int(os.environ.get("MRX_SEED", "1")) + 3
-    cocotb.start_soon(watchdog(dut, 20000))
     cycles_per_sample = 0.0371
     freq = int(round(cycles_per_sample * 2**32))
-    harness = await start(dut, seed, dc_enable=0, freq=freq)
+    harness = await start(dut, seed, 20000, dc_enable=0, freq=freq)
     count = 300
     amplitude = 12000
     samples = model_fe.tone(amplitude, cycles_per_sample, count, phase=0.1)
@@ -320,12 +315,41 @@ async def nco_tone_derotation(dut):
 
 
 @cocotb.test()
+async def dc_shift_change(dut):
+    """DC_SHIFT changes while the lane is idle and gated, and again inside a burst.
+
+    Each lane registers the field, so a sample uses the word presented on the
+    clock it is accepted. Outputs must match the model with that shift per sample.
+    """
+    seed = int(os.environ.get("MRX_SEED", "1")) + 8
+    first_shift, second_shift, third_shift = 2, 6, 4
+    harness = await start(dut, seed, 20000, active=0b1, dc_enable=1, dc_shift=first_shift, power_log2=3)
+    offsets = harness.rng.integers(-4000, 4000, size=2)
+    values = harness.rng.integers(-2000, 2000, size=(240, 2))
+    samples = [complex(int(i) + int(offsets[0]), int(q) + int(offsets[1])) for i, q in values]
+    harness.offer(0, samples[:80], list(range(80)))
+    await harness.drain()
+    set_cfg(dut, dc_enable=1, dc_shift=second_shift, power_log2=3)
+    await ClockCycles(dut.clk, 20)
+    start_cycle = harness.cycle + 4
+    harness.offer(0, samples[80:], list(range(start_cycle, start_cycle + 160)))
+    change = start_cycle + 80
+    harness.at_cycle[change] = lambda: set_cfg(dut, dc_enable=1, dc_shift=third_shift, power_log2=3)
+    change_edge = change + 1
+    await harness.drain()
+    shifts = [first_shift] * 80
+    shifts += [second_shift if cycle < change_edge else third_shift for cycle in harness.accept_cycle[0][80:]]
+    assert third_shift in shifts[160:], "the change inside the burst came after the last sample"
+    out, _, _ = model_fe.dc_remove(harness.accepted[0], True, shifts)
+    check_data(harness.beats, {0: out}, 0)
+
+
+@cocotb.test()
 async def dc_clip_single_lane(dut):
     """One active antenna, a DC step that saturates the output, clip events and power against the model."""
     seed = int(os.environ.get("MRX_SEED", "1")) + 4
-    cocotb.start_soon(watchdog(dut, 20000))
     dc_shift, power_log2 = 3, 3
-    harness = await start(dut, seed, active=0b1, dc_enable=1, dc_shift=dc_shift, power_log2=power_log2)
+    harness = await start(dut, seed, 20000, active=0b1, dc_enable=1, dc_shift=dc_shift, power_log2=power_log2)
     samples = [complex(30000, -30000)] * 60 + [complex(-32768, 32767)] * 10
     samples += [complex(int(v), 0) for v in harness.rng.integers(-3000, 3000, size=90)]
     harness.offer(0, samples, list(range(len(samples))))
@@ -342,9 +366,8 @@ async def dc_clip_single_lane(dut):
 async def power_down_and_up(dut):
     """A powered-down antenna gets no enabled lane cycle and resumes at the right sample index."""
     seed = int(os.environ.get("MRX_SEED", "1")) + 5
-    cocotb.start_soon(watchdog(dut, 40000))
     freq = 0x0765_4321
-    harness = await start(dut, seed, dc_enable=0, freq=freq)
+    harness = await start(dut, seed, 40000, dc_enable=0, freq=freq)
     num_ant = harness.num_ant
     target = num_ant - 1
     all_mask = (1 << num_ant) - 1
@@ -376,8 +399,7 @@ async def power_down_and_up(dut):
 async def power_up_behind(dut):
     """An antenna whose source lags the others returns behind the barrier and drops its late samples."""
     seed = int(os.environ.get("MRX_SEED", "1")) + 7
-    cocotb.start_soon(watchdog(dut, 40000))
-    harness = await start(dut, seed, dc_enable=0, freq=0x0333_3333)
+    harness = await start(dut, seed, 40000, dc_enable=0, freq=0x0333_3333)
     num_ant = harness.num_ant
     target = num_ant - 1
     all_mask = (1 << num_ant) - 1
@@ -403,9 +425,8 @@ async def power_up_behind(dut):
 async def reset_under_traffic(dut):
     """Reset in mid-stream, tready low during reset, and the first sample after reset leaves as index 0."""
     seed = int(os.environ.get("MRX_SEED", "1")) + 6
-    cocotb.start_soon(watchdog(dut, 20000))
     freq = 0x0100_0000
-    harness = await start(dut, seed, dc_enable=1, dc_shift=4, freq=freq)
+    harness = await start(dut, seed, 20000, dc_enable=1, dc_shift=4, freq=freq)
     num_ant = harness.num_ant
     harness.lockstep(200, period=4, jitter=2)
     await ClockCycles(dut.clk, 300)
