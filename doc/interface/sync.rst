@@ -167,7 +167,9 @@ q - N on must have been taken. Samples are written into a delay line of
 N_max samples per antenna at the index modulo N_max, and each product pair
 into a line of N_max/4 pairs at the index modulo N_max/4, both in 1R1W RAM.
 The lines therefore do not depend on N or G, and a search can use samples
-that were taken for an earlier one.
+that were taken for an earlier one. A search evaluates only candidates of
+beats taken after it was armed, so a search that is abandoned while its beats
+are still in the pipeline leaves no trace in the next one.
 
 In acquisition the search begins on the first used beat of the lowest used
 antenna after START, with index s0, and takes every period from s0 to its
@@ -369,11 +371,35 @@ Frequency limit  E of the peak, XC_THRESH               limit step
 ~~~~~~~~~~~~~~~~~~~~
 
 The unit tests run with ``python3 -m pytest dv/units/sync``. Acquisition is
-checked against the model of 10.2.5 to 10.2.7. The tracking tests drive
-continued frames whose symbol timing drifts by steps of -1 and +1 and carry a
-residual carrier offset, with the fe NCO emulated by the testbench. A model
-written from 10.2.8 replays the windows, the searches and both loops on the
-driven samples, and every step, NCO word and SYNC_LOST pulse must match it.
-Magnitudes and angles come from the CORDIC, so the model accepts the
-tolerance of 10.1.5 for them. Gate cycles are counted against the window
-lengths of the model.
+checked against the model of 10.2.5 to 10.2.7. The tracking tests
+(test_sync_track.py) drive continued frames of 256 points with the fe NCO
+emulated by the testbench. A model written from 10.2.8 replays the symbol
+starts, the windows, the searches and both loops on the driven samples. The
+cases are listed in the table below.
+
+================================ =============================================
+Case                             Checked
+================================ =============================================
+track_drift_and_offset           timing drifts late by 3 and then early by 5
+                                 samples while the offset moves by 0.05
+                                 subcarrier. Every step, NCO word, symbol
+                                 start, accumulator and XC error equals the
+                                 replay, symbol starts stay within 2 samples
+                                 of the truth, C ends within 0.02 subcarrier
+gates_follow_windows             gate cycles against the window beats of the
+                                 replay, no gate cycle between windows, no XC
+                                 gate cycle before the acquisition window
+sync_lost_and_restart            SYNC_LOST after every TRACK_LOST missed
+                                 frames with framing going on, then a new
+                                 attempt when cp_framing falls
+frame_end_then_reacquire         cp_framing falls while a CP search is open,
+                                 the next acquisition matches the model and
+                                 finds a true frame start
+================================ =============================================
+
+The replay takes the peak period and angle that the design reports for each
+search, checks them against its own search (equal period unless the two best
+candidates are within 4 LSB, angle within the CORDIC tolerance of 10.1.5),
+and computes the loops from them, so the loop arithmetic is compared exactly.
+The FFT window moving across the prefix boundary after steps is a property of
+mrx_cp, listed among its cases in 10.3.9, and is not checked here.

@@ -60,7 +60,7 @@ module mrx_sync_cp_checker (
     input wire [31:0] s4_pair_reg,
     input wire [31:0] delayed_g,
     input wire        polar_valid,
-    input wire [49:0] polar_tag
+    input wire [50:0] polar_tag
 );
 
   reg reset_seen = 1'b0;

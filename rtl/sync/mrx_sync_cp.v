@@ -47,7 +47,7 @@ module mrx_sync_cp #(
   localparam integer SMALL_W = 8;
   localparam integer TERM_W = 2 * SMALL_W + 2;
   localparam integer SUM_W = 32;
-  localparam integer TAG_W = 32 + 16 + 2;
+  localparam integer TAG_W = 32 + 16 + 3;
   localparam integer INFLIGHT_W = 5;
 
   // --------------------------------------------------------------------------
@@ -113,10 +113,18 @@ module mrx_sync_cp #(
   wire        take = lane_beat & (track ? sample_enable : acquire_take);
   wire        first_now = armed_reg & (track ? (is_lowest & ~offset_now[31]) : 1'b1);
 
+  // Beats carry the search they were taken for, so a beat still in the
+  // pipeline when the next search is armed never counts as its candidate
+  reg search_tag_reg;
+
   always @(posedge clk) begin
-    if (!rst_n) armed_reg <= 1'b0;
-    else if (arm) armed_reg <= 1'b1;
-    else if (take && first_now) armed_reg <= 1'b0;
+    if (!rst_n) begin
+      armed_reg      <= 1'b0;
+      search_tag_reg <= 1'b0;
+    end else if (arm) begin
+      armed_reg      <= 1'b1;
+      search_tag_reg <= ~search_tag_reg;
+    end else if (take && first_now) armed_reg <= 1'b0;
   end
 
   always @(posedge clk) begin
@@ -138,6 +146,7 @@ module mrx_sync_cp #(
   reg [            31:0] s0_offset_reg;
   reg                    s0_last_reg;
   reg                    s0_first_reg;
+  reg                    s0_tag_reg;
   reg [DELAY_ADDR_W-1:0] s0_write_addr_reg;
   reg [DELAY_ADDR_W-1:0] s0_read_addr_reg;
   wire [FFT_LOG2_MAX-1:0] delayed_index = fe_index[FFT_LOG2_MAX-1:0] - fft_size[FFT_LOG2_MAX-1:0];
@@ -156,6 +165,7 @@ module mrx_sync_cp #(
       s0_offset_reg     <= (armed_reg && !track) ? (32'd0 - fft_size) : offset_now;
       s0_last_reg       <= is_highest;
       s0_first_reg      <= first_now;
+      s0_tag_reg        <= search_tag_reg;
       s0_write_addr_reg <= {fe_ant[ANT_BITS-1:0], fe_index[FFT_LOG2_MAX-1:0]};
       s0_read_addr_reg  <= {fe_ant[ANT_BITS-1:0], delayed_index};
     end
@@ -197,7 +207,9 @@ module mrx_sync_cp #(
   reg                    s1_last_reg;
   reg                    s2_last_reg;
   reg                    s1_first_reg;
+  reg                    s1_tag_reg;
   reg                    s2_first_reg;
+  reg                    s2_tag_reg;
   reg                    s1_add_reg;
   reg                    s2_add_reg;
   reg                    s1_sub_reg;
@@ -223,6 +235,7 @@ module mrx_sync_cp #(
       s1_index_reg         <= s0_index_reg;
       s1_last_reg          <= s0_last_reg;
       s1_first_reg         <= s0_first_reg;
+      s1_tag_reg         <= s0_tag_reg;
       s1_add_reg           <= ~s0_offset_reg[31];
       s1_sub_reg           <= ~s0_offset_reg[31] & (s0_offset_reg >= guard_size);
       s1_window_offset_reg <= s0_offset_reg - guard_size + 32'd1;
@@ -234,6 +247,7 @@ module mrx_sync_cp #(
       s2_index_reg         <= s1_index_reg;
       s2_last_reg          <= s1_last_reg;
       s2_first_reg         <= s1_first_reg;
+      s2_tag_reg         <= s1_tag_reg;
       s2_add_reg           <= s1_add_reg;
       s2_sub_reg           <= s1_sub_reg;
       s2_window_offset_reg <= s1_window_offset_reg;
@@ -266,7 +280,9 @@ module mrx_sync_cp #(
   reg                 s3_last_reg;
   reg                 s4_last_reg;
   reg                 s3_first_reg;
+  reg                 s3_tag_reg;
   reg                 s4_first_reg;
+  reg                 s4_tag_reg;
   reg                 s3_add_reg;
   reg                 s4_add_reg;
   reg                 s3_sub_reg;
@@ -290,6 +306,7 @@ module mrx_sync_cp #(
       s3_index_reg         <= s2_index_reg;
       s3_last_reg          <= s2_last_reg;
       s3_first_reg         <= s2_first_reg;
+      s3_tag_reg         <= s2_tag_reg;
       s3_add_reg           <= s2_add_reg;
       s3_sub_reg           <= s2_sub_reg;
       s3_window_offset_reg <= s2_window_offset_reg;
@@ -299,6 +316,7 @@ module mrx_sync_cp #(
       s4_index_reg         <= s3_index_reg;
       s4_last_reg          <= s3_last_reg;
       s4_first_reg         <= s3_first_reg;
+      s4_tag_reg         <= s3_tag_reg;
       s4_add_reg           <= s3_add_reg;
       s4_sub_reg           <= s3_sub_reg;
       s4_window_offset_reg <= s3_window_offset_reg;
@@ -324,6 +342,7 @@ module mrx_sync_cp #(
   reg         [       31:0] p_index_reg;
   reg                       p_last_reg;
   reg                       p_first_reg;
+  reg                       p_tag_reg;
   reg                       p_add_reg;
   reg                       p_sub_reg;
   reg         [       31:0] p_window_offset_reg;
@@ -354,6 +373,7 @@ module mrx_sync_cp #(
       p_index_reg         <= s4_index_reg;
       p_last_reg          <= s4_last_reg;
       p_first_reg         <= s4_first_reg;
+      p_tag_reg         <= s4_tag_reg;
       p_add_reg           <= s4_add_reg;
       p_sub_reg           <= s4_sub_reg;
       p_window_offset_reg <= s4_window_offset_reg;
@@ -371,6 +391,7 @@ module mrx_sync_cp #(
   reg        [      31:0] t_index_reg;
   reg                     t_last_reg;
   reg                     t_first_reg;
+  reg                     t_tag_reg;
   reg        [      31:0] t_window_offset_reg;
 
   always @(posedge clk) begin
@@ -401,6 +422,7 @@ module mrx_sync_cp #(
       t_index_reg         <= p_index_reg;
       t_last_reg          <= p_last_reg;
       t_first_reg         <= p_first_reg;
+      t_tag_reg         <= p_tag_reg;
       t_window_offset_reg <= p_window_offset_reg;
     end
   end
@@ -412,6 +434,7 @@ module mrx_sync_cp #(
   reg        [    31:0] d_index_reg;
   reg                   d_last_reg;
   reg                   d_first_reg;
+  reg                   d_tag_reg;
   reg        [    31:0] d_window_offset_reg;
 
   always @(posedge clk) begin
@@ -427,6 +450,7 @@ module mrx_sync_cp #(
       d_index_reg         <= t_index_reg;
       d_last_reg          <= t_last_reg;
       d_first_reg         <= t_first_reg;
+      d_tag_reg         <= t_tag_reg;
       d_window_offset_reg <= t_window_offset_reg;
     end
   end
@@ -440,6 +464,7 @@ module mrx_sync_cp #(
   reg signed [SUM_W-1:0] sum_energy_reg;
   reg [31:0] sum_index_reg;
   reg [31:0] sum_window_offset_reg;
+  reg sum_tag_reg;
 
   wire signed [SUM_W-1:0] d_re_wide = {{(SUM_W - TERM_W - 1) {d_re_reg[TERM_W]}}, d_re_reg};
   wire signed [SUM_W-1:0] d_im_wide = {{(SUM_W - TERM_W - 1) {d_im_reg[TERM_W]}}, d_im_reg};
@@ -460,6 +485,7 @@ module mrx_sync_cp #(
       sum_energy_reg        <= (d_first_reg ? {SUM_W{1'b0}} : sum_energy_reg) + d_energy_wide;
       sum_index_reg         <= d_index_reg;
       sum_window_offset_reg <= d_window_offset_reg;
+      sum_tag_reg           <= d_tag_reg;
     end
   end
 
@@ -496,7 +522,7 @@ module mrx_sync_cp #(
     if (sum_valid_reg) begin
       vector_re_reg  <= saturate16(scaled_re);
       vector_im_reg  <= saturate16(scaled_im);
-      vector_tag_reg <= {window_last, window_in, energy_unsigned, sum_index_reg};
+      vector_tag_reg <= {sum_tag_reg, window_last, window_in, energy_unsigned, sum_index_reg};
     end
   end
 
@@ -536,6 +562,7 @@ module mrx_sync_cp #(
   reg [31:0] limit_index_reg;
   reg        limit_in_reg;
   reg        limit_last_reg;
+  reg        limit_tag_reg;
 
   always @(posedge clk) begin
     if (!rst_n) limit_valid_reg <= 1'b0;
@@ -550,6 +577,7 @@ module mrx_sync_cp #(
       limit_index_reg     <= polar_tag[31:0];
       limit_in_reg        <= polar_tag[48];
       limit_last_reg      <= polar_tag[49];
+      limit_tag_reg       <= polar_tag[50];
     end
   end
 
@@ -557,7 +585,8 @@ module mrx_sync_cp #(
   // Peak search
   // --------------------------------------------------------------------------
   reg  seen_reg;
-  wire better = limit_in_reg & (!seen_reg | (limit_magnitude_reg > peak_magnitude));
+  wire limit_current = (limit_tag_reg == search_tag_reg);
+  wire better = limit_current & limit_in_reg & (!seen_reg | (limit_magnitude_reg > peak_magnitude));
 
   always @(posedge clk) begin
     if (!rst_n || arm) begin
@@ -565,7 +594,7 @@ module mrx_sync_cp #(
       done     <= 1'b0;
       found    <= 1'b0;
     end else begin
-      done <= limit_valid_reg & limit_last_reg;
+      done <= limit_valid_reg & limit_last_reg & limit_current;
       if (limit_valid_reg && better) begin
         seen_reg <= 1'b1;
         found    <= ({limit_magnitude_reg, 16'd0} >= limit_reg);
@@ -579,7 +608,7 @@ module mrx_sync_cp #(
       peak_magnitude <= limit_magnitude_reg;
       peak_angle     <= limit_angle_reg;
     end
-    if (limit_valid_reg && limit_last_reg) done_index <= limit_index_reg;
+    if (limit_valid_reg && limit_last_reg && limit_current) done_index <= limit_index_reg;
   end
 
   // --------------------------------------------------------------------------

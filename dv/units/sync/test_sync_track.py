@@ -52,8 +52,8 @@ def gain_word():
     return FREQ_P | (FREQ_I << 4) | (STEP_LIMIT << 8)
 
 
-def track_settings(lost=TRACK_LOST):
-    return {"cp_half": CP_HALF, "xc_half": XC_HALF, "gain": gain_word(), "lost": lost}
+def track_settings(lost=TRACK_LOST, xc_half=XC_HALF):
+    return {"cp_half": CP_HALF, "xc_half": xc_half, "gain": gain_word(), "lost": lost}
 
 
 def frame_offset(seq_len):
@@ -79,14 +79,16 @@ def drift_plan(frames, late_frames, early_frames, every):
     return plan
 
 
-def make_stream(seed, num_ant, frames, deltas, cfo, cfo_step, step_frame, sequence_frames):
+def make_stream(seed, num_ant, frames, deltas, cfo, cfo_step, step_frame, sequence_frames, numerology=None):
     """Samples, body starts of every frame symbol, and the quantized sequence.
 
     deltas[j] lengthens (+1) or shortens (-1) the prefix of frame symbol j.
     The carrier offset moves by cfo_step subcarriers from frame step_frame on,
     with a continuous phase. Frames outside sequence_frames carry a data
-    symbol instead of the preamble.
+    symbol instead of the preamble. numerology(frame) gives FFT_LOG2 and
+    GUARD of a frame, and a smaller frame uses the start of the preamble body.
     """
+    numerology = numerology or (lambda frame: (FFT_LOG2, GUARD))
     rng = np.random.default_rng(seed)
     preamble = model_sync.ofdm_symbol(rng, N, G)[G:]
     scale = 7.0 / np.max(np.abs(np.concatenate([preamble.real, preamble.imag])))
@@ -96,18 +98,21 @@ def make_stream(seed, num_ant, frames, deltas, cfo, cfo_step, step_frame, sequen
     bodies = []
     frame_starts = []
     for frame in range(frames):
+        fft_log2, guard = numerology(frame)
+        n = 1 << fft_log2
+        g = model_sync.guard_length(fft_log2, guard)
         for symbol in range(FRAME_SYMBOLS):
             delta = deltas[frame * FRAME_SYMBOLS + symbol]
             if symbol == 0 and frame in sequence_frames:
-                body = preamble
+                body = preamble[:n]
             else:
-                body = model_sync.ofdm_symbol(rng, N, G)[G:]
-            prefix = G + delta
+                body = model_sync.ofdm_symbol(rng, n, g)[g:]
+            prefix = g + delta
             parts.append(np.concatenate([body[-prefix:], body]))
             if symbol == 0:
                 frame_starts.append(position + delta)
             bodies.append(position + prefix)
-            position += prefix + N
+            position += prefix + n
     signal = np.concatenate(parts)
     k = np.arange(len(signal))
     step_at = LEAD_SYMBOLS * SYMBOL + step_frame * FRAME_LENGTH
@@ -141,6 +146,9 @@ class TrackHarness(base.Harness):
         self.index = 0
         self.framing_hold = None
         self.framing_on = True
+        self.stop_index = None
+        self.cp_peaks = []
+        self.index_actions = {}
 
     def set_search(self, bank=0):
         super().set_search(bank)
@@ -176,6 +184,7 @@ class TrackHarness(base.Harness):
                     self.nco_track.append(self.freq)
             if int(dut.sync_start_valid.value):
                 self.starts.append(int(dut.sync_start_index.value))
+                self.cp_peaks.append(word(1))
                 if self.framing_on:
                     self.framing_hold = self.cycle + 4
             if int(dut.events.value) >> base.EVT_SYNC_FOUND & 1:
@@ -213,6 +222,11 @@ class TrackHarness(base.Harness):
         for k in range(count):
             self.index = first_index + k
             rotation = np.exp(-2j * np.pi * self.phase / 2**32)
+            if self.index == self.stop_index:
+                dut.cp_framing.value = 0
+            action = self.index_actions.pop(self.index, None)
+            if action is not None:
+                action()
             for ant in range(self.num_ant):
                 value = streams[ant][k] * rotation
                 sample = complex(
@@ -241,8 +255,12 @@ class Replay:
         self.start = start
         self.loops = model_sync.TrackLoops(correction, STEP_LIMIT, FREQ_P, FREQ_I)
 
-    def run(self, searches):
-        """Replays the searches the design reported and returns what the model expects."""
+    def run(self, searches, numerology=None):
+        """Replays the searches the design reported and returns what the model expects.
+
+        numerology(j) gives FFT_LOG2 and GUARD of tracked symbol j.
+        """
+        numerology = numerology or (lambda j: (FFT_LOG2, GUARD))
         shift = base.metric_shift(self.num_ant)
         symbol_starts = [self.start]
         pending = 0
@@ -251,16 +269,18 @@ class Replay:
         records = []
         for j, (error, accumulator, angle, accepted) in enumerate(searches):
             start = symbol_starts[j]
+            fft_log2, guard = numerology(j)
             model = model_sync.cp_track_search(
-                self.harness.driven, start, FFT_LOG2, GUARD, CP_HALF, base.CP_SHIFT, shift, base.CP_THRESHOLD
+                self.harness.driven, start, fft_log2, guard, CP_HALF, base.CP_SHIFT, shift, base.CP_THRESHOLD
             )
-            step, word = self.loops.update(accepted, error, angle, FFT_LOG2)
+            step, word = self.loops.update(accepted, error, angle, fft_log2)
             records.append((j, start, model, error, accumulator, angle, accepted, step, self.loops.accumulator))
             if step:
                 steps.append(step)
             if word is not None:
                 words.append(word)
-            symbol_starts.append(start + SYMBOL + pending)
+            length = (1 << fft_log2) + model_sync.guard_length(fft_log2, guard)
+            symbol_starts.append(start + length + pending)
             pending = step
         return symbol_starts, steps, words, records
 
@@ -283,19 +303,23 @@ def check_searches(records):
     return problems
 
 
-async def acquire_and_track(dut, seed, frames, deltas, cfo, cfo_step, step_frame, sequence_frames, lost=TRACK_LOST):
+async def acquire_and_track(dut, seed, frames, deltas, cfo, cfo_step, step_frame, sequence_frames, lost=TRACK_LOST,
+                            numerology=None, xc_half=XC_HALF):
     harness = await base.start(dut, SEQ_LEN, harness_class=TrackHarness)
     streams, bodies, frame_starts, seq_i, seq_q = make_stream(
-        seed, harness.num_ant, frames, deltas, cfo, cfo_step, step_frame, sequence_frames
+        seed, harness.num_ant, frames, deltas, cfo, cfo_step, step_frame, sequence_frames, numerology
     )
     await harness.load_sequence(0, seq_i, seq_q)
-    harness.set_cfg(enable=1, track=track_settings(lost))
+    harness.set_cfg(enable=1, track=track_settings(lost, xc_half))
     await ClockCycles(dut.clk, 8)
     return harness, streams, bodies, frame_starts, seq_i, seq_q
 
 
-def xc_expectations(harness, symbol_starts, first_frame_symbol, frames, seq_i, seq_q):
+def xc_expectations(harness, symbol_starts, first_frame_symbol, frames, seq_i, seq_q, xc_half=XC_HALF,
+                    numerology=None, offsets=None):
     """Model XC search of every tracked frame from the model's symbol starts."""
+    numerology = numerology or (lambda frame: (FFT_LOG2, GUARD))
+    offsets = offsets or (lambda frame: FRAME_OFFSET)
     results = []
     length = len(harness.driven[0])
     for frame in range(frames):
@@ -303,8 +327,9 @@ def xc_expectations(harness, symbol_starts, first_frame_symbol, frames, seq_i, s
         if position >= len(symbol_starts):
             break
         start = symbol_starts[position]
-        nominal = start + FRAME_SYMBOLS * SYMBOL
-        expected, first, last = model_sync.xc_track_window(nominal, SEQ_LEN, FRAME_OFFSET, XC_HALF)
+        fft_log2, guard = numerology(frame)
+        nominal = start + FRAME_SYMBOLS * ((1 << fft_log2) + model_sync.guard_length(fft_log2, guard))
+        expected, first, last = model_sync.xc_track_window(nominal, SEQ_LEN, offsets(frame), xc_half)
         if last >= length:
             break
         samples = [stream[first : last + 1] for stream in harness.driven]
@@ -497,6 +522,119 @@ async def sync_lost_and_restart(dut):
     assert status >> 16 & 0xFFFF == attempts + 1, "no new acquisition attempt"
     assert not (status >> (10 * 32 + 25) & 1), "tracking still active"
     harness.monitor_task.cancel()
+
+
+@cocotb.test()
+async def frame_end_then_reacquire(dut):
+    """Framing ends at a frame boundary while the CP search of the last symbol is open.
+
+    Acquisition starts at once, and the search still in the pipeline must not
+    leak into it: the new CP peak must match the model of an acquisition that
+    begins after the frame end, and the new start must be a true frame start.
+    """
+    seed = int(os.environ.get("MRX_SEED", "1")) + 80
+    frames = 8
+    await base.bench(dut, 500000)
+    deltas = [0] * (frames * FRAME_SYMBOLS)
+    harness, streams, bodies, frame_starts, seq_i, seq_q = await acquire_and_track(
+        dut, seed, frames, deltas, 0.15, 0.0, 0, range(frames)
+    )
+    harness.framing_on = True
+    first_start = None
+
+    async def arm_stop():
+        nonlocal first_start
+        while not harness.starts:
+            await RisingEdge(dut.clk)
+        first_start = harness.starts[0]
+        harness.stop_index = first_start + 2 * FRAME_LENGTH
+
+    cocotb.start_soon(arm_stop())
+    await harness.drive(streams)
+    await ClockCycles(dut.clk, 400)
+    harness.monitor_task.cancel()
+    assert len(harness.starts) >= 2, f"{len(harness.starts)} frame starts"
+    second = harness.starts[1]
+    assert second in frame_starts and second > harness.stop_index, f"start {second} after the stop"
+
+    # The acquisition began on the first used beat after the frame end
+    shift = base.metric_shift(harness.num_ant)
+    matches = []
+    for begin in range(harness.stop_index, harness.stop_index + 4):
+        samples = [stream[begin:] for stream in harness.driven]
+        cp = model_sync.cp_search(samples, 0, FFT_LOG2, GUARD, base.CP_SHIFT, shift, base.CP_WINDOW,
+                                  base.CP_THRESHOLD)
+        matches.append(begin + cp["peak_offset"])
+    assert harness.cp_peaks[1] in matches, f"CP peak {harness.cp_peaks[1]}, model {matches}"
+
+
+@cocotb.test()
+async def size_change_between_frames(dut):
+    """Continued frames change from 256 to 128 points, both with G = N/8.
+
+    The search set of the smaller frames is presented before the second-to-last
+    symbol of the frame ahead of them, as a commit by firmware would. The
+    symbol starts, steps, NCO words and XC results must match the replay.
+    """
+    seed = int(os.environ.get("MRX_SEED", "1")) + 90
+    frames = 8
+    change = 4
+    small_log2 = 7
+    xc_half = 8
+    await base.bench(dut, 500000)
+    deltas = [0] * (frames * FRAME_SYMBOLS)
+
+    def numerology(frame):
+        return (FFT_LOG2, GUARD) if frame < change else (small_log2, GUARD)
+
+    small_n = 1 << small_log2
+    small_g = model_sync.guard_length(small_log2, GUARD)
+    small_offset = FRAME_SYMBOLS * (small_n + small_g) - small_g - SEQ_LEN + 1
+    harness, streams, bodies, frame_starts, seq_i, seq_q = await acquire_and_track(
+        dut, seed, frames, deltas, 0.1, 0.0, 0, range(frames), numerology=numerology, xc_half=xc_half
+    )
+
+    def commit_small():
+        dut.srch_fft_log2.value = small_log2
+        dut.srch_frame_offset.value = small_offset & 0xFFFF
+
+    harness.index_actions[frame_starts[change - 1] + SYMBOL] = commit_small
+    await harness.drive(streams)
+    await ClockCycles(dut.clk, 400)
+    harness.monitor_task.cancel()
+
+    start = harness.starts[0]
+    first_frame = frame_starts.index(start)
+    assert first_frame < change - 1, "acquisition found a frame too late for the change"
+    replay = Replay(harness, start, harness.nco[2][1])
+    symbol_starts, steps, words, records = replay.run(
+        harness.searches, lambda j: numerology(first_frame + j // FRAME_SYMBOLS)
+    )
+    problems = check_searches(records)
+    assert not problems, "; ".join(problems[:8])
+    assert harness.steps == steps, f"steps {harness.steps}, model {steps}"
+    assert harness.nco_track == words, "NCO words differ from the model replay"
+    count = len(harness.symbol_starts)
+    assert harness.symbol_starts == symbol_starts[:count], "symbol starts differ from the model"
+    tracked = len(harness.searches)
+    assert tracked > (change - first_frame + 1) * FRAME_SYMBOLS, f"only {tracked} symbols tracked"
+    offsets = []
+    for j in range(tracked):
+        guard = model_sync.guard_length(*numerology(first_frame + j // FRAME_SYMBOLS))
+        offsets.append(symbol_starts[j] - (bodies[first_frame * FRAME_SYMBOLS + j] - guard))
+    assert max(abs(o) for o in offsets) <= 2, f"symbol start against the truth: {offsets}"
+
+    expected = xc_expectations(
+        harness, symbol_starts, 0, frames - first_frame, seq_i, seq_q, xc_half,
+        lambda f: numerology(first_frame + f),
+        lambda f: FRAME_OFFSET if first_frame + f < change else small_offset,
+    )
+    reports = harness.xc_reports
+    assert len(reports) >= change - first_frame + 1, f"{len(reports)} XC searches"
+    for index, (error, missed) in enumerate(reports):
+        found, model_error, _, _ = expected[index]
+        assert found and missed == 0, f"frame {index} missed"
+        assert error == model_error, f"frame {index}: XC error {error}, model {model_error}"
 
 
 # ----------------------------------------------------------------------------
