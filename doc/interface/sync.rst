@@ -262,7 +262,9 @@ the symbol. The autocorrelator takes the beats of the periods in
 and its copy. While the tracker is in symbol j it takes a beat whose period
 lies in either window of symbol j or in the first window of symbol j+1, and
 no other beat. The search of symbol j is armed when the result of the search
-of symbol j-1 is known. The timing error of the search is
+of symbol j-1 is known, and the search of symbol 0 on the start pulse, whose
+index must therefore lie at least W + 8 periods ahead of the pulse. The
+timing error of the search is
 
   e_j = kp - (s_j + N_j + G_j - 1),
 
@@ -310,8 +312,9 @@ before the second-to-last symbol of the frame before it begins, and does
 not commit again until that frame has started. Every tracked frame must
 have at least two symbols.
 
-**XC search per frame.** By the rule of 10.2.7 the sequence of a frame
-announces the start of the frame after it. When the tracker enters the first
+**XC search per frame.** Each frame gets one XC search for the peak that
+announces, by the rule of 10.2.7, the nominal start of the frame after it.
+When the tracker enters the first
 symbol of a frame, at s, with the frame's M symbols, N, G, bank, SEQ_LEN and
 FRAME_OFFSET, the cross-correlator is armed for the expected peak
 
