@@ -115,7 +115,7 @@ module mrx_sync_cp #(
 
   // Beats carry the search they were taken for, so a beat still in the
   // pipeline when the next search is armed never counts as its candidate
-  reg search_tag_reg;
+  reg         search_tag_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -138,17 +138,17 @@ module mrx_sync_cp #(
   assign taking = take;
 
   // Stage 0
-  reg                    s0_valid_reg;
-  reg [     SMALL_W-1:0] s0_i_reg;
-  reg [     SMALL_W-1:0] s0_q_reg;
-  reg [    ANT_BITS-1:0] s0_ant_reg;
-  reg [            31:0] s0_index_reg;
-  reg [            31:0] s0_offset_reg;
-  reg                    s0_last_reg;
-  reg                    s0_first_reg;
-  reg                    s0_tag_reg;
-  reg [DELAY_ADDR_W-1:0] s0_write_addr_reg;
-  reg [DELAY_ADDR_W-1:0] s0_read_addr_reg;
+  reg                     s0_valid_reg;
+  reg  [     SMALL_W-1:0] s0_i_reg;
+  reg  [     SMALL_W-1:0] s0_q_reg;
+  reg  [    ANT_BITS-1:0] s0_ant_reg;
+  reg  [            31:0] s0_index_reg;
+  reg  [            31:0] s0_offset_reg;
+  reg                     s0_last_reg;
+  reg                     s0_first_reg;
+  reg                     s0_tag_reg;
+  reg  [DELAY_ADDR_W-1:0] s0_write_addr_reg;
+  reg  [DELAY_ADDR_W-1:0] s0_read_addr_reg;
   wire [FFT_LOG2_MAX-1:0] delayed_index = fe_index[FFT_LOG2_MAX-1:0] - fft_size[FFT_LOG2_MAX-1:0];
 
   always @(posedge clk) begin
@@ -194,28 +194,28 @@ module mrx_sync_cp #(
 
   wire [FFT_LOG2_MAX-3:0] guard_index = s0_index_reg[FFT_LOG2_MAX-3:0] - guard_size[FFT_LOG2_MAX-3:0];
 
-  reg                    s1_valid_reg;
-  reg                    s2_valid_reg;
-  reg [   2*SMALL_W-1:0] s1_sample_reg;
-  reg [   2*SMALL_W-1:0] s2_sample_reg;
+  reg s1_valid_reg;
+  reg s2_valid_reg;
+  reg [2*SMALL_W-1:0] s1_sample_reg;
+  reg [2*SMALL_W-1:0] s2_sample_reg;
   reg [GUARD_ADDR_W-1:0] s1_guard_write_reg;
   reg [GUARD_ADDR_W-1:0] s2_guard_write_reg;
   reg [GUARD_ADDR_W-1:0] s1_guard_read_reg;
   reg [GUARD_ADDR_W-1:0] s2_guard_read_reg;
-  reg [            31:0] s1_index_reg;
-  reg [            31:0] s2_index_reg;
-  reg                    s1_last_reg;
-  reg                    s2_last_reg;
-  reg                    s1_first_reg;
-  reg                    s1_tag_reg;
-  reg                    s2_first_reg;
-  reg                    s2_tag_reg;
-  reg                    s1_add_reg;
-  reg                    s2_add_reg;
-  reg                    s1_sub_reg;
-  reg                    s2_sub_reg;
-  reg [            31:0] s1_window_offset_reg;
-  reg [            31:0] s2_window_offset_reg;
+  reg [31:0] s1_index_reg;
+  reg [31:0] s2_index_reg;
+  reg s1_last_reg;
+  reg s2_last_reg;
+  reg s1_first_reg;
+  reg s1_tag_reg;
+  reg s2_first_reg;
+  reg s2_tag_reg;
+  reg s1_add_reg;
+  reg s2_add_reg;
+  reg s1_sub_reg;
+  reg s2_sub_reg;
+  reg [31:0] s1_window_offset_reg;
+  reg [31:0] s2_window_offset_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -235,7 +235,7 @@ module mrx_sync_cp #(
       s1_index_reg         <= s0_index_reg;
       s1_last_reg          <= s0_last_reg;
       s1_first_reg         <= s0_first_reg;
-      s1_tag_reg         <= s0_tag_reg;
+      s1_tag_reg           <= s0_tag_reg;
       s1_add_reg           <= ~s0_offset_reg[31];
       s1_sub_reg           <= ~s0_offset_reg[31] & (s0_offset_reg >= guard_size);
       s1_window_offset_reg <= s0_offset_reg - guard_size + 32'd1;
@@ -247,7 +247,7 @@ module mrx_sync_cp #(
       s2_index_reg         <= s1_index_reg;
       s2_last_reg          <= s1_last_reg;
       s2_first_reg         <= s1_first_reg;
-      s2_tag_reg         <= s1_tag_reg;
+      s2_tag_reg           <= s1_tag_reg;
       s2_add_reg           <= s1_add_reg;
       s2_sub_reg           <= s1_sub_reg;
       s2_window_offset_reg <= s1_window_offset_reg;
@@ -306,7 +306,7 @@ module mrx_sync_cp #(
       s3_index_reg         <= s2_index_reg;
       s3_last_reg          <= s2_last_reg;
       s3_first_reg         <= s2_first_reg;
-      s3_tag_reg         <= s2_tag_reg;
+      s3_tag_reg           <= s2_tag_reg;
       s3_add_reg           <= s2_add_reg;
       s3_sub_reg           <= s2_sub_reg;
       s3_window_offset_reg <= s2_window_offset_reg;
@@ -316,7 +316,7 @@ module mrx_sync_cp #(
       s4_index_reg         <= s3_index_reg;
       s4_last_reg          <= s3_last_reg;
       s4_first_reg         <= s3_first_reg;
-      s4_tag_reg         <= s3_tag_reg;
+      s4_tag_reg           <= s3_tag_reg;
       s4_add_reg           <= s3_add_reg;
       s4_sub_reg           <= s3_sub_reg;
       s4_window_offset_reg <= s3_window_offset_reg;
@@ -373,7 +373,7 @@ module mrx_sync_cp #(
       p_index_reg         <= s4_index_reg;
       p_last_reg          <= s4_last_reg;
       p_first_reg         <= s4_first_reg;
-      p_tag_reg         <= s4_tag_reg;
+      p_tag_reg           <= s4_tag_reg;
       p_add_reg           <= s4_add_reg;
       p_sub_reg           <= s4_sub_reg;
       p_window_offset_reg <= s4_window_offset_reg;
@@ -422,7 +422,7 @@ module mrx_sync_cp #(
       t_index_reg         <= p_index_reg;
       t_last_reg          <= p_last_reg;
       t_first_reg         <= p_first_reg;
-      t_tag_reg         <= p_tag_reg;
+      t_tag_reg           <= p_tag_reg;
       t_window_offset_reg <= p_window_offset_reg;
     end
   end
@@ -450,7 +450,7 @@ module mrx_sync_cp #(
       d_index_reg         <= t_index_reg;
       d_last_reg          <= t_last_reg;
       d_first_reg         <= t_first_reg;
-      d_tag_reg         <= t_tag_reg;
+      d_tag_reg           <= t_tag_reg;
       d_window_offset_reg <= t_window_offset_reg;
     end
   end
@@ -584,7 +584,7 @@ module mrx_sync_cp #(
   // --------------------------------------------------------------------------
   // Peak search
   // --------------------------------------------------------------------------
-  reg  seen_reg;
+  reg seen_reg;
   wire limit_current = (limit_tag_reg == search_tag_reg);
   wire better = limit_current & limit_in_reg & (!seen_reg | (limit_magnitude_reg > peak_magnitude));
 

@@ -48,7 +48,7 @@ module mrx_sync_freq #(
   reg [2:0] freq_state_reg;
   reg [2:0] drain_reg;
   reg [31:0] limit_reg;
-  reg  [15:0] energy_operand_reg;
+  reg [15:0] energy_operand_reg;
 
   // Operand isolation of the limit multiplier
   always @(posedge clk) begin

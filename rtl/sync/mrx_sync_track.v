@@ -87,28 +87,28 @@ module mrx_sync_track (
   // --------------------------------------------------------------------------
   // Symbol copy
   // --------------------------------------------------------------------------
-  reg        active_reg;
-  reg        entered_reg;
-  reg [31:0] cur_start_reg;
-  reg [15:0] cur_symbol_reg;
-  reg [ 3:0] cur_log2_reg;
-  reg [ 1:0] cur_guard_reg;
-  reg [ 8:0] cur_pos_reg;
-  reg [ 8:0] cur_num_reg;
-  reg [ 1:0] cur_step_reg;
-  reg [ 1:0] next_step_reg;
-  reg        cur_bank_reg;
-  reg [15:0] cur_offset_reg;
-  reg [ 8:0] cur_seq_len_reg;
-  reg [ 3:0] held_log2_reg;
-  reg [ 1:0] held_guard_reg;
-  reg        held_bank_reg;
-  reg [15:0] held_offset_reg;
-  reg [ 8:0] held_seq_len_reg;
+  reg                active_reg;
+  reg                entered_reg;
+  reg  [       31:0] cur_start_reg;
+  reg  [       15:0] cur_symbol_reg;
+  reg  [        3:0] cur_log2_reg;
+  reg  [        1:0] cur_guard_reg;
+  reg  [        8:0] cur_pos_reg;
+  reg  [        8:0] cur_num_reg;
+  reg  [        1:0] cur_step_reg;
+  reg  [        1:0] next_step_reg;
+  reg                cur_bank_reg;
+  reg  [       15:0] cur_offset_reg;
+  reg  [        8:0] cur_seq_len_reg;
+  reg  [        3:0] held_log2_reg;
+  reg  [        1:0] held_guard_reg;
+  reg                held_bank_reg;
+  reg  [       15:0] held_offset_reg;
+  reg  [        8:0] held_seq_len_reg;
 
-  wire       cur_last = entered_reg & (cur_pos_reg + 9'd1 == cur_num_reg);
-  wire [3:0] next_log2 = cur_last ? held_log2_reg : cur_log2_reg;
-  wire [1:0] next_guard = cur_last ? held_guard_reg : cur_guard_reg;
+  wire               cur_last = entered_reg & (cur_pos_reg + 9'd1 == cur_num_reg);
+  wire [        3:0] next_log2 = cur_last ? held_log2_reg : cur_log2_reg;
+  wire [        1:0] next_guard = cur_last ? held_guard_reg : cur_guard_reg;
   wire [SMALL_W-1:0] cur_n = fft_length(cur_log2_reg);
   wire [SMALL_W-1:0] cur_g = guard_length(cur_log2_reg, cur_guard_reg);
   wire [SMALL_W-1:0] next_g = guard_length(next_log2, next_guard);
@@ -176,29 +176,29 @@ module mrx_sync_track (
   // --------------------------------------------------------------------------
   // Search results
   // --------------------------------------------------------------------------
-  reg         cp_pending_reg;
-  reg  [15:0] search_symbol_reg;
-  reg  [31:0] search_expected_reg;
-  reg  [ 3:0] search_log2_reg;
+  reg cp_pending_reg;
+  reg [15:0] search_symbol_reg;
+  reg [31:0] search_expected_reg;
+  reg [3:0] search_log2_reg;
 
-  reg         r1_valid_reg;
-  reg         r1_found_reg;
-  reg  [31:0] r1_peak_reg;
-  reg  [31:0] r1_expected_reg;
-  reg  [15:0] r1_angle_reg;
-  reg  [ 3:0] r1_log2_reg;
-  reg  [15:0] r1_symbol_reg;
+  reg r1_valid_reg;
+  reg r1_found_reg;
+  reg [31:0] r1_peak_reg;
+  reg [31:0] r1_expected_reg;
+  reg [15:0] r1_angle_reg;
+  reg [3:0] r1_log2_reg;
+  reg [15:0] r1_symbol_reg;
 
   // The next search is for the symbol after the measured one while the
   // tracker is still in it, otherwise for the symbol it is in
-  wire        follow = (cur_symbol_reg == search_symbol_reg);
+  wire follow = (cur_symbol_reg == search_symbol_reg);
   wire        target_last = follow ? (cur_last ? (act_num_symbols == 9'd1) :
                                       (cur_pos_reg + 9'd2 == cur_num_reg)) : cur_last;
   wire [15:0] target_symbol = follow ? cur_symbol_reg + 16'd1 : cur_symbol_reg;
   wire [31:0] target_start = follow ? next_start_reg : cur_start_reg;
-  wire [ 3:0] target_log2 = follow ? next_log2 : cur_log2_reg;
-  wire [ 1:0] target_guard = follow ? next_guard : cur_guard_reg;
-  wire        result = active_reg & cp_pending_reg & cp_done;
+  wire [3:0] target_log2 = follow ? next_log2 : cur_log2_reg;
+  wire [1:0] target_guard = follow ? next_guard : cur_guard_reg;
+  wire result = active_reg & cp_pending_reg & cp_done;
 
   always @(posedge clk) begin
     if (!rst_n || !run) r1_valid_reg <= 1'b0;
@@ -207,25 +207,25 @@ module mrx_sync_track (
 
   always @(posedge clk) begin
     if (result) begin
-      r1_found_reg         <= cp_found;
-      r1_peak_reg          <= cp_peak_index;
-      r1_expected_reg      <= search_expected_reg;
-      r1_angle_reg         <= cp_peak_angle;
-      r1_log2_reg          <= search_log2_reg;
-      r1_symbol_reg        <= search_symbol_reg;
+      r1_found_reg    <= cp_found;
+      r1_peak_reg     <= cp_peak_index;
+      r1_expected_reg <= search_expected_reg;
+      r1_angle_reg    <= cp_peak_angle;
+      r1_log2_reg     <= search_log2_reg;
+      r1_symbol_reg   <= search_symbol_reg;
     end
   end
 
   // Timing error and frequency residual
-  reg                r2_valid_reg;
-  reg                r2_found_reg;
-  reg signed [ 15:0] r2_error_reg;
-  reg        [ 31:0] r2_residual_reg;
+  reg               r2_valid_reg;
+  reg               r2_found_reg;
+  reg signed [15:0] r2_error_reg;
+  reg        [31:0] r2_residual_reg;
   // A search error lies within the window, so 16 bits hold it
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       [ 31:0] peak_distance = r1_peak_reg - r1_expected_reg;
+  wire       [31:0] peak_distance = r1_peak_reg - r1_expected_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire       [  4:0] residual_shift = 5'd16 - {1'b0, r1_log2_reg};
+  wire       [ 4:0] residual_shift = 5'd16 - {1'b0, r1_log2_reg};
 
   always @(posedge clk) begin
     if (!rst_n || !run) r2_valid_reg <= 1'b0;
@@ -242,16 +242,16 @@ module mrx_sync_track (
 
   // Accumulator and integrator
   reg signed [15:0] accumulator_reg;
-  reg        [ 1:0] last_step_reg;
-  reg        [31:0] integral_reg;
-  reg               r3_valid_reg;
-  reg               r3_found_reg;
+  reg [1:0] last_step_reg;
+  reg [31:0] integral_reg;
+  reg r3_valid_reg;
+  reg r3_found_reg;
   reg signed [17:0] r3_sum_reg;
-  reg        [31:0] r3_residual_reg;
-  reg               r4_valid_reg;
-  reg               r4_found_reg;
-  reg        [ 1:0] r4_step_reg;
-  reg        [31:0] r4_residual_reg;
+  reg [31:0] r3_residual_reg;
+  reg r4_valid_reg;
+  reg r4_found_reg;
+  reg [1:0] r4_step_reg;
+  reg [31:0] r4_residual_reg;
 
   wire signed [17:0] step_term = {{16{last_step_reg[1]}}, last_step_reg};
   wire signed [17:0] sum_next = {{2{accumulator_reg[15]}}, accumulator_reg} +
@@ -300,16 +300,16 @@ module mrx_sync_track (
   // --------------------------------------------------------------------------
   // A step applies at the end of the symbol after the measured one, and is
   // dropped when the tracker has already left that symbol
-  wire step_now = r4_valid_reg & (r4_step_reg != STEP_NONE);
-  wire step_next_symbol = (cur_symbol_reg == r1_symbol_reg);
-  wire step_this_symbol = (cur_symbol_reg == r1_symbol_reg + 16'd1) & ~advance;
-  wire step_sent = step_now & (step_next_symbol | step_this_symbol);
+  wire        step_now = r4_valid_reg & (r4_step_reg != STEP_NONE);
+  wire        step_next_symbol = (cur_symbol_reg == r1_symbol_reg);
+  wire        step_this_symbol = (cur_symbol_reg == r1_symbol_reg + 16'd1) & ~advance;
+  wire        step_sent = step_now & (step_next_symbol | step_this_symbol);
 
-  reg [15:0] searches_reg;
-  reg        accepted_reg;
-  reg [ 7:0] missed_reg;
-  reg [15:0] xc_searches_reg;
-  reg [15:0] xc_error_reg;
+  reg  [15:0] searches_reg;
+  reg         accepted_reg;
+  reg  [ 7:0] missed_reg;
+  reg  [15:0] xc_searches_reg;
+  reg  [15:0] xc_error_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -417,13 +417,13 @@ module mrx_sync_track (
   // --------------------------------------------------------------------------
   // Arming the next CP search
   // --------------------------------------------------------------------------
-  reg         arm_request_reg;
-  reg  [31:0] arm_start_reg;
-  reg  [15:0] arm_symbol_reg;
-  reg  [ 3:0] arm_log2_reg;
-  reg  [ 1:0] arm_guard_reg;
-  reg         arm_ready_reg;
-  reg  [31:0] arm_expected_reg;
+  reg                arm_request_reg;
+  reg  [       31:0] arm_start_reg;
+  reg  [       15:0] arm_symbol_reg;
+  reg  [        3:0] arm_log2_reg;
+  reg  [        1:0] arm_guard_reg;
+  reg                arm_ready_reg;
+  reg  [       31:0] arm_expected_reg;
 
   wire [SMALL_W-1:0] arm_n = fft_length(arm_log2_reg);
   wire [SMALL_W-1:0] arm_g = guard_length(arm_log2_reg, arm_guard_reg);
@@ -545,8 +545,8 @@ module mrx_sync_track (
   always @(posedge clk) begin
     if (x1_valid_reg) begin
       x2_length_reg <= (symbols << cur_log2_reg) + (symbols << cur_guard_log2);
-      x2_lead_reg   <= 18'd256 - {9'd0, cur_seq_len_reg} - {{2{cur_offset_reg[15]}}, cur_offset_reg};
-      x2_span_reg   <= {1'b0, xc_half} + 13'd255;
+      x2_lead_reg <= 18'd256 - {9'd0, cur_seq_len_reg} - {{2{cur_offset_reg[15]}}, cur_offset_reg};
+      x2_span_reg <= {1'b0, xc_half} + 13'd255;
     end
     if (x2_valid_reg) x3_next_start_reg <= cur_start_reg + x2_length_reg;
     if (x3_valid_reg) xc_expected_reg <= x3_next_start_reg + {{14{x2_lead_reg[17]}}, x2_lead_reg};
