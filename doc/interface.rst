@@ -490,7 +490,7 @@ Id     Table          Owner     Capacity per bank
 0x1F   TFIT_RECIP     mrx_tfit  reciprocals of pilot spacing
 0x24   FFIT_WEIGHT    mrx_ffit  frequency weight sets
 0x25   FFIT_MASK      mrx_ffit  present-stream mask to weight set
-0x26   ML_TAPS        mrx_ffit  SRRC taps and Q
+0x26   ML_TAPS        mrx_ffit  Q, K, roll-off, ramp, noise scale, 65 taps
 ====== ============== ========= ===============================================
 
 8 Errors and events

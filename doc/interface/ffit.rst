@@ -26,8 +26,8 @@ streams needs a valid set for mask 0 with zero weights.
 
 When either layer's mask has no valid set, every cluster of the symbol is
 erased: ffit_eq_erase is set, H is zero and one ERASE event is raised per
-cluster. Symbols in FIT_MODE 2 are erased the same way without the event,
-because ML smoothing is not built yet.
+cluster. Data symbols in FIT_MODE 2 take their channel from the ML RAM
+instead (10.8.6).
 
 10.8.2 Tables
 ~~~~~~~~~~~~~
@@ -99,4 +99,277 @@ Word  Bits   Content
 ===== ====== ==================================================================
 0     31:0   symbols sent to mrx_eq (wraps)
 1     31:0   clusters erased by a missing weight set (wraps)
+2     31:0   ML passes completed (wraps)
+3     31:0   ML preambles dropped for want of a bank (wraps)
+4     1:0    ML banks owned (bit b for bank b)
+5     31:0   noise estimate of the last ML burst
 ===== ====== ==================================================================
+
+The unit pulses event ML_DROP (index 6) once for every preamble symbol that
+finds no usable bank, and ERASE as described in 10.8.1.
+
+10.8.6 ML smoothing
+~~~~~~~~~~~~~~~~~~~
+
+A burst whose symbols carry FIT_MODE 2 is an ML burst. It begins with M
+preamble symbols of every layer of the build (M = ML_M + 1), in any order of
+layers, followed by its data symbols, and it ends at the first symbol with
+BURST_END or FRAME_LAST. A preamble carries a pilot of layer PRE_LAYER on
+every RE of the allocated clusters. The unit receives the raw estimate of
+every pilot of an ML burst from mrx_ls (10.6.6), applies the phase ramp,
+and accumulates the ramped estimates of the M preambles of a layer into one
+bank of the ML RAM, per antenna and layer. After the M-th preamble of a
+layer, one streaming pass per antenna smooths the sums through the
+square-root raised-cosine filter of the second reference document (sections
+3, 4 and 6) and writes the result back in place. The data symbols of the
+burst then read their channel from the bank at the equalizer's pace, and
+their CPE and noise estimate come from the same bank (10.8.6.6).
+
+10.8.6.1 ML_TAPS table
+^^^^^^^^^^^^^^^^^^^^^^
+
+ML_TAPS (0x26) is double-banked like every table, and the BANK field of the
+burst's first symbol selects the set. Requests are answered three cycles
+after they are presented, and bits not listed read as zero. The table below
+lists the layout.
+
+========== ======= ===========================================================
+Index      Bits    Content
+========== ======= ===========================================================
+0          4:0     Q, oversampling factor, 2 to 16 (0: no filter loaded)
+0          13:8    K, half length, the filter has 2K + 1 taps
+0          24:16   ROLLOFF, the roll-off factor times 256 (0 to 256)
+1          15:0    RAMP, phase ramp per subcarrier, 2^16 per turn
+2          15:0    NOISE_SCALE, noise scale mantissa, unsigned
+2          21:16   NOISE_SHIFT, noise scale exponent (10.8.6.5)
+16 + t     15:0    tap W[t] for t = 0 to 2K, signed, 15 fraction bits
+========== ======= ===========================================================
+
+Tap W[t] is the filter value at subcarrier distance d = t - K. The taps
+must be symmetric for the smoothing to be a projection, but the unit uses
+them as loaded. With the sampled filter of the reference document
+(equation 13, scaled so that the sum of its squares is one) the taps are
+
+  W[t] = round(32768 * w(t - K)),
+  w(d) = (sin(pi*(1-b)*d/Q) + 4*b*(d/Q)*cos(pi*(1+b)*d/Q)) /
+         (sqrt(Q) * pi*(d/Q) * (1 - (4*b*d/Q)^2)),
+
+with b = ROLLOFF/256, w(0) = (1 - b + 4*b/pi)/sqrt(Q), and the limit of the
+expression where its denominator vanishes.
+
+The set is checked for the frame-start check of section 9 (rule R8). A
+frame whose ML_TAPS set has Q = 0 passes the check, and an ML burst in it
+has no filter (10.8.6.4). The set is refused, and the frame start rejected
+(event REJECT), when any of the conditions in the table below holds.
+
+==== ==========================================================================
+Rule Condition that refuses
+==== ==========================================================================
+R8   Q = 1 or Q > 16, or Q >= 2 and K > 2Q, or ROLLOFF > 256, or Q >= 2 and
+     256 * Q <= 256 + ROLLOFF (the reference document's Q > 1 + roll-off)
+==== ==========================================================================
+
+mrx_ctl presents chk_bank as it does for mrx_map, and ffit_chk_ok is valid
+two cycles after chk_bank is held. mrx_top combines it with map_chk_ok, so
+a refused ML_TAPS set rejects the frame like a refused layout.
+
+10.8.6.2 Subcarriers, ramp and accumulation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The unit gives every pilot its subcarrier sc = FIRST_SC + c*S + x from the
+allocation (it snoops bit 0 of CLUSTER writes like mrx_tfit) and the
+pattern. The k-th pilot of a preamble frame lies at position x = k mod S
+of the allocated cluster with ordinal floor(k/S). The pilots of a data
+frame lie, cluster by cluster, at the positions of its row whose PATTERN
+type is 2 or 3, in ascending order.
+
+The ramp moves the channel impulse response earlier by D samples, so that
+the centre of the worst-case delay span falls on the time origin of the
+filter. For a span of L_s samples, of which L_p precede the timing
+reference (the reference document's gS and S), firmware loads
+
+  RAMP = round(65536 * (L_s/2 - L_p) / N) mod 65536.
+
+A pilot at subcarrier sc has the ramp index u(sc) = floor(((sc * RAMP) mod
+65536) / 16), and its phasor (C, S) is taken from the quarter-wave table of
+section 10.5.5 for that u. The ramped estimate of a raw estimate r is
+
+  x = (sat16(rnd14(rI*C - rQ*S)), sat16(rnd14(rI*S + rQ*C))),
+
+where rnd14 divides by 2^14 and rounds to nearest with ties away from zero
+and sat16 limits to [-32768, 32767], as in 10.5.5.
+
+The ML RAM holds the sum A(sc) of the ramped estimates of the preambles of
+one layer, for every antenna, as 20-bit signed I and Q. The first preamble
+of a layer in the burst writes its values, the next M - 1 add theirs. The
+sum of eight 16-bit values cannot overflow, so A is exact. Preambles of a
+layer beyond the M-th are ignored. Pilots of a preamble frame of an
+antenna outside ANT_MASK are never received, so every preamble of a burst
+must carry the same ANT_MASK.
+
+10.8.6.3 Smoothing pass
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The pass of antenna a and layer l starts after the M-th preamble frame of
+layer l and antenna a has been accumulated, and it runs over every
+subcarrier sc from 0 to N - 1 of the burst's FFT size. In this section
+rnd_s(z) = floor((z + 2^(s-1)) / 2^s), with ties toward plus infinity,
+satW limits to the signed W-bit range, and I and Q are treated separately
+with the same real tap. The steps below define every stored bit.
+
+1. A subcarrier is allocated when it lies in an allocated cluster below
+   NUM_CLUSTERS. The averaged input is
+   v(sc) = sat16(rnd15(A(sc) * R_M)) on allocated subcarriers and 0
+   elsewhere, and also 0 for sc outside [0, N), so gaps between allocated
+   clusters contribute no terms. R_M = round(32768/M) is 32768, 16384,
+   10923, 8192, 6554, 5461, 4681 and 4096 for M = 1 to 8.
+
+2. Projection onto the reduced set. For every integer n with
+   -K <= Q*n <= N - 1 + K,
+
+     c(n) = sat18(rnd8(sum over t = 0 to 2K of rnd7(W[t] * v(Q*n - K + t)))).
+
+   The sum is exact and fits 32 bits.
+
+3. Re-expansion with the same filter. For every sc from 0 to N - 1,
+
+     e(sc) = sat16(rnd8(sum over n with |sc - Q*n| <= K of
+                        rnd7(W[sc - Q*n + K] * c(n)))).
+
+4. Derotation by the phasor (C, S) of u(sc) from 10.8.6.2, with ties away
+   from zero as there:
+
+     h(sc) = (sat16(rnd14(eI*C + eQ*S)), sat16(rnd14(eQ*C - eI*S))).
+
+5. h(sc) is written back in place of A(sc) (sign-extended to 20 bits). It is
+   the channel estimate of antenna a and layer l at sc, in the units of the
+   raw estimates of 10.6.2.
+
+The 1/M scaling of the averaging is applied in step 1 rather than last,
+because the 16-bit averaged input keeps every product of the pass within
+16 x 18 bits. The order changes the result only by rounding.
+
+The error variance that the acceptance check compares against is the
+filter-energy prediction computed from the loaded taps alone. With
+w[d] = W[d + K]/32768 for |d| <= K and zero elsewhere, and every
+subcarrier allocated, the estimate at sc is the sum over k of
+g(sc, k) * (the average of the M ramped raw estimates at k), with
+
+  g(sc, k) = sum over n of w[sc - Q*n] * w[k - Q*n].
+
+Its noise variance is therefore s^2/M * sum over k of g(sc, k)^2, where s^2 is
+the noise variance of one raw estimate (the FFT output noise divided by the
+squared boost). For exactly orthogonal taps this equals s^2/M * (sum over n of
+w[sc - Q*n]^2), equation 19 of the reference document, which averages 1/Q
+over sc. The prediction applies in centre subcarriers, at least 2K
+subcarriers from the band edges and from any gap. The ramp does not change
+it, because the noise is circular.
+
+10.8.6.4 Banks and bursts
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The ML RAM has two banks of N_max x A x L entries. Each bank is built of
+one single-port RAM per antenna and layer (a sub-bank) with words of four
+subcarriers (word floor(sc/4), subcarrier sc mod 4 in bits 40i+39:40i, I in
+the low 20 bits of each field). The table below lists the rules of
+ownership.
+
+=============================== ===============================================
+Event                           Action
+=============================== ===============================================
+first symbol of an ML burst     the burst claims the bank after the bank of the
+                                previous ML burst, if that bank is free
+no free bank at the claim       the burst has no bank: every preamble symbol of
+                                it pulses ML_DROP and is dropped, and its data
+                                symbols are erased
+ML_TAPS of the bank with Q = 0  the burst keeps its bank but has no filter: its
+                                preambles pulse ML_DROP and its data symbols
+                                are erased
+a preamble of the burst arrives the burst's data symbols are erased (a lost
+as a DROP marker                preamble)
+fewer than M preambles of some  the burst's data symbols are erased
+layer before its first data
+symbol
+last symbol of the burst leaves the bank is released, in burst order, also
+mrx_ffit towards mrx_eq         when that symbol is a DROP marker
+=============================== ===============================================
+
+A bank is therefore owned by its burst from the burst's first symbol until
+its last data symbol has been equalized, and no preamble of a later burst
+writes it in between. An erased data symbol is sent as in 10.8.1 with
+ffit_eq_erase set and H zero, so its LLRs are zero and carry the erasure
+flag in TUSER. Such a symbol raises no ERASE event. A lost data symbol of
+an ML burst passes as a marker and does not disturb the bank, and a lost
+last data symbol still ends the burst and releases its bank in order.
+
+During a pass nothing else uses the sub-bank. Each sub-bank's port
+alternates a read and a write-back, so a sub-bank streams at most one value
+per clock. The pass processes two values per clock in the large build (a
+word read every other clock) and one in the small build (a word every
+fourth clock), and the passes of one burst run one after the other in the
+order of their preamble frames.
+
+10.8.6.5 Noise estimate
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The noise estimate of an ML burst comes from the preamble residuals. Every
+pass adds, over the allocated subcarriers, the squared difference between
+its averaged input and its smoothed value before derotation:
+
+  R += dI^2 + dQ^2,   d = (sat16(vI - eI), sat16(vQ - eQ)).
+
+R is 48 bits wide, starts at zero with the burst and is exact. After the
+last pass of the burst, with e = max(0, bitlength(R) - 16) and
+m = floor(R / 2^e), the estimate is
+
+  noise = min(floor(m * NOISE_SCALE * 2^e / 2^NOISE_SHIFT), 2^32 - 1).
+
+Each residual has the expected value s^2/M times (1 - g(sc, sc)), about
+s^2/M * (1 - 1/Q), and the equalizer expects the noise of y, which is s^2
+times the squared boost b^2. Firmware therefore loads
+
+  NOISE_SCALE * 2^-NOISE_SHIFT = M * b^2 / (n * J * (1 - 1/Q)),
+
+where n is the number of allocated subcarriers and J the number of passes
+(active antennas times layers). Every cluster of the burst's data symbols
+carries this estimate on ffit_eq_noise, and mrx_eq applies NOISE_FLOOR as
+usual. An erased burst carries zero.
+
+10.8.6.6 Data symbols and their CPE
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A data symbol of an ML burst with a usable bank is sent like a fitted
+symbol (10.8.4), with clusters, positions and subcarriers from its
+mrx_tfit record, but H of antenna a and layer l at an RE is h(sc) of that
+sub-bank. The symbol waits until every pass of its burst has ended and the
+noise estimate is known. Every RE read of the ML RAM is issued only while
+its result has a place in the output pipeline, and reads complete into a
+skid buffer as deep as the read latency, so backpressure from mrx_eq stops
+only new reads.
+
+For every data symbol of an ML burst that mrx_map admitted, the unit also
+forms the sums of the common phase error and sends them to mrx_ls (10.6.6).
+For every pilot of an antenna of ANT_MASK other than the highest (or of the
+only one) it adds, with the raw estimate r and the stored h of the pilot's
+antenna and layer at its subcarrier,
+
+  X += floor((rI*hI + rQ*hQ) / 256)
+  Y += floor((rQ*hI - rI*hQ) / 256)
+
+into 36-bit sums. A pilot is used only once the pass of its sub-bank has
+ended, so pilots that arrive earlier wait in a queue of 64 pilots. The
+queue covers the pass time of the small build at N = 128 with back-to-back
+frames, and an overflow is an error flagged by the bound checker. A symbol
+of an erased burst sends X = Y = 0.
+
+10.8.6.7 Timing
+^^^^^^^^^^^^^^^
+
+A pass of one sub-bank takes N/2 + D/2 cycles in the large build and N + D
+in the small build, where D = 4*ceil((2K + 12)/4) is the delay in values
+from the input of the projection to the output of the re-expansion. A pass
+starts at the end of its preamble frame, or when the previous pass ends.
+Since frames of one symbol are at least N cycles apart, the last pass of a
+burst ends within 2N + D cycles after the last preamble frame is mapped in
+both builds. The rated pass time is measured by the ml_pass_time test (make
+test).

@@ -44,6 +44,16 @@ ls_eq_cpe_valid       out    1
 eq_ls_cpe_ready       in     1
 ls_eq_cpe_angle       out    16      CPE, 2^16 per turn
 ls_eq_cpe_phasor      out    32      exp(-j*angle), signed 2.14 I/Q
+ls_ffit_valid         out    1       ML link beat (10.6.6)
+ls_ffit_type          out    2       0 PILOT, 1 START, 2 END, 3 MARKER
+ls_ffit_ant           out    2       antenna of the frame
+ls_ffit_first         out    1       first antenna frame of the symbol
+ls_ffit_layer         out    1       layer of the pilot
+ls_ffit_desc          out    176     descriptor (START, END and MARKER)
+ls_ffit_raw           out    32      raw estimate (PILOT)
+ffit_ls_cpe_valid     in     1       CPE sums of an ML data symbol
+ffit_ls_cpe_x         in     36      sum X
+ffit_ls_cpe_y         in     36      sum Y
 ===================== ====== ======= ==========================================
 
 10.6.2 Raw estimate
@@ -127,6 +137,13 @@ when the last beat of the highest summed antenna has arrived, without waiting
 for the beats of the last antenna, and the symbol is retired at the last beat
 of the highest active antenna. The output queue holds eight CPEs.
 
+For a data symbol in FIT_MODE 2 the beats of mrx_tfit are empty, and X and
+Y are instead the sums that mrx_ffit sends for that symbol on the
+ffit_ls_cpe link (10.8.6.6), one pair per admitted data symbol in symbol
+order. Such a symbol's CPE waits for its pair, and the CPEs of later
+symbols wait behind it, so they still leave in symbol order. Up to eight
+formed sums can wait for a pair.
+
 The angle must be within 4 LSB of atan2(Y, X) * 2^16 / (2*pi), and each
 phasor component within 8 LSB of 16384 * cos(atan2(Y, X)) and
 -16384 * sin(atan2(Y, X)). The ls_cpe_float test (make test) checks both
@@ -145,3 +162,13 @@ Word  Content
 1     CPEs sent, wrapping 32-bit count
 2     data symbols waiting for their CPE (bits 5:0)
 ===== ====================================================================
+
+10.6.6 Link to mrx_ffit
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every frame of a symbol in FIT_MODE 2 is forwarded to mrx_ffit as it is
+written into the history. The link is valid only. A frame is one START
+beat, one PILOT beat per pilot with its raw estimate of 10.6.2 in
+subcarrier order, and one END beat, and a DROP marker is one MARKER beat.
+The beats keep the order of the map_ls beats and leave a fixed number of
+cycles after them. Symbols in other fit modes send nothing on the link.
