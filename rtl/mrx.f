@@ -56,6 +56,14 @@ tfit/mrx_tfit_residual.v
 tfit/mrx_tfit_datapath.v
 tfit/mrx_tfit.v
 ffit/mrx_ffit_tables.v
+ffit/mrx_ffit_ml_taps.v
+ffit/mrx_ffit_ml_rotate.v
+ffit/mrx_ffit_ml_walk.v
+ffit/mrx_ffit_ml_intake.v
+ffit/mrx_ffit_ml_pass.v
+ffit/mrx_ffit_ml_cpe.v
+ffit/mrx_ffit_ml_bank.v
+ffit/mrx_ffit_ml.v
 ffit/mrx_ffit_coef.v
 ffit/mrx_ffit.v
 eq/mrx_eq.v

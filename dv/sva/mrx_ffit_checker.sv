@@ -21,7 +21,7 @@ module mrx_ffit_checker #(
     input logic                 cluster_ready
 );
 
-  wire owned = tbl_req_valid && ((tbl_req_id == 6'h24) || (tbl_req_id == 6'h25));
+  wire owned = tbl_req_valid && ((tbl_req_id == 6'h24) || (tbl_req_id == 6'h25) || (tbl_req_id == 6'h26));
 
   // Table bus answers three cycles after an owned request and never otherwise
   property p_table_answer;

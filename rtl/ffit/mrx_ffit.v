@@ -54,7 +54,21 @@ module mrx_ffit #(
     output wire [                    11:0] ffit_eq_sc,
     output wire [32*NUM_ANT*NUM_LAYER-1:0] ffit_eq_h,
     output wire [                    31:0] ffit_eq_noise,
-    output wire                            ffit_eq_erase
+    output wire                            ffit_eq_erase,
+    // ML link from mrx_ls and CPE sums back
+    input  wire                            ls_ffit_valid,
+    input  wire [                     1:0] ls_ffit_type,
+    input  wire [                     1:0] ls_ffit_ant,
+    input  wire                            ls_ffit_first,
+    input  wire                            ls_ffit_layer,
+    input  wire [         `MRX_DESC_W-1:0] ls_ffit_desc,
+    input  wire [                    31:0] ls_ffit_raw,
+    output wire                            ffit_ls_cpe_valid,
+    output wire [                    35:0] ffit_ls_cpe_x,
+    output wire [                    35:0] ffit_ls_cpe_y,
+    // frame-start check of ML_TAPS
+    input  wire                            chk_bank,
+    output wire                            ffit_chk_ok
 );
 
   localparam integer PAIRS = NUM_ANT * NUM_LAYER;
@@ -80,6 +94,22 @@ module mrx_ffit #(
   end
 
   // --------------------------------------------------------------------------
+  // Cluster snoop for ML
+  // --------------------------------------------------------------------------
+  reg [511:0] allocation_reg[0:1];
+  wire cluster_write = tbl_req_valid & tbl_req_write & (tbl_req_id == `MRX_TBL_CLUSTER) &
+      (tbl_req_addr[13:9] == 5'd0);
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      allocation_reg[0] <= 512'd0;
+      allocation_reg[1] <= 512'd0;
+    end else if (cluster_write) begin
+      allocation_reg[tbl_req_bank][tbl_req_addr[8:0]] <= tbl_req_wdata[0];
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Tables
   // --------------------------------------------------------------------------
   wire        mask_rd_en;
@@ -92,6 +122,14 @@ module mrx_ffit #(
   wire [31:0] weight_data;
   wire        busy_tables;
 
+  wire        fit_rsp_valid;
+  wire [31:0] fit_rsp_rdata;
+  wire        ml_rsp_valid;
+  wire [31:0] ml_rsp_rdata;
+
+  assign tbl_rsp_valid = fit_rsp_valid | ml_rsp_valid;
+  assign tbl_rsp_rdata = fit_rsp_rdata | ml_rsp_rdata;
+
   mrx_ffit_tables u_tables (
       .clk            (gated_clk),
       .rst_n          (rst_n),
@@ -101,8 +139,8 @@ module mrx_ffit #(
       .tbl_req_id     (tbl_req_id),
       .tbl_req_addr   (tbl_req_addr),
       .tbl_req_wdata  (tbl_req_wdata),
-      .tbl_rsp_valid  (tbl_rsp_valid),
-      .tbl_rsp_rdata  (tbl_rsp_rdata),
+      .tbl_rsp_valid  (fit_rsp_valid),
+      .tbl_rsp_rdata  (fit_rsp_rdata),
       .mask_rd_en     (mask_rd_en),
       .mask_rd_addr   (mask_rd_addr),
       .mask_rd_grant  (mask_rd_grant),
@@ -118,7 +156,7 @@ module mrx_ffit #(
   // Symbol control
   // --------------------------------------------------------------------------
   localparam [2:0] SYM_IDLE = 3'd0, SYM_DECIDE = 3'd1, SYM_SETUP = 3'd2, SYM_RUN = 3'd3,
-      SYM_DRAIN = 3'd4, SYM_MARKER = 3'd5;
+      SYM_DRAIN = 3'd4, SYM_MARKER = 3'd5, SYM_ML_WAIT = 3'd6;
 
   reg  [            2:0] sym_state_reg;
   reg  [`MRX_DESC_W-1:0] desc_reg;
@@ -160,6 +198,39 @@ module mrx_ffit #(
     end
   end
 
+  // --------------------------------------------------------------------------
+  // ML bursts: a data symbol waits for its bank, the burst's last symbol
+  // releases it
+  // --------------------------------------------------------------------------
+  wire        ml_record_valid;
+  wire [ 2:0] ml_record;
+  wire        ml_record_pop;
+  wire [ 1:0] ml_bank_ready;
+  wire [63:0] ml_bank_noise;
+  wire        ml_symbol = (desc_reg[`MRX_DESC_FIT_MODE] == `MRX_FIT_ML);
+  wire        ml_burst_end = ml_symbol & (desc_reg[`MRX_DESC_BURST_END] | desc_reg[`MRX_DESC_FRAME_LAST]);
+  wire        ml_data = ml_symbol & !info_marker;
+  wire        ml_wait = ml_data | ml_burst_end;
+  wire        ml_usable = ml_record[2] & !ml_record[0];
+  wire        ml_go = ml_record_valid & (!ml_data | !ml_usable | ml_bank_ready[ml_record[1]]);
+  reg         ml_read_reg;
+  reg         ml_bank_reg;
+  reg  [31:0] ml_noise_reg;
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      ml_read_reg  <= 1'b0;
+      ml_bank_reg  <= 1'b0;
+      ml_noise_reg <= 32'd0;
+    end else if (sym_state_reg == SYM_DECIDE) begin
+      ml_read_reg <= 1'b0;
+    end else if ((sym_state_reg == SYM_ML_WAIT) && ml_go) begin
+      ml_read_reg  <= ml_data & ml_usable;
+      ml_bank_reg  <= ml_record[1];
+      ml_noise_reg <= ml_usable ? (ml_record[1] ? ml_bank_noise[63:32] : ml_bank_noise[31:0]) : 32'd0;
+    end
+  end
+
   wire setup_done;
   wire run_done;
   wire marker_taken;
@@ -185,9 +256,17 @@ module mrx_ffit #(
         end
         SYM_DECIDE: begin
           data_mask_reg <= data_mask_now;
-          if (info_marker) sym_state_reg <= SYM_MARKER;
+          if (ml_wait) sym_state_reg <= SYM_ML_WAIT;
+          else if (info_marker) sym_state_reg <= SYM_MARKER;
           else if (data_mask_now == 32'd0) sym_state_reg <= SYM_DRAIN;
           else sym_state_reg <= SYM_SETUP;
+        end
+        SYM_ML_WAIT: begin
+          if (ml_go) begin
+            if (info_marker) sym_state_reg <= SYM_MARKER;
+            else if (data_mask_reg == 32'd0) sym_state_reg <= SYM_DRAIN;
+            else sym_state_reg <= SYM_SETUP;
+          end
         end
         SYM_SETUP: if (setup_done) sym_state_reg <= SYM_RUN;
         SYM_RUN: begin
@@ -297,7 +376,8 @@ module mrx_ffit #(
       mask_invalid_reg <= 1'b0;
     end else if (setup_done_reg) begin
       mask_invalid_reg <= !info_erase & ((NUM_LAYER > 1) ? !(&layer_valid_reg) : !layer_valid_reg[0]);
-      erase_reg <= info_erase | ((NUM_LAYER > 1) ? !(&layer_valid_reg) : !layer_valid_reg[0]);
+      erase_reg <= ml_symbol ? !ml_read_reg :
+          info_erase | ((NUM_LAYER > 1) ? !(&layer_valid_reg) : !layer_valid_reg[0]);
     end
   end
 
@@ -510,10 +590,67 @@ module mrx_ffit #(
     end
   endfunction
 
+  // --------------------------------------------------------------------------
+  // ML reads: issued with the RE, completed into a skid buffer
+  // --------------------------------------------------------------------------
+  localparam integer ML_W = 32 * PAIRS;
+
+  wire [        11:0] issue_sc = entry_sc + {7'd0, next_position};
+  wire                ml_issue = issue & ml_read_reg;
+  wire [160*PAIRS-1:0] ml_rd_data;
+  reg  [         2:0] ml_read_valid_reg;
+  reg  [         1:0] ml_read_field_reg [0:2];
+  reg  [    ML_W-1:0] ml_arrived;
+  integer             stage;
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) ml_read_valid_reg <= 3'd0;
+    else ml_read_valid_reg <= {ml_read_valid_reg[1:0], ml_issue};
+  end
+
+  always @(posedge gated_clk) begin
+    ml_read_field_reg[0] <= issue_sc[1:0];
+    for (stage = 1; stage < 3; stage = stage + 1) ml_read_field_reg[stage] <= ml_read_field_reg[stage-1];
+  end
+
+  always @(*) begin
+    for (item = 0; item < PAIRS; item = item + 1)
+      ml_arrived[item*32+:32] = {
+        ml_rd_data[item*160+ml_read_field_reg[2]*40+20+:16], ml_rd_data[item*160+ml_read_field_reg[2]*40+:16]
+      };
+  end
+
+  reg  [ML_W-1:0] skid_reg  [0:3];
+  reg  [     1:0] skid_write_reg;
+  reg  [     1:0] skid_read_reg;
+  reg  [     2:0] skid_count_reg;
+  wire            skid_empty = (skid_count_reg == 3'd0);
+  wire            ml_consume = advance & p3_valid_reg & ml_read_reg;
+  wire            skid_push = ml_read_valid_reg[2] & !(ml_consume & skid_empty);
+  wire            skid_pop = ml_consume & !skid_empty;
+  wire [ML_W-1:0] ml_value = skid_empty ? ml_arrived : skid_reg[skid_read_reg];
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      skid_write_reg <= 2'd0;
+      skid_read_reg  <= 2'd0;
+      skid_count_reg <= 3'd0;
+    end else begin
+      if (skid_push) skid_write_reg <= skid_write_reg + 2'd1;
+      if (skid_pop) skid_read_reg <= skid_read_reg + 2'd1;
+      skid_count_reg <= skid_count_reg + {2'd0, skid_push} - {2'd0, skid_pop};
+    end
+  end
+
+  always @(posedge gated_clk) begin
+    if (skid_push) skid_reg[skid_write_reg] <= ml_arrived;
+  end
+
   reg [32*PAIRS-1:0] out_h_next;
   always @(*) begin
     for (item = 0; item < PAIRS; item = item + 1) begin
       if (erase_reg || !ant_mask[item/NUM_LAYER]) out_h_next[item*32+:32] = 32'd0;
+      else if (ml_read_reg) out_h_next[item*32+:32] = ml_value[item*32+:32];
       else
         out_h_next[item*32+:32] = {
           round_channel(p3_sum_reg[item*60+30+:30]), round_channel(p3_sum_reg[item*60+:30])
@@ -547,10 +684,16 @@ module mrx_ffit #(
     end
   end
 
+  // Slope multiply operands hold while no RE is issued
+  always @(posedge gated_clk) begin
+    if (issue) begin
+      p1_coef_reg     <= entry_coef;
+      p1_position_reg <= next_position;
+    end
+  end
+
   always @(posedge gated_clk) begin
     if (advance) begin
-      p1_coef_reg      <= entry_coef;
-      p1_position_reg  <= next_position;
       p1_sos_reg       <= !symbol_started_reg;
       p1_eos_reg       <= last_in_cluster & no_more;
       p1_soc_reg       <= !emit_started_reg;
@@ -585,7 +728,7 @@ module mrx_ffit #(
       out_soc_reg      <= !marker_load & p3_soc_reg;
       out_eoc_reg      <= !marker_load & p3_eoc_reg;
       out_cluster_reg  <= marker_load ? 9'd0 : p3_cluster_reg;
-      out_noise_reg    <= marker_load ? 32'd0 : p3_noise_reg;
+      out_noise_reg    <= marker_load ? 32'd0 : ml_symbol ? ml_noise_reg : p3_noise_reg;
       out_sc_reg       <= marker_load ? 12'd0 : p3_sc_reg;
       out_erase_reg    <= !marker_load & erase_reg;
     end
@@ -616,10 +759,90 @@ module mrx_ffit #(
     else erase_event_reg <= coef_write & mask_invalid_reg;
   end
 
+  // --------------------------------------------------------------------------
+  // ML smoothing
+  // --------------------------------------------------------------------------
+  wire [   1:0] ml_owned;
+  wire          ml_drop;
+  wire [  31:0] ml_passes;
+  wire [  31:0] ml_drops;
+  wire [  31:0] ml_last_noise;
+  wire          ml_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker
+  wire [   3:0] ml_errors;
+  wire [2*PAIRS-1:0] ml_ram_write;
+  wire [2*PAIRS-1:0] ml_ram_read;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ml_record_pop = ((sym_state_reg == SYM_RUN) & run_done | (sym_state_reg == SYM_MARKER) & marker_taken) &
+      ml_burst_end;
+
+  mrx_ffit_ml #(
+      .NUM_ANT     (NUM_ANT),
+      .NUM_LAYER   (NUM_LAYER),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_ml (
+      .clk              (gated_clk),
+      .rst_n            (rst_n),
+      .tbl_req_valid    (tbl_req_valid),
+      .tbl_req_write    (tbl_req_write),
+      .tbl_req_bank     (tbl_req_bank),
+      .tbl_req_id       (tbl_req_id),
+      .tbl_req_addr     (tbl_req_addr),
+      .tbl_req_wdata    (tbl_req_wdata),
+      .tbl_rsp_valid    (ml_rsp_valid),
+      .tbl_rsp_rdata    (ml_rsp_rdata),
+      .check_clk        (clk),
+      .chk_bank         (chk_bank),
+      .chk_ok           (ffit_chk_ok),
+      .allocation       ({allocation_reg[1], allocation_reg[0]}),
+      .pattern          ({pattern_reg[1], pattern_reg[0]}),
+      .ls_ffit_valid    (ls_ffit_valid),
+      .ls_ffit_type     (ls_ffit_type),
+      .ls_ffit_ant      (ls_ffit_ant),
+      .ls_ffit_first    (ls_ffit_first),
+      .ls_ffit_layer    (ls_ffit_layer),
+      .ls_ffit_desc     (ls_ffit_desc),
+      .ls_ffit_raw      (ls_ffit_raw),
+      .ffit_ls_cpe_valid(ffit_ls_cpe_valid),
+      .ffit_ls_cpe_x    (ffit_ls_cpe_x),
+      .ffit_ls_cpe_y    (ffit_ls_cpe_y),
+      .record_valid     (ml_record_valid),
+      .record_data      (ml_record),
+      .record_pop       (ml_record_pop),
+      .bank_ready       (ml_bank_ready),
+      .bank_noise       (ml_bank_noise),
+      .eq_req_valid     (ml_issue),
+      .eq_req_bank      (ml_bank_reg),
+      .eq_req_addr      (issue_sc[FFT_LOG2_MAX-1:2]),
+      .eq_rd_data       (ml_rd_data),
+      .owned            (ml_owned),
+      .ml_drop          (ml_drop),
+      .passes_count     (ml_passes),
+      .drops_count      (ml_drops),
+      .last_noise       (ml_last_noise),
+      .errors           (ml_errors),
+      .ram_write        (ml_ram_write),
+      .ram_read         (ml_ram_read),
+      .busy             (ml_busy)
+  );
+
+  reg ml_drop_event_reg;
+  always @(posedge gated_clk) begin
+    if (!rst_n) ml_drop_event_reg <= 1'b0;
+    else ml_drop_event_reg <= ml_drop;
+  end
+
   assign events = {
-    {(`MRX_NUM_EVENTS - `MRX_EVT_ERASE - 1) {1'b0}}, erase_event_reg, {`MRX_EVT_ERASE{1'b0}}
+    {(`MRX_NUM_EVENTS - `MRX_EVT_ERASE - 1) {1'b0}},
+    erase_event_reg,
+    ml_drop_event_reg,
+    {`MRX_EVT_ML_DROP{1'b0}}
   };
-  assign sts = {{14{32'd0}}, erased_count, symbols_sent_reg};
+  assign sts = {
+    {10{32'd0}}, ml_last_noise, {30'd0, ml_owned}, ml_drops, ml_passes, erased_count, symbols_sent_reg
+  };
 
   // The gate stays closed while waiting for mrx_tfit or for a stalled equalizer
   wire emit_blocked = !p1_valid_reg & !p2_valid_reg & !p3_valid_reg & !out_valid_reg &
@@ -628,7 +851,8 @@ module mrx_ffit #(
       ((sym_state_reg == SYM_DRAIN) & !slot_final);
   wire stalled = (sym_state_reg == SYM_RUN) & out_valid_reg & !eq_ffit_ready & coef_blocked;
   wire gate_enable = !rst_n | tfit_ffit_valid | tbl_req_valid | busy_tables | erase_event_reg |
-      ffit_tfit_free | ((sym_state_reg != SYM_IDLE) & !waiting_tfit & !stalled);
+      ffit_tfit_free | ((sym_state_reg != SYM_IDLE) & !waiting_tfit & !stalled) | ls_ffit_valid |
+      ml_busy | ml_drop_event_reg | (ml_read_valid_reg != 3'd0) | ffit_ls_cpe_valid;
 
   mrx_clock_gate u_gate (
       .clk        (clk),

@@ -9,11 +9,11 @@ from pathlib import Path
 import numpy as np
 import pytest
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parents[1] / "lib"))
 sys.path.insert(0, str(HERE.parent / "tfit"))
 
 from model_ffit import (  # noqa: E402
@@ -24,6 +24,7 @@ from model_ffit import (  # noqa: E402
     lstsq_channel,
     make_freq_tables,
 )
+import mrx_bench  # noqa: E402
 from model_tfit import (  # noqa: E402
     TBL_PATTERN,
     derive_streams,
@@ -100,14 +101,9 @@ class FfitHarness:
         self.record_depth = 0
         self.record_fifo = []
 
-    async def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+    async def start(self, watchdog_cycles=4_000_000):
         self.idle_inputs()
-        self.dut.rst_n.value = 0
-        for _ in range(5):
-            await RisingEdge(self.dut.clk)
-        await FallingEdge(self.dut.clk)
-        self.dut.rst_n.value = 1
+        await mrx_bench.start(self.dut, watchdog_cycles, reset_cycles=5)
         cocotb.start_soon(self.counter())
         cocotb.start_soon(self.link())
         cocotb.start_soon(self.responder())
@@ -131,6 +127,14 @@ class FfitHarness:
         dut.tfit_ffit_rd_data.value = 0
         dut.tfit_ffit_crd_data.value = 0
         dut.eq_ffit_ready.value = 0
+        dut.ls_ffit_valid.value = 0
+        dut.ls_ffit_type.value = 0
+        dut.ls_ffit_ant.value = 0
+        dut.ls_ffit_first.value = 0
+        dut.ls_ffit_layer.value = 0
+        dut.ls_ffit_desc.value = 0
+        dut.ls_ffit_raw.value = 0
+        dut.chk_bank.value = 0
 
     async def counter(self):
         while True:
@@ -876,7 +880,7 @@ TESTS = [
 ]
 
 
-def run_build(params, name, testcase):
+def run_build(params, name, testcase, module=None):
     import mrx_runner
 
     common = [
@@ -893,7 +897,7 @@ def run_build(params, name, testcase):
     mrx_runner.run(
         toplevel="mrx_ffit",
         sources=common + [str(p) for p in mrx_runner.filelist("ffit/ffit.f")],
-        test_module=sys.modules[__name__],
+        test_module=module or sys.modules[__name__],
         build_name=name,
         parameters=params,
         checkers=["dv/sva/mrx_ffit_checker.sv"],

@@ -1,0 +1,483 @@
+# ============================================================================
+# test_ffit_ml.py : ML smoothing tests of mrx_ffit against model_ml
+# ============================================================================
+
+import os
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parent / "tfit"))
+sys.path.insert(0, str(HERE.parents[1] / "lib"))
+
+import model_ml as ml  # noqa: E402
+from model_tfit import TBL_CLUSTER, TBL_PATTERN, derive_streams, pack_desc, pattern_table  # noqa: E402
+from test_ffit import FfitHarness, env_params  # noqa: E402
+
+EVENT_ML_DROP = 6
+BEAT_PILOT, BEAT_START, BEAT_END, BEAT_MARKER = 0, 1, 2, 3
+FRAME_GAP = 6
+
+
+def ml_pattern(size=16):
+    """Two pilots per row and layer, nulls above the cluster."""
+    pattern = [[0] * 32 for _ in range(4)]
+    for row in range(4):
+        for position in range(size, 32):
+            pattern[row][position] = 1
+    for row in (0, 2):
+        pattern[row][2] = 2
+        pattern[row][10] = 3
+    for row in (1, 3):
+        pattern[row][6] = 2
+        pattern[row][14] = 3
+    return pattern
+
+
+# ----------------------------------------------------------------------------
+# Harness: the tfit-side harness plus the ML link from mrx_ls
+# ----------------------------------------------------------------------------
+class MlHarness(FfitHarness):
+    def __init__(self, dut):
+        super().__init__(dut)
+        self.frames = []
+        self.cpe = []
+        self.drops = 0
+        self.pass_done = []
+        self.link_idle_cycle = 0
+        # The FFT delivers one antenna frame per N clocks at most
+        self.frame_period = 128
+
+    async def start(self, watchdog_cycles=3_000_000):
+        await super().start(watchdog_cycles)
+        cocotb.start_soon(self.ls_link())
+        cocotb.start_soon(self.monitor())
+
+    async def ls_link(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            dut.ls_ffit_valid.value = 0
+            if not self.frames:
+                continue
+            frame = self.frames.pop(0)
+            started = self.cycle
+            for beat_type, ant, first, layer, desc, raw in frame:
+                dut.ls_ffit_valid.value = 1
+                dut.ls_ffit_type.value = beat_type
+                dut.ls_ffit_ant.value = ant
+                dut.ls_ffit_first.value = first
+                dut.ls_ffit_layer.value = layer
+                dut.ls_ffit_desc.value = desc
+                dut.ls_ffit_raw.value = ((int(raw.imag) & 0xFFFF) << 16) | (int(raw.real) & 0xFFFF)
+                await FallingEdge(dut.clk)
+            dut.ls_ffit_valid.value = 0
+            self.link_idle_cycle = self.cycle
+            for _ in range(max(FRAME_GAP - 1, self.frame_period - (self.cycle - started) - 1)):
+                await FallingEdge(dut.clk)
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.ffit_ls_cpe_valid.value):
+                x = int(dut.ffit_ls_cpe_x.value)
+                y = int(dut.ffit_ls_cpe_y.value)
+                self.cpe.append((x - (1 << 36) if x >> 35 else x, y - (1 << 36) if y >> 35 else y))
+            if int(dut.events.value) >> EVENT_ML_DROP & 1:
+                self.drops += 1
+            if int(dut.u_ml.pass_done.value):
+                self.pass_done.append(self.cycle)
+
+    async def wait_idle(self, bound=400_000):
+        for _ in range(bound):
+            await FallingEdge(self.dut.clk)
+            if not self.frames and not self.queue and not self.record_fifo and not any(self.slot_busy) \
+                    and not int(self.dut.ffit_eq_valid.value) and int(self.dut.sym_state_reg.value) == 0 \
+                    and not int(self.dut.u_ml.busy.value):
+                for _ in range(40):
+                    await FallingEdge(self.dut.clk)
+                return
+        raise AssertionError("ML traffic did not drain")
+
+
+# ----------------------------------------------------------------------------
+# Scenario: one ML burst, its model and its expected beats
+# ----------------------------------------------------------------------------
+class Burst:
+    def __init__(self, rng, num_ant, num_layer, fft_log2=7, size=16, first_sc=4, allocation=(1, 1, 0, 1, 1, 1),
+                 m=2, q=4, half=8, rolloff=64, ramp=0, data_symbols=2, ant_mask=None, table_bank=0,
+                 amplitude=4000.0, noise=40.0, noise_scale=1000, noise_shift=20, start_symbol=0, seed_delay=3.0):
+        self.num_ant, self.num_layer = num_ant, num_layer
+        self.n = 1 << fft_log2
+        self.fft_log2, self.size, self.first_sc = fft_log2, size, first_sc
+        self.allocation = list(allocation)
+        self.m, self.q, self.half, self.rolloff, self.ramp = m, q, half, rolloff, ramp
+        self.taps = ml.make_taps(q, half, rolloff)
+        self.noise_scale, self.noise_shift = noise_scale, noise_shift
+        self.table_bank = table_bank
+        self.ant_mask = (1 << num_ant) - 1 if ant_mask is None else ant_mask
+        self.pattern = ml_pattern(size)
+        self.streams, _, _ = derive_streams(self.pattern)
+        self.period = 2
+        sc = np.arange(self.n)
+        self.channel = {}
+        for a in range(num_ant):
+            for layer in range(num_layer):
+                delays = rng.uniform(0, seed_delay, 3)
+                gains = (rng.normal(size=3) + 1j * rng.normal(size=3)) * np.array([1.0, 0.5, 0.25])
+                h = sum(g * np.exp(-2j * np.pi * sc * d / self.n) for g, d in zip(gains, delays))
+                self.channel[(a, layer)] = amplitude * h / np.sqrt(np.sum(np.abs(gains) ** 2))
+        self.rng = rng
+        self.noise = noise
+        self.data_symbols = data_symbols
+        self.start_symbol = start_symbol
+        self.clusters = [c for c, flag in enumerate(self.allocation) if flag]
+        self.alloc = ml.allocated_subcarriers(self.n, first_sc, size, self.allocation)
+
+    def noisy(self, value):
+        v = value + self.noise * (self.rng.normal() + 1j * self.rng.normal()) / np.sqrt(2)
+        return complex(int(np.clip(np.round(v.real), -32768, 32767)), int(np.clip(np.round(v.imag), -32768, 32767)))
+
+    def desc(self, index, kind, layer=0, drop=0, last=False):
+        return pack_desc(KIND=kind, SYMBOL=self.start_symbol + index, BURST_SYM=index, PERIOD=self.period - 1,
+                         FIT_MODE=2, BURST_START=int(index == 0), BURST_END=int(last), PRE_LAYER=layer,
+                         ANT_MASK=self.ant_mask, CLUSTER_SIZE=self.size, FIRST_SC=self.first_sc,
+                         NUM_CLUSTERS=len(self.allocation), FFT_LOG2=self.fft_log2, ML_M=self.m - 1,
+                         BANK=self.table_bank, DROP=drop)
+
+    def active(self):
+        return [a for a in range(self.num_ant) if self.ant_mask >> a & 1]
+
+    def build(self, lose_preamble=None):
+        """Frames of the ls link, records of the tfit side and the raw pilots."""
+        frames, records = [], []
+        self.sums = {key: np.zeros(self.n, dtype=complex) for key in self.channel}
+        self.data_pilots = []
+        index = 0
+        for layer in range(self.num_layer):
+            for _ in range(self.m):
+                desc = self.desc(index, 2, layer)
+                if lose_preamble == index:
+                    frames.append([(BEAT_MARKER, self.active()[0], 1, 0, self.desc(index, 2, layer, drop=1), 0j)])
+                    records.append(self.record(self.desc(index, 2, layer, drop=1), marker=1))
+                    index += 1
+                    continue
+                for order, a in enumerate(self.active()):
+                    beats = [(BEAT_START, a, int(order == 0), 0, desc, 0j)]
+                    for sc in np.flatnonzero(self.alloc):
+                        raw = self.noisy(self.channel[(a, layer)][sc])
+                        self.sums[(a, layer)][sc] += ml.ramp_forward(raw, int(sc), self.ramp)
+                        beats.append((BEAT_PILOT, a, 0, layer, desc, raw))
+                    beats.append((BEAT_END, a, 0, 0, desc, 0j))
+                    frames.append(beats)
+                records.append(self.record(desc, marker=1))
+                index += 1
+        self.data_records = []
+        for k in range(self.data_symbols):
+            desc = self.desc(index, 1, last=(k == self.data_symbols - 1))
+            row = index % self.period
+            pilots = []
+            for order, a in enumerate(self.active()):
+                beats = [(BEAT_START, a, int(order == 0), 0, desc, 0j)]
+                for c in self.clusters:
+                    for x in range(self.size):
+                        kind = self.pattern[row][x]
+                        if kind in (2, 3):
+                            layer = (kind - 2) if self.num_layer > 1 else 0
+                            sc = self.first_sc + c * self.size + x
+                            raw = self.noisy(self.channel[(a, layer)][sc] * np.exp(0.3j))
+                            beats.append((BEAT_PILOT, a, 0, kind - 2, desc, raw))
+                            pilots.append((a, layer, sc, raw))
+                beats.append((BEAT_END, a, 0, 0, desc, 0j))
+                frames.append(beats)
+            record = self.record(desc, marker=0, row=row)
+            records.append(record)
+            self.data_records.append(record)
+            self.data_pilots.append(pilots)
+            index += 1
+        return frames, records
+
+    def record(self, desc, marker, row=0):
+        layer1 = sum(1 << s for s, (_, layer) in enumerate(self.streams) if layer)
+        return dict(desc=desc, marker=marker, erase=0 if marker else 1, row=row, ns=len(self.streams), present=0,
+                    layer1=layer1, values={}, clusters=[(c, 77 + c) for c in self.clusters],
+                    ordinals=len(self.clusters), ant_mask=self.ant_mask, cluster_size=self.size,
+                    first_sc=self.first_sc)
+
+    def model(self):
+        self.h = {}
+        residual = 0
+        for key, sums in self.sums.items():
+            if not self.ant_mask >> key[0] & 1:
+                continue
+            integer_sums = [complex(int(s.real), int(s.imag)) for s in sums]
+            self.h[key], r = ml.bit_true_pass(integer_sums, self.alloc, self.q, self.half, self.taps, self.m,
+                                              self.ramp)
+            residual += r
+        self.residual = residual
+        self.noise_value = ml.noise_estimate(residual, self.noise_scale, self.noise_shift)
+        last = max(self.active())
+        summed = [a for a in self.active() if a != last] or [last]
+        self.cpe = []
+        for pilots in self.data_pilots:
+            self.cpe.append(ml.cpe_sums([(raw, self.h[(a, layer)][sc]) for a, layer, sc, raw in pilots
+                                         if a in summed]))
+
+    def expected(self, record, erased=False):
+        row = record["row"]
+        positions = [x for x in range(self.size) if self.pattern[row][x] == 0]
+        beats = []
+        for c in self.clusters:
+            for number, x in enumerate(positions):
+                sc = self.first_sc + c * self.size + x
+                h = []
+                for a in range(self.num_ant):
+                    for layer in range(self.num_layer):
+                        if erased or not self.ant_mask >> a & 1:
+                            h.append(0j)
+                        else:
+                            h.append(self.h[(a, layer)][sc])
+                beats.append(dict(marker=0, cluster=c, sc=sc, h=h, erase=int(erased),
+                                  noise=0 if erased else self.noise_value))
+        return beats
+
+
+async def load_tables(harness, bursts):
+    seen = set()
+    for burst in bursts:
+        if burst.table_bank in seen:
+            continue
+        seen.add(burst.table_bank)
+        await harness.table_write_many(TBL_PATTERN, pattern_table(burst.pattern), burst.table_bank)
+        await harness.table_write_many(TBL_CLUSTER, {c: flag for c, flag in enumerate(burst.allocation)},
+                                       burst.table_bank)
+        await harness.table_write_many(
+            ml.TBL_ML_TAPS, ml.taps_table(burst.q, burst.half, burst.rolloff, burst.taps, burst.ramp,
+                                          burst.noise_scale, burst.noise_shift), burst.table_bank)
+
+
+def symbol_beats(beats):
+    symbols, current = [], []
+    for beat in beats:
+        current.append(beat)
+        if beat["eos"]:
+            symbols.append(current)
+            current = []
+    return symbols
+
+
+def compare(burst, got_symbols, erased=False, label=""):
+    errors = []
+    data = [s for s in got_symbols if not s[0]["marker"]]
+    if len(data) != len(burst.data_records):
+        return [f"{label}: {len(data)} data symbols, {len(burst.data_records)} expected"]
+    for k, (record, got) in enumerate(zip(burst.data_records, data)):
+        want = burst.expected(record, erased)
+        if len(got) != len(want):
+            errors.append(f"{label} symbol {k}: {len(got)} beats, {len(want)} expected")
+            continue
+        for beat, ref in zip(got, want):
+            for field in ("cluster", "sc", "erase", "noise"):
+                if beat[field] != ref[field]:
+                    errors.append(f"{label} symbol {k} sc {ref['sc']}: {field} {beat[field]} != {ref[field]}")
+            if beat["h"] != ref["h"]:
+                errors.append(f"{label} symbol {k} sc {ref['sc']}: H {beat['h']} != {ref['h']}")
+    return errors
+
+
+async def run_bursts(dut, bursts, ready=1.0, lose=None, hold_records=False):
+    harness = MlHarness(dut)
+    await harness.start()
+    harness.ready_probability = ready
+    harness.frame_period = max(burst.n for burst in bursts)
+    await load_tables(harness, bursts)
+    built = []
+    for number, burst in enumerate(bursts):
+        frames, records = burst.build(lose_preamble=(lose or {}).get(number))
+        built.append((frames, records))
+        harness.frames.extend(frames)
+        if not hold_records:
+            harness.queue.extend(records)
+    return harness, built
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def ml_pass_bit_true(dut):
+    """One ML burst with a gap in the allocation: every H, the noise and the CPE sums are bit-true."""
+    num_ant, num_layer, _ = env_params()
+    rng = np.random.default_rng(11)
+    burst = Burst(rng, num_ant, num_layer, ramp=ml.ramp_word(3.0, 1.0, 128), noise_scale=3000, noise_shift=18)
+    harness, _ = await run_bursts(dut, [burst], ready=0.6)
+    await harness.wait_idle()
+    burst.model()
+    status = int(dut.sts.value)
+    dut._log.info(f"passes {status >> 64 & 0xFFFFFFFF} drops {status >> 96 & 0xFFFFFFFF} "
+                  f"owned {status >> 128 & 3} noise {status >> 160 & 0xFFFFFFFF}")
+    errors = compare(burst, symbol_beats(harness.beats), label="burst") + harness.errors
+    if harness.cpe != burst.cpe:
+        errors.append(f"CPE sums {harness.cpe} != {burst.cpe}")
+    assert not errors, f"{len(errors)} mismatches, first: {errors[:5]}"
+    assert int(dut.sts.value) >> 64 & 0xFFFFFFFF == len(burst.active()) * num_layer, "passes counted"
+
+
+async def limit_case(dut, q, half, rolloff, fft_log2=8, first_sc=8):
+    num_ant, num_layer, _ = env_params()
+    rng = np.random.default_rng(q * 100 + half)
+    burst = Burst(rng, num_ant, num_layer, fft_log2=fft_log2, q=q, half=half, rolloff=rolloff, m=1,
+                  first_sc=first_sc, allocation=[1] * 10, ramp=ml.ramp_word(6.0, 2.0, 1 << fft_log2))
+    assert ml.rule_r8(q, half, rolloff)
+    harness, _ = await run_bursts(dut, [burst])
+    await harness.wait_idle()
+    burst.model()
+    errors = compare(burst, symbol_beats(harness.beats), label=f"Q {q}") + harness.errors
+    assert not errors, f"{len(errors)} mismatches, first: {errors[:5]}"
+
+
+@cocotb.test()
+async def ml_limit_smallest_q(dut):
+    """Q = 2 with the largest roll-off that keeps Q > 1 + roll-off, and 4Q + 1 taps."""
+    await limit_case(dut, 2, 4, 255)
+
+
+@cocotb.test()
+async def ml_limit_largest_q(dut):
+    """Q = 16 with roll-off 1 and 65 taps."""
+    await limit_case(dut, 16, 32, 256)
+
+
+@cocotb.test()
+async def ml_rule_r8(dut):
+    """ffit_chk_ok follows rule R8 for sets at and beyond the limits, per bank."""
+    harness = MlHarness(dut)
+    await harness.start()
+    cases = [(0, 0, 0), (2, 4, 255), (2, 4, 256), (1, 0, 0), (16, 32, 256), (17, 8, 0), (4, 9, 64),
+             (4, 8, 257), (3, 6, 256)]
+    for q, half, rolloff in cases:
+        for bank in (0, 1):
+            await harness.table_write_many(ml.TBL_ML_TAPS, {0: q | half << 8 | rolloff << 16}, bank)
+            dut.chk_bank.value = bank
+            for _ in range(3):
+                await FallingEdge(dut.clk)
+            got = int(dut.ffit_chk_ok.value)
+            assert got == int(ml.rule_r8(q, half, rolloff)), f"Q {q} K {half} roll-off {rolloff}: {got}"
+        answers = await harness.table_read(ml.TBL_ML_TAPS, 0, 1)
+        assert answers == [(3, q | half << 8 | rolloff << 16)], answers
+
+
+@cocotb.test()
+async def ml_back_to_back(dut):
+    """Two ML bursts with different channels and table banks, sink ready on 70% of cycles."""
+    num_ant, num_layer, _ = env_params()
+    rng = np.random.default_rng(21)
+    first = Burst(rng, num_ant, num_layer, table_bank=0, ramp=ml.ramp_word(3.0, 1.0, 128))
+    second = Burst(rng, num_ant, num_layer, table_bank=1, q=3, half=5, rolloff=100, m=1, start_symbol=40,
+                   allocation=(0, 1, 1, 1, 0, 1, 1), first_sc=2)
+    harness, _ = await run_bursts(dut, [first, second], ready=0.7)
+    await harness.wait_idle()
+    first.model()
+    second.model()
+    symbols = symbol_beats(harness.beats)
+    split = len(first.data_records) + first.m * num_layer
+    errors = compare(first, symbols[:split], label="first") + compare(second, symbols[split:], label="second")
+    errors += harness.errors
+    if harness.cpe != first.cpe + second.cpe:
+        errors.append(f"CPE sums {harness.cpe} != {first.cpe + second.cpe}")
+    assert not errors, f"{len(errors)} mismatches, first: {errors[:5]}"
+
+
+@cocotb.test()
+async def ml_no_free_bank(dut):
+    """A third burst finds both banks owned: ML_DROP per preamble and erased data symbols."""
+    num_ant, num_layer, _ = env_params()
+    rng = np.random.default_rng(31)
+    bursts = [Burst(rng, num_ant, num_layer, m=1, data_symbols=1, start_symbol=10 * k) for k in range(3)]
+    harness, built = await run_bursts(dut, bursts, hold_records=True)
+    # The equalizer side holds the first two bursts until every preamble has arrived
+    for _ in range(100_000):
+        await FallingEdge(dut.clk)
+        if not harness.frames:
+            break
+    for _ in range(1000):
+        await FallingEdge(dut.clk)
+    assert harness.drops == num_layer, f"{harness.drops} ML_DROP events"
+    for _, records in built:
+        harness.queue.extend(records)
+    await harness.wait_idle()
+    for burst in bursts[:2]:
+        burst.model()
+    symbols = symbol_beats(harness.beats)
+    per = bursts[0].m * num_layer + 1
+    errors = compare(bursts[0], symbols[:per], label="first") + compare(bursts[1], symbols[per:2 * per], label="second")
+    errors += compare(bursts[2], symbols[2 * per:], erased=True, label="dropped")
+    assert harness.cpe[:2] == bursts[0].cpe + bursts[1].cpe, harness.cpe
+    assert harness.cpe[2] == (0, 0), harness.cpe
+    assert not errors, f"{len(errors)} mismatches, first: {errors[:5]}"
+
+
+@cocotb.test()
+async def ml_lost_preamble(dut):
+    """A preamble lost as a DROP marker erases its burst's data symbols, the next burst is intact."""
+    num_ant, num_layer, _ = env_params()
+    rng = np.random.default_rng(41)
+    bursts = [Burst(rng, num_ant, num_layer, m=2, data_symbols=1), Burst(rng, num_ant, num_layer, m=1, data_symbols=1,
+                                                                          start_symbol=30)]
+    harness, _ = await run_bursts(dut, bursts, lose={0: 1})
+    await harness.wait_idle()
+    bursts[1].model()
+    symbols = symbol_beats(harness.beats)
+    per = bursts[0].m * num_layer + 1
+    errors = compare(bursts[0], symbols[:per], erased=True, label="lost") + compare(bursts[1], symbols[per:], label="next")
+    assert not errors, f"{len(errors)} mismatches, first: {errors[:5]}"
+
+
+@cocotb.test()
+async def ml_pass_time(dut):
+    """The last pass ends within 2N plus the filter delay after the last preamble frame."""
+    num_ant, num_layer, _ = env_params()
+    rng = np.random.default_rng(51)
+    burst = Burst(rng, num_ant, num_layer, fft_log2=9, m=1, q=16, half=32, rolloff=128, first_sc=0,
+                  allocation=[1] * 32, data_symbols=0)
+    harness, built = await run_bursts(dut, [burst])
+    frames = built[0][0]
+    for _ in range(200_000):
+        await FallingEdge(dut.clk)
+        if not harness.frames and len(harness.pass_done) == len(burst.active()) * num_layer:
+            break
+    end_of_last_frame = harness.link_idle_cycle
+    elapsed = harness.pass_done[-1] - end_of_last_frame
+    bound = 2 * burst.n + 80
+    dut._log.info(f"last pass ended {elapsed} cycles after the last preamble frame (bound {bound}, {len(frames)} frames)")
+    assert elapsed <= bound, f"{elapsed} > {bound}"
+
+
+# ----------------------------------------------------------------------------
+# pytest entry
+# ----------------------------------------------------------------------------
+TESTS = ["ml_pass_bit_true", "ml_limit_smallest_q", "ml_limit_largest_q", "ml_rule_r8", "ml_back_to_back",
+         "ml_no_free_bank", "ml_lost_preamble", "ml_pass_time"]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_ffit_ml_large(testcase):
+    import mrx_runner
+    from test_ffit import run_build
+
+    run_build(mrx_runner.LARGE, "ffit_large", testcase, module=sys.modules[__name__])
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_ffit_ml_small(testcase):
+    import mrx_runner
+    from test_ffit import run_build
+
+    run_build(mrx_runner.SMALL, "ffit_small", testcase, module=sys.modules[__name__])

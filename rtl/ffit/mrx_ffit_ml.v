@@ -1,0 +1,533 @@
+// ============================================================================
+// mrx_ffit_ml.v : ML smoothing, banks, passes and noise
+// ============================================================================
+
+`include "mrx_defs.vh"
+
+module mrx_ffit_ml #(
+    parameter integer NUM_ANT      = 4,
+    parameter integer NUM_LAYER    = 2,
+    parameter integer FFT_LOG2_MAX = 12
+) (
+    input  wire                               clk,
+    input  wire                               rst_n,
+    // table bus
+    input  wire                               tbl_req_valid,
+    input  wire                               tbl_req_write,
+    input  wire                               tbl_req_bank,
+    input  wire [                        5:0] tbl_req_id,
+    input  wire [                       13:0] tbl_req_addr,
+    input  wire [                       31:0] tbl_req_wdata,
+    output wire                               tbl_rsp_valid,
+    output wire [                       31:0] tbl_rsp_rdata,
+    input  wire                               check_clk,
+    input  wire                               chk_bank,
+    output wire                               chk_ok,
+    // snooped tables
+    input  wire [                     1023:0] allocation,
+    input  wire [                      511:0] pattern,
+    // link from mrx_ls
+    input  wire                               ls_ffit_valid,
+    input  wire [                        1:0] ls_ffit_type,
+    input  wire [                        1:0] ls_ffit_ant,
+    input  wire                               ls_ffit_first,
+    input  wire                               ls_ffit_layer,
+    input  wire [            `MRX_DESC_W-1:0] ls_ffit_desc,
+    input  wire [                       31:0] ls_ffit_raw,
+    // CPE sums to mrx_ls
+    output wire                               ffit_ls_cpe_valid,
+    output wire [                       35:0] ffit_ls_cpe_x,
+    output wire [                       35:0] ffit_ls_cpe_y,
+    // burst records and reads of the equalizer side
+    output wire                               record_valid,
+    output wire [                        2:0] record_data,
+    input  wire                               record_pop,
+    output wire [                        1:0] bank_ready,
+    output wire [                       63:0] bank_noise,
+    input  wire                               eq_req_valid,
+    input  wire                               eq_req_bank,
+    input  wire [             FFT_LOG2_MAX-3:0] eq_req_addr,
+    output wire [160*NUM_ANT*NUM_LAYER-1:0] eq_rd_data,
+    // status, events and observation
+    output wire [                        1:0] owned,
+    output wire                               ml_drop,
+    output reg  [                       31:0] passes_count,
+    output reg  [                       31:0] drops_count,
+    output reg  [                       31:0] last_noise,
+    output wire [                        3:0] errors,
+    output wire [      2*NUM_ANT*NUM_LAYER-1:0] ram_write,
+    output wire [      2*NUM_ANT*NUM_LAYER-1:0] ram_read,
+    output wire                               busy
+);
+
+  localparam integer PAIRS = NUM_ANT * NUM_LAYER;
+  localparam integer SUB_W = (PAIRS > 4) ? 3 : (PAIRS > 2) ? 2 : 1;
+  localparam integer ADDR_W = FFT_LOG2_MAX - 2;
+  localparam integer LANES = (NUM_ANT > 2) ? 2 : 1;
+  localparam integer NUM_TAPS = 65;
+
+  // --------------------------------------------------------------------------
+  // ML_TAPS
+  // --------------------------------------------------------------------------
+  wire                   set_bank;
+  wire [            4:0] set_q;
+  wire [            5:0] set_half;
+  wire [           15:0] set_ramp;
+  wire [16*NUM_TAPS-1:0] set_taps;
+  wire [           31:0] ramp_both;
+  wire [            1:0] loaded_both;
+  wire [           43:0] noise_both;
+  wire                   taps_busy;
+
+  mrx_ffit_ml_taps #(
+      .NUM_TAPS(NUM_TAPS)
+  ) u_taps (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tbl_req_valid(tbl_req_valid),
+      .tbl_req_write(tbl_req_write),
+      .tbl_req_bank (tbl_req_bank),
+      .tbl_req_id   (tbl_req_id),
+      .tbl_req_addr (tbl_req_addr),
+      .tbl_req_wdata(tbl_req_wdata),
+      .tbl_rsp_valid(tbl_rsp_valid),
+      .tbl_rsp_rdata(tbl_rsp_rdata),
+      .check_clk    (check_clk),
+      .chk_bank     (chk_bank),
+      .chk_ok       (chk_ok),
+      .set_bank     (set_bank),
+      .set_q        (set_q),
+      .set_half     (set_half),
+      .set_ramp     (set_ramp),
+      .set_taps     (set_taps),
+      .ramp_both    (ramp_both),
+      .loaded_both  (loaded_both),
+      .noise_both   (noise_both),
+      .busy         (taps_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Intake
+  // --------------------------------------------------------------------------
+  wire              claim_valid;
+  wire              claim_bank;
+  wire [      42:0] claim_params;
+  wire              push_record;
+  wire [       2:0] push_record_data;
+  wire              acc_req_valid;
+  wire              acc_req_write;
+  wire              acc_req_bank;
+  wire [ SUB_W-1:0] acc_req_sub;
+  wire [ADDR_W-1:0] acc_req_addr;
+  wire [     159:0] acc_req_wdata;
+  wire [     159:0] acc_rd_data;
+  wire              trigger_valid;
+  wire              trigger_bank;
+  wire [ SUB_W-1:0] trigger_sub;
+  wire              cpe_pilot_valid;
+  wire [      49:0] cpe_pilot_data;
+  wire              intake_busy;
+  wire              intake_overflow;
+  reg  [       1:0] owned_reg;
+
+  mrx_ffit_ml_intake #(
+      .NUM_ANT  (NUM_ANT),
+      .NUM_LAYER(NUM_LAYER),
+      .SUB_W    (SUB_W),
+      .ADDR_W   (ADDR_W)
+  ) u_intake (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ls_ffit_valid(ls_ffit_valid),
+      .ls_ffit_type (ls_ffit_type),
+      .ls_ffit_ant  (ls_ffit_ant),
+      .ls_ffit_first(ls_ffit_first),
+      .ls_ffit_layer(ls_ffit_layer),
+      .ls_ffit_desc (ls_ffit_desc),
+      .ls_ffit_raw  (ls_ffit_raw),
+      .allocation   (allocation),
+      .pattern      (pattern),
+      .ramp_both    (ramp_both),
+      .loaded_both  (loaded_both),
+      .owned        (owned_reg),
+      .claim_valid  (claim_valid),
+      .claim_bank   (claim_bank),
+      .claim_params (claim_params),
+      .record_valid (push_record),
+      .record_data  (push_record_data),
+      .acc_req_valid(acc_req_valid),
+      .acc_req_write(acc_req_write),
+      .acc_req_bank (acc_req_bank),
+      .acc_req_sub  (acc_req_sub),
+      .acc_req_addr (acc_req_addr),
+      .acc_req_wdata(acc_req_wdata),
+      .acc_rd_data  (acc_rd_data),
+      .trigger_valid(trigger_valid),
+      .trigger_bank (trigger_bank),
+      .trigger_sub  (trigger_sub),
+      .cpe_valid    (cpe_pilot_valid),
+      .cpe_data     (cpe_pilot_data),
+      .ml_drop      (ml_drop),
+      .busy         (intake_busy),
+      .overflow     (intake_overflow)
+  );
+
+  // --------------------------------------------------------------------------
+  // Bank ownership and burst parameters
+  // --------------------------------------------------------------------------
+  reg  [42:0] params_reg[0:1];
+  reg  [ 1:0] preambles_done_reg;
+  wire        release_valid = record_pop & record_valid & record_data[2];
+  wire        release_bank = record_data[1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owned_reg          <= 2'b00;
+      preambles_done_reg <= 2'b00;
+    end else begin
+      if (claim_valid) owned_reg[claim_bank] <= 1'b1;
+      if (push_record && push_record_data[2]) preambles_done_reg[push_record_data[1]] <= 1'b1;
+      if (release_valid) begin
+        owned_reg[release_bank]          <= 1'b0;
+        preambles_done_reg[release_bank] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (claim_valid) params_reg[claim_bank] <= claim_params;
+  end
+
+  assign owned = owned_reg;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] record_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire record_ready;
+
+  mrx_fifo #(
+      .DATA_W (3),
+      .DEPTH  (4),
+      .LEVEL_W(3)
+  ) u_records (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(push_record),
+      .s_ready(record_ready),
+      .s_data (push_record_data),
+      .m_valid(record_valid),
+      .m_ready(record_pop),
+      .m_data (record_data),
+      .level  (record_level[2:0])
+  );
+
+  assign record_level[3] = 1'b0;
+
+  // --------------------------------------------------------------------------
+  // Pass queue, one pass at a time
+  // --------------------------------------------------------------------------
+  wire             job_valid;
+  wire [SUB_W:0]   job;
+  wire             job_start;
+  wire             pass_busy;
+  wire             pass_done;
+  wire [     47:0] pass_residual;
+  reg  [2*PAIRS-1:0] pending_reg;
+  reg  [SUB_W:0]   running_job_reg;
+  reg              running_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [      3:0] job_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire             job_ready;
+
+  mrx_fifo #(
+      .DATA_W (SUB_W + 1),
+      .DEPTH  (8),
+      .LEVEL_W(4)
+  ) u_jobs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(trigger_valid),
+      .s_ready(job_ready),
+      .s_data ({trigger_bank, trigger_sub}),
+      .m_valid(job_valid),
+      .m_ready(job_start),
+      .m_data (job),
+      .level  (job_level)
+  );
+
+  assign job_start = job_valid & !running_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg     <= {2 * PAIRS{1'b0}};
+      running_reg     <= 1'b0;
+      running_job_reg <= {(SUB_W + 1) {1'b0}};
+      passes_count    <= 32'd0;
+    end else begin
+      if (trigger_valid) pending_reg[{trigger_bank, trigger_sub}] <= 1'b1;
+      if (job_start) begin
+        running_reg     <= 1'b1;
+        running_job_reg <= job;
+      end
+      if (pass_done) begin
+        running_reg                   <= 1'b0;
+        pending_reg[running_job_reg]  <= 1'b0;
+        passes_count                  <= passes_count + 32'd1;
+      end
+    end
+  end
+
+  // Pass parameters of the job's burst
+  wire        job_bank = job_start ? job[SUB_W] : running_job_reg[SUB_W];
+  wire [42:0] job_params = params_reg[job_bank];
+  wire        table_bank = job_params[42];
+  wire [ 3:0] job_log2 = job_params[41:38];
+  wire [ 2:0] job_m = job_params[9:7];
+  reg  [15:0] recip_m;
+
+  always @(*) begin
+    case (job_m)
+      3'd0: recip_m = 16'd32768;
+      3'd1: recip_m = 16'd16384;
+      3'd2: recip_m = 16'd10923;
+      3'd3: recip_m = 16'd8192;
+      3'd4: recip_m = 16'd6554;
+      3'd5: recip_m = 16'd5461;
+      3'd6: recip_m = 16'd4681;
+      default: recip_m = 16'd4096;
+    endcase
+  end
+
+  assign set_bank = table_bank;
+
+  wire              pass_req_valid;
+  wire              pass_req_write;
+  wire [ADDR_W-1:0] pass_req_addr;
+  wire [     159:0] pass_req_wdata;
+  wire [     159:0] pass_rd_data;
+
+  mrx_ffit_ml_pass #(
+      .LANES   (LANES),
+      .ADDR_W  (ADDR_W),
+      .NUM_TAPS(NUM_TAPS)
+  ) u_pass (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (job_start),
+      .num_words    ({{ADDR_W{1'b0}}, 1'b1} << (job_log2 - 4'd2)),
+      .first_sc     (job_params[31:20]),
+      .cluster_size (job_params[37:32]),
+      .num_clusters (job_params[19:10]),
+      .allocation   (table_bank ? allocation[1023:512] : allocation[511:0]),
+      .q            (set_q),
+      .half         (set_half),
+      .taps         (set_taps),
+      .recip_m      (recip_m),
+      .ramp         (set_ramp),
+      .ram_req_valid(pass_req_valid),
+      .ram_req_write(pass_req_write),
+      .ram_req_addr (pass_req_addr),
+      .ram_req_wdata(pass_req_wdata),
+      .ram_rd_data  (pass_rd_data),
+      .busy         (pass_busy),
+      .done         (pass_done),
+      .residual     (pass_residual)
+  );
+
+  // --------------------------------------------------------------------------
+  // CPE sums
+  // --------------------------------------------------------------------------
+  wire              cpe_req_valid;
+  wire              cpe_req_bank;
+  wire [ SUB_W-1:0] cpe_req_sub;
+  wire [ADDR_W-1:0] cpe_req_addr;
+  wire              cpe_req_grant;
+  wire [     159:0] cpe_rd_data;
+  wire              cpe_busy;
+  wire              cpe_overflow;
+
+  mrx_ffit_ml_cpe #(
+      .PAIRS (PAIRS),
+      .SUB_W (SUB_W),
+      .ADDR_W(ADDR_W)
+  ) u_cpe (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pilot_valid  (cpe_pilot_valid),
+      .pilot_data   (cpe_pilot_data),
+      .pending      (pending_reg),
+      .ram_req_valid(cpe_req_valid),
+      .ram_req_bank (cpe_req_bank),
+      .ram_req_sub  (cpe_req_sub),
+      .ram_req_addr (cpe_req_addr),
+      .ram_req_grant(cpe_req_grant),
+      .ram_rd_data  (cpe_rd_data),
+      .sums_valid   (ffit_ls_cpe_valid),
+      .sums_x       (ffit_ls_cpe_x),
+      .sums_y       (ffit_ls_cpe_y),
+      .busy         (cpe_busy),
+      .overflow     (cpe_overflow)
+  );
+
+  // --------------------------------------------------------------------------
+  // ML RAM
+  // --------------------------------------------------------------------------
+  mrx_ffit_ml_bank #(
+      .PAIRS (PAIRS),
+      .SUB_W (SUB_W),
+      .ADDR_W(ADDR_W)
+  ) u_bank (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pass_req_valid(pass_req_valid),
+      .pass_req_write(pass_req_write),
+      .pass_req_bank (running_job_reg[SUB_W]),
+      .pass_req_sub  (running_job_reg[SUB_W-1:0]),
+      .pass_req_addr (pass_req_addr),
+      .pass_req_wdata(pass_req_wdata),
+      .pass_rd_data  (pass_rd_data),
+      .acc_req_valid (acc_req_valid),
+      .acc_req_write (acc_req_write),
+      .acc_req_bank  (acc_req_bank),
+      .acc_req_sub   (acc_req_sub),
+      .acc_req_addr  (acc_req_addr),
+      .acc_req_wdata (acc_req_wdata),
+      .acc_rd_data   (acc_rd_data),
+      .eq_req_valid  (eq_req_valid),
+      .eq_req_bank   (eq_req_bank),
+      .eq_req_addr   (eq_req_addr),
+      .eq_rd_data    (eq_rd_data),
+      .cpe_req_valid (cpe_req_valid),
+      .cpe_req_bank  (cpe_req_bank),
+      .cpe_req_sub   (cpe_req_sub),
+      .cpe_req_addr  (cpe_req_addr),
+      .cpe_req_grant (cpe_req_grant),
+      .cpe_rd_data   (cpe_rd_data),
+      .ram_write     (ram_write),
+      .ram_read      (ram_read)
+  );
+
+  // --------------------------------------------------------------------------
+  // Residual sums, the carry of the low half enters a cycle later
+  // --------------------------------------------------------------------------
+  reg [31:0] residual_low_reg [0:1];
+  reg [15:0] residual_high_reg[0:1];
+  reg        residual_carry_reg;
+  reg        residual_carry_bank_reg;
+  reg [32:0] low_sum;
+  wire       done_bank = running_job_reg[SUB_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      residual_low_reg[0]  <= 32'd0;
+      residual_low_reg[1]  <= 32'd0;
+      residual_high_reg[0] <= 16'd0;
+      residual_high_reg[1] <= 16'd0;
+      residual_carry_reg   <= 1'b0;
+      residual_carry_bank_reg <= 1'b0;
+    end else begin
+      residual_carry_reg <= 1'b0;
+      if (claim_valid) begin
+        residual_low_reg[claim_bank]  <= 32'd0;
+        residual_high_reg[claim_bank] <= 16'd0;
+      end
+      if (pass_done) begin
+        low_sum = {1'b0, residual_low_reg[done_bank]} + {1'b0, pass_residual[31:0]};
+        residual_low_reg[done_bank]  <= low_sum[31:0];
+        residual_high_reg[done_bank] <= residual_high_reg[done_bank] + pass_residual[47:32];
+        residual_carry_reg           <= low_sum[32];
+        residual_carry_bank_reg      <= done_bank;
+      end
+      if (residual_carry_reg)
+        residual_high_reg[residual_carry_bank_reg] <= residual_high_reg[residual_carry_bank_reg] + 16'd1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Noise: mantissa of R times NOISE_SCALE, shifted by its exponent less NOISE_SHIFT
+  // --------------------------------------------------------------------------
+  reg  [1:0] noise_valid_reg;
+  reg  [31:0] noise_reg[0:1];
+  reg  [4:0] noise_stage_reg;
+  reg        noise_bank_reg;
+  wire [1:0] bank_quiet;
+  wire       noise_table_bank = params_reg[noise_bank_reg][42];
+  wire [15:0] noise_scale = noise_table_bank ? noise_both[37:22] : noise_both[15:0];
+  wire [ 5:0] noise_shift = noise_table_bank ? noise_both[43:38] : noise_both[21:16];
+  wire [47:0] noise_residual = {residual_high_reg[noise_bank_reg], residual_low_reg[noise_bank_reg]};
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_quiet
+      assign bank_quiet[bank] = preambles_done_reg[bank] & (pending_reg[bank*PAIRS+:PAIRS] == {PAIRS{1'b0}}) &
+          !(trigger_valid & (trigger_bank == bank)) & !noise_valid_reg[bank];
+    end
+  endgenerate
+
+  wire noise_start = (noise_stage_reg == 5'd0) & (|bank_quiet) & !residual_carry_reg & !pass_done;
+  wire [5:0] leading;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire leading_zero;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mrx_lzc #(
+      .WIDTH  (48),
+      .COUNT_W(6)
+  ) u_lzc (
+      .value(noise_residual),
+      .count(leading),
+      .zero (leading_zero)
+  );
+
+  reg [5:0] exponent_reg;
+  reg [15:0] mantissa_reg;
+  reg [31:0] scaled_reg;
+  reg signed [7:0] shift_reg;
+  reg [63:0] shifted;
+  wire [5:0] bit_length = 6'd48 - leading;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      noise_stage_reg <= 5'd0;
+      noise_bank_reg  <= 1'b0;
+      noise_valid_reg <= 2'b00;
+      last_noise      <= 32'd0;
+      noise_reg[0]    <= 32'd0;
+      noise_reg[1]    <= 32'd0;
+    end else begin
+      noise_stage_reg <= {noise_stage_reg[3:0], noise_start};
+      if (noise_start) noise_bank_reg <= bank_quiet[0] ? 1'b0 : 1'b1;
+      if (noise_stage_reg[0]) exponent_reg <= (bit_length > 6'd16) ? bit_length - 6'd16 : 6'd0;
+      if (noise_stage_reg[1]) mantissa_reg <= noise_residual[exponent_reg+:16];
+      if (noise_stage_reg[2]) begin
+        scaled_reg <= mantissa_reg * noise_scale;
+        shift_reg  <= $signed({2'b00, exponent_reg}) - $signed({2'b00, noise_shift});
+      end
+      if (noise_stage_reg[3]) begin
+        if (shift_reg >= 0) shifted = {32'd0, scaled_reg} << shift_reg[5:0];
+        else shifted = {32'd0, scaled_reg} >> (-shift_reg);
+        noise_reg[noise_bank_reg] <= (shifted[63:32] != 32'd0) ? 32'hffffffff : shifted[31:0];
+        last_noise <= (shifted[63:32] != 32'd0) ? 32'hffffffff : shifted[31:0];
+      end
+      if (noise_stage_reg[4]) noise_valid_reg[noise_bank_reg] <= 1'b1;
+      if (release_valid) noise_valid_reg[release_bank] <= 1'b0;
+    end
+  end
+
+  assign bank_ready = noise_valid_reg;
+  assign bank_noise = {noise_reg[1], noise_reg[0]};
+
+  // --------------------------------------------------------------------------
+  // Counters and activity
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) drops_count <= 32'd0;
+    else if (ml_drop) drops_count <= drops_count + 32'd1;
+  end
+
+  assign errors = {cpe_overflow, intake_overflow, trigger_valid & !job_ready, push_record & !record_ready};
+  assign busy = taps_busy | intake_busy | cpe_busy | pass_busy | running_reg | job_valid |
+      (noise_stage_reg != 5'd0) | (|bank_quiet) | residual_carry_reg | claim_valid;
+
+endmodule

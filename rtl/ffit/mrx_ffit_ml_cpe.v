@@ -1,0 +1,208 @@
+// ============================================================================
+// mrx_ffit_ml_cpe.v : CPE sums of ML data symbols
+// ============================================================================
+
+module mrx_ffit_ml_cpe #(
+    parameter integer PAIRS  = 8,
+    parameter integer SUB_W  = 3,
+    parameter integer ADDR_W = 10
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    // pilots and symbol ends from the intake
+    input  wire               pilot_valid,
+    input  wire [       49:0] pilot_data,
+    // passes still to end, bit bank*PAIRS + sub
+    input  wire [2*PAIRS-1:0] pending,
+    // ML RAM read
+    output wire               ram_req_valid,
+    output wire               ram_req_bank,
+    output wire [  SUB_W-1:0] ram_req_sub,
+    output wire [ ADDR_W-1:0] ram_req_addr,
+    input  wire               ram_req_grant,
+    input  wire [      159:0] ram_rd_data,
+    // sums to mrx_ls
+    output reg                sums_valid,
+    output reg  [       35:0] sums_x,
+    output reg  [       35:0] sums_y,
+    output wire               busy,
+    output wire               overflow
+);
+
+  localparam integer DEPTH = 64;
+
+  // --------------------------------------------------------------------------
+  // Pilot queue
+  // --------------------------------------------------------------------------
+  wire        queue_ready;
+  wire        head_valid;
+  wire [49:0] head;
+  wire        head_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ 6:0] queue_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mrx_fifo #(
+      .DATA_W (50),
+      .DEPTH  (DEPTH),
+      .LEVEL_W(7)
+  ) u_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(pilot_valid),
+      .s_ready(queue_ready),
+      .s_data (pilot_data),
+      .m_valid(head_valid),
+      .m_ready(head_pop),
+      .m_data (head),
+      .level  (queue_level)
+  );
+
+  wire        head_token = head[49];
+  wire        head_use = head[48];
+  wire        head_bank = head[47];
+  wire [ 2:0] head_sub = head[46:44];
+  wire [11:0] head_sc = head[43:32];
+  wire [31:0] head_raw = head[31:0];
+
+  // --------------------------------------------------------------------------
+  // Reads once the pilot's sub-bank has passed
+  // --------------------------------------------------------------------------
+  reg  [3:0] in_flight_reg;
+  wire       ready_sub = !pending[{head_bank, head_sub[SUB_W-1:0]}];
+  wire       want_read = head_valid & !head_token & head_use & ready_sub;
+  wire       token_go = head_valid & head_token & (in_flight_reg == 4'd0);
+  reg        emit_reg;
+
+  assign ram_req_valid = want_read;
+  assign ram_req_bank  = head_bank;
+  assign ram_req_sub   = head_sub[SUB_W-1:0];
+  assign ram_req_addr  = head_sc[ADDR_W+1:2];
+
+  assign head_pop = head_valid & (head_token ? (token_go & !emit_reg) :
+      (!head_use | (want_read & ram_req_grant)));
+
+  wire issued = want_read & ram_req_grant;
+  reg [2:0] read_valid_reg;
+  reg [33:0] read_tag_reg[0:2];
+  integer stage;
+
+  always @(posedge clk) begin
+    if (!rst_n) read_valid_reg <= 3'd0;
+    else read_valid_reg <= {read_valid_reg[1:0], issued};
+  end
+
+  always @(posedge clk) begin
+    read_tag_reg[0] <= {head_sc[1:0], head_raw};
+    for (stage = 1; stage < 3; stage = stage + 1) read_tag_reg[stage] <= read_tag_reg[stage-1];
+  end
+
+  // --------------------------------------------------------------------------
+  // Terms: raw times the conjugate of the smoothed value, floored by 256
+  // --------------------------------------------------------------------------
+  wire [39:0] field = ram_rd_data[read_tag_reg[2][33:32]*40+:40];
+  reg operand_valid_reg;
+  reg signed [15:0] raw_i_reg;
+  reg signed [15:0] raw_q_reg;
+  reg signed [15:0] fit_i_reg;
+  reg signed [15:0] fit_q_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) operand_valid_reg <= 1'b0;
+    else operand_valid_reg <= read_valid_reg[2];
+  end
+
+  // Operands hold while no read returns
+  always @(posedge clk) begin
+    if (read_valid_reg[2]) begin
+      raw_i_reg <= read_tag_reg[2][15:0];
+      raw_q_reg <= read_tag_reg[2][31:16];
+      fit_i_reg <= field[15:0];
+      fit_q_reg <= field[35:20];
+    end
+  end
+
+  reg product_valid_reg;
+  reg signed [31:0] product_ii_reg;
+  reg signed [31:0] product_qq_reg;
+  reg signed [31:0] product_qi_reg;
+  reg signed [31:0] product_iq_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) product_valid_reg <= 1'b0;
+    else product_valid_reg <= operand_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (operand_valid_reg) begin
+      product_ii_reg <= raw_i_reg * fit_i_reg;
+      product_qq_reg <= raw_q_reg * fit_q_reg;
+      product_qi_reg <= raw_q_reg * fit_i_reg;
+      product_iq_reg <= raw_i_reg * fit_q_reg;
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The eight fraction bits are dropped, which floors the term
+  wire signed [32:0] full_x = {product_ii_reg[31], product_ii_reg} + {product_qq_reg[31], product_qq_reg};
+  wire signed [32:0] full_y = {product_qi_reg[31], product_qi_reg} - {product_iq_reg[31], product_iq_reg};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg term_valid_reg;
+  reg signed [24:0] term_x_reg;
+  reg signed [24:0] term_y_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) term_valid_reg <= 1'b0;
+    else term_valid_reg <= product_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (product_valid_reg) begin
+      term_x_reg <= full_x[32:8];
+      term_y_reg <= full_y[32:8];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sums per symbol
+  // --------------------------------------------------------------------------
+  reg signed [35:0] sum_x_reg;
+  reg signed [35:0] sum_y_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight_reg <= 4'd0;
+      sum_x_reg     <= 36'sd0;
+      sum_y_reg     <= 36'sd0;
+      sums_valid    <= 1'b0;
+      sums_x        <= 36'd0;
+      sums_y        <= 36'd0;
+      emit_reg      <= 1'b0;
+    end else begin
+      in_flight_reg <= in_flight_reg + {3'd0, issued} - {3'd0, term_valid_reg};
+      sums_valid    <= 1'b0;
+      emit_reg      <= 1'b0;
+      if (term_valid_reg) begin
+        sum_x_reg <= sum_x_reg + {{11{term_x_reg[24]}}, term_x_reg};
+        sum_y_reg <= sum_y_reg + {{11{term_y_reg[24]}}, term_y_reg};
+      end
+      if (token_go && !emit_reg) emit_reg <= 1'b1;
+      if (emit_reg) begin
+        sums_valid <= 1'b1;
+        sums_x     <= sum_x_reg;
+        sums_y     <= sum_y_reg;
+        sum_x_reg  <= 36'sd0;
+        sum_y_reg  <= 36'sd0;
+      end
+    end
+  end
+
+  assign busy = head_valid | (in_flight_reg != 4'd0) | emit_reg | sums_valid;
+  assign overflow = pilot_valid & !queue_ready;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused = ^{field[39:36], field[19:16], head_sub};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
