@@ -53,7 +53,18 @@ module mrx_ls #(
     output wire                    ls_eq_cpe_valid,
     input  wire                    eq_ls_cpe_ready,
     output wire [            15:0] ls_eq_cpe_angle,
-    output wire [            31:0] ls_eq_cpe_phasor
+    output wire [            31:0] ls_eq_cpe_phasor,
+    // ML link to mrx_ffit and its CPE sums
+    output reg                     ls_ffit_valid,
+    output reg  [             1:0] ls_ffit_type,
+    output reg  [             1:0] ls_ffit_ant,
+    output reg                     ls_ffit_first,
+    output reg                     ls_ffit_layer,
+    output reg  [ `MRX_DESC_W-1:0] ls_ffit_desc,
+    output reg  [            31:0] ls_ffit_raw,
+    input  wire                    ffit_ls_cpe_valid,
+    input  wire [            35:0] ffit_ls_cpe_x,
+    input  wire [            35:0] ffit_ls_cpe_y
 );
 
   localparam integer PTR_W = FFT_LOG2_MAX + 2;
@@ -121,6 +132,7 @@ module mrx_ls #(
   wire in_marker = in_valid_reg & (in_type_reg == BEAT_MARKER);
   wire in_data_symbol = (in_desc_reg[`MRX_DESC_KIND] == `MRX_KIND_DATA) & ~in_desc_reg[`MRX_DESC_DROP];
   wire in_preamble = (in_desc_reg[`MRX_DESC_KIND] == `MRX_KIND_PREAMBLE);
+  wire in_ml = (in_desc_reg[`MRX_DESC_FIT_MODE] == `MRX_FIT_ML);
 
   // --------------------------------------------------------------------------
   // Frame state
@@ -130,6 +142,7 @@ module mrx_ls #(
   reg [1:0] frame_ant_reg;
   reg [15:0] rboost0_reg;
   reg [15:0] rboost1_reg;
+  reg        frame_ml_reg;
 
   always @(posedge gated_clk) begin
     if (in_start) begin
@@ -138,6 +151,7 @@ module mrx_ls #(
       frame_ant_reg   <= in_ant_reg;
       rboost0_reg     <= in_desc_reg[`MRX_DESC_RBOOST0];
       rboost1_reg     <= in_desc_reg[`MRX_DESC_RBOOST1];
+      frame_ml_reg    <= in_ml;
     end else if (in_pilot) begin
       frame_count_reg <= frame_count_reg + {{(PTR_W - 1) {1'b0}}, 1'b1};
     end
@@ -149,29 +163,36 @@ module mrx_ls #(
   // --------------------------------------------------------------------------
   // Raw estimate
   // --------------------------------------------------------------------------
-  localparam integer TAG_W = 1 + 2 + PTR_W;
+  localparam integer TAG_W = 5 + 1 + 2 + PTR_W;
 
   wire             raw_valid;
   wire [     31:0] raw_data;
   wire [TAG_W-1:0] raw_tag;
+
+  // Frames of FIT_MODE 2 also go to mrx_ffit, START included: ML, START, MARKER, first, layer
+  wire             ml_start = in_start & in_ml;
+  wire             ml_beat = in_start | in_note ? in_ml : frame_ml_reg;
+  wire [      4:0] ml_tag = {ml_beat, in_start, in_marker, in_first_reg, in_layer_reg & (NUM_LAYER > 1)};
+  wire [      1:0] tag_ant = (in_start | in_marker) ? in_ant_reg : frame_ant_reg;
 
   mrx_ls_raw #(
       .TAG_W(TAG_W)
   ) u_raw (
       .clk      (gated_clk),
       .rst_n    (rst_n),
-      .in_valid (in_pilot | in_note),
+      .in_valid (in_pilot | in_note | ml_start),
       .in_data  (in_data_reg),
       .in_seq   (in_seq_reg),
       .in_rboost(pilot_rboost),
-      .in_tag   ({in_note, frame_ant_reg, pilot_addr}),
+      .in_tag   ({ml_tag, in_note, tag_ant, pilot_addr}),
       .out_valid(raw_valid),
       .out_raw  (raw_data),
       .out_tag  (raw_tag)
   );
 
-  wire              raw_note = raw_valid & raw_tag[TAG_W-1];
-  wire              raw_write = raw_valid & ~raw_tag[TAG_W-1];
+  wire              raw_note = raw_valid & raw_tag[TAG_W-6];
+  wire              raw_start = raw_valid & raw_tag[TAG_W-2];
+  wire              raw_write = raw_valid & ~raw_tag[TAG_W-6] & ~raw_tag[TAG_W-2];
   wire [       1:0] raw_ant = raw_tag[PTR_W+:2];
   wire [ PTR_W-1:0] raw_addr = raw_tag[PTR_W-1:0];
 
@@ -217,6 +238,51 @@ module mrx_ls #(
       ls_tfit_desc <= note_data[NOTE_W-1-:`MRX_DESC_W];
       ls_tfit_ant  <= note_data[5:4];
       ls_tfit_slot <= note_data[3:0];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // ML link: beats leave with their raw estimate, descriptors from the queues
+  // --------------------------------------------------------------------------
+  wire [`MRX_DESC_W-1:0] start_desc;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker only
+  wire                   start_desc_valid;
+  wire                   start_desc_ready;
+  wire [            2:0] start_desc_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mrx_fifo #(
+      .DATA_W (`MRX_DESC_W),
+      .DEPTH  (4),
+      .LEVEL_W(3)
+  ) u_start_desc (
+      .clk    (gated_clk),
+      .rst_n  (rst_n),
+      .s_valid(ml_start),
+      .s_ready(start_desc_ready),
+      .s_data (in_desc_reg),
+      .m_valid(start_desc_valid),
+      .m_ready(raw_start),
+      .m_data (start_desc),
+      .level  (start_desc_level)
+  );
+
+  wire raw_ml = raw_valid & raw_tag[TAG_W-1];
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) ls_ffit_valid <= 1'b0;
+    else ls_ffit_valid <= raw_ml;
+  end
+
+  always @(posedge gated_clk) begin
+    if (raw_ml) begin
+      ls_ffit_type  <= raw_tag[TAG_W-2] ? 2'd1 : raw_tag[TAG_W-3] ? 2'd3 : raw_tag[TAG_W-6] ? 2'd2 : 2'd0;
+      ls_ffit_ant   <= raw_tag[PTR_W+:2];
+      ls_ffit_first <= raw_tag[TAG_W-4];
+      ls_ffit_layer <= raw_tag[TAG_W-5];
+      ls_ffit_raw   <= raw_data;
+      ls_ffit_desc  <= raw_tag[TAG_W-2] ? start_desc : note_data[NOTE_W-1-:`MRX_DESC_W];
     end
   end
 
@@ -271,6 +337,7 @@ module mrx_ls #(
       .symbol_valid  (in_start & in_first_reg & in_data_symbol),
       .symbol_mask   (in_desc_reg[`MRX_DESC_ANT_MASK]),
       .symbol_linear (in_desc_reg[`MRX_DESC_FIT_MODE] == `MRX_FIT_LINEAR),
+      .symbol_ml     (in_ml),
       .symbol_level  (symbols_waiting),
       .beat_valid    (tfit_ls_valid),
       .beat_ant      (tfit_ls_ant),
@@ -278,6 +345,9 @@ module mrx_ls #(
       .beat_raw      (tfit_ls_raw),
       .beat_last     (tfit_ls_last),
       .beat_empty    (tfit_ls_empty),
+      .ml_valid      (ffit_ls_cpe_valid),
+      .ml_x          (ffit_ls_cpe_x),
+      .ml_y          (ffit_ls_cpe_y),
       .cpe_valid     (ls_eq_cpe_valid),
       .cpe_ready     (eq_ls_cpe_ready),
       .cpe_angle     (ls_eq_cpe_angle),
@@ -303,10 +373,10 @@ module mrx_ls #(
     end
   end
 
-  wire raw_busy = in_valid_reg | note_valid | ls_tfit_valid;
+  wire raw_busy = in_valid_reg | note_valid | ls_tfit_valid | ls_ffit_valid;
 
   assign gate_enable = ~rst_n | map_ls_valid | raw_busy | tfit_hist_rd_en | hist_busy | tfit_hist_free |
-      ls_map_hist_free | tfit_ls_valid | cpe_busy | (ls_eq_cpe_valid & eq_ls_cpe_ready);
+      ls_map_hist_free | tfit_ls_valid | cpe_busy | (ls_eq_cpe_valid & eq_ls_cpe_ready) | ffit_ls_cpe_valid;
 
   assign events = 32'd0;
   assign sts[0*32+:32] = pilots_count_reg;

@@ -9,6 +9,7 @@ module mrx_ls_cpe (
     input  wire        symbol_valid,
     input  wire [ 3:0] symbol_mask,
     input  wire        symbol_linear,
+    input  wire        symbol_ml,
     output wire [ 5:0] symbol_level,
     // fitted lines from mrx_tfit
     input  wire        beat_valid,
@@ -17,6 +18,10 @@ module mrx_ls_cpe (
     input  wire [31:0] beat_raw,
     input  wire        beat_last,
     input  wire        beat_empty,
+    // sums of ML data symbols from mrx_ffit
+    input  wire        ml_valid,
+    input  wire [35:0] ml_x,
+    input  wire [35:0] ml_y,
     // CPE to mrx_eq
     output wire        cpe_valid,
     input  wire        cpe_ready,
@@ -40,12 +45,12 @@ module mrx_ls_cpe (
   // Symbol queue
   // --------------------------------------------------------------------------
   wire       head_valid;
-  wire [4:0] head_data;
+  wire [5:0] head_data;
   wire       symbol_ready;
   wire       retire;
 
   mrx_fifo #(
-      .DATA_W (5),
+      .DATA_W (6),
       .DEPTH  (SYMBOL_DEPTH),
       .LEVEL_W(6)
   ) u_symbols (
@@ -53,7 +58,7 @@ module mrx_ls_cpe (
       .rst_n  (rst_n),
       .s_valid(symbol_valid),
       .s_ready(symbol_ready),
-      .s_data ({symbol_linear, symbol_mask}),
+      .s_data ({symbol_ml, symbol_linear, symbol_mask}),
       .m_valid(head_valid),
       .m_ready(retire),
       .m_data (head_data),
@@ -77,6 +82,7 @@ module mrx_ls_cpe (
 
   wire [ 3:0] head_mask = head_data[3:0];
   wire        head_linear = head_data[4];
+  wire        head_ml = head_data[5];
   wire [ 1:0] last_ant = highest(head_mask);
   wire [ 3:0] rest_mask = head_mask & ~(4'd1 << last_ant);
   wire        single = (rest_mask == 4'd0);
@@ -124,6 +130,7 @@ module mrx_ls_cpe (
   reg                p_sum_reg;
   reg                p_emit_reg;
   reg                p_linear_reg;
+  reg                p_ml_reg;
   reg signed  [31:0] product_ii_reg;
   reg signed  [31:0] product_qq_reg;
   reg signed  [31:0] product_qi_reg;
@@ -145,11 +152,13 @@ module mrx_ls_cpe (
     product_qi_reg <= raw_q * fit_i;
     product_iq_reg <= raw_i * fit_q;
     p_linear_reg   <= head_linear;
+    p_ml_reg       <= head_ml;
   end
 
   reg t_sum_reg;
   reg t_emit_reg;
   reg t_linear_reg;
+  reg t_ml_reg;
   reg signed [TERM_W-1:0] term_x_reg;
   reg signed [TERM_W-1:0] term_y_reg;
 
@@ -173,6 +182,7 @@ module mrx_ls_cpe (
     term_x_reg   <= full_x[32:TERM_SHIFT];
     term_y_reg   <= full_y[32:TERM_SHIFT];
     t_linear_reg <= p_linear_reg;
+    t_ml_reg     <= p_ml_reg;
   end
 
   // --------------------------------------------------------------------------
@@ -207,6 +217,61 @@ module mrx_ls_cpe (
   end
 
   // --------------------------------------------------------------------------
+  // Formed sums wait here, an ML symbol for its sums from mrx_ffit
+  // --------------------------------------------------------------------------
+  localparam integer EMIT_W = 2 + 2 * ACC_W;
+
+  wire              emit_valid;
+  wire [EMIT_W-1:0] emit_head;
+  wire              emit_pop;
+  wire              ml_head_valid;
+  wire [2*ACC_W-1:0] ml_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker only
+  wire              emit_ready;
+  wire              ml_ready;
+  wire [       3:0] emit_level;
+  wire [       3:0] ml_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mrx_fifo #(
+      .DATA_W (EMIT_W),
+      .DEPTH  (8),
+      .LEVEL_W(4)
+  ) u_emits (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(t_emit_reg),
+      .s_ready(emit_ready),
+      .s_data ({t_ml_reg, t_linear_reg, acc_x_next, acc_y_next}),
+      .m_valid(emit_valid),
+      .m_ready(emit_pop),
+      .m_data (emit_head),
+      .level  (emit_level)
+  );
+
+  mrx_fifo #(
+      .DATA_W (2 * ACC_W),
+      .DEPTH  (8),
+      .LEVEL_W(4)
+  ) u_ml_sums (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(ml_valid),
+      .s_ready(ml_ready),
+      .s_data ({ml_x, ml_y}),
+      .m_valid(ml_head_valid),
+      .m_ready(emit_pop & emit_head[EMIT_W-1]),
+      .m_data (ml_head),
+      .level  (ml_level)
+  );
+
+  wire               emit_ml = emit_head[EMIT_W-1];
+  wire [2*ACC_W-1:0] emit_sums = emit_ml ? ml_head : emit_head[2*ACC_W-1:0];
+
+  assign emit_pop = emit_valid & (!emit_ml | ml_head_valid);
+
+  // --------------------------------------------------------------------------
   // Normalization
   // --------------------------------------------------------------------------
   reg                    n0_valid_reg;
@@ -216,14 +281,14 @@ module mrx_ls_cpe (
 
   always @(posedge clk) begin
     if (!rst_n) n0_valid_reg <= 1'b0;
-    else n0_valid_reg <= t_emit_reg;
+    else n0_valid_reg <= emit_pop;
   end
 
   always @(posedge clk) begin
-    if (t_emit_reg) begin
-      n0_x_reg <= acc_x_next;
-      n0_y_reg <= acc_y_next;
-      n0_zero_reg <= t_linear_reg | ((acc_x_next == {ACC_W{1'b0}}) & (acc_y_next == {ACC_W{1'b0}}));
+    if (emit_pop) begin
+      n0_x_reg    <= emit_sums[2*ACC_W-1:ACC_W];
+      n0_y_reg    <= emit_sums[ACC_W-1:0];
+      n0_zero_reg <= (!emit_ml & emit_head[EMIT_W-2]) | (emit_sums == {2 * ACC_W{1'b0}});
     end
   end
 
@@ -390,7 +455,8 @@ module mrx_ls_cpe (
     else in_flight_reg <= in_flight_reg + {5'd0, cordic_enter} - {5'd0, cordic_leave};
   end
 
-  assign busy = b0_valid_reg | p_sum_reg | p_emit_reg | t_sum_reg | t_emit_reg | n0_valid_reg |
+  assign busy = b0_valid_reg | p_sum_reg | p_emit_reg | t_sum_reg | t_emit_reg | n0_valid_reg | emit_valid |
+      ml_head_valid |
       n1_valid_reg | n2_valid_reg | (in_flight_reg != 6'd0);
 
 endmodule

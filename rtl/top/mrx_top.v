@@ -231,6 +231,20 @@ module mrx_top #(
   wire [                     5:0] chk_cluster_size;
   wire                            map_chk_ok;
 
+  // ML link between mrx_ls and mrx_ffit, and rule R8 of ML_TAPS
+  wire                            ls_ffit_valid;
+  wire [                     1:0] ls_ffit_type;
+  wire [                     1:0] ls_ffit_ant;
+  wire                            ls_ffit_first;
+  wire                            ls_ffit_layer;
+  wire [              DESC_W-1:0] ls_ffit_desc;
+  wire [                    31:0] ls_ffit_raw;
+  wire                            ffit_ls_cpe_valid;
+  wire [                    35:0] ffit_ls_cpe_x;
+  wire [                    35:0] ffit_ls_cpe_y;
+  wire                            ffit_chk_ok;
+  wire                            layout_chk_ok = map_chk_ok & ffit_chk_ok;
+
   wire                            cp_fft_valid;
   wire                            fft_cp_ready;
   wire                            cp_fft_sof;
@@ -459,7 +473,7 @@ module mrx_top #(
       .srch_seq_len      (srch_seq_len),
       .chk_bank          (chk_bank),
       .chk_cluster_size  (chk_cluster_size),
-      .map_chk_ok        (map_chk_ok)
+      .map_chk_ok        (layout_chk_ok)
   );
 
   mrx_fe #(
@@ -697,7 +711,17 @@ module mrx_top #(
       .ls_eq_cpe_valid     (ls_eq_cpe_valid),
       .eq_ls_cpe_ready     (eq_ls_cpe_ready),
       .ls_eq_cpe_angle     (ls_eq_cpe_angle),
-      .ls_eq_cpe_phasor    (ls_eq_cpe_phasor)
+      .ls_eq_cpe_phasor    (ls_eq_cpe_phasor),
+      .ls_ffit_valid       (ls_ffit_valid),
+      .ls_ffit_type        (ls_ffit_type),
+      .ls_ffit_ant         (ls_ffit_ant),
+      .ls_ffit_first       (ls_ffit_first),
+      .ls_ffit_layer       (ls_ffit_layer),
+      .ls_ffit_desc        (ls_ffit_desc),
+      .ls_ffit_raw         (ls_ffit_raw),
+      .ffit_ls_cpe_valid   (ffit_ls_cpe_valid),
+      .ffit_ls_cpe_x       (ffit_ls_cpe_x),
+      .ffit_ls_cpe_y       (ffit_ls_cpe_y)
   );
 
   mrx_tfit #(
@@ -800,7 +824,19 @@ module mrx_top #(
       .ffit_eq_sc        (ffit_eq_sc),
       .ffit_eq_h         (ffit_eq_h),
       .ffit_eq_noise     (ffit_eq_noise),
-      .ffit_eq_erase     (ffit_eq_erase)
+      .ffit_eq_erase     (ffit_eq_erase),
+      .ls_ffit_valid     (ls_ffit_valid),
+      .ls_ffit_type      (ls_ffit_type),
+      .ls_ffit_ant       (ls_ffit_ant),
+      .ls_ffit_first     (ls_ffit_first),
+      .ls_ffit_layer     (ls_ffit_layer),
+      .ls_ffit_desc      (ls_ffit_desc),
+      .ls_ffit_raw       (ls_ffit_raw),
+      .ffit_ls_cpe_valid (ffit_ls_cpe_valid),
+      .ffit_ls_cpe_x     (ffit_ls_cpe_x),
+      .ffit_ls_cpe_y     (ffit_ls_cpe_y),
+      .chk_bank          (chk_bank),
+      .ffit_chk_ok       (ffit_chk_ok)
   );
 
   mrx_eq #(

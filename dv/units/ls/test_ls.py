@@ -17,7 +17,9 @@ from cocotb.triggers import ClockCycles, FallingEdge
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parent / "map"))
+sys.path.insert(0, str(HERE.parents[1] / "lib"))
 
+import mrx_bench  # noqa: E402
 import mrx_runner  # noqa: E402
 from model_ls import (  # noqa: E402
     History,
@@ -57,12 +59,10 @@ class LsBench:
         self.in_reset = False
         self.agents_running = False
         self.reset_cycles = 0
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-        cocotb.start_soon(self.watchdog(watchdog_cycles))
-
-    async def watchdog(self, cycles):
-        await ClockCycles(self.dut.clk, cycles)
-        assert False, f"watchdog: test still running after {cycles} cycles"
+        self.ml_beats = []
+        self.ml_sums = []
+        cocotb.start_soon(Clock(dut.clk, mrx_bench.CLK_PERIOD_NS, unit="ns").start())
+        cocotb.start_soon(mrx_bench.watchdog(dut.clk, watchdog_cycles))
 
     def idle_inputs(self):
         dut = self.dut
@@ -89,6 +89,9 @@ class LsBench:
         dut.tfit_ls_last.value = 0
         dut.tfit_ls_empty.value = 0
         dut.eq_ls_cpe_ready.value = 0
+        dut.ffit_ls_cpe_valid.value = 0
+        dut.ffit_ls_cpe_x.value = 0
+        dut.ffit_ls_cpe_y.value = 0
 
     async def reset(self, cycles=4):
         dut = self.dut
@@ -164,6 +167,18 @@ class LsBench:
                 dut.tfit_ls_empty.value = int(empty)
             else:
                 dut.tfit_ls_valid.value = 0
+            # ML sums from mrx_ffit, a pause entry holds them back
+            if self.ml_sums and callable(self.ml_sums[0]):
+                if self.ml_sums[0]():
+                    self.ml_sums.pop(0)
+                dut.ffit_ls_cpe_valid.value = 0
+            elif self.ml_sums:
+                x, y = self.ml_sums.pop(0)
+                dut.ffit_ls_cpe_valid.value = 1
+                dut.ffit_ls_cpe_x.value = x & ((1 << 36) - 1)
+                dut.ffit_ls_cpe_y.value = y & ((1 << 36) - 1)
+            else:
+                dut.ffit_ls_cpe_valid.value = 0
             # The ready driven here meets the valid of this cycle at the next edge
             ready = self.rng.random() < self.ready_rate
             dut.eq_ls_cpe_ready.value = int(ready)
@@ -179,10 +194,20 @@ class LsBench:
             if int(dut.ls_tfit_valid.value):
                 self.notes.append((int(dut.ls_tfit_desc.value), int(dut.ls_tfit_ant.value),
                                    int(dut.ls_tfit_slot.value)))
+            if int(dut.ls_ffit_valid.value):
+                kind = int(dut.ls_ffit_type.value)
+                beat = (kind, int(dut.ls_ffit_ant.value))
+                if kind == BEAT_PILOT:
+                    beat += (int(dut.ls_ffit_layer.value), int(dut.ls_ffit_raw.value))
+                else:
+                    beat += (int(dut.ls_ffit_desc.value),)
+                if kind == BEAT_START:
+                    beat += (int(dut.ls_ffit_first.value),)
+                self.ml_beats.append(beat)
 
     async def settle(self, limit=200000):
         for _ in range(limit):
-            if not (self.link or self.reads or self.tfit):
+            if not (self.link or self.reads or self.tfit or self.ml_sums):
                 break
             await FallingEdge(self.dut.clk)
         await ClockCycles(self.dut.clk, 60)
@@ -467,6 +492,80 @@ async def ls_reset_under_traffic(dut):
     await bench.settle()
     for request, lanes in bench.read_results:
         assert lanes_match(lanes, bench.history.read(*request)), f"read {request}"
+
+
+def ml_frame_beats(bench, desc, ant, first, pilots):
+    """The ML link beats that one FIT_MODE 2 frame must give."""
+    beats = [(BEAT_START, ant, desc, int(first))]
+    for layer, seq, data in pilots:
+        rboost = desc_field(desc, "RBOOST1" if layer else "RBOOST0")
+        beats.append((BEAT_PILOT, ant, layer if bench.num_layer > 1 else 0, raw_estimate(data, seq, rboost)))
+    beats.append((BEAT_END, ant, desc))
+    return beats
+
+
+@cocotb.test()
+async def ls_ml_link(dut):
+    """FIT_MODE 2 frames and markers reach mrx_ffit with their raw estimates, other modes do not."""
+    bench = LsBench(dut, 500000)
+    rng = random.Random(SEED + 7)
+    await bench.reset()
+    bench.start_agents()
+    full_mask = (1 << bench.num_ant) - 1
+    expected = []
+    base = 0
+    for symbol, (kind, fit_mode, count) in enumerate([(KIND_PREAMBLE, 2, 48), (KIND_DATA, 0, 8), (KIND_DATA, 2, 12),
+                                                      (KIND_PREAMBLE, 2, 0), (KIND_DATA, 2, 5)]):
+        desc = symbol_desc(rng, symbol, full_mask, kind, fit_mode)
+        for index, ant in enumerate(antennas(full_mask)):
+            pilots = [random_pilot(rng, bench.num_layer) for _ in range(count)]
+            bench.frame(desc, ant, index == 0, symbol, base, 16 if kind == KIND_PREAMBLE else 2, pilots)
+            if fit_mode == 2:
+                expected += ml_frame_beats(bench, desc, ant, index == 0, pilots)
+        base += count
+        if symbol == 2:
+            bench.marker(desc, 0)
+            expected.append((BEAT_MARKER, 0, with_drop(desc)))
+        if kind == KIND_DATA:
+            await send_symbol_beats(bench, full_mask, {a: [] for a in antennas(full_mask)}, rng)
+            if fit_mode == 2:
+                bench.ml_sums.append((0, 0))
+    await bench.settle()
+    assert bench.ml_beats == expected, f"{len(bench.ml_beats)} beats, {len(expected)} expected"
+
+
+@cocotb.test()
+async def ls_ml_cpe(dut):
+    """ML data symbols take their CPE from the sums of mrx_ffit, in symbol order with fitted symbols."""
+    bench = LsBench(dut, 500000)
+    rng = random.Random(SEED + 8)
+    await bench.reset()
+    bench.start_agents()
+    full_mask = (1 << bench.num_ant) - 1
+    expected = []
+    for symbol in range(6):
+        ml_mode = symbol % 3 != 2
+        desc = symbol_desc(rng, symbol, full_mask, KIND_DATA, 2 if ml_mode else 0)
+        for index, ant in enumerate(antennas(full_mask)):
+            bench.frame(desc, ant, index == 0, symbol, symbol * 8, 2, [random_pilot(rng, bench.num_layer)
+                                                                      for _ in range(8)])
+        if ml_mode:
+            await send_symbol_beats(bench, full_mask, {a: [] for a in antennas(full_mask)}, rng)
+            sums = (rng.randint(-(1 << 34), 1 << 34), rng.randint(-(1 << 34), 1 << 34)) if symbol else (0, 0)
+            expected.append(sums)
+            # the sums of the first symbols come after the next symbol's tfit beats
+            bench.ml_sums.append(lambda: not bench.tfit)
+            bench.ml_sums.append(sums)
+        else:
+            beats = {a: [(pack_iq(rng.randint(-4000, 4000), rng.randint(-4000, 4000)),
+                          pack_iq(rng.randint(-4000, 4000), rng.randint(-4000, 4000))) for _ in range(3)]
+                     for a in antennas(full_mask)}
+            await send_symbol_beats(bench, full_mask, beats, rng)
+            expected.append(cpe_sums([(a, f, r) for a in beats for f, r in beats[a]], full_mask))
+    await bench.settle()
+    assert len(bench.cpes) == len(expected), f"{len(bench.cpes)} CPEs, {len(expected)} expected"
+    for observed, sums in zip(bench.cpes, expected):
+        check_cpe(observed, sums, False)
 
 
 # ----------------------------------------------------------------------------
