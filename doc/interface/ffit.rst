@@ -158,15 +158,15 @@ with b = ROLLOFF/256, w(0) = (1 - b + 4*b/pi)/sqrt(Q), and the limit of the
 expression where its denominator vanishes.
 
 The set is checked for the frame-start check of section 9 (rule R8). A
-frame whose ML_TAPS set has Q = 0 passes the check, and an ML burst in it
-has no filter (10.8.6.4). The set is refused, and the frame start rejected
-(event REJECT), when any of the conditions in the table below holds.
+frame whose ML_TAPS set has Q = 0 always passes the check, and an ML burst
+in it has no filter (10.8.6.4). Any other set is refused, and the frame
+start rejected (event REJECT), when a condition in the table below holds.
 
 ==== ==========================================================================
-Rule Condition that refuses
+Rule Condition that refuses a set with Q other than 0
 ==== ==========================================================================
-R8   Q = 1 or Q > 16, or Q >= 2 and K > 2Q, or ROLLOFF > 256, or Q >= 2 and
-     256 * Q <= 256 + ROLLOFF (the reference document's Q > 1 + roll-off)
+R8   Q = 1 or Q > 16, or K > 2Q, or ROLLOFF > 256, or 256 * Q <= 256 + ROLLOFF
+     (the reference document's Q > 1 + roll-off)
 ==== ==========================================================================
 
 mrx_ctl presents chk_bank as it does for mrx_map, and ffit_chk_ok is valid
@@ -357,19 +357,30 @@ antenna and layer at its subcarrier,
   Y += floor((rQ*hI - rI*hQ) / 256)
 
 into 36-bit sums. A pilot is used only once the pass of its sub-bank has
-ended, so pilots that arrive earlier wait in a queue of 64 pilots. The
-queue covers the pass time of the small build at N = 128 with back-to-back
-frames, and an overflow is an error flagged by the bound checker. A symbol
-of an erased burst sends X = Y = 0.
+ended, so pilots that arrive earlier wait in a queue of 64 pilots, which
+also holds one entry per symbol end. Because the FFT delivers antenna frames
+at least N cycles apart, the queue covers the wait at every size. An
+overflow is an error flagged by the bound checker. A symbol of an erased
+burst sends X = Y = 0. The sums of a symbol leave after its last pilot has
+been read, and a read of the ML RAM by the equalizer side has priority over
+a CPE read of the same bank.
 
-10.8.6.7 Timing
-^^^^^^^^^^^^^^^
+10.8.6.7 Timing and isolation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A pass of one sub-bank takes N/2 + D/2 cycles in the large build and N + D
-in the small build, where D = 4*ceil((2K + 12)/4) is the delay in values
-from the input of the projection to the output of the re-expansion. A pass
-starts at the end of its preamble frame, or when the previous pass ends.
-Since frames of one symbol are at least N cycles apart, the last pass of a
-burst ends within 2N + D cycles after the last preamble frame is mapped in
-both builds. The rated pass time is measured by the ml_pass_time test (make
-test).
+The re-expansion runs D = 80 values behind the projection, which covers
+the largest filter (2K = 64) and the pipeline. A pass of one sub-bank reads
+N/4 + 20 words, one every 4/V cycles, where V is two values per clock in
+the large build and one in the small, and ends about 40 cycles after its
+last read. A pass therefore takes about (N + 80)/V + 40 cycles. It starts
+when the last word of its preamble frame has been written back, or when
+the previous pass ends. Antenna frames reach the unit at least N cycles
+apart, because the FFT delivers one antenna frame per N cycles, so the last
+pass of a burst ends within 2N + D cycles after the last preamble frame is
+mapped. The ml_pass_time test (make test) measures this at N = 512 with
+Q = 16 and K = 32 and checks the bound in both builds.
+
+Every multiplier of the unit takes its operands from registers that load
+only with a valid input, so the operands hold while the multiplier has no
+work (operand isolation). The bound checker asserts this for each
+multiplier stage.

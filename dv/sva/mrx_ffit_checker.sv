@@ -3,7 +3,8 @@
 // ============================================================================
 
 module mrx_ffit_checker #(
-    parameter integer PAYLOAD_W = 300
+    parameter integer PAYLOAD_W = 300,
+    parameter integer PAIRS     = 8
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -18,7 +19,22 @@ module mrx_ffit_checker #(
     input logic                 coef_write,
     input logic                 buffer_space,
     input logic                 rd_en,
-    input logic                 cluster_ready
+    input logic                 cluster_ready,
+    // ML banks
+    input logic [          1:0] ml_owned,
+    input logic [  2*PAIRS-1:0] ml_ram_write,
+    input logic                 ml_reading,
+    input logic                 ml_bank,
+    input logic                 ml_issue,
+    input logic [          1:0] ml_bank_ready,
+    input logic [          3:0] ml_errors,
+    input logic                 ml_consume,
+    input logic                 skid_empty,
+    input logic                 ml_arrive,
+    input logic [          2:0] skid_count,
+    // operand isolation
+    input logic                 slope_valid,
+    input logic [       2047:0] slope_operands
 );
 
   wire owned = tbl_req_valid && ((tbl_req_id == 6'h24) || (tbl_req_id == 6'h25) || (tbl_req_id == 6'h26));
@@ -61,6 +77,41 @@ module mrx_ffit_checker #(
   a_framing :
   assert property (p_framing);
 
+  // An ML bank is never written while it is unowned, nor while a data symbol
+  // of any burst reads it: a burst's data symbols read only after its passes
+  // ended, and a later burst cannot claim a bank before its release
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      wire written = |ml_ram_write[bank*PAIRS+:PAIRS];
+
+      a_ml_write_owned :
+      assert property (@(posedge clk) disable iff (!rst_n) written |-> ml_owned[bank]);
+
+      a_ml_write_unread :
+      assert property (@(posedge clk) disable iff (!rst_n) written |-> !(ml_reading && (ml_bank == bank)));
+
+      a_ml_read_ready :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ml_issue && (ml_bank == bank) |-> ml_owned[bank] && ml_bank_ready[bank]);
+    end
+  endgenerate
+
+  // ML queues never overflow
+  a_ml_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) ml_errors == 4'd0);
+
+  // Every RE that leaves for the equalizer has its ML read completed
+  a_ml_skid_data :
+  assert property (@(posedge clk) disable iff (!rst_n) ml_consume |-> !skid_empty || ml_arrive);
+
+  a_ml_skid_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_count <= 3'd3);
+
+  // Slope multiplier operands hold while no RE is in its stage
+  a_slope_isolated :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(slope_valid) |-> $stable(slope_operands));
+
   // The coefficient buffer is never overwritten
   property p_buffer;
     @(posedge clk) disable iff (!rst_n) coef_write |-> buffer_space;
@@ -71,7 +122,8 @@ module mrx_ffit_checker #(
 endmodule
 
 bind mrx_ffit mrx_ffit_checker #(
-    .PAYLOAD_W(1 + 1 + 1 + `MRX_DESC_W + 9 + 1 + 1 + 12 + 32 * NUM_ANT * NUM_LAYER + 32 + 1)
+    .PAYLOAD_W(1 + 1 + 1 + `MRX_DESC_W + 9 + 1 + 1 + 12 + 32 * NUM_ANT * NUM_LAYER + 32 + 1),
+    .PAIRS    (NUM_ANT * NUM_LAYER)
 ) u_ffit_checker (
     .clk(gated_clk),
     .rst_n(rst_n),
@@ -98,5 +150,115 @@ bind mrx_ffit mrx_ffit_checker #(
     .coef_write(coef_write),
     .buffer_space(u_coef.buffer_space),
     .rd_en(ffit_tfit_rd_en),
-    .cluster_ready(u_coef.cluster_ready)
+    .cluster_ready(u_coef.cluster_ready),
+    .ml_owned(ml_owned),
+    .ml_ram_write(ml_ram_write),
+    .ml_reading(ml_read_reg && (sym_state_reg != 3'd0)),
+    .ml_bank(ml_bank_reg),
+    .ml_issue(ml_issue),
+    .ml_bank_ready(ml_bank_ready),
+    .ml_errors(ml_errors),
+    .ml_consume(ml_consume),
+    .skid_empty(skid_empty),
+    .ml_arrive(ml_read_valid_reg[2]),
+    .skid_count(skid_count_reg),
+    .slope_valid(issue),
+    .slope_operands({{(2048 - 128 * NUM_ANT * NUM_LAYER - 5) {1'b0}}, p1_coef_reg, p1_position_reg})
+);
+
+// Multiplier operands change only in the cycle after their load, so they hold
+// while the multiplier has no valid input
+module mrx_ffit_operand_checker #(
+    parameter integer WIDTH = 64
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             load,
+    input logic [WIDTH-1:0] operands
+);
+
+  a_operands_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(load) |-> $stable(operands));
+
+endmodule
+
+bind mrx_ffit_ml_intake mrx_ffit_operand_checker #(
+    .WIDTH(64)
+) u_ramp_operands (
+    .clk(clk),
+    .rst_n(rst_n),
+    .load(s2_valid_reg),
+    .operands({u_rotate.cos_reg, u_rotate.sin_reg, u_rotate.in_i_reg, u_rotate.in_q_reg})
+);
+
+bind mrx_ffit_ml_pass mrx_ffit_operand_checker #(
+    .WIDTH(128)
+) u_derotation_operands (
+    .clk(clk),
+    .rst_n(rst_n),
+    .load(e8_valid),
+    .operands({
+      g_rotate[0].u_rotate.cos_reg,
+      g_rotate[0].u_rotate.sin_reg,
+      g_rotate[0].u_rotate.in_i_reg,
+      g_rotate[0].u_rotate.in_q_reg,
+      g_rotate[LANES-1].u_rotate.cos_reg,
+      g_rotate[LANES-1].u_rotate.sin_reg,
+      g_rotate[LANES-1].u_rotate.in_i_reg,
+      g_rotate[LANES-1].u_rotate.in_q_reg
+    })
+);
+
+bind mrx_ffit_ml_cpe mrx_ffit_operand_checker #(
+    .WIDTH(64)
+) u_cpe_operands (
+    .clk(clk),
+    .rst_n(rst_n),
+    .load(read_valid_reg[2]),
+    .operands({raw_i_reg, raw_q_reg, fit_i_reg, fit_q_reg})
+);
+
+bind mrx_ffit_ml_pass mrx_ffit_operand_checker #(
+    .WIDTH(64)
+) u_residual_operands (
+    .clk(clk),
+    .rst_n(rst_n),
+    .load(e8_valid),
+    .operands({d_i_reg[0], d_q_reg[0], d_i_reg[LANES-1], d_q_reg[LANES-1]})
+);
+
+bind mrx_ffit_ml_pass mrx_ffit_operand_checker #(
+    .WIDTH(40 * LANES)
+) u_average_operands (
+    .clk(clk),
+    .rst_n(rst_n),
+    .load(feeding_reg),
+    .operands(f_raw_reg)
+);
+
+bind mrx_ffit_ml_pass mrx_ffit_operand_checker #(
+    .WIDTH(48 * ITEMS)
+) u_projection_operands (
+    .clk(clk),
+    .rst_n(rst_n),
+    .load(v_valid_reg),
+    .operands(projection_operands)
+);
+
+bind mrx_ffit_ml_pass mrx_ffit_operand_checker #(
+    .WIDTH(52 * ITEMS)
+) u_expansion_operands (
+    .clk(clk),
+    .rst_n(rst_n),
+    .load(out_valid_reg),
+    .operands(expansion_operands)
+);
+
+bind mrx_ffit_coef mrx_ffit_operand_checker #(
+    .WIDTH(96)
+) u_coef_operands (
+    .clk(clk),
+    .rst_n(rst_n),
+    .load(read_tag_reg[2][6]),
+    .operands({g_pair[0].value_i, g_pair[0].value_q, g_pair[0].weight_a, g_pair[0].weight_b})
 );

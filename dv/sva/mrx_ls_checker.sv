@@ -19,7 +19,13 @@ module mrx_ls_checker (
     input logic [31:0] cpe_phasor,
     input logic        tfit_hist_free,
     input logic        map_ls_valid,
-    input logic        gate_en
+    input logic        gate_en,
+    input logic        ml_start_push,
+    input logic        ml_start_ready,
+    input logic        ml_emit_push,
+    input logic        ml_emit_ready,
+    input logic        ml_sums_push,
+    input logic        ml_sums_ready
 );
 
   // Frame notices
@@ -35,6 +41,14 @@ module mrx_ls_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow);
   a_out_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready);
+
+  // ML queues never overflow
+  a_ml_start_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) ml_start_push |-> ml_start_ready);
+  a_ml_emit_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) ml_emit_push |-> ml_emit_ready);
+  a_ml_sums_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) ml_sums_push |-> ml_sums_ready);
 
   // CPE link stability
   a_cpe_stable :
@@ -70,5 +84,54 @@ bind mrx_ls mrx_ls_checker u_ls_checker (
     .cpe_phasor    (ls_eq_cpe_phasor),
     .tfit_hist_free(tfit_hist_free),
     .map_ls_valid  (map_ls_valid),
-    .gate_en       (gate_en[0])
+    .gate_en       (gate_en[0]),
+    .ml_start_push (ml_start),
+    .ml_start_ready(start_desc_ready),
+    .ml_emit_push  (u_cpe.t_emit_reg),
+    .ml_emit_ready (u_cpe.emit_ready),
+    .ml_sums_push  (ffit_ls_cpe_valid),
+    .ml_sums_ready (u_cpe.ml_ready)
+);
+
+// Multiplier operands change only in the cycle after their load, so they hold
+// while the multiplier has no valid input
+module mrx_ls_operand_checker #(
+    parameter integer WIDTH = 32
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             load,
+    input logic [WIDTH-1:0] operands
+);
+
+  a_operands_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(load) |-> $stable(operands));
+
+endmodule
+
+bind mrx_ls mrx_ls_operand_checker #(
+    .WIDTH(35)
+) u_pilot_operands (
+    .clk(gated_clk),
+    .rst_n(rst_n),
+    .load(map_ls_valid && (map_ls_type == 2'd0)),
+    .operands({in_data_reg, in_seq_reg})
+);
+
+bind mrx_ls_raw mrx_ls_operand_checker #(
+    .WIDTH(48)
+) u_boost_operands (
+    .clk(clk),
+    .rst_n(rst_n),
+    .load(v2_reg),
+    .operands({derotated_i_reg, derotated_q_reg, rboost_d3_reg})
+);
+
+bind mrx_ls_cpe mrx_ls_operand_checker #(
+    .WIDTH(64)
+) u_cpe_operands (
+    .clk(clk),
+    .rst_n(rst_n),
+    .load(beat_valid),
+    .operands({b0_raw_reg, b0_fit_reg})
 );

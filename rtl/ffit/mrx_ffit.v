@@ -212,7 +212,9 @@ module mrx_ffit #(
   wire        ml_data = ml_symbol & !info_marker;
   wire        ml_wait = ml_data | ml_burst_end;
   wire        ml_usable = ml_record[2] & !ml_record[0];
-  wire        ml_go = ml_record_valid & (!ml_data | !ml_usable | ml_bank_ready[ml_record[1]]);
+  // Every symbol that waits holds a bank until its passes have ended, so a
+  // burst never releases a bank that a pass still writes
+  wire        ml_go = ml_record_valid & (!ml_record[2] | ml_bank_ready[ml_record[1]]);
   reg         ml_read_reg;
   reg         ml_bank_reg;
   reg  [31:0] ml_noise_reg;
@@ -596,6 +598,10 @@ module mrx_ffit #(
   localparam integer ML_W = 32 * PAIRS;
 
   wire [        11:0] issue_sc = entry_sc + {7'd0, next_position};
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The top subcarrier bit is beyond the small build's ML RAM
+  wire                issue_sc_top = issue_sc[11];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                ml_issue = issue & ml_read_reg;
   wire [160*PAIRS-1:0] ml_rd_data;
   reg  [         2:0] ml_read_valid_reg;
@@ -773,6 +779,7 @@ module mrx_ffit #(
   wire [   3:0] ml_errors;
   wire [2*PAIRS-1:0] ml_ram_write;
   wire [2*PAIRS-1:0] ml_ram_read;
+  wire [        1:0] ml_write_request;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ml_record_pop = ((sym_state_reg == SYM_RUN) & run_done | (sym_state_reg == SYM_MARKER) & marker_taken) &
@@ -825,6 +832,7 @@ module mrx_ffit #(
       .errors           (ml_errors),
       .ram_write        (ml_ram_write),
       .ram_read         (ml_ram_read),
+      .write_request    (ml_write_request),
       .busy             (ml_busy)
   );
 

@@ -131,7 +131,7 @@ module mrx_ffit_coef #(
   assign ffit_tfit_crd_addr = coef_ordinal_reg[CLUSTER_W-1:0];
 
   // Read tags: valid, first, last, stream
-  reg [6:0] read_tag_reg[1:4];
+  reg [6:0] read_tag_reg[1:5];
   wire [6:0] read_tag_now = {
     coef_reading,
     coef_step_reg == 4'd0,
@@ -143,10 +143,10 @@ module mrx_ffit_coef #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (stage = 1; stage <= 4; stage = stage + 1) read_tag_reg[stage] <= 7'd0;
+      for (stage = 1; stage <= 5; stage = stage + 1) read_tag_reg[stage] <= 7'd0;
     end else begin
       read_tag_reg[1] <= read_tag_now;
-      for (stage = 2; stage <= 4; stage = stage + 1) read_tag_reg[stage] <= read_tag_reg[stage-1];
+      for (stage = 2; stage <= 5; stage = stage + 1) read_tag_reg[stage] <= read_tag_reg[stage-1];
     end
   end
 
@@ -156,7 +156,7 @@ module mrx_ffit_coef #(
     if (read_tag_reg[2][6] && read_tag_reg[2][5]) cluster_word_reg <= tfit_ffit_crd_data;
   end
 
-  // Products of every antenna and layer, valid with read_tag_reg[4]
+  // Products of every antenna and layer, valid with read_tag_reg[5]
   wire [2:0] data_stream = read_tag_reg[2][2:0];
   wire signed [47:0] prod_a_i[0:PAIRS-1];
   wire signed [47:0] prod_a_q[0:PAIRS-1];
@@ -173,17 +173,27 @@ module mrx_ffit_coef #(
       localparam integer ANT = pair / NUM_LAYER;
       localparam integer LAYER = pair % NUM_LAYER;
       wire [31:0] value = tfit_ffit_rd_data[ANT*32+:32];
-      wire signed [15:0] value_i = read_tag_reg[2][3] ? value[15:0] : 16'sd0;
-      wire signed [15:0] value_q = read_tag_reg[2][3] ? value[31:16] : 16'sd0;
-      wire [31:0] weight_a = weights[(LAYER*16+data_stream*2)*32+:32];
-      wire [31:0] weight_b = weights[(LAYER*16+data_stream*2+1)*32+:32];
+      reg signed [15:0] value_i;
+      reg signed [15:0] value_q;
+      reg [31:0] weight_a;
+      reg [31:0] weight_b;
+
+      // Operands hold between stream reads
+      always @(posedge clk) begin
+        if (read_tag_reg[2][6]) begin
+          value_i  <= read_tag_reg[2][3] ? value[15:0] : 16'sd0;
+          value_q  <= read_tag_reg[2][3] ? value[31:16] : 16'sd0;
+          weight_a <= weights[(LAYER*16+data_stream*2)*32+:32];
+          weight_b <= weights[(LAYER*16+data_stream*2+1)*32+:32];
+        end
+      end
 
       mrx_mul_split #(
           .A_W(32),
           .B_W(16)
       ) u_mul_a_i (
           .clk    (clk),
-          .enable (1'b1),
+          .enable (read_tag_reg[3][6] | read_tag_reg[4][6]),
           .a      (weight_a),
           .b      (value_i),
           .product(prod_a_i[pair])
@@ -194,7 +204,7 @@ module mrx_ffit_coef #(
           .B_W(16)
       ) u_mul_a_q (
           .clk    (clk),
-          .enable (1'b1),
+          .enable (read_tag_reg[3][6] | read_tag_reg[4][6]),
           .a      (weight_a),
           .b      (value_q),
           .product(prod_a_q[pair])
@@ -205,7 +215,7 @@ module mrx_ffit_coef #(
           .B_W(16)
       ) u_mul_b_i (
           .clk    (clk),
-          .enable (1'b1),
+          .enable (read_tag_reg[3][6] | read_tag_reg[4][6]),
           .a      (weight_b),
           .b      (value_i),
           .product(prod_b_i[pair])
@@ -216,7 +226,7 @@ module mrx_ffit_coef #(
           .B_W(16)
       ) u_mul_b_q (
           .clk    (clk),
-          .enable (1'b1),
+          .enable (read_tag_reg[3][6] | read_tag_reg[4][6]),
           .a      (weight_b),
           .b      (value_q),
           .product(prod_b_q[pair])
@@ -224,8 +234,8 @@ module mrx_ffit_coef #(
 
       // Sums restart at the first stream of a cluster
       always @(posedge clk) begin
-        if (read_tag_reg[4][6]) begin
-          if (read_tag_reg[4][5]) begin
+        if (read_tag_reg[5][6]) begin
+          if (read_tag_reg[5][5]) begin
             sum_a_i_reg[pair] <= {{3{prod_a_i[pair][47]}}, prod_a_i[pair]};
             sum_a_q_reg[pair] <= {{3{prod_a_q[pair][47]}}, prod_a_q[pair]};
             sum_b_i_reg[pair] <= {{3{prod_b_i[pair][47]}}, prod_b_i[pair]};
@@ -241,11 +251,11 @@ module mrx_ffit_coef #(
     end
   endgenerate
 
-  // Sums complete the cycle after the last stream leaves read_tag_reg[4]
+  // Sums complete the cycle after the last stream leaves read_tag_reg[5]
   reg sums_ready_reg;
   always @(posedge clk) begin
     if (!rst_n) sums_ready_reg <= 1'b0;
-    else sums_ready_reg <= read_tag_reg[4][6] & read_tag_reg[4][4];
+    else sums_ready_reg <= read_tag_reg[5][6] & read_tag_reg[5][4];
   end
 
   assign coef_write = sums_ready_reg;
@@ -333,7 +343,7 @@ module mrx_ffit_coef #(
 
   // Nothing can move until mrx_tfit writes a cluster or the entries drain
   wire reads_in_flight = read_tag_reg[1][6] | read_tag_reg[2][6] | read_tag_reg[3][6] |
-      read_tag_reg[4][6] | sums_ready_reg;
+      read_tag_reg[4][6] | read_tag_reg[5][6] | sums_ready_reg;
 
   assign blocked = !reads_in_flight & ((coef_state_reg == COEF_END) |
       ((coef_state_reg == COEF_WAIT) & !(cluster_ready & buffer_space) &

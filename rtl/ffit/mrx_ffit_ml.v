@@ -57,6 +57,7 @@ module mrx_ffit_ml #(
     output wire [                        3:0] errors,
     output wire [      2*NUM_ANT*NUM_LAYER-1:0] ram_write,
     output wire [      2*NUM_ANT*NUM_LAYER-1:0] ram_read,
+    output wire [                        1:0] write_request,
     output wire                               busy
 );
 
@@ -111,7 +112,7 @@ module mrx_ffit_ml #(
   // --------------------------------------------------------------------------
   wire              claim_valid;
   wire              claim_bank;
-  wire [      42:0] claim_params;
+  wire [      35:0] claim_params;
   wire              push_record;
   wire [       2:0] push_record_data;
   wire              acc_req_valid;
@@ -127,11 +128,11 @@ module mrx_ffit_ml #(
   wire              cpe_pilot_valid;
   wire [      49:0] cpe_pilot_data;
   wire              intake_busy;
+  wire              intake_accumulating;
   wire              intake_overflow;
   reg  [       1:0] owned_reg;
 
   mrx_ffit_ml_intake #(
-      .NUM_ANT  (NUM_ANT),
       .NUM_LAYER(NUM_LAYER),
       .SUB_W    (SUB_W),
       .ADDR_W   (ADDR_W)
@@ -169,13 +170,14 @@ module mrx_ffit_ml #(
       .cpe_data     (cpe_pilot_data),
       .ml_drop      (ml_drop),
       .busy         (intake_busy),
+      .accumulating (intake_accumulating),
       .overflow     (intake_overflow)
   );
 
   // --------------------------------------------------------------------------
   // Bank ownership and burst parameters
   // --------------------------------------------------------------------------
-  reg  [42:0] params_reg[0:1];
+  reg  [35:0] params_reg[0:1];
   reg  [ 1:0] preambles_done_reg;
   wire        release_valid = record_pop & record_valid & record_data[2];
   wire        release_bank = record_data[1];
@@ -280,10 +282,10 @@ module mrx_ffit_ml #(
 
   // Pass parameters of the job's burst
   wire        job_bank = job_start ? job[SUB_W] : running_job_reg[SUB_W];
-  wire [42:0] job_params = params_reg[job_bank];
-  wire        table_bank = job_params[42];
-  wire [ 3:0] job_log2 = job_params[41:38];
-  wire [ 2:0] job_m = job_params[9:7];
+  wire [35:0] job_params = params_reg[job_bank];
+  wire        table_bank = job_params[35];
+  wire [ 3:0] job_log2 = job_params[34:31];
+  wire [ 2:0] job_m = job_params[2:0];
   reg  [15:0] recip_m;
 
   always @(*) begin
@@ -301,6 +303,7 @@ module mrx_ffit_ml #(
 
   assign set_bank = table_bank;
 
+  wire              pass_request;
   wire              pass_req_valid;
   wire              pass_req_write;
   wire [ADDR_W-1:0] pass_req_addr;
@@ -316,16 +319,16 @@ module mrx_ffit_ml #(
       .rst_n        (rst_n),
       .start        (job_start),
       .num_words    ({{ADDR_W{1'b0}}, 1'b1} << (job_log2 - 4'd2)),
-      .first_sc     (job_params[31:20]),
-      .cluster_size (job_params[37:32]),
-      .num_clusters (job_params[19:10]),
+      .first_sc     (job_params[24:13]),
+      .cluster_size (job_params[30:25]),
+      .num_clusters (job_params[12:3]),
       .allocation   (table_bank ? allocation[1023:512] : allocation[511:0]),
       .q            (set_q),
       .half         (set_half),
       .taps         (set_taps),
       .recip_m      (recip_m),
       .ramp         (set_ramp),
-      .ram_req_valid(pass_req_valid),
+      .ram_req_valid(pass_request),
       .ram_req_write(pass_req_write),
       .ram_req_addr (pass_req_addr),
       .ram_req_wdata(pass_req_wdata),
@@ -334,6 +337,10 @@ module mrx_ffit_ml #(
       .done         (pass_done),
       .residual     (pass_residual)
   );
+
+  // The bank of a pass is owned from its trigger to its end, so requests are
+  // taken only inside a job
+  assign pass_req_valid = pass_request & running_reg;
 
   // --------------------------------------------------------------------------
   // CPE sums
@@ -415,8 +422,8 @@ module mrx_ffit_ml #(
   reg [15:0] residual_high_reg[0:1];
   reg        residual_carry_reg;
   reg        residual_carry_bank_reg;
-  reg [32:0] low_sum;
   wire       done_bank = running_job_reg[SUB_W];
+  wire [32:0] low_sum = {1'b0, residual_low_reg[done_bank]} + {1'b0, pass_residual[31:0]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -433,7 +440,6 @@ module mrx_ffit_ml #(
         residual_high_reg[claim_bank] <= 16'd0;
       end
       if (pass_done) begin
-        low_sum = {1'b0, residual_low_reg[done_bank]} + {1'b0, pass_residual[31:0]};
         residual_low_reg[done_bank]  <= low_sum[31:0];
         residual_high_reg[done_bank] <= residual_high_reg[done_bank] + pass_residual[47:32];
         residual_carry_reg           <= low_sum[32];
@@ -452,7 +458,7 @@ module mrx_ffit_ml #(
   reg  [4:0] noise_stage_reg;
   reg        noise_bank_reg;
   wire [1:0] bank_quiet;
-  wire       noise_table_bank = params_reg[noise_bank_reg][42];
+  wire       noise_table_bank = params_reg[noise_bank_reg][35];
   wire [15:0] noise_scale = noise_table_bank ? noise_both[37:22] : noise_both[15:0];
   wire [ 5:0] noise_shift = noise_table_bank ? noise_both[43:38] : noise_both[21:16];
   wire [47:0] noise_residual = {residual_high_reg[noise_bank_reg], residual_low_reg[noise_bank_reg]};
@@ -460,8 +466,9 @@ module mrx_ffit_ml #(
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_quiet
+      // The record of a burst overtakes its last preamble words, so the intake must drain first
       assign bank_quiet[bank] = preambles_done_reg[bank] & (pending_reg[bank*PAIRS+:PAIRS] == {PAIRS{1'b0}}) &
-          !(trigger_valid & (trigger_bank == bank)) & !noise_valid_reg[bank];
+          !intake_accumulating & !noise_valid_reg[bank];
     end
   endgenerate
 
@@ -484,7 +491,8 @@ module mrx_ffit_ml #(
   reg [15:0] mantissa_reg;
   reg [31:0] scaled_reg;
   reg signed [7:0] shift_reg;
-  reg [63:0] shifted;
+  wire [63:0] shifted = (shift_reg >= 0) ? {32'd0, scaled_reg} << shift_reg[5:0] :
+      {32'd0, scaled_reg} >> (-shift_reg);
   wire [5:0] bit_length = 6'd48 - leading;
 
   always @(posedge clk) begin
@@ -505,8 +513,6 @@ module mrx_ffit_ml #(
         shift_reg  <= $signed({2'b00, exponent_reg}) - $signed({2'b00, noise_shift});
       end
       if (noise_stage_reg[3]) begin
-        if (shift_reg >= 0) shifted = {32'd0, scaled_reg} << shift_reg[5:0];
-        else shifted = {32'd0, scaled_reg} >> (-shift_reg);
         noise_reg[noise_bank_reg] <= (shifted[63:32] != 32'd0) ? 32'hffffffff : shifted[31:0];
         last_noise <= (shifted[63:32] != 32'd0) ? 32'hffffffff : shifted[31:0];
       end
@@ -525,6 +531,16 @@ module mrx_ffit_ml #(
     if (!rst_n) drops_count <= 32'd0;
     else if (ml_drop) drops_count <= drops_count + 32'd1;
   end
+
+  // Writes requested of each bank, by the pass or by accumulation
+  genvar request_bank;
+  generate
+    for (request_bank = 0; request_bank < 2; request_bank = request_bank + 1) begin : g_request
+      assign write_request[request_bank] =
+          (pass_req_valid & pass_req_write & (running_job_reg[SUB_W] == request_bank)) |
+          (acc_req_valid & acc_req_write & (acc_req_bank == request_bank));
+    end
+  endgenerate
 
   assign errors = {cpe_overflow, intake_overflow, trigger_valid & !job_ready, push_record & !record_ready};
   assign busy = taps_busy | intake_busy | cpe_busy | pass_busy | running_reg | job_valid |

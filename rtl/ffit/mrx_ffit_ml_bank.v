@@ -67,15 +67,15 @@ module mrx_ffit_ml_bank #(
       for (ram = 0; ram < RAMS; ram = ram + 1) begin
         enable_reg[ram] <= 1'b0;
         write_reg[ram]  <= 1'b0;
-        if (pass_req_valid && ({pass_req_bank, pass_req_sub} == ram)) begin
+        if (pass_req_valid && ({pass_req_bank, pass_req_sub} == ram[SUB_W:0])) begin
           enable_reg[ram] <= 1'b1;
           write_reg[ram]  <= pass_req_write;
-        end else if (acc_req_valid && ({acc_req_bank, acc_req_sub} == ram)) begin
+        end else if (acc_req_valid && ({acc_req_bank, acc_req_sub} == ram[SUB_W:0])) begin
           enable_reg[ram] <= 1'b1;
           write_reg[ram]  <= acc_req_write;
-        end else if (eq_req_valid && (eq_req_bank == (ram / PAIRS))) begin
+        end else if (eq_req_valid && (eq_req_bank == ram[SUB_W])) begin
           enable_reg[ram] <= 1'b1;
-        end else if (cpe_req_grant && ({cpe_req_bank, cpe_req_sub} == ram)) begin
+        end else if (cpe_req_grant && ({cpe_req_bank, cpe_req_sub} == ram[SUB_W:0])) begin
           enable_reg[ram] <= 1'b1;
         end
       end
@@ -84,15 +84,15 @@ module mrx_ffit_ml_bank #(
 
   always @(posedge clk) begin
     for (ram = 0; ram < RAMS; ram = ram + 1) begin
-      if (pass_req_valid && ({pass_req_bank, pass_req_sub} == ram)) begin
+      if (pass_req_valid && ({pass_req_bank, pass_req_sub} == ram[SUB_W:0])) begin
         addr_reg[ram]  <= pass_req_addr;
         wdata_reg[ram] <= pass_req_wdata;
-      end else if (acc_req_valid && ({acc_req_bank, acc_req_sub} == ram)) begin
+      end else if (acc_req_valid && ({acc_req_bank, acc_req_sub} == ram[SUB_W:0])) begin
         addr_reg[ram]  <= acc_req_addr;
         wdata_reg[ram] <= acc_req_wdata;
-      end else if (eq_req_valid && (eq_req_bank == (ram / PAIRS))) begin
+      end else if (eq_req_valid && (eq_req_bank == ram[SUB_W])) begin
         addr_reg[ram] <= eq_req_addr;
-      end else if (cpe_req_grant && ({cpe_req_bank, cpe_req_sub} == ram)) begin
+      end else if (cpe_req_grant && ({cpe_req_bank, cpe_req_sub} == ram[SUB_W:0])) begin
         addr_reg[ram] <= cpe_req_addr;
       end
     end

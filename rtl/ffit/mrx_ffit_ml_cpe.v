@@ -202,7 +202,7 @@ module mrx_ffit_ml_cpe #(
   assign overflow = pilot_valid & !queue_ready;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused = ^{field[39:36], field[19:16], head_sub};
+  wire unused = ^{field[39:36], field[19:16], head_sub, head_sc[11]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

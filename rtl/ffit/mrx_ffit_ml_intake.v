@@ -5,7 +5,6 @@
 `include "mrx_defs.vh"
 
 module mrx_ffit_ml_intake #(
-    parameter integer NUM_ANT   = 4,
     parameter integer NUM_LAYER = 2,
     parameter integer SUB_W     = 3,
     parameter integer ADDR_W    = 10
@@ -18,7 +17,10 @@ module mrx_ffit_ml_intake #(
     input  wire [            1:0] ls_ffit_ant,
     input  wire                   ls_ffit_first,
     input  wire                   ls_ffit_layer,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the fields packed into the queue are used
     input  wire [`MRX_DESC_W-1:0] ls_ffit_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [           31:0] ls_ffit_raw,
     // snooped tables and ML_TAPS of both banks
     input  wire [         1023:0] allocation,
@@ -29,7 +31,7 @@ module mrx_ffit_ml_intake #(
     input  wire [            1:0] owned,
     output reg                    claim_valid,
     output reg                    claim_bank,
-    output reg  [           42:0] claim_params,
+    output reg  [           35:0] claim_params,
     // burst record for the equalizer side
     output reg                    record_valid,
     output reg  [            2:0] record_data,
@@ -51,6 +53,7 @@ module mrx_ffit_ml_intake #(
     // events and observation
     output reg                    ml_drop,
     output wire                   busy,
+    output wire                   accumulating,
     output wire                   overflow
 );
 
@@ -176,6 +179,8 @@ module mrx_ffit_ml_intake #(
   reg        frame_bank_reg;
   reg [ 1:0] frame_row_reg;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bit 0 of the mask only selects the default
   function automatic [1:0] highest(input [3:0] mask);
     begin
       if (mask[3]) highest = 2'd3;
@@ -184,6 +189,7 @@ module mrx_ffit_ml_intake #(
       else highest = 2'd0;
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Claim and per-symbol decisions, evaluated on the symbol's first beat
   wire       symbol_beat = head_valid & ((head_type == BEAT_MARKER) | ((head_type == BEAT_START) & head_first));
@@ -204,7 +210,8 @@ module mrx_ffit_ml_intake #(
   wire       missing = (now_count0 < now_target) | ((NUM_LAYER > 1) & (now_count1 < now_target));
   wire       usable = now_has_bank & now_loaded;
   wire       send_record = symbol_beat & !now_record_sent & (!is_preamble | h_burst_end);
-  wire       accumulate = is_preamble & !h_drop & (head_type == BEAT_START) & usable & (now_index < now_target);
+  wire       accumulate = is_preamble & !h_drop & (head_type == BEAT_START) & usable & !now_erased &
+      (now_index < now_target);
   wire [1:0] role_decided = accumulate ? ROLE_ACC :
       (is_data & !h_drop & (head_type == BEAT_START)) ? ROLE_CPE : ROLE_NONE;
 
@@ -223,7 +230,7 @@ module mrx_ffit_ml_intake #(
       ramp_reg        <= 16'd0;
       claim_valid     <= 1'b0;
       claim_bank      <= 1'b0;
-      claim_params    <= 43'd0;
+      claim_params    <= 36'd0;
       record_valid    <= 1'b0;
       record_data     <= 3'd0;
       ml_drop         <= 1'b0;
@@ -255,7 +262,7 @@ module mrx_ffit_ml_intake #(
           if (claim_ok) begin
             claim_valid    <= 1'b1;
             claim_bank     <= claim_bank_next;
-            claim_params   <= {h_bank, h_fft_log2, h_cluster_size, h_first_sc, h_num_clusters, h_ml_m, 7'd0};
+            claim_params   <= {h_bank, h_fft_log2, h_cluster_size, h_first_sc, h_num_clusters, h_ml_m};
             last_claim_reg <= claim_bank_next;
           end
         end
@@ -264,7 +271,7 @@ module mrx_ffit_ml_intake #(
         end else if (is_preamble && (head_type == BEAT_START)) begin
           if (!usable) begin
             ml_drop <= 1'b1;
-          end else if (now_index < now_target) begin
+          end else if (!now_erased && (now_index < now_target)) begin
             symbol_first_reg <= (now_index == 4'd0);
             symbol_last_reg  <= (now_index == now_target - 4'd1);
             if (h_pre_layer) count_reg[1] <= now_count1 + 4'd1;
@@ -427,7 +434,7 @@ module mrx_ffit_ml_intake #(
   reg [11:0] s2_sc_reg;
   reg [31:0] s2_raw_reg;
   reg [ 2:0] s2_sub_reg;
-  reg [15:0] s2_angle_reg;
+  reg [11:0] s2_angle_reg;
   reg        s2_first_reg;
   reg        s2_bank_reg;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -446,7 +453,7 @@ module mrx_ffit_ml_intake #(
       s2_sc_reg      <= s1_sc_reg;
       s2_raw_reg     <= s1_raw_reg;
       s2_sub_reg     <= s1_sub_reg;
-      s2_angle_reg   <= angle_full[15:0];
+      s2_angle_reg   <= angle_full[15:4];
       s2_first_reg   <= s1_first_reg;
       s2_bank_reg    <= s1_bank_reg;
     end
@@ -459,9 +466,9 @@ module mrx_ffit_ml_intake #(
 
   mrx_ffit_ml_rotate u_rotate (
       .clk        (clk),
-      .enable     (s2_valid_reg | (|rotate_valid_reg[2:0])),
+      .enable     (s2_valid_reg),
       .conjugate  (1'b0),
-      .angle_index(s2_angle_reg[15:4]),
+      .angle_index(s2_angle_reg),
       .data_in    (s2_raw_reg),
       .data_out   (ramped)
   );
@@ -620,8 +627,12 @@ module mrx_ffit_ml_intake #(
       rmw_valid | (|stage_valid_reg) | trigger_valid | claim_valid | record_valid | cpe_valid | ml_drop;
   assign overflow = (ls_ffit_valid & !queue_ready) | (push_word & !rmw_ready);
 
+  // Preamble words and pass requests still on their way to the pass queue
+  assign accumulating = s1_valid_reg | s2_valid_reg | (|rotate_valid_reg) | word_valid_reg | rmw_valid |
+      (|stage_valid_reg) | trigger_valid;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused = ^{s2_sc_reg, head[1:0], queue_level, rmw_level};
+  wire unused = ^{s2_sc_reg, head[1:0], queue_level, rmw_level, x_sc[11]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

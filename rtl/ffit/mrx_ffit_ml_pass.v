@@ -44,53 +44,52 @@ module mrx_ffit_ml_pass #(
   localparam integer V_DELAY = DELAY_CYCLES + 8;
   localparam integer FLUSH_CYCLES = 24;
   localparam integer SC_W = 14;
-  localparam [1:0] LAST_PHASE = WORD_PERIOD - 1;
-  localparam [1:0] WRITE_PHASE = WORD_PERIOD / 2;
+  localparam integer ITEMS = LANES * 5;
+  localparam integer LAST_PHASE = WORD_PERIOD - 1;
+  localparam integer WRITE_PHASE = WORD_PERIOD / 2;
 
   // --------------------------------------------------------------------------
   // Job registers
   // --------------------------------------------------------------------------
   reg              running_reg;
   reg [  ADDR_W:0] num_words_reg;
-  reg [      11:0] first_sc_reg;
   reg [       5:0] cluster_size_reg;
   reg [       9:0] num_clusters_reg;
   reg [       4:0] q_reg;
   reg [       6:0] half2_reg;
   reg [       6:0] q_multiple_reg    [0:SLOTS-1];
-  reg [       4:0] phase_init_reg;
-  reg [      10:0] grid_init_reg;
   reg [      15:0] recip_reg;
   reg [      15:0] ramp_reg;
   reg [SC_W-1:0] num_values_reg;
   integer          slot;
+  integer          item;
 
   // K <= 2Q, so floor(K/Q) is 0, 1 or 2
   wire [5:0] q_wide = {1'b0, q};
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The remainder is below Q, so its top bit is zero
   wire [5:0] phase_init = (half >= {q_wide[4:0], 1'b0}) ? half - {q_wide[4:0], 1'b0} :
       (half >= q_wide) ? half - q_wide : half;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [10:0] grid_init = (half >= {q_wide[4:0], 1'b0}) ? 11'd2 : (half >= q_wide) ? 11'd1 : 11'd0;
 
   always @(posedge clk) begin
     if (start) begin
       num_words_reg    <= num_words;
-      first_sc_reg     <= first_sc;
       cluster_size_reg <= cluster_size;
       num_clusters_reg <= num_clusters;
       q_reg            <= q;
       half2_reg        <= {half, 1'b0};
       for (slot = 0; slot < SLOTS; slot = slot + 1) q_multiple_reg[slot] <= q * slot[2:0];
-      phase_init_reg   <= phase_init[4:0];
-      grid_init_reg    <= grid_init;
       recip_reg        <= recip_m;
       ramp_reg         <= ramp;
-      num_values_reg   <= {num_words, 2'b00};
+      num_values_reg   <= {{(SC_W - ADDR_W - 3) {1'b0}}, num_words, 2'b00};
     end
   end
 
   function automatic [15:0] tap_at(input [6:0] index);
     begin
-      tap_at = (index < NUM_TAPS) ? taps[index*16+:16] : 16'd0;
+      tap_at = ({25'd0, index} < NUM_TAPS) ? taps[index*16+:16] : 16'd0;
     end
   endfunction
 
@@ -103,7 +102,7 @@ module mrx_ffit_ml_pass #(
   wire              read_slot = running_reg & reading_reg & (phase_reg == 2'd0);
   wire              read_real = read_slot & (read_word_reg < num_words_reg);
   wire              read_last = read_word_reg == num_words_reg + PAD_WORDS[ADDR_W:0] - 1'b1;
-  wire              write_slot = running_reg & (phase_reg == WRITE_PHASE);
+  wire              write_slot = running_reg & (phase_reg == WRITE_PHASE[1:0]);
   reg  [       5:0] flush_reg;
   reg               flushing_reg;
   reg  [SC_W-1:0] out_count_reg;
@@ -127,7 +126,7 @@ module mrx_ffit_ml_pass #(
         flushing_reg  <= 1'b0;
         flush_reg     <= 6'd0;
       end else if (running_reg) begin
-        phase_reg <= (phase_reg == LAST_PHASE) ? 2'd0 : phase_reg + 2'd1;
+        phase_reg <= (phase_reg == LAST_PHASE[1:0]) ? 2'd0 : phase_reg + 2'd1;
         if (read_slot) begin
           read_word_reg <= read_word_reg + 1'b1;
           if (read_last) reading_reg <= 1'b0;
@@ -168,7 +167,7 @@ module mrx_ffit_ml_pass #(
         feeding_reg <= 1'b1;
         unpack_reg  <= 2'd0;
       end else if (feeding_reg) begin
-        if (unpack_reg == LAST_PHASE) feeding_reg <= 1'b0;
+        if (unpack_reg == LAST_PHASE[1:0]) feeding_reg <= 1'b0;
         unpack_reg <= unpack_reg + 2'd1;
       end
     end
@@ -197,18 +196,25 @@ module mrx_ffit_ml_pass #(
     else f_valid_reg <= feed_now;
   end
 
-  always @(posedge clk) begin
-    if (feed_now) begin
-      for (lane = 0; lane < LANES; lane = lane + 1)
-        f_raw_reg[lane*40+:40] <= word_reg[({unpack_reg, 1'b0} >> (2 - LANES)) * 40 + lane * 40+:40];
+  // Values 2u and 2u + 1 of the word with two lanes, value u with one
+  wire [1:0] first_value = (LANES > 1) ? {unpack_reg[0], 1'b0} : unpack_reg;
+
+  genvar g_feed;
+  generate
+    for (g_feed = 0; g_feed < LANES; g_feed = g_feed + 1) begin : g_feed_lane
+      wire [1:0] value_index = first_value + g_feed[1:0];
+
+      always @(posedge clk) begin
+        if (feed_now) f_raw_reg[g_feed*40+:40] <= word_reg[value_index*40+:40];
+      end
     end
-  end
+  endgenerate
 
   // Lane cursors advance by LANES subcarriers per cycle, wrapping at S
   always @(posedge clk) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (start) begin
-        rel_reg[lane]      <= $signed({{(SC_W - 11) {1'b0}}, lane[1:0]}) -
+        rel_reg[lane]      <= $signed({{(SC_W - 1) {1'b0}}, lane[0]}) -
             $signed({{(SC_W - 11) {1'b0}}, first_sc});
         position_reg[lane] <= 6'd0;
         cluster_reg[lane]  <= 10'd0;
@@ -216,8 +222,8 @@ module mrx_ffit_ml_pass #(
       end else if (f_valid_reg) begin
         f_sc_reg[lane] <= f_sc_reg[lane] + LANES[SC_W-1:0];
         if (rel_reg[lane] < 0) begin
-          rel_reg[lane] <= rel_reg[lane] + LANES;
-          if (rel_reg[lane] + LANES >= 0) position_reg[lane] <= rel_reg[lane][5:0] + LANES[5:0];
+          rel_reg[lane] <= rel_reg[lane] + $signed(LANES[SC_W:0]);
+          if (rel_reg[lane] + $signed(LANES[SC_W:0]) >= 0) position_reg[lane] <= rel_reg[lane][5:0] + LANES[5:0];
         end else if (position_reg[lane] + LANES[5:0] >= cluster_size_reg) begin
           position_reg[lane] <= position_reg[lane] + LANES[5:0] - cluster_size_reg;
           cluster_reg[lane]  <= cluster_reg[lane] + 10'd1;
@@ -386,119 +392,149 @@ module mrx_ffit_ml_pass #(
   // --------------------------------------------------------------------------
   // Projection: products of every lane and slot
   // --------------------------------------------------------------------------
-  reg                  p1_valid_reg;
-  reg [          15:0] p1_tap_reg    [0:LANES*SLOTS-1];
-  reg [          31:0] p1_v_reg      [0:LANES*SLOTS-1];
-  reg [LANES*SLOTS-1:0] p1_use_reg;
-  reg [LANES*SLOTS-1:0] p1_first_reg;
-  reg [LANES*SLOTS-1:0] p1_last_reg;
-  reg [          10:0] p1_grid_reg   [0:LANES*SLOTS-1];
 
-  reg [6:0] tap_index;
-  integer item;
+  reg                  p1_valid_reg;
+  reg                  p2_valid_reg;
+  reg                  p3_valid_reg;
+  reg signed [   24:0] p3_term_i_reg [0:ITEMS-1];
+  reg signed [   24:0] p3_term_q_reg [0:ITEMS-1];
+  reg [     ITEMS-1:0] p3_use_reg;
+  reg [     ITEMS-1:0] p3_first_reg;
+  reg [     ITEMS-1:0] p3_last_reg;
+  reg [           5:0] p3_grid_reg   [0:ITEMS-1];
 
   always @(posedge clk) begin
-    if (!rst_n) p1_valid_reg <= 1'b0;
-    else p1_valid_reg <= v_valid_reg;
+    if (!rst_n) begin
+      p1_valid_reg <= 1'b0;
+      p2_valid_reg <= 1'b0;
+      p3_valid_reg <= 1'b0;
+    end else begin
+      p1_valid_reg <= v_valid_reg;
+      p2_valid_reg <= p1_valid_reg;
+      p3_valid_reg <= p2_valid_reg;
+    end
   end
 
-  // Operands hold while no value is valid
-  always @(posedge clk) begin
-    if (v_valid_reg) begin
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-          item = lane * SLOTS + slot;
-          tap_index = {2'd0, in_lane_phase[lane]} + q_multiple_reg[slot];
-          p1_use_reg[item]   <= tap_index <= half2_reg;
-          p1_first_reg[item] <= tap_index == 7'd0;
-          p1_last_reg[item]  <= tap_index == half2_reg;
-          p1_tap_reg[item]   <= (tap_index <= half2_reg) ? tap_at(tap_index) : 16'd0;
-          p1_v_reg[item]     <= v_reg[lane*32+:32];
-          p1_grid_reg[item]  <= in_lane_grid[lane] - slot[10:0];
+  // Products rounded to eight fraction bits (the top bits are zero or sign)
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [24:0] round_projection(input signed [31:0] product);
+    reg signed [32:0] shifted;
+    begin
+      shifted = ($signed({product[31], product}) + 33'sd64) >>> 7;
+      round_projection = shifted[24:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Multiplier operands, observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [48*ITEMS-1:0] projection_operands;
+  wire [52*ITEMS-1:0] expansion_operands;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar g_slot;
+  generate
+    for (g_slot = 0; g_slot < ITEMS; g_slot = g_slot + 1) begin : g_projection
+      localparam integer LANE = g_slot / SLOTS;
+      localparam integer SLOT = g_slot % SLOTS;
+
+      wire [6:0] tap_index = {2'd0, in_lane_phase[LANE]} + q_multiple_reg[SLOT];
+      wire       use_tap = tap_index <= half2_reg;
+      wire [5:0] grid = in_lane_grid[LANE][5:0] - SLOT[5:0];
+
+      reg signed [15:0] tap_reg;
+      reg signed [15:0] value_i_reg;
+      reg signed [15:0] value_q_reg;
+      reg               use_reg;
+      reg               first_reg;
+      reg               last_reg;
+      reg        [ 5:0] grid_reg;
+      reg signed [31:0] product_i_reg;
+      reg signed [31:0] product_q_reg;
+      reg               use_d_reg;
+      reg               first_d_reg;
+      reg               last_d_reg;
+      reg        [ 5:0] grid_d_reg;
+
+      // Operands hold while no value is valid
+      always @(posedge clk) begin
+        if (v_valid_reg) begin
+          tap_reg     <= use_tap ? tap_at(tap_index) : 16'sd0;
+          value_i_reg <= v_reg[LANE*32+:16];
+          value_q_reg <= v_reg[LANE*32+16+:16];
+          use_reg     <= use_tap;
+          first_reg   <= tap_index == 7'd0;
+          last_reg    <= tap_index == half2_reg;
+          grid_reg    <= grid;
+        end
+      end
+
+      assign projection_operands[g_slot*48+:48] = {tap_reg, value_i_reg, value_q_reg};
+
+      always @(posedge clk) begin
+        if (p1_valid_reg) begin
+          product_i_reg <= tap_reg * value_i_reg;
+          product_q_reg <= tap_reg * value_q_reg;
+          use_d_reg     <= use_reg;
+          first_d_reg   <= first_reg;
+          last_d_reg    <= last_reg;
+          grid_d_reg    <= grid_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (p2_valid_reg) begin
+          p3_term_i_reg[g_slot] <= use_d_reg ? round_projection(product_i_reg) : 25'sd0;
+          p3_term_q_reg[g_slot] <= use_d_reg ? round_projection(product_q_reg) : 25'sd0;
+          p3_use_reg[g_slot]    <= use_d_reg;
+          p3_first_reg[g_slot]  <= first_d_reg;
+          p3_last_reg[g_slot]   <= last_d_reg;
+          p3_grid_reg[g_slot]   <= grid_d_reg;
         end
       end
     end
-  end
-
-  reg                  p2_valid_reg;
-  reg signed [    31:0] p2_product_i_reg[0:LANES*SLOTS-1];
-  reg signed [    31:0] p2_product_q_reg[0:LANES*SLOTS-1];
-  reg [LANES*SLOTS-1:0] p2_use_reg;
-  reg [LANES*SLOTS-1:0] p2_first_reg;
-  reg [LANES*SLOTS-1:0] p2_last_reg;
-  reg [          10:0] p2_grid_reg   [0:LANES*SLOTS-1];
-
-  always @(posedge clk) begin
-    if (!rst_n) p2_valid_reg <= 1'b0;
-    else p2_valid_reg <= p1_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    if (p1_valid_reg) begin
-      for (item = 0; item < LANES * SLOTS; item = item + 1) begin
-        p2_product_i_reg[item] <= $signed(p1_tap_reg[item]) * $signed(p1_v_reg[item][15:0]);
-        p2_product_q_reg[item] <= $signed(p1_tap_reg[item]) * $signed(p1_v_reg[item][31:16]);
-        p2_use_reg[item]       <= p1_use_reg[item];
-        p2_first_reg[item]     <= p1_first_reg[item];
-        p2_last_reg[item]      <= p1_last_reg[item];
-        p2_grid_reg[item]      <= p1_grid_reg[item];
-      end
-    end
-  end
-
-  // Products rounded to eight fraction bits
-  reg                  p3_valid_reg;
-  reg signed [    24:0] p3_term_i_reg[0:LANES*SLOTS-1];
-  reg signed [    24:0] p3_term_q_reg[0:LANES*SLOTS-1];
-  reg [LANES*SLOTS-1:0] p3_use_reg;
-  reg [LANES*SLOTS-1:0] p3_first_reg;
-  reg [LANES*SLOTS-1:0] p3_last_reg;
-  reg [          10:0] p3_grid_reg   [0:LANES*SLOTS-1];
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The seven dropped fraction bits only feed the rounding
-  reg signed [32:0] rounded_i;
-  reg signed [32:0] rounded_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk) begin
-    if (!rst_n) p3_valid_reg <= 1'b0;
-    else p3_valid_reg <= p2_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    if (p2_valid_reg) begin
-      for (item = 0; item < LANES * SLOTS; item = item + 1) begin
-        rounded_i = ($signed({p2_product_i_reg[item][31], p2_product_i_reg[item]}) + 33'sd64) >>> 7;
-        rounded_q = ($signed({p2_product_q_reg[item][31], p2_product_q_reg[item]}) + 33'sd64) >>> 7;
-        p3_term_i_reg[item] <= p2_use_reg[item] ? rounded_i[24:0] : 25'sd0;
-        p3_term_q_reg[item] <= p2_use_reg[item] ? rounded_q[24:0] : 25'sd0;
-        p3_use_reg[item]    <= p2_use_reg[item];
-        p3_first_reg[item]  <= p2_first_reg[item];
-        p3_last_reg[item]   <= p2_last_reg[item];
-        p3_grid_reg[item]   <= p2_grid_reg[item];
-      end
-    end
-  end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // Projection: terms routed to the accumulator of their grid point
   // --------------------------------------------------------------------------
-  reg                   p4_valid_reg;
-  reg signed [    31:0] p4_sum_i_reg [0:ENTRIES-1];
-  reg signed [    31:0] p4_sum_q_reg [0:ENTRIES-1];
+  reg                    p4_valid_reg;
+  reg signed [     31:0] p4_sum_i_reg   [0:ENTRIES-1];
+  reg signed [     31:0] p4_sum_q_reg   [0:ENTRIES-1];
   reg [     ENTRIES-1:0] p4_touch_reg;
   reg [     ENTRIES-1:0] p4_restart_reg;
   reg [     ENTRIES-1:0] p4_complete_reg;
-  reg [          10:0] p4_grid_reg  [0:ENTRIES-1];
+  reg [            5:0] p4_grid_reg    [0:ENTRIES-1];
 
-  reg signed [31:0] route_i;
-  reg signed [31:0] route_q;
-  reg route_touch;
-  reg route_restart;
-  reg route_complete;
-  reg [10:0] route_grid;
+  reg signed [     31:0] route_i        [0:ENTRIES-1];
+  reg signed [     31:0] route_q        [0:ENTRIES-1];
+  reg [     ENTRIES-1:0] route_touch;
+  reg [     ENTRIES-1:0] route_restart;
+  reg [     ENTRIES-1:0] route_complete;
+  reg [            5:0] route_grid     [0:ENTRIES-1];
   integer entry;
+
+  // A lane reaches every accumulator at most once
+  always @(*) begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      route_i[entry]        = 32'sd0;
+      route_q[entry]        = 32'sd0;
+      route_touch[entry]    = 1'b0;
+      route_restart[entry]  = 1'b0;
+      route_complete[entry] = 1'b0;
+      route_grid[entry]     = 6'd0;
+      for (item = 0; item < ITEMS; item = item + 1) begin
+        if (p3_use_reg[item] && (p3_grid_reg[item][2:0] == entry[2:0])) begin
+          route_i[entry]        = route_i[entry] + {{7{p3_term_i_reg[item][24]}}, p3_term_i_reg[item]};
+          route_q[entry]        = route_q[entry] + {{7{p3_term_q_reg[item][24]}}, p3_term_q_reg[item]};
+          route_touch[entry]    = 1'b1;
+          route_restart[entry]  = route_restart[entry] | p3_first_reg[item];
+          route_complete[entry] = route_complete[entry] | p3_last_reg[item];
+          route_grid[entry]     = p3_grid_reg[item];
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) p4_valid_reg <= 1'b0;
@@ -508,48 +544,47 @@ module mrx_ffit_ml_pass #(
   always @(posedge clk) begin
     if (p3_valid_reg) begin
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        route_i        = 32'sd0;
-        route_q        = 32'sd0;
-        route_touch    = 1'b0;
-        route_restart  = 1'b0;
-        route_complete = 1'b0;
-        route_grid     = 11'd0;
-        for (item = 0; item < LANES * SLOTS; item = item + 1) begin
-          if (p3_use_reg[item] && (p3_grid_reg[item][2:0] == entry[2:0])) begin
-            route_i        = route_i + {{7{p3_term_i_reg[item][24]}}, p3_term_i_reg[item]};
-            route_q        = route_q + {{7{p3_term_q_reg[item][24]}}, p3_term_q_reg[item]};
-            route_touch    = 1'b1;
-            route_restart  = route_restart | p3_first_reg[item];
-            route_complete = route_complete | p3_last_reg[item];
-            route_grid     = p3_grid_reg[item];
-          end
-        end
-        p4_sum_i_reg[entry]    <= route_i;
-        p4_sum_q_reg[entry]    <= route_q;
-        p4_touch_reg[entry]    <= route_touch;
-        p4_restart_reg[entry]  <= route_restart;
-        p4_complete_reg[entry] <= route_complete;
-        p4_grid_reg[entry]     <= route_grid;
+        p4_sum_i_reg[entry] <= route_i[entry];
+        p4_sum_q_reg[entry] <= route_q[entry];
+        p4_grid_reg[entry]  <= route_grid[entry];
       end
+      p4_touch_reg    <= route_touch;
+      p4_restart_reg  <= route_restart;
+      p4_complete_reg <= route_complete;
     end
   end
 
   // Accumulators restart on a grid point's first tap and close on its last
   reg signed [31:0] accumulator_i_reg[0:ENTRIES-1];
   reg signed [31:0] accumulator_q_reg[0:ENTRIES-1];
+  reg signed [31:0] next_i           [0:ENTRIES-1];
+  reg signed [31:0] next_q           [0:ENTRIES-1];
+  reg signed [31:0] final_i;
+  reg signed [31:0] final_q;
+  reg        [ 5:0] final_grid;
   reg               p5_valid_reg;
   reg signed [31:0] p5_final_i_reg;
   reg signed [31:0] p5_final_q_reg;
-  reg [10:0] p5_grid_reg;
-  reg signed [31:0] next_i;
-  reg signed [31:0] next_q;
+  reg        [ 5:0] p5_grid_reg;
+
+  always @(*) begin
+    final_i    = 32'sd0;
+    final_q    = 32'sd0;
+    final_grid = 6'd0;
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      next_i[entry] = (p4_restart_reg[entry] ? 32'sd0 : accumulator_i_reg[entry]) + p4_sum_i_reg[entry];
+      next_q[entry] = (p4_restart_reg[entry] ? 32'sd0 : accumulator_q_reg[entry]) + p4_sum_q_reg[entry];
+      if (p4_complete_reg[entry]) begin
+        final_i    = next_i[entry];
+        final_q    = next_q[entry];
+        final_grid = p4_grid_reg[entry];
+      end
+    end
+  end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      p5_valid_reg <= 1'b0;
-    end else begin
-      p5_valid_reg <= p4_valid_reg & (|p4_complete_reg);
-    end
+    if (!rst_n) p5_valid_reg <= 1'b0;
+    else p5_valid_reg <= p4_valid_reg & (|p4_complete_reg);
   end
 
   always @(posedge clk) begin
@@ -560,18 +595,19 @@ module mrx_ffit_ml_pass #(
       end
     end else if (p4_valid_reg) begin
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        next_i = (p4_restart_reg[entry] ? 32'sd0 : accumulator_i_reg[entry]) + p4_sum_i_reg[entry];
-        next_q = (p4_restart_reg[entry] ? 32'sd0 : accumulator_q_reg[entry]) + p4_sum_q_reg[entry];
         if (p4_touch_reg[entry]) begin
-          accumulator_i_reg[entry] <= next_i;
-          accumulator_q_reg[entry] <= next_q;
-        end
-        if (p4_complete_reg[entry]) begin
-          p5_final_i_reg <= next_i;
-          p5_final_q_reg <= next_q;
-          p5_grid_reg    <= p4_grid_reg[entry];
+          accumulator_i_reg[entry] <= next_i[entry];
+          accumulator_q_reg[entry] <= next_q[entry];
         end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p4_valid_reg && (|p4_complete_reg)) begin
+      p5_final_i_reg <= final_i;
+      p5_final_q_reg <= final_q;
+      p5_grid_reg    <= final_grid;
     end
   end
 
@@ -589,67 +625,82 @@ module mrx_ffit_ml_pass #(
   endfunction
 
   always @(posedge clk) begin
-    if (p5_valid_reg) ring_reg[p5_grid_reg[5:0]] <= {coefficient(p5_final_q_reg), coefficient(p5_final_i_reg)};
+    if (p5_valid_reg) ring_reg[p5_grid_reg] <= {coefficient(p5_final_q_reg), coefficient(p5_final_i_reg)};
   end
 
   // --------------------------------------------------------------------------
   // Re-expansion: every lane sums up to five coefficients
   // --------------------------------------------------------------------------
-  reg e1_valid_reg;
-  reg [15:0] e1_tap_reg[0:LANES*SLOTS-1];
-  reg [35:0] e1_coef_reg[0:LANES*SLOTS-1];
-  reg [LANES*SLOTS-1:0] e1_use_reg;
-  reg [10:0] grid_index;
+  reg        e1_valid_reg;
+  reg [ 1:0] e_valid_reg;
+  reg [ 4:0] e_late_valid_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) e1_valid_reg <= 1'b0;
-    else e1_valid_reg <= out_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    if (out_valid_reg) begin
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-          item = lane * SLOTS + slot;
-          tap_index = {2'd0, out_lane_phase[lane]} + q_multiple_reg[slot];
-          grid_index = out_lane_grid[lane] - slot[10:0];
-          e1_use_reg[item]  <= tap_index <= half2_reg;
-          e1_tap_reg[item]  <= (tap_index <= half2_reg) ? tap_at(tap_index) : 16'd0;
-          e1_coef_reg[item] <= (tap_index <= half2_reg) ? ring_reg[grid_index[5:0]] : 36'd0;
-        end
-      end
+    if (!rst_n) begin
+      e1_valid_reg     <= 1'b0;
+      e_valid_reg      <= 2'd0;
+      e_late_valid_reg <= 5'd0;
+    end else begin
+      e1_valid_reg     <= out_valid_reg;
+      e_valid_reg      <= {e_valid_reg[0], e1_valid_reg};
+      e_late_valid_reg <= {e_late_valid_reg[3:0], e_valid_reg[1]};
     end
   end
 
-  reg [2:0] e_valid_reg;
-  reg [LANES*SLOTS-1:0] e2_use_reg;
-  reg [LANES*SLOTS-1:0] e3_use_reg;
+  // Products rounded to eight fraction bits (the top bits are zero or sign)
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [26:0] round_expansion(input signed [33:0] product);
+    reg signed [34:0] shifted;
+    begin
+      shifted = ($signed({product[33], product}) + 35'sd64) >>> 7;
+      round_expansion = shifted[26:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(posedge clk) begin
-    if (!rst_n) e_valid_reg <= 3'd0;
-    else e_valid_reg <= {e_valid_reg[1:0], e1_valid_reg};
-  end
+  reg signed [26:0] e4_term_i_reg[0:ITEMS-1];
+  reg signed [26:0] e4_term_q_reg[0:ITEMS-1];
 
-  always @(posedge clk) begin
-    e2_use_reg <= e1_use_reg;
-    e3_use_reg <= e2_use_reg;
-  end
-
-  wire signed [33:0] e3_product_i[0:LANES*SLOTS-1];
-  wire signed [33:0] e3_product_q[0:LANES*SLOTS-1];
-
-  genvar g_item;
   generate
-    for (g_item = 0; g_item < LANES * SLOTS; g_item = g_item + 1) begin : g_expand
+    for (g_slot = 0; g_slot < ITEMS; g_slot = g_slot + 1) begin : g_expansion
+      localparam integer LANE = g_slot / SLOTS;
+      localparam integer SLOT = g_slot % SLOTS;
+
+      wire [6:0] tap_index = {2'd0, out_lane_phase[LANE]} + q_multiple_reg[SLOT];
+      wire       use_tap = tap_index <= half2_reg;
+      wire [5:0] grid = out_lane_grid[LANE][5:0] - SLOT[5:0];
+
+      reg [15:0] tap_reg;
+      reg [35:0] coefficient_reg;
+      reg        use_reg;
+      reg [ 1:0] use_d_reg;
+      wire signed [33:0] product_i;
+      wire signed [33:0] product_q;
+
+      // Operands hold while no output is valid
+      always @(posedge clk) begin
+        if (out_valid_reg) begin
+          tap_reg         <= use_tap ? tap_at(tap_index) : 16'd0;
+          coefficient_reg <= use_tap ? ring_reg[grid] : 36'd0;
+          use_reg         <= use_tap;
+        end
+      end
+
+      assign expansion_operands[g_slot*52+:52] = {tap_reg, coefficient_reg};
+
+      always @(posedge clk) begin
+        use_d_reg <= {use_d_reg[0], use_reg};
+      end
+
       mrx_mul_split #(
           .A_W(18),
           .B_W(16)
       ) u_mul_i (
           .clk    (clk),
           .enable (e1_valid_reg | e_valid_reg[0]),
-          .a      (e1_coef_reg[g_item][17:0]),
-          .b      (e1_tap_reg[g_item]),
-          .product(e3_product_i[g_item])
+          .a      (coefficient_reg[17:0]),
+          .b      (tap_reg),
+          .product(product_i)
       );
 
       mrx_mul_split #(
@@ -658,47 +709,40 @@ module mrx_ffit_ml_pass #(
       ) u_mul_q (
           .clk    (clk),
           .enable (e1_valid_reg | e_valid_reg[0]),
-          .a      (e1_coef_reg[g_item][35:18]),
-          .b      (e1_tap_reg[g_item]),
-          .product(e3_product_q[g_item])
+          .a      (coefficient_reg[35:18]),
+          .b      (tap_reg),
+          .product(product_q)
       );
+
+      always @(posedge clk) begin
+        e4_term_i_reg[g_slot] <= use_d_reg[1] ? round_expansion(product_i) : 27'sd0;
+        e4_term_q_reg[g_slot] <= use_d_reg[1] ? round_expansion(product_q) : 27'sd0;
+      end
     end
   endgenerate
 
-  // Terms rounded to eight fraction bits, then a three-level sum
-  reg signed [26:0] e4_term_i_reg[0:LANES*SLOTS-1];
-  reg signed [26:0] e4_term_q_reg[0:LANES*SLOTS-1];
+  // Three-level sum of the five terms of a lane
+  function automatic [29:0] widen(input signed [26:0] term);
+    begin
+      widen = {{3{term[26]}}, term};
+    end
+  endfunction
+
   reg signed [29:0] e5_pair_i_reg[0:LANES*3-1];
   reg signed [29:0] e5_pair_q_reg[0:LANES*3-1];
   reg signed [29:0] e6_pair_i_reg[0:LANES*2-1];
   reg signed [29:0] e6_pair_q_reg[0:LANES*2-1];
   reg signed [29:0] e7_sum_i_reg [0:LANES-1];
   reg signed [29:0] e7_sum_q_reg [0:LANES-1];
-  reg [4:0] e_late_valid_reg;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [34:0] term_i;
-  reg signed [34:0] term_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    if (!rst_n) e_late_valid_reg <= 5'd0;
-    else e_late_valid_reg <= {e_late_valid_reg[3:0], e_valid_reg[1]};
-  end
-
-  always @(posedge clk) begin
-    for (item = 0; item < LANES * SLOTS; item = item + 1) begin
-      term_i = ($signed({e3_product_i[item][33], e3_product_i[item]}) + 35'sd64) >>> 7;
-      term_q = ($signed({e3_product_q[item][33], e3_product_q[item]}) + 35'sd64) >>> 7;
-      e4_term_i_reg[item] <= e3_use_reg[item] ? term_i[26:0] : 27'sd0;
-      e4_term_q_reg[item] <= e3_use_reg[item] ? term_q[26:0] : 27'sd0;
-    end
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      e5_pair_i_reg[lane*3]   <= e4_term_i_reg[lane*SLOTS] + e4_term_i_reg[lane*SLOTS+1];
-      e5_pair_q_reg[lane*3]   <= e4_term_q_reg[lane*SLOTS] + e4_term_q_reg[lane*SLOTS+1];
-      e5_pair_i_reg[lane*3+1] <= e4_term_i_reg[lane*SLOTS+2] + e4_term_i_reg[lane*SLOTS+3];
-      e5_pair_q_reg[lane*3+1] <= e4_term_q_reg[lane*SLOTS+2] + e4_term_q_reg[lane*SLOTS+3];
-      e5_pair_i_reg[lane*3+2] <= {{3{e4_term_i_reg[lane*SLOTS+4][26]}}, e4_term_i_reg[lane*SLOTS+4]};
-      e5_pair_q_reg[lane*3+2] <= {{3{e4_term_q_reg[lane*SLOTS+4][26]}}, e4_term_q_reg[lane*SLOTS+4]};
+      e5_pair_i_reg[lane*3]   <= widen(e4_term_i_reg[lane*SLOTS]) + widen(e4_term_i_reg[lane*SLOTS+1]);
+      e5_pair_q_reg[lane*3]   <= widen(e4_term_q_reg[lane*SLOTS]) + widen(e4_term_q_reg[lane*SLOTS+1]);
+      e5_pair_i_reg[lane*3+1] <= widen(e4_term_i_reg[lane*SLOTS+2]) + widen(e4_term_i_reg[lane*SLOTS+3]);
+      e5_pair_q_reg[lane*3+1] <= widen(e4_term_q_reg[lane*SLOTS+2]) + widen(e4_term_q_reg[lane*SLOTS+3]);
+      e5_pair_i_reg[lane*3+2] <= widen(e4_term_i_reg[lane*SLOTS+4]);
+      e5_pair_q_reg[lane*3+2] <= widen(e4_term_q_reg[lane*SLOTS+4]);
       e6_pair_i_reg[lane*2]   <= e5_pair_i_reg[lane*3] + e5_pair_i_reg[lane*3+1];
       e6_pair_q_reg[lane*2]   <= e5_pair_q_reg[lane*3] + e5_pair_q_reg[lane*3+1];
       e6_pair_i_reg[lane*2+1] <= e5_pair_i_reg[lane*3+2];
@@ -718,10 +762,13 @@ module mrx_ffit_ml_pass #(
     end
   endfunction
 
+  // Held between outputs, so the derotation and residual operands hold as well
   reg [32*LANES-1:0] e8_value_reg;
   always @(posedge clk) begin
-    for (lane = 0; lane < LANES; lane = lane + 1)
-      e8_value_reg[lane*32+:32] <= {smoothed(e7_sum_q_reg[lane]), smoothed(e7_sum_i_reg[lane])};
+    if (e_late_valid_reg[3]) begin
+      for (lane = 0; lane < LANES; lane = lane + 1)
+        e8_value_reg[lane*32+:32] <= {smoothed(e7_sum_q_reg[lane]), smoothed(e7_sum_i_reg[lane])};
+    end
   end
 
   // e8 is valid eight cycles after the output cursor
@@ -761,14 +808,17 @@ module mrx_ffit_ml_pass #(
   end
 
   wire [32*LANES-1:0] rotated;
+  wire [ 4*LANES-1:0] lane_angles;
 
   generate
     for (g_lane = 0; g_lane < LANES; g_lane = g_lane + 1) begin : g_rotate
       wire [15:0] lane_angle = angle_line_reg[7] + ramp_reg * g_lane[15:0];
 
+      assign lane_angles[g_lane*4+:4] = lane_angle[3:0];
+
       mrx_ffit_ml_rotate u_rotate (
           .clk        (clk),
-          .enable     (e8_valid | (|rotate_valid_reg[2:0])),
+          .enable     (e8_valid),
           .conjugate  (1'b1),
           .angle_index(lane_angle[15:4]),
           .data_in    (e8_value_reg[g_lane*32+:32]),
@@ -846,11 +896,18 @@ module mrx_ffit_ml_pass #(
     end
   endfunction
 
+  // A square of a 16-bit value fits 31 bits (the top bits are zero or sign)
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [31:0] square_full_i;
-  reg signed [31:0] square_full_q;
-  reg [32:0] low_sum;
+  function automatic [30:0] square(input signed [15:0] value);
+    reg signed [31:0] full;
+    begin
+      full   = value * value;
+      square = full[30:0];
+    end
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [32:0] low_sum = {1'b0, residual_low_reg} + (r_valid_reg[3] ? {1'b0, lane_sum_reg[31:0]} : 33'd0);
 
   always @(posedge clk) begin
     if (!rst_n) r_valid_reg <= 4'd0;
@@ -866,10 +923,8 @@ module mrx_ffit_ml_pass #(
     end
     if (r_valid_reg[0]) begin
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        square_full_i = d_i_reg[lane] * d_i_reg[lane];
-        square_full_q = d_q_reg[lane] * d_q_reg[lane];
-        square_i_reg[lane] <= square_full_i[30:0];
-        square_q_reg[lane] <= square_full_q[30:0];
+        square_i_reg[lane] <= square(d_i_reg[lane]);
+        square_q_reg[lane] <= square(d_q_reg[lane]);
       end
     end
     for (lane = 0; lane < LANES; lane = lane + 1)
@@ -885,7 +940,6 @@ module mrx_ffit_ml_pass #(
       residual_high_reg  <= 16'd0;
       residual_carry_reg <= 1'b0;
     end else begin
-      low_sum = {1'b0, residual_low_reg} + (r_valid_reg[3] ? {1'b0, lane_sum_reg[31:0]} : 33'd0);
       residual_low_reg   <= low_sum[31:0];
       residual_carry_reg <= low_sum[32];
       residual_high_reg  <= residual_high_reg + {15'd0, residual_carry_reg} +
@@ -898,7 +952,7 @@ module mrx_ffit_ml_pass #(
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused = ^{unused_average, f_sc_reg[0], e2_use_reg};
+  wire unused = ^{unused_average, f_sc_reg[0], lane_angles, rotated_sc[SC_W-1:ADDR_W+2]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -71,13 +71,12 @@ module mrx_ffit_ml_rotate (
   reg signed [31:0] product_is_reg;
   reg signed [31:0] product_qc_reg;
 
+  // Operands hold between valid inputs, so the products need no enable
   always @(posedge clk) begin
-    if (enable) begin
-      product_ic_reg <= in_i_reg * cos_reg;
-      product_qs_reg <= in_q_reg * sin_reg;
-      product_is_reg <= in_i_reg * sin_reg;
-      product_qc_reg <= in_q_reg * cos_reg;
-    end
+    product_ic_reg <= in_i_reg * cos_reg;
+    product_qs_reg <= in_q_reg * sin_reg;
+    product_is_reg <= in_i_reg * sin_reg;
+    product_qc_reg <= in_q_reg * cos_reg;
   end
 
   // --------------------------------------------------------------------------
@@ -87,12 +86,10 @@ module mrx_ffit_ml_rotate (
   reg signed [32:0] sum_q_reg;
 
   always @(posedge clk) begin
-    if (enable) begin
-      sum_i_reg <= $signed({product_ic_reg[31], product_ic_reg}) -
-          $signed({product_qs_reg[31], product_qs_reg});
-      sum_q_reg <= $signed({product_is_reg[31], product_is_reg}) +
-          $signed({product_qc_reg[31], product_qc_reg});
-    end
+    sum_i_reg <= $signed({product_ic_reg[31], product_ic_reg}) -
+        $signed({product_qs_reg[31], product_qs_reg});
+    sum_q_reg <= $signed({product_is_reg[31], product_is_reg}) +
+        $signed({product_qc_reg[31], product_qc_reg});
   end
 
   // Ties round away from zero
@@ -110,7 +107,7 @@ module mrx_ffit_ml_rotate (
   endfunction
 
   always @(posedge clk) begin
-    if (enable) data_out <= {round_saturate(sum_q_reg), round_saturate(sum_i_reg)};
+    data_out <= {round_saturate(sum_q_reg), round_saturate(sum_i_reg)};
   end
 
 endmodule

@@ -14,7 +14,10 @@ module mrx_ffit_ml_taps #(
     input  wire                   tbl_req_bank,
     input  wire [            5:0] tbl_req_id,
     input  wire [           13:0] tbl_req_addr,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Bits above ROLLOFF are not stored
     input  wire [           31:0] tbl_req_wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
     output reg                    tbl_rsp_valid,
     output reg  [           31:0] tbl_rsp_rdata,
     // frame-start check, on the ungated clock
@@ -53,7 +56,8 @@ module mrx_ffit_ml_taps #(
   wire        own = tbl_req_valid & (tbl_req_id == `MRX_TBL_ML_TAPS);
   wire        write = own & tbl_req_write;
   wire [13:0] tap_index = tbl_req_addr - INDEX_TAP0;
-  wire        tap_hit = (tbl_req_addr >= INDEX_TAP0) && (tap_index < NUM_TAPS);
+  wire        tap_hit = (tbl_req_addr >= INDEX_TAP0) && (tap_index < NUM_TAPS[13:0]);
+  wire [ 7:0] tap_slot = (tbl_req_bank ? NUM_TAPS[7:0] : 8'd0) + tap_index[7:0];
   integer     item;
 
   always @(posedge clk) begin
@@ -78,7 +82,7 @@ module mrx_ffit_ml_taps #(
         noise_scale_reg[tbl_req_bank] <= tbl_req_wdata[15:0];
         noise_shift_reg[tbl_req_bank] <= tbl_req_wdata[21:16];
       end
-      if (tap_hit) tap_reg[tbl_req_bank*NUM_TAPS+tap_index] <= tbl_req_wdata[15:0];
+      if (tap_hit) tap_reg[tap_slot] <= tbl_req_wdata[15:0];
     end
   end
 
@@ -95,8 +99,7 @@ module mrx_ffit_ml_taps #(
     if (tbl_req_addr == INDEX_RAMP) read_word = {16'd0, ramp_reg[tbl_req_bank]};
     if (tbl_req_addr == INDEX_NOISE)
       read_word = {10'd0, noise_shift_reg[tbl_req_bank], noise_scale_reg[tbl_req_bank]};
-    if (tap_hit) read_word = {{16{tap_reg[tbl_req_bank*NUM_TAPS+tap_index][15]}},
-                              tap_reg[tbl_req_bank*NUM_TAPS+tap_index]};
+    if (tap_hit) read_word = {{16{tap_reg[tap_slot][15]}}, tap_reg[tap_slot]};
   end
 
   reg [1:0] respond_reg;

@@ -49,7 +49,7 @@ module mrx_ffit_ml_walk (
   end
 
   // One entry may be in flight between the search and the queue
-  wire       space = ({1'b0, count_reg} + {3'd0, found_valid_reg}) < DEPTH;
+  wire       space = ({1'b0, count_reg} + {3'd0, found_valid_reg}) < DEPTH[3:0];
   wire       step = active_reg & space;
   wire [9:0] found_index = {position_reg[9:5], first_set};
   wire [9:0] next_word = {position_reg[9:5] + 5'd1, 5'd0};
@@ -93,7 +93,10 @@ module mrx_ffit_ml_walk (
   reg  [11:0] queue_reg[0:DEPTH-1];
   reg  [ 1:0] write_reg;
   reg  [ 1:0] read_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bases stay below 4096, the top bits are zero
   wire [14:0] base_full = {3'd0, first_sc_reg} + found_reg * cluster_size_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (!rst_n || restart) begin

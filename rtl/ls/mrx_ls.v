@@ -119,9 +119,12 @@ module mrx_ls #(
       in_slot_reg   <= map_ls_slot;
       in_base_reg   <= map_ls_base;
       in_stride_reg <= map_ls_stride;
-      in_layer_reg  <= map_ls_layer;
-      in_seq_reg    <= map_ls_seq;
-      in_data_reg   <= map_ls_data;
+    end
+    // Multiplier operands of the raw estimate change only with a pilot
+    if (map_ls_valid && map_ls_type == BEAT_PILOT) begin
+      in_layer_reg <= map_ls_layer;
+      in_seq_reg   <= map_ls_seq;
+      in_data_reg  <= map_ls_data;
     end
     if (map_ls_valid && map_ls_type != BEAT_PILOT) in_desc_reg <= map_ls_desc;
   end

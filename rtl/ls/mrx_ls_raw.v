@@ -91,13 +91,16 @@ module mrx_ls_raw #(
   reg         [     15:0] rboost_d1_reg;
   reg         [TAG_W-1:0] tag_d1_reg;
 
+  // Every stage loads only with a valid beat, so multiplier operands hold between beats
   always @(posedge clk) begin
-    product_ic_reg <= in_i * point_cos;
-    product_qs_reg <= in_q * point_sin;
-    product_qc_reg <= in_q * point_cos;
-    product_is_reg <= in_i * point_sin;
-    rboost_d1_reg  <= in_rboost;
-    tag_d1_reg     <= in_tag;
+    if (in_valid) begin
+      product_ic_reg <= in_i * point_cos;
+      product_qs_reg <= in_q * point_sin;
+      product_qc_reg <= in_q * point_cos;
+      product_is_reg <= in_i * point_sin;
+      rboost_d1_reg  <= in_rboost;
+      tag_d1_reg     <= in_tag;
+    end
   end
 
   reg                    v2_reg;
@@ -107,10 +110,12 @@ module mrx_ls_raw #(
   reg        [TAG_W-1:0] tag_d2_reg;
 
   always @(posedge clk) begin
-    sum_i_reg     <= {{2{product_ic_reg[31]}}, product_ic_reg} + {{2{product_qs_reg[31]}}, product_qs_reg};
-    sum_q_reg     <= {{2{product_qc_reg[31]}}, product_qc_reg} - {{2{product_is_reg[31]}}, product_is_reg};
-    rboost_d2_reg <= rboost_d1_reg;
-    tag_d2_reg <= tag_d1_reg;
+    if (v1_reg) begin
+      sum_i_reg     <= {{2{product_ic_reg[31]}}, product_ic_reg} + {{2{product_qs_reg[31]}}, product_qs_reg};
+      sum_q_reg     <= {{2{product_qc_reg[31]}}, product_qc_reg} - {{2{product_is_reg[31]}}, product_is_reg};
+      rboost_d2_reg <= rboost_d1_reg;
+      tag_d2_reg    <= tag_d1_reg;
+    end
   end
 
   reg                    v3_reg;
@@ -120,10 +125,12 @@ module mrx_ls_raw #(
   reg        [TAG_W-1:0] tag_d3_reg;
 
   always @(posedge clk) begin
-    derotated_i_reg <= round_saturate(sum_i_reg);
-    derotated_q_reg <= round_saturate(sum_q_reg);
-    rboost_d3_reg   <= rboost_d2_reg;
-    tag_d3_reg      <= tag_d2_reg;
+    if (v2_reg) begin
+      derotated_i_reg <= round_saturate(sum_i_reg);
+      derotated_q_reg <= round_saturate(sum_q_reg);
+      rboost_d3_reg   <= rboost_d2_reg;
+      tag_d3_reg      <= tag_d2_reg;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -137,17 +144,21 @@ module mrx_ls_raw #(
   reg         [TAG_W-1:0] tag_d4_reg;
 
   always @(posedge clk) begin
-    scaled_i_reg <= derotated_i_reg * rboost_signed;
-    scaled_q_reg <= derotated_q_reg * rboost_signed;
-    tag_d4_reg   <= tag_d3_reg;
+    if (v3_reg) begin
+      scaled_i_reg <= derotated_i_reg * rboost_signed;
+      scaled_q_reg <= derotated_q_reg * rboost_signed;
+      tag_d4_reg   <= tag_d3_reg;
+    end
   end
 
   always @(posedge clk) begin
-    out_raw <= {
-      round_saturate({scaled_q_reg[32], scaled_q_reg}),
-      round_saturate({scaled_i_reg[32], scaled_i_reg})
-    };
-    out_tag <= tag_d4_reg;
+    if (v4_reg) begin
+      out_raw <= {
+        round_saturate({scaled_q_reg[32], scaled_q_reg}),
+        round_saturate({scaled_i_reg[32], scaled_i_reg})
+      };
+      out_tag <= tag_d4_reg;
+    end
   end
 
   // --------------------------------------------------------------------------
