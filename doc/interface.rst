@@ -218,9 +218,11 @@ The payload is stable while tvalid is high and tready low.
 
 The report master uses the AXI4 write channels with 4-bit IDs (always 0),
 32-bit addresses, INCR bursts of at most 16 beats of 128 bits that never
-cross a 4 KB boundary, AWSIZE = 4, AWCACHE = 4'b0011, AWPROT = 3'b000 and
-WSTRB all ones. Read channels are present with arvalid and rready held low.
-The report DMA is described in its own section.
+cross a 4 KB boundary, AWSIZE = 4, AWCACHE = 4'b0011 and AWPROT = 3'b000.
+WSTRB is all ones except on the last payload beat of a record, at most four
+bursts are outstanding, and BREADY is high outside reset. Read channels are
+present with arvalid and rready held low. The report DMA and its records
+are described in section 10.11.
 
 4 Symbol descriptor
 ===================
@@ -509,8 +511,10 @@ Index Event       Condition and action
 7     ERASE       present-stream mask with no weight set: cluster erased
 8     REJECT      frame start rejected by its checks
 9     SYNC_LOST   tracking peak missing for the firmware count of frames
-10    REPORT_DROP report ring or record FIFO full: record dropped
-11    AXI_ERROR   write response error: the DMA stops until cleared
+10    REPORT_DROP report record refused (ring space, stop) or cut (record
+                  FIFO full): dropped whole and counted in DMA_DROPS
+11    AXI_ERROR   write response other than OKAY: the DMA stops until
+                  DMA_STATUS.ERROR is cleared
 12    RANK        determinant below the reciprocal's range: SINRs forced to 0
 13    CLIP        an FFT output sample saturated (counted per sample)
 14    SYNC_FOUND  a frame start was found
@@ -556,6 +560,7 @@ R7   a pilot of layer 1 in the small build, or NUM_SYMBOLS of 0
 .. include:: interface/ffit.rst
 .. include:: interface/eq.rst
 .. include:: interface/llr.rst
+.. include:: interface/dma.rst
 
 11 Common library
 =================

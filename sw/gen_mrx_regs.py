@@ -35,6 +35,20 @@ REGISTERS = [
     ("ANT_ACTIVE", 0x038, "RW", "ANT_ONES", [("ACTIVE", 0, "NUM_ANT")]),
 ]
 
+# Report DMA registers, kept apart because their writes have side effects
+# (datasheet section 10.11)
+DMA_REGISTERS = [
+    ("DMA_CTRL", 0x400, "RW", 0, [("ENABLE", 0, 1)]),
+    ("DMA_STATUS", 0x404, "W1C", 0, [("BUSY", 0, 1), ("ERROR", 1, 1), ("STOPPED", 2, 1), ("BRESP", 4, 2)]),
+    ("DMA_BASE", 0x408, "RW", 0, [("BASE", 12, 20)]),
+    ("DMA_SIZE", 0x40C, "RW", 0, [("SIZE", 12, 12)]),
+    ("DMA_WR_PTR", 0x410, "RO", 0, [("PTR", 4, 20)]),
+    ("DMA_RD_PTR", 0x414, "RW", 0, [("PTR", 4, 20)]),
+    ("DMA_SNAP", 0x418, "RW", 0, [("ANT", 0, 2), ("LAYER", 8, 1)]),
+    ("DMA_DROPS", 0x41C, "RO", 0, [("COUNT", 0, 32)]),
+    ("DMA_RECORDS", 0x420, "RO", 0, [("COUNT", 0, 32)]),
+]
+
 # Frame set words, placed at SHADOW_BASE (read-write) and ACTIVE_BASE (read-only)
 SHADOW_BASE = 0x200
 ACTIVE_BASE = 0x300
@@ -137,7 +151,7 @@ def header(num_ant):
     ]
 
     lines.append("/* Registers */")
-    for name, offset, access, reset, fields in REGISTERS + frame_registers():
+    for name, offset, access, reset, fields in REGISTERS + frame_registers() + DMA_REGISTERS:
         define(lines, f"MRX_{name}", f"0x{offset:06X}u")
         for field, lsb, width in fields:
             if field == name and lsb == 0:

@@ -112,6 +112,15 @@ Address  Register          Access Reset        Description
 0x000200 FRAME_*           RW                  shadow frame set (section 6.4)
 0x000240 COMMIT            RW                  commit of the shadow set
 0x000300 ACTIVE_*          RO                  active frame set
+0x000400 DMA_CTRL          RW                  report DMA enable
+0x000404 DMA_STATUS        RO/W1C              report DMA state, ERROR is W1C
+0x000408 DMA_BASE          RW                  ring base address
+0x00040C DMA_SIZE          RW                  ring size
+0x000410 DMA_WR_PTR        RO                  hardware write pointer
+0x000414 DMA_RD_PTR        RW                  firmware read pointer
+0x000418 DMA_SNAP          RW                  snapshot antenna and layer
+0x00041C DMA_DROPS         RO                  records dropped, wraps
+0x000420 DMA_RECORDS       RO                  records committed, wraps
 0x001000 UNIT_CFG[u][i]    RW                  at 0x001000 + 0x100u + 4i
 0x001080 UNIT_STS[u][i]    RO                  at 0x001080 + 0x100u + 4i
 0x800000 tables            RW                  section 7
@@ -141,6 +150,27 @@ COUNTER_CLEAR 0      EVENTS        write 1 to clear every EVENT_COUNT
 COUNTER_CLEAR 1      GATES         write 1 to clear every GATE_COUNT
 COMMIT        0      COMMIT        write 1 to commit, reads the commit state
 COMMIT        1      WITHDRAW      write 1 (with COMMIT 0) to withdraw
+============= ====== ============= ============================================
+
+The table below gives the fields of the report DMA registers, which section
+10.11 describes. Bits not listed read zero and ignore writes.
+
+============= ====== ============= ============================================
+Register      Bits   Field         Meaning
+============= ====== ============= ============================================
+DMA_CTRL      0      ENABLE        records may start
+DMA_STATUS    0      BUSY          records in flight or bursts outstanding
+DMA_STATUS    1      ERROR         a write response was not OKAY, W1C
+DMA_STATUS    2      STOPPED       records are refused after an error
+DMA_STATUS    5:4    BRESP         first error response since ERROR was clear
+DMA_BASE      31:12  BASE          ring base address in 4 KB units
+DMA_SIZE      23:12  SIZE          ring size in 4 KB units
+DMA_WR_PTR    23:4   PTR           end of the last committed record
+DMA_RD_PTR    23:4   PTR           start of the next record to read
+DMA_SNAP      1:0    ANT           antenna of the channel snapshot
+DMA_SNAP      8      LAYER         layer of the channel snapshot
+DMA_DROPS     31:0   COUNT         records refused or cut
+DMA_RECORDS   31:0   COUNT         records committed, DROPPED ones included
 ============= ====== ============= ============================================
 
 A frame is running from its accepted start until the event FRAME_END.
