@@ -220,7 +220,8 @@ The report master uses the AXI4 write channels with 4-bit IDs (always 0),
 32-bit addresses, INCR bursts of at most 16 beats of 128 bits that never
 cross a 4 KB boundary, AWSIZE = 4, AWCACHE = 4'b0011 and AWPROT = 3'b000.
 WSTRB is all ones except on the last payload beat of a record, at most four
-bursts are outstanding, and BREADY is high outside reset. Read channels are
+bursts are outstanding, and BREADY is high outside reset except in the first
+cycle after it. Read channels are
 present with arvalid and rready held low. The report DMA and its records
 are described in section 10.11.
 

@@ -18,6 +18,12 @@ ctl/mrx_ctl_regs.v
 ctl/mrx_ctl_frame.v
 ctl/mrx_ctl_sched.v
 ctl/mrx_ctl_event.v
+ctl/mrx_ctl_dma_regs.v
+ctl/mrx_ctl_dma_pack.v
+ctl/mrx_ctl_dma_sinr.v
+ctl/mrx_ctl_dma_ring.v
+ctl/mrx_ctl_dma_axi.v
+ctl/mrx_ctl_dma.v
 ctl/mrx_ctl.v
 fe/mrx_fe_lane.v
 fe/mrx_fe.v

@@ -152,9 +152,12 @@ of 1, 2 or 3. WLAST is set on the last beat of each burst.
 AW and W are independent. The W beats of a burst can be presented before,
 with or after its AW handshake, and bursts send their W beats in AW order.
 At most four bursts are outstanding, counted from the cycle a burst is
-issued to the cycle its response is taken. BREADY is high in every cycle
-outside reset, and responses are taken in AW order (one ID). Every AXI output
-comes from a flop. The read channels are present and idle: ARVALID and RREADY
+issued to the cycle its response is taken. BREADY is low while rst_n is
+asserted and in the first cycle after it, and high in every other cycle.
+Responses are taken in AW order (one ID). A response that
+arrives with no burst outstanding is taken and ignored. AWVALID, WVALID and
+BREADY are flops masked by rst_n, and every other AXI output that changes
+comes straight from a flop. The read channels are present and idle: ARVALID and RREADY
 are low, ARID and ARADDR are zero, ARLEN is zero, ARSIZE is 4, ARBURST is
 INCR, ARLOCK is zero, ARCACHE is 4'b0011 and ARPROT is zero.
 
@@ -162,11 +165,13 @@ INCR, ARLOCK is zero, ARCACHE is 4'b0011 and ARPROT is zero.
 ~~~~~~~~~~~~~~~~~~~
 
 Payload beats wait in a record FIFO of 32 beats per kind, a two-cycle RAM
-behind the RAM wrapper of section 11.1, with one staging beat per kind in
-front of it. A beat enters the FIFO from its staging beat when the kind has
-a free FIFO entry and the write port is free, and the port serves the SINR
-kind first, then noise, then the snapshot. A header is built from the
-record's state when its burst is sent and takes no FIFO entry.
+behind the RAM wrapper of section 11.1, with a staging queue of two beats
+per kind in front of it. A beat enters the FIFO from the head of its staging
+queue when the kind has a free FIFO entry and the write port is free, and
+the port serves the SINR kind first, then noise, then the snapshot. A header
+is built from the record's state when its burst is sent and takes no FIFO
+entry. The SINR entry of a cluster reaches the staging queue five cycles
+after the cluster's last RE beat.
 
 10.11.5 Refused, cut and abandoned records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -181,8 +186,8 @@ record) and raises REPORT_DROP (one pulse per cycle with any drop).
 * Refused at its check: LENGTH is above the free space (10.11.1). A
   DMA_SIZE of zero refuses every record. Nothing is written and the ring
   does not move.
-* Cut: a payload beat of the record is complete while the kind's staging
-  beat still waits to enter the FIFO. The record keeps its space, no more of
+* Cut: a payload beat of the record is complete while both staging beats
+  of its kind still wait to enter the FIFO. The record keeps its space, no more of
   its beats are built, and at its eos its header is written with DROPPED set
   and COUNT zero, so firmware skips its LENGTH beats as usual. Payload beats
   written before the cut stay in memory and are invalid.
@@ -226,16 +231,20 @@ register access or a tap beat in it is served as at any other time.
 
 The DMA gate is enabled while rst_n is asserted, in every cycle with a tap
 beat that starts a record or belongs to a record being built, while
-DMA_STATUS.BUSY is 1, and in the cycle of a DMA_SIZE write. BUSY is 1 while
-any record is in flight, any burst is outstanding or presented, or a stop is
-being flushed.
+DMA_STATUS.BUSY is 1, and in the cycle after a performed DMA_SIZE write.
+BUSY is 1 while any record is in flight, any beat waits in the record FIFO,
+any burst is outstanding or presented, or a stop is being flushed. The
+registers themselves are in the ungated part of mrx_ctl, and the events
+REPORT_DROP and AXI_ERROR enter its event logic directly, so they are
+applied in the cycle after the pulse like the events of mrx_ctl itself.
 
 10.11.8 Ports
 ~~~~~~~~~~~~~
 
 The table below lists the ports of mrx_ctl_dma. The tap ports carry the
 signals of links 5.9 and 10.9.5 of the same names, with each ready as an
-input, and mrx_ctl passes the tap and m_axi ports through unchanged.
+input. mrx_ctl passes the tap and m_axi ports through unchanged, exports
+gate_en as gate_en_dma and has a scan_enable input for the gate.
 A = NUM_ANT and L = NUM_LAYER.
 
 =================== === ======= ===============================================

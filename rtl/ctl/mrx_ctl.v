@@ -29,6 +29,7 @@ module mrx_ctl #(
     // Core
     input wire clk,
     input wire rst_n,
+    input wire scan_enable,
 
     // RF and power
     output wire               irq,
@@ -99,7 +100,69 @@ module mrx_ctl #(
     // Layout check with mrx_map
     output wire       chk_bank,
     output wire [5:0] chk_cluster_size,
-    input  wire       map_chk_ok
+    input  wire       map_chk_ok,
+
+    // Report DMA taps
+    input wire                            ffit_eq_valid,
+    input wire                            eq_ffit_ready,
+    input wire                            ffit_eq_sos,
+    input wire                            ffit_eq_eos,
+    input wire                            ffit_eq_marker,
+    input wire [         `MRX_DESC_W-1:0] ffit_eq_desc,
+    input wire [                     8:0] ffit_eq_cluster,
+    input wire                            ffit_eq_soc,
+    input wire                            ffit_eq_erase,
+    input wire [                    31:0] ffit_eq_noise,
+    input wire [32*NUM_ANT*NUM_LAYER-1:0] ffit_eq_h,
+    input wire                            eq_llr_valid,
+    input wire                            llr_eq_ready,
+    input wire                            eq_llr_sos,
+    input wire                            eq_llr_eos,
+    input wire                            eq_llr_marker,
+    input wire [         `MRX_DESC_W-1:0] eq_llr_desc,
+    input wire [                     8:0] eq_llr_cluster,
+    input wire                            eq_llr_soc,
+    input wire                            eq_llr_eoc,
+    input wire                            eq_llr_erase,
+    input wire [        16*NUM_LAYER-1:0] eq_llr_sinr,
+
+    // Report master
+    output wire [  3:0] m_axi_awid,
+    output wire [ 31:0] m_axi_awaddr,
+    output wire [  7:0] m_axi_awlen,
+    output wire [  2:0] m_axi_awsize,
+    output wire [  1:0] m_axi_awburst,
+    output wire         m_axi_awlock,
+    output wire [  3:0] m_axi_awcache,
+    output wire [  2:0] m_axi_awprot,
+    output wire         m_axi_awvalid,
+    input  wire         m_axi_awready,
+    output wire [127:0] m_axi_wdata,
+    output wire [ 15:0] m_axi_wstrb,
+    output wire         m_axi_wlast,
+    output wire         m_axi_wvalid,
+    input  wire         m_axi_wready,
+    input  wire [  3:0] m_axi_bid,
+    input  wire [  1:0] m_axi_bresp,
+    input  wire         m_axi_bvalid,
+    output wire         m_axi_bready,
+    output wire [  3:0] m_axi_arid,
+    output wire [ 31:0] m_axi_araddr,
+    output wire [  7:0] m_axi_arlen,
+    output wire [  2:0] m_axi_arsize,
+    output wire [  1:0] m_axi_arburst,
+    output wire         m_axi_arlock,
+    output wire [  3:0] m_axi_arcache,
+    output wire [  2:0] m_axi_arprot,
+    output wire         m_axi_arvalid,
+    input  wire         m_axi_arready,
+    input  wire [  3:0] m_axi_rid,
+    input  wire [127:0] m_axi_rdata,
+    input  wire [  1:0] m_axi_rresp,
+    input  wire         m_axi_rlast,
+    input  wire         m_axi_rvalid,
+    output wire         m_axi_rready,
+    output wire         gate_en_dma
 );
 
   // --------------------------------------------------------------------------
@@ -124,6 +187,10 @@ module mrx_ctl #(
   wire                       frame_wr_error;
   wire [               31:0] event_rd_data;
   wire                       event_rd_hit;
+  wire [               31:0] dma_rd_data;
+  wire                       dma_rd_hit;
+  wire                       evt_report_drop;
+  wire                       evt_axi_error;
 
   wire                       committed;
   wire                       running;
@@ -166,6 +233,8 @@ module mrx_ctl #(
     ctl_events[`MRX_EVT_REJECT]      = evt_reject;
     ctl_events[`MRX_EVT_FRAME_START] = evt_frame_start;
     ctl_events[`MRX_EVT_APB_ERROR]   = core_apb_error;
+    ctl_events[`MRX_EVT_REPORT_DROP] = evt_report_drop;
+    ctl_events[`MRX_EVT_AXI_ERROR]   = evt_axi_error;
   end
 
   assign all_events = unit_events_reg | ctl_events;
@@ -236,6 +305,8 @@ module mrx_ctl #(
       .frame_wr_error(frame_wr_error),
       .event_rd_data (event_rd_data),
       .event_rd_hit  (event_rd_hit),
+      .dma_rd_data   (dma_rd_data),
+      .dma_rd_hit    (dma_rd_hit),
       .committed     (committed),
       .running       (running),
       .active_bank   (active_bank),
@@ -352,6 +423,81 @@ module mrx_ctl #(
       .rd_data(event_rd_data),
       .rd_hit (event_rd_hit),
       .irq    (irq)
+  );
+
+  mrx_ctl_dma #(
+      .NUM_ANT  (NUM_ANT),
+      .NUM_LAYER(NUM_LAYER)
+  ) u_dma (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .scan_enable    (scan_enable),
+      .wr_en          (wr_en),
+      .wr_addr        (wr_addr),
+      .wr_data        (wr_data),
+      .rd_addr        (rd_addr),
+      .rd_data        (dma_rd_data),
+      .rd_hit         (dma_rd_hit),
+      .ffit_eq_valid  (ffit_eq_valid),
+      .eq_ffit_ready  (eq_ffit_ready),
+      .ffit_eq_sos    (ffit_eq_sos),
+      .ffit_eq_eos    (ffit_eq_eos),
+      .ffit_eq_marker (ffit_eq_marker),
+      .ffit_eq_desc   (ffit_eq_desc),
+      .ffit_eq_cluster(ffit_eq_cluster),
+      .ffit_eq_soc    (ffit_eq_soc),
+      .ffit_eq_erase  (ffit_eq_erase),
+      .ffit_eq_noise  (ffit_eq_noise),
+      .ffit_eq_h      (ffit_eq_h),
+      .eq_llr_valid   (eq_llr_valid),
+      .llr_eq_ready   (llr_eq_ready),
+      .eq_llr_sos     (eq_llr_sos),
+      .eq_llr_eos     (eq_llr_eos),
+      .eq_llr_marker  (eq_llr_marker),
+      .eq_llr_desc    (eq_llr_desc),
+      .eq_llr_cluster (eq_llr_cluster),
+      .eq_llr_soc     (eq_llr_soc),
+      .eq_llr_eoc     (eq_llr_eoc),
+      .eq_llr_erase   (eq_llr_erase),
+      .eq_llr_sinr    (eq_llr_sinr),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_awlock   (m_axi_awlock),
+      .m_axi_awcache  (m_axi_awcache),
+      .m_axi_awprot   (m_axi_awprot),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arlock   (m_axi_arlock),
+      .m_axi_arcache  (m_axi_arcache),
+      .m_axi_arprot   (m_axi_arprot),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .evt_report_drop(evt_report_drop),
+      .evt_axi_error  (evt_axi_error),
+      .gate_en        (gate_en_dma)
   );
 
 endmodule

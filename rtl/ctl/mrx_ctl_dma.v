@@ -169,6 +169,13 @@ module mrx_ctl_dma #(
   assign start[SINR]  = eq_first & eq_report[1];
   assign start[SNAP]  = ffit_first & ffit_report[2];
 
+  // Response ready runs on the free clock, so it is high while the gate is shut
+  reg resp_ready_reg;
+
+  always @(posedge clk) begin
+    resp_ready_reg <= rst_n;
+  end
+
   wire gated_clk;
   wire gate_enable = ~rst_n | (|start) | busy | size_write;
 
@@ -510,6 +517,7 @@ module mrx_ctl_dma #(
       .rst_n        (rst_n),
       .flush        (flush),
       .base_page    (base_page),
+      .resp_ready   (resp_ready_reg),
       .issue_valid  (issue_valid),
       .issue_kind   (issue_kind),
       .issue_slot   (issue_slot),

@@ -8,6 +8,7 @@ module mrx_ctl_dma_axi (
     input wire flush,
 
     input wire [19:0] base_page,
+    input wire        resp_ready,
 
     // Burst plan
     input  wire        issue_valid,
@@ -130,7 +131,6 @@ module mrx_ctl_dma_axi (
 
   reg awvalid_reg;
   reg wvalid_reg;
-  reg bready_reg;
   reg aw_cmd_valid_reg;
   reg [19:0] aw_cmd_offset_reg;
   reg [3:0] aw_cmd_len_reg;
@@ -148,7 +148,7 @@ module mrx_ctl_dma_axi (
   // of a reset, before the flops have seen it
   assign m_axi_awvalid = awvalid_reg & rst_n;
   assign m_axi_wvalid  = wvalid_reg & rst_n;
-  assign m_axi_bready  = bready_reg & rst_n;
+  assign m_axi_bready  = resp_ready & rst_n;
 
   // --------------------------------------------------------------------------
   // Write address
@@ -331,11 +331,6 @@ module mrx_ctl_dma_axi (
   // --------------------------------------------------------------------------
   // Write response
   // --------------------------------------------------------------------------
-  always @(posedge clk) begin
-    if (!rst_n) bready_reg <= 1'b0;
-    else bready_reg <= 1'b1;
-  end
-
   // A response with no burst open is a slave error and is ignored
   assign b_take   = m_axi_bvalid & m_axi_bready & bq_valid;
   assign b_valid  = b_take;

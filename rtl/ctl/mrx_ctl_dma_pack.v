@@ -46,16 +46,15 @@ module mrx_ctl_dma_pack #(
   integer position;
 
   always @(*) begin
-    acc_next  = acc_reg;
-    fill_next = fill_base;
-    if (entry_valid && !beat_full) begin
-      for (position = 0; position < ACC_N; position = position + 1) begin
-        if (fill_base == position[1:0]) acc_next[position*ENTRY_W+:ENTRY_W] = entry_data;
+    acc_next = acc_reg;
+    for (position = 0; position < ACC_N; position = position + 1) begin
+      if (entry_valid && !beat_full && fill_base == position[1:0]) begin
+        acc_next[position*ENTRY_W+:ENTRY_W] = entry_data;
       end
-      fill_next = fill_base + 2'd1;
-    end else if (beat_full) begin
-      fill_next = 2'd0;
     end
+    if (beat_full) fill_next = 2'd0;
+    else if (entry_valid) fill_next = fill_base + 2'd1;
+    else fill_next = fill_base;
   end
 
   // A partial beat leaves at the record end, the low words valid

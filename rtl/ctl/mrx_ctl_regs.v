@@ -32,6 +32,8 @@ module mrx_ctl_regs #(
     input  wire                    frame_wr_error,
     input  wire [            31:0] event_rd_data,
     input  wire                    event_rd_hit,
+    input  wire [            31:0] dma_rd_data,
+    input  wire                    dma_rd_hit,
 
     // Status sources
     input wire       committed,
@@ -122,7 +124,7 @@ module mrx_ctl_regs #(
   wire        exec = (state_reg == S_EXEC);
   wire        own_hit;
   wire [31:0] own_rd_data;
-  wire        mapped = aligned & (own_hit | frame_rd_hit | event_rd_hit);
+  wire        mapped = aligned & (own_hit | frame_rd_hit | event_rd_hit | dma_rd_hit);
   wire        table_refused = req_write & bank_busy_now[table_bank];
   wire        sched_range = (table_index[13:8] == 6'd0);
 
@@ -214,6 +216,7 @@ module mrx_ctl_regs #(
     if (exec) begin
       if (own_hit) rsp_rdata <= own_rd_data;
       else if (frame_rd_hit) rsp_rdata <= frame_rd_data;
+      else if (dma_rd_hit) rsp_rdata <= dma_rd_data;
       else rsp_rdata <= event_rd_data;
     end else if (state_reg == S_TABLE && tbl_rsp_valid) begin
       rsp_rdata <= req_write ? 32'd0 : tbl_rsp_rdata;

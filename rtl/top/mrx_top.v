@@ -133,6 +133,7 @@ module mrx_top #(
   wire                       gate_en_ffit;
   wire                       gate_en_eq;
   wire                       gate_en_llr;
+  wire                       gate_en_dma;
   wire [ `MRX_NUM_GATES-1:0] gate_en;
 
   wire                       tbl_req_valid;
@@ -188,7 +189,7 @@ module mrx_top #(
   assign gate_en[`MRX_GATE_FFIT] = gate_en_ffit;
   assign gate_en[`MRX_GATE_EQ] = gate_en_eq;
   assign gate_en[`MRX_GATE_LLR] = gate_en_llr;
-  assign gate_en[`MRX_GATE_DMA] = 1'b0;
+  assign gate_en[`MRX_GATE_DMA] = gate_en_dma;
 
   // ==========================================================================
   // Unit links
@@ -337,51 +338,6 @@ module mrx_top #(
   wire [        16*NUM_LAYER-1:0] eq_llr_sinr;
 
   // ==========================================================================
-  // Report master, idle until the report DMA exists
-  // ==========================================================================
-  assign m_axi_awid    = 4'd0;
-  assign m_axi_awaddr  = 32'd0;
-  assign m_axi_awlen   = 8'd0;
-  assign m_axi_awsize  = 3'd4;
-  assign m_axi_awburst = 2'b01;
-  assign m_axi_awlock  = 1'b0;
-  assign m_axi_awcache = 4'b0011;
-  assign m_axi_awprot  = 3'b000;
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_wdata   = 128'd0;
-  assign m_axi_wstrb   = 16'hFFFF;
-  assign m_axi_wlast   = 1'b0;
-  assign m_axi_wvalid  = 1'b0;
-  assign m_axi_bready  = 1'b0;
-  assign m_axi_arid    = 4'd0;
-  assign m_axi_araddr  = 32'd0;
-  assign m_axi_arlen   = 8'd0;
-  assign m_axi_arsize  = 3'd4;
-  assign m_axi_arburst = 2'b01;
-  assign m_axi_arlock  = 1'b0;
-  assign m_axi_arcache = 4'b0011;
-  assign m_axi_arprot  = 3'b000;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_rready  = 1'b0;
-
-  // Response inputs have no load until the report DMA is built
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_axi_inputs = ^{
-    m_axi_awready,
-    m_axi_wready,
-    m_axi_bid,
-    m_axi_bresp,
-    m_axi_bvalid,
-    m_axi_arready,
-    m_axi_rid,
-    m_axi_rdata,
-    m_axi_rresp,
-    m_axi_rlast,
-    m_axi_rvalid
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // ==========================================================================
   // Units
   // ==========================================================================
   mrx_ctl #(
@@ -403,6 +359,7 @@ module mrx_top #(
       .s_apb_pslverr     (s_apb_pslverr),
       .clk               (clk),
       .rst_n             (rst_n),
+      .scan_enable       (scan_enable),
       .irq               (irq),
       .rf_gain           (rf_gain),
       .rf_ant_en         (rf_ant_en),
@@ -459,7 +416,65 @@ module mrx_top #(
       .srch_seq_len      (srch_seq_len),
       .chk_bank          (chk_bank),
       .chk_cluster_size  (chk_cluster_size),
-      .map_chk_ok        (map_chk_ok)
+      .map_chk_ok        (map_chk_ok),
+      .ffit_eq_valid     (ffit_eq_valid),
+      .eq_ffit_ready     (eq_ffit_ready),
+      .ffit_eq_sos       (ffit_eq_sos),
+      .ffit_eq_eos       (ffit_eq_eos),
+      .ffit_eq_marker    (ffit_eq_marker),
+      .ffit_eq_desc      (ffit_eq_desc),
+      .ffit_eq_cluster   (ffit_eq_cluster),
+      .ffit_eq_soc       (ffit_eq_soc),
+      .ffit_eq_erase     (ffit_eq_erase),
+      .ffit_eq_noise     (ffit_eq_noise),
+      .ffit_eq_h         (ffit_eq_h),
+      .eq_llr_valid      (eq_llr_valid),
+      .llr_eq_ready      (llr_eq_ready),
+      .eq_llr_sos        (eq_llr_sos),
+      .eq_llr_eos        (eq_llr_eos),
+      .eq_llr_marker     (eq_llr_marker),
+      .eq_llr_desc       (eq_llr_desc),
+      .eq_llr_cluster    (eq_llr_cluster),
+      .eq_llr_soc        (eq_llr_soc),
+      .eq_llr_eoc        (eq_llr_eoc),
+      .eq_llr_erase      (eq_llr_erase),
+      .eq_llr_sinr       (eq_llr_sinr),
+      .m_axi_awid        (m_axi_awid),
+      .m_axi_awaddr      (m_axi_awaddr),
+      .m_axi_awlen       (m_axi_awlen),
+      .m_axi_awsize      (m_axi_awsize),
+      .m_axi_awburst     (m_axi_awburst),
+      .m_axi_awlock      (m_axi_awlock),
+      .m_axi_awcache     (m_axi_awcache),
+      .m_axi_awprot      (m_axi_awprot),
+      .m_axi_awvalid     (m_axi_awvalid),
+      .m_axi_awready     (m_axi_awready),
+      .m_axi_wdata       (m_axi_wdata),
+      .m_axi_wstrb       (m_axi_wstrb),
+      .m_axi_wlast       (m_axi_wlast),
+      .m_axi_wvalid      (m_axi_wvalid),
+      .m_axi_wready      (m_axi_wready),
+      .m_axi_bid         (m_axi_bid),
+      .m_axi_bresp       (m_axi_bresp),
+      .m_axi_bvalid      (m_axi_bvalid),
+      .m_axi_bready      (m_axi_bready),
+      .m_axi_arid        (m_axi_arid),
+      .m_axi_araddr      (m_axi_araddr),
+      .m_axi_arlen       (m_axi_arlen),
+      .m_axi_arsize      (m_axi_arsize),
+      .m_axi_arburst     (m_axi_arburst),
+      .m_axi_arlock      (m_axi_arlock),
+      .m_axi_arcache     (m_axi_arcache),
+      .m_axi_arprot      (m_axi_arprot),
+      .m_axi_arvalid     (m_axi_arvalid),
+      .m_axi_arready     (m_axi_arready),
+      .m_axi_rid         (m_axi_rid),
+      .m_axi_rdata       (m_axi_rdata),
+      .m_axi_rresp       (m_axi_rresp),
+      .m_axi_rlast       (m_axi_rlast),
+      .m_axi_rvalid      (m_axi_rvalid),
+      .m_axi_rready      (m_axi_rready),
+      .gate_en_dma       (gate_en_dma)
   );
 
   mrx_fe #(

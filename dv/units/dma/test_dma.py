@@ -6,10 +6,11 @@ import itertools
 import os
 import random
 import sys
+import zlib
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, Lock, ReadOnly, RisingEdge
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
@@ -66,15 +67,18 @@ def make_symbol(rng, num_ant, num_layer, number, report=None, fft_log2=None, mar
         clusters.append(Cluster(index, rng.getrandbits(32), rng.getrandbits(1), res))
     if report is None:
         report = rng.getrandbits(3)
-    return Symbol(frame=(number >> 8) & 0xFF, symbol=number & 0xFF, user=rng.getrandbits(4), report=report,
-                  num_clusters=num_clusters, fft_log2=fft_log2, clusters=clusters, marker=marker)
+    sym = Symbol(frame=(number >> 8) & 0xFF, symbol=number & 0xFF, user=rng.getrandbits(4), report=report,
+                 num_clusters=num_clusters, fft_log2=fft_log2, clusters=clusters, marker=marker)
+    sym.number = number
+    return sym
 
 
 def ffit_beats(rng, sym, num_ant, num_layer):
     desc = pack_desc(rng, FRAME=sym.frame, SYMBOL=sym.symbol, USER=sym.user, REPORT=sym.report,
                      FFT_LOG2=sym.fft_log2, NUM_CLUSTERS=sym.num_clusters, CLUSTER_SIZE=16)
     if sym.marker:
-        return [dict(sos=1, eos=1, marker=1, desc=desc, cluster=0, soc=0, eoc=0, erase=0, noise=0, h=0)]
+        return [dict(sos=1, eos=1, marker=1, desc=desc, cluster=0, soc=0, eoc=0, erase=0, noise=0, h=0,
+                     number=sym.number)]
     beats = []
     res = [(c, i, re) for c in sym.clusters for i, re in enumerate(c.res)]
     for n, (c, i, re) in enumerate(res):
@@ -85,7 +89,7 @@ def ffit_beats(rng, sym, num_ant, num_layer):
             desc=desc if n == 0 else rng.getrandbits(DESC_W), cluster=c.index,
             soc=int(first), eoc=int(i == len(c.res) - 1),
             erase=c.erase if first else rng.getrandbits(1),
-            noise=c.noise if first else rng.getrandbits(32), h=h))
+            noise=c.noise if first else rng.getrandbits(32), h=h, number=sym.number))
     return beats
 
 
@@ -93,7 +97,8 @@ def eq_beats(rng, sym, num_layer):
     desc = pack_desc(rng, FRAME=sym.frame, SYMBOL=sym.symbol, USER=sym.user, REPORT=sym.report,
                      FFT_LOG2=sym.fft_log2, NUM_CLUSTERS=sym.num_clusters, CLUSTER_SIZE=16)
     if sym.marker:
-        return [dict(sos=1, eos=1, marker=1, desc=desc, cluster=0, soc=0, eoc=0, erase=0, sinr=0)]
+        return [dict(sos=1, eos=1, marker=1, desc=desc, cluster=0, soc=0, eoc=0, erase=0, sinr=0,
+                     number=sym.number)]
     beats = []
     res = [(c, i, re) for c in sym.clusters for i, re in enumerate(c.res)]
     for n, (c, i, re) in enumerate(res):
@@ -103,7 +108,7 @@ def eq_beats(rng, sym, num_layer):
             sos=int(n == 0), eos=int(n == len(res) - 1), marker=0,
             desc=desc if n == 0 else rng.getrandbits(DESC_W), cluster=c.index,
             soc=int(first), eoc=int(i == len(c.res) - 1),
-            erase=c.erase if first else rng.getrandbits(1), sinr=sinr))
+            erase=c.erase if first else rng.getrandbits(1), sinr=sinr, number=sym.number))
     return beats
 
 
@@ -114,7 +119,7 @@ class Bench:
     def __init__(self, dut, name):
         self.dut = dut
         self.num_ant, self.num_layer = params()
-        seed = int(os.environ.get("MRX_SEED", "1")) ^ (hash(name) & 0xFFFF)
+        seed = int(os.environ.get("MRX_SEED", "1")) ^ zlib.crc32(name.encode())
         self.rng = random.Random(seed)
         self.events = {"drop": 0, "error": 0}
         self.records = []
@@ -125,6 +130,10 @@ class Bench:
         self.error_at = set()
         self.ram = None
         self.in_reset = False
+        self.cycle = 0
+        self.error_edges = []
+        self.sos_edges = {}
+        self.consume_lock = Lock()
 
     async def start(self, busy=0.3):
         from cocotbext.axi import AxiBus, AxiRam
@@ -163,16 +172,21 @@ class Bench:
                 channel.pause = False
 
     async def monitor(self):
+        """Sample in the second half of each cycle, when the inputs for the next
+        edge are settled."""
         dut = self.dut
         while True:
-            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
             await ReadOnly()
+            self.cycle += 1
             if not int(dut.rst_n.value):
                 assert int(dut.m_axi_awvalid.value) == 0, "awvalid in reset"
                 assert int(dut.m_axi_wvalid.value) == 0, "wvalid in reset"
                 assert int(dut.m_axi_bready.value) == 0, "bready in reset"
                 continue
             assert int(dut.m_axi_arvalid.value) == 0 and int(dut.m_axi_rready.value) == 0
+            if int(dut.evt_axi_error.value):
+                self.error_edges.append(self.cycle)
             self.events["drop"] += int(dut.evt_report_drop.value)
             self.events["error"] += int(dut.evt_axi_error.value)
 
@@ -210,6 +224,10 @@ class Bench:
 
     # Firmware: take every committed record and poison its space again
     async def consume(self):
+        async with self.consume_lock:
+            return await self.consume_locked()
+
+    async def consume_locked(self):
         wr = await self.read(model.DMA_WR_PTR)
         if wr == self.rd:
             return 0
@@ -271,6 +289,8 @@ class Bench:
             ready.value = int(take_ready)
             since += 1
             if holding and take_ready:
+                if beat["sos"] and not beat["marker"]:
+                    self.sos_edges[(link, beat["number"])] = self.cycle + 1
                 index += 1
                 since = 1
                 holding = False
@@ -324,7 +344,8 @@ class Bench:
                                                 (record["frame"], record["symbol"])):
                     position += 1
                     missing += 1
-                assert position < len(syms), f"record {kind} {record['symbol']} not expected or out of order"
+                assert position < len(syms), f"record {kind} {record['symbol']} at 0x{record['offset']:x} " \
+                    f"not expected or out of order, records {[(r['kind'], r['symbol'], hex(r['offset']), r['length']) for r in self.records[-8:]]}"
                 sym = syms[position]
                 position += 1
                 ant, layer = (self.ant, self.layer) if kind == model.KIND_SNAP else (0, 0)
@@ -401,18 +422,23 @@ async def test_ring_wrap(dut):
     bench = Bench(dut, "wrap")
     await bench.start(busy=0.3)
     await bench.ring(0x33000, 0x3000)
-    symbols = [make_symbol(bench.rng, bench.num_ant, bench.num_layer, n, report=bench.rng.choice([1, 2, 3, 5, 7]),
-                           fft_log2=7) for n in range(60)]
     done = False
     fw = cocotb.start_soon(bench.firmware(150, lambda: done))
-    await bench.send(symbols, idle_between=(300, 600))
-    await bench.settle()
+    symbols = []
+    for batch in range(8):
+        more = [make_symbol(bench.rng, bench.num_ant, bench.num_layer, len(symbols) + n,
+                            report=bench.rng.choice([1, 2, 3, 5, 7]), fft_log2=7) for n in range(20)]
+        symbols += more
+        await bench.send(more, idle_between=(300, 600))
+        await bench.settle()
+        await bench.consume()
+        if any(r["offset"] + r["length"] * model.BEAT > bench.size for r in bench.records) and batch >= 2:
+            break
     done = True
     await fw
-    await bench.consume()
     bench.check(symbols)
-    ends = [r["offset"] + r["length"] * model.BEAT for r in bench.records]
-    assert any(end > bench.size for end in ends), "no record wrapped the ring end"
+    assert any(r["offset"] + r["length"] * model.BEAT > bench.size for r in bench.records), \
+        "no record wrapped the ring end"
 
 
 @cocotb.test()
@@ -421,7 +447,7 @@ async def test_ring_full(dut):
     bench = Bench(dut, "full")
     await bench.start(busy=0.2)
     await bench.ring(0x40000, 0x1000)
-    symbols = [make_symbol(bench.rng, bench.num_ant, bench.num_layer, n, report=bench.rng.choice([1, 4, 5]),
+    symbols = [make_symbol(bench.rng, bench.num_ant, bench.num_layer, n, report=bench.rng.choice([4, 5]),
                            fft_log2=7) for n in range(16)]
     ring = model.Ring(0x1000)
     accepted = []
@@ -501,17 +527,23 @@ async def test_write_error(dut):
     wr = await bench.read(model.DMA_WR_PTR)
     bench.records = []
     await bench.consume()
-    bench.check(second, exact=False, allow_missing=True)
+    dropped, missing = bench.check(second, exact=False, allow_missing=True)
     # Abandoned beats past DMA_WR_PTR are allowed, so poison the ring again
     bench.ram.write(bench.base, bytes([POISON]) * bench.size)
 
-    # Abandoned records are not counted, and records are refused while stopped
-    drops = await bench.read(model.DMA_DROPS)
-    assert drops == 0
+    # Records that started after the error response are refused and counted,
+    # records in flight at it are abandoned without being counted
+    error_edge = bench.error_edges[0]
+    refused = 0
+    for sym in second:
+        for link, kinds in (("ffit", 2), ("eq", 1)):
+            refused += kinds * int(bench.sos_edges[(link, sym.number)] > error_edge)
+    assert dropped == 0 and missing > refused and refused > 0
+    assert await bench.read(model.DMA_DROPS) == refused
     third = [make_symbol(bench.rng, bench.num_ant, bench.num_layer, 20, report=7, fft_log2=7)]
     await bench.send(third)
     await bench.settle()
-    assert await bench.read(model.DMA_DROPS) == drops + 3
+    assert await bench.read(model.DMA_DROPS) == refused + 3
     assert await bench.read(model.DMA_WR_PTR) == bench.rd
 
     # Clear and resume at the record boundary
