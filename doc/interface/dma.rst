@@ -289,3 +289,39 @@ A DMA_BASE or DMA_SIZE write is performed only while ENABLE is 0 and BUSY is
 0, and is otherwise ignored without an error. A performed DMA_SIZE write
 also sets DMA_WR_PTR, DMA_RD_PTR and ALLOC to zero. Firmware must keep
 DMA_RD_PTR below DMA_SIZE and move it only forward, up to DMA_WR_PTR.
+
+10.11.10 Verification
+~~~~~~~~~~~~~~~~~~~~~
+
+The unit testbench (dv/units/dma/test_dma.py, run with
+``python3 -m pytest -n 2 dv/units/dma``) drives both links as mrx_ffit and
+mrx_eq would, with ffit beats at most every second clock, answers the master
+with an AXI RAM model that stalls AWREADY, WREADY and BVALID on random
+cycles, and checks every record byte for byte against a model written from
+this section (dv/units/dma/model_dma.py), including the bytes that must stay
+unwritten. The table below lists its cases, each run in both builds with the
+bound checkers dv/sva/mrx_axi4_wr_checker.sv and mrx_ctl_dma_checker.sv
+active.
+
+==================== ==========================================================
+Case                 Stimulus and check
+==================== ==========================================================
+test_records         every kind and marker symbols, ring far from full, no drop
+test_snapshot_select every antenna and layer, and selections outside the build
+test_ring_wrap       12 KB ring read by firmware as it fills, records across
+                     the ring end and across 4 KB pages
+test_ring_full       4 KB ring never read, refused records equal to the
+                     free-space rule, then records again after a read
+test_fifo_cut        AW stalled until records are cut, DROPPED headers and
+                     DMA_DROPS, then normal records
+test_write_error     SLVERR on one response, stop, refused records counted
+                     from the cycle of the error, clear, resume at DMA_WR_PTR
+test_core_reset      rst_n in the middle of a burst, a register write in the
+                     first cycle after it, then records from an empty ring
+==================== ==========================================================
+
+Of the meets of 10.11.9, no test forces two requests into the same cycle.
+A run of clusters of one RE at one eq beat per clock can cut a SINR record,
+because each cluster then needs a FIFO write per clock. The random stimulus
+contains such clusters, but no test forces a long run of them and none was
+cut.

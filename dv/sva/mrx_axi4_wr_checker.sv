@@ -65,8 +65,8 @@ module mrx_axi4_wr_checker (
       !m_axi_arvalid && !m_axi_rready);
 
   // WLAST on the AWLEN-th beat, with W free to lead or lag AW
-  logic [7:0] aw_len_q   [0:15];
-  logic [7:0] w_len_q    [0:15];
+  logic [7:0] aw_len_q [0:15];
+  logic [7:0] w_len_q  [0:15];
   logic [4:0] aw_count;
   logic [4:0] w_count;
   logic [3:0] aw_head;

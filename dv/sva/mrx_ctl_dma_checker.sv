@@ -33,76 +33,87 @@ module mrx_ctl_dma_checker (
   localparam logic [1:0] TYPE_PAYLOAD = 2'd0;
 
   // Record FIFO of every kind never holds more than its 32 entries
-  a_fifo_0 : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_fifo_0 :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (wr_ptr_0 - rd_ptr[5:0]) <= 6'd32);
-  a_fifo_1 : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_fifo_1 :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (wr_ptr_1 - rd_ptr[11:6]) <= 6'd32);
-  a_fifo_2 : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_fifo_2 :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (wr_ptr_2 - rd_ptr[17:12]) <= 6'd32);
 
   // Writes only into a free entry
-  a_fifo_write : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_fifo_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (grant[0] -> (wr_ptr_0 - rd_ptr[5:0]) != 6'd32)
       && (grant[1] -> (wr_ptr_1 - rd_ptr[11:6]) != 6'd32)
       && (grant[2] -> (wr_ptr_2 - rd_ptr[17:12]) != 6'd32));
 
-  a_grant_one_hot : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      $onehot0(grant) && ((grant & ~stage_valid) == 3'd0));
+  a_grant_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
+      grant
+  ) && ((grant & ~stage_valid) == 3'd0));
 
   // The header is the last write of its record: every payload beat of the
   // record has been issued and answered before it
-  a_header_last : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_header_last :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       issue_go && issue_type == TYPE_HEADER |-> header_last_ok);
 
   // No payload burst of a record after its header
-  a_payload_open : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_payload_open :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       issue_go && issue_type == TYPE_PAYLOAD |-> payload_open_ok);
 
   // Nothing is issued after a write error until the flush
-  a_halt_quiet : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      halt |-> !issue_go);
+  a_halt_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) halt |-> !issue_go);
 
   // At most four bursts outstanding, and the W skid buffer never overflows
-  a_outstanding : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       bq_full |-> !(issue_go && issue_type != 2'd2));
-  a_skid : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      skid_pending <= 4'd4);
+  a_skid :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) skid_pending <= 4'd4);
 
   // Strobes cover whole entries from byte 0, and only the last beat of a burst is partial
-  a_strobe : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_axi_wvalid |-> (m_axi_wstrb == 16'hFFFF) || (m_axi_wlast && (m_axi_wstrb == 16'h000F
           || m_axi_wstrb == 16'h00FF || m_axi_wstrb == 16'h0FFF)));
 
   // The gate is open whenever a channel is active
-  a_gate : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_gate :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (m_axi_awvalid || m_axi_wvalid || b_valid) |-> gate_en);
 
 endmodule
 
 bind mrx_ctl_dma mrx_ctl_dma_checker u_mrx_ctl_dma_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .halt           (halt),
-    .wr_ptr_0       (fifo_wr_ptr_reg[0]),
-    .wr_ptr_1       (fifo_wr_ptr_reg[1]),
-    .wr_ptr_2       (fifo_wr_ptr_reg[2]),
-    .rd_ptr         (fifo_rd_ptr),
-    .grant          (grant),
-    .stage_valid    (stage_valid),
-    .issue_go       (issue_valid & issue_ready),
-    .issue_type     (issue_type),
+    .clk(clk),
+    .rst_n(rst_n),
+    .halt(halt),
+    .wr_ptr_0(fifo_wr_ptr_reg[0]),
+    .wr_ptr_1(fifo_wr_ptr_reg[1]),
+    .wr_ptr_2(fifo_wr_ptr_reg[2]),
+    .rd_ptr(fifo_rd_ptr),
+    .grant(grant),
+    .stage_valid(stage_valid),
+    .issue_go(issue_valid & issue_ready),
+    .issue_type(issue_type),
     .header_last_ok (u_ring.outstanding_reg[u_ring.choice] == 3'd0
         && u_ring.issued_reg[u_ring.choice] == u_ring.pushed_reg[u_ring.issue_entry]
         && u_ring.ended[u_ring.issue_entry] && u_ring.state_reg[u_ring.issue_entry] == 2'd1),
     .payload_open_ok(u_ring.state_reg[u_ring.issue_entry] == 2'd1
         && u_ring.issued_reg[u_ring.choice] + {5'd0, u_ring.issue_len}
             <= u_ring.pushed_reg[u_ring.issue_entry]),
-    .bq_full        (~u_axi.bq_ready),
-    .skid_pending   (u_axi.pending),
-    .b_valid        (b_valid),
-    .gate_en        (gate_en),
-    .m_axi_awvalid  (m_axi_awvalid),
-    .m_axi_wvalid   (m_axi_wvalid),
-    .m_axi_wstrb    (m_axi_wstrb),
-    .m_axi_wlast    (m_axi_wlast)
+    .bq_full(~u_axi.bq_ready),
+    .skid_pending(u_axi.pending),
+    .b_valid(b_valid),
+    .gate_en(gate_en),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wstrb(m_axi_wstrb),
+    .m_axi_wlast(m_axi_wlast)
 );

@@ -21,19 +21,19 @@ module mrx_ctl_dma #(
     output wire                    rd_hit,
 
     // Tap on the link from mrx_ffit to mrx_eq
-    input wire                              ffit_eq_valid,
-    input wire                              eq_ffit_ready,
-    input wire                              ffit_eq_sos,
-    input wire                              ffit_eq_eos,
-    input wire                              ffit_eq_marker,
+    input wire                            ffit_eq_valid,
+    input wire                            eq_ffit_ready,
+    input wire                            ffit_eq_sos,
+    input wire                            ffit_eq_eos,
+    input wire                            ffit_eq_marker,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the fields of a record header are taken from the descriptors
-    input wire [           `MRX_DESC_W-1:0] ffit_eq_desc,
+    input wire [         `MRX_DESC_W-1:0] ffit_eq_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [                       8:0] ffit_eq_cluster,
-    input wire                              ffit_eq_soc,
-    input wire                              ffit_eq_erase,
-    input wire [                      31:0] ffit_eq_noise,
+    input wire [                     8:0] ffit_eq_cluster,
+    input wire                            ffit_eq_soc,
+    input wire                            ffit_eq_erase,
+    input wire [                    31:0] ffit_eq_noise,
     input wire [32*NUM_ANT*NUM_LAYER-1:0] ffit_eq_h,
 
     // Tap on the link from mrx_eq to mrx_llr
@@ -101,29 +101,29 @@ module mrx_ctl_dma #(
   localparam integer SNAP = 2;
   localparam integer FIFO_DEPTH = 32;
 
-  integer k;
+  integer        k;
 
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  wire        enable;
-  wire [19:0] base_page;
-  wire [11:0] size_page;
-  wire [19:0] rd_ptr;
-  wire [ 1:0] snap_ant;
-  wire        snap_layer;
-  wire        error;
-  wire        size_write;
-  wire        busy;
-  wire        halt;
-  wire        flush;
-  wire [19:0] wr_ptr;
-  wire [ 2:0] drop_count;
-  wire [ 2:0] cut_drop;
-  wire        commit;
-  wire        b_valid;
-  wire        b_error;
-  wire [ 1:0] b_resp;
+  wire           enable;
+  wire    [19:0] base_page;
+  wire    [11:0] size_page;
+  wire    [19:0] rd_ptr;
+  wire    [ 1:0] snap_ant;
+  wire           snap_layer;
+  wire           error;
+  wire           size_write;
+  wire           busy;
+  wire           halt;
+  wire           flush;
+  wire    [19:0] wr_ptr;
+  wire    [ 2:0] drop_count;
+  wire    [ 2:0] cut_drop;
+  wire           commit;
+  wire           b_valid;
+  wire           b_error;
+  wire    [ 1:0] b_resp;
 
   mrx_ctl_dma_regs u_regs (
       .clk        (clk),
@@ -191,24 +191,24 @@ module mrx_ctl_dma #(
   // --------------------------------------------------------------------------
   // Record control per kind
   // --------------------------------------------------------------------------
-  wire [     2:0] create_ok;
-  wire [     2:0] build_slot;
-  wire [     5:0] slot_closed;
-  wire [     5:0] staged;
-  wire [     2:0] cut;
-  wire [     2:0] cut_slot;
+  wire [ 2:0] create_ok;
+  wire [ 2:0] build_slot;
+  wire [ 5:0] slot_closed;
+  wire [ 5:0] staged;
+  wire [ 2:0] cut;
+  wire [ 2:0] cut_slot;
 
-  reg  [     2:0] live_reg;
-  reg  [     2:0] keep_reg;
-  reg  [     2:0] slot_reg;
-  reg  [    12:0] count_reg    [0:2];
-  reg  [     2:0] select_reg;
+  reg  [ 2:0] live_reg;
+  reg  [ 2:0] keep_reg;
+  reg  [ 2:0] slot_reg;
+  reg  [12:0] count_reg                    [0:2];
+  reg  [ 2:0] select_reg;
 
-  wire [     2:0] begin_ok = start & create_ok;
-  wire [     2:0] slot_now;
-  wire [     2:0] alive;
-  wire [     2:0] beat;
-  wire [     2:0] last;
+  wire [ 2:0] begin_ok = start & create_ok;
+  wire [ 2:0] slot_now;
+  wire [ 2:0] alive;
+  wire [ 2:0] beat;
+  wire [ 2:0] last;
 
   genvar g;
   generate
@@ -226,7 +226,7 @@ module mrx_ctl_dma #(
   assign last[SINR]  = eq_take & eq_llr_eos & (begin_ok[SINR] | live_reg[SINR]);
   assign last[SNAP]  = ffit_take & ffit_eq_eos & (begin_ok[SNAP] | live_reg[SNAP]);
 
-  wire [12:0] count_next [0:2];
+  wire [12:0] count_next[0:2];
 
   generate
     for (g = 0; g < 3; g = g + 1) begin : g_count
@@ -259,15 +259,18 @@ module mrx_ctl_dma #(
   end
 
   // Record lengths and header fields from the first beat's descriptor
-  wire [ 9:0] ffit_clusters = ffit_eq_desc[`MRX_DESC_NUM_CLUSTERS];
-  wire [ 9:0] eq_clusters = eq_llr_desc[`MRX_DESC_NUM_CLUSTERS];
-  wire [ 3:0] ffit_log2 = ffit_eq_desc[`MRX_DESC_FFT_LOG2];
+  wire [9:0] ffit_clusters = ffit_eq_desc[`MRX_DESC_NUM_CLUSTERS];
+  wire [9:0] eq_clusters = eq_llr_desc[`MRX_DESC_NUM_CLUSTERS];
+  wire [3:0] ffit_log2 = ffit_eq_desc[`MRX_DESC_FFT_LOG2];
   wire [10:0] noise_length = {2'd0, ffit_clusters[9:1]} + {10'd0, ffit_clusters[0]} + 11'd1;
   wire [10:0] sinr_length = {1'b0, eq_clusters} + 11'd1;
   wire [10:0] snap_length = (11'd1 << (ffit_log2 - 4'd2)) + 11'd1;
 
   wire [22:0] ffit_fields = {
-    3'd0, ffit_eq_desc[`MRX_DESC_USER], ffit_eq_desc[`MRX_DESC_SYMBOL], ffit_eq_desc[`MRX_DESC_FRAME]
+    3'd0,
+    ffit_eq_desc[`MRX_DESC_USER],
+    ffit_eq_desc[`MRX_DESC_SYMBOL],
+    ffit_eq_desc[`MRX_DESC_FRAME]
   };
   wire [22:0] eq_fields = {
     3'd0, eq_llr_desc[`MRX_DESC_USER], eq_llr_desc[`MRX_DESC_SYMBOL], eq_llr_desc[`MRX_DESC_FRAME]
@@ -277,10 +280,10 @@ module mrx_ctl_dma #(
   // --------------------------------------------------------------------------
   // Entries
   // --------------------------------------------------------------------------
-  wire [ 2:0] select_now = begin_ok[SNAP] ? {snap_ant, snap_layer} : select_reg;
-  wire [ 1:0] select_ant = select_now[2:1];
-  wire        select_layer = select_now[0];
-  reg  [31:0] snap_value;
+  wire [2:0] select_now = begin_ok[SNAP] ? {snap_ant, snap_layer} : select_reg;
+  wire [1:0] select_ant = select_now[2:1];
+  wire select_layer = select_now[0];
+  reg [31:0] snap_value;
   integer a, l;
 
   // Antenna and layer outside the build read zero
@@ -329,13 +332,13 @@ module mrx_ctl_dma #(
   // --------------------------------------------------------------------------
   // Packers and record FIFO
   // --------------------------------------------------------------------------
-  wire [    2:0] stage_valid;
+  wire [      2:0] stage_valid;
   wire [3*130-1:0] stage_data;
-  wire [    2:0] stage_slot;
-  wire [    2:0] grant;
-  wire [   17:0] fifo_rd_ptr;
-  reg  [    5:0] fifo_wr_ptr_reg[0:2];
-  wire [    2:0] fifo_room;
+  wire [      2:0] stage_slot;
+  wire [      2:0] grant;
+  wire [     17:0] fifo_rd_ptr;
+  reg  [      5:0] fifo_wr_ptr_reg[0:2];
+  wire [      2:0] fifo_room;
 
   mrx_ctl_dma_pack #(
       .ENTRY_W(64)
@@ -457,12 +460,10 @@ module mrx_ctl_dma #(
   wire         ring_busy;
   wire         check_drop;
 
-  wire [2:0] push_slot = {
-    stage_slot[SNAP] , stage_slot[SINR] , stage_slot[NOISE]
-  };
-  wire [2:0] count_valid = last;
-  wire [2:0] end_valid = {last[SNAP], sinr_last_reg[4], last[NOISE]};
-  wire [2:0] end_slot = {slot_now[SNAP], sinr_last_slot_reg[4], slot_now[NOISE]};
+  wire [  2:0] push_slot = {stage_slot[SNAP], stage_slot[SINR], stage_slot[NOISE]};
+  wire [  2:0] count_valid = last;
+  wire [  2:0] end_valid = {last[SNAP], sinr_last_reg[4], last[NOISE]};
+  wire [  2:0] end_slot = {slot_now[SNAP], sinr_last_slot_reg[4], slot_now[NOISE]};
 
   mrx_ctl_dma_ring u_ring (
       .clk          (gated_clk),

@@ -332,13 +332,13 @@ module mrx_ctl_dma_axi (
   // Write response
   // --------------------------------------------------------------------------
   // A response with no burst open is a slave error and is ignored
-  assign b_take   = m_axi_bvalid & m_axi_bready & bq_valid;
-  assign b_valid  = b_take;
-  assign b_kind   = bq_data[3:2];
-  assign b_slot   = bq_data[1];
+  assign b_take = m_axi_bvalid & m_axi_bready & bq_valid;
+  assign b_valid = b_take;
+  assign b_kind = bq_data[3:2];
+  assign b_slot = bq_data[1];
   assign b_header = bq_data[0];
-  assign b_error  = (m_axi_bresp != 2'b00);
-  assign b_resp   = m_axi_bresp;
+  assign b_error = (m_axi_bresp != 2'b00);
+  assign b_resp = m_axi_bresp;
 
   assign idle = ~aw_cmd_valid_reg & ~awvalid_reg & ~wcmd_valid & ~pipe1_valid_reg &
       ~pipe2_valid_reg & ~skid_valid & ~wvalid_reg & ~bq_valid;

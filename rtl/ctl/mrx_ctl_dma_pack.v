@@ -10,13 +10,13 @@ module mrx_ctl_dma_pack #(
     input wire flush,
 
     // Entries of the record being built
-    input wire               start,
-    input wire               entry_valid,
-    input wire [ENTRY_W-1:0] entry_data,
-    input wire               entry_slot,
-    input wire               end_valid,
-    output reg               cut,
-    output reg               cut_slot,
+    input  wire               start,
+    input  wire               entry_valid,
+    input  wire [ENTRY_W-1:0] entry_data,
+    input  wire               entry_slot,
+    input  wire               end_valid,
+    output reg                cut,
+    output reg                cut_slot,
 
     // Staging head towards the record FIFO
     output wire         stage_valid,
@@ -36,14 +36,14 @@ module mrx_ctl_dma_pack #(
   // --------------------------------------------------------------------------
   // Beat assembly
   // --------------------------------------------------------------------------
-  reg  [ACC_N*ENTRY_W-1:0] acc_reg;
-  reg  [              1:0] fill_reg;
+  reg     [ACC_N*ENTRY_W-1:0] acc_reg;
+  reg     [              1:0] fill_reg;
 
-  wire [              1:0] fill_base = start ? 2'd0 : fill_reg;
-  wire                     beat_full = entry_valid & (fill_base == LAST_FILL);
-  reg  [ACC_N*ENTRY_W-1:0] acc_next;
-  reg  [              1:0] fill_next;
-  integer position;
+  wire    [              1:0] fill_base = start ? 2'd0 : fill_reg;
+  wire                        beat_full = entry_valid & (fill_base == LAST_FILL);
+  reg     [ACC_N*ENTRY_W-1:0] acc_next;
+  reg     [              1:0] fill_next;
+  integer                     position;
 
   always @(*) begin
     acc_next = acc_reg;

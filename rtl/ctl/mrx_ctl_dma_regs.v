@@ -52,17 +52,17 @@ module mrx_ctl_dma_regs (
   // --------------------------------------------------------------------------
   // Settings
   // --------------------------------------------------------------------------
-  reg        enable_reg;
-  reg [19:0] base_reg;
-  reg [11:0] size_reg;
-  reg [19:0] rd_ptr_reg;
-  reg [ 1:0] snap_ant_reg;
-  reg        snap_layer_reg;
-  reg        size_write_reg;
+  reg         enable_reg;
+  reg  [19:0] base_reg;
+  reg  [11:0] size_reg;
+  reg  [19:0] rd_ptr_reg;
+  reg  [ 1:0] snap_ant_reg;
+  reg         snap_layer_reg;
+  reg         size_write_reg;
 
   // Ring geometry changes only while the DMA is off and idle
-  wire       ring_open = ~enable_reg & ~busy;
-  wire       size_accept = wr_en & (wr_addr == SIZE_ADDR) & ring_open;
+  wire        ring_open = ~enable_reg & ~busy;
+  wire        size_accept = wr_en & (wr_addr == SIZE_ADDR) & ring_open;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -98,12 +98,12 @@ module mrx_ctl_dma_regs (
   // --------------------------------------------------------------------------
   // Error status and counters
   // --------------------------------------------------------------------------
-  reg        error_reg;
-  reg [ 1:0] bresp_reg;
-  reg [31:0] drops_reg;
-  reg [31:0] records_reg;
+  reg         error_reg;
+  reg  [ 1:0] bresp_reg;
+  reg  [31:0] drops_reg;
+  reg  [31:0] records_reg;
 
-  wire       error_clear = wr_en & (wr_addr == STATUS_ADDR) & wr_data[1];
+  wire        error_clear = wr_en & (wr_addr == STATUS_ADDR) & wr_data[1];
 
   // A new error response wins over a clear in the same cycle
   always @(posedge clk) begin

@@ -16,13 +16,13 @@ module mrx_ctl_dma_ring (
     input  wire [     2:0] create,
     output wire [     2:0] create_ok,
     output wire [     2:0] build_slot,
-    input  wire [  3*11-1:0] create_length,
-    input  wire [  3*23-1:0] create_fields,
+    input  wire [3*11-1:0] create_length,
+    input  wire [3*23-1:0] create_fields,
 
     // Record progress
     input  wire [     2:0] count_valid,
     input  wire [     2:0] count_slot,
-    input  wire [  3*13-1:0] count_value,
+    input  wire [3*13-1:0] count_value,
     input  wire [     2:0] cut_valid,
     input  wire [     2:0] cut_slot,
     input  wire [     2:0] end_valid,
@@ -95,17 +95,17 @@ module mrx_ctl_dma_ring (
   // --------------------------------------------------------------------------
   // Record table, two slots per kind at index 2k + slot
   // --------------------------------------------------------------------------
-  reg         valid_reg   [0:SLOTS-1];
-  reg  [ 1:0] state_reg   [0:SLOTS-1];
-  reg         end_req_reg [0:SLOTS-1];
-  reg         cut_reg     [0:SLOTS-1];
-  reg         acked_reg   [0:SLOTS-1];
-  reg         sent_reg    [0:SLOTS-1];
-  reg  [12:0] count_reg   [0:SLOTS-1];
-  reg  [10:0] pushed_reg  [0:SLOTS-1];
-  reg  [19:0] base_reg    [0:SLOTS-1];
-  reg  [10:0] length_reg  [0:SLOTS-1];
-  reg  [22:0] fields_reg  [0:SLOTS-1];
+  reg         valid_reg       [0:SLOTS-1];
+  reg  [ 1:0] state_reg       [0:SLOTS-1];
+  reg         end_req_reg     [0:SLOTS-1];
+  reg         cut_reg         [0:SLOTS-1];
+  reg         acked_reg       [0:SLOTS-1];
+  reg         sent_reg        [0:SLOTS-1];
+  reg  [12:0] count_reg       [0:SLOTS-1];
+  reg  [10:0] pushed_reg      [0:SLOTS-1];
+  reg  [19:0] base_reg        [0:SLOTS-1];
+  reg  [10:0] length_reg      [0:SLOTS-1];
+  reg  [22:0] fields_reg      [0:SLOTS-1];
 
   reg  [ 2:0] build_slot_reg;
   reg  [ 2:0] check_slot_reg;
@@ -131,19 +131,19 @@ module mrx_ctl_dma_ring (
   // --------------------------------------------------------------------------
   // Ring space check, one record at a time
   // --------------------------------------------------------------------------
-  reg  [ 1:0] check_state_reg;
-  reg  [ 1:0] check_kind_reg;
-  reg         check_slot_now_reg;
-  reg  [10:0] check_length_reg;
-  reg  [19:0] alloc_reg;
-  reg  [20:0] diff_reg;
-  reg  [20:0] sum_reg;
-  reg  [19:0] free_reg;
-  reg  [20:0] wrap_reg;
+  reg [ 1:0] check_state_reg;
+  reg [ 1:0] check_kind_reg;
+  reg        check_slot_now_reg;
+  reg [10:0] check_length_reg;
+  reg [19:0] alloc_reg;
+  reg [20:0] diff_reg;
+  reg [20:0] sum_reg;
+  reg [19:0] free_reg;
+  reg [20:0] wrap_reg;
 
-  reg         pick_valid;
-  reg  [ 1:0] pick_kind;
-  reg         pick_slot;
+  reg        pick_valid;
+  reg [ 1:0] pick_kind;
+  reg        pick_slot;
 
   // Waiting records are taken noise first, then snapshot, then SINR
   always @(*) begin
@@ -181,13 +181,13 @@ module mrx_ctl_dma_ring (
         A_IDLE: begin
           if (pick_valid && !halt_reg) check_state_reg <= A_DIFF;
         end
-        A_DIFF:   check_state_reg <= A_FREE;
-        A_FREE:   check_state_reg <= A_DECIDE;
+        A_DIFF:  check_state_reg <= A_FREE;
+        A_FREE:  check_state_reg <= A_DECIDE;
         A_DECIDE: begin
           check_state_reg <= A_IDLE;
           check_drop      <= ~check_fit;
         end
-        default:  check_state_reg <= A_IDLE;
+        default: check_state_reg <= A_IDLE;
       endcase
     end
   end
@@ -258,7 +258,8 @@ module mrx_ctl_dma_ring (
     end else begin
       commit_stage_reg <= order_pop;
       commit           <= commit_stage_reg;
-      if (commit_stage_reg) wr_ptr_reg <= commit_wrap[20] ? commit_sum_reg[19:0] : commit_wrap[19:0];
+      if (commit_stage_reg)
+        wr_ptr_reg <= commit_wrap[20] ? commit_sum_reg[19:0] : commit_wrap[19:0];
     end
   end
 
@@ -271,34 +272,34 @@ module mrx_ctl_dma_ring (
   // --------------------------------------------------------------------------
   // Burst plan
   // --------------------------------------------------------------------------
-  reg  [ 2:0] started_reg;
-  reg  [10:0] issued_reg      [0:KINDS-1];
-  reg  [19:0] offset_reg      [0:KINDS-1];
-  reg  [ 2:0] outstanding_reg [0:KINDS-1];
-  reg  [ 2:0] cooldown_reg;
-  reg  [ 2:0] cand_valid_reg;
-  reg  [ 1:0] cand_type_reg   [0:KINDS-1];
-  reg  [ 5:0] cand_len_reg    [0:KINDS-1];
-  reg  [ 1:0] last_kind_reg;
+  reg [ 2:0] started_reg;
+  reg [10:0] issued_reg     [0:KINDS-1];
+  reg [19:0] offset_reg     [0:KINDS-1];
+  reg [ 2:0] outstanding_reg[0:KINDS-1];
+  reg [ 2:0] cooldown_reg;
+  reg [ 2:0] cand_valid_reg;
+  reg [ 1:0] cand_type_reg  [0:KINDS-1];
+  reg [ 5:0] cand_len_reg   [0:KINDS-1];
+  reg [ 1:0] last_kind_reg;
 
   // Candidate of each kind from the registered state
-  reg  [ 2:0] cand_valid;
-  reg  [ 1:0] cand_type       [0:KINDS-1];
-  reg  [ 5:0] cand_len        [0:KINDS-1];
-  reg  [ 2:0] setup;
-  reg  [ 2:0] entry;
-  reg  [10:0] avail;
-  reg  [ 4:0] limit;
+  reg [ 2:0] cand_valid;
+  reg [ 1:0] cand_type      [0:KINDS-1];
+  reg [ 5:0] cand_len       [0:KINDS-1];
+  reg [ 2:0] setup;
+  reg [ 2:0] entry;
+  reg [10:0] avail;
+  reg [ 4:0] limit;
 
   always @(*) begin
     for (k = 0; k < KINDS; k = k + 1) begin
-      entry        = {k[1:0], engine_slot_reg[k]};
-      avail        = pushed_reg[entry] - issued_reg[k];
-      limit        = (offset_reg[k][7:4] == 4'hF) ? 5'd16 - {1'b0, offset_reg[k][3:0]} : 5'd16;
+      entry         = {k[1:0], engine_slot_reg[k]};
+      avail         = pushed_reg[entry] - issued_reg[k];
+      limit         = (offset_reg[k][7:4] == 4'hF) ? 5'd16 - {1'b0, offset_reg[k][3:0]} : 5'd16;
       cand_valid[k] = 1'b0;
-      cand_type[k] = TYPE_PAYLOAD;
-      cand_len[k]  = 6'd0;
-      setup[k]     = 1'b0;
+      cand_type[k]  = TYPE_PAYLOAD;
+      cand_len[k]   = 6'd0;
+      setup[k]      = 1'b0;
       if (valid_reg[entry] && state_reg[entry] == ST_REFUSED && ended[entry]) begin
         cand_valid[k] = 1'b1;
         cand_type[k]  = TYPE_DISCARD;
@@ -339,11 +340,11 @@ module mrx_ctl_dma_ring (
   wire       issue_go = choice_valid & ~halt_reg & issue_ready;
   wire [2:0] issue_entry = {choice, engine_slot_reg[choice]};
 
-  assign issue_valid  = choice_valid & ~halt_reg;
-  assign issue_kind   = choice;
-  assign issue_slot   = engine_slot_reg[choice];
-  assign issue_type   = cand_type_reg[choice];
-  assign issue_len    = cand_len_reg[choice];
+  assign issue_valid = choice_valid & ~halt_reg;
+  assign issue_kind = choice;
+  assign issue_slot = engine_slot_reg[choice];
+  assign issue_type = cand_type_reg[choice];
+  assign issue_len = cand_len_reg[choice];
   assign issue_offset = (cand_type_reg[choice] == TYPE_HEADER) ? base_reg[issue_entry] :
       offset_reg[choice];
 

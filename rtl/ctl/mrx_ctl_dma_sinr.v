@@ -43,14 +43,14 @@ module mrx_ctl_dma_sinr #(
   // --------------------------------------------------------------------------
   // Linear value of each SINR word
   // --------------------------------------------------------------------------
-  reg        valid1_reg;
-  reg        soc1_reg;
-  reg        eoc1_reg;
-  reg        slot1_reg;
-  reg [ 8:0] cluster1_reg;
-  reg        erase1_reg;
-  reg [26:0] value1_reg   [0:L-1];
-  integer layer;
+  reg            valid1_reg;
+  reg            soc1_reg;
+  reg            eoc1_reg;
+  reg            slot1_reg;
+  reg     [ 8:0] cluster1_reg;
+  reg            erase1_reg;
+  reg     [26:0] value1_reg   [0:L-1];
+  integer        layer;
 
   always @(posedge clk) begin
     if (!rst_n || flush) valid1_reg <= 1'b0;
@@ -73,7 +73,7 @@ module mrx_ctl_dma_sinr #(
   // --------------------------------------------------------------------------
   // Cluster sums
   // --------------------------------------------------------------------------
-  reg  [31:0] sum_reg      [0:L-1];
+  reg  [31:0] sum_reg                                              [0:L-1];
   reg  [ 5:0] count_reg;
   reg  [ 8:0] cluster_reg;
   reg         erase_reg;
@@ -84,12 +84,12 @@ module mrx_ctl_dma_sinr #(
   reg         erase2_reg;
   reg  [ 5:0] count2_reg;
   reg  [16:0] recip2_reg;
-  reg  [31:0] sum2_reg     [0:L-1];
+  reg  [31:0] sum2_reg                                             [0:L-1];
 
   wire [ 5:0] count_next = soc1_reg ? 6'd1 : count_reg + 6'd1;
   wire [ 8:0] cluster_next = soc1_reg ? cluster1_reg : cluster_reg;
   wire        erase_next = soc1_reg ? erase1_reg : erase_reg;
-  reg  [31:0] sum_next     [0:L-1];
+  reg  [31:0] sum_next                                             [0:L-1];
 
   always @(*) begin
     for (layer = 0; layer < L; layer = layer + 1) begin
@@ -158,7 +158,8 @@ module mrx_ctl_dma_sinr #(
   reg [32:0] rounded[0:L-1];
 
   always @(*) begin
-    for (layer = 0; layer < L; layer = layer + 1) rounded[layer] = low3_reg[layer] + 33'h0_0000_8000;
+    for (layer = 0; layer < L; layer = layer + 1)
+    rounded[layer] = low3_reg[layer] + 33'h0_0000_8000;
   end
 
   // Products
@@ -216,16 +217,7 @@ module mrx_ctl_dma_sinr #(
   endgenerate
 
   assign entry_data = {
-    32'd0,
-    mean1_word,
-    4'd0,
-    mean5_reg[0],
-    2'd0,
-    count5_reg,
-    7'd0,
-    erase5_reg,
-    7'd0,
-    cluster5_reg
+    32'd0, mean1_word, 4'd0, mean5_reg[0], 2'd0, count5_reg, 7'd0, erase5_reg, 7'd0, cluster5_reg
   };
 
 endmodule

@@ -134,6 +134,7 @@ class Bench:
         self.error_edges = []
         self.sos_edges = {}
         self.consume_lock = Lock()
+        self.bus_lock = Lock()
 
     async def start(self, busy=0.3):
         from cocotbext.axi import AxiBus, AxiRam
@@ -190,23 +191,25 @@ class Bench:
             self.events["drop"] += int(dut.evt_report_drop.value)
             self.events["error"] += int(dut.evt_axi_error.value)
 
-    # Register bus
+    # Register bus, one access at a time
     async def write(self, addr, data):
         dut = self.dut
-        await FallingEdge(dut.clk)
-        dut.wr_en.value = 1
-        dut.wr_addr.value = addr
-        dut.wr_data.value = data
-        await FallingEdge(dut.clk)
-        dut.wr_en.value = 0
+        async with self.bus_lock:
+            await FallingEdge(dut.clk)
+            dut.wr_en.value = 1
+            dut.wr_addr.value = addr
+            dut.wr_data.value = data
+            await FallingEdge(dut.clk)
+            dut.wr_en.value = 0
 
     async def read(self, addr):
         dut = self.dut
-        await FallingEdge(dut.clk)
-        dut.rd_addr.value = addr
-        await ReadOnly()
-        assert int(dut.rd_hit.value) == 1, f"register 0x{addr:x} not mapped"
-        return int(dut.rd_data.value)
+        async with self.bus_lock:
+            await FallingEdge(dut.clk)
+            dut.rd_addr.value = addr
+            await ReadOnly()
+            assert int(dut.rd_hit.value) == 1, f"register 0x{addr:x} not mapped"
+            return int(dut.rd_data.value)
 
     async def ring(self, base, size, enable=True, ant=0, layer=0):
         self.base, self.size, self.rd = base, size, 0
