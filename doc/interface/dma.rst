@@ -318,6 +318,9 @@ test_write_error     SLVERR on one response, stop, refused records counted
                      from the cycle of the error, clear, resume at DMA_WR_PTR
 test_core_reset      rst_n in the middle of a burst, a register write in the
                      first cycle after it, then records from an empty ring
+test_register_rules  reset values, field masks, DMA_SIZE clearing the pointers,
+                     geometry writes ignored while enabled, requests ignored
+                     with the gate shut while disabled, DMA_SIZE of zero
 ==================== ==========================================================
 
 Of the meets of 10.11.9, no test forces two requests into the same cycle.

@@ -606,6 +606,68 @@ async def test_core_reset(dut):
     assert await bench.read(model.DMA_RECORDS) == 12
 
 
+@cocotb.test()
+async def test_register_rules(dut):
+    """Register rules, requests ignored while disabled, and a shut gate when idle."""
+    bench = Bench(dut, "registers")
+    await bench.start(busy=0.2)
+    for addr in (model.DMA_CTRL, model.DMA_STATUS, model.DMA_BASE, model.DMA_SIZE, model.DMA_WR_PTR,
+                 model.DMA_RD_PTR, model.DMA_SNAP, model.DMA_DROPS, model.DMA_RECORDS):
+        assert await bench.read(addr) == 0, f"reset value of 0x{addr:x}"
+
+    # Field masks
+    await bench.write(model.DMA_BASE, 0xFFFFFFFF)
+    await bench.write(model.DMA_SIZE, 0xFFFFFFFF)
+    await bench.write(model.DMA_RD_PTR, 0xFFFFFFFF)
+    await bench.write(model.DMA_SNAP, 0xFFFFFFFF)
+    assert await bench.read(model.DMA_BASE) == 0xFFFFF000
+    assert await bench.read(model.DMA_SIZE) == 0x00FFF000
+    assert await bench.read(model.DMA_RD_PTR) == 0x00FFFFF0
+    assert await bench.read(model.DMA_SNAP) == 0x103
+
+    # A performed DMA_SIZE write clears both pointers
+    await bench.write(model.DMA_SIZE, 0x2000)
+    assert await bench.read(model.DMA_RD_PTR) == 0
+    assert await bench.read(model.DMA_WR_PTR) == 0
+
+    # Geometry writes are ignored while enabled
+    await bench.write(model.DMA_CTRL, 1)
+    await bench.write(model.DMA_BASE, 0x5000)
+    await bench.write(model.DMA_SIZE, 0x1000)
+    assert await bench.read(model.DMA_BASE) == 0xFFFFF000
+    assert await bench.read(model.DMA_SIZE) == 0x2000
+    await bench.write(model.DMA_CTRL, 0)
+
+    # Requests while disabled are ignored, not counted, and leave the gate shut
+    await bench.ring(0x8000, 0x4000, enable=False)
+    opened = 0
+
+    async def watch_gate():
+        nonlocal opened
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            opened += int(dut.gate_en.value)
+
+    watcher = cocotb.start_soon(watch_gate())
+    symbols = [make_symbol(bench.rng, bench.num_ant, bench.num_layer, n, report=7) for n in range(3)]
+    await bench.send(symbols, idle_between=(50, 100))
+    await ClockCycles(dut.clk, 50)
+    watcher.cancel()
+    assert opened == 0, f"gate open for {opened} cycles while disabled"
+    assert await bench.read(model.DMA_DROPS) == 0
+    assert await bench.read(model.DMA_WR_PTR) == 0
+    assert bench.events["drop"] == 0
+
+    # A DMA_SIZE of zero refuses every record at its check
+    await bench.write(model.DMA_SIZE, 0)
+    await bench.write(model.DMA_CTRL, 1)
+    await bench.send(symbols[:1], idle_between=(50, 100))
+    await bench.settle()
+    assert await bench.read(model.DMA_DROPS) == 3
+    assert await bench.read(model.DMA_WR_PTR) == 0
+
+
 # ----------------------------------------------------------------------------
 # pytest entries
 # ----------------------------------------------------------------------------
