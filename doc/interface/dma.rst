@@ -110,7 +110,9 @@ SINR     2      27:0   MEAN1      mean SINR of layer 1, zero if NUM_LAYER = 1
 snapshot 0      31:0   H          channel of antenna ANT and layer LAYER
 ======== ====== ====== ========== =============================================
 
-NOISE is the unsigned noise power of the cluster in squared FFT output LSBs,
+ANT and LAYER of a snapshot header are the DMA_SNAP fields as sampled on
+the record's sos beat, also when they lie outside the build. NOISE is the
+unsigned noise power of the cluster in squared FFT output LSBs,
 as mrx_ffit sends it (before the NOISE_FLOOR maximum of the equalizer). H
 is 16-bit I in bits 15:0 and Q in bits 31:16, two's complement, taken from
 ffit_eq_h bits 32(aL+l)+31:32(aL+l) with a = ANT and l = LAYER, in the units
