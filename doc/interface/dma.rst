@@ -309,6 +309,8 @@ active.
 Case                 Stimulus and check
 ==================== ==========================================================
 test_records         every kind and marker symbols, ring far from full, no drop
+test_sinr_extremes   mean SINR for every RE count from 1 to 32, with
+                     full-scale words (the largest sum) and zero words
 test_snapshot_select every antenna and layer, and selections outside the build
 test_ring_wrap       12 KB ring read by firmware as it fills, records across
                      the ring end and across 4 KB pages

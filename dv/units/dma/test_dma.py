@@ -400,6 +400,29 @@ async def test_records(dut):
 
 
 @cocotb.test()
+async def test_sinr_extremes(dut):
+    """Mean SINR at every RE count from 1 to 32, with full-scale and zero words."""
+    bench = Bench(dut, "sinr")
+    await bench.start(busy=0.2)
+    await bench.ring(0x90000, 0x20000)
+    symbols = []
+    for n in range(32):
+        sym = make_symbol(bench.rng, bench.num_ant, bench.num_layer, 500 + n, report=2, fft_log2=9,
+                          sizes=(n + 1, n + 1), used=4)
+        for index, cluster in enumerate(sym.clusters):
+            for re in cluster.res:
+                if index == 0:
+                    re["sinr"] = [0xFFFF] * bench.num_layer
+                elif index == 1:
+                    re["sinr"] = [0] * bench.num_layer
+        symbols.append(sym)
+    await bench.send(symbols, idle_between=(100, 200))
+    await bench.settle()
+    await bench.consume()
+    bench.check(symbols)
+
+
+@cocotb.test()
 async def test_snapshot_select(dut):
     """Each antenna and layer of the snapshot, and selections outside the build."""
     bench = Bench(dut, "select")
