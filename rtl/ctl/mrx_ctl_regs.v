@@ -34,6 +34,8 @@ module mrx_ctl_regs #(
     input  wire                    event_rd_hit,
     input  wire [            31:0] power_rd_data,
     input  wire                    power_rd_hit,
+    input  wire [            31:0] dma_rd_data,
+    input  wire                    dma_rd_hit,
 
     // Status sources
     input wire       committed,
@@ -118,7 +120,7 @@ module mrx_ctl_regs #(
   wire        exec = (state_reg == S_EXEC);
   wire        own_hit;
   wire [31:0] own_rd_data;
-  wire        mapped = aligned & (own_hit | frame_rd_hit | event_rd_hit | power_rd_hit);
+  wire        mapped = aligned & (own_hit | frame_rd_hit | event_rd_hit | power_rd_hit | dma_rd_hit);
   wire        table_refused = req_write & bank_busy_now[table_bank];
   wire        sched_range = (table_index[13:8] == 6'd0);
 
@@ -211,6 +213,7 @@ module mrx_ctl_regs #(
       if (own_hit) rsp_rdata <= own_rd_data;
       else if (frame_rd_hit) rsp_rdata <= frame_rd_data;
       else if (power_rd_hit) rsp_rdata <= power_rd_data;
+      else if (dma_rd_hit) rsp_rdata <= dma_rd_data;
       else rsp_rdata <= event_rd_data;
     end else if (state_reg == S_TABLE && tbl_rsp_valid) begin
       rsp_rdata <= req_write ? 32'd0 : tbl_rsp_rdata;
