@@ -116,6 +116,13 @@ define every output bit.
    the bias of layer l and the unbiased symbol is 4 * n(l) / u(l). u, v and
    D fit in 32 unsigned bits.
 
+   For L = 2 a layer is absent when p(l) is zero before normalization, as
+   for every RE of a one-layer frame, whose second layer has no pilots.
+   The other layer then takes the one-layer terms above with its own p'(l)
+   and z''(l), D = p'(l) + s2', and the absent layer has u = 0. The two-layer
+   terms would give the same ratio, but with s2' as a common factor of u
+   and n that is zero whenever s2 is below 2^s.
+
 6. The RE is rank-deficient when D is zero. The reciprocals are taken of
    u(l) and v(l), and D only decides whether the RE is in range. The
    reciprocal unit accepts every nonzero 32-bit operand, so every D down to

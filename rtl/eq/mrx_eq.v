@@ -252,6 +252,7 @@ module mrx_eq #(
   wire [ 32*L-1:0] gram_noise_power;
   wire [     31:0] gram_noise_sq;
   wire [ 32*L-1:0] gram_z;
+  wire [    L-1:0] gram_absent;
 
   mrx_eq_gram #(
       .NUM_ANT  (A),
@@ -276,7 +277,8 @@ module mrx_eq #(
       .out_det        (gram_det),
       .out_noise_power(gram_noise_power),
       .out_noise_sq   (gram_noise_sq),
-      .out_z          (gram_z)
+      .out_z          (gram_z),
+      .out_absent     (gram_absent)
   );
 
   wire             solve_valid;
@@ -302,6 +304,7 @@ module mrx_eq #(
       .in_noise_power(gram_noise_power),
       .in_noise_sq   (gram_noise_sq),
       .in_z          (gram_z),
+      .in_absent     (gram_absent),
       .out_valid     (solve_valid),
       .out_tag       (solve_tag),
       .out_symbol    (solve_symbol),

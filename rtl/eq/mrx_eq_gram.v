@@ -25,7 +25,8 @@ module mrx_eq_gram #(
     output wire [                    31:0] out_det,
     output wire [        32*NUM_LAYER-1:0] out_noise_power,
     output wire [                    31:0] out_noise_sq,
-    output wire [        32*NUM_LAYER-1:0] out_z
+    output wire [        32*NUM_LAYER-1:0] out_z,
+    output wire [           NUM_LAYER-1:0] out_absent
 );
 
   localparam integer A = NUM_ANT;
@@ -355,6 +356,7 @@ module mrx_eq_gram #(
   // Normalization shift
   // --------------------------------------------------------------------------
   reg [SUM_W-1:0] power_max_r6;
+  reg [L-1:0] absent_r6, absent_r7, absent_r8, absent_r9;
   reg [SUM_W-1:0] power_r6[0:L-1], power_r7[0:L-1], power_r8[0:L-1];
   reg signed [SUM_W-1:0] z_i_r6[0:L-1], z_i_r7[0:L-1], z_i_r8[0:L-1];
   reg signed [SUM_W-1:0] z_q_r6[0:L-1], z_q_r7[0:L-1], z_q_r8[0:L-1];
@@ -415,9 +417,12 @@ module mrx_eq_gram #(
     integer lay, pair;
 
     power_max_r6 <= (L == 2 && power_r5[L-1] > power_r5[0]) ? power_r5[L-1] : power_r5[0];
+    absent_r7    <= absent_r6;
+    absent_r8    <= absent_r7;
     total_r7     <= power_max_r6 + {{(T_W - 32) {1'b0}}, noise_r6};
     shift_r8     <= shift_next[SHIFT_W-1:0];
     for (lay = 0; lay < L; lay = lay + 1) begin
+      absent_r6[lay] <= (power_r5[lay] == {SUM_W{1'b0}});
       power_r6[lay] <= power_r5[lay];
       power_r7[lay] <= power_r6[lay];
       power_r8[lay] <= power_r7[lay];
@@ -493,6 +498,7 @@ module mrx_eq_gram #(
     cross_i_r9 <= cross_i_r8 >>> shift_r8;
     cross_q_r9 <= cross_q_r8 >>> shift_r8;
     phasor_r9 <= phasor_r8;
+    absent_r9 <= absent_r8;
   end
   /* verilator lint_on WIDTHTRUNC */
 
@@ -508,9 +514,25 @@ module mrx_eq_gram #(
   reg [15:0] noise_mant_r10, noise_mant_r11, noise_mant_r12, noise_mant_r13, noise_mant_r14;
   reg [SHIFT_W-1:0] noise_diff_r10, noise_diff_r11, noise_diff_r12, noise_diff_r13, noise_diff_r14;
   reg signed [15:0] cross_i_r10, cross_q_r10;
+  reg [L-1:0] absent_r10, absent_r11, absent_r12, absent_r13, absent_r14;
 
   wire signed [15:0] phasor_i = phasor_r9[15:0];
   wire signed [15:0] phasor_q = phasor_r9[31:16];
+
+  // A layer with no channel on any antenna is absent, and the other layer is
+  // then solved by the one-layer terms. A unit operand in place of s2' turns
+  // u into p' and D into p' + s2', because every term of the absent layer is 0.
+  wire [15:0] noise_operand[0:L-1];
+  wire [15:0] noise_sq_operand = (|absent_r9) ? 16'd1 : noise_r9;
+
+  generate
+    if (L == 2) begin : g_absent_operand
+      assign noise_operand[0] = absent_r9[1] ? 16'd1 : noise_r9;
+      assign noise_operand[1] = absent_r9[0] ? 16'd1 : noise_r9;
+    end else begin : g_one_operand
+      assign noise_operand[0] = noise_r9;
+    end
+  endgenerate
 
   always @(posedge clk) begin : p_products
     integer lay, pair;
@@ -520,14 +542,15 @@ module mrx_eq_gram #(
       minor_sq_q_r10[pair] <= minor_q_r9[pair] * minor_q_r9[pair];
     end
     for (lay = 0; lay < L; lay = lay + 1) begin
-      noise_power_r10[lay] <= noise_r9 * power_r9[lay];
+      noise_power_r10[lay] <= noise_operand[lay] * power_r9[lay];
       rot_ii_r10[lay]      <= z_i_r9[lay] * phasor_i;
       rot_qq_r10[lay]      <= z_q_r9[lay] * phasor_q;
       rot_iq_r10[lay]      <= z_i_r9[lay] * phasor_q;
       rot_qi_r10[lay]      <= z_q_r9[lay] * phasor_i;
       power_r10[lay]       <= power_r9[lay];
     end
-    noise_sq_r10 <= noise_r9 * noise_r9;
+    noise_sq_r10 <= noise_r9 * noise_sq_operand;
+    absent_r10   <= absent_r9;
     noise_r10    <= noise_r9;
     noise_mant_r10 <= noise_mant_r9;
     noise_diff_r10 <= noise_diff_r9;
@@ -572,6 +595,7 @@ module mrx_eq_gram #(
       power_r11[lay]       <= power_r10[lay];
     end
     noise_sq_r11 <= noise_sq_r10;
+    absent_r11   <= absent_r10;
     noise_r11    <= noise_r10;
     noise_mant_r11 <= noise_mant_r10;
     noise_diff_r11 <= noise_diff_r10;
@@ -628,6 +652,9 @@ module mrx_eq_gram #(
     noise_sq_r12 <= noise_sq_r11;
     noise_sq_r13 <= noise_sq_r12;
     noise_sq_r14 <= noise_sq_r13;
+    absent_r12   <= absent_r11;
+    absent_r13   <= absent_r12;
+    absent_r14   <= absent_r13;
     cross_i_r12  <= cross_i_r11;
     cross_i_r13  <= cross_i_r12;
     cross_i_r14  <= cross_i_r13;
@@ -657,5 +684,6 @@ module mrx_eq_gram #(
   assign out_noise_diff = noise_diff_r14;
   assign out_noise_sq = noise_sq_r14;
   assign out_cross = {cross_q_r14, cross_i_r14};
+  assign out_absent = absent_r14;
 
 endmodule

@@ -19,6 +19,7 @@ module mrx_eq_solve #(
     input  wire [32*NUM_LAYER-1:0] in_noise_power,
     input  wire [            31:0] in_noise_sq,
     input  wire [32*NUM_LAYER-1:0] in_z,
+    input  wire [   NUM_LAYER-1:0] in_absent,
     output wire                    out_valid,
     output wire [       TAG_W-1:0] out_tag,
     output wire [32*NUM_LAYER-1:0] out_symbol,
@@ -92,13 +93,14 @@ module mrx_eq_solve #(
       reg [31:0] det_part_r1;
       reg signed [15:0] z0_i_r1, z0_q_r1, z1_i_r1, z1_q_r1;
 
-      // Products with the cross term
+      // Products with the cross term. The diagonal of an absent layer's
+      // partner becomes 1, so v and n take their one-layer form.
       always @(posedge clk) begin
         bias_u_r1[0] <= in_det + in_noise_power[31:0];
         bias_u_r1[1] <= in_det + in_noise_power[63:32];
         det_part_r1  <= in_noise_power[63:32] + in_noise_sq;
-        gram0_r1     <= in_power[15:0] + in_noise;
-        gram1_r1     <= in_power[31:16] + in_noise;
+        gram0_r1     <= in_absent[0] ? 16'd1 : in_power[15:0] + in_noise;
+        gram1_r1     <= in_absent[1] ? 16'd1 : in_power[31:16] + in_noise;
         c_z1_ii_r1   <= cross_i * z1_i;
         c_z1_qq_r1   <= cross_q * z1_q;
         c_z1_iq_r1   <= cross_i * z1_q;
@@ -145,7 +147,7 @@ module mrx_eq_solve #(
 
       // One layer has no cross term, minors or noise products
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_terms = |{in_cross, in_det, in_noise_power, in_noise_sq};
+      wire unused_terms = |{in_cross, in_det, in_noise_power, in_noise_sq, in_absent};
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin

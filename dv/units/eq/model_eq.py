@@ -80,11 +80,17 @@ def equalize(h, y, noise, floor, phasor, ant_mask=None):
                 mr = (m1r - m2r) >> shift
                 mi = (m1i - m2i) >> shift
                 det = det + mr * mr + mi * mi
-        g0 = pn[:, 0] + s2n
-        g1 = pn[:, 1] + s2n
-        u = np.stack([det + s2n * pn[:, 0], det + s2n * pn[:, 1]], axis=1)
+        # An absent layer (p = 0) leaves the other layer to the one-layer terms
+        absent0 = p[:, 0] == 0
+        absent1 = p[:, 1] == 0
+        g0 = np.where(absent0, 1, pn[:, 0] + s2n)
+        g1 = np.where(absent1, 1, pn[:, 1] + s2n)
+        k0 = np.where(absent1, 1, s2n)
+        k1 = np.where(absent0, 1, s2n)
+        ksq = np.where(absent0 | absent1, 1, s2n)
+        u = np.stack([det + k0 * pn[:, 0], det + k1 * pn[:, 1]], axis=1)
         v = np.stack([s2m * g1, s2m * g0], axis=1)
-        big_d = det + s2n * pn[:, 0] + s2n * pn[:, 1] + s2n * s2n
+        big_d = det + k0 * pn[:, 0] + k1 * pn[:, 1] + s2n * ksq
         a_r, a_i = cmul(cr, ci, z2r[:, 1], z2i[:, 1])
         b_r, b_i = cmul(cr, -ci, z2r[:, 0], z2i[:, 0])
         nr = np.stack([g1 * z2r[:, 0] - a_r, g0 * z2r[:, 1] - b_r], axis=1)

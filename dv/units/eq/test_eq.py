@@ -8,11 +8,12 @@ from pathlib import Path
 
 import cocotb
 import numpy as np
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parents[1] / "lib"))
+import mrx_bench  # noqa: E402
 import mrx_desc  # noqa: E402
 import model_eq  # noqa: E402
 
@@ -59,7 +60,7 @@ class Stream:
 
     def add_symbol(self, rng, clusters, res_per_cluster, scale, noise, floor, angle=0.0, mask=None,
                    rank_one=False, erase=(), tx_noise=0.0, bits_per_axis=4, absent_fill=True,
-                   exact_rank=True):
+                   exact_rank=True, absent_layers=()):
         mask = (1 << self.ants) - 1 if mask is None else mask
         desc = mrx_desc.pack(SYMBOL=self.symbols % 256, KIND=mrx_desc.KIND_DATA, ANT_MASK=mask,
                              NOISE_FLOOR=floor, MOD0=bits_per_axis - 1)
@@ -72,6 +73,8 @@ class Stream:
                        + 1j * rng.standard_normal((self.ants, self.layers))) * scale / np.sqrt(2)
             if rank_one:
                 channel[:, 1:] = channel[:, :1] * (0.6 - 0.3j)
+            for layer in absent_layers:
+                channel[:, layer] = 0
             tx = rng.choice(levels, self.layers) + 1j * rng.choice(levels, self.layers)
             received = channel @ tx
             received += (rng.standard_normal(self.ants) + 1j * rng.standard_normal(self.ants)) * tx_noise
@@ -141,15 +144,10 @@ class Bench:
         self.capacity = 8 << int(os.environ["MRX_FFT_LOG2_MAX"])
 
     async def start(self, cycles):
-        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
-        cocotb.start_soon(self.watchdog(cycles))
+        idle = dict(scan_enable=0, cfg=0, ffit_eq_valid=0, ls_eq_cpe_valid=0, llr_eq_ready=0)
+        await mrx_bench.start(self.dut, cycles, idle=idle)
         cocotb.start_soon(self.rebuf())
         cocotb.start_soon(self.monitor())
-
-    async def watchdog(self, cycles):
-        for _ in range(cycles):
-            await RisingEdge(self.dut.clk)
-        raise AssertionError(f"watchdog expired after {cycles} cycles")
 
     async def reset(self, cycles=4):
         dut = self.dut
@@ -326,7 +324,6 @@ async def noiseless_evm(dut):
     """Noiseless 256-QAM with CPE and a masked antenna, bit-exact and EVM against float."""
     bench = Bench(dut, seed_of("noiseless_evm"))
     await bench.start(60000)
-    await bench.reset()
     stream = Stream(bench.ants, bench.layers)
     rng = bench.rng
     for number in range(8):
@@ -353,7 +350,6 @@ async def sinr_against_float(dut):
     """Noisy REs over a range of SNR, SINR within the stated bound of the float model."""
     bench = Bench(dut, seed_of("sinr_against_float"))
     await bench.start(60000)
-    await bench.reset()
     stream = Stream(bench.ants, bench.layers)
     rng = bench.rng
     scale = 2.0**11
@@ -384,7 +380,6 @@ async def rank_deficient(dut):
     """Rank-one channel at the minimum floor gives zero SINR and a RANK event per RE."""
     bench = Bench(dut, seed_of("rank_deficient"))
     await bench.start(40000)
-    await bench.reset()
     stream = Stream(bench.ants, bench.layers)
     rng = bench.rng
     rank_one = bench.layers == 2
@@ -425,11 +420,50 @@ async def rank_deficient(dut):
 
 
 @cocotb.test()
+async def absent_layer(dut):
+    """A layer with a zero channel leaves the other to the one-layer terms,
+    as for a one-layer frame in the two-layer build."""
+    bench = Bench(dut, seed_of("absent_layer"))
+    await bench.start(40000)
+    if bench.layers < 2:
+        return
+    stream = Stream(bench.ants, bench.layers)
+    rng = bench.rng
+    for absent in ((1,), (0,), (1,), (0, 1)):
+        for floor, noise in ((1, 0), (1, 40000), (300, 0)):
+            stream.add_symbol(rng, clusters=1, res_per_cluster=12, scale=2.0**12, noise=noise, floor=floor,
+                              angle=rng.uniform(-np.pi, np.pi), absent_layers=absent,
+                              tx_noise=np.sqrt(noise / 2))
+    bench.load(stream)
+    cocotb.start_soon(bench.drive_ready(1.0))
+    cocotb.start_soon(bench.drive_cpe(stream.phasors))
+    await bench.drive_ffit(stream.beats)
+    await bench.wait_for(len(stream.beats))
+    values, sinr_words, rank, _ = bench.check(stream)
+
+    # The present layer against the one-layer equalizer of the same RE
+    h = np.stack([re["h"] for re in stream.res])
+    y = np.stack([re["y"] for re in stream.res])
+    noise = np.array([re["noise"] for re in stream.res])
+    floor = np.array([re["floor"] for re in stream.res])
+    phasor = np.array([[unpack16(re["phasor"] & 0xFFFF), unpack16(re["phasor"] >> 16)] for re in stream.res])
+    for layer in range(2):
+        present = np.any(h[:, :, layer, :] != 0, axis=(1, 2))
+        single, single_sinr, _ = model_eq.equalize(h[:, :, layer : layer + 1], y, noise, floor, phasor)
+        got = np.round(values[:, layer] * 4096)
+        expected = single[:, 0, 0] + 1j * single[:, 0, 1]
+        assert np.array_equal(got[present], expected[present]), f"layer {layer}: symbols differ from one layer"
+        assert np.array_equal(sinr_words[present, layer], single_sinr[present, 0]), f"layer {layer}: SINR differs"
+        assert np.all(sinr_words[~present, layer] == 0), f"absent layer {layer} has a SINR"
+    assert present.any() and not present.all()
+    assert bench.rank_events == int(rank.sum())
+
+
+@cocotb.test()
 async def cpe_wait_and_markers(dut):
     """Late CPE holds the symbol, markers pass in order, and CPE rotation is applied."""
     bench = Bench(dut, seed_of("cpe_wait_and_markers"))
     await bench.start(40000)
-    await bench.reset()
     stream = Stream(bench.ants, bench.layers)
     rng = bench.rng
     stream.add_marker(kind=mrx_desc.KIND_PREAMBLE, drop=0)
@@ -459,7 +493,6 @@ async def backpressure(dut):
     """Random ffit valid and a 20% ready sink, every beat bit-exact and in order."""
     bench = Bench(dut, seed_of("backpressure"))
     await bench.start(80000)
-    await bench.reset()
     stream = Stream(bench.ants, bench.layers)
     rng = bench.rng
     for number in range(6):
@@ -480,7 +513,6 @@ async def full_rate(dut):
     """With the sink always ready one RE is taken every two clocks."""
     bench = Bench(dut, seed_of("full_rate"))
     await bench.start(40000)
-    await bench.reset()
     stream = Stream(bench.ants, bench.layers)
     stream.add_symbol(bench.rng, clusters=8, res_per_cluster=32, scale=2.0**11, noise=0, floor=16)
     bench.load(stream)
@@ -500,7 +532,6 @@ async def reset_under_traffic(dut):
     """Reset in mid-stream, then a new stream from RE address 0 with a beat in the first cycle."""
     bench = Bench(dut, seed_of("reset_under_traffic"))
     await bench.start(60000)
-    await bench.reset()
     rng = bench.rng
     first = Stream(bench.ants, bench.layers)
     for _ in range(4):
