@@ -211,7 +211,8 @@ tfit_ffit_crd_data    41       cluster index and noise
 ffit_tfit_free        1        releases the oldest slot held by mrx_ffit
 ===================== ======== ================================================
 
-Every symbol gives one record, in symbol order. The record of a data symbol is
+Every symbol gives one record, in symbol order, except that the records of a
+run of DROP markers are sent as 10.7.10 describes. The record of a data symbol is
 offered once its slot is taken, before its fits end. Its slot's
 tfit_ffit_done and tfit_ffit_final are cleared when the slot is taken. The
 table below lists the fields of tfit_ffit_info.
@@ -228,7 +229,31 @@ Bits   Field     Meaning
 24:17  LAYER1    streams of layer 1
 ====== ========= ==============================================================
 
-10.7.7 Control and status
+10.7.7 Antenna SNR to mrx_ctl
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For antenna selection the unit reports the signal and residual power of
+every fitted antenna. Once per data symbol in FIT_MODE 0 and active antenna,
+after the antenna's last cluster has been fitted, tfit_snr_valid is high for
+one cycle. The signal is the sum over every stream of every allocated
+cluster of vI^2 + vQ^2, with v the stream value written to the stream buffer.
+The residual is the sum of min(R >> 6, 2^32 - 1) over the streams with
+n >= 3 (section 10.7.4), before SCALE is applied. Both are in squared LSBs of
+16-bit I/Q and saturate at 2^32 - 1. An antenna none of whose streams has a
+residual sends no report, and the consumer keeps its previous SNR. Reports
+follow the order of the fits. The link has no ready. The table below lists
+its signals.
+
+================= ===== ========================================================
+Signal            Width Meaning
+================= ===== ========================================================
+tfit_snr_valid    1     one report
+tfit_snr_ant      2     antenna a
+tfit_snr_signal   32    signal power of antenna a, unsigned
+tfit_snr_resid    32    residual power of antenna a, unsigned
+================= ===== ========================================================
+
+10.7.8 Control and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The unit uses no control word and raises no event. The table below lists its
@@ -243,7 +268,7 @@ Word  Bits   Content
 2     13:8   symbols held in the queue
 ===== ====== ==================================================================
 
-10.7.8 Throughput
+10.7.9 Throughput
 ~~~~~~~~~~~~~~~~~
 
 One history read is issued per clock. A cluster, or a pair of clusters in
@@ -277,21 +302,30 @@ Map passes, 8-subcarrier clusters               512      1024     2048
 Every measured value is below T at every listed guard and within 64 cycles
 of the map passes, the limits that fit_rate checks.
 
-10.7.9 Symbol queue
-~~~~~~~~~~~~~~~~~~~
+10.7.10 Symbol queue
+~~~~~~~~~~~~~~~~~~~~
 
-The symbol queue holds 32 symbols, from the oldest symbol that a window can
-still read to the newest notice. Behind a fit with a 14-symbol window that
-waits for a stream slot it holds 17 DROP markers (make test, marker_margin).
-A notice that finds the queue full is lost, and status word 2 flags it.
+The symbol queue holds 32 entries, from the oldest symbol that a window can
+still read to the newest notice. A DROP marker joins the marker run at the
+tail of the queue unless the job has already reached that run, so a run of
+consecutive markers takes one entry however long it is. The entry counts the
+markers of each bank in 32 bits. When the job reaches it, the entry sends
+one record per marker, those of bank 0 first, each with the descriptor of
+the run's first marker and its own BANK. Downstream units use only BANK and
+DROP of a marker record.
 
-The number of such markers is not bounded by the rules upstream. A fit
-waits for a stream slot only while mrx_ffit holds both slots, that is while
-the equalizer is stalled by the LLR sink, and once the data RE buffer is full
-mrx_map turns every symbol of the stall into a DROP marker. With the sink
-ready on a fraction r of cycles, a slot is held for up to about 2N/r clocks
-(the LLR beats of one symbol of 256-QAM on two layers), so about 1/(2r)
-markers arrive per held slot. This exceeds 17 when r is below about 3%, and
-a sink that stops for longer than 17 symbol periods always exceeds it. The
-marker_flood test (make test) sends 40 markers during such a stall and fails
-on the lost notices. It is kept as a known failure.
+The queue never overflows. An entry with a history slot stays until its slot
+is freed, and mrx_map admits a symbol only while fewer than 15 slots are in
+use (section 10.5.7), so at most 15 entries hold slots. The runs lie in the
+16 gaps before, between and after them. Two runs share a gap only when the
+job had reached the first when the second began, which can happen in the
+gap of the job alone, so at most 17 entries are runs and 15 + 17 = 32. A run
+the job has passed leaves the queue at the next retirement, which waits only
+for history reads in flight and so ends well within one symbol period, the
+shortest spacing of two notices. A run splits only past 2^32 - 1 markers of
+one bank, more than 70 minutes of symbols at the shortest symbol period of
+528 clocks, so no stall of the LLR sink can fill the queue. Status word 2
+still flags a lost notice.
+
+The marker_flood and marker_banks tests (make test) send 40 and 30 markers,
+of both banks, while the fits wait for a stream slot.

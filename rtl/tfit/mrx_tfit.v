@@ -46,6 +46,11 @@ module mrx_tfit #(
     output wire [                 31:0] tfit_ls_raw,
     output wire                         tfit_ls_last,
     output wire                         tfit_ls_empty,
+    // antenna SNR to mrx_ctl
+    output wire                         tfit_snr_valid,
+    output wire [                  1:0] tfit_snr_ant,
+    output wire [                 31:0] tfit_snr_signal,
+    output wire [                 31:0] tfit_snr_resid,
     // stream buffer link to mrx_ffit
     output wire                         tfit_ffit_valid,
     input  wire                         ffit_tfit_ready,
@@ -479,6 +484,10 @@ module mrx_tfit #(
       .tfit_ls_raw         (tfit_ls_raw),
       .tfit_ls_last        (tfit_ls_last),
       .tfit_ls_empty       (tfit_ls_empty),
+      .tfit_snr_valid      (tfit_snr_valid),
+      .tfit_snr_ant        (tfit_snr_ant),
+      .tfit_snr_signal     (tfit_snr_signal),
+      .tfit_snr_resid      (tfit_snr_resid),
       .busy                (busy_datapath)
   );
 

@@ -73,6 +73,10 @@ module mrx_tfit_datapath #(
     output reg  [            31:0] tfit_ls_raw,
     output reg                     tfit_ls_last,
     output reg                     tfit_ls_empty,
+    output wire                    tfit_snr_valid,
+    output wire [             1:0] tfit_snr_ant,
+    output wire [            31:0] tfit_snr_signal,
+    output wire [            31:0] tfit_snr_resid,
     output wire                    busy
 );
 
@@ -778,6 +782,31 @@ module mrx_tfit_datapath #(
   end
 
   // --------------------------------------------------------------------------
+  // Job end, queued behind the finisher
+  // --------------------------------------------------------------------------
+  // The end token follows the job's last read through the tags. It fires once
+  // the finisher has let go of the job's last cluster, so the next job's
+  // beats on tfit_ls always come after this job's last beat.
+  wire       end_arrive = `TAG_END(tag_acc);
+  reg        end_wait_reg;
+  reg  [1:0] end_ant_reg;
+  reg        f0_end_reg;
+  reg  [1:0] f0_end_ant_reg;
+  wire       end_fire = (end_arrive | end_wait_reg) & !finish_active_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      end_wait_reg <= 1'b0;
+      f0_end_reg   <= 1'b0;
+    end else begin
+      end_wait_reg <= (end_arrive | end_wait_reg) & finish_active_reg;
+      f0_end_reg   <= end_fire;
+    end
+    if (end_arrive) end_ant_reg <= `TAG_ANT(tag_acc);
+    f0_end_ant_reg <= end_arrive ? `TAG_ANT(tag_acc) : end_ant_reg;
+  end
+
+  // --------------------------------------------------------------------------
   // Residual and cluster noise
   // --------------------------------------------------------------------------
   wire residual_busy;
@@ -791,6 +820,11 @@ module mrx_tfit_datapath #(
       .stream_first     (f0_first_reg),
       .stream_last      (f0_last_reg),
       .stream_residual  (f0_residual_reg),
+      .stream_written   (f0_write_reg),
+      .stream_ant       (f0_ant_reg),
+      .stream_value     ({f0_value_q_reg, f0_value_i_reg}),
+      .job_end          (f0_end_reg),
+      .job_end_ant      (f0_end_ant_reg),
       .stream_scale     (f0_scale_reg),
       .stream_cluster   (f0_cluster_reg),
       .stream_ordinal   (f0_ordinal_reg),
@@ -818,33 +852,12 @@ module mrx_tfit_datapath #(
       .cluster_wr_addr  (cluster_wr_addr),
       .cluster_wr_data  (cluster_wr_data),
       .progress_inc     (progress_inc),
+      .tfit_snr_valid   (tfit_snr_valid),
+      .tfit_snr_ant     (tfit_snr_ant),
+      .tfit_snr_signal  (tfit_snr_signal),
+      .tfit_snr_resid   (tfit_snr_resid),
       .busy             (residual_busy)
   );
-
-  // --------------------------------------------------------------------------
-  // Job end, queued behind the finisher
-  // --------------------------------------------------------------------------
-  // The end token follows the job's last read through the tags. It fires once
-  // the finisher has let go of the job's last cluster, so the next job's
-  // beats on tfit_ls always come after this job's last beat.
-  wire       end_arrive = `TAG_END(tag_acc);
-  reg        end_wait_reg;
-  reg  [1:0] end_ant_reg;
-  reg        f0_end_reg;
-  reg  [1:0] f0_end_ant_reg;
-  wire       end_fire = (end_arrive | end_wait_reg) & !finish_active_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      end_wait_reg <= 1'b0;
-      f0_end_reg   <= 1'b0;
-    end else begin
-      end_wait_reg <= (end_arrive | end_wait_reg) & finish_active_reg;
-      f0_end_reg   <= end_fire;
-    end
-    if (end_arrive) end_ant_reg <= `TAG_ANT(tag_acc);
-    f0_end_ant_reg <= end_arrive ? `TAG_ANT(tag_acc) : end_ant_reg;
-  end
 
   // --------------------------------------------------------------------------
   // Fitted line to mrx_ls, one beat held back to mark the last

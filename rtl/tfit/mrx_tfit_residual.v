@@ -16,6 +16,11 @@ module mrx_tfit_residual #(
     input  wire                    stream_first_ant,
     input  wire                    stream_last_ant,
     input  wire                    stream_residual,
+    input  wire                    stream_written,
+    input  wire [             1:0] stream_ant,
+    input  wire [            31:0] stream_value,
+    input  wire                    job_end,
+    input  wire [             1:0] job_end_ant,
     input  wire [            17:0] stream_scale,
     input  wire [             8:0] stream_cluster,
     input  wire [FFT_LOG2_MAX-4:0] stream_ordinal,
@@ -43,6 +48,11 @@ module mrx_tfit_residual #(
     output reg  [FFT_LOG2_MAX-3:0] cluster_wr_addr,
     output reg  [            40:0] cluster_wr_data,
     output reg                     progress_inc,
+    // antenna SNR to mrx_ctl
+    output reg                     tfit_snr_valid,
+    output reg  [             1:0] tfit_snr_ant,
+    output reg  [            31:0] tfit_snr_signal,
+    output reg  [            31:0] tfit_snr_resid,
     output wire                    busy
 );
 
@@ -216,22 +226,24 @@ module mrx_tfit_residual #(
   );
 
   // Metadata travelling with the residual, meta_reg[k] is k stages after F0
-  localparam integer META_W = 1 + 1 + 1 + 1 + 1 + 1 + 18 + 9 + CLUSTER_W;
+  localparam integer META_W = 2 + 1 + 1 + 1 + 1 + 1 + 1 + 18 + 9 + CLUSTER_W;
   localparam integer META_STAGES = 14;
   reg     [META_W-1:0] meta_reg    [1:META_STAGES];
   integer              delay_stage;
 
-  `define META_VALID(m) m[META_W-1]
-  `define META_FIRST(m) m[META_W-2]
-  `define META_LAST(m) m[META_W-3]
-  `define META_RESIDUAL(m) m[META_W-4]
-  `define META_FIRST_ANT(m) m[META_W-5]
-  `define META_LAST_ANT(m) m[META_W-6]
-  `define META_SCALE(m) m[META_W-7-:18]
+  `define META_ANT(m) m[META_W-1-:2]
+  `define META_VALID(m) m[META_W-3]
+  `define META_FIRST(m) m[META_W-4]
+  `define META_LAST(m) m[META_W-5]
+  `define META_RESIDUAL(m) m[META_W-6]
+  `define META_FIRST_ANT(m) m[META_W-7]
+  `define META_LAST_ANT(m) m[META_W-8]
+  `define META_SCALE(m) m[META_W-9-:18]
   `define META_CLUSTER(m) m[CLUSTER_W+8-:9]
   `define META_ORDINAL(m) m[CLUSTER_W-1:0]
 
   wire [META_W-1:0] meta_now = {
+    stream_ant,
     stream_valid,
     stream_first,
     stream_last,
@@ -507,14 +519,127 @@ module mrx_tfit_residual #(
     cluster_wr_data <= {n4_cluster_reg, n4_noise_reg};
   end
 
-  assign busy = (|{meta_reg[1][META_W-1], meta_reg[2][META_W-1], meta_reg[3][META_W-1],
-                   meta_reg[4][META_W-1], meta_reg[5][META_W-1], meta_reg[6][META_W-1],
-                   meta_reg[7][META_W-1], meta_reg[8][META_W-1], meta_reg[9][META_W-1],
-                   meta_reg[10][META_W-1], meta_reg[11][META_W-1], meta_reg[12][META_W-1],
-                   meta_reg[13][META_W-1], meta_reg[14][META_W-1]}) |
-      n0_valid_reg | n1_valid_reg | n2_valid_reg | n3_valid_reg | n4_valid_reg | partial_wr_en |
-      cluster_wr_en;
+  // --------------------------------------------------------------------------
+  // Antenna SNR
+  // --------------------------------------------------------------------------
+  // Signal power of the written stream values and the unscaled residual, both
+  // in squared LSBs, summed per antenna. The job end follows the antenna's last
+  // stream down the residual pipeline, so the sums are complete when it leaves.
+  localparam integer SNR_STAGES = 12;
 
+  wire               value_enable = stream_valid & stream_written;
+
+  reg                value_valid_reg;
+  reg signed  [15:0] value_i_reg;
+  reg signed  [15:0] value_q_reg;
+  reg         [ 1:0] value_ant_reg;
+  reg         [31:0] power_i_reg;
+  reg         [31:0] power_q_reg;
+  reg                power_valid_reg;
+  reg         [ 1:0] power_ant_reg;
+  reg         [31:0] power_reg;
+  reg                power_sum_valid_reg;
+  reg         [ 1:0] power_sum_ant_reg;
+
+  // The square operands hold while no stream is written
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      value_valid_reg     <= 1'b0;
+      power_valid_reg     <= 1'b0;
+      power_sum_valid_reg <= 1'b0;
+    end else begin
+      value_valid_reg     <= value_enable;
+      power_valid_reg     <= value_valid_reg;
+      power_sum_valid_reg <= power_valid_reg;
+    end
+    if (value_enable) begin
+      value_i_reg   <= stream_value[15:0];
+      value_q_reg   <= stream_value[31:16];
+      value_ant_reg <= stream_ant;
+    end
+    power_i_reg       <= value_i_reg * value_i_reg;
+    power_q_reg       <= value_q_reg * value_q_reg;
+    power_ant_reg     <= value_ant_reg;
+    power_reg         <= power_i_reg + power_q_reg;
+    power_sum_ant_reg <= power_ant_reg;
+  end
+
+  // Residual in squared LSBs, lined up with meta_reg[10]
+  reg [31:0] residual_lsb_reg;
+
+  always @(posedge clk) begin
+    residual_lsb_reg <= (residual_reg[41:38] != 4'd0) ? 32'hffff_ffff : residual_reg[37:6];
+  end
+
+  wire [META_W-1:0] meta_resid = meta_reg[10];
+  wire resid_add = `META_VALID(meta_resid) & `META_RESIDUAL(meta_resid);
+
+  reg [SNR_STAGES:1] end_reg;
+  reg [1:0] end_ant_reg[1:SNR_STAGES];
+  reg [31:0] signal_sum_reg[0:3];
+  reg [31:0] resid_sum_reg[0:3];
+  reg [3:0] resid_seen_reg;
+  integer end_stage;
+
+  wire [1:0] end_ant = end_ant_reg[SNR_STAGES];
+  wire [32:0] signal_next = {1'b0, signal_sum_reg[power_sum_ant_reg]} + {1'b0, power_reg};
+  wire [32:0] resid_next = {1'b0, resid_sum_reg[`META_ANT(meta_resid)]} + {1'b0, residual_lsb_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      end_reg        <= {SNR_STAGES{1'b0}};
+      resid_seen_reg <= 4'd0;
+      tfit_snr_valid <= 1'b0;
+    end else begin
+      end_reg        <= {end_reg[SNR_STAGES-1:1], job_end};
+      tfit_snr_valid <= end_reg[SNR_STAGES] & resid_seen_reg[end_ant];
+      if (end_reg[SNR_STAGES]) resid_seen_reg[end_ant] <= 1'b0;
+      if (resid_add) resid_seen_reg[`META_ANT(meta_resid)] <= 1'b1;
+    end
+    end_ant_reg[1] <= job_end_ant;
+    for (end_stage = 2; end_stage <= SNR_STAGES; end_stage = end_stage + 1)
+    end_ant_reg[end_stage] <= end_ant_reg[end_stage-1];
+  end
+
+  // A job end and a stream of the same antenna never meet, because a symbol
+  // drains before the next one starts.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      signal_sum_reg[0] <= 32'd0;
+      signal_sum_reg[1] <= 32'd0;
+      signal_sum_reg[2] <= 32'd0;
+      signal_sum_reg[3] <= 32'd0;
+      resid_sum_reg[0]  <= 32'd0;
+      resid_sum_reg[1]  <= 32'd0;
+      resid_sum_reg[2]  <= 32'd0;
+      resid_sum_reg[3]  <= 32'd0;
+    end else begin
+      if (end_reg[SNR_STAGES]) begin
+        signal_sum_reg[end_ant] <= 32'd0;
+        resid_sum_reg[end_ant]  <= 32'd0;
+      end
+      if (power_sum_valid_reg)
+        signal_sum_reg[power_sum_ant_reg] <= signal_next[32] ? 32'hffff_ffff : signal_next[31:0];
+      if (resid_add)
+        resid_sum_reg[`META_ANT(meta_resid)] <= resid_next[32] ? 32'hffff_ffff : resid_next[31:0];
+    end
+    if (end_reg[SNR_STAGES]) begin
+      tfit_snr_ant    <= end_ant;
+      tfit_snr_signal <= signal_sum_reg[end_ant];
+      tfit_snr_resid  <= resid_sum_reg[end_ant];
+    end
+  end
+
+  assign busy = (|{meta_reg[1][META_W-3], meta_reg[2][META_W-3], meta_reg[3][META_W-3],
+                   meta_reg[4][META_W-3], meta_reg[5][META_W-3], meta_reg[6][META_W-3],
+                   meta_reg[7][META_W-3], meta_reg[8][META_W-3], meta_reg[9][META_W-3],
+                   meta_reg[10][META_W-3], meta_reg[11][META_W-3], meta_reg[12][META_W-3],
+                   meta_reg[13][META_W-3], meta_reg[14][META_W-3]}) |
+      n0_valid_reg | n1_valid_reg | n2_valid_reg | n3_valid_reg | n4_valid_reg | partial_wr_en |
+      cluster_wr_en | (|end_reg) | value_valid_reg | power_valid_reg | power_sum_valid_reg |
+      tfit_snr_valid;
+
+  `undef META_ANT
   `undef META_VALID
   `undef META_FIRST
   `undef META_LAST

@@ -28,7 +28,7 @@ module mrx_tfit_sched #(
     output wire [            2:0] job_la,
     output wire [           55:0] job_window_slot,
     output wire [           27:0] job_window_row,
-    output wire [`MRX_DESC_W-1:0] job_desc,
+    output reg  [`MRX_DESC_W-1:0] job_desc,
     // status
     output wire [            5:0] queue_level,
     output reg                    overflow,
@@ -37,6 +37,7 @@ module mrx_tfit_sched #(
 
   localparam integer DEPTH = 32;
   localparam integer SLOT_W = 4 * NUM_ANT;
+  localparam integer COUNT_W = 32;
 
   // --------------------------------------------------------------------------
   // Queue state
@@ -55,6 +56,9 @@ module mrx_tfit_sched #(
   reg [DEPTH-1:0] fit_reg;
   reg [DEPTH-1:0] windowed_reg;
   reg [DEPTH-1:0] has_slot_reg;
+  reg [DEPTH-1:0] run_reg;
+  reg [COUNT_W-1:0] run_count0_reg[0:DEPTH-1];
+  reg [COUNT_W-1:0] run_count1_reg[0:DEPTH-1];
   reg [SLOT_W-1:0] slot_reg[0:DEPTH-1];
   reg [1:0] row_reg[0:DEPTH-1];
   reg [3:0] lb_reg[0:DEPTH-1];
@@ -79,7 +83,14 @@ module mrx_tfit_sched #(
       ls_tfit_desc[`MRX_DESC_FRAME_LAST];
   wire arrival_cut = !arrival_windowed | ls_tfit_desc[`MRX_DESC_SEG_START];
   wire queue_full = (level == DEPTH[5:0]);
-  wire arrival_store = arrival_new & !queue_full;
+  wire arrival_bank = ls_tfit_desc[`MRX_DESC_BANK];
+  wire [4:0] last_index = tail_reg[4:0] - 5'd1;
+
+  // A DROP marker joins the run of markers at the tail unless the job has
+  // reached that run, so a stall of any length takes one queue entry per run.
+  wire [5:0] pending_count = tail_reg - job_reg;
+  wire arrival_merge = arrival_new & arrival_drop & run_reg[last_index] & (pending_count >= 6'd2);
+  wire arrival_store = arrival_new & !arrival_merge & !queue_full;
 
   // Pattern row, BURST_SYM mod P
   wire [7:0] burst_sym = ls_tfit_desc[`MRX_DESC_BURST_SYM];
@@ -106,6 +117,7 @@ module mrx_tfit_sched #(
   // Descriptor store
   // --------------------------------------------------------------------------
   reg [1:0] desc_wait_reg;
+  wire [`MRX_DESC_W-1:0] stored_desc;
 
   mrx_ram_1r1w #(
       .DATA_W(`MRX_DESC_W),
@@ -118,7 +130,7 @@ module mrx_tfit_sched #(
       .wr_data  (ls_tfit_desc),
       .rd_enable(1'b1),
       .rd_addr  (job_index),
-      .rd_data  (job_desc)
+      .rd_data  (stored_desc)
   );
 
   // --------------------------------------------------------------------------
@@ -128,7 +140,6 @@ module mrx_tfit_sched #(
   wire    [        2:0] la_full = la_reg[job_index];
   wire    [NUM_ANT-1:0] job_mask = mask_reg[job_index];
   wire    [        3:0] job_mask_wide = {{(4 - NUM_ANT) {1'b0}}, job_mask};
-  wire    [        5:0] arrived_count = tail_reg - job_reg;
 
   // Lookahead clipped by a known segment end
   reg     [        2:0] la_clip;
@@ -138,12 +149,12 @@ module mrx_tfit_sched #(
     la_clip  = la_full;
     la_known = 1'b0;
     for (ahead = 6; ahead >= 0; ahead = ahead - 1) begin
-      if ((ahead <= la_full) && (ahead < arrived_count) && seg_last_reg[job_index+ahead[4:0]]) begin
+      if ((ahead <= la_full) && (ahead < pending_count) && seg_last_reg[job_index+ahead[4:0]]) begin
         la_clip  = ahead[2:0];
         la_known = 1'b1;
       end
     end
-    if ({3'd0, la_full} < arrived_count) la_known = 1'b1;
+    if ({3'd0, la_full} < pending_count) la_known = 1'b1;
   end
 
   // Lookback clipped by the segment start or the queue head
@@ -197,8 +208,24 @@ module mrx_tfit_sched #(
       ((end_after == 6'd0) && (job_ant_reg <= arrival_ant_reg));
 
   wire record_only = !fit_reg[job_index];
+
+  // Marker runs give one record per marker, the markers of bank 0 first
+  wire job_run = run_reg[job_index];
+  wire [COUNT_W-1:0] job_count0 = run_count0_reg[job_index];
+  wire [COUNT_W-1:0] job_count1 = run_count1_reg[job_index];
+  wire emit_bank = (job_count0 == {COUNT_W{1'b0}});
+  wire run_more = emit_bank ? (job_count1 > {{(COUNT_W - 1) {1'b0}}, 1'b1}) :
+      ((job_count0 > {{(COUNT_W - 1) {1'b0}}, 1'b1}) | (job_count1 != {COUNT_W{1'b0}}));
+
+  always @(*) begin
+    job_desc = stored_desc;
+    if (job_run) job_desc[`MRX_DESC_BANK] = emit_bank;
+  end
+
   wire       job_ready = job_present & (desc_wait_reg == 2'd2) &
       (record_only | (la_known & end_arrived & job_mask_wide[job_ant_reg]));
+
+  wire run_emitted = job_ready & job_done & job_run;
 
   assign job_valid = job_ready;
   assign job_record_only = record_only;
@@ -228,7 +255,7 @@ module mrx_tfit_sched #(
   // Sequencing
   // --------------------------------------------------------------------------
   wire [4:0] tail_index = tail_reg[4:0];
-  wire [4:0] previous_index = tail_reg[4:0] - 5'd1;
+  wire [4:0] previous_index = last_index;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -244,6 +271,7 @@ module mrx_tfit_sched #(
       fit_reg              <= {DEPTH{1'b0}};
       windowed_reg         <= {DEPTH{1'b0}};
       has_slot_reg         <= {DEPTH{1'b0}};
+      run_reg              <= {DEPTH{1'b0}};
       overflow             <= 1'b0;
       tfit_hist_free       <= 1'b0;
       desc_wait_reg        <= 2'd2;
@@ -257,7 +285,7 @@ module mrx_tfit_sched #(
         any_arrival_reg <= 1'b1;
         arrival_ant_reg <= ls_tfit_ant;
       end
-      if (arrival_new & queue_full) overflow <= 1'b1;
+      if (arrival_new & !arrival_merge & queue_full) overflow <= 1'b1;
       if (arrival_store) begin
         tail_reg                 <= tail_reg + 6'd1;
         arrival_seq_reg          <= tail_reg;
@@ -265,11 +293,12 @@ module mrx_tfit_sched #(
         fit_reg[tail_index]      <= arrival_data;
         windowed_reg[tail_index] <= arrival_windowed;
         has_slot_reg[tail_index] <= !arrival_drop;
+        run_reg[tail_index]      <= arrival_drop;
         if (level != 6'd0 && arrival_cut) seg_last_reg[previous_index] <= 1'b1;
       end
 
       // job progress
-      if (job_ready & job_done) begin
+      if (job_ready & job_done & !(job_run & run_more)) begin
         if (job_last) begin
           job_reg     <= job_reg + 6'd1;
           job_ant_reg <= 2'd0;
@@ -281,7 +310,8 @@ module mrx_tfit_sched #(
       end
 
       // descriptor read settles two cycles after the job symbol changes
-      if ((job_ready & job_done & job_last) || (arrival_store && (tail_reg == job_reg)))
+      if ((job_ready & job_done & job_last & !(job_run & run_more)) ||
+          (arrival_store && (tail_reg == job_reg)))
         desc_wait_reg <= 2'd0;
       else if (desc_wait_reg != 2'd2) desc_wait_reg <= desc_wait_reg + 2'd1;
 
@@ -292,6 +322,20 @@ module mrx_tfit_sched #(
         retired_seg_last_reg <= seg_last_reg[head_reg[4:0]];
       end
     end
+  end
+
+  // Marker counts, written at the tail and read down at the job
+  always @(posedge clk) begin
+    if (arrival_store) begin
+      run_count0_reg[tail_index] <= {{(COUNT_W - 1) {1'b0}}, arrival_drop & !arrival_bank};
+      run_count1_reg[tail_index] <= {{(COUNT_W - 1) {1'b0}}, arrival_drop & arrival_bank};
+    end
+    if (arrival_merge & !arrival_bank)
+      run_count0_reg[last_index] <= run_count0_reg[last_index] + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+    if (arrival_merge & arrival_bank)
+      run_count1_reg[last_index] <= run_count1_reg[last_index] + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+    if (run_emitted & !emit_bank) run_count0_reg[job_index] <= job_count0 - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+    if (run_emitted & emit_bank) run_count1_reg[job_index] <= job_count1 - {{(COUNT_W - 1) {1'b0}}, 1'b1};
   end
 
   // Per-entry fields
@@ -308,7 +352,7 @@ module mrx_tfit_sched #(
   always @(posedge clk) begin
     if (!rst_n) begin
       for (entry = 0; entry < DEPTH; entry = entry + 1) slot_reg[entry] <= {SLOT_W{1'b0}};
-    end else if (ls_tfit_valid && !ls_tfit_desc[`MRX_DESC_DROP] && !(arrival_new & queue_full)) begin
+    end else if (ls_tfit_valid && !ls_tfit_desc[`MRX_DESC_DROP] && !(arrival_new & !arrival_store)) begin
       if (arrival_new) slot_reg[tail_index][ls_tfit_ant*4+:4] <= ls_tfit_slot;
       else slot_reg[previous_index][ls_tfit_ant*4+:4] <= ls_tfit_slot;
     end

@@ -288,6 +288,14 @@ module mrx_top #(
   wire                            tfit_ls_last;
   wire                            tfit_ls_empty;
 
+  // Antenna SNR from mrx_tfit, not consumed until mrx_ctl takes it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                            tfit_snr_valid;
+  wire [                     1:0] tfit_snr_ant;
+  wire [                    31:0] tfit_snr_signal;
+  wire [                    31:0] tfit_snr_resid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wire                            ls_eq_cpe_valid;
   wire                            eq_ls_cpe_ready;
   wire [                    15:0] ls_eq_cpe_angle;
@@ -736,6 +744,10 @@ module mrx_top #(
       .tfit_ls_raw         (tfit_ls_raw),
       .tfit_ls_last        (tfit_ls_last),
       .tfit_ls_empty       (tfit_ls_empty),
+      .tfit_snr_valid      (tfit_snr_valid),
+      .tfit_snr_ant        (tfit_snr_ant),
+      .tfit_snr_signal     (tfit_snr_signal),
+      .tfit_snr_resid      (tfit_snr_resid),
       .tfit_ffit_valid     (tfit_ffit_valid),
       .ffit_tfit_ready     (ffit_tfit_ready),
       .tfit_ffit_desc      (tfit_ffit_desc),

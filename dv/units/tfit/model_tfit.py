@@ -55,6 +55,9 @@ TBL_TFIT_SCALE = 0x1E
 TBL_TFIT_RECIP = 0x1F
 
 
+SNR_MAX = (1 << 32) - 1
+
+
 def pack_desc(**fields):
     value = 0
     for name, field in fields.items():
@@ -399,8 +402,12 @@ class TimeFitModel:
             counts = [0] * self.clusters
             float_noise = [[] for _ in range(self.clusters)]
             beats = {}
+            snr = []
             for ant in ants:
                 beats[ant] = []
+                signal = 0
+                resid = 0
+                resid_streams = 0
                 partial = [0] * self.clusters
                 for stream in range(n_streams):
                     if mode == FIT_ML:
@@ -427,6 +434,8 @@ class TimeFitModel:
                                 partial[ordinal] = min(
                                     partial[ordinal] + scaled_residual(residual, scale), (1 << 43) - 1
                                 )
+                                resid += min(residual >> 6, SNR_MAX)
+                                resid_streams += 1
                                 counts[ordinal] += 1
                                 float_noise[ordinal].append(rss / (len(terms) - 2))
                         elif mode == FIT_LINEAR:
@@ -437,8 +446,12 @@ class TimeFitModel:
                             reference = 0j
                         values[(ant, ordinal, stream)] = value
                         lstsq_values[(ant, ordinal, stream)] = reference
+                        signal += int(value.real) ** 2 + int(value.imag) ** 2
                 for ordinal in range(self.clusters):
                     totals[ordinal] = min(totals[ordinal] + partial[ordinal], (1 << 43) - 1)
+                # Antenna SNR report, only with a residual
+                if mode == FIT_TIME and resid_streams:
+                    snr.append((ant, min(signal, SNR_MAX), min(resid, SNR_MAX)))
                 if mode == FIT_TIME and self.row_stream[row_m]:
                     for ordinal in range(self.clusters):
                         for lane, stream in enumerate(self.row_stream[row_m]):
@@ -470,6 +483,7 @@ class TimeFitModel:
                 "lb": lb,
                 "la": la,
                 "row": row_m,
+                "snr": snr,
             }
         return results
 

@@ -13,6 +13,7 @@ from cocotb.triggers import FallingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from model_tfit import (  # noqa: E402
+    DESC_FIELDS,
     FIT_LINEAR,
     FIT_ML,
     TBL_TFIT_RECIP,
@@ -95,6 +96,7 @@ async def run_scenario(
     harness.hold_cycles = hold_cycles
     dog = cocotb.start_soon(harness.watchdog(bound))
     record_base = len(harness.records)
+    snr_base = len(harness.snr)
     beat_base = len(harness.beats)
     for index, symbol in enumerate(symbols):
         await harness.send_symbol(symbol, pilots, index, spacing)
@@ -112,7 +114,15 @@ async def run_scenario(
     dog.cancel()
     check(harness, symbols, allocs, expected, harness.records[record_base:], harness.beats[beat_base:],
           patterns, num_ant)
+    wanted = [entry for index in sorted(expected) for entry in expected[index]["snr"]]
+    got = harness.snr[snr_base:]
+    dut._log.info("%d antenna SNR reports", len(got))
+    assert got == wanted, f"antenna SNR reports {got[:4]} differ from {wanted[:4]}"
     return harness, expected, last_arrival
+
+
+def unpack_desc(value):
+    return {name: (value >> low) & ((1 << (high - low + 1)) - 1) for name, (high, low) in DESC_FIELDS.items()}
 
 
 def close(a, b, tolerance):
@@ -129,6 +139,8 @@ def check(harness, symbols, allocs, expected, records, beats, patterns, num_ant)
         if not is_fitted(symbol):
             if not record["marker"]:
                 errors.append(f"symbol {index}: expected a marker record")
+            if unpack_desc(record["desc"])["DROP"] != symbol.get("DROP", 0):
+                errors.append(f"symbol {index}: marker record with the wrong DROP")
             continue
         result = expected[index]
         if record["marker"]:
@@ -178,12 +190,31 @@ def check(harness, symbols, allocs, expected, records, beats, patterns, num_ant)
                 last = int(number == len(wanted) - 1)
                 if beat[0] != ant or beat[1] != fit or beat[2] != raw or beat[3] != last or beat[4]:
                     errors.append(f"symbol {index} antenna {ant} beat {number}: {beat} != {(fit, raw, last)}")
+    errors += check_marker_banks(symbols, records)
     if beat_position != len(beats):
         errors.append(f"{len(beats) - beat_position} unexpected tfit_ls beats")
     if errors:
         for line in errors[:30]:
             harness.dut._log.error(line)
         raise AssertionError(f"{len(errors)} mismatches, first: {errors[0]}")
+
+
+def check_marker_banks(symbols, records):
+    """The records of a run of DROP markers carry the banks of its symbols,
+    in any order within the run."""
+    errors = []
+    index = 0
+    while index < len(symbols):
+        end = index
+        while end < len(symbols) and symbols[end].get("DROP", 0):
+            end += 1
+        if end > index:
+            sent = sorted(symbols[k].get("BANK", 0) for k in range(index, end))
+            got = sorted(unpack_desc(records[k]["desc"])["BANK"] for k in range(index, end))
+            if sent != got:
+                errors.append(f"markers {index} to {end - 1}: banks {got} for {sent}")
+        index = end + 1
+    return errors
 
 
 def default_alloc(clusters=6):
@@ -442,6 +473,20 @@ async def marker_flood_case(dut, markers):
 
 
 @cocotb.test()
+async def marker_banks(dut):
+    """Markers of both banks behind waiting fits, each record with its own bank."""
+    pattern = every_row_pattern()
+    tables = make_time_tables(pattern, 1, 13, 0)
+    banks = {0: (pattern, tables, [1, 1]), 1: (pattern, tables, [1, 1])}
+    symbols = make_symbols([14] + [("drop",)] * 30, lb=13, la=0, ant_mask=all_ants(), clusters=2, period=1)
+    for number, symbol in enumerate(symbols[14:]):
+        symbol["BANK"] = (number // 4) % 2
+    await run_scenario(dut, symbols, [1, 1], banks=banks, hold_cycles=1500, spacing=4, bound=60000)
+    overflow = int(dut.sts.value) >> 64 & 1
+    assert not overflow, "symbol queue overflow flagged"
+
+
+@cocotb.test()
 async def marker_margin(dut):
     """Seventeen markers behind a full window of waiting fits fit in the symbol queue."""
     await marker_flood_case(dut, 17)
@@ -546,14 +591,8 @@ TESTS = [
     "window_extremes",
     "short_antenna_jobs",
     "marker_margin",
-    pytest.param(
-        "marker_flood",
-        marks=pytest.mark.xfail(
-            strict=False,
-            reason="the 32-entry symbol queue overflows when more than 17 DROP markers arrive while "
-            "fits wait for a stream slot, and nothing upstream bounds the markers of a long stall",
-        ),
-    ),
+    "marker_flood",
+    "marker_banks",
 ]
 
 

@@ -3,11 +3,15 @@
 # ============================================================================
 
 import os
+import sys
+from pathlib import Path
 
 import numpy as np
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "lib"))
+import mrx_bench  # noqa: E402
 
 from model_tfit import (
     DESC_FIELDS,
@@ -135,6 +139,7 @@ class TfitHarness:
         self.table_requests = 0
         self.table_read_data = []
         self.beats = []
+        self.snr = []
         self.records = []
         self.hold_cycles = 0
         self.ready_probability = 1.0
@@ -147,14 +152,9 @@ class TfitHarness:
         self.beat_cycles = []
         self.noise_errors = []
 
-    async def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+    async def start(self, watchdog_cycles=2000000):
         self.idle_inputs()
-        self.dut.rst_n.value = 0
-        for _ in range(5):
-            await RisingEdge(self.dut.clk)
-        await FallingEdge(self.dut.clk)
-        self.dut.rst_n.value = 1
+        await mrx_bench.start(self.dut, watchdog_cycles, reset_cycles=5)
         cocotb.start_soon(self.cycle_counter())
         cocotb.start_soon(self.history_responder())
         cocotb.start_soon(self.monitor())
@@ -320,6 +320,9 @@ class TfitHarness:
                 ))
                 if int(dut.tfit_ls_last.value):
                     self.beat_cycles.append(self.cycle)
+            if int(dut.tfit_snr_valid.value):
+                self.snr.append((int(dut.tfit_snr_ant.value), int(dut.tfit_snr_signal.value),
+                                 int(dut.tfit_snr_resid.value)))
             if int(dut.tfit_hist_free.value):
                 if not self.outstanding:
                     self.errors.append("history free with no slot outstanding")
