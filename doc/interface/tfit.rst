@@ -133,10 +133,14 @@ The cluster sum Q adds Rs over every stream with n >= 3, first over the
 streams of one antenna in stream order and then over the antennas in
 ascending order, and is clamped to 2^43 - 1 after every addition. k counts
 those terms. The noise estimate is min((Q * RECIP[32 + k - 1]) >> 24,
-2^32 - 1). When k is zero the cluster keeps its estimate of the previous
-symbol of its segment, or takes NOISE_FLOOR (zero-extended) at the segment's
-first symbol. With SCALE = 1/(n - 2), RECIP as listed and pilots of about
-4096 LSB, the estimate must be within 1% of the mean over the cluster's
+2^32 - 1). When k is zero the cluster keeps the last estimate
+formed with k above zero for its cluster index c, in any earlier symbol,
+segment or frame, and takes NOISE_FLOOR (zero-extended) only when it has had
+no such estimate since reset. A segment of two symbols has no residual at
+all, and the floor would make its LLRs overconfident. Symbols in FIT_MODE 1
+and 2 leave the kept estimates unchanged.
+
+With SCALE = 1/(n - 2), RECIP as listed and pilots of about 4096 LSB, the estimate must be within 1% of the mean over the cluster's
 streams and antennas of the exact least-squares residual divided by n - 2,
 from 0 to 30 dB SNR. The largest error measured is 0.04%, at 30 dB (make
 test, noise_versus_snr).

@@ -203,7 +203,6 @@ module mrx_tfit #(
   wire [            1:0] job_ant;
   wire                   job_first;
   wire                   job_last;
-  wire                   job_seg_first;
   wire [            3:0] job_lb;
   wire [            2:0] job_la;
   wire [           55:0] job_window_slot;
@@ -230,7 +229,6 @@ module mrx_tfit #(
       .job_ant        (job_ant),
       .job_first      (job_first),
       .job_last       (job_last),
-      .job_seg_first  (job_seg_first),
       .job_lb         (job_lb),
       .job_la         (job_la),
       .job_window_slot(job_window_slot),
@@ -266,7 +264,6 @@ module mrx_tfit #(
   wire [  1:0] run_ant;
   wire         run_first_ant;
   wire         run_last_ant;
-  wire         run_seg_first;
   wire [ 23:0] run_noise_floor;
   wire         run_ready;
   wire         symbol_complete;
@@ -294,7 +291,6 @@ module mrx_tfit #(
       .job_ant            (job_ant),
       .job_first          (job_first),
       .job_last           (job_last),
-      .job_seg_first      (job_seg_first),
       .job_lb             (job_lb),
       .job_la             (job_la),
       .job_window_slot    (job_window_slot),
@@ -348,7 +344,6 @@ module mrx_tfit #(
       .run_ant            (run_ant),
       .run_first_ant      (run_first_ant),
       .run_last_ant       (run_last_ant),
-      .run_seg_first      (run_seg_first),
       .run_noise_floor    (run_noise_floor),
       .run_bank           (run_bank),
       .run_cache_bank     (run_cache_bank),
@@ -443,7 +438,6 @@ module mrx_tfit #(
       .run_ant             (run_ant),
       .run_first_ant       (run_first_ant),
       .run_last_ant        (run_last_ant),
-      .run_seg_first       (run_seg_first),
       .run_noise_floor     (run_noise_floor),
       .run_slot            (job_slot),
       .run_cache_bank      (run_cache_bank),

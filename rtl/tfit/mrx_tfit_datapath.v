@@ -26,7 +26,6 @@ module mrx_tfit_datapath #(
     input  wire [             1:0] run_ant,
     input  wire                    run_first_ant,
     input  wire                    run_last_ant,
-    input  wire                    run_seg_first,
     input  wire [            23:0] run_noise_floor,
     input  wire                    run_slot,
     input  wire                    run_cache_bank,
@@ -106,7 +105,6 @@ module mrx_tfit_datapath #(
   reg [1:0] job_ant_reg;
   reg job_first_ant_reg;
   reg job_last_ant_reg;
-  reg job_seg_first_reg;
   reg [23:0] job_noise_floor_reg;
   reg job_slot_reg;
   reg job_cache_bank_reg;
@@ -130,7 +128,6 @@ module mrx_tfit_datapath #(
       job_ant_reg         <= 2'd0;
       job_first_ant_reg   <= 1'b0;
       job_last_ant_reg    <= 1'b0;
-      job_seg_first_reg   <= 1'b0;
       job_noise_floor_reg <= 24'd0;
       job_slot_reg        <= 1'b0;
       job_cache_bank_reg  <= 1'b0;
@@ -152,7 +149,6 @@ module mrx_tfit_datapath #(
       job_ant_reg         <= run_ant;
       job_first_ant_reg   <= run_first_ant;
       job_last_ant_reg    <= run_last_ant;
-      job_seg_first_reg   <= run_seg_first;
       job_noise_floor_reg <= run_noise_floor;
       job_slot_reg        <= run_slot;
       job_cache_bank_reg  <= run_cache_bank;
@@ -843,7 +839,6 @@ module mrx_tfit_datapath #(
       .stream_first_ant (f0_first_ant_reg),
       .stream_last_ant  (f0_last_ant_reg),
       .run_mode_fit     (job_mode_fit_reg),
-      .run_seg_first    (job_seg_first_reg),
       .run_noise_floor  (job_noise_floor_reg),
       .run_slot         (job_slot_reg),
       .recip_count_index(recip_count_index),

@@ -16,7 +16,6 @@ module mrx_tfit_engine #(
     input  wire [             1:0] job_ant,
     input  wire                    job_first,
     input  wire                    job_last,
-    input  wire                    job_seg_first,
     input  wire [             3:0] job_lb,
     input  wire [             2:0] job_la,
     input  wire [            55:0] job_window_slot,
@@ -75,7 +74,6 @@ module mrx_tfit_engine #(
     output wire [             1:0] run_ant,
     output wire                    run_first_ant,
     output wire                    run_last_ant,
-    output wire                    run_seg_first,
     output wire [            23:0] run_noise_floor,
     output wire                    run_bank,
     output wire                    run_cache_bank,
@@ -110,7 +108,6 @@ module mrx_tfit_engine #(
   reg  [ 1:0] ant_reg;
   reg         first_reg;
   reg         last_reg;
-  reg         seg_first_reg;
   reg  [ 3:0] lb_reg;
   reg  [ 2:0] la_reg;
   reg  [55:0] window_slot_reg;
@@ -136,7 +133,6 @@ module mrx_tfit_engine #(
       ant_reg          <= 2'd0;
       first_reg        <= 1'b0;
       last_reg         <= 1'b0;
-      seg_first_reg    <= 1'b1;
       lb_reg           <= 4'd0;
       la_reg           <= 3'd0;
       window_slot_reg  <= 56'd0;
@@ -162,7 +158,6 @@ module mrx_tfit_engine #(
             ant_reg          <= job_ant;
             first_reg        <= job_first;
             last_reg         <= job_last;
-            seg_first_reg    <= job_seg_first;
             lb_reg           <= job_lb;
             la_reg           <= job_la;
             window_slot_reg  <= job_window_slot;
@@ -579,7 +574,6 @@ module mrx_tfit_engine #(
   assign run_ant         = ant_reg;
   assign run_first_ant   = first_reg;
   assign run_last_ant    = last_reg;
-  assign run_seg_first   = seg_first_reg;
   assign run_noise_floor = noise_floor_reg;
   assign run_bank        = bank_reg;
   assign run_cache_bank  = cache_bank_reg;

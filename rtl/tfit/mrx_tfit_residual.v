@@ -38,7 +38,6 @@ module mrx_tfit_residual #(
     input  wire [            31:0] sum_reference,
     // job
     input  wire                    run_mode_fit,
-    input  wire                    run_seg_first,
     input  wire [            23:0] run_noise_floor,
     input  wire                    run_slot,
     output wire [             5:0] recip_count_index,
@@ -348,6 +347,11 @@ module mrx_tfit_residual #(
   localparam integer PART_W = 32 + 43 + 6;
   wire [   META_W-1:0] meta_close = meta_reg[13];
   wire                 partial_read = `META_VALID(meta_reg[11]) & `META_LAST(meta_reg[11]);
+  // Cluster indices of a build fit in CLUSTER_W bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          8:0] meta_partial_word = `META_CLUSTER(meta_reg[11]);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CLUSTER_W-1:0] meta_partial_cluster = meta_partial_word[CLUSTER_W-1:0];
   wire [   PART_W-1:0] partial_rdata;
   reg                  partial_wr_en;
   reg  [CLUSTER_W-1:0] partial_wr_addr;
@@ -363,7 +367,7 @@ module mrx_tfit_residual #(
       .wr_addr  (partial_wr_addr),
       .wr_data  (partial_wr_data),
       .rd_enable(partial_read),
-      .rd_addr  (`META_ORDINAL(meta_reg[11])),
+      .rd_addr  (meta_partial_cluster),
       .rd_data  (partial_rdata)
   );
 
@@ -468,8 +472,17 @@ module mrx_tfit_residual #(
   wire [39:0] noise_rounded = noise_sum[63:24];
   wire [31:0] noise_fitted = (noise_rounded[39:32] != 8'd0) ? 32'hffff_ffff : noise_rounded[31:0];
   wire [31:0] noise_floor = {8'd0, run_noise_floor};
-  wire [31:0] noise_final = !run_mode_fit ? noise_floor : (n3_count_reg != 6'd0) ? noise_fitted :
-      run_seg_first ? noise_floor : n3_last_reg;
+  // A cluster without a residual keeps its last estimate, from any earlier
+  // segment or frame, and takes the floor only before its first estimate.
+  reg  [(1<<CLUSTER_W)-1:0] estimate_known_reg;
+  wire [         CLUSTER_W-1:0] n3_index = n3_cluster_reg[CLUSTER_W-1:0];
+  wire                          n3_fitted = run_mode_fit & (n3_count_reg != 6'd0);
+  wire                          n3_known = estimate_known_reg[n3_index];
+  wire [31:0] noise_kept = n3_known ? n3_last_reg : noise_floor;
+  wire [31:0] noise_final = !run_mode_fit ? noise_floor : n3_fitted ? noise_fitted : noise_kept;
+  wire [31:0] noise_stored = run_mode_fit ? noise_final : n3_last_reg;
+  reg  [31:0] n4_stored_reg;
+  reg         n4_fitted_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -493,6 +506,8 @@ module mrx_tfit_residual #(
     n2_ordinal_reg  <= n1_ordinal_reg;
     n3_ordinal_reg  <= n2_ordinal_reg;
     n4_noise_reg    <= noise_final;
+    n4_stored_reg   <= noise_stored;
+    n4_fitted_reg   <= n3_fitted;
     n4_cluster_reg  <= n3_cluster_reg;
     n4_ordinal_reg  <= n3_ordinal_reg;
   end
@@ -513,9 +528,14 @@ module mrx_tfit_residual #(
       cluster_wr_en <= final_write;
       progress_inc  <= final_write;
     end
-    partial_wr_addr <= final_write ? n4_ordinal_reg : n0_ordinal_reg;
-    partial_wr_data <= final_write ? {n4_noise_reg, 49'd0} : {n0_last_reg, n0_sum_reg, n0_count_reg};
+    partial_wr_addr <= final_write ? n4_cluster_reg[CLUSTER_W-1:0] : n0_cluster_reg[CLUSTER_W-1:0];
+    partial_wr_data <= final_write ? {n4_stored_reg, 49'd0} : {n0_last_reg, n0_sum_reg, n0_count_reg};
     cluster_wr_addr <= {run_slot, n4_ordinal_reg};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) estimate_known_reg <= {(1 << CLUSTER_W) {1'b0}};
+    else if (final_write & n4_fitted_reg) estimate_known_reg[n4_cluster_reg[CLUSTER_W-1:0]] <= 1'b1;
     cluster_wr_data <= {n4_cluster_reg, n4_noise_reg};
   end
 

@@ -23,7 +23,6 @@ module mrx_tfit_sched #(
     output wire [            1:0] job_ant,
     output wire                   job_first,
     output wire                   job_last,
-    output wire                   job_seg_first,
     output wire [            3:0] job_lb,
     output wire [            2:0] job_la,
     output wire [           55:0] job_window_slot,
@@ -50,7 +49,6 @@ module mrx_tfit_sched #(
   reg [1:0] arrival_ant_reg;
   reg [15:0] last_id_reg;
   reg any_arrival_reg;
-  reg retired_seg_last_reg;
 
   reg [DEPTH-1:0] seg_last_reg;
   reg [DEPTH-1:0] fit_reg;
@@ -232,7 +230,6 @@ module mrx_tfit_sched #(
   assign job_ant = job_ant_reg;
   assign job_first = record_only | (job_ant_reg == first_ant);
   assign job_last = record_only | (job_ant_reg == last_ant);
-  assign job_seg_first = (job_offset == 6'd0) ? retired_seg_last_reg : seg_last_reg[job_index-5'd1];
   assign job_lb = windowed_reg[job_index] ? lb_clip : 4'd0;
   assign job_la = windowed_reg[job_index] ? la_clip : 3'd0;
 
@@ -275,7 +272,6 @@ module mrx_tfit_sched #(
       overflow             <= 1'b0;
       tfit_hist_free       <= 1'b0;
       desc_wait_reg        <= 2'd2;
-      retired_seg_last_reg <= 1'b1;
     end else begin
       tfit_hist_free <= 1'b0;
 
@@ -319,7 +315,6 @@ module mrx_tfit_sched #(
       if (retire) begin
         head_reg             <= head_reg + 6'd1;
         tfit_hist_free       <= has_slot_reg[head_reg[4:0]];
-        retired_seg_last_reg <= seg_last_reg[head_reg[4:0]];
       end
     end
   end

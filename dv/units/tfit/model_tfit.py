@@ -379,11 +379,14 @@ class TimeFitModel:
                 terms.append((term, pilots[(source, ant)][:, lane]))
         return terms
 
-    def expect(self, symbols, pilots, previous_noise=None):
-        """Per fitted symbol: values, present mask, noise, ls beats, both models."""
+    def expect(self, symbols, pilots, previous_noise=None, cluster_of=None):
+        """Per fitted symbol: values, present mask, noise, ls beats, both models.
+
+        previous_noise maps a cluster index to its last estimate and is updated,
+        so it carries the estimates across calls as the unit does across frames."""
         results = {}
-        last_noise = {} if previous_noise is None else dict(previous_noise)
-        seg = segments(symbols)
+        last_noise = {} if previous_noise is None else previous_noise
+        cluster_of = list(range(self.clusters)) if cluster_of is None else cluster_of
         for index, symbol in enumerate(symbols):
             if not is_fitted(symbol):
                 continue
@@ -393,7 +396,6 @@ class TimeFitModel:
             row_m = pattern_row(symbol)
             ants = [a for a in range(self.num_ant) if symbol["ANT_MASK"] >> a & 1]
             floor = symbol.get("NOISE_FLOOR", 0)
-            first_of_segment = seg[index] is None or index == 0 or seg[index - 1] != seg[index]
             n_streams = len(self.streams)
             values = {}
             lstsq_values = {}
@@ -460,16 +462,15 @@ class TimeFitModel:
             noise = []
             reference_noise = []
             for ordinal in range(self.clusters):
+                cluster = cluster_of[ordinal]
                 if mode != FIT_TIME:
                     estimate = floor
                 elif counts[ordinal]:
                     recip = self.tables[TBL_TFIT_RECIP].get(32 + counts[ordinal] - 1, 0)
                     estimate = noise_estimate(totals[ordinal], counts[ordinal], recip)
-                elif first_of_segment:
-                    estimate = floor
+                    last_noise[cluster] = estimate
                 else:
-                    estimate = last_noise.get(ordinal, floor)
-                last_noise[ordinal] = estimate
+                    estimate = last_noise.get(cluster, floor)
                 noise.append(estimate)
                 reference_noise.append(float(np.mean(float_noise[ordinal])) if float_noise[ordinal] else None)
             results[index] = {

@@ -66,7 +66,14 @@ async def run_scenario(
         banks = {0: (pattern, make_time_tables(pattern, period, lb_max, la_max), alloc)}
     rng = np.random.default_rng(seed)
 
-    # Frames never share a segment, so each frame is modelled on its own
+    if harness is None:
+        harness = TfitHarness(dut, num_ant, fft_log2_max)
+        await harness.start()
+        for bank, (bank_pattern, bank_tables, bank_alloc) in banks.items():
+            await harness.load_tables(bank_pattern, bank_tables, bank_alloc, bank)
+
+    # Frames never share a segment, so each frame is modelled on its own, and
+    # the cluster noise estimates carry over from frame to frame
     expected, pilots, patterns, allocs = {}, {}, {}, {}
     groups = []
     for index, symbol in enumerate(symbols):
@@ -80,7 +87,8 @@ async def run_scenario(
         ordinals = int(sum(bank_alloc))
         group_pilots = make_pilots(rng, subset, bank_pattern, num_ant, ordinals, snr_db)
         model = TimeFitModel(bank_pattern, bank_tables, num_ant, ordinals)
-        for local, result in model.expect(subset, group_pilots).items():
+        cluster_of = [c for c, flag in enumerate(bank_alloc) if flag]
+        for local, result in model.expect(subset, group_pilots, harness.last_noise, cluster_of).items():
             expected[group[local]] = result
         for (local, ant), value in group_pilots.items():
             pilots[(group[local], ant)] = value
@@ -88,11 +96,6 @@ async def run_scenario(
             patterns[k] = bank_pattern
             allocs[k] = bank_alloc
 
-    if harness is None:
-        harness = TfitHarness(dut, num_ant, fft_log2_max)
-        await harness.start()
-        for bank, (bank_pattern, bank_tables, bank_alloc) in banks.items():
-            await harness.load_tables(bank_pattern, bank_tables, bank_alloc, bank)
     harness.hold_cycles = hold_cycles
     dog = cocotb.start_soon(harness.watchdog(bound))
     record_base = len(harness.records)
@@ -271,6 +274,27 @@ async def stream_slot_held(dut):
     harness, _, _ = await run_scenario(dut, symbols, default_alloc(), hold_cycles=3000, spacing=10)
     waits = int(harness.dut.sts.value) >> 32 & 0xFFFFFFFF
     assert waits > 0, "fits never waited for a stream slot"
+
+
+@cocotb.test()
+async def noise_kept(dut):
+    """Two-symbol bursts, which carry no residual, keep each cluster's last
+    estimate across segments, a linear-fallback symbol and a new frame."""
+    num_ant, fft_log2_max = env_params()
+    pattern = worked_pattern()
+    harness = TfitHarness(dut, num_ant, fft_log2_max)
+    await harness.start()
+    await harness.load_tables(pattern, make_time_tables(pattern, 2, 5, 4), default_alloc())
+    # Before any estimate a two-symbol burst takes the floor
+    first = make_symbols([2, ("gap", 1), 8, ("gap", 1), 2], lb=5, la=4, ant_mask=all_ants(), clusters=6)
+    _, expected, _ = await run_scenario(dut, first, default_alloc(), harness=harness, seed=6)
+    assert all(noise == first[0]["NOISE_FLOOR"] for noise in expected[0]["noise"])
+    assert expected[11]["noise"] == expected[9]["noise"], "the short burst did not keep the last estimate"
+    between = make_symbols([3], lb=5, la=4, ant_mask=all_ants(), clusters=6, mode=FIT_LINEAR, frame=1)
+    await run_scenario(dut, between, default_alloc(), harness=harness, seed=7)
+    later = make_symbols([2], lb=5, la=4, ant_mask=all_ants(), clusters=6, frame=2)
+    _, expected_later, _ = await run_scenario(dut, later, default_alloc(), harness=harness, seed=8)
+    assert expected_later[0]["noise"] == expected[9]["noise"], "a new frame lost the last estimate"
 
 
 @cocotb.test()
@@ -551,6 +575,7 @@ async def reset_under_traffic(dut):
     harness.records.clear()
     harness.beats.clear()
     harness.next_slot = 0
+    harness.last_noise.clear()
     dut.rst_n.value = 1
     # first cycle after reset: a pattern write
     dut.tbl_req_valid.value = 1
@@ -580,6 +605,7 @@ TESTS = [
     "segment_release",
     "stream_slot_held",
     "linear_fallback",
+    "noise_kept",
     "ml_mode_erased",
     "noise_versus_snr",
     "table_access",

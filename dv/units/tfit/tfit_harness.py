@@ -140,6 +140,7 @@ class TfitHarness:
         self.table_read_data = []
         self.beats = []
         self.snr = []
+        self.last_noise = {}
         self.records = []
         self.hold_cycles = 0
         self.ready_probability = 1.0
