@@ -107,3 +107,162 @@ bind mrx_eq mrx_eq_checker #(
     .desc_m_valid    (desc_m_valid),
     .gate_en         (gate_en)
 );
+
+// ============================================================================
+// Operand isolation of the equalizer multipliers
+// ============================================================================
+// Each assertion covers every multiplier of one pipeline stage: its operands
+// change only in the cycles that carry an RE through that stage.
+
+module mrx_eq_gram_checker #(
+    parameter integer NUM_ANT   = 4,
+    parameter integer NUM_LAYER = 2,
+    parameter integer PAIRS     = 6,
+    parameter integer STAGES    = 15
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic [             STAGES-1:0] valid_reg,
+    input logic [32*NUM_ANT*NUM_LAYER-1:0] h_r1,
+    input logic [          32*NUM_ANT-1:0] y_r1,
+    input logic                           phase_reg,
+    input logic signed [15:0]             minor_i_r9 [PAIRS],
+    input logic signed [15:0]             minor_q_r9 [PAIRS],
+    input logic        [15:0]             power_r9   [NUM_LAYER],
+    input logic signed [15:0]             z_i_r9     [NUM_LAYER],
+    input logic signed [15:0]             z_q_r9     [NUM_LAYER],
+    input logic        [15:0]             noise_r9,
+    input logic        [31:0]             phasor_r9,
+    input logic        [ NUM_LAYER-1:0]   absent_r9
+);
+
+  // Data registers are not reset, so the checks start once they have flushed
+  logic [5:0] flushed = 6'd0;
+  logic reset_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) flushed <= 6'd1;
+    else if (flushed != 6'd0 && flushed != 6'd40) flushed <= flushed + 6'd1;
+  end
+
+  assign reset_seen = (flushed == 6'd40);
+
+  // Channel, correlation and minor products, one half of the antennas per phase
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !valid_reg[0] && !valid_reg[1] |-> $stable({h_r1, y_r1, phase_reg}));
+
+  // Squared minors, noise products and CPE rotation
+  logic [32*PAIRS-1:0] minors;
+  logic [48*NUM_LAYER-1:0] layers;
+
+  for (genvar pair = 0; pair < PAIRS; pair++) begin : g_minors
+    assign minors[32*pair+:32] = {minor_q_r9[pair], minor_i_r9[pair]};
+  end
+
+  for (genvar layer = 0; layer < NUM_LAYER; layer++) begin : g_layers
+    assign layers[48*layer+:48] = {power_r9[layer], z_q_r9[layer], z_i_r9[layer]};
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !valid_reg[9] |-> $stable({minors, layers, noise_r9, phasor_r9, absent_r9}));
+
+endmodule
+
+module mrx_eq_solve_checker #(
+    parameter integer NUM_LAYER = 2,
+    parameter integer STAGES    = 13,
+    parameter integer N_W       = 34
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    in_valid,
+    input logic [      STAGES-1:0] valid_reg,
+    input logic [16*NUM_LAYER-1:0] in_power,
+    input logic [            15:0] in_noise,
+    input logic [            15:0] in_noise_mant,
+    input logic [            31:0] in_cross,
+    input logic [32*NUM_LAYER-1:0] in_z,
+    input logic [   NUM_LAYER-1:0] in_absent,
+    input logic [            15:0] recip_u_norm    [NUM_LAYER],
+    input logic [            15:0] recip_v_mantissa[NUM_LAYER],
+    input logic signed [     15:0] num_i_r10       [NUM_LAYER],
+    input logic signed [     15:0] num_q_r10       [NUM_LAYER],
+    input logic [            15:0] recip_r10       [NUM_LAYER]
+);
+
+  // Data registers are not reset, so the checks start once they have flushed
+  logic [5:0] flushed = 6'd0;
+  logic reset_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) flushed <= 6'd1;
+    else if (flushed != 6'd0 && flushed != 6'd40) flushed <= flushed + 6'd1;
+  end
+
+  assign reset_seen = (flushed == 6'd40);
+
+  // Cross-term products, and the diagonal and noise products one stage later
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !in_valid |-> $stable({in_power, in_noise, in_noise_mant, in_cross, in_z, in_absent}));
+
+  logic [32*NUM_LAYER-1:0] ratio_operands;
+  logic [48*NUM_LAYER-1:0] symbol_operands;
+
+  for (genvar layer = 0; layer < NUM_LAYER; layer++) begin : g_layers
+    assign ratio_operands[32*layer+:32]  = {recip_v_mantissa[layer], recip_u_norm[layer]};
+    assign symbol_operands[48*layer+:48] = {recip_r10[layer], num_q_r10[layer], num_i_r10[layer]};
+  end
+
+  // SINR ratio product
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !valid_reg[8] |-> $stable(ratio_operands));
+
+  // Symbol products
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !valid_reg[9] |-> $stable(symbol_operands));
+
+endmodule
+
+bind mrx_eq_gram mrx_eq_gram_checker #(
+    .NUM_ANT  (NUM_ANT),
+    .NUM_LAYER(NUM_LAYER),
+    .PAIRS    (PAIRS),
+    .STAGES   (STAGES)
+) u_mrx_eq_gram_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .valid_reg (valid_reg),
+    .h_r1      (h_r1),
+    .y_r1      (y_r1),
+    .phase_reg (phase_reg),
+    .minor_i_r9(minor_i_r9),
+    .minor_q_r9(minor_q_r9),
+    .power_r9  (power_r9),
+    .z_i_r9    (z_i_r9),
+    .z_q_r9    (z_q_r9),
+    .noise_r9  (noise_r9),
+    .phasor_r9 (phasor_r9),
+    .absent_r9 (absent_r9)
+);
+
+bind mrx_eq_solve mrx_eq_solve_checker #(
+    .NUM_LAYER(NUM_LAYER),
+    .STAGES   (STAGES),
+    .N_W      (N_W)
+) u_mrx_eq_solve_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .in_valid        (in_valid),
+    .valid_reg       (valid_reg),
+    .in_power        (in_power),
+    .in_noise        (in_noise),
+    .in_noise_mant   (in_noise_mant),
+    .in_cross        (in_cross),
+    .in_z            (in_z),
+    .in_absent       (in_absent),
+    .recip_u_norm    (recip_u_norm),
+    .recip_v_mantissa(recip_v_mantissa),
+    .num_i_r10       (num_i_r10),
+    .num_q_r10       (num_q_r10),
+    .recip_r10       (recip_r10)
+);

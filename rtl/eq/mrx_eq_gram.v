@@ -114,9 +114,11 @@ module mrx_eq_gram #(
     end
   end
 
+  // The phase stays on the second half between beats, so the multiplier
+  // operands hold and every later stage repeats the last RE.
   always @(posedge clk) begin
-    if (!rst_n) phase_reg <= 1'b0;
-    else phase_reg <= valid_reg[0];
+    if (!rst_n) phase_reg <= 1'b1;
+    else phase_reg <= !in_valid;
   end
 
   // --------------------------------------------------------------------------
@@ -171,6 +173,8 @@ module mrx_eq_gram #(
   // --------------------------------------------------------------------------
   // Slot sums and phase accumulation
   // --------------------------------------------------------------------------
+  // The sums of an RE are taken once, on its second phase, so every later
+  // stage and its multipliers change once per RE.
   reg phase_r2, phase_r3, phase_r4;
 
   always @(posedge clk) begin
@@ -202,9 +206,11 @@ module mrx_eq_gram #(
         z_i_hold[lay]   <= z_i_r4[lay];
         z_q_hold[lay]   <= z_q_r4[lay];
       end
-      power_r5[lay] <= power_hold[lay] + power_r4[lay];
-      z_i_r5[lay]   <= z_i_hold[lay] + z_i_r4[lay];
-      z_q_r5[lay]   <= z_q_hold[lay] + z_q_r4[lay];
+      if (phase_r4) begin
+        power_r5[lay] <= power_hold[lay] + power_r4[lay];
+        z_i_r5[lay]   <= z_i_hold[lay] + z_i_r4[lay];
+        z_q_r5[lay]   <= z_q_hold[lay] + z_q_r4[lay];
+      end
     end
   end
 
@@ -256,8 +262,10 @@ module mrx_eq_gram #(
           c_i_hold <= c_i_r4;
           c_q_hold <= c_q_r4;
         end
-        c_i_r5 <= c_i_hold + c_i_r4;
-        c_q_r5 <= c_q_hold + c_q_r4;
+        if (phase_r4) begin
+          c_i_r5 <= c_i_hold + c_i_r4;
+          c_q_r5 <= c_q_hold + c_q_r4;
+        end
       end
 
       assign cross_i_r5 = c_i_r5;
@@ -309,10 +317,12 @@ module mrx_eq_gram #(
             m_i_hold <= m_i_r4;
             m_q_hold <= m_q_r4;
           end
-          m0_i_r5 <= m_i_hold;
-          m0_q_r5 <= m_q_hold;
-          m1_i_r5 <= m_i_r4;
-          m1_q_r5 <= m_q_r4;
+          if (phase_r4) begin
+            m0_i_r5 <= m_i_hold;
+            m0_q_r5 <= m_q_hold;
+            m1_i_r5 <= m_i_r4;
+            m1_q_r5 <= m_q_r4;
+          end
         end
 
         assign minor_i_r5[PAIR0] = m0_i_r5;
@@ -345,11 +355,11 @@ module mrx_eq_gram #(
     noise_r2  <= noise_r1;
     noise_r3  <= noise_r2;
     noise_r4  <= noise_r3;
-    noise_r5  <= noise_r4;
+    if (phase_r4) noise_r5 <= noise_r4;
     phasor_r2 <= phasor_r1;
     phasor_r3 <= phasor_r2;
     phasor_r4 <= phasor_r3;
-    phasor_r5 <= phasor_r4;
+    if (phase_r4) phasor_r5 <= phasor_r4;
   end
 
   // --------------------------------------------------------------------------
