@@ -275,7 +275,8 @@ Word  Bits   Content
 10.7.9 Throughput
 ~~~~~~~~~~~~~~~~~
 
-One history read is issued per clock. A cluster, or a pair of clusters in
+One history read is issued per clock. The operands of every multiplier
+hold in the cycles that carry no window term or stream through its stage. A cluster, or a pair of clusters in
 pair mode, takes max(W, k*NS, 1) read cycles per antenna, where k is the
 number of clusters read together. The cluster walk hands over both clusters
 of a pair at once. The weights of a symbol are loaded

@@ -154,3 +154,103 @@ bind mrx_tfit mrx_tfit_checker u_tfit_checker (
     .tfit_ls_last     (tfit_ls_last),
     .tfit_ls_ant      (tfit_ls_ant)
 );
+
+// ============================================================================
+// Operand isolation of the time-fit multipliers
+// ============================================================================
+// Each assertion covers the multipliers of one stage: their operands change
+// only in the cycles that carry a window term or a stream through it.
+
+module mrx_tfit_isolation_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  3:0] lane_valid,
+    input logic [127:0] lane_pilot,
+    input logic [ 95:0] lane_wa,
+    input logic [ 95:0] lane_wb,
+    input logic [ 67:0] lane_center_i,
+    input logic [ 67:0] lane_center_q,
+    input logic [  4:0] lane_time,
+    input logic         stream_valid,
+    input logic [ 87:0] shift_operands,
+    input logic         cross_valid,
+    input logic [189:0] cross_operands,
+    input logic         scale_valid,
+    input logic [ 59:0] scale_operands,
+    input logic         noise_valid,
+    input logic [ 62:0] noise_operands,
+    input logic         square_valid,
+    input logic [ 31:0] square_operands
+);
+
+  // Data registers are not reset, so the checks start once they have flushed
+  logic [5:0] flushed = 6'd0;
+  logic       armed;
+
+  always @(posedge clk) begin
+    if (!rst_n) flushed <= 6'd1;
+    else if (flushed != 6'd0 && flushed != 6'd40) flushed <= flushed + 6'd1;
+  end
+
+  assign armed = (flushed == 6'd40);
+
+  for (genvar lane = 0; lane < 4; lane++) begin : g_lane
+    // Weight and pilot products, centred squares and time products of a lane
+    a_lane_operands :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        !lane_valid[lane] |-> $stable({lane_pilot[32*lane+:32], lane_wa[24*lane+:24],
+            lane_wb[24*lane+:24], lane_center_i[17*lane+:17], lane_center_q[17*lane+:17]}));
+  end
+
+  a_time_operand :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) lane_valid == 4'd0 |-> $stable(lane_time));
+
+  // Residual: reference shifts, cross products, scale and noise multiply
+  a_shift_operands :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !stream_valid |-> $stable(shift_operands));
+
+  a_cross_operands :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !cross_valid |-> $stable(cross_operands));
+
+  a_scale_operands :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !scale_valid |-> $stable(scale_operands));
+
+  a_noise_operands :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !noise_valid |-> $stable(noise_operands));
+
+  // Squares of the antenna SNR report
+  a_square_operands :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !square_valid |-> $stable(square_operands));
+endmodule
+
+bind mrx_tfit mrx_tfit_isolation_checker u_tfit_isolation_checker (
+    .clk            (gated_clk),
+    .rst_n          (rst_n),
+    .lane_valid     (u_datapath.u_lanes.lane_valid_reg),
+    .lane_pilot     ({u_datapath.u_lanes.lane_pilot_reg[3], u_datapath.u_lanes.lane_pilot_reg[2],
+        u_datapath.u_lanes.lane_pilot_reg[1], u_datapath.u_lanes.lane_pilot_reg[0]}),
+    .lane_wa        ({u_datapath.u_lanes.lane_wa_reg[3], u_datapath.u_lanes.lane_wa_reg[2],
+        u_datapath.u_lanes.lane_wa_reg[1], u_datapath.u_lanes.lane_wa_reg[0]}),
+    .lane_wb        ({u_datapath.u_lanes.lane_wb_reg[3], u_datapath.u_lanes.lane_wb_reg[2],
+        u_datapath.u_lanes.lane_wb_reg[1], u_datapath.u_lanes.lane_wb_reg[0]}),
+    .lane_center_i  ({u_datapath.u_lanes.lane_center_i_reg[3], u_datapath.u_lanes.lane_center_i_reg[2],
+        u_datapath.u_lanes.lane_center_i_reg[1], u_datapath.u_lanes.lane_center_i_reg[0]}),
+    .lane_center_q  ({u_datapath.u_lanes.lane_center_q_reg[3], u_datapath.u_lanes.lane_center_q_reg[2],
+        u_datapath.u_lanes.lane_center_q_reg[1], u_datapath.u_lanes.lane_center_q_reg[0]}),
+    .lane_time      (u_datapath.u_lanes.lane_time_reg),
+    .stream_valid   (u_datapath.u_residual.stream_valid),
+    .shift_operands ({u_datapath.u_residual.sum_wa, u_datapath.u_residual.sum_wb,
+        u_datapath.u_residual.sum_reference}),
+    .cross_valid    (u_datapath.u_residual.meta_reg[4][u_datapath.u_residual.META_W-3]),
+    .cross_operands ({u_datapath.u_residual.f4_a_i_reg, u_datapath.u_residual.f4_a_q_reg,
+        u_datapath.u_residual.f4_b_i_reg, u_datapath.u_residual.f4_b_q_reg,
+        u_datapath.u_residual.tp_i_reg[4], u_datapath.u_residual.tp_q_reg[4],
+        u_datapath.u_residual.p_i_reg[4], u_datapath.u_residual.p_q_reg[4]}),
+    .scale_valid    (u_datapath.u_residual.meta_reg[10][u_datapath.u_residual.META_W-3]),
+    .scale_operands ({u_datapath.u_residual.meta_reg[10][u_datapath.u_residual.META_W-9-:18],
+        u_datapath.u_residual.residual_reg}),
+    .noise_valid    (u_datapath.u_residual.n1_valid_reg),
+    .noise_operands ({u_datapath.u_residual.n1_recip_reg, u_datapath.u_residual.n1_sum_reg}),
+    .square_valid   (u_datapath.u_residual.value_valid_reg),
+    .square_operands({u_datapath.u_residual.value_q_reg, u_datapath.u_residual.value_i_reg})
+);

@@ -81,7 +81,7 @@ module mrx_tfit_datapath #(
 
   localparam integer CLUSTER_W = FFT_LOG2_MAX - 3;
   localparam integer BASE_W = FFT_LOG2_MAX - 1;
-  localparam integer ACC_DELAY = 6;
+  localparam integer ACC_DELAY = 7;
   localparam [3:0] START_GAP = 4'd11;
 
   // --------------------------------------------------------------------------
@@ -323,332 +323,127 @@ module mrx_tfit_datapath #(
   // --------------------------------------------------------------------------
   // Lanes
   // --------------------------------------------------------------------------
-  // Every stream's pilots are taken relative to its first window pilot before
-  // the residual sums, so the sum of squares does not cancel against the
-  // cross terms at high SNR.
-  wire    [TAG_W-1:0] tag_data = tag_reg[3];
-  wire    [      3:0] data_term = `TAG_TERM(tag_data);
-  wire    [      1:0] data_row = job_window_row_reg[data_term*2+:2];
-  wire    [      2:0] data_row_count = job_row_count_reg[data_row*3+:3];
+  wire [TAG_W-1:0] tag_data = tag_reg[3];
+  wire [      3:0] lane_valid_bus;
+  wire [     11:0] lane_stream_bus;
+  wire [    159:0] lane_prod_a_i_bus;
+  wire [    159:0] lane_prod_a_q_bus;
+  wire [    159:0] lane_prod_b_i_bus;
+  wire [    159:0] lane_prod_b_q_bus;
+  wire [     95:0] lane_wa_bus;
+  wire [     95:0] lane_wb_bus;
+  wire [    139:0] lane_square_bus;
+  wire [     87:0] lane_time_i_bus;
+  wire [     87:0] lane_time_q_bus;
+  wire [     67:0] lane_center_i_bus;
+  wire [     67:0] lane_center_q_bus;
+  wire [    127:0] lane_reference_bus;
+  wire [    127:0] lane_pilot_bus;
 
-  reg     [      7:0] seen_reg;
-  reg     [     31:0] reference_reg                                     [0:7];
-  reg     [      7:0] seen_now;
-  reg     [      7:0] seen_next;
-  reg     [     31:0] lane_reference                                    [0:3];
-  reg     [      3:0] lane_valid_now;
-  reg     [      2:0] lane_stream_now                                   [0:3];
-  reg     [      1:0] lane_pilot_now                                    [0:3];
-  reg                 lane_half;
-  reg                 lane_used;
-  integer             lane;
-  integer             stream;
-  integer             reference_lane;
-  integer             capture_lane;
-  integer             snap_lane;
-  integer             snap_stream;
+  mrx_tfit_lanes u_lanes (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .term_slot      (`TAG_SLOT(tag_data)),
+      .term_valid     (`TAG_TERM_VALID(tag_data)),
+      .term_first     (`TAG_FIRST(tag_data)),
+      .term_second    (`TAG_SECOND(tag_data)),
+      .term           (`TAG_TERM(tag_data)),
+      .job_pair       (job_pair_reg),
+      .job_lb         (job_lb_reg),
+      .job_streams    (job_streams_reg[2:0]),
+      .job_row_count  (job_row_count_reg),
+      .job_row_stream (job_row_stream_reg),
+      .job_window_row (job_window_row_reg),
+      .ls_hist_rd_data(ls_hist_rd_data),
+      .cache_rd_data  (cache_rd_data),
+      .lane_valid     (lane_valid_bus),
+      .lane_stream    (lane_stream_bus),
+      .lane_prod_a_i  (lane_prod_a_i_bus),
+      .lane_prod_a_q  (lane_prod_a_q_bus),
+      .lane_prod_b_i  (lane_prod_b_i_bus),
+      .lane_prod_b_q  (lane_prod_b_q_bus),
+      .lane_wa        (lane_wa_bus),
+      .lane_wb        (lane_wb_bus),
+      .lane_square    (lane_square_bus),
+      .lane_time_i    (lane_time_i_bus),
+      .lane_time_q    (lane_time_q_bus),
+      .lane_center_i  (lane_center_i_bus),
+      .lane_center_q  (lane_center_q_bus),
+      .lane_reference (lane_reference_bus),
+      .lane_pilot     (lane_pilot_bus)
+  );
 
-  always @(*) begin
-    seen_now  = `TAG_FIRST(tag_data) ? 8'd0 : seen_reg;
-    seen_next = seen_now;
-    for (lane = 0; lane < 4; lane = lane + 1) begin
-      if (job_pair_reg) begin
-        lane_pilot_now[lane] = (data_row_count == 3'd2) ? {1'b0, lane[0]} : 2'd0;
-        lane_half = (data_row_count == 3'd2) ? lane[1] : lane[0];
-        lane_used = ((data_row_count == 3'd2) || ((data_row_count == 3'd1) && (lane < 2))) &&
-            (!lane_half ||
-        `TAG_SECOND(tag_data)
-        );
-      end else begin
-        lane_pilot_now[lane] = lane[1:0];
-        lane_half = 1'b0;
-        lane_used = (lane < data_row_count);
-      end
-      lane_stream_now[lane] = job_row_stream_reg[data_row*12+lane_pilot_now[lane]*3+:3] +
-          (lane_half ? job_streams_reg[2:0] : 3'd0);
-      lane_valid_now[lane] = `TAG_TERM_VALID(tag_data) && lane_used;
-      lane_reference[lane] = reference_reg[lane_stream_now[lane]];
-      if (lane_valid_now[lane] && !seen_now[lane_stream_now[lane]]) begin
-        lane_reference[lane] = ls_hist_rd_data[lane*32+:32];
-        seen_next[lane_stream_now[lane]] = 1'b1;
-      end
-    end
-  end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      seen_reg <= 8'd0;
-    end else if (`TAG_SLOT(tag_data)) begin
-      seen_reg <= seen_next;
-    end
-    for (reference_lane = 0; reference_lane < 4; reference_lane = reference_lane + 1) begin
-      if (lane_valid_now[reference_lane] && !seen_now[lane_stream_now[reference_lane]])
-        reference_reg[lane_stream_now[reference_lane]] <= ls_hist_rd_data[reference_lane*32+:32];
-    end
-  end
+  integer                 lane;
 
-  reg        [31:0] lane_pilot_reg    [0:3];
-  reg signed [16:0] lane_center_i_reg [0:3];
-  reg signed [16:0] lane_center_q_reg [0:3];
-  reg        [31:0] lane_reference_reg[0:3];
-  reg        [ 3:0] lane_valid_reg;
-  reg        [ 2:0] lane_stream_reg   [0:3];
-  reg        [23:0] lane_wa_reg       [0:3];
-  reg        [23:0] lane_wb_reg       [0:3];
-  reg signed [ 4:0] lane_time_reg;
+  // Sums of the cluster, held for the finisher from its last term
+  wire    [    TAG_W-1:0] tag_acc = tag_reg[ACC_DELAY];
+  wire                    snapshot = `TAG_SLOT(tag_acc) & `TAG_LAST(tag_acc);
+  reg     [          8:0] snap_cluster_reg;
+  reg     [CLUSTER_W-1:0] snap_ordinal_reg;
+  reg     [   BASE_W-1:0] snap_base_reg;
+  reg     [          1:0] snap_ant_reg;
+  reg                     snap_first_ant_reg;
+  reg                     snap_last_ant_reg;
+  reg                     snap_second_reg;
+  reg     [          8:0] snap_cluster2_reg;
+  reg                     finish_active_reg;
+  reg     [          2:0] finish_stream_reg;
+  wire    [          2:0] fs = finish_stream_reg;
+  wire    [         43:0] finish_a_i;
+  wire    [         43:0] finish_a_q;
+  wire    [         43:0] finish_b_i;
+  wire    [         43:0] finish_b_q;
+  wire    [         27:0] finish_wa;
+  wire    [         27:0] finish_wb;
+  wire    [         36:0] finish_sq;
+  wire    [         25:0] finish_tp_i;
+  wire    [         25:0] finish_tp_q;
+  wire    [         20:0] finish_p_i;
+  wire    [         20:0] finish_p_q;
+  wire    [         31:0] finish_reference;
+  wire    [        127:0] snap_raw_bus;
 
-  always @(posedge clk) begin
-    for (capture_lane = 0; capture_lane < 4; capture_lane = capture_lane + 1) begin
-      lane_pilot_reg[capture_lane] <= ls_hist_rd_data[capture_lane*32+:32];
-      lane_center_i_reg[capture_lane] <= $signed(
-          {ls_hist_rd_data[capture_lane*32+15], ls_hist_rd_data[capture_lane*32+:16]}
-      ) - $signed(
-          {lane_reference[capture_lane][15], lane_reference[capture_lane][15:0]}
-      );
-      lane_center_q_reg[capture_lane] <= $signed(
-          {ls_hist_rd_data[capture_lane*32+31], ls_hist_rd_data[capture_lane*32+16+:16]}
-      ) - $signed(
-          {lane_reference[capture_lane][31], lane_reference[capture_lane][31:16]}
-      );
-      lane_reference_reg[capture_lane] <= lane_reference[capture_lane];
-      lane_valid_reg[capture_lane] <= lane_valid_now[capture_lane];
-      lane_stream_reg[capture_lane] <= lane_stream_now[capture_lane];
-      lane_wa_reg[capture_lane] <= cache_rd_data[lane_pilot_now[capture_lane]*48+:24];
-      lane_wb_reg[capture_lane] <= cache_rd_data[lane_pilot_now[capture_lane]*48+24+:24];
-    end
-    lane_time_reg <= $signed({1'b0, data_term}) - $signed({1'b0, job_lb_reg});
-  end
-
-  // Products, two stages
-  wire signed [39:0] prod_a_i        [0:3];
-  wire signed [39:0] prod_a_q        [0:3];
-  wire signed [39:0] prod_b_i        [0:3];
-  wire signed [39:0] prod_b_q        [0:3];
-  reg         [33:0] square_i_reg    [0:3];
-  reg         [33:0] square_q_reg    [0:3];
-  reg         [34:0] square_reg      [0:3];
-  reg signed  [21:0] time_i_reg      [0:3];
-  reg signed  [21:0] time_q_reg      [0:3];
-  reg signed  [21:0] time_i_d_reg    [0:3];
-  reg signed  [21:0] time_q_d_reg    [0:3];
-  reg signed  [16:0] center_i_d1_reg [0:3];
-  reg signed  [16:0] center_q_d1_reg [0:3];
-  reg signed  [16:0] center_i_d2_reg [0:3];
-  reg signed  [16:0] center_q_d2_reg [0:3];
-  reg         [31:0] reference_d1_reg[0:3];
-  reg         [31:0] reference_d2_reg[0:3];
-  reg         [31:0] pilot_d1_reg    [0:3];
-  reg         [31:0] pilot_d2_reg    [0:3];
-  reg         [23:0] wa_d1_reg       [0:3];
-  reg         [23:0] wa_d2_reg       [0:3];
-  reg         [23:0] wb_d1_reg       [0:3];
-  reg         [23:0] wb_d2_reg       [0:3];
-  reg         [ 3:0] valid_d1_reg;
-  reg         [ 3:0] valid_d2_reg;
-  reg         [ 2:0] stream_d1_reg   [0:3];
-  reg         [ 2:0] stream_d2_reg   [0:3];
-
-  genvar g;
-  generate
-    for (g = 0; g < 4; g = g + 1) begin : g_lane
-      wire signed [15:0] pilot_i = lane_pilot_reg[g][15:0];
-      wire signed [15:0] pilot_q = lane_pilot_reg[g][31:16];
-
-      mrx_mul_split #(
-          .A_W(24),
-          .B_W(16)
-      ) u_mul_a_i (
-          .clk    (clk),
-          .enable (1'b1),
-          .a      (lane_wa_reg[g]),
-          .b      (pilot_i),
-          .product(prod_a_i[g])
-      );
-
-      mrx_mul_split #(
-          .A_W(24),
-          .B_W(16)
-      ) u_mul_a_q (
-          .clk    (clk),
-          .enable (1'b1),
-          .a      (lane_wa_reg[g]),
-          .b      (pilot_q),
-          .product(prod_a_q[g])
-      );
-
-      mrx_mul_split #(
-          .A_W(24),
-          .B_W(16)
-      ) u_mul_b_i (
-          .clk    (clk),
-          .enable (1'b1),
-          .a      (lane_wb_reg[g]),
-          .b      (pilot_i),
-          .product(prod_b_i[g])
-      );
-
-      mrx_mul_split #(
-          .A_W(24),
-          .B_W(16)
-      ) u_mul_b_q (
-          .clk    (clk),
-          .enable (1'b1),
-          .a      (lane_wb_reg[g]),
-          .b      (pilot_q),
-          .product(prod_b_q[g])
-      );
-
-      always @(posedge clk) begin
-        square_i_reg[g]     <= lane_center_i_reg[g] * lane_center_i_reg[g];
-        square_q_reg[g]     <= lane_center_q_reg[g] * lane_center_q_reg[g];
-        square_reg[g]       <= {1'b0, square_i_reg[g]} + {1'b0, square_q_reg[g]};
-        time_i_reg[g]       <= lane_time_reg * lane_center_i_reg[g];
-        time_q_reg[g]       <= lane_time_reg * lane_center_q_reg[g];
-        time_i_d_reg[g]     <= time_i_reg[g];
-        time_q_d_reg[g]     <= time_q_reg[g];
-        center_i_d1_reg[g]  <= lane_center_i_reg[g];
-        center_q_d1_reg[g]  <= lane_center_q_reg[g];
-        center_i_d2_reg[g]  <= center_i_d1_reg[g];
-        center_q_d2_reg[g]  <= center_q_d1_reg[g];
-        reference_d1_reg[g] <= lane_reference_reg[g];
-        reference_d2_reg[g] <= reference_d1_reg[g];
-        pilot_d1_reg[g]     <= lane_pilot_reg[g];
-        pilot_d2_reg[g]     <= pilot_d1_reg[g];
-        wa_d1_reg[g]        <= lane_wa_reg[g];
-        wa_d2_reg[g]        <= wa_d1_reg[g];
-        wb_d1_reg[g]        <= lane_wb_reg[g];
-        wb_d2_reg[g]        <= wb_d1_reg[g];
-        stream_d1_reg[g]    <= lane_stream_reg[g];
-        stream_d2_reg[g]    <= stream_d1_reg[g];
-      end
-    end
-  endgenerate
+  mrx_tfit_sums u_sums (
+      .clk             (clk),
+      .term_first      (`TAG_FIRST(tag_acc)),
+      .term_slot       (`TAG_SLOT(tag_acc)),
+      .term_valid      (`TAG_TERM_VALID(tag_acc)),
+      .term            (`TAG_TERM(tag_acc)),
+      .snapshot        (snapshot),
+      .job_lb          (job_lb_reg),
+      .lane_valid      (lane_valid_bus),
+      .lane_stream     (lane_stream_bus),
+      .lane_prod_a_i   (lane_prod_a_i_bus),
+      .lane_prod_a_q   (lane_prod_a_q_bus),
+      .lane_prod_b_i   (lane_prod_b_i_bus),
+      .lane_prod_b_q   (lane_prod_b_q_bus),
+      .lane_wa         (lane_wa_bus),
+      .lane_wb         (lane_wb_bus),
+      .lane_square     (lane_square_bus),
+      .lane_time_i     (lane_time_i_bus),
+      .lane_time_q     (lane_time_q_bus),
+      .lane_center_i   (lane_center_i_bus),
+      .lane_center_q   (lane_center_q_bus),
+      .lane_reference  (lane_reference_bus),
+      .lane_pilot      (lane_pilot_bus),
+      .finish_stream   (fs),
+      .finish_a_i      (finish_a_i),
+      .finish_a_q      (finish_a_q),
+      .finish_b_i      (finish_b_i),
+      .finish_b_q      (finish_b_q),
+      .finish_wa       (finish_wa),
+      .finish_wb       (finish_wb),
+      .finish_sq       (finish_sq),
+      .finish_tp_i     (finish_tp_i),
+      .finish_tp_q     (finish_tp_q),
+      .finish_p_i      (finish_p_i),
+      .finish_p_q      (finish_p_q),
+      .finish_reference(finish_reference),
+      .snap_raw        (snap_raw_bus)
+  );
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      valid_d1_reg <= 4'd0;
-      valid_d2_reg <= 4'd0;
-    end else begin
-      valid_d1_reg <= lane_valid_reg;
-      valid_d2_reg <= valid_d1_reg;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Per-stream sums
-  // --------------------------------------------------------------------------
-  localparam integer SUM_W = 44 * 4 + 28 * 2 + 37 + 26 * 2 + 21 * 2 + 32;
-
-  // Sum record: A, B, weight sums, centred sums and the reference pilot
-  `define SUM_A_I(v) v[SUM_W-1-:44]
-  `define SUM_A_Q(v) v[SUM_W-45-:44]
-  `define SUM_B_I(v) v[SUM_W-89-:44]
-  `define SUM_B_Q(v) v[SUM_W-133-:44]
-  `define SUM_WA(v) v[SUM_W-177-:28]
-  `define SUM_WB(v) v[SUM_W-205-:28]
-  `define SUM_SQ(v) v[SUM_W-233-:37]
-  `define SUM_TP_I(v) v[SUM_W-270-:26]
-  `define SUM_TP_Q(v) v[SUM_W-296-:26]
-  `define SUM_P_I(v) v[SUM_W-322-:21]
-  `define SUM_P_Q(v) v[SUM_W-343-:21]
-  `define SUM_REF(v) v[31:0]
-
-  wire [TAG_W-1:0] tag_acc = tag_reg[ACC_DELAY];
-
-  reg  [SUM_W-1:0] sum_reg                      [0:7];
-  reg  [SUM_W-1:0] sum_next                     [0:7];
-  reg  [     31:0] raw_next                     [0:3];
-  reg  [     31:0] raw_reg                      [0:3];
-
-  reg  [SUM_W-1:0] sum_base;
-  reg  [     43:0] add_a_i;
-  reg  [     43:0] add_a_q;
-  reg  [     43:0] add_b_i;
-  reg  [     43:0] add_b_q;
-  reg  [     27:0] add_wa;
-  reg  [     27:0] add_wb;
-  reg  [     36:0] add_sq;
-  reg  [     25:0] add_tp_i;
-  reg  [     25:0] add_tp_q;
-  reg  [     20:0] add_p_i;
-  reg  [     20:0] add_p_q;
-  reg  [     31:0] add_reference;
-
-  always @(*) begin
-    for (stream = 0; stream < 8; stream = stream + 1) begin
-      sum_base      = `TAG_FIRST(tag_acc) ? {SUM_W{1'b0}} : sum_reg[stream];
-      add_a_i       = 44'd0;
-      add_a_q       = 44'd0;
-      add_b_i       = 44'd0;
-      add_b_q       = 44'd0;
-      add_wa        = 28'd0;
-      add_wb        = 28'd0;
-      add_sq        = 37'd0;
-      add_tp_i      = 26'd0;
-      add_tp_q      = 26'd0;
-      add_p_i       = 21'd0;
-      add_p_q       = 21'd0;
-      add_reference = `SUM_REF(sum_base);
-      for (lane = 0; lane < 4; lane = lane + 1) begin
-        if (valid_d2_reg[lane] && (stream_d2_reg[lane] == stream[2:0])) begin
-          add_a_i       = {{4{prod_a_i[lane][39]}}, prod_a_i[lane]};
-          add_a_q       = {{4{prod_a_q[lane][39]}}, prod_a_q[lane]};
-          add_b_i       = {{4{prod_b_i[lane][39]}}, prod_b_i[lane]};
-          add_b_q       = {{4{prod_b_q[lane][39]}}, prod_b_q[lane]};
-          add_wa        = {{4{wa_d2_reg[lane][23]}}, wa_d2_reg[lane]};
-          add_wb        = {{4{wb_d2_reg[lane][23]}}, wb_d2_reg[lane]};
-          add_sq        = {2'd0, square_reg[lane]};
-          add_tp_i      = {{4{time_i_d_reg[lane][21]}}, time_i_d_reg[lane]};
-          add_tp_q      = {{4{time_q_d_reg[lane][21]}}, time_q_d_reg[lane]};
-          add_p_i       = {{4{center_i_d2_reg[lane][16]}}, center_i_d2_reg[lane]};
-          add_p_q       = {{4{center_q_d2_reg[lane][16]}}, center_q_d2_reg[lane]};
-          add_reference = reference_d2_reg[lane];
-        end
-      end
-      sum_next[stream] = {
-        `SUM_A_I(sum_base) + add_a_i,
-        `SUM_A_Q(sum_base) + add_a_q,
-        `SUM_B_I(sum_base) + add_b_i,
-        `SUM_B_Q(sum_base) + add_b_q,
-        `SUM_WA(sum_base) + add_wa,
-        `SUM_WB(sum_base) + add_wb,
-        `SUM_SQ(sum_base) + add_sq,
-        `SUM_TP_I(sum_base) + add_tp_i,
-        `SUM_TP_Q(sum_base) + add_tp_q,
-        `SUM_P_I(sum_base) + add_p_i,
-        `SUM_P_Q(sum_base) + add_p_q,
-        add_reference
-      };
-    end
-    for (lane = 0; lane < 4; lane = lane + 1) begin
-      raw_next[lane] = raw_reg[lane];
-      if (`TAG_TERM_VALID(tag_acc) && (`TAG_TERM(tag_acc) == job_lb_reg))
-        raw_next[lane] = pilot_d2_reg[lane];
-    end
-  end
-
-  // Snapshot handed to the finisher at the last term of a cluster
-  reg  [    SUM_W-1:0] snap_sum                                           [0:7];
-  reg  [         31:0] snap_raw                                           [0:3];
-  reg  [          8:0] snap_cluster_reg;
-  reg  [CLUSTER_W-1:0] snap_ordinal_reg;
-  reg  [   BASE_W-1:0] snap_base_reg;
-  reg  [          1:0] snap_ant_reg;
-  reg                  snap_first_ant_reg;
-  reg                  snap_last_ant_reg;
-  reg                  snap_second_reg;
-  reg  [          8:0] snap_cluster2_reg;
-  wire                 snapshot = `TAG_SLOT(tag_acc) & `TAG_LAST(tag_acc);
-
-  always @(posedge clk) begin
-    for (snap_stream = 0; snap_stream < 8; snap_stream = snap_stream + 1) begin
-      if (`TAG_SLOT(tag_acc)) sum_reg[snap_stream] <= sum_next[snap_stream];
-      if (snapshot) snap_sum[snap_stream] <= sum_next[snap_stream];
-    end
-    for (snap_lane = 0; snap_lane < 4; snap_lane = snap_lane + 1) begin
-      raw_reg[snap_lane] <= raw_next[snap_lane];
-      if (snapshot) snap_raw[snap_lane] <= raw_next[snap_lane];
-    end
     if (snapshot) begin
       snap_cluster_reg   <= `TAG_CLUSTER(tag_acc);
       snap_ordinal_reg   <= `TAG_ORDINAL(tag_acc);
@@ -664,8 +459,6 @@ module mrx_tfit_datapath #(
   // --------------------------------------------------------------------------
   // Finisher, one stream per clock
   // --------------------------------------------------------------------------
-  reg        finish_active_reg;
-  reg  [2:0] finish_stream_reg;
   wire [3:0] stream_total = (job_pair_reg & snap_second_reg) ? stream_span : job_streams_reg;
   wire [3:0] finish_count = (stream_total != 4'd0) ? stream_total : 4'd1;
   wire       finish_last = finish_active_reg & ({1'b0, finish_stream_reg} == finish_count - 4'd1);
@@ -697,13 +490,11 @@ module mrx_tfit_datapath #(
 
   // Stage F0
   // In pair mode streams NS and up belong to the second cluster
-  wire [      2:0] fs = finish_stream_reg;
-  wire [SUM_W-1:0] finish_sum = snap_sum[fs];
-  wire             fs_half = job_pair_reg & ({1'b0, fs} >= job_streams_reg);
-  wire [      2:0] fs_local = fs_half ? (fs - job_streams_reg[2:0]) : fs;
-  wire [      2:0] own_row_count = job_row_count_reg[job_row_reg*3+:3];
-  reg              in_row;
-  reg  [      1:0] row_lane;
+  wire       fs_half = job_pair_reg & ({1'b0, fs} >= job_streams_reg);
+  wire [2:0] fs_local = fs_half ? (fs - job_streams_reg[2:0]) : fs;
+  wire [2:0] own_row_count = job_row_count_reg[job_row_reg*3+:3];
+  reg        in_row;
+  reg  [1:0] row_lane;
   always @(*) begin
     in_row   = 1'b0;
     row_lane = 2'd0;
@@ -727,7 +518,18 @@ module mrx_tfit_datapath #(
   reg [2:0] f0_stream_reg;
   reg signed [15:0] f0_value_i_reg;
   reg signed [15:0] f0_value_q_reg;
-  reg [SUM_W-1:0] f0_sum_reg;
+  reg [43:0] f0_a_i_reg;
+  reg [43:0] f0_a_q_reg;
+  reg [43:0] f0_b_i_reg;
+  reg [43:0] f0_b_q_reg;
+  reg [27:0] f0_wa_reg;
+  reg [27:0] f0_wb_reg;
+  reg [36:0] f0_sq_reg;
+  reg [25:0] f0_tp_i_reg;
+  reg [25:0] f0_tp_q_reg;
+  reg [20:0] f0_p_i_reg;
+  reg [20:0] f0_p_q_reg;
+  reg [31:0] f0_reference_reg;
   reg [31:0] f0_raw_reg;
   reg [17:0] f0_scale_reg;
   reg [8:0] f0_cluster_reg;
@@ -755,17 +557,35 @@ module mrx_tfit_datapath #(
     f0_last_reg      <= stream_end;
     f0_residual_reg  <= job_residual_reg[fs_local] & ({1'b0, fs} < stream_total);
     f0_stream_reg    <= fs;
-    f0_value_i_reg   <= present_now ? round_value(`SUM_B_I(finish_sum)) : 16'sd0;
-    f0_value_q_reg   <= present_now ? round_value(`SUM_B_Q(finish_sum)) : 16'sd0;
-    f0_sum_reg       <= finish_sum;
-    f0_raw_reg       <= snap_raw[row_lane];
-    f0_scale_reg     <= job_scale_reg[fs_local*18+:18];
+    f0_value_i_reg   <= present_now ? round_value(finish_b_i) : 16'sd0;
+    f0_value_q_reg   <= present_now ? round_value(finish_b_q) : 16'sd0;
+    f0_raw_reg       <= snap_raw_bus[row_lane*32+:32];
     f0_cluster_reg   <= fs_half ? snap_cluster2_reg : snap_cluster_reg;
     f0_ordinal_reg   <= snap_ordinal_reg + {{(CLUSTER_W - 1) {1'b0}}, fs_half};
     f0_base_reg      <= snap_base_reg;
     f0_ant_reg       <= snap_ant_reg;
     f0_first_ant_reg <= snap_first_ant_reg;
     f0_last_ant_reg  <= snap_last_ant_reg;
+  end
+
+  // The sums of the stream being finished hold between clusters, so the
+  // residual multipliers see no new operand without a stream
+  always @(posedge clk) begin
+    if (finish_active_reg) begin
+      f0_a_i_reg       <= finish_a_i;
+      f0_a_q_reg       <= finish_a_q;
+      f0_b_i_reg       <= finish_b_i;
+      f0_b_q_reg       <= finish_b_q;
+      f0_wa_reg        <= finish_wa;
+      f0_wb_reg        <= finish_wb;
+      f0_sq_reg        <= finish_sq;
+      f0_tp_i_reg      <= finish_tp_i;
+      f0_tp_q_reg      <= finish_tp_q;
+      f0_p_i_reg       <= finish_p_i;
+      f0_p_q_reg       <= finish_p_q;
+      f0_reference_reg <= finish_reference;
+      f0_scale_reg     <= job_scale_reg[fs_local*18+:18];
+    end
   end
 
   // Stream buffer write
@@ -824,18 +644,18 @@ module mrx_tfit_datapath #(
       .stream_scale     (f0_scale_reg),
       .stream_cluster   (f0_cluster_reg),
       .stream_ordinal   (f0_ordinal_reg),
-      .sum_a_i          (`SUM_A_I(f0_sum_reg)),
-      .sum_a_q          (`SUM_A_Q(f0_sum_reg)),
-      .sum_b_i          (`SUM_B_I(f0_sum_reg)),
-      .sum_b_q          (`SUM_B_Q(f0_sum_reg)),
-      .sum_wa           (`SUM_WA(f0_sum_reg)),
-      .sum_wb           (`SUM_WB(f0_sum_reg)),
-      .sum_sq           (`SUM_SQ(f0_sum_reg)),
-      .sum_tp_i         (`SUM_TP_I(f0_sum_reg)),
-      .sum_tp_q         (`SUM_TP_Q(f0_sum_reg)),
-      .sum_p_i          (`SUM_P_I(f0_sum_reg)),
-      .sum_p_q          (`SUM_P_Q(f0_sum_reg)),
-      .sum_reference    (`SUM_REF(f0_sum_reg)),
+      .sum_a_i          (f0_a_i_reg),
+      .sum_a_q          (f0_a_q_reg),
+      .sum_b_i          (f0_b_i_reg),
+      .sum_b_q          (f0_b_q_reg),
+      .sum_wa           (f0_wa_reg),
+      .sum_wb           (f0_wb_reg),
+      .sum_sq           (f0_sq_reg),
+      .sum_tp_i         (f0_tp_i_reg),
+      .sum_tp_q         (f0_tp_q_reg),
+      .sum_p_i          (f0_p_i_reg),
+      .sum_p_q          (f0_p_q_reg),
+      .sum_reference    (f0_reference_reg),
       .stream_first_ant (f0_first_ant_reg),
       .stream_last_ant  (f0_last_ant_reg),
       .run_mode_fit     (job_mode_fit_reg),
@@ -937,17 +757,5 @@ module mrx_tfit_datapath #(
   `undef TAG_CLUSTER
   `undef TAG_ORDINAL
   `undef TAG_BASE
-  `undef SUM_A_I
-  `undef SUM_A_Q
-  `undef SUM_B_I
-  `undef SUM_B_Q
-  `undef SUM_WA
-  `undef SUM_WB
-  `undef SUM_SQ
-  `undef SUM_TP_I
-  `undef SUM_TP_Q
-  `undef SUM_P_I
-  `undef SUM_P_Q
-  `undef SUM_REF
 
 endmodule

@@ -226,7 +226,7 @@ module mrx_tfit_residual #(
 
   // Metadata travelling with the residual, meta_reg[k] is k stages after F0
   localparam integer META_W = 2 + 1 + 1 + 1 + 1 + 1 + 1 + 18 + 9 + CLUSTER_W;
-  localparam integer META_STAGES = 14;
+  localparam integer META_STAGES = 15;
   reg     [META_W-1:0] meta_reg    [1:META_STAGES];
   integer              delay_stage;
 
@@ -265,35 +265,57 @@ module mrx_tfit_residual #(
     end
   end
 
-  // Products line up with meta_reg[6]
-  reg signed [50:0] cross_a_reg;
-  reg signed [50:0] cross_b_reg;
-  reg signed [51:0] cross_reg;
-  reg        [41:0] residual_reg;
+  // Products line up with meta_reg[6]. The sum of the four cross products
+  // and the subtraction from the square sum are carried in a low part of
+  // LOW_W bits and a high part, so no stage adds more than 28 bits, and the
+  // two parts are joined once before the clamp.
+  localparam integer WIDE_W = 54;
+  localparam integer LOW_W = 26;
+  localparam integer HIGH_W = WIDE_W - LOW_W;
+
+  wire [WIDE_W-1:0] term_a_i = {{(WIDE_W - 50) {cross_a_i[49]}}, cross_a_i};
+  wire [WIDE_W-1:0] term_a_q = {{(WIDE_W - 50) {cross_a_q[49]}}, cross_a_q};
+  wire [WIDE_W-1:0] term_b_i = {{(WIDE_W - 45) {cross_b_i[44]}}, cross_b_i};
+  wire [WIDE_W-1:0] term_b_q = {{(WIDE_W - 45) {cross_b_q[44]}}, cross_b_q};
+  wire [WIDE_W-1:0] square_term = {11'd0, sq_reg[8], 6'd0};
+
+  reg  [   LOW_W:0] pair_a_low_reg;
+  reg  [   LOW_W:0] pair_b_low_reg;
+  reg  [HIGH_W-1:0] pair_a_high_reg;
+  reg  [HIGH_W-1:0] pair_b_high_reg;
+  reg  [ LOW_W+1:0] cross_low_reg;
+  reg  [HIGH_W-1:0] cross_high_reg;
+  reg  [ LOW_W+2:0] diff_low_reg;
+  reg  [HIGH_W-1:0] diff_high_reg;
+  reg  [      41:0] residual_reg;
 
   always @(posedge clk) begin
-    cross_a_reg <= {cross_a_i[49], cross_a_i} + {cross_a_q[49], cross_a_q};
-    cross_b_reg <= {{6{cross_b_i[44]}}, cross_b_i} + {{6{cross_b_q[44]}}, cross_b_q};
-    cross_reg   <= {cross_a_reg[50], cross_a_reg} + {cross_b_reg[50], cross_b_reg};
+    pair_a_low_reg  <= {1'b0, term_a_i[LOW_W-1:0]} + {1'b0, term_a_q[LOW_W-1:0]};
+    pair_b_low_reg  <= {1'b0, term_b_i[LOW_W-1:0]} + {1'b0, term_b_q[LOW_W-1:0]};
+    pair_a_high_reg <= term_a_i[WIDE_W-1:LOW_W] + term_a_q[WIDE_W-1:LOW_W];
+    pair_b_high_reg <= term_b_i[WIDE_W-1:LOW_W] + term_b_q[WIDE_W-1:LOW_W];
+    cross_low_reg   <= {1'b0, pair_a_low_reg} + {1'b0, pair_b_low_reg};
+    cross_high_reg  <= pair_a_high_reg + pair_b_high_reg;
+    diff_low_reg    <= {3'd0, square_term[LOW_W-1:0]} - {1'b0, cross_low_reg};
+    diff_high_reg   <= square_term[WIDE_W-1:LOW_W] - cross_high_reg;
   end
 
-  wire signed [53:0] residual_full = $signed(
-      {11'd0, sq_reg[8], 6'd0}
-  ) - $signed(
-      {{2{cross_reg[51]}}, cross_reg}
-  );
+  // Join the parts: the low part is a small signed carry into the high part
+  wire [HIGH_W-1:0] joined_high = diff_high_reg + {{(HIGH_W - 3) {diff_low_reg[LOW_W+2]}},
+      diff_low_reg[LOW_W+2:LOW_W]};
+  wire [WIDE_W-1:0] residual_full = {joined_high, diff_low_reg[LOW_W-1:0]};
 
   always @(posedge clk) begin
-    if (residual_full[53]) residual_reg <= 42'd0;
-    else if (residual_full[52:42] != 11'd0) residual_reg <= {42{1'b1}};
+    if (residual_full[WIDE_W-1]) residual_reg <= 42'd0;
+    else if (residual_full[WIDE_W-2:42] != 11'd0) residual_reg <= {42{1'b1}};
     else residual_reg <= residual_full[41:0];
   end
 
-  // Scaled residual, meta_reg[9] lines up with residual_reg
+  // Scaled residual, meta_reg[10] lines up with residual_reg
   /* verilator lint_off UNUSEDSIGNAL */
   // Products keep a sign bit that is always clear, and rounding drops low bits
   wire signed [61:0] scaled_product;
-  wire [META_W-1:0] meta_scale = meta_reg[9];
+  wire [META_W-1:0] meta_scale = meta_reg[10];
   /* verilator lint_on UNUSEDSIGNAL */
 
   mrx_mul_split #(
@@ -307,8 +329,8 @@ module mrx_tfit_residual #(
       .product(scaled_product)
   );
 
-  // meta_reg[11] lines up with scaled_product
-  wire [META_W-1:0] meta_scaled = meta_reg[11];
+  // meta_reg[12] lines up with scaled_product
+  wire [META_W-1:0] meta_scaled = meta_reg[12];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [      60:0] scaled_sum = scaled_product[60:0] + 61'd8192;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -323,8 +345,8 @@ module mrx_tfit_residual #(
     else scaled_reg <= scaled_rounded[45:0];
   end
 
-  // meta_reg[12] lines up with scaled_reg
-  wire [META_W-1:0] meta_sum = meta_reg[12];
+  // meta_reg[13] lines up with scaled_reg
+  wire [META_W-1:0] meta_sum = meta_reg[13];
   wire [46:0] cluster_sum_next = (
   `META_FIRST(meta_sum)
   ? 47'd0 : {4'd0, cluster_sum_reg}) + {1'b0, scaled_reg};
@@ -345,11 +367,11 @@ module mrx_tfit_residual #(
   // --------------------------------------------------------------------------
   // Word: last estimate, partial sum, partial count
   localparam integer PART_W = 32 + 43 + 6;
-  wire [   META_W-1:0] meta_close = meta_reg[13];
-  wire                 partial_read = `META_VALID(meta_reg[11]) & `META_LAST(meta_reg[11]);
+  wire [   META_W-1:0] meta_close = meta_reg[14];
+  wire                 partial_read = `META_VALID(meta_reg[12]) & `META_LAST(meta_reg[12]);
   // Cluster indices of a build fit in CLUSTER_W bits
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [          8:0] meta_partial_word = `META_CLUSTER(meta_reg[11]);
+  wire [          8:0] meta_partial_word = `META_CLUSTER(meta_reg[12]);
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CLUSTER_W-1:0] meta_partial_cluster = meta_partial_word[CLUSTER_W-1:0];
   wire [   PART_W-1:0] partial_rdata;
@@ -390,12 +412,14 @@ module mrx_tfit_residual #(
   always @(posedge clk) begin
     if (!rst_n) n0_valid_reg <= 1'b0;
     else n0_valid_reg <= close_now;
-    n0_sum_reg      <= total_sum[43] ? {43{1'b1}} : total_sum[42:0];
-    n0_count_reg    <= total_count[6] ? 6'd63 : total_count[5:0];
-    n0_last_reg     <= partial_rdata[PART_W-1-:32];
-    n0_cluster_reg  <= `META_CLUSTER(meta_close);
-    n0_last_ant_reg <= `META_LAST_ANT(meta_close);
-    n0_ordinal_reg  <= `META_ORDINAL(meta_close);
+    if (close_now) begin
+      n0_sum_reg      <= total_sum[43] ? {43{1'b1}} : total_sum[42:0];
+      n0_count_reg    <= total_count[6] ? 6'd63 : total_count[5:0];
+      n0_last_reg     <= partial_rdata[PART_W-1-:32];
+      n0_cluster_reg  <= `META_CLUSTER(meta_close);
+      n0_last_ant_reg <= `META_LAST_ANT(meta_close);
+      n0_ordinal_reg  <= `META_ORDINAL(meta_close);
+    end
   end
 
   assign recip_count_index = 6'd32 + n0_count_reg - 6'd1;
@@ -413,16 +437,18 @@ module mrx_tfit_residual #(
   always @(posedge clk) begin
     if (!rst_n) n1_valid_reg <= 1'b0;
     else n1_valid_reg <= n0_valid_reg;
-    n1_last_ant_reg <= n0_last_ant_reg;
-    n1_recip_reg    <= recip_count;
-    n1_sum_reg      <= n0_sum_reg;
-    n1_count_reg    <= n0_count_reg;
-    n1_last_reg     <= n0_last_reg;
-    n1_cluster_reg  <= n0_cluster_reg;
-    n1_ordinal_reg  <= n0_ordinal_reg;
+    if (n0_valid_reg) begin
+      n1_last_ant_reg <= n0_last_ant_reg;
+      n1_recip_reg    <= recip_count;
+      n1_sum_reg      <= n0_sum_reg;
+      n1_count_reg    <= n0_count_reg;
+      n1_last_reg     <= n0_last_reg;
+      n1_cluster_reg  <= n0_cluster_reg;
+      n1_ordinal_reg  <= n0_ordinal_reg;
+    end
   end
 
-  // Noise multiply
+  // Noise multiply, operands held between clusters
   // Four 20 x 11 bit partial products and two adder stages form the product,
   // because one 21 x 22 bit multiply does not fit a stage. The rounding
   // constant is added in the low pair sum.
@@ -545,7 +571,7 @@ module mrx_tfit_residual #(
   // Signal power of the written stream values and the unscaled residual, both
   // in squared LSBs, summed per antenna. The job end follows the antenna's last
   // stream down the residual pipeline, so the sums are complete when it leaves.
-  localparam integer SNR_STAGES = 12;
+  localparam integer SNR_STAGES = 13;
 
   wire               value_enable = stream_valid & stream_written;
 
@@ -584,14 +610,14 @@ module mrx_tfit_residual #(
     power_sum_ant_reg <= power_ant_reg;
   end
 
-  // Residual in squared LSBs, lined up with meta_reg[10]
+  // Residual in squared LSBs, lined up with meta_reg[11]
   reg [31:0] residual_lsb_reg;
 
   always @(posedge clk) begin
     residual_lsb_reg <= (residual_reg[41:38] != 4'd0) ? 32'hffff_ffff : residual_reg[37:6];
   end
 
-  wire [META_W-1:0] meta_resid = meta_reg[10];
+  wire [META_W-1:0] meta_resid = meta_reg[11];
   wire resid_add = `META_VALID(meta_resid) & `META_RESIDUAL(meta_resid);
 
   reg [SNR_STAGES:1] end_reg;
@@ -654,7 +680,7 @@ module mrx_tfit_residual #(
                    meta_reg[4][META_W-3], meta_reg[5][META_W-3], meta_reg[6][META_W-3],
                    meta_reg[7][META_W-3], meta_reg[8][META_W-3], meta_reg[9][META_W-3],
                    meta_reg[10][META_W-3], meta_reg[11][META_W-3], meta_reg[12][META_W-3],
-                   meta_reg[13][META_W-3], meta_reg[14][META_W-3]}) |
+                   meta_reg[13][META_W-3], meta_reg[14][META_W-3], meta_reg[15][META_W-3]}) |
       n0_valid_reg | n1_valid_reg | n2_valid_reg | n3_valid_reg | n4_valid_reg | partial_wr_en |
       cluster_wr_en | (|end_reg) | value_valid_reg | power_valid_reg | power_sum_valid_reg |
       tfit_snr_valid;
