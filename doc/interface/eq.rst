@@ -59,7 +59,8 @@ are replaced by zero before any arithmetic. The erase flag, the cluster
 index, the cluster and symbol boundaries and the descriptor pass through to
 mrx_llr unchanged. Backpressure from mrx_llr stops new beats by a credit
 count against the output FIFO, so the arithmetic pipeline itself never
-stalls.
+stalls. The operands of every multiplier hold in the cycles in which no RE
+passes its stage, so an idle or half-rate pipeline does not toggle them.
 
 10.9.3 Arithmetic
 ~~~~~~~~~~~~~~~~~
@@ -152,8 +153,12 @@ define every output bit.
    * E = 0 and F = Pr >> (19 - k) when E0 < 0, or F = 0 when 19 - k >= 32.
 
    The SINR word is {E[3:0], F[11:0]} and its value is F * 2^(E-12), from
-   2^-12 to about 45 dB. It is zero when the RE is rank-deficient or u(l)
-   is zero, and saturated when v(l) is zero with u(l) nonzero.
+   2^-12 to 4095 * 2^3 (45.2 dB). It is zero when the RE is rank-deficient
+   or u(l) is zero, and saturated when v(l) is zero with u(l) nonzero. The
+   range is kept at 16 bits because the accuracy target covers an SNR of
+   0 to 30 dB, and four antennas add at most 6 dB of array gain, so every
+   SINR that the targets give is at least 9 dB below saturation. An RE above
+   45.2 dB is demapped as at 45.2 dB.
 
 The float reference for verification is the unbiased MMSE estimate
 x(l) = (G^-1 H^H y)(l) / (G^-1 H^H H)(l,l) and the SINR
@@ -236,7 +241,39 @@ eq_llr_symbol   32*L   X of layer l in bits 32l+31:32l (I low, Q high)
 eq_llr_sinr     16*L   SINR word of layer l in bits 16l+15:16l
 =============== ====== ========================================================
 
-10.9.6 Status
+10.9.6 Latency
+~~~~~~~~~~~~~~
+
+The table below gives where the clocks go between the last sample of
+symbol n + LA and the last LLR of symbol n, for a symbol whose window ends
+inside its burst, at 128 points with the sink always ready (D = 72 data
+REs). It was measured in simulation of the latency_sink_ready case that
+make test runs, with a monitor of the unit handshakes that is not part of
+the testbench. Every time is in clocks
+after the last sample. The two symbol periods of the target are 1280 clocks
+at G = N/4 and 1056 clocks at G = N/32.
+
+=============================================== ========== ===========
+Event                                           G = N/4    G = N/32
+=============================================== ========== ===========
+mrx_fft output of antenna 3 of n + LA ready     734        734
+mrx_map pass of antenna 3 ends                  840        840
+pilots of antenna 3 in the history (mrx_ls)     846        848
+first RE of symbol n enters mrx_eq              912        912
+fit of symbol n ends (mrx_tfit)                 934        936
+last RE of symbol n enters mrx_eq               1054       1054
+last RE of symbol n leaves mrx_eq               1086       1088
+last LLR of symbol n (mrx_llr)                  1116       1118
+=============================================== ========== ===========
+
+The equalizer pass itself takes 2D = 144 clocks, and mrx_eq and mrx_llr
+add 32 and 30 clocks behind it. The fit of antenna a starts only once
+antenna a's pilots of symbol n + LA are all in the history, so the pass of
+the last antenna waits for the whole map pass of that antenna. At
+G = N/32 the last LLR therefore leaves 62 clocks after the target, 2.12
+symbol periods, and at G = N/4 it leaves at 1.74 symbol periods.
+
+10.9.7 Status
 ~~~~~~~~~~~~~
 
 The table below lists the status words. The other words read zero.
