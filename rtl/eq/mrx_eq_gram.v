@@ -352,9 +352,9 @@ module mrx_eq_gram #(
   reg [31:0] phasor_r2, phasor_r3, phasor_r4, phasor_r5;
 
   always @(posedge clk) begin
-    noise_r2  <= noise_r1;
-    noise_r3  <= noise_r2;
-    noise_r4  <= noise_r3;
+    noise_r2 <= noise_r1;
+    noise_r3 <= noise_r2;
+    noise_r4 <= noise_r3;
     if (phase_r4) noise_r5 <= noise_r4;
     phasor_r2 <= phasor_r1;
     phasor_r3 <= phasor_r2;
@@ -436,12 +436,12 @@ module mrx_eq_gram #(
       power_r6[lay] <= power_r5[lay];
       power_r7[lay] <= power_r6[lay];
       power_r8[lay] <= power_r7[lay];
-      z_i_r6[lay]   <= z_i_r5[lay];
-      z_i_r7[lay]   <= z_i_r6[lay];
-      z_i_r8[lay]   <= z_i_r7[lay];
-      z_q_r6[lay]   <= z_q_r5[lay];
-      z_q_r7[lay]   <= z_q_r6[lay];
-      z_q_r8[lay]   <= z_q_r7[lay];
+      z_i_r6[lay] <= z_i_r5[lay];
+      z_i_r7[lay] <= z_i_r6[lay];
+      z_i_r8[lay] <= z_i_r7[lay];
+      z_q_r6[lay] <= z_q_r5[lay];
+      z_q_r7[lay] <= z_q_r6[lay];
+      z_q_r8[lay] <= z_q_r7[lay];
     end
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin
       minor_i_r6[pair] <= minor_i_r5[pair];
@@ -571,7 +571,7 @@ module mrx_eq_gram #(
   // --------------------------------------------------------------------------
   // Rotation sums and squared minors
   // --------------------------------------------------------------------------
-  reg [32:0] minor_sq_r11[0:7];
+  reg [31:0] minor_sq_r11[0:7];
   reg signed [15:0] z_i_r11[0:L-1], z_q_r11[0:L-1];
   reg [31:0] noise_power_r11[0:L-1];
   reg [31:0] noise_sq_r11;
@@ -596,7 +596,7 @@ module mrx_eq_gram #(
 
     for (pair = 0; pair < 8; pair = pair + 1) begin
       if (L == 2 && pair < PAIRS) minor_sq_r11[pair] <= minor_sq_i_r10[pair] + minor_sq_q_r10[pair];
-      else minor_sq_r11[pair] <= 33'd0;
+      else minor_sq_r11[pair] <= 32'd0;
     end
     for (lay = 0; lay < L; lay = lay + 1) begin
       z_i_r11[lay]         <= saturate16(rot_i_sum[lay] >>> 14);
@@ -616,9 +616,12 @@ module mrx_eq_gram #(
   // --------------------------------------------------------------------------
   // Determinant adder tree
   // --------------------------------------------------------------------------
-  reg [33:0] det_quad_r12[0:3];
-  reg [34:0] det_half_r13[0:1];
-  reg [35:0] det_r14;
+  // Every partial sum of the squared minors is below 2^31, because the sum is
+  // at most p'(0) p'(1) < 2^30 plus the truncation of the minors, so the tree
+  // adds in 32 bits.
+  reg [31:0] det_quad_r12[0:3];
+  reg [31:0] det_half_r13[0:1];
+  reg [31:0] det_r14;
   reg [15:0] power_r12[0:L-1], power_r13[0:L-1], power_r14[0:L-1];
   reg [15:0] noise_r12, noise_r13, noise_r14;
   reg [31:0] noise_power_r12[0:L-1], noise_power_r13[0:L-1], noise_power_r14[0:L-1];
@@ -684,11 +687,7 @@ module mrx_eq_gram #(
     end
   endgenerate
 
-  // The determinant is below 2^31 by the normalization bound
-  assign out_det = det_r14[31:0];
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire det_high_unused = |det_r14[35:32];
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign out_det = det_r14;
   assign out_noise = noise_r14;
   assign out_noise_mant = noise_mant_r14;
   assign out_noise_diff = noise_diff_r14;

@@ -75,8 +75,24 @@ module mrx_eq_solve #(
     for (lay = 0; lay < L; lay = lay + 1) bias_u_r2[lay] <= bias_u_r1[lay];
   end
   reg rank_r3;
-  reg signed [N_W-1:0] num_i_r3[0:L-1];
-  reg signed [N_W-1:0] num_q_r3[0:L-1];
+  // The numerators leave r3 as a low part of LOW_W bits with its borrow and
+  // a high part, joined in the first stage of their delay line, so no stage
+  // adds more than LOW_W + 1 bits.
+  localparam integer LOW_W = N_W / 2;
+  localparam integer HIGH_W = N_W - LOW_W;
+
+  reg [LOW_W:0] num_i_low_r3[0:L-1];
+  reg [LOW_W:0] num_q_low_r3[0:L-1];
+  reg [HIGH_W-1:0] num_i_high_r3[0:L-1];
+  reg [HIGH_W-1:0] num_q_high_r3[0:L-1];
+
+  function automatic [LOW_W:0] low_difference;
+    input [LOW_W-1:0] first;
+    input [LOW_W-1:0] second;
+    begin
+      low_difference = {1'b0, first} - {1'b0, second};
+    end
+  endfunction
 
   generate
     if (L == 2) begin : g_two_layers
@@ -134,12 +150,25 @@ module mrx_eq_solve #(
       end
 
       // Numerators adj(G) z
+      wire [N_W-1:0] g1_z0_i_wide = {{(N_W - 32) {g1_z0_i_r2[31]}}, g1_z0_i_r2};
+      wire [N_W-1:0] g1_z0_q_wide = {{(N_W - 32) {g1_z0_q_r2[31]}}, g1_z0_q_r2};
+      wire [N_W-1:0] g0_z1_i_wide = {{(N_W - 32) {g0_z1_i_r2[31]}}, g0_z1_i_r2};
+      wire [N_W-1:0] g0_z1_q_wide = {{(N_W - 32) {g0_z1_q_r2[31]}}, g0_z1_q_r2};
+      wire [N_W-1:0] cz1_i_wide = {{(N_W - 33) {cz1_i_r2[32]}}, cz1_i_r2};
+      wire [N_W-1:0] cz1_q_wide = {{(N_W - 33) {cz1_q_r2[32]}}, cz1_q_r2};
+      wire [N_W-1:0] cz0_i_wide = {{(N_W - 33) {cz0_i_r2[32]}}, cz0_i_r2};
+      wire [N_W-1:0] cz0_q_wide = {{(N_W - 33) {cz0_q_r2[32]}}, cz0_q_r2};
+
       always @(posedge clk) begin
-        rank_r3     <= (det_r2 == 32'd0);
-        num_i_r3[0] <= $signed({{2{g1_z0_i_r2[31]}}, g1_z0_i_r2}) - cz1_i_r2;
-        num_q_r3[0] <= $signed({{2{g1_z0_q_r2[31]}}, g1_z0_q_r2}) - cz1_q_r2;
-        num_i_r3[1] <= $signed({{2{g0_z1_i_r2[31]}}, g0_z1_i_r2}) - cz0_i_r2;
-        num_q_r3[1] <= $signed({{2{g0_z1_q_r2[31]}}, g0_z1_q_r2}) - cz0_q_r2;
+        rank_r3          <= (det_r2 == 32'd0);
+        num_i_low_r3[0]  <= low_difference(g1_z0_i_wide[LOW_W-1:0], cz1_i_wide[LOW_W-1:0]);
+        num_q_low_r3[0]  <= low_difference(g1_z0_q_wide[LOW_W-1:0], cz1_q_wide[LOW_W-1:0]);
+        num_i_low_r3[1]  <= low_difference(g0_z1_i_wide[LOW_W-1:0], cz0_i_wide[LOW_W-1:0]);
+        num_q_low_r3[1]  <= low_difference(g0_z1_q_wide[LOW_W-1:0], cz0_q_wide[LOW_W-1:0]);
+        num_i_high_r3[0] <= g1_z0_i_wide[N_W-1:LOW_W] - cz1_i_wide[N_W-1:LOW_W];
+        num_q_high_r3[0] <= g1_z0_q_wide[N_W-1:LOW_W] - cz1_q_wide[N_W-1:LOW_W];
+        num_i_high_r3[1] <= g0_z1_i_wide[N_W-1:LOW_W] - cz0_i_wide[N_W-1:LOW_W];
+        num_q_high_r3[1] <= g0_z1_q_wide[N_W-1:LOW_W] - cz0_q_wide[N_W-1:LOW_W];
       end
     end else begin : g_one_layer
       reg signed [15:0] z_i_r1, z_q_r1, z_i_r2, z_q_r2;
@@ -151,17 +180,19 @@ module mrx_eq_solve #(
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
-        bias_u_r1[0] <= {16'd0, in_power[15:0]};
-        noise_r1     <= in_noise;
-        z_i_r1       <= in_z[15:0];
-        z_q_r1       <= in_z[31:16];
-        det_r2       <= bias_u_r1[0] + {16'd0, noise_r1};
-        bias_v_r2[0] <= {16'd0, noise_mant_r1};
-        z_i_r2       <= z_i_r1;
-        z_q_r2       <= z_q_r1;
-        rank_r3      <= (det_r2 == 32'd0);
-        num_i_r3[0]  <= {{(N_W - 16) {z_i_r2[15]}}, z_i_r2};
-        num_q_r3[0]  <= {{(N_W - 16) {z_q_r2[15]}}, z_q_r2};
+        bias_u_r1[0]     <= {16'd0, in_power[15:0]};
+        noise_r1         <= in_noise;
+        z_i_r1           <= in_z[15:0];
+        z_q_r1           <= in_z[31:16];
+        det_r2           <= bias_u_r1[0] + {16'd0, noise_r1};
+        bias_v_r2[0]     <= {16'd0, noise_mant_r1};
+        z_i_r2           <= z_i_r1;
+        z_q_r2           <= z_q_r1;
+        rank_r3          <= (det_r2 == 32'd0);
+        num_i_low_r3[0]  <= {1'b0, {(LOW_W - 16) {z_i_r2[15]}}, z_i_r2};
+        num_q_low_r3[0]  <= {1'b0, {(LOW_W - 16) {z_q_r2[15]}}, z_q_r2};
+        num_i_high_r3[0] <= {HIGH_W{z_i_r2[15]}};
+        num_q_high_r3[0] <= {HIGH_W{z_q_r2[15]}};
       end
     end
   endgenerate
@@ -230,6 +261,15 @@ module mrx_eq_solve #(
   reg [ALIGN-1:0] rank_delay;
   reg [4:0] noise_diff_delay[0:ALIGN-1];
 
+  // The borrow of the low part is its top bit, a carry of 0 or -1
+  function automatic signed [N_W-1:0] join_parts;
+    input [HIGH_W-1:0] high;
+    input [LOW_W:0] low;
+    begin
+      join_parts = {high + {HIGH_W{low[LOW_W]}}, low[LOW_W-1:0]};
+    end
+  endfunction
+
   always @(posedge clk) begin : p_align
     integer lay, stage;
 
@@ -238,8 +278,8 @@ module mrx_eq_solve #(
     for (stage = 1; stage < ALIGN; stage = stage + 1)
     noise_diff_delay[stage] <= noise_diff_delay[stage-1];
     for (lay = 0; lay < L; lay = lay + 1) begin
-      num_i_delay[0][lay] <= num_i_r3[lay];
-      num_q_delay[0][lay] <= num_q_r3[lay];
+      num_i_delay[0][lay] <= join_parts(num_i_high_r3[lay], num_i_low_r3[lay]);
+      num_q_delay[0][lay] <= join_parts(num_q_high_r3[lay], num_q_low_r3[lay]);
       for (stage = 1; stage < ALIGN; stage = stage + 1) begin
         num_i_delay[stage][lay] <= num_i_delay[stage-1][lay];
         num_q_delay[stage][lay] <= num_q_delay[stage-1][lay];
