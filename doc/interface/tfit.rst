@@ -297,9 +297,9 @@ and 2560 clocks at G = N/4 and 528, 1056 and 2112 clocks at G = N/32.
 =============================================== ======== ======== ========
 Layout                                          N = 128  N = 256  N = 512
 =============================================== ======== ======== ========
-16-subcarrier clusters, two pilots per row      279      503      951
-16-subcarrier clusters, four pilots per row     495      943      1839
-8-subcarrier clusters, two pilots per row       503      951      1847
+16-subcarrier clusters, two pilots per row      281      505      953
+16-subcarrier clusters, four pilots per row     497      945      1841
+8-subcarrier clusters, two pilots per row       505      953      1849
 Map passes, 16-subcarrier clusters              512      1024     2048
 Map passes, 8-subcarrier clusters               512      1024     2048
 =============================================== ======== ======== ========
