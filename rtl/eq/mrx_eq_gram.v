@@ -183,17 +183,54 @@ module mrx_eq_gram #(
     phase_r4 <= phase_r3;
   end
 
+  // The correlation, cross and minor sums are carried as a low part of LOW_W
+  // bits with its carries and a high part, and joined in the first stage
+  // after the phase sum, where they are only delayed. No stage adds more than
+  // LOW_W + 2 bits of them.
+  localparam integer LOW_W = 17;
+  localparam integer HIGH_W = SUM_W - LOW_W;
+  localparam integer MINOR_HIGH_W = MINOR_W - LOW_W;
+
+  function automatic [LOW_W:0] low_add;
+    input [LOW_W-1:0] first;
+    input [LOW_W-1:0] second;
+    begin
+      low_add = {1'b0, first} + {1'b0, second};
+    end
+  endfunction
+
+  function automatic [SUM_W-1:0] join_sum;
+    input [HIGH_W-1:0] high;
+    input [LOW_W+1:0] low;
+    begin
+      join_sum = {high + {{(HIGH_W - 2) {1'b0}}, low[LOW_W+1:LOW_W]}, low[LOW_W-1:0]};
+    end
+  endfunction
+
   reg [SUM_W-1:0] power_r4[0:L-1], power_hold[0:L-1], power_r5[0:L-1];
-  reg signed [SUM_W-1:0] z_i_r4[0:L-1], z_i_hold[0:L-1], z_i_r5[0:L-1];
-  reg signed [SUM_W-1:0] z_q_r4[0:L-1], z_q_hold[0:L-1], z_q_r5[0:L-1];
+  reg [LOW_W:0] z_i_low_r4[0:L-1], z_i_low_hold[0:L-1];
+  reg [LOW_W:0] z_q_low_r4[0:L-1], z_q_low_hold[0:L-1];
+  reg [HIGH_W-1:0] z_i_high_r4[0:L-1], z_i_high_hold[0:L-1], z_i_high_r5[0:L-1];
+  reg [HIGH_W-1:0] z_q_high_r4[0:L-1], z_q_high_hold[0:L-1], z_q_high_r5[0:L-1];
+  reg [LOW_W+1:0] z_i_low_r5[0:L-1], z_q_low_r5[0:L-1];
 
   always @(posedge clk) begin : p_slot_sum
     integer lay;
 
     for (lay = 0; lay < L; lay = lay + 1) begin
       power_r4[lay] <= slot_power[lay] + ((SLOTS > 1) ? slot_power[(SLOTS-1)*L+lay] : 0);
-      z_i_r4[lay]   <= slot_z_i[lay] + ((SLOTS > 1) ? slot_z_i[(SLOTS-1)*L+lay] : 0);
-      z_q_r4[lay]   <= slot_z_q[lay] + ((SLOTS > 1) ? slot_z_q[(SLOTS-1)*L+lay] : 0);
+      z_i_low_r4[lay] <= low_add(
+          slot_z_i[lay][LOW_W-1:0],
+          (SLOTS > 1) ? slot_z_i[(SLOTS-1)*L+lay][LOW_W-1:0] : {LOW_W{1'b0}}
+      );
+      z_q_low_r4[lay] <= low_add(
+          slot_z_q[lay][LOW_W-1:0],
+          (SLOTS > 1) ? slot_z_q[(SLOTS-1)*L+lay][LOW_W-1:0] : {LOW_W{1'b0}}
+      );
+      z_i_high_r4[lay] <= slot_z_i[lay][SUM_W-1:LOW_W] +
+          ((SLOTS > 1) ? slot_z_i[(SLOTS-1)*L+lay][SUM_W-1:LOW_W] : {HIGH_W{1'b0}});
+      z_q_high_r4[lay] <= slot_z_q[lay][SUM_W-1:LOW_W] +
+          ((SLOTS > 1) ? slot_z_q[(SLOTS-1)*L+lay][SUM_W-1:LOW_W] : {HIGH_W{1'b0}});
     end
   end
 
@@ -203,13 +240,17 @@ module mrx_eq_gram #(
     for (lay = 0; lay < L; lay = lay + 1) begin
       if (!phase_r4) begin
         power_hold[lay] <= power_r4[lay];
-        z_i_hold[lay]   <= z_i_r4[lay];
-        z_q_hold[lay]   <= z_q_r4[lay];
+        z_i_low_hold[lay] <= z_i_low_r4[lay];
+        z_q_low_hold[lay] <= z_q_low_r4[lay];
+        z_i_high_hold[lay] <= z_i_high_r4[lay];
+        z_q_high_hold[lay] <= z_q_high_r4[lay];
       end
       if (phase_r4) begin
         power_r5[lay] <= power_hold[lay] + power_r4[lay];
-        z_i_r5[lay]   <= z_i_hold[lay] + z_i_r4[lay];
-        z_q_r5[lay]   <= z_q_hold[lay] + z_q_r4[lay];
+        z_i_low_r5[lay] <= {1'b0, z_i_low_hold[lay]} + {1'b0, z_i_low_r4[lay]};
+        z_q_low_r5[lay] <= {1'b0, z_q_low_hold[lay]} + {1'b0, z_q_low_r4[lay]};
+        z_i_high_r5[lay] <= z_i_high_hold[lay] + z_i_high_r4[lay];
+        z_q_high_r5[lay] <= z_q_high_hold[lay] + z_q_high_r4[lay];
       end
     end
   end
@@ -217,10 +258,14 @@ module mrx_eq_gram #(
   // --------------------------------------------------------------------------
   // Cross term and minors (two layers)
   // --------------------------------------------------------------------------
-  wire signed [  SUM_W-1:0] cross_i_r5;
-  wire signed [  SUM_W-1:0] cross_q_r5;
-  wire signed [MINOR_W-1:0] minor_i_r5 [0:PAIRS-1];
-  wire signed [MINOR_W-1:0] minor_q_r5 [0:PAIRS-1];
+  wire [       LOW_W+1:0] cross_i_low_r5;
+  wire [       LOW_W+1:0] cross_q_low_r5;
+  wire [      HIGH_W-1:0] cross_i_high_r5;
+  wire [      HIGH_W-1:0] cross_q_high_r5;
+  wire [         LOW_W:0] minor_i_low_r5  [0:PAIRS-1];
+  wire [         LOW_W:0] minor_q_low_r5  [0:PAIRS-1];
+  wire [MINOR_HIGH_W-1:0] minor_i_high_r5 [0:PAIRS-1];
+  wire [MINOR_HIGH_W-1:0] minor_q_high_r5 [0:PAIRS-1];
 
   generate
     if (L == 2) begin : g_two_layers
@@ -253,23 +298,40 @@ module mrx_eq_gram #(
         assign slot_c_q[slot] = {{(SUM_W - PROD_W - 1) {c_q_r3[PROD_W]}}, c_q_r3};
       end
 
-      reg signed [SUM_W-1:0] c_i_r4, c_q_r4, c_i_hold, c_q_hold, c_i_r5, c_q_r5;
+      reg [LOW_W:0] c_i_low_r4, c_q_low_r4, c_i_low_hold, c_q_low_hold;
+      reg [HIGH_W-1:0] c_i_high_r4, c_q_high_r4, c_i_high_hold, c_q_high_hold;
+      reg [LOW_W+1:0] c_i_low_r5, c_q_low_r5;
+      reg [HIGH_W-1:0] c_i_high_r5, c_q_high_r5;
 
       always @(posedge clk) begin
-        c_i_r4 <= slot_c_i[0] + ((SLOTS > 1) ? slot_c_i[SLOTS-1] : 0);
-        c_q_r4 <= slot_c_q[0] + ((SLOTS > 1) ? slot_c_q[SLOTS-1] : 0);
+        c_i_low_r4 <= low_add(
+            slot_c_i[0][LOW_W-1:0], (SLOTS > 1) ? slot_c_i[SLOTS-1][LOW_W-1:0] : {LOW_W{1'b0}}
+        );
+        c_q_low_r4 <= low_add(
+            slot_c_q[0][LOW_W-1:0], (SLOTS > 1) ? slot_c_q[SLOTS-1][LOW_W-1:0] : {LOW_W{1'b0}}
+        );
+        c_i_high_r4 <= slot_c_i[0][SUM_W-1:LOW_W] +
+            ((SLOTS > 1) ? slot_c_i[SLOTS-1][SUM_W-1:LOW_W] : {HIGH_W{1'b0}});
+        c_q_high_r4 <= slot_c_q[0][SUM_W-1:LOW_W] +
+            ((SLOTS > 1) ? slot_c_q[SLOTS-1][SUM_W-1:LOW_W] : {HIGH_W{1'b0}});
         if (!phase_r4) begin
-          c_i_hold <= c_i_r4;
-          c_q_hold <= c_q_r4;
+          c_i_low_hold  <= c_i_low_r4;
+          c_q_low_hold  <= c_q_low_r4;
+          c_i_high_hold <= c_i_high_r4;
+          c_q_high_hold <= c_q_high_r4;
         end
         if (phase_r4) begin
-          c_i_r5 <= c_i_hold + c_i_r4;
-          c_q_r5 <= c_q_hold + c_q_r4;
+          c_i_low_r5  <= {1'b0, c_i_low_hold} + {1'b0, c_i_low_r4};
+          c_q_low_r5  <= {1'b0, c_q_low_hold} + {1'b0, c_q_low_r4};
+          c_i_high_r5 <= c_i_high_hold + c_i_high_r4;
+          c_q_high_r5 <= c_q_high_hold + c_q_high_r4;
         end
       end
 
-      assign cross_i_r5 = c_i_r5;
-      assign cross_q_r5 = c_q_r5;
+      assign cross_i_low_r5  = c_i_low_r5;
+      assign cross_q_low_r5  = c_q_low_r5;
+      assign cross_i_high_r5 = c_i_high_r5;
+      assign cross_q_high_r5 = c_q_high_r5;
 
       // Minors h(a,0) h(b,1) - h(a,1) h(b,0), half of the pairs per phase
       genvar pair_slot;
@@ -295,8 +357,14 @@ module mrx_eq_gram #(
         reg signed [PROD_W-1:0] p_ii_r2, p_qq_r2, p_iq_r2, p_qi_r2;
         reg signed [PROD_W-1:0] q_ii_r2, q_qq_r2, q_iq_r2, q_qi_r2;
         reg signed [PROD_W:0] p_i_r3, p_q_r3, q_i_r3, q_q_r3;
-        reg signed [MINOR_W-1:0]
-            m_i_r4, m_q_r4, m_i_hold, m_q_hold, m0_i_r5, m0_q_r5, m1_i_r5, m1_q_r5;
+        reg [LOW_W:0] m_i_low_r4, m_q_low_r4, m_i_low_hold, m_q_low_hold;
+        reg [LOW_W:0] m0_i_low_r5, m0_q_low_r5, m1_i_low_r5, m1_q_low_r5;
+        reg [MINOR_HIGH_W-1:0] m_i_high_r4, m_q_high_r4, m_i_high_hold, m_q_high_hold;
+        reg [MINOR_HIGH_W-1:0] m0_i_high_r5, m0_q_high_r5, m1_i_high_r5, m1_q_high_r5;
+        wire [MINOR_W-1:0] p_i_wide = {p_i_r3[PROD_W], p_i_r3};
+        wire [MINOR_W-1:0] p_q_wide = {p_q_r3[PROD_W], p_q_r3};
+        wire [MINOR_W-1:0] q_i_wide = {q_i_r3[PROD_W], q_i_r3};
+        wire [MINOR_W-1:0] q_q_wide = {q_q_r3[PROD_W], q_q_r3};
 
         always @(posedge clk) begin
           p_ii_r2 <= a0_i * b1_i;
@@ -307,41 +375,57 @@ module mrx_eq_gram #(
           q_qq_r2 <= a1_q * b0_q;
           q_iq_r2 <= a1_i * b0_q;
           q_qi_r2 <= a1_q * b0_i;
-          p_i_r3  <= p_ii_r2 - p_qq_r2;
-          p_q_r3  <= p_iq_r2 + p_qi_r2;
-          q_i_r3  <= q_ii_r2 - q_qq_r2;
-          q_q_r3  <= q_iq_r2 + q_qi_r2;
-          m_i_r4  <= p_i_r3 - q_i_r3;
-          m_q_r4  <= p_q_r3 - q_q_r3;
+          p_i_r3 <= p_ii_r2 - p_qq_r2;
+          p_q_r3 <= p_iq_r2 + p_qi_r2;
+          q_i_r3 <= q_ii_r2 - q_qq_r2;
+          q_q_r3 <= q_iq_r2 + q_qi_r2;
+          m_i_low_r4 <= {1'b0, p_i_wide[LOW_W-1:0]} - {1'b0, q_i_wide[LOW_W-1:0]};
+          m_q_low_r4 <= {1'b0, p_q_wide[LOW_W-1:0]} - {1'b0, q_q_wide[LOW_W-1:0]};
+          m_i_high_r4 <= p_i_wide[MINOR_W-1:LOW_W] - q_i_wide[MINOR_W-1:LOW_W];
+          m_q_high_r4 <= p_q_wide[MINOR_W-1:LOW_W] - q_q_wide[MINOR_W-1:LOW_W];
           if (!phase_r4) begin
-            m_i_hold <= m_i_r4;
-            m_q_hold <= m_q_r4;
+            m_i_low_hold  <= m_i_low_r4;
+            m_q_low_hold  <= m_q_low_r4;
+            m_i_high_hold <= m_i_high_r4;
+            m_q_high_hold <= m_q_high_r4;
           end
           if (phase_r4) begin
-            m0_i_r5 <= m_i_hold;
-            m0_q_r5 <= m_q_hold;
-            m1_i_r5 <= m_i_r4;
-            m1_q_r5 <= m_q_r4;
+            m0_i_low_r5  <= m_i_low_hold;
+            m0_q_low_r5  <= m_q_low_hold;
+            m0_i_high_r5 <= m_i_high_hold;
+            m0_q_high_r5 <= m_q_high_hold;
+            m1_i_low_r5  <= m_i_low_r4;
+            m1_q_low_r5  <= m_q_low_r4;
+            m1_i_high_r5 <= m_i_high_r4;
+            m1_q_high_r5 <= m_q_high_r4;
           end
         end
 
-        assign minor_i_r5[PAIR0] = m0_i_r5;
-        assign minor_q_r5[PAIR0] = m0_q_r5;
+        assign minor_i_low_r5[PAIR0]  = m0_i_low_r5;
+        assign minor_q_low_r5[PAIR0]  = m0_q_low_r5;
+        assign minor_i_high_r5[PAIR0] = m0_i_high_r5;
+        assign minor_q_high_r5[PAIR0] = m0_q_high_r5;
         if (PAIR1 != PAIR0) begin : g_second_phase
-          assign minor_i_r5[PAIR1] = m1_i_r5;
-          assign minor_q_r5[PAIR1] = m1_q_r5;
+          assign minor_i_low_r5[PAIR1]  = m1_i_low_r5;
+          assign minor_q_low_r5[PAIR1]  = m1_q_low_r5;
+          assign minor_i_high_r5[PAIR1] = m1_i_high_r5;
+          assign minor_q_high_r5[PAIR1] = m1_q_high_r5;
         end else begin : g_no_second_phase
           // A two-antenna build has a single pair, formed in the first phase
           /* verilator lint_off UNUSEDSIGNAL */
-          wire unused_second = |{m1_i_r5, m1_q_r5};
+          wire unused_second = |{m1_i_low_r5, m1_q_low_r5, m1_i_high_r5, m1_q_high_r5};
           /* verilator lint_on UNUSEDSIGNAL */
         end
       end
     end else begin : g_one_layer
-      assign cross_i_r5    = {SUM_W{1'b0}};
-      assign cross_q_r5    = {SUM_W{1'b0}};
-      assign minor_i_r5[0] = {MINOR_W{1'b0}};
-      assign minor_q_r5[0] = {MINOR_W{1'b0}};
+      assign cross_i_low_r5     = {(LOW_W + 2) {1'b0}};
+      assign cross_q_low_r5     = {(LOW_W + 2) {1'b0}};
+      assign cross_i_high_r5    = {HIGH_W{1'b0}};
+      assign cross_q_high_r5    = {HIGH_W{1'b0}};
+      assign minor_i_low_r5[0]  = {(LOW_W + 1) {1'b0}};
+      assign minor_q_low_r5[0]  = {(LOW_W + 1) {1'b0}};
+      assign minor_i_high_r5[0] = {MINOR_HIGH_W{1'b0}};
+      assign minor_q_high_r5[0] = {MINOR_HIGH_W{1'b0}};
     end
   endgenerate
 
@@ -423,6 +507,15 @@ module mrx_eq_gram #(
   wire shift_next_unused = shift_next[LZ_W-1];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The borrow of a low difference is its top bit, a carry of 0 or -1
+  function automatic [MINOR_W-1:0] join_difference;
+    input [MINOR_HIGH_W-1:0] high;
+    input [LOW_W:0] low;
+    begin
+      join_difference = {high + {MINOR_HIGH_W{low[LOW_W]}}, low[LOW_W-1:0]};
+    end
+  endfunction
+
   always @(posedge clk) begin : p_normalize_shift
     integer lay, pair;
 
@@ -436,25 +529,25 @@ module mrx_eq_gram #(
       power_r6[lay] <= power_r5[lay];
       power_r7[lay] <= power_r6[lay];
       power_r8[lay] <= power_r7[lay];
-      z_i_r6[lay] <= z_i_r5[lay];
+      z_i_r6[lay] <= join_sum(z_i_high_r5[lay], z_i_low_r5[lay]);
       z_i_r7[lay] <= z_i_r6[lay];
       z_i_r8[lay] <= z_i_r7[lay];
-      z_q_r6[lay] <= z_q_r5[lay];
+      z_q_r6[lay] <= join_sum(z_q_high_r5[lay], z_q_low_r5[lay]);
       z_q_r7[lay] <= z_q_r6[lay];
       z_q_r8[lay] <= z_q_r7[lay];
     end
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin
-      minor_i_r6[pair] <= minor_i_r5[pair];
+      minor_i_r6[pair] <= join_difference(minor_i_high_r5[pair], minor_i_low_r5[pair]);
       minor_i_r7[pair] <= minor_i_r6[pair];
       minor_i_r8[pair] <= minor_i_r7[pair];
-      minor_q_r6[pair] <= minor_q_r5[pair];
+      minor_q_r6[pair] <= join_difference(minor_q_high_r5[pair], minor_q_low_r5[pair]);
       minor_q_r7[pair] <= minor_q_r6[pair];
       minor_q_r8[pair] <= minor_q_r7[pair];
     end
-    cross_i_r6 <= cross_i_r5;
+    cross_i_r6 <= join_sum(cross_i_high_r5, cross_i_low_r5);
     cross_i_r7 <= cross_i_r6;
     cross_i_r8 <= cross_i_r7;
-    cross_q_r6 <= cross_q_r5;
+    cross_q_r6 <= join_sum(cross_q_high_r5, cross_q_low_r5);
     cross_q_r7 <= cross_q_r6;
     cross_q_r8 <= cross_q_r7;
     noise_r6   <= noise_r5;
