@@ -46,6 +46,11 @@ module mrx_tfit #(
     output wire [                 31:0] tfit_ls_raw,
     output wire                         tfit_ls_last,
     output wire                         tfit_ls_empty,
+    // antenna SNR to mrx_ctl
+    output wire                         tfit_snr_valid,
+    output wire [                  1:0] tfit_snr_ant,
+    output wire [                 31:0] tfit_snr_signal,
+    output wire [                 31:0] tfit_snr_resid,
     // stream buffer link to mrx_ffit
     output wire                         tfit_ffit_valid,
     input  wire                         ffit_tfit_ready,
@@ -198,7 +203,6 @@ module mrx_tfit #(
   wire [            1:0] job_ant;
   wire                   job_first;
   wire                   job_last;
-  wire                   job_seg_first;
   wire [            3:0] job_lb;
   wire [            2:0] job_la;
   wire [           55:0] job_window_slot;
@@ -225,7 +229,6 @@ module mrx_tfit #(
       .job_ant        (job_ant),
       .job_first      (job_first),
       .job_last       (job_last),
-      .job_seg_first  (job_seg_first),
       .job_lb         (job_lb),
       .job_la         (job_la),
       .job_window_slot(job_window_slot),
@@ -261,7 +264,6 @@ module mrx_tfit #(
   wire [  1:0] run_ant;
   wire         run_first_ant;
   wire         run_last_ant;
-  wire         run_seg_first;
   wire [ 23:0] run_noise_floor;
   wire         run_ready;
   wire         symbol_complete;
@@ -289,7 +291,6 @@ module mrx_tfit #(
       .job_ant            (job_ant),
       .job_first          (job_first),
       .job_last           (job_last),
-      .job_seg_first      (job_seg_first),
       .job_lb             (job_lb),
       .job_la             (job_la),
       .job_window_slot    (job_window_slot),
@@ -343,7 +344,6 @@ module mrx_tfit #(
       .run_ant            (run_ant),
       .run_first_ant      (run_first_ant),
       .run_last_ant       (run_last_ant),
-      .run_seg_first      (run_seg_first),
       .run_noise_floor    (run_noise_floor),
       .run_bank           (run_bank),
       .run_cache_bank     (run_cache_bank),
@@ -438,7 +438,6 @@ module mrx_tfit #(
       .run_ant             (run_ant),
       .run_first_ant       (run_first_ant),
       .run_last_ant        (run_last_ant),
-      .run_seg_first       (run_seg_first),
       .run_noise_floor     (run_noise_floor),
       .run_slot            (job_slot),
       .run_cache_bank      (run_cache_bank),
@@ -479,6 +478,10 @@ module mrx_tfit #(
       .tfit_ls_raw         (tfit_ls_raw),
       .tfit_ls_last        (tfit_ls_last),
       .tfit_ls_empty       (tfit_ls_empty),
+      .tfit_snr_valid      (tfit_snr_valid),
+      .tfit_snr_ant        (tfit_snr_ant),
+      .tfit_snr_signal     (tfit_snr_signal),
+      .tfit_snr_resid      (tfit_snr_resid),
       .busy                (busy_datapath)
   );
 

@@ -13,6 +13,7 @@ from cocotb.triggers import FallingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from model_tfit import (  # noqa: E402
+    DESC_FIELDS,
     FIT_LINEAR,
     FIT_ML,
     TBL_TFIT_RECIP,
@@ -65,7 +66,14 @@ async def run_scenario(
         banks = {0: (pattern, make_time_tables(pattern, period, lb_max, la_max), alloc)}
     rng = np.random.default_rng(seed)
 
-    # Frames never share a segment, so each frame is modelled on its own
+    if harness is None:
+        harness = TfitHarness(dut, num_ant, fft_log2_max)
+        await harness.start()
+        for bank, (bank_pattern, bank_tables, bank_alloc) in banks.items():
+            await harness.load_tables(bank_pattern, bank_tables, bank_alloc, bank)
+
+    # Frames never share a segment, so each frame is modelled on its own, and
+    # the cluster noise estimates carry over from frame to frame
     expected, pilots, patterns, allocs = {}, {}, {}, {}
     groups = []
     for index, symbol in enumerate(symbols):
@@ -79,7 +87,8 @@ async def run_scenario(
         ordinals = int(sum(bank_alloc))
         group_pilots = make_pilots(rng, subset, bank_pattern, num_ant, ordinals, snr_db)
         model = TimeFitModel(bank_pattern, bank_tables, num_ant, ordinals)
-        for local, result in model.expect(subset, group_pilots).items():
+        cluster_of = [c for c, flag in enumerate(bank_alloc) if flag]
+        for local, result in model.expect(subset, group_pilots, harness.last_noise, cluster_of).items():
             expected[group[local]] = result
         for (local, ant), value in group_pilots.items():
             pilots[(group[local], ant)] = value
@@ -87,14 +96,10 @@ async def run_scenario(
             patterns[k] = bank_pattern
             allocs[k] = bank_alloc
 
-    if harness is None:
-        harness = TfitHarness(dut, num_ant, fft_log2_max)
-        await harness.start()
-        for bank, (bank_pattern, bank_tables, bank_alloc) in banks.items():
-            await harness.load_tables(bank_pattern, bank_tables, bank_alloc, bank)
     harness.hold_cycles = hold_cycles
     dog = cocotb.start_soon(harness.watchdog(bound))
     record_base = len(harness.records)
+    snr_base = len(harness.snr)
     beat_base = len(harness.beats)
     for index, symbol in enumerate(symbols):
         await harness.send_symbol(symbol, pilots, index, spacing)
@@ -112,7 +117,15 @@ async def run_scenario(
     dog.cancel()
     check(harness, symbols, allocs, expected, harness.records[record_base:], harness.beats[beat_base:],
           patterns, num_ant)
+    wanted = [entry for index in sorted(expected) for entry in expected[index]["snr"]]
+    got = harness.snr[snr_base:]
+    dut._log.info("%d antenna SNR reports", len(got))
+    assert got == wanted, f"antenna SNR reports {got[:4]} differ from {wanted[:4]}"
     return harness, expected, last_arrival
+
+
+def unpack_desc(value):
+    return {name: (value >> low) & ((1 << (high - low + 1)) - 1) for name, (high, low) in DESC_FIELDS.items()}
 
 
 def close(a, b, tolerance):
@@ -129,6 +142,8 @@ def check(harness, symbols, allocs, expected, records, beats, patterns, num_ant)
         if not is_fitted(symbol):
             if not record["marker"]:
                 errors.append(f"symbol {index}: expected a marker record")
+            if unpack_desc(record["desc"])["DROP"] != symbol.get("DROP", 0):
+                errors.append(f"symbol {index}: marker record with the wrong DROP")
             continue
         result = expected[index]
         if record["marker"]:
@@ -178,12 +193,31 @@ def check(harness, symbols, allocs, expected, records, beats, patterns, num_ant)
                 last = int(number == len(wanted) - 1)
                 if beat[0] != ant or beat[1] != fit or beat[2] != raw or beat[3] != last or beat[4]:
                     errors.append(f"symbol {index} antenna {ant} beat {number}: {beat} != {(fit, raw, last)}")
+    errors += check_marker_banks(symbols, records)
     if beat_position != len(beats):
         errors.append(f"{len(beats) - beat_position} unexpected tfit_ls beats")
     if errors:
         for line in errors[:30]:
             harness.dut._log.error(line)
         raise AssertionError(f"{len(errors)} mismatches, first: {errors[0]}")
+
+
+def check_marker_banks(symbols, records):
+    """The records of a run of DROP markers carry the banks of its symbols,
+    in any order within the run."""
+    errors = []
+    index = 0
+    while index < len(symbols):
+        end = index
+        while end < len(symbols) and symbols[end].get("DROP", 0):
+            end += 1
+        if end > index:
+            sent = sorted(symbols[k].get("BANK", 0) for k in range(index, end))
+            got = sorted(unpack_desc(records[k]["desc"])["BANK"] for k in range(index, end))
+            if sent != got:
+                errors.append(f"markers {index} to {end - 1}: banks {got} for {sent}")
+        index = end + 1
+    return errors
 
 
 def default_alloc(clusters=6):
@@ -240,6 +274,27 @@ async def stream_slot_held(dut):
     harness, _, _ = await run_scenario(dut, symbols, default_alloc(), hold_cycles=3000, spacing=10)
     waits = int(harness.dut.sts.value) >> 32 & 0xFFFFFFFF
     assert waits > 0, "fits never waited for a stream slot"
+
+
+@cocotb.test()
+async def noise_kept(dut):
+    """Two-symbol bursts, which carry no residual, keep each cluster's last
+    estimate across segments, a linear-fallback symbol and a new frame."""
+    num_ant, fft_log2_max = env_params()
+    pattern = worked_pattern()
+    harness = TfitHarness(dut, num_ant, fft_log2_max)
+    await harness.start()
+    await harness.load_tables(pattern, make_time_tables(pattern, 2, 5, 4), default_alloc())
+    # Before any estimate a two-symbol burst takes the floor
+    first = make_symbols([2, ("gap", 1), 8, ("gap", 1), 2], lb=5, la=4, ant_mask=all_ants(), clusters=6)
+    _, expected, _ = await run_scenario(dut, first, default_alloc(), harness=harness, seed=6)
+    assert all(noise == first[0]["NOISE_FLOOR"] for noise in expected[0]["noise"])
+    assert expected[11]["noise"] == expected[9]["noise"], "the short burst did not keep the last estimate"
+    between = make_symbols([3], lb=5, la=4, ant_mask=all_ants(), clusters=6, mode=FIT_LINEAR, frame=1)
+    await run_scenario(dut, between, default_alloc(), harness=harness, seed=7)
+    later = make_symbols([2], lb=5, la=4, ant_mask=all_ants(), clusters=6, frame=2)
+    _, expected_later, _ = await run_scenario(dut, later, default_alloc(), harness=harness, seed=8)
+    assert expected_later[0]["noise"] == expected[9]["noise"], "a new frame lost the last estimate"
 
 
 @cocotb.test()
@@ -442,6 +497,20 @@ async def marker_flood_case(dut, markers):
 
 
 @cocotb.test()
+async def marker_banks(dut):
+    """Markers of both banks behind waiting fits, each record with its own bank."""
+    pattern = every_row_pattern()
+    tables = make_time_tables(pattern, 1, 13, 0)
+    banks = {0: (pattern, tables, [1, 1]), 1: (pattern, tables, [1, 1])}
+    symbols = make_symbols([14] + [("drop",)] * 30, lb=13, la=0, ant_mask=all_ants(), clusters=2, period=1)
+    for number, symbol in enumerate(symbols[14:]):
+        symbol["BANK"] = (number // 4) % 2
+    await run_scenario(dut, symbols, [1, 1], banks=banks, hold_cycles=1500, spacing=4, bound=60000)
+    overflow = int(dut.sts.value) >> 64 & 1
+    assert not overflow, "symbol queue overflow flagged"
+
+
+@cocotb.test()
 async def marker_margin(dut):
     """Seventeen markers behind a full window of waiting fits fit in the symbol queue."""
     await marker_flood_case(dut, 17)
@@ -506,6 +575,7 @@ async def reset_under_traffic(dut):
     harness.records.clear()
     harness.beats.clear()
     harness.next_slot = 0
+    harness.last_noise.clear()
     dut.rst_n.value = 1
     # first cycle after reset: a pattern write
     dut.tbl_req_valid.value = 1
@@ -535,6 +605,7 @@ TESTS = [
     "segment_release",
     "stream_slot_held",
     "linear_fallback",
+    "noise_kept",
     "ml_mode_erased",
     "noise_versus_snr",
     "table_access",
@@ -546,14 +617,8 @@ TESTS = [
     "window_extremes",
     "short_antenna_jobs",
     "marker_margin",
-    pytest.param(
-        "marker_flood",
-        marks=pytest.mark.xfail(
-            strict=False,
-            reason="the 32-entry symbol queue overflows when more than 17 DROP markers arrive while "
-            "fits wait for a stream slot, and nothing upstream bounds the markers of a long stall",
-        ),
-    ),
+    "marker_flood",
+    "marker_banks",
 ]
 
 
