@@ -49,6 +49,14 @@ DMA_REGISTERS = [
     ("DMA_RECORDS", 0x420, "RO", 0, [("COUNT", 0, 32)]),
 ]
 
+# Report record header words and kinds (datasheet section 10.11.2)
+DMA_RECORD_KINDS = [("NOISE", 1), ("SINR", 2), ("SNAP", 3)]
+DMA_HEADER_FIELDS = [
+    ("W0_KIND", 0, 2), ("W0_DROPPED", 2, 1), ("W0_FRAME", 8, 8), ("W0_SYMBOL", 16, 8),
+    ("W0_USER", 24, 4), ("W0_ANT", 28, 2), ("W0_LAYER", 30, 1), ("W1_LENGTH", 0, 11),
+    ("W1_COUNT", 16, 13),
+]
+
 # Frame set words, placed at SHADOW_BASE (read-write) and ACTIVE_BASE (read-only)
 SHADOW_BASE = 0x200
 ACTIVE_BASE = 0x300
@@ -191,6 +199,15 @@ def header(num_ant):
     for field, lsb, width in SCHED_FIELDS:
         define(lines, f"MRX_SCHED_{field}_SHIFT", f"{lsb}u")
         define(lines, f"MRX_SCHED_{field}_MASK", f"0x{((1 << width) - 1) << lsb:04X}u")
+    lines.append("")
+
+    lines.append("/* Report records */")
+    for kind, value in DMA_RECORD_KINDS:
+        define(lines, f"MRX_DMA_KIND_{kind}", f"{value}u")
+    for field, lsb, width in DMA_HEADER_FIELDS:
+        define(lines, f"MRX_DMA_HDR_{field}_SHIFT", f"{lsb}u")
+        define(lines, f"MRX_DMA_HDR_{field}_MASK", f"0x{((1 << width) - 1) << lsb:08X}u")
+    define(lines, "MRX_DMA_BEAT_BYTES", "16u")
     lines.append("")
 
     lines.append("/* Event and gate indices */")

@@ -296,6 +296,30 @@
 #define MRX_SCHED_REPORT_SHIFT                       13u
 #define MRX_SCHED_REPORT_MASK                        0xE000u
 
+/* Report records */
+#define MRX_DMA_KIND_NOISE                           1u
+#define MRX_DMA_KIND_SINR                            2u
+#define MRX_DMA_KIND_SNAP                            3u
+#define MRX_DMA_HDR_W0_KIND_SHIFT                    0u
+#define MRX_DMA_HDR_W0_KIND_MASK                     0x00000003u
+#define MRX_DMA_HDR_W0_DROPPED_SHIFT                 2u
+#define MRX_DMA_HDR_W0_DROPPED_MASK                  0x00000004u
+#define MRX_DMA_HDR_W0_FRAME_SHIFT                   8u
+#define MRX_DMA_HDR_W0_FRAME_MASK                    0x0000FF00u
+#define MRX_DMA_HDR_W0_SYMBOL_SHIFT                  16u
+#define MRX_DMA_HDR_W0_SYMBOL_MASK                   0x00FF0000u
+#define MRX_DMA_HDR_W0_USER_SHIFT                    24u
+#define MRX_DMA_HDR_W0_USER_MASK                     0x0F000000u
+#define MRX_DMA_HDR_W0_ANT_SHIFT                     28u
+#define MRX_DMA_HDR_W0_ANT_MASK                      0x30000000u
+#define MRX_DMA_HDR_W0_LAYER_SHIFT                   30u
+#define MRX_DMA_HDR_W0_LAYER_MASK                    0x40000000u
+#define MRX_DMA_HDR_W1_LENGTH_SHIFT                  0u
+#define MRX_DMA_HDR_W1_LENGTH_MASK                   0x000007FFu
+#define MRX_DMA_HDR_W1_COUNT_SHIFT                   16u
+#define MRX_DMA_HDR_W1_COUNT_MASK                    0x1FFF0000u
+#define MRX_DMA_BEAT_BYTES                           16u
+
 /* Event and gate indices */
 #define MRX_EVT_STALL0                               0u
 #define MRX_EVT_STALL1                               1u
