@@ -85,8 +85,9 @@ has read and ignores the progress of that slot. This holds for any sequence of
 FFT sizes and cluster counts, including a small symbol after a large one.
 
 The latency from the cycle a cluster's word is written for the last antenna
-to its first RE beat is 14 cycles with four streams and the equalizer ready
-(make test, trailing_latency). It includes one read cycle per stream.
+to its first RE beat is 15 cycles with four streams and the equalizer ready
+(make test, trailing_latency). It includes one read cycle per stream and
+the operand register in front of the weight multipliers.
 
 10.8.5 Control and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -377,8 +378,17 @@ when the last word of its preamble frame has been written back, or when
 the previous pass ends. Antenna frames reach the unit at least N cycles
 apart, because the FFT delivers one antenna frame per N cycles, so the last
 pass of a burst ends within 2N + D cycles after the last preamble frame is
-mapped. The ml_pass_time test (make test) measures this at N = 512 with
-Q = 16 and K = 32 and checks the bound in both builds.
+mapped. The ml_pass_time test (make test) checks the bound at N = 512 with
+Q = 16, K = 32 and frames N cycles apart. The table below gives the cycles
+it measured from the end of the last preamble frame to the end of the last
+pass, against the bound of 2N + D = 1104.
+
+===== ======== ============ =========================================
+Build Measured Passes       Note
+===== ======== ============ =========================================
+Large 348      8 (4 x 2)    each pass ends before the next frame
+Small 752      2 (2 x 1)    the last pass waits for the previous one
+===== ======== ============ =========================================
 
 Every multiplier of the unit takes its operands from registers that load
 only with a valid input, so the operands hold while the multiplier has no

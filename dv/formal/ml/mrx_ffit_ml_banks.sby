@@ -17,6 +17,8 @@ read -formal -I. mrx_ffit_ml_banks_harness.sv
 # their job reach the property, and pass requests are taken only inside a job
 blackbox mrx_ffit_ml_bank mrx_ffit_ml_pass mrx_ffit_ml_rotate mrx_ffit_ml_cpe
 prep -top mrx_ffit_ml_banks_harness
+# Undefined constants (unassigned default branches) take any value
+setundef -anyseq
 
 [files]
 ../../../rtl/common/mrx_defs.vh
