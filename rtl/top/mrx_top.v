@@ -160,12 +160,6 @@ module mrx_top #(
   wire [        NUM_ANT-1:0] cp_ant_hold;
   wire                       cp_sym_start;
 
-  // Antenna SNR link, held idle until mrx_tfit drives it
-  wire                       tfit_snr_valid = 1'b0;
-  wire [                1:0] tfit_snr_ant = 2'd0;
-  wire [               31:0] tfit_snr_signal = 32'd0;
-  wire [               31:0] tfit_snr_resid = 32'd0;
-
   // CONTROL.FRAME_EN already gates frame acceptance inside mrx_ctl
   /* verilator lint_off UNUSEDSIGNAL */
   wire                       frame_enable;
