@@ -21,12 +21,19 @@ ctl/mrx_ctl_event.v
 ctl/mrx_ctl_agc.v
 ctl/mrx_ctl_antsel.v
 ctl/mrx_ctl_power.v
+ctl/mrx_ctl_dma_regs.v
+ctl/mrx_ctl_dma_pack.v
+ctl/mrx_ctl_dma_sinr.v
+ctl/mrx_ctl_dma_ring.v
+ctl/mrx_ctl_dma_axi.v
+ctl/mrx_ctl_dma.v
 ctl/mrx_ctl.v
 fe/mrx_fe_lane.v
 fe/mrx_fe.v
 sync/mrx_sync_cp.v
 sync/mrx_sync_freq.v
 sync/mrx_sync_xc.v
+sync/mrx_sync_track.v
 sync/mrx_sync.v
 cp/mrx_cp_framer.v
 cp/mrx_cp_lane.v
@@ -56,9 +63,19 @@ tfit/mrx_tfit_tables.v
 tfit/mrx_tfit_sched.v
 tfit/mrx_tfit_engine.v
 tfit/mrx_tfit_residual.v
+tfit/mrx_tfit_lanes.v
+tfit/mrx_tfit_sums.v
 tfit/mrx_tfit_datapath.v
 tfit/mrx_tfit.v
 ffit/mrx_ffit_tables.v
+ffit/mrx_ffit_ml_taps.v
+ffit/mrx_ffit_ml_rotate.v
+ffit/mrx_ffit_ml_walk.v
+ffit/mrx_ffit_ml_intake.v
+ffit/mrx_ffit_ml_pass.v
+ffit/mrx_ffit_ml_cpe.v
+ffit/mrx_ffit_ml_bank.v
+ffit/mrx_ffit_ml.v
 ffit/mrx_ffit_coef.v
 ffit/mrx_ffit.v
 eq/mrx_eq.v

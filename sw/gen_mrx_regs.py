@@ -45,6 +45,28 @@ REGISTERS = [
     ("ANT_PROBE", 0x0DC, "RW", 0, [("INTERVAL", 0, 16), ("PERIOD", 16, 16)]),
 ]
 
+# Report DMA registers, kept apart because their writes have side effects
+# (datasheet section 10.11)
+DMA_REGISTERS = [
+    ("DMA_CTRL", 0x400, "RW", 0, [("ENABLE", 0, 1)]),
+    ("DMA_STATUS", 0x404, "W1C", 0, [("BUSY", 0, 1), ("ERROR", 1, 1), ("STOPPED", 2, 1), ("BRESP", 4, 2)]),
+    ("DMA_BASE", 0x408, "RW", 0, [("BASE", 12, 20)]),
+    ("DMA_SIZE", 0x40C, "RW", 0, [("SIZE", 12, 12)]),
+    ("DMA_WR_PTR", 0x410, "RO", 0, [("PTR", 4, 20)]),
+    ("DMA_RD_PTR", 0x414, "RW", 0, [("PTR", 4, 20)]),
+    ("DMA_SNAP", 0x418, "RW", 0, [("ANT", 0, 2), ("LAYER", 8, 1)]),
+    ("DMA_DROPS", 0x41C, "RO", 0, [("COUNT", 0, 32)]),
+    ("DMA_RECORDS", 0x420, "RO", 0, [("COUNT", 0, 32)]),
+]
+
+# Report record header words and kinds (datasheet section 10.11.2)
+DMA_RECORD_KINDS = [("NOISE", 1), ("SINR", 2), ("SNAP", 3)]
+DMA_HEADER_FIELDS = [
+    ("W0_KIND", 0, 2), ("W0_DROPPED", 2, 1), ("W0_FRAME", 8, 8), ("W0_SYMBOL", 16, 8),
+    ("W0_USER", 24, 4), ("W0_ANT", 28, 2), ("W0_LAYER", 30, 1), ("W1_LENGTH", 0, 11),
+    ("W1_COUNT", 16, 13),
+]
+
 REGISTERS_BY_NAME = {name: offset for name, offset, _, _, _ in REGISTERS}
 
 # Frame set words, placed at SHADOW_BASE (read-write) and ACTIVE_BASE (read-only)
@@ -165,7 +187,7 @@ def header(num_ant):
     ]
 
     lines.append("/* Registers */")
-    for name, offset, access, reset, fields in REGISTERS + frame_registers():
+    for name, offset, access, reset, fields in REGISTERS + frame_registers() + DMA_REGISTERS:
         define(lines, f"MRX_{name}", f"0x{offset:06X}u")
         for field, lsb, width in fields:
             if field == name and lsb == 0:
@@ -207,6 +229,15 @@ def header(num_ant):
     for field, lsb, width in SCHED_FIELDS:
         define(lines, f"MRX_SCHED_{field}_SHIFT", f"{lsb}u")
         define(lines, f"MRX_SCHED_{field}_MASK", f"0x{((1 << width) - 1) << lsb:04X}u")
+    lines.append("")
+
+    lines.append("/* Report records */")
+    for kind, value in DMA_RECORD_KINDS:
+        define(lines, f"MRX_DMA_KIND_{kind}", f"{value}u")
+    for field, lsb, width in DMA_HEADER_FIELDS:
+        define(lines, f"MRX_DMA_HDR_{field}_SHIFT", f"{lsb}u")
+        define(lines, f"MRX_DMA_HDR_{field}_MASK", f"0x{((1 << width) - 1) << lsb:08X}u")
+    define(lines, "MRX_DMA_BEAT_BYTES", "16u")
     lines.append("")
 
     lines.append("/* Event and gate indices */")

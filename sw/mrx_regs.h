@@ -249,6 +249,50 @@
 #define MRX_COMMIT_WITHDRAW_SHIFT                    1u
 #define MRX_COMMIT_WITHDRAW_MASK                     0x00000002u
 #define MRX_COMMIT_RESET                             0x00000000u
+#define MRX_DMA_CTRL                                 0x000400u
+#define MRX_DMA_CTRL_ENABLE_SHIFT                    0u
+#define MRX_DMA_CTRL_ENABLE_MASK                     0x00000001u
+#define MRX_DMA_CTRL_RESET                           0x00000000u
+#define MRX_DMA_STATUS                               0x000404u
+#define MRX_DMA_STATUS_BUSY_SHIFT                    0u
+#define MRX_DMA_STATUS_BUSY_MASK                     0x00000001u
+#define MRX_DMA_STATUS_ERROR_SHIFT                   1u
+#define MRX_DMA_STATUS_ERROR_MASK                    0x00000002u
+#define MRX_DMA_STATUS_STOPPED_SHIFT                 2u
+#define MRX_DMA_STATUS_STOPPED_MASK                  0x00000004u
+#define MRX_DMA_STATUS_BRESP_SHIFT                   4u
+#define MRX_DMA_STATUS_BRESP_MASK                    0x00000030u
+#define MRX_DMA_STATUS_RESET                         0x00000000u
+#define MRX_DMA_BASE                                 0x000408u
+#define MRX_DMA_BASE_BASE_SHIFT                      12u
+#define MRX_DMA_BASE_BASE_MASK                       0xFFFFF000u
+#define MRX_DMA_BASE_RESET                           0x00000000u
+#define MRX_DMA_SIZE                                 0x00040Cu
+#define MRX_DMA_SIZE_SIZE_SHIFT                      12u
+#define MRX_DMA_SIZE_SIZE_MASK                       0x00FFF000u
+#define MRX_DMA_SIZE_RESET                           0x00000000u
+#define MRX_DMA_WR_PTR                               0x000410u
+#define MRX_DMA_WR_PTR_PTR_SHIFT                     4u
+#define MRX_DMA_WR_PTR_PTR_MASK                      0x00FFFFF0u
+#define MRX_DMA_WR_PTR_RESET                         0x00000000u
+#define MRX_DMA_RD_PTR                               0x000414u
+#define MRX_DMA_RD_PTR_PTR_SHIFT                     4u
+#define MRX_DMA_RD_PTR_PTR_MASK                      0x00FFFFF0u
+#define MRX_DMA_RD_PTR_RESET                         0x00000000u
+#define MRX_DMA_SNAP                                 0x000418u
+#define MRX_DMA_SNAP_ANT_SHIFT                       0u
+#define MRX_DMA_SNAP_ANT_MASK                        0x00000003u
+#define MRX_DMA_SNAP_LAYER_SHIFT                     8u
+#define MRX_DMA_SNAP_LAYER_MASK                      0x00000100u
+#define MRX_DMA_SNAP_RESET                           0x00000000u
+#define MRX_DMA_DROPS                                0x00041Cu
+#define MRX_DMA_DROPS_COUNT_SHIFT                    0u
+#define MRX_DMA_DROPS_COUNT_MASK                     0xFFFFFFFFu
+#define MRX_DMA_DROPS_RESET                          0x00000000u
+#define MRX_DMA_RECORDS                              0x000420u
+#define MRX_DMA_RECORDS_COUNT_SHIFT                  0u
+#define MRX_DMA_RECORDS_COUNT_MASK                   0xFFFFFFFFu
+#define MRX_DMA_RECORDS_RESET                        0x00000000u
 
 /* Counter arrays */
 #define MRX_EVENT_COUNT(i)                           (0x000100u + 4u * (unsigned)(i))
@@ -320,6 +364,30 @@
 #define MRX_SCHED_MOD1_MASK                          0x1800u
 #define MRX_SCHED_REPORT_SHIFT                       13u
 #define MRX_SCHED_REPORT_MASK                        0xE000u
+
+/* Report records */
+#define MRX_DMA_KIND_NOISE                           1u
+#define MRX_DMA_KIND_SINR                            2u
+#define MRX_DMA_KIND_SNAP                            3u
+#define MRX_DMA_HDR_W0_KIND_SHIFT                    0u
+#define MRX_DMA_HDR_W0_KIND_MASK                     0x00000003u
+#define MRX_DMA_HDR_W0_DROPPED_SHIFT                 2u
+#define MRX_DMA_HDR_W0_DROPPED_MASK                  0x00000004u
+#define MRX_DMA_HDR_W0_FRAME_SHIFT                   8u
+#define MRX_DMA_HDR_W0_FRAME_MASK                    0x0000FF00u
+#define MRX_DMA_HDR_W0_SYMBOL_SHIFT                  16u
+#define MRX_DMA_HDR_W0_SYMBOL_MASK                   0x00FF0000u
+#define MRX_DMA_HDR_W0_USER_SHIFT                    24u
+#define MRX_DMA_HDR_W0_USER_MASK                     0x0F000000u
+#define MRX_DMA_HDR_W0_ANT_SHIFT                     28u
+#define MRX_DMA_HDR_W0_ANT_MASK                      0x30000000u
+#define MRX_DMA_HDR_W0_LAYER_SHIFT                   30u
+#define MRX_DMA_HDR_W0_LAYER_MASK                    0x40000000u
+#define MRX_DMA_HDR_W1_LENGTH_SHIFT                  0u
+#define MRX_DMA_HDR_W1_LENGTH_MASK                   0x000007FFu
+#define MRX_DMA_HDR_W1_COUNT_SHIFT                   16u
+#define MRX_DMA_HDR_W1_COUNT_MASK                    0x1FFF0000u
+#define MRX_DMA_BEAT_BYTES                           16u
 
 /* Event and gate indices */
 #define MRX_EVT_STALL0                               0u

@@ -10,6 +10,9 @@ module mrx_sync_cp #(
     input  wire               rst_n,
     input  wire               arm,
     input  wire               enable,
+    input  wire               track,
+    input  wire [       31:0] origin,
+    input  wire               sample_enable,
     input  wire [        3:0] fft_log2,
     input  wire [        1:0] guard,
     input  wire [        3:0] sample_shift,
@@ -25,6 +28,7 @@ module mrx_sync_cp #(
     input  wire [       31:0] fe_index,
     input  wire [       31:0] fe_data,
     input  wire [NUM_ANT-1:0] fe_running,
+    output wire               taking,
     output wire               busy,
     output reg                done,
     output reg                found,
@@ -43,7 +47,7 @@ module mrx_sync_cp #(
   localparam integer SMALL_W = 8;
   localparam integer TERM_W = 2 * SMALL_W + 2;
   localparam integer SUM_W = 32;
-  localparam integer TAG_W = 32 + 16 + 2;
+  localparam integer TAG_W = 32 + 16 + 3;
   localparam integer INFLIGHT_W = 5;
 
   // --------------------------------------------------------------------------
@@ -52,7 +56,6 @@ module mrx_sync_cp #(
   wire    [         4:0] guard_log2 = {1'b0, fft_log2} - {3'd0, guard} - 5'd2;
   wire    [        31:0] fft_size = 32'd1 << fft_log2;
   wire    [        31:0] guard_size = 32'd1 << guard_log2;
-  wire    [        31:0] prime_length = fft_size + guard_size - 32'd1;
   wire    [ NUM_ANT-1:0] lanes = ant_mask & fe_running;
   wire    [ NUM_ANT-1:0] lowest_lane = lanes & ~(lanes - 1'b1);
 
@@ -69,6 +72,13 @@ module mrx_sync_cp #(
     end
   end
 
+  // N + G - 1 needs no carry, because G - 1 sits below the single bit of N
+  reg [31:0] span_reg;
+
+  always @(posedge clk) begin
+    span_reg <= (fft_size | (guard_size - 32'd1)) + {8'd0, window_length};
+  end
+
   // --------------------------------------------------------------------------
   // Reduced samples
   // --------------------------------------------------------------------------
@@ -82,33 +92,64 @@ module mrx_sync_cp #(
     end
   endfunction
 
-  // A search starts on the lowest antenna so every period it sums is whole
+  // --------------------------------------------------------------------------
+  // Intake
+  // --------------------------------------------------------------------------
+  // Offsets count from the origin, the first period whose product is summed.
+  // Acquisition sets it from the first beat, tracking gets it from the
+  // tracker together with its own sample windows.
   reg         armed_reg;
-  reg  [31:0] start_index_reg;
+  reg  [31:0] origin_reg;
+  reg  [31:0] end_reg;
   wire        is_lowest = (fe_ant[ANT_BITS-1:0] == lowest_ant);
   wire        is_highest = (fe_ant[ANT_BITS-1:0] == highest_ant);
-  wire        take = enable & fe_valid & lanes[fe_ant[ANT_BITS-1:0]] & (~armed_reg | is_lowest);
-  wire [31:0] offset_now = armed_reg ? 32'd0 : fe_index - start_index_reg;
+  wire        lane_beat = enable & fe_valid & lanes[fe_ant[ANT_BITS-1:0]];
+  wire [31:0] offset_now = fe_index - origin_reg;
+  // Only the sign of the distance to the end is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] end_distance = end_reg + ~fe_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        acquire_take = armed_reg ? is_lowest : ~end_distance[31];
+  wire        take = lane_beat & (track ? sample_enable : acquire_take);
+  wire        first_now = armed_reg & (track ? (is_lowest & ~offset_now[31]) : 1'b1);
+
+  // Beats carry the search they were taken for, so a beat still in the
+  // pipeline when the next search is armed never counts as its candidate
+  reg         search_tag_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) armed_reg <= 1'b0;
-    else if (arm) armed_reg <= 1'b1;
-    else if (take) armed_reg <= 1'b0;
+    if (!rst_n) begin
+      armed_reg      <= 1'b0;
+      search_tag_reg <= 1'b0;
+    end else if (arm) begin
+      armed_reg      <= 1'b1;
+      search_tag_reg <= ~search_tag_reg;
+    end else if (take && first_now) armed_reg <= 1'b0;
   end
 
   always @(posedge clk) begin
-    if (take && armed_reg) start_index_reg <= fe_index;
+    if (arm && track) origin_reg <= origin;
+    else if (take && armed_reg && !track) begin
+      origin_reg <= fe_index + fft_size;
+      end_reg    <= fe_index + span_reg;
+    end
   end
+
+  assign taking = take;
 
   // Stage 0
-  reg                s0_valid_reg;
-  reg [ SMALL_W-1:0] s0_i_reg;
-  reg [ SMALL_W-1:0] s0_q_reg;
-  reg [ANT_BITS-1:0] s0_ant_reg;
-  reg [        31:0] s0_index_reg;
-  reg [        31:0] s0_offset_reg;
-  reg                s0_last_reg;
-  reg                s0_first_reg;
+  reg                     s0_valid_reg;
+  reg  [     SMALL_W-1:0] s0_i_reg;
+  reg  [     SMALL_W-1:0] s0_q_reg;
+  reg  [    ANT_BITS-1:0] s0_ant_reg;
+  reg  [            31:0] s0_index_reg;
+  reg  [            31:0] s0_offset_reg;
+  reg                     s0_last_reg;
+  reg                     s0_first_reg;
+  reg                     s0_tag_reg;
+  reg  [DELAY_ADDR_W-1:0] s0_write_addr_reg;
+  reg  [DELAY_ADDR_W-1:0] s0_read_addr_reg;
+  wire [FFT_LOG2_MAX-1:0] delayed_index = fe_index[FFT_LOG2_MAX-1:0] - fft_size[FFT_LOG2_MAX-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) s0_valid_reg <= 1'b0;
@@ -117,22 +158,24 @@ module mrx_sync_cp #(
 
   always @(posedge clk) begin
     if (take) begin
-      s0_i_reg      <= reduce(fe_data[15:0], sample_shift);
-      s0_q_reg      <= reduce(fe_data[31:16], sample_shift);
-      s0_ant_reg    <= fe_ant[ANT_BITS-1:0];
-      s0_index_reg  <= fe_index;
-      s0_offset_reg <= offset_now;
-      s0_last_reg   <= is_highest;
-      s0_first_reg  <= armed_reg;
+      s0_i_reg          <= reduce(fe_data[15:0], sample_shift);
+      s0_q_reg          <= reduce(fe_data[31:16], sample_shift);
+      s0_ant_reg        <= fe_ant[ANT_BITS-1:0];
+      s0_index_reg      <= fe_index;
+      s0_offset_reg     <= (armed_reg && !track) ? (32'd0 - fft_size) : offset_now;
+      s0_last_reg       <= is_highest;
+      s0_first_reg      <= first_now;
+      s0_tag_reg        <= search_tag_reg;
+      s0_write_addr_reg <= {fe_ant[ANT_BITS-1:0], fe_index[FFT_LOG2_MAX-1:0]};
+      s0_read_addr_reg  <= {fe_ant[ANT_BITS-1:0], delayed_index};
     end
   end
 
   // --------------------------------------------------------------------------
   // Delay lines
   // --------------------------------------------------------------------------
-  wire [FFT_LOG2_MAX-1:0] delay_offset = s0_index_reg[FFT_LOG2_MAX-1:0] & fft_size[FFT_LOG2_MAX-1:0] - 1'b1;
-  wire [FFT_LOG2_MAX-3:0] guard_offset = s0_index_reg[FFT_LOG2_MAX-3:0] & guard_size[FFT_LOG2_MAX-3:0] - 1'b1;
-  wire [DELAY_ADDR_W-1:0] delay_addr = {s0_ant_reg, delay_offset};
+  // Both lines are addressed by the index modulo their depth, so a sample
+  // taken for one search serves the next one whatever its N and G
   wire [2*SMALL_W-1:0] delayed_n;
 
   mrx_ram_1r1w #(
@@ -142,31 +185,37 @@ module mrx_sync_cp #(
   ) u_delay_n (
       .clk      (clk),
       .wr_enable(s0_valid_reg),
-      .wr_addr  (delay_addr),
+      .wr_addr  (s0_write_addr_reg),
       .wr_data  ({s0_q_reg, s0_i_reg}),
       .rd_enable(s0_valid_reg),
-      .rd_addr  (delay_addr),
+      .rd_addr  (s0_read_addr_reg),
       .rd_data  (delayed_n)
   );
 
-  reg                    s1_valid_reg;
-  reg                    s2_valid_reg;
-  reg [   2*SMALL_W-1:0] s1_sample_reg;
-  reg [   2*SMALL_W-1:0] s2_sample_reg;
-  reg [GUARD_ADDR_W-1:0] s1_guard_addr_reg;
-  reg [GUARD_ADDR_W-1:0] s2_guard_addr_reg;
-  reg [            31:0] s1_index_reg;
-  reg [            31:0] s2_index_reg;
-  reg                    s1_last_reg;
-  reg                    s2_last_reg;
-  reg                    s1_first_reg;
-  reg                    s2_first_reg;
-  reg                    s1_add_reg;
-  reg                    s2_add_reg;
-  reg                    s1_sub_reg;
-  reg                    s2_sub_reg;
-  reg [            31:0] s1_window_offset_reg;
-  reg [            31:0] s2_window_offset_reg;
+  wire [FFT_LOG2_MAX-3:0] guard_index = s0_index_reg[FFT_LOG2_MAX-3:0] - guard_size[FFT_LOG2_MAX-3:0];
+
+  reg s1_valid_reg;
+  reg s2_valid_reg;
+  reg [2*SMALL_W-1:0] s1_sample_reg;
+  reg [2*SMALL_W-1:0] s2_sample_reg;
+  reg [GUARD_ADDR_W-1:0] s1_guard_write_reg;
+  reg [GUARD_ADDR_W-1:0] s2_guard_write_reg;
+  reg [GUARD_ADDR_W-1:0] s1_guard_read_reg;
+  reg [GUARD_ADDR_W-1:0] s2_guard_read_reg;
+  reg [31:0] s1_index_reg;
+  reg [31:0] s2_index_reg;
+  reg s1_last_reg;
+  reg s2_last_reg;
+  reg s1_first_reg;
+  reg s1_tag_reg;
+  reg s2_first_reg;
+  reg s2_tag_reg;
+  reg s1_add_reg;
+  reg s2_add_reg;
+  reg s1_sub_reg;
+  reg s2_sub_reg;
+  reg [31:0] s1_window_offset_reg;
+  reg [31:0] s2_window_offset_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -181,20 +230,24 @@ module mrx_sync_cp #(
   always @(posedge clk) begin
     if (s0_valid_reg) begin
       s1_sample_reg        <= {s0_q_reg, s0_i_reg};
-      s1_guard_addr_reg    <= {s0_ant_reg, guard_offset};
+      s1_guard_write_reg   <= {s0_ant_reg, s0_index_reg[FFT_LOG2_MAX-3:0]};
+      s1_guard_read_reg    <= {s0_ant_reg, guard_index};
       s1_index_reg         <= s0_index_reg;
       s1_last_reg          <= s0_last_reg;
       s1_first_reg         <= s0_first_reg;
-      s1_add_reg           <= (s0_offset_reg >= fft_size);
-      s1_sub_reg           <= (s0_offset_reg >= fft_size + guard_size);
-      s1_window_offset_reg <= s0_offset_reg - prime_length;
+      s1_tag_reg           <= s0_tag_reg;
+      s1_add_reg           <= ~s0_offset_reg[31];
+      s1_sub_reg           <= ~s0_offset_reg[31] & (s0_offset_reg >= guard_size);
+      s1_window_offset_reg <= s0_offset_reg - guard_size + 32'd1;
     end
     if (s1_valid_reg) begin
       s2_sample_reg        <= s1_sample_reg;
-      s2_guard_addr_reg    <= s1_guard_addr_reg;
+      s2_guard_write_reg   <= s1_guard_write_reg;
+      s2_guard_read_reg    <= s1_guard_read_reg;
       s2_index_reg         <= s1_index_reg;
       s2_last_reg          <= s1_last_reg;
       s2_first_reg         <= s1_first_reg;
+      s2_tag_reg           <= s1_tag_reg;
       s2_add_reg           <= s1_add_reg;
       s2_sub_reg           <= s1_sub_reg;
       s2_window_offset_reg <= s1_window_offset_reg;
@@ -211,10 +264,10 @@ module mrx_sync_cp #(
   ) u_delay_g (
       .clk      (clk),
       .wr_enable(s2_valid_reg),
-      .wr_addr  (s2_guard_addr_reg),
+      .wr_addr  (s2_guard_write_reg),
       .wr_data  ({delayed_n, s2_sample_reg}),
       .rd_enable(s2_valid_reg),
-      .rd_addr  (s2_guard_addr_reg),
+      .rd_addr  (s2_guard_read_reg),
       .rd_data  (delayed_g)
   );
 
@@ -227,7 +280,9 @@ module mrx_sync_cp #(
   reg                 s3_last_reg;
   reg                 s4_last_reg;
   reg                 s3_first_reg;
+  reg                 s3_tag_reg;
   reg                 s4_first_reg;
+  reg                 s4_tag_reg;
   reg                 s3_add_reg;
   reg                 s4_add_reg;
   reg                 s3_sub_reg;
@@ -251,6 +306,7 @@ module mrx_sync_cp #(
       s3_index_reg         <= s2_index_reg;
       s3_last_reg          <= s2_last_reg;
       s3_first_reg         <= s2_first_reg;
+      s3_tag_reg           <= s2_tag_reg;
       s3_add_reg           <= s2_add_reg;
       s3_sub_reg           <= s2_sub_reg;
       s3_window_offset_reg <= s2_window_offset_reg;
@@ -260,6 +316,7 @@ module mrx_sync_cp #(
       s4_index_reg         <= s3_index_reg;
       s4_last_reg          <= s3_last_reg;
       s4_first_reg         <= s3_first_reg;
+      s4_tag_reg           <= s3_tag_reg;
       s4_add_reg           <= s3_add_reg;
       s4_sub_reg           <= s3_sub_reg;
       s4_window_offset_reg <= s3_window_offset_reg;
@@ -285,6 +342,7 @@ module mrx_sync_cp #(
   reg         [       31:0] p_index_reg;
   reg                       p_last_reg;
   reg                       p_first_reg;
+  reg                       p_tag_reg;
   reg                       p_add_reg;
   reg                       p_sub_reg;
   reg         [       31:0] p_window_offset_reg;
@@ -315,6 +373,7 @@ module mrx_sync_cp #(
       p_index_reg         <= s4_index_reg;
       p_last_reg          <= s4_last_reg;
       p_first_reg         <= s4_first_reg;
+      p_tag_reg           <= s4_tag_reg;
       p_add_reg           <= s4_add_reg;
       p_sub_reg           <= s4_sub_reg;
       p_window_offset_reg <= s4_window_offset_reg;
@@ -332,6 +391,7 @@ module mrx_sync_cp #(
   reg        [      31:0] t_index_reg;
   reg                     t_last_reg;
   reg                     t_first_reg;
+  reg                     t_tag_reg;
   reg        [      31:0] t_window_offset_reg;
 
   always @(posedge clk) begin
@@ -362,6 +422,7 @@ module mrx_sync_cp #(
       t_index_reg         <= p_index_reg;
       t_last_reg          <= p_last_reg;
       t_first_reg         <= p_first_reg;
+      t_tag_reg           <= p_tag_reg;
       t_window_offset_reg <= p_window_offset_reg;
     end
   end
@@ -373,6 +434,7 @@ module mrx_sync_cp #(
   reg        [    31:0] d_index_reg;
   reg                   d_last_reg;
   reg                   d_first_reg;
+  reg                   d_tag_reg;
   reg        [    31:0] d_window_offset_reg;
 
   always @(posedge clk) begin
@@ -388,6 +450,7 @@ module mrx_sync_cp #(
       d_index_reg         <= t_index_reg;
       d_last_reg          <= t_last_reg;
       d_first_reg         <= t_first_reg;
+      d_tag_reg           <= t_tag_reg;
       d_window_offset_reg <= t_window_offset_reg;
     end
   end
@@ -401,6 +464,7 @@ module mrx_sync_cp #(
   reg signed [SUM_W-1:0] sum_energy_reg;
   reg [31:0] sum_index_reg;
   reg [31:0] sum_window_offset_reg;
+  reg sum_tag_reg;
 
   wire signed [SUM_W-1:0] d_re_wide = {{(SUM_W - TERM_W - 1) {d_re_reg[TERM_W]}}, d_re_reg};
   wire signed [SUM_W-1:0] d_im_wide = {{(SUM_W - TERM_W - 1) {d_im_reg[TERM_W]}}, d_im_reg};
@@ -421,6 +485,7 @@ module mrx_sync_cp #(
       sum_energy_reg        <= (d_first_reg ? {SUM_W{1'b0}} : sum_energy_reg) + d_energy_wide;
       sum_index_reg         <= d_index_reg;
       sum_window_offset_reg <= d_window_offset_reg;
+      sum_tag_reg           <= d_tag_reg;
     end
   end
 
@@ -457,7 +522,7 @@ module mrx_sync_cp #(
     if (sum_valid_reg) begin
       vector_re_reg  <= saturate16(scaled_re);
       vector_im_reg  <= saturate16(scaled_im);
-      vector_tag_reg <= {window_last, window_in, energy_unsigned, sum_index_reg};
+      vector_tag_reg <= {sum_tag_reg, window_last, window_in, energy_unsigned, sum_index_reg};
     end
   end
 
@@ -497,6 +562,7 @@ module mrx_sync_cp #(
   reg [31:0] limit_index_reg;
   reg        limit_in_reg;
   reg        limit_last_reg;
+  reg        limit_tag_reg;
 
   always @(posedge clk) begin
     if (!rst_n) limit_valid_reg <= 1'b0;
@@ -511,14 +577,16 @@ module mrx_sync_cp #(
       limit_index_reg     <= polar_tag[31:0];
       limit_in_reg        <= polar_tag[48];
       limit_last_reg      <= polar_tag[49];
+      limit_tag_reg       <= polar_tag[50];
     end
   end
 
   // --------------------------------------------------------------------------
   // Peak search
   // --------------------------------------------------------------------------
-  reg  seen_reg;
-  wire better = limit_in_reg & (!seen_reg | (limit_magnitude_reg > peak_magnitude));
+  reg seen_reg;
+  wire limit_current = (limit_tag_reg == search_tag_reg);
+  wire better = limit_current & limit_in_reg & (!seen_reg | (limit_magnitude_reg > peak_magnitude));
 
   always @(posedge clk) begin
     if (!rst_n || arm) begin
@@ -526,7 +594,7 @@ module mrx_sync_cp #(
       done     <= 1'b0;
       found    <= 1'b0;
     end else begin
-      done <= limit_valid_reg & limit_last_reg;
+      done <= limit_valid_reg & limit_last_reg & limit_current;
       if (limit_valid_reg && better) begin
         seen_reg <= 1'b1;
         found    <= ({limit_magnitude_reg, 16'd0} >= limit_reg);
@@ -540,7 +608,7 @@ module mrx_sync_cp #(
       peak_magnitude <= limit_magnitude_reg;
       peak_angle     <= limit_angle_reg;
     end
-    if (limit_valid_reg && limit_last_reg) done_index <= limit_index_reg;
+    if (limit_valid_reg && limit_last_reg && limit_current) done_index <= limit_index_reg;
   end
 
   // --------------------------------------------------------------------------
