@@ -327,9 +327,9 @@
 #define MRX_UNIT_CFG_SYNC4_HELD                      0x00FFFFFFu
 #define MRX_UNIT_CFG_SYNC5_HELD                      0x0000FFFFu
 #define MRX_UNIT_CFG_SYNC6_HELD                      0x00FFFFFFu
-#define MRX_UNIT_CFG_SYNC8_HELD                      0x00FFFFFFu
-#define MRX_UNIT_CFG_SYNC9_HELD                      0x00FFFFFFu
-#define MRX_UNIT_CFG_SYNC10_HELD                     0x00FFFFFFu
+#define MRX_UNIT_CFG_SYNC8_HELD                      0x00000FFFu
+#define MRX_UNIT_CFG_SYNC9_HELD                      0x00000FFFu
+#define MRX_UNIT_CFG_SYNC10_HELD                     0x0000FFFFu
 #define MRX_UNIT_CFG_SYNC11_HELD                     0x000000FFu
 #define MRX_UNIT_CFG_FFT0_HELD                       0x0000FF01u
 

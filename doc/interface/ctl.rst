@@ -328,9 +328,9 @@ sync   3      0x00FFFFFF   XC_START
 sync   4      0x00FFFFFF   XC_WINDOW
 sync   5      0x0000FFFF   XC_THRESH
 sync   6      0x00FFFFFF   FRAME_TIMEOUT
-sync   8      0x00FFFFFF   TRACK_CP_WINDOW
-sync   9      0x00FFFFFF   TRACK_XC_WINDOW
-sync   10     0x00FFFFFF   TRACK_GAIN
+sync   8      0x00000FFF   TRACK_CP_WINDOW
+sync   9      0x00000FFF   TRACK_XC_WINDOW
+sync   10     0x0000FFFF   FREQ_P, FREQ_I, STEP_LIMIT
 sync   11     0x000000FF   TRACK_LOST
 fft    0      0x0000FF01   LATE_CLAIM, MAP_LAG
 ====== ====== ============ ====================================================

@@ -274,9 +274,9 @@ module mrx_ctl_regs #(
     // sync, words 15 down to 0
     {4{32'h0000_0000}},
     32'h0000_00FF,
-    32'h00FF_FFFF,
-    32'h00FF_FFFF,
-    32'h00FF_FFFF,
+    32'h0000_FFFF,
+    32'h0000_0FFF,
+    32'h0000_0FFF,
     32'h0000_0000,
     32'h00FF_FFFF,
     32'h0000_FFFF,
