@@ -323,8 +323,10 @@ FRAME_OFFSET, the cross-correlator is armed for the expected peak
 which is where a peak announcing the nominal start of the next frame lies.
 Its window is [kp0 - 255 - V, kp0 + V], so the candidates are the periods
 kp0 - V to kp0 + V, and the search otherwise works as in 10.2.6 with the
-frame's bank and SEQ_LEN. The window must open at least 8 periods after s.
-A frame whose search accepts a peak is found, and TRACK_XC shows kp - kp0.
+frame's bank and SEQ_LEN. The window must open at least 8 periods after s,
+and a window that opens earlier is not searched, so its frame counts as
+neither found nor missed. A frame whose search accepts a peak is found, and
+TRACK_XC shows kp - kp0.
 COARSE and C are left unchanged. When the search of the previous frame, with
 its acceptance, has not ended by then, no search is armed and the frame
 counts as neither found nor missed.
@@ -398,6 +400,12 @@ sync_lost_and_restart            SYNC_LOST after every TRACK_LOST missed
 frame_end_then_reacquire         cp_framing falls while a CP search is open,
                                  the next acquisition matches the model and
                                  finds a true frame start
+size_change_between_frames       continued frames change from 256 to 128
+                                 points with the search set presented before
+                                 the second-to-last symbol, and the replay
+                                 holds across the change
+xc_window_too_early              V above G - 8 leaves every frame unsearched,
+                                 with no SYNC_LOST and CP tracking going on
 ================================ =============================================
 
 The replay takes the peak period and angle that the design reports for each

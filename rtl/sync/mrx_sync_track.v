@@ -485,16 +485,22 @@ module mrx_sync_track (
   reg         x3_valid_reg;
   reg  [31:0] x3_next_start_reg;
   reg         x4_valid_reg;
+  reg         x5_valid_reg;
   reg  [31:0] xc_expected_reg;
   reg         xc_pending_reg;
   reg         xc_accept_reg;
 
   wire [ 3:0] cur_guard_log2 = cur_log2_reg - {2'd0, cur_guard_reg} - 4'd2;
   wire [31:0] symbols = {23'd0, cur_num_reg};
-  // Only the sign of the expected peak's distance matters for the report
+  // The report keeps 16 bits of the distance to the expected peak
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] xc_distance = xc_peak_index - xc_expected_reg;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // A window that opens less than 8 periods after the frame start is not
+  // searched, because its first periods may already have passed
+  wire [31:0] open_distance = xc_start - cur_start_reg;
+  wire        window_ahead = ~open_distance[31] & (open_distance >= 32'd8);
 
   always @(posedge clk) begin
     if (!rst_n || !run) begin
@@ -502,6 +508,7 @@ module mrx_sync_track (
       x2_valid_reg   <= 1'b0;
       x3_valid_reg   <= 1'b0;
       x4_valid_reg   <= 1'b0;
+      x5_valid_reg   <= 1'b0;
       xc_arm         <= 1'b0;
       xc_pending_reg <= 1'b0;
       xc_accept_reg  <= 1'b0;
@@ -517,11 +524,12 @@ module mrx_sync_track (
       x2_valid_reg  <= x1_valid_reg;
       x3_valid_reg  <= x2_valid_reg;
       x4_valid_reg  <= x3_valid_reg & ~xc_pending_reg;
-      xc_arm        <= x4_valid_reg;
+      x5_valid_reg  <= x4_valid_reg;
+      xc_arm        <= x5_valid_reg & window_ahead;
       xc_freq_start <= 1'b0;
       lost          <= 1'b0;
       if (start) missed_reg <= 8'd0;
-      if (x4_valid_reg) xc_pending_reg <= 1'b1;
+      if (x5_valid_reg && window_ahead) xc_pending_reg <= 1'b1;
       if (xc_pending_reg && xc_done) begin
         xc_freq_start <= 1'b1;
         xc_accept_reg <= 1'b1;

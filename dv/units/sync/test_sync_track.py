@@ -637,6 +637,34 @@ async def size_change_between_frames(dut):
         assert error == model_error, f"frame {index}: XC error {error}, model {model_error}"
 
 
+@cocotb.test()
+async def xc_window_too_early(dut):
+    """An XC window that would open before the frame start plus 8 periods is not searched.
+
+    With V above G - 8 no frame gets an XC search, so frames without the
+    sequence raise no SYNC_LOST, while the CP searches go on for every symbol.
+    """
+    seed = int(os.environ.get("MRX_SEED", "1")) + 100
+    frames = 6
+    xc_half = G
+    await base.bench(dut, 400000)
+    deltas = [0] * (frames * FRAME_SYMBOLS)
+    harness, streams, bodies, frame_starts, seq_i, seq_q = await acquire_and_track(
+        dut, seed, frames, deltas, 0.1, 0.0, 0, range(0, 2), lost=1, xc_half=xc_half
+    )
+    await harness.drive(streams)
+    await ClockCycles(dut.clk, 400)
+    harness.monitor_task.cancel()
+    start = harness.starts[0]
+    first_frame = frame_starts.index(start)
+    assert not harness.xc_reports, f"{len(harness.xc_reports)} XC searches with a window ahead of the frame"
+    assert not harness.lost, "SYNC_LOST without an XC search"
+    tracked = (frames - first_frame - 1) * FRAME_SYMBOLS
+    assert len(harness.searches) >= tracked, f"{len(harness.searches)} CP searches for {tracked} symbols"
+    status = int(dut.sts.value)
+    assert status & 0xF == STATE_FRAMING and status >> (10 * 32 + 25) & 1, "tracking stopped"
+
+
 # ----------------------------------------------------------------------------
 # pytest entry points
 # ----------------------------------------------------------------------------
