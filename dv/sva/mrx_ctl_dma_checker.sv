@@ -19,6 +19,8 @@ module mrx_ctl_dma_checker (
     input logic        bq_full,
     input logic [ 3:0] skid_pending,
     input logic        b_valid,
+    input logic        check_drop,
+    input logic [ 2:0] cut_drop,
     input logic        gate_en,
     input logic        m_axi_awvalid,
     input logic        m_axi_wvalid,
@@ -83,6 +85,16 @@ module mrx_ctl_dma_checker (
       m_axi_wvalid |-> (m_axi_wstrb == 16'hFFFF) || (m_axi_wlast && (m_axi_wstrb == 16'h000F
           || m_axi_wstrb == 16'h00FF || m_axi_wstrb == 16'h0FFF)));
 
+  // Drop pulses from gated flops last one cycle, so each drop counts once
+  a_check_drop_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(check_drop && $past(
+      check_drop
+  )));
+  a_cut_drop_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (cut_drop & $past(
+      cut_drop
+  )) == 3'd0);
+
   // The gate is open whenever a channel is active
   a_gate :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -111,6 +123,8 @@ bind mrx_ctl_dma mrx_ctl_dma_checker u_mrx_ctl_dma_checker (
     .bq_full(~u_axi.bq_ready),
     .skid_pending(u_axi.pending),
     .b_valid(b_valid),
+    .check_drop(check_drop),
+    .cut_drop(cut_drop),
     .gate_en(gate_en),
     .m_axi_awvalid(m_axi_awvalid),
     .m_axi_wvalid(m_axi_wvalid),

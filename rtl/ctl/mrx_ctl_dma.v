@@ -588,7 +588,9 @@ module mrx_ctl_dma #(
   assign evt_report_drop = (|refused) | check_drop | (|cut_drop);
   assign evt_axi_error = b_valid & b_error;
 
+  // Pulses held in gated flops keep the gate open for the edge that clears them
   assign busy = ring_busy | ~axi_idle | (|live_reg) | (|stage_valid) | (|sinr_last_reg) |
+      check_drop | (|cut_drop) | (|cut) |
       (fifo_wr_ptr_reg[0] != fifo_rd_ptr[5:0]) | (fifo_wr_ptr_reg[1] != fifo_rd_ptr[11:6]) |
       (fifo_wr_ptr_reg[2] != fifo_rd_ptr[17:12]);
 
