@@ -40,7 +40,11 @@ module mrx_cp_framer #(
     input  wire [           15:0] sched_rd_data,
     output wire                   desc_capture_valid,
     output wire                   desc_capture_bank,
-    input  wire [    NUM_ANT-1:0] pm_ant_active,
+
+    // power manager
+    input  wire [NUM_ANT-1:0] pm_ant_request,
+    output wire [NUM_ANT-1:0] cp_ant_hold,
+    output wire               cp_sym_start,
 
     // window queue
     input  wire                   queue_full,
@@ -65,6 +69,7 @@ module mrx_cp_framer #(
 
     // status
     output wire late_start,
+    output wire armed_drop,
     output wire lost_symbol,
     output wire busy
 );
@@ -129,7 +134,7 @@ module mrx_cp_framer #(
 
   reg [15:0] sched_entry_reg, sched_entry_next;
   reg sched_ready_reg, sched_ready_next;
-  reg sched_pend1_reg, sched_pend2_reg;
+  reg sched_pend1_reg, sched_pend2_reg, sched_pend3_reg;
   reg sched_en_reg, sched_en_next;
   reg sched_bank_reg, sched_bank_next;
   reg [7:0] sched_addr_reg, sched_addr_next;
@@ -175,6 +180,8 @@ module mrx_cp_framer #(
   reg [NUM_ANT-1:0] cap_mask_reg, cap_mask_next;
   reg late_reg, late_next;
   reg lost_reg, lost_next;
+  reg armed_drop_reg, armed_drop_next;
+  reg sym_start_reg;
 
   // Input stage
   reg s1_valid_reg;
@@ -295,6 +302,7 @@ module mrx_cp_framer #(
     cap_mask_next = cap_mask_reg;
     late_next = 1'b0;
     lost_next = 1'b0;
+    armed_drop_next = 1'b0;
 
     do_symbol = 1'b0;
     frame_switch = 1'b0;
@@ -306,7 +314,7 @@ module mrx_cp_framer #(
     f_n_m1 = cur_n_m1_reg;
     kind = sched_entry_reg[1:0];
     burst_start = sched_entry_reg[3];
-    mask = pm_ant_active & s1_running_reg;
+    mask = pm_ant_request & s1_running_reg;
     mask4 = 4'd0;
     take = 1'b0;
     step_sum = 4'd0;
@@ -329,7 +337,7 @@ module mrx_cp_framer #(
     end
 
     // Schedule read return
-    if (sched_pend2_reg) begin
+    if (sched_pend3_reg) begin
       sched_entry_next = sched_rd_data;
       sched_ready_next = 1'b1;
     end
@@ -378,7 +386,8 @@ module mrx_cp_framer #(
 
       ST_ARMED: begin
         if (start_seen_reg) begin
-          late_next  = 1'b1;
+          late_next = 1'b1;
+          armed_drop_next = 1'b1;
           state_next = ST_IDLE;
         end else if (new_sample && s1_index_reg == start_index_reg) begin
           if (sched_ready_reg) begin
@@ -390,7 +399,8 @@ module mrx_cp_framer #(
             step_pending_next = 2'b00;
             state_next = ST_RUN;
           end else begin
-            late_next  = 1'b1;
+            late_next = 1'b1;
+            armed_drop_next = 1'b1;
             state_next = ST_IDLE;
           end
         end
@@ -605,6 +615,7 @@ module mrx_cp_framer #(
       sched_ready_reg <= 1'b0;
       sched_pend1_reg <= 1'b0;
       sched_pend2_reg <= 1'b0;
+      sched_pend3_reg <= 1'b0;
       sched_en_reg <= 1'b0;
       sched_bank_reg <= 1'b0;
       sched_addr_reg <= 8'd0;
@@ -645,6 +656,8 @@ module mrx_cp_framer #(
       cap_mask_reg <= {NUM_ANT{1'b0}};
       late_reg <= 1'b0;
       lost_reg <= 1'b0;
+      armed_drop_reg <= 1'b0;
+      sym_start_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
       cont_reg <= cont_next;
@@ -666,6 +679,7 @@ module mrx_cp_framer #(
       sched_ready_reg <= sched_ready_next;
       sched_pend1_reg <= sched_en_reg;
       sched_pend2_reg <= sched_pend1_reg;
+      sched_pend3_reg <= sched_pend2_reg;
       sched_en_reg <= sched_en_next;
       sched_bank_reg <= sched_bank_next;
       sched_addr_reg <= sched_addr_next;
@@ -706,6 +720,8 @@ module mrx_cp_framer #(
       cap_mask_reg <= cap_mask_next;
       late_reg <= late_next;
       lost_reg <= lost_next;
+      armed_drop_reg <= armed_drop_next;
+      sym_start_reg <= do_symbol;
     end
   end
 
@@ -779,10 +795,17 @@ module mrx_cp_framer #(
   assign miss_valid = {miss_closed_reg, miss_open_reg};
   assign miss_entry = {miss_closed_entry_reg, miss_open_entry_reg};
   assign late_start = late_reg;
+  assign armed_drop = armed_drop_reg;
   assign lost_symbol = lost_reg;
   assign busy = (state_reg != ST_IDLE) | s1_valid_reg | s2_valid_reg | open_valid_reg |
-      frame_req_reg | frame_end_reg | capture_reg | late_reg | lost_reg | miss_open_reg |
-      miss_closed_reg | sched_en_reg |
-      sched_pend1_reg | sched_pend2_reg;
+      frame_req_reg | frame_end_reg | capture_reg | late_reg | armed_drop_reg | lost_reg |
+      miss_open_reg |
+      miss_closed_reg | sched_en_reg | sched_pend1_reg | sched_pend2_reg | sched_pend3_reg |
+      sym_start_reg;
+
+  // The current symbol's antennas and the open window stay powered
+  assign cp_ant_hold = ((state_reg == ST_RUN) ? sym_mask_reg : {NUM_ANT{1'b0}}) |
+      (open_valid_reg ? open_mask_reg : {NUM_ANT{1'b0}});
+  assign cp_sym_start = sym_start_reg;
 
 endmodule

@@ -155,6 +155,11 @@ module mrx_top #(
 
   wire [        NUM_ANT-1:0] pm_ant_active;
 
+  // Power manager links
+  wire [        NUM_ANT-1:0] pm_ant_request;
+  wire [        NUM_ANT-1:0] cp_ant_hold;
+  wire                       cp_sym_start;
+
   // CONTROL.FRAME_EN already gates frame acceptance inside mrx_ctl
   /* verilator lint_off UNUSEDSIGNAL */
   wire                       frame_enable;
@@ -232,6 +237,20 @@ module mrx_top #(
   wire [                     5:0] chk_cluster_size;
   wire                            map_chk_ok;
 
+  // ML link between mrx_ls and mrx_ffit, and rule R8 of ML_TAPS
+  wire                            ls_ffit_valid;
+  wire [                     1:0] ls_ffit_type;
+  wire [                     1:0] ls_ffit_ant;
+  wire                            ls_ffit_first;
+  wire                            ls_ffit_layer;
+  wire [              DESC_W-1:0] ls_ffit_desc;
+  wire [                    31:0] ls_ffit_raw;
+  wire                            ffit_ls_cpe_valid;
+  wire [                    35:0] ffit_ls_cpe_x;
+  wire [                    35:0] ffit_ls_cpe_y;
+  wire                            ffit_chk_ok;
+  wire                            layout_chk_ok = map_chk_ok & ffit_chk_ok;
+
   wire                            cp_fft_valid;
   wire                            fft_cp_ready;
   wire                            cp_fft_sof;
@@ -288,6 +307,14 @@ module mrx_top #(
   wire [                    31:0] tfit_ls_raw;
   wire                            tfit_ls_last;
   wire                            tfit_ls_empty;
+
+  // Antenna SNR from mrx_tfit, not consumed until mrx_ctl takes it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                            tfit_snr_valid;
+  wire [                     1:0] tfit_snr_ant;
+  wire [                    31:0] tfit_snr_signal;
+  wire [                    31:0] tfit_snr_resid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire                            ls_eq_cpe_valid;
   wire                            eq_ls_cpe_ready;
@@ -363,8 +390,15 @@ module mrx_top #(
       .irq               (irq),
       .rf_gain           (rf_gain),
       .rf_ant_en         (rf_ant_en),
+      .pm_ant_request    (pm_ant_request),
       .pm_ant_active     (pm_ant_active),
+      .cp_ant_hold       (cp_ant_hold),
+      .cp_sym_start      (cp_sym_start),
       .frame_enable      (frame_enable),
+      .tfit_snr_valid    (tfit_snr_valid),
+      .tfit_snr_ant      (tfit_snr_ant),
+      .tfit_snr_signal   (tfit_snr_signal),
+      .tfit_snr_resid    (tfit_snr_resid),
       .tbl_req_valid     (tbl_req_valid),
       .tbl_req_write     (tbl_req_write),
       .tbl_req_bank      (tbl_req_bank),
@@ -416,7 +450,7 @@ module mrx_top #(
       .srch_seq_len      (srch_seq_len),
       .chk_bank          (chk_bank),
       .chk_cluster_size  (chk_cluster_size),
-      .map_chk_ok        (map_chk_ok),
+      .map_chk_ok        (layout_chk_ok),
       .ffit_eq_valid     (ffit_eq_valid),
       .eq_ffit_ready     (eq_ffit_ready),
       .ffit_eq_sos       (ffit_eq_sos),
@@ -531,6 +565,7 @@ module mrx_top #(
       .srch_seq_len     (srch_seq_len),
       .cp_framing       (cp_framing),
       .cp_frame_end     (cp_frame_end),
+      .act_num_symbols  (act_num_symbols),
       .sync_start_valid (sync_start_valid),
       .sync_start_index (sync_start_index),
       .sync_step_valid  (sync_step_valid),
@@ -573,7 +608,9 @@ module mrx_top #(
       .sched_rd_data     (sched_rd_data),
       .desc_capture_valid(desc_capture_valid),
       .desc_capture_bank (desc_capture_bank),
-      .pm_ant_active     (pm_ant_active),
+      .pm_ant_request    (pm_ant_request),
+      .cp_ant_hold       (cp_ant_hold),
+      .cp_sym_start      (cp_sym_start),
       .cp_fft_valid      (cp_fft_valid),
       .fft_cp_ready      (fft_cp_ready),
       .cp_fft_sof        (cp_fft_sof),
@@ -712,7 +749,17 @@ module mrx_top #(
       .ls_eq_cpe_valid     (ls_eq_cpe_valid),
       .eq_ls_cpe_ready     (eq_ls_cpe_ready),
       .ls_eq_cpe_angle     (ls_eq_cpe_angle),
-      .ls_eq_cpe_phasor    (ls_eq_cpe_phasor)
+      .ls_eq_cpe_phasor    (ls_eq_cpe_phasor),
+      .ls_ffit_valid       (ls_ffit_valid),
+      .ls_ffit_type        (ls_ffit_type),
+      .ls_ffit_ant         (ls_ffit_ant),
+      .ls_ffit_first       (ls_ffit_first),
+      .ls_ffit_layer       (ls_ffit_layer),
+      .ls_ffit_desc        (ls_ffit_desc),
+      .ls_ffit_raw         (ls_ffit_raw),
+      .ffit_ls_cpe_valid   (ffit_ls_cpe_valid),
+      .ffit_ls_cpe_x       (ffit_ls_cpe_x),
+      .ffit_ls_cpe_y       (ffit_ls_cpe_y)
   );
 
   mrx_tfit #(
@@ -751,6 +798,10 @@ module mrx_top #(
       .tfit_ls_raw         (tfit_ls_raw),
       .tfit_ls_last        (tfit_ls_last),
       .tfit_ls_empty       (tfit_ls_empty),
+      .tfit_snr_valid      (tfit_snr_valid),
+      .tfit_snr_ant        (tfit_snr_ant),
+      .tfit_snr_signal     (tfit_snr_signal),
+      .tfit_snr_resid      (tfit_snr_resid),
       .tfit_ffit_valid     (tfit_ffit_valid),
       .ffit_tfit_ready     (ffit_tfit_ready),
       .tfit_ffit_desc      (tfit_ffit_desc),
@@ -815,7 +866,19 @@ module mrx_top #(
       .ffit_eq_sc        (ffit_eq_sc),
       .ffit_eq_h         (ffit_eq_h),
       .ffit_eq_noise     (ffit_eq_noise),
-      .ffit_eq_erase     (ffit_eq_erase)
+      .ffit_eq_erase     (ffit_eq_erase),
+      .ls_ffit_valid     (ls_ffit_valid),
+      .ls_ffit_type      (ls_ffit_type),
+      .ls_ffit_ant       (ls_ffit_ant),
+      .ls_ffit_first     (ls_ffit_first),
+      .ls_ffit_layer     (ls_ffit_layer),
+      .ls_ffit_desc      (ls_ffit_desc),
+      .ls_ffit_raw       (ls_ffit_raw),
+      .ffit_ls_cpe_valid (ffit_ls_cpe_valid),
+      .ffit_ls_cpe_x     (ffit_ls_cpe_x),
+      .ffit_ls_cpe_y     (ffit_ls_cpe_y),
+      .chk_bank          (chk_bank),
+      .ffit_chk_ok       (ffit_chk_ok)
   );
 
   mrx_eq #(
