@@ -500,15 +500,15 @@ module mrx_tfit_residual #(
   wire [31:0] noise_floor = {8'd0, run_noise_floor};
   // A cluster without a residual keeps its last estimate, from any earlier
   // segment or frame, and takes the floor only before its first estimate.
-  reg  [(1<<CLUSTER_W)-1:0] estimate_known_reg;
-  wire [         CLUSTER_W-1:0] n3_index = n3_cluster_reg[CLUSTER_W-1:0];
-  wire                          n3_fitted = run_mode_fit & (n3_count_reg != 6'd0);
-  wire                          n3_known = estimate_known_reg[n3_index];
+  reg [(1<<CLUSTER_W)-1:0] estimate_known_reg;
+  wire [CLUSTER_W-1:0] n3_index = n3_cluster_reg[CLUSTER_W-1:0];
+  wire n3_fitted = run_mode_fit & (n3_count_reg != 6'd0);
+  wire n3_known = estimate_known_reg[n3_index];
   wire [31:0] noise_kept = n3_known ? n3_last_reg : noise_floor;
   wire [31:0] noise_final = !run_mode_fit ? noise_floor : n3_fitted ? noise_fitted : noise_kept;
   wire [31:0] noise_stored = run_mode_fit ? noise_final : n3_last_reg;
-  reg  [31:0] n4_stored_reg;
-  reg         n4_fitted_reg;
+  reg [31:0] n4_stored_reg;
+  reg n4_fitted_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -573,19 +573,19 @@ module mrx_tfit_residual #(
   // stream down the residual pipeline, so the sums are complete when it leaves.
   localparam integer SNR_STAGES = 13;
 
-  wire               value_enable = stream_valid & stream_written;
+  wire              value_enable = stream_valid & stream_written;
 
-  reg                value_valid_reg;
-  reg signed  [15:0] value_i_reg;
-  reg signed  [15:0] value_q_reg;
-  reg         [ 1:0] value_ant_reg;
-  reg         [31:0] power_i_reg;
-  reg         [31:0] power_q_reg;
-  reg                power_valid_reg;
-  reg         [ 1:0] power_ant_reg;
-  reg         [31:0] power_reg;
-  reg                power_sum_valid_reg;
-  reg         [ 1:0] power_sum_ant_reg;
+  reg               value_valid_reg;
+  reg signed [15:0] value_i_reg;
+  reg signed [15:0] value_q_reg;
+  reg        [ 1:0] value_ant_reg;
+  reg        [31:0] power_i_reg;
+  reg        [31:0] power_q_reg;
+  reg               power_valid_reg;
+  reg        [ 1:0] power_ant_reg;
+  reg        [31:0] power_reg;
+  reg               power_sum_valid_reg;
+  reg        [ 1:0] power_sum_ant_reg;
 
   // The square operands hold while no stream is written
   always @(posedge clk) begin

@@ -256,22 +256,22 @@ module mrx_tfit_sched #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      head_reg             <= 6'd0;
-      tail_reg             <= 6'd0;
-      job_reg              <= 6'd0;
-      job_ant_reg          <= 2'd0;
-      arrival_seq_reg      <= 6'd0;
-      arrival_ant_reg      <= 2'd0;
-      last_id_reg          <= 16'd0;
-      any_arrival_reg      <= 1'b0;
-      seg_last_reg         <= {DEPTH{1'b0}};
-      fit_reg              <= {DEPTH{1'b0}};
-      windowed_reg         <= {DEPTH{1'b0}};
-      has_slot_reg         <= {DEPTH{1'b0}};
-      run_reg              <= {DEPTH{1'b0}};
-      overflow             <= 1'b0;
-      tfit_hist_free       <= 1'b0;
-      desc_wait_reg        <= 2'd2;
+      head_reg        <= 6'd0;
+      tail_reg        <= 6'd0;
+      job_reg         <= 6'd0;
+      job_ant_reg     <= 2'd0;
+      arrival_seq_reg <= 6'd0;
+      arrival_ant_reg <= 2'd0;
+      last_id_reg     <= 16'd0;
+      any_arrival_reg <= 1'b0;
+      seg_last_reg    <= {DEPTH{1'b0}};
+      fit_reg         <= {DEPTH{1'b0}};
+      windowed_reg    <= {DEPTH{1'b0}};
+      has_slot_reg    <= {DEPTH{1'b0}};
+      run_reg         <= {DEPTH{1'b0}};
+      overflow        <= 1'b0;
+      tfit_hist_free  <= 1'b0;
+      desc_wait_reg   <= 2'd2;
     end else begin
       tfit_hist_free <= 1'b0;
 
@@ -313,8 +313,8 @@ module mrx_tfit_sched #(
 
       // retirement
       if (retire) begin
-        head_reg             <= head_reg + 6'd1;
-        tfit_hist_free       <= has_slot_reg[head_reg[4:0]];
+        head_reg       <= head_reg + 6'd1;
+        tfit_hist_free <= has_slot_reg[head_reg[4:0]];
       end
     end
   end
@@ -329,8 +329,10 @@ module mrx_tfit_sched #(
       run_count0_reg[last_index] <= run_count0_reg[last_index] + {{(COUNT_W - 1) {1'b0}}, 1'b1};
     if (arrival_merge & arrival_bank)
       run_count1_reg[last_index] <= run_count1_reg[last_index] + {{(COUNT_W - 1) {1'b0}}, 1'b1};
-    if (run_emitted & !emit_bank) run_count0_reg[job_index] <= job_count0 - {{(COUNT_W - 1) {1'b0}}, 1'b1};
-    if (run_emitted & emit_bank) run_count1_reg[job_index] <= job_count1 - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+    if (run_emitted & !emit_bank)
+      run_count0_reg[job_index] <= job_count0 - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+    if (run_emitted & emit_bank)
+      run_count1_reg[job_index] <= job_count1 - {{(COUNT_W - 1) {1'b0}}, 1'b1};
   end
 
   // Per-entry fields
