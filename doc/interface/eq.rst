@@ -12,7 +12,7 @@ data RE buffer in the same order, removes the common phase error of the
 symbol and sends the layer symbols with their post-equalization SINR to
 mrx_llr. The arithmetic is exact integer arithmetic up to one common
 normalization per RE, followed by 16-bit products and the reciprocal unit of
-10.9.4. It has no table and no control word.
+10.9.4. It has no table and one control word (10.9.7).
 
 10.9.1 Ports
 ~~~~~~~~~~~~
@@ -124,15 +124,22 @@ define every output bit.
    terms would give the same ratio, but with s2' as a common factor of u
    and n that is zero whenever s2 is below 2^s.
 
-6. The RE is rank-deficient when D is zero. The reciprocals are taken of
-   u(l) and v(l), and D only decides whether the RE is in range. The
-   reciprocal unit accepts every nonzero 32-bit operand, so every D down to
-   NOISE_FLOOR^L at the normalized scale is in range (D >= s2'^L always).
-   D is zero only when s2 is below 2^s and the channel has rank below L at
-   the normalized scale. A rank-deficient RE pulses event RANK once, and
-   both its SINRs and its symbols are zero, so its LLRs are zero.
-   Saturating a reciprocal instead would report a high SINR for a channel
-   that cannot separate the layers.
+6. The RE is rank-deficient when D is zero, or, for L = 2 with neither
+   layer absent, when D < (g(0) * g(1)) >> RANK_LOG2, with the product
+   taken in 32 bits and RANK_LOG2 from control word 0 (10 after reset).
+   The reciprocals are taken of u(l) and v(l), and D only decides whether
+   the RE is in range. The reciprocal unit accepts every nonzero 32-bit
+   operand, so every D down to NOISE_FLOOR^L at the normalized scale is in
+   range (D >= s2'^L always). D is zero only when s2 is below 2^s and the
+   channel has rank below L at the normalized scale, which an estimated
+   channel almost never has: the two layers of a rank-one channel are
+   estimated from different pilots, so their columns differ by a few LSB
+   and D stays a few LSB above zero. The threshold takes such a channel,
+   whose determinant is a small fraction of the product of the diagonal
+   terms of G, as rank-deficient too. A rank-deficient RE pulses event
+   RANK once, and both its SINRs and its symbols are zero, so its LLRs are
+   zero. Saturating a reciprocal instead would report a high SINR for a
+   channel that cannot separate the layers.
 
 7. With R(d) the reciprocal of 10.9.4 (mantissa r, shift e, normalized
    operand f and lz = 47 - e), the symbol of layer l is::
@@ -273,8 +280,18 @@ the last antenna waits for the whole map pass of that antenna. At
 G = N/32 the last LLR therefore leaves 62 clocks after the target, 2.12
 symbol periods, and at G = N/4 it leaves at 1.74 symbol periods.
 
-10.9.7 Status
-~~~~~~~~~~~~~
+10.9.7 Control and status
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table below lists the control word. The other words are not used. A
+change applies to the REs that reach the rank test two cycles later.
+
+==== ====== =====================================================================
+Word Bits   Content
+==== ====== =====================================================================
+0    3:0    RANK_LOG2, the rank threshold of 10.9.3 step 6 when RANK_OWN is set
+0    4      RANK_OWN, when clear RANK_LOG2 is taken as 10
+==== ====== =====================================================================
 
 The table below lists the status words. The other words read zero.
 

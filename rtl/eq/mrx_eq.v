@@ -67,6 +67,10 @@ module mrx_eq #(
   localparam integer DESC_LEVEL_W = 4;
   localparam integer READ_DELAY = 3;
 
+  // Control word 0 fields
+  localparam integer CFG_RANK_OWN = 4;
+  localparam integer CFG_RANK_LOG2 = 0;
+
   // Tag fields
   localparam integer TAG_MARKER = 14;
   localparam integer TAG_SOS = 13;
@@ -139,6 +143,14 @@ module mrx_eq #(
 
   always @(posedge gated_clk) begin
     if (take_cpe) cpe_phasor_reg <= ls_eq_cpe_phasor;
+  end
+
+  // Rank threshold, 2^-10 of g(0) g(1) unless firmware sets its own
+  reg [3:0] rank_log2_reg;
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) rank_log2_reg <= 4'd10;
+    else rank_log2_reg <= cfg[CFG_RANK_OWN] ? cfg[CFG_RANK_LOG2+:4] : 4'd10;
   end
 
   // Per-symbol state
@@ -305,6 +317,7 @@ module mrx_eq #(
       .in_noise_sq   (gram_noise_sq),
       .in_z          (gram_z),
       .in_absent     (gram_absent),
+      .rank_log2     (rank_log2_reg),
       .out_valid     (solve_valid),
       .out_tag       (solve_tag),
       .out_symbol    (solve_symbol),
@@ -401,7 +414,7 @@ module mrx_eq #(
 
   // Unused inputs
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = |{cfg, ffit_eq_sc, ls_eq_cpe_angle, desc_ant_mask};
+  wire unused_inputs = |{cfg[16*32-1:5], ffit_eq_sc, ls_eq_cpe_angle, desc_ant_mask};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

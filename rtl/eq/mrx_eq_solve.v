@@ -20,6 +20,7 @@ module mrx_eq_solve #(
     input  wire [            31:0] in_noise_sq,
     input  wire [32*NUM_LAYER-1:0] in_z,
     input  wire [   NUM_LAYER-1:0] in_absent,
+    input  wire [             3:0] rank_log2,
     output wire                    out_valid,
     output wire [       TAG_W-1:0] out_tag,
     output wire [32*NUM_LAYER-1:0] out_symbol,
@@ -74,7 +75,7 @@ module mrx_eq_solve #(
     noise_diff_r3 <= noise_diff_r2;
     for (lay = 0; lay < L; lay = lay + 1) bias_u_r2[lay] <= bias_u_r1[lay];
   end
-  reg rank_r3;
+  wire rank_r3;
   // The numerators leave r3 as a low part of LOW_W bits with its borrow and
   // a high part, joined in the first stage of their delay line, so no stage
   // adds more than LOW_W + 1 bits.
@@ -106,6 +107,11 @@ module mrx_eq_solve #(
       reg signed [31:0] c_z1_ii_r1, c_z1_qq_r1, c_z1_iq_r1, c_z1_qi_r1;
       reg signed [31:0] c_z0_ii_r1, c_z0_qq_r1, c_z0_iq_r1, c_z0_qi_r1;
       reg [15:0] gram0_r1, gram1_r1;
+      reg check_r1, check_r2, check_r3;
+      reg [31:0] diagonal_r2;
+      reg [31:0] threshold_r3;
+      reg [31:0] det_r3;
+      reg zero_r3;
       reg [31:0] det_part_r1;
       reg signed [15:0] z0_i_r1, z0_q_r1, z1_i_r1, z1_q_r1;
 
@@ -117,6 +123,7 @@ module mrx_eq_solve #(
         det_part_r1  <= in_noise_power[63:32] + in_noise_sq;
         gram0_r1     <= in_absent[0] ? 16'd1 : in_power[15:0] + in_noise;
         gram1_r1     <= in_absent[1] ? 16'd1 : in_power[31:16] + in_noise;
+        check_r1     <= !(|in_absent);
         c_z1_ii_r1   <= cross_i * z1_i;
         c_z1_qq_r1   <= cross_q * z1_q;
         c_z1_iq_r1   <= cross_i * z1_q;
@@ -137,6 +144,8 @@ module mrx_eq_solve #(
 
       always @(posedge clk) begin
         det_r2       <= bias_u_r1[0] + det_part_r1;
+        diagonal_r2  <= gram0_r1 * gram1_r1;
+        check_r2     <= check_r1;
         bias_v_r2[0] <= noise_mant_r1 * gram1_r1;
         bias_v_r2[1] <= noise_mant_r1 * gram0_r1;
         g1_z0_i_r2   <= $signed({1'b0, gram1_r1}) * z0_i_r1;
@@ -149,6 +158,11 @@ module mrx_eq_solve #(
         cz0_q_r2     <= c_z0_iq_r1 - c_z0_qi_r1;
       end
 
+      // Rank test: a zero determinant, or with both layers present one below
+      // g(0) g(1) 2^-RANK_LOG2, which an estimated channel reaches where an
+      // exactly singular one would give zero
+      assign rank_r3 = zero_r3 | (check_r3 & (det_r3 < threshold_r3));
+
       // Numerators adj(G) z
       wire [N_W-1:0] g1_z0_i_wide = {{(N_W - 32) {g1_z0_i_r2[31]}}, g1_z0_i_r2};
       wire [N_W-1:0] g1_z0_q_wide = {{(N_W - 32) {g1_z0_q_r2[31]}}, g1_z0_q_r2};
@@ -160,7 +174,10 @@ module mrx_eq_solve #(
       wire [N_W-1:0] cz0_q_wide = {{(N_W - 33) {cz0_q_r2[32]}}, cz0_q_r2};
 
       always @(posedge clk) begin
-        rank_r3          <= (det_r2 == 32'd0);
+        zero_r3          <= (det_r2 == 32'd0);
+        det_r3           <= det_r2;
+        threshold_r3     <= diagonal_r2 >> rank_log2;
+        check_r3         <= check_r2;
         num_i_low_r3[0]  <= low_difference(g1_z0_i_wide[LOW_W-1:0], cz1_i_wide[LOW_W-1:0]);
         num_q_low_r3[0]  <= low_difference(g1_z0_q_wide[LOW_W-1:0], cz1_q_wide[LOW_W-1:0]);
         num_i_low_r3[1]  <= low_difference(g0_z1_i_wide[LOW_W-1:0], cz0_i_wide[LOW_W-1:0]);
@@ -176,8 +193,11 @@ module mrx_eq_solve #(
 
       // One layer has no cross term, minors or noise products
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_terms = |{in_cross, in_det, in_noise_power, in_noise_sq, in_absent};
+      wire unused_terms = |{in_cross, in_det, in_noise_power, in_noise_sq, in_absent, rank_log2};
       /* verilator lint_on UNUSEDSIGNAL */
+      reg zero_r3;
+
+      assign rank_r3 = zero_r3;
 
       always @(posedge clk) begin
         bias_u_r1[0]     <= {16'd0, in_power[15:0]};
@@ -188,7 +208,7 @@ module mrx_eq_solve #(
         bias_v_r2[0]     <= {16'd0, noise_mant_r1};
         z_i_r2           <= z_i_r1;
         z_q_r2           <= z_q_r1;
-        rank_r3          <= (det_r2 == 32'd0);
+        zero_r3          <= (det_r2 == 32'd0);
         num_i_low_r3[0]  <= {1'b0, {(LOW_W - 16) {z_i_r2[15]}}, z_i_r2};
         num_q_low_r3[0]  <= {1'b0, {(LOW_W - 16) {z_q_r2[15]}}, z_q_r2};
         num_i_high_r3[0] <= {HIGH_W{z_i_r2[15]}};

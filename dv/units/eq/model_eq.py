@@ -24,7 +24,7 @@ def cmul(ar, ai, br, bi):
     return ar * br - ai * bi, ar * bi + ai * br
 
 
-def equalize(h, y, noise, floor, phasor, ant_mask=None):
+def equalize(h, y, noise, floor, phasor, ant_mask=None, rank_log2=10):
     """Bit-true equalizer of the datasheet, one row per RE.
 
     h: int array [n, A, L, 2] (I, Q); y: [n, A, 2]; noise, floor: [n];
@@ -103,6 +103,10 @@ def equalize(h, y, noise, floor, phasor, ant_mask=None):
         ni = z2i.copy()
 
     rank = big_d == 0
+    if layers == 2:
+        # Near-singular: D below g(0) g(1) 2^-RANK_LOG2 with both layers present
+        near = (big_d < (g0 * g1) >> rank_log2) & ~absent0 & ~absent1
+        rank = rank | near
     u_i = np.array(u, dtype=np.int64)
     v_i = np.array(v, dtype=np.int64)
     ru, eu, fu, _ = model_recip.recip(u_i)

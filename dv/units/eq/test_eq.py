@@ -377,7 +377,8 @@ async def sinr_against_float(dut):
 
 @cocotb.test()
 async def rank_deficient(dut):
-    """Rank-one channel at the minimum floor gives zero SINR and a RANK event per RE."""
+    """Rank-one channels at the minimum floor, exact or after rounding, give
+    zero SINR and a RANK event per RE."""
     bench = Bench(dut, seed_of("rank_deficient"))
     await bench.start(40000)
     stream = Stream(bench.ants, bench.layers)
@@ -410,8 +411,12 @@ async def rank_deficient(dut):
     assert bench.rank_events == int(rank.sum()), f"{bench.rank_events} RANK events for {int(rank.sum())} REs"
     tail = model_eq.sinr_value(sinr_words[forced:rounded])
     assert np.all(tail <= sinr_float[forced:rounded] * 1.03 + 1e-3), "SINR above the float model"
-    # Truncated minors leave these REs imprecise but never confident
+    # Truncated minors leave these REs imprecise, so the threshold of
+    # g(0) g(1) 2^-10 takes them as rank-deficient
     near = model_eq.sinr_value(sinr_words[rounded:])
+    if rank_one:
+        assert rank[rounded:].all(), "near-singular REs not taken as rank-deficient"
+        assert np.all(sinr_words[rounded:] == 0)
     if near.size:
         dut._log.info("near-singular REs: largest SINR %.2f, float %.2f", near.max(), sinr_float[rounded:].max())
         assert near.max() < 16.0, "near-singular channel reported a confident SINR"
