@@ -5,78 +5,90 @@
 `include "mrx_defs.vh"
 
 module mrx_tfit_datapath #(
-    parameter integer FFT_LOG2_MAX = 12
+    parameter integer FFT_LOG2_MAX = 12,
+    // Window and pattern buses, packed per term, stream, row and lane
+    parameter integer TERMS        = 14,
+    parameter integer STREAMS      = 8,
+    parameter integer ROWS         = 4,
+    parameter integer LANES        = 4,
+    parameter integer SLOT_W       = 4,
+    parameter integer ROW_W        = 2,
+    parameter integer STREAM_W     = 3,
+    parameter integer COUNT_W      = 3,
+    parameter integer SCALE_W      = 18,
+    parameter integer PILOT_W      = 32,
+    parameter integer WEIGHT_W     = 24
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
+    input  wire                           clk,
+    input  wire                           rst_n,
     // run parameters
-    input  wire                    run_start,
-    input  wire                    run_mode_fit,
-    input  wire [             3:0] run_lb,
-    input  wire [             3:0] run_terms,
-    input  wire [             3:0] run_streams,
-    input  wire [             7:0] run_present,
-    input  wire [             7:0] run_residual,
-    input  wire [             1:0] run_row,
-    input  wire [            11:0] run_row_count,
-    input  wire [            47:0] run_row_stream,
-    input  wire [            27:0] run_window_row,
-    input  wire [            55:0] run_window_slot,
-    input  wire [           143:0] run_scale,
-    input  wire [             1:0] run_ant,
-    input  wire                    run_first_ant,
-    input  wire                    run_last_ant,
-    input  wire [            23:0] run_noise_floor,
-    input  wire                    run_slot,
-    input  wire                    run_cache_bank,
-    input  wire                    run_pair,
-    input  wire                    run_bank,
-    output wire                    run_ready,
-    output wire                    reads_busy,
-    output reg                     symbol_complete,
-    output wire                    tail_slot,
-    output wire                    tail_bank,
+    input  wire                           run_start,
+    input  wire                           run_mode_fit,
+    input  wire [                    3:0] run_lb,
+    input  wire [                    3:0] run_terms,
+    input  wire [                    3:0] run_streams,
+    input  wire [                    7:0] run_present,
+    input  wire [                    7:0] run_residual,
+    input  wire [                    1:0] run_row,
+    input  wire [       ROWS*COUNT_W-1:0] run_row_count,
+    input  wire [ROWS*LANES*STREAM_W-1:0] run_row_stream,
+    input  wire [        TERMS*ROW_W-1:0] run_window_row,
+    input  wire [       TERMS*SLOT_W-1:0] run_window_slot,
+    input  wire [    STREAMS*SCALE_W-1:0] run_scale,
+    input  wire [                    1:0] run_ant,
+    input  wire                           run_first_ant,
+    input  wire                           run_last_ant,
+    input  wire [                   23:0] run_noise_floor,
+    input  wire                           run_slot,
+    input  wire                           run_cache_bank,
+    input  wire                           run_pair,
+    input  wire                           run_bank,
+    output wire                           run_ready,
+    output wire                           reads_busy,
+    output reg                            symbol_complete,
+    output wire                           tail_slot,
+    output wire                           tail_bank,
     // cluster walk
-    input  wire                    walk_valid,
-    output wire                    walk_ready,
-    input  wire                    walk_end,
-    input  wire [             8:0] walk_cluster,
-    input  wire                    walk_has_second,
-    input  wire [             8:0] walk_second,
+    input  wire                           walk_valid,
+    output wire                           walk_ready,
+    input  wire                           walk_end,
+    input  wire [                    8:0] walk_cluster,
+    input  wire                           walk_has_second,
+    input  wire [                    8:0] walk_second,
     // weight cache
-    output wire                    cache_rd_en,
-    output wire [             4:0] cache_rd_addr,
-    input  wire [           191:0] cache_rd_data,
+    output wire                           cache_rd_en,
+    output wire [                    4:0] cache_rd_addr,
+    input  wire [   LANES*2*WEIGHT_W-1:0] cache_rd_data,
     // history
-    output wire                    tfit_hist_rd_en,
-    output wire [             1:0] tfit_hist_rd_ant,
-    output wire [             3:0] tfit_hist_rd_slot,
-    output wire [             8:0] tfit_hist_rd_cluster,
-    input  wire [           127:0] ls_hist_rd_data,
+    output wire                           tfit_hist_rd_en,
+    output wire [                    1:0] tfit_hist_rd_ant,
+    output wire [                    3:0] tfit_hist_rd_slot,
+    output wire [                    8:0] tfit_hist_rd_cluster,
+    input  wire [      LANES*PILOT_W-1:0] ls_hist_rd_data,
     // count reciprocal
-    output wire [             5:0] recip_count_index,
-    input  wire [            19:0] recip_count,
+    output wire [                    5:0] recip_count_index,
+    input  wire [                   19:0] recip_count,
     // stream buffer and cluster words
-    output reg                     stream_wr_en,
-    output reg  [             1:0] stream_wr_ant,
-    output reg  [FFT_LOG2_MAX-1:0] stream_wr_addr,
-    output reg  [            31:0] stream_wr_data,
-    output reg                     cluster_wr_en,
-    output wire [FFT_LOG2_MAX-3:0] cluster_wr_addr,
-    output reg  [            40:0] cluster_wr_data,
-    output reg                     progress_inc,
+    output reg                            stream_wr_en,
+    output reg  [                    1:0] stream_wr_ant,
+    output reg  [       FFT_LOG2_MAX-1:0] stream_wr_addr,
+    output reg  [                   31:0] stream_wr_data,
+    output reg                            cluster_wr_en,
+    output wire [       FFT_LOG2_MAX-3:0] cluster_wr_addr,
+    output reg  [                   40:0] cluster_wr_data,
+    output reg                            progress_inc,
     // fitted line to mrx_ls
-    output reg                     tfit_ls_valid,
-    output reg  [             1:0] tfit_ls_ant,
-    output reg  [            31:0] tfit_ls_fit,
-    output reg  [            31:0] tfit_ls_raw,
-    output reg                     tfit_ls_last,
-    output reg                     tfit_ls_empty,
-    output wire                    tfit_snr_valid,
-    output wire [             1:0] tfit_snr_ant,
-    output wire [            31:0] tfit_snr_signal,
-    output wire [            31:0] tfit_snr_resid,
-    output wire                    busy
+    output reg                            tfit_ls_valid,
+    output reg  [                    1:0] tfit_ls_ant,
+    output reg  [                   31:0] tfit_ls_fit,
+    output reg  [                   31:0] tfit_ls_raw,
+    output reg                            tfit_ls_last,
+    output reg                            tfit_ls_empty,
+    output wire                           tfit_snr_valid,
+    output wire [                    1:0] tfit_snr_ant,
+    output wire [                   31:0] tfit_snr_signal,
+    output wire [                   31:0] tfit_snr_resid,
+    output wire                           busy
 );
 
   localparam integer CLUSTER_W = FFT_LOG2_MAX - 3;
@@ -97,11 +109,11 @@ module mrx_tfit_datapath #(
   reg [7:0] job_present_reg;
   reg [7:0] job_residual_reg;
   reg [1:0] job_row_reg;
-  reg [11:0] job_row_count_reg;
-  reg [47:0] job_row_stream_reg;
-  reg [27:0] job_window_row_reg;
-  reg [55:0] job_window_slot_reg;
-  reg [143:0] job_scale_reg;
+  reg [ROWS*COUNT_W-1:0] job_row_count_reg;
+  reg [ROWS*LANES*STREAM_W-1:0] job_row_stream_reg;
+  reg [TERMS*ROW_W-1:0] job_window_row_reg;
+  reg [TERMS*SLOT_W-1:0] job_window_slot_reg;
+  reg [STREAMS*SCALE_W-1:0] job_scale_reg;
   reg [1:0] job_ant_reg;
   reg job_first_ant_reg;
   reg job_last_ant_reg;
@@ -120,11 +132,11 @@ module mrx_tfit_datapath #(
       job_present_reg     <= 8'd0;
       job_residual_reg    <= 8'd0;
       job_row_reg         <= 2'd0;
-      job_row_count_reg   <= 12'd0;
-      job_row_stream_reg  <= 48'd0;
-      job_window_row_reg  <= 28'd0;
-      job_window_slot_reg <= 56'd0;
-      job_scale_reg       <= 144'd0;
+      job_row_count_reg   <= {(ROWS * COUNT_W) {1'b0}};
+      job_row_stream_reg  <= {(ROWS * LANES * STREAM_W) {1'b0}};
+      job_window_row_reg  <= {(TERMS * ROW_W) {1'b0}};
+      job_window_slot_reg <= {(TERMS * SLOT_W) {1'b0}};
+      job_scale_reg       <= {(STREAMS * SCALE_W) {1'b0}};
       job_ant_reg         <= 2'd0;
       job_first_ant_reg   <= 1'b0;
       job_last_ant_reg    <= 1'b0;
@@ -255,7 +267,7 @@ module mrx_tfit_datapath #(
 
   assign tfit_hist_rd_en = term_read;
   assign tfit_hist_rd_ant = job_ant_reg;
-  assign tfit_hist_rd_slot = job_window_slot_reg[read_term_reg*4+:4];
+  assign tfit_hist_rd_slot = job_window_slot_reg[read_term_reg*SLOT_W+:SLOT_W];
   assign tfit_hist_rd_cluster = {{(9 - CLUSTER_W) {1'b0}}, read_ordinal_reg};
 
   // --------------------------------------------------------------------------
@@ -492,7 +504,7 @@ module mrx_tfit_datapath #(
   // In pair mode streams NS and up belong to the second cluster
   wire       fs_half = job_pair_reg & ({1'b0, fs} >= job_streams_reg);
   wire [2:0] fs_local = fs_half ? (fs - job_streams_reg[2:0]) : fs;
-  wire [2:0] own_row_count = job_row_count_reg[job_row_reg*3+:3];
+  wire [2:0] own_row_count = job_row_count_reg[job_row_reg*COUNT_W+:COUNT_W];
   reg        in_row;
   reg  [1:0] row_lane;
   always @(*) begin
@@ -500,7 +512,7 @@ module mrx_tfit_datapath #(
     row_lane = 2'd0;
     for (lane = 0; lane < 4; lane = lane + 1) begin
       if ((lane < own_row_count) &&
-          (job_row_stream_reg[job_row_reg*12+lane*3+:3] == fs_local)) begin
+          (job_row_stream_reg[(job_row_reg*LANES+lane)*STREAM_W+:STREAM_W] == fs_local)) begin
         in_row = 1'b1;
         if (!job_pair_reg) row_lane = lane[1:0];
         else if (own_row_count == 3'd2) row_lane = {fs_half, lane[0]};
@@ -584,7 +596,7 @@ module mrx_tfit_datapath #(
       f0_p_i_reg       <= finish_p_i;
       f0_p_q_reg       <= finish_p_q;
       f0_reference_reg <= finish_reference;
-      f0_scale_reg     <= job_scale_reg[fs_local*18+:18];
+      f0_scale_reg     <= job_scale_reg[fs_local*SCALE_W+:SCALE_W];
     end
   end
 
