@@ -264,7 +264,22 @@ squared boost). For exactly orthogonal taps this equals s^2/M * (sum over n of
 w[sc - Q*n]^2), equation 19 of the reference document, which averages 1/Q
 over sc. The prediction applies in centre subcarriers, at least 2K
 subcarriers from the band edges and from any gap. The ramp does not change
-it, because the noise is circular.
+it, because the noise is circular. It covers the noise only. A filter
+truncated to 4Q + 1 taps also leaves a bias on the channel itself (about
+-19 dB of the channel power at Q = 4 with roll-off 0.25, and -40 dB with
+roll-off 0.5), so a measurement of the prediction takes the error against
+the noiseless smoothing of the true channel.
+
+The table below gives the error variance that the ml_error_variance test
+(make test) measured at N = 512, Q = 4, K = 8, roll-off 0.5 and a raw
+estimate noise variance of 3600, against the prediction of 898.6.
+
+===== ========== ========== =================================
+Build M = 1      M = 4      Bit-true against floating point
+===== ========== ========== =================================
+Large 941.4      235.4      within 0.01 dB
+Small 959.5      241.4      within 0.01 dB
+===== ========== ========== =================================
 
 10.8.6.4 Banks and bursts
 ^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -159,6 +159,7 @@ class Burst:
         """Frames of the ls link, records of the tfit side and the raw pilots."""
         frames, records = [], []
         self.sums = {key: np.zeros(self.n, dtype=complex) for key in self.channel}
+        self.float_sums = {key: np.zeros(self.n, dtype=complex) for key in self.channel}
         self.data_pilots = []
         index = 0
         for layer in range(self.num_layer):
@@ -174,6 +175,7 @@ class Burst:
                     for sc in np.flatnonzero(self.alloc):
                         raw = self.noisy(self.channel[(a, layer)][sc])
                         self.sums[(a, layer)][sc] += ml.ramp_forward(raw, int(sc), self.ramp)
+                        self.float_sums[(a, layer)][sc] += raw
                         beats.append((BEAT_PILOT, a, 0, layer, desc, raw))
                     beats.append((BEAT_END, a, 0, 0, desc, 0j))
                     frames.append(beats)
@@ -441,6 +443,59 @@ async def ml_lost_preamble(dut):
 
 
 @cocotb.test()
+async def ml_error_variance(dut):
+    """Error variance in centre subcarriers against the filter-energy prediction and the float model.
+
+    Channels are smoothed from M = 1 and M = 4 preambles per layer. The error is taken against the
+    noiseless smoothing of the true channel, so the truncation bias of the filter, which the
+    prediction does not cover, is left out. The measured variance must be within 0.5 dB of the
+    prediction of the loaded taps, M = 4 must divide it by four within 0.3 dB, and the bit-true
+    result must stay within 0.3 dB of the floating-point model.
+    """
+    num_ant, num_layer, _ = env_params()
+    rng = np.random.default_rng(61)
+    fft_log2, q, half, rolloff, sigma = 9, 4, 8, 128, 60.0
+    n = 1 << fft_log2
+    runs = {1: 4, 4: 2} if num_ant > 2 else {1: 8, 4: 4}
+    bursts = []
+    for m, count in runs.items():
+        for k in range(count):
+            bursts.append(Burst(rng, num_ant, num_layer, fft_log2=fft_log2, size=16, first_sc=0,
+                                allocation=[1] * (n // 16), m=m, q=q, half=half, rolloff=rolloff,
+                                ramp=ml.ramp_word(3.0, 0.0, n), data_symbols=1, noise=sigma,
+                                start_symbol=20 * len(bursts)))
+    harness, _ = await run_bursts(dut, bursts, ready=0.8)
+    await harness.wait_idle(bound=3_000_000)
+    symbols = [s for s in symbol_beats(harness.beats) if not s[0]["marker"]]
+    assert len(symbols) == len(bursts), f"{len(symbols)} data symbols"
+    centre = [sc for sc in range(n) if 2 * half <= sc < n - 2 * half]
+    prediction = ml.predicted_variance(n, q, half, bursts[0].taps, sigma ** 2, 1)
+    hardware = {1: [], 4: []}
+    floating = {1: [], 4: []}
+    for burst, symbol in zip(bursts, symbols):
+        by_sc = {beat["sc"]: beat["h"] for beat in symbol}
+        for (a, layer), truth in burst.channel.items():
+            average = burst.float_sums[(a, layer)] / burst.m
+            smooth = ml.float_smooth(average, burst.alloc, q, half, burst.taps, burst.ramp / 65536.0)
+            target = ml.float_smooth(truth, burst.alloc, q, half, burst.taps, burst.ramp / 65536.0)
+            for sc in centre:
+                if sc not in by_sc:
+                    continue
+                h = by_sc[sc][a * num_layer + layer]
+                hardware[burst.m].append(abs(h - target[sc]) ** 2)
+                floating[burst.m].append(abs(smooth[sc] - target[sc]) ** 2)
+    predicted = float(np.mean(prediction[centre]))
+    measured = {m: float(np.mean(v)) for m, v in hardware.items()}
+    reference = {m: float(np.mean(v)) for m, v in floating.items()}
+    db = lambda x: 10 * np.log10(x)  # noqa: E731
+    dut._log.info(f"prediction {predicted:.1f}, measured {measured}, float {reference}")
+    assert abs(db(measured[1]) - db(predicted)) <= 0.5, f"M = 1: {measured[1]:.1f} vs {predicted:.1f}"
+    assert abs(db(measured[1] / measured[4]) - db(4)) <= 0.3, f"M = 4 ratio {measured[1] / measured[4]:.2f}"
+    for m in (1, 4):
+        assert abs(db(measured[m]) - db(reference[m])) <= 0.3, f"M = {m}: {measured[m]:.1f} vs float {reference[m]:.1f}"
+
+
+@cocotb.test()
 async def ml_pass_time(dut):
     """The last pass ends within 2N plus the filter delay after the last preamble frame."""
     num_ant, num_layer, _ = env_params()
@@ -464,7 +519,7 @@ async def ml_pass_time(dut):
 # pytest entry
 # ----------------------------------------------------------------------------
 TESTS = ["ml_pass_bit_true", "ml_limit_smallest_q", "ml_limit_largest_q", "ml_rule_r8", "ml_back_to_back",
-         "ml_no_free_bank", "ml_lost_preamble", "ml_pass_time"]
+         "ml_no_free_bank", "ml_lost_preamble", "ml_pass_time", "ml_error_variance"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
