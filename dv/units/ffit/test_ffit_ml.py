@@ -427,6 +427,35 @@ async def ml_no_free_bank(dut):
 
 
 @cocotb.test()
+async def ml_no_free_bank_held_sink(dut):
+    """The equalizer side stalls inside the first burst's data symbol until ML_DROP counts.
+
+    Four bursts of one preamble per layer and one data symbol. The first two own both banks while
+    the sink is held, so the third is dropped and erased, and the fourth gets the first bank back.
+    """
+    num_ant, num_layer, _ = env_params()
+    rng = np.random.default_rng(71)
+    bursts = [Burst(rng, num_ant, num_layer, m=1, data_symbols=1, start_symbol=10 * k) for k in range(4)]
+    harness, _ = await run_bursts(dut, bursts, ready=0.0)
+    for _ in range(200_000):
+        await FallingEdge(dut.clk)
+        if harness.drops:
+            break
+    assert harness.drops, "no ML_DROP while the sink was held"
+    harness.ready_probability = 1.0
+    await harness.wait_idle()
+    assert harness.drops == num_layer, f"{harness.drops} ML_DROP events"
+    for k in (0, 1, 3):
+        bursts[k].model()
+    symbols = symbol_beats(harness.beats)
+    per = num_layer + 1
+    errors = []
+    for k, burst in enumerate(bursts):
+        errors += compare(burst, symbols[k * per:(k + 1) * per], erased=(k == 2), label=f"burst {k}")
+    assert not errors, f"{len(errors)} mismatches, first: {errors[:5]}"
+
+
+@cocotb.test()
 async def ml_lost_preamble(dut):
     """A preamble lost as a DROP marker erases its burst's data symbols, the next burst is intact."""
     num_ant, num_layer, _ = env_params()
@@ -519,7 +548,8 @@ async def ml_pass_time(dut):
 # pytest entry
 # ----------------------------------------------------------------------------
 TESTS = ["ml_pass_bit_true", "ml_limit_smallest_q", "ml_limit_largest_q", "ml_rule_r8", "ml_back_to_back",
-         "ml_no_free_bank", "ml_lost_preamble", "ml_pass_time", "ml_error_variance"]
+         "ml_no_free_bank", "ml_no_free_bank_held_sink", "ml_lost_preamble", "ml_pass_time",
+         "ml_error_variance"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
