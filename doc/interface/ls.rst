@@ -83,6 +83,11 @@ nearest with ties away from zero, and sat limits to [-32768, 32767]. Note
 that the first step saturates, so a pilot above 32767/sqrt(2) at an odd p
 is clipped before the boost is removed.
 
+Every multiplier of the unit takes its operands from registers that load
+only with a valid input, so the operands hold while the multiplier has no
+work (operand isolation). The bound checker asserts this for each
+multiplier stage.
+
 10.6.3 Pilot history
 ~~~~~~~~~~~~~~~~~~~~
 

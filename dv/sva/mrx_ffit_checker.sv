@@ -236,21 +236,21 @@ bind mrx_ffit_ml_pass mrx_ffit_operand_checker #(
     .operands(f_raw_reg)
 );
 
-bind mrx_ffit_ml_pass mrx_ffit_operand_checker #(
+bind mrx_ffit_ml_filter mrx_ffit_operand_checker #(
     .WIDTH(48 * ITEMS)
 ) u_projection_operands (
     .clk(clk),
     .rst_n(rst_n),
-    .load(v_valid_reg),
+    .load(v_valid),
     .operands(projection_operands)
 );
 
-bind mrx_ffit_ml_pass mrx_ffit_operand_checker #(
+bind mrx_ffit_ml_filter mrx_ffit_operand_checker #(
     .WIDTH(52 * ITEMS)
 ) u_expansion_operands (
     .clk(clk),
     .rst_n(rst_n),
-    .load(out_valid_reg),
+    .load(out_valid),
     .operands(expansion_operands)
 );
 

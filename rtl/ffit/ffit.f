@@ -7,6 +7,7 @@ ffit/mrx_ffit_ml_taps.v
 ffit/mrx_ffit_ml_rotate.v
 ffit/mrx_ffit_ml_walk.v
 ffit/mrx_ffit_ml_intake.v
+ffit/mrx_ffit_ml_filter.v
 ffit/mrx_ffit_ml_pass.v
 ffit/mrx_ffit_ml_cpe.v
 ffit/mrx_ffit_ml_bank.v

@@ -11,7 +11,7 @@ abc pdr
 [script]
 read -formal -I. mrx_ram_sp.v mrx_fifo.v mrx_lzc.v mrx_mul_split.v mrx_map_sine_rom.v
 read -formal -I. mrx_ffit_ml_rotate.v mrx_ffit_ml_taps.v mrx_ffit_ml_walk.v mrx_ffit_ml_intake.v
-read -formal -I. mrx_ffit_ml_pass.v mrx_ffit_ml_cpe.v mrx_ffit_ml_bank.v mrx_ffit_ml.v
+read -formal -I. mrx_ffit_ml_filter.v mrx_ffit_ml_pass.v mrx_ffit_ml_cpe.v mrx_ffit_ml_bank.v mrx_ffit_ml.v
 read -formal -I. mrx_ffit_ml_banks_harness.sv
 # The RAM, the pass datapath and the CPE sums are free: only requests and
 # their job reach the property, and pass requests are taken only inside a job
@@ -31,6 +31,7 @@ setundef -anyseq
 ../../../rtl/ffit/mrx_ffit_ml_taps.v
 ../../../rtl/ffit/mrx_ffit_ml_walk.v
 ../../../rtl/ffit/mrx_ffit_ml_intake.v
+../../../rtl/ffit/mrx_ffit_ml_filter.v
 ../../../rtl/ffit/mrx_ffit_ml_pass.v
 ../../../rtl/ffit/mrx_ffit_ml_cpe.v
 ../../../rtl/ffit/mrx_ffit_ml_bank.v
