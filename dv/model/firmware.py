@@ -120,9 +120,11 @@ def pattern_words(layout):
 
 
 def pilot_seq_words(layout, fft_size, num_layer):
+    """Rows 0 to P - 1 only, because a symbol's row is BURST_SYM mod P and
+    the rows above are never read (datasheet section 10.5.4)."""
     words = {}
-    for row in range(4):
-        source = row % layout.period
+    for row in range(layout.period):
+        source = row
         for layer in range(num_layer):
             for w in range(fft_size // 8):
                 word = 0

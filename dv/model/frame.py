@@ -185,6 +185,59 @@ def two_layer_layout(fft_size, num_clusters, cluster_size=16, first_sc=None, all
     )
 
 
+def comb_layout(fft_size, num_clusters, num_layer, first_sc=None, allocated=None, seed=3):
+    """Pilots in every row (P = 1) of 16-subcarrier clusters: layer 0 at
+    positions 2 and 10 and layer 1 at 6 and 14, or layer 0 at all four in a
+    one-layer layout. Every stream has a pilot in every symbol, so a window
+    of three symbols already carries a residual."""
+    size = 16
+    if first_sc is None:
+        first_sc = (fft_size - num_clusters * size) // 2
+    pattern = np.full((1, size), RE_DATA, dtype=np.int64)
+    pattern[0, [2, 10]] = RE_PILOT0
+    pattern[0, [6, 14]] = RE_PILOT1 if num_layer == 2 else RE_PILOT0
+    rng = np.random.default_rng(seed)
+    pilot_seq = rng.integers(0, 8, size=(4, 2, fft_size))
+    if allocated is None:
+        allocated = np.ones(num_clusters, dtype=bool)
+    return Layout(
+        cluster_size=size,
+        first_sc=first_sc,
+        num_clusters=num_clusters,
+        allocated=np.asarray(allocated, dtype=bool),
+        period=1,
+        pattern=pattern,
+        pilot_seq=pilot_seq,
+        boost=(4.0 / 3.0, 4.0 / 3.0),
+    )
+
+
+def narrow_layout(fft_size, num_layer, seed=4):
+    """8-subcarrier clusters over the whole band, every cluster allocated,
+    with the largest pilot load the capacity rules allow (two pilots per row
+    and four streams): layer 0 at positions 1 and 3 and layer 1 at 5 and 7
+    on alternate rows, or layer 0 at all four in a one-layer layout."""
+    size = 8
+    pattern = np.full((2, size), RE_DATA, dtype=np.int64)
+    other = RE_PILOT1 if num_layer == 2 else RE_PILOT0
+    pattern[0, 1] = RE_PILOT0
+    pattern[0, 5] = other
+    pattern[1, 3] = RE_PILOT0
+    pattern[1, 7] = other
+    rng = np.random.default_rng(seed)
+    pilot_seq = rng.integers(0, 8, size=(4, 2, fft_size))
+    return Layout(
+        cluster_size=size,
+        first_sc=0,
+        num_clusters=fft_size // size,
+        allocated=np.ones(fft_size // size, dtype=bool),
+        period=2,
+        pattern=pattern,
+        pilot_seq=pilot_seq,
+        boost=(np.sqrt(2.0), np.sqrt(2.0)),
+    )
+
+
 def data_burst(length, mod=(1, 1), user=0):
     symbols = [Symbol(kind=KIND_DATA, mod=mod, user=user) for _ in range(length)]
     symbols[0].burst_start = True

@@ -97,11 +97,12 @@ def test_pattern_and_pilot_words_decode():
         for position in range(layout.cluster_size):
             assert words[32 * row + position] == layout.pattern[row % layout.period, position]
     pilots = pilot_seq_words(layout, 256, 2)
-    for row in range(4):
+    for row in range(layout.period):
         for layer in range(2):
             for sc in range(256):
                 word = pilots[1024 * row + 512 * layer + sc // 8]
-                assert (word >> (3 * (sc % 8))) & 7 == layout.pilot_seq[row % layout.period, layer, sc]
+                assert (word >> (3 * (sc % 8))) & 7 == layout.pilot_seq[row, layer, sc]
+    assert all(index < 1024 * layout.period for index in pilots)
 
 
 def test_registers_follow_the_header():

@@ -1,693 +1,125 @@
 # ============================================================================
-# test_top.py : top-level testbench of mrx_top
+# test_top.py : top-level tests of mrx_top
 # ============================================================================
 
-import functools
+import itertools
 import os
-import random
 import sys
-from dataclasses import dataclass, field
 from pathlib import Path
 
 import numpy as np
 import pytest
 
 HERE = Path(__file__).resolve().parent
-sys.path.insert(0, str(HERE.parent))
-sys.path.insert(0, str(HERE.parent / "lib"))
+sys.path.insert(0, str(HERE))
 
 import cocotb  # noqa: E402
-from cocotb.clock import Clock  # noqa: E402
-from cocotb.handle import Immediate  # noqa: E402
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge  # noqa: E402
 
-from model.bittrue.chain import BitTrueChain  # noqa: E402
+# The environment is re-exported, so the other top-level test files import it from here
+from top_env import *  # noqa: E402,F401,F403
+from top_env import (  # noqa: E402
+    EVT_CP_DROP,
+    EVT_FRAME_START,
+    EVT_MAP_DROP,
+    EVT_RANK,
+    EVT_REJECT,
+    EVT_STALL0,
+    SEED,
+    ChannelMonitor,
+    SymbolMonitor,
+    TopEnv,
+    apb_ok_first_cycle,
+    check_against_bittrue,
+    check_frames_against_bittrue,
+    check_hard_decisions,
+    data_symbol_count,
+    default_frame,
+    derotation,
+    frame_size,
+    frame_start_shift,
+    front_end_samples,
+    latency_figures,
+    make_stream,
+    modulation_lookup,
+    report_figure,
+    run_frames,
+    run_top,
+    sample_event,
+    sample_frame,
+    sample_reset,
+    start_acquisition,
+    stream_budget,
+    stream_delay,
+    sync_frame_offset,
+    top_test,
+)
+
+from model.bittrue.chain import stream_list  # noqa: E402
 from model.channel import ChannelConfig  # noqa: E402
-from model.firmware import UNIT_FE, UNIT_SYNC, Firmware, FrameSetup, RegisterMap, SyncSetup  # noqa: E402
+from model.firmware import UNIT_FE  # noqa: E402
+from model.float_rx import FloatReceiver  # noqa: E402
 from model.frame import (  # noqa: E402
     FIT_ML,
     KIND_DATA,
     MOD_BITS,
+    RE_DATA,
     Frame,
+    comb_layout,
     data_burst,
     ml_burst,
+    narrow_layout,
     skip_symbols,
     two_layer_layout,
     worked_layout,
 )
-from model.link import run_stream  # noqa: E402
-from model.tx import pack_iq, sync_sequence  # noqa: E402
+from model.tx import qam_map  # noqa: E402
 
-REPO = HERE.parents[1]
-TOP = REPO / "rtl" / "top" / "mrx_top.v"
-TOP_MISSING = not TOP.exists()
+UNIT_FFT = 3
+UNIT_MAP = 4
+FFT_STATUS_DROPPED = 4
+MAP_STATUS_HISTORY = 1
 
-SEED = int(os.environ.get("MRX_SEED", "1"))
-CORE_PERIOD_NS = 2
-APB_PERIOD_NS = 7.3
 
-EVT_STALL0 = 0
-EVT_CP_DROP = 4
-EVT_MAP_DROP = 5
-EVT_ERASE = 7
-EVT_REJECT = 8
-EVT_RANK = 12
-EVT_FRAME_START = 15
-EVT_APB_ERROR = 17
+def scale_shift(fft_log2):
+    """FFT_SHIFT that keeps the FFT output of a 12 dB back-off input clear of
+    clipping at every size."""
+    return fft_log2 // 2 + 1
 
 
-# ----------------------------------------------------------------------------
-# Cover points
-# ----------------------------------------------------------------------------
-try:
-    from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
-except ImportError:  # the pytest collection side never samples coverage
-    CoverPoint = CoverCross = coverage_db = None
-
-
-def cover(function):
-    return function
-
-
-if CoverPoint is not None:
-
-    @CoverPoint("top.packet.modulation", xf=lambda p: p.modulation, bins=[0, 1, 2, 3])
-    @CoverPoint("top.packet.layer", xf=lambda p: p.layer, bins=[0, 1])
-    @CoverPoint("top.packet.erase", xf=lambda p: p.erase, bins=[False, True])
-    @CoverPoint("top.packet.partial_last_beat", xf=lambda p: p.partial, bins=[False, True])
-    @CoverCross("top.packet.modulation_x_layer", items=["top.packet.modulation", "top.packet.layer"])
-    def sample_packet(packet):
-        pass
-
-    @CoverPoint("top.frame.fft_log2", xf=lambda f: f.fft_log2, bins=[7, 8, 9, 10, 11, 12])
-    @CoverPoint("top.frame.guard", xf=lambda f: f.guard, bins=[0, 1, 2, 3])
-    @CoverPoint("top.frame.lookahead", xf=lambda f: f.lookahead, bins=list(range(7)))
-    @CoverPoint("top.frame.fit_mode", xf=lambda f: f.fit_mode, bins=[0, 1, 2])
-    @CoverPoint(
-        "top.frame.shortest_burst",
-        xf=lambda f: min(last - first + 1 for first, last in f.bursts()),
-        bins=[1, 2, 3, 4, 5],
-        rel=lambda value, limit: min(value, 5) == limit,
-    )
-    def sample_frame(frame):
-        pass
-
-    @CoverPoint("top.event.name", xf=lambda name: name, bins=["MAP_DROP", "CP_DROP", "ERASE", "REJECT", "RANK"])
-    def sample_event(name):
-        pass
-
-    @CoverPoint("top.reset.domain", xf=lambda kind: kind, bins=["core", "apb", "core_one_cycle"])
-    def sample_reset(kind):
-        pass
-
-    @CoverPoint("top.sink.ready_percent", xf=lambda percent: percent, bins=[20, 70, 100])
-    def sample_ready(percent):
-        pass
-
-else:
-
-    def sample_packet(packet):
-        pass
-
-    def sample_frame(frame):
-        pass
-
-    def sample_event(name):
-        pass
-
-    def sample_reset(kind):
-        pass
-
-    def sample_ready(percent):
-        pass
-
-
-# ----------------------------------------------------------------------------
-# Antenna buses on a packed port
-# ----------------------------------------------------------------------------
-class PackedPort:
-    """Holds the composite value of one packed port so that several drivers
-    can each own a slice of it. Every write stores the whole vector."""
-
-    def __init__(self, handle, width):
-        self.handle = handle
-        self.width = width
-        self.value = 0
-
-    def write(self, index, value):
-        mask = ((1 << self.width) - 1) << (index * self.width)
-        self.value = (self.value & ~mask) | ((int(value) << (index * self.width)) & mask)
-        self.handle.value = self.value
-
-
-class SliceSignal:
-    def __init__(self, port, index, output=True):
-        self.port = port
-        self.index = index
-        self.output = output
-
-    def __len__(self):
-        return self.port.width
-
-    @property
-    def value(self):
-        word = int(self.port.handle.value)
-        return (word >> (self.index * self.port.width)) & ((1 << self.port.width) - 1)
-
-    @value.setter
-    def value(self, value):
-        self.port.write(self.index, value)
-
-    def setimmediatevalue(self, value):
-        self.port.write(self.index, int(value) if not hasattr(value, "binstr") else 0)
-
-
-class AntennaBus:
-    _signals = ["tdata"]
-    _optional_signals = ["tvalid", "tready"]
-
-    def __init__(self, data, valid, ready, index):
-        self._name = f"s_axis_ant{index}"
-        self._entity = data.handle._parent if hasattr(data.handle, "_parent") else data.handle
-        self.tdata = SliceSignal(data, index)
-        self.tvalid = SliceSignal(valid, index)
-        self.tready = SliceSignal(ready, index, output=False)
-
-
-def antenna_source(bus, clock, reset):
-    from cocotbext.axi import AxiStreamSource
-
-    class Source(AxiStreamSource):
-        # A slice of a packed port cannot hold X, so idle data starts at zero.
-        _init_x = False
-
-    return Source(bus, clock, reset, reset_active_level=False)
-
-
-def decimator_pauses(rng):
-    """One beat in every four clocks at a random place in its slot."""
-    while True:
-        slot = [True, True, True, True]
-        slot[rng.randrange(4)] = False
-        for pause in slot:
-            yield pause
-
-
-def ready_pauses(rng, percent):
-    while True:
-        yield rng.randrange(100) >= percent
-
-
-# ----------------------------------------------------------------------------
-# Environment
-# ----------------------------------------------------------------------------
-@dataclass
-class Packet:
-    frame_count: int
-    symbol: int
-    cluster: int
-    layer: int
-    user: int
-    eos: bool
-    erase: bool
-    llrs: list
-    partial: bool = False
-    modulation: int = 0
-    time_ns: float = 0.0
-
-
-@dataclass
-class RunResult:
-    packets: list = field(default_factory=list)
-    events: dict = field(default_factory=dict)
-
-
-class TopEnv:
-    def __init__(self, dut, ready_percent=100):
-        from cocotbext.apb import ApbBus, ApbMaster
-        from cocotbext.axi import AxiBus, AxiRam, AxiStreamBus, AxiStreamSink
-
-        self.dut = dut
-        self.rng = random.Random(SEED)
-        self.num_ant = len(dut.s_axis_ant_tvalid)
-        self.num_layer = 2 if self.num_ant == 4 else 1
-        self.regs = RegisterMap()
-
-        # Resets are held before the first clock edge, because the bound
-        # checkers would otherwise sample the random initial state.
-        for signal in (dut.clk, dut.pclk, dut.scan_enable, dut.rst_n, dut.presetn):
-            signal.value = Immediate(0)
-        cocotb.start_soon(Clock(dut.clk, CORE_PERIOD_NS, unit="ns").start(start_high=False))
-        cocotb.start_soon(Clock(dut.pclk, APB_PERIOD_NS, unit="ns").start(start_high=False))
-
-        # antenna sources
-        data = PackedPort(dut.s_axis_ant_tdata, 32)
-        valid = PackedPort(dut.s_axis_ant_tvalid, 1)
-        ready = PackedPort(dut.s_axis_ant_tready, 1)
-        self.sources = []
-        for ant in range(self.num_ant):
-            bus = AntennaBus(data, valid, ready, ant)
-            source = antenna_source(bus, dut.clk, dut.rst_n)
-            source.set_pause_generator(decimator_pauses(random.Random(SEED * 16 + ant)))
-            self.sources.append(source)
-
-        # LLR sink, report memory and APB
-        self.sink = AxiStreamSink(
-            AxiStreamBus.from_prefix(dut, "m_axis_llr"), dut.clk, dut.rst_n, reset_active_level=False
-        )
-        self.set_ready(ready_percent)
-        self.memory = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n, reset_active_level=False, size=1 << 20)
-        self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.pclk)
-        self.firmware = Firmware(self.apb, self.regs)
-        self.packets = []
-        self.expected_modulation = {}
-        self.capture = None
-
-    async def monitor_accepts(self):
-        """Time of every beat accepted on the last antenna."""
-        last = 1 << (self.num_ant - 1)
-        while True:
-            await RisingEdge(self.dut.clk)
-            if int(self.dut.s_axis_ant_tvalid.value) & int(self.dut.s_axis_ant_tready.value) & last:
-                self.accept_times.append(cocotb.utils.get_sim_time("ns"))
-
-    def start_capture(self, count):
-        self.cpe = []
-        self.fe_samples = np.zeros((self.num_ant, count), dtype=complex)
-        self.fe_seen = np.zeros((self.num_ant, count), dtype=bool)
-        if self.capture is not None:
-            self.capture.cancel()
-        self.capture = cocotb.start_soon(self.capture_fe())
-
-    async def capture_fe(self):
-        """Samples on the fe link by antenna and sample index, and the CPE
-        of every data symbol on the ls link."""
-        top = self.dut
-        count = self.fe_samples.shape[1]
-        self.cpe = []
-        while True:
-            await RisingEdge(top.clk)
-            if int(top.rst_n.value) and int(top.ls_eq_cpe_valid.value) and int(top.eq_ls_cpe_ready.value):
-                word = int(top.ls_eq_cpe_phasor.value)
-                real = (word & 0xFFFF) - ((word & 0x8000) << 1)
-                imag = (word >> 16 & 0xFFFF) - ((word >> 15) & 0x10000)
-                self.cpe.append((int(top.ls_eq_cpe_angle.value), (real, imag)))
-            if int(top.rst_n.value) and int(top.fe_valid.value):
-                index = int(top.fe_index.value)
-                if index < count:
-                    ant = int(top.fe_ant.value)
-                    word = int(top.fe_data.value)
-                    real = word & 0xFFFF
-                    imag = word >> 16
-                    real -= (real & 0x8000) << 1
-                    imag -= (imag & 0x8000) << 1
-                    self.fe_samples[ant, index] = complex(real, imag)
-                    self.fe_seen[ant, index] = True
-
-    def set_ready(self, percent):
-        sample_ready(percent)
-        if percent >= 100:
-            self.sink.set_pause_generator(None)
-        else:
-            self.sink.set_pause_generator(ready_pauses(random.Random(SEED + percent), percent))
-
-    async def reset(self, cycles=16):
-        self.dut.rst_n.value = 0
-        self.dut.presetn.value = 0
-        await ClockCycles(self.dut.clk, cycles)
-        await RisingEdge(self.dut.pclk)
-        self.dut.presetn.value = 1
-        await RisingEdge(self.dut.clk)
-        self.dut.rst_n.value = 1
-        await ClockCycles(self.dut.clk, 4)
-
-    async def watchdog(self, cycles):
-        await ClockCycles(self.dut.clk, cycles)
-        raise AssertionError(f"watchdog: no completion within {cycles} core cycles")
-
-    def feed(self, received):
-        from cocotbext.axi import AxiStreamFrame
-
-        for ant, source in enumerate(self.sources):
-            payload = bytearray()
-            for sample in received[ant]:
-                payload += pack_iq(sample).to_bytes(4, "little")
-            source.send_nowait(AxiStreamFrame(bytes(payload)))
-
-    async def feeding_done(self):
-        for source in self.sources:
-            await source.wait()
-
-    async def collect(self, count, modulation_of):
-        """Read packets from the sink until count symbols have ended (EOS)."""
-        ended = 0
-        while ended < count:
-            frame = await self.sink.recv()
-            packet = parse_packet(frame, modulation_of)
-            packet.time_ns = cocotb.utils.get_sim_time("ns")
-            self.packets.append(packet)
-            sample_packet(packet)
-            if packet.eos:
-                ended += 1
-        return self.packets
-
-    async def configure(self, frame, bank, sync, frame_offset, fft_shift=4, llr_shift=4, noise_floor=1, follow=False):
-        sample_frame(frame)
-        setup = FrameSetup(
-            frame,
-            bank,
-            self.regs,
-            fft_shift=fft_shift,
-            llr_shift=llr_shift,
-            noise_floor=noise_floor,
-            frame_offset=frame_offset,
-            sync=sync,
-            follow=follow,
-        )
-        await self.firmware.load(setup)
-        await self.firmware.commit()
-        return setup
-
-    async def events(self, indices):
-        return {index: await self.firmware.event_count(index) for index in indices}
-
-
-def parse_packet(frame, modulation_of):
-    user = frame.tuser[0] if isinstance(frame.tuser, list) else frame.tuser
-    user = int(user)
-    data = bytes(frame.tdata)
-    llrs = [value - 256 if value > 127 else value for value in data]
-    packet = Packet(
-        frame_count=user & 0xFF,
-        symbol=(user >> 8) & 0xFF,
-        cluster=(user >> 16) & 0x1FF,
-        layer=(user >> 25) & 1,
-        user=(user >> 26) & 0xF,
-        eos=bool(user >> 30 & 1),
-        erase=bool(user >> 31 & 1),
-        llrs=llrs,
-        partial=len(data) % 8 != 0,
-    )
-    if isinstance(frame.tuser, list):
-        assert all(int(u) == user for u in frame.tuser), "TUSER changed inside a packet"
-    packet.modulation = modulation_of(packet)
-    return packet
-
-
-# ----------------------------------------------------------------------------
-# Expected values
-# ----------------------------------------------------------------------------
-BEACON_COPIES = 3
-BEACON_GAP = 512
-FE_STATUS_INDEX = 12
-FE_STATUS_FREQ = 13
-FE_STATUS_PHASE = 14
-SYNC_STATUS_START = 8
-CORDIC_TOLERANCE = 2
-CPE_ANGLE_TOLERANCE = 4
-CPE_PHASOR_TOLERANCE = 8
-
-
-def lead_in_length(frame):
-    return max(2048, BEACON_COPIES * frame.symbol_length + BEACON_GAP + 256)
-
-
-def stream_delay(stream):
-    return stream.channels[0].bulk_delay + stream.channels[0].config.timing_offset
-
-
-def sync_frame_offset(stream, stream_frame, seq_len):
-    """FRAME_OFFSET that puts the frame start on the first prefix sample of
-    symbol 0. The peak is taken on the last beacon copy, and the start index
-    is its last sequence sample plus the offset."""
-    frame = stream.frames[0].frame
-    last_copy = stream.beacon_start + (BEACON_COPIES - 1) * frame.symbol_length + frame.guard_size
-    return stream_frame.offset - (last_copy + seq_len - 1)
-
-
-def acquisition_setup(stream, num_ant):
-    """Search windows on the beacon, with sample index 0 on the first beat.
-    The CP window ends just after the prefix of the first copy, and the XC
-    window holds only the peak of the last copy."""
-    frame = stream.frames[0].frame
-    size, guard, length = frame.fft_size, frame.guard_size, frame.symbol_length
-    begin = stream.beacon_start + stream_delay(stream)
-    cp_window = begin + 8
-    xc_start = guard + 64
-    first = size + guard - 2 + cp_window + xc_start
-    peak = begin + (BEACON_COPIES - 1) * length + guard + 255
-    energy = guard * num_ant * 1500
-    metric_shift = 0
-    while energy >> metric_shift > 16000:
-        metric_shift += 1
-    return SyncSetup(
-        cp_window=cp_window,
-        xc_start=xc_start,
-        xc_window=peak - first + 32,
-        cp_metric_shift=metric_shift,
-        ant_mask=(1 << num_ant) - 1,
-    )
-
-
-async def front_end_samples(env, stream):
-    """FFT input samples per antenna and sample index, from the fe link.
-
-    The bit-true chain starts at the FFT window, so its input is taken from
-    the fe link once every sample has passed. The link is first checked
-    against the front-end section: DC removal off, every sample the received
-    sample rotated by minus the NCO phase within the CORDIC's 2 LSB."""
-    await env.feeding_done()
-    await ClockCycles(env.dut.clk, 200)
-    index_end = await env.firmware.unit_status(UNIT_FE, FE_STATUS_INDEX)
-    freq = await env.firmware.unit_status(UNIT_FE, FE_STATUS_FREQ)
-    phase_end = await env.firmware.unit_status(UNIT_FE, FE_STATUS_PHASE)
-    count = stream.received.shape[1]
-    assert index_end == count, f"fe issued {index_end} sample periods for {count} samples"
-    samples = env.fe_samples[:, :count]
-    assert np.all(env.fe_seen[:, :count]), "fe link missed sample periods"
-
-    # after the last correction the phase of period k is linear in k
-    frame = stream.frames[0]
-    first = frame.offset
-    indices = np.arange(first, count, dtype=np.int64)
-    phase = (phase_end - (index_end - indices) * freq) % (1 << 32)
-    angle = (((1 << 32) - phase + (1 << 15)) >> 16) % (1 << 16)
-    exact = stream.received[:, first:] * np.exp(2j * np.pi * angle / 65536.0)
-    error = np.maximum(np.abs(exact.real - samples[:, first:].real), np.abs(exact.imag - samples[:, first:].imag))
-    inside = np.maximum(np.abs(exact.real), np.abs(exact.imag)) < 32767
-    worst = float(np.max(error[inside])) if np.any(inside) else 0.0
-    assert worst <= CORDIC_TOLERANCE, f"fe derotation off by {worst:.2f} LSB"
-    return samples
-
-
-async def frame_start_shift(env, stream, stream_frame):
-    """Signed distance of the found start from the model's frame start."""
-    found = await env.firmware.unit_status(UNIT_SYNC, SYNC_STATUS_START)
-    expected = (stream_frame.offset + stream_delay(stream)) & 0xFFFFFFFF
-    shift = ((found - expected + (1 << 31)) % (1 << 32)) - (1 << 31)
-    return shift
-
-
-def check_hard_decisions(packets, stream_frame, frame_count_of):
-    """Every packet of every data symbol of this frame carries hard decisions
-    equal to the transmitted bits, and no symbol is missing."""
-    frame = stream_frame.frame
-    layout = frame.layout
-    rows = frame.burst_symbol_index()
-    seen = set()
-    for packet in packets:
-        if packet.symbol not in stream_frame.signal.bits or not frame_count_of(packet):
-            continue
-        if packet.layer >= frame.num_layer:
-            # a layer the frame does not transmit has no pilots, so its channel is zero
-            assert not any(packet.llrs), f"symbol {packet.symbol} cluster {packet.cluster}: LLRs on an unused layer"
-            continue
-        index = packet.symbol
-        ordinal = layout.allocated_clusters().index(packet.cluster)
-        row = rows[index] % layout.period
-        per_cluster = int(np.sum(layout.pattern[row, : layout.cluster_size] == 0))
-        width = MOD_BITS[frame.symbols[index].mod[packet.layer]]
-        bits = stream_frame.signal.bits[index][packet.layer][ordinal * per_cluster : (ordinal + 1) * per_cluster]
-        assert len(packet.llrs) == per_cluster * width, f"symbol {index} cluster {packet.cluster}: packet length"
-        hard = (np.array(packet.llrs) < 0).astype(int)
-        assert np.array_equal(hard, bits.reshape(-1)), f"symbol {index} cluster {packet.cluster} layer {packet.layer}"
-        seen.add(index)
-    return seen
-
-
-async def check_against_bittrue(env, packets, stream, stream_frame, fft_shift, llr_shift, noise_floor):
-    samples = await front_end_samples(env, stream)
-    shift = await frame_start_shift(env, stream, stream_frame)
-    assert shift == 0, f"frame start found {shift} samples from the model's"
-    chain = BitTrueChain(stream_frame.frame, env.num_ant, fft_shift, noise_floor=noise_floor, llr_shift=llr_shift)
-    results = chain.run(samples, stream_frame.window_start)
-
-    # The CPE is specified to a tolerance, so the design's phasor is checked
-    # against the model's reference and then used to equalize the model.
-    assert len(env.cpe) >= len(results), f"{len(env.cpe)} CPE values for {len(results)} data symbols"
-    for (angle, phasor), index in zip(env.cpe, sorted(results)):
-        x, y = results[index].cpe_sums
-        exact = np.arctan2(y, x)
-        error = (angle - exact * 65536 / (2 * np.pi) + 32768) % 65536 - 32768
-        assert abs(error) <= CPE_ANGLE_TOLERANCE, f"symbol {index}: CPE angle {angle} off by {error:.2f} LSB"
-        reference = (16384 * np.cos(exact), -16384 * np.sin(exact))
-        assert max(abs(phasor[0] - reference[0]), abs(phasor[1] - reference[1])) <= CPE_PHASOR_TOLERANCE, (
-            f"symbol {index}: CPE phasor {phasor} against {reference}"
-        )
-        chain.equalize(results[index], phasor)
-    expected = []
-    for index in sorted(results):
-        for cluster, layer, eos, llrs in results[index].packets:
-            # the build's last layer carries EOS when the frame uses fewer
-            eos = eos and stream_frame.frame.num_layer == env.num_layer
-            expected.append((index, cluster, layer, eos, llrs))
-    layers = stream_frame.frame.num_layer
-    got = [(p.symbol, p.cluster, p.layer, p.eos, p.llrs) for p in packets if p.symbol in results and p.layer < layers]
-    assert got == expected
-
-
-# ----------------------------------------------------------------------------
-# Scenario
-# ----------------------------------------------------------------------------
-def default_frame(fft_log2, num_layer, bursts=(3, 4, 2), lookback=4, lookahead=2, guard=1):
+def full_layout(fft_log2, num_layer):
+    """Every subcarrier allocated: two-layer 16-subcarrier clusters, or the
+    worked layout's 14-subcarrier clusters up to the band edge."""
     size = 1 << fft_log2
     if num_layer == 2:
-        layout = two_layer_layout(size, max(1, (size * 3 // 4) // 16))
-        mod = (3, 2)
-    else:
-        layout = worked_layout(size, max(1, (size * 3 // 4) // 14))
-        mod = (2, 0)
-    symbols = skip_symbols(1)
-    for number, length in enumerate(bursts):
-        symbols += data_burst(length, mod=mod, user=number % 4)
-        symbols += skip_symbols(1)
-    return Frame(
-        fft_log2=fft_log2,
-        guard=guard,
-        layout=layout,
-        symbols=symbols,
-        num_layer=num_layer,
-        lookback=lookback,
-        lookahead=lookahead,
-    )
+        return two_layer_layout(size, size // 16, first_sc=0)
+    return worked_layout(size, size // 14, first_sc=size - 14 * (size // 14))
 
 
-def modulation_lookup(frames):
-    def lookup(packet):
-        for frame in frames:
-            if packet.symbol < len(frame.symbols) and frame.symbols[packet.symbol].kind == KIND_DATA:
-                return frame.symbols[packet.symbol].mod[packet.layer]
-        return 0
-
-    return lookup
-
-
-def data_symbol_count(frame):
-    return sum(1 for s in frame.symbols if s.kind == KIND_DATA)
+async def no_drop_events(env):
+    """Input stall, window and map drop counts, all of which must stay zero
+    when no sample or symbol is lost."""
+    names = {EVT_STALL0 + ant: f"STALL{ant}" for ant in range(env.num_ant)}
+    names.update({EVT_CP_DROP: "CP_DROP", EVT_MAP_DROP: "MAP_DROP"})
+    counts = await env.events(sorted(names))
+    return {names[index]: value for index, value in counts.items() if value}
 
 
-def make_stream(env, frames, channels, **options):
-    """The received stream of frames, with the acquisition beacon in its lead-in."""
-    sync = sync_sequence(min(256, min(frame.fft_size for frame in frames)))
-    stream = run_stream(
-        frames,
-        env.num_ant,
-        channels,
-        seed=SEED,
-        sync=sync,
-        lead_in=lead_in_length(frames[0]),
-        beacon_copies=BEACON_COPIES,
-        beacon_gap=BEACON_GAP,
-        **options,
-    )
-    return stream, sync
-
-
-async def start_acquisition(env, stream, sync):
-    """Load and commit the first frame, then open framing and the search.
-    The search starts before the first beat, so sample index 0 is s0."""
-    follow = len(stream.frames) > 1
-    await env.configure(
-        stream.frames[0].frame, 0, sync, sync_frame_offset(stream, stream.frames[0], len(sync)), follow=follow
-    )
-    await env.firmware.enable_framing()
-    setup = acquisition_setup(stream, env.num_ant)
-    await env.firmware.configure_sync(setup)
-    env.start_capture(stream.received.shape[1])
-    cocotb.start_soon(stop_search(env, setup))
-
-
-async def stop_search(env, setup):
-    """Close the search once the frame has started. A search that restarts at
-    the frame end sends a new correction, and the fe check needs the frame's
-    correction to be the last one."""
-    while (await env.firmware.event_count(EVT_FRAME_START)) == 0:
-        await ClockCycles(env.dut.clk, 200)
-    await env.firmware.write(env.regs.unit_cfg(UNIT_SYNC, 0), setup.control(False))
-
-
-async def load_later_frames(env, stream, sync):
-    """Commit frame k into bank k mod 2 once frame k - 1 has started. Every
-    frame but the last has CONTINUE set, so the next one follows it without
-    a search."""
-    for number, stream_frame in enumerate(stream.frames[1:], start=1):
-        while (await env.firmware.event_count(EVT_FRAME_START)) < number:
-            await ClockCycles(env.dut.clk, 500)
-        follow = number < len(stream.frames) - 1
-        offset = sync_frame_offset(stream, stream_frame, len(sync))
-        await env.configure(stream_frame.frame, number % 2, sync, offset, follow=follow)
-
-
-async def run_frames(env, frames, channels, user_channel=None, symbol_phase=None, budget=None, ready_percent=100):
-    """Configure, acquire and receive frames; returns the stream and packets."""
-    stream, sync = make_stream(env, frames, channels, user_channel=user_channel, symbol_phase=symbol_phase)
-    await start_acquisition(env, stream, sync)
-    env.set_ready(ready_percent)
-    env.stream = stream
-    env.accept_times = []
-    monitor = cocotb.start_soon(env.monitor_accepts())
-    if len(frames) > 1:
-        cocotb.start_soon(load_later_frames(env, stream, sync))
-    env.feed(stream.received)
-    cycles = budget or 4 * stream.received.shape[1] * 3 + 200000
-    watchdog = cocotb.start_soon(env.watchdog(cycles))
-    expected = sum(data_symbol_count(f) for f in frames)
-    packets = await env.collect(expected, modulation_lookup(frames))
-    watchdog.cancel()
-    monitor.cancel()
-    return stream, packets
+async def wait_frame_starts(env, count):
+    while (await env.firmware.event_count(EVT_FRAME_START)) < count:
+        await ClockCycles(env.dut.clk, 100)
 
 
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-def top_test(function):
-    """A cocotb test that writes its cover points when it ends, pass or fail."""
-
-    @functools.wraps(function)
-    async def wrapper(dut):
-        try:
-            await function(dut)
-        finally:
-            if coverage_db is not None:
-                folder = Path(os.environ.get("MRX_COVERAGE_DIR", REPO / "build" / "coverage"))
-                folder.mkdir(parents=True, exist_ok=True)
-                coverage_db.export_to_yaml(str(folder / f"top_{function.__name__}_{SEED}.yml"))
-
-    return cocotb.test()(wrapper)
-
-
-def frame_size():
-    return int(os.environ.get("MRX_FFT_LOG2", "8"))
-
-
 @top_test
 async def end_to_end(dut):
     """Acquisition from reset, a frame of several bursts, hard decisions equal
     to the sent bits at 40 dB and every LLR equal to the bit-true model. At
     30 dB the 256-QAM layer of the large build shows occasional bit errors in the
     model and the design alike, so the hard-decision check runs at 40 dB."""
-    env = TopEnv(dut)
+    env = TopEnv(dut, memory=False)
     await env.reset()
     frame = default_frame(frame_size(), env.num_layer)
     stream, packets = await run_frames(env, [frame], [ChannelConfig(profile="flat", snr_db=40, seed=SEED)])
@@ -699,7 +131,7 @@ async def end_to_end(dut):
 @top_test
 async def worked_layout_window(dut):
     """The first reference document's layout with a 10-symbol window."""
-    env = TopEnv(dut)
+    env = TopEnv(dut, memory=False)
     await env.reset()
     size = 1 << frame_size()
     layout = worked_layout(size, max(1, (size * 3 // 4) // 14))
@@ -720,7 +152,7 @@ async def worked_layout_window(dut):
 @top_test
 async def backpressure_random(dut):
     """Sink ready on a random 70% of cycles, nothing lost."""
-    env = TopEnv(dut)
+    env = TopEnv(dut, memory=False)
     await env.reset()
     frame = default_frame(frame_size(), env.num_layer)
     stream, packets = await run_frames(env, [frame], [ChannelConfig(snr_db=30, seed=SEED)], ready_percent=70)
@@ -730,38 +162,9 @@ async def backpressure_random(dut):
 
 
 @top_test
-async def backpressure_drop(dut):
-    """Sink ready on 20% of cycles until symbols drop. Every delivered symbol
-    is whole and correct, and dropped symbols send nothing."""
-    env = TopEnv(dut)
-    await env.reset()
-    frame = default_frame(frame_size(), env.num_layer, bursts=(12, 12))
-    stream, sync = make_stream(env, [frame], [ChannelConfig(snr_db=30, seed=SEED)])
-    await start_acquisition(env, stream, sync)
-    env.set_ready(20)
-    env.feed(stream.received)
-    watchdog = cocotb.start_soon(env.watchdog(40 * stream.received.shape[1]))
-    await env.feeding_done()
-    while (await env.firmware.event_count(EVT_MAP_DROP)) == 0:
-        await ClockCycles(dut.clk, 1000)
-    sample_event("MAP_DROP")
-    dropped = await env.firmware.event_count(EVT_MAP_DROP)
-    expected = data_symbol_count(frame) - dropped
-    packets = await env.collect(expected, modulation_lookup([frame]))
-    watchdog.cancel()
-    delivered = check_hard_decisions(packets, stream.frames[0], lambda p: True)
-    assert len(delivered) == expected
-    per_symbol = {}
-    for packet in packets:
-        per_symbol.setdefault(packet.symbol, []).append(packet)
-    for symbol, group in per_symbol.items():
-        assert group[-1].eos and sum(p.eos for p in group) == 1, f"symbol {symbol} is not whole"
-
-
-@top_test
 async def two_users_back_to_back(dut):
     """Bursts of two users with different channels and a per-symbol phase error."""
-    env = TopEnv(dut)
+    env = TopEnv(dut, memory=False)
     await env.reset()
     size_log2 = frame_size()
     frame = default_frame(size_log2, env.num_layer, bursts=(5, 5))
@@ -780,7 +183,7 @@ async def two_users_back_to_back(dut):
 @top_test
 async def bursts_before_skip(dut):
     """Bursts that end before skip symbols: every tail symbol arrives."""
-    env = TopEnv(dut)
+    env = TopEnv(dut, memory=False)
     await env.reset()
     frame = default_frame(frame_size(), env.num_layer, bursts=(2, 7, 3), lookahead=3)
     stream, packets = await run_frames(env, [frame], [ChannelConfig(snr_db=30, seed=SEED)])
@@ -790,7 +193,7 @@ async def bursts_before_skip(dut):
 @top_test
 async def lookahead_zero_short_bursts(dut):
     """LA = 0 at burst starts and bursts of one to four symbols in the worked layout."""
-    env = TopEnv(dut)
+    env = TopEnv(dut, memory=False)
     await env.reset()
     size = 1 << frame_size()
     layout = worked_layout(size, max(1, (size * 3 // 4) // 14))
@@ -803,17 +206,11 @@ async def lookahead_zero_short_bursts(dut):
     await check_against_bittrue(env, packets, stream, stream.frames[0], 4, 4, 1)
 
 
-async def apb_ok_first_cycle(env, clock):
-    """An ID read issued in the first cycle after a reset ends."""
-    value = await env.firmware.read(env.regs["ID"])
-    assert value == env.regs["ID_RESET"]
-
-
 @top_test
 async def core_reset_mid_traffic(dut):
     """rst_n alone in mid-traffic: ports quiet in reset, APB ends with
     PSLVERR, first access after reset served, and a new frame is received."""
-    env = TopEnv(dut)
+    env = TopEnv(dut, memory=False)
     await env.reset()
     frame = default_frame(frame_size(), env.num_layer)
     stream, sync = make_stream(env, [frame], [ChannelConfig(snr_db=30, seed=SEED)])
@@ -848,7 +245,7 @@ async def core_reset_mid_traffic(dut):
 async def apb_reset_mid_traffic(dut):
     """presetn alone in mid-traffic: the data path runs on and the first
     access after it ends is served."""
-    env = TopEnv(dut)
+    env = TopEnv(dut, memory=False)
     await env.reset()
     frame = default_frame(frame_size(), env.num_layer)
     stream, sync = make_stream(env, [frame], [ChannelConfig(snr_db=30, seed=SEED)])
@@ -876,7 +273,7 @@ async def apb_reset_mid_traffic(dut):
 async def one_cycle_core_reset_during_apb(dut):
     """A one-cycle rst_n pulse during a pending APB access ends it with
     PSLVERR, and the next access works."""
-    env = TopEnv(dut)
+    env = TopEnv(dut, memory=False)
     await env.reset()
     sample_reset("core_one_cycle")
     for _ in range(4):
@@ -898,7 +295,7 @@ async def one_cycle_core_reset_during_apb(dut):
 async def gates_open_in_reset(dut):
     """Antennas powered down before a reset: after it every counter reads zero
     and a frame is received on all antennas."""
-    env = TopEnv(dut)
+    env = TopEnv(dut, memory=False)
     await env.reset()
     await env.firmware.write(env.regs["ANT_ACTIVE"], 1)
     await ClockCycles(dut.clk, 100)
@@ -916,7 +313,7 @@ async def gates_open_in_reset(dut):
 async def frequency_offset_half_subcarrier(dut):
     """Offsets of k + 0.5 +- 0.05 subcarriers: the integer estimate is the
     cross-correlator's estimate rounded, and every bit is recovered."""
-    env = TopEnv(dut)
+    env = TopEnv(dut, memory=False)
     await env.reset()
     frame = default_frame(frame_size(), env.num_layer)
     offset = float(os.environ.get("MRX_CFO", "2.45"))
@@ -928,7 +325,7 @@ async def frequency_offset_half_subcarrier(dut):
 async def rank_deficient_channel(dut):
     """Both layers through one channel with the noise floor at its minimum:
     LLRs are zero, never confident, and RANK is counted."""
-    env = TopEnv(dut)
+    env = TopEnv(dut, memory=False)
     if env.num_layer < 2:
         raise AssertionError("rank deficiency needs two layers")
     await env.reset()
@@ -941,22 +338,9 @@ async def rank_deficient_channel(dut):
 
 
 @top_test
-async def fft_size_decrease(dut):
-    """4096 points with LA = 6 then 128 points right after a burst end: no
-    symbol is dropped over the next 100 symbols."""
-    env = TopEnv(dut)
-    await env.reset()
-    large = default_frame(12, env.num_layer, bursts=(8,), lookahead=6, lookback=4)
-    small = default_frame(7, env.num_layer, bursts=(100,), lookahead=6, lookback=4)
-    stream, packets = await run_frames(env, [large, small], [ChannelConfig(snr_db=30, seed=SEED)])
-    events = await env.events([EVT_CP_DROP, EVT_MAP_DROP])
-    assert events == {EVT_CP_DROP: 0, EVT_MAP_DROP: 0}
-
-
-@top_test
 async def ml_burst_with_drop(dut):
     """A dropped symbol in an ML burst neither stalls the receiver nor leaks a bank."""
-    env = TopEnv(dut)
+    env = TopEnv(dut, memory=False)
     await env.reset()
     size = 1 << frame_size()
     frame = Frame(
@@ -972,212 +356,714 @@ async def ml_burst_with_drop(dut):
 
 
 @top_test
-async def latency_sink_ready(dut):
-    """The last LLR of symbol n leaves within two symbol periods after the
-    last sample of symbol n + LA (clipped to its burst) is accepted."""
-    env = TopEnv(dut)
+async def throughput(dut):
+    """4096 points, guard N/8, every cluster allocated, two 256-QAM layers and
+    the sink ready on a random 70% of cycles, over a slot of 2*LA + 4 data
+    symbols with LA = 0. No sample or symbol is lost, every LLR equals the
+    bit-true model, and the latency of the throughput case is reported."""
+    env = TopEnv(dut, memory=False)
     await env.reset()
-    frame = default_frame(frame_size(), env.num_layer, guard=int(os.environ.get("MRX_GUARD", "3")))
-    stream, packets = await run_frames(env, [frame], [ChannelConfig(snr_db=30, seed=SEED)])
+    env.fft_shift = scale_shift(12)
+    frame = Frame(
+        fft_log2=12,
+        guard=1,
+        layout=full_layout(12, 2),
+        symbols=skip_symbols(1) + data_burst(4, mod=(3, 3)),
+        num_layer=2,
+        lookback=4,
+        lookahead=0,
+    )
+    channel = ChannelConfig(profile="flat", snr_db=40, seed=SEED)
+    stream, sync = make_stream(env, [frame], [channel])
+    stream, packets = await run_frames(
+        env, [frame], [channel], ready_percent=70, stream=stream, budget=stream_budget(stream, [frame])
+    )
+    figures = latency_figures(env, packets, stream)
+    text = ", ".join(f"{symbol}: {periods:.3f}" for _, symbol, periods in figures)
+    report_figure(dut, "throughput latency (symbol periods)", text)
+    assert await no_drop_events(env) == {}
+    assert check_hard_decisions(packets, stream.frames[0], lambda p: True) == set(stream.frames[0].signal.bits)
+    await check_against_bittrue(env, packets, stream, stream.frames[0], env.fft_shift, 4, 1)
+    assert max(periods for _, _, periods in figures) <= 2.0, f"latency {text}"
+
+
+@top_test
+async def channel_mse(dut):
+    """Channel estimates on the mrx_ffit to mrx_eq link against the float
+    model on the same fe samples, each compared with the channel the samples
+    went through. Four users back to back at 30, 20, 10 and 0 dB, with Jakes
+    fading, a frequency offset and a timing offset. The MSE of the design
+    is within 0.3 dB of the float model's at every SNR."""
+    env = TopEnv(dut, memory=False)
+    await env.reset()
+    profile = os.environ.get("MRX_PROFILE", "pedestrian")
+    snrs = (30, 20, 10, 0)
+    frame = default_frame(7, env.num_layer, bursts=(5, 5, 5, 5))
+    frame.symbols = skip_symbols(1)
+    for user in range(len(snrs)):
+        frame.symbols += data_burst(5, mod=(0, 0), user=user)
+    timing = 3
+    channels = [
+        ChannelConfig(profile=profile, snr_db=snr, seed=SEED + user, cfo_subcarriers=0.3, timing_offset=timing)
+        for user, snr in enumerate(snrs)
+    ]
+    users = {user: user for user in range(len(snrs))}
+    monitor = ChannelMonitor(dut, env.num_ant, env.num_layer)
+    stream, packets = await run_frames(env, [frame], channels, user_channel=users)
+    monitor.task.cancel()
+    samples = await front_end_samples(env, stream)
     stream_frame = stream.frames[0]
-    period_ns = 4 * frame.symbol_length * CORE_PERIOD_NS
-    burst_end = {}
+    shift = await frame_start_shift(env, stream, stream_frame)
+    assert shift == 0, f"frame start found {shift} samples from the model's"
+    count = packets[0].frame_count
+
+    floating = FloatReceiver(frame, env.num_ant)
+    results = floating.run(samples, stream_frame.window_start)
+    size = frame.fft_size
+    scale = 2.0**env.fft_shift / np.sqrt(size)
+    error = {user: [0.0, 0.0, 0] for user in users}
+    for index, result in results.items():
+        user = frame.symbols[index].user
+        channel = stream.channels[users[user]]
+        useful = stream_frame.offset + int(stream_frame.signal.symbol_start[index]) + frame.guard_size
+        window = int(stream_frame.window_start[index])
+        reference = channel.response(useful, window - timing) * stream.gain
+        span = np.arange(window, window + size)
+        rotation = np.mean(np.exp(2j * np.pi * 0.3 * (span - timing) / size) * derotation(env, span))
+        reference = reference[:, :, result.data_sc].transpose(2, 0, 1) * rotation
+        records = monitor.records.get((count, index), [])
+        assert [sc for _, sc, _, _, _ in records] == list(result.data_sc), f"symbol {index}: RE order on the link"
+        design = np.array([h for _, _, h, _, _ in records]) * scale
+        error[user][0] += float(np.sum(np.abs(design - reference) ** 2))
+        error[user][1] += float(np.sum(np.abs(result.channel - reference) ** 2))
+        error[user][2] += reference.size
+    lines = []
+    for user, snr in enumerate(snrs):
+        design_db = 10 * np.log10(error[user][0] / error[user][2])
+        float_db = 10 * np.log10(error[user][1] / error[user][2])
+        lines.append((snr, design_db, float_db, design_db - float_db))
+    text = "; ".join(f"{snr} dB: design {d:.2f}, float {f:.2f}, excess {e:+.2f} dB" for snr, d, f, e in lines)
+    report_figure(dut, f"channel MSE {profile}", text)
+    assert all(abs(excess) <= 0.3 for _, _, _, excess in lines), text
+
+
+@top_test
+async def noiseless_evm(dut):
+    """A noiseless static flat channel: EVM of the equalized symbols on the
+    mrx_eq to mrx_llr link against the sent points is at most -40 dB."""
+    env = TopEnv(dut, memory=False)
+    await env.reset()
+    frame = default_frame(7, env.num_layer, bursts=(4,))
+    monitor = SymbolMonitor(dut, env.num_layer)
+    channel = ChannelConfig(profile="flat", static=True, seed=SEED)
+    stream, packets = await run_frames(env, [frame], [channel], capture=False)
+    monitor.task.cancel()
+    signal = stream.frames[0].signal
+    count = packets[0].frame_count
+    figures = []
+    for layer in range(env.num_layer):
+        error = power = 0.0
+        for index, bits in signal.bits.items():
+            width = MOD_BITS[frame.symbols[index].mod[layer]]
+            sent = qam_map(bits[layer], width)
+            got = np.array([symbols[layer] for symbols, _, _ in monitor.records[(count, index)]])
+            assert len(got) == len(sent), f"symbol {index}: {len(got)} REs on the link for {len(sent)}"
+            error += float(np.sum(np.abs(got - sent) ** 2))
+            power += float(np.sum(np.abs(sent) ** 2))
+        figures.append(10 * np.log10(error / power))
+    report_figure(dut, "noiseless EVM per layer (dB)", ", ".join(f"{value:.1f}" for value in figures))
+    assert max(figures) <= -40.0, f"EVM {figures} dB"
+
+
+@top_test
+async def band_edge_cluster(dut):
+    """Clusters over the whole band with only the last one allocated, so its
+    last subcarrier is N - 1. LLRs equal the bit-true model."""
+    env = TopEnv(dut, memory=False)
+    await env.reset()
+    size = 1 << 7
+    if env.num_layer == 2:
+        count = size // 16
+        layout = two_layer_layout(size, count, first_sc=0, allocated=[False] * (count - 1) + [True])
+        mod = (1, 1)
+    else:
+        count = size // 14
+        first = size - 14 * count
+        layout = worked_layout(size, count, first_sc=first, allocated=[False] * (count - 1) + [True])
+        mod = (1, 0)
+    frame = Frame(
+        fft_log2=7,
+        guard=1,
+        layout=layout,
+        symbols=skip_symbols(1) + data_burst(4, mod=mod),
+        num_layer=env.num_layer,
+        lookback=4,
+        lookahead=2,
+    )
+    stream, packets = await run_frames(env, [frame], [ChannelConfig(snr_db=30, seed=SEED)])
+    assert {p.cluster for p in packets} == {count - 1}
+    assert check_hard_decisions(packets, stream.frames[0], lambda p: True) == set(stream.frames[0].signal.bits)
+    await check_against_bittrue(env, packets, stream, stream.frames[0], 4, 4, 1)
+
+
+@top_test
+async def size_and_pattern_change(dut):
+    """A 256-point frame and a 128-point frame with another cluster size,
+    pattern and period right after it, under traffic. Every LLR of both
+    frames equals the bit-true model of its own set."""
+    env = TopEnv(dut, memory=False)
+    await env.reset()
+    first = default_frame(8, env.num_layer, bursts=(3, 2))
+    second = Frame(
+        fft_log2=7,
+        guard=1,
+        layout=comb_layout(128, 6, env.num_layer),
+        symbols=skip_symbols(1) + data_burst(4, mod=(1, 0) if env.num_layer == 1 else (1, 2)),
+        num_layer=env.num_layer,
+        lookback=4,
+        lookahead=2,
+    )
+    frames = [first, second]
+    stream, packets = await run_frames(env, frames, [ChannelConfig(snr_db=30, seed=SEED)], preload=True)
+    assert await no_drop_events(env) == {}
+    await check_frames_against_bittrue(env, packets, stream)
+
+
+@top_test
+async def short_bursts_noise(dut):
+    """Bursts of two, three and four symbols, shorter than the 7-symbol fit
+    window, in a layout with a pilot in every symbol, at 20 dB. Every LLR
+    equals the bit-true model. The noise estimate on the mrx_ffit link is
+    within the datasheet's 1% of the mean least-squares residual per
+    degree of freedom (numpy.linalg.lstsq on the raw pilots), and equals
+    NOISE_FLOOR where no stream has three window pilots."""
+    env = TopEnv(dut, memory=False)
+    await env.reset()
+    snr = 20
+    layout = comb_layout(128, 6, env.num_layer)
+    symbols = skip_symbols(1)
+    for length in (2, 3, 4):
+        symbols += data_burst(length, mod=(0, 0)) + skip_symbols(1)
+    frame = Frame(
+        fft_log2=7, guard=1, layout=layout, symbols=symbols, num_layer=env.num_layer, lookback=4, lookahead=2
+    )
+    monitor = ChannelMonitor(dut, env.num_ant, env.num_layer)
+    channel = ChannelConfig(profile="pedestrian", snr_db=snr, seed=SEED)
+    stream, packets = await run_frames(env, [frame], [channel])
+    monitor.task.cancel()
+    chain, results = await check_against_bittrue(env, packets, stream, stream.frames[0], 4, 4, 1)
+
+    count = packets[0].frame_count
+    true_noise = 10 ** (-snr / 10) * stream.gain**2 * frame.fft_size / 4**env.fft_shift
+    streams = stream_list(layout)
+    worst = 0.0
+    ratios = {}
     for first, last in frame.bursts():
         for index in range(first, last + 1):
-            burst_end[index] = last
-    delay = stream.channels[0].bulk_delay
-    worst = 0.0
+            lb = min(frame.lookback, index - first)
+            la = min(frame.lookahead, last - index)
+            times = np.arange(-lb, la + 1)
+            per_cluster = {}
+            for cluster, _, _, noise, _ in monitor.records[(count, index)]:
+                per_cluster.setdefault(cluster, noise)
+            for ordinal, cluster in enumerate(layout.allocated_clusters()):
+                scs = layout.cluster_scs(cluster)
+                terms = []
+                if len(times) >= 3:
+                    design = np.stack([times, np.ones(len(times))], axis=1)
+                    for position, stream_layer in streams:
+                        for ant in range(env.num_ant):
+                            pilots = np.array(
+                                [complex(*chain.history[(index + t, ant)][scs[position]]) for t in times]
+                            )
+                            _, residual, _, _ = np.linalg.lstsq(design, pilots, rcond=None)
+                            terms.append(float(residual[0]) * layout.boost[stream_layer] ** 2 / (len(times) - 2))
+                got = per_cluster[cluster]
+                if not terms:
+                    assert got == 1, f"symbol {index} cluster {cluster}: noise {got} without residual, floor 1"
+                    ratios.setdefault(last - first + 1, []).append(got / true_noise)
+                    continue
+                expected = float(np.mean(terms))
+                worst = max(worst, abs(got / expected - 1))
+                assert abs(got / expected - 1) <= 0.01, f"symbol {index} cluster {cluster}: {got} against {expected:.1f}"
+                ratios.setdefault(last - first + 1, []).append(got / true_noise)
+    text = ", ".join(f"{length}-symbol burst {10 * np.log10(np.mean(values)):+.2f} dB" for length, values in sorted(ratios.items()))
+    report_figure(dut, "noise estimate", f"{text}; worst against lstsq {worst:.4f}")
+
+
+@top_test
+async def commit_frame_start(dut):
+    """Frame starts forced between firmware writes. Frame 2 starts after its
+    set was committed and a further shadow write was refused, and runs on the
+    committed set. Frame 3 starts after the first of two writes of another
+    set that is never committed, and runs on the reused active set. Every
+    LLR of the three frames equals the bit-true model of its set."""
+    env = TopEnv(dut, memory=False)
+    await env.reset()
+    regs = env.regs
+    first = default_frame(7, env.num_layer, bursts=(3,))
+    second = Frame(
+        fft_log2=7,
+        guard=1,
+        layout=comb_layout(128, 6, env.num_layer),
+        symbols=skip_symbols(1) + data_burst(4, mod=(1, 0) if env.num_layer == 1 else (1, 2)),
+        num_layer=env.num_layer,
+        lookback=4,
+        lookahead=2,
+    )
+    frames = [first, second, second]
+    stream, sync = make_stream(env, frames, [ChannelConfig(snr_db=30, seed=SEED)])
+    committed = env.setup(second, 1, sync, sync_frame_offset(stream, stream.frames[1], len(sync)), follow=True)
+    await env.load_tables(committed)
+    await start_acquisition(env, stream, sync)
+    env.accept_times = []
+    env.feed(stream.received)
+    watchdog = cocotb.start_soon(env.watchdog(stream_budget(stream, frames)))
+    expected = sum(data_symbol_count(frame) for frame in frames)
+    receiving = cocotb.start_soon(env.collect(expected, modulation_lookup(frames)))
+
+    # with commit: a write to the committed set is refused until frame 2 takes it
+    await wait_frame_starts(env, 1)
+    await env.load_registers(committed)
+    await env.firmware.write(regs["FRAME_NOISE"], 77, error_expected=True)
+    assert await env.firmware.event_count(EVT_FRAME_START) == 1, "frame 2 started before the writes ended"
+
+    # without commit: frame 3 starts between two writes of another set
+    await wait_frame_starts(env, 2)
+    other = env.setup(default_frame(7, env.num_layer, guard=3, lookahead=1), 0, sync, 0).registers()
+    await env.firmware.write(regs["FRAME_FFT"], other[regs["FRAME_FFT"]])
+    assert await env.firmware.event_count(EVT_FRAME_START) == 2, "frame 3 started before the first write"
+    await wait_frame_starts(env, 3)
+    await env.firmware.write(regs["FRAME_FIT"], other[regs["FRAME_FIT"]])
+
+    packets = await receiving
+    watchdog.cancel()
+    words = committed.registers()
+    for name in ("FRAME_FFT", "FRAME_CLUSTER", "FRAME_FIT"):
+        assert await env.firmware.read(regs[name] + 0x100) == words[regs[name]], f"active {name}"
+    await check_frames_against_bittrue(env, packets, stream)
+
+
+@top_test
+async def lookahead_decrease(dut):
+    """A frame that lowers LA from 3 to 1 right after a frame with LA = 3.
+    With two leading skip symbols it starts and every LLR of both frames
+    equals the model. With one it is rejected (REJECT), no LLR of it leaves,
+    and the first frame is unaffected."""
+    env = TopEnv(dut, memory=False)
+    await env.reset()
+    skips = int(os.environ.get("MRX_SKIPS", "2"))
+    first = default_frame(7, env.num_layer, bursts=(4,), lookahead=3)
+    second = default_frame(7, env.num_layer, bursts=(4,), lookahead=1)
+    second.symbols = skip_symbols(skips) + second.symbols[1:]
+    frames = [first, second]
+    channel = ChannelConfig(snr_db=30, seed=SEED)
+    if skips >= 2:
+        stream, packets = await run_frames(env, frames, [channel], preload=True)
+        assert await env.firmware.event_count(EVT_REJECT) == 0
+        await check_frames_against_bittrue(env, packets, stream)
+        return
+
+    stream, sync = make_stream(env, frames, [channel])
+    setup = env.setup(second, 1, sync, sync_frame_offset(stream, stream.frames[1], len(sync)))
+    await env.load_tables(setup)
+    await start_acquisition(env, stream, sync)
+    env.feed(stream.received)
+    watchdog = cocotb.start_soon(env.watchdog(stream_budget(stream, frames)))
+    await wait_frame_starts(env, 1)
+    await env.load_registers(setup)
+    packets = await env.collect(data_symbol_count(first), modulation_lookup([first]))
+    await env.feeding_done()
+    await ClockCycles(dut.clk, 8 * 4 * second.symbol_length)
+    watchdog.cancel()
+    sample_event("REJECT")
+    assert await env.firmware.event_count(EVT_REJECT) >= 1
+    assert await env.firmware.event_count(EVT_FRAME_START) == 1
+    assert env.sink.empty(), "LLRs of the rejected frame"
+    first_count = packets[0].frame_count
+    assert all(p.frame_count == first_count for p in packets)
+    await check_against_bittrue(env, packets, stream, stream.frames[0], 4, 4, 1)
+
+
+@top_test
+async def size_sequence_guard32(dut):
+    """4096, 128 and 4096 points back to back at guard N/32 under traffic:
+    no sample or symbol is dropped and every LLR equals the model."""
+    env = TopEnv(dut, memory=False)
+    await env.reset()
+    large = default_frame(12, env.num_layer, bursts=(2,), lookahead=1, guard=3)
+    large.extra["fft_shift"] = scale_shift(12)
+    small = default_frame(7, env.num_layer, bursts=(6,), lookahead=1, guard=3)
+    frames = [large, small, large]
+    channel = ChannelConfig(snr_db=30, seed=SEED)
+    stream, _ = make_stream(env, frames, [channel])
+    stream, packets = await run_frames(
+        env, frames, [channel], preload=True, stream=stream, budget=stream_budget(stream, frames)
+    )
+    assert await no_drop_events(env) == {}
+    await check_frames_against_bittrue(env, packets, stream)
+
+
+@top_test
+async def size_decrease_traffic(dut):
+    """4096 points followed at once by a smaller size under traffic: no
+    sample or symbol is dropped and every LLR of both frames equals the
+    model."""
+    env = TopEnv(dut, memory=False)
+    await env.reset()
+    small_log2 = int(os.environ.get("MRX_SMALL_LOG2", "11"))
+    large = default_frame(12, env.num_layer, bursts=(2,), lookahead=1)
+    large.extra["fft_shift"] = scale_shift(12)
+    small = default_frame(small_log2, env.num_layer, bursts=(4,), lookahead=1)
+    small.extra["fft_shift"] = scale_shift(small_log2)
+    frames = [large, small]
+    channel = ChannelConfig(snr_db=30, seed=SEED)
+    stream, _ = make_stream(env, frames, [channel])
+    stream, packets = await run_frames(
+        env, frames, [channel], preload=True, stream=stream, budget=stream_budget(stream, frames)
+    )
+    assert await no_drop_events(env) == {}
+    await check_frames_against_bittrue(env, packets, stream)
+
+
+@top_test
+async def fft_size_decrease(dut):
+    """4096 points with LA = 6 then 128 points right after a burst end: no
+    symbol is dropped over the next 100 symbols."""
+    env = TopEnv(dut, memory=False)
+    await env.reset()
+    large = default_frame(12, env.num_layer, bursts=(8,), lookahead=6, lookback=4)
+    large.extra["fft_shift"] = scale_shift(12)
+    small = default_frame(7, env.num_layer, bursts=(100,), lookahead=6, lookback=4)
+    frames = [large, small]
+    channel = ChannelConfig(snr_db=30, seed=SEED)
+    stream, _ = make_stream(env, frames, [channel])
+    stream, packets = await run_frames(
+        env, frames, [channel], preload=True, capture=False, stream=stream, budget=stream_budget(stream, frames)
+    )
+    events = await env.events([EVT_CP_DROP, EVT_MAP_DROP])
+    assert events == {EVT_CP_DROP: 0, EVT_MAP_DROP: 0}
+
+
+@top_test
+async def map_overhead(dut):
+    """mrx_map at its largest per-frame overhead: 128 points, G = N/32, every
+    subcarrier allocated in 8-subcarrier clusters with the most pilots the
+    rules allow, every antenna. No symbol is lost, the FFT drops no output
+    write, and every LLR equals the model."""
+    env = TopEnv(dut, memory=False)
+    await env.reset()
+    frame = Frame(
+        fft_log2=7,
+        guard=3,
+        layout=narrow_layout(128, env.num_layer),
+        symbols=skip_symbols(1) + data_burst(12, mod=(1, 1)),
+        num_layer=env.num_layer,
+        lookback=4,
+        lookahead=2,
+    )
+    stream, packets = await run_frames(env, [frame], [ChannelConfig(snr_db=30, seed=SEED)])
+    assert await no_drop_events(env) == {}
+    assert await env.firmware.unit_status(UNIT_FFT, FFT_STATUS_DROPPED) == 0, "FFT output writes dropped"
+    await check_against_bittrue(env, packets, stream, stream.frames[0], 4, 4, 1)
+
+
+@top_test
+async def idle_core_reset(dut):
+    """One frame on a single antenna leaves every slot pointer one frame on.
+    Once every unit from mrx_fft to mrx_llr is idle, rst_n alone is pulsed,
+    and a new frame on every antenna is received with every LLR equal to
+    the model."""
+    env = TopEnv(dut, memory=False)
+    await env.reset()
+    await env.firmware.write(env.regs["ANT_ACTIVE"], 1)
+    frame = default_frame(7, env.num_layer, bursts=(1,))
+    await run_frames(env, [frame], [ChannelConfig(snr_db=30, seed=SEED)], capture=False)
+
+    # idle: no gate of mrx_fft to mrx_llr is enabled over a symbol period
+    await ClockCycles(dut.clk, 4 * 4 * frame.symbol_length)
+    gates = range(12, 19)
+    before = [await env.firmware.gate_count(index) for index in gates]
+    await ClockCycles(dut.clk, 4 * frame.symbol_length)
+    after = [await env.firmware.gate_count(index) for index in gates]
+    assert before == after, f"gates still enabled: {before} then {after}"
+
+    sample_reset("core")
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 8)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await apb_ok_first_cycle(env, dut.pclk)
+    env.packets = []
+    frame = default_frame(7, env.num_layer, bursts=(3,))
+    stream, packets = await run_frames(env, [frame], [ChannelConfig(snr_db=30, seed=SEED + 3)])
+    assert await no_drop_events(env) == {}
+    await check_against_bittrue(env, packets, stream, stream.frames[0], 4, 4, 1)
+
+
+async def hold_sink(env, cycles):
+    """Hold tready low for cycles clocks from the first LLR beat, then keep
+    it high."""
+    await RisingEdge(env.dut.m_axis_llr_tvalid)
+    env.sink.set_pause_generator(itertools.chain(itertools.repeat(True, cycles), itertools.repeat(False)))
+
+
+@top_test
+async def backpressure_drop(dut):
+    """The sink holds tready low for many symbol periods from its first LLR,
+    so a slot of mrx_map runs out and symbols are dropped. Drops are whole
+    symbols, counted by MAP_DROP, with no LLR for them, and every other
+    symbol's LLRs equal the model run with the same drops."""
+    env = TopEnv(dut, memory=False)
+    await env.reset()
+    fft_log2 = frame_size()
+    length = int(os.environ.get("MRX_BURST", "40"))
+    periods = int(os.environ.get("MRX_HOLD", "24"))
+    env.fft_shift = scale_shift(fft_log2)
+    frame = default_frame(fft_log2, env.num_layer, bursts=(length,))
+    channel = ChannelConfig(snr_db=30, seed=SEED)
+    stream, sync = make_stream(env, [frame], [channel])
+    await start_acquisition(env, stream, sync)
+    cocotb.start_soon(hold_sink(env, periods * 4 * frame.symbol_length))
+    env.feed(stream.received)
+    watchdog = cocotb.start_soon(env.watchdog(stream_budget(stream, [frame], periods + 12)))
+
+    # the resource that ran out, from the map status words at the first drop
+    while (await env.firmware.event_count(EVT_MAP_DROP)) == 0:
+        await ClockCycles(dut.clk, 200)
+    history = await env.firmware.unit_status(UNIT_MAP, MAP_STATUS_HISTORY) & 0xF
+    report_figure(dut, "history slots in use at the first MAP_DROP", str(history))
+    sample_event("MAP_DROP")
+    await env.feeding_done()
+    await ClockCycles(dut.clk, 8 * 4 * frame.symbol_length)
+    dropped_count = await env.firmware.event_count(EVT_MAP_DROP)
+    expected = data_symbol_count(frame) - dropped_count
+    packets = await env.collect(expected, modulation_lookup([frame]))
+    await ClockCycles(dut.clk, 4 * frame.symbol_length)
+    watchdog.cancel()
+    assert env.sink.empty(), "more symbols than MAP_DROP leaves"
+    assert await env.firmware.event_count(EVT_CP_DROP) == 0
+
+    delivered = check_hard_decisions(packets, stream.frames[0], lambda p: True)
+    dropped = sorted(set(stream.frames[0].signal.bits) - delivered)
+    assert len(dropped) == dropped_count, f"MAP_DROP {dropped_count}, symbols missing {dropped}"
+    per_symbol = {}
     for packet in packets:
-        if not packet.eos:
-            continue
-        target = min(packet.symbol + frame.lookahead, burst_end[packet.symbol])
-        last_sample = stream_frame.offset + int(stream_frame.signal.symbol_start[target]) + frame.symbol_length - 1 + delay
-        assert last_sample < len(env.accept_times), "sample monitor missed beats"
-        latency = packet.time_ns - env.accept_times[last_sample]
-        worst = max(worst, latency / period_ns)
-        assert latency <= 2 * period_ns, f"symbol {packet.symbol}: {latency / period_ns:.2f} symbol periods"
-    dut._log.info("worst latency %.3f symbol periods", worst)
+        per_symbol.setdefault(packet.symbol, []).append(packet)
+    clusters = len(frame.layout.allocated_clusters())
+    for symbol, group in per_symbol.items():
+        assert len(group) == clusters * env.num_layer, f"symbol {symbol}: {len(group)} packets"
+        assert group[-1].eos and sum(p.eos for p in group) == 1, f"symbol {symbol} is not whole"
+    report_figure(dut, "dropped symbols", str(dropped))
+    await check_against_bittrue(env, packets, stream, stream.frames[0], env.fft_shift, 4, 1, dropped=dropped)
+
+
+@top_test
+async def latency_sink_ready(dut):
+    """One FFT size, four frames back to back at guards N/4, N/8, N/16 and
+    N/32, every cluster allocated, the sink always ready. The last LLR of
+    symbol n leaves within two symbol periods after the last sample of
+    symbol n + LA (clipped to its burst) is accepted."""
+    env = TopEnv(dut, memory=False)
+    await env.reset()
+    fft_log2 = frame_size()
+    mod = (3, 3) if env.num_layer == 2 else (3, 0)
+    frames = []
+    for guard in range(4):
+        frame = Frame(
+            fft_log2=fft_log2,
+            guard=guard,
+            layout=full_layout(fft_log2, env.num_layer),
+            symbols=skip_symbols(1) + data_burst(4, mod=mod),
+            num_layer=env.num_layer,
+            lookback=4,
+            lookahead=1,
+        )
+        frame.extra["fft_shift"] = scale_shift(fft_log2)
+        frames.append(frame)
+    channel = ChannelConfig(snr_db=30, seed=SEED)
+    stream, _ = make_stream(env, frames, [channel])
+    stream, packets = await run_frames(
+        env, frames, [channel], preload=True, capture=False, stream=stream, budget=stream_budget(stream, frames)
+    )
+    figures = latency_figures(env, packets, stream)
+    names = ("N/4", "N/8", "N/16", "N/32")
+    lines = []
+    for number, name in enumerate(names):
+        values = [periods for frame, _, periods in figures if frame == number]
+        lines.append(f"{name}: " + " ".join(f"{value:.3f}" for value in values))
+    text = "; ".join(lines)
+    report_figure(dut, f"latency at {1 << fft_log2} points (symbol periods)", text)
+    assert await no_drop_events(env) == {}
+    assert max(periods for _, _, periods in figures) <= 2.0, text
 
 
 # ----------------------------------------------------------------------------
 # pytest entries
 # ----------------------------------------------------------------------------
-def sources():
-    from mrx_runner import RTL
-
-    order = ["common"] + sorted(p.name for p in RTL.iterdir() if p.is_dir() and p.name not in ("common", "top")) + ["top"]
-    files = []
-    for unit in order:
-        listing = RTL / unit / f"{unit}.f"
-        if not listing.exists():
-            raise FileNotFoundError(listing)
-        from mrx_runner import filelist
-
-        for path in filelist(f"{unit}/{unit}.f"):
-            if path not in files:
-                files.append(path)
-    return files
-
-
-def checkers():
-    return sorted(str(p) for p in (REPO / "dv" / "sva").glob("*_checker.sv"))
-
-
-def run_top(testcase, build, fft_log2=8, extra_env=None):
-    from mrx_runner import LARGE, SMALL, run
-
-    parameters = LARGE if build == "large" else SMALL
-    env = {"MRX_FFT_LOG2": str(fft_log2), "PYTHONPATH": str(HERE.parent)}
-    env.update(extra_env or {})
-    run(
-        toplevel="mrx_top",
-        sources=sources(),
-        test_module=sys.modules[__name__],
-        build_name=f"top_{build}",
-        parameters=parameters,
-        checkers=checkers(),
-        testcase=testcase,
-        extra_env=env,
-    )
-
-
-not_integrated = pytest.mark.xfail(TOP_MISSING, reason="mrx_top not integrated", run=not TOP_MISSING)
-ml_not_built = pytest.mark.xfail(
-    strict=False, reason="ML smoothing is not built in mrx_tfit and mrx_ffit (datasheet sections 10.7.4 and 10.8.1)"
-)
-
 BUILDS = ["large", "small"]
 
-latency_missed = pytest.mark.xfail(
-    strict=False,
-    reason="latency target missed at 128 points: the worst last LLR leaves 2.12 symbol periods (G = N/4) "
-    "and 2.11 (G = N/32) after the last sample of symbol n + LA, against 2; cause not isolated",
+
+def xfail(reason):
+    return pytest.mark.xfail(strict=False, reason=reason)
+
+
+ml_not_built = xfail("ML smoothing is not built in mrx_tfit and mrx_ffit (datasheet sections 10.7.4 and 10.8.1)")
+one_layer_frame = xfail(
+    "in the large build every layer-0 LLR of this one-layer frame with LA = 0 is zero, while the bit-true "
+    "model gives full-scale LLRs; the small build and the large worked-layout case pass, cause not isolated"
 )
-one_layer_frame = pytest.mark.xfail(
-    strict=False,
-    reason="in the large build every layer-0 LLR of this one-layer frame with LA = 0 is zero, while the "
-    "bit-true model gives full-scale LLRs; the small build and the large worked-layout case pass, "
-    "cause not isolated",
+rank_not_zero = xfail(
+    "with both layers through one channel at the minimum noise floor some LLRs are not zero; cause not isolated"
 )
-rank_not_zero = pytest.mark.xfail(
-    strict=False,
-    reason="with both layers through one channel at the minimum noise floor some LLRs are not zero; "
-    "cause not isolated",
+llr_off_by_one = xfail(
+    "in clusters whose noise estimate is above the floor some LLRs differ from the bit-true model by one LSB "
+    "(symbols 3 to 5 of the small build); noise estimates and CPE agree, equalizer or demapper rounding not "
+    "isolated"
 )
-llr_off_by_one = pytest.mark.xfail(
-    strict=False,
-    reason="in clusters whose noise estimate is above the floor some LLRs differ from the bit-true model "
-    "by one LSB (symbols 3 to 5 of the small build); noise estimates and CPE agree, equalizer or "
-    "demapper rounding not isolated",
-)
-drop_hangs = pytest.mark.xfail(
-    strict=False,
-    reason="no MAP_DROP is raised, so the test waits for one until the watchdog expires; by a rate "
-    "estimate the sink at 20% drains the LLRs of a 256-point symbol in about one symbol period, so "
-    "this stimulus may not overload the data RE buffer or the history ring at all",
-)
-size_change_framing = pytest.mark.xfail(
-    strict=False,
-    reason="after the 4096 to 128 point change no LLR leaves after 1.11 ms and the cycle watchdog "
-    "fires at 2.82 ms (a stall; the earlier ffit framing break is fixed), cause not isolated",
+size_change_stall = xfail(
+    "after the 4096 to 128 point change no LLR leaves after 1.11 ms and the cycle watchdog fires "
+    "(a stall; the earlier ffit framing break is fixed), cause not isolated"
 )
 
 
-@not_integrated
 @pytest.mark.parametrize("build", BUILDS)
 @pytest.mark.parametrize("fft_log2", [7, 8, 9])
 def test_end_to_end(build, fft_log2):
     run_top("end_to_end", build, fft_log2)
 
 
-@not_integrated
 @pytest.mark.parametrize("build", BUILDS)
 def test_worked_layout(build):
-    run_top("worked_layout_window", build)
+    run_top("worked_layout_window", build, 7)
 
 
-@not_integrated
 @pytest.mark.parametrize("build", BUILDS)
 def test_backpressure_random(build):
-    run_top("backpressure_random", build)
+    run_top("backpressure_random", build, 7)
 
 
-@not_integrated
-@drop_hangs
-@pytest.mark.parametrize("build", BUILDS)
-def test_backpressure_drop(build):
-    run_top("backpressure_drop", build)
+@pytest.mark.parametrize("build,fft_log2,burst,hold", [("large", 7, 40, 24), ("small", 11, 18, 14)])
+def test_backpressure_drop(build, fft_log2, burst, hold):
+    run_top("backpressure_drop", build, fft_log2, extra_env={"MRX_BURST": str(burst), "MRX_HOLD": str(hold)})
 
 
-@not_integrated
 @llr_off_by_one
 @pytest.mark.parametrize("build", BUILDS)
 def test_two_users_back_to_back(build):
-    run_top("two_users_back_to_back", build)
+    run_top("two_users_back_to_back", build, 7)
 
 
-@not_integrated
 @pytest.mark.parametrize("build", BUILDS)
 def test_bursts_before_skip(build):
-    run_top("bursts_before_skip", build)
+    run_top("bursts_before_skip", build, 7)
 
 
-@not_integrated
 @pytest.mark.parametrize("build", [pytest.param("large", marks=one_layer_frame), "small"])
 def test_lookahead_zero_short_bursts(build):
-    run_top("lookahead_zero_short_bursts", build)
+    run_top("lookahead_zero_short_bursts", build, 7)
 
 
-@not_integrated
 @pytest.mark.parametrize("build", BUILDS)
 def test_core_reset_mid_traffic(build):
-    run_top("core_reset_mid_traffic", build)
+    run_top("core_reset_mid_traffic", build, 7)
 
 
-@not_integrated
 @pytest.mark.parametrize("build", BUILDS)
 def test_apb_reset_mid_traffic(build):
-    run_top("apb_reset_mid_traffic", build)
+    run_top("apb_reset_mid_traffic", build, 7)
 
 
-@not_integrated
 @pytest.mark.parametrize("build", BUILDS)
 def test_one_cycle_core_reset_during_apb(build):
     run_top("one_cycle_core_reset_during_apb", build)
 
 
-@not_integrated
 @pytest.mark.parametrize("build", BUILDS)
 def test_gates_open_in_reset(build):
-    run_top("gates_open_in_reset", build)
+    run_top("gates_open_in_reset", build, 7)
 
 
-@not_integrated
 @pytest.mark.parametrize("offset", ["2.45", "2.55", "-3.5"])
 def test_frequency_offset_half_subcarrier(offset):
     run_top("frequency_offset_half_subcarrier", "large", extra_env={"MRX_CFO": offset})
 
 
-@not_integrated
 @rank_not_zero
 def test_rank_deficient_channel():
-    run_top("rank_deficient_channel", "large")
+    run_top("rank_deficient_channel", "large", 7)
 
 
-@not_integrated
-@size_change_framing
+@size_change_stall
 def test_fft_size_decrease():
     run_top("fft_size_decrease", "large")
 
 
-@not_integrated
 @ml_not_built
 def test_ml_burst_with_drop():
     run_top("ml_burst_with_drop", "large")
 
 
-@not_integrated
-@latency_missed
-@pytest.mark.parametrize("guard", ["0", "3"])
-def test_latency_sink_ready(guard):
-    run_top("latency_sink_ready", "large", 7, extra_env={"MRX_GUARD": guard})
+LATENCY_CASES = [("large", size) for size in range(7, 13)] + [("small", size) for size in (7, 9, 11)]
+
+
+@pytest.mark.parametrize("build,fft_log2", LATENCY_CASES)
+def test_latency_sink_ready(build, fft_log2):
+    run_top("latency_sink_ready", build, fft_log2)
+
+
+def test_throughput():
+    run_top("throughput", "large")
+
+
+@pytest.mark.parametrize("profile", ["pedestrian", "vehicular_a"])
+@pytest.mark.parametrize("build", BUILDS)
+def test_channel_mse(build, profile):
+    run_top("channel_mse", build, extra_env={"MRX_PROFILE": profile})
+
+
+@pytest.mark.parametrize("build", BUILDS)
+def test_noiseless_evm(build):
+    run_top("noiseless_evm", build)
+
+
+@pytest.mark.parametrize("build", BUILDS)
+def test_band_edge_cluster(build):
+    run_top("band_edge_cluster", build)
+
+
+@pytest.mark.parametrize("build", BUILDS)
+def test_size_and_pattern_change(build):
+    run_top("size_and_pattern_change", build)
+
+
+@pytest.mark.parametrize("build", BUILDS)
+def test_short_bursts_noise(build):
+    run_top("short_bursts_noise", build)
+
+
+def test_commit_frame_start():
+    run_top("commit_frame_start", "large")
+
+
+@pytest.mark.parametrize("skips", ["1", "2"])
+def test_lookahead_decrease(skips):
+    run_top("lookahead_decrease", "large", extra_env={"MRX_SKIPS": skips})
+
+
+def test_size_sequence_guard32():
+    run_top("size_sequence_guard32", "large")
+
+
+def test_size_decrease_traffic():
+    run_top("size_decrease_traffic", "large", extra_env={"MRX_SMALL_LOG2": "11"})
+
+
+def test_map_overhead():
+    run_top("map_overhead", "large")
+
+
+@pytest.mark.parametrize("build", BUILDS)
+def test_idle_core_reset(build):
+    run_top("idle_core_reset", build)

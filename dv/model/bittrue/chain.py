@@ -167,11 +167,25 @@ class BitTrueChain:
     # ------------------------------------------------------------------------
     # Whole frame
     # ------------------------------------------------------------------------
-    def run(self, received, window_start, steps=None):
+    def segments(self, dropped=()):
+        """Fit segments: every burst split around its dropped symbols, since a
+        DROP marker ends a segment and the next symbol starts one."""
+        spans = []
+        for first, last in self.frame.bursts():
+            start = None
+            for index in range(first, last + 2):
+                if index <= last and index not in dropped:
+                    start = index if start is None else start
+                elif start is not None:
+                    spans.append((start, index - 1))
+                    start = None
+        return spans
+
+    def run(self, received, window_start, steps=None, dropped=()):
         self.front(received, window_start, steps)
         frame = self.frame
         results = {}
-        for first, last in frame.bursts():
+        for first, last in self.segments(set(dropped)):
             previous_noise = {}
             for index in range(first, last + 1):
                 if frame.symbols[index].kind != KIND_DATA:

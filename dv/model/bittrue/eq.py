@@ -40,7 +40,8 @@ def shift_right(a, s):
     return (a[0] >> s, a[1] >> s)
 
 
-def sinr_word(u, v, rank_deficient):
+def sinr_word(u, v, rank_deficient, ds=0):
+    """SINR word of 2^ds * u / v (datasheet section 10.9.3, step 8)."""
     if rank_deficient or u == 0:
         return 0
     if v == 0:
@@ -48,7 +49,7 @@ def sinr_word(u, v, rank_deficient):
     _, _, f_u, lz_u = reciprocal(u)
     r_v, _, _, lz_v = reciprocal(v)
     product = f_u * r_v
-    k = lz_v - lz_u
+    k = lz_v - lz_u + ds
     b = product.bit_length() - 1
     e0 = b + k - 30
     if e0 > 15:
@@ -101,18 +102,34 @@ def equalize(h, y, noise, noise_floor, phasor):
     m_n = [shift_right(m, s) for m in minors]
     z_n = [(sat16(v[0] >> (s + 2)), sat16(v[1] >> (s + 2))) for v in z]
 
+    # noise mantissa of the SINR (step 3)
+    sn = max(0, s2.bit_length() - 15)
+    s2_m = s2 >> sn
+    ds = s - sn
+
     # common phase error
     z_r = []
     for v in z_n:
         product = cmul(v, phasor)
         z_r.append((sat16(product[0] >> 14), sat16(product[1] >> 14)))
 
-    # bias, noise terms and numerators
-    if layers == 2:
+    # bias, noise terms and numerators (step 5). A layer whose channel is
+    # zero on every antenna is absent, and the other takes one-layer terms.
+    absent = [p[l] == 0 for l in range(layers)] if layers == 2 else [False]
+    if layers == 2 and absent[0] != absent[1]:
+        present = absent.index(False)
+        u = [0, 0]
+        v = [0, 0]
+        u[present] = p_n[present]
+        v[present] = s2_m
+        det = p_n[present] + s2_n
+        numerators = [(0, 0), (0, 0)]
+        numerators[present] = z_r[present]
+    elif layers == 2:
         big_p = sum(m[0] ** 2 + m[1] ** 2 for m in m_n)
         g = [p_n[0] + s2_n, p_n[1] + s2_n]
         u = [big_p + s2_n * p_n[0], big_p + s2_n * p_n[1]]
-        v = [s2_n * p_n[1] + s2_n * s2_n, s2_n * p_n[0] + s2_n * s2_n]
+        v = [s2_m * g[1], s2_m * g[0]]
         det = big_p + s2_n * p_n[0] + s2_n * p_n[1] + s2_n * s2_n
         first = cmul((g[1], 0), z_r[0])
         second = cmul(c_n, z_r[1])
@@ -123,7 +140,7 @@ def equalize(h, y, noise, noise_floor, phasor):
         numerators = [n0, n1]
     else:
         u = [p_n[0]]
-        v = [s2_n]
+        v = [s2_m]
         det = p_n[0] + s2_n
         numerators = [z_r[0]]
 
@@ -137,5 +154,5 @@ def equalize(h, y, noise, noise_floor, phasor):
             r_u, _, _, lz_u = reciprocal(u[l])
             norm = [sat16((component << lz_u) >> 17) for component in numerators[l]]
             symbols.append(tuple(sat16((component * r_u) >> 16) for component in norm))
-        words.append(sinr_word(u[l], v[l], rank_deficient))
+        words.append(sinr_word(u[l], v[l], rank_deficient, ds))
     return symbols, words, rank_deficient

@@ -12,20 +12,24 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
+import mrx_bench
 import mrx_runner
 
 SEED = int(os.environ.get("MRX_SEED", "1"))
 MACROS = ["syn/macros/fakeram7_2048x39.v", "syn/macros/fakeram7_256x32.v", "syn/macros/fakeregfile_128x64.v"]
 
 
-async def watchdog(dut, cycles):
-    await ClockCycles(dut.clk, cycles)
-    assert False, f"watchdog: test still running after {cycles} cycles"
-
-
-async def start(dut, watchdog_cycles=200000):
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-    cocotb.start_soon(watchdog(dut, watchdog_cycles))
+async def start(dut, idle, watchdog_cycles=200000, reset_cycles=3):
+    """Shared start-up for a module with a reset. The RAM wrappers have none,
+    so for them only the idle inputs, the clock and the watchdog are set up."""
+    if hasattr(dut, "rst_n"):
+        await mrx_bench.start(dut, watchdog_cycles, reset_cycles=reset_cycles, idle=idle)
+        return
+    for name, value in idle.items():
+        getattr(dut, name).value = value
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk, mrx_bench.CLK_PERIOD_NS, unit="ns").start())
+    cocotb.start_soon(mrx_bench.watchdog(dut.clk, watchdog_cycles))
 
 
 # ----------------------------------------------------------------------------
@@ -33,17 +37,12 @@ async def start(dut, watchdog_cycles=200000):
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def fifo_random(dut):
-    await start(dut)
+    await start(dut, {"s_valid": 0, "m_ready": 0, "s_data": 0})
+    await RisingEdge(dut.clk)
     rng = random.Random(SEED)
     depth = int(dut.DEPTH.value)
     width = int(dut.DATA_W.value)
     model = deque()
-    dut.rst_n.value = 0
-    dut.s_valid.value = 0
-    dut.m_ready.value = 0
-    dut.s_data.value = 0
-    await ClockCycles(dut.clk, 3)
-    dut.rst_n.value = 1
     for cycle in range(6000):
         in_reset = 3000 <= cycle < 3004
         dut.rst_n.value = 0 if in_reset else 1
@@ -76,7 +75,7 @@ async def fifo_random(dut):
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def ram_sp_random(dut):
-    await start(dut)
+    await start(dut, {"enable": 0, "write": 0})
     rng = random.Random(SEED)
     depth = int(dut.DEPTH.value)
     width = int(dut.DATA_W.value)
@@ -85,8 +84,6 @@ async def ram_sp_random(dut):
     pending = deque([None])
     last_read = None
     checked = 0
-    dut.enable.value = 0
-    dut.write.value = 0
     await ClockCycles(dut.clk, 2)
     for _ in range(4000):
         enable = rng.random() < 0.8
@@ -116,7 +113,7 @@ async def ram_sp_random(dut):
 
 @cocotb.test()
 async def ram_1r1w_random(dut):
-    await start(dut)
+    await start(dut, {"wr_enable": 0, "rd_enable": 0})
     rng = random.Random(SEED)
     depth = int(dut.DEPTH.value)
     width = int(dut.DATA_W.value)
@@ -124,8 +121,6 @@ async def ram_1r1w_random(dut):
     pending = deque([None])
     last_read = None
     checked = 0
-    dut.wr_enable.value = 0
-    dut.rd_enable.value = 0
     await ClockCycles(dut.clk, 2)
     for _ in range(4000):
         wr = rng.random() < 0.5
@@ -175,15 +170,12 @@ async def lzc_values(dut):
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def sync2_delay(dut):
-    await start(dut)
-    rng = random.Random(SEED)
     width = int(dut.WIDTH.value)
-    dut.rst_n.value = 0
-    dut.data_in.value = (1 << width) - 1
-    await ClockCycles(dut.clk, 2)
-    await FallingEdge(dut.clk)
+    await start(dut, {"data_in": (1 << width) - 1}, reset_cycles=2)
+
+    # reset was released on this falling edge, so no edge has loaded data yet
     assert int(dut.data_out.value) == 0
-    dut.rst_n.value = 1
+    rng = random.Random(SEED)
     history = deque([0, 0])
     for _ in range(500):
         value = rng.getrandbits(width)
@@ -199,13 +191,8 @@ async def sync2_delay(dut):
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def gate_no_race(dut):
-    await start(dut)
+    await start(dut, {"enable": 0})
     rng = random.Random(SEED)
-    dut.rst_n.value = 0
-    dut.enable.value = 0
-    await ClockCycles(dut.clk, 3)
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 1
     enabled = 0
     for _ in range(2000):
         enable = rng.random() < 0.4

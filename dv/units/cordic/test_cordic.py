@@ -11,10 +11,11 @@ import numpy as np
 import pytest
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge, ReadOnly
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "lib"))
+
+import mrx_bench  # noqa: E402
 
 # ----------------------------------------------------------------------------
 # Error bounds
@@ -107,18 +108,6 @@ class Scoreboard:
         self.checked += 1
 
 
-async def watchdog(dut, cycles):
-    await ClockCycles(dut.clk, cycles)
-    raise AssertionError(f"watchdog expired after {cycles} cycles")
-
-
-async def reset(dut, cycles=4):
-    dut.rst_n.value = 0
-    dut.in_valid.value = 0
-    await ClockCycles(dut.clk, cycles)
-    dut.rst_n.value = 1
-
-
 async def monitor(dut, board, latency):
     """Inputs seen after edge n are sampled at edge n+1, outputs after edge n are registered at n."""
     width = board.width
@@ -175,12 +164,11 @@ async def random_vectors(dut):
     """Random rotations and vectorings in every quadrant, with a first-cycle input after reset."""
     seed = int(os.environ.get("MRX_SEED", "1"))
     rng = np.random.default_rng(seed)
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-    cocotb.start_soon(watchdog(dut, 20000))
+    await mrx_bench.start(dut, 20000, idle={"in_valid": 0})
     latency = int(dut.STAGES.value) + 5
     board = Scoreboard(dut)
     cocotb.start_soon(monitor(dut, board, latency))
-    await reset(dut)
+    await RisingEdge(dut.clk)
     vectors = make_inputs(rng, 4000, board.width)
     await drive(dut, board, rng, vectors)
     await ClockCycles(dut.clk, latency + 4)
@@ -194,11 +182,10 @@ async def reset_under_traffic(dut):
     """A reset in mid-stream drops the inputs in flight, and the first input after it is served."""
     seed = int(os.environ.get("MRX_SEED", "1")) + 7
     rng = np.random.default_rng(seed)
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-    cocotb.start_soon(watchdog(dut, 5000))
+    await mrx_bench.start(dut, 5000, idle={"in_valid": 0})
     latency = int(dut.STAGES.value) + 5
     board = Scoreboard(dut)
-    await reset(dut)
+    await RisingEdge(dut.clk)
     vectors = make_inputs(rng, 12, board.width)
     await drive(dut, board, rng, vectors, density=1.0)
     dut.rst_n.value = 0
