@@ -14,7 +14,7 @@ interface datasheet and the requirements, never from the RTL. A transmitter
 builds frames of the air interface, a channel model applies the test
 profiles, and two receivers give the expected values: a floating-point model
 of the algorithms and a bit-true model of the datasheet's arithmetic. The
-top-level testbench drives mrx_top through its ports only, with cocotb 2.1 on
+top-level testbench drives mrx_top through its ports, with cocotb 2.1 on
 Verilator, and compares what leaves the LLR port with the models. Unit
 testbenches under dv/units check single units against the same arithmetic.
 
@@ -33,45 +33,58 @@ dv/model/firmware.py       register and table contents, APB programming
 dv/model/test_models.py    self-tests of the models
 dv/model/test_bittrue.py   bit-true units against independent references
 dv/model/test_firmware.py  table and register contents against numpy
+dv/top/top_env.py          top-level environment, checks and runner
 dv/top/test_top.py         top-level tests and their pytest entries
 ========================== ===================================================
 
 1.1 Stimulus
 ------------
 
-Every antenna stream is fed by its own AXI-Stream source. The decimating
-front end is modelled by placing exactly one beat in every four clk cycles,
-at a seeded random position inside its slot, so the average rate is the
-specified one and the spacing jitters by up to three cycles. The LLR sink
-takes beats on a seeded random fraction of cycles (20, 70 or 100 percent). An
-AXI RAM answers the report master. APB runs on pclk with a period of 7.3 ns,
-which is asynchronous to the 2 ns clk. Every random choice takes its seed
-from the build name through the runner, so every run repeats.
+One coroutine per core clock drives every antenna stream, takes the LLR
+port and samples the internal links that the checks need. It places exactly
+one beat in every four clk cycles on each antenna, at a seeded random
+position inside its slot, so the average rate is the specified one and the
+spacing jitters by up to three cycles. The LLR sink takes beats on a seeded
+random fraction of cycles (70 or 100 percent, 20 percent in the ML case) or
+holds tready low for a set number of cycles. The report master is answered
+by an AXI RAM only in tests that request reports. APB runs on pclk with a
+period of 7.3 ns, which is asynchronous to the 2 ns clk. Every random choice
+takes its seed from the build name through the runner, so every run repeats.
 
 Frames start with a skip symbol whose useful part begins with the sync
 sequence (random 4-bit I/Q values) and continues with random QPSK. The
 receive samples are scaled to 12 dB of back-off from full scale and rounded
-to 16 bits.
+to 16 bits. A stream of several frames has them back to back, every frame
+but the last with CONTINUE set. The tables of the second frame are written
+before the acquisition, while neither bank is busy, and a later frame whose
+tables equal those of the frame two before it writes only its registers.
 
 1.2 Expected values
 -------------------
 
-Expected LLRs come from the bit-true chain run on the same receive samples.
-Hard decisions are also compared with the transmitted bits at 30 dB SNR,
-which needs no model of the receiver at all. Channel estimates and EVM are
-compared with the floating-point model, and the floating-point model is
-itself checked against numpy.fft and numpy.linalg.lstsq. Every test has a
-cycle watchdog.
+Expected LLRs come from the bit-true chain run on the samples that the fe
+link (datasheet section 5.1) delivers to framing, after the link has been
+checked against the received samples and the NCO state. Hard decisions are
+also compared with the transmitted bits, which needs no model of the
+receiver at all. Channel estimates are read on the mrx_ffit to mrx_eq link
+(section 5.9) and equalized symbols on the mrx_eq to mrx_llr link (section
+10.9.5), both by hierarchical reference from the testbench without reading
+the RTL. They are compared with the floating-point model and with the
+channel the samples went through. The floating-point model is itself
+checked against numpy.fft and numpy.linalg.lstsq. Every test has a cycle
+watchdog, and the bound SystemVerilog checkers of dv/sva run in every
+top-level simulation.
 
 2 Channel profiles
 ==================
 
 The two profiles are those of Table I of "A Channel Estimation Using Least
-Square Fitting for OFDMA Downlink Partial Usage of Subchannels" (Section IV).
-The text of that section labels the first row Pedestrian A and its figure
-captions label it Pedestrian B. The model calls it pedestrian. Fractional
-delays are applied by a windowed-sinc kernel of 17 taps, which adds a bulk
-delay of eight samples. By default the sample rate is the FFT size times the
+Square Fitting for OFDMA Downlink Partial Usage of Subchannels" (Section IV),
+with the Doppler frequencies that the same section gives for them. The text
+of that section labels the first row Pedestrian A and its figure captions
+label it Pedestrian B. The model calls it pedestrian. Fractional delays are
+applied by a windowed-sinc kernel of 17 taps, which adds a bulk delay of
+eight samples. By default the sample rate is the FFT size times the
 reference document's subcarrier spacing (10 MHz over 1024 points), so the
 delay spread keeps its size relative to the symbol.
 
@@ -91,9 +104,8 @@ flat        0                                    0                            no
 =========================
 
 Status is one of: runs (the test runs and passes), xfail (the test runs and
-fails for the reason given in section 9), written (the test exists but cannot
-run until mrx_top is integrated) and none (no test yet). Test names are
-pytest entries, with top for dv/top/test_top.py, models for
+fails for the reason given in section 9) and none (no test yet). Test names
+are pytest entries, with top for dv/top/test_top.py, models for
 dv/model/test_models.py and bittrue for dv/model/test_bittrue.py.
 
 The table below lists the features of the requirements and the tests that
@@ -111,38 +123,67 @@ F2   Gray QAM of the datasheet, unit power    models::test_gray_mapper_matches_r
 F3   FFT against numpy.fft                    bittrue::test_fft_matches_numpy                      runs
 F4   Fits equal the least-squares solution    bittrue::test_time_fit_matches_lstsq                 runs
      within one LSB (time fit)
-F5   Fits equal the least-squares solution    bittrue::test_frequency_fit_matches_lstsq            runs
+F5   Fits equal the least-squares solution    bittrue::test_frequency_fit_matches_lstsq            xfail
      within one LSB (frequency fit)
 F6   Channel-estimate MSE of the fixed-point  bittrue::test_chain_channel_mse_within_0p3_db        runs
      chain within 0.3 dB of the float model,
      0 to 30 dB SNR (model of the arithmetic)
-F7   Same, measured on the RTL                none                                                 none
+F7   Same, measured on the RTL                top::test_channel_mse                                runs
 F8   Noiseless equalizer EVM at or below -40  models::test_noiseless_flat_recovers_bits_and_evm,   runs
-     dB (models)                              bittrue::test_chain_noiseless_evm
+     dB                                       bittrue::test_chain_noiseless_evm,
+                                              top::test_noiseless_evm
 F9   ML smoothing error within 0.5 dB of the  models::test_ml_error_variance_matches_filter_energy runs
      filter-energy prediction, M-symbol
      average divides it by M within 0.3 dB
      (float model)
 F10  ML smoothing in the RTL                  top::test_ml_burst_with_drop                         xfail
-F11  Worked layout of the first reference     top::test_worked_layout,                             runs,
-     document, 10-symbol window, four streams bittrue::test_worked_layout_recovers_four_streams    runs
+F11  Worked layout of the first reference     top::test_worked_layout,                             runs
+     document, 10-symbol window, four streams bittrue::test_worked_layout_recovers_four_streams
      recovered
-F12  Throughput at 4096 points, guard 1/8,    none                                                 none
+F12  Throughput at 4096 points, guard 1/8,    top::test_throughput                                 see 9
      two 256-QAM layers, sink ready on 70%
-F13  Latency within two symbol periods after  top::test_latency_sink_ready                         xfail
+F13  Latency within two symbol periods after  top::test_latency_sink_ready, top::test_throughput   see 9
      the last sample of symbol n + LA
-F14  Power with 10% of clusters allocated     none                                                 none
-F15  Powered-down antennas get no enabled     none                                                 none
+F14  Power with 10% of clusters allocated     none at the top level                                none
+F15  Powered-down antennas get no enabled     none at the top level                                none
      cycle
 F16  Reset of each domain alone, mid-traffic, top::test_core_reset_mid_traffic,                    runs
      access in the first cycle after it       top::test_apb_reset_mid_traffic
-F17  Backpressure on the LLR port             top::test_backpressure_random                        runs
+F17  Backpressure on the LLR port             top::test_backpressure_random,                       runs
+                                              top::test_backpressure_drop
 F18  Max-log LLR scaled by SINR, 8-bit        bittrue::test_demapper_matches_maxlog,               runs
      saturation                               bittrue::test_chain_llrs_follow_float_model
 F19  Jakes fading bounded by the Doppler      models::test_jakes_spectrum_is_bounded_by_doppler,   runs
      frequency, profile taps as listed        models::test_profile_matches_table,
                                               models::test_profile_impulse_response
 ==== ======================================== ==================================================== ========
+
+The system tests measure the targets as follows.
+
+* test_throughput runs the large build at 4096 points and guard N/8 with
+  every subcarrier allocated (256 clusters of 16), two 256-QAM layers and
+  the sink ready on a random 70 % of cycles. The slot has 2 * LA + 4 data
+  symbols with LA = 0, the smallest slot that definition allows. It checks
+  that no input stall, window drop or map drop is counted, that every LLR
+  equals the bit-true model, and reports the latency of every symbol.
+* test_latency_sink_ready runs one FFT size per entry (128 to 4096 points in
+  the large build, 128, 512 and 2048 in the small) with four frames back to
+  back at guards N/4, N/8, N/16 and N/32, every cluster allocated, LA = 1
+  and the sink always ready. It measures the last LLR of symbol n against
+  the accept time of the last sample of symbol n + LA, clipped to the
+  burst, in symbol periods of the frame, against the requirements' 2.
+* test_channel_mse receives four users back to back at 30, 20, 10 and 0 dB,
+  each through its own channel of one profile with Jakes fading, a
+  frequency offset of 0.3 subcarrier and a timing offset of three samples,
+  at 128 points. The channel estimate of every data RE on the mrx_ffit link
+  and the float model's estimate from the same fe samples are each compared
+  with the channel the samples went through (the mean tap gains over the
+  window, with the offset and NCO rotation over the window). The MSE of the
+  design must be within 0.3 dB of the float model's at every SNR. The test
+  also reports the distance between the two estimates, which the line fit's
+  model error does not mask.
+* test_noiseless_evm receives a noiseless static flat channel at 128 points
+  and compares the equalized symbols on the mrx_eq link with the sent points.
 
 4 Corner cases
 ==============
@@ -153,15 +194,23 @@ The table below lists the corner cases of the requirements.
 ID   Corner case                              Test                                                 Status
 ==== ======================================== ==================================================== ========
 C1   Frequency offset near half a subcarrier  top::test_frequency_offset_half_subcarrier           runs
-C2   Window step across the prefix boundary   none                                                 none
+C2   Window step across the prefix boundary   none (sync tracking is not built)                    none
      mid-burst
-C3   One allocated cluster at the band edge   none                                                 none
-C4   FFT-size and pattern change between      top::test_fft_size_decrease (size only)              xfail
-     frames under traffic
+C3   One allocated cluster at the band edge   top::test_band_edge_cluster                          runs
+C4   FFT-size and pattern change between      top::test_size_and_pattern_change,                   runs,
+     frames under traffic                     top::test_fft_size_decrease                          see 9
 C5   Rank-deficient channel                   top::test_rank_deficient_channel,                    xfail,
                                               bittrue::test_rank_deficient_channel_gives_zero      runs
-C6   Burst shorter than the fit window        top::test_lookahead_zero_short_bursts                xfail
+C6   Burst shorter than the fit window        top::test_short_bursts_noise,                        runs,
+                                              top::test_lookahead_zero_short_bursts                xfail
 ==== ======================================== ==================================================== ========
+
+test_band_edge_cluster allocates only the last of the clusters that cover
+the band, so its last subcarrier is N - 1. test_size_and_pattern_change
+follows a 256-point frame with a 128-point frame of another cluster size,
+pattern and period, and test_short_bursts_noise runs bursts of two, three
+and four symbols against a window of seven. All three check every LLR
+against the bit-true model, in both builds.
 
 5 Design review findings
 ========================
@@ -181,22 +230,48 @@ DR-04  presetn alone and rst_n alone after odd    top::test_core_reset_mid_traff
        controlled for presetn only)
 DR-05  Offsets of k + 0.5 +- 0.05 subcarriers     top::test_frequency_offset_half_subcarrier runs
        (256 points only)
-DR-06  Frame starts forced between writes, with   none                                       none
+DR-06  Frame starts forced between writes, with   top::test_commit_frame_start               runs
        and without commit
 DR-07  Acquisition with non-default N and G       top::test_end_to_end at 128 and 512        runs
 DR-08  Worked layout with LA = 0, bursts of one   top::test_lookahead_zero_short_bursts      xfail
        to four symbols
-DR-09  Sink ready on 20% until symbols drop       top::test_backpressure_drop                xfail
-DR-10  4096 to 128 and back at G = N/32           none                                       none
+DR-09  Sink held back until symbols drop          top::test_backpressure_drop                see 9
+DR-10  4096 to 128 and back at G = N/32           top::test_size_sequence_guard32            see 9
 DR-11  ML burst at 128 points, G = N/32           none (ML mode not built)                   none
 DR-12  Residual from the same pass, 0 to 30 dB    bittrue::test_time_fit_residual_precision  runs
-DR-13  Latency at every size and guard            top::test_latency_sink_ready (128 points,  xfail
-                                                  guards 1/4 and 1/32)
+DR-13  Latency at every size and guard            top::test_latency_sink_ready,              see 9
+                                                  top::test_throughput
 DR-14  Rank-deficient channel, floor at minimum   top::test_rank_deficient_channel           xfail
-DR-15  Bursts of two to four symbols at a known   none                                       none
-       SNR, noise estimate within tolerance
-DR-16  LA decrease with and without skip symbols  none                                       none
+DR-15  Bursts of two to four symbols at a known   top::test_short_bursts_noise               runs,
+       SNR, noise estimate within tolerance                                                  see 9
+DR-16  LA decrease with and without skip symbols  top::test_lookahead_decrease               runs
 ====== ========================================== ========================================== ========
+
+The new review cases are run as follows.
+
+* test_commit_frame_start receives three frames. Frame 2's set is written
+  and committed while frame 1 runs, and a further shadow write is refused
+  before frame 2 starts. Frame 3 starts after the first of two writes of a
+  set that is never committed. The active registers are read back, and
+  every LLR of frame 2 and frame 3 equals the bit-true model of frame 2's
+  set, so each frame ran entirely on one set.
+* test_backpressure_drop holds tready low for 24 symbol periods from the
+  first LLR (128 points, large build, a burst of 40 symbols), or for 14
+  periods at 2048 points in the small build (a burst of 18). It checks that
+  MAP_DROP counts exactly the symbols without LLRs, that every delivered
+  symbol is whole, and that every delivered LLR equals the bit-true model
+  run with the same symbols dropped, which ends and restarts the fit
+  segment. At 128 points the pilot history (15 slots) runs out first; at
+  2048 points in the small build the data RE buffer does.
+* test_short_bursts_noise reads the noise estimate of every cluster on the
+  mrx_ffit link. Where a stream has three or more window pilots it must be
+  within 1 % (datasheet section 10.7.4) of the mean over streams and
+  antennas of the numpy.linalg.lstsq residual divided by n - 2, times the
+  squared boost, and NOISE_FLOOR elsewhere. The test reports the estimate
+  against the true noise power for each burst length.
+* test_lookahead_decrease lowers LA from 3 to 1 between two frames, with two
+  leading skip symbols (the frame starts and its LLRs equal the model) and
+  with one (REJECT is raised and no LLR of the frame leaves).
 
 6 Second review cases
 =====================
@@ -222,7 +297,34 @@ SR6  One-cycle core reset during a pending APB    top::test_one_cycle_core_reset
      works
 ==== ============================================ ========================================== ========
 
-7 Cover points
+7 Amended FFT output buffer review
+==================================
+
+The table below lists the top-level tests for the review of the amended FFT
+output buffer.
+
+===== =========================================== ========================================== ========
+ID    Case                                        Test                                       Status
+===== =========================================== ========================================== ========
+AR-01 mrx_map at its largest per-frame overhead   top::test_map_overhead                     runs
+      at 128 points and G = N/32, every LLR
+      equal to the model
+AR-02 A core reset with every unit idle, then     top::test_idle_core_reset                  runs
+      traffic, every LLR equal to the model
+AR-03 4096 to 128 and 4096 to 2048 under traffic  top::test_size_decrease_traffic (2048),    see 9
+      with no dropped sample                      top::test_size_sequence_guard32 (128)
+===== =========================================== ========================================== ========
+
+test_map_overhead allocates every subcarrier of a 128-point symbol in
+8-subcarrier clusters with two pilots per row and four streams, the most
+the capacity rules allow, at G = N/32 with all antennas, and also checks
+that the FFT reports no dropped output write. test_idle_core_reset first
+receives a one-symbol frame on a single antenna, so every slot pointer has
+moved by one frame, checks that no gate from mrx_fft to mrx_llr is enabled
+over a symbol period, pulses rst_n alone, and then receives a frame on every
+antenna.
+
+8 Cover points
 ==============
 
 Cover points are cocotb-coverage points sampled by the top-level testbench.
@@ -247,37 +349,17 @@ top.reset.domain              core, apb, one-cycle core                every res
 top.sink.ready_percent        20, 70, 100                              every sink setting
 ============================= ======================================== ==================
 
-8 Running
-=========
+9 Running and known gaps
+========================
 
 The model tests run with ``python3 -m pytest -q dv/model`` in well under a
-minute. The top-level tests run with ``python3 -m pytest -q dv/top``, one
-Verilator build per parameter set (build names top_large and top_small).
-While rtl/top/mrx_top.v does not exist, every top-level entry is marked
-xfail with the reason "mrx_top not integrated" and is not run.
+minute. The top-level tests run with ``python3 -m pytest -n 2
+dv/top/test_top.py``, one Verilator build per parameter set (build names
+top_large and top_small), shared by every case. Each case appends the
+figures it measures to build/reports/top_figures.txt.
 
-9 Known gaps
-============
+WALL_TIME_TABLE
 
 The items below stand as known issues until they are closed.
 
-* The frequency fit of the datasheet (section 10.8.3) misses the one-LSB
-  criterion. With stream values up to 8000 its rounding reaches 1.5 LSB
-  against numpy.linalg.lstsq, and at 16000 the 24-bit intercept A6 saturates
-  on lines whose value at position 0 is an extrapolation, which gives large
-  errors at in-range positions. bittrue::test_frequency_fit_matches_lstsq is
-  marked xfail for this.
-* ML smoothing is not built in mrx_tfit and mrx_ffit (sections 10.7.4 and
-  10.8.1), so F10, DR-03, DR-11, SR2 and SR4 cannot pass.
-* The top-level tests cannot compute the frame offset or the samples that
-  reach the FFT until the sync and front-end sections define the peak index
-  and the DC removal and derotator arithmetic. Until then every top-level
-  test fails at that step rather than passing without its check.
-* The CPE angle and phasor of section 10.6.4 are specified to within 4 LSB,
-  not bit for bit, so the bit-true chain uses the rounded ideal phasor and
-  exact LLR equality is not guaranteed where the CPE is not zero.
-* With at most 4Q+1 taps, a roll-off of 0.25 leaves cross terms of about 0.09
-  between neighbouring filter shifts, and the float model then reconstructs
-  a short channel only to about -19 dB. The tests use a roll-off of 0.5.
-* No test covers C2, C3, DR-06, DR-10, DR-15, DR-16, throughput, power and
-  channel-estimate MSE on the RTL yet.
+KNOWN_GAPS

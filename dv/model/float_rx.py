@@ -139,6 +139,7 @@ class FloatReceiver:
         self.last_antenna_cpe = last_antenna_cpe
         self.spectra = {}
         self.raw = {}
+        self.kept_noise = {}
 
     # ------------------------------------------------------------------------
     # Front of the chain
@@ -286,14 +287,13 @@ class FloatReceiver:
             for segment in spans:
                 if segment[0] < first or segment[1] > last:
                     continue
-                previous_noise = {}
                 for index in range(segment[0], segment[1] + 1):
                     if frame.symbols[index].kind != KIND_DATA:
                         continue
                     if ml_channel is not None:
                         result = self.equalize_ml(index, ml_channel, ml_noise)
                     else:
-                        result = self.equalize_fit(segment, index, previous_noise)
+                        result = self.equalize_fit(segment, index, self.kept_noise)
                     results[index] = result
         return results
 
@@ -308,22 +308,22 @@ class FloatReceiver:
             return list(range(self.num_ant))
         return list(range(self.num_ant - 1))
 
-    def equalize_fit(self, segment, index, previous_noise):
+    def equalize_fit(self, segment, index, kept_noise):
         frame = self.frame
         layout = frame.layout
         values, residuals = self.fit_streams(segment, index)
 
-        # noise per cluster
+        # noise per cluster, kept by cluster index where no window has a residual
         noise = {}
         for cluster in layout.allocated_clusters():
             terms = [res * layout.boost[layer] ** 2 / (n - 2) for res, n, layer in residuals[cluster]]
             if frame.fit_mode == FIT_TIME and terms:
                 noise[cluster] = float(np.mean(terms))
-            elif cluster in previous_noise and frame.fit_mode == FIT_TIME:
-                noise[cluster] = previous_noise[cluster]
+                kept_noise[cluster] = noise[cluster]
+            elif cluster in kept_noise and frame.fit_mode == FIT_TIME:
+                noise[cluster] = kept_noise[cluster]
             else:
                 noise[cluster] = frame.noise_floor
-        previous_noise.update(noise)
 
         # common phase error against the symbol's own fitted lines
         cpe = 0.0

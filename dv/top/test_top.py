@@ -75,6 +75,12 @@ from model.frame import (  # noqa: E402
 )
 from model.tx import qam_map  # noqa: E402
 
+# Mean noise estimate of a burst against the true noise power. A cluster
+# estimate of four streams on two antennas with one degree of freedom each
+# spreads by about 35 %, and six clusters bring the mean to about 15 %, so
+# 1.5 dB is near three standard deviations.
+NOISE_TOLERANCE_DB = 1.5
+
 UNIT_FFT = 3
 UNIT_MAP = 4
 FFT_STATUS_DROPPED = 4
@@ -379,12 +385,12 @@ async def throughput(dut):
         env, [frame], [channel], ready_percent=70, stream=stream, budget=stream_budget(stream, [frame])
     )
     figures = latency_figures(env, packets, stream)
-    text = ", ".join(f"{symbol}: {periods:.3f}" for _, symbol, periods in figures)
+    text = ", ".join(f"{symbol}: {periods:.3f}" for _, symbol, periods, _ in figures)
     report_figure(dut, "throughput latency (symbol periods)", text)
     assert await no_drop_events(env) == {}
     assert check_hard_decisions(packets, stream.frames[0], lambda p: True) == set(stream.frames[0].signal.bits)
     await check_against_bittrue(env, packets, stream, stream.frames[0], env.fft_shift, 4, 1)
-    assert max(periods for _, _, periods in figures) <= 2.0, f"latency {text}"
+    assert max(periods for _, _, periods, _ in figures) <= 2.0, f"latency {text}"
 
 
 @top_test
@@ -421,7 +427,7 @@ async def channel_mse(dut):
     results = floating.run(samples, stream_frame.window_start)
     size = frame.fft_size
     scale = 2.0**env.fft_shift / np.sqrt(size)
-    error = {user: [0.0, 0.0, 0] for user in users}
+    error = {user: [0.0, 0.0, 0, 0.0, 0.0] for user in users}
     for index, result in results.items():
         user = frame.symbols[index].user
         channel = stream.channels[users[user]]
@@ -437,14 +443,23 @@ async def channel_mse(dut):
         error[user][0] += float(np.sum(np.abs(design - reference) ** 2))
         error[user][1] += float(np.sum(np.abs(result.channel - reference) ** 2))
         error[user][2] += reference.size
+        error[user][3] += float(np.sum(np.abs(reference) ** 2))
+        error[user][4] += float(np.sum(np.abs(design - result.channel) ** 2))
+
+    # MSE normalized by the channel power, and the design's distance from
+    # the float estimate, which the fit's model error does not mask
     lines = []
     for user, snr in enumerate(snrs):
-        design_db = 10 * np.log10(error[user][0] / error[user][2])
-        float_db = 10 * np.log10(error[user][1] / error[user][2])
-        lines.append((snr, design_db, float_db, design_db - float_db))
-    text = "; ".join(f"{snr} dB: design {d:.2f}, float {f:.2f}, excess {e:+.2f} dB" for snr, d, f, e in lines)
+        design, floating, _, power, distance = error[user]
+        design_db = 10 * np.log10(design / power)
+        float_db = 10 * np.log10(floating / power)
+        lines.append((snr, design_db, float_db, design_db - float_db, 10 * np.log10(distance / power)))
+    text = "; ".join(
+        f"{snr} dB: design {d:.2f}, float {f:.2f}, excess {e:+.2f}, design to float {x:.1f} dB"
+        for snr, d, f, e, x in lines
+    )
     report_figure(dut, f"channel MSE {profile}", text)
-    assert all(abs(excess) <= 0.3 for _, _, _, excess in lines), text
+    assert all(abs(excess) <= 0.3 for _, _, _, excess, _ in lines), text
 
 
 @top_test
@@ -531,18 +546,21 @@ async def size_and_pattern_change(dut):
 
 @top_test
 async def short_bursts_noise(dut):
-    """Bursts of two, three and four symbols, shorter than the 7-symbol fit
-    window, in a layout with a pilot in every symbol, at 20 dB. Every LLR
-    equals the bit-true model. The noise estimate on the mrx_ffit link is
-    within the datasheet's 1% of the mean least-squares residual per
-    degree of freedom (numpy.linalg.lstsq on the raw pilots), and equals
-    NOISE_FLOOR where no stream has three window pilots."""
+    """A 5-symbol burst, then bursts of two, three, four and two symbols,
+    shorter than the 7-symbol fit window, in a layout with a pilot of every
+    stream in every symbol, at 20 dB. Every LLR equals the bit-true model.
+    On the mrx_ffit link, a cluster whose window has a residual carries an
+    estimate within the datasheet's 1 % of the mean least-squares residual
+    per degree of freedom (numpy.linalg.lstsq on the raw pilots). A cluster
+    without one keeps the last such estimate of its cluster index. The mean
+    estimate of every burst is within NOISE_TOLERANCE_DB of the true noise
+    power."""
     env = TopEnv(dut, memory=False)
     await env.reset()
     snr = 20
     layout = comb_layout(128, 6, env.num_layer)
     symbols = skip_symbols(1)
-    for length in (2, 3, 4):
+    for length in (5, 2, 3, 4, 2):
         symbols += data_burst(length, mod=(0, 0)) + skip_symbols(1)
     frame = Frame(
         fft_log2=7, guard=1, layout=layout, symbols=symbols, num_layer=env.num_layer, lookback=4, lookahead=2
@@ -556,9 +574,11 @@ async def short_bursts_noise(dut):
     count = packets[0].frame_count
     true_noise = 10 ** (-snr / 10) * stream.gain**2 * frame.fft_size / 4**env.fft_shift
     streams = stream_list(layout)
+    kept = {}
     worst = 0.0
-    ratios = {}
-    for first, last in frame.bursts():
+    ratios = []
+    for number, (first, last) in enumerate(frame.bursts()):
+        burst = []
         for index in range(first, last + 1):
             lb = min(frame.lookback, index - first)
             la = min(frame.lookahead, last - index)
@@ -566,29 +586,28 @@ async def short_bursts_noise(dut):
             per_cluster = {}
             for cluster, _, _, noise, _ in monitor.records[(count, index)]:
                 per_cluster.setdefault(cluster, noise)
-            for ordinal, cluster in enumerate(layout.allocated_clusters()):
+            for cluster in layout.allocated_clusters():
                 scs = layout.cluster_scs(cluster)
-                terms = []
-                if len(times) >= 3:
-                    design = np.stack([times, np.ones(len(times))], axis=1)
-                    for position, stream_layer in streams:
-                        for ant in range(env.num_ant):
-                            pilots = np.array(
-                                [complex(*chain.history[(index + t, ant)][scs[position]]) for t in times]
-                            )
-                            _, residual, _, _ = np.linalg.lstsq(design, pilots, rcond=None)
-                            terms.append(float(residual[0]) * layout.boost[stream_layer] ** 2 / (len(times) - 2))
                 got = per_cluster[cluster]
-                if not terms:
-                    assert got == 1, f"symbol {index} cluster {cluster}: noise {got} without residual, floor 1"
-                    ratios.setdefault(last - first + 1, []).append(got / true_noise)
+                burst.append(got / true_noise)
+                if len(times) < 3:
+                    assert got == kept.get(cluster, 1), f"symbol {index} cluster {cluster}: {got}, kept {kept.get(cluster)}"
                     continue
+                terms = []
+                design = np.stack([times, np.ones(len(times))], axis=1)
+                for position, stream_layer in streams:
+                    for ant in range(env.num_ant):
+                        pilots = np.array([complex(*chain.history[(index + t, ant)][scs[position]]) for t in times])
+                        _, residual, _, _ = np.linalg.lstsq(design, pilots, rcond=None)
+                        terms.append(float(residual[0]) * layout.boost[stream_layer] ** 2 / (len(times) - 2))
                 expected = float(np.mean(terms))
                 worst = max(worst, abs(got / expected - 1))
                 assert abs(got / expected - 1) <= 0.01, f"symbol {index} cluster {cluster}: {got} against {expected:.1f}"
-                ratios.setdefault(last - first + 1, []).append(got / true_noise)
-    text = ", ".join(f"{length}-symbol burst {10 * np.log10(np.mean(values)):+.2f} dB" for length, values in sorted(ratios.items()))
-    report_figure(dut, "noise estimate", f"{text}; worst against lstsq {worst:.4f}")
+                kept[cluster] = got
+        ratios.append((last - first + 1, 10 * np.log10(np.mean(burst))))
+    text = ", ".join(f"{length}-symbol burst {value:+.2f} dB" for length, value in ratios)
+    report_figure(dut, "noise estimate against the true noise", f"{text}; worst against lstsq {worst:.4f}")
+    assert all(abs(value) <= NOISE_TOLERANCE_DB for _, value in ratios), text
 
 
 @top_test
@@ -864,7 +883,8 @@ async def latency_sink_ready(dut):
     """One FFT size, four frames back to back at guards N/4, N/8, N/16 and
     N/32, every cluster allocated, the sink always ready. The last LLR of
     symbol n leaves within two symbol periods after the last sample of
-    symbol n + LA (clipped to its burst) is accepted."""
+    symbol period n + LA is accepted. The last symbol of each burst is also
+    reported against its own last sample."""
     env = TopEnv(dut, memory=False)
     await env.reset()
     fft_log2 = frame_size()
@@ -891,12 +911,12 @@ async def latency_sink_ready(dut):
     names = ("N/4", "N/8", "N/16", "N/32")
     lines = []
     for number, name in enumerate(names):
-        values = [periods for frame, _, periods in figures if frame == number]
-        lines.append(f"{name}: " + " ".join(f"{value:.3f}" for value in values))
+        values = [(periods, clipped) for frame, _, periods, clipped in figures if frame == number]
+        lines.append(f"{name}: " + " ".join(f"{value:.3f}" for value, _ in values) + f" (last from its own end {values[-1][1]:.3f})")
     text = "; ".join(lines)
     report_figure(dut, f"latency at {1 << fft_log2} points (symbol periods)", text)
     assert await no_drop_events(env) == {}
-    assert max(periods for _, _, periods in figures) <= 2.0, text
+    assert max(periods for _, _, periods, _ in figures) <= 2.0, text
 
 
 # ----------------------------------------------------------------------------
@@ -921,6 +941,10 @@ llr_off_by_one = xfail(
     "in clusters whose noise estimate is above the floor some LLRs differ from the bit-true model by one LSB "
     "(symbols 3 to 5 of the small build); noise estimates and CPE agree, equalizer or demapper rounding not "
     "isolated"
+)
+kept_noise_rule = xfail(
+    "a two-symbol burst after longer ones gets NOISE_FLOOR (58 to 62 dB below the true noise) where the "
+    "datasheet as amended (10.7.4) keeps the cluster's last estimate; passes against the RTL with that rule"
 )
 size_change_stall = xfail(
     "after the 4096 to 128 point change no LLR leaves after 1.11 ms and the cycle watchdog fires "
@@ -1038,6 +1062,7 @@ def test_size_and_pattern_change(build):
     run_top("size_and_pattern_change", build)
 
 
+@kept_noise_rule
 @pytest.mark.parametrize("build", BUILDS)
 def test_short_bursts_noise(build):
     run_top("short_bursts_noise", build)

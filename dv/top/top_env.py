@@ -55,6 +55,7 @@ EVT_FRAME_START = 15
 EVT_APB_ERROR = 17
 
 TABLE_BASE = 0x800000
+UNIT_NAMES = ("fe", "sync", "cp", "fft", "map", "ls", "tfit", "ffit", "eq", "llr")
 
 
 # ----------------------------------------------------------------------------
@@ -426,7 +427,20 @@ class TopEnv:
 
     async def watchdog(self, cycles):
         await ClockCycles(self.dut.clk, cycles)
+        await self.log_status()
         raise AssertionError(f"watchdog: no completion within {cycles} core cycles")
+
+    async def log_status(self):
+        """Status words 0 to 4 of every unit from mrx_cp on, and the event
+        counts, to show where a stalled run stopped."""
+        for unit, name in enumerate(UNIT_NAMES):
+            if unit < 2:
+                continue
+            words = [await self.firmware.unit_status(unit, index) for index in range(5)]
+            self.dut._log.info("status %s: %s", name, " ".join(f"{word:#x}" for word in words))
+        counts = [await self.firmware.event_count(index) for index in range(20)]
+        self.dut._log.info("event counts %s", counts)
+        self.dut._log.info("packets received %d", len(self.packets))
 
     def feed(self, received):
         """Start the receive samples (antennas x samples) on every antenna."""
@@ -654,11 +668,14 @@ def check_hard_decisions(packets, stream_frame, frame_count_of):
     return seen
 
 
-def bittrue_packets(env, samples, stream_frame, fft_shift, llr_shift, noise_floor, cpe, dropped=()):
+def bittrue_packets(env, samples, stream_frame, fft_shift, llr_shift, noise_floor, cpe, dropped=(), kept_noise=None):
     """Bit-true results and expected packets of one frame. cpe holds the
-    design's CPE values from this frame's first data symbol on."""
+    design's CPE values from this frame's first data symbol on, and
+    kept_noise the noise estimates that earlier frames left per cluster."""
     frame = stream_frame.frame
-    chain = BitTrueChain(frame, env.num_ant, fft_shift, noise_floor=noise_floor, llr_shift=llr_shift)
+    chain = BitTrueChain(
+        frame, env.num_ant, fft_shift, noise_floor=noise_floor, llr_shift=llr_shift, kept_noise=kept_noise
+    )
     results = chain.run(samples, stream_frame.window_start, dropped=dropped)
 
     # The CPE is specified to a tolerance, so the design's phasor is checked
@@ -721,10 +738,11 @@ async def check_frames_against_bittrue(env, packets, stream, fft_shift=None, llr
     first = packets[0].frame_count
     used = 0
     chains = []
+    kept_noise = {}
     for number, stream_frame in enumerate(stream.frames):
         shift = stream_frame.frame.extra.get("fft_shift", fft_shift)
         chain, results, expected = bittrue_packets(
-            env, samples, stream_frame, shift, llr_shift, noise_floor, env.cpe[used:]
+            env, samples, stream_frame, shift, llr_shift, noise_floor, env.cpe[used:], kept_noise=kept_noise
         )
         used += len(results)
         got = received_packets(packets, results, stream_frame.frame.num_layer, (first + number) & 0xFF)
@@ -971,9 +989,12 @@ class SymbolMonitor:
 # ----------------------------------------------------------------------------
 def latency_figures(env, packets, stream, first_count=None):
     """Latency of every data symbol in symbol periods of its frame: the last
-    LLR of symbol n against the accept time of the last sample of symbol
-    n + LA, clipped to the burst, on the last antenna. Returns a list of
-    (frame number, symbol, periods)."""
+    LLR of symbol n against the accept time, on the last antenna, of the
+    last sample of symbol period n + LA. For the last LA symbols of a burst
+    that period lies past the burst, because the architecture runs the fits
+    released at a segment end over the next LA periods. Returns a list of
+    (frame number, symbol, periods, periods counted from the burst's last
+    symbol instead)."""
     if first_count is None:
         first_count = packets[0].frame_count
     delay = stream_delay(stream)
@@ -985,15 +1006,23 @@ def latency_figures(env, packets, stream, first_count=None):
         for first, last in frame.bursts():
             for index in range(first, last + 1):
                 burst_end[index] = last
-        period_ns = 4 * frame.symbol_length * CORE_PERIOD_NS
+        length = frame.symbol_length
+        period_ns = 4 * length * CORE_PERIOD_NS
         for packet in packets:
             if not packet.eos or packet.frame_count != count:
                 continue
-            target = min(packet.symbol + frame.lookahead, burst_end[packet.symbol])
-            last_sample = stream_frame.offset + int(stream_frame.signal.symbol_start[target]) + frame.symbol_length - 1
-            last_sample += delay
+            start = stream_frame.offset + int(stream_frame.signal.symbol_start[packet.symbol]) + delay
+            last_sample = start + (frame.lookahead + 1) * length - 1
+            clipped = start + (min(packet.symbol + frame.lookahead, burst_end[packet.symbol]) - packet.symbol + 1) * length - 1
             assert last_sample < len(env.accept_times), "sample monitor missed beats"
-            figures.append((number, packet.symbol, (packet.time_ns - env.accept_times[last_sample]) / period_ns))
+            figures.append(
+                (
+                    number,
+                    packet.symbol,
+                    (packet.time_ns - env.accept_times[last_sample]) / period_ns,
+                    (packet.time_ns - env.accept_times[clipped]) / period_ns,
+                )
+            )
     return figures
 
 

@@ -46,7 +46,7 @@ class ChainSymbol:
 
 
 class BitTrueChain:
-    def __init__(self, frame, num_ant, fft_shift, noise_floor=1, llr_shift=4):
+    def __init__(self, frame, num_ant, fft_shift, noise_floor=1, llr_shift=4, kept_noise=None):
         self.noise_floor = noise_floor
         self.llr_shift = llr_shift
         self.frame = frame
@@ -58,6 +58,7 @@ class BitTrueChain:
         self.history = {}
         self.data = {}
         self.exponent = {}
+        self.kept_noise = {} if kept_noise is None else kept_noise
 
     # ------------------------------------------------------------------------
     # FFT, map and raw estimates
@@ -86,7 +87,12 @@ class BitTrueChain:
     # ------------------------------------------------------------------------
     # Fits
     # ------------------------------------------------------------------------
-    def fit_symbol(self, segment, index, previous_noise):
+    def fit_symbol(self, segment, index, kept_noise):
+        """Stream values, present streams and cluster noise of one data
+        symbol. A cluster without a residual keeps the last estimate of its
+        cluster index from any earlier symbol, segment or frame in
+        kept_noise, or takes the floor if it has none (datasheet section
+        10.7.4). Linear fallback leaves the kept estimates alone."""
         frame = self.frame
         layout = frame.layout
         period = layout.period
@@ -120,11 +126,15 @@ class BitTrueChain:
                     if frame.fit_mode == FIT_TIME and count >= 3:
                         word = noise_scale_word(layout.boost[layer], count)
                         scaled.append(tfit.scaled_residual(residual, word))
-            estimate = tfit.noise_estimate(scaled, self.recip) if frame.fit_mode == FIT_TIME else None
+            if frame.fit_mode != FIT_TIME:
+                noise[ordinal] = self.noise_floor_word()
+                continue
+            estimate = tfit.noise_estimate(scaled, self.recip)
             if estimate is None:
-                estimate = previous_noise.get(ordinal, self.noise_floor_word())
+                estimate = kept_noise.get(cluster, self.noise_floor_word())
+            else:
+                kept_noise[cluster] = estimate
             noise[ordinal] = estimate
-        previous_noise.update(noise)
         return values, present, noise
 
     def noise_floor_word(self):
@@ -186,11 +196,10 @@ class BitTrueChain:
         frame = self.frame
         results = {}
         for first, last in self.segments(set(dropped)):
-            previous_noise = {}
             for index in range(first, last + 1):
                 if frame.symbols[index].kind != KIND_DATA:
                     continue
-                values, present, noise = self.fit_symbol((first, last), index, previous_noise)
+                values, present, noise = self.fit_symbol((first, last), index, self.kept_noise)
                 matrix = self.frequency(index, values, present)
                 data = {ant: self.data[(index, ant)] for ant in range(self.num_ant)}
                 results[index] = ChainSymbol(
