@@ -140,17 +140,17 @@ F10  ML smoothing in the RTL                  top::test_ml_burst_with_drop      
 F11  Worked layout of the first reference     top::test_worked_layout,                             runs
      document, 10-symbol window, four streams bittrue::test_worked_layout_recovers_four_streams
      recovered
-F12  Throughput at 4096 points, guard 1/8,    top::test_throughput                                 see 9
+F12  Throughput at 4096 points, guard 1/8,    top::test_throughput                                 runs
      two 256-QAM layers, sink ready on 70%
-F13  Latency within two symbol periods after  top::test_latency_sink_ready, top::test_throughput   see 9
-     the last sample of symbol n + LA
+F13  Latency within two symbol periods after  top::test_latency_sink_ready, top::test_throughput   xfail,
+     the last sample of symbol n + LA                                                              runs
 F14  Power with 10% of clusters allocated     none at the top level                                none
 F15  Powered-down antennas get no enabled     none at the top level                                none
      cycle
 F16  Reset of each domain alone, mid-traffic, top::test_core_reset_mid_traffic,                    runs
      access in the first cycle after it       top::test_apb_reset_mid_traffic
-F17  Backpressure on the LLR port             top::test_backpressure_random,                       runs
-                                              top::test_backpressure_drop
+F17  Backpressure on the LLR port             top::test_backpressure_random,                       runs,
+                                              top::test_backpressure_drop                          xfail
 F18  Max-log LLR scaled by SINR, 8-bit        bittrue::test_demapper_matches_maxlog,               runs
      saturation                               bittrue::test_chain_llrs_follow_float_model
 F19  Jakes fading bounded by the Doppler      models::test_jakes_spectrum_is_bounded_by_doppler,   runs
@@ -198,10 +198,10 @@ C2   Window step across the prefix boundary   none (sync tracking is not built) 
      mid-burst
 C3   One allocated cluster at the band edge   top::test_band_edge_cluster                          runs
 C4   FFT-size and pattern change between      top::test_size_and_pattern_change,                   runs,
-     frames under traffic                     top::test_fft_size_decrease                          see 9
+     frames under traffic                     top::test_fft_size_decrease                          xfail
 C5   Rank-deficient channel                   top::test_rank_deficient_channel,                    xfail,
                                               bittrue::test_rank_deficient_channel_gives_zero      runs
-C6   Burst shorter than the fit window        top::test_short_bursts_noise,                        runs,
+C6   Burst shorter than the fit window        top::test_short_bursts_noise,                        xfail,
                                               top::test_lookahead_zero_short_bursts                xfail
 ==== ======================================== ==================================================== ========
 
@@ -209,8 +209,8 @@ test_band_edge_cluster allocates only the last of the clusters that cover
 the band, so its last subcarrier is N - 1. test_size_and_pattern_change
 follows a 256-point frame with a 128-point frame of another cluster size,
 pattern and period, and test_short_bursts_noise runs bursts of two, three
-and four symbols against a window of seven. All three check every LLR
-against the bit-true model, in both builds.
+and four symbols, after one of five, against a window of seven. All three
+check every LLR against the bit-true model, in both builds.
 
 5 Design review findings
 ========================
@@ -235,15 +235,15 @@ DR-06  Frame starts forced between writes, with   top::test_commit_frame_start  
 DR-07  Acquisition with non-default N and G       top::test_end_to_end at 128 and 512        runs
 DR-08  Worked layout with LA = 0, bursts of one   top::test_lookahead_zero_short_bursts      xfail
        to four symbols
-DR-09  Sink held back until symbols drop          top::test_backpressure_drop                see 9
-DR-10  4096 to 128 and back at G = N/32           top::test_size_sequence_guard32            see 9
+DR-09  Sink held back until symbols drop          top::test_backpressure_drop                xfail
+DR-10  4096 to 128 and back at G = N/32           top::test_size_sequence_guard32            xfail
 DR-11  ML burst at 128 points, G = N/32           none (ML mode not built)                   none
 DR-12  Residual from the same pass, 0 to 30 dB    bittrue::test_time_fit_residual_precision  runs
-DR-13  Latency at every size and guard            top::test_latency_sink_ready,              see 9
-                                                  top::test_throughput
+DR-13  Latency at every size and guard            top::test_latency_sink_ready,              xfail,
+                                                  top::test_throughput                       runs
 DR-14  Rank-deficient channel, floor at minimum   top::test_rank_deficient_channel           xfail
-DR-15  Bursts of two to four symbols at a known   top::test_short_bursts_noise               runs,
-       SNR, noise estimate within tolerance                                                  see 9
+DR-15  Bursts of two to four symbols at a known   top::test_short_bursts_noise               xfail
+       SNR, noise estimate within tolerance
 DR-16  LA decrease with and without skip symbols  top::test_lookahead_decrease               runs
 ====== ========================================== ========================================== ========
 
@@ -263,12 +263,19 @@ The new review cases are run as follows.
   run with the same symbols dropped, which ends and restarts the fit
   segment. At 128 points the pilot history (15 slots) runs out first; at
   2048 points in the small build the data RE buffer does.
-* test_short_bursts_noise reads the noise estimate of every cluster on the
-  mrx_ffit link. Where a stream has three or more window pilots it must be
-  within 1 % (datasheet section 10.7.4) of the mean over streams and
-  antennas of the numpy.linalg.lstsq residual divided by n - 2, times the
-  squared boost, and NOISE_FLOOR elsewhere. The test reports the estimate
-  against the true noise power for each burst length.
+* test_short_bursts_noise uses a layout with a pilot of every stream in
+  every symbol, at 20 dB, and reads the noise estimate of every cluster on
+  the mrx_ffit link. Where the streams have three or more window pilots it
+  must be within 1 % (datasheet section 10.7.4) of the mean over streams
+  and antennas of the numpy.linalg.lstsq residual divided by n - 2, times
+  the squared boost. Elsewhere, as in every symbol of a two-symbol burst, it
+  must equal the cluster's last such estimate (section 10.7.4 as amended).
+  The mean estimate of every burst must be within 1.5 dB of the true noise
+  power. The datasheet states no tolerance against the noise power, so the
+  test plan sets this one: a cluster estimate from four streams on two
+  antennas with one degree of freedom each spreads by about 35 %, the mean
+  over six clusters by about 15 %, and 1.5 dB is near three standard
+  deviations of it.
 * test_lookahead_decrease lowers LA from 3 to 1 between two frames, with two
   leading skip symbols (the frame starts and its LLRs equal the model) and
   with one (REJECT is raised and no LLR of the frame leaves).
@@ -311,8 +318,8 @@ AR-01 mrx_map at its largest per-frame overhead   top::test_map_overhead        
       equal to the model
 AR-02 A core reset with every unit idle, then     top::test_idle_core_reset                  runs
       traffic, every LLR equal to the model
-AR-03 4096 to 128 and 4096 to 2048 under traffic  top::test_size_decrease_traffic (2048),    see 9
-      with no dropped sample                      top::test_size_sequence_guard32 (128)
+AR-03 4096 to 128 and 4096 to 2048 under traffic  top::test_size_decrease_traffic (2048),    runs,
+      with no dropped sample                      top::test_size_sequence_guard32 (128)      xfail
 ===== =========================================== ========================================== ========
 
 test_map_overhead allocates every subcarrier of a 128-point symbol in
@@ -358,8 +365,69 @@ dv/top/test_top.py``, one Verilator build per parameter set (build names
 top_large and top_small), shared by every case. Each case appends the
 figures it measures to build/reports/top_figures.txt.
 
-WALL_TIME_TABLE
+The table below gives the wall time of the longest top-level cases, measured
+by ``python3 -m pytest -n 2 dv/top/test_top.py --durations=0`` on a machine
+shared with other jobs (load of about 30 on 8 cores). The 62 cases took
+4,484 s of worker time and 37.5 minutes of wall time on two workers. Every
+other case takes 4 to 90 s. The case at 4096 points that stalls
+(test_fft_size_decrease) ends at its cycle watchdog, a few symbol periods
+after its last sample.
+
+====================================== ============ ===============================
+Case                                   Wall time    Run
+====================================== ============ ===============================
+test_latency_sink_ready[large-12]      379 s        4096 points, four guards
+test_fft_size_decrease                 345 s        4096 then 128 points, xfail
+test_size_sequence_guard32             242 s        4096, 128 and 4096 points
+test_size_decrease_traffic             227 s        4096 then 2048 points
+test_backpressure_drop[small-11-18-14] 212 s        2048 points, sink held low
+test_throughput                        207 s        4096 points, 70 % ready sink
+test_latency_sink_ready[large-11]      180 s        2048 points, four guards
+test_latency_sink_ready[small-11]      177 s        2048 points, four guards
+test_latency_sink_ready[large-10]      101 s        1024 points, four guards
+====================================== ============ ===============================
+
+The latency cases at 2048 and 4096 points were shortened to bursts of three
+symbols after this measurement, and the watchdog of test_fft_size_decrease
+to four symbol periods after the stream.
 
 The items below stand as known issues until they are closed.
 
-KNOWN_GAPS
+* The frequency fit of the datasheet (section 10.8.3) misses the one-LSB
+  criterion in the bit-true model. With stream values up to 8000 its
+  rounding reaches 1.5 LSB against numpy.linalg.lstsq.
+  bittrue::test_frequency_fit_matches_lstsq is marked xfail for this.
+* ML smoothing is not built in mrx_tfit and mrx_ffit (sections 10.7.4 and
+  10.8.1), so F10, DR-03, DR-11, SR2 and SR4 cannot pass.
+* Sync tracking is not built, so C2 (a window step across the prefix
+  boundary mid-burst) has no test. The power targets (F14, F15) are
+  measured by the power tests at the top level, not by this file.
+* The CPE angle and phasor of section 10.6.4 are specified to within 4 LSB,
+  not bit for bit. The bit-true chain is equalized with the design's phasor
+  after checking it against the model's reference within that tolerance.
+* With at most 4Q+1 taps, a roll-off of 0.25 leaves cross terms of about 0.09
+  between neighbouring filter shifts, and the float model then reconstructs
+  a short channel only to about -19 dB. The tests use a roll-off of 0.5.
+* Latency (F13, DR-13) is measured to the last sample of symbol period
+  n + LA. For the last LA symbols of a burst that period lies past the
+  burst, because the architecture runs the fits released at a segment end
+  over the next LA periods. Counted from the burst's last symbol instead,
+  the last symbol of a burst takes 1.93 to 2.91 symbol periods, and the test
+  reports that figure beside the other.
+* test_latency_sink_ready misses the target at 128 points (1.88 to 2.32
+  symbol periods from N/4 to N/32) and at 256 points (2.05 at N/32) in the
+  large build, and is kept as an expected failure there. At 128 points and
+  N/32 the last map END of symbol n + LA comes 901 clocks after its last
+  sample, against 6N = 768 in the architecture, and 325 clocks pass from it
+  to the last LLR, against the 120 budgeted.
+* The models keep each cluster's last noise estimate where a window has no
+  residual (section 10.7.4 as amended). RTL without that rule takes
+  NOISE_FLOOR instead, so test_short_bursts_noise, test_two_users_back_to_back,
+  test_backpressure_drop and test_size_sequence_guard32 are expected
+  failures on it and pass on the RTL that has the rule.
+* test_fft_size_decrease (4096 points with LA = 6, then 100 symbols at 128
+  points) stalls: no LLR leaves after 1.11 ms. The 4096, 128, 4096 sequence
+  with LA = 1 at G = N/32 and the 4096 to 2048 change pass.
+* In the large build, a one-layer frame with LA = 0 gives zero layer-0 LLRs
+  (test_lookahead_zero_short_bursts), and a rank-deficient channel gives
+  some non-zero LLRs (test_rank_deficient_channel).

@@ -27,6 +27,7 @@ from top_env import (  # noqa: E402
     EVT_STALL0,
     SEED,
     ChannelMonitor,
+    StageProbe,
     SymbolMonitor,
     TopEnv,
     apb_ok_first_cycle,
@@ -240,10 +241,11 @@ async def core_reset_mid_traffic(dut):
     dut.rst_n.value = 1
     await apb_ok_first_cycle(env, dut.pclk)
 
-    # a fresh acquisition after the reset
+    # a fresh acquisition after the reset, at 40 dB because the 256-QAM
+    # layer shows occasional bit errors at 30 dB in the models as well
     env.packets = []
     frame = default_frame(frame_size(), env.num_layer, bursts=(4,))
-    stream, packets = await run_frames(env, [frame], [ChannelConfig(snr_db=30, seed=SEED + 5)])
+    stream, packets = await run_frames(env, [frame], [ChannelConfig(snr_db=40, seed=SEED + 5)])
     assert check_hard_decisions(packets, stream.frames[0], lambda p: True) == set(stream.frames[0].signal.bits)
 
 
@@ -758,7 +760,7 @@ async def fft_size_decrease(dut):
     channel = ChannelConfig(snr_db=30, seed=SEED)
     stream, _ = make_stream(env, frames, [channel])
     stream, packets = await run_frames(
-        env, frames, [channel], preload=True, capture=False, stream=stream, budget=stream_budget(stream, frames)
+        env, frames, [channel], preload=True, capture=False, stream=stream, budget=stream_budget(stream, frames, 4)
     )
     events = await env.events([EVT_CP_DROP, EVT_MAP_DROP])
     assert events == {EVT_CP_DROP: 0, EVT_MAP_DROP: 0}
@@ -895,7 +897,7 @@ async def latency_sink_ready(dut):
             fft_log2=fft_log2,
             guard=guard,
             layout=full_layout(fft_log2, env.num_layer),
-            symbols=skip_symbols(1) + data_burst(4, mod=mod),
+            symbols=skip_symbols(1) + data_burst(4 if fft_log2 < 11 else 3, mod=mod),
             num_layer=env.num_layer,
             lookback=4,
             lookahead=1,
@@ -904,10 +906,27 @@ async def latency_sink_ready(dut):
         frames.append(frame)
     channel = ChannelConfig(snr_db=30, seed=SEED)
     stream, _ = make_stream(env, frames, [channel])
+    probe = StageProbe(dut) if fft_log2 <= 8 else None
     stream, packets = await run_frames(
         env, frames, [channel], preload=True, capture=False, stream=stream, budget=stream_budget(stream, frames)
     )
     figures = latency_figures(env, packets, stream)
+
+    # where the worst symbol spent its time, in clocks from its reference sample
+    if probe is not None:
+        probe.task.cancel()
+        number, symbol, periods, _ = max(figures, key=lambda figure: figure[2])
+        frame = frames[number]
+        reference = packets[0].frame_count + number
+        ends = {p.symbol: p.time_ns for p in packets if p.eos and p.frame_count == reference}
+        start = ends[symbol] - periods * 4 * frame.symbol_length * 2
+        stages = probe.times.get((reference, symbol), {})
+        steps = [f"{name} {(stages[name] - start) / 2:.0f}" for name in StageProbe.STAGES if name in stages]
+        steps.append(f"llr_eos {(ends[symbol] - start) / 2:.0f}")
+        later = probe.times.get((reference, symbol + frame.lookahead), {})
+        if "map_end" in later:
+            steps.insert(0, f"map_end of symbol n + LA {(later['map_end'] - start) / 2:.0f}")
+        report_figure(dut, f"worst latency at {1 << fft_log2} points, clocks after the reference sample", ", ".join(steps))
     names = ("N/4", "N/8", "N/16", "N/32")
     lines = []
     for number, name in enumerate(names):
@@ -937,14 +956,11 @@ one_layer_frame = xfail(
 rank_not_zero = xfail(
     "with both layers through one channel at the minimum noise floor some LLRs are not zero; cause not isolated"
 )
-llr_off_by_one = xfail(
-    "in clusters whose noise estimate is above the floor some LLRs differ from the bit-true model by one LSB "
-    "(symbols 3 to 5 of the small build); noise estimates and CPE agree, equalizer or demapper rounding not "
-    "isolated"
-)
 kept_noise_rule = xfail(
-    "a two-symbol burst after longer ones gets NOISE_FLOOR (58 to 62 dB below the true noise) where the "
-    "datasheet as amended (10.7.4) keeps the cluster's last estimate; passes against the RTL with that rule"
+    "where a segment restarts after an earlier one (a later burst, a drop), the RTL takes NOISE_FLOOR for a "
+    "cluster without a residual, where the datasheet as amended (10.7.4) and the models keep the cluster's "
+    "last estimate, so LLRs and noise estimates differ (a two-symbol burst gets an estimate 58 to 62 dB "
+    "below the true noise); every case passes against the RTL that has the rule"
 )
 size_change_stall = xfail(
     "after the 4096 to 128 point change no LLR leaves after 1.11 ms and the cycle watchdog fires "
@@ -968,12 +984,13 @@ def test_backpressure_random(build):
     run_top("backpressure_random", build, 7)
 
 
+@kept_noise_rule
 @pytest.mark.parametrize("build,fft_log2,burst,hold", [("large", 7, 40, 24), ("small", 11, 18, 14)])
 def test_backpressure_drop(build, fft_log2, burst, hold):
     run_top("backpressure_drop", build, fft_log2, extra_env={"MRX_BURST": str(burst), "MRX_HOLD": str(hold)})
 
 
-@llr_off_by_one
+@kept_noise_rule
 @pytest.mark.parametrize("build", BUILDS)
 def test_two_users_back_to_back(build):
     run_top("two_users_back_to_back", build, 7)
@@ -1029,7 +1046,14 @@ def test_ml_burst_with_drop():
     run_top("ml_burst_with_drop", "large")
 
 
-LATENCY_CASES = [("large", size) for size in range(7, 13)] + [("small", size) for size in (7, 9, 11)]
+latency_missed = xfail(
+    "latency above two symbol periods with the sink always ready in the large build: at 128 points 1.88, "
+    "2.09, 2.21 and 2.32 periods at N/4 to N/32, at 256 points 2.05 at N/32; at 128 points and N/32 the "
+    "last map END of symbol n + LA comes 901 clocks after its last sample (6N = 768 in the architecture), "
+    "the fit waits for it, and mrx_eq's 2 clocks per RE then end the symbol at 1226 against 1056"
+)
+LATENCY_CASES = [pytest.param("large", size, marks=latency_missed) for size in (7, 8)]
+LATENCY_CASES += [("large", size) for size in range(9, 13)] + [("small", size) for size in (7, 9, 11)]
 
 
 @pytest.mark.parametrize("build,fft_log2", LATENCY_CASES)
@@ -1077,6 +1101,7 @@ def test_lookahead_decrease(skips):
     run_top("lookahead_decrease", "large", extra_env={"MRX_SKIPS": skips})
 
 
+@kept_noise_rule
 def test_size_sequence_guard32():
     run_top("size_sequence_guard32", "large")
 

@@ -984,6 +984,66 @@ class SymbolMonitor:
             self.records[key].append((symbols, words, bool(int(dut.eq_llr_erase.value))))
 
 
+class StageProbe:
+    """Time of the last beat of every symbol at the stages of the data path,
+    read by hierarchical reference on the links of datasheet sections 5.4,
+    10.5.8, 10.7.6, 5.9 and 10.9.5: the last window sample into the FFT, the
+    END of the last antenna frame from mrx_map, the rise of tfit_ffit_final
+    for the symbol's stream slot, the first and last beats into mrx_eq and
+    the last beat into mrx_llr. times maps (frame count, symbol) to a dict
+    of stage times."""
+
+    STAGES = ("fft_in", "map_end", "tfit_final", "ffit_sos", "ffit_eos", "eq_eos")
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.times = {}
+        self.task = cocotb.start_soon(self.run())
+
+    def mark(self, key, stage):
+        if key is not None:
+            self.times.setdefault(key, {})[stage] = cocotb.utils.get_sim_time("ns")
+
+    async def run(self):
+        dut = self.dut
+        edge = RisingEdge(dut.clk)
+        window = ffit = equalizer = None
+        slots = [None, None]
+        final = 0
+        while True:
+            await edge
+            if int(dut.tfit_ffit_valid.value) and int(dut.ffit_tfit_ready.value):
+                desc = int(dut.tfit_ffit_desc.value)
+                slots[int(dut.tfit_ffit_info.value) >> 2 & 1] = (desc & 0xFF, desc >> 8 & 0xFF)
+            done = int(dut.tfit_ffit_final.value)
+            for slot in range(2):
+                if done >> slot & 1 and not final >> slot & 1:
+                    self.mark(slots[slot], "tfit_final")
+            final = done
+            if int(dut.cp_fft_valid.value):
+                if int(dut.cp_fft_sof.value):
+                    desc = int(dut.cp_fft_desc.value)
+                    window = (desc & 0xFF, desc >> 8 & 0xFF)
+                if int(dut.cp_fft_eof.value):
+                    self.mark(window, "fft_in")
+            if int(dut.map_ls_valid.value) and int(dut.map_ls_type.value) == 2:
+                desc = int(dut.map_ls_desc.value)
+                self.mark((desc & 0xFF, desc >> 8 & 0xFF), "map_end")
+            if int(dut.ffit_eq_valid.value) and int(dut.eq_ffit_ready.value):
+                if int(dut.ffit_eq_sos.value):
+                    desc = int(dut.ffit_eq_desc.value)
+                    ffit = (desc & 0xFF, desc >> 8 & 0xFF)
+                    self.mark(ffit, "ffit_sos")
+                if int(dut.ffit_eq_eos.value):
+                    self.mark(ffit, "ffit_eos")
+            if int(dut.eq_llr_valid.value) and int(dut.llr_eq_ready.value):
+                if int(dut.eq_llr_sos.value):
+                    desc = int(dut.eq_llr_desc.value)
+                    equalizer = (desc & 0xFF, desc >> 8 & 0xFF)
+                if int(dut.eq_llr_eos.value):
+                    self.mark(equalizer, "eq_eos")
+
+
 # ----------------------------------------------------------------------------
 # Latency
 # ----------------------------------------------------------------------------
