@@ -25,7 +25,7 @@ Port                Dir    Width  Description
 s_axis_ant_tdata    in     32*A   antenna a in bits 32a+31:32a (section 3.1)
 s_axis_ant_tvalid   in     A
 s_axis_ant_tready   out    A
-pm_ant_active       in     A      antennas powered up by mrx_ctl
+pm_ant_active       in     A      applied power state from mrx_ctl
 sync_nco_valid      in     1      load sync_nco_delta
 sync_nco_delta      in     32     NCO correction from mrx_sync
 fe_*                out           fe link (section 5.1)
@@ -37,8 +37,9 @@ events              out    32     STALL0 to STALL(A-1) and DC_CLIP
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The control words are listed in the table below. Words 2 to 15 are
-reserved. The DC and power fields apply to the next sample of each lane, and
-NCO_FREQ as given in 10.1.5.
+reserved. Each lane registers DC_ENABLE and DC_SHIFT, so they apply to the
+samples it accepts from the clock on which the new word reaches it. POWER_LOG2
+applies to the next sample of each lane, and NCO_FREQ as given in 10.1.5.
 
 ====== ========== ====== ==================================================
 Word   Field      Bits   Meaning
@@ -101,8 +102,10 @@ so four running lanes carry one sample per clock without a bubble. The index
 of a period is the count of periods since reset. After reset every antenna
 with pm_ant_active high is running and its first sample is index 0.
 
-A lane leaves the running set on the first clock after its pm_ant_active
-bit falls. A period in progress then completes without it, and its FIFO
+pm_ant_active is the applied mask of the power manager (section 6.10), which
+falls only after mrx_cp has received the last sample of every window that
+holds the antenna. A lane leaves the running set on the first clock after
+its pm_ant_active bit falls. A period in progress then completes without it, and its FIFO
 content is left in place and discarded later. While the bit is low the
 lane gate gets no enabled cycle. The DC accumulator keeps its value across
 the power-down, and the power window restarts on power-up.
@@ -169,6 +172,10 @@ lane holds a sample, a period or derotation is in flight, or a lane is
 changing power state. The frequency word and the sync correction live on
 the free-running clock so a period that follows an idle stretch already
 uses the current F. Every enable is forced on while rst_n is asserted.
+
+The power meter squares its operands from the DC output register, which
+loads only with a sample, so the multipliers hold their inputs while the lane
+is idle. The bound checker asserts this on every clock without a sample.
 
 STALLa and DC_CLIP are one-clock pulses registered on the free-running
 clock. DC_CLIP is the OR over the powered-up lanes and counts one per

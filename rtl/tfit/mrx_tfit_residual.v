@@ -16,6 +16,11 @@ module mrx_tfit_residual #(
     input  wire                    stream_first_ant,
     input  wire                    stream_last_ant,
     input  wire                    stream_residual,
+    input  wire                    stream_written,
+    input  wire [             1:0] stream_ant,
+    input  wire [            31:0] stream_value,
+    input  wire                    job_end,
+    input  wire [             1:0] job_end_ant,
     input  wire [            17:0] stream_scale,
     input  wire [             8:0] stream_cluster,
     input  wire [FFT_LOG2_MAX-4:0] stream_ordinal,
@@ -33,7 +38,6 @@ module mrx_tfit_residual #(
     input  wire [            31:0] sum_reference,
     // job
     input  wire                    run_mode_fit,
-    input  wire                    run_seg_first,
     input  wire [            23:0] run_noise_floor,
     input  wire                    run_slot,
     output wire [             5:0] recip_count_index,
@@ -43,6 +47,11 @@ module mrx_tfit_residual #(
     output reg  [FFT_LOG2_MAX-3:0] cluster_wr_addr,
     output reg  [            40:0] cluster_wr_data,
     output reg                     progress_inc,
+    // antenna SNR to mrx_ctl
+    output reg                     tfit_snr_valid,
+    output reg  [             1:0] tfit_snr_ant,
+    output reg  [            31:0] tfit_snr_signal,
+    output reg  [            31:0] tfit_snr_resid,
     output wire                    busy
 );
 
@@ -216,22 +225,24 @@ module mrx_tfit_residual #(
   );
 
   // Metadata travelling with the residual, meta_reg[k] is k stages after F0
-  localparam integer META_W = 1 + 1 + 1 + 1 + 1 + 1 + 18 + 9 + CLUSTER_W;
-  localparam integer META_STAGES = 14;
+  localparam integer META_W = 2 + 1 + 1 + 1 + 1 + 1 + 1 + 18 + 9 + CLUSTER_W;
+  localparam integer META_STAGES = 15;
   reg     [META_W-1:0] meta_reg    [1:META_STAGES];
   integer              delay_stage;
 
-  `define META_VALID(m) m[META_W-1]
-  `define META_FIRST(m) m[META_W-2]
-  `define META_LAST(m) m[META_W-3]
-  `define META_RESIDUAL(m) m[META_W-4]
-  `define META_FIRST_ANT(m) m[META_W-5]
-  `define META_LAST_ANT(m) m[META_W-6]
-  `define META_SCALE(m) m[META_W-7-:18]
+  `define META_ANT(m) m[META_W-1-:2]
+  `define META_VALID(m) m[META_W-3]
+  `define META_FIRST(m) m[META_W-4]
+  `define META_LAST(m) m[META_W-5]
+  `define META_RESIDUAL(m) m[META_W-6]
+  `define META_FIRST_ANT(m) m[META_W-7]
+  `define META_LAST_ANT(m) m[META_W-8]
+  `define META_SCALE(m) m[META_W-9-:18]
   `define META_CLUSTER(m) m[CLUSTER_W+8-:9]
   `define META_ORDINAL(m) m[CLUSTER_W-1:0]
 
   wire [META_W-1:0] meta_now = {
+    stream_ant,
     stream_valid,
     stream_first,
     stream_last,
@@ -254,35 +265,57 @@ module mrx_tfit_residual #(
     end
   end
 
-  // Products line up with meta_reg[6]
-  reg signed [50:0] cross_a_reg;
-  reg signed [50:0] cross_b_reg;
-  reg signed [51:0] cross_reg;
-  reg        [41:0] residual_reg;
+  // Products line up with meta_reg[6]. The sum of the four cross products
+  // and the subtraction from the square sum are carried in a low part of
+  // LOW_W bits and a high part, so no stage adds more than 28 bits, and the
+  // two parts are joined once before the clamp.
+  localparam integer WIDE_W = 54;
+  localparam integer LOW_W = 26;
+  localparam integer HIGH_W = WIDE_W - LOW_W;
+
+  wire [WIDE_W-1:0] term_a_i = {{(WIDE_W - 50) {cross_a_i[49]}}, cross_a_i};
+  wire [WIDE_W-1:0] term_a_q = {{(WIDE_W - 50) {cross_a_q[49]}}, cross_a_q};
+  wire [WIDE_W-1:0] term_b_i = {{(WIDE_W - 45) {cross_b_i[44]}}, cross_b_i};
+  wire [WIDE_W-1:0] term_b_q = {{(WIDE_W - 45) {cross_b_q[44]}}, cross_b_q};
+  wire [WIDE_W-1:0] square_term = {11'd0, sq_reg[8], 6'd0};
+
+  reg  [   LOW_W:0] pair_a_low_reg;
+  reg  [   LOW_W:0] pair_b_low_reg;
+  reg  [HIGH_W-1:0] pair_a_high_reg;
+  reg  [HIGH_W-1:0] pair_b_high_reg;
+  reg  [ LOW_W+1:0] cross_low_reg;
+  reg  [HIGH_W-1:0] cross_high_reg;
+  reg  [ LOW_W+2:0] diff_low_reg;
+  reg  [HIGH_W-1:0] diff_high_reg;
+  reg  [      41:0] residual_reg;
 
   always @(posedge clk) begin
-    cross_a_reg <= {cross_a_i[49], cross_a_i} + {cross_a_q[49], cross_a_q};
-    cross_b_reg <= {{6{cross_b_i[44]}}, cross_b_i} + {{6{cross_b_q[44]}}, cross_b_q};
-    cross_reg   <= {cross_a_reg[50], cross_a_reg} + {cross_b_reg[50], cross_b_reg};
+    pair_a_low_reg  <= {1'b0, term_a_i[LOW_W-1:0]} + {1'b0, term_a_q[LOW_W-1:0]};
+    pair_b_low_reg  <= {1'b0, term_b_i[LOW_W-1:0]} + {1'b0, term_b_q[LOW_W-1:0]};
+    pair_a_high_reg <= term_a_i[WIDE_W-1:LOW_W] + term_a_q[WIDE_W-1:LOW_W];
+    pair_b_high_reg <= term_b_i[WIDE_W-1:LOW_W] + term_b_q[WIDE_W-1:LOW_W];
+    cross_low_reg   <= {1'b0, pair_a_low_reg} + {1'b0, pair_b_low_reg};
+    cross_high_reg  <= pair_a_high_reg + pair_b_high_reg;
+    diff_low_reg    <= {3'd0, square_term[LOW_W-1:0]} - {1'b0, cross_low_reg};
+    diff_high_reg   <= square_term[WIDE_W-1:LOW_W] - cross_high_reg;
   end
 
-  wire signed [53:0] residual_full = $signed(
-      {11'd0, sq_reg[8], 6'd0}
-  ) - $signed(
-      {{2{cross_reg[51]}}, cross_reg}
-  );
+  // Join the parts: the low part is a small signed carry into the high part
+  wire [HIGH_W-1:0] joined_high = diff_high_reg + {{(HIGH_W - 3) {diff_low_reg[LOW_W+2]}},
+      diff_low_reg[LOW_W+2:LOW_W]};
+  wire [WIDE_W-1:0] residual_full = {joined_high, diff_low_reg[LOW_W-1:0]};
 
   always @(posedge clk) begin
-    if (residual_full[53]) residual_reg <= 42'd0;
-    else if (residual_full[52:42] != 11'd0) residual_reg <= {42{1'b1}};
+    if (residual_full[WIDE_W-1]) residual_reg <= 42'd0;
+    else if (residual_full[WIDE_W-2:42] != 11'd0) residual_reg <= {42{1'b1}};
     else residual_reg <= residual_full[41:0];
   end
 
-  // Scaled residual, meta_reg[9] lines up with residual_reg
+  // Scaled residual, meta_reg[10] lines up with residual_reg
   /* verilator lint_off UNUSEDSIGNAL */
   // Products keep a sign bit that is always clear, and rounding drops low bits
   wire signed [61:0] scaled_product;
-  wire [META_W-1:0] meta_scale = meta_reg[9];
+  wire [META_W-1:0] meta_scale = meta_reg[10];
   /* verilator lint_on UNUSEDSIGNAL */
 
   mrx_mul_split #(
@@ -296,8 +329,8 @@ module mrx_tfit_residual #(
       .product(scaled_product)
   );
 
-  // meta_reg[11] lines up with scaled_product
-  wire [META_W-1:0] meta_scaled = meta_reg[11];
+  // meta_reg[12] lines up with scaled_product
+  wire [META_W-1:0] meta_scaled = meta_reg[12];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [      60:0] scaled_sum = scaled_product[60:0] + 61'd8192;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -312,8 +345,8 @@ module mrx_tfit_residual #(
     else scaled_reg <= scaled_rounded[45:0];
   end
 
-  // meta_reg[12] lines up with scaled_reg
-  wire [META_W-1:0] meta_sum = meta_reg[12];
+  // meta_reg[13] lines up with scaled_reg
+  wire [META_W-1:0] meta_sum = meta_reg[13];
   wire [46:0] cluster_sum_next = (
   `META_FIRST(meta_sum)
   ? 47'd0 : {4'd0, cluster_sum_reg}) + {1'b0, scaled_reg};
@@ -334,8 +367,13 @@ module mrx_tfit_residual #(
   // --------------------------------------------------------------------------
   // Word: last estimate, partial sum, partial count
   localparam integer PART_W = 32 + 43 + 6;
-  wire [   META_W-1:0] meta_close = meta_reg[13];
-  wire                 partial_read = `META_VALID(meta_reg[11]) & `META_LAST(meta_reg[11]);
+  wire [   META_W-1:0] meta_close = meta_reg[14];
+  wire                 partial_read = `META_VALID(meta_reg[12]) & `META_LAST(meta_reg[12]);
+  // Cluster indices of a build fit in CLUSTER_W bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          8:0] meta_partial_word = `META_CLUSTER(meta_reg[12]);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CLUSTER_W-1:0] meta_partial_cluster = meta_partial_word[CLUSTER_W-1:0];
   wire [   PART_W-1:0] partial_rdata;
   reg                  partial_wr_en;
   reg  [CLUSTER_W-1:0] partial_wr_addr;
@@ -351,7 +389,7 @@ module mrx_tfit_residual #(
       .wr_addr  (partial_wr_addr),
       .wr_data  (partial_wr_data),
       .rd_enable(partial_read),
-      .rd_addr  (`META_ORDINAL(meta_reg[11])),
+      .rd_addr  (meta_partial_cluster),
       .rd_data  (partial_rdata)
   );
 
@@ -374,12 +412,14 @@ module mrx_tfit_residual #(
   always @(posedge clk) begin
     if (!rst_n) n0_valid_reg <= 1'b0;
     else n0_valid_reg <= close_now;
-    n0_sum_reg      <= total_sum[43] ? {43{1'b1}} : total_sum[42:0];
-    n0_count_reg    <= total_count[6] ? 6'd63 : total_count[5:0];
-    n0_last_reg     <= partial_rdata[PART_W-1-:32];
-    n0_cluster_reg  <= `META_CLUSTER(meta_close);
-    n0_last_ant_reg <= `META_LAST_ANT(meta_close);
-    n0_ordinal_reg  <= `META_ORDINAL(meta_close);
+    if (close_now) begin
+      n0_sum_reg      <= total_sum[43] ? {43{1'b1}} : total_sum[42:0];
+      n0_count_reg    <= total_count[6] ? 6'd63 : total_count[5:0];
+      n0_last_reg     <= partial_rdata[PART_W-1-:32];
+      n0_cluster_reg  <= `META_CLUSTER(meta_close);
+      n0_last_ant_reg <= `META_LAST_ANT(meta_close);
+      n0_ordinal_reg  <= `META_ORDINAL(meta_close);
+    end
   end
 
   assign recip_count_index = 6'd32 + n0_count_reg - 6'd1;
@@ -397,16 +437,18 @@ module mrx_tfit_residual #(
   always @(posedge clk) begin
     if (!rst_n) n1_valid_reg <= 1'b0;
     else n1_valid_reg <= n0_valid_reg;
-    n1_last_ant_reg <= n0_last_ant_reg;
-    n1_recip_reg    <= recip_count;
-    n1_sum_reg      <= n0_sum_reg;
-    n1_count_reg    <= n0_count_reg;
-    n1_last_reg     <= n0_last_reg;
-    n1_cluster_reg  <= n0_cluster_reg;
-    n1_ordinal_reg  <= n0_ordinal_reg;
+    if (n0_valid_reg) begin
+      n1_last_ant_reg <= n0_last_ant_reg;
+      n1_recip_reg    <= recip_count;
+      n1_sum_reg      <= n0_sum_reg;
+      n1_count_reg    <= n0_count_reg;
+      n1_last_reg     <= n0_last_reg;
+      n1_cluster_reg  <= n0_cluster_reg;
+      n1_ordinal_reg  <= n0_ordinal_reg;
+    end
   end
 
-  // Noise multiply
+  // Noise multiply, operands held between clusters
   // Four 20 x 11 bit partial products and two adder stages form the product,
   // because one 21 x 22 bit multiply does not fit a stage. The rounding
   // constant is added in the low pair sum.
@@ -456,8 +498,17 @@ module mrx_tfit_residual #(
   wire [39:0] noise_rounded = noise_sum[63:24];
   wire [31:0] noise_fitted = (noise_rounded[39:32] != 8'd0) ? 32'hffff_ffff : noise_rounded[31:0];
   wire [31:0] noise_floor = {8'd0, run_noise_floor};
-  wire [31:0] noise_final = !run_mode_fit ? noise_floor : (n3_count_reg != 6'd0) ? noise_fitted :
-      run_seg_first ? noise_floor : n3_last_reg;
+  // A cluster without a residual keeps its last estimate, from any earlier
+  // segment or frame, and takes the floor only before its first estimate.
+  reg  [(1<<CLUSTER_W)-1:0] estimate_known_reg;
+  wire [         CLUSTER_W-1:0] n3_index = n3_cluster_reg[CLUSTER_W-1:0];
+  wire                          n3_fitted = run_mode_fit & (n3_count_reg != 6'd0);
+  wire                          n3_known = estimate_known_reg[n3_index];
+  wire [31:0] noise_kept = n3_known ? n3_last_reg : noise_floor;
+  wire [31:0] noise_final = !run_mode_fit ? noise_floor : n3_fitted ? noise_fitted : noise_kept;
+  wire [31:0] noise_stored = run_mode_fit ? noise_final : n3_last_reg;
+  reg  [31:0] n4_stored_reg;
+  reg         n4_fitted_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -481,6 +532,8 @@ module mrx_tfit_residual #(
     n2_ordinal_reg  <= n1_ordinal_reg;
     n3_ordinal_reg  <= n2_ordinal_reg;
     n4_noise_reg    <= noise_final;
+    n4_stored_reg   <= noise_stored;
+    n4_fitted_reg   <= n3_fitted;
     n4_cluster_reg  <= n3_cluster_reg;
     n4_ordinal_reg  <= n3_ordinal_reg;
   end
@@ -501,20 +554,138 @@ module mrx_tfit_residual #(
       cluster_wr_en <= final_write;
       progress_inc  <= final_write;
     end
-    partial_wr_addr <= final_write ? n4_ordinal_reg : n0_ordinal_reg;
-    partial_wr_data <= final_write ? {n4_noise_reg, 49'd0} : {n0_last_reg, n0_sum_reg, n0_count_reg};
+    partial_wr_addr <= final_write ? n4_cluster_reg[CLUSTER_W-1:0] : n0_cluster_reg[CLUSTER_W-1:0];
+    partial_wr_data <= final_write ? {n4_stored_reg, 49'd0} : {n0_last_reg, n0_sum_reg, n0_count_reg};
     cluster_wr_addr <= {run_slot, n4_ordinal_reg};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) estimate_known_reg <= {(1 << CLUSTER_W) {1'b0}};
+    else if (final_write & n4_fitted_reg) estimate_known_reg[n4_cluster_reg[CLUSTER_W-1:0]] <= 1'b1;
     cluster_wr_data <= {n4_cluster_reg, n4_noise_reg};
   end
 
-  assign busy = (|{meta_reg[1][META_W-1], meta_reg[2][META_W-1], meta_reg[3][META_W-1],
-                   meta_reg[4][META_W-1], meta_reg[5][META_W-1], meta_reg[6][META_W-1],
-                   meta_reg[7][META_W-1], meta_reg[8][META_W-1], meta_reg[9][META_W-1],
-                   meta_reg[10][META_W-1], meta_reg[11][META_W-1], meta_reg[12][META_W-1],
-                   meta_reg[13][META_W-1], meta_reg[14][META_W-1]}) |
-      n0_valid_reg | n1_valid_reg | n2_valid_reg | n3_valid_reg | n4_valid_reg | partial_wr_en |
-      cluster_wr_en;
+  // --------------------------------------------------------------------------
+  // Antenna SNR
+  // --------------------------------------------------------------------------
+  // Signal power of the written stream values and the unscaled residual, both
+  // in squared LSBs, summed per antenna. The job end follows the antenna's last
+  // stream down the residual pipeline, so the sums are complete when it leaves.
+  localparam integer SNR_STAGES = 13;
 
+  wire               value_enable = stream_valid & stream_written;
+
+  reg                value_valid_reg;
+  reg signed  [15:0] value_i_reg;
+  reg signed  [15:0] value_q_reg;
+  reg         [ 1:0] value_ant_reg;
+  reg         [31:0] power_i_reg;
+  reg         [31:0] power_q_reg;
+  reg                power_valid_reg;
+  reg         [ 1:0] power_ant_reg;
+  reg         [31:0] power_reg;
+  reg                power_sum_valid_reg;
+  reg         [ 1:0] power_sum_ant_reg;
+
+  // The square operands hold while no stream is written
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      value_valid_reg     <= 1'b0;
+      power_valid_reg     <= 1'b0;
+      power_sum_valid_reg <= 1'b0;
+    end else begin
+      value_valid_reg     <= value_enable;
+      power_valid_reg     <= value_valid_reg;
+      power_sum_valid_reg <= power_valid_reg;
+    end
+    if (value_enable) begin
+      value_i_reg   <= stream_value[15:0];
+      value_q_reg   <= stream_value[31:16];
+      value_ant_reg <= stream_ant;
+    end
+    power_i_reg       <= value_i_reg * value_i_reg;
+    power_q_reg       <= value_q_reg * value_q_reg;
+    power_ant_reg     <= value_ant_reg;
+    power_reg         <= power_i_reg + power_q_reg;
+    power_sum_ant_reg <= power_ant_reg;
+  end
+
+  // Residual in squared LSBs, lined up with meta_reg[11]
+  reg [31:0] residual_lsb_reg;
+
+  always @(posedge clk) begin
+    residual_lsb_reg <= (residual_reg[41:38] != 4'd0) ? 32'hffff_ffff : residual_reg[37:6];
+  end
+
+  wire [META_W-1:0] meta_resid = meta_reg[11];
+  wire resid_add = `META_VALID(meta_resid) & `META_RESIDUAL(meta_resid);
+
+  reg [SNR_STAGES:1] end_reg;
+  reg [1:0] end_ant_reg[1:SNR_STAGES];
+  reg [31:0] signal_sum_reg[0:3];
+  reg [31:0] resid_sum_reg[0:3];
+  reg [3:0] resid_seen_reg;
+  integer end_stage;
+
+  wire [1:0] end_ant = end_ant_reg[SNR_STAGES];
+  wire [32:0] signal_next = {1'b0, signal_sum_reg[power_sum_ant_reg]} + {1'b0, power_reg};
+  wire [32:0] resid_next = {1'b0, resid_sum_reg[`META_ANT(meta_resid)]} + {1'b0, residual_lsb_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      end_reg        <= {SNR_STAGES{1'b0}};
+      resid_seen_reg <= 4'd0;
+      tfit_snr_valid <= 1'b0;
+    end else begin
+      end_reg        <= {end_reg[SNR_STAGES-1:1], job_end};
+      tfit_snr_valid <= end_reg[SNR_STAGES] & resid_seen_reg[end_ant];
+      if (end_reg[SNR_STAGES]) resid_seen_reg[end_ant] <= 1'b0;
+      if (resid_add) resid_seen_reg[`META_ANT(meta_resid)] <= 1'b1;
+    end
+    end_ant_reg[1] <= job_end_ant;
+    for (end_stage = 2; end_stage <= SNR_STAGES; end_stage = end_stage + 1)
+    end_ant_reg[end_stage] <= end_ant_reg[end_stage-1];
+  end
+
+  // A job end and a stream of the same antenna never meet, because a symbol
+  // drains before the next one starts.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      signal_sum_reg[0] <= 32'd0;
+      signal_sum_reg[1] <= 32'd0;
+      signal_sum_reg[2] <= 32'd0;
+      signal_sum_reg[3] <= 32'd0;
+      resid_sum_reg[0]  <= 32'd0;
+      resid_sum_reg[1]  <= 32'd0;
+      resid_sum_reg[2]  <= 32'd0;
+      resid_sum_reg[3]  <= 32'd0;
+    end else begin
+      if (end_reg[SNR_STAGES]) begin
+        signal_sum_reg[end_ant] <= 32'd0;
+        resid_sum_reg[end_ant]  <= 32'd0;
+      end
+      if (power_sum_valid_reg)
+        signal_sum_reg[power_sum_ant_reg] <= signal_next[32] ? 32'hffff_ffff : signal_next[31:0];
+      if (resid_add)
+        resid_sum_reg[`META_ANT(meta_resid)] <= resid_next[32] ? 32'hffff_ffff : resid_next[31:0];
+    end
+    if (end_reg[SNR_STAGES]) begin
+      tfit_snr_ant    <= end_ant;
+      tfit_snr_signal <= signal_sum_reg[end_ant];
+      tfit_snr_resid  <= resid_sum_reg[end_ant];
+    end
+  end
+
+  assign busy = (|{meta_reg[1][META_W-3], meta_reg[2][META_W-3], meta_reg[3][META_W-3],
+                   meta_reg[4][META_W-3], meta_reg[5][META_W-3], meta_reg[6][META_W-3],
+                   meta_reg[7][META_W-3], meta_reg[8][META_W-3], meta_reg[9][META_W-3],
+                   meta_reg[10][META_W-3], meta_reg[11][META_W-3], meta_reg[12][META_W-3],
+                   meta_reg[13][META_W-3], meta_reg[14][META_W-3], meta_reg[15][META_W-3]}) |
+      n0_valid_reg | n1_valid_reg | n2_valid_reg | n3_valid_reg | n4_valid_reg | partial_wr_en |
+      cluster_wr_en | (|end_reg) | value_valid_reg | power_valid_reg | power_sum_valid_reg |
+      tfit_snr_valid;
+
+  `undef META_ANT
   `undef META_VALID
   `undef META_FIRST
   `undef META_LAST

@@ -55,6 +55,9 @@ TBL_TFIT_SCALE = 0x1E
 TBL_TFIT_RECIP = 0x1F
 
 
+SNR_MAX = (1 << 32) - 1
+
+
 def pack_desc(**fields):
     value = 0
     for name, field in fields.items():
@@ -376,11 +379,14 @@ class TimeFitModel:
                 terms.append((term, pilots[(source, ant)][:, lane]))
         return terms
 
-    def expect(self, symbols, pilots, previous_noise=None):
-        """Per fitted symbol: values, present mask, noise, ls beats, both models."""
+    def expect(self, symbols, pilots, previous_noise=None, cluster_of=None):
+        """Per fitted symbol: values, present mask, noise, ls beats, both models.
+
+        previous_noise maps a cluster index to its last estimate and is updated,
+        so it carries the estimates across calls as the unit does across frames."""
         results = {}
-        last_noise = {} if previous_noise is None else dict(previous_noise)
-        seg = segments(symbols)
+        last_noise = {} if previous_noise is None else previous_noise
+        cluster_of = list(range(self.clusters)) if cluster_of is None else cluster_of
         for index, symbol in enumerate(symbols):
             if not is_fitted(symbol):
                 continue
@@ -390,7 +396,6 @@ class TimeFitModel:
             row_m = pattern_row(symbol)
             ants = [a for a in range(self.num_ant) if symbol["ANT_MASK"] >> a & 1]
             floor = symbol.get("NOISE_FLOOR", 0)
-            first_of_segment = seg[index] is None or index == 0 or seg[index - 1] != seg[index]
             n_streams = len(self.streams)
             values = {}
             lstsq_values = {}
@@ -399,8 +404,12 @@ class TimeFitModel:
             counts = [0] * self.clusters
             float_noise = [[] for _ in range(self.clusters)]
             beats = {}
+            snr = []
             for ant in ants:
                 beats[ant] = []
+                signal = 0
+                resid = 0
+                resid_streams = 0
                 partial = [0] * self.clusters
                 for stream in range(n_streams):
                     if mode == FIT_ML:
@@ -427,6 +436,8 @@ class TimeFitModel:
                                 partial[ordinal] = min(
                                     partial[ordinal] + scaled_residual(residual, scale), (1 << 43) - 1
                                 )
+                                resid += min(residual >> 6, SNR_MAX)
+                                resid_streams += 1
                                 counts[ordinal] += 1
                                 float_noise[ordinal].append(rss / (len(terms) - 2))
                         elif mode == FIT_LINEAR:
@@ -437,8 +448,12 @@ class TimeFitModel:
                             reference = 0j
                         values[(ant, ordinal, stream)] = value
                         lstsq_values[(ant, ordinal, stream)] = reference
+                        signal += int(value.real) ** 2 + int(value.imag) ** 2
                 for ordinal in range(self.clusters):
                     totals[ordinal] = min(totals[ordinal] + partial[ordinal], (1 << 43) - 1)
+                # Antenna SNR report, only with a residual
+                if mode == FIT_TIME and resid_streams:
+                    snr.append((ant, min(signal, SNR_MAX), min(resid, SNR_MAX)))
                 if mode == FIT_TIME and self.row_stream[row_m]:
                     for ordinal in range(self.clusters):
                         for lane, stream in enumerate(self.row_stream[row_m]):
@@ -447,16 +462,15 @@ class TimeFitModel:
             noise = []
             reference_noise = []
             for ordinal in range(self.clusters):
+                cluster = cluster_of[ordinal]
                 if mode != FIT_TIME:
                     estimate = floor
                 elif counts[ordinal]:
                     recip = self.tables[TBL_TFIT_RECIP].get(32 + counts[ordinal] - 1, 0)
                     estimate = noise_estimate(totals[ordinal], counts[ordinal], recip)
-                elif first_of_segment:
-                    estimate = floor
+                    last_noise[cluster] = estimate
                 else:
-                    estimate = last_noise.get(ordinal, floor)
-                last_noise[ordinal] = estimate
+                    estimate = last_noise.get(cluster, floor)
                 noise.append(estimate)
                 reference_noise.append(float(np.mean(float_noise[ordinal])) if float_noise[ordinal] else None)
             results[index] = {
@@ -470,6 +484,7 @@ class TimeFitModel:
                 "lb": lb,
                 "la": la,
                 "row": row_m,
+                "snr": snr,
             }
         return results
 
