@@ -65,7 +65,10 @@ def sinr_value(word):
     return (word & 0xFFF) * 2.0 ** ((word >> 12) - 12)
 
 
-def equalize(h, y, noise, noise_floor, phasor):
+RANK_LOG2 = 10
+
+
+def equalize(h, y, noise, noise_floor, phasor, rank_log2=RANK_LOG2):
     """One RE. h[a][l] and y[a] are (I, Q) integers, phasor is (I, Q) in 2.14.
 
     Returns the symbols X[l] (I, Q, 12 fraction bits), the SINR words and
@@ -144,7 +147,12 @@ def equalize(h, y, noise, noise_floor, phasor):
         det = p_n[0] + s2_n
         numerators = [z_r[0]]
 
+    # Step 6: a determinant that is a small fraction of g(0) g(1) is taken as
+    # rank-deficient too, since an estimated rank-one channel keeps D a few LSB
+    # above zero.
     rank_deficient = det == 0
+    if layers == 2 and not any(absent):
+        rank_deficient = rank_deficient or det < ((g[0] * g[1]) & 0xFFFFFFFF) >> rank_log2
     symbols = []
     words = []
     for l in range(layers):
