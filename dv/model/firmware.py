@@ -8,9 +8,9 @@ from pathlib import Path
 
 import numpy as np
 
-from .bittrue import ffit, ls, tfit
+from .bittrue import ffit, ls, ml, tfit
 from .bittrue.chain import noise_scale_word, stream_list
-from .frame import FIT_LINEAR
+from .frame import FIT_LINEAR, FIT_ML
 
 REPO = Path(__file__).resolve().parents[2]
 HEADER = REPO / "sw" / "mrx_regs.h"
@@ -301,6 +301,11 @@ class FrameSetup:
         }
         tables.update(tfit_tables(frame))
         tables.update(ffit_tables(frame))
+
+        # ML smoothing filter
+        if frame.fit_mode == FIT_ML:
+            antennas = frame.extra.get("ml_antennas", 2 * frame.num_layer)
+            tables["ML_TAPS"] = ml.table_words(frame, antennas, frame.num_layer)
         if self.sync is not None:
             tables["SYNC_SEQ"] = sync_seq_words(self.sync)
         return tables

@@ -6,7 +6,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from ..frame import FIT_LINEAR, FIT_TIME, KIND_DATA, RE_DATA
+from ..frame import FIT_LINEAR, FIT_ML, FIT_TIME, KIND_DATA, RE_DATA
 from . import eq, ffit, fft, llr, ls, map as mapper, tfit
 
 
@@ -58,6 +58,8 @@ class BitTrueChain:
         self.history = {}
         self.data = {}
         self.exponent = {}
+        self.dropped = set()
+        self.build_layers = None
 
     # ------------------------------------------------------------------------
     # FFT, map and raw estimates
@@ -170,6 +172,13 @@ class BitTrueChain:
     def run(self, received, window_start, steps=None):
         self.front(received, window_start, steps)
         frame = self.frame
+
+        # ML smoothing frames
+        if frame.fit_mode == FIT_ML:
+            from . import ml
+
+            return ml.run_frame(self, self.dropped, self.build_layers)
+
         results = {}
         for first, last in frame.bursts():
             previous_noise = {}
@@ -209,6 +218,7 @@ class BitTrueChain:
         sinr = np.zeros((len(result.data_sc), layers))
         llrs = {layer: [] for layer in range(layers)}
         result.packets = []
+        result.sinr_words = []
         clusters = layout.allocated_clusters()
         for ordinal, cluster in enumerate(clusters):
             packet = {layer: [] for layer in range(layers)}
@@ -221,6 +231,7 @@ class BitTrueChain:
                 y = [(result.data[a][re][1], result.data[a][re][2]) for a in range(self.num_ant)]
                 out, words, rank = eq.equalize(h, y, result.noise[ordinal], self.noise_floor, phasor)
                 result.rank += int(rank)
+                result.sinr_words.append(list(words))
                 for layer in range(layers):
                     symbols[re, layer] = complex(*out[layer]) / 4096
                     sinr[re, layer] = eq.sinr_value(words[layer])

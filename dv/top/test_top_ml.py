@@ -1,0 +1,485 @@
+# ============================================================================
+# test_top_ml.py : top-level tests of ML smoothing
+# ============================================================================
+
+import os
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent))
+sys.path.insert(0, str(HERE))
+
+import cocotb  # noqa: E402
+from cocotb.triggers import ClockCycles, RisingEdge  # noqa: E402
+
+import test_top as top  # noqa: E402
+from model import float_ml  # noqa: E402
+from model.bittrue import ml as bitml  # noqa: E402
+from model.bittrue.chain import BitTrueChain  # noqa: E402
+from model.channel import ChannelConfig  # noqa: E402
+from model.frame import (  # noqa: E402
+    FIT_ML,
+    KIND_DATA,
+    KIND_PREAMBLE,
+    RE_DATA,
+    Frame,
+    ml_burst,
+    skip_symbols,
+    two_layer_layout,
+    worked_layout,
+)
+from model.tx import bin_of  # noqa: E402
+
+SEED = top.SEED
+EVT_ML_DROP = 6
+TUSER_ERASE = 31
+
+
+# ----------------------------------------------------------------------------
+# Monitor of the ffit to eq link
+# ----------------------------------------------------------------------------
+def signed16(word):
+    return (word & 0xFFFF) - ((word & 0x8000) << 1)
+
+
+class ChannelMonitor:
+    """Channel beats of the ffit_eq link of mrx_top, by frame and symbol.
+    Each RE is (cluster, sc, H as antennas x layers, noise, erase)."""
+
+    def __init__(self, dut, num_ant, num_layer):
+        self.dut = dut
+        self.num_ant = num_ant
+        self.num_layer = num_layer
+        self.symbols = {}
+        self.markers = []
+        self.task = cocotb.start_soon(self.run())
+
+    def decode(self, word):
+        h = np.zeros((self.num_ant, self.num_layer), dtype=complex)
+        for ant in range(self.num_ant):
+            for layer in range(self.num_layer):
+                lane = (word >> (32 * (ant * self.num_layer + layer))) & 0xFFFFFFFF
+                h[ant, layer] = complex(signed16(lane), signed16(lane >> 16))
+        return h
+
+    async def run(self):
+        dut = self.dut
+        key = None
+        while True:
+            await RisingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                continue
+            if not (int(dut.ffit_eq_valid.value) and int(dut.eq_ffit_ready.value)):
+                continue
+            if int(dut.ffit_eq_sos.value):
+                desc = int(dut.ffit_eq_desc.value)
+                key = (desc & 0xFF, (desc >> 8) & 0xFF)
+            if int(dut.ffit_eq_marker.value):
+                self.markers.append(key)
+                continue
+            beat = (
+                int(dut.ffit_eq_cluster.value),
+                int(dut.ffit_eq_sc.value),
+                self.decode(int(dut.ffit_eq_h.value)),
+                int(dut.ffit_eq_noise.value),
+                bool(int(dut.ffit_eq_erase.value)),
+            )
+            self.symbols.setdefault(key, []).append(beat)
+
+    def stop(self):
+        self.task.cancel()
+
+
+# ----------------------------------------------------------------------------
+# Frames
+# ----------------------------------------------------------------------------
+def ml_layout(fft_size, num_layer, edge=None):
+    """Stock layout over about three quarters of the band. edge moves the
+    whole allocation to the lowest subcarriers."""
+    if num_layer == 2:
+        count = max(1, (fft_size * 3 // 4) // 16)
+        return two_layer_layout(fft_size, count, first_sc=edge)
+    count = max(1, (fft_size * 3 // 4) // 14)
+    return worked_layout(fft_size, count, first_sc=edge)
+
+
+def ml_frame(fft_log2, num_layer, ml_m, bursts, data_length=2, guard=1, q=4, rolloff=0.5, gap=1, layout=None, **extra):
+    """A frame of ML bursts, each of M preambles per layer and data_length
+    data symbols, separated by gap skip symbols."""
+    size = 1 << fft_log2
+    layout = layout or ml_layout(size, num_layer)
+    mod = (1, 1) if num_layer == 2 else (1, 0)
+    symbols = skip_symbols(1)
+    for number in range(bursts):
+        symbols += ml_burst(num_layer, ml_m, data_length, mod=mod, user=number % 4)
+        symbols += skip_symbols(gap)
+    return Frame(
+        fft_log2=fft_log2,
+        guard=guard,
+        layout=layout,
+        symbols=symbols,
+        num_layer=num_layer,
+        fit_mode=FIT_ML,
+        ml_m=ml_m,
+        ml_q=q,
+        ml_rolloff=rolloff,
+        **extra,
+    )
+
+
+def burst_data_symbols(frame):
+    """Data symbol indices of every burst, in order."""
+    return [[i for i in range(first, last + 1) if frame.symbols[i].kind == KIND_DATA] for first, last in frame.bursts()]
+
+
+# ----------------------------------------------------------------------------
+# Expected values
+# ----------------------------------------------------------------------------
+async def bittrue_results(env, stream, stream_frame, steps=None):
+    """Bit-true chain of an ML frame on the fe samples of the RTL, with the
+    design's CPE phasors checked and used as check_against_bittrue does."""
+    samples = await top.front_end_samples(env, stream)
+    shift = await top.frame_start_shift(env, stream, stream_frame)
+    assert shift == 0, f"frame start found {shift} samples from the model's"
+    chain = BitTrueChain(stream_frame.frame, env.num_ant, 4, noise_floor=1, llr_shift=4)
+    results = chain.run(samples, stream_frame.window_start, steps)
+    return chain, results
+
+
+async def check_llrs(env, packets, stream, stream_frame, dropped=(), erased_bursts=(), steps=None):
+    """Every LLR of the frame equals the bit-true model. Symbols in dropped
+    send nothing, and data symbols of erased bursts are zero and flagged."""
+    chain, results = await bittrue_results(env, stream, stream_frame, steps)
+    frame = stream_frame.frame
+    erased = set()
+    for number in erased_bursts:
+        erased.update(burst_data_symbols(frame)[number])
+    cpe = iter(env.cpe)
+    expected = []
+    for index in sorted(results):
+        if index in dropped:
+            continue
+        if index in erased:
+            for cluster, layer, eos, llrs in results[index].packets:
+                expected.append((index, cluster, layer, eos and frame.num_layer == env.num_layer, True, [0] * len(llrs)))
+            continue
+        angle, phasor = next(cpe)
+        x, y = results[index].cpe_sums
+        exact = np.arctan2(y, x)
+        error = (angle - exact * 65536 / (2 * np.pi) + 32768) % 65536 - 32768
+        assert abs(error) <= top.CPE_ANGLE_TOLERANCE, f"symbol {index}: CPE angle {angle} off by {error:.2f} LSB"
+        chain.equalize(results[index], phasor)
+        for cluster, layer, eos, llrs in results[index].packets:
+            expected.append((index, cluster, layer, eos and frame.num_layer == env.num_layer, False, llrs))
+    layers = frame.num_layer
+    got = [(p.symbol, p.cluster, p.layer, p.eos, p.erase, p.llrs) for p in packets if p.symbol in results and p.layer < layers]
+    for want, seen in zip(expected, got):
+        assert want == seen, f"symbol {want[0]} cluster {want[1]} layer {want[2]}: expected {want[3:]} seen {seen[3:]}"
+    assert len(got) == len(expected), f"{len(got)} packets against {len(expected)} expected"
+    return chain, results
+
+
+def rtl_scale(frame, fft_shift=4):
+    """FFT output units per unit of the float model's spectrum, which is the
+    DFT over the square root of N (Y approximates X / 2^FFT_SHIFT)."""
+    return np.sqrt(frame.fft_size) / (1 << fft_shift)
+
+
+def common_phase(estimate, reference):
+    """Phase that best aligns estimate with reference, over every value."""
+    return np.exp(1j * np.angle(np.vdot(estimate, reference)))
+
+
+def error_variance(monitor, stream, stream_frame, symbol, centre):
+    """Mean |H - H_true|^2 of one data symbol over the centre subcarriers,
+    every antenna and layer, in FFT output units. One common phase is
+    removed, which is the NCO's residual phase at the preambles."""
+    frame = stream_frame.frame
+    key = next(k for k in monitor.symbols if k[1] == symbol)
+    beats = [b for b in monitor.symbols[key] if b[1] in centre]
+    assert beats, f"symbol {symbol}: no channel beat in the centre"
+    estimate = np.array([b[2] for b in beats])
+    useful = int(stream_frame.offset + stream_frame.signal.symbol_start[symbol] + frame.guard_size)
+    window = int(stream_frame.window_start[symbol])
+    truth = stream.channels[0].response(useful, window) * stream.gain * rtl_scale(frame)
+    reference = np.array([truth[:, : frame.num_layer, b[1]] for b in beats])
+    estimate = estimate[:, :, : frame.num_layer]
+    estimate = estimate * common_phase(estimate.ravel(), reference.ravel())
+    return float(np.mean(np.abs(estimate - reference) ** 2))
+
+
+def raw_noise_variance(stream, frame, layer=0):
+    """Variance of a raw pilot estimate in FFT output units."""
+    return stream.channels[0].noise_variance() * stream.gain**2 * rtl_scale(frame) ** 2 / frame.layout.boost[layer] ** 2
+
+
+def float_error_variance(samples, stream, stream_frame, burst, centre):
+    """The floating-point model's error on the same fe samples: FFT, raw
+    estimates, ML smoothing with the float taps, and the same measure."""
+    frame = stream_frame.frame
+    size = frame.fft_size
+    layout = frame.layout
+    positions = np.concatenate([layout.cluster_scs(c) for c in layout.allocated_clusters()])
+    first, last = burst
+    taps = float_ml.filter_taps(frame.ml_q, frame.ml_rolloff)
+    shift = bitml.ramp_shift(frame)
+    origin = bitml.grid_origin(frame)
+    rows = frame.burst_symbol_index()
+    data = [i for i in range(first, last + 1) if frame.symbols[i].kind == KIND_DATA][0]
+    useful = int(stream_frame.offset + stream_frame.signal.symbol_start[data] + frame.guard_size)
+    truth = stream.channels[0].response(useful, int(stream_frame.window_start[data])) * stream.gain * rtl_scale(frame)
+    estimate = []
+    reference = []
+    for layer in range(frame.num_layer):
+        preambles = [
+            i
+            for i in range(first, last + 1)
+            if frame.symbols[i].kind == KIND_PREAMBLE and frame.symbols[i].pre_layer == layer
+        ]
+        for ant in range(samples.shape[0]):
+            raws = []
+            for index in preambles:
+                start = int(stream_frame.window_start[index])
+                spectrum = np.fft.fft(samples[ant, start : start + size]) / (1 << 4)
+                row = rows[index] % layout.period
+                pilots = np.array([layout.pilot_value(row, layer, sc) for sc in positions])
+                raws.append(spectrum[bin_of(positions, size)] / pilots)
+            smoothed = float_ml.smooth(np.array(raws), positions, frame.ml_q, taps, shift, size, origin)
+            keep = np.isin(positions, centre)
+            estimate.append(smoothed[keep])
+            reference.append(truth[ant, layer, positions[keep]])
+    estimate = np.concatenate(estimate)
+    reference = np.concatenate(reference)
+    estimate = estimate * common_phase(estimate, reference)
+    return float(np.mean(np.abs(estimate - reference) ** 2))
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+def frame_size():
+    return int(os.environ.get("MRX_FFT_LOG2", "8"))
+
+
+@top.top_test
+async def ml_error_variance(dut):
+    """Error variance of the ML channel in the centre subcarriers against the
+    filter-energy prediction and the float model, for M = 1, 2 and 4."""
+    measured = {}
+    env = top.TopEnv(dut)
+    for ml_m in (1, 2, 4):
+        await env.reset()
+        env.packets = []
+        monitor = ChannelMonitor(dut, env.num_ant, env.num_layer)
+        frame = ml_frame(frame_size(), env.num_layer, ml_m, bursts=2, data_length=1)
+        config = ChannelConfig(profile="flat", static=True, snr_db=10, seed=SEED + ml_m)
+        stream, packets = await top.run_frames(env, [frame], [config])
+        stream_frame = stream.frames[0]
+        samples = await top.front_end_samples(env, stream)
+        monitor.stop()
+
+        layout = frame.layout
+        positions = np.concatenate([layout.cluster_scs(c) for c in layout.allocated_clusters()])
+        taps = bitml.tap_values(frame)
+        centre = set(float_ml.centre_positions(positions, frame.ml_q, taps).tolist())
+        rtl = []
+        model = []
+        for burst, data in zip(frame.bursts(), burst_data_symbols(frame)):
+            rtl.append(error_variance(monitor, stream, stream_frame, data[0], centre))
+            model.append(float_error_variance(samples, stream, stream_frame, burst, centre))
+        data_centre = [
+            sc
+            for sc in centre
+            if layout.pattern[frame.burst_symbol_index()[burst_data_symbols(frame)[0][0]] % layout.period][
+                (sc - layout.first_sc) % layout.cluster_size
+            ]
+            == RE_DATA
+        ]
+        origin = bitml.grid_origin(frame)
+        predicted = float_ml.predicted_variance(
+            raw_noise_variance(stream, frame), np.array(data_centre), frame.ml_q, taps, ml_m, origin
+        )
+        rtl_db = 10 * np.log10(np.mean(rtl) / predicted)
+        model_db = 10 * np.log10(np.mean(model) / predicted)
+        dut._log.info("M = %d: RTL %+.2f dB, float %+.2f dB against the prediction", ml_m, rtl_db, model_db)
+        measured[ml_m] = np.mean(rtl)
+        assert abs(rtl_db) <= 0.5, f"M = {ml_m}: RTL error variance {rtl_db:+.2f} dB from the prediction"
+        assert abs(model_db) <= 0.5, f"M = {ml_m}: float error variance {model_db:+.2f} dB from the prediction"
+        assert abs(rtl_db - model_db) <= 0.3, f"M = {ml_m}: RTL {rtl_db:+.2f} dB against float {model_db:+.2f} dB"
+    for ml_m in (2, 4):
+        ratio_db = 10 * np.log10(measured[ml_m] * ml_m / measured[1])
+        dut._log.info("M = %d: average divides the variance by M within %+.2f dB", ml_m, ratio_db)
+        assert abs(ratio_db) <= 0.3, f"M = {ml_m}: variance ratio {ratio_db:+.2f} dB from 1/M"
+
+
+@top.top_test
+async def ml_bittrue(dut):
+    """An ML frame of two bursts: every LLR equals the bit-true model and
+    hard decisions equal the sent bits."""
+    env = top.TopEnv(dut)
+    await env.reset()
+    frame = ml_frame(frame_size(), env.num_layer, 2, bursts=2, data_length=2)
+    config = ChannelConfig(profile="pedestrian", static=True, snr_db=30, seed=SEED)
+    stream, packets = await top.run_frames(env, [frame], [config])
+    seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
+    assert seen == set(stream.frames[0].signal.bits)
+    await check_llrs(env, packets, stream, stream.frames[0])
+
+
+@top.top_test
+async def ml_back_to_back(dut):
+    """Two ML bursts back to back with different channels and the sink ready
+    on 70% of cycles: each burst is equalized with its own bank."""
+    env = top.TopEnv(dut)
+    await env.reset()
+    frame = ml_frame(frame_size(), env.num_layer, 1, bursts=2, data_length=3, gap=0)
+    channels = [ChannelConfig(profile="pedestrian", static=True, snr_db=30, seed=SEED + n) for n in range(2)]
+    stream, packets = await top.run_frames(env, [frame], channels, user_channel={0: 0, 1: 1}, ready_percent=70)
+    seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
+    assert seen == set(stream.frames[0].signal.bits)
+    await check_llrs(env, packets, stream, stream.frames[0])
+
+
+@top.top_test
+async def ml_first_data_symbol(dut):
+    """128 points, guard N/32: the first data symbol right after the last
+    preamble is equalized with the finished ML pass."""
+    env = top.TopEnv(dut)
+    await env.reset()
+    frame = ml_frame(7, env.num_layer, 1, bursts=2, data_length=2, guard=3)
+    config = ChannelConfig(profile="pedestrian", static=True, snr_db=30, seed=SEED)
+    stream, packets = await top.run_frames(env, [frame], [config])
+    seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
+    assert seen == set(stream.frames[0].signal.bits)
+    await check_llrs(env, packets, stream, stream.frames[0])
+
+
+async def hold_sink(env, until):
+    """Keep the sink from taking beats until the awaitable until returns."""
+    env.sink.pause = True
+    await until
+    env.sink.pause = False
+
+
+async def event_reached(env, index, count):
+    while (await env.firmware.event_count(index)) < count:
+        await ClockCycles(env.dut.clk, 500)
+
+
+@top.top_test
+async def ml_no_free_bank(dut):
+    """Three ML bursts while the sink is held: the third preamble finds both
+    banks owned and is dropped (ML_DROP), its data symbols are erased and
+    flagged, and a fourth burst after the sink is released is received."""
+    env = top.TopEnv(dut)
+    await env.reset()
+    frame = ml_frame(7, env.num_layer, 1, bursts=4, data_length=1)
+    stream, sync = top.make_stream(env, [frame], [ChannelConfig(profile="flat", static=True, snr_db=30, seed=SEED)])
+    await top.start_acquisition(env, stream, sync)
+    env.stream = stream
+    cocotb.start_soon(hold_sink(env, event_reached(env, EVT_ML_DROP, 1)))
+    env.feed(stream.received)
+    watchdog = cocotb.start_soon(env.watchdog(4 * stream.received.shape[1] * 3 + 200000))
+    expected = top.data_symbol_count(frame)
+    packets = await env.collect(expected, top.modulation_lookup([frame]))
+    watchdog.cancel()
+    assert await env.firmware.event_count(EVT_ML_DROP) >= 1
+    top.sample_event("ML_DROP")
+    third = burst_data_symbols(frame)[2]
+    for packet in packets:
+        if packet.symbol in third:
+            assert packet.erase and not any(packet.llrs), f"symbol {packet.symbol}: not erased"
+    await check_llrs(env, packets, stream, stream.frames[0], erased_bursts=(2,))
+
+
+@top.top_test
+async def ml_burst_drops(dut):
+    """A dropped preamble and a dropped last data symbol of ML bursts: the
+    receiver does not stall, no bank leaks, and a later burst is received."""
+    env = top.TopEnv(dut)
+    await env.reset()
+    frame = ml_frame(frame_size(), env.num_layer, 2, bursts=4, data_length=3, gap=0)
+    stream, sync = top.make_stream(env, [frame], [ChannelConfig(profile="flat", static=True, snr_db=30, seed=SEED)])
+    await top.start_acquisition(env, stream, sync)
+    env.set_ready(20)
+    env.feed(stream.received)
+    watchdog = cocotb.start_soon(env.watchdog(40 * stream.received.shape[1]))
+    await env.feeding_done()
+    await ClockCycles(dut.clk, 4 * frame.symbol_length * 4)
+    env.set_ready(100)
+    drops = await env.events([top.EVT_MAP_DROP, top.EVT_CP_DROP, EVT_ML_DROP])
+    assert drops[top.EVT_MAP_DROP] + drops[top.EVT_CP_DROP] > 0, "no symbol was dropped"
+    packets = []
+    while True:
+        try:
+            packets += await cocotb.triggers.with_timeout(env.collect(1, top.modulation_lookup([frame])), 200, "us")
+        except cocotb.triggers.SimTimeoutError:
+            break
+    watchdog.cancel()
+    last_burst = burst_data_symbols(frame)[-1]
+    assert all(s in {p.symbol for p in packets} for s in last_burst), "the last burst was not received"
+
+
+# ----------------------------------------------------------------------------
+# pytest entries
+# ----------------------------------------------------------------------------
+def run_ml(testcase, build, fft_log2=8, extra_env=None):
+    from mrx_runner import LARGE, SMALL, run
+
+    parameters = LARGE if build == "large" else SMALL
+    env = {"MRX_FFT_LOG2": str(fft_log2), "PYTHONPATH": str(HERE.parent)}
+    env.update(extra_env or {})
+    run(
+        toplevel="mrx_top",
+        sources=top.sources(),
+        test_module=sys.modules[__name__],
+        build_name=f"top_{build}",
+        parameters=parameters,
+        checkers=top.checkers(),
+        testcase=testcase,
+        extra_env=env,
+    )
+
+
+not_built = pytest.mark.xfail(
+    strict=False,
+    reason="not built: ML smoothing is missing from mrx_ffit and mrx_ls, so ML data symbols are erased",
+)
+
+
+@not_built
+@pytest.mark.parametrize("build", ["large"])
+def test_ml_error_variance(build):
+    run_ml("ml_error_variance", build, 9)
+
+
+@not_built
+@pytest.mark.parametrize("build", top.BUILDS)
+@pytest.mark.parametrize("fft_log2", [7, 9])
+def test_ml_bittrue(build, fft_log2):
+    run_ml("ml_bittrue", build, fft_log2)
+
+
+@not_built
+def test_ml_back_to_back():
+    run_ml("ml_back_to_back", "large", 8)
+
+
+@not_built
+@pytest.mark.parametrize("build", top.BUILDS)
+def test_ml_first_data_symbol(build):
+    run_ml("ml_first_data_symbol", build, 7)
+
+
+@not_built
+def test_ml_no_free_bank():
+    run_ml("ml_no_free_bank", "large", 7)
+
+
+@not_built
+def test_ml_burst_drops():
+    run_ml("ml_burst_drops", "large", 7)
