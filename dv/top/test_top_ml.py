@@ -20,7 +20,7 @@ import test_top as top  # noqa: E402
 from model import float_ml  # noqa: E402
 from model.bittrue import ml as bitml  # noqa: E402
 from model.bittrue.chain import BitTrueChain  # noqa: E402
-from model.channel import ChannelConfig  # noqa: E402
+from model.channel import REFERENCE_SPACING_HZ, ChannelConfig, profile_taps  # noqa: E402
 from model.frame import (  # noqa: E402
     FIT_ML,
     KIND_DATA,
@@ -107,17 +107,16 @@ def ml_layout(fft_size, num_layer, edge=None):
     return worked_layout(fft_size, count, first_sc=edge)
 
 
-def ml_frame(fft_log2, num_layer, ml_m, bursts, data_length=2, guard=1, q=4, rolloff=0.5, gap=1, layout=None, **extra):
+def ml_frame(fft_log2, num_layer, ml_m, bursts, data_length=2, guard=1, q=4, rolloff=0.5, gap=1, layout=None, shift=0.0):
     """A frame of ML bursts, each of M preambles per layer and data_length
     data symbols, separated by gap skip symbols."""
     size = 1 << fft_log2
     layout = layout or ml_layout(size, num_layer)
-    mod = (1, 1) if num_layer == 2 else (1, 0)
     symbols = skip_symbols(1)
     for number in range(bursts):
-        symbols += ml_burst(num_layer, ml_m, data_length, mod=mod, user=number % 4)
+        symbols += ml_burst(num_layer, ml_m, data_length, mod=(0, 0), user=number % 4)
         symbols += skip_symbols(gap)
-    return Frame(
+    frame = Frame(
         fft_log2=fft_log2,
         guard=guard,
         layout=layout,
@@ -127,8 +126,17 @@ def ml_frame(fft_log2, num_layer, ml_m, bursts, data_length=2, guard=1, q=4, rol
         ml_m=ml_m,
         ml_q=q,
         ml_rolloff=rolloff,
-        **extra,
+        ml_shift=shift,
     )
+    frame.extra["ml_antennas"] = 2 * num_layer
+    return frame
+
+
+def pedestrian_shift(fft_log2):
+    """Half the longest delay of the pedestrian profile in samples at the
+    model's sample rate, which centres its span on the filter (RAMP)."""
+    power, delay = profile_taps("pedestrian")
+    return float(np.max(delay)) * (1 << fft_log2) * REFERENCE_SPACING_HZ / 2
 
 
 def burst_data_symbols(frame):
@@ -139,44 +147,55 @@ def burst_data_symbols(frame):
 # ----------------------------------------------------------------------------
 # Expected values
 # ----------------------------------------------------------------------------
-async def bittrue_results(env, stream, stream_frame, steps=None):
-    """Bit-true chain of an ML frame on the fe samples of the RTL, with the
-    design's CPE phasors checked and used as check_against_bittrue does."""
-    samples = await top.front_end_samples(env, stream)
-    shift = await top.frame_start_shift(env, stream, stream_frame)
-    assert shift == 0, f"frame start found {shift} samples from the model's"
-    chain = BitTrueChain(stream_frame.frame, env.num_ant, 4, noise_floor=1, llr_shift=4)
-    results = chain.run(samples, stream_frame.window_start, steps)
+async def bittrue_results(
+    env, stream, stream_frame, samples=None, window_start=None, steps=None, segments=None, dropped=(), no_bank=()
+):
+    """Bit-true chain of a frame on the fe samples of the RTL. Without
+    samples they are read from the fe link and checked as in test_top."""
+    if samples is None:
+        samples = await top.front_end_samples(env, stream)
+        shift = await top.frame_start_shift(env, stream, stream_frame)
+        assert shift == 0, f"frame start found {shift} samples from the model's"
+    frame = stream_frame.frame
+    chain = BitTrueChain(frame, env.num_ant, 4, noise_floor=1, llr_shift=4)
+    chain.dropped = set(dropped)
+    chain.build_layers = env.num_layer
+    chain.segments = segments
+    chain.no_bank = set(no_bank)
+    start = stream_frame.window_start if window_start is None else window_start
+    results = chain.run(samples, start, steps)
     return chain, results
 
 
-async def check_llrs(env, packets, stream, stream_frame, dropped=(), erased_bursts=(), steps=None):
-    """Every LLR of the frame equals the bit-true model. Symbols in dropped
-    send nothing, and data symbols of erased bursts are zero and flagged."""
-    chain, results = await bittrue_results(env, stream, stream_frame, steps)
+async def check_llrs(env, packets, stream, stream_frame, dropped=(), frame_count=None, cpe=None, **options):
+    """Every LLR of the frame equals the bit-true model, with the design's
+    CPE phasor checked against the model's sums and then used, as
+    check_against_bittrue does. Symbols in dropped send nothing, and data
+    symbols of erased ML bursts are zero and flagged. cpe is an iterator
+    over env.cpe shared by the frames of one run."""
+    chain, results = await bittrue_results(env, stream, stream_frame, dropped=dropped, **options)
     frame = stream_frame.frame
-    erased = set()
-    for number in erased_bursts:
-        erased.update(burst_data_symbols(frame)[number])
-    cpe = iter(env.cpe)
+    cpe = iter(env.cpe) if cpe is None else cpe
     expected = []
     for index in sorted(results):
-        if index in dropped:
-            continue
-        if index in erased:
-            for cluster, layer, eos, llrs in results[index].packets:
-                expected.append((index, cluster, layer, eos and frame.num_layer == env.num_layer, True, [0] * len(llrs)))
-            continue
         angle, phasor = next(cpe)
         x, y = results[index].cpe_sums
-        exact = np.arctan2(y, x)
-        error = (angle - exact * 65536 / (2 * np.pi) + 32768) % 65536 - 32768
-        assert abs(error) <= top.CPE_ANGLE_TOLERANCE, f"symbol {index}: CPE angle {angle} off by {error:.2f} LSB"
-        chain.equalize(results[index], phasor)
+        if getattr(results[index], "erased", False):
+            assert (angle, phasor) == (0, (16384, 0)), f"symbol {index}: CPE of an erased symbol is not zero"
+        else:
+            exact = np.arctan2(y, x)
+            error = (angle - exact * 65536 / (2 * np.pi) + 32768) % 65536 - 32768
+            assert abs(error) <= top.CPE_ANGLE_TOLERANCE, f"symbol {index}: CPE angle {angle} off by {error:.2f} LSB"
+            chain.equalize(results[index], phasor)
+        erase = getattr(results[index], "erased", False)
         for cluster, layer, eos, llrs in results[index].packets:
-            expected.append((index, cluster, layer, eos and frame.num_layer == env.num_layer, False, llrs))
+            expected.append((index, cluster, layer, eos and frame.num_layer == env.num_layer, erase, llrs))
     layers = frame.num_layer
-    got = [(p.symbol, p.cluster, p.layer, p.eos, p.erase, p.llrs) for p in packets if p.symbol in results and p.layer < layers]
+    got = [
+        (p.symbol, p.cluster, p.layer, p.eos, p.erase, p.llrs)
+        for p in packets
+        if p.symbol in results and p.layer < layers and (frame_count is None or p.frame_count == frame_count)
+    ]
     for want, seen in zip(expected, got):
         assert want == seen, f"symbol {want[0]} cluster {want[1]} layer {want[2]}: expected {want[3:]} seen {seen[3:]}"
     assert len(got) == len(expected), f"{len(got)} packets against {len(expected)} expected"
@@ -249,7 +268,7 @@ def float_error_variance(samples, stream, stream_frame, burst, centre):
                 pilots = np.array([layout.pilot_value(row, layer, sc) for sc in positions])
                 raws.append(spectrum[bin_of(positions, size)] / pilots)
             smoothed = float_ml.smooth(np.array(raws), positions, frame.ml_q, taps, shift, size, origin)
-            keep = np.isin(positions, centre)
+            keep = np.isin(positions, np.array(sorted(centre)))
             estimate.append(smoothed[keep])
             reference.append(truth[ant, layer, positions[keep]])
     estimate = np.concatenate(estimate)
@@ -275,7 +294,7 @@ async def ml_error_variance(dut):
         await env.reset()
         env.packets = []
         monitor = ChannelMonitor(dut, env.num_ant, env.num_layer)
-        frame = ml_frame(frame_size(), env.num_layer, ml_m, bursts=2, data_length=1)
+        frame = ml_frame(frame_size(), env.num_layer, ml_m, bursts=4, data_length=1)
         config = ChannelConfig(profile="flat", static=True, snr_db=10, seed=SEED + ml_m)
         stream, packets = await top.run_frames(env, [frame], [config])
         stream_frame = stream.frames[0]
@@ -306,7 +325,7 @@ async def ml_error_variance(dut):
         rtl_db = 10 * np.log10(np.mean(rtl) / predicted)
         model_db = 10 * np.log10(np.mean(model) / predicted)
         dut._log.info("M = %d: RTL %+.2f dB, float %+.2f dB against the prediction", ml_m, rtl_db, model_db)
-        measured[ml_m] = np.mean(rtl)
+        measured[ml_m] = np.mean(rtl) / raw_noise_variance(stream, frame)
         assert abs(rtl_db) <= 0.5, f"M = {ml_m}: RTL error variance {rtl_db:+.2f} dB from the prediction"
         assert abs(model_db) <= 0.5, f"M = {ml_m}: float error variance {model_db:+.2f} dB from the prediction"
         assert abs(rtl_db - model_db) <= 0.3, f"M = {ml_m}: RTL {rtl_db:+.2f} dB against float {model_db:+.2f} dB"
@@ -322,7 +341,7 @@ async def ml_bittrue(dut):
     hard decisions equal the sent bits."""
     env = top.TopEnv(dut)
     await env.reset()
-    frame = ml_frame(frame_size(), env.num_layer, 2, bursts=2, data_length=2)
+    frame = ml_frame(frame_size(), env.num_layer, 2, bursts=2, data_length=2, shift=pedestrian_shift(frame_size()))
     config = ChannelConfig(profile="pedestrian", static=True, snr_db=30, seed=SEED)
     stream, packets = await top.run_frames(env, [frame], [config])
     seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
@@ -336,7 +355,7 @@ async def ml_back_to_back(dut):
     on 70% of cycles: each burst is equalized with its own bank."""
     env = top.TopEnv(dut)
     await env.reset()
-    frame = ml_frame(frame_size(), env.num_layer, 1, bursts=2, data_length=3, gap=0)
+    frame = ml_frame(frame_size(), env.num_layer, 1, bursts=2, data_length=3, gap=0, shift=pedestrian_shift(frame_size()))
     channels = [ChannelConfig(profile="pedestrian", static=True, snr_db=30, seed=SEED + n) for n in range(2)]
     stream, packets = await top.run_frames(env, [frame], channels, user_channel={0: 0, 1: 1}, ready_percent=70)
     seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
@@ -350,7 +369,7 @@ async def ml_first_data_symbol(dut):
     preamble is equalized with the finished ML pass."""
     env = top.TopEnv(dut)
     await env.reset()
-    frame = ml_frame(7, env.num_layer, 1, bursts=2, data_length=2, guard=3)
+    frame = ml_frame(7, env.num_layer, 1, bursts=2, data_length=2, guard=3, shift=pedestrian_shift(7))
     config = ChannelConfig(profile="pedestrian", static=True, snr_db=30, seed=SEED)
     stream, packets = await top.run_frames(env, [frame], [config])
     seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
@@ -393,7 +412,7 @@ async def ml_no_free_bank(dut):
     for packet in packets:
         if packet.symbol in third:
             assert packet.erase and not any(packet.llrs), f"symbol {packet.symbol}: not erased"
-    await check_llrs(env, packets, stream, stream.frames[0], erased_bursts=(2,))
+    await check_llrs(env, packets, stream, stream.frames[0], no_bank=(2,))
 
 
 @top.top_test
@@ -422,6 +441,92 @@ async def ml_burst_drops(dut):
     watchdog.cancel()
     last_burst = burst_data_symbols(frame)[-1]
     assert all(s in {p.symbol for p in packets} for s in last_burst), "the last burst was not received"
+
+
+LIMITS = {"low": (2, 255), "high": (16, 256)}
+
+
+@top.top_test
+async def ml_taps_limits(dut):
+    """Q and roll-off at the limits of rule R8 (Q = 2 with roll-off 255/256,
+    Q = 16 with roll-off 1 and 65 taps): every LLR equals the bit-true model."""
+    env = top.TopEnv(dut)
+    await env.reset()
+    q, rolloff = LIMITS[os.environ.get("MRX_ML_LIMIT", "low")]
+    frame = ml_frame(frame_size(), env.num_layer, 1, bursts=2, data_length=2, q=q, rolloff=rolloff / 256)
+    frame.extra.update(ml_rolloff_word=rolloff, ml_antennas=env.num_ant)
+    config = ChannelConfig(profile="flat", static=True, snr_db=30, seed=SEED)
+    stream, packets = await top.run_frames(env, [frame], [config])
+    seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
+    assert seen == set(stream.frames[0].signal.bits)
+    await check_llrs(env, packets, stream, stream.frames[0])
+
+
+@top.top_test
+async def ml_taps_refused(dut):
+    """Q = 2 with roll-off 1 breaks Q > 1 + roll-off: the frame start is
+    rejected (REJECT) and no symbol is received."""
+    env = top.TopEnv(dut)
+    await env.reset()
+    frame = ml_frame(frame_size(), env.num_layer, 1, bursts=1, data_length=2, q=2, rolloff=1.0)
+    frame.extra.update(ml_rolloff_word=256, ml_antennas=env.num_ant)
+    assert bitml.taps_refused(2, bitml.half_length(frame), 256)
+    stream, sync = top.make_stream(env, [frame], [ChannelConfig(profile="flat", static=True, snr_db=30, seed=SEED)])
+    await top.start_acquisition(env, stream, sync)
+    env.feed(stream.received)
+    await env.feeding_done()
+    await ClockCycles(dut.clk, 4 * frame.symbol_length * 4)
+    events = await env.events([top.EVT_REJECT, top.EVT_FRAME_START])
+    assert events[top.EVT_REJECT] >= 1, "the frame start was not rejected"
+    assert events[top.EVT_FRAME_START] == 0, "a frame started with a refused ML_TAPS set"
+    assert env.sink.empty(), "LLRs left for a rejected frame"
+    top.sample_event("REJECT")
+
+
+def insert_sample(stream, at):
+    """Delay everything from sample at by one sample (a timing step)."""
+    received = stream.received
+    stream.received = np.concatenate([received[:, :at], received[:, at - 1 : at], received[:, at:]], axis=1)
+
+
+@top.top_test
+async def ml_timing_step(dut):
+    """The delay grows by one sample in the prefix of the first data symbol
+    after the preambles: tracking steps the window, mrx_map removes the ramp
+    of STEP_ACC, and every LLR equals the bit-true model with the observed
+    windows, so the preamble estimate stays valid after the step."""
+    import test_top_power as tpw
+
+    env = top.TopEnv(dut)
+    await env.reset()
+    frame = ml_frame(frame_size(), env.num_layer, 1, bursts=1, data_length=8)
+    stream, sync = top.make_stream(env, [frame], [ChannelConfig(profile="flat", static=True, snr_db=30, seed=SEED)])
+    stream_frame = stream.frames[0]
+    first_data = burst_data_symbols(frame)[0][0]
+    at = stream_frame.offset + int(stream_frame.signal.symbol_start[first_data]) + 2 + top.stream_delay(stream)
+    insert_sample(stream, at)
+    steps = tpw.StepMonitor(dut)
+    await tpw.start_tracking(env, stream, sync, step_limit=1)
+    packets = await tpw.receive(env, stream, [frame])
+    samples = await tpw.tracked_samples(env, stream)
+    dut._log.info("steps %s", steps.steps)
+    assert [s for _, s in steps.steps] == [1], f"steps {steps.steps} for a one-sample delay"
+    offsets = tpw.symbol_offsets(stream, steps.steps)[0]
+    shift = [offsets[i] for i in range(len(frame.symbols))]
+    _, step_acc = tpw.step_segments(frame, shift)
+    await check_llrs(
+        env,
+        packets,
+        stream,
+        stream_frame,
+        samples=samples,
+        window_start=stream_frame.window_start + np.array(shift),
+        steps=step_acc,
+    )
+    after = [i for i in burst_data_symbols(frame)[0] if shift[i] == 1]
+    assert after, "no data symbol after the step"
+    seen = top.check_hard_decisions([p for p in packets if p.symbol in after], stream_frame, lambda p: True)
+    assert seen == set(after), "symbols after the step were not recovered"
 
 
 # ----------------------------------------------------------------------------
@@ -483,3 +588,19 @@ def test_ml_no_free_bank():
 @not_built
 def test_ml_burst_drops():
     run_ml("ml_burst_drops", "large", 7)
+
+
+@not_built
+@pytest.mark.parametrize("limit", ["low", "high"])
+def test_ml_taps_limits(limit):
+    run_ml("ml_taps_limits", "large", 7, {"MRX_ML_LIMIT": limit})
+
+
+@not_built
+def test_ml_taps_refused():
+    run_ml("ml_taps_refused", "small", 7)
+
+
+@not_built
+def test_ml_timing_step():
+    run_ml("ml_timing_step", "large", 8)

@@ -18,6 +18,8 @@ from cocotb.triggers import ClockCycles, RisingEdge  # noqa: E402
 from cocotb.utils import get_sim_time  # noqa: E402
 
 import test_top as top  # noqa: E402
+import test_top_ml as tml  # noqa: E402
+from model.firmware import SyncSetup  # noqa: E402
 from model.channel import ChannelConfig  # noqa: E402
 from model.frame import Frame, data_burst, skip_symbols, two_layer_layout, worked_layout  # noqa: E402
 
@@ -173,6 +175,456 @@ async def antenna_powered_down(dut):
 
 
 # ----------------------------------------------------------------------------
+# Tracking
+# ----------------------------------------------------------------------------
+TRACK_EN = 1 << 1
+SYNC_TRACK_COUNT = 10
+SYNC_STATE = 0
+SYNC_CORRECTION = 7
+STATE_FRAMING = 8
+EVT_SYNC_LOST = 9
+
+
+class TrackSetup(SyncSetup):
+    """Acquisition words plus the tracking words of the sync section."""
+
+    def __init__(self, *args, window=8, xc_window=16, freq_p=2, freq_i=4, step_limit=2, lost=0, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.track = {8: window, 9: xc_window, 10: freq_p | freq_i << 4 | step_limit << 8, 11: lost}
+
+    def control(self, framing):
+        return super().control(framing) | (TRACK_EN if framing else 0)
+
+    def words(self):
+        words = super().words()
+        words.update(self.track)
+        return words
+
+
+def tracked_offset(frame, seq_len):
+    """FRAME_OFFSET of a continued frame: the start lies G + SEQ_LEN - 1
+    samples before the last sequence sample of its symbol 0."""
+    return -(frame.guard_size + seq_len - 1)
+
+
+async def start_tracking(env, stream, sync, continue_on_loss=False, **track):
+    """Acquisition on the beacon with TRACK_EN set, every later frame
+    committed as a continued frame. The search is left running."""
+    frames = stream.frames
+    await env.configure(
+        frames[0].frame, 0, sync, top.sync_frame_offset(stream, frames[0], len(sync)), follow=len(frames) > 1
+    )
+    await env.firmware.enable_framing(continue_on_loss)
+    base = top.acquisition_setup(stream, env.num_ant)
+    setup = TrackSetup(
+        base.cp_window,
+        base.xc_start,
+        base.xc_window,
+        cp_metric_shift=base.cp_metric_shift,
+        ant_mask=base.ant_mask,
+        **track,
+    )
+    await env.firmware.configure_sync(setup)
+    env.start_capture(stream.received.shape[1])
+    cocotb.start_soon(load_continued(env, stream, sync))
+
+
+async def load_continued(env, stream, sync):
+    for number, stream_frame in enumerate(stream.frames[1:], start=1):
+        while (await env.firmware.event_count(top.EVT_FRAME_START)) < number:
+            await ClockCycles(env.dut.clk, 300)
+        follow = number < len(stream.frames) - 1
+        offset = tracked_offset(stream_frame.frame, len(sync))
+        await env.configure(stream_frame.frame, number % 2, sync, offset, follow=follow)
+
+
+class StepMonitor:
+    """Timing steps requested by mrx_sync, with the fe index of the request."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.steps = []
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        index = 0
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.fe_valid.value):
+                index = int(dut.fe_index.value)
+            if int(dut.rst_n.value) and int(dut.sync_step_valid.value):
+                step = int(dut.sync_step.value)
+                self.steps.append((index, 1 if step == 1 else -1))
+
+
+def symbol_offsets(stream, step_log):
+    """Window shift of every symbol of every frame from the requested steps.
+    A request seen while the tracker is in symbol m is applied by mrx_cp at
+    the end of symbol m, so it moves every later symbol."""
+    delay = top.stream_delay(stream)
+    starts = []
+    for number, stream_frame in enumerate(stream.frames):
+        for index in range(len(stream_frame.frame.symbols)):
+            starts.append((number, index, stream_frame.offset + int(stream_frame.signal.symbol_start[index]) + delay))
+    shift = np.zeros(len(starts), dtype=np.int64)
+    for fe_index, step in step_log:
+        current = max(k for k, (_, _, s) in enumerate(starts) if s + shift[k] <= fe_index)
+        shift[current + 1 :] += step
+    out = {}
+    for k, (number, index, _) in enumerate(starts):
+        out.setdefault(number, {})[index] = int(shift[k])
+    return out
+
+
+def step_segments(frame, offsets):
+    """Bursts split where the window moved, with STEP_ACC of every symbol."""
+    spans = []
+    step_acc = [0] * len(frame.symbols)
+    for first, last in frame.bursts():
+        start = first
+        for index in range(first, last + 1):
+            step_acc[index] = max(-8, min(7, offsets[index] - offsets[first]))
+            if index > first and offsets[index] != offsets[index - 1]:
+                spans.append((start, index - 1))
+                start = index
+        spans.append((start, last))
+    return spans, step_acc
+
+
+async def tracked_samples(env, stream):
+    """fe samples of the whole stream. The NCO word changes every symbol
+    under tracking, so the derotation check of test_top does not apply."""
+    await env.feeding_done()
+    await ClockCycles(env.dut.clk, 200)
+    count = stream.received.shape[1]
+    assert np.all(env.fe_seen[:, :count]), "fe link missed sample periods"
+    return env.fe_samples[:, :count]
+
+
+def drift(received, start, samples_per_sample):
+    """Delay that grows by samples_per_sample per sample from start, applied
+    by a windowed-sinc interpolator and rounded back to 16 bits."""
+    count = received.shape[1]
+    delay = np.maximum(0, np.arange(count) - start) * samples_per_sample
+    position = np.arange(count) - delay
+    base = np.floor(position).astype(np.int64)
+    fraction = position - base
+    out = np.zeros_like(received)
+    for tap in range(-8, 9):
+        index = np.clip(base + tap, 0, count - 1)
+        offset = tap - fraction
+        kernel = np.sinc(offset) * (0.5 + 0.5 * np.cos(np.pi * offset / 9))
+        out += received[:, index] * kernel[None, :]
+    return np.round(out.real) + 1j * np.round(out.imag)
+
+
+def tracked_frames(fft_log2, num_layer, count, bursts=(6,), win_offset=0):
+    frames = []
+    for _ in range(count):
+        frame = top.default_frame(fft_log2, num_layer, bursts=bursts)
+        frame.win_offset = win_offset
+        frames.append(frame)
+    return frames
+
+
+async def receive(env, stream, frames, budget=None):
+    env.feed(stream.received)
+    watchdog = cocotb.start_soon(env.watchdog(budget or 4 * stream.received.shape[1] * 3 + 200000))
+    packets = await env.collect(sum(top.data_symbol_count(f) for f in frames), top.modulation_lookup(frames))
+    watchdog.cancel()
+    return packets
+
+
+@top.top_test
+async def tracking_drift(dut):
+    """A delay that drifts by three samples over three continued frames:
+    the window steps by one sample at a time, across the prefix boundary
+    (WIN_OFFSET 1), every step starts a fit segment, and every LLR equals
+    the bit-true model with the observed windows."""
+    env = top.TopEnv(dut)
+    await env.reset()
+    frames = tracked_frames(frame_size(), env.num_layer, 3, win_offset=1)
+    stream, sync = top.make_stream(env, frames, [ChannelConfig(profile="flat", snr_db=30, seed=SEED)])
+    first = stream.frames[0].offset + 2 * frames[0].symbol_length
+    span = stream.received.shape[1] - first
+    stream.received = drift(stream.received, first, 3.0 / span)
+    steps = StepMonitor(dut)
+    descriptors = DescriptorMonitor(dut)
+    await start_tracking(env, stream, sync, step_limit=2)
+    packets = await receive(env, stream, frames)
+    samples = await tracked_samples(env, stream)
+    total = sum(step for _, step in steps.steps)
+    dut._log.info("steps %s", steps.steps)
+    assert all(step == 1 for _, step in steps.steps), f"a step against the drift: {steps.steps}"
+    assert 2 <= total <= 4, f"{total} steps for a drift of 3 samples"
+
+    offsets = symbol_offsets(stream, steps.steps)
+    cpe = iter(env.cpe)
+    for number, stream_frame in enumerate(stream.frames):
+        frame = stream_frame.frame
+        shift = [offsets[number][i] for i in range(len(frame.symbols))]
+        spans, step_acc = step_segments(frame, shift)
+        for index, acc in enumerate(step_acc):
+            seen = descriptors.fields.get((number + 1, index))
+            if seen is not None:
+                assert seen[0] == acc, f"frame {number} symbol {index}: STEP_ACC {seen[0]} against {acc}"
+                starts = any(first == index for first, _ in spans)
+                assert seen[1] == starts, f"frame {number} symbol {index}: SEG_START {seen[1]}"
+        await tml.check_llrs(
+            env,
+            packets,
+            stream,
+            stream_frame,
+            frame_count=number + 1,
+            cpe=cpe,
+            samples=samples,
+            window_start=stream_frame.window_start + np.array(shift),
+            steps=step_acc,
+            segments=spans,
+        )
+
+
+class DescriptorMonitor:
+    """STEP_ACC and SEG_START of every data symbol on the ffit_eq link."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.fields = {}
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                continue
+            if int(dut.ffit_eq_valid.value) and int(dut.eq_ffit_ready.value) and int(dut.ffit_eq_sos.value):
+                desc = int(dut.ffit_eq_desc.value)
+                if (desc >> 34) & 3 != 1 or (desc >> 76) & 1:
+                    continue
+                step_acc = (desc >> 72) & 0xF
+                step_acc -= (step_acc & 8) << 1
+                self.fields[(desc & 0xFF, (desc >> 8) & 0xFF)] = (step_acc, bool((desc >> 47) & 1))
+
+
+def remove_sequence(stream, number, seq_len):
+    """Replace the sync sequence of frame number by noise of the same power."""
+    stream_frame = stream.frames[number]
+    frame = stream_frame.frame
+    start = stream_frame.offset + frame.guard_size + top.stream_delay(stream)
+    rng = np.random.default_rng(SEED + number)
+    piece = stream.received[:, start : start + seq_len]
+    rms = np.sqrt(np.mean(np.abs(piece) ** 2) / 2)
+    noise = rng.standard_normal(piece.shape) + 1j * rng.standard_normal(piece.shape)
+    stream.received[:, start : start + seq_len] = np.round(noise.real * rms) + 1j * np.round(noise.imag * rms)
+
+
+@top.top_test
+async def sync_lost(dut):
+    """Frames 2 and 3 of a tracked run lack the sync sequence: with
+    TRACK_LOST = 2, SYNC_LOST is raised once with its irq, FRAME_EN is
+    cleared, framing stops and mrx_sync returns to acquisition."""
+    env = top.TopEnv(dut)
+    await env.reset()
+    frames = tracked_frames(frame_size(), env.num_layer, 4, bursts=(3,))
+    stream, sync = top.make_stream(env, frames, [ChannelConfig(profile="flat", snr_db=30, seed=SEED)])
+    for number in (2, 3):
+        remove_sequence(stream, number, len(sync))
+    await env.firmware.write(env.regs["EVENT_MASK"], 1 << EVT_SYNC_LOST)
+    await start_tracking(env, stream, sync, lost=2)
+    attempts = (await env.firmware.unit_status(top.UNIT_SYNC, SYNC_STATE)) >> 16
+    packets = await receive(env, stream, frames[:2])
+    watchdog = cocotb.start_soon(env.watchdog(8 * stream.received.shape[1]))
+    while not int(dut.irq.value):
+        await ClockCycles(dut.clk, 50)
+    watchdog.cancel()
+    assert await env.firmware.event_count(EVT_SYNC_LOST) == 1
+    top.sample_event("SYNC_LOST")
+    control = await env.firmware.read(env.regs["CONTROL"])
+    assert not env.regs.get("CONTROL", "FRAME_EN", control), "FRAME_EN still set after SYNC_LOST"
+    await env.feeding_done()
+    await ClockCycles(dut.clk, 4 * frames[0].symbol_length * 2)
+    state = await env.firmware.unit_status(top.UNIT_SYNC, SYNC_STATE)
+    assert state & 0xF != STATE_FRAMING, "mrx_sync still framing after SYNC_LOST"
+    assert (state >> 16) > attempts, "acquisition did not restart"
+    for number in (0, 1):
+        seen = top.check_hard_decisions([p for p in packets if p.frame_count == number + 1], stream.frames[number], lambda p: True)
+        assert seen == set(stream.frames[number].signal.bits), f"frame {number} incomplete"
+
+
+@top.top_test
+async def tracking_half_subcarrier(dut):
+    """An offset of 2.45 subcarriers under tracking in one short slot: the
+    bits are recovered and the final correction is within 0.05 subcarrier."""
+    env = top.TopEnv(dut)
+    await env.reset()
+    offset = 2.45
+    frames = tracked_frames(frame_size(), env.num_layer, 1, bursts=(3,))
+    config = ChannelConfig(profile="flat", snr_db=30, seed=SEED, cfo_subcarriers=offset)
+    stream, sync = top.make_stream(env, frames, [config])
+    await start_tracking(env, stream, sync, freq_p=1, freq_i=3)
+    packets = await receive(env, stream, frames)
+    correction = await env.firmware.unit_status(top.UNIT_SYNC, SYNC_CORRECTION)
+    correction -= (correction & (1 << 31)) << 1
+    found = correction * frames[0].fft_size / 2**32
+    dut._log.info("correction %.4f subcarriers for %.2f", found, offset)
+    assert abs(found - offset) <= 0.05, f"correction {found:.3f} subcarriers for {offset}"
+    seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
+    assert seen == set(stream.frames[0].signal.bits)
+
+
+# ----------------------------------------------------------------------------
+# AGC and antenna selection
+# ----------------------------------------------------------------------------
+EVT_FRAME_END = 16
+
+
+async def watch_gain(dut, log):
+    """(cycle, gain) of every rf_gain change and the cycles irq rose."""
+    cycle = 0
+    gain = int(dut.rf_gain.value)
+    irq = 0
+    while True:
+        await RisingEdge(dut.clk)
+        cycle += 1
+        now = int(dut.rf_gain.value)
+        if now != gain:
+            log["gain"].append((cycle, now))
+            gain = now
+        level = int(dut.irq.value)
+        if level and not irq:
+            log["irq"].append(cycle)
+        irq = level
+
+
+@top.top_test
+async def agc_power_step(dut):
+    """A 10 dB step in input power at the second of three continued frames:
+    rf_gain moves only in the cycle after a FRAME_END interrupt, down by
+    STEP toward MIN and never outside [MIN, MAX]."""
+    env = top.TopEnv(dut)
+    await env.reset()
+    regs = env.regs
+    frames = tracked_frames(frame_size(), env.num_layer, 4, bursts=(2,))
+    stream, sync = top.make_stream(env, frames, [ChannelConfig(profile="flat", snr_db=30, seed=SEED)])
+    step_at = stream.frames[1].offset
+    stream.received[:, step_at:] = np.round(stream.received[:, step_at:] * np.sqrt(10))
+    stream.received = np.clip(stream.received.real, -32768, 32767) + 1j * np.clip(stream.received.imag, -32768, 32767)
+    level = float(np.mean(np.abs(stream.received[:, stream.frames[0].offset : step_at]) ** 2))
+
+    gain_min, gain_max, step, start = 104, 130, 8, 120
+    await env.firmware.write(regs.unit_cfg(top.UNIT_FE, 0), 8 << 8)
+    await env.firmware.write(regs["RF_GAIN"], start)
+    await env.firmware.write(regs["AGC_LIMIT"], gain_min | gain_max << 8)
+    await env.firmware.write(regs["AGC_LOW"], int(level / 4))
+    await env.firmware.write(regs["AGC_HIGH"], int(level * 4))
+    await env.firmware.write(regs["AGC_PERIOD"], 0)
+    await env.firmware.write(regs["AGC_CTRL"], 1 | step << 8)
+    await env.firmware.write(regs["EVENT_MASK"], 1 << EVT_FRAME_END)
+    log = {"gain": [], "irq": []}
+    watcher = cocotb.start_soon(watch_gain(dut, log))
+
+    async def acknowledge():
+        while True:
+            await RisingEdge(dut.irq)
+            await env.firmware.write(regs["EVENT_STATUS"], 1 << EVT_FRAME_END)
+
+    cocotb.start_soon(acknowledge())
+    await start_tracking(env, stream, sync)
+    await receive(env, stream, frames)
+    await ClockCycles(dut.clk, 4 * frames[0].symbol_length * 3)
+    watcher.cancel()
+    ends = await env.firmware.event_count(EVT_FRAME_END)
+    dut._log.info("gain changes %s, FRAME_END interrupts at %s", log["gain"], log["irq"])
+    assert ends == len(frames), f"{ends} FRAME_END events for {len(frames)} frames"
+    assert log["gain"], "the gain never moved after the power step"
+    previous = start
+    for cycle, gain in log["gain"]:
+        assert any(0 <= cycle - rise <= 2 for rise in log["irq"]), f"gain change at cycle {cycle} off a frame boundary"
+        assert gain_min <= gain <= gain_max, f"gain {gain} outside [{gain_min}, {gain_max}]"
+        assert gain == max(previous - step, gain_min), f"gain {previous} to {gain}, one step down expected"
+        previous = gain
+    assert previous == gain_min
+
+
+async def poll_antennas(env, log, indices):
+    """ANT_STATUS and the lane gate counters, sampled back to back."""
+    while True:
+        status = await env.firmware.read(env.regs["ANT_STATUS"])
+        counts = [await env.firmware.gate_count(i) for i in indices]
+        log.append((get_sim_time("ns"), status, counts))
+        await ClockCycles(env.dut.clk, 200)
+
+
+async def window_masks(dut, violations, windows):
+    """Every window entering the FFT belongs to an antenna of its ANT_MASK."""
+    while True:
+        await RisingEdge(dut.clk)
+        if not int(dut.rst_n.value):
+            continue
+        if int(dut.cp_fft_valid.value) and int(dut.fft_cp_ready.value) and int(dut.cp_fft_sof.value):
+            if int(dut.cp_fft_marker.value):
+                continue
+            ant = int(dut.cp_fft_ant.value)
+            mask = (int(dut.cp_fft_desc.value) >> 65) & 0xF
+            windows[ant] = windows.get(ant, 0) + 1
+            if not mask >> ant & 1:
+                violations.append((ant, mask))
+
+
+@top.top_test
+async def antenna_selection(dut):
+    """Antenna selection with hysteresis and probes while the last antenna
+    fades: it is powered down outside probes, its lane and window FIFO get
+    no enabled cycle then, no window of it enters the FFT outside its
+    ANT_MASK, and the bits are recovered on the other antennas."""
+    env = top.TopEnv(dut)
+    await env.reset()
+    regs = env.regs
+    last = env.num_ant - 1
+    frame = top.default_frame(frame_size(), env.num_layer, bursts=(30,))
+    stream, sync = top.make_stream(env, [frame], [ChannelConfig(profile="flat", snr_db=30, seed=SEED)])
+    rng = np.random.default_rng(SEED)
+    begin = stream.frames[0].offset
+    faded = stream.received[last, begin:]
+    rms = np.sqrt(np.mean(np.abs(faded) ** 2) / 2)
+    noise = (rng.standard_normal(faded.shape) + 1j * rng.standard_normal(faded.shape)) * rms * 0.3
+    mixed = faded * 0.02 + noise
+    stream.received[last, begin:] = np.round(mixed.real) + 1j * np.round(mixed.imag)
+
+    await env.firmware.write(
+        regs["ANT_SEL"],
+        regs.field("ANT_SEL", "ENABLE", 1) | regs.field("ANT_SEL", "MIN_ACTIVE", last) | regs.field("ANT_SEL", "HYST", 2),
+    )
+    await env.firmware.write(regs["ANT_PROBE"], regs.field("ANT_PROBE", "INTERVAL", 10) | regs.field("ANT_PROBE", "PERIOD", 5))
+    log = []
+    violations = []
+    windows = {}
+    poller = cocotb.start_soon(poll_antennas(env, log, [GATE_FE_LANE0 + last, GATE_CP_LANE0 + last]))
+    checker = cocotb.start_soon(window_masks(dut, violations, windows))
+    await top.start_acquisition(env, stream, sync)
+    packets = await receive(env, stream, [frame])
+    poller.cancel()
+    checker.cancel()
+
+    assert not violations, f"windows outside ANT_MASK entered the FFT: {violations[:4]}"
+    down = [status for _, status, _ in log if not (status >> 4) >> last & 1]
+    assert len(down) >= 2, "the fading antenna was never powered down"
+    quiet = 0
+    for (time_a, status_a, counts_a), (time_b, status_b, counts_b) in zip(log, log[1:]):
+        if not (status_a >> 4) >> last & 1 and not (status_b >> 4) >> last & 1:
+            assert counts_a == counts_b, f"antenna {last} gates enabled while powered down ({time_a} to {time_b} ns)"
+            quiet += 1
+    assert quiet > 0, "no interval with the antenna powered down between two samples"
+    selected = [(status >> 8) & 0xF for _, status, _ in log]
+    assert all(not (s >> last) & 1 for s in selected[len(selected) // 2 :] if s != (1 << env.num_ant) - 1)
+    assert any((status >> 16) & 1 for _, status, _ in log), "no probe was seen"
+    seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
+    assert seen == set(stream.frames[0].signal.bits)
+
+
+# ----------------------------------------------------------------------------
 # pytest entries
 # ----------------------------------------------------------------------------
 def run_power(testcase, build, fft_log2=9, extra_env=None):
@@ -203,3 +655,33 @@ def test_power_sparse_allocation(fft_log2, symbols):
 @pytest.mark.parametrize("build", top.BUILDS)
 def test_antenna_powered_down(build):
     run_power("antenna_powered_down", build, 7)
+
+
+not_built = pytest.mark.xfail(strict=False, reason="not built: sync tracking, AGC and antenna selection are missing")
+
+
+@not_built
+@pytest.mark.parametrize("build", top.BUILDS)
+def test_tracking_drift(build):
+    run_power("tracking_drift", build, 8)
+
+
+@not_built
+def test_sync_lost():
+    run_power("sync_lost", "large", 7)
+
+
+@not_built
+@pytest.mark.parametrize("build,fft_log2", [("small", 11), ("large", 12)], ids=["2048", "4096"])
+def test_tracking_half_subcarrier(build, fft_log2):
+    run_power("tracking_half_subcarrier", build, fft_log2)
+
+
+@not_built
+def test_agc_power_step():
+    run_power("agc_power_step", "small", 7)
+
+
+@not_built
+def test_antenna_selection():
+    run_power("antenna_selection", "large", 7)

@@ -60,6 +60,7 @@ class BitTrueChain:
         self.exponent = {}
         self.dropped = set()
         self.build_layers = None
+        self.segments = None
 
     # ------------------------------------------------------------------------
     # FFT, map and raw estimates
@@ -180,7 +181,8 @@ class BitTrueChain:
             return ml.run_frame(self, self.dropped, self.build_layers)
 
         results = {}
-        for first, last in frame.bursts():
+        spans = self.segments if self.segments is not None else frame.bursts()
+        for first, last in spans:
             previous_noise = {}
             for index in range(first, last + 1):
                 if frame.symbols[index].kind != KIND_DATA:

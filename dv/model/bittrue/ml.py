@@ -4,7 +4,7 @@
 
 import numpy as np
 
-from ..frame import KIND_DATA, KIND_PREAMBLE, RE_DATA, RE_PILOT0
+from ..frame import KIND_DATA, KIND_PREAMBLE, MOD_BITS, RE_DATA, RE_PILOT0
 from . import ls
 from .map import ramp_phasor
 
@@ -289,7 +289,8 @@ def cpe_sums(chain, index, burst, antennas):
 
 def run_frame(chain, dropped=(), build_layers=None, antennas=None):
     """Results of every data symbol of an ML frame, as BitTrueChain.run
-    gives them for the fit modes. Data symbols in dropped are left out."""
+    gives them for the fit modes. Data symbols in dropped are left out, and
+    bursts whose number is in chain.no_bank are erased."""
     from .chain import ChainSymbol
 
     frame = chain.frame
@@ -297,8 +298,12 @@ def run_frame(chain, dropped=(), build_layers=None, antennas=None):
     build_layers = build_layers or frame.num_layer
     antennas = list(antennas or range(chain.num_ant))
     results = {}
-    for first, last in frame.bursts():
-        burst = smooth_burst(chain, first, last, build_layers, antennas, dropped)
+    no_bank = getattr(chain, "no_bank", ())
+    for number, (first, last) in enumerate(frame.bursts()):
+        if number in no_bank:
+            burst = MlBurst(None, 0, True)
+        else:
+            burst = smooth_burst(chain, first, last, build_layers, antennas, dropped)
         for index in range(first, last + 1):
             if frame.symbols[index].kind != KIND_DATA or index in dropped:
                 continue
@@ -311,7 +316,7 @@ def run_frame(chain, dropped=(), build_layers=None, antennas=None):
                     scs = layout.cluster_scs(cluster)[positions]
                     rows = slice(ordinal * len(positions), (ordinal + 1) * len(positions))
                     for number, ant in enumerate(antennas):
-                        matrix[rows, ant, :] = burst.channel[number, : frame.num_layer, scs].T
+                        matrix[rows, ant, :] = burst.channel[number][: frame.num_layer][:, scs].T
             data = {ant: chain.data[(index, ant)] for ant in range(chain.num_ant)}
             result = ChainSymbol(
                 index=index,
@@ -325,4 +330,13 @@ def run_frame(chain, dropped=(), build_layers=None, antennas=None):
             results[index] = result
             if not burst.erased:
                 chain.equalize(result)
+                continue
+
+            # erased symbols send zero LLRs in their usual packets
+            result.packets = []
+            for ordinal, cluster in enumerate(clusters):
+                for layer in range(frame.num_layer):
+                    width = MOD_BITS[frame.symbols[index].mod[layer]]
+                    eos = ordinal == len(clusters) - 1 and layer == frame.num_layer - 1
+                    result.packets.append((cluster, layer, eos, [0] * (len(positions) * width)))
     return results
