@@ -2,6 +2,7 @@
 # firmware.py : frame configuration through APB registers and tables
 # ============================================================================
 
+import os
 import re
 from dataclasses import dataclass
 from pathlib import Path
@@ -14,6 +15,10 @@ from .frame import FIT_LINEAR, FIT_ML
 
 REPO = Path(__file__).resolve().parents[2]
 HEADER = REPO / "sw" / "mrx_regs.h"
+
+# A run against another tree's RTL (MRX_RTL) takes that tree's register header
+if os.environ.get("MRX_RTL") and (Path(os.environ["MRX_RTL"]).parent / "sw" / "mrx_regs.h").exists():
+    HEADER = Path(os.environ["MRX_RTL"]).parent / "sw" / "mrx_regs.h"
 
 
 # ----------------------------------------------------------------------------

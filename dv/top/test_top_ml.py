@@ -94,6 +94,39 @@ class ChannelMonitor:
         self.task.cancel()
 
 
+class EqualizerMonitor:
+    """Symbols and SINR words of every RE on the eq_llr link, by frame and
+    symbol, as (cluster, [(X, SINR word) per layer])."""
+
+    def __init__(self, dut, num_layer):
+        self.dut = dut
+        self.num_layer = num_layer
+        self.symbols = {}
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        key = None
+        while True:
+            await RisingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                continue
+            if not (int(dut.eq_llr_valid.value) and int(dut.llr_eq_ready.value)):
+                continue
+            if int(dut.eq_llr_sos.value):
+                desc = int(dut.eq_llr_desc.value)
+                key = (desc & 0xFF, (desc >> 8) & 0xFF)
+            if int(dut.eq_llr_marker.value):
+                continue
+            symbol = int(dut.eq_llr_symbol.value)
+            sinr = int(dut.eq_llr_sinr.value)
+            layers = []
+            for layer in range(self.num_layer):
+                lane = symbol >> (32 * layer)
+                layers.append(((signed16(lane), signed16(lane >> 16)), (sinr >> (16 * layer)) & 0xFFFF))
+            self.symbols.setdefault(key, []).append((int(dut.eq_llr_cluster.value), layers))
+
+
 # ----------------------------------------------------------------------------
 # Frames
 # ----------------------------------------------------------------------------
@@ -107,14 +140,16 @@ def ml_layout(fft_size, num_layer, edge=None):
     return worked_layout(fft_size, count, first_sc=edge)
 
 
-def ml_frame(fft_log2, num_layer, ml_m, bursts, data_length=2, guard=1, q=4, rolloff=0.5, gap=1, layout=None, shift=0.0):
+def ml_frame(
+    fft_log2, num_layer, ml_m, bursts, data_length=2, guard=1, q=4, rolloff=0.5, gap=1, layout=None, shift=0.0, mod=(0, 0)
+):
     """A frame of ML bursts, each of M preambles per layer and data_length
     data symbols, separated by gap skip symbols."""
     size = 1 << fft_log2
     layout = layout or ml_layout(size, num_layer)
     symbols = skip_symbols(1)
     for number in range(bursts):
-        symbols += ml_burst(num_layer, ml_m, data_length, mod=(0, 0), user=number % 4)
+        symbols += ml_burst(num_layer, ml_m, data_length, mod=mod, user=number % 4)
         symbols += skip_symbols(gap)
     frame = Frame(
         fft_log2=fft_log2,
@@ -167,7 +202,38 @@ async def bittrue_results(
     return chain, results
 
 
-async def check_llrs(env, packets, stream, stream_frame, dropped=(), frame_count=None, cpe=None, **options):
+def check_channel(monitor, results, frame, frame_count):
+    """H and noise of every data RE on the ffit_eq link against the model."""
+    layers = frame.num_layer
+    for index, result in sorted(results.items()):
+        beats = monitor.symbols.get((frame_count, index), [])
+        assert len(beats) == len(result.data_sc), f"symbol {index}: {len(beats)} channel beats, {len(result.data_sc)} expected"
+        per = len(result.data_sc) // max(1, len(result.noise))
+        for re, (cluster, sc, h, noise, erase) in enumerate(beats):
+            want_noise = result.noise[re // per]
+            assert noise == want_noise, f"symbol {index} cluster {cluster}: noise {noise} against {want_noise}"
+            want = result.channel[re, :, :layers]
+            assert np.array_equal(h[:, :layers], want), f"symbol {index} sc {sc}: H {h[:, :layers]} against {want}"
+
+
+def check_equalizer(equalizer, result, frame, frame_count):
+    """Symbols and SINR words of every data RE on the eq_llr link."""
+    beats = equalizer.symbols.get((frame_count, result.index), [])
+    assert len(beats) == len(result.sinr_words), f"symbol {result.index}: {len(beats)} equalizer beats"
+    for re, (cluster, layers) in enumerate(beats):
+        for layer in range(frame.num_layer):
+            (xi, xq), word = layers[layer]
+            want_word = result.sinr_words[re][layer]
+            want_x = result.symbols[re, layer] * 4096
+            assert word == want_word, (
+                f"symbol {result.index} cluster {cluster} RE {re} layer {layer}: SINR word {word:#06x} "
+                f"against {want_word:#06x}, X ({xi}, {xq}) against ({want_x.real:.0f}, {want_x.imag:.0f})"
+            )
+
+
+async def check_llrs(
+    env, packets, stream, stream_frame, dropped=(), frame_count=None, cpe=None, monitor=None, equalizer=None, **options
+):
     """Every LLR of the frame equals the bit-true model, with the design's
     CPE phasor checked against the model's sums and then used, as
     check_against_bittrue does. Symbols in dropped send nothing, and data
@@ -175,6 +241,8 @@ async def check_llrs(env, packets, stream, stream_frame, dropped=(), frame_count
     over env.cpe shared by the frames of one run."""
     chain, results = await bittrue_results(env, stream, stream_frame, dropped=dropped, **options)
     frame = stream_frame.frame
+    if monitor is not None:
+        check_channel(monitor, results, frame, frame_count or 1)
     cpe = iter(env.cpe) if cpe is None else cpe
     expected = []
     for index in sorted(results):
@@ -187,6 +255,8 @@ async def check_llrs(env, packets, stream, stream_frame, dropped=(), frame_count
             error = (angle - exact * 65536 / (2 * np.pi) + 32768) % 65536 - 32768
             assert abs(error) <= top.CPE_ANGLE_TOLERANCE, f"symbol {index}: CPE angle {angle} off by {error:.2f} LSB"
             chain.equalize(results[index], phasor)
+            if equalizer is not None:
+                check_equalizer(equalizer, results[index], frame, frame_count or 1)
         erase = getattr(results[index], "erased", False)
         for cluster, layer, eos, llrs in results[index].packets:
             expected.append((index, cluster, layer, eos and frame.num_layer == env.num_layer, erase, llrs))
@@ -384,9 +454,9 @@ async def hold_sink(env, until):
     env.sink.pause = False
 
 
-async def event_reached(env, index, count):
-    while (await env.firmware.event_count(index)) < count:
-        await ClockCycles(env.dut.clk, 500)
+async def any_event(env, indices):
+    while not any([await env.firmware.event_count(index) for index in indices]):
+        await ClockCycles(env.dut.clk, 200)
 
 
 @top.top_test
@@ -396,17 +466,18 @@ async def ml_no_free_bank(dut):
     flagged, and a fourth burst after the sink is released is received."""
     env = top.TopEnv(dut)
     await env.reset()
-    frame = ml_frame(7, env.num_layer, 1, bursts=4, data_length=1)
+    frame = ml_frame(7, env.num_layer, 1, bursts=4, data_length=1, mod=(3, 3))
     stream, sync = top.make_stream(env, [frame], [ChannelConfig(profile="flat", static=True, snr_db=30, seed=SEED)])
     await top.start_acquisition(env, stream, sync)
     env.stream = stream
-    cocotb.start_soon(hold_sink(env, event_reached(env, EVT_ML_DROP, 1)))
+    cocotb.start_soon(hold_sink(env, any_event(env, [EVT_ML_DROP, top.EVT_MAP_DROP, top.EVT_CP_DROP])))
     env.feed(stream.received)
     watchdog = cocotb.start_soon(env.watchdog(4 * stream.received.shape[1] * 3 + 200000))
     expected = top.data_symbol_count(frame)
     packets = await env.collect(expected, top.modulation_lookup([frame]))
     watchdog.cancel()
-    assert await env.firmware.event_count(EVT_ML_DROP) >= 1
+    drops = await env.events([EVT_ML_DROP, top.EVT_MAP_DROP, top.EVT_CP_DROP])
+    assert drops == {EVT_ML_DROP: env.num_layer, top.EVT_MAP_DROP: 0, top.EVT_CP_DROP: 0}, f"drop events {drops}"
     top.sample_event("ML_DROP")
     third = burst_data_symbols(frame)[2]
     for packet in packets:
@@ -415,32 +486,63 @@ async def ml_no_free_bank(dut):
     await check_llrs(env, packets, stream, stream.frames[0], no_bank=(2,))
 
 
+class DropMonitor:
+    """Symbols passed to mrx_ls as DROP markers, by frame and symbol."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.dropped = []
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.rst_n.value) and int(dut.map_ls_valid.value) and int(dut.map_ls_type.value) == 3:
+                desc = int(dut.map_ls_desc.value)
+                if (desc >> 76) & 1:
+                    self.dropped.append((desc & 0xFF, (desc >> 8) & 0xFF))
+
+
 @top.top_test
 async def ml_burst_drops(dut):
-    """A dropped preamble and a dropped last data symbol of ML bursts: the
-    receiver does not stall, no bank leaks, and a later burst is received."""
+    """The sink is held until a preamble and the last data symbol of an ML
+    burst have been dropped. The burst that lost a preamble is erased, the
+    other symbols equal the bit-true model, nothing stalls, and a burst
+    after the drops is received, so no bank leaked."""
     env = top.TopEnv(dut)
     await env.reset()
-    frame = ml_frame(frame_size(), env.num_layer, 2, bursts=4, data_length=3, gap=0)
+    frame = ml_frame(7, env.num_layer, 2, bursts=4, data_length=3, gap=0)
+    tail = ml_frame(7, env.num_layer, 2, bursts=1, data_length=3)
+    frame.symbols += skip_symbols(3) + tail.symbols[1:]
     stream, sync = top.make_stream(env, [frame], [ChannelConfig(profile="flat", static=True, snr_db=30, seed=SEED)])
+    drops = DropMonitor(dut)
     await top.start_acquisition(env, stream, sync)
-    env.set_ready(20)
+    preambles = {i for i, s in enumerate(frame.symbols) if s.kind == KIND_PREAMBLE}
+    last_data = {data[-1] for data in burst_data_symbols(frame)}
+
+    async def both_dropped():
+        while True:
+            await ClockCycles(dut.clk, 100)
+            seen = {symbol for _, symbol in drops.dropped}
+            if seen & preambles and seen & last_data:
+                return
+
+    cocotb.start_soon(hold_sink(env, both_dropped()))
     env.feed(stream.received)
-    watchdog = cocotb.start_soon(env.watchdog(40 * stream.received.shape[1]))
+    watchdog = cocotb.start_soon(env.watchdog(4 * stream.received.shape[1] * 4 + 200000))
+    await both_dropped()
     await env.feeding_done()
-    await ClockCycles(dut.clk, 4 * frame.symbol_length * 4)
-    env.set_ready(100)
-    drops = await env.events([top.EVT_MAP_DROP, top.EVT_CP_DROP, EVT_ML_DROP])
-    assert drops[top.EVT_MAP_DROP] + drops[top.EVT_CP_DROP] > 0, "no symbol was dropped"
-    packets = []
-    while True:
-        try:
-            packets += await cocotb.triggers.with_timeout(env.collect(1, top.modulation_lookup([frame])), 200, "us")
-        except cocotb.triggers.SimTimeoutError:
-            break
+    dropped = {symbol for _, symbol in drops.dropped}
+    bursts = frame.bursts()
+    erased = {n for n, (first, last) in enumerate(bursts) if any(first <= i <= last for i in dropped & preambles)}
+    expected = top.data_symbol_count(frame) - len(dropped - preambles)
+    packets = await env.collect(expected, top.modulation_lookup([frame]))
     watchdog.cancel()
-    last_burst = burst_data_symbols(frame)[-1]
-    assert all(s in {p.symbol for p in packets} for s in last_burst), "the last burst was not received"
+    dut._log.info("dropped symbols %s, erased bursts %s", sorted(dropped), sorted(erased))
+    first, last = bursts[-1]
+    assert not dropped & set(range(first, last + 1)), "the burst after the drops lost symbols"
+    await check_llrs(env, packets, stream, stream.frames[0], dropped=dropped, no_bank=erased)
 
 
 LIMITS = {"low": (2, 255), "high": (16, 256)}
