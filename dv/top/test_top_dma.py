@@ -481,7 +481,7 @@ def run_dma(testcase, build, fft_log2=8, extra_env=None):
         test_module=sys.modules[__name__],
         build_name=f"top_{build}",
         parameters=parameters,
-        checkers=top.checkers(),
+        checkers=tml.checkers(),
         testcase=testcase,
         extra_env=env,
     )

@@ -634,6 +634,14 @@ async def ml_timing_step(dut):
 # ----------------------------------------------------------------------------
 # pytest entries
 # ----------------------------------------------------------------------------
+def checkers():
+    """Bound checkers of the tree whose RTL runs (MRX_RTL), else ours."""
+    rtl = os.environ.get("MRX_RTL")
+    if rtl and (Path(rtl).parent / "dv" / "sva").is_dir():
+        return sorted(str(p) for p in (Path(rtl).parent / "dv" / "sva").glob("*_checker.sv"))
+    return top.checkers()
+
+
 def run_ml(testcase, build, fft_log2=8, extra_env=None):
     from mrx_runner import LARGE, SMALL, run
 
@@ -646,7 +654,7 @@ def run_ml(testcase, build, fft_log2=8, extra_env=None):
         test_module=sys.modules[__name__],
         build_name=f"top_{build}",
         parameters=parameters,
-        checkers=top.checkers(),
+        checkers=checkers(),
         testcase=testcase,
         extra_env=env,
     )

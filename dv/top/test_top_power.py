@@ -354,11 +354,14 @@ def drift(received, start, samples_per_sample):
     return np.round(out.real) + 1j * np.round(out.imag)
 
 
-def tracked_frames(fft_log2, num_layer, count, bursts=(6,), win_offset=0):
+def tracked_frames(fft_log2, num_layer, count, bursts=(6,), win_offset=0, mod=None):
     frames = []
     for _ in range(count):
         frame = top.default_frame(fft_log2, num_layer, bursts=bursts)
         frame.win_offset = win_offset
+        if mod is not None:
+            for symbol in frame.symbols:
+                symbol.mod = mod
         frames.append(frame)
     return frames
 
@@ -386,13 +389,17 @@ async def tracking_drift(dut):
     stream.received = drift(stream.received, first, 3.0 / span)
     steps = StepMonitor(dut)
     descriptors = DescriptorMonitor(dut)
+    channel = tml.ChannelMonitor(dut, env.num_ant, env.num_layer)
+    equalizer = tml.EqualizerMonitor(dut, env.num_layer)
     await start_tracking(env, stream, sync, step_limit=2)
     packets = await receive(env, stream, frames)
     samples = await tracked_samples(env, stream)
     total = sum(step for _, step in steps.steps)
     dut._log.info("steps %s", steps.steps)
-    assert all(step == 1 for _, step in steps.steps), f"a step against the drift: {steps.steps}"
-    assert 2 <= total <= 4, f"{total} steps for a drift of 3 samples"
+    # The CP peak of a fractional delay jitters by a sample, so the loop may
+    # step back and forth. Only the net steps must follow the drift.
+    assert 2 <= total <= 4, f"net {total} steps for a drift of 3 samples: {steps.steps}"
+    assert len(steps.steps) <= 8, f"{len(steps.steps)} steps for a drift of 3 samples"
 
     offsets = symbol_offsets(stream, steps.steps)
     cpe = iter(env.cpe)
@@ -413,6 +420,8 @@ async def tracking_drift(dut):
             stream_frame,
             frame_count=number + 1,
             cpe=cpe,
+            monitor=channel,
+            equalizer=equalizer,
             samples=samples,
             window_start=stream_frame.window_start + np.array(shift),
             steps=step_acc,
@@ -506,21 +515,37 @@ async def tracking_half_subcarrier(dut):
     env = top.TopEnv(dut)
     await env.reset()
     offset = 2.45
-    frames = tracked_frames(frame_size(), env.num_layer, 1, bursts=(3,))
+    frames = tracked_frames(frame_size(), env.num_layer, 1, bursts=(3,), mod=(1, 1))
     config = ChannelConfig(profile="flat", snr_db=30, seed=SEED, cfo_subcarriers=offset)
     stream, sync = top.make_stream(env, frames, [config])
+    steps = StepMonitor(dut)
     await start_tracking(env, stream, sync, freq_p=1, freq_i=3)
     readings = []
     poller = cocotb.start_soon(poll_correction(env, readings))
     packets = await receive(env, stream, frames)
     poller.cancel()
     assert readings, "the tracker never ran"
-    correction = readings[-1]
+    # a reading can straddle the frame end, where acquisition clears C
+    correction = float(np.median(readings))
     found = correction * frames[0].fft_size / 2**32
     dut._log.info("correction %.4f subcarriers for %.2f", found, offset)
     assert abs(found - offset) <= 0.05, f"correction {found:.3f} subcarriers for {offset}"
     seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
     assert seen == set(stream.frames[0].signal.bits)
+    samples = await tracked_samples(env, stream)
+    frame = frames[0]
+    shift = [symbol_offsets(stream, steps.steps)[0][i] for i in range(len(frame.symbols))]
+    spans, step_acc = step_segments(frame, shift)
+    await tml.check_llrs(
+        env,
+        packets,
+        stream,
+        stream.frames[0],
+        samples=samples,
+        window_start=stream.frames[0].window_start + np.array(shift),
+        steps=step_acc,
+        segments=spans,
+    )
 
 
 # ----------------------------------------------------------------------------
@@ -688,7 +713,7 @@ def run_power(testcase, build, fft_log2=9, extra_env=None):
         test_module=sys.modules[__name__],
         build_name=f"top_{build}",
         parameters=parameters,
-        checkers=top.checkers(),
+        checkers=tml.checkers(),
         testcase=testcase,
         extra_env=env,
     )
