@@ -605,7 +605,8 @@ async def agc_power_step(dut):
             await env.firmware.write(regs["EVENT_STATUS"], 1 << EVT_FRAME_END)
 
     cocotb.start_soon(acknowledge())
-    await start_tracking(env, stream, sync)
+    await top.start_acquisition(env, stream, sync)
+    cocotb.start_soon(load_continued(env, stream, sync))
     await receive(env, stream, frames)
     await ClockCycles(dut.clk, 4 * frames[0].symbol_length * 3)
     watcher.cancel()
@@ -649,33 +650,35 @@ async def window_masks(dut, violations, windows):
 
 @top.top_test
 async def antenna_selection(dut):
-    """Antenna selection with hysteresis and probes while the last antenna
-    fades: it is powered down outside probes, its lane and window FIFO get
-    no enabled cycle then, no window of it enters the FFT outside its
-    ANT_MASK, and the bits are recovered on the other antennas."""
+    """Antenna selection with hysteresis and probes while antenna 0 fades:
+    it is powered down outside probes, its lane and window FIFO get no
+    enabled cycle then, no window of it enters the FFT outside its ANT_MASK,
+    and the bits are recovered on the other antennas. Antenna 0 is the one
+    that a tie of equal SNRs would keep, so only the SNR can remove it."""
     env = top.TopEnv(dut)
     await env.reset()
     regs = env.regs
-    last = env.num_ant - 1
+    faded = 0
+    keep = env.num_ant - 1
     frame = top.default_frame(frame_size(), env.num_layer, bursts=(30,))
     stream, sync = top.make_stream(env, [frame], [ChannelConfig(profile="flat", snr_db=30, seed=SEED)])
     rng = np.random.default_rng(SEED)
     begin = stream.frames[0].offset
-    faded = stream.received[last, begin:]
-    rms = np.sqrt(np.mean(np.abs(faded) ** 2) / 2)
-    noise = (rng.standard_normal(faded.shape) + 1j * rng.standard_normal(faded.shape)) * rms * 0.3
-    mixed = faded * 0.02 + noise
-    stream.received[last, begin:] = np.round(mixed.real) + 1j * np.round(mixed.imag)
+    weak = stream.received[faded, begin:]
+    rms = np.sqrt(np.mean(np.abs(weak) ** 2) / 2)
+    noise = (rng.standard_normal(weak.shape) + 1j * rng.standard_normal(weak.shape)) * rms * 0.3
+    mixed = weak * 0.02 + noise
+    stream.received[faded, begin:] = np.round(mixed.real) + 1j * np.round(mixed.imag)
 
     await env.firmware.write(
         regs["ANT_SEL"],
-        regs.field("ANT_SEL", "ENABLE", 1) | regs.field("ANT_SEL", "MIN_ACTIVE", last) | regs.field("ANT_SEL", "HYST", 2),
+        regs.field("ANT_SEL", "ENABLE", 1) | regs.field("ANT_SEL", "MIN_ACTIVE", keep) | regs.field("ANT_SEL", "HYST", 2),
     )
     await env.firmware.write(regs["ANT_PROBE"], regs.field("ANT_PROBE", "INTERVAL", 10) | regs.field("ANT_PROBE", "PERIOD", 5))
     log = []
     violations = []
     windows = {}
-    poller = cocotb.start_soon(poll_antennas(env, log, [GATE_FE_LANE0 + last, GATE_CP_LANE0 + last]))
+    poller = cocotb.start_soon(poll_antennas(env, log, [GATE_FE_LANE0 + faded, GATE_CP_LANE0 + faded]))
     checker = cocotb.start_soon(window_masks(dut, violations, windows))
     await top.start_acquisition(env, stream, sync)
     packets = await receive(env, stream, [frame])
@@ -683,16 +686,17 @@ async def antenna_selection(dut):
     checker.cancel()
 
     assert not violations, f"windows outside ANT_MASK entered the FFT: {violations[:4]}"
-    down = [status for _, status, _ in log if not (status >> 4) >> last & 1]
+    down = [status for _, status, _ in log if not (status >> 4) >> faded & 1]
     assert len(down) >= 2, "the fading antenna was never powered down"
     quiet = 0
     for (time_a, status_a, counts_a), (time_b, status_b, counts_b) in zip(log, log[1:]):
-        if not (status_a >> 4) >> last & 1 and not (status_b >> 4) >> last & 1:
-            assert counts_a == counts_b, f"antenna {last} gates enabled while powered down ({time_a} to {time_b} ns)"
+        if not (status_a >> 4) >> faded & 1 and not (status_b >> 4) >> faded & 1:
+            assert counts_a == counts_b, f"antenna {faded} gates enabled while powered down ({time_a} to {time_b} ns)"
             quiet += 1
     assert quiet > 0, "no interval with the antenna powered down between two samples"
     selected = [(status >> 8) & 0xF for _, status, _ in log]
-    assert all(not (s >> last) & 1 for s in selected[len(selected) // 2 :] if s != (1 << env.num_ant) - 1)
+    later = [s for s in selected[len(selected) // 2 :] if s != (1 << env.num_ant) - 1]
+    assert later and not any(s >> faded & 1 for s in later), f"antenna {faded} selected again: {later}"
     assert any((status >> 16) & 1 for _, status, _ in log), "no probe was seen"
     seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
     assert seen == set(stream.frames[0].signal.bits)
