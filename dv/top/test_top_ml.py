@@ -174,6 +174,12 @@ def pedestrian_shift(fft_log2):
     return float(np.max(delay)) * (1 << fft_log2) * REFERENCE_SPACING_HZ / 2
 
 
+def data_indices(stream_frame):
+    """Data symbols of a frame (preambles carry no bits)."""
+    frame = stream_frame.frame
+    return {i for i in stream_frame.signal.bits if frame.symbols[i].kind == KIND_DATA}
+
+
 def burst_data_symbols(frame):
     """Data symbol indices of every burst, in order."""
     return [[i for i in range(first, last + 1) if frame.symbols[i].kind == KIND_DATA] for first, last in frame.bursts()]
@@ -413,10 +419,12 @@ async def ml_bittrue(dut):
     await env.reset()
     frame = ml_frame(frame_size(), env.num_layer, 2, bursts=2, data_length=2, shift=pedestrian_shift(frame_size()))
     config = ChannelConfig(profile="pedestrian", static=True, snr_db=30, seed=SEED)
+    channel = ChannelMonitor(dut, env.num_ant, env.num_layer)
+    equalizer = EqualizerMonitor(dut, env.num_layer)
     stream, packets = await top.run_frames(env, [frame], [config])
     seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
-    assert seen == set(stream.frames[0].signal.bits)
-    await check_llrs(env, packets, stream, stream.frames[0])
+    assert seen == data_indices(stream.frames[0])
+    await check_llrs(env, packets, stream, stream.frames[0], monitor=channel, equalizer=equalizer)
 
 
 @top.top_test
@@ -429,7 +437,7 @@ async def ml_back_to_back(dut):
     channels = [ChannelConfig(profile="pedestrian", static=True, snr_db=30, seed=SEED + n) for n in range(2)]
     stream, packets = await top.run_frames(env, [frame], channels, user_channel={0: 0, 1: 1}, ready_percent=70)
     seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
-    assert seen == set(stream.frames[0].signal.bits)
+    assert seen == data_indices(stream.frames[0])
     await check_llrs(env, packets, stream, stream.frames[0])
 
 
@@ -443,7 +451,7 @@ async def ml_first_data_symbol(dut):
     config = ChannelConfig(profile="pedestrian", static=True, snr_db=30, seed=SEED)
     stream, packets = await top.run_frames(env, [frame], [config])
     seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
-    assert seen == set(stream.frames[0].signal.bits)
+    assert seen == data_indices(stream.frames[0])
     await check_llrs(env, packets, stream, stream.frames[0])
 
 
@@ -560,7 +568,7 @@ async def ml_taps_limits(dut):
     config = ChannelConfig(profile="flat", static=True, snr_db=30, seed=SEED)
     stream, packets = await top.run_frames(env, [frame], [config])
     seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
-    assert seen == set(stream.frames[0].signal.bits)
+    assert seen == data_indices(stream.frames[0])
     await check_llrs(env, packets, stream, stream.frames[0])
 
 
