@@ -284,15 +284,18 @@ def rtl_scale(frame, fft_shift=4):
     return np.sqrt(frame.fft_size) / (1 << fft_shift)
 
 
-def common_phase(estimate, reference):
-    """Phase that best aligns estimate with reference, over every value."""
-    return np.exp(1j * np.angle(np.vdot(estimate, reference)))
+def matched(estimate, reference):
+    """reference scaled by the complex gain that best fits estimate. The
+    preambles of a layer meet the residual NCO offset of the acquisition at
+    their own times, which rotates and slightly shrinks their average."""
+    gain = np.vdot(reference, estimate) / np.vdot(reference, reference)
+    return reference * gain
 
 
 def error_variance(monitor, stream, stream_frame, symbol, centre):
     """Mean |H - H_true|^2 of one data symbol over the centre subcarriers,
-    every antenna and layer, in FFT output units. One common phase is
-    removed, which is the NCO's residual phase at the preambles."""
+    every antenna and layer, in FFT output units, after one complex gain per
+    layer (matched)."""
     frame = stream_frame.frame
     key = next(k for k in monitor.symbols if k[1] == symbol)
     beats = [b for b in monitor.symbols[key] if b[1] in centre]
@@ -302,9 +305,11 @@ def error_variance(monitor, stream, stream_frame, symbol, centre):
     window = int(stream_frame.window_start[symbol])
     truth = stream.channels[0].response(useful, window) * stream.gain * rtl_scale(frame)
     reference = np.array([truth[:, : frame.num_layer, b[1]] for b in beats])
-    estimate = estimate[:, :, : frame.num_layer]
-    estimate = estimate * common_phase(estimate.ravel(), reference.ravel())
-    return float(np.mean(np.abs(estimate - reference) ** 2))
+    errors = []
+    for layer in range(frame.num_layer):
+        layer_estimate = estimate[:, :, layer].ravel()
+        errors.append(np.abs(layer_estimate - matched(layer_estimate, reference[:, :, layer].ravel())) ** 2)
+    return float(np.mean(np.concatenate(errors)))
 
 
 def raw_noise_variance(stream, frame, layer=0):
@@ -347,10 +352,13 @@ def float_error_variance(samples, stream, stream_frame, burst, centre):
             keep = np.isin(positions, np.array(sorted(centre)))
             estimate.append(smoothed[keep])
             reference.append(truth[ant, layer, positions[keep]])
-    estimate = np.concatenate(estimate)
-    reference = np.concatenate(reference)
-    estimate = estimate * common_phase(estimate, reference)
-    return float(np.mean(np.abs(estimate - reference) ** 2))
+    errors = []
+    count = len(estimate) // frame.num_layer
+    for layer in range(frame.num_layer):
+        layer_estimate = np.concatenate(estimate[layer * count : (layer + 1) * count])
+        layer_reference = np.concatenate(reference[layer * count : (layer + 1) * count])
+        errors.append(np.abs(layer_estimate - matched(layer_estimate, layer_reference)) ** 2)
+    return float(np.mean(np.concatenate(errors)))
 
 
 # ----------------------------------------------------------------------------
