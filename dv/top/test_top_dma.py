@@ -487,7 +487,11 @@ def run_dma(testcase, build, fft_log2=8, extra_env=None):
     )
 
 
-not_built = pytest.mark.xfail(strict=False, reason="not built: the report DMA is missing, the AXI master is idle")
+not_built = pytest.mark.xfail(
+    strict=False,
+    reason="not built: the report DMA is missing on this branch, the AXI master stays idle and the DMA "
+    "registers are not in the register header",
+)
 
 
 @not_built

@@ -678,7 +678,8 @@ def run_ml(testcase, build, fft_log2=8, extra_env=None):
 
 not_built = pytest.mark.xfail(
     strict=False,
-    reason="not built: ML smoothing is missing from mrx_ffit and mrx_ls, so ML data symbols are erased",
+    reason="not built: ML smoothing is missing from mrx_ffit and mrx_ls on this branch, so FIT_MODE 2 "
+    "data symbols are erased and ML_TAPS is not answered",
 )
 
 

@@ -744,7 +744,11 @@ def test_antenna_powered_down(build):
     run_power("antenna_powered_down", build, 7)
 
 
-not_built = pytest.mark.xfail(strict=False, reason="not built: sync tracking, AGC and antenna selection are missing")
+not_built = pytest.mark.xfail(
+    strict=False,
+    reason="not built: sync tracking, the AGC and antenna selection are missing on this branch "
+    "(TRACK_EN is not held, and AGC_* and ANT_SEL are not in the register header)",
+)
 
 
 @not_built
