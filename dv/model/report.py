@@ -120,6 +120,43 @@ def expected_records(frame, frame_count, results, num_layer_build, snap_ant, sna
     return records
 
 
+def records_from_links(frame, frame_count, channel, equalizer, num_layer_build, snap_ant, snap_layer, num_ant):
+    """Records as the datasheet forms them from the beats of the ffit_eq
+    link (channel: [(cluster, sc, H, noise, erase)]) and the eq_llr link
+    (equalizer: [(cluster, [(X, SINR word) per layer], erase)]) of every
+    data symbol, keyed by (frame, symbol)."""
+    records = []
+    layout = frame.layout
+    for index, symbol in enumerate(frame.symbols):
+        beats = channel.get((frame_count, index))
+        if not beats:
+            continue
+        clusters = []
+        for cluster, _, _, noise, erase in beats:
+            if not clusters or clusters[-1][0] != cluster:
+                clusters.append((cluster, noise, erase))
+        if symbol.report & 1:
+            entries = [(word(noise), cluster, int(erase)) for cluster, noise, erase in clusters]
+            records.append(Record(KIND_NOISE, frame_count, index, symbol.user, 0, 0, record_length(KIND_NOISE, layout.num_clusters, frame.fft_size), len(entries), False, entries))
+        if symbol.report & 4:
+            entries = []
+            if snap_ant < num_ant and snap_layer < num_layer_build:
+                entries = [iq_word(h[snap_ant, snap_layer]) for _, _, h, _, _ in beats]
+            records.append(Record(KIND_SNAPSHOT, frame_count, index, symbol.user, snap_ant, snap_layer, record_length(KIND_SNAPSHOT, layout.num_clusters, frame.fft_size), len(entries), False, entries))
+        if symbol.report & 2:
+            groups = []
+            for cluster, layers, erase in equalizer.get((frame_count, index), []):
+                if not groups or groups[-1][0] != cluster:
+                    groups.append((cluster, erase, []))
+                groups[-1][2].append([w for _, w in layers])
+            entries = []
+            for cluster, erase, words in groups:
+                means = [mean_sinr([w[layer] for w in words]) for layer in range(num_layer_build)] + [0]
+                entries.append((cluster, int(erase), len(words), means[0], means[1]))
+            records.append(Record(KIND_SINR, frame_count, index, symbol.user, 0, 0, record_length(KIND_SINR, layout.num_clusters, frame.fft_size), len(entries), False, entries))
+    return records
+
+
 # ----------------------------------------------------------------------------
 # Binary layout
 # ----------------------------------------------------------------------------

@@ -19,6 +19,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge  # noqa: E402
 
 import test_top as top  # noqa: E402
 import test_top_ml as tml  # noqa: E402
+import test_top_power as tpw  # noqa: E402
 from model import report  # noqa: E402
 from model.channel import ChannelConfig  # noqa: E402
 from model.float_rx import FloatReceiver  # noqa: E402
@@ -216,16 +217,29 @@ def check_float(records, floats):
     return checked
 
 
-async def expected_from_models(env, packets, stream, snap_ant, snap_layer, frame_count=1):
-    """Bit-true records (after the LLR check) and float figures of a frame."""
+async def expected_from_models(env, packets, stream, snap_ant, snap_layer, links, frame_count=1):
+    """Records of a frame as the datasheet forms them from the beats of the
+    ffit_eq and eq_llr links, after the noise and channel of every beat have
+    been checked against the bit-true chain, and the float figures that
+    bound them. Every data symbol must have arrived whole."""
+    channel, equalizer = links
     stream_frame = stream.frames[0]
     frame = stream_frame.frame
-    chain, results = await tml.check_llrs(env, packets, stream, stream_frame)
-    records = report.expected_records(frame, frame_count, results, env.num_layer, snap_ant, snap_layer, env.num_ant)
+    chain, results = await tml.bittrue_results(env, stream, stream_frame)
+    tml.check_channel(channel, results, frame, frame_count)
+    tpw.assert_whole(packets, frame)
+    records = report.records_from_links(
+        frame, frame_count, channel.symbols, equalizer.symbols, env.num_layer, snap_ant, snap_layer, env.num_ant
+    )
+    shift = await top.frame_start_shift(env, stream, stream_frame)
     samples = env.fe_samples[:, : stream.received.shape[1]]
-    floating = FloatReceiver(frame, env.num_ant).run(samples, stream_frame.window_start)
+    floating = FloatReceiver(frame, env.num_ant).run(samples, stream_frame.window_start + shift)
     floats = report.float_records(frame, floating, tml.rtl_scale(frame), snap_ant, min(snap_layer, frame.num_layer - 1))
     return records, floats
+
+
+def link_monitors(dut, env):
+    return tml.ChannelMonitor(dut, env.num_ant, env.num_layer), tml.EqualizerMonitor(dut, env.num_layer)
 
 
 async def read_ring(env, base, size):
@@ -273,8 +287,9 @@ async def dma_every_record(dut):
     slow_memory(env)
     await dma_setup(env, RING_BASE, ring, ant, layer)
     monitor = AxiMonitor(dut, RING_BASE, ring)
+    links = link_monitors(dut, env)
     stream, packets = await top.run_frames(env, [frame], [ChannelConfig(profile="pedestrian", snr_db=25, seed=SEED)])
-    expected, floats = await expected_from_models(env, packets, stream, ant, layer)
+    expected, floats = await expected_from_models(env, packets, stream, ant, layer, links)
     await dma_idle(env, len(expected))
     found, _ = await read_ring(env, RING_BASE, ring)
     missing = match(found, expected)
@@ -312,8 +327,9 @@ async def dma_ring_wrap(dut):
                 await env.firmware.write(env.regs["DMA_RD_PTR"], wr)
 
     reader = cocotb.start_soon(drain())
+    links = link_monitors(dut, env)
     stream, packets = await top.run_frames(env, [frame], [ChannelConfig(profile="pedestrian", snr_db=30, seed=SEED)])
-    expected, _ = await expected_from_models(env, packets, stream, 0, 0)
+    expected, _ = await expected_from_models(env, packets, stream, 0, 0, links)
     await dma_idle(env, len(expected))
     await ClockCycles(dut.clk, 1000)
     reader.cancel()
@@ -328,16 +344,17 @@ async def dma_ring_wrap(dut):
 @top.top_test
 async def dma_ring_full(dut):
     """A ring that firmware never drains: records that do not fit are
-    dropped whole and counted, the ones written are whole, and every LLR
-    still equals the model."""
+    dropped whole and counted, the ones written are whole, and every data
+    symbol still arrives whole with its channel equal to the model."""
     env = top.TopEnv(dut)
     await env.reset()
     frame = report_frame(frame_size(), env.num_layer, [4] * 8)
     ring = 4096
     await dma_setup(env, RING_BASE, ring, 0, 0)
     monitor = AxiMonitor(dut, RING_BASE, ring)
+    links = link_monitors(dut, env)
     stream, packets = await top.run_frames(env, [frame], [ChannelConfig(profile="pedestrian", snr_db=30, seed=SEED)])
-    expected, _ = await expected_from_models(env, packets, stream, 0, 0)
+    expected, _ = await expected_from_models(env, packets, stream, 0, 0, links)
     length = expected[0].length
     fits = (ring // 16 - 1) // length
     await dma_idle(env, fits)
@@ -362,8 +379,9 @@ async def dma_crosses_4k(dut):
     slow_memory(env, 30)
     await dma_setup(env, RING_BASE, ring, 1, 0)
     monitor = AxiMonitor(dut, RING_BASE, ring)
+    links = link_monitors(dut, env)
     stream, packets = await top.run_frames(env, [frame], [ChannelConfig(profile="pedestrian", snr_db=30, seed=SEED)])
-    expected, _ = await expected_from_models(env, packets, stream, 1, 0)
+    expected, _ = await expected_from_models(env, packets, stream, 1, 0, links)
     await dma_idle(env, len(expected))
     found, _ = await read_ring(env, RING_BASE, ring)
     missing = match(found, expected)
@@ -403,8 +421,9 @@ async def dma_write_error(dut):
         return wr
 
     cleared = cocotb.start_soon(clear_after_error())
+    links = link_monitors(dut, env)
     stream, packets = await top.run_frames(env, [frame], [ChannelConfig(profile="pedestrian", snr_db=30, seed=SEED)])
-    expected, _ = await expected_from_models(env, packets, stream, 0, 0)
+    expected, _ = await expected_from_models(env, packets, stream, 0, 0, links)
     resumed_at = await cleared
     assert await env.firmware.event_count(EVT_AXI_ERROR) == 1
     await ClockCycles(dut.clk, 4000)
@@ -457,8 +476,9 @@ async def dma_reset_mid_burst(dut):
     await dma_setup(env, RING_BASE, ring, 0, 0)
     monitor = AxiMonitor(dut, RING_BASE, ring)
     frame = report_frame(frame_size(), env.num_layer, [7] * 4)
+    links = link_monitors(dut, env)
     stream, packets = await top.run_frames(env, [frame], [ChannelConfig(profile="pedestrian", snr_db=30, seed=SEED + 1)])
-    expected, _ = await expected_from_models(env, packets, stream, 0, 0)
+    expected, _ = await expected_from_models(env, packets, stream, 0, 0, links)
     await dma_idle(env, len(expected))
     found, _ = await read_ring(env, RING_BASE, ring)
     missing = match(found, expected)

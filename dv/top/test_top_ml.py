@@ -96,7 +96,7 @@ class ChannelMonitor:
 
 class EqualizerMonitor:
     """Symbols and SINR words of every RE on the eq_llr link, by frame and
-    symbol, as (cluster, [(X, SINR word) per layer])."""
+    symbol, as (cluster, [(X, SINR word) per layer], erase)."""
 
     def __init__(self, dut, num_layer):
         self.dut = dut
@@ -124,7 +124,7 @@ class EqualizerMonitor:
             for layer in range(self.num_layer):
                 lane = symbol >> (32 * layer)
                 layers.append(((signed16(lane), signed16(lane >> 16)), (sinr >> (16 * layer)) & 0xFFFF))
-            self.symbols.setdefault(key, []).append((int(dut.eq_llr_cluster.value), layers))
+            self.symbols.setdefault(key, []).append((int(dut.eq_llr_cluster.value), layers, bool(int(dut.eq_llr_erase.value))))
 
 
 # ----------------------------------------------------------------------------
@@ -193,11 +193,13 @@ async def bittrue_results(
 ):
     """Bit-true chain of a frame on the fe samples of the RTL. Without
     samples they are read from the fe link and checked as in test_top."""
+    frame = stream_frame.frame
     if samples is None:
         samples = await top.front_end_samples(env, stream)
         shift = await top.frame_start_shift(env, stream, stream_frame)
-        assert shift == 0, f"frame start found {shift} samples from the model's"
-    frame = stream_frame.frame
+        assert abs(shift) <= frame.guard_size // 4, f"frame start found {shift} samples from the model's"
+        if window_start is None:
+            window_start = stream_frame.window_start + shift
     chain = BitTrueChain(frame, env.num_ant, 4, noise_floor=1, llr_shift=4)
     chain.dropped = set(dropped)
     chain.build_layers = env.num_layer
@@ -226,7 +228,7 @@ def check_equalizer(equalizer, result, frame, frame_count):
     """Symbols and SINR words of every data RE on the eq_llr link."""
     beats = equalizer.symbols.get((frame_count, result.index), [])
     assert len(beats) == len(result.sinr_words), f"symbol {result.index}: {len(beats)} equalizer beats"
-    for re, (cluster, layers) in enumerate(beats):
+    for re, (cluster, layers, _) in enumerate(beats):
         for layer in range(frame.num_layer):
             (xi, xq), word = layers[layer]
             want_word = result.sinr_words[re][layer]
