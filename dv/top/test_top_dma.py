@@ -121,9 +121,22 @@ async def dma_setup(env, base, size, ant=0, layer=0, enable=True):
     await env.firmware.write(regs["DMA_BASE"], base)
     await env.firmware.write(regs["DMA_SIZE"], size)
     await env.firmware.write(regs["DMA_SNAP"], regs.field("DMA_SNAP", "ANT", ant) | regs.field("DMA_SNAP", "LAYER", layer))
+    assert await env.firmware.read(regs["DMA_BASE"]) == base, "DMA_BASE write not performed"
+    assert await env.firmware.read(regs["DMA_SIZE"]) == size, "DMA_SIZE write not performed"
     if enable:
         await env.firmware.write(regs["DMA_CTRL"], regs.field("DMA_CTRL", "ENABLE", 1))
     env.memory.write(base, bytes([PATTERN]) * size)
+
+
+def refill(env, base, size, offset, length):
+    """Fill a consumed record's beats with the pattern again, so the bytes
+    that the next lap leaves unwritten can be recognized."""
+    count = length * 16
+    while count:
+        take = min(count, size - offset)
+        env.memory.write(base + offset, bytes([PATTERN]) * take)
+        count -= take
+        offset = (offset + take) % size
 
 
 async def dma_idle(env, records, limit=200000):
@@ -135,7 +148,10 @@ async def dma_idle(env, records, limit=200000):
         if count >= records and not regs.get("DMA_STATUS", "BUSY", status):
             return count
         await ClockCycles(env.dut.clk, 200)
-    raise AssertionError(f"DMA_RECORDS {count} after {limit} cycles, {records} expected")
+    drops = await env.firmware.read(regs["DMA_DROPS"])
+    raise AssertionError(
+        f"DMA_RECORDS {count} after {limit} cycles, {records} expected (DMA_STATUS {status:#x}, DMA_DROPS {drops})"
+    )
 
 
 def odd_layout(fft_size, num_layer, num_clusters, allocated):
@@ -323,6 +339,7 @@ async def dma_ring_wrap(dut):
             records, wr = await read_ring(env, base, ring)
             for offset, record, payload in records:
                 found.append((offset, record, payload))
+                refill(env, base, ring, offset, record.length)
             if records:
                 await env.firmware.write(env.regs["DMA_RD_PTR"], wr)
 
@@ -370,11 +387,12 @@ async def dma_ring_full(dut):
 
 @top.top_test
 async def dma_crosses_4k(dut):
-    """Snapshot records that straddle 4 KB boundaries inside the ring are
-    split into bursts that stop at each boundary."""
+    """Three snapshots and then SINR records, whose payload is written
+    whole, so one SINR record straddles the first 4 KB boundary inside the
+    ring (beats 247 to 259 at 256 points) and its bursts stop at it."""
     env = top.TopEnv(dut)
     await env.reset()
-    frame = report_frame(frame_size(), env.num_layer, [5, 4, 5, 4, 5])
+    frame = report_frame(frame_size(), env.num_layer, [4, 4, 4, 2, 2, 2, 2, 2])
     ring = 16384
     slow_memory(env, 30)
     await dma_setup(env, RING_BASE, ring, 1, 0)
@@ -387,6 +405,7 @@ async def dma_crosses_4k(dut):
     missing = match(found, expected)
     assert not missing
     ends = [(a & 0xFFF) + 16 * n for a, n in monitor.bursts]
+    dut._log.info("bursts (ring offset, beats): %s", [(a - RING_BASE, n) for a, n in monitor.bursts])
     assert 0x1000 in ends, "no burst ended on a 4 KB boundary"
     monitor.stop()
 
@@ -469,7 +488,9 @@ async def dma_reset_mid_burst(dut):
         assert await env.firmware.read(env.regs[name]) == 0, f"{name} not at its reset value"
     for source in env.sources:
         source.clear()
+    env.sink.clear()
     await ClockCycles(dut.clk, 100)
+    env.sink.clear()
 
     env.packets = []
     env.memory.write_if.w_channel.set_pause_generator(None)
@@ -479,6 +500,12 @@ async def dma_reset_mid_burst(dut):
     links = link_monitors(dut, env)
     stream, packets = await top.run_frames(env, [frame], [ChannelConfig(profile="pedestrian", snr_db=30, seed=SEED + 1)])
     expected, _ = await expected_from_models(env, packets, stream, 0, 0, links)
+    dut._log.info(
+        "after the reset: %d bursts, %d W beats, %d responses",
+        len(monitor.bursts),
+        len(monitor.beats),
+        len(monitor.responses),
+    )
     await dma_idle(env, len(expected))
     found, _ = await read_ring(env, RING_BASE, ring)
     missing = match(found, expected)

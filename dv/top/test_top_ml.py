@@ -252,17 +252,22 @@ async def check_llrs(
     if monitor is not None:
         check_channel(monitor, results, frame, frame_count or 1)
     cpe = iter(env.cpe) if cpe is None else cpe
-    expected = []
+    phasors = {}
     for index in sorted(results):
         angle, phasor = next(cpe)
         x, y = results[index].cpe_sums
         if getattr(results[index], "erased", False):
             assert (angle, phasor) == (0, (16384, 0)), f"symbol {index}: CPE of an erased symbol is not zero"
-        else:
-            exact = np.arctan2(y, x)
-            error = (angle - exact * 65536 / (2 * np.pi) + 32768) % 65536 - 32768
-            assert abs(error) <= top.CPE_ANGLE_TOLERANCE, f"symbol {index}: CPE angle {angle} off by {error:.2f} LSB"
-            chain.equalize(results[index], phasor)
+            continue
+        exact = np.arctan2(y, x)
+        error = (angle - exact * 65536 / (2 * np.pi) + 32768) % 65536 - 32768
+        assert abs(error) <= top.CPE_ANGLE_TOLERANCE, f"symbol {index}: CPE angle {angle} off by {error:.2f} LSB"
+        phasors[index] = phasor
+
+    expected = []
+    for index in sorted(results):
+        if index in phasors:
+            chain.equalize(results[index], phasors[index])
             if equalizer is not None:
                 check_equalizer(equalizer, results[index], frame, frame_count or 1)
         erase = getattr(results[index], "erased", False)
