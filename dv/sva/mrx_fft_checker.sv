@@ -5,36 +5,42 @@
 module mrx_fft_checker #(
     parameter integer FFT_LOG2_MAX = 12
 ) (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         cp_fft_valid,
-    input wire         fft_cp_ready,
-    input wire         cp_fft_sof,
-    input wire         cp_fft_eof,
-    input wire         cp_fft_marker,
-    input wire [  1:0] cp_fft_ant,
-    input wire [175:0] cp_fft_desc,
-    input wire [ 15:0] cp_fft_peak,
-    input wire [ 31:0] cp_fft_data,
-    input wire         fft_map_valid,
-    input wire         fft_map_half,
-    input wire [  1:0] fft_map_ant,
-    input wire [175:0] fft_map_desc,
-    input wire         fft_map_marker,
-    input wire [  4:0] fft_map_exp,
-    input wire         map_fft_done,
-    input wire         map_fft_rd_en,
-    input wire         map_fft_rd_half,
-    input wire [ 31:0] events,
-    input wire [  1:0] ram_write,
-    input wire [  1:0] ram_read,
-    input wire [  1:0] map_owned,
-    input wire [  1:0] claimed,
-    input wire [  1:0] reclaimed,
-    input wire [  1:0] write_slot,
-    input wire [  1:0] alloc_slot,
-    input wire         alloc_half,
-    input wire         write_blocked
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    cp_fft_valid,
+    input wire                    fft_cp_ready,
+    input wire                    cp_fft_sof,
+    input wire                    cp_fft_eof,
+    input wire                    cp_fft_marker,
+    input wire [             1:0] cp_fft_ant,
+    input wire [           175:0] cp_fft_desc,
+    input wire [            15:0] cp_fft_peak,
+    input wire [            31:0] cp_fft_data,
+    input wire                    fft_map_valid,
+    input wire                    map_fft_ready,
+    input wire [             1:0] fft_map_slot,
+    input wire [             1:0] fft_map_ant,
+    input wire [           175:0] fft_map_desc,
+    input wire                    fft_map_marker,
+    input wire [             4:0] fft_map_exp,
+    input wire                    map_fft_done,
+    input wire [  FFT_LOG2_MAX:0] map_fft_left,
+    input wire                    map_fft_rd_en,
+    input wire [             1:0] map_fft_rd_slot,
+    input wire [            31:0] events,
+    input wire                    offer_ok,
+    input wire                    admissible,
+    input wire [             1:0] accept_entry,
+    input wire [             2:0] claimed,
+    input wire [             2:0] map_owned,
+    input wire [             1:0] claim_slot,
+    input wire [             1:0] release_slot,
+    input wire                    write_valid,
+    input wire                    write_last,
+    input wire [             1:0] write_entry,
+    input wire [             1:0] head_entry,
+    input wire [             2:0] ram_enable,
+    input wire [             2:0] ram_write
 );
 
   localparam integer LOG2_MIN = 7;
@@ -51,19 +57,21 @@ module mrx_fft_checker #(
   // --------------------------------------------------------------------------
   // Window length
   // --------------------------------------------------------------------------
-  wire                  accept = cp_fft_valid && cp_fft_sof && fft_cp_ready;
+  wire                  offer = cp_fft_valid && cp_fft_sof;
+  wire                  accept = offer && fft_cp_ready;
+  wire                  accept_frame = accept && !cp_fft_marker;
   wire [           3:0] offered_log2 = cp_fft_desc[20:17];
   reg  [FFT_LOG2_MAX:0] samples_left;
 
   always @(posedge clk) begin
     if (!rst_n) samples_left <= '0;
-    else if (accept && !cp_fft_marker) samples_left <= (1 << offered_log2) - 1;
+    else if (accept_frame) samples_left <= (1 << offered_log2) - 1;
     else if (samples_left != 0 && cp_fft_valid) samples_left <= samples_left - 1'b1;
   end
 
   window_size_in_range :
   assert property (@(posedge clk) disable iff (off)
-      accept && !cp_fft_marker |-> offered_log2 >= LOG2_MIN && offered_log2 <= FFT_LOG2_MAX);
+      accept_frame |-> offered_log2 >= LOG2_MIN && offered_log2 <= FFT_LOG2_MAX);
 
   window_samples_contiguous :
   assert property (@(posedge clk) disable iff (off)
@@ -85,7 +93,7 @@ module mrx_fft_checker #(
   reg [15:0] window_peak;
 
   always @(posedge clk) begin
-    if (accept && !cp_fft_marker) window_peak <= cp_fft_peak;
+    if (accept_frame) window_peak <= cp_fft_peak;
   end
 
   wire [16:0] sample_i_size = magnitude(cp_fft_data[15:0]);
@@ -93,7 +101,7 @@ module mrx_fft_checker #(
 
   first_sample_within_peak :
   assert property (@(posedge clk) disable iff (off)
-      accept && !cp_fft_marker |->
+      accept_frame |->
       sample_i_size <= {1'b0, cp_fft_peak} && sample_q_size <= {1'b0, cp_fft_peak});
 
   sample_within_peak :
@@ -110,107 +118,102 @@ module mrx_fft_checker #(
   // --------------------------------------------------------------------------
   offer_stable :
   assert property (@(posedge clk) disable iff (off)
-      cp_fft_valid && cp_fft_sof && !fft_cp_ready |=>
-      cp_fft_valid && cp_fft_sof && $stable(
-      cp_fft_marker
-  ) && $stable(
-      cp_fft_ant
-  ) && $stable(
-      cp_fft_desc
-  ) && $stable(
-      cp_fft_peak
-  ) && $stable(
-      cp_fft_data
-  ));
+      offer && !fft_cp_ready |=>
+      offer && $stable(cp_fft_marker) && $stable(cp_fft_ant) && $stable(cp_fft_desc) &&
+      $stable(cp_fft_peak) && $stable(cp_fft_data));
 
   no_ready_in_reset :
   assert property (@(posedge clk) armed && !rst_n |-> !fft_cp_ready);
 
   output_stable :
   assert property (@(posedge clk) disable iff (off)
-      fft_map_valid && !map_fft_done |=>
-      fft_map_valid && $stable(
-      fft_map_half
-  ) && $stable(
-      fft_map_ant
-  ) && $stable(
-      fft_map_desc
-  ) && $stable(
-      fft_map_marker
-  ) && $stable(
-      fft_map_exp
-  ));
-
-  done_while_valid :
-  assert property (@(posedge clk) disable iff (off) map_fft_done |-> fft_map_valid);
+      fft_map_valid && !map_fft_ready |=>
+      fft_map_valid && $stable(fft_map_slot) && $stable(fft_map_ant) && $stable(fft_map_desc) &&
+      $stable(fft_map_marker) && $stable(fft_map_exp));
 
   // --------------------------------------------------------------------------
-  // Ping-pong ownership
+  // Read contract of mrx_map
   // --------------------------------------------------------------------------
-  map_reads_own_half :
+  // While map_fft_left is not zero the slot read now is read on every cycle
+  // up to its release, which comes with the last read.
+  left_reads_every_cycle :
   assert property (@(posedge clk) disable iff (off)
-      map_fft_rd_en |-> fft_map_valid && !fft_map_marker && map_fft_rd_half == fft_map_half);
+      map_fft_left != 0 |-> map_fft_rd_en && map_fft_rd_slot == release_slot);
 
-  owned_half_of_presented_frame :
+  left_counts_down :
   assert property (@(posedge clk) disable iff (off)
-      map_owned == ({2{fft_map_valid && !fft_map_marker}} & {fft_map_half, !fft_map_half}));
+      map_fft_left > 1 |=> map_fft_left == $past(map_fft_left) - 1'b1);
 
-  // Writer of each half since its last return
-  wire       returned = map_fft_done && fft_map_valid && !fft_map_marker;
-  reg  [1:0] writer_known;
-  reg  [1:0] writer_slot                                                 [0:1];
+  left_one_releases :
+  assert property (@(posedge clk) disable iff (off) map_fft_left == 1 |-> map_fft_done);
 
-  genvar half;
-  generate
-    for (half = 0; half < 2; half = half + 1) begin : g_half
-      always @(posedge clk) begin
-        if (!rst_n || (returned && fft_map_half == half)) writer_known[half] <= 1'b0;
-        else if (ram_write[half]) begin
-          writer_known[half] <= 1'b1;
-          writer_slot[half]  <= write_slot;
-        end
-      end
-
-      one_writer_between_returns :
-      assert property (@(posedge clk) disable iff (off)
-          writer_known[half] && ram_write[half] |-> write_slot == writer_slot[half]);
-
-      written_half_is_claimed :
-      assert property (@(posedge clk) disable iff (off)
-          ram_write[half] |-> claimed[half] || reclaimed[half]);
-
-      fft_never_writes_map_half :
-      assert property (@(posedge clk) disable iff (off) ram_write[half] |-> !map_owned[half]);
-
-      map_never_reads_fft_half :
-      assert property (@(posedge clk) disable iff (off) ram_read[half] |-> map_owned[half]);
-
-      map_half_is_claimed :
-      assert property (@(posedge clk) disable iff (off) map_owned[half] |-> claimed[half]);
-
-      owned_until_done :
-      assert property (@(posedge clk) disable iff (off)
-          map_owned[half] && !map_fft_done |=> map_owned[half]);
-    end
-  endgenerate
+  done_releases_held_slot :
+  assert property (@(posedge clk) disable iff (off) map_fft_done |-> map_owned[release_slot]);
 
   // --------------------------------------------------------------------------
-  // Progress of a returned half
+  // Admission rule
   // --------------------------------------------------------------------------
-  // The cycle after mrx_map returns a frame, the FFT may write its half again
-  // and no write to it is held back.
-  reg slot_half[0:3];
+  ready_follows_rule :
+  assert property (@(posedge clk) disable iff (off)
+      fft_cp_ready == ($past(rst_n) && $past(offer && !accept && offer_ok && admissible)));
+
+  frame_slot_released :
+  assert property (@(posedge clk) disable iff (off)
+      accept_frame |-> !claimed[claim_slot] &&
+      (!map_owned[claim_slot] || (release_slot == claim_slot && map_fft_left != 0)));
+
+  // A waiting window is accepted within two cycles of the release of its slot
+  admitted_within_bound :
+  assert property (@(posedge clk) disable iff (off)
+      offer && offer_ok && !cp_fft_marker && !claimed[claim_slot] && map_fft_done &&
+      release_slot == claim_slot |-> ##[0:2] accept);
+
+  // --------------------------------------------------------------------------
+  // Ownership at the macro pins
+  // --------------------------------------------------------------------------
+  reg [1:0] entry_slot[0:3];
+  reg [7:0] entry_order[0:3];
+  reg [7:0] admitted_count;
+  reg [7:0] taken_count;
 
   always @(posedge clk) begin
-    if (accept && !cp_fft_marker) slot_half[alloc_slot] <= alloc_half;
+    if (!rst_n) begin
+      admitted_count <= 8'd0;
+      taken_count    <= 8'd0;
+    end else begin
+      if (accept_frame) admitted_count <= admitted_count + 8'd1;
+      if (fft_map_valid && map_fft_ready && !fft_map_marker) taken_count <= taken_count + 8'd1;
+    end
+    if (accept_frame) begin
+      entry_slot[accept_entry]  <= claim_slot;
+      entry_order[accept_entry] <= admitted_count;
+    end
   end
 
+  // Frames are taken by mrx_map exactly once each, in admission order
+  taken_in_admission_order :
+  assert property (@(posedge clk) disable iff (off)
+      fft_map_valid && map_fft_ready && !fft_map_marker |->
+      entry_order[head_entry] == taken_count && fft_map_slot == entry_slot[head_entry]);
+
+  genvar slot;
   generate
-    for (half = 0; half < 2; half = half + 1) begin : g_return
-      half_back_after_return :
+    for (slot = 0; slot < 3; slot = slot + 1) begin : g_slot
+      fft_never_writes_map_slot :
       assert property (@(posedge clk) disable iff (off)
-          returned && fft_map_half == half |=>
-          !(write_blocked && slot_half[write_slot] == half));
+          ram_write[slot] |-> !map_owned[slot] && claimed[slot]);
+
+      map_never_reads_fft_slot :
+      assert property (@(posedge clk) disable iff (off)
+          ram_enable[slot] && !ram_write[slot] |-> map_owned[slot]);
+
+      write_lands_in_claimed_slot :
+      assert property (@(posedge clk) disable iff (off)
+          ram_write[slot] == (write_valid && entry_slot[write_entry] == slot));
+
+      map_reads_own_slot :
+      assert property (@(posedge clk) disable iff (off)
+          map_fft_rd_en && map_fft_rd_slot == slot |-> map_owned[slot]);
     end
   endgenerate
 
@@ -237,22 +240,30 @@ bind mrx_fft mrx_fft_checker #(
     .cp_fft_peak    (cp_fft_peak),
     .cp_fft_data    (cp_fft_data),
     .fft_map_valid  (fft_map_valid),
-    .fft_map_half   (fft_map_half),
+    .map_fft_ready  (map_fft_ready),
+    .fft_map_slot   (fft_map_slot),
     .fft_map_ant    (fft_map_ant),
     .fft_map_desc   (fft_map_desc),
     .fft_map_marker (fft_map_marker),
     .fft_map_exp    (fft_map_exp),
     .map_fft_done   (map_fft_done),
+    .map_fft_left   (map_fft_left),
     .map_fft_rd_en  (map_fft_rd_en),
-    .map_fft_rd_half(map_fft_rd_half),
+    .map_fft_rd_slot(map_fft_rd_slot),
     .events         (events),
-    .ram_write      (ram_write),
-    .ram_read       (ram_read),
-    .map_owned      (map_owned),
+    .offer_ok       (offer_ok),
+    .admissible     (u_slots.admissible),
+    .accept_entry   (accept_entry),
     .claimed        (claimed),
-    .reclaimed      (reclaimed),
-    .write_slot     (write_slot),
-    .alloc_slot     (alloc_slot),
-    .alloc_half     (alloc_half),
-    .write_blocked  (write_blocked)
+    .map_owned      (map_owned),
+    .claim_slot     (claim_slot),
+    .release_slot   (release_slot),
+    .write_valid    (write_valid),
+    .write_last     (write_last),
+    .write_entry    (write_entry),
+    .head_entry     (head_entry),
+    .ram_enable     ({u_slots.g_slot[2].u_ram.enable, u_slots.g_slot[1].u_ram.enable,
+                      u_slots.g_slot[0].u_ram.enable}),
+    .ram_write      ({u_slots.g_slot[2].u_ram.write, u_slots.g_slot[1].u_ram.write,
+                      u_slots.g_slot[0].u_ram.write})
 );

@@ -6,5 +6,5 @@ fft/mrx_fft_delay.v
 fft/mrx_fft_stage.v
 fft/mrx_fft_twiddle.v
 fft/mrx_fft_output.v
-fft/mrx_fft_pingpong.v
+fft/mrx_fft_slots.v
 fft/mrx_fft.v

@@ -11,7 +11,7 @@ module mrx_fft #(
     input  wire                    rst_n,
     input  wire                    scan_enable,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only word 0 is defined
+    // No control word is defined for this unit
     input  wire [           511:0] cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [           511:0] sts,
@@ -27,16 +27,18 @@ module mrx_fft #(
     input  wire [ `MRX_DESC_W-1:0] cp_fft_desc,
     input  wire [            15:0] cp_fft_peak,
     input  wire [            31:0] cp_fft_data,
-    // ping-pong output
+    // output slots
     output wire                    fft_map_valid,
-    output wire                    fft_map_half,
+    input  wire                    map_fft_ready,
+    output wire [             1:0] fft_map_slot,
     output wire [             1:0] fft_map_ant,
     output wire [ `MRX_DESC_W-1:0] fft_map_desc,
     output wire                    fft_map_marker,
     output wire [             4:0] fft_map_exp,
     input  wire                    map_fft_done,
+    input  wire [  FFT_LOG2_MAX:0] map_fft_left,
     input  wire                    map_fft_rd_en,
-    input  wire                    map_fft_rd_half,
+    input  wire [             1:0] map_fft_rd_slot,
     input  wire [FFT_LOG2_MAX-1:0] map_fft_rd_addr,
     output wire [            31:0] fft_map_rd_data
 );
@@ -46,9 +48,9 @@ module mrx_fft #(
   // --------------------------------------------------------------------------
   localparam integer LOG2_MIN = 7;
   localparam integer DATA_W = 18;
-  localparam integer SLOT_W = 2;
+  localparam integer ENTRY_W = 2;
   localparam integer SHIFT_W = 5;
-  localparam integer INFO_W = SLOT_W + SHIFT_W;
+  localparam integer INFO_W = ENTRY_W + SHIFT_W;
   localparam integer DESC_W = `MRX_DESC_W;
   localparam integer TWIDDLE_LATENCY = 7;
   localparam integer INPUT_LATENCY = 3;
@@ -58,8 +60,8 @@ module mrx_fft #(
   localparam integer SHIFT_BASE = 12;
   localparam integer COUNT_W = FFT_LOG2_MAX + 2;
   localparam integer FLUSH_W = FFT_LOG2_MAX + 2;
-  localparam integer DEADLINE_W = FFT_LOG2_MAX + 4;
-  localparam integer LAG_W = 8;
+  localparam integer FIRST_W = FFT_LOG2_MAX + 2;
+  localparam integer RELEASE_MARGIN = 4;
 
   function integer stage_latency;
     input integer stage;
@@ -122,8 +124,8 @@ module mrx_fft #(
   reg  [        3:0] gate_log2_reg;
   wire               gate_enable;
 
-  assign gate_enable = !rst_n || cp_fft_valid || (flush_reg != {FLUSH_W{1'b0}}) ||
-                       map_fft_rd_en || read_pending_reg || map_fft_done;
+  assign gate_enable = !rst_n || cp_fft_valid || fft_cp_ready || (flush_reg != {FLUSH_W{1'b0}}) ||
+                       map_fft_ready || map_fft_rd_en || read_pending_reg || map_fft_done;
   assign gate_en = gate_enable;
 
   mrx_clock_gate u_gate (
@@ -136,21 +138,19 @@ module mrx_fft #(
   // --------------------------------------------------------------------------
   // Input acceptance
   // --------------------------------------------------------------------------
-  reg               in_frame_reg;
-  wire [       3:0] offered_log2 = cp_fft_desc[`MRX_DESC_FFT_LOG2];
-  wire              can_alloc_frame;
-  wire              can_alloc_marker;
-  wire [SLOT_W-1:0] alloc_slot;
-  wire [      15:0] entry_clear;
-  wire              offered_clear = entry_clear[offered_log2];
-  wire              accept;
-  wire              frame_accept;
-  wire              sample_valid;
-  wire              frame_end;
+  reg                in_frame_reg;
+  wire [        3:0] offered_log2 = cp_fft_desc[`MRX_DESC_FFT_LOG2];
+  wire [       15:0] entry_clear;
+  wire               offered_clear = entry_clear[offered_log2];
+  wire               offer_valid = cp_fft_valid && cp_fft_sof;
+  wire               offer_ok = !in_frame_reg && (cp_fft_marker || offered_clear);
+  wire [FIRST_W-1:0] first_write_table[0:15];
+  wire               accept;
+  wire [ENTRY_W-1:0] accept_entry;
+  wire               frame_accept;
+  wire               sample_valid;
+  wire               frame_end;
 
-  assign fft_cp_ready = rst_n && !in_frame_reg &&
-                        (cp_fft_marker ? can_alloc_marker : (can_alloc_frame && offered_clear));
-  assign accept = cp_fft_valid && cp_fft_sof && fft_cp_ready;
   assign frame_accept = accept && !cp_fft_marker;
   assign sample_valid = frame_accept || (in_frame_reg && cp_fft_valid);
   assign frame_end = in_frame_reg && cp_fft_valid && cp_fft_eof;
@@ -229,13 +229,13 @@ module mrx_fft #(
   reg [31:0] stage1_data_reg;
   reg [15:0] stage1_peak_reg;
   reg [3:0] stage1_shift_out_reg;
-  reg [SLOT_W-1:0] stage1_slot_reg;
+  reg [ENTRY_W-1:0] stage1_entry_reg;
   reg stage2_valid_reg;
   reg [FFT_LOG2_MAX-1:0] stage2_pos_reg;
   reg [31:0] stage2_data_reg;
   reg [3:0] stage2_log2_reg;
   reg [3:0] stage2_shift_out_reg;
-  reg [SLOT_W-1:0] stage2_slot_reg;
+  reg [ENTRY_W-1:0] stage2_entry_reg;
   reg [3:0] stage2_norm_reg;
   reg stage3_valid_reg;
   reg [FFT_LOG2_MAX-1:0] stage3_pos_reg;
@@ -247,7 +247,7 @@ module mrx_fft #(
   wire [4:0] peak_zeros;
   wire peak_zero;
   wire [3:0] norm_shift;
-  reg [4:0] exp_table[0:(1<<SLOT_W)-1];
+  reg [4:0] exp_table[0:(1<<ENTRY_W)-1];
 
   always @(posedge fft_clk) begin
     if (!rst_n) stage1_valid_reg <= 1'b0;
@@ -261,7 +261,7 @@ module mrx_fft #(
       stage1_peak_reg      <= cp_fft_peak;
       frame_log2_reg       <= offered_log2;
       stage1_shift_out_reg <= cp_fft_desc[`MRX_DESC_FFT_SHIFT];
-      stage1_slot_reg      <= alloc_slot;
+      stage1_entry_reg     <= accept_entry;
     end else if (sample_valid) begin
       stage1_pos_reg <= stage1_pos_reg + 1'b1;
     end
@@ -289,7 +289,7 @@ module mrx_fft #(
     if (stage1_start) begin
       stage2_log2_reg      <= frame_log2_reg;
       stage2_shift_out_reg <= stage1_shift_out_reg;
-      stage2_slot_reg      <= stage1_slot_reg;
+      stage2_entry_reg     <= stage1_entry_reg;
       stage2_norm_reg      <= norm_shift;
     end
   end
@@ -297,8 +297,8 @@ module mrx_fft #(
   // Frame exponent E = L - s - 1
   always @(posedge fft_clk) begin
     if (stage1_start)
-      exp_table[stage1_slot_reg] <= {1'b0, frame_log2_reg} - {1'b0, norm_shift} - 5'd1;
-    if (accept && cp_fft_marker) exp_table[alloc_slot] <= 5'd0;
+      exp_table[stage1_entry_reg] <= {1'b0, frame_log2_reg} - {1'b0, norm_shift} - 5'd1;
+    if (accept && cp_fft_marker) exp_table[accept_entry] <= 5'd0;
   end
 
   // Normalize by 2^(s+1) and derive the output shift t = FFT_SHIFT + s + 12 - L
@@ -317,7 +317,7 @@ module mrx_fft #(
   always @(posedge fft_clk) begin
     stage3_pos_reg  <= stage2_pos_reg;
     stage3_log2_reg <= stage2_log2_reg;
-    stage3_info_reg <= {stage2_slot_reg, out_shift};
+    stage3_info_reg <= {stage2_entry_reg, out_shift};
     stage3_re_reg   <= sample_re << ({1'b0, stage2_norm_reg} + 5'd1);
     stage3_im_reg   <= sample_im << ({1'b0, stage2_norm_reg} + 5'd1);
   end
@@ -466,242 +466,104 @@ module mrx_fft #(
   wire                    write_valid;
   wire                    write_last;
   wire                    write_clip;
-  wire [      SLOT_W-1:0] write_slot;
+  wire [     ENTRY_W-1:0] write_entry;
   wire [FFT_LOG2_MAX-1:0] write_addr;
   wire [            31:0] write_data;
 
   mrx_fft_output #(
       .LOG2_MAX(FFT_LOG2_MAX),
       .DATA_W  (DATA_W),
-      .SLOT_W  (SLOT_W)
+      .ENTRY_W (ENTRY_W)
   ) u_output (
       .clk        (fft_clk),
       .rst_n      (rst_n),
       .in_valid   (last_valid),
       .in_pos     (last_pos),
       .in_log2    (last_log2),
-      .in_slot    (last_info[INFO_W-1:SHIFT_W]),
+      .in_entry   (last_info[INFO_W-1:SHIFT_W]),
       .in_shift   (last_info[SHIFT_W-1:0]),
       .in_re      (last_re),
       .in_im      (last_im),
       .write_valid(write_valid),
       .write_last (write_last),
       .write_clip (write_clip),
-      .write_slot (write_slot),
+      .write_entry(write_entry),
       .write_addr (write_addr),
       .write_data (write_data)
   );
 
   // --------------------------------------------------------------------------
-  // Ping-pong buffer
+  // Output slots and admission
   // --------------------------------------------------------------------------
-  wire                    head_valid;
-  wire                    head_marker;
-  wire                    head_half;
-  wire [      SLOT_W-1:0] head_slot;
-  wire [             1:0] ram_enable;
-  wire [             1:0] ram_write;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Observed by the bound checker only
-  wire [             1:0] ram_read;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [FFT_LOG2_MAX-1:0] ram_addr0;
-  wire [FFT_LOG2_MAX-1:0] ram_addr1;
-  wire [            31:0] ram_wdata;
-  wire [            31:0] ram_rdata0;
-  wire [            31:0] ram_rdata1;
-  wire [             1:0] map_owned;
-  wire [             1:0] claimed;
-  wire [        SLOT_W:0] level;
-  wire                    frame_done;
-  wire                    write_blocked;
-  wire                    early_allowed;
-  wire                    early_half;
-  wire                    alloc_half;
-  wire [             1:0] reclaimed;
-  reg  [      DESC_W-1:0] desc_table     [0:(1<<SLOT_W)-1];
-  reg  [             1:0] ant_table      [0:(1<<SLOT_W)-1];
-  reg  [             1:0] read_half_pipe;
+  localparam integer TAG_W = DESC_W + 2;
 
-  mrx_fft_pingpong #(
-      .ADDR_W(FFT_LOG2_MAX),
-      .DATA_W(32),
-      .SLOT_W(SLOT_W)
-  ) u_pingpong (
-      .clk             (fft_clk),
-      .rst_n           (rst_n),
-      .alloc_valid     (accept),
-      .alloc_marker    (cp_fft_marker),
-      .early_allowed   (early_allowed),
-      .early_half      (early_half),
-      .alloc_half      (alloc_half),
-      .alloc_slot      (alloc_slot),
-      .can_alloc_frame (can_alloc_frame),
-      .can_alloc_marker(can_alloc_marker),
-      .write_valid     (write_valid),
-      .write_last      (write_last),
-      .write_slot      (write_slot),
-      .write_addr      (write_addr),
-      .write_data      (write_data),
-      .head_valid      (head_valid),
-      .head_marker     (head_marker),
-      .head_half       (head_half),
-      .head_slot       (head_slot),
-      .map_done        (map_fft_done),
-      .map_rd_en       (map_fft_rd_en),
-      .map_rd_half     (map_fft_rd_half),
-      .map_rd_addr     (map_fft_rd_addr),
-      .ram_enable      (ram_enable),
-      .ram_write       (ram_write),
-      .ram_read        (ram_read),
-      .ram_addr0       (ram_addr0),
-      .ram_addr1       (ram_addr1),
-      .ram_wdata       (ram_wdata),
-      .map_owned       (map_owned),
-      .claimed         (claimed),
-      .reclaimed       (reclaimed),
-      .level           (level),
-      .frame_done      (frame_done),
-      .write_blocked   (write_blocked)
-  );
+  wire [        2:0] claimed;
+  wire [        2:0] map_owned;
+  wire [        1:0] claim_slot;
+  wire [        1:0] release_slot;
+  wire [        2:0] level;
+  wire               frame_done;
+  wire               slot_wait;
+  wire [ENTRY_W-1:0] head_entry;
+  wire [  TAG_W-1:0] head_tag;
+  wire               ready;
 
-  // --------------------------------------------------------------------------
-  // Early claim
-  // --------------------------------------------------------------------------
-  // Unless LATE_CLAIM is set, mrx_map returns a frame within N + lag cycles of
-  // its presentation and a marker within lag cycles. deadline_reg then bounds
-  // the cycles from now to the return of every queued entry. An entry is
-  // presented once its last bin is written and the entry ahead of it has
-  // returned, so its bound is the later of the two plus its own hold. A frame
-  // may claim a held half when the holder returns before the frame's first
-  // write.
-  localparam integer ENTRIES = 1 << SLOT_W;
-  localparam [LAG_W-1:0] DEFAULT_LAG = 8'd5;
-
-  wire late_claim = cfg[0];
-  wire [LAG_W-1:0] lag_field = cfg[15:8];
-  wire [LAG_W-1:0] map_lag = (lag_field == {LAG_W{1'b0}}) ? DEFAULT_LAG : lag_field;
-  wire [DEADLINE_W-1:0] first_write_table[0:15];
-  wire [DEADLINE_W-1:0] offered_size = {{(DEADLINE_W - 1) {1'b0}}, 1'b1} << offered_log2;
-  wire [DEADLINE_W-1:0] offered_hold = (cp_fft_marker ? {DEADLINE_W{1'b0}} : offered_size) +
-                                       {{(DEADLINE_W - LAG_W) {1'b0}}, map_lag};
-  // Cycles from the cycle after the sof beat to the last write of the frame
-  wire [DEADLINE_W-1:0] offered_written = first_write_table[offered_log2] + offered_size -
-                                          {{(DEADLINE_W - 2) {1'b0}}, 2'd2};
-  reg [DEADLINE_W-1:0] deadline_reg[0:ENTRIES-1];
-  reg [DEADLINE_W-1:0] written_left_reg[0:ENTRIES-1];
-  reg [DEADLINE_W-1:0] hold_reg[0:ENTRIES-1];
-  reg [ENTRIES-1:0] shown_reg;
-  reg [SLOT_W-1:0] holder_reg[0:1];
-  wire [1:0] early_ok;
-  wire [DEADLINE_W-1:0] holder_deadline[0:1];
+  // The register can miss its first edge in reset behind the gate, so reset masks it
+  assign fft_cp_ready = rst_n && ready;
 
   generate
     for (size_index = 0; size_index < 16; size_index = size_index + 1) begin : g_first_write
       localparam integer FIRST_WRITE = first_write_cycles(size_index);
-      assign first_write_table[size_index] = FIRST_WRITE[DEADLINE_W-1:0];
+      assign first_write_table[size_index] = FIRST_WRITE[FIRST_W-1:0];
     end
   endgenerate
 
-  // Each bound is exact for the next cycle, so a predecessor's bound this
-  // cycle already includes the one cycle from its return to the presentation.
-  genvar slot;
-  generate
-    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_deadline
-      localparam [SLOT_W-1:0] SELF = slot;
-      localparam [SLOT_W-1:0] AHEAD = slot - 1;
-      wire is_head = (head_slot == SELF);
-      wire shown_now = is_head && head_valid;
-      wire [DEADLINE_W-1:0] written_next = (written_left_reg[slot] != {DEADLINE_W{1'b0}}) ?
-          written_left_reg[slot] - 1'b1 : {DEADLINE_W{1'b0}};
-      wire [DEADLINE_W-1:0] shown_base = shown_reg[slot] ? deadline_reg[slot] : hold_reg[slot];
-      wire [DEADLINE_W-1:0] shown_next = (shown_base != {DEADLINE_W{1'b0}}) ?
-          shown_base - 1'b1 : {DEADLINE_W{1'b0}};
-      wire [DEADLINE_W-1:0] waiting = (!is_head && deadline_reg[AHEAD] > written_left_reg[slot]) ?
-          deadline_reg[AHEAD] : written_left_reg[slot];
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          deadline_reg[slot]     <= {DEADLINE_W{1'b0}};
-          written_left_reg[slot] <= {DEADLINE_W{1'b0}};
-          hold_reg[slot]         <= {DEADLINE_W{1'b0}};
-          shown_reg[slot]        <= 1'b0;
-        end else if (accept && alloc_slot == SELF) begin
-          written_left_reg[slot] <= cp_fft_marker ? {DEADLINE_W{1'b0}} : offered_written;
-          hold_reg[slot]         <= offered_hold;
-          shown_reg[slot]        <= 1'b0;
-          deadline_reg[slot]     <= {DEADLINE_W{1'b1}};
-        end else begin
-          written_left_reg[slot] <= written_next;
-          shown_reg[slot]        <= shown_now;
-          if (shown_now) deadline_reg[slot] <= shown_next;
-          else deadline_reg[slot] <= waiting + hold_reg[slot];
-        end
-      end
-    end
-  endgenerate
-
-  genvar half;
-  generate
-    for (half = 0; half < 2; half = half + 1) begin : g_holder
-      always @(posedge fft_clk) begin
-        if (frame_accept && alloc_half == half) holder_reg[half] <= alloc_slot;
-      end
-
-      assign holder_deadline[half] = deadline_reg[holder_reg[half]];
-      assign early_ok[half] = !late_claim && !reclaimed[half] &&
-          (holder_deadline[half] < first_write_table[offered_log2]);
-    end
-  endgenerate
-
-  // Claim the half that returns first
-  assign early_allowed = |early_ok;
-  assign early_half = (early_ok == 2'b11) ? (holder_deadline[1] < holder_deadline[0]) : early_ok[1];
-
-  always @(posedge fft_clk) begin
-    if (accept) begin
-      desc_table[alloc_slot] <= cp_fft_desc;
-      ant_table[alloc_slot]  <= cp_fft_ant;
-    end
-  end
-
-  mrx_ram_sp #(
-      .DATA_W(32),
-      .DEPTH (1 << FFT_LOG2_MAX),
-      .ADDR_W(FFT_LOG2_MAX)
-  ) u_half0 (
-      .clk   (fft_clk),
-      .enable(ram_enable[0]),
-      .write (ram_write[0]),
-      .addr  (ram_addr0),
-      .wdata (ram_wdata),
-      .rdata (ram_rdata0)
+  mrx_fft_slots #(
+      .ADDR_W (FFT_LOG2_MAX),
+      .DATA_W (32),
+      .TAG_W  (TAG_W),
+      .FIRST_W(FIRST_W),
+      .MARGIN (RELEASE_MARGIN)
+  ) u_slots (
+      .clk              (fft_clk),
+      .rst_n            (rst_n),
+      .offer_valid      (offer_valid),
+      .offer_marker     (cp_fft_marker),
+      .offer_ok         (offer_ok),
+      .offer_first_write(first_write_table[offered_log2]),
+      .offer_tag        ({cp_fft_ant, cp_fft_desc}),
+      .ready            (ready),
+      .accept           (accept),
+      .accept_entry     (accept_entry),
+      .write_valid      (write_valid),
+      .write_last       (write_last),
+      .write_entry      (write_entry),
+      .write_addr       (write_addr),
+      .write_data       (write_data),
+      .head_valid       (fft_map_valid),
+      .head_marker      (fft_map_marker),
+      .head_entry       (head_entry),
+      .head_slot        (fft_map_slot),
+      .head_tag         (head_tag),
+      .map_take         (map_fft_ready),
+      .map_done         (map_fft_done),
+      .map_left         (map_fft_left),
+      .map_rd_en        (map_fft_rd_en),
+      .map_rd_slot      (map_fft_rd_slot),
+      .map_rd_addr      (map_fft_rd_addr),
+      .map_rd_data      (fft_map_rd_data),
+      .claimed          (claimed),
+      .map_owned        (map_owned),
+      .claim_slot       (claim_slot),
+      .release_slot     (release_slot),
+      .level            (level),
+      .frame_done       (frame_done),
+      .slot_wait        (slot_wait)
   );
 
-  mrx_ram_sp #(
-      .DATA_W(32),
-      .DEPTH (1 << FFT_LOG2_MAX),
-      .ADDR_W(FFT_LOG2_MAX)
-  ) u_half1 (
-      .clk   (fft_clk),
-      .enable(ram_enable[1]),
-      .write (ram_write[1]),
-      .addr  (ram_addr1),
-      .wdata (ram_wdata),
-      .rdata (ram_rdata1)
-  );
-
-  always @(posedge fft_clk) begin
-    read_half_pipe <= {read_half_pipe[0], map_fft_rd_half};
-  end
-
-  assign fft_map_rd_data = read_half_pipe[1] ? ram_rdata1 : ram_rdata0;
-  assign fft_map_valid   = head_valid;
-  assign fft_map_half    = head_half;
-  assign fft_map_marker  = head_marker;
-  assign fft_map_ant     = ant_table[head_slot];
-  assign fft_map_desc    = desc_table[head_slot];
-  assign fft_map_exp     = exp_table[head_slot];
+  assign fft_map_ant  = head_tag[TAG_W-1:DESC_W];
+  assign fft_map_desc = head_tag[DESC_W-1:0];
+  assign fft_map_exp  = exp_table[head_entry];
 
   // --------------------------------------------------------------------------
   // Events and status
@@ -709,27 +571,27 @@ module mrx_fft #(
   reg [31:0] frame_count_reg;
   reg [31:0] clip_count_reg;
   reg [31:0] marker_count_reg;
-  reg [31:0] blocked_count_reg;
+  reg [31:0] wait_count_reg;
 
   always @(posedge fft_clk) begin
     if (!rst_n) begin
       frame_count_reg <= 32'd0;
       clip_count_reg <= 32'd0;
       marker_count_reg <= 32'd0;
-      blocked_count_reg <= 32'd0;
+      wait_count_reg <= 32'd0;
     end else begin
       if (frame_done) frame_count_reg <= frame_count_reg + 1'b1;
       if (write_clip) clip_count_reg <= clip_count_reg + 1'b1;
       if (accept && cp_fft_marker) marker_count_reg <= marker_count_reg + 1'b1;
-      if (write_blocked) blocked_count_reg <= blocked_count_reg + 1'b1;
+      if (slot_wait) wait_count_reg <= wait_count_reg + 1'b1;
     end
   end
 
   assign events = {{(31 - `MRX_EVT_CLIP) {1'b0}}, write_clip, {`MRX_EVT_CLIP{1'b0}}};
   assign sts = {
     {11{32'd0}},
-    blocked_count_reg,
-    {{(26 - SLOT_W) {1'b0}}, map_owned, in_frame_reg, claimed, level},
+    wait_count_reg,
+    {18'd0, release_slot, claim_slot, map_owned, in_frame_reg, claimed, level},
     marker_count_reg,
     clip_count_reg,
     frame_count_reg

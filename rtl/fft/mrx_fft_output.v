@@ -5,21 +5,21 @@
 module mrx_fft_output #(
     parameter integer LOG2_MAX = 12,
     parameter integer DATA_W   = 18,
-    parameter integer SLOT_W   = 2
+    parameter integer ENTRY_W   = 2
 ) (
     input  wire                clk,
     input  wire                rst_n,
     input  wire                in_valid,
     input  wire [LOG2_MAX-1:0] in_pos,
     input  wire [         3:0] in_log2,
-    input  wire [  SLOT_W-1:0] in_slot,
+    input  wire [  ENTRY_W-1:0] in_entry,
     input  wire [         4:0] in_shift,
     input  wire [  DATA_W-1:0] in_re,
     input  wire [  DATA_W-1:0] in_im,
     output reg                 write_valid,
     output reg                 write_last,
     output reg                 write_clip,
-    output reg  [  SLOT_W-1:0] write_slot,
+    output reg  [  ENTRY_W-1:0] write_entry,
     output reg  [LOG2_MAX-1:0] write_addr,
     output reg  [        31:0] write_data
 );
@@ -38,7 +38,7 @@ module mrx_fft_output #(
   reg [         2:0] valid_pipe;
   reg [LOG2_MAX-1:0] pos_pipe    [0:1];
   reg [         3:0] log2_pipe   [0:1];
-  reg [  SLOT_W-1:0] slot_pipe   [0:2];
+  reg [  ENTRY_W-1:0] entry_pipe   [0:2];
   reg [         1:0] last_pipe;
   reg [         4:0] shift_pipe  [0:1];
   reg [LOG2_MAX-1:0] address_reg;
@@ -53,9 +53,9 @@ module mrx_fft_output #(
     pos_pipe[1]   <= pos_pipe[0];
     log2_pipe[0]  <= in_log2;
     log2_pipe[1]  <= log2_pipe[0];
-    slot_pipe[0]  <= in_slot;
-    slot_pipe[1]  <= slot_pipe[0];
-    slot_pipe[2]  <= slot_pipe[1];
+    entry_pipe[0]  <= in_entry;
+    entry_pipe[1]  <= entry_pipe[0];
+    entry_pipe[2]  <= entry_pipe[1];
     shift_pipe[0] <= in_shift;
     shift_pipe[1] <= shift_pipe[0];
   end
@@ -134,7 +134,7 @@ module mrx_fft_output #(
   end
 
   always @(posedge clk) begin
-    write_slot <= slot_pipe[2];
+    write_entry <= entry_pipe[2];
     write_addr <= address_reg;
     write_data <= {sat_im, sat_re};
   end

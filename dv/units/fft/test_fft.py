@@ -12,9 +12,9 @@ from pathlib import Path
 import cocotb
 import numpy as np
 import pytest
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge
 
+import mrx_bench
 import model_fft
 
 SEED = int(os.environ.get("MRX_SEED", "1"))
@@ -33,8 +33,8 @@ LOG2_MIN = 7
 SQNR_BOUND_DB = 54.0
 TINY_ERROR_BOUND = 1.5
 TWIDDLE_LATENCY = 7
-LATE_CLAIM = 1
-DEFAULT_MAP_LAG = 5
+RELEASE_MARGIN = 4
+SLOTS = 3
 
 
 def set_field(value, field, content):
@@ -61,6 +61,11 @@ def bypass_wait(large_log2, small_log2):
 def output_latency(log2_size):
     """Cycles from the eof beat to fft_map_valid, datasheet formula."""
     return (1 << log2_size) + 2 * log2_size + TWIDDLE_LATENCY * ((log2_size - 1) // 2) + 7
+
+
+def first_write(log2_size):
+    """Cycles from the accepted sof beat to the first output write, datasheet formula."""
+    return (1 << log2_size) + 2 * log2_size + TWIDDLE_LATENCY * ((log2_size - 1) // 2) + 6
 
 
 def pack(real, imag):
@@ -119,9 +124,11 @@ class Item:
         self.real = real
         self.imag = imag
         self.accept_cycle = None
+        self.offer_cycle = None
         self.done_cycle = None
         self.eof_cycle = None
         self.valid_cycle = None
+        self.slot = None
         if kind == "frame":
             self.peak = model_fft.peak_of(real, imag)
             self.words = pack(real, imag)
@@ -137,26 +144,123 @@ class Item:
 # ----------------------------------------------------------------------------
 # Bench
 # ----------------------------------------------------------------------------
-class Bench:
-    """Drives the window link and plays mrx_map on the output link, one loop per cycle."""
+IDLE = {
+    "cp_fft_valid": 0, "cp_fft_sof": 0, "cp_fft_eof": 0, "cp_fft_marker": 0, "cp_fft_ant": 0,
+    "cp_fft_desc": 0, "cp_fft_peak": 0, "cp_fft_data": 0, "map_fft_ready": 0, "map_fft_done": 0,
+    "map_fft_left": 0, "map_fft_rd_en": 0, "map_fft_rd_slot": 0, "map_fft_rd_addr": 0,
+    "scan_enable": 0, "cfg": 0,
+}
 
-    def __init__(self, dut, seed, map_delay=(0, 4), read_gap=0.0, done_delay=(0, 3), cfg=0):
+
+class Admission:
+    """The admission rule of the datasheet, kept from the bench's own view of the link."""
+
+    def __init__(self, log2_max):
+        self.log2_max = log2_max
+        self.reset()
+
+    def reset(self):
+        self.claim_slot = 0
+        self.release_order = deque()
+        self.claimed = [False] * SLOTS
+        self.map_owned = [False] * SLOTS
+        self.marker_queued = False
+        self.in_frame = False
+        self.clear_at = {}
+        self.expected_ready = 0
+        self.early = 0
+        self.waits = 0
+
+    def admissible(self, cycle, item, left):
+        if self.in_frame:
+            return False
+        if item.kind == "marker":
+            return not self.marker_queued
+        log2_size = item.log2_size
+        if not LOG2_MIN <= log2_size <= self.log2_max or cycle < self.clear_at.get(log2_size, 0):
+            return False
+        slot = self.claim_slot
+        if self.claimed[slot]:
+            return False
+        if not self.map_owned[slot]:
+            return True
+        return self.admissible_soon(item, left)
+
+    def admissible_soon(self, item, left):
+        # only the slot that mrx_map reads now, the oldest it holds
+        reading = self.release_order and self.release_order[0] == self.claim_slot
+        return reading and left != 0 and left + RELEASE_MARGIN <= first_write(item.log2_size)
+
+    def slot_state(self, item, left):
+        slot = self.claim_slot
+        if self.claimed[slot] or (self.map_owned[slot] and not self.admissible_soon(item, left)):
+            return "wait"
+        return "early" if self.map_owned[slot] else "free"
+
+    def accept(self, item):
+        if item.kind == "marker":
+            self.marker_queued = True
+            return None
+        slot = self.claim_slot
+        if self.map_owned[slot]:
+            self.early += 1
+        self.claimed[slot] = True
+        self.claim_slot = (slot + 1) % SLOTS
+        self.in_frame = True
+        return slot
+
+    def end_of_window(self, cycle, item):
+        self.in_frame = False
+        for small in range(LOG2_MIN, item.log2_size):
+            earliest = cycle + bypass_wait(item.log2_size, small) + 1
+            self.clear_at[small] = max(self.clear_at.get(small, 0), earliest)
+
+    def take(self, item, slot):
+        if item.kind == "marker":
+            self.marker_queued = False
+        else:
+            self.claimed[slot] = False
+            self.map_owned[slot] = True
+            self.release_order.append(slot)
+
+    def release(self, slot):
+        assert self.release_order.popleft() == slot
+        self.map_owned[slot] = False
+
+
+class Bench:
+    """Drives the window link and plays mrx_map on the output link, one loop per cycle.
+
+    The map side takes up to two frames. It reads the older one either without
+    gaps, reporting its remaining reads on map_fft_left, or with random gaps and
+    map_fft_left at zero.
+    """
+
+    def __init__(self, dut, seed, map_delay=(0, 4), read_gap=0.0, done_delay=(0, 3), gapless=0.5,
+                 take_pause=0.0):
         self.dut = dut
-        self.cfg = cfg
         self.check_data = True
         self.rng = random.Random(seed)
         self.log2_max = int(dut.FFT_LOG2_MAX.value)
         self.map_delay = map_delay
         self.read_gap = read_gap
         self.done_delay = done_delay
+        self.gapless = gapless
+        self.take_pause = take_pause
         self.pending = deque()
-        self.in_flight = deque()
+        self.queue = deque()
+        self.held = deque()
         self.finished = []
         self.cycle = 0
         self.clip_events = 0
         self.errors = []
         self.ready_seen_in_reset = False
         self.hold_until = 0
+        self.started = False
+        self.rule = Admission(self.log2_max)
+        self.accepts = []
+        self.returning = deque()
+        self.taken = []
 
     def add(self, item):
         self.pending.append(item)
@@ -170,34 +274,24 @@ class Bench:
         return desc
 
     async def start(self, watchdog_cycles):
-        self.idle_inputs()
-        self.dut.rst_n.value = 0
-        self.dut.scan_enable.value = 0
-        self.dut.cfg.value = self.cfg
-        self.dut.clk.value = 0
-        await Timer(1, unit="ns")
-        start_clock(self.dut)
-        cocotb.start_soon(watchdog(self.dut, watchdog_cycles))
-        await ClockCycles(self.dut.clk, 4)
-        await FallingEdge(self.dut.clk)
+        await mrx_bench.start(self.dut, watchdog_cycles, idle=IDLE)
         assert int(self.dut.fft_cp_ready.value) == 0, "ready high in reset"
-        await RisingEdge(self.dut.clk)
-        self.dut.rst_n.value = 1
+        self.started = True
 
     def idle_inputs(self):
-        dut = self.dut
-        dut.cp_fft_valid.value = 0
-        dut.cp_fft_sof.value = 0
-        dut.cp_fft_eof.value = 0
-        dut.cp_fft_marker.value = 0
-        dut.cp_fft_ant.value = 0
-        dut.cp_fft_desc.value = 0
-        dut.cp_fft_peak.value = 0
-        dut.cp_fft_data.value = 0
-        dut.map_fft_done.value = 0
-        dut.map_fft_rd_en.value = 0
-        dut.map_fft_rd_half.value = 0
-        dut.map_fft_rd_addr.value = 0
+        for name, value in IDLE.items():
+            getattr(self.dut, name).value = value
+
+    def new_hold(self, item):
+        """Plan how the map side reads a frame it has taken."""
+        item.gapless = self.rng.random() < self.gapless
+        item.delay = self.rng.randint(*self.map_delay)
+        item.read_order = list(range(1 << item.log2_size))
+        if self.rng.random() < 0.5:
+            self.rng.shuffle(item.read_order)
+        item.read_next = 0
+        item.read_data = {}
+        item.done_wait = None
 
     async def run(self, reset_cycles=None):
         """Run until every item has been returned by the map side.
@@ -210,18 +304,11 @@ class Bench:
         current = None
         sample_index = 0
         gap = 0
-        map_state = "wait"
-        map_item = None
-        map_fields = None
-        map_count = 0
-        read_order = []
-        read_next = 0
         read_pipe = deque([None, None])
-        read_data = {}
         reset_left = 0
         reset_cycles = dict(reset_cycles or {})
 
-        while self.pending or self.in_flight or map_state != "wait" or in_state != "idle":
+        while self.pending or self.queue or self.held or self.returning or in_state != "idle":
             await RisingEdge(dut.clk)
             self.cycle += 1
 
@@ -234,10 +321,12 @@ class Bench:
                 self.idle_inputs()
                 if current is not None and in_state != "idle":
                     current.label += " (cut by reset)"
-                self.in_flight.clear()
+                self.queue.clear()
+                self.held.clear()
+                self.returning.clear()
+                self.rule.reset()
                 in_state = "idle"
                 current = None
-                map_state = "wait"
                 read_pipe = deque([None, None])
                 await FallingEdge(dut.clk)
                 if int(dut.fft_cp_ready.value):
@@ -256,6 +345,7 @@ class Bench:
                     current = self.pending.popleft()
                     gap = current.gap
                     in_state = "offer"
+                    current.offer_cycle = self.cycle
             if in_state == "offer":
                 dut.cp_fft_valid.value = 1
                 dut.cp_fft_sof.value = 1
@@ -273,34 +363,44 @@ class Bench:
                 dut.cp_fft_desc.value = self.rng.getrandbits(DESC_W)
                 dut.cp_fft_peak.value = self.rng.getrandbits(16)
 
-            # map side requests
+            # map side: take, reads of the oldest held frame, release
+            frames_held = sum(1 for entry in self.held if entry[0].kind == "frame")
+            take_ready = frames_held < 2 and self.rng.random() >= self.take_pause
+            dut.map_fft_ready.value = int(take_ready)
             dut.map_fft_done.value = 0
             dut.map_fft_rd_en.value = 0
+            dut.map_fft_left.value = 0
             issued = None
-            if map_state == "delay":
-                if map_count > 0:
-                    map_count -= 1
-                elif map_item.kind == "marker":
-                    map_state = "done_wait"
-                    map_count = self.rng.randint(*self.done_delay)
+            released = None
+            oldest = self.held[0] if self.held else None
+            if oldest is not None:
+                item, slot = oldest
+                if item.delay > 0:
+                    item.delay -= 1
+                elif item.read_next < len(item.read_order):
+                    if item.gapless or self.rng.random() >= self.read_gap:
+                        issued = (item, item.read_order[item.read_next])
+                        if item.gapless:
+                            dut.map_fft_left.value = len(item.read_order) - item.read_next
+                        item.read_next += 1
+                        dut.map_fft_rd_en.value = 1
+                        dut.map_fft_rd_slot.value = slot
+                        dut.map_fft_rd_addr.value = issued[1]
+                        if item.gapless and item.read_next == len(item.read_order):
+                            released = oldest
+                    elif self.rng.random() < 0.3:
+                        # a read of a slot the map side does not own is ignored
+                        dut.map_fft_rd_slot.value = (slot + self.rng.randint(1, 2)) % SLOTS
+                        dut.map_fft_rd_addr.value = self.rng.getrandbits(LOG2_MIN)
                 else:
-                    map_state = "read"
-            if map_state == "read":
-                if read_next < len(read_order) and self.rng.random() >= self.read_gap:
-                    issued = read_order[read_next]
-                    read_next += 1
-                    dut.map_fft_rd_en.value = 1
-                    dut.map_fft_rd_half.value = map_fields["half"]
-                    dut.map_fft_rd_addr.value = issued
-                elif read_next == len(read_order) and read_pipe[0] is None and read_pipe[1] is None:
-                    map_state = "done_wait"
-                    map_count = self.rng.randint(*self.done_delay)
-            if map_state == "done_wait":
-                if map_count > 0:
-                    map_count -= 1
-                else:
+                    if item.done_wait is None:
+                        item.done_wait = self.rng.randint(*self.done_delay)
+                    if item.done_wait > 0:
+                        item.done_wait -= 1
+                    else:
+                        released = oldest
+                if released is not None:
                     dut.map_fft_done.value = 1
-                    map_state = "returning"
             read_pipe.append(issued)
 
             # sample settled values
@@ -313,78 +413,108 @@ class Bench:
 
             completed = read_pipe.popleft()
             if completed is not None:
-                read_data[completed] = int(dut.fft_map_rd_data.value)
+                completed[0].read_data[completed[1]] = int(dut.fft_map_rd_data.value)
 
-            if in_state == "offer":
-                if int(dut.fft_cp_ready.value):
-                    current.accept_cycle = self.cycle
-                    if current.kind == "marker":
-                        current.eof_cycle = self.cycle
-                        self.in_flight.append(current)
-                        in_state = "idle"
-                    else:
-                        in_state = "stream"
-                        sample_index = 1
+            # admission rule: ready now follows from the previous cycle
+            ready = int(dut.fft_cp_ready.value)
+            if ready != self.rule.expected_ready:
+                self.errors.append(f"cycle {self.cycle}: fft_cp_ready {ready}, admission rule gives "
+                                   f"{self.rule.expected_ready}")
+            offered = in_state == "offer"
+            accepted = offered and ready
+            left = int(dut.map_fft_left.value)
+            admissible = offered and self.rule.admissible(self.cycle, current, left)
+            if offered and current.kind == "frame" and not self.rule.in_frame:
+                if self.rule.slot_state(current, left) == "wait":
+                    self.rule.waits += 1
+            self.rule.expected_ready = int(offered and not accepted and admissible)
+
+            if accepted:
+                current.accept_cycle = self.cycle
+                self.accepts.append(current)
+                current.slot = self.rule.accept(current)
+                self.queue.append(current)
+                if current.kind == "marker":
+                    current.eof_cycle = self.cycle
+                    in_state = "idle"
+                else:
+                    in_state = "stream"
+                    sample_index = 1
             elif in_state == "stream":
                 if sample_index == len(current.words) - 1:
                     current.eof_cycle = self.cycle
-                    self.in_flight.append(current)
+                    self.rule.end_of_window(self.cycle, current)
                     in_state = "idle"
                 else:
                     sample_index += 1
 
+            # a frame is checked once the data of its last read has arrived
+            while self.returning and self.returning[0][0] <= self.cycle:
+                _, item = self.returning.popleft()
+                self.check_frame(item)
+                self.finished.append(item)
+            if released is not None:
+                item, slot = self.held.popleft()
+                item.done_cycle = self.cycle
+                self.rule.release(slot)
+                self.returning.append((self.cycle + 2, item))
+
             valid = int(dut.fft_map_valid.value)
-            if map_state == "returning":
-                map_state = "wait"
-                map_item.done_cycle = self.cycle
-                self.check_frame(map_item, map_fields, read_data)
-                self.finished.append(map_item)
-            elif map_state == "wait":
-                if valid:
-                    if not self.in_flight:
-                        self.errors.append(f"cycle {self.cycle}: output with nothing in flight")
-                        return
-                    map_item = self.in_flight.popleft()
-                    map_item.valid_cycle = self.cycle
-                    map_fields = self.capture()
-                    map_state = "delay"
-                    map_count = self.rng.randint(*self.map_delay)
-                    read_data = {}
-                    if map_item.kind == "frame":
-                        read_order = list(range(1 << map_item.log2_size))
-                        if self.rng.random() < 0.5:
-                            self.rng.shuffle(read_order)
-                    read_next = 0
-            else:
-                if not valid or self.capture() != map_fields:
+            if valid:
+                if not self.queue:
+                    self.errors.append(f"cycle {self.cycle}: output with nothing in flight")
+                    return
+                head = self.queue[0]
+                if head.valid_cycle is None:
+                    head.valid_cycle = self.cycle
+                    head.fields = self.capture()
+                elif self.capture() != head.fields:
                     self.errors.append(f"cycle {self.cycle}: output link changed while held")
+                if take_ready:
+                    self.queue.popleft()
+                    self.taken.append(head)
+                    fields = head.fields
+                    self.check_fields(head, fields)
+                    self.rule.take(head, fields["slot"])
+                    if head.kind == "marker":
+                        head.done_cycle = self.cycle
+                        self.finished.append(head)
+                    else:
+                        self.new_hold(head)
+                        self.held.append((head, fields["slot"]))
 
     def capture(self):
         dut = self.dut
         return {
-            "half": int(dut.fft_map_half.value),
+            "slot": int(dut.fft_map_slot.value),
             "ant": int(dut.fft_map_ant.value),
             "desc": int(dut.fft_map_desc.value),
             "marker": int(dut.fft_map_marker.value),
             "exp": int(dut.fft_map_exp.value),
         }
 
-    def check_frame(self, item, fields, read_data):
+    def check_fields(self, item, fields):
         name = f"{item.label} ({item.kind}, N={1 << item.log2_size})"
         if fields["desc"] != item.desc:
-            self.errors.append(f"{name}: descriptor differs")
+            self.errors.append(f"{name}: descriptor differs, entries out of admission order")
         if fields["ant"] != item.ant:
             self.errors.append(f"{name}: antenna {fields['ant']} != {item.ant}")
         if fields["marker"] != int(item.kind == "marker"):
             self.errors.append(f"{name}: marker flag {fields['marker']}")
-        if item.kind == "marker" or not self.check_data:
+        if item.kind == "frame" and fields["slot"] != item.slot:
+            self.errors.append(f"{name}: presented in slot {fields['slot']}, claimed slot {item.slot}")
+        item.exp = fields["exp"]
+
+    def check_frame(self, item):
+        name = f"{item.label} ({item.kind}, N={1 << item.log2_size})"
+        if not self.check_data:
             return
         expected = item.expected
-        exponent = fields["exp"] - 32 if fields["exp"] >= 16 else fields["exp"]
+        exponent = item.exp - 32 if item.exp >= 16 else item.exp
         if exponent != expected["exponent"]:
             self.errors.append(f"{name}: exponent {exponent} != {expected['exponent']}")
         size = 1 << item.log2_size
-        words = [read_data.get(k, -1) for k in range(size)]
+        words = [item.read_data.get(k, -1) for k in range(size)]
         real, imag = unpack(words)
         bad = np.flatnonzero((real != expected["out_i"]) | (imag != expected["out_q"]))
         if bad.size:
@@ -394,22 +524,6 @@ class Bench:
                 f"({real[k]}, {imag[k]}) != ({expected['out_i'][k]}, {expected['out_q'][k]})"
             )
         item.result = real + 1j * imag
-
-
-RUNNING_CLOCK = []
-
-
-def start_clock(dut):
-    """One clock per cocotb test, also when a test restarts the bench."""
-    if RUNNING_CLOCK and RUNNING_CLOCK[0]._task is not None and not RUNNING_CLOCK[0]._task.done():
-        return
-    RUNNING_CLOCK[:] = [Clock(dut.clk, 2, unit="ns")]
-    RUNNING_CLOCK[0].start()
-
-
-async def watchdog(dut, cycles):
-    await ClockCycles(dut.clk, cycles)
-    assert False, f"watchdog: test still running after {cycles} cycles"
 
 
 def numpy_reference(item):
@@ -430,10 +544,32 @@ def expect_clean(bench):
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
+def frame_items(bench, rng, sizes, first_tag=0, ant=None, gap=0, label="frame"):
+    items = []
+    for index, log2_size in enumerate(sizes):
+        real, imag = random_frame(rng, log2_size)
+        shift = least_clean_shift(real, imag, log2_size)
+        tag = first_tag + index
+        items.append(Item("frame", bench.frame_desc(log2_size, shift, tag), tag % 4 if ant is None else ant,
+                          log2_size, real, imag, gap=gap, label=f"{label} {tag}"))
+    return items
+
+
+async def run_items(bench, items, watchdog_cycles):
+    for item in items:
+        bench.add(item)
+    if not bench.started:
+        await bench.start(watchdog_cycles)
+    await bench.run()
+    expect_clean(bench)
+    assert [item.label for item in bench.taken] == [item.label for item in items]
+    assert len(bench.finished) == len(items)
+
+
 @cocotb.test()
 async def test_fft_sizes(dut):
     """Every size with random, tone and tiny inputs, shuffled, against the model and NumPy."""
-    bench = Bench(dut, SEED + 1, map_delay=(0, 6), read_gap=0.1, cfg=LATE_CLAIM)
+    bench = Bench(dut, SEED + 1, map_delay=(0, 6), read_gap=0.1)
     rng = np.random.default_rng(SEED + 1)
     items = []
     tag = 0
@@ -474,30 +610,18 @@ async def test_fft_sizes(dut):
 
 
 @cocotb.test()
-async def test_ready_rule_and_latency(dut):
-    """Largest, smallest, largest: the smaller frame waits for the bypassed stages."""
-    bench = Bench(dut, SEED + 2, map_delay=(0, 0), done_delay=(0, 0))
+async def test_admission_and_latency(dut):
+    """Largest, smallest, largest: the admission rule holds on every cycle, and the
+    smaller frame waits for the bypassed stages."""
+    bench = Bench(dut, SEED + 2, map_delay=(0, 0), done_delay=(0, 0), gapless=1.0)
     rng = np.random.default_rng(SEED + 2)
     top = bench.log2_max
-    sizes = [LOG2_MIN, top, LOG2_MIN, top, LOG2_MIN + 1, LOG2_MIN + 3]
-    items = []
-    for index, log2_size in enumerate(sizes):
-        real, imag = random_frame(rng, log2_size)
-        shift = least_clean_shift(real, imag, log2_size)
-        items.append(Item("frame", bench.frame_desc(log2_size, shift, index), 1, log2_size, real, imag,
-                          label=f"step {index}"))
-    for item in items:
-        bench.add(item)
-    await bench.start(watchdog_cycles=100000)
-    await bench.run()
-    expect_clean(bench)
+    items = frame_items(bench, rng, [LOG2_MIN, top, LOG2_MIN, top, LOG2_MIN + 1, LOG2_MIN + 3], ant=1)
+    await run_items(bench, items, 100000)
 
-    # the small frame follows the large one as soon as the rule allows
+    # the small frame waited for the bypass rule
     large, small = items[1], items[2]
-    earliest = large.eof_cycle + bypass_wait(top, LOG2_MIN) + 1
-    assert small.accept_cycle == earliest, (
-        f"N=128 accepted at {small.accept_cycle}, the ready rule gives {earliest}"
-    )
+    assert small.accept_cycle >= large.eof_cycle + bypass_wait(top, LOG2_MIN) + 2
     # frames reaching an idle map side arrive after the datasheet latency
     for item in items[:2]:
         measured = item.valid_cycle - item.eof_cycle
@@ -508,8 +632,8 @@ async def test_ready_rule_and_latency(dut):
 
 @cocotb.test()
 async def test_markers_in_order(dut):
-    """Markers between small frames keep their order and take no half."""
-    bench = Bench(dut, SEED + 3, map_delay=(0, 20), read_gap=0.3, done_delay=(0, 10), cfg=lag_cfg(255))
+    """Markers between small frames keep their order and take no slot."""
+    bench = Bench(dut, SEED + 3, map_delay=(0, 20), read_gap=0.3, done_delay=(0, 10), take_pause=0.3)
     rng = np.random.default_rng(SEED + 3)
     items = []
     for index in range(24):
@@ -518,24 +642,15 @@ async def test_markers_in_order(dut):
                               gap=bench.rng.choice([0, 0, 3]), label=f"marker {index}"))
         else:
             log2_size = bench.rng.choice([LOG2_MIN, LOG2_MIN + 1])
-            real, imag = random_frame(rng, log2_size)
-            shift = least_clean_shift(real, imag, log2_size)
-            items.append(Item("frame", bench.frame_desc(log2_size, shift, index), index % 4, log2_size,
-                              real, imag, gap=bench.rng.choice([0, 0, 2]), label=f"frame {index}"))
-    for item in items:
-        bench.add(item)
-    await bench.start(watchdog_cycles=100000)
-    await bench.run()
-    expect_clean(bench)
-    assert [item.label for item in bench.finished] == [item.label for item in items]
-    markers = [item for item in items if item.kind == "marker"]
-    assert markers, "no marker in the sequence"
+            items += frame_items(bench, rng, [log2_size], first_tag=index, gap=bench.rng.choice([0, 0, 2]))
+    await run_items(bench, items, 100000)
+    assert any(item.kind == "marker" for item in items), "no marker in the sequence"
 
 
 @cocotb.test()
 async def test_clipping_and_exponent(dut):
     """FFT_SHIFT too small for the input: clipped bins are counted once each."""
-    bench = Bench(dut, SEED + 4, cfg=lag_cfg(16))
+    bench = Bench(dut, SEED + 4)
     rng = np.random.default_rng(SEED + 4)
     items = []
     expected_clips = 0
@@ -547,11 +662,7 @@ async def test_clipping_and_exponent(dut):
                     label=f"clip {index}")
         expected_clips += int(np.sum(item.expected["clip"]))
         items.append(item)
-    for item in items:
-        bench.add(item)
-    await bench.start(watchdog_cycles=50000)
-    await bench.run()
-    expect_clean(bench)
+    await run_items(bench, items, 50000)
     assert expected_clips > 0, "stimulus does not clip"
     assert bench.clip_events == expected_clips, f"CLIP events {bench.clip_events} != {expected_clips}"
     status = int(dut.sts.value)
@@ -563,40 +674,23 @@ async def test_clipping_and_exponent(dut):
 
 @cocotb.test()
 async def test_map_backpressure(dut):
-    """Slow map side: ready falls while both halves are held, nothing is lost."""
-    bench = Bench(dut, SEED + 5, map_delay=(50, 400), read_gap=0.5, done_delay=(0, 60), cfg=LATE_CLAIM)
+    """Slow, gapped map reads and random take pauses: frames wait for their slots, nothing is lost."""
+    bench = Bench(dut, SEED + 5, map_delay=(50, 400), read_gap=0.5, done_delay=(0, 60), gapless=0.3,
+                  take_pause=0.5)
     rng = np.random.default_rng(SEED + 5)
-    items = []
-    for index in range(14):
-        log2_size = bench.rng.choice([LOG2_MIN, LOG2_MIN + 1, LOG2_MIN + 2])
-        real, imag = random_frame(rng, log2_size)
-        shift = least_clean_shift(real, imag, log2_size)
-        items.append(Item("frame", bench.frame_desc(log2_size, shift, index), index % 4, log2_size,
-                          real, imag, label=f"frame {index}"))
-    for item in items:
-        bench.add(item)
-    await bench.start(watchdog_cycles=200000)
-    await bench.run()
-    expect_clean(bench)
-    assert [item.label for item in bench.finished] == [item.label for item in items]
-    stalls = sum(
-        1 for before, after in zip(items, items[1:]) if after.accept_cycle - before.eof_cycle > 2
-    )
-    assert stalls > 0, "the map side never held the input back"
+    sizes = [bench.rng.choice([LOG2_MIN, LOG2_MIN + 1, LOG2_MIN + 2]) for _ in range(14)]
+    items = frame_items(bench, rng, sizes)
+    await run_items(bench, items, 200000)
+    assert bench.rule.waits > 0, "no frame waited for its slot"
+    assert int(dut.sts.value) >> 128 & 0xFFFFFFFF > 0, "status word 4 counted no wait"
 
 
 @cocotb.test()
 async def test_reset_under_traffic(dut):
     """Reset mid-frame and mid-read, then a window on the first cycle after reset."""
-    bench = Bench(dut, SEED + 6, map_delay=(0, 10), read_gap=0.2, cfg=lag_cfg(255))
+    bench = Bench(dut, SEED + 6, map_delay=(0, 10), read_gap=0.2)
     rng = np.random.default_rng(SEED + 6)
-    items = []
-    for index in range(6):
-        log2_size = LOG2_MIN + index % 3
-        real, imag = random_frame(rng, log2_size)
-        shift = least_clean_shift(real, imag, log2_size)
-        items.append(Item("frame", bench.frame_desc(log2_size, shift, index), 2, log2_size, real, imag,
-                          label=f"before {index}"))
+    items = frame_items(bench, rng, [LOG2_MIN + index % 3 for index in range(6)], ant=2, label="before")
     for item in items:
         bench.add(item)
     await bench.start(watchdog_cycles=100000)
@@ -606,13 +700,7 @@ async def test_reset_under_traffic(dut):
     assert not bench.ready_seen_in_reset, "fft_cp_ready high during reset"
 
     # first-cycle access after a reset
-    after = []
-    for index in range(3):
-        log2_size = LOG2_MIN + index
-        real, imag = random_frame(rng, log2_size)
-        shift = least_clean_shift(real, imag, log2_size)
-        after.append(Item("frame", bench.frame_desc(log2_size, shift, 100 + index), 3, log2_size,
-                          real, imag, label=f"after {index}"))
+    after = frame_items(bench, rng, [LOG2_MIN, LOG2_MIN + 1, LOG2_MIN + 2], first_tag=100, ant=3, label="after")
     bench.finished.clear()
     for item in after:
         bench.add(item)
@@ -621,27 +709,8 @@ async def test_reset_under_traffic(dut):
     await bench.run(reset_cycles={reset_cycle: 2})
     expect_clean(bench)
     assert [item.label for item in bench.finished] == [item.label for item in after]
-    assert after[0].accept_cycle == reset_cycle + 2, "first window after reset not accepted at once"
-
-
-def lag_cfg(map_lag):
-    return map_lag << 8
-
-
-async def back_to_back(dut, cfg, count, log2_size, seed, **map_options):
-    bench = Bench(dut, seed, cfg=cfg, **map_options)
-    rng = np.random.default_rng(seed)
-    items = []
-    for index in range(count):
-        real, imag = random_frame(rng, log2_size)
-        shift = least_clean_shift(real, imag, log2_size)
-        items.append(Item("frame", bench.frame_desc(log2_size, shift, index), index % 4, log2_size,
-                          real, imag, label=f"frame {index}"))
-    for item in items:
-        bench.add(item)
-    await bench.start(watchdog_cycles=200000)
-    await bench.run()
-    return bench, items
+    assert after[0].offer_cycle == reset_cycle + 2, "the first window was not offered after reset"
+    assert after[0].accept_cycle == after[0].offer_cycle + 1, "first window after reset not accepted at once"
 
 
 def mean_interval(items):
@@ -649,90 +718,96 @@ def mean_interval(items):
     return (settled[-1].accept_cycle - settled[0].accept_cycle) / (len(settled) - 1)
 
 
-async def measure_rate(dut, cfg, log2_size, count, seed, done_delay=0):
+async def measure_rate(dut, log2_size, count, seed, map_delay=(3, 3), gap=0):
+    """Back-to-back windows against a map side that reads without gaps and
+    starts each frame three cycles after the previous release, as mrx_map does."""
     size = 1 << log2_size
-    bench, items = await back_to_back(dut, cfg, count, log2_size, seed, map_delay=(0, 0),
-                                      done_delay=(done_delay, done_delay))
-    expect_clean(bench)
-    assert int(dut.sts.value) >> 128 & 0xFFFFFFFF == 0, "a write was held back"
+    bench = Bench(dut, seed, map_delay=map_delay, done_delay=(0, 0), gapless=1.0)
+    rng = np.random.default_rng(seed)
+    items = frame_items(bench, rng, [log2_size] * count, gap=gap)
+    await run_items(bench, items, 200000)
     interval = mean_interval(items)
-    mode = "late claim" if cfg & LATE_CLAIM else f"early claim, MAP_LAG field {cfg >> 8 & 0xFF}"
     hold = max(item.done_cycle - item.valid_cycle for item in items)
-    dut._log.info(f"THROUGHPUT N={size} {mode}: {interval:.1f} cycles per frame, map hold N+{hold - size}")
-    return interval, hold
+    dut._log.info(f"THROUGHPUT N={size}: {interval:.1f} cycles per frame, {bench.rule.waits} cycles of slot "
+                  f"wait, {bench.rule.early} frames admitted into a slot still read, map hold {hold}")
+    return bench, interval
 
 
 @cocotb.test()
-async def test_default_throughput(dut):
-    """Largest size with reset defaults: the build's symbol rate is kept."""
+async def test_throughput(dut):
+    """Largest size back to back: the build's symbol rate is kept."""
     log2_size = int(dut.FFT_LOG2_MAX.value)
     size = 1 << log2_size
-    interval, _ = await measure_rate(dut, 0, log2_size, 8, SEED + 7)
+    _, interval = await measure_rate(dut, log2_size, 8, SEED + 7)
     # every active antenna within a symbol of 4(N + N/8) clocks
     antennas = 4 if log2_size == 12 else 2
     budget = 4 * (size + size / 8) / antennas
     assert interval <= budget, f"{interval:.1f} cycles per frame at N={size}, budget {budget:.1f}"
-    await measure_rate(dut, LATE_CLAIM, log2_size, 8, SEED + 7)
 
 
 @cocotb.test()
-async def test_default_rate_256(dut):
-    """N=256 back to back with reset defaults: four frames per symbol of 4(N + N/32) clocks."""
-    size = 256
-    interval, _ = await measure_rate(dut, 0, 8, 16, SEED + 9)
-    assert interval <= size * (1 + 1 / 32), f"{interval:.1f} cycles per frame at N={size}"
-    await measure_rate(dut, LATE_CLAIM, 8, 16, SEED + 9)
+async def test_rate_256(dut):
+    """N=256 back to back: four frames per symbol of 4(N + N/32) clocks."""
+    _, interval = await measure_rate(dut, 8, 16, SEED + 9)
+    assert interval <= 256 * (1 + 1 / 32), f"{interval:.1f} cycles per frame at N=256"
 
 
 @cocotb.test()
-async def test_default_rate_128(dut):
-    """N=128 back to back with reset defaults: four frames per symbol of 4(N + N/32) clocks."""
-    size = 128
-    interval, hold = await measure_rate(dut, 0, 7, 16, SEED + 10)
-    assert hold <= size + DEFAULT_MAP_LAG, f"the testbench map side held a frame for {hold} cycles"
-    assert interval <= size * (1 + 1 / 32), f"{interval:.1f} cycles per frame at N={size}"
-
-
-@cocotb.test(skip=os.environ.get("MRX_FFT_RATE_128") != "1")
-async def test_early_claim_rate_128(dut):
-    """N=128 back to back with MAP_LAG = 8: four frames per symbol of 4(N + N/32) clocks."""
-    size = 128
-    interval, _ = await measure_rate(dut, lag_cfg(8), 7, 16, SEED + 10)
-    assert interval <= size * (1 + 1 / 32), f"{interval:.1f} cycles per frame at N={size}"
+async def test_rate_128(dut):
+    """N=128 back to back: four frames per symbol of 4(N + N/32) clocks."""
+    _, interval = await measure_rate(dut, 7, 24, SEED + 10)
+    assert interval <= 128 * (1 + 1 / 32), f"{interval:.1f} cycles per frame at N=128"
 
 
 @cocotb.test()
-async def test_map_at_bound(dut):
-    """The map side returns every frame exactly at N + MAP_LAG: no write is ever held back."""
-    for cfg, done_delay in ((0, DEFAULT_MAP_LAG - 3), (lag_cfg(3), 0), (lag_cfg(9), 6)):
-        lag = (cfg >> 8 & 0xFF) or DEFAULT_MAP_LAG
-        for log2_size in (LOG2_MIN, LOG2_MIN + 1):
-            _, hold = await measure_rate(dut, cfg, log2_size, 10, SEED + 11 + log2_size, done_delay)
-            assert hold == (1 << log2_size) + lag, f"hold {hold} is not N + {lag}"
+async def test_three_slots_at_symbol_rate(dut):
+    """128-point windows every 132 cycles (G = N/32) against mrx_map's frame time
+    of N + 3: the three slots never make a window wait."""
+    bench, interval = await measure_rate(dut, 7, 24, SEED + 11, gap=3)
+    assert bench.rule.waits == 0, f"{bench.rule.waits} cycles of slot wait"
+    assert int(dut.sts.value) >> 128 & 0xFFFFFFFF == 0, "status word 4 counted a wait"
+    assert interval <= 132, f"{interval:.1f} cycles per window"
 
 
 @cocotb.test()
-async def test_early_claim_late_map(dut):
-    """A map side that breaks its return bound loses writes but never shares a half."""
-    bench = Bench(dut, SEED + 8, map_delay=(100, 200), done_delay=(0, 0))
-    bench.check_data = False
-    rng = np.random.default_rng(SEED + 8)
-    for index in range(8):
-        real, imag = random_frame(rng, LOG2_MIN)
-        bench.add(Item("frame", bench.frame_desc(LOG2_MIN, 6, index), 0, LOG2_MIN, real, imag,
-                       label=f"frame {index}"))
-    await bench.start(watchdog_cycles=100000)
-    await bench.run()
-    expect_clean(bench)
-    assert len(bench.finished) == 8
-    assert int(dut.sts.value) >> 128 & 0xFFFFFFFF > 0, "no write was held back"
+async def test_early_claim(dut):
+    """The map side starts each frame late and reads it without gaps: frames are
+    admitted into a slot still being read, and every bin is still right."""
+    bench = Bench(dut, SEED + 12, map_delay=(60, 120), done_delay=(0, 0), gapless=1.0)
+    rng = np.random.default_rng(SEED + 12)
+    items = frame_items(bench, rng, [LOG2_MIN] * 16 + [LOG2_MIN + 1] * 6)
+    await run_items(bench, items, 200000)
+    assert bench.rule.early > 0, "no frame was admitted into a slot still read"
+    assert bench.rule.waits > 0, "no frame waited"
+
+
+async def size_change(dut, large, small, seed):
+    bench = Bench(dut, seed, map_delay=(3, 3), done_delay=(0, 0), gapless=1.0)
+    rng = np.random.default_rng(seed)
+    items = frame_items(bench, rng, [large] * 4 + [small] * 16 + [large] * 2)
+    await run_items(bench, items, 400000)
+    dut._log.info(f"SIZE CHANGE {1 << large} to {1 << small}: last accept at {items[-1].accept_cycle}, "
+                  f"{bench.rule.waits} cycles of slot wait")
+
+
+@cocotb.test()
+async def test_size_decrease_to_smallest(dut):
+    """N_max to 128 points and back, back to back: every bin of every frame is right."""
+    await size_change(dut, int(dut.FFT_LOG2_MAX.value), LOG2_MIN, SEED + 13)
+
+
+@cocotb.test()
+async def test_size_decrease_by_half(dut):
+    """N_max to N_max/2 points and back, back to back: every bin of every frame is right."""
+    log2_max = int(dut.FFT_LOG2_MAX.value)
+    await size_change(dut, log2_max, log2_max - 1, SEED + 14)
 
 
 @cocotb.test(skip=os.environ.get("MRX_FFT_PEAK_PROBE") != "1")
 async def test_understated_peak(dut):
     """A copy of a valid window with its peak understated must trip the checker."""
-    bench = Bench(dut, SEED + 12, map_delay=(0, 0), done_delay=(0, 0))
-    rng = np.random.default_rng(SEED + 12)
+    bench = Bench(dut, SEED + 15, map_delay=(0, 0), done_delay=(0, 0))
+    rng = np.random.default_rng(SEED + 15)
     real, imag = random_frame(rng, LOG2_MIN)
     good = Item("frame", bench.frame_desc(LOG2_MIN, 7, 0), 0, LOG2_MIN, real, imag, label="good")
     wrong = Item("frame", bench.frame_desc(LOG2_MIN, 7, 1), 0, LOG2_MIN, real.copy(), imag.copy(),
@@ -775,16 +850,18 @@ def fft_sources():
 
 TESTS = [
     "test_fft_sizes",
-    "test_ready_rule_and_latency",
+    "test_admission_and_latency",
     "test_markers_in_order",
     "test_clipping_and_exponent",
     "test_map_backpressure",
     "test_reset_under_traffic",
-    "test_default_throughput",
-    "test_default_rate_256",
-    "test_default_rate_128",
-    "test_map_at_bound",
-    "test_early_claim_late_map",
+    "test_throughput",
+    "test_rate_256",
+    "test_rate_128",
+    "test_three_slots_at_symbol_rate",
+    "test_early_claim",
+    "test_size_decrease_to_smallest",
+    "test_size_decrease_by_half",
 ]
 
 
@@ -815,12 +892,6 @@ def test_fft(build):
     print(report.read_text())
 
 
-@pytest.mark.xfail(
-    strict=False,
-    reason="with MAP_LAG = 8 the frame ahead may return as late as its bound allows, so a window "
-    "can claim a held half only 134 cycles after the previous one; the 132-cycle slot is met at "
-    "the default lag (test_default_rate_128)",
-)
 def test_fft_rate_128():
     import sys
 
@@ -834,11 +905,10 @@ def test_fft_rate_128():
         build_name="fft_large",
         parameters={"FFT_LOG2_MAX": mrx_runner.LARGE["FFT_LOG2_MAX"]},
         checkers=["dv/sva/mrx_fft_checker.sv"],
-        testcase="test_early_claim_rate_128",
-        extra_env={"MRX_FFT_RATE_128": "1"},
+        testcase="test_rate_128",
     )
     ran, failed = results_of(results)
-    assert ran == ["test_early_claim_rate_128"], "the rate test did not run"
+    assert ran == ["test_rate_128"], "the rate test did not run"
     assert not failed
 
 
