@@ -8,8 +8,13 @@ module mrx_map_checker #(
     input logic                    clk,
     input logic                    rst_n,
     input logic                    fft_map_valid,
+    input logic                    map_fft_ready,
+    input logic                    fft_map_marker,
     input logic                    map_fft_done,
+    input logic [  FFT_LOG2_MAX:0] map_fft_left,
     input logic                    map_fft_rd_en,
+    input logic                    reading,
+    input logic                    issue,
     input logic                    eq_rebuf_rd_en,
     input logic                    tbl_rsp_valid,
     input logic                    map_ls_valid,
@@ -32,13 +37,37 @@ module mrx_map_checker #(
   localparam logic [FFT_LOG2_MAX+3:0] REBUF_CAPACITY = 1 << (FFT_LOG2_MAX + 3);
   localparam logic [FFT_LOG2_MAX+2:0] HIST_CAPACITY = 1 << (FFT_LOG2_MAX + 2);
 
-  // FFT half ownership
-  a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) map_fft_done |=> !map_fft_done);
-  a_done_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) map_fft_done |-> fft_map_valid);
-  a_read_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) map_fft_rd_en |-> fft_map_valid);
+  // FFT slots held by the mapper
+  logic [1:0] held;
+
+  always @(posedge clk) begin
+    if (!rst_n) held <= 2'd0;
+    else held <= held + (fft_map_valid && map_fft_ready && !fft_map_marker) - map_fft_done;
+  end
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !map_fft_ready);
+  a_held_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) held <= 2'd2);
+  a_done_held :
+  assert property (@(posedge clk) disable iff (!rst_n) map_fft_done |-> held != 2'd0);
+  a_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n) map_fft_rd_en |-> held != 2'd0);
+
+  // Read contract: once started, a frame is read on every cycle up to its
+  // release, which comes with the last read, and map_fft_left counts them
+  a_issue_without_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) reading |-> issue);
+  a_left_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) map_fft_left != 0 |-> map_fft_rd_en);
+  a_left_counts_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_fft_left > 1 |=> map_fft_left == $past(map_fft_left) - 1'b1);
+  a_left_one_releases :
+  assert property (@(posedge clk) disable iff (!rst_n) map_fft_left == 1 |-> map_fft_done);
+  a_release_after_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_fft_done |-> map_fft_left <= 1 && (map_fft_left == 1 || !map_fft_rd_en));
 
   // Data RE buffer
   a_eq_read_spacing :
@@ -84,8 +113,13 @@ bind mrx_map mrx_map_checker #(
     .clk           (clk),
     .rst_n         (rst_n),
     .fft_map_valid (fft_map_valid),
+    .map_fft_ready (map_fft_ready),
+    .fft_map_marker(fft_map_marker),
     .map_fft_done  (map_fft_done),
+    .map_fft_left  (map_fft_left),
     .map_fft_rd_en (map_fft_rd_en),
+    .reading       (in_read),
+    .issue         (issue),
     .eq_rebuf_rd_en(eq_rebuf_rd_en),
     .tbl_rsp_valid (tbl_rsp_valid),
     .map_ls_valid  (map_ls_valid),

@@ -28,9 +28,10 @@ module mrx_map #(
     input  wire [            31:0] tbl_req_wdata,
     output wire                    tbl_rsp_valid,
     output wire [            31:0] tbl_rsp_rdata,
-    // FFT output buffer
+    // FFT output slots
     input  wire                    fft_map_valid,
-    input  wire                    fft_map_half,
+    output wire                    map_fft_ready,
+    input  wire [             1:0] fft_map_slot,
     input  wire [             1:0] fft_map_ant,
     input  wire [ `MRX_DESC_W-1:0] fft_map_desc,
     input  wire                    fft_map_marker,
@@ -39,8 +40,9 @@ module mrx_map #(
     input  wire [             4:0] fft_map_exp,
     /* verilator lint_on UNUSEDSIGNAL */
     output reg                     map_fft_done,
+    output reg  [  FFT_LOG2_MAX:0] map_fft_left,
     output wire                    map_fft_rd_en,
-    output wire                    map_fft_rd_half,
+    output wire [             1:0] map_fft_rd_slot,
     output wire [FFT_LOG2_MAX-1:0] map_fft_rd_addr,
     input  wire [            31:0] fft_map_rd_data,
     // layout check
@@ -75,22 +77,21 @@ module mrx_map #(
   localparam integer HIST_PTR_W = M + 2;
   localparam integer HIST_USED_W = M + 3;
   localparam integer SLOT_COUNT_W = M + 1;
-  localparam integer LAYER_W = (NUM_LAYER > 1) ? 1 : 0;
-  localparam integer SEQ_ADDR_W = 1 + 2 + LAYER_W + M - 3;
+  localparam integer SEQ_ADDR_W = 1 + 2 + M - 3;
+  localparam integer SEQ_W = 24 * NUM_LAYER;
   localparam integer NUM_SLOTS = 15;
   localparam [3:0] LAST_SLOT = 4'd14;
   localparam integer STAGE_LEVEL_W = 4;
-  localparam integer STAGE_HOLD_LEVEL = 4;
+  localparam [2:0] START_LEVEL = 3'd4;
 
   localparam [1:0] TOKEN_START = 2'd1;
   localparam [1:0] TOKEN_END = 2'd2;
   localparam [1:0] TOKEN_MARKER = 2'd3;
 
-  localparam [2:0] S_IDLE = 3'd0;
-  localparam [2:0] S_DECIDE = 3'd1;
-  localparam [2:0] S_RUN = 3'd2;
-  localparam [2:0] S_END = 3'd3;
-  localparam [2:0] S_RELEASE = 3'd4;
+  localparam [1:0] R_IDLE = 2'd0;
+  localparam [1:0] R_WAIT = 2'd1;
+  localparam [1:0] R_READ = 2'd2;
+  localparam [1:0] R_END = 2'd3;
 
   // --------------------------------------------------------------------------
   // Clock gate
@@ -108,28 +109,26 @@ module mrx_map #(
   assign gate_en[0] = gate_enable;
 
   // --------------------------------------------------------------------------
-  // Frame capture
+  // Front frame capture
   // --------------------------------------------------------------------------
-  reg [2:0] state_reg;
-  reg [`MRX_DESC_W-1:0] desc_reg;
-  wire capture = (state_reg == S_IDLE) & fft_map_valid;
+  // The front holds the next frame, decided and scanned while the run stage
+  // still reads the frame before it.
+  reg front_valid_reg;
+  reg count_pending_reg;
+  wire take = fft_map_valid & map_fft_ready;
+  wire load_run;
 
-  // The frame in capture is taken straight from the link, so its tables and
-  // cluster scan start in the cycle it is accepted
-  wire next_bank = capture ? fft_map_desc[`MRX_DESC_BANK] : desc_reg[`MRX_DESC_BANK];
-  wire [9:0] next_num_clusters = capture ? fft_map_desc[`MRX_DESC_NUM_CLUSTERS] :
-      desc_reg[`MRX_DESC_NUM_CLUSTERS];
+  assign map_fft_ready = rst_n & ~front_valid_reg & ~count_pending_reg;
 
   // --------------------------------------------------------------------------
   // Tables and layout check
   // --------------------------------------------------------------------------
   wire tables_busy;
-  wire [511:0] cluster_map;
+  wire [1023:0] cluster_both;
   wire [511:0] pattern_both;
-  wire seq_stall;
   wire seq_rd_en;
   wire [SEQ_ADDR_W-1:0] seq_rd_addr;
-  wire [23:0] seq_rd_data;
+  wire [SEQ_W-1:0] seq_rd_data;
 
   mrx_map_tables #(
       .NUM_LAYER   (NUM_LAYER),
@@ -147,10 +146,8 @@ module mrx_map #(
       .tbl_rsp_valid(tbl_rsp_valid),
       .tbl_rsp_rdata(tbl_rsp_rdata),
       .busy         (tables_busy),
-      .frame_bank   (next_bank),
-      .cluster_map  (cluster_map),
+      .cluster_both (cluster_both),
       .pattern_both (pattern_both),
-      .seq_stall    (seq_stall),
       .seq_rd_en    (seq_rd_en),
       .seq_rd_addr  (seq_rd_addr),
       .seq_rd_data  (seq_rd_data)
@@ -171,17 +168,18 @@ module mrx_map #(
   // --------------------------------------------------------------------------
   // Descriptor fields
   // --------------------------------------------------------------------------
-  wire [ 3:0] desc_log2 = desc_reg[`MRX_DESC_FFT_LOG2];
-  wire [ 1:0] desc_kind = desc_reg[`MRX_DESC_KIND];
-  wire [ 5:0] desc_size = desc_reg[`MRX_DESC_CLUSTER_SIZE];
-  wire [ 3:0] desc_step = desc_reg[`MRX_DESC_STEP_ACC];
-  wire [15:0] desc_id = {desc_reg[`MRX_DESC_FRAME], desc_reg[`MRX_DESC_SYMBOL]};
-  wire        desc_preamble = (desc_kind == `MRX_KIND_PREAMBLE);
-  wire        desc_data = (desc_kind == `MRX_KIND_DATA);
-  wire [ M:0] fft_size = {{M{1'b0}}, 1'b1} << desc_log2;
+  reg  [`MRX_DESC_W-1:0] desc_reg;
 
-  wire [ 1:0] next_kind = fft_map_desc[`MRX_DESC_KIND];
-  wire [ 3:0] angle_shift = 4'd12 - fft_map_desc[`MRX_DESC_FFT_LOG2];
+  wire [            3:0] desc_log2 = desc_reg[`MRX_DESC_FFT_LOG2];
+  wire [            1:0] desc_kind = desc_reg[`MRX_DESC_KIND];
+  wire [            5:0] desc_size = desc_reg[`MRX_DESC_CLUSTER_SIZE];
+  wire [           15:0] desc_id = {desc_reg[`MRX_DESC_FRAME], desc_reg[`MRX_DESC_SYMBOL]};
+  wire                   desc_preamble = (desc_kind == `MRX_KIND_PREAMBLE);
+  wire                   desc_data = (desc_kind == `MRX_KIND_DATA);
+  wire [            M:0] fft_size = {{M{1'b0}}, 1'b1} << desc_log2;
+
+  wire [            1:0] next_kind = fft_map_desc[`MRX_DESC_KIND];
+  wire [            3:0] angle_shift = 4'd12 - fft_map_desc[`MRX_DESC_FFT_LOG2];
 
   function [1:0] lowest_antenna;
     input [3:0] mask;
@@ -238,7 +236,7 @@ module mrx_map #(
   );
   wire [255:0] next_patterns = fft_map_desc[`MRX_DESC_BANK] ? pattern_both[511:256] : pattern_both[255:0];
 
-  reg half_reg;
+  reg [1:0] slot_reg;
   reg [1:0] ant_reg;
   reg marker_reg;
   reg first_reg;
@@ -253,9 +251,9 @@ module mrx_map #(
   reg [15:0] admitted_id_reg;
 
   always @(posedge gated_clk) begin
-    if (capture) begin
+    if (take) begin
       desc_reg <= fft_map_desc;
-      half_reg <= fft_map_half;
+      slot_reg <= fft_map_slot;
       ant_reg <= fft_map_ant;
       marker_reg <= fft_map_marker;
       first_reg <= (fft_map_ant == lowest_antenna(fft_map_desc[`MRX_DESC_ANT_MASK]));
@@ -296,7 +294,8 @@ module mrx_map #(
   wire hist_ok = (slots_used_reg < NUM_SLOTS[3:0]) && (hist_need <= hist_capacity);
 
   // A first frame waits until the first frame before it has closed its counts
-  wire in_decide = (state_reg == S_DECIDE);
+  reg front_decided_reg;
+  wire in_decide = front_valid_reg & ~front_decided_reg;
   wire mappable = ~marker_reg & (desc_data | desc_preamble);
   wire decide_wait = in_decide & mappable & first_reg & close_pending_reg;
   wire decide = in_decide & ~decide_wait;
@@ -381,82 +380,238 @@ module mrx_map #(
   end
 
   // --------------------------------------------------------------------------
-  // Cluster scan
+  // Front decision
   // --------------------------------------------------------------------------
-  wire finder_valid;
-  wire [11:0] finder_sc;
-  wire finder_done;
-  wire        finder_start = capture & ~fft_map_marker &
-      ((next_kind == `MRX_KIND_DATA) | (next_kind == `MRX_KIND_PREAMBLE));
-  wire in_run = (state_reg == S_RUN);
-  wire [STAGE_LEVEL_W-1:0] stage_level;
-  wire stall = seq_stall | (stage_level >= STAGE_HOLD_LEVEL[STAGE_LEVEL_W-1:0]);
-
-  reg cur_valid_reg;
-  reg [11:0] cur_sc_reg;
-  reg [4:0] cur_pos_reg;
-
-  // A cluster's first RE is issued straight from the queue head
-  wire issue_head = in_run & ~cur_valid_reg & finder_valid & ~stall;
-  wire issue_cur = in_run & cur_valid_reg & ~stall;
-  wire cluster_end = (cur_pos_reg == desc_size[4:0] - 5'd1);
-  wire pop_cluster = issue_head | (issue_cur & cluster_end & finder_valid);
-  wire issue = issue_head | issue_cur;
-
-  mrx_map_finder u_finder (
-      .clk         (gated_clk),
-      .rst_n       (rst_n),
-      .start       (finder_start),
-      .cluster_map (cluster_map),
-      .num_clusters(next_num_clusters),
-      .cluster_size(desc_size),
-      .first_sc    (desc_reg[`MRX_DESC_FIRST_SC]),
-      .m_valid     (finder_valid),
-      .m_ready     (pop_cluster),
-      .m_first_sc  (finder_sc),
-      .done        (finder_done)
-  );
-
-  // --------------------------------------------------------------------------
-  // Frame state machine
-  // --------------------------------------------------------------------------
-  wire run_finished = in_run & ~cur_valid_reg & finder_done;
+  reg front_map_reg;
+  reg front_emit_reg;
+  reg front_scan_reg;
+  reg front_tag_reg;
 
   always @(posedge gated_clk) begin
     if (!rst_n) begin
-      state_reg    <= S_IDLE;
-      map_fft_done <= 1'b0;
+      front_valid_reg   <= 1'b0;
+      front_decided_reg <= 1'b0;
     end else begin
-      map_fft_done <= 1'b0;
-      case (state_reg)
-        S_IDLE:  if (fft_map_valid) state_reg <= S_DECIDE;
-        S_DECIDE: begin
-          if (decide) begin
-            state_reg    <= start_frame ? S_RUN : S_RELEASE;
-            map_fft_done <= ~start_frame;
-          end
-        end
-        S_RUN:   if (run_finished) state_reg <= S_END;
-        // The half returns when the read data of the last RE has arrived
-        S_END: begin
-          state_reg    <= S_RELEASE;
-          map_fft_done <= 1'b1;
-        end
-        default: state_reg <= S_IDLE;
+      if (take) begin
+        front_valid_reg   <= 1'b1;
+        front_decided_reg <= 1'b0;
+      end else if (load_run) begin
+        front_valid_reg <= 1'b0;
+      end
+      if (decide) front_decided_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge gated_clk) begin
+    if (decide) begin
+      front_map_reg  <= start_frame;
+      front_emit_reg <= emit_marker;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // RE count of the front frame
+  // --------------------------------------------------------------------------
+  wire       count_valid;
+  wire [M:0] count_reads;
+  wire       count_needed = ~fft_map_marker &
+      ((next_kind == `MRX_KIND_DATA) | (next_kind == `MRX_KIND_PREAMBLE));
+  wire       run_count_take;
+
+  mrx_map_counter #(
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_counter (
+      .clk               (gated_clk),
+      .rst_n             (rst_n),
+      .start             (take),
+      .start_bank        (fft_map_desc[`MRX_DESC_BANK]),
+      .start_num_clusters(fft_map_desc[`MRX_DESC_NUM_CLUSTERS]),
+      .start_cluster_size(fft_map_desc[`MRX_DESC_CLUSTER_SIZE]),
+      .cluster_both      (cluster_both),
+      .count_valid       (count_valid),
+      .count_reads       (count_reads)
+  );
+
+  // The count belongs to the frame taken last until the run stage has it
+  always @(posedge gated_clk) begin
+    if (!rst_n) count_pending_reg <= 1'b0;
+    else if (take) count_pending_reg <= count_needed;
+    else if (run_count_take | (load_run & (~front_map_reg | count_valid))) count_pending_reg <= 1'b0;
+  end
+
+  // --------------------------------------------------------------------------
+  // Cluster scan
+  // --------------------------------------------------------------------------
+  reg  [1:0] run_state_reg;
+  reg        run_map_reg;
+  reg        run_scan_reg;
+  reg        run_tag_reg;
+  reg  [5:0] run_size_reg;
+  reg [11:0] run_first_sc_reg;
+  reg  [9:0] run_num_clusters_reg;
+  reg        run_bank_reg;
+
+  wire        finder_valid;
+  wire [11:0] finder_sc;
+  wire        finder_tag;
+  wire [ 2:0] finder_level;
+  wire        finder_scanning;
+  wire        finder_scan_tag;
+  wire        finder_idle;
+  wire        run_needs_scan = (run_state_reg != R_IDLE) & run_map_reg & ~run_scan_reg;
+  wire        front_needs_scan = front_valid_reg & front_decided_reg & front_map_reg & ~front_scan_reg;
+  wire        scan_run = finder_idle & run_needs_scan;
+  wire        scan_front = finder_idle & ~run_needs_scan & front_needs_scan;
+  wire        finder_start = scan_run | scan_front;
+  wire        issue_head;
+  wire        pop_cluster;
+
+  mrx_map_finder u_finder (
+      .clk               (gated_clk),
+      .rst_n             (rst_n),
+      .start             (finder_start),
+      .start_bank        (scan_run ? run_bank_reg : desc_reg[`MRX_DESC_BANK]),
+      .start_num_clusters(scan_run ? run_num_clusters_reg : desc_reg[`MRX_DESC_NUM_CLUSTERS]),
+      .start_cluster_size(scan_run ? run_size_reg : desc_size),
+      .start_first_sc    (scan_run ? run_first_sc_reg : desc_reg[`MRX_DESC_FIRST_SC]),
+      .cluster_both      (cluster_both),
+      .m_valid           (finder_valid),
+      .m_ready           (pop_cluster),
+      .m_first_sc        (finder_sc),
+      .m_tag             (finder_tag),
+      .level             (finder_level),
+      .scanning          (finder_scanning),
+      .tag               (finder_scan_tag),
+      .idle              (finder_idle)
+  );
+
+  always @(posedge gated_clk) begin
+    if (take) front_scan_reg <= 1'b0;
+    else if (scan_front) front_scan_reg <= 1'b1;
+    if (scan_front) front_tag_reg <= ~finder_scan_tag;
+  end
+
+  // --------------------------------------------------------------------------
+  // Run stage
+  // --------------------------------------------------------------------------
+  // A frame's reads start only when four of its clusters wait or its scan has
+  // ended. The queue then stays ahead of the reads, so a frame is read without
+  // a gap and map_fft_left is exact.
+  reg        [     3:0] run_log2;
+  reg        [     3:0] run_step;
+  reg                   run_preamble;
+  reg                   run_pre_layer;
+  reg        [     1:0] run_slot_reg;
+  reg        [     1:0] run_row_reg;
+  reg        [    63:0] run_pattern_reg;
+  reg                   run_rotate_reg;
+  reg        [     3:0] run_angle_shift_reg;
+  reg                   run_count_valid_reg;
+  reg        [     M:0] run_reads_reg;
+  reg        [     M:0] left_reg;
+  reg                   done_next;
+
+  wire                  in_idle = (run_state_reg == R_IDLE);
+  wire                  in_wait = (run_state_reg == R_WAIT);
+  wire                  in_read = (run_state_reg == R_READ);
+  wire                  in_end = (run_state_reg == R_END);
+  wire                  run_scan_ended = run_scan_reg & ~(finder_scanning & (finder_scan_tag == run_tag_reg));
+  wire                  clusters_ready = run_scan_ended | (finder_level >= START_LEVEL);
+  wire                  read_go = in_wait & run_count_valid_reg & run_scan_reg & clusters_ready;
+  wire                  no_reads = (run_reads_reg == {(M + 1) {1'b0}});
+
+  assign load_run = in_idle & front_valid_reg & front_decided_reg;
+  assign run_count_take = (run_state_reg != R_IDLE) & run_map_reg & ~run_count_valid_reg & count_valid;
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      run_state_reg <= R_IDLE;
+      run_map_reg   <= 1'b0;
+      run_scan_reg  <= 1'b0;
+      run_count_valid_reg <= 1'b0;
+    end else begin
+      case (run_state_reg)
+        R_IDLE: if (load_run && front_map_reg) run_state_reg <= R_WAIT;
+        R_WAIT: if (read_go) run_state_reg <= no_reads ? R_END : R_READ;
+        R_READ: if (left_reg == {{M{1'b0}}, 1'b1}) run_state_reg <= R_END;
+        default: run_state_reg <= R_IDLE;
       endcase
+
+      if (load_run) begin
+        run_map_reg         <= front_map_reg;
+        run_scan_reg        <= front_scan_reg | scan_front;
+        run_count_valid_reg <= front_map_reg & count_valid;
+      end else begin
+        if (scan_run) run_scan_reg <= 1'b1;
+        if (run_count_take) run_count_valid_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge gated_clk) begin
+    if (load_run) begin
+      run_log2             <= desc_log2;
+      run_step             <= desc_reg[`MRX_DESC_STEP_ACC];
+      run_preamble         <= desc_preamble;
+      run_pre_layer        <= desc_reg[`MRX_DESC_PRE_LAYER];
+      run_slot_reg         <= slot_reg;
+      run_row_reg          <= row_reg;
+      run_pattern_reg      <= row_pattern_reg;
+      run_rotate_reg       <= rotate_reg;
+      run_angle_shift_reg  <= angle_shift_reg;
+      run_size_reg         <= desc_size;
+      run_first_sc_reg     <= desc_reg[`MRX_DESC_FIRST_SC];
+      run_num_clusters_reg <= desc_reg[`MRX_DESC_NUM_CLUSTERS];
+      run_bank_reg         <= desc_reg[`MRX_DESC_BANK];
+      run_tag_reg          <= scan_front ? ~finder_scan_tag : front_tag_reg;
+    end else if (scan_run) begin
+      run_tag_reg <= ~finder_scan_tag;
+    end
+    if (load_run | run_count_take) run_reads_reg <= count_reads;
+    if (read_go) left_reg <= run_reads_reg;
+    else if (in_read) left_reg <= left_reg - {{M{1'b0}}, 1'b1};
+  end
+
+  // A slot is released with the last read, or at once when nothing is read
+  always @(*) begin
+    done_next = 1'b0;
+    if (load_run && !front_map_reg && !marker_reg) done_next = 1'b1;
+    if (read_go && no_reads) done_next = 1'b1;
+    if (in_read && left_reg == {{M{1'b0}}, 1'b1}) done_next = 1'b1;
+  end
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) begin
+      map_fft_done <= 1'b0;
+      map_fft_left <= {(M + 1) {1'b0}};
+    end else begin
+      map_fft_done <= done_next;
+      map_fft_left <= in_read ? left_reg : {(M + 1) {1'b0}};
     end
   end
 
   // --------------------------------------------------------------------------
   // RE issue
   // --------------------------------------------------------------------------
+  reg cur_valid_reg;
+  reg [11:0] cur_sc_reg;
+  reg [4:0] cur_pos_reg;
+
+  wire head_ours = finder_valid & (finder_tag == run_tag_reg);
+  wire issue_cur = in_read & cur_valid_reg;
+  wire cluster_end = (cur_pos_reg == run_size_reg[4:0] - 5'd1);
+  wire issue = issue_head | issue_cur;
+
+  assign issue_head  = in_read & ~cur_valid_reg & head_ours;
+  assign pop_cluster = issue_head | (issue_cur & cluster_end & head_ours);
+
   wire [11:0] issue_sc = issue_head ? finder_sc : cur_sc_reg;
   wire [4:0] issue_pos = issue_head ? 5'd0 : cur_pos_reg;
-  wire       [ 1:0] issue_type = desc_preamble ? {1'b1, desc_reg[`MRX_DESC_PRE_LAYER]} :
-      row_pattern_reg[2*issue_pos+:2];
+  wire [1:0] issue_type = run_preamble ? {1'b1, run_pre_layer} :
+      run_pattern_reg[2*issue_pos+:2];
   /* verilator lint_off UNUSEDSIGNAL */
   // Subcarriers of the small build fit in FFT_LOG2_MAX bits, so bit 11 is unused there
-  wire [11:0] issue_bin = issue_sc ^ (12'd1 << (desc_log2 - 4'd1));
+  wire [11:0] issue_bin = issue_sc ^ (12'd1 << (run_log2 - 4'd1));
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge gated_clk) begin
@@ -464,7 +619,7 @@ module mrx_map #(
       cur_valid_reg <= 1'b0;
     end else begin
       if (issue_head) cur_valid_reg <= 1'b1;
-      else if (issue_cur & cluster_end) cur_valid_reg <= finder_valid;
+      else if (issue_cur & cluster_end) cur_valid_reg <= head_ours;
     end
   end
 
@@ -481,11 +636,38 @@ module mrx_map #(
     end
   end
 
+  // Pilot sequence words are read only when the word changes
+  wire [SEQ_ADDR_W-1:0] issue_seq_addr = {run_bank_reg, run_row_reg, issue_sc[M-1:3]};
+  reg seq_last_valid_reg;
+  reg [SEQ_ADDR_W-1:0] seq_last_addr_reg;
+  wire seq_fresh = ~seq_last_valid_reg | (issue_seq_addr != seq_last_addr_reg);
+  wire seq_write_request = tbl_req_valid & tbl_req_write & (tbl_req_id == `MRX_TBL_PILOT_SEQ);
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) seq_last_valid_reg <= 1'b0;
+    else if (seq_write_request) seq_last_valid_reg <= 1'b0;
+    else if (issue) seq_last_valid_reg <= 1'b1;
+  end
+
+  always @(posedge gated_clk) begin
+    if (issue) seq_last_addr_reg <= issue_seq_addr;
+  end
+
   // --------------------------------------------------------------------------
   // Pipeline: A read, B angle, C data, D products, E sums, F rounded
   // --------------------------------------------------------------------------
   reg          a_valid_reg;
   reg          a_token_reg;
+  reg          a_seq_read_reg;
+  reg [SEQ_ADDR_W-1:0] a_seq_addr_reg;
+  reg          a_rotate_reg;
+  reg          b_rotate_reg;
+  reg          b_seq_read_reg;
+  reg          c_rotate_reg;
+  reg          c_seq_read_reg;
+  reg [SEQ_W-1:0] seq_hold_reg;
+  wire [SEQ_W-1:0] seq_word;
+  wire c_layer;
   reg  [  1:0] a_kind_reg;
   reg  [M-1:0] a_bin_reg;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -514,10 +696,10 @@ module mrx_map #(
   reg  [  2:0] f_seq_reg;
   wire [ 31:0] f_data;
 
-  // START and MARKER tokens enter from the decision, END after the last RE
-  wire         inject_start = start_frame;
-  wire         inject_marker = emit_marker;
-  wire         inject_end = run_finished;
+  // START and MARKER tokens enter when a frame reaches the run stage, END after its last RE
+  wire         inject_start = load_run & front_map_reg;
+  wire         inject_marker = load_run & front_emit_reg;
+  wire         inject_end = in_end;
   wire         inject = inject_start | inject_marker | inject_end;
   wire [  1:0] inject_kind = inject_start ? TOKEN_START : inject_marker ? TOKEN_MARKER : TOKEN_END;
 
@@ -540,34 +722,32 @@ module mrx_map #(
   end
 
   always @(posedge gated_clk) begin
-    a_token_reg <= inject;
-    a_kind_reg  <= inject ? inject_kind : issue_type;
+    a_token_reg    <= inject;
+    a_kind_reg     <= inject ? inject_kind : issue_type;
+    a_seq_read_reg <= issue & seq_fresh;
+    a_rotate_reg   <= run_rotate_reg;
     if (issue) begin
-      a_sc_reg  <= issue_sc;
-      a_bin_reg <= issue_bin[M-1:0];
+      a_sc_reg       <= issue_sc;
+      a_bin_reg      <= issue_bin[M-1:0];
+      a_seq_addr_reg <= issue_seq_addr;
     end
   end
 
   assign map_fft_rd_en   = a_valid_reg & ~a_token_reg;
-  assign map_fft_rd_half = half_reg;
+  assign map_fft_rd_slot = run_slot_reg;
   assign map_fft_rd_addr = a_bin_reg;
-
-  generate
-    if (LAYER_W != 0) begin : g_seq_two_layer
-      assign seq_rd_addr = {desc_reg[`MRX_DESC_BANK], row_reg, a_kind_reg[0], a_sc_reg[M-1:3]};
-    end else begin : g_seq_one_layer
-      assign seq_rd_addr = {desc_reg[`MRX_DESC_BANK], row_reg, a_sc_reg[M-1:3]};
-    end
-  endgenerate
-
-  assign seq_rd_en = a_valid_reg & ~a_token_reg & a_kind_reg[1];
+  assign seq_rd_en       = a_valid_reg & ~a_token_reg & a_seq_read_reg;
+  assign seq_rd_addr     = a_seq_addr_reg;
 
   // Only the angle modulo one turn is kept
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [16:0] ramp_product = $signed({{(13 - M) {1'b0}}, a_bin_reg}) * $signed(desc_step);
+  wire signed [16:0] ramp_product = $signed({{(13 - M) {1'b0}}, a_bin_reg}) * $signed(run_step);
   wire        [16:0] ramp_negated = -ramp_product;
-  wire        [16:0] ramp_scaled = ramp_negated << angle_shift_reg;
+  wire        [16:0] ramp_scaled = ramp_negated << run_angle_shift_reg;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign seq_word = c_seq_read_reg ? seq_rd_data : seq_hold_reg;
+  assign c_layer  = (NUM_LAYER > 1) & c_kind_reg[0];
 
   always @(posedge gated_clk) begin
     b_token_reg  <= a_token_reg;
@@ -577,9 +757,14 @@ module mrx_map #(
     c_token_reg  <= b_token_reg;
     c_kind_reg   <= b_kind_reg;
     c_sc_low_reg <= b_sc_low_reg;
+    b_rotate_reg <= a_rotate_reg;
+    c_rotate_reg <= b_rotate_reg;
+    b_seq_read_reg <= a_valid_reg & ~a_token_reg & a_seq_read_reg;
+    c_seq_read_reg <= b_seq_read_reg;
+    if (c_seq_read_reg) seq_hold_reg <= seq_rd_data;
     d_token_reg  <= c_token_reg;
     d_kind_reg   <= c_kind_reg;
-    d_seq_reg    <= seq_rd_data[3*c_sc_low_reg+:3];
+    d_seq_reg    <= seq_word[24*c_layer+3*c_sc_low_reg+:3];
     e_token_reg  <= d_token_reg;
     e_kind_reg   <= d_kind_reg;
     e_seq_reg    <= d_seq_reg;
@@ -590,7 +775,7 @@ module mrx_map #(
 
   mrx_map_rotate u_rotate (
       .clk        (gated_clk),
-      .bypass     (~rotate_reg),
+      .bypass     (~c_rotate_reg),
       .angle_index(b_angle_reg),
       .data_in    (fft_map_rd_data),
       .data_out   (f_data)
@@ -655,10 +840,13 @@ module mrx_map #(
       .busy          (output_busy)
   );
 
+  // The staging queue takes at most one word in two cycles against reads at
+  // most every other cycle, so it never fills and the issue never waits for it.
   wire rebuf_busy;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Observed by the bound checker only, the issue hold keeps the queue from filling
+  // Observed by the bound checker only
   wire stage_ready;
+  wire [STAGE_LEVEL_W-1:0] stage_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mrx_map_rebuf #(
@@ -687,8 +875,9 @@ module mrx_map #(
   wire table_request = tbl_req_valid & ((tbl_req_id == `MRX_TBL_CLUSTER) |
       (tbl_req_id == `MRX_TBL_PATTERN) | (tbl_req_id == `MRX_TBL_PILOT_SEQ));
 
-  assign gate_enable = ~rst_n | fft_map_valid | (state_reg != S_IDLE) | pipe_busy | output_busy |
-      table_request | tables_busy | eq_rebuf_rd_en | rebuf_busy | ls_map_hist_free | map_fft_done;
+  assign gate_enable = ~rst_n | fft_map_valid | front_valid_reg | count_pending_reg | ~in_idle |
+      finder_scanning | map_fft_done | pipe_busy | output_busy |
+      table_request | tables_busy | eq_rebuf_rd_en | rebuf_busy | ls_map_hist_free;
 
   assign events = {{(31 - `MRX_EVT_MAP_DROP) {1'b0}}, drop_event, {`MRX_EVT_MAP_DROP{1'b0}}};
 

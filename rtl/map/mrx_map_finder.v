@@ -3,17 +3,24 @@
 // ============================================================================
 
 module mrx_map_finder (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         start,
-    input  wire [511:0] cluster_map,
-    input  wire [  9:0] num_clusters,
-    input  wire [  5:0] cluster_size,
-    input  wire [ 11:0] first_sc,
-    output wire         m_valid,
-    input  wire         m_ready,
-    output wire [ 11:0] m_first_sc,
-    output wire         done
+    input  wire          clk,
+    input  wire          rst_n,
+    // scan of one frame, fields taken at start
+    input  wire          start,
+    input  wire          start_bank,
+    input  wire [   9:0] start_num_clusters,
+    input  wire [   5:0] start_cluster_size,
+    input  wire [  11:0] start_first_sc,
+    input  wire [1023:0] cluster_both,
+    // cluster starts in ascending order
+    output wire          m_valid,
+    input  wire          m_ready,
+    output wire [  11:0] m_first_sc,
+    output wire          m_tag,
+    output wire [   2:0] level,
+    output wire          scanning,
+    output wire          tag,
+    output wire          idle
 );
 
   localparam integer QUEUE_DEPTH = 4;
@@ -24,6 +31,11 @@ module mrx_map_finder (
   // Word scan
   // --------------------------------------------------------------------------
   reg                scanning_reg;
+  reg                tag_reg;
+  reg                bank_reg;
+  reg  [        9:0] num_clusters_reg;
+  reg  [        5:0] cluster_size_reg;
+  reg  [       11:0] first_sc_reg;
   reg  [        3:0] word_index_reg;
   reg  [       31:0] word_reg;
   reg                found_valid_reg;
@@ -51,11 +63,13 @@ module mrx_map_finder (
     end
   endfunction
 
+  wire [511:0] cluster_map = bank_reg ? cluster_both[1023:512] : cluster_both[511:0];
+  wire [31:0] start_map = start_bank ? cluster_both[543:512] : cluster_both[31:0];
   wire [3:0] next_word_index = word_index_reg + 4'd1;
   wire [31:0] next_word = cluster_map[next_word_index*32+:32] & word_mask(
-      num_clusters, next_word_index
+      num_clusters_reg, next_word_index
   );
-  wire [31:0] first_word = cluster_map[31:0] & word_mask(num_clusters, 4'd0);
+  wire [31:0] first_word = start_map & word_mask(start_num_clusters, 4'd0);
 
   // Lowest set bit
   reg [4:0] lowest_bit;
@@ -72,6 +86,7 @@ module mrx_map_finder (
   always @(posedge clk) begin
     if (!rst_n) begin
       scanning_reg    <= 1'b0;
+      tag_reg         <= 1'b0;
       word_index_reg  <= 4'd0;
       word_reg        <= 32'd0;
       found_valid_reg <= 1'b0;
@@ -79,6 +94,7 @@ module mrx_map_finder (
       found_valid_reg <= 1'b0;
       if (start) begin
         scanning_reg   <= 1'b1;
+        tag_reg        <= ~tag_reg;
         word_index_reg <= 4'd0;
         word_reg       <= first_word;
       end else if (scanning_reg && !hold) begin
@@ -99,6 +115,12 @@ module mrx_map_finder (
 
   always @(posedge clk) begin
     found_cluster_reg <= {word_index_reg, lowest_bit};
+    if (start) begin
+      bank_reg         <= start_bank;
+      num_clusters_reg <= start_num_clusters;
+      cluster_size_reg <= start_cluster_size;
+      first_sc_reg     <= start_first_sc;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -106,27 +128,30 @@ module mrx_map_finder (
   // --------------------------------------------------------------------------
   // Clusters lie inside [0, N), so the offset fits in 12 bits
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [14:0] cluster_offset = found_cluster_reg * cluster_size;
+  wire [14:0] cluster_offset = found_cluster_reg * cluster_size_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [11:0] cluster_first_sc = first_sc + cluster_offset[11:0];
+  wire [11:0] cluster_first_sc = first_sc_reg + cluster_offset[11:0];
 
+  // Entries carry the scan's tag, so the end of a frame is seen at the head
   mrx_fifo #(
-      .DATA_W (12),
+      .DATA_W (13),
       .DEPTH  (QUEUE_DEPTH),
       .LEVEL_W(LEVEL_W)
   ) u_queue (
       .clk    (clk),
-      // A new frame discards the clusters left by a frame that was not mapped
-      .rst_n  (rst_n & ~start),
+      .rst_n  (rst_n),
       .s_valid(found_valid_reg),
       .s_ready(queue_s_ready),
-      .s_data (cluster_first_sc),
+      .s_data ({tag_reg, cluster_first_sc}),
       .m_valid(m_valid),
       .m_ready(m_ready),
-      .m_data (m_first_sc),
+      .m_data ({m_tag, m_first_sc}),
       .level  (queue_level)
   );
 
-  assign done = ~scanning_reg & ~found_valid_reg & ~m_valid;
+  assign level    = queue_level;
+  assign scanning = scanning_reg | found_valid_reg;
+  assign tag      = tag_reg;
+  assign idle     = ~scanning_reg & ~found_valid_reg & ~m_valid;
 
 endmodule

@@ -7,7 +7,7 @@
 module mrx_map_tables #(
     parameter integer NUM_LAYER    = 2,
     parameter integer FFT_LOG2_MAX = 12,
-    parameter integer SEQ_ADDR_W   = 1 + 2 + ((NUM_LAYER > 1) ? 1 : 0) + FFT_LOG2_MAX - 3
+    parameter integer SEQ_ADDR_W   = 1 + 2 + FFT_LOG2_MAX - 3
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
@@ -25,19 +25,16 @@ module mrx_map_tables #(
     output reg  [          31:0] tbl_rsp_rdata,
     output wire                  busy,
     // flop tables
-    input  wire                  frame_bank,
-    output wire [         511:0] cluster_map,
+    output wire [        1023:0] cluster_both,
     output wire [         511:0] pattern_both,
-    // pilot sequence port of the mapper
-    output wire                  seq_stall,
+    // pilot sequence port of the mapper, both layers in one read
     input  wire                  seq_rd_en,
     input  wire [SEQ_ADDR_W-1:0] seq_rd_addr,
-    output wire [          23:0] seq_rd_data
+    output wire [24*NUM_LAYER-1:0] seq_rd_data
 );
 
   localparam integer WORD_W = FFT_LOG2_MAX - 3;
   localparam integer SEQ_DEPTH = 1 << SEQ_ADDR_W;
-  localparam integer LAYER_W = (NUM_LAYER > 1) ? 1 : 0;
 
   // --------------------------------------------------------------------------
   // Request decode
@@ -81,31 +78,28 @@ module mrx_map_tables #(
     end
   end
 
-  assign cluster_map  = frame_bank ? cluster_bank1_reg : cluster_bank0_reg;
+  assign cluster_both = {cluster_bank1_reg, cluster_bank0_reg};
   assign pattern_both = {pattern_bank1_reg, pattern_bank0_reg};
 
   // --------------------------------------------------------------------------
-  // Pilot sequence RAM
+  // Pilot sequence RAMs
   // --------------------------------------------------------------------------
+  // One RAM per layer, read together by the mapper. The mapper reads a word
+  // only when its address changes, at most twice in eight cycles, so a table
+  // request takes a free cycle within two and the mapper never waits.
   reg                   seq_pending_reg;
   reg                   seq_write_reg;
+  reg                   seq_layer_reg;
   reg  [SEQ_ADDR_W-1:0] seq_addr_reg;
   reg  [          23:0] seq_wdata_reg;
   reg                   seq_read_d1_reg;
   reg                   seq_read_d2_reg;
+  reg                   seq_layer_d1_reg;
+  reg                   seq_layer_d2_reg;
 
-  wire [SEQ_ADDR_W-1:0] request_seq_addr;
-  generate
-    if (LAYER_W != 0) begin : g_two_layer
-      assign request_seq_addr = {
-        tbl_req_bank, tbl_req_addr[11:10], tbl_req_addr[9], tbl_req_addr[WORD_W-1:0]
-      };
-    end else begin : g_one_layer
-      assign request_seq_addr = {tbl_req_bank, tbl_req_addr[11:10], tbl_req_addr[WORD_W-1:0]};
-    end
-  endgenerate
-
-  // The mapper holds its issue while a request waits, so the port frees within a cycle
+  wire [SEQ_ADDR_W-1:0] request_seq_addr = {
+    tbl_req_bank, tbl_req_addr[11:10], tbl_req_addr[WORD_W-1:0]
+  };
   wire seq_go = seq_pending_reg & ~seq_rd_en;
 
   always @(posedge clk) begin
@@ -124,25 +118,36 @@ module mrx_map_tables #(
   always @(posedge clk) begin
     if (is_seq) begin
       seq_write_reg <= tbl_req_write;
+      seq_layer_reg <= (NUM_LAYER > 1) & tbl_req_addr[9];
       seq_addr_reg  <= request_seq_addr;
       seq_wdata_reg <= tbl_req_wdata[23:0];
     end
+    seq_layer_d1_reg <= seq_layer_reg;
+    seq_layer_d2_reg <= seq_layer_d1_reg;
   end
 
-  mrx_ram_sp #(
-      .DATA_W(24),
-      .DEPTH (SEQ_DEPTH),
-      .ADDR_W(SEQ_ADDR_W)
-  ) u_seq_ram (
-      .clk(clk),
-      .enable(seq_go | seq_rd_en),
-      .write(seq_go & seq_write_reg),
-      .addr(seq_go ? seq_addr_reg : seq_rd_addr),
-      .wdata(seq_wdata_reg),
-      .rdata(seq_rd_data)
-  );
+  genvar layer;
+  generate
+    for (layer = 0; layer < NUM_LAYER; layer = layer + 1) begin : g_seq
+      wire request_here = seq_go & (seq_layer_reg == layer[0]);
 
-  assign seq_stall = seq_pending_reg;
+      mrx_ram_sp #(
+          .DATA_W(24),
+          .DEPTH (SEQ_DEPTH),
+          .ADDR_W(SEQ_ADDR_W)
+      ) u_seq_ram (
+          .clk(clk),
+          .enable(request_here | seq_rd_en),
+          .write(request_here & seq_write_reg),
+          .addr(seq_go ? seq_addr_reg : seq_rd_addr),
+          .wdata(seq_wdata_reg),
+          .rdata(seq_rd_data[24*layer+:24])
+      );
+    end
+  endgenerate
+
+  wire [23:0] seq_response = (NUM_LAYER > 1 && seq_layer_d2_reg) ?
+      seq_rd_data[24*NUM_LAYER-1-:24] : seq_rd_data[23:0];
 
   // --------------------------------------------------------------------------
   // Responses
@@ -169,7 +174,7 @@ module mrx_map_tables #(
         tbl_rsp_valid <= 1'b1;
       end else if (seq_read_d2_reg) begin
         tbl_rsp_valid <= 1'b1;
-        tbl_rsp_rdata <= {8'd0, seq_rd_data};
+        tbl_rsp_rdata <= {8'd0, seq_response};
       end
     end
   end

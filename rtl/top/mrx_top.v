@@ -242,14 +242,16 @@ module mrx_top #(
   wire [                    31:0] cp_fft_data;
 
   wire                            fft_map_valid;
-  wire                            fft_map_half;
+  wire                            map_fft_ready;
+  wire [                     1:0] fft_map_slot;
   wire [                     1:0] fft_map_ant;
   wire [              DESC_W-1:0] fft_map_desc;
   wire                            fft_map_marker;
   wire [                     4:0] fft_map_exp;
   wire                            map_fft_done;
+  wire [          FFT_LOG2_MAX:0] map_fft_left;
   wire                            map_fft_rd_en;
-  wire                            map_fft_rd_half;
+  wire [                     1:0] map_fft_rd_slot;
   wire [        FFT_LOG2_MAX-1:0] map_fft_rd_addr;
   wire [                    31:0] fft_map_rd_data;
 
@@ -590,14 +592,16 @@ module mrx_top #(
       .cp_fft_peak    (cp_fft_peak),
       .cp_fft_data    (cp_fft_data),
       .fft_map_valid  (fft_map_valid),
-      .fft_map_half   (fft_map_half),
+      .map_fft_ready  (map_fft_ready),
+      .fft_map_slot   (fft_map_slot),
       .fft_map_ant    (fft_map_ant),
       .fft_map_desc   (fft_map_desc),
       .fft_map_marker (fft_map_marker),
       .fft_map_exp    (fft_map_exp),
       .map_fft_done   (map_fft_done),
+      .map_fft_left   (map_fft_left),
       .map_fft_rd_en  (map_fft_rd_en),
-      .map_fft_rd_half(map_fft_rd_half),
+      .map_fft_rd_slot(map_fft_rd_slot),
       .map_fft_rd_addr(map_fft_rd_addr),
       .fft_map_rd_data(fft_map_rd_data)
   );
@@ -623,14 +627,16 @@ module mrx_top #(
       .tbl_rsp_valid    (tbl_rsp_valid_map),
       .tbl_rsp_rdata    (tbl_rsp_rdata_map),
       .fft_map_valid    (fft_map_valid),
-      .fft_map_half     (fft_map_half),
+      .map_fft_ready    (map_fft_ready),
+      .fft_map_slot     (fft_map_slot),
       .fft_map_ant      (fft_map_ant),
       .fft_map_desc     (fft_map_desc),
       .fft_map_marker   (fft_map_marker),
       .fft_map_exp      (fft_map_exp),
       .map_fft_done     (map_fft_done),
+      .map_fft_left     (map_fft_left),
       .map_fft_rd_en    (map_fft_rd_en),
-      .map_fft_rd_half  (map_fft_rd_half),
+      .map_fft_rd_slot  (map_fft_rd_slot),
       .map_fft_rd_addr  (map_fft_rd_addr),
       .fft_map_rd_data  (fft_map_rd_data),
       .chk_bank         (chk_bank),

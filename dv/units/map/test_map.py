@@ -10,11 +10,11 @@ from pathlib import Path
 import cocotb
 import numpy as np
 import pytest
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+import mrx_bench  # noqa: E402
 import mrx_runner  # noqa: E402
 from model_map import (  # noqa: E402
     KIND_DATA,
@@ -37,6 +37,14 @@ TBL_PATTERN = 0x11
 TBL_PILOT_SEQ = 0x12
 EVT_MAP_DROP = 5
 BEAT_NAMES = {0: "PILOT", 1: "START", 2: "END", 3: "MARKER"}
+SLOTS = 3
+IDLE = {
+    "scan_enable": 0, "cfg": 0, "tbl_req_valid": 0, "tbl_req_write": 0, "tbl_req_bank": 0, "tbl_req_id": 0,
+    "tbl_req_addr": 0, "tbl_req_wdata": 0, "fft_map_valid": 0, "fft_map_slot": 0, "fft_map_ant": 0,
+    "fft_map_desc": 0, "fft_map_marker": 0, "fft_map_exp": 0, "fft_map_rd_data": 0, "chk_bank": 0,
+    "chk_cluster_size": 8, "eq_rebuf_rd_en": 0, "eq_rebuf_rd_addr": 0, "eq_rebuf_rd_ptr": 0,
+    "ls_map_hist_free": 0,
+}
 
 
 # ----------------------------------------------------------------------------
@@ -54,7 +62,10 @@ class MapBench:
         self.beats = []
         self.drop_events = 0
         self.frames = []
-        self.memory = [[0] * self.nmax, [0] * self.nmax]
+        self.memory = [[0] * self.nmax for _ in range(SLOTS)]
+        self.held = []
+        self.next_slot = 0
+        self.left_errors = []
         self.frames_done = 0
         self.done_cycles = []
         self.gate_cycles = 0
@@ -65,15 +76,15 @@ class MapBench:
         self.in_reset = False
         self.agents_running = False
         self.reset_cycles = 0
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-        cocotb.start_soon(self.watchdog(watchdog_cycles))
-
-    async def watchdog(self, cycles):
-        await ClockCycles(self.dut.clk, cycles)
-        assert False, f"watchdog: test still running after {cycles} cycles"
+        self.watchdog_cycles = watchdog_cycles
+        self.started = False
 
     async def reset(self, cycles=4):
         dut = self.dut
+        if not self.started:
+            self.started = True
+            await mrx_bench.start(dut, self.watchdog_cycles, reset_cycles=cycles, idle=IDLE)
+            return
         self.in_reset = True
         dut.rst_n.value = 0
         dut.scan_enable.value = 0
@@ -85,7 +96,7 @@ class MapBench:
         dut.tbl_req_addr.value = 0
         dut.tbl_req_wdata.value = 0
         dut.fft_map_valid.value = 0
-        dut.fft_map_half.value = 0
+        dut.fft_map_slot.value = 0
         dut.fft_map_ant.value = 0
         dut.fft_map_desc.value = 0
         dut.fft_map_marker.value = 0
@@ -114,26 +125,36 @@ class MapBench:
         cocotb.start_soon(self.monitor())
         cocotb.start_soon(self.eq_agent())
 
-    # FFT side: frames in order, reads answered two cycles later
+    # FFT side: entries in order in three slots, reads answered two cycles later
     async def fft_agent(self):
         dut = self.dut
         pipe = [None, None]
         current = None
-        release = False
-        half = 0
+        expected_left = 0
+        ready_before = 0
         while True:
             await FallingEdge(dut.clk)
+            # ready has no path from valid, so its value at the previous falling
+            # edge is the one sampled with the entry at the last rising edge
+            taken = current is not None and ready_before
+            ready_before = int(dut.map_fft_ready.value)
             data = pipe.pop(0)
             if data is not None:
                 dut.fft_map_rd_data.value = data
             if int(dut.map_fft_rd_en.value):
-                read_half = int(dut.map_fft_rd_half.value)
-                pipe.append(self.memory[read_half][int(dut.map_fft_rd_addr.value)])
+                read_slot = int(dut.map_fft_rd_slot.value)
+                if read_slot not in self.held:
+                    self.left_errors.append(f"read of slot {read_slot}, held {self.held}")
+                pipe.append(self.memory[read_slot][int(dut.map_fft_rd_addr.value)])
             else:
                 pipe.append(None)
             if self.in_reset:
                 current = None
-                release = False
+                taken = False
+                ready_before = 0
+                self.held = []
+                self.next_slot = 0
+                expected_left = 0
                 dut.fft_map_valid.value = 0
                 if self.reset_cycles > 1:
                     self.reset_cycles -= 1
@@ -143,25 +164,49 @@ class MapBench:
                 self.reset_cycles = 0
                 dut.rst_n.value = 1
                 self.in_reset = False
-            # The half returns at the edge that samples done, so valid falls one cycle later
-            if release:
-                release = False
+                # nothing is held after reset, so ready is high from the first cycle
+                ready_before = 1
+
+            # read contract: the slot read now is read on every cycle up to its release
+            left = int(dut.map_fft_left.value)
+            if expected_left and left != expected_left:
+                self.left_errors.append(f"map_fft_left {left}, expected {expected_left}")
+            if left:
+                if not int(dut.map_fft_rd_en.value) or int(dut.map_fft_rd_slot.value) != self.held[0]:
+                    self.left_errors.append("a cycle without a read of the oldest slot while left is set")
+                if (left == 1) != bool(int(dut.map_fft_done.value)):
+                    self.left_errors.append(f"release and map_fft_left {left} disagree")
+            expected_left = left - 1 if left > 1 else 0
+
+            if int(dut.map_fft_done.value):
+                if not self.held:
+                    self.left_errors.append("release with no slot held")
+                else:
+                    self.held.pop(0)
+                    self.frames_done += 1
+
+            # take, then present the next entry in the following cycle
+            if taken:
+                if current["marker"]:
+                    self.frames_done += 1
+                else:
+                    self.held.append(current["slot"])
                 current = None
-                self.frames_done += 1
                 dut.fft_map_valid.value = 0
-            if current is not None and int(dut.map_fft_done.value):
-                release = True
-                continue
             if current is None and self.frames:
-                current = self.frames.pop(0)
-                half ^= 1
-                if current["bins"] is not None:
-                    self.memory[half] = list(current["bins"])
-                dut.fft_map_half.value = half
-                dut.fft_map_ant.value = current["ant"]
-                dut.fft_map_desc.value = current["desc"]
-                dut.fft_map_marker.value = int(current["marker"])
-                dut.fft_map_valid.value = 1
+                marker = self.frames[0]["marker"]
+                if marker or self.next_slot not in self.held:
+                    current = self.frames.pop(0)
+                    if not marker:
+                        current["slot"] = self.next_slot
+                        self.next_slot = (self.next_slot + 1) % SLOTS
+                        if current["bins"] is not None:
+                            self.memory[current["slot"]] = list(current["bins"])
+                    dut.fft_map_slot.value = current.get("slot", 0)
+                    dut.fft_map_ant.value = current["ant"]
+                    dut.fft_map_desc.value = current["desc"]
+                    dut.fft_map_marker.value = int(current["marker"])
+                    dut.fft_map_valid.value = 1
 
     async def monitor(self):
         dut = self.dut
@@ -173,6 +218,7 @@ class MapBench:
             self.gate_cycles += int(dut.gate_en.value)
             if int(dut.map_fft_done.value):
                 self.done_cycles.append(self.cycles)
+            assert not self.left_errors, self.left_errors[:5]
             if int(dut.events.value) >> EVT_MAP_DROP & 1:
                 self.drop_events += 1
             assert int(dut.events.value) & ~(1 << EVT_MAP_DROP) == 0
@@ -247,7 +293,7 @@ class MapBench:
 
     async def wait_frames(self, count, limit=400000):
         for _ in range(limit):
-            if self.frames_done >= count and not self.frames:
+            if self.frames_done >= count and not self.frames and not self.held:
                 break
             await FallingEdge(self.dut.clk)
         for _ in range(40):
@@ -723,6 +769,42 @@ async def map_rounding_ties(dut):
     compare_beats(bench.beats, expected)
     touched = set(bench.model.rebuf[0])
     await check_rebuf(bench, touched)
+
+
+@cocotb.test()
+async def map_size_change(dut):
+    """N_max frames, then 128-point frames, then N_max/2 frames, back to back: every beat
+    and data RE matches the model."""
+    bench = MapBench(dut, 3_000_000)
+    rng = random.Random(SEED + 10)
+    await bench.reset()
+    bench.start_agents()
+    bank = 0
+    layout = random_layout(rng, bench.tables, bank, 7, bench.num_layer, size=16, period=2)
+    await bench.load_tables(bank)
+    mask = (1 << bench.num_ant) - 1
+    expected = []
+    frames = 0
+    for index, log2n in enumerate([bench.log2_max, 7, bench.log2_max - 1]):
+        bench.rd_ptr = bench.model.rebuf_wr
+        symbols = [(KIND_DATA, s, 0, 0, layout) for s in range(2 if log2n > 7 else 6)]
+        part, drops = await run_symbols(bench, rng, symbols, log2n, bank, mask, frame=index)
+        expected += part
+        assert drops == 0
+        frames += len(symbols) * len(antennas(mask))
+        await bench.wait_frames(frames)
+        for _ in range(len(symbols)):
+            bench.model.free()
+            dut.ls_map_hist_free.value = 1
+            await FallingEdge(dut.clk)
+            dut.ls_map_hist_free.value = 0
+            await FallingEdge(dut.clk)
+    compare_beats(bench.beats, expected)
+    touched = set()
+    for ant in range(bench.num_ant):
+        touched |= set(bench.model.rebuf[ant])
+    await check_rebuf(bench, touched)
+    assert bench.drop_events == 0
 
 
 # ----------------------------------------------------------------------------

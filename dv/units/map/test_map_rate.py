@@ -57,17 +57,7 @@ async def map_frame_rate(dut):
 # ----------------------------------------------------------------------------
 # pytest entry points
 # ----------------------------------------------------------------------------
-FRAME_RATE_REASON = (
-    "with 128 points, G = N/32, every subcarrier allocated and four antennas the mapper needs "
-    "134 cycles per frame against 132, because each frame costs six cycles between the last read "
-    "of one frame and the first read of the next"
-)
-
-
-@pytest.mark.parametrize(
-    "build",
-    [pytest.param("large", marks=pytest.mark.xfail(strict=False, reason=FRAME_RATE_REASON)), "small"],
-)
+@pytest.mark.parametrize("build", ["large", "small"])
 def test_map_frame_rate(build):
     parameters = mrx_runner.LARGE if build == "large" else mrx_runner.SMALL
     mrx_runner.run(
