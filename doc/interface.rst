@@ -341,8 +341,11 @@ A window starts with a beat that has sof set and transfers when cp_fft_valid
 and fft_cp_ready are both high. The remaining N - 1 samples follow on the
 next N - 1 clocks with cp_fft_valid high, and ready is not sampled for them.
 eof marks the last sample. A marker is one beat with sof, eof and marker
-set and no samples. ready is low while a window of the presented size
-cannot yet enter.
+set and no samples. A sof beat that is not accepted is held unchanged until
+it is. fft_cp_ready is a register: it is high in a cycle only when the same
+sof beat was offered in the previous cycle and could enter then (the
+admission rule of section 10.4.3), so a sof beat is never accepted in the
+first cycle it is offered. The table below lists the signals.
 
 ============= ====== ==========================================================
 Signal        Width  Meaning
@@ -361,20 +364,44 @@ cp_fft_data   32     time sample
 5.5 mrx_fft to mrx_map
 ----------------------
 
-The FFT output ping-pong buffer has two halves of N_max words, each owned by
-one side at a time. When a frame is complete in a half, fft_map_valid rises
-with the half, antenna, descriptor, marker flag and the frame exponent
-fft_map_exp (5-bit signed), and stays high until mrx_map pulses map_fft_done,
-which returns the half. A marker occupies no half. mrx_map reads by
-map_fft_rd_en, map_fft_rd_half and map_fft_rd_addr (the FFT bin), and
-fft_map_rd_data is valid exactly two cycles later.
+The FFT output buffer has three slots of N_max words. Each slot is owned by
+one side at a time. The FFT presents its oldest entry, a frame whose bins
+are all written or a marker, on fft_map_valid with the slot, antenna,
+descriptor, marker flag and frame exponent. mrx_map takes it by
+map_fft_ready, and from that cycle on the frame's slot belongs to mrx_map
+until mrx_map releases it by a one-cycle pulse on map_fft_done. Slots are
+released in the order they were taken, and a marker takes no slot and is
+never released. mrx_map reads by map_fft_rd_en, map_fft_rd_slot and
+map_fft_rd_addr (the FFT bin), and fft_map_rd_data is valid exactly two
+cycles later. A read of a slot that mrx_map does not own is ignored.
 
-Unless LATE_CLAIM is set in cfg word 0 of mrx_fft, mrx_map must pulse
-map_fft_done no later than N + MAP_LAG cycles after the first cycle of
-fft_map_valid for a frame, and no later than MAP_LAG cycles after it for a
-marker, where MAP_LAG is bits 15:8 of that word and a value of 0 selects 5
-cycles. The FFT claims an output half when a window enters, ahead of its
-return, and this bound is what makes the claim safe.
+mrx_map reads a frame on consecutive cycles once it has started it, and it
+reports the reads that remain on map_fft_left. While map_fft_left is not
+zero, it counts the reads of the oldest slot that mrx_map holds from this
+cycle to the release, one is read in every cycle, and map_fft_done comes
+with the last read (map_fft_left of 1). A frame whose reads have not
+started, and every cycle of a mapper that reads with gaps, shows zero. The
+FFT admits frames on this count (section 10.4.3), so a count that is too low
+lets the FFT write into a slot that mrx_map still reads. The table below lists
+the signals of the link, with M = FFT_LOG2_MAX.
+
+================= ====== ======================================================
+Signal            Width  Meaning
+================= ====== ======================================================
+fft_map_valid     1      the oldest entry is presented
+map_fft_ready     1      mrx_map takes the presented entry
+fft_map_slot      2      slot of the frame, 0 to 2
+fft_map_ant       2      antenna
+fft_map_desc      176    descriptor
+fft_map_marker    1      the entry is a marker
+fft_map_exp       5      frame exponent, two's complement (0 for a marker)
+map_fft_done      1      releases the oldest slot that mrx_map holds
+map_fft_left      M+1    reads of that slot from this cycle to its release
+map_fft_rd_en     1      read request
+map_fft_rd_slot   2      slot read
+map_fft_rd_addr   M      FFT bin k
+fft_map_rd_data   32     Y[k], two cycles after the request
+================= ====== ======================================================
 
 5.6 mrx_map and mrx_ls to mrx_tfit
 ----------------------------------

@@ -34,11 +34,12 @@ fft/mrx_fft_delay.v
 fft/mrx_fft_stage.v
 fft/mrx_fft_twiddle.v
 fft/mrx_fft_output.v
-fft/mrx_fft_pingpong.v
+fft/mrx_fft_slots.v
 fft/mrx_fft.v
 map/mrx_map.v
 map/mrx_map_tables.v
 map/mrx_map_check.v
+map/mrx_map_counter.v
 map/mrx_map_finder.v
 map/mrx_map_rotate.v
 map/mrx_map_sine_rom.v

@@ -14,9 +14,10 @@ N points enters at the stage whose delay is N/2 and bypasses the stages
 above it, so its latency follows its own N. For odd log2 N the first stage
 of the frame is a plain radix-2 stage followed by a full twiddle, and the
 remaining stages form radix-2^2 pairs. Results are written in bit-reversed
-address order into one half of the output ping-pong buffer, so mrx_map reads
-bins in natural order. The pipeline runs on after a frame's last sample
-until the frame is written, so a frame never waits for the next one.
+address order into one of three output slots, so mrx_map reads bins in
+natural order. The pipeline never stops inside a frame. It runs on after a
+frame's last sample until the frame is written, and a window that cannot
+yet enter waits in the window FIFO of mrx_cp.
 
 10.4.1 Ports
 ~~~~~~~~~~~~
@@ -38,15 +39,17 @@ cp_fft_ant        in     2      antenna, valid on sof
 cp_fft_desc       in     176    descriptor, valid on sof
 cp_fft_peak       in     16     largest abs(I) or abs(Q) of the window
 cp_fft_data       in     32     time sample
-fft_map_valid     out    1      head entry presented to mrx_map
-fft_map_half      out    1      half holding the frame
+fft_map_valid     out    1      oldest entry presented to mrx_map
+map_fft_ready     in     1      mrx_map takes the presented entry
+fft_map_slot      out    2      slot holding the frame
 fft_map_ant       out    2      antenna
 fft_map_desc      out    176    descriptor
 fft_map_marker    out    1      the entry is a marker
 fft_map_exp       out    5      frame exponent E, two's complement
-map_fft_done      in     1      returns the presented entry
+map_fft_done      in     1      releases the oldest slot held by mrx_map
+map_fft_left      in     M+1    reads of that slot up to its release
 map_fft_rd_en     in     1      read request
-map_fft_rd_half   in     1      half read
+map_fft_rd_slot   in     2      slot read
 map_fft_rd_addr   in     M      FFT bin k
 fft_map_rd_data   out    32     Y[k], two cycles after the request
 ================= ====== ====== ===============================================
@@ -110,40 +113,64 @@ the value is shifted left by -r exactly, and for r >= 19 the rounded value is
 0. sat() clamps each component to [-32768, 32767]. A bin is clipped when its
 I or Q was clamped, and each clipped bin pulses event CLIP once.
 
-10.4.3 Input and ready rule
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+10.4.3 Input and admission rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A window is accepted on its sof beat, and its remaining N - 1 samples must
 follow on consecutive cycles. A marker is accepted on its single beat and
-takes no half. fft_cp_ready is high on a sof beat when every condition in
-the table below holds, and it is low while rst_n is asserted.
+takes no slot. Frames claim the output slots in turn, 0, 1, 2, 0 and so on
+from reset, so the slot of the next window is known before it is offered.
+Let F(L) be the cycles from the sof beat of a window of 2^L points to the
+write of its first bin (section 10.4.4). A sof beat is admissible in a cycle
+when every condition in the table below holds for it.
 
-========================= ====================================================
-Condition                 Applies to
-========================= ====================================================
-no window is being input  windows and markers
-an output entry is free   windows and markers (four entries)
-a half can be claimed     windows (section 10.4.5)
-the bypass rule holds     windows smaller than N_max
-FFT_LOG2 is 7 to M        windows (other sizes are never accepted)
-========================= ====================================================
+========================== =====================================================
+Condition                  Applies to
+========================== =====================================================
+no window is being input   windows and markers
+no marker is queued        markers (a marker waits for the one before it)
+its slot is released       windows: the slot is neither claimed by an earlier
+in time                    window nor held by mrx_map, or it is the slot that
+                           mrx_map reads now (the oldest it holds) and
+                           map_fft_left is not zero and map_fft_left + 4 is at
+                           most F(L)
+the bypass rule holds      windows smaller than N_max
+FFT_LOG2 is 7 to M         windows (other sizes are never accepted)
+========================== =====================================================
+
+fft_cp_ready is high in a cycle exactly when, in the previous cycle, the
+same sof beat was offered, was not accepted and was admissible. It is low
+while rst_n is asserted. A window that waits for its slot is therefore
+accepted no later than two cycles after the map_fft_done that releases the
+slot, once its other conditions hold, and every condition only clears while
+the beat is held. When mrx_map reads without gaps, a window is admitted
+before the release, and mrx_map's last read comes at least six cycles
+before the window's first write. Frames never wait for an output queue
+entry, because the queue of four entries holds at most three windows and
+one marker.
 
 A window of 2^L points may follow an earlier window of 2^K points, K > L,
 only after the earlier window has left the stages that the smaller one
-bypasses. Its sof beat is accepted no earlier than B(K, L) + 1 cycles after
-the eof beat of the larger window, where B(K, L) is the sum over d = L to
-K - 1 of t(d), and t(d) = 2^d + 2, plus 7 when d is even and at least 2. For
-4096 points followed by 128 points the wait is 3993 cycles. A window of the
-same or a larger size may follow at once.
+bypasses. The bypass rule holds B(K, L) + 1 cycles after the eof beat of the
+larger window, where B(K, L) is the sum over d = L to K - 1 of t(d), and
+t(d) = 2^d + 2, plus 7 when d is even and at least 2, so its sof beat is
+accepted no earlier than B(K, L) + 2 cycles after that eof beat. For 4096
+points followed by 128 points B is 3992. A window of the same or a larger
+size may follow at once, one cycle after the eof beat at the earliest.
+
+``make test`` checks the ready rule on every cycle of every FFT unit test
+against the bench's own copy of this rule (test_fft), and the bound checker
+asserts it with the bound of two cycles.
 
 10.4.4 Latency
 ~~~~~~~~~~~~~~
 
-The first bin of a window is written N + 2L + 7 floor((L - 1)/2) + 6 cycles
-after its sof beat. When the window's entry is at the head of the output
-queue, fft_map_valid rises N + 2L + 7 floor((L - 1)/2) + 7 cycles after its
-eof beat. The table below gives both figures. The last column is checked
-by ``make test`` (test_ready_rule_and_latency, for 128 and N_max points).
+The first bin of a window is written F(L) = N + 2L + 7 floor((L - 1)/2) + 6
+cycles after its sof beat. When the window's entry is the oldest in the
+output queue, fft_map_valid rises N + 2L + 7 floor((L - 1)/2) + 7 cycles
+after its eof beat. The table below gives both figures. The last column is
+checked by ``make test`` (test_admission_and_latency, for 128 and N_max
+points).
 
 ====== ======================== =========================
 Size   First write after sof    fft_map_valid after eof
@@ -156,109 +183,70 @@ Size   First write after sof    fft_map_valid after eof
 4096   4161                     4162
 ====== ======================== =========================
 
-10.4.5 Output buffer and ownership
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+10.4.5 Output slots and ownership
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each half of the ping-pong buffer is one single-port RAM of N_max words. An
-output queue of four entries keeps windows and markers in the order they
-were accepted. A window's entry claims a half when it is accepted, its bins
-are written in bit-reversed order, and the entry is presented on
-fft_map_valid once its last bin is written and every earlier entry has been
-returned. A marker's entry is presented as soon as the entries ahead of it
-are returned, with fft_map_exp at zero. mrx_map returns the presented entry
-by a one-cycle pulse on map_fft_done, which also releases the half. The
-presented fields stay stable until that pulse.
+Each slot is one single-port RAM of N_max words behind its own wrapper, so a
+bit-reversed write and a natural-order read never share a macro. An output
+queue of four entries keeps windows and markers in the order they were
+accepted. A window's entry is presented once its last bin is written and
+every earlier entry has been taken, and a marker's entry as soon as the
+entries ahead of it are taken. The presented fields stay stable until
+mrx_map takes the entry.
 
-The half named by fft_map_half is owned by mrx_map from the first cycle of
-fft_map_valid up to and including the cycle of map_fft_done, and by the FFT
-otherwise. A read request is served only for the half that mrx_map owns, and
-fft_map_rd_data then returns the word of map_fft_rd_addr exactly two cycles
-after the request. A request for the other half or during a marker is
-ignored, and the read data is then undefined. A write reaches a half only
-while the frame that holds it first has not been presented, so the FFT never
-writes a half owned by mrx_map and two frames never write one half between
-two returns. SymbiYosys proves these rules without a depth bound on the
-isolated ownership logic (``make formal``), and the bound checker asserts
-them in every simulation. The same proof and checker also cover progress of
-a returned half: in the cycle after map_fft_done returns a frame, no write
-to its half is held back, whichever frame holds the half next. The response
-bound is one cycle, and the proof is unbounded.
+A slot is owned by the FFT from the acceptance of its window, or from the
+release by mrx_map if that comes later, until mrx_map takes the entry. It is
+owned by mrx_map from that take up to and including the cycle of its
+map_fft_done. Every write of a window goes to the slot it claimed at
+acceptance and is never held or dropped, and a read request is served only
+for a slot that mrx_map owns. SymbiYosys proves the following at the RAM
+pins of the three slots, without a depth bound, with the pipeline replaced
+by its fixed write latency and mrx_map by its read rule of section 5.5
+(``make formal``):
 
-A window may claim a half that a frame still holds, so that a half is
-written again soon after mrx_map returns it. This relies on the return
-bound of section 10.4.6, which is the reset default. With LATE_CLAIM set, a
-window claims only a half that no entry holds. A frame then holds its half
-from its acceptance to its return, about 3N cycles, and two frames take
-about 2.7N cycles in steady state.
+* a slot is never written while mrx_map owns it, and never read while the
+  FFT owns it;
+* every write of an admitted window lands in the slot it claimed;
+* mrx_map takes the admitted entries exactly once each, in admission order;
+* a waiting window is accepted within two cycles after the release of its
+  slot.
 
-10.4.6 Return bound
-~~~~~~~~~~~~~~~~~~~
+The bound checker asserts the same properties in every simulation.
 
-Unless LATE_CLAIM is set, mrx_map must pulse map_fft_done for a frame no
-later than N + MAP_LAG cycles after the first cycle of its fft_map_valid,
-and for a marker no later than MAP_LAG cycles after it. MAP_LAG is the
-field of cfg word 0, and a field of 0 selects 5 cycles. A reader that issues
-one request per cycle from the cycle after fft_map_valid rises and returns
-the frame when the last read data has arrived holds a frame for N + 3
-cycles. Reads issued up to and including the cycle of map_fft_done are
-served.
-
-The FFT keeps an upper bound on the return of every queued entry. An entry
-is presented once its last bin is written and the entry ahead of it has
-returned, so its bound is the later of these two times plus its own hold.
-A window may claim a held half when the holder's bound falls before the
-window's first write, and the half then passes from one frame to the next
-on the return. Each half can carry one such claim at a time. The bound and
-hold are taken at acceptance, so a change of MAP_LAG applies to later
-windows.
-
-When mrx_map breaks the bound, the late frame keeps its half, the writes of
-the next frame into that half are dropped and counted in status word 4, and
-ownership is never shared. The bins of that frame are then wrong. A mapper
-that cannot keep the bound must run with LATE_CLAIM set or with a larger
-MAP_LAG.
+10.4.6 Rate
+~~~~~~~~~~~
 
 The table below gives the accepted window rate in cycles per window, with
-windows offered back to back and a testbench mrx_map that reads one bin per
-cycle and holds each frame for N + 3 cycles. The figures were measured by
-``make test`` (test_default_throughput, test_default_rate_256,
-test_default_rate_128 and test_fft_rate_128). The required rate is one
-window per 4(N + N/8)/A cycles for A antennas at N_max, and one per
-N + N/32 cycles for the steady state at guard N/32.
+windows offered back to back and a testbench mrx_map that reads every frame
+without gaps and starts it three cycles after the previous release, as
+mrx_map does. The required rate is one window per 4(N + N/8)/A cycles for A
+antennas at N_max, and one per N + N/32 cycles for the steady state at
+guard N/32. The figures were measured by ``make test`` (test_throughput,
+test_rate_256 and test_rate_128). No window waited for a slot in these
+runs, and none did with 128-point windows offered every 132 cycles
+(test_three_slots_at_symbol_rate).
 
-====== ====== ===================== ============== ==========
-Build  Size   Reset default         LATE_CLAIM     Required
-====== ====== ===================== ============== ==========
-Large  4096   4100.0                5485.7         4608
-Small  2048   2052.0                2754.3         4608
-Both   256    260.0                 394.1          264
-Both   128    132.0                 not measured   132
-====== ====== ===================== ============== ==========
+====== ====== ================ ==========
+Build  Size   Cycles per frame Required
+====== ====== ================ ==========
+Large  4096   4097.0           4608
+Small  2048   2049.0           4608
+Both   256    257.0            264
+Both   128    129.0            132
+====== ====== ================ ==========
 
-A larger MAP_LAG lowers the rate even when mrx_map returns early, because
-a window is accepted only when the latest return that MAP_LAG allows still
-frees its half in time. At 128 points the same testbench
-mrx_map gives 134.2 cycles per window with MAP_LAG = 8, which misses the
-132-cycle slot (test_fft_rate_128, kept as an expected failure). A
-testbench mrx_map that returns every frame exactly at its bound (MAP_LAG of
-3, 5 and 9) loses no write, and the rate is then one window per
-N + MAP_LAG + 1 cycles (test_map_at_bound).
+After a change from N_max to 128 points, the bypass rule holds the first
+small window for about N_max cycles, and the small windows that follow wait
+for their slots until mrx_map has read the last large frames, so the window
+FIFO of mrx_cp holds the backlog (test_size_decrease_to_smallest).
 
 10.4.7 Control and status words
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The FFT uses cfg word 0 with the fields in the table below. Other bits and
-words are ignored.
-
-====== ============ ===========================================================
-Bits   Field        Meaning
-====== ============ ===========================================================
-0      LATE_CLAIM   claim only a half that no entry holds (section 10.4.5)
-15:8   MAP_LAG      return bound of mrx_map beyond N, in cycles (0 selects 5)
-====== ============ ===========================================================
-
-The table below lists the status words. Words not listed read as zero, and
-every count wraps at 32 bits and is cleared by rst_n.
+The FFT uses no cfg word. The LATE_CLAIM and MAP_LAG fields of earlier
+versions are removed, and cfg word 0 is ignored. The table below lists the
+status words. Words not listed read as zero, and every count wraps at 32
+bits and is cleared by rst_n.
 
 ===== ========================================================================
 Word  Content
@@ -266,9 +254,10 @@ Word  Content
 0     frames whose last bin was written
 1     clipped bins (also event CLIP)
 2     markers accepted
-3     bits 2:0 entries in the queue, bits 4:3 halves claimed, bit 5 a window
-      is being input, bits 7:6 halves owned by mrx_map
-4     writes dropped because a half was still held
+3     bits 2:0 entries in the queue, bits 5:3 slots claimed by windows, bit 6
+      a window is being input, bits 9:7 slots owned by mrx_map, bits 11:10
+      next slot to claim, bits 13:12 next slot to be released
+4     cycles in which a window offered for admission waited for its slot
 ===== ========================================================================
 
 10.4.8 Memories and clock gating
@@ -277,10 +266,11 @@ Word  Content
 The feedback delay of stage d holds 2^d - 1 values of 36 bits. Delays above
 4,096 bits (stages 7 and up) are single-port RAMs (mrx_ram_sp) of two-value
 words, written on even cycles and read on odd cycles. Smaller delays are
-flops. The unit's gate (FFT) is enabled while a window is offered or input,
-until the last frame in flight has been written, and while mrx_map reads or
-returns an entry. The pipeline state outside reset does not depend on the
-contents of the delay lines, so they are not reset.
+flops. The three output slots are single-port RAMs of N_max words of 32
+bits. The unit's gate (FFT) is enabled while a window is offered or input,
+until the last frame in flight has been written, and while mrx_map takes an
+entry, reads or releases a slot. The pipeline state outside reset does not
+depend on the contents of the delay lines, so they are not reset.
 
 10.4.9 Accuracy
 ~~~~~~~~~~~~~~~

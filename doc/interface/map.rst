@@ -5,7 +5,7 @@
 10.5 mrx_map
 ------------
 
-mrx_map reads every frame from its half of the FFT output buffer, visits only
+mrx_map reads every frame from its slot of the FFT output buffer, visits only
 the allocated clusters in ascending subcarrier order at one RE per clock,
 removes the phase ramp of the accumulated timing steps and classifies each RE
 by the pattern row of its symbol. Data REs are written into the data RE
@@ -25,15 +25,17 @@ beyond the shell. Widths use A = NUM_ANT and M = FFT_LOG2_MAX.
 ===================== ====== ========= ==========================================
 Port                  Dir    Width     Description
 ===================== ====== ========= ==========================================
-fft_map_valid         in     1         a frame is complete in a half
-fft_map_half          in     1         half holding the frame
+fft_map_valid         in     1         an entry of the FFT is presented
+map_fft_ready         out    1         the presented entry is taken
+fft_map_slot          in     2         slot holding the frame
 fft_map_ant           in     2         antenna of the frame
 fft_map_desc          in     176       descriptor of the frame
 fft_map_marker        in     1         marker beat without samples
 fft_map_exp           in     5         frame exponent (not used by mrx_map)
-map_fft_done          out    1         one-cycle pulse returning the half
+map_fft_done          out    1         one-cycle pulse releasing a slot
+map_fft_left          out    M+1       reads left of the slot read now
 map_fft_rd_en         out    1         read request
-map_fft_rd_half       out    1         half read
+map_fft_rd_slot       out    2         slot read
 map_fft_rd_addr       out    M         FFT bin read
 fft_map_rd_data       in     32        RE, two cycles after the request
 eq_rebuf_rd_en        in     1         data RE buffer read request
@@ -55,8 +57,11 @@ does not define are ignored on a write and read as zero. A write to an index
 outside the table is ignored, and a read of it returns zero. Both banks are
 held inside mrx_map, and the bank of a frame is the BANK field of its
 descriptor. CLUSTER and PATTERN requests are answered one cycle after the
-request, and PILOT_SEQ requests at most five cycles after it, because the
-mapper yields the pilot sequence RAM within one cycle.
+request, and PILOT_SEQ requests at most six cycles after it. The pilot
+sequence table is one RAM per layer, and the mapper reads both layers' words
+of a subcarrier group together, only when the group changes, so it reads at
+most two cycles in a row and a request takes the next free cycle. The
+mapper never waits for a table request.
 
 The table below gives the encoding of the three tables.
 
@@ -107,10 +112,13 @@ the PATTERN entry of row r at its position. In a preamble every RE of an
 allocated cluster is a pilot of layer PRE_LAYER. The sequence value of a
 pilot of layer l at subcarrier sc is PILOT_SEQ entry (r, l, sc).
 
-map_fft_done is high for one cycle when a frame has been read, or at once for
-a frame that is not mapped. mrx_map samples fft_map_valid again in the cycle
-after the pulse, so the FFT must have lowered it or presented its next frame
-by then.
+mrx_map holds two frames at most: the frame it reads and the next one, which
+it takes as soon as it has the RE count of the frame before. map_fft_ready
+is high while the second place is free and is low while rst_n is asserted.
+Each frame is released by map_fft_done in the cycle of its last read, or
+one cycle after its decision when it is not read (a dropped or not admitted
+frame, or a skip descriptor). Markers from the FFT are taken and never
+released.
 
 10.5.5 Ramp removal
 ~~~~~~~~~~~~~~~~~~~
@@ -152,9 +160,11 @@ A read on eq_rebuf_rd_en is served in the next cycle on every antenna RAM,
 and map_rebuf_rd_data is valid three cycles after the request and held until
 the next read returns. Reads must be at least two cycles apart. A read has
 priority over a write in its cycle, and the write waits in a staging queue
-of eight words. The mapper stops issuing reads while four words wait, so the
-last word of a frame is in the RAM within 20 cycles after the END beat of that
-frame. mrx_eq must not read an RE earlier than that.
+of eight words. The mapper pushes at most one word every two cycles, so with
+reads at most every other cycle the queue never fills (the bound checker
+asserts it) and the mapper never waits for it. The last word of a frame is
+in the RAM within 20 cycles after the END beat of that frame, and mrx_eq must
+not read an RE earlier than that.
 
 10.5.7 Admission and drop rules
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -231,34 +241,44 @@ Word  Content
 4     symbols dropped, wrapping 32-bit count
 ===== ====================================================================
 
-10.5.10 Rate and clock gating
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+10.5.10 Frame pipeline and rate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A frame is read at one RE per clock. Between the last read of one frame and
-the first read of the next, six cycles pass (the half is returned, the next
-descriptor is accepted and decided, and its first cluster is found). A frame
-therefore takes its number of allocated REs plus six cycles when the next
-frame is waiting. Unallocated clusters cost no read cycle, only one scan
-cycle per 32 clusters without an allocated one.
+mrx_map works on two frames at once. A front stage takes the next frame,
+decides its admission, counts its allocated REs (16 cycles over the CLUSTER
+table of its bank, below NUM_CLUSTERS) and starts its cluster scan, while
+the run stage still reads the frame before. The run stage starts a frame's
+reads only when four of its clusters wait in the cluster queue or its scan
+has ended. The scan then stays ahead of the reads, so every frame is read on
+consecutive cycles, one RE per clock, and map_fft_left counts down from the
+frame's RE count to one on its last read. Between the last read of one
+frame and the first read of the next, three cycles pass: the END beat, the
+START beat and the start decision. A frame therefore takes its number of
+allocated REs plus three cycles when the next frame is waiting. A first
+antenna frame whose previous symbol's first frame has not closed its counts
+waits for that close, which adds about ten cycles per frame when only one
+antenna is active, well inside the symbol period of 4(N + G) cycles per
+frame. Unallocated clusters cost no read cycle, only one scan cycle per 32
+clusters without an allocated one.
 
 The table below gives the cycles per frame measured by the map_frame_rate
-test (make test) at N = 128 with every subcarrier allocated, against the
-share of a symbol period that each frame may take with all antennas active.
+test (test_map_frame_rate, make test) at N = 128 with every subcarrier
+allocated, against the share of a symbol period that each frame may take
+with all antennas active.
 
 ===== ================ =========== =========== =========== ===========
 Build Cycles per frame G = N/4     G = N/8     G = N/16    G = N/32
 ===== ================ =========== =========== =========== ===========
-Large 134              160         144         136         132
-Small 134              320         288         272         264
+Large 131              160         144         136         132
+Small 131              320         288         272         264
 ===== ================ =========== =========== =========== ===========
 
-The large build therefore falls two cycles per frame short at 128 points
-with G = N/32 when all 128 subcarriers are allocated. The test is kept as an
-expected failure, and the shortfall is listed as a known issue.
+10.5.11 Clock gating
+~~~~~~~~~~~~~~~~~~~~
 
-The gate of mrx_map (index 13) is enabled while a frame is offered or in
-flight, while a table request or a data RE buffer access is in progress, and
-for the cycle of ls_map_hist_free. The layout check runs on the ungated
+The gate of mrx_map (index 13) is enabled while a frame is offered, held or
+in flight, while a table request or a data RE buffer access is in progress,
+and for the cycle of ls_map_hist_free. The layout check runs on the ungated
 clock. The table below gives the enabled fraction of cycles measured by the
 map_gate_activity test (make test) with every tenth cluster of 16
 subcarriers allocated, N = 512, G = N/8, all antennas active and one frame

@@ -262,8 +262,6 @@ bind mrx_fft mrx_fft_checker #(
     .write_last     (write_last),
     .write_entry    (write_entry),
     .head_entry     (head_entry),
-    .ram_enable     ({u_slots.g_slot[2].u_ram.enable, u_slots.g_slot[1].u_ram.enable,
-                      u_slots.g_slot[0].u_ram.enable}),
-    .ram_write      ({u_slots.g_slot[2].u_ram.write, u_slots.g_slot[1].u_ram.write,
-                      u_slots.g_slot[0].u_ram.write})
+    .ram_enable     (ram_enable),
+    .ram_write      (ram_write)
 );

@@ -507,6 +507,11 @@ module mrx_fft #(
   wire [ENTRY_W-1:0] head_entry;
   wire [  TAG_W-1:0] head_tag;
   wire               ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker only
+  wire [        2:0] ram_enable;
+  wire [        2:0] ram_write;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // The register can miss its first edge in reset behind the gate, so reset masks it
   assign fft_cp_ready = rst_n && ready;
@@ -558,7 +563,9 @@ module mrx_fft #(
       .release_slot     (release_slot),
       .level            (level),
       .frame_done       (frame_done),
-      .slot_wait        (slot_wait)
+      .slot_wait        (slot_wait),
+      .ram_enable       (ram_enable),
+      .ram_write        (ram_write)
   );
 
   assign fft_map_ant  = head_tag[TAG_W-1:DESC_W];

@@ -46,7 +46,10 @@ module mrx_fft_slots #(
     output reg  [        1:0] release_slot,
     output reg  [        2:0] level,
     output wire               frame_done,
-    output wire               slot_wait
+    output wire               slot_wait,
+    // RAM pins, for the proof and the bound checker
+    output wire [        2:0] ram_enable,
+    output wire [        2:0] ram_write
 );
 
   localparam integer SLOTS = 3;
@@ -124,8 +127,6 @@ module mrx_fft_slots #(
       tail_reg      <= 2'd0;
       level         <= 3'd0;
       marker_queued <= 1'b0;
-      claimed       <= 3'b000;
-      map_owned     <= 3'b000;
       claim_slot    <= 2'd0;
       release_slot  <= 2'd0;
     end else begin
@@ -148,25 +149,22 @@ module mrx_fft_slots #(
     end
   end
 
-  genvar slot;
-  generate
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_state
-      localparam [1:0] SELF = slot;
+  integer index;
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          claimed[slot]   <= 1'b0;
-          map_owned[slot] <= 1'b0;
-        end else begin
-          if (accept_frame && claim_slot == SELF) claimed[slot] <= 1'b1;
-          else if (take_frame && head_slot == SELF) claimed[slot] <= 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      claimed   <= 3'b000;
+      map_owned <= 3'b000;
+    end else begin
+      for (index = 0; index < SLOTS; index = index + 1) begin
+        if (accept_frame && claim_slot == index[1:0]) claimed[index] <= 1'b1;
+        else if (take_frame && head_slot == index[1:0]) claimed[index] <= 1'b0;
 
-          if (take_frame && head_slot == SELF) map_owned[slot] <= 1'b1;
-          else if (map_done && release_slot == SELF) map_owned[slot] <= 1'b0;
-        end
+        if (take_frame && head_slot == index[1:0]) map_owned[index] <= 1'b1;
+        else if (map_done && release_slot == index[1:0]) map_owned[index] <= 1'b0;
       end
     end
-  endgenerate
+  end
 
   always @(posedge clk) begin
     if (!rst_n) entry_complete <= {ENTRIES{1'b0}};
@@ -189,15 +187,19 @@ module mrx_fft_slots #(
   // --------------------------------------------------------------------------
   // Writes are never held or dropped. The admission rule keeps them out of a
   // slot that mrx_map owns, and the bound checker and the proof assert it.
-  wire [     1:0] write_slot = entry_slot[write_entry];
-  wire [DATA_W-1:0] slot_rdata[0:SLOTS-1];
-  reg  [     1:0] read_slot_pipe [0:1];
+  wire [       1:0] write_slot = entry_slot[write_entry];
+  wire [DATA_W-1:0] slot_rdata     [0:SLOTS-1];
+  reg  [       1:0] read_slot_pipe [      0:1];
 
+  genvar slot;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
       localparam [1:0] SELF = slot;
       wire slot_write = write_valid && (write_slot == SELF);
       wire slot_read = map_rd_en && (map_rd_slot == SELF) && map_owned[slot];
+
+      assign ram_enable[slot] = slot_write || slot_read;
+      assign ram_write[slot]  = slot_write;
 
       mrx_ram_sp #(
           .DATA_W(DATA_W),
@@ -205,8 +207,8 @@ module mrx_fft_slots #(
           .ADDR_W(ADDR_W)
       ) u_ram (
           .clk   (clk),
-          .enable(slot_write || slot_read),
-          .write (slot_write),
+          .enable(ram_enable[slot]),
+          .write (ram_write[slot]),
           .addr  (slot_write ? write_addr : map_rd_addr),
           .wdata (write_data),
           .rdata (slot_rdata[slot])

@@ -1,0 +1,325 @@
+// ============================================================================
+// mrx_fft_slots_harness.sv : ownership proof harness of the FFT output slots
+// ============================================================================
+
+module mrx_fft_slots_harness #(
+    parameter integer ADDR_W = 2,
+    parameter integer DATA_W = 1,
+    parameter integer TAG_W  = 3,
+    parameter integer FIRST  = 6
+) (
+    input wire              clk,
+    input wire              rst_n,
+    input wire              offer_valid,
+    input wire              offer_marker,
+    input wire              offer_clear,
+    input wire [ TAG_W-1:0] offer_tag,
+    input wire              map_take,
+    input wire              map_done,
+    input wire [  ADDR_W:0] map_left,
+    input wire              map_rd_en,
+    input wire [       1:0] map_rd_slot,
+    input wire [ADDR_W-1:0] map_rd_addr
+);
+
+  localparam integer FRAME = 1 << ADDR_W;
+  localparam integer FIRST_W = 5;
+  localparam [FIRST_W-1:0] FIRST_WRITE = FIRST;
+  localparam [1:0] LAST_SLOT = 2'd2;
+
+  function [1:0] next_slot;
+    input [1:0] slot;
+    begin
+      next_slot = (slot == LAST_SLOT) ? 2'd0 : slot + 2'd1;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Reset in the first cycle
+  // --------------------------------------------------------------------------
+  reg started = 1'b0;
+  reg checked = 1'b0;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+    checked <= started && rst_n;
+  end
+
+  always @(*) begin
+    if (!started) assume (!rst_n);
+  end
+
+  wire live = started && rst_n;
+
+  // --------------------------------------------------------------------------
+  // Design
+  // --------------------------------------------------------------------------
+  wire              ready;
+  wire              accept;
+  wire [       1:0] accept_entry;
+  wire              head_valid;
+  wire              head_marker;
+  wire [       1:0] head_entry;
+  wire [       1:0] head_slot;
+  wire [ TAG_W-1:0] head_tag;
+  wire [DATA_W-1:0] map_rd_data;
+  wire [       2:0] claimed;
+  wire [       2:0] map_owned;
+  wire [       1:0] claim_slot;
+  wire [       1:0] release_slot;
+  wire [       2:0] level;
+  wire              frame_done;
+  wire              slot_wait;
+  wire [       2:0] ram_enable;
+  wire [       2:0] ram_write;
+  reg               in_frame;
+  reg               write_valid;
+  reg               write_last;
+  reg  [       1:0] write_entry;
+  reg  [ADDR_W-1:0] write_addr;
+  reg  [       1:0] write_spec_slot;
+
+  mrx_fft_slots #(
+      .ADDR_W (ADDR_W),
+      .DATA_W (DATA_W),
+      .TAG_W  (TAG_W),
+      .FIRST_W(FIRST_W),
+      .MARGIN (4)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .offer_valid      (offer_valid),
+      .offer_marker     (offer_marker),
+      .offer_ok         (!in_frame && (offer_marker || offer_clear)),
+      .offer_first_write(FIRST_WRITE),
+      .offer_tag        (offer_tag),
+      .ready            (ready),
+      .accept           (accept),
+      .accept_entry     (accept_entry),
+      .write_valid      (write_valid),
+      .write_last       (write_last),
+      .write_entry      (write_entry),
+      .write_addr       (write_addr),
+      .write_data       ({DATA_W{1'b0}}),
+      .head_valid       (head_valid),
+      .head_marker      (head_marker),
+      .head_entry       (head_entry),
+      .head_slot        (head_slot),
+      .head_tag         (head_tag),
+      .map_take         (map_take),
+      .map_done         (map_done),
+      .map_left         (map_left),
+      .map_rd_en        (map_rd_en),
+      .map_rd_slot      (map_rd_slot),
+      .map_rd_addr      (map_rd_addr),
+      .map_rd_data      (map_rd_data),
+      .claimed          (claimed),
+      .map_owned        (map_owned),
+      .claim_slot       (claim_slot),
+      .release_slot     (release_slot),
+      .level            (level),
+      .frame_done       (frame_done),
+      .slot_wait        (slot_wait),
+      .ram_enable       (ram_enable),
+      .ram_write        (ram_write)
+  );
+
+  // --------------------------------------------------------------------------
+  // Reference counts
+  // --------------------------------------------------------------------------
+  // Frames claim the slots in turn from reset, and mrx_map takes and releases
+  // them in order, so plain counts give every reference slot.
+  wire accept_frame = accept && !offer_marker;
+  wire take = map_take && head_valid;
+  wire take_frame = take && !head_marker;
+
+  reg [TAG_W-1:0] admitted_tag;
+  reg [TAG_W-1:0] taken_tag;
+  reg [      1:0] next_claim;
+  reg [      1:0] next_take;
+  reg [      1:0] next_release;
+  reg [      1:0] held;
+  reg [      2:0] fft_claim;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      admitted_tag <= {TAG_W{1'b0}};
+      taken_tag    <= {TAG_W{1'b0}};
+      next_claim   <= 2'd0;
+      next_take    <= 2'd0;
+      next_release <= 2'd0;
+      held         <= 2'd0;
+      fft_claim    <= 3'b000;
+    end else begin
+      if (accept) admitted_tag <= admitted_tag + 1'b1;
+      if (take) taken_tag <= taken_tag + 1'b1;
+      if (accept_frame) next_claim <= next_slot(next_claim);
+      if (take_frame) next_take <= next_slot(next_take);
+      if (map_done) next_release <= next_slot(next_release);
+      held <= held + {1'b0, take_frame} - {1'b0, map_done};
+      if (accept_frame) fft_claim[next_claim] <= 1'b1;
+      if (take_frame) fft_claim[next_take] <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Window input and pipeline
+  // --------------------------------------------------------------------------
+  // A window is input for FRAME cycles from its sof beat, and its bins are
+  // written on FRAME consecutive cycles from FIRST cycles after that beat.
+  reg [ADDR_W-1:0] input_count;
+  reg [ FIRST-1:0] delay_valid;
+  reg [       1:0] delay_entry [0:FIRST-1];
+  reg [       1:0] delay_slot  [0:FIRST-1];
+  reg [ADDR_W-1:0] burst_count;
+  integer stage;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_frame    <= 1'b0;
+      input_count <= {ADDR_W{1'b0}};
+      delay_valid <= {FIRST{1'b0}};
+      write_valid <= 1'b0;
+      write_last  <= 1'b0;
+      burst_count <= {ADDR_W{1'b0}};
+    end else begin
+      if (accept_frame) begin
+        in_frame    <= 1'b1;
+        input_count <= {ADDR_W{1'b0}};
+      end else if (in_frame) begin
+        input_count <= input_count + 1'b1;
+        if (input_count == FRAME - 2) in_frame <= 1'b0;
+      end
+
+      delay_valid <= {delay_valid[FIRST-2:0], accept_frame};
+
+      if (delay_valid[FIRST-2]) begin
+        write_valid <= 1'b1;
+        write_last  <= 1'b0;
+        burst_count <= {ADDR_W{1'b0}};
+      end else if (write_valid && !write_last) begin
+        burst_count <= burst_count + 1'b1;
+        write_last  <= (burst_count == FRAME - 2);
+      end else begin
+        write_valid <= 1'b0;
+        write_last  <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    delay_entry[0] <= accept_entry;
+    delay_slot[0]  <= next_claim;
+    for (stage = 1; stage < FIRST; stage = stage + 1) begin
+      delay_entry[stage] <= delay_entry[stage-1];
+      delay_slot[stage]  <= delay_slot[stage-1];
+    end
+    if (delay_valid[FIRST-2]) begin
+      write_entry     <= delay_entry[FIRST-2];
+      write_spec_slot <= delay_slot[FIRST-2];
+    end
+  end
+
+  always @(*) begin
+    write_addr = burst_count;
+  end
+
+  // --------------------------------------------------------------------------
+  // Environment
+  // --------------------------------------------------------------------------
+  reg             past_offer;
+  reg             past_accept;
+  reg             past_marker;
+  reg             past_clear;
+  reg [TAG_W-1:0] past_tag;
+  reg [ ADDR_W:0] past_left;
+
+  always @(posedge clk) begin
+    past_offer  <= offer_valid;
+    past_accept <= accept;
+    past_marker <= offer_marker;
+    past_clear  <= offer_clear;
+    past_tag    <= offer_tag;
+    past_left   <= map_left;
+  end
+
+  always @(*) begin
+    if (live) begin
+      // A sof beat is held until it is accepted, and the bypass rule only clears
+      assume (!offer_valid || !in_frame);
+      assume (!offer_valid || offer_tag == admitted_tag);
+      if (checked && past_offer && !past_accept) begin
+        assume (offer_valid && offer_marker == past_marker && offer_tag == past_tag);
+        assume (!past_clear || offer_clear);
+      end
+
+      // mrx_map releases only what it holds. While map_fft_left is set it reads
+      // its oldest slot on every cycle and releases it with the last read.
+      assume (!map_done || held != 2'd0);
+      if (map_left != 0) begin
+        assume (held != 2'd0);
+        assume (map_rd_en && map_rd_slot == next_release);
+      end
+      assume ((map_left == 1) == (map_done && map_left != 0));
+      assume (!map_done || map_left <= 1);
+      if (checked && past_left > 1) assume (map_left == past_left - 1'b1);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Ownership at the RAM pins
+  // --------------------------------------------------------------------------
+  genvar slot;
+  generate
+    for (slot = 0; slot < 3; slot = slot + 1) begin : g_slot
+      always @(*) begin
+        if (live) begin
+          if (ram_write[slot]) assert (!map_owned[slot]);
+          if (ram_enable[slot] && !ram_write[slot]) assert (map_owned[slot]);
+          assert (ram_write[slot] == (write_valid && write_spec_slot == slot));
+        end
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Order
+  // --------------------------------------------------------------------------
+  // Entries are taken in admission order, each exactly once, and mrx_map owns
+  // exactly the slots it has taken and not released.
+  wire [2:0] one_held = 3'b001 << next_release;
+  wire [2:0] two_held = one_held | (3'b001 << next_slot(next_release));
+
+  always @(*) begin
+    if (live) begin
+      if (take) assert (head_tag == taken_tag);
+      if (take_frame) assert (head_slot == next_take);
+      assert (held != 2'd3 || map_owned == 3'b111);
+      assert (held != 2'd2 || map_owned == two_held);
+      assert (held != 2'd1 || map_owned == one_held);
+      assert (held != 2'd0 || map_owned == 3'b000);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Admission bound
+  // --------------------------------------------------------------------------
+  // A window whose slot is released while it waits is accepted within two cycles
+  reg  [1:0] wait_age;
+  wire       release_for_offer = offer_valid && !offer_marker && offer_clear && !in_frame &&
+                                 !fft_claim[next_claim] && map_done && next_release == next_claim;
+
+  always @(posedge clk) begin
+    if (!rst_n || accept) wait_age <= 2'd0;
+    else if (release_for_offer) wait_age <= 2'd1;
+    else if (wait_age != 2'd0) wait_age <= wait_age + 2'd1;
+  end
+
+  always @(*) begin
+    if (live) begin
+      assert (wait_age != 2'd3);
+      if (wait_age == 2'd2) assert (accept);
+    end
+  end
+
+endmodule
