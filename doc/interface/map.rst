@@ -171,7 +171,7 @@ not read an RE earlier than that.
 
 The first antenna frame of a symbol is the frame whose antenna is the lowest
 set bit of ANT_MASK. A data or preamble symbol is checked for space by the
-rules in the table below in the cycle after its first frame is accepted, or
+rules in the table below in the cycle after its first frame is taken, or
 later if the first frame of the previous symbol has not yet closed its
 counts. Every rule is conservative, because the exact counts are known only
 when the frame has been mapped.
@@ -245,8 +245,8 @@ Word  Content
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 mrx_map works on two frames at once. A front stage takes the next frame,
-decides its admission, counts its allocated REs (16 cycles over the CLUSTER
-table of its bank, below NUM_CLUSTERS) and starts its cluster scan, while
+decides its admission, counts its allocated REs (one cycle per 32 clusters
+below NUM_CLUSTERS) and starts its cluster scan, while
 the run stage still reads the frame before. The run stage starts a frame's
 reads only when four of its clusters wait in the cluster queue or its scan
 has ended. The scan then stays ahead of the reads, so every frame is read on
@@ -288,6 +288,6 @@ through mrx_llr.
 =========== ==================
 Build       Enabled cycles
 =========== ==================
-Large       10.1 %
-Small       5.1 %
+Large       11.0 %
+Small       5.5 %
 =========== ==================

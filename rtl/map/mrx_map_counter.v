@@ -16,8 +16,6 @@ module mrx_map_counter #(
     output reg  [FFT_LOG2_MAX:0] count_reads
 );
 
-  localparam integer LAST_WORD = 15;
-
   // --------------------------------------------------------------------------
   // Word walk
   // --------------------------------------------------------------------------
@@ -26,6 +24,7 @@ module mrx_map_counter #(
   reg  [ 9:0] num_clusters_reg;
   reg  [ 5:0] cluster_size_reg;
   reg  [ 3:0] word_index_reg;
+  reg  [ 3:0] last_word_reg;
   reg         word_valid_reg;
   reg  [31:0] word_reg;
   reg         sum_valid_reg;
@@ -59,6 +58,12 @@ module mrx_map_counter #(
   endfunction
 
   wire [511:0] cluster_map = bank_reg ? cluster_both[1023:512] : cluster_both[511:0];
+  wire         walk_end = (word_index_reg == last_word_reg);
+
+  // The walk ends at the word of cluster NUM_CLUSTERS - 1
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [9:0] last_cluster = start_num_clusters - 10'd1;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -69,7 +74,7 @@ module mrx_map_counter #(
       count_valid     <= 1'b0;
     end else begin
       if (start) walking_reg <= 1'b1;
-      else if (walking_reg && word_index_reg == LAST_WORD[3:0]) walking_reg <= 1'b0;
+      else if (walking_reg && walk_end) walking_reg <= 1'b0;
       word_valid_reg <= walking_reg;
       sum_valid_reg  <= word_valid_reg;
 
@@ -86,13 +91,14 @@ module mrx_map_counter #(
       bank_reg         <= start_bank;
       num_clusters_reg <= start_num_clusters;
       cluster_size_reg <= start_cluster_size;
+      last_word_reg    <= last_cluster[8:5];
       word_index_reg   <= 4'd0;
     end else if (walking_reg) begin
       word_index_reg <= word_index_reg + 4'd1;
     end
 
     word_reg       <= cluster_map[word_index_reg*32+:32] & word_mask(num_clusters_reg, word_index_reg);
-    walk_end_reg   <= (word_index_reg == LAST_WORD[3:0]);
+    walk_end_reg   <= walk_end;
     word_count_reg <= popcount(word_reg);
     word_end_reg   <= walk_end_reg;
   end

@@ -25,7 +25,6 @@ module mrx_map_finder (
 
   localparam integer QUEUE_DEPTH = 4;
   localparam integer LEVEL_W = 3;
-  localparam integer LAST_WORD = 15;
 
   // --------------------------------------------------------------------------
   // Word scan
@@ -34,6 +33,7 @@ module mrx_map_finder (
   reg                tag_reg;
   reg                bank_reg;
   reg  [        9:0] num_clusters_reg;
+  reg  [        3:0] last_word_reg;
   reg  [        5:0] cluster_size_reg;
   reg  [       11:0] first_sc_reg;
   reg  [        3:0] word_index_reg;
@@ -71,6 +71,11 @@ module mrx_map_finder (
   );
   wire [31:0] first_word = start_map & word_mask(start_num_clusters, 4'd0);
 
+  // The scan ends at the word of cluster NUM_CLUSTERS - 1
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [9:0] last_cluster = start_num_clusters - 10'd1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Lowest set bit
   reg [4:0] lowest_bit;
   integer scan_index;
@@ -99,7 +104,7 @@ module mrx_map_finder (
         word_reg       <= first_word;
       end else if (scanning_reg && !hold) begin
         if (word_empty) begin
-          if (word_index_reg == LAST_WORD[3:0]) begin
+          if (word_index_reg == last_word_reg) begin
             scanning_reg <= 1'b0;
           end else begin
             word_index_reg <= next_word_index;
@@ -118,6 +123,7 @@ module mrx_map_finder (
     if (start) begin
       bank_reg         <= start_bank;
       num_clusters_reg <= start_num_clusters;
+      last_word_reg    <= last_cluster[8:5];
       cluster_size_reg <= start_cluster_size;
       first_sc_reg     <= start_first_sc;
     end
