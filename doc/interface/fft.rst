@@ -199,10 +199,11 @@ release by mrx_map if that comes later, until mrx_map takes the entry. It is
 owned by mrx_map from that take up to and including the cycle of its
 map_fft_done. Every write of a window goes to the slot it claimed at
 acceptance and is never held or dropped, and a read request is served only
-for a slot that mrx_map owns. SymbiYosys proves the following at the RAM
-pins of the three slots, without a depth bound, with the pipeline replaced
-by its fixed write latency and mrx_map by its read rule of section 5.5
-(``make formal``):
+for a slot that mrx_map owns. SymbiYosys checks the following at the RAM
+pins of the three slots with slots of four words, the pipeline replaced by
+a fixed write latency of six cycles and mrx_map by its read rule of section
+5.5 (``make formal``, three proofs). The proofs are bounded to a depth of 24
+cycles after reset, about four windows of four words:
 
 * a slot is never written while mrx_map owns it, and never read while the
   FFT owns it;

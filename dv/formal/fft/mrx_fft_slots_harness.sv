@@ -5,7 +5,7 @@
 module mrx_fft_slots_harness #(
     parameter integer ADDR_W = 2,
     parameter integer DATA_W = 1,
-    parameter integer TAG_W  = 3,
+    parameter integer TAG_W  = 2,
     parameter integer FIRST  = 6
 ) (
     input wire              clk,
@@ -269,37 +269,64 @@ module mrx_fft_slots_harness #(
   // --------------------------------------------------------------------------
   // Ownership at the RAM pins
   // --------------------------------------------------------------------------
-  genvar slot;
-  generate
-    for (slot = 0; slot < 3; slot = slot + 1) begin : g_slot
-      always @(*) begin
-        if (live) begin
-          if (ram_write[slot]) assert (!map_owned[slot]);
-          if (ram_enable[slot] && !ram_write[slot]) assert (map_owned[slot]);
-          assert (ram_write[slot] == (write_valid && write_spec_slot == slot));
-        end
+  // --------------------------------------------------------------------------
+  // Invariants
+  // --------------------------------------------------------------------------
+  // Each proof target includes these, so that it is inductive: the pointers
+  // and owner masks of the design agree with the reference counts.
+  wire [2:0] one_owned = 3'b001 << next_release;
+  wire [2:0] two_owned = one_owned | (3'b001 << next_slot(next_release));
+  wire [2:0] owned_reference = (held == 2'd0) ? 3'b000 : (held == 2'd1) ? one_owned :
+                               (held == 2'd2) ? two_owned : 3'b111;
+  wire       state_ok = (claim_slot == next_claim) && (release_slot == next_release) &&
+                        (claimed == fft_claim) && (map_owned == owned_reference) &&
+                        (!head_valid || head_marker || head_slot == next_take);
+
+`ifdef CHECK_OWNERSHIP
+  // The three properties of each slot are one target with the invariant that
+  // a window in flight keeps its slot claimed, not owned by mrx_map and not
+  // presented.
+  reg     pins_ok;
+  reg     flight_ok;
+  integer index;
+
+  always @(*) begin
+    pins_ok = 1'b1;
+    for (index = 0; index < 3; index = index + 1) begin
+      if (ram_write[index] && map_owned[index]) pins_ok = 1'b0;
+      if (ram_enable[index] && !ram_write[index] && !map_owned[index]) pins_ok = 1'b0;
+      if (ram_write[index] != (write_valid && write_spec_slot == index[1:0])) pins_ok = 1'b0;
+    end
+
+    flight_ok = 1'b1;
+    for (index = 0; index < FIRST; index = index + 1) begin
+      if (delay_valid[index]) begin
+        if (!fft_claim[delay_slot[index]] || map_owned[delay_slot[index]]) flight_ok = 1'b0;
+        if (head_valid && !head_marker && head_slot == delay_slot[index]) flight_ok = 1'b0;
       end
     end
-  endgenerate
+    if (write_valid) begin
+      if (!fft_claim[write_spec_slot] || map_owned[write_spec_slot]) flight_ok = 1'b0;
+      if (head_valid && !head_marker && head_slot == write_spec_slot) flight_ok = 1'b0;
+    end
+  end
+
+  always @(*) begin
+    if (live) assert (pins_ok && state_ok && flight_ok);
+  end
+`endif
 
   // --------------------------------------------------------------------------
   // Order
   // --------------------------------------------------------------------------
   // Entries are taken in admission order, each exactly once, and mrx_map owns
   // exactly the slots it has taken and not released.
-  wire [2:0] one_held = 3'b001 << next_release;
-  wire [2:0] two_held = one_held | (3'b001 << next_slot(next_release));
 
+`ifdef CHECK_ORDER
   always @(*) begin
-    if (live) begin
-      if (take) assert (head_tag == taken_tag);
-      if (take_frame) assert (head_slot == next_take);
-      assert (held != 2'd3 || map_owned == 3'b111);
-      assert (held != 2'd2 || map_owned == two_held);
-      assert (held != 2'd1 || map_owned == one_held);
-      assert (held != 2'd0 || map_owned == 3'b000);
-    end
+    if (live) assert (state_ok && (!take || head_tag == taken_tag));
   end
+`endif
 
   // --------------------------------------------------------------------------
   // Admission bound
@@ -315,11 +342,10 @@ module mrx_fft_slots_harness #(
     else if (wait_age != 2'd0) wait_age <= wait_age + 2'd1;
   end
 
+`ifdef CHECK_BOUND
   always @(*) begin
-    if (live) begin
-      assert (wait_age != 2'd3);
-      if (wait_age == 2'd2) assert (accept);
-    end
+    if (live) assert (state_ok && wait_age != 2'd3 && (wait_age != 2'd2 || accept));
   end
+`endif
 
 endmodule

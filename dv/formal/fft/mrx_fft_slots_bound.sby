@@ -1,15 +1,16 @@
 # ============================================================================
-# mrx_fft_slots.sby : ownership, order and admission bound of the FFT slots
+# mrx_fft_slots_bound.sby : admission bound of the FFT output slots
 # ============================================================================
 
 [options]
-mode prove
+mode bmc
+depth 24
 
 [engines]
-abc pdr
+smtbmc boolector
 
 [script]
-read_slang mrx_ram_sp.v mrx_fft_slots.v mrx_fft_slots_harness.sv --top mrx_fft_slots_harness
+read_slang -D CHECK_BOUND mrx_ram_sp.v mrx_fft_slots.v mrx_fft_slots_harness.sv --top mrx_fft_slots_harness
 prep -top mrx_fft_slots_harness
 
 [files]

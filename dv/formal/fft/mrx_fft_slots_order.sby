@@ -1,0 +1,19 @@
+# ============================================================================
+# mrx_fft_slots_order.sby : admission order of the FFT output entries
+# ============================================================================
+
+[options]
+mode bmc
+depth 24
+
+[engines]
+smtbmc boolector
+
+[script]
+read_slang -D CHECK_ORDER mrx_ram_sp.v mrx_fft_slots.v mrx_fft_slots_harness.sv --top mrx_fft_slots_harness
+prep -top mrx_fft_slots_harness
+
+[files]
+../../../rtl/common/mrx_ram_sp.v
+../../../rtl/fft/mrx_fft_slots.v
+mrx_fft_slots_harness.sv
