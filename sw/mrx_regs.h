@@ -52,14 +52,14 @@
 #define MRX_SCHED_LEAD_BANK0_MASK                    0x000001FFu
 #define MRX_SCHED_LEAD_BANK1_SHIFT                   16u
 #define MRX_SCHED_LEAD_BANK1_MASK                    0x01FF0000u
-#define MRX_SCHED_LEAD_RESET                         0x00000000u
+#define MRX_SCHED_LEAD_RESET                         0x01000100u
 #define MRX_EVENT_STATUS                             0x000020u
 #define MRX_EVENT_STATUS_EVENTS_SHIFT                0u
-#define MRX_EVENT_STATUS_EVENTS_MASK                 0xFFFFFFFFu
+#define MRX_EVENT_STATUS_EVENTS_MASK                 0x000FFFFFu
 #define MRX_EVENT_STATUS_RESET                       0x00000000u
 #define MRX_EVENT_MASK                               0x000024u
 #define MRX_EVENT_MASK_EVENTS_SHIFT                  0u
-#define MRX_EVENT_MASK_EVENTS_MASK                   0xFFFFFFFFu
+#define MRX_EVENT_MASK_EVENTS_MASK                   0x000FFFFFu
 #define MRX_EVENT_MASK_RESET                         0x00000000u
 #define MRX_COUNTER_CLEAR                            0x000028u
 #define MRX_COUNTER_CLEAR_EVENTS_SHIFT               0u
@@ -78,6 +78,57 @@
 #define MRX_ANT_ACTIVE                               0x000038u
 #define MRX_ANT_ACTIVE_ACTIVE_SHIFT                  0u
 #define MRX_ANT_ACTIVE_ACTIVE_MASK                   0x0000000Fu
+#define MRX_ANT_STATUS                               0x00003Cu
+#define MRX_ANT_STATUS_REQUEST_SHIFT                 0u
+#define MRX_ANT_STATUS_REQUEST_MASK                  0x0000000Fu
+#define MRX_ANT_STATUS_APPLIED_SHIFT                 4u
+#define MRX_ANT_STATUS_APPLIED_MASK                  0x000000F0u
+#define MRX_ANT_STATUS_SELECTED_SHIFT                8u
+#define MRX_ANT_STATUS_SELECTED_MASK                 0x00000F00u
+#define MRX_ANT_STATUS_PROBING_SHIFT                 16u
+#define MRX_ANT_STATUS_PROBING_MASK                  0x00010000u
+#define MRX_AGC_CTRL                                 0x0000C0u
+#define MRX_AGC_CTRL_ENABLE_SHIFT                    0u
+#define MRX_AGC_CTRL_ENABLE_MASK                     0x00000001u
+#define MRX_AGC_CTRL_STEP_SHIFT                      8u
+#define MRX_AGC_CTRL_STEP_MASK                       0x0000FF00u
+#define MRX_AGC_CTRL_RESET                           0x00000000u
+#define MRX_AGC_LIMIT                                0x0000C4u
+#define MRX_AGC_LIMIT_MIN_SHIFT                      0u
+#define MRX_AGC_LIMIT_MIN_MASK                       0x000000FFu
+#define MRX_AGC_LIMIT_MAX_SHIFT                      8u
+#define MRX_AGC_LIMIT_MAX_MASK                       0x0000FF00u
+#define MRX_AGC_LIMIT_RESET                          0x0000FF00u
+#define MRX_AGC_LOW                                  0x0000C8u
+#define MRX_AGC_LOW_LOW_SHIFT                        0u
+#define MRX_AGC_LOW_LOW_MASK                         0xFFFFFFFFu
+#define MRX_AGC_LOW_RESET                            0x00000000u
+#define MRX_AGC_HIGH                                 0x0000CCu
+#define MRX_AGC_HIGH_HIGH_SHIFT                      0u
+#define MRX_AGC_HIGH_HIGH_MASK                       0xFFFFFFFFu
+#define MRX_AGC_HIGH_RESET                           0x00000000u
+#define MRX_AGC_PERIOD                               0x0000D0u
+#define MRX_AGC_PERIOD_PERIOD_SHIFT                  0u
+#define MRX_AGC_PERIOD_PERIOD_MASK                   0x00FFFFFFu
+#define MRX_AGC_PERIOD_RESET                         0x00000000u
+#define MRX_AGC_LEVEL                                0x0000D4u
+#define MRX_AGC_LEVEL_LEVEL_SHIFT                    0u
+#define MRX_AGC_LEVEL_LEVEL_MASK                     0xFFFFFFFFu
+#define MRX_AGC_LEVEL_RESET                          0x00000000u
+#define MRX_ANT_SEL                                  0x0000D8u
+#define MRX_ANT_SEL_ENABLE_SHIFT                     0u
+#define MRX_ANT_SEL_ENABLE_MASK                      0x00000001u
+#define MRX_ANT_SEL_MIN_ACTIVE_SHIFT                 4u
+#define MRX_ANT_SEL_MIN_ACTIVE_MASK                  0x00000070u
+#define MRX_ANT_SEL_HYST_SHIFT                       8u
+#define MRX_ANT_SEL_HYST_MASK                        0x00000F00u
+#define MRX_ANT_SEL_RESET                            0x00000000u
+#define MRX_ANT_PROBE                                0x0000DCu
+#define MRX_ANT_PROBE_INTERVAL_SHIFT                 0u
+#define MRX_ANT_PROBE_INTERVAL_MASK                  0x0000FFFFu
+#define MRX_ANT_PROBE_PERIOD_SHIFT                   16u
+#define MRX_ANT_PROBE_PERIOD_MASK                    0xFFFF0000u
+#define MRX_ANT_PROBE_RESET                          0x00000000u
 #define MRX_FRAME_FFT                                0x000200u
 #define MRX_FRAME_FFT_FFT_LOG2_SHIFT                 0u
 #define MRX_FRAME_FFT_FFT_LOG2_MASK                  0x0000000Fu
@@ -198,12 +249,60 @@
 #define MRX_COMMIT_WITHDRAW_SHIFT                    1u
 #define MRX_COMMIT_WITHDRAW_MASK                     0x00000002u
 #define MRX_COMMIT_RESET                             0x00000000u
+#define MRX_DMA_CTRL                                 0x000400u
+#define MRX_DMA_CTRL_ENABLE_SHIFT                    0u
+#define MRX_DMA_CTRL_ENABLE_MASK                     0x00000001u
+#define MRX_DMA_CTRL_RESET                           0x00000000u
+#define MRX_DMA_STATUS                               0x000404u
+#define MRX_DMA_STATUS_BUSY_SHIFT                    0u
+#define MRX_DMA_STATUS_BUSY_MASK                     0x00000001u
+#define MRX_DMA_STATUS_ERROR_SHIFT                   1u
+#define MRX_DMA_STATUS_ERROR_MASK                    0x00000002u
+#define MRX_DMA_STATUS_STOPPED_SHIFT                 2u
+#define MRX_DMA_STATUS_STOPPED_MASK                  0x00000004u
+#define MRX_DMA_STATUS_BRESP_SHIFT                   4u
+#define MRX_DMA_STATUS_BRESP_MASK                    0x00000030u
+#define MRX_DMA_STATUS_RESET                         0x00000000u
+#define MRX_DMA_BASE                                 0x000408u
+#define MRX_DMA_BASE_BASE_SHIFT                      12u
+#define MRX_DMA_BASE_BASE_MASK                       0xFFFFF000u
+#define MRX_DMA_BASE_RESET                           0x00000000u
+#define MRX_DMA_SIZE                                 0x00040Cu
+#define MRX_DMA_SIZE_SIZE_SHIFT                      12u
+#define MRX_DMA_SIZE_SIZE_MASK                       0x00FFF000u
+#define MRX_DMA_SIZE_RESET                           0x00000000u
+#define MRX_DMA_WR_PTR                               0x000410u
+#define MRX_DMA_WR_PTR_PTR_SHIFT                     4u
+#define MRX_DMA_WR_PTR_PTR_MASK                      0x00FFFFF0u
+#define MRX_DMA_WR_PTR_RESET                         0x00000000u
+#define MRX_DMA_RD_PTR                               0x000414u
+#define MRX_DMA_RD_PTR_PTR_SHIFT                     4u
+#define MRX_DMA_RD_PTR_PTR_MASK                      0x00FFFFF0u
+#define MRX_DMA_RD_PTR_RESET                         0x00000000u
+#define MRX_DMA_SNAP                                 0x000418u
+#define MRX_DMA_SNAP_ANT_SHIFT                       0u
+#define MRX_DMA_SNAP_ANT_MASK                        0x00000003u
+#define MRX_DMA_SNAP_LAYER_SHIFT                     8u
+#define MRX_DMA_SNAP_LAYER_MASK                      0x00000100u
+#define MRX_DMA_SNAP_RESET                           0x00000000u
+#define MRX_DMA_DROPS                                0x00041Cu
+#define MRX_DMA_DROPS_COUNT_SHIFT                    0u
+#define MRX_DMA_DROPS_COUNT_MASK                     0xFFFFFFFFu
+#define MRX_DMA_DROPS_RESET                          0x00000000u
+#define MRX_DMA_RECORDS                              0x000420u
+#define MRX_DMA_RECORDS_COUNT_SHIFT                  0u
+#define MRX_DMA_RECORDS_COUNT_MASK                   0xFFFFFFFFu
+#define MRX_DMA_RECORDS_RESET                        0x00000000u
 
 /* Counter arrays */
 #define MRX_EVENT_COUNT(i)                           (0x000100u + 4u * (unsigned)(i))
 #define MRX_EVENT_COUNT_NUM                          32u
 #define MRX_GATE_COUNT(i)                            (0x000180u + 4u * (unsigned)(i))
 #define MRX_GATE_COUNT_NUM                           20u
+#define MRX_ANT_SNR_SIG(i)                           (0x0000E0u + 8u * (unsigned)(i))
+#define MRX_ANT_SNR_SIG_NUM                          4u
+#define MRX_ANT_SNR_RES(i)                           (0x0000E4u + 8u * (unsigned)(i))
+#define MRX_ANT_SNR_RES_NUM                          4u
 
 /* Unit blocks */
 #define MRX_UNIT_FE                                  0u
@@ -219,6 +318,20 @@
 #define MRX_UNIT_CFG(u, i)                           (0x001000u + 0x100u * (unsigned)(u) + 0x00u + 4u * (unsigned)(i))
 #define MRX_UNIT_STS(u, i)                           (0x001000u + 0x100u * (unsigned)(u) + 0x80u + 4u * (unsigned)(i))
 #define MRX_UNIT_WORDS                               16u
+#define MRX_UNIT_CFG_FE0_HELD                        0x00000FF1u
+#define MRX_UNIT_CFG_FE1_HELD                        0xFFFFFFFFu
+#define MRX_UNIT_CFG_SYNC0_HELD                      0x000FFFF3u
+#define MRX_UNIT_CFG_SYNC1_HELD                      0x00FFFFFFu
+#define MRX_UNIT_CFG_SYNC2_HELD                      0x0000FFFFu
+#define MRX_UNIT_CFG_SYNC3_HELD                      0x00FFFFFFu
+#define MRX_UNIT_CFG_SYNC4_HELD                      0x00FFFFFFu
+#define MRX_UNIT_CFG_SYNC5_HELD                      0x0000FFFFu
+#define MRX_UNIT_CFG_SYNC6_HELD                      0x00FFFFFFu
+#define MRX_UNIT_CFG_SYNC8_HELD                      0x00000FFFu
+#define MRX_UNIT_CFG_SYNC9_HELD                      0x00000FFFu
+#define MRX_UNIT_CFG_SYNC10_HELD                     0x0000FFFFu
+#define MRX_UNIT_CFG_SYNC11_HELD                     0x000000FFu
+#define MRX_UNIT_CFG_FFT0_HELD                       0x0000FF01u
 
 /* Tables */
 #define MRX_TBL_SCHED                                0x00u
@@ -251,6 +364,30 @@
 #define MRX_SCHED_MOD1_MASK                          0x1800u
 #define MRX_SCHED_REPORT_SHIFT                       13u
 #define MRX_SCHED_REPORT_MASK                        0xE000u
+
+/* Report records */
+#define MRX_DMA_KIND_NOISE                           1u
+#define MRX_DMA_KIND_SINR                            2u
+#define MRX_DMA_KIND_SNAP                            3u
+#define MRX_DMA_HDR_W0_KIND_SHIFT                    0u
+#define MRX_DMA_HDR_W0_KIND_MASK                     0x00000003u
+#define MRX_DMA_HDR_W0_DROPPED_SHIFT                 2u
+#define MRX_DMA_HDR_W0_DROPPED_MASK                  0x00000004u
+#define MRX_DMA_HDR_W0_FRAME_SHIFT                   8u
+#define MRX_DMA_HDR_W0_FRAME_MASK                    0x0000FF00u
+#define MRX_DMA_HDR_W0_SYMBOL_SHIFT                  16u
+#define MRX_DMA_HDR_W0_SYMBOL_MASK                   0x00FF0000u
+#define MRX_DMA_HDR_W0_USER_SHIFT                    24u
+#define MRX_DMA_HDR_W0_USER_MASK                     0x0F000000u
+#define MRX_DMA_HDR_W0_ANT_SHIFT                     28u
+#define MRX_DMA_HDR_W0_ANT_MASK                      0x30000000u
+#define MRX_DMA_HDR_W0_LAYER_SHIFT                   30u
+#define MRX_DMA_HDR_W0_LAYER_MASK                    0x40000000u
+#define MRX_DMA_HDR_W1_LENGTH_SHIFT                  0u
+#define MRX_DMA_HDR_W1_LENGTH_MASK                   0x000007FFu
+#define MRX_DMA_HDR_W1_COUNT_SHIFT                   16u
+#define MRX_DMA_HDR_W1_COUNT_MASK                    0x1FFF0000u
+#define MRX_DMA_BEAT_BYTES                           16u
 
 /* Event and gate indices */
 #define MRX_EVT_STALL0                               0u

@@ -2,18 +2,23 @@
 # firmware.py : frame configuration through APB registers and tables
 # ============================================================================
 
+import os
 import re
 from dataclasses import dataclass
 from pathlib import Path
 
 import numpy as np
 
-from .bittrue import ffit, ls, tfit
+from .bittrue import ffit, ls, ml, tfit
 from .bittrue.chain import noise_scale_word, stream_list
-from .frame import FIT_LINEAR
+from .frame import FIT_LINEAR, FIT_ML
 
 REPO = Path(__file__).resolve().parents[2]
 HEADER = REPO / "sw" / "mrx_regs.h"
+
+# A run against another tree's RTL (MRX_RTL) takes that tree's register header
+if os.environ.get("MRX_RTL") and (Path(os.environ["MRX_RTL"]).parent / "sw" / "mrx_regs.h").exists():
+    HEADER = Path(os.environ["MRX_RTL"]).parent / "sw" / "mrx_regs.h"
 
 
 # ----------------------------------------------------------------------------
@@ -120,9 +125,11 @@ def pattern_words(layout):
 
 
 def pilot_seq_words(layout, fft_size, num_layer):
+    """Rows 0 to P - 1 only, because a symbol's row is BURST_SYM mod P and
+    the rows above are never read (datasheet section 10.5.4)."""
     words = {}
-    for row in range(4):
-        source = row % layout.period
+    for row in range(layout.period):
+        source = row
         for layer in range(num_layer):
             for w in range(fft_size // 8):
                 word = 0
@@ -301,6 +308,11 @@ class FrameSetup:
         }
         tables.update(tfit_tables(frame))
         tables.update(ffit_tables(frame))
+
+        # ML smoothing filter
+        if frame.fit_mode == FIT_ML:
+            antennas = frame.extra.get("ml_antennas", 2 * frame.num_layer)
+            tables["ML_TAPS"] = ml.table_words(frame, antennas, frame.num_layer)
         if self.sync is not None:
             tables["SYNC_SEQ"] = sync_seq_words(self.sync)
         return tables

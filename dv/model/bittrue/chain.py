@@ -6,7 +6,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from ..frame import FIT_LINEAR, FIT_TIME, KIND_DATA, RE_DATA
+from ..frame import FIT_LINEAR, FIT_ML, FIT_TIME, KIND_DATA, RE_DATA
 from . import eq, ffit, fft, llr, ls, map as mapper, tfit
 
 
@@ -46,7 +46,7 @@ class ChainSymbol:
 
 
 class BitTrueChain:
-    def __init__(self, frame, num_ant, fft_shift, noise_floor=1, llr_shift=4):
+    def __init__(self, frame, num_ant, fft_shift, noise_floor=1, llr_shift=4, kept_noise=None):
         self.noise_floor = noise_floor
         self.llr_shift = llr_shift
         self.frame = frame
@@ -58,6 +58,10 @@ class BitTrueChain:
         self.history = {}
         self.data = {}
         self.exponent = {}
+        self.kept_noise = {} if kept_noise is None else kept_noise
+        self.dropped = set()
+        self.build_layers = None
+        self.segment_spans = None
 
     # ------------------------------------------------------------------------
     # FFT, map and raw estimates
@@ -86,7 +90,12 @@ class BitTrueChain:
     # ------------------------------------------------------------------------
     # Fits
     # ------------------------------------------------------------------------
-    def fit_symbol(self, segment, index, previous_noise):
+    def fit_symbol(self, segment, index, kept_noise):
+        """Stream values, present streams and cluster noise of one data
+        symbol. A cluster without a residual keeps the last estimate of its
+        cluster index from any earlier symbol, segment or frame in
+        kept_noise, or takes the floor if it has none (datasheet section
+        10.7.4). Linear fallback leaves the kept estimates alone."""
         frame = self.frame
         layout = frame.layout
         period = layout.period
@@ -120,11 +129,15 @@ class BitTrueChain:
                     if frame.fit_mode == FIT_TIME and count >= 3:
                         word = noise_scale_word(layout.boost[layer], count)
                         scaled.append(tfit.scaled_residual(residual, word))
-            estimate = tfit.noise_estimate(scaled, self.recip) if frame.fit_mode == FIT_TIME else None
+            if frame.fit_mode != FIT_TIME:
+                noise[ordinal] = self.noise_floor_word()
+                continue
+            estimate = tfit.noise_estimate(scaled, self.recip)
             if estimate is None:
-                estimate = previous_noise.get(ordinal, self.noise_floor_word())
+                estimate = kept_noise.get(cluster, self.noise_floor_word())
+            else:
+                kept_noise[cluster] = estimate
             noise[ordinal] = estimate
-        previous_noise.update(noise)
         return values, present, noise
 
     def noise_floor_word(self):
@@ -167,16 +180,37 @@ class BitTrueChain:
     # ------------------------------------------------------------------------
     # Whole frame
     # ------------------------------------------------------------------------
-    def run(self, received, window_start, steps=None):
+    def segments(self, dropped=()):
+        """Fit segments: every burst split around its dropped symbols, since a
+        DROP marker ends a segment and the next symbol starts one."""
+        spans = []
+        for first, last in self.frame.bursts():
+            start = None
+            for index in range(first, last + 2):
+                if index <= last and index not in dropped:
+                    start = index if start is None else start
+                elif start is not None:
+                    spans.append((start, index - 1))
+                    start = None
+        return spans
+
+    def run(self, received, window_start, steps=None, dropped=()):
         self.front(received, window_start, steps)
         frame = self.frame
+
+        # ML smoothing frames
+        if frame.fit_mode == FIT_ML:
+            from . import ml
+
+            return ml.run_frame(self, self.dropped, self.build_layers)
+
         results = {}
-        for first, last in frame.bursts():
-            previous_noise = {}
+        spans = self.segment_spans if self.segment_spans is not None else self.segments(set(dropped))
+        for first, last in spans:
             for index in range(first, last + 1):
                 if frame.symbols[index].kind != KIND_DATA:
                     continue
-                values, present, noise = self.fit_symbol((first, last), index, previous_noise)
+                values, present, noise = self.fit_symbol((first, last), index, self.kept_noise)
                 matrix = self.frequency(index, values, present)
                 data = {ant: self.data[(index, ant)] for ant in range(self.num_ant)}
                 results[index] = ChainSymbol(
@@ -209,6 +243,7 @@ class BitTrueChain:
         sinr = np.zeros((len(result.data_sc), layers))
         llrs = {layer: [] for layer in range(layers)}
         result.packets = []
+        result.sinr_words = []
         clusters = layout.allocated_clusters()
         for ordinal, cluster in enumerate(clusters):
             packet = {layer: [] for layer in range(layers)}
@@ -221,6 +256,7 @@ class BitTrueChain:
                 y = [(result.data[a][re][1], result.data[a][re][2]) for a in range(self.num_ant)]
                 out, words, rank = eq.equalize(h, y, result.noise[ordinal], self.noise_floor, phasor)
                 result.rank += int(rank)
+                result.sinr_words.append(list(words))
                 for layer in range(layers):
                     symbols[re, layer] = complex(*out[layer]) / 4096
                     sinr[re, layer] = eq.sinr_value(words[layer])

@@ -1,0 +1,740 @@
+# ============================================================================
+# test_top_ml.py : top-level tests of ML smoothing
+# ============================================================================
+
+import os
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent))
+sys.path.insert(0, str(HERE))
+
+import cocotb  # noqa: E402
+from cocotb.triggers import ClockCycles, RisingEdge  # noqa: E402
+
+import test_top as top  # noqa: E402
+from model import float_ml  # noqa: E402
+from model.bittrue import ml as bitml  # noqa: E402
+from model.bittrue.chain import BitTrueChain  # noqa: E402
+from model.channel import REFERENCE_SPACING_HZ, ChannelConfig, profile_taps  # noqa: E402
+from model.frame import (  # noqa: E402
+    FIT_ML,
+    KIND_DATA,
+    KIND_PREAMBLE,
+    RE_DATA,
+    Frame,
+    ml_burst,
+    skip_symbols,
+    two_layer_layout,
+    worked_layout,
+)
+from model.tx import bin_of  # noqa: E402
+
+SEED = top.SEED
+EVT_ML_DROP = 6
+TUSER_ERASE = 31
+
+
+# ----------------------------------------------------------------------------
+# Monitor of the ffit to eq link
+# ----------------------------------------------------------------------------
+def signed16(word):
+    return (word & 0xFFFF) - ((word & 0x8000) << 1)
+
+
+class ChannelMonitor:
+    """Channel beats of the ffit_eq link of mrx_top, by frame and symbol.
+    Each RE is (cluster, sc, H as antennas x layers, noise, erase)."""
+
+    def __init__(self, dut, num_ant, num_layer):
+        self.dut = dut
+        self.num_ant = num_ant
+        self.num_layer = num_layer
+        self.symbols = {}
+        self.markers = []
+        self.task = cocotb.start_soon(self.run())
+
+    def decode(self, word):
+        h = np.zeros((self.num_ant, self.num_layer), dtype=complex)
+        for ant in range(self.num_ant):
+            for layer in range(self.num_layer):
+                lane = (word >> (32 * (ant * self.num_layer + layer))) & 0xFFFFFFFF
+                h[ant, layer] = complex(signed16(lane), signed16(lane >> 16))
+        return h
+
+    async def run(self):
+        dut = self.dut
+        key = None
+        while True:
+            await RisingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                continue
+            if not (int(dut.ffit_eq_valid.value) and int(dut.eq_ffit_ready.value)):
+                continue
+            if int(dut.ffit_eq_sos.value):
+                desc = int(dut.ffit_eq_desc.value)
+                key = (desc & 0xFF, (desc >> 8) & 0xFF)
+            if int(dut.ffit_eq_marker.value):
+                self.markers.append(key)
+                continue
+            beat = (
+                int(dut.ffit_eq_cluster.value),
+                int(dut.ffit_eq_sc.value),
+                self.decode(int(dut.ffit_eq_h.value)),
+                int(dut.ffit_eq_noise.value),
+                bool(int(dut.ffit_eq_erase.value)),
+            )
+            self.symbols.setdefault(key, []).append(beat)
+
+    def stop(self):
+        self.task.cancel()
+
+
+class EqualizerMonitor:
+    """Symbols and SINR words of every RE on the eq_llr link, by frame and
+    symbol, as (cluster, [(X, SINR word) per layer], erase)."""
+
+    def __init__(self, dut, num_layer):
+        self.dut = dut
+        self.num_layer = num_layer
+        self.symbols = {}
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        key = None
+        while True:
+            await RisingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                continue
+            if not (int(dut.eq_llr_valid.value) and int(dut.llr_eq_ready.value)):
+                continue
+            if int(dut.eq_llr_sos.value):
+                desc = int(dut.eq_llr_desc.value)
+                key = (desc & 0xFF, (desc >> 8) & 0xFF)
+            if int(dut.eq_llr_marker.value):
+                continue
+            symbol = int(dut.eq_llr_symbol.value)
+            sinr = int(dut.eq_llr_sinr.value)
+            layers = []
+            for layer in range(self.num_layer):
+                lane = symbol >> (32 * layer)
+                layers.append(((signed16(lane), signed16(lane >> 16)), (sinr >> (16 * layer)) & 0xFFFF))
+            self.symbols.setdefault(key, []).append((int(dut.eq_llr_cluster.value), layers, bool(int(dut.eq_llr_erase.value))))
+
+
+# ----------------------------------------------------------------------------
+# Frames
+# ----------------------------------------------------------------------------
+def ml_layout(fft_size, num_layer, edge=None):
+    """Stock layout over about three quarters of the band. edge moves the
+    whole allocation to the lowest subcarriers."""
+    if num_layer == 2:
+        count = max(1, (fft_size * 3 // 4) // 16)
+        return two_layer_layout(fft_size, count, first_sc=edge)
+    count = max(1, (fft_size * 3 // 4) // 14)
+    return worked_layout(fft_size, count, first_sc=edge)
+
+
+def ml_frame(
+    fft_log2, num_layer, ml_m, bursts, data_length=2, guard=1, q=4, rolloff=0.5, gap=1, layout=None, shift=0.0, mod=(0, 0)
+):
+    """A frame of ML bursts, each of M preambles per layer and data_length
+    data symbols, separated by gap skip symbols."""
+    size = 1 << fft_log2
+    layout = layout or ml_layout(size, num_layer)
+    symbols = skip_symbols(1)
+    for number in range(bursts):
+        symbols += ml_burst(num_layer, ml_m, data_length, mod=mod, user=number % 4)
+        symbols += skip_symbols(gap)
+    frame = Frame(
+        fft_log2=fft_log2,
+        guard=guard,
+        layout=layout,
+        symbols=symbols,
+        num_layer=num_layer,
+        fit_mode=FIT_ML,
+        ml_m=ml_m,
+        ml_q=q,
+        ml_rolloff=rolloff,
+        ml_shift=shift,
+    )
+    frame.extra["ml_antennas"] = 2 * num_layer
+    return frame
+
+
+def pedestrian_shift(fft_log2):
+    """Half the longest delay of the pedestrian profile in samples at the
+    model's sample rate, which centres its span on the filter (RAMP)."""
+    power, delay = profile_taps("pedestrian")
+    return float(np.max(delay)) * (1 << fft_log2) * REFERENCE_SPACING_HZ / 2
+
+
+def data_indices(stream_frame):
+    """Data symbols of a frame (preambles carry no bits)."""
+    frame = stream_frame.frame
+    return {i for i in stream_frame.signal.bits if frame.symbols[i].kind == KIND_DATA}
+
+
+def burst_data_symbols(frame):
+    """Data symbol indices of every burst, in order."""
+    return [[i for i in range(first, last + 1) if frame.symbols[i].kind == KIND_DATA] for first, last in frame.bursts()]
+
+
+# ----------------------------------------------------------------------------
+# Expected values
+# ----------------------------------------------------------------------------
+async def bittrue_results(
+    env, stream, stream_frame, samples=None, window_start=None, steps=None, segments=None, dropped=(), no_bank=()
+):
+    """Bit-true chain of a frame on the fe samples of the RTL. Without
+    samples they are read from the fe link and checked as in test_top."""
+    frame = stream_frame.frame
+    if samples is None:
+        samples = await top.front_end_samples(env, stream)
+        shift = await top.frame_start_shift(env, stream, stream_frame)
+        assert abs(shift) <= frame.guard_size // 4, f"frame start found {shift} samples from the model's"
+        if window_start is None:
+            window_start = stream_frame.window_start + shift
+    chain = BitTrueChain(frame, env.num_ant, 4, noise_floor=1, llr_shift=4)
+    chain.dropped = set(dropped)
+    chain.build_layers = env.num_layer
+    chain.segment_spans = segments
+    chain.no_bank = set(no_bank)
+    start = stream_frame.window_start if window_start is None else window_start
+    results = chain.run(samples, start, steps)
+    return chain, results
+
+
+def check_channel(monitor, results, frame, frame_count):
+    """H and noise of every data RE on the ffit_eq link against the model."""
+    layers = frame.num_layer
+    for index, result in sorted(results.items()):
+        beats = monitor.symbols.get((frame_count, index), [])
+        assert len(beats) == len(result.data_sc), f"symbol {index}: {len(beats)} channel beats, {len(result.data_sc)} expected"
+        per = len(result.data_sc) // max(1, len(result.noise))
+        for re, (cluster, sc, h, noise, erase) in enumerate(beats):
+            want_noise = result.noise[re // per]
+            assert noise == want_noise, f"symbol {index} cluster {cluster}: noise {noise} against {want_noise}"
+            want = result.channel[re, :, :layers]
+            assert np.array_equal(h[:, :layers], want), f"symbol {index} sc {sc}: H {h[:, :layers]} against {want}"
+
+
+def check_equalizer(equalizer, result, frame, frame_count):
+    """Symbols and SINR words of every data RE on the eq_llr link."""
+    beats = equalizer.symbols.get((frame_count, result.index), [])
+    assert len(beats) == len(result.sinr_words), f"symbol {result.index}: {len(beats)} equalizer beats"
+    for re, (cluster, layers, _) in enumerate(beats):
+        for layer in range(frame.num_layer):
+            (xi, xq), word = layers[layer]
+            want_word = result.sinr_words[re][layer]
+            want_x = result.symbols[re, layer] * 4096
+            assert word == want_word, (
+                f"symbol {result.index} cluster {cluster} RE {re} layer {layer}: SINR word {word:#06x} "
+                f"against {want_word:#06x}, X ({xi}, {xq}) against ({want_x.real:.0f}, {want_x.imag:.0f})"
+            )
+
+
+async def check_llrs(
+    env, packets, stream, stream_frame, dropped=(), frame_count=None, cpe=None, monitor=None, equalizer=None, **options
+):
+    """Every LLR of the frame equals the bit-true model, with the design's
+    CPE phasor checked against the model's sums and then used, as
+    check_against_bittrue does. Symbols in dropped send nothing, and data
+    symbols of erased ML bursts are zero and flagged. cpe is an iterator
+    over env.cpe shared by the frames of one run."""
+    chain, results = await bittrue_results(env, stream, stream_frame, dropped=dropped, **options)
+    frame = stream_frame.frame
+    if monitor is not None:
+        check_channel(monitor, results, frame, frame_count or 1)
+    cpe = iter(env.cpe) if cpe is None else cpe
+    phasors = {}
+    for index in sorted(results):
+        angle, phasor = next(cpe)
+        x, y = results[index].cpe_sums
+        if getattr(results[index], "erased", False):
+            assert (angle, phasor) == (0, (16384, 0)), f"symbol {index}: CPE of an erased symbol is not zero"
+            continue
+        exact = np.arctan2(y, x)
+        error = (angle - exact * 65536 / (2 * np.pi) + 32768) % 65536 - 32768
+        assert abs(error) <= top.CPE_ANGLE_TOLERANCE, f"symbol {index}: CPE angle {angle} off by {error:.2f} LSB"
+        phasors[index] = phasor
+
+    expected = []
+    for index in sorted(results):
+        if index in phasors:
+            chain.equalize(results[index], phasors[index])
+            if equalizer is not None:
+                check_equalizer(equalizer, results[index], frame, frame_count or 1)
+        erase = getattr(results[index], "erased", False)
+        for cluster, layer, eos, llrs in results[index].packets:
+            expected.append((index, cluster, layer, eos and frame.num_layer == env.num_layer, erase, llrs))
+    layers = frame.num_layer
+    got = [
+        (p.symbol, p.cluster, p.layer, p.eos, p.erase, p.llrs)
+        for p in packets
+        if p.symbol in results and p.layer < layers and (frame_count is None or p.frame_count == frame_count)
+    ]
+    for want, seen in zip(expected, got):
+        assert want == seen, f"symbol {want[0]} cluster {want[1]} layer {want[2]}: expected {want[3:]} seen {seen[3:]}"
+    assert len(got) == len(expected), f"{len(got)} packets against {len(expected)} expected"
+    return chain, results
+
+
+def rtl_scale(frame, fft_shift=4):
+    """FFT output units per unit of the float model's spectrum, which is the
+    DFT over the square root of N (Y approximates X / 2^FFT_SHIFT)."""
+    return np.sqrt(frame.fft_size) / (1 << fft_shift)
+
+
+def matched(estimate, reference):
+    """reference scaled by the complex gain that best fits estimate. The
+    preambles of a layer meet the residual NCO offset of the acquisition at
+    their own times, which rotates and slightly shrinks their average."""
+    gain = np.vdot(reference, estimate) / np.vdot(reference, reference)
+    return reference * gain
+
+
+def error_variance(monitor, stream, stream_frame, symbol, centre):
+    """Mean |H - H_true|^2 of one data symbol over the centre subcarriers,
+    every antenna and layer, in FFT output units, after one complex gain per
+    layer (matched)."""
+    frame = stream_frame.frame
+    key = next(k for k in monitor.symbols if k[1] == symbol)
+    beats = [b for b in monitor.symbols[key] if b[1] in centre]
+    assert beats, f"symbol {symbol}: no channel beat in the centre"
+    estimate = np.array([b[2] for b in beats])
+    useful = int(stream_frame.offset + stream_frame.signal.symbol_start[symbol] + frame.guard_size)
+    window = int(stream_frame.window_start[symbol])
+    truth = stream.channels[0].response(useful, window) * stream.gain * rtl_scale(frame)
+    reference = np.array([truth[:, : frame.num_layer, b[1]] for b in beats])
+    errors = []
+    for layer in range(frame.num_layer):
+        layer_estimate = estimate[:, :, layer].ravel()
+        errors.append(np.abs(layer_estimate - matched(layer_estimate, reference[:, :, layer].ravel())) ** 2)
+    return float(np.mean(np.concatenate(errors)))
+
+
+def raw_noise_variance(stream, frame, layer=0):
+    """Variance of a raw pilot estimate in FFT output units."""
+    return stream.channels[0].noise_variance() * stream.gain**2 * rtl_scale(frame) ** 2 / frame.layout.boost[layer] ** 2
+
+
+def float_error_variance(samples, stream, stream_frame, burst, centre):
+    """The floating-point model's error on the same fe samples: FFT, raw
+    estimates, ML smoothing with the float taps, and the same measure."""
+    frame = stream_frame.frame
+    size = frame.fft_size
+    layout = frame.layout
+    positions = np.concatenate([layout.cluster_scs(c) for c in layout.allocated_clusters()])
+    first, last = burst
+    taps = float_ml.filter_taps(frame.ml_q, frame.ml_rolloff)
+    shift = bitml.ramp_shift(frame)
+    origin = bitml.grid_origin(frame)
+    rows = frame.burst_symbol_index()
+    data = [i for i in range(first, last + 1) if frame.symbols[i].kind == KIND_DATA][0]
+    useful = int(stream_frame.offset + stream_frame.signal.symbol_start[data] + frame.guard_size)
+    truth = stream.channels[0].response(useful, int(stream_frame.window_start[data])) * stream.gain * rtl_scale(frame)
+    estimate = []
+    reference = []
+    for layer in range(frame.num_layer):
+        preambles = [
+            i
+            for i in range(first, last + 1)
+            if frame.symbols[i].kind == KIND_PREAMBLE and frame.symbols[i].pre_layer == layer
+        ]
+        for ant in range(samples.shape[0]):
+            raws = []
+            for index in preambles:
+                start = int(stream_frame.window_start[index])
+                spectrum = np.fft.fft(samples[ant, start : start + size]) / (1 << 4)
+                row = rows[index] % layout.period
+                pilots = np.array([layout.pilot_value(row, layer, sc) for sc in positions])
+                raws.append(spectrum[bin_of(positions, size)] / pilots)
+            smoothed = float_ml.smooth(np.array(raws), positions, frame.ml_q, taps, shift, size, origin)
+            keep = np.isin(positions, np.array(sorted(centre)))
+            estimate.append(smoothed[keep])
+            reference.append(truth[ant, layer, positions[keep]])
+    errors = []
+    count = len(estimate) // frame.num_layer
+    for layer in range(frame.num_layer):
+        layer_estimate = np.concatenate(estimate[layer * count : (layer + 1) * count])
+        layer_reference = np.concatenate(reference[layer * count : (layer + 1) * count])
+        errors.append(np.abs(layer_estimate - matched(layer_estimate, layer_reference)) ** 2)
+    return float(np.mean(np.concatenate(errors)))
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+def frame_size():
+    return int(os.environ.get("MRX_FFT_LOG2", "8"))
+
+
+@top.top_test
+async def ml_error_variance(dut):
+    """Error variance of the ML channel in the centre subcarriers against the
+    filter-energy prediction and the float model, for M = 1, 2 and 4."""
+    measured = {}
+    env = top.TopEnv(dut)
+    for ml_m in (1, 2, 4):
+        await env.reset()
+        env.packets = []
+        monitor = ChannelMonitor(dut, env.num_ant, env.num_layer)
+        frame = ml_frame(frame_size(), env.num_layer, ml_m, bursts=4, data_length=1)
+        config = ChannelConfig(profile="flat", static=True, snr_db=10, seed=SEED + ml_m)
+        stream, packets = await top.run_frames(env, [frame], [config])
+        stream_frame = stream.frames[0]
+        samples = await top.front_end_samples(env, stream)
+        monitor.stop()
+
+        layout = frame.layout
+        positions = np.concatenate([layout.cluster_scs(c) for c in layout.allocated_clusters()])
+        taps = bitml.tap_values(frame)
+        centre = set(float_ml.centre_positions(positions, frame.ml_q, taps).tolist())
+        rtl = []
+        model = []
+        for burst, data in zip(frame.bursts(), burst_data_symbols(frame)):
+            rtl.append(error_variance(monitor, stream, stream_frame, data[0], centre))
+            model.append(float_error_variance(samples, stream, stream_frame, burst, centre))
+        data_centre = [
+            sc
+            for sc in centre
+            if layout.pattern[frame.burst_symbol_index()[burst_data_symbols(frame)[0][0]] % layout.period][
+                (sc - layout.first_sc) % layout.cluster_size
+            ]
+            == RE_DATA
+        ]
+        origin = bitml.grid_origin(frame)
+        predicted = float_ml.predicted_variance(
+            raw_noise_variance(stream, frame), np.array(data_centre), frame.ml_q, taps, ml_m, origin
+        )
+        rtl_db = 10 * np.log10(np.mean(rtl) / predicted)
+        model_db = 10 * np.log10(np.mean(model) / predicted)
+        dut._log.info("M = %d: RTL %+.2f dB, float %+.2f dB against the prediction", ml_m, rtl_db, model_db)
+        measured[ml_m] = np.mean(rtl) / raw_noise_variance(stream, frame)
+        assert abs(rtl_db) <= 0.5, f"M = {ml_m}: RTL error variance {rtl_db:+.2f} dB from the prediction"
+        assert abs(model_db) <= 0.5, f"M = {ml_m}: float error variance {model_db:+.2f} dB from the prediction"
+        assert abs(rtl_db - model_db) <= 0.3, f"M = {ml_m}: RTL {rtl_db:+.2f} dB against float {model_db:+.2f} dB"
+    for ml_m in (2, 4):
+        ratio_db = 10 * np.log10(measured[ml_m] * ml_m / measured[1])
+        dut._log.info("M = %d: average divides the variance by M within %+.2f dB", ml_m, ratio_db)
+        assert abs(ratio_db) <= 0.3, f"M = {ml_m}: variance ratio {ratio_db:+.2f} dB from 1/M"
+
+
+@top.top_test
+async def ml_bittrue(dut):
+    """An ML frame of two bursts: every LLR equals the bit-true model and
+    hard decisions equal the sent bits."""
+    env = top.TopEnv(dut)
+    await env.reset()
+    frame = ml_frame(frame_size(), env.num_layer, 2, bursts=2, data_length=2, shift=pedestrian_shift(frame_size()))
+    config = ChannelConfig(profile="pedestrian", static=True, snr_db=30, seed=SEED)
+    channel = ChannelMonitor(dut, env.num_ant, env.num_layer)
+    equalizer = EqualizerMonitor(dut, env.num_layer)
+    stream, packets = await top.run_frames(env, [frame], [config])
+    seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
+    assert seen == data_indices(stream.frames[0])
+    await check_llrs(env, packets, stream, stream.frames[0], monitor=channel, equalizer=equalizer)
+
+
+@top.top_test
+async def ml_back_to_back(dut):
+    """Two ML bursts back to back with different channels and the sink ready
+    on 70% of cycles: each burst is equalized with its own bank."""
+    env = top.TopEnv(dut)
+    await env.reset()
+    frame = ml_frame(frame_size(), env.num_layer, 1, bursts=2, data_length=3, gap=0, shift=pedestrian_shift(frame_size()))
+    channels = [ChannelConfig(profile="pedestrian", static=True, snr_db=30, seed=SEED + n) for n in range(2)]
+    stream, packets = await top.run_frames(env, [frame], channels, user_channel={0: 0, 1: 1}, ready_percent=70)
+    seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
+    assert seen == data_indices(stream.frames[0])
+    await check_llrs(env, packets, stream, stream.frames[0])
+
+
+@top.top_test
+async def ml_first_data_symbol(dut):
+    """128 points, guard N/32: the first data symbol right after the last
+    preamble is equalized with the finished ML pass."""
+    env = top.TopEnv(dut)
+    await env.reset()
+    frame = ml_frame(7, env.num_layer, 1, bursts=2, data_length=2, guard=3, shift=pedestrian_shift(7))
+    config = ChannelConfig(profile="pedestrian", static=True, snr_db=30, seed=SEED)
+    stream, packets = await top.run_frames(env, [frame], [config])
+    seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
+    assert seen == data_indices(stream.frames[0])
+    await check_llrs(env, packets, stream, stream.frames[0])
+
+
+async def hold_sink(env, until):
+    """Keep the sink from taking beats until the awaitable until returns."""
+    env.sink.pause = True
+    await until
+    env.sink.pause = False
+
+
+async def any_event(env, indices):
+    while not any([await env.firmware.event_count(index) for index in indices]):
+        await ClockCycles(env.dut.clk, 200)
+
+
+@top.top_test
+async def ml_no_free_bank(dut):
+    """Three ML bursts while the sink is held: the third preamble finds both
+    banks owned and is dropped (ML_DROP), its data symbols are erased and
+    flagged, and a fourth burst after the sink is released is received."""
+    env = top.TopEnv(dut)
+    await env.reset()
+    frame = ml_frame(7, env.num_layer, 1, bursts=4, data_length=1, mod=(3, 3))
+    stream, sync = top.make_stream(env, [frame], [ChannelConfig(profile="flat", static=True, snr_db=30, seed=SEED)])
+    await top.start_acquisition(env, stream, sync)
+    env.stream = stream
+    cocotb.start_soon(hold_sink(env, any_event(env, [EVT_ML_DROP, top.EVT_MAP_DROP, top.EVT_CP_DROP])))
+    env.feed(stream.received)
+    watchdog = cocotb.start_soon(env.watchdog(4 * stream.received.shape[1] * 3 + 200000))
+    expected = top.data_symbol_count(frame)
+    packets = await env.collect(expected, top.modulation_lookup([frame]))
+    watchdog.cancel()
+    drops = await env.events([EVT_ML_DROP, top.EVT_MAP_DROP, top.EVT_CP_DROP])
+    assert drops == {EVT_ML_DROP: env.num_layer, top.EVT_MAP_DROP: 0, top.EVT_CP_DROP: 0}, f"drop events {drops}"
+    top.sample_event("ML_DROP")
+    third = burst_data_symbols(frame)[2]
+    for packet in packets:
+        if packet.symbol in third:
+            assert packet.erase and not any(packet.llrs), f"symbol {packet.symbol}: not erased"
+    await check_llrs(env, packets, stream, stream.frames[0], no_bank=(2,))
+
+
+class DropMonitor:
+    """Symbols passed to mrx_ls as DROP markers, by frame and symbol."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.dropped = []
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.rst_n.value) and int(dut.map_ls_valid.value) and int(dut.map_ls_type.value) == 3:
+                desc = int(dut.map_ls_desc.value)
+                if (desc >> 76) & 1:
+                    self.dropped.append((desc & 0xFF, (desc >> 8) & 0xFF))
+
+
+@top.top_test
+async def ml_burst_drops(dut):
+    """The sink is held until a preamble and the last data symbol of an ML
+    burst have been dropped. The burst that lost a preamble is erased, the
+    other symbols equal the bit-true model, nothing stalls, and a burst
+    after the drops is received, so no bank leaked."""
+    env = top.TopEnv(dut)
+    await env.reset()
+    frame = ml_frame(7, env.num_layer, 2, bursts=4, data_length=3, gap=0)
+    tail = ml_frame(7, env.num_layer, 2, bursts=1, data_length=3)
+    frame.symbols += skip_symbols(3) + tail.symbols[1:]
+    stream, sync = top.make_stream(env, [frame], [ChannelConfig(profile="flat", static=True, snr_db=30, seed=SEED)])
+    drops = DropMonitor(dut)
+    await top.start_acquisition(env, stream, sync)
+    preambles = {i for i, s in enumerate(frame.symbols) if s.kind == KIND_PREAMBLE}
+    last_data = {data[-1] for data in burst_data_symbols(frame)}
+
+    async def both_dropped():
+        while True:
+            await ClockCycles(dut.clk, 100)
+            seen = {symbol for _, symbol in drops.dropped}
+            if seen & preambles and seen & last_data:
+                return
+
+    cocotb.start_soon(hold_sink(env, both_dropped()))
+    env.feed(stream.received)
+    watchdog = cocotb.start_soon(env.watchdog(4 * stream.received.shape[1] * 4 + 200000))
+    await both_dropped()
+    await env.feeding_done()
+    dropped = {symbol for _, symbol in drops.dropped}
+    bursts = frame.bursts()
+    erased = {n for n, (first, last) in enumerate(bursts) if any(first <= i <= last for i in dropped & preambles)}
+    expected = top.data_symbol_count(frame) - len(dropped - preambles)
+    packets = await env.collect(expected, top.modulation_lookup([frame]))
+    watchdog.cancel()
+    dut._log.info("dropped symbols %s, erased bursts %s", sorted(dropped), sorted(erased))
+    first, last = bursts[-1]
+    assert not dropped & set(range(first, last + 1)), "the burst after the drops lost symbols"
+    await check_llrs(env, packets, stream, stream.frames[0], dropped=dropped, no_bank=erased)
+
+
+LIMITS = {"low": (2, 255), "high": (16, 256)}
+
+
+@top.top_test
+async def ml_taps_limits(dut):
+    """Q and roll-off at the limits of rule R8 (Q = 2 with roll-off 255/256,
+    Q = 16 with roll-off 1 and 65 taps): every LLR equals the bit-true model."""
+    env = top.TopEnv(dut)
+    await env.reset()
+    q, rolloff = LIMITS[os.environ.get("MRX_ML_LIMIT", "low")]
+    frame = ml_frame(frame_size(), env.num_layer, 1, bursts=2, data_length=2, q=q, rolloff=rolloff / 256)
+    frame.extra.update(ml_rolloff_word=rolloff, ml_antennas=env.num_ant)
+    config = ChannelConfig(profile="flat", static=True, snr_db=30, seed=SEED)
+    stream, packets = await top.run_frames(env, [frame], [config])
+    seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
+    assert seen == data_indices(stream.frames[0])
+    await check_llrs(env, packets, stream, stream.frames[0])
+
+
+@top.top_test
+async def ml_taps_refused(dut):
+    """Q = 2 with roll-off 1 breaks Q > 1 + roll-off: the frame start is
+    rejected (REJECT) and no symbol is received."""
+    env = top.TopEnv(dut)
+    await env.reset()
+    frame = ml_frame(frame_size(), env.num_layer, 1, bursts=1, data_length=2, q=2, rolloff=1.0)
+    frame.extra.update(ml_rolloff_word=256, ml_antennas=env.num_ant)
+    assert bitml.taps_refused(2, bitml.half_length(frame), 256)
+    stream, sync = top.make_stream(env, [frame], [ChannelConfig(profile="flat", static=True, snr_db=30, seed=SEED)])
+    await top.start_acquisition(env, stream, sync)
+    env.feed(stream.received)
+    await env.feeding_done()
+    await ClockCycles(dut.clk, 4 * frame.symbol_length * 4)
+    events = await env.events([top.EVT_REJECT, top.EVT_FRAME_START])
+    assert events[top.EVT_REJECT] >= 1, "the frame start was not rejected"
+    assert events[top.EVT_FRAME_START] == 0, "a frame started with a refused ML_TAPS set"
+    assert env.sink.empty(), "LLRs left for a rejected frame"
+    top.sample_event("REJECT")
+
+
+def insert_sample(stream, at):
+    """Delay everything from sample at by one sample (a timing step)."""
+    received = stream.received
+    stream.received = np.concatenate([received[:, :at], received[:, at - 1 : at], received[:, at:]], axis=1)
+
+
+@top.top_test
+async def ml_timing_step(dut):
+    """The delay grows by one sample in the prefix of the first data symbol
+    after the preambles: tracking steps the window, mrx_map removes the ramp
+    of STEP_ACC, and every LLR equals the bit-true model with the observed
+    windows, so the preamble estimate stays valid after the step."""
+    import test_top_power as tpw
+
+    env = top.TopEnv(dut)
+    await env.reset()
+    frame = ml_frame(frame_size(), env.num_layer, 1, bursts=1, data_length=8)
+    stream, sync = top.make_stream(env, [frame], [ChannelConfig(profile="flat", static=True, snr_db=30, seed=SEED)])
+    stream_frame = stream.frames[0]
+    first_data = burst_data_symbols(frame)[0][0]
+    at = stream_frame.offset + int(stream_frame.signal.symbol_start[first_data]) + 2 + top.stream_delay(stream)
+    insert_sample(stream, at)
+    steps = tpw.StepMonitor(dut)
+    await tpw.start_tracking(env, stream, sync, step_limit=1)
+    packets = await tpw.receive(env, stream, [frame])
+    samples = await tpw.tracked_samples(env, stream)
+    dut._log.info("steps %s", steps.steps)
+    assert [s for _, s in steps.steps] == [1], f"steps {steps.steps} for a one-sample delay"
+    offsets = tpw.symbol_offsets(stream, steps.steps)[0]
+    shift = [offsets[i] for i in range(len(frame.symbols))]
+    _, step_acc = tpw.step_segments(frame, shift)
+    await check_llrs(
+        env,
+        packets,
+        stream,
+        stream_frame,
+        samples=samples,
+        window_start=stream_frame.window_start + np.array(shift),
+        steps=step_acc,
+    )
+    after = [i for i in burst_data_symbols(frame)[0] if shift[i] == 1]
+    assert after, "no data symbol after the step"
+    seen = top.check_hard_decisions([p for p in packets if p.symbol in after], stream_frame, lambda p: True)
+    assert seen == set(after), "symbols after the step were not recovered"
+
+
+# ----------------------------------------------------------------------------
+# pytest entries
+# ----------------------------------------------------------------------------
+def checkers():
+    """Bound checkers of the tree whose RTL runs (MRX_RTL), else ours."""
+    rtl = os.environ.get("MRX_RTL")
+    if rtl and (Path(rtl).parent / "dv" / "sva").is_dir():
+        return sorted(str(p) for p in (Path(rtl).parent / "dv" / "sva").glob("*_checker.sv"))
+    return top.checkers()
+
+
+def run_ml(testcase, build, fft_log2=8, extra_env=None):
+    from mrx_runner import LARGE, SMALL, run
+
+    parameters = LARGE if build == "large" else SMALL
+    env = {"MRX_FFT_LOG2": str(fft_log2), "PYTHONPATH": str(HERE.parent)}
+    env.update(extra_env or {})
+    run(
+        toplevel="mrx_top",
+        sources=top.sources(),
+        test_module=sys.modules[__name__],
+        build_name=f"top_{build}",
+        parameters=parameters,
+        checkers=checkers(),
+        testcase=testcase,
+        extra_env=env,
+    )
+
+
+not_built = pytest.mark.xfail(
+    strict=False,
+    reason="not built: ML smoothing is missing from mrx_ffit and mrx_ls on this branch, so FIT_MODE 2 "
+    "data symbols are erased and ML_TAPS is not answered",
+)
+
+
+@not_built
+@pytest.mark.parametrize("build", ["large"])
+def test_ml_error_variance(build):
+    run_ml("ml_error_variance", build, 9)
+
+
+@not_built
+@pytest.mark.parametrize("build", top.BUILDS)
+@pytest.mark.parametrize("fft_log2", [7, 9])
+def test_ml_bittrue(build, fft_log2):
+    run_ml("ml_bittrue", build, fft_log2)
+
+
+@not_built
+def test_ml_back_to_back():
+    run_ml("ml_back_to_back", "large", 8)
+
+
+@not_built
+@pytest.mark.parametrize("build", top.BUILDS)
+def test_ml_first_data_symbol(build):
+    run_ml("ml_first_data_symbol", build, 7)
+
+
+@not_built
+def test_ml_no_free_bank():
+    run_ml("ml_no_free_bank", "large", 7)
+
+
+@not_built
+def test_ml_burst_drops():
+    run_ml("ml_burst_drops", "large", 7)
+
+
+@not_built
+@pytest.mark.parametrize("limit", ["low", "high"])
+def test_ml_taps_limits(limit):
+    run_ml("ml_taps_limits", "large", 7, {"MRX_ML_LIMIT": limit})
+
+
+@not_built
+def test_ml_taps_refused():
+    run_ml("ml_taps_refused", "small", 7)
+
+
+@not_built
+def test_ml_timing_step():
+    run_ml("ml_timing_step", "large", 8)
