@@ -306,30 +306,31 @@ is known and symbol j+1 is the last symbol of its frame, the tracker holds
 the search set (srch_*). mrx_ctl drives the committed set there, or the
 active set if none is committed, which is the set that it takes for the
 next frame on the request mrx_cp sends when symbol j+1 begins (5.3). The
-held N, G, bank, SEQ_LEN and FRAME_OFFSET become those of the next frame
-when the tracker enters it. Firmware therefore commits the set of a frame
-before the second-to-last symbol of the frame before it begins, and does
-not commit again until that frame has started. Every tracked frame must
-have at least two symbols.
+held N and G become those of the next frame when the tracker enters it, and
+the held bank, SEQ_LEN and FRAME_OFFSET are those of the XC search for its
+start. Firmware therefore commits the set of a frame before the
+second-to-last symbol of the frame before it begins, and does not commit
+again until that frame has started. Every tracked frame must have at least
+two symbols.
 
-**XC search per frame.** Each frame gets one XC search for the peak that
-announces, by the rule of 10.2.7, the nominal start of the frame after it.
-When the tracker enters the first
-symbol of a frame, at s, with the frame's M symbols, N, G, bank, SEQ_LEN and
-FRAME_OFFSET, the cross-correlator is armed for the expected peak
+**XC search per frame start.** At the same moment the start of the next
+frame, S = s_(j+1) + N_(j+1) + G_(j+1) + d_j, is known. The cross-correlator
+is armed with the held set for the expected peak
 
-  kp0 = s + M * (N + G) + 256 - SEQ_LEN - FRAME_OFFSET,
+  kp0 = S + 256 - SEQ_LEN - FRAME_OFFSET,
 
-which is where a peak announcing the nominal start of the next frame lies.
-Its window is [kp0 - 255 - V, kp0 + V], so the candidates are the periods
-kp0 - V to kp0 + V, and the search otherwise works as in 10.2.6 with the
-frame's bank and SEQ_LEN. The window must open at least 8 periods after s,
-and a window that opens earlier is not searched, so its frame counts as
-neither found nor missed. A frame whose search accepts a peak is found, and
-TRACK_XC shows kp - kp0.
-COARSE and C are left unchanged. When the search of the previous frame, with
-its acceptance, has not ended by then, no search is armed and the frame
-counts as neither found nor missed.
+from which the rule of 10.2.7 gives S. Its window is [kp0 - 255 - V,
+kp0 + V], so the candidates are the periods kp0 - V to kp0 + V, and the
+search otherwise works as in 10.2.6 with the held bank and SEQ_LEN. A
+continued frame whose sequence follows its own prefix therefore has
+FRAME_OFFSET = -(G + SEQ_LEN - 1). The window must open at least W + 64
+periods after s_(j+1), and a window that opens earlier is not searched, so
+its frame counts as neither found nor missed. A frame whose search accepts
+a peak is found, and TRACK_XC shows kp - kp0. COARSE and C are left
+unchanged. When the search of the previous frame start, with its
+acceptance, has not ended by then, no search is armed and the frame counts
+as neither found nor missed. The first frame has no XC search, since
+acquisition has just found it.
 
 **Sync lost.** A frame whose XC search accepts no peak is missed. When
 TRACK_LOST is not 0 and the number of frames missed in a row reaches it,
@@ -404,8 +405,9 @@ size_change_between_frames       continued frames change from 256 to 128
                                  points with the search set presented before
                                  the second-to-last symbol, and the replay
                                  holds across the change
-xc_window_too_early              V above G - 8 leaves every frame unsearched,
-                                 with no SYNC_LOST and CP tracking going on
+xc_window_too_early              continued frames that keep the acquisition
+                                 FRAME_OFFSET are not searched, with no
+                                 SYNC_LOST and CP tracking going on
 ================================ =============================================
 
 The replay takes the peak period and angle that the design reports for each

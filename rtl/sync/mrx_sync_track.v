@@ -11,9 +11,6 @@ module mrx_sync_track (
     input  wire [ 3:0] start_fft_log2,
     input  wire [ 1:0] start_guard,
     input  wire [31:0] start_correction,
-    input  wire        start_bank,
-    input  wire [15:0] start_frame_offset,
-    input  wire [ 8:0] start_seq_len,
     input  wire [11:0] cp_half,
     input  wire [11:0] xc_half,
     input  wire [ 3:0] freq_p_shift,
@@ -97,9 +94,6 @@ module mrx_sync_track (
   reg  [        8:0] cur_num_reg;
   reg  [        1:0] cur_step_reg;
   reg  [        1:0] next_step_reg;
-  reg                cur_bank_reg;
-  reg  [       15:0] cur_offset_reg;
-  reg  [        8:0] cur_seq_len_reg;
   reg  [        3:0] held_log2_reg;
   reg  [        1:0] held_guard_reg;
   reg                held_bank_reg;
@@ -188,6 +182,9 @@ module mrx_sync_track (
   reg [15:0] r1_angle_reg;
   reg [3:0] r1_log2_reg;
   reg [15:0] r1_symbol_reg;
+  reg r1_xc_due_reg;
+  reg [31:0] r1_target_start_reg;
+  reg [15:0] r1_target_length_reg;
 
   // The next search is for the symbol after the measured one while the
   // tracker is still in it, otherwise for the symbol it is in
@@ -207,12 +204,15 @@ module mrx_sync_track (
 
   always @(posedge clk) begin
     if (result) begin
-      r1_found_reg    <= cp_found;
-      r1_peak_reg     <= cp_peak_index;
-      r1_expected_reg <= search_expected_reg;
-      r1_angle_reg    <= cp_peak_angle;
-      r1_log2_reg     <= search_log2_reg;
-      r1_symbol_reg   <= search_symbol_reg;
+      r1_found_reg         <= cp_found;
+      r1_peak_reg          <= cp_peak_index;
+      r1_expected_reg      <= search_expected_reg;
+      r1_angle_reg         <= cp_peak_angle;
+      r1_log2_reg          <= search_log2_reg;
+      r1_symbol_reg        <= search_symbol_reg;
+      r1_xc_due_reg        <= target_last;
+      r1_target_start_reg  <= target_start;
+      r1_target_length_reg <= fft_length(target_log2) | guard_length(target_log2, target_guard);
     end
   end
 
@@ -340,9 +340,6 @@ module mrx_sync_track (
         cur_symbol_reg  <= 16'd0;
         cur_log2_reg    <= start_fft_log2;
         cur_guard_reg   <= start_guard;
-        cur_bank_reg    <= start_bank;
-        cur_offset_reg  <= start_frame_offset;
-        cur_seq_len_reg <= start_seq_len;
         cur_pos_reg     <= 9'd0;
         cur_num_reg     <= 9'd0;
         cur_step_reg    <= STEP_NONE;
@@ -364,11 +361,8 @@ module mrx_sync_track (
           if (cur_last) begin
             cur_pos_reg   <= 9'd0;
             cur_num_reg   <= act_num_symbols;
-            cur_log2_reg    <= held_log2_reg;
-            cur_guard_reg   <= held_guard_reg;
-            cur_bank_reg    <= held_bank_reg;
-            cur_offset_reg  <= held_offset_reg;
-            cur_seq_len_reg <= held_seq_len_reg;
+            cur_log2_reg  <= held_log2_reg;
+            cur_guard_reg <= held_guard_reg;
           end else cur_pos_reg <= cur_pos_reg + 9'd1;
         end
 
@@ -472,35 +466,31 @@ module mrx_sync_track (
   end
 
   // --------------------------------------------------------------------------
-  // XC search of each frame
+  // XC search of the next frame start
   // --------------------------------------------------------------------------
-  // The sequence of a frame announces the frame after it, so the expected
-  // peak follows from the nominal length of the frame just entered
-  wire        frame_enter = enter | (advance & cur_last);
   reg         x1_valid_reg;
+  reg  [15:0] x1_length_reg;
+  reg  [17:0] x1_lead_reg;
+  reg  [12:0] x1_span_reg;
+  reg  [12:0] x1_ahead_reg;
   reg         x2_valid_reg;
-  reg  [31:0] x2_length_reg;
-  reg  [17:0] x2_lead_reg;
-  reg  [12:0] x2_span_reg;
+  reg  [31:0] x2_frame_start_reg;
   reg         x3_valid_reg;
-  reg  [31:0] x3_next_start_reg;
-  reg         x4_valid_reg;
-  reg         x5_valid_reg;
   reg  [31:0] xc_expected_reg;
+  reg         x4_valid_reg;
   reg         xc_pending_reg;
   reg         xc_accept_reg;
 
-  wire [ 3:0] cur_guard_log2 = cur_log2_reg - {2'd0, cur_guard_reg} - 4'd2;
-  wire [31:0] symbols = {23'd0, cur_num_reg};
+  wire [ 1:0] sent_step = step_sent ? r4_step_reg : STEP_NONE;
   // The report keeps 16 bits of the distance to the expected peak
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] xc_distance = xc_peak_index - xc_expected_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A window that opens less than 8 periods after the frame start is not
-  // searched, because its first periods may already have passed
-  wire [31:0] open_distance = xc_start - cur_start_reg;
-  wire        window_ahead = ~open_distance[31] & (open_distance >= 32'd8);
+  // A window that opens less than W + 64 periods after the last symbol
+  // starts may already have begun when it is armed, so it is not searched
+  wire [31:0] open_distance = xc_start - r1_target_start_reg;
+  wire        window_ahead = ~open_distance[31] & (open_distance >= {19'd0, x1_ahead_reg});
 
   always @(posedge clk) begin
     if (!rst_n || !run) begin
@@ -508,7 +498,6 @@ module mrx_sync_track (
       x2_valid_reg   <= 1'b0;
       x3_valid_reg   <= 1'b0;
       x4_valid_reg   <= 1'b0;
-      x5_valid_reg   <= 1'b0;
       xc_arm         <= 1'b0;
       xc_pending_reg <= 1'b0;
       xc_accept_reg  <= 1'b0;
@@ -520,16 +509,15 @@ module mrx_sync_track (
         xc_error_reg    <= 16'd0;
       end
     end else begin
-      x1_valid_reg  <= frame_enter & ~start;
+      x1_valid_reg  <= r4_valid_reg & r1_xc_due_reg & ~xc_pending_reg;
       x2_valid_reg  <= x1_valid_reg;
       x3_valid_reg  <= x2_valid_reg;
-      x4_valid_reg  <= x3_valid_reg & ~xc_pending_reg;
-      x5_valid_reg  <= x4_valid_reg;
-      xc_arm        <= x5_valid_reg & window_ahead;
+      x4_valid_reg  <= x3_valid_reg;
+      xc_arm        <= x4_valid_reg & window_ahead;
       xc_freq_start <= 1'b0;
       lost          <= 1'b0;
       if (start) missed_reg <= 8'd0;
-      if (x5_valid_reg && window_ahead) xc_pending_reg <= 1'b1;
+      if (x4_valid_reg && window_ahead) xc_pending_reg <= 1'b1;
       if (xc_pending_reg && xc_done) begin
         xc_freq_start <= 1'b1;
         xc_accept_reg <= 1'b1;
@@ -549,20 +537,21 @@ module mrx_sync_track (
     end
   end
 
-  // Nominal frame length, next frame start, expected peak and window start
+  // Next frame start, expected peak and window start, with the held set
   always @(posedge clk) begin
-    if (x1_valid_reg) begin
-      x2_length_reg <= (symbols << cur_log2_reg) + (symbols << cur_guard_log2);
-      x2_lead_reg <= 18'd256 - {9'd0, cur_seq_len_reg} - {{2{cur_offset_reg[15]}}, cur_offset_reg};
-      x2_span_reg <= {1'b0, xc_half} + 13'd255;
+    if (r4_valid_reg) begin
+      x1_length_reg <= r1_target_length_reg + step_extend(sent_step);
+      x1_lead_reg   <= 18'd256 - {9'd0, held_seq_len_reg} - {{2{held_offset_reg[15]}}, held_offset_reg};
+      x1_span_reg <= {1'b0, xc_half} + 13'd255;
+      x1_ahead_reg <= {1'b0, cp_half} + 13'd64;
     end
-    if (x2_valid_reg) x3_next_start_reg <= cur_start_reg + x2_length_reg;
-    if (x3_valid_reg) xc_expected_reg <= x3_next_start_reg + {{14{x2_lead_reg[17]}}, x2_lead_reg};
-    if (x4_valid_reg) begin
-      xc_start   <= xc_expected_reg - {19'd0, x2_span_reg};
+    if (x1_valid_reg) x2_frame_start_reg <= r1_target_start_reg + {16'd0, x1_length_reg};
+    if (x2_valid_reg) xc_expected_reg <= x2_frame_start_reg + {{14{x1_lead_reg[17]}}, x1_lead_reg};
+    if (x3_valid_reg) begin
+      xc_start   <= xc_expected_reg - {19'd0, x1_span_reg};
       xc_window  <= {11'd0, xc_half, 1'b0} + 24'd256;
-      xc_bank    <= cur_bank_reg;
-      xc_seq_len <= cur_seq_len_reg;
+      xc_bank    <= held_bank_reg;
+      xc_seq_len <= held_seq_len_reg;
     end
   end
 

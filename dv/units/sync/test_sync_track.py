@@ -31,6 +31,7 @@ DATA_SYMBOLS   = 5
 FRAME_SYMBOLS  = 1 + DATA_SYMBOLS
 FRAME_LENGTH   = FRAME_SYMBOLS * SYMBOL
 FRAME_OFFSET   = FRAME_LENGTH - G - SEQ_LEN + 1
+TRACKED_OFFSET = -(G + SEQ_LEN - 1)
 LEAD_SYMBOLS   = 3
 CP_HALF        = 8
 XC_HALF        = 16
@@ -58,6 +59,11 @@ def track_settings(lost=TRACK_LOST, xc_half=XC_HALF):
 
 def frame_offset(seq_len):
     return FRAME_OFFSET
+
+
+def tracked_offset(guard_size):
+    """FRAME_OFFSET of a continued frame, whose own sequence follows its prefix."""
+    return -(guard_size + SEQ_LEN - 1)
 
 
 # ----------------------------------------------------------------------------
@@ -147,6 +153,7 @@ class TrackHarness(base.Harness):
         self.framing_hold = None
         self.framing_on = True
         self.stop_index = None
+        self.continued_offset = TRACKED_OFFSET
         self.cp_peaks = []
         self.index_actions = {}
 
@@ -162,6 +169,9 @@ class TrackHarness(base.Harness):
             if self.framing_hold is not None and self.cycle >= self.framing_hold:
                 self.dut.cp_framing.value = 1
                 self.framing_hold = None
+                # Firmware commits the continued frames, whose sequence follows their own start
+                if self.continued_offset is not None:
+                    self.dut.srch_frame_offset.value = self.continued_offset & 0xFFFF
 
     async def monitor(self):
         dut = self.dut
@@ -317,19 +327,17 @@ async def acquire_and_track(dut, seed, frames, deltas, cfo, cfo_step, step_frame
 
 def xc_expectations(harness, symbol_starts, first_frame_symbol, frames, seq_i, seq_q, xc_half=XC_HALF,
                     numerology=None, offsets=None):
-    """Model XC search of every tracked frame from the model's symbol starts."""
+    """Model XC search of the start of every tracked frame after the first, from the model's symbol starts."""
     numerology = numerology or (lambda frame: (FFT_LOG2, GUARD))
-    offsets = offsets or (lambda frame: FRAME_OFFSET)
+    offsets = offsets or (lambda frame: tracked_offset(model_sync.guard_length(*numerology(frame))))
     results = []
     length = len(harness.driven[0])
-    for frame in range(frames):
+    for frame in range(1, frames):
         position = first_frame_symbol + frame * FRAME_SYMBOLS
         if position >= len(symbol_starts):
             break
         start = symbol_starts[position]
-        fft_log2, guard = numerology(frame)
-        nominal = start + FRAME_SYMBOLS * ((1 << fft_log2) + model_sync.guard_length(fft_log2, guard))
-        expected, first, last = model_sync.xc_track_window(nominal, SEQ_LEN, offsets(frame), xc_half)
+        expected, first, last = model_sync.xc_track_window(start, SEQ_LEN, offsets(frame), xc_half)
         if last >= length:
             break
         samples = [stream[first : last + 1] for stream in harness.driven]
@@ -456,7 +464,8 @@ async def gates_follow_windows(dut):
         f"{len(xc_cycles)} XC gate cycles for {beats} window beats"
     )
     for index, (_, _, first, last) in enumerate(searched):
-        quiet = range(last + XC_TAIL // harness.num_ant + 2, first + FRAME_LENGTH - G)
+        frame_start = first - G + XC_HALF
+        quiet = range(last + XC_TAIL // harness.num_ant + 2, frame_start + FRAME_LENGTH - SYMBOL)
         inside = [i for i in xc_cycles if i in quiet]
         assert not inside, f"XC gate open at {inside[:4]} between the windows of frames {index} and {index + 1}"
 
@@ -548,6 +557,11 @@ async def frame_end_then_reacquire(dut):
             await RisingEdge(dut.clk)
         first_start = harness.starts[0]
         harness.stop_index = first_start + 2 * FRAME_LENGTH
+        # Firmware returns to the acquisition FRAME_OFFSET once framing stops
+        harness.index_actions[harness.stop_index] = lambda: setattr(
+            dut.srch_frame_offset, "value", FRAME_OFFSET & 0xFFFF
+        )
+        harness.continued_offset = None
 
     cocotb.start_soon(arm_stop())
     await harness.drive(streams)
@@ -587,9 +601,8 @@ async def size_change_between_frames(dut):
     def numerology(frame):
         return (FFT_LOG2, GUARD) if frame < change else (small_log2, GUARD)
 
-    small_n = 1 << small_log2
     small_g = model_sync.guard_length(small_log2, GUARD)
-    small_offset = FRAME_SYMBOLS * (small_n + small_g) - small_g - SEQ_LEN + 1
+    small_offset = tracked_offset(small_g)
     harness, streams, bodies, frame_starts, seq_i, seq_q = await acquire_and_track(
         dut, seed, frames, deltas, 0.1, 0.0, 0, range(frames), numerology=numerology, xc_half=xc_half
     )
@@ -627,7 +640,7 @@ async def size_change_between_frames(dut):
     expected = xc_expectations(
         harness, symbol_starts, 0, frames - first_frame, seq_i, seq_q, xc_half,
         lambda f: numerology(first_frame + f),
-        lambda f: FRAME_OFFSET if first_frame + f < change else small_offset,
+        lambda f: tracked_offset(G) if first_frame + f < change else tracked_offset(small_g),
     )
     reports = harness.xc_reports
     assert len(reports) >= change - first_frame + 1, f"{len(reports)} XC searches"
@@ -639,19 +652,20 @@ async def size_change_between_frames(dut):
 
 @cocotb.test()
 async def xc_window_too_early(dut):
-    """An XC window that would open before the frame start plus 8 periods is not searched.
+    """An XC window that opens before the last symbol start plus W + 64 periods is not searched.
 
-    With V above G - 8 no frame gets an XC search, so frames without the
-    sequence raise no SYNC_LOST, while the CP searches go on for every symbol.
+    The continued frames keep the acquisition FRAME_OFFSET, which places each
+    window in the frame before. No frame gets an XC search, so frames without
+    the sequence raise no SYNC_LOST, while the CP searches go on for every symbol.
     """
     seed = int(os.environ.get("MRX_SEED", "1")) + 100
     frames = 6
-    xc_half = G
     await base.bench(dut, 400000)
     deltas = [0] * (frames * FRAME_SYMBOLS)
     harness, streams, bodies, frame_starts, seq_i, seq_q = await acquire_and_track(
-        dut, seed, frames, deltas, 0.1, 0.0, 0, range(0, 2), lost=1, xc_half=xc_half
+        dut, seed, frames, deltas, 0.1, 0.0, 0, range(0, 2), lost=1
     )
+    harness.continued_offset = None
     await harness.drive(streams)
     await ClockCycles(dut.clk, 400)
     harness.monitor_task.cancel()
