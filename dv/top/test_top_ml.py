@@ -448,12 +448,13 @@ async def ml_back_to_back(dut):
     on 70% of cycles: each burst is equalized with its own bank."""
     env = top.TopEnv(dut)
     await env.reset()
+    links = ChannelMonitor(dut, env.num_ant, env.num_layer), EqualizerMonitor(dut, env.num_layer)
     frame = ml_frame(frame_size(), env.num_layer, 1, bursts=2, data_length=3, gap=0, shift=pedestrian_shift(frame_size()))
     channels = [ChannelConfig(profile="pedestrian", static=True, snr_db=30, seed=SEED + n) for n in range(2)]
     stream, packets = await top.run_frames(env, [frame], channels, user_channel={0: 0, 1: 1}, ready_percent=70)
     seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
     assert seen == data_indices(stream.frames[0])
-    await check_llrs(env, packets, stream, stream.frames[0])
+    await check_llrs(env, packets, stream, stream.frames[0], monitor=links[0], equalizer=links[1])
 
 
 @top.top_test
@@ -462,12 +463,13 @@ async def ml_first_data_symbol(dut):
     preamble is equalized with the finished ML pass."""
     env = top.TopEnv(dut)
     await env.reset()
+    links = ChannelMonitor(dut, env.num_ant, env.num_layer), EqualizerMonitor(dut, env.num_layer)
     frame = ml_frame(7, env.num_layer, 1, bursts=2, data_length=2, guard=3, shift=pedestrian_shift(7))
     config = ChannelConfig(profile="pedestrian", static=True, snr_db=30, seed=SEED)
     stream, packets = await top.run_frames(env, [frame], [config])
     seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
     assert seen == data_indices(stream.frames[0])
-    await check_llrs(env, packets, stream, stream.frames[0])
+    await check_llrs(env, packets, stream, stream.frames[0], monitor=links[0], equalizer=links[1])
 
 
 async def hold_sink(env, until):
@@ -489,6 +491,7 @@ async def ml_no_free_bank(dut):
     flagged, and a fourth burst after the sink is released is received."""
     env = top.TopEnv(dut)
     await env.reset()
+    links = ChannelMonitor(dut, env.num_ant, env.num_layer), EqualizerMonitor(dut, env.num_layer)
     frame = ml_frame(7, env.num_layer, 1, bursts=4, data_length=1, mod=(3, 3))
     stream, sync = top.make_stream(env, [frame], [ChannelConfig(profile="flat", static=True, snr_db=30, seed=SEED)])
     await top.start_acquisition(env, stream, sync)
@@ -506,7 +509,7 @@ async def ml_no_free_bank(dut):
     for packet in packets:
         if packet.symbol in third:
             assert packet.erase and not any(packet.llrs), f"symbol {packet.symbol}: not erased"
-    await check_llrs(env, packets, stream, stream.frames[0], no_bank=(2,))
+    await check_llrs(env, packets, stream, stream.frames[0], no_bank=(2,), monitor=links[0], equalizer=links[1])
 
 
 class DropMonitor:
@@ -535,6 +538,7 @@ async def ml_burst_drops(dut):
     after the drops is received, so no bank leaked."""
     env = top.TopEnv(dut)
     await env.reset()
+    links = ChannelMonitor(dut, env.num_ant, env.num_layer), EqualizerMonitor(dut, env.num_layer)
     frame = ml_frame(7, env.num_layer, 2, bursts=4, data_length=3, gap=0)
     tail = ml_frame(7, env.num_layer, 2, bursts=1, data_length=3)
     frame.symbols += skip_symbols(3) + tail.symbols[1:]
@@ -565,7 +569,9 @@ async def ml_burst_drops(dut):
     dut._log.info("dropped symbols %s, erased bursts %s", sorted(dropped), sorted(erased))
     first, last = bursts[-1]
     assert not dropped & set(range(first, last + 1)), "the burst after the drops lost symbols"
-    await check_llrs(env, packets, stream, stream.frames[0], dropped=dropped, no_bank=erased)
+    await check_llrs(
+        env, packets, stream, stream.frames[0], dropped=dropped, no_bank=erased, monitor=links[0], equalizer=links[1]
+    )
 
 
 LIMITS = {"low": (2, 255), "high": (16, 256)}
@@ -577,6 +583,7 @@ async def ml_taps_limits(dut):
     Q = 16 with roll-off 1 and 65 taps): every LLR equals the bit-true model."""
     env = top.TopEnv(dut)
     await env.reset()
+    links = ChannelMonitor(dut, env.num_ant, env.num_layer), EqualizerMonitor(dut, env.num_layer)
     q, rolloff = LIMITS[os.environ.get("MRX_ML_LIMIT", "low")]
     frame = ml_frame(frame_size(), env.num_layer, 1, bursts=2, data_length=2, q=q, rolloff=rolloff / 256)
     frame.extra.update(ml_rolloff_word=rolloff, ml_antennas=env.num_ant)
@@ -584,7 +591,7 @@ async def ml_taps_limits(dut):
     stream, packets = await top.run_frames(env, [frame], [config])
     seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
     assert seen == data_indices(stream.frames[0])
-    await check_llrs(env, packets, stream, stream.frames[0])
+    await check_llrs(env, packets, stream, stream.frames[0], monitor=links[0], equalizer=links[1])
 
 
 @top.top_test
@@ -624,6 +631,7 @@ async def ml_timing_step(dut):
 
     env = top.TopEnv(dut)
     await env.reset()
+    links = ChannelMonitor(dut, env.num_ant, env.num_layer), EqualizerMonitor(dut, env.num_layer)
     frame = ml_frame(frame_size(), env.num_layer, 1, bursts=1, data_length=8)
     stream, sync = top.make_stream(env, [frame], [ChannelConfig(profile="flat", static=True, snr_db=30, seed=SEED)])
     stream_frame = stream.frames[0]
@@ -644,6 +652,8 @@ async def ml_timing_step(dut):
         packets,
         stream,
         stream_frame,
+        monitor=links[0],
+        equalizer=links[1],
         samples=samples,
         window_start=stream_frame.window_start + np.array(shift),
         steps=step_acc,
