@@ -42,6 +42,14 @@ TUSER_ERASE = 31
 # ----------------------------------------------------------------------------
 # Monitor of the ffit to eq link
 # ----------------------------------------------------------------------------
+def record_figure(line):
+    """Append a measured figure to figures.txt in the build folder."""
+    folder = Path(os.environ.get("MRX_BUILD", HERE.parents[1] / "build"))
+    folder.mkdir(parents=True, exist_ok=True)
+    with open(folder / "figures.txt", "a") as handle:
+        handle.write(line + "\n")
+
+
 def signed16(word):
     return (word & 0xFFFF) - ((word & 0x8000) << 1)
 
@@ -416,6 +424,7 @@ async def ml_error_variance(dut):
         rtl_db = 10 * np.log10(np.mean(rtl) / predicted)
         model_db = 10 * np.log10(np.mean(model) / predicted)
         dut._log.info("M = %d: RTL %+.2f dB, float %+.2f dB against the prediction", ml_m, rtl_db, model_db)
+        record_figure(f"ml_error_variance M={ml_m}: RTL {rtl_db:+.2f} dB, float {model_db:+.2f} dB against the prediction")
         measured[ml_m] = np.mean(rtl) / raw_noise_variance(stream, frame)
         assert abs(rtl_db) <= 0.5, f"M = {ml_m}: RTL error variance {rtl_db:+.2f} dB from the prediction"
         assert abs(model_db) <= 0.5, f"M = {ml_m}: float error variance {model_db:+.2f} dB from the prediction"
@@ -423,6 +432,7 @@ async def ml_error_variance(dut):
     for ml_m in (2, 4):
         ratio_db = 10 * np.log10(measured[ml_m] * ml_m / measured[1])
         dut._log.info("M = %d: average divides the variance by M within %+.2f dB", ml_m, ratio_db)
+        record_figure(f"ml_error_variance M={ml_m}: M times the variance against M = 1 {ratio_db:+.2f} dB")
         assert abs(ratio_db) <= 0.3, f"M = {ml_m}: variance ratio {ratio_db:+.2f} dB from 1/M"
 
 

@@ -137,6 +137,10 @@ async def power_sparse_allocation(dut):
         cycles,
         ", ".join(f"{name} {100 * value:.1f}%" for name, value in figures.items()),
     )
+    tml.record_figure(
+        f"power_sparse_allocation N={frame.fft_size}: "
+        + ", ".join(f"{name} {100 * value:.1f}%" for name, value in figures.items())
+    )
     over = {name: round(100 * value, 1) for name, value in figures.items() if value > POWER_TARGET}
     if os.environ.get("MRX_BITTRUE"):
         await tml.check_llrs(env, packets, stream, stream.frames[0], monitor=monitor, equalizer=equalizer)
