@@ -692,9 +692,11 @@ async def antenna_selection(dut):
     assert not violations, f"windows outside ANT_MASK entered the FFT: {violations[:4]}"
     down = [status for _, status, _ in log if not (status >> 4) >> faded & 1]
     assert len(down) >= 2, "the fading antenna was never powered down"
+    # The window FIFO of a powered-down antenna still feeds its last window
+    # to the FFT, so an interval counts only after one more sample down.
     quiet = 0
-    for (time_a, status_a, counts_a), (time_b, status_b, counts_b) in zip(log, log[1:]):
-        if not (status_a >> 4) >> faded & 1 and not (status_b >> 4) >> faded & 1:
+    for before, (time_a, status_a, counts_a), (time_b, status_b, counts_b) in zip(log, log[1:], log[2:]):
+        if all(not (s >> 4) >> faded & 1 for s in (before[1], status_a, status_b)):
             assert counts_a == counts_b, f"antenna {faded} gates enabled while powered down ({time_a} to {time_b} ns)"
             quiet += 1
     assert quiet > 0, "no interval with the antenna powered down between two samples"
