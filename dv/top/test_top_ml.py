@@ -211,7 +211,7 @@ async def bittrue_results(
     chain = BitTrueChain(frame, env.num_ant, 4, noise_floor=1, llr_shift=4)
     chain.dropped = set(dropped)
     chain.build_layers = env.num_layer
-    chain.segments = segments
+    chain.segment_spans = segments
     chain.no_bank = set(no_bank)
     start = stream_frame.window_start if window_start is None else window_start
     results = chain.run(samples, start, steps)
