@@ -197,7 +197,16 @@ def burst_data_symbols(frame):
 # Expected values
 # ----------------------------------------------------------------------------
 async def bittrue_results(
-    env, stream, stream_frame, samples=None, window_start=None, steps=None, segments=None, dropped=(), no_bank=()
+    env,
+    stream,
+    stream_frame,
+    samples=None,
+    window_start=None,
+    steps=None,
+    segments=None,
+    dropped=(),
+    no_bank=(),
+    kept_noise=None,
 ):
     """Bit-true chain of a frame on the fe samples of the RTL. Without
     samples they are read from the fe link and checked as in test_top."""
@@ -208,13 +217,13 @@ async def bittrue_results(
         assert abs(shift) <= frame.guard_size // 4, f"frame start found {shift} samples from the model's"
         if window_start is None:
             window_start = stream_frame.window_start + shift
-    chain = BitTrueChain(frame, env.num_ant, 4, noise_floor=1, llr_shift=4)
+    chain = BitTrueChain(frame, env.num_ant, 4, noise_floor=1, llr_shift=4, kept_noise=kept_noise)
     chain.dropped = set(dropped)
     chain.build_layers = env.num_layer
     chain.segment_spans = segments
     chain.no_bank = set(no_bank)
     start = stream_frame.window_start if window_start is None else window_start
-    results = chain.run(samples, start, steps)
+    results = chain.run(samples, start, steps, dropped=dropped)
     return chain, results
 
 

@@ -407,6 +407,7 @@ async def tracking_drift(dut):
 
     offsets = symbol_offsets(stream, steps.steps)
     cpe = iter(env.cpe)
+    kept_noise = {}
     for number, stream_frame in enumerate(stream.frames):
         frame = stream_frame.frame
         shift = [offsets[number][i] for i in range(len(frame.symbols))]
@@ -424,6 +425,7 @@ async def tracking_drift(dut):
             stream_frame,
             frame_count=number + 1,
             cpe=cpe,
+            kept_noise=kept_noise,
             monitor=channel,
             equalizer=equalizer,
             samples=samples,
