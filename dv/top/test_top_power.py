@@ -702,9 +702,13 @@ async def antenna_selection(dut):
             assert counts_a == counts_b, f"antenna {faded} gates enabled while powered down ({time_a} to {time_b} ns)"
             quiet += 1
     assert quiet > 0, "no interval with the antenna powered down between two samples"
+    # Equal SNRs keep the lowest antennas until the first fits arrive, after
+    # that the faded antenna must never be selected again (hysteresis).
     selected = [(status >> 8) & 0xF for _, status, _ in log]
-    later = [s for s in selected[len(selected) // 2 :] if s != (1 << env.num_ant) - 1]
-    assert later and not any(s >> faded & 1 for s in later), f"antenna {faded} selected again: {later}"
+    dropped_at = next((k for k, s in enumerate(selected) if not s >> faded & 1), None)
+    assert dropped_at is not None, f"antenna {faded} was never left out of the selected set: {selected}"
+    later = selected[dropped_at:]
+    assert not any(s >> faded & 1 for s in later), f"antenna {faded} selected again: {later}"
     assert any((status >> 16) & 1 for _, status, _ in log), "no probe was seen"
     seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
     assert seen == set(stream.frames[0].signal.bits)
