@@ -486,8 +486,6 @@ async def dma_reset_mid_burst(dut):
     dut.rst_n.value = 1
     for name in ("DMA_CTRL", "DMA_SIZE", "DMA_WR_PTR", "DMA_RD_PTR", "DMA_BASE"):
         assert await env.firmware.read(env.regs[name]) == 0, f"{name} not at its reset value"
-    for source in env.sources:
-        source.clear()
     env.sink.clear()
     await ClockCycles(dut.clk, 100)
     env.sink.clear()

@@ -2,6 +2,7 @@
 # test_top_ml.py : top-level tests of ML smoothing
 # ============================================================================
 
+import itertools
 import os
 import sys
 from pathlib import Path
@@ -493,9 +494,9 @@ async def ml_first_data_symbol(dut):
 
 async def hold_sink(env, until):
     """Keep the sink from taking beats until the awaitable until returns."""
-    env.sink.pause = True
+    env.sink.set_pause_generator(itertools.repeat(True))
     await until
-    env.sink.pause = False
+    env.set_ready(100)
 
 
 async def any_event(env, indices):
