@@ -2,6 +2,7 @@
 # test_top_ml.py : top-level tests of ML smoothing
 # ============================================================================
 
+import itertools
 import os
 import sys
 from pathlib import Path
@@ -42,6 +43,14 @@ TUSER_ERASE = 31
 # ----------------------------------------------------------------------------
 # Monitor of the ffit to eq link
 # ----------------------------------------------------------------------------
+def record_figure(line):
+    """Append a measured figure to figures.txt in the build folder."""
+    folder = Path(os.environ.get("MRX_BUILD", HERE.parents[1] / "build"))
+    folder.mkdir(parents=True, exist_ok=True)
+    with open(folder / "figures.txt", "a") as handle:
+        handle.write(line + "\n")
+
+
 def signed16(word):
     return (word & 0xFFFF) - ((word & 0x8000) << 1)
 
@@ -189,7 +198,16 @@ def burst_data_symbols(frame):
 # Expected values
 # ----------------------------------------------------------------------------
 async def bittrue_results(
-    env, stream, stream_frame, samples=None, window_start=None, steps=None, segments=None, dropped=(), no_bank=()
+    env,
+    stream,
+    stream_frame,
+    samples=None,
+    window_start=None,
+    steps=None,
+    segments=None,
+    dropped=(),
+    no_bank=(),
+    kept_noise=None,
 ):
     """Bit-true chain of a frame on the fe samples of the RTL. Without
     samples they are read from the fe link and checked as in test_top."""
@@ -200,13 +218,13 @@ async def bittrue_results(
         assert abs(shift) <= frame.guard_size // 4, f"frame start found {shift} samples from the model's"
         if window_start is None:
             window_start = stream_frame.window_start + shift
-    chain = BitTrueChain(frame, env.num_ant, 4, noise_floor=1, llr_shift=4)
+    chain = BitTrueChain(frame, env.num_ant, 4, noise_floor=1, llr_shift=4, kept_noise=kept_noise)
     chain.dropped = set(dropped)
     chain.build_layers = env.num_layer
     chain.segment_spans = segments
     chain.no_bank = set(no_bank)
     start = stream_frame.window_start if window_start is None else window_start
-    results = chain.run(samples, start, steps)
+    results = chain.run(samples, start, steps, dropped=dropped)
     return chain, results
 
 
@@ -416,6 +434,7 @@ async def ml_error_variance(dut):
         rtl_db = 10 * np.log10(np.mean(rtl) / predicted)
         model_db = 10 * np.log10(np.mean(model) / predicted)
         dut._log.info("M = %d: RTL %+.2f dB, float %+.2f dB against the prediction", ml_m, rtl_db, model_db)
+        record_figure(f"ml_error_variance M={ml_m}: RTL {rtl_db:+.2f} dB, float {model_db:+.2f} dB against the prediction")
         measured[ml_m] = np.mean(rtl) / raw_noise_variance(stream, frame)
         assert abs(rtl_db) <= 0.5, f"M = {ml_m}: RTL error variance {rtl_db:+.2f} dB from the prediction"
         assert abs(model_db) <= 0.5, f"M = {ml_m}: float error variance {model_db:+.2f} dB from the prediction"
@@ -423,6 +442,7 @@ async def ml_error_variance(dut):
     for ml_m in (2, 4):
         ratio_db = 10 * np.log10(measured[ml_m] * ml_m / measured[1])
         dut._log.info("M = %d: average divides the variance by M within %+.2f dB", ml_m, ratio_db)
+        record_figure(f"ml_error_variance M={ml_m}: M times the variance against M = 1 {ratio_db:+.2f} dB")
         assert abs(ratio_db) <= 0.3, f"M = {ml_m}: variance ratio {ratio_db:+.2f} dB from 1/M"
 
 
@@ -448,12 +468,13 @@ async def ml_back_to_back(dut):
     on 70% of cycles: each burst is equalized with its own bank."""
     env = top.TopEnv(dut)
     await env.reset()
+    links = ChannelMonitor(dut, env.num_ant, env.num_layer), EqualizerMonitor(dut, env.num_layer)
     frame = ml_frame(frame_size(), env.num_layer, 1, bursts=2, data_length=3, gap=0, shift=pedestrian_shift(frame_size()))
     channels = [ChannelConfig(profile="pedestrian", static=True, snr_db=30, seed=SEED + n) for n in range(2)]
     stream, packets = await top.run_frames(env, [frame], channels, user_channel={0: 0, 1: 1}, ready_percent=70)
     seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
     assert seen == data_indices(stream.frames[0])
-    await check_llrs(env, packets, stream, stream.frames[0])
+    await check_llrs(env, packets, stream, stream.frames[0], monitor=links[0], equalizer=links[1])
 
 
 @top.top_test
@@ -462,19 +483,20 @@ async def ml_first_data_symbol(dut):
     preamble is equalized with the finished ML pass."""
     env = top.TopEnv(dut)
     await env.reset()
+    links = ChannelMonitor(dut, env.num_ant, env.num_layer), EqualizerMonitor(dut, env.num_layer)
     frame = ml_frame(7, env.num_layer, 1, bursts=2, data_length=2, guard=3, shift=pedestrian_shift(7))
     config = ChannelConfig(profile="pedestrian", static=True, snr_db=30, seed=SEED)
     stream, packets = await top.run_frames(env, [frame], [config])
     seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
     assert seen == data_indices(stream.frames[0])
-    await check_llrs(env, packets, stream, stream.frames[0])
+    await check_llrs(env, packets, stream, stream.frames[0], monitor=links[0], equalizer=links[1])
 
 
 async def hold_sink(env, until):
     """Keep the sink from taking beats until the awaitable until returns."""
-    env.sink.pause = True
+    env.sink.set_pause_generator(itertools.repeat(True))
     await until
-    env.sink.pause = False
+    env.set_ready(100)
 
 
 async def any_event(env, indices):
@@ -489,6 +511,7 @@ async def ml_no_free_bank(dut):
     flagged, and a fourth burst after the sink is released is received."""
     env = top.TopEnv(dut)
     await env.reset()
+    links = ChannelMonitor(dut, env.num_ant, env.num_layer), EqualizerMonitor(dut, env.num_layer)
     frame = ml_frame(7, env.num_layer, 1, bursts=4, data_length=1, mod=(3, 3))
     stream, sync = top.make_stream(env, [frame], [ChannelConfig(profile="flat", static=True, snr_db=30, seed=SEED)])
     await top.start_acquisition(env, stream, sync)
@@ -506,7 +529,7 @@ async def ml_no_free_bank(dut):
     for packet in packets:
         if packet.symbol in third:
             assert packet.erase and not any(packet.llrs), f"symbol {packet.symbol}: not erased"
-    await check_llrs(env, packets, stream, stream.frames[0], no_bank=(2,))
+    await check_llrs(env, packets, stream, stream.frames[0], no_bank=(2,), monitor=links[0], equalizer=links[1])
 
 
 class DropMonitor:
@@ -535,6 +558,7 @@ async def ml_burst_drops(dut):
     after the drops is received, so no bank leaked."""
     env = top.TopEnv(dut)
     await env.reset()
+    links = ChannelMonitor(dut, env.num_ant, env.num_layer), EqualizerMonitor(dut, env.num_layer)
     frame = ml_frame(7, env.num_layer, 2, bursts=4, data_length=3, gap=0)
     tail = ml_frame(7, env.num_layer, 2, bursts=1, data_length=3)
     frame.symbols += skip_symbols(3) + tail.symbols[1:]
@@ -565,7 +589,9 @@ async def ml_burst_drops(dut):
     dut._log.info("dropped symbols %s, erased bursts %s", sorted(dropped), sorted(erased))
     first, last = bursts[-1]
     assert not dropped & set(range(first, last + 1)), "the burst after the drops lost symbols"
-    await check_llrs(env, packets, stream, stream.frames[0], dropped=dropped, no_bank=erased)
+    await check_llrs(
+        env, packets, stream, stream.frames[0], dropped=dropped, no_bank=erased, monitor=links[0], equalizer=links[1]
+    )
 
 
 LIMITS = {"low": (2, 255), "high": (16, 256)}
@@ -577,6 +603,7 @@ async def ml_taps_limits(dut):
     Q = 16 with roll-off 1 and 65 taps): every LLR equals the bit-true model."""
     env = top.TopEnv(dut)
     await env.reset()
+    links = ChannelMonitor(dut, env.num_ant, env.num_layer), EqualizerMonitor(dut, env.num_layer)
     q, rolloff = LIMITS[os.environ.get("MRX_ML_LIMIT", "low")]
     frame = ml_frame(frame_size(), env.num_layer, 1, bursts=2, data_length=2, q=q, rolloff=rolloff / 256)
     frame.extra.update(ml_rolloff_word=rolloff, ml_antennas=env.num_ant)
@@ -584,7 +611,7 @@ async def ml_taps_limits(dut):
     stream, packets = await top.run_frames(env, [frame], [config])
     seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
     assert seen == data_indices(stream.frames[0])
-    await check_llrs(env, packets, stream, stream.frames[0])
+    await check_llrs(env, packets, stream, stream.frames[0], monitor=links[0], equalizer=links[1])
 
 
 @top.top_test
@@ -624,6 +651,7 @@ async def ml_timing_step(dut):
 
     env = top.TopEnv(dut)
     await env.reset()
+    links = ChannelMonitor(dut, env.num_ant, env.num_layer), EqualizerMonitor(dut, env.num_layer)
     frame = ml_frame(frame_size(), env.num_layer, 1, bursts=1, data_length=8)
     stream, sync = top.make_stream(env, [frame], [ChannelConfig(profile="flat", static=True, snr_db=30, seed=SEED)])
     stream_frame = stream.frames[0]
@@ -644,6 +672,8 @@ async def ml_timing_step(dut):
         packets,
         stream,
         stream_frame,
+        monitor=links[0],
+        equalizer=links[1],
         samples=samples,
         window_start=stream_frame.window_start + np.array(shift),
         steps=step_acc,

@@ -137,6 +137,10 @@ async def power_sparse_allocation(dut):
         cycles,
         ", ".join(f"{name} {100 * value:.1f}%" for name, value in figures.items()),
     )
+    tml.record_figure(
+        f"power_sparse_allocation N={frame.fft_size}: "
+        + ", ".join(f"{name} {100 * value:.1f}%" for name, value in figures.items())
+    )
     over = {name: round(100 * value, 1) for name, value in figures.items() if value > POWER_TARGET}
     if os.environ.get("MRX_BITTRUE"):
         await tml.check_llrs(env, packets, stream, stream.frames[0], monitor=monitor, equalizer=equalizer)
@@ -403,6 +407,7 @@ async def tracking_drift(dut):
 
     offsets = symbol_offsets(stream, steps.steps)
     cpe = iter(env.cpe)
+    kept_noise = {}
     for number, stream_frame in enumerate(stream.frames):
         frame = stream_frame.frame
         shift = [offsets[number][i] for i in range(len(frame.symbols))]
@@ -420,6 +425,7 @@ async def tracking_drift(dut):
             stream_frame,
             frame_count=number + 1,
             cpe=cpe,
+            kept_noise=kept_noise,
             monitor=channel,
             equalizer=equalizer,
             samples=samples,
@@ -688,15 +694,21 @@ async def antenna_selection(dut):
     assert not violations, f"windows outside ANT_MASK entered the FFT: {violations[:4]}"
     down = [status for _, status, _ in log if not (status >> 4) >> faded & 1]
     assert len(down) >= 2, "the fading antenna was never powered down"
+    # The window FIFO of a powered-down antenna still feeds its last window
+    # to the FFT, so an interval counts only after one more sample down.
     quiet = 0
-    for (time_a, status_a, counts_a), (time_b, status_b, counts_b) in zip(log, log[1:]):
-        if not (status_a >> 4) >> faded & 1 and not (status_b >> 4) >> faded & 1:
+    for before, (time_a, status_a, counts_a), (time_b, status_b, counts_b) in zip(log, log[1:], log[2:]):
+        if all(not (s >> 4) >> faded & 1 for s in (before[1], status_a, status_b)):
             assert counts_a == counts_b, f"antenna {faded} gates enabled while powered down ({time_a} to {time_b} ns)"
             quiet += 1
     assert quiet > 0, "no interval with the antenna powered down between two samples"
+    # Equal SNRs keep the lowest antennas until the first fits arrive, after
+    # that the faded antenna must never be selected again (hysteresis).
     selected = [(status >> 8) & 0xF for _, status, _ in log]
-    later = [s for s in selected[len(selected) // 2 :] if s != (1 << env.num_ant) - 1]
-    assert later and not any(s >> faded & 1 for s in later), f"antenna {faded} selected again: {later}"
+    dropped_at = next((k for k, s in enumerate(selected) if not s >> faded & 1), None)
+    assert dropped_at is not None, f"antenna {faded} was never left out of the selected set: {selected}"
+    later = selected[dropped_at:]
+    assert not any(s >> faded & 1 for s in later), f"antenna {faded} selected again: {later}"
     assert any((status >> 16) & 1 for _, status, _ in log), "no probe was seen"
     seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
     assert seen == set(stream.frames[0].signal.bits)
