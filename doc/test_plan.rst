@@ -149,8 +149,8 @@ F15  Powered-down antennas get no enabled     none at the top level             
      cycle
 F16  Reset of each domain alone, mid-traffic, top::test_core_reset_mid_traffic,                    runs
      access in the first cycle after it       top::test_apb_reset_mid_traffic
-F17  Backpressure on the LLR port             top::test_backpressure_random,                       runs,
-                                              top::test_backpressure_drop                          xfail
+F17  Backpressure on the LLR port             top::test_backpressure_random,                       runs
+                                              top::test_backpressure_drop
 F18  Max-log LLR scaled by SINR, 8-bit        bittrue::test_demapper_matches_maxlog,               runs
      saturation                               bittrue::test_chain_llrs_follow_float_model
 F19  Jakes fading bounded by the Doppler      models::test_jakes_spectrum_is_bounded_by_doppler,   runs
@@ -201,8 +201,8 @@ C4   FFT-size and pattern change between      top::test_size_and_pattern_change,
      frames under traffic                     top::test_fft_size_decrease                          xfail
 C5   Rank-deficient channel                   top::test_rank_deficient_channel,                    xfail,
                                               bittrue::test_rank_deficient_channel_gives_zero      runs
-C6   Burst shorter than the fit window        top::test_short_bursts_noise,                        xfail,
-                                              top::test_lookahead_zero_short_bursts                xfail
+C6   Burst shorter than the fit window        top::test_short_bursts_noise,                        runs
+                                              top::test_lookahead_zero_short_bursts
 ==== ======================================== ==================================================== ========
 
 test_band_edge_cluster allocates only the last of the clusters that cover
@@ -222,7 +222,7 @@ ID     Case to cover                              Test                          
 ====== ========================================== ========================================== ========
 DR-01  Bursts ending before skip symbols, every   top::test_bursts_before_skip               runs
        tail symbol delivered
-DR-02  Back-to-back bursts of two users with      top::test_two_users_back_to_back           xfail
+DR-02  Back-to-back bursts of two users with      top::test_two_users_back_to_back           runs
        different channels and per-symbol phase
 DR-03  Two ML bursts back to back                 none (ML mode not built)                   none
 DR-04  presetn alone and rst_n alone after odd    top::test_core_reset_mid_traffic,          runs
@@ -233,16 +233,16 @@ DR-05  Offsets of k + 0.5 +- 0.05 subcarriers     top::test_frequency_offset_hal
 DR-06  Frame starts forced between writes, with   top::test_commit_frame_start               runs
        and without commit
 DR-07  Acquisition with non-default N and G       top::test_end_to_end at 128 and 512        runs
-DR-08  Worked layout with LA = 0, bursts of one   top::test_lookahead_zero_short_bursts      xfail
+DR-08  Worked layout with LA = 0, bursts of one   top::test_lookahead_zero_short_bursts      runs
        to four symbols
-DR-09  Sink held back until symbols drop          top::test_backpressure_drop                xfail
-DR-10  4096 to 128 and back at G = N/32           top::test_size_sequence_guard32            xfail
+DR-09  Sink held back until symbols drop          top::test_backpressure_drop                runs
+DR-10  4096 to 128 and back at G = N/32           top::test_size_sequence_guard32            runs
 DR-11  ML burst at 128 points, G = N/32           none (ML mode not built)                   none
 DR-12  Residual from the same pass, 0 to 30 dB    bittrue::test_time_fit_residual_precision  runs
 DR-13  Latency at every size and guard            top::test_latency_sink_ready,              xfail,
                                                   top::test_throughput                       runs
 DR-14  Rank-deficient channel, floor at minimum   top::test_rank_deficient_channel           xfail
-DR-15  Bursts of two to four symbols at a known   top::test_short_bursts_noise               xfail
+DR-15  Bursts of two to four symbols at a known   top::test_short_bursts_noise               runs
        SNR, noise estimate within tolerance
 DR-16  LA decrease with and without skip symbols  top::test_lookahead_decrease               runs
 ====== ========================================== ========================================== ========
@@ -319,7 +319,7 @@ AR-01 mrx_map at its largest per-frame overhead   top::test_map_overhead        
 AR-02 A core reset with every unit idle, then     top::test_idle_core_reset                  runs
       traffic, every LLR equal to the model
 AR-03 4096 to 128 and 4096 to 2048 under traffic  top::test_size_decrease_traffic (2048),    runs,
-      with no dropped sample                      top::test_size_sequence_guard32 (128)      xfail
+      with no dropped sample                      top::test_size_sequence_guard32 (128)      runs
 ===== =========================================== ========================================== ========
 
 test_map_overhead allocates every subcarrier of a 128-point symbol in
@@ -367,29 +367,24 @@ figures it measures to build/reports/top_figures.txt.
 
 The table below gives the wall time of the longest top-level cases, measured
 by ``python3 -m pytest -n 2 dv/top/test_top.py --durations=0`` on a machine
-shared with other jobs (load of about 30 on 8 cores). The 62 cases took
-4,484 s of worker time and 37.5 minutes of wall time on two workers. Every
-other case takes 4 to 90 s. The case at 4096 points that stalls
-(test_fft_size_decrease) ends at its cycle watchdog, a few symbol periods
-after its last sample.
+shared with other jobs (a load of about 35 on 8 cores). The 62 cases took
+5,925 s of worker time and 49.6 minutes of wall time on two workers. Every
+other case takes 1 to 100 s. test_fft_size_decrease stalls and ends at its
+cycle watchdog, four symbol periods of 4096 points after its last sample.
 
 ====================================== ============ ===============================
 Case                                   Wall time    Run
 ====================================== ============ ===============================
-test_latency_sink_ready[large-12]      379 s        4096 points, four guards
-test_fft_size_decrease                 345 s        4096 then 128 points, xfail
-test_size_sequence_guard32             242 s        4096, 128 and 4096 points
+test_latency_sink_ready[large-12]      357 s        4096 points, four guards
+test_fft_size_decrease                 355 s        4096 then 128 points, xfail
+test_backpressure_drop[small-11-18-14] 292 s        2048 points, sink held low
+test_latency_sink_ready[large-11]      252 s        2048 points, four guards
 test_size_decrease_traffic             227 s        4096 then 2048 points
-test_backpressure_drop[small-11-18-14] 212 s        2048 points, sink held low
-test_throughput                        207 s        4096 points, 70 % ready sink
-test_latency_sink_ready[large-11]      180 s        2048 points, four guards
-test_latency_sink_ready[small-11]      177 s        2048 points, four guards
-test_latency_sink_ready[large-10]      101 s        1024 points, four guards
+test_size_sequence_guard32             220 s        4096, 128 and 4096 points
+test_latency_sink_ready[small-11]      158 s        2048 points, four guards
+test_throughput                        158 s        4096 points, 70 % ready sink
+test_latency_sink_ready[large-10]      155 s        1024 points, four guards
 ====================================== ============ ===============================
-
-The latency cases at 2048 and 4096 points were shortened to bursts of three
-symbols after this measurement, and the watchdog of test_fft_size_decrease
-to four symbol periods after the stream.
 
 The items below stand as known issues until they are closed.
 
@@ -397,8 +392,8 @@ The items below stand as known issues until they are closed.
   criterion in the bit-true model. With stream values up to 8000 its
   rounding reaches 1.5 LSB against numpy.linalg.lstsq.
   bittrue::test_frequency_fit_matches_lstsq is marked xfail for this.
-* ML smoothing is not built in mrx_tfit and mrx_ffit (sections 10.7.4 and
-  10.8.1), so F10, DR-03, DR-11, SR2 and SR4 cannot pass.
+* DR-03, DR-11 and SR4 have no test in this file. The ML cases are in
+  dv/top/test_top_ml.py.
 * Sync tracking is not built, so C2 (a window step across the prefix
   boundary mid-burst) has no test. The power targets (F14, F15) are
   measured by the power tests at the top level, not by this file.
@@ -420,14 +415,14 @@ The items below stand as known issues until they are closed.
   N/32 the last map END of symbol n + LA comes 901 clocks after its last
   sample, against 6N = 768 in the architecture, and 325 clocks pass from it
   to the last LLR, against the 120 budgeted.
-* The models keep each cluster's last noise estimate where a window has no
-  residual (section 10.7.4 as amended). RTL without that rule takes
-  NOISE_FLOOR instead, so test_short_bursts_noise, test_two_users_back_to_back,
-  test_backpressure_drop and test_size_sequence_guard32 are expected
-  failures on it and pass on the RTL that has the rule.
 * test_fft_size_decrease (4096 points with LA = 6, then 100 symbols at 128
   points) stalls: no LLR leaves after 1.11 ms. The 4096, 128, 4096 sequence
   with LA = 1 at G = N/32 and the 4096 to 2048 change pass.
-* In the large build, a one-layer frame with LA = 0 gives zero layer-0 LLRs
-  (test_lookahead_zero_short_bursts), and a rank-deficient channel gives
-  some non-zero LLRs (test_rank_deficient_channel).
+* test_ml_burst_with_drop was written while ML smoothing was not built. It
+  still fails with the ML units merged, and that failure has not been
+  examined yet.
+* A rank-deficient channel gives some non-zero LLRs
+  (test_rank_deficient_channel): the estimated channel keeps the
+  determinant a few LSB above zero, and the RTL does not yet have the
+  RANK_LOG2 threshold of section 10.9.3 step 6 as amended, which the
+  bit-true model follows.

@@ -948,19 +948,14 @@ def xfail(reason):
     return pytest.mark.xfail(strict=False, reason=reason)
 
 
-ml_not_built = xfail("ML smoothing is not built in mrx_tfit and mrx_ffit (datasheet sections 10.7.4 and 10.8.1)")
-one_layer_frame = xfail(
-    "in the large build every layer-0 LLR of this one-layer frame with LA = 0 is zero, while the bit-true "
-    "model gives full-scale LLRs; the small build and the large worked-layout case pass, cause not isolated"
+ml_not_built = xfail(
+    "first written while ML smoothing was not built; it still fails with the ML units merged, and that "
+    "failure has not been examined yet"
 )
 rank_not_zero = xfail(
-    "with both layers through one channel at the minimum noise floor some LLRs are not zero; cause not isolated"
-)
-kept_noise_rule = xfail(
-    "where a segment restarts after an earlier one (a later burst, a drop), the RTL takes NOISE_FLOOR for a "
-    "cluster without a residual, where the datasheet as amended (10.7.4) and the models keep the cluster's "
-    "last estimate, so LLRs and noise estimates differ (a two-symbol burst gets an estimate 58 to 62 dB "
-    "below the true noise); every case passes against the RTL that has the rule"
+    "with both layers through one channel at the minimum noise floor some LLRs are not zero: the two layers "
+    "are estimated from different pilots, so the determinant stays a few LSB above zero; the datasheet as "
+    "amended (10.9.3 step 6) takes D < (g(0) g(1)) >> RANK_LOG2 as rank-deficient, which this RTL lacks"
 )
 size_change_stall = xfail(
     "after the 4096 to 128 point change no LLR leaves after 1.11 ms and the cycle watchdog fires "
@@ -984,13 +979,11 @@ def test_backpressure_random(build):
     run_top("backpressure_random", build, 7)
 
 
-@kept_noise_rule
 @pytest.mark.parametrize("build,fft_log2,burst,hold", [("large", 7, 40, 24), ("small", 11, 18, 14)])
 def test_backpressure_drop(build, fft_log2, burst, hold):
     run_top("backpressure_drop", build, fft_log2, extra_env={"MRX_BURST": str(burst), "MRX_HOLD": str(hold)})
 
 
-@kept_noise_rule
 @pytest.mark.parametrize("build", BUILDS)
 def test_two_users_back_to_back(build):
     run_top("two_users_back_to_back", build, 7)
@@ -1001,7 +994,7 @@ def test_bursts_before_skip(build):
     run_top("bursts_before_skip", build, 7)
 
 
-@pytest.mark.parametrize("build", [pytest.param("large", marks=one_layer_frame), "small"])
+@pytest.mark.parametrize("build", BUILDS)
 def test_lookahead_zero_short_bursts(build):
     run_top("lookahead_zero_short_bursts", build, 7)
 
@@ -1086,7 +1079,6 @@ def test_size_and_pattern_change(build):
     run_top("size_and_pattern_change", build)
 
 
-@kept_noise_rule
 @pytest.mark.parametrize("build", BUILDS)
 def test_short_bursts_noise(build):
     run_top("short_bursts_noise", build)
@@ -1101,7 +1093,6 @@ def test_lookahead_decrease(skips):
     run_top("lookahead_decrease", "large", extra_env={"MRX_SKIPS": skips})
 
 
-@kept_noise_rule
 def test_size_sequence_guard32():
     run_top("size_sequence_guard32", "large")
 
