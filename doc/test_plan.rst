@@ -194,7 +194,7 @@ The table below lists the corner cases of the requirements.
 ID   Corner case                              Test                                                 Status
 ==== ======================================== ==================================================== ========
 C1   Frequency offset near half a subcarrier  top::test_frequency_offset_half_subcarrier           runs
-C2   Window step across the prefix boundary   none (sync tracking is not built)                    none
+C2   Window step across the prefix boundary   none in test_top.py                                  none
      mid-burst
 C3   One allocated cluster at the band edge   top::test_band_edge_cluster                          runs
 C4   FFT-size and pattern change between      top::test_size_and_pattern_change,                   runs,
@@ -224,7 +224,7 @@ DR-01  Bursts ending before skip symbols, every   top::test_bursts_before_skip  
        tail symbol delivered
 DR-02  Back-to-back bursts of two users with      top::test_two_users_back_to_back           runs
        different channels and per-symbol phase
-DR-03  Two ML bursts back to back                 none (ML mode not built)                   none
+DR-03  Two ML bursts back to back                 none in test_top.py                        none
 DR-04  presetn alone and rst_n alone after odd    top::test_core_reset_mid_traffic,          runs
        and even transfer counts (parity is        top::test_apb_reset_mid_traffic
        controlled for presetn only)
@@ -237,7 +237,7 @@ DR-08  Worked layout with LA = 0, bursts of one   top::test_lookahead_zero_short
        to four symbols
 DR-09  Sink held back until symbols drop          top::test_backpressure_drop                runs
 DR-10  4096 to 128 and back at G = N/32           top::test_size_sequence_guard32            runs
-DR-11  ML burst at 128 points, G = N/32           none (ML mode not built)                   none
+DR-11  ML burst at 128 points, G = N/32           none in test_top.py                        none
 DR-12  Residual from the same pass, 0 to 30 dB    bittrue::test_time_fit_residual_precision  runs
 DR-13  Latency at every size and guard            top::test_latency_sink_ready,              xfail,
                                                   top::test_throughput                       runs
@@ -295,7 +295,7 @@ SR2  A dropped symbol in an ML burst neither      top::test_ml_burst_with_drop  
      stalls the receiver nor leaks a bank
 SR3  Every clock-gate enable is forced on during  top::test_gates_open_in_reset              runs
      reset, so powered-down lanes reset
-SR4  Timing step after the preamble of an ML      none (ML mode not built)                   none
+SR4  Timing step after the preamble of an ML      none in test_top.py                        none
      burst, ramp removed by mrx_map
 SR5  Integer offset is the cross-correlator's     top::test_frequency_offset_half_subcarrier runs
      estimate rounded directly
@@ -368,8 +368,10 @@ figures it measures to build/reports/top_figures.txt.
 The table below gives the wall time of the longest top-level cases, measured
 by ``python3 -m pytest -n 2 dv/top/test_top.py --durations=0`` on a machine
 shared with other jobs (a load of about 35 on 8 cores). The 62 cases took
-5,925 s of worker time and 49.6 minutes of wall time on two workers. Every
-other case takes 1 to 100 s. test_fft_size_decrease stalls and ends at its
+5,925 s of worker time and 49.6 minutes of wall time on two workers,
+including one Verilator build of each parameter set (about ten minutes
+each on that machine, counted in the first case of each build). Every other
+case takes 1 to 100 s. test_fft_size_decrease stalls and ends at its
 cycle watchdog, four symbol periods of 4096 points after its last sample.
 
 ====================================== ============ ===============================
@@ -392,28 +394,25 @@ The items below stand as known issues until they are closed.
   criterion in the bit-true model. With stream values up to 8000 its
   rounding reaches 1.5 LSB against numpy.linalg.lstsq.
   bittrue::test_frequency_fit_matches_lstsq is marked xfail for this.
-* DR-03, DR-11 and SR4 have no test in this file. The ML cases are in
-  dv/top/test_top_ml.py.
-* Sync tracking is not built, so C2 (a window step across the prefix
-  boundary mid-burst) has no test. The power targets (F14, F15) are
-  measured by the power tests at the top level, not by this file.
+* DR-03, DR-11, SR4 and C2 have no case in dv/top/test_top.py.
+* The power targets (F14, F15) have no case in dv/top/test_top.py.
 * The CPE angle and phasor of section 10.6.4 are specified to within 4 LSB,
   not bit for bit. The bit-true chain is equalized with the design's phasor
   after checking it against the model's reference within that tolerance.
 * With at most 4Q+1 taps, a roll-off of 0.25 leaves cross terms of about 0.09
   between neighbouring filter shifts, and the float model then reconstructs
   a short channel only to about -19 dB. The tests use a roll-off of 0.5.
-* Latency (F13, DR-13) is measured to the last sample of symbol period
-  n + LA. For the last LA symbols of a burst that period lies past the
+* Latency (F13, DR-13) is measured, as the requirement words it, to the
+  last sample of symbol period n + LA, whatever that symbol's kind. For the last LA symbols of a burst that period lies past the
   burst, because the architecture runs the fits released at a segment end
   over the next LA periods. Counted from the burst's last symbol instead,
-  the last symbol of a burst takes 1.93 to 2.91 symbol periods, and the test
+  the last symbol of a burst takes 1.51 to 2.92 symbol periods, and the test
   reports that figure beside the other.
-* test_latency_sink_ready misses the target at 128 points (1.88 to 2.32
+* test_latency_sink_ready misses the target at 128 points (1.88 to 2.33
   symbol periods from N/4 to N/32) and at 256 points (2.05 at N/32) in the
   large build, and is kept as an expected failure there. At 128 points and
   N/32 the last map END of symbol n + LA comes 901 clocks after its last
-  sample, against 6N = 768 in the architecture, and 325 clocks pass from it
+  sample, against 6N = 768 in the architecture, and 328 clocks pass from it
   to the last LLR, against the 120 budgeted.
 * test_fft_size_decrease (4096 points with LA = 6, then 100 symbols at 128
   points) stalls: no LLR leaves after 1.11 ms. The 4096, 128, 4096 sequence

@@ -1041,9 +1041,9 @@ def test_ml_burst_with_drop():
 
 latency_missed = xfail(
     "latency above two symbol periods with the sink always ready in the large build: at 128 points 1.88, "
-    "2.09, 2.21 and 2.32 periods at N/4 to N/32, at 256 points 2.05 at N/32; at 128 points and N/32 the "
+    "2.09, 2.21 and 2.33 periods at N/4 to N/32, at 256 points 2.05 at N/32; at 128 points and N/32 the "
     "last map END of symbol n + LA comes 901 clocks after its last sample (6N = 768 in the architecture), "
-    "the fit waits for it, and mrx_eq's 2 clocks per RE then end the symbol at 1226 against 1056"
+    "the fit waits for it, and mrx_eq's 2 clocks per RE then end the symbol at 1229 against 1056"
 )
 LATENCY_CASES = [pytest.param("large", size, marks=latency_missed) for size in (7, 8)]
 LATENCY_CASES += [("large", size) for size in range(9, 13)] + [("small", size) for size in (7, 9, 11)]
