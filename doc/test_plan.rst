@@ -415,8 +415,9 @@ The items below stand as known issues until they are closed.
   sample, against 6N = 768 in the architecture, and 328 clocks pass from it
   to the last LLR, against the 120 budgeted.
 * test_fft_size_decrease (4096 points with LA = 6, then 100 symbols at 128
-  points) stalls: no LLR leaves after 1.11 ms. The 4096, 128, 4096 sequence
-  with LA = 1 at G = N/32 and the 4096 to 2048 change pass.
+  points) fails: mrx_map drops 66 of the 100 small symbols (MAP_DROP), with
+  no window drop, so the case ends at its cycle watchdog. The 4096, 128,
+  4096 sequence with LA = 1 at G = N/32 and the 4096 to 2048 change pass.
 * test_ml_burst_with_drop was written while ML smoothing was not built. It
   still fails with the ML units merged, and that failure has not been
   examined yet.

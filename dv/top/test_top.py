@@ -958,8 +958,10 @@ rank_not_zero = xfail(
     "amended (10.9.3 step 6) takes D < (g(0) g(1)) >> RANK_LOG2 as rank-deficient, which this RTL lacks"
 )
 size_change_stall = xfail(
-    "after the 4096 to 128 point change no LLR leaves after 1.11 ms and the cycle watchdog fires "
-    "(a stall; the earlier ffit framing break is fixed), cause not isolated"
+    "mrx_map drops 66 of the 100 symbols at 128 points (MAP_DROP 66, map status word 4 0x42, no CP_DROP) "
+    "after the 4096-point burst with LA = 6, so the collection waits for symbols that never come until the "
+    "cycle watchdog; the LA tail fits of the 4096-point symbols, released at the burst end, hold history "
+    "slots while the small symbols arrive, cause not isolated further"
 )
 
 
