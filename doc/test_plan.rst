@@ -371,7 +371,7 @@ shared with other jobs (a load of about 35 on 8 cores). The 62 cases took
 5,925 s of worker time and 49.6 minutes of wall time on two workers,
 including one Verilator build of each parameter set (about ten minutes
 each on that machine, counted in the first case of each build). Every other
-case takes 1 to 100 s. test_fft_size_decrease stalls and ends at its
+case takes 1 to 100 s. test_fft_size_decrease ends at its
 cycle watchdog, four symbol periods of 4096 points after its last sample.
 
 ====================================== ============ ===============================
