@@ -149,8 +149,8 @@ F15  Powered-down antennas get no enabled     none at the top level             
      cycle
 F16  Reset of each domain alone, mid-traffic, top::test_core_reset_mid_traffic,                    runs
      access in the first cycle after it       top::test_apb_reset_mid_traffic
-F17  Backpressure on the LLR port             top::test_backpressure_random,                       runs,
-                                              top::test_backpressure_drop                          xfail
+F17  Backpressure on the LLR port             top::test_backpressure_random,                       runs
+                                              top::test_backpressure_drop
 F18  Max-log LLR scaled by SINR, 8-bit        bittrue::test_demapper_matches_maxlog,               runs
      saturation                               bittrue::test_chain_llrs_follow_float_model
 F19  Jakes fading bounded by the Doppler      models::test_jakes_spectrum_is_bounded_by_doppler,   runs
@@ -194,15 +194,15 @@ The table below lists the corner cases of the requirements.
 ID   Corner case                              Test                                                 Status
 ==== ======================================== ==================================================== ========
 C1   Frequency offset near half a subcarrier  top::test_frequency_offset_half_subcarrier           runs
-C2   Window step across the prefix boundary   none (sync tracking is not built)                    none
+C2   Window step across the prefix boundary   none in test_top.py                                  none
      mid-burst
 C3   One allocated cluster at the band edge   top::test_band_edge_cluster                          runs
 C4   FFT-size and pattern change between      top::test_size_and_pattern_change,                   runs,
      frames under traffic                     top::test_fft_size_decrease                          xfail
 C5   Rank-deficient channel                   top::test_rank_deficient_channel,                    xfail,
                                               bittrue::test_rank_deficient_channel_gives_zero      runs
-C6   Burst shorter than the fit window        top::test_short_bursts_noise,                        xfail,
-                                              top::test_lookahead_zero_short_bursts                xfail
+C6   Burst shorter than the fit window        top::test_short_bursts_noise,                        runs
+                                              top::test_lookahead_zero_short_bursts
 ==== ======================================== ==================================================== ========
 
 test_band_edge_cluster allocates only the last of the clusters that cover
@@ -222,9 +222,9 @@ ID     Case to cover                              Test                          
 ====== ========================================== ========================================== ========
 DR-01  Bursts ending before skip symbols, every   top::test_bursts_before_skip               runs
        tail symbol delivered
-DR-02  Back-to-back bursts of two users with      top::test_two_users_back_to_back           xfail
+DR-02  Back-to-back bursts of two users with      top::test_two_users_back_to_back           runs
        different channels and per-symbol phase
-DR-03  Two ML bursts back to back                 none (ML mode not built)                   none
+DR-03  Two ML bursts back to back                 none in test_top.py                        none
 DR-04  presetn alone and rst_n alone after odd    top::test_core_reset_mid_traffic,          runs
        and even transfer counts (parity is        top::test_apb_reset_mid_traffic
        controlled for presetn only)
@@ -233,16 +233,16 @@ DR-05  Offsets of k + 0.5 +- 0.05 subcarriers     top::test_frequency_offset_hal
 DR-06  Frame starts forced between writes, with   top::test_commit_frame_start               runs
        and without commit
 DR-07  Acquisition with non-default N and G       top::test_end_to_end at 128 and 512        runs
-DR-08  Worked layout with LA = 0, bursts of one   top::test_lookahead_zero_short_bursts      xfail
+DR-08  Worked layout with LA = 0, bursts of one   top::test_lookahead_zero_short_bursts      runs
        to four symbols
-DR-09  Sink held back until symbols drop          top::test_backpressure_drop                xfail
-DR-10  4096 to 128 and back at G = N/32           top::test_size_sequence_guard32            xfail
-DR-11  ML burst at 128 points, G = N/32           none (ML mode not built)                   none
+DR-09  Sink held back until symbols drop          top::test_backpressure_drop                runs
+DR-10  4096 to 128 and back at G = N/32           top::test_size_sequence_guard32            runs
+DR-11  ML burst at 128 points, G = N/32           none in test_top.py                        none
 DR-12  Residual from the same pass, 0 to 30 dB    bittrue::test_time_fit_residual_precision  runs
 DR-13  Latency at every size and guard            top::test_latency_sink_ready,              xfail,
                                                   top::test_throughput                       runs
 DR-14  Rank-deficient channel, floor at minimum   top::test_rank_deficient_channel           xfail
-DR-15  Bursts of two to four symbols at a known   top::test_short_bursts_noise               xfail
+DR-15  Bursts of two to four symbols at a known   top::test_short_bursts_noise               runs
        SNR, noise estimate within tolerance
 DR-16  LA decrease with and without skip symbols  top::test_lookahead_decrease               runs
 ====== ========================================== ========================================== ========
@@ -295,7 +295,7 @@ SR2  A dropped symbol in an ML burst neither      top::test_ml_burst_with_drop  
      stalls the receiver nor leaks a bank
 SR3  Every clock-gate enable is forced on during  top::test_gates_open_in_reset              runs
      reset, so powered-down lanes reset
-SR4  Timing step after the preamble of an ML      none (ML mode not built)                   none
+SR4  Timing step after the preamble of an ML      none in test_top.py                        none
      burst, ramp removed by mrx_map
 SR5  Integer offset is the cross-correlator's     top::test_frequency_offset_half_subcarrier runs
      estimate rounded directly
@@ -319,7 +319,7 @@ AR-01 mrx_map at its largest per-frame overhead   top::test_map_overhead        
 AR-02 A core reset with every unit idle, then     top::test_idle_core_reset                  runs
       traffic, every LLR equal to the model
 AR-03 4096 to 128 and 4096 to 2048 under traffic  top::test_size_decrease_traffic (2048),    runs,
-      with no dropped sample                      top::test_size_sequence_guard32 (128)      xfail
+      with no dropped sample                      top::test_size_sequence_guard32 (128)      runs
 ===== =========================================== ========================================== ========
 
 test_map_overhead allocates every subcarrier of a 128-point symbol in
@@ -367,29 +367,26 @@ figures it measures to build/reports/top_figures.txt.
 
 The table below gives the wall time of the longest top-level cases, measured
 by ``python3 -m pytest -n 2 dv/top/test_top.py --durations=0`` on a machine
-shared with other jobs (load of about 30 on 8 cores). The 62 cases took
-4,484 s of worker time and 37.5 minutes of wall time on two workers. Every
-other case takes 4 to 90 s. The case at 4096 points that stalls
-(test_fft_size_decrease) ends at its cycle watchdog, a few symbol periods
-after its last sample.
+shared with other jobs (a load of about 35 on 8 cores). The 62 cases took
+5,925 s of worker time and 49.6 minutes of wall time on two workers,
+including one Verilator build of each parameter set (about ten minutes
+each on that machine, counted in the first case of each build). Every other
+case takes 1 to 100 s. test_fft_size_decrease ends at its
+cycle watchdog, four symbol periods of 4096 points after its last sample.
 
 ====================================== ============ ===============================
 Case                                   Wall time    Run
 ====================================== ============ ===============================
-test_latency_sink_ready[large-12]      379 s        4096 points, four guards
-test_fft_size_decrease                 345 s        4096 then 128 points, xfail
-test_size_sequence_guard32             242 s        4096, 128 and 4096 points
+test_latency_sink_ready[large-12]      357 s        4096 points, four guards
+test_fft_size_decrease                 355 s        4096 then 128 points, xfail
+test_backpressure_drop[small-11-18-14] 292 s        2048 points, sink held low
+test_latency_sink_ready[large-11]      252 s        2048 points, four guards
 test_size_decrease_traffic             227 s        4096 then 2048 points
-test_backpressure_drop[small-11-18-14] 212 s        2048 points, sink held low
-test_throughput                        207 s        4096 points, 70 % ready sink
-test_latency_sink_ready[large-11]      180 s        2048 points, four guards
-test_latency_sink_ready[small-11]      177 s        2048 points, four guards
-test_latency_sink_ready[large-10]      101 s        1024 points, four guards
+test_size_sequence_guard32             220 s        4096, 128 and 4096 points
+test_latency_sink_ready[small-11]      158 s        2048 points, four guards
+test_throughput                        158 s        4096 points, 70 % ready sink
+test_latency_sink_ready[large-10]      155 s        1024 points, four guards
 ====================================== ============ ===============================
-
-The latency cases at 2048 and 4096 points were shortened to bursts of three
-symbols after this measurement, and the watchdog of test_fft_size_decrease
-to four symbol periods after the stream.
 
 The items below stand as known issues until they are closed.
 
@@ -397,37 +394,35 @@ The items below stand as known issues until they are closed.
   criterion in the bit-true model. With stream values up to 8000 its
   rounding reaches 1.5 LSB against numpy.linalg.lstsq.
   bittrue::test_frequency_fit_matches_lstsq is marked xfail for this.
-* ML smoothing is not built in mrx_tfit and mrx_ffit (sections 10.7.4 and
-  10.8.1), so F10, DR-03, DR-11, SR2 and SR4 cannot pass.
-* Sync tracking is not built, so C2 (a window step across the prefix
-  boundary mid-burst) has no test. The power targets (F14, F15) are
-  measured by the power tests at the top level, not by this file.
+* DR-03, DR-11, SR4 and C2 have no case in dv/top/test_top.py.
+* The power targets (F14, F15) have no case in dv/top/test_top.py.
 * The CPE angle and phasor of section 10.6.4 are specified to within 4 LSB,
   not bit for bit. The bit-true chain is equalized with the design's phasor
   after checking it against the model's reference within that tolerance.
 * With at most 4Q+1 taps, a roll-off of 0.25 leaves cross terms of about 0.09
   between neighbouring filter shifts, and the float model then reconstructs
   a short channel only to about -19 dB. The tests use a roll-off of 0.5.
-* Latency (F13, DR-13) is measured to the last sample of symbol period
-  n + LA. For the last LA symbols of a burst that period lies past the
+* Latency (F13, DR-13) is measured, as the requirement words it, to the
+  last sample of symbol period n + LA, whatever that symbol's kind. For the last LA symbols of a burst that period lies past the
   burst, because the architecture runs the fits released at a segment end
   over the next LA periods. Counted from the burst's last symbol instead,
-  the last symbol of a burst takes 1.93 to 2.91 symbol periods, and the test
+  the last symbol of a burst takes 1.51 to 2.92 symbol periods, and the test
   reports that figure beside the other.
-* test_latency_sink_ready misses the target at 128 points (1.88 to 2.32
+* test_latency_sink_ready misses the target at 128 points (1.88 to 2.33
   symbol periods from N/4 to N/32) and at 256 points (2.05 at N/32) in the
   large build, and is kept as an expected failure there. At 128 points and
   N/32 the last map END of symbol n + LA comes 901 clocks after its last
-  sample, against 6N = 768 in the architecture, and 325 clocks pass from it
+  sample, against 6N = 768 in the architecture, and 328 clocks pass from it
   to the last LLR, against the 120 budgeted.
-* The models keep each cluster's last noise estimate where a window has no
-  residual (section 10.7.4 as amended). RTL without that rule takes
-  NOISE_FLOOR instead, so test_short_bursts_noise, test_two_users_back_to_back,
-  test_backpressure_drop and test_size_sequence_guard32 are expected
-  failures on it and pass on the RTL that has the rule.
 * test_fft_size_decrease (4096 points with LA = 6, then 100 symbols at 128
-  points) stalls: no LLR leaves after 1.11 ms. The 4096, 128, 4096 sequence
-  with LA = 1 at G = N/32 and the 4096 to 2048 change pass.
-* In the large build, a one-layer frame with LA = 0 gives zero layer-0 LLRs
-  (test_lookahead_zero_short_bursts), and a rank-deficient channel gives
-  some non-zero LLRs (test_rank_deficient_channel).
+  points) fails: mrx_map drops 66 of the 100 small symbols (MAP_DROP), with
+  no window drop, so the case ends at its cycle watchdog. The 4096, 128,
+  4096 sequence with LA = 1 at G = N/32 and the 4096 to 2048 change pass.
+* test_ml_burst_with_drop was written while ML smoothing was not built. It
+  still fails with the ML units merged, and that failure has not been
+  examined yet.
+* A rank-deficient channel gives some non-zero LLRs
+  (test_rank_deficient_channel): the estimated channel keeps the
+  determinant a few LSB above zero, and the RTL does not yet have the
+  RANK_LOG2 threshold of section 10.9.3 step 6 as amended, which the
+  bit-true model follows.
