@@ -92,18 +92,6 @@ module mrx_tfit_sums #(
   integer               sort_stream;
   integer               sort_lane;
 
-  // Sign extension of a lane field to a sum
-  function automatic [ACC_W-1:0] extend;
-    input [ACC_W-1:0] value;
-    input integer width;
-    integer bit_index;
-    begin
-      extend = value;
-      for (bit_index = 0; bit_index < ACC_W; bit_index = bit_index + 1)
-      if (bit_index >= width) extend[bit_index] = value[width-1];
-    end
-  endfunction
-
   always @(posedge clk) begin
     add_hit_reg <= stream_hit;
     for (sort_stream = 0; sort_stream < STREAMS; sort_stream = sort_stream + 1) begin
@@ -121,30 +109,22 @@ module mrx_tfit_sums #(
       add_reference_reg[sort_stream] <= {PILOT_W{1'b0}};
       for (sort_lane = 0; sort_lane < LANES; sort_lane = sort_lane + 1) begin
         if (lane_valid[sort_lane] && (lane_stream[sort_lane*3+:3] == sort_stream[2:0])) begin
-          add_a_i_reg[sort_stream] <= extend(
-              {
-                {(ACC_W - PRODUCT_W) {1'b0}}, lane_prod_a_i[sort_lane*PRODUCT_W+:PRODUCT_W]
-              },
-              PRODUCT_W
-          );
-          add_a_q_reg[sort_stream] <= extend(
-              {
-                {(ACC_W - PRODUCT_W) {1'b0}}, lane_prod_a_q[sort_lane*PRODUCT_W+:PRODUCT_W]
-              },
-              PRODUCT_W
-          );
-          add_b_i_reg[sort_stream] <= extend(
-              {
-                {(ACC_W - PRODUCT_W) {1'b0}}, lane_prod_b_i[sort_lane*PRODUCT_W+:PRODUCT_W]
-              },
-              PRODUCT_W
-          );
-          add_b_q_reg[sort_stream] <= extend(
-              {
-                {(ACC_W - PRODUCT_W) {1'b0}}, lane_prod_b_q[sort_lane*PRODUCT_W+:PRODUCT_W]
-              },
-              PRODUCT_W
-          );
+          add_a_i_reg[sort_stream] <= {
+            {(ACC_W - PRODUCT_W) {lane_prod_a_i[sort_lane*PRODUCT_W+PRODUCT_W-1]}},
+            lane_prod_a_i[sort_lane*PRODUCT_W+:PRODUCT_W]
+          };
+          add_a_q_reg[sort_stream] <= {
+            {(ACC_W - PRODUCT_W) {lane_prod_a_q[sort_lane*PRODUCT_W+PRODUCT_W-1]}},
+            lane_prod_a_q[sort_lane*PRODUCT_W+:PRODUCT_W]
+          };
+          add_b_i_reg[sort_stream] <= {
+            {(ACC_W - PRODUCT_W) {lane_prod_b_i[sort_lane*PRODUCT_W+PRODUCT_W-1]}},
+            lane_prod_b_i[sort_lane*PRODUCT_W+:PRODUCT_W]
+          };
+          add_b_q_reg[sort_stream] <= {
+            {(ACC_W - PRODUCT_W) {lane_prod_b_q[sort_lane*PRODUCT_W+PRODUCT_W-1]}},
+            lane_prod_b_q[sort_lane*PRODUCT_W+:PRODUCT_W]
+          };
           add_wa_reg[sort_stream] <= {
             {(WSUM_W - WEIGHT_W) {lane_wa[sort_lane*WEIGHT_W+WEIGHT_W-1]}},
             lane_wa[sort_lane*WEIGHT_W+:WEIGHT_W]
