@@ -266,19 +266,19 @@ Event                                           G = N/4    G = N/32
 mrx_fft output of antenna 3 of n + LA ready     734        734
 mrx_map pass of antenna 3 ends                  840        840
 pilots of antenna 3 in the history (mrx_ls)     846        848
-first RE of symbol n enters mrx_eq              912        912
-fit of symbol n ends (mrx_tfit)                 934        936
-last RE of symbol n enters mrx_eq               1054       1054
-last RE of symbol n leaves mrx_eq               1086       1088
-last LLR of symbol n (mrx_llr)                  1116       1118
+first RE of symbol n enters mrx_eq              914        914
+fit of symbol n ends (mrx_tfit)                 936        938
+last RE of symbol n enters mrx_eq               1056       1056
+last RE of symbol n leaves mrx_eq               1088       1090
+last LLR of symbol n (mrx_llr)                  1118       1120
 =============================================== ========== ===========
 
-The equalizer pass itself takes 2D = 144 clocks, and mrx_eq and mrx_llr
-add 32 and 30 clocks behind it. The fit of antenna a starts only once
+The equalizer pass itself takes 2D = 142 to 144 clocks, and mrx_eq and
+mrx_llr add 32 to 34 and 30 clocks behind it. The fit of antenna a starts only once
 antenna a's pilots of symbol n + LA are all in the history, so the pass of
 the last antenna waits for the whole map pass of that antenna. At
-G = N/32 the last LLR therefore leaves 62 clocks after the target, 2.12
-symbol periods, and at G = N/4 it leaves at 1.74 symbol periods.
+G = N/32 the last LLR therefore leaves 64 clocks after the target, 2.12
+symbol periods, and at G = N/4 it leaves at 1.75 symbol periods.
 
 10.9.7 Control and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~
