@@ -421,8 +421,12 @@ module mrx_eq_solve #(
     integer lay;
 
     for (lay = 0; lay < L; lay = lay + 1) begin
-      sym_i_r12[lay] <= u_zero_r11[lay] ? 16'sd0 : saturate16(widen(sym_i_r11[lay]) >>> 16);
-      sym_q_r12[lay] <= u_zero_r11[lay] ? 16'sd0 : saturate16(widen(sym_q_r11[lay]) >>> 16);
+      sym_i_r12[lay] <= (u_zero_r11[lay] | rank_r11) ? 16'sd0 : saturate16(
+          widen(sym_i_r11[lay]) >>> 16
+      );
+      sym_q_r12[lay] <= (u_zero_r11[lay] | rank_r11) ? 16'sd0 : saturate16(
+          widen(sym_q_r11[lay]) >>> 16
+      );
       ratio_r12[lay] <= ratio_r11[lay];
       exp_r12[lay] <= 1 - $signed({3'b000, ratio_lz_r11[lay]}) + exp_diff_r11[lay];
       normal_shift_r12[lay] <= 5'd20 - ratio_lz_r11[lay][4:0];

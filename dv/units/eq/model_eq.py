@@ -119,7 +119,7 @@ def equalize(h, y, noise, floor, phasor, ant_mask=None, rank_log2=10):
     nni = sat16((ni * (2 ** lzu)) >> 17)
     xr = sat16((nnr * ru.astype(object)) >> 16)
     xi = sat16((nni * ru.astype(object)) >> 16)
-    zero_u = u_i == 0
+    zero_u = (u_i == 0) | rank[:, None]
     xr = np.where(zero_u, 0, xr)
     xi = np.where(zero_u, 0, xi)
 
