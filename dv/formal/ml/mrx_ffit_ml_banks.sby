@@ -13,11 +13,14 @@ read -formal -I. mrx_ram_sp.v mrx_fifo.v mrx_lzc.v mrx_mul_split.v mrx_map_sine_
 read -formal -I. mrx_ffit_ml_rotate.v mrx_ffit_ml_taps.v mrx_ffit_ml_walk.v mrx_ffit_ml_intake.v
 read -formal -I. mrx_ffit_ml_filter.v mrx_ffit_ml_pass.v mrx_ffit_ml_cpe.v mrx_ffit_ml_bank.v mrx_ffit_ml.v
 read -formal -I. mrx_ffit_ml_banks_harness.sv
+hierarchy -top mrx_ffit_ml_banks_harness
 # The RAM, the pass datapath and the CPE sums are free: only requests and
 # their job reach the property, and pass requests are taken only inside a job
-blackbox mrx_ffit_ml_bank mrx_ffit_ml_pass mrx_ffit_ml_rotate mrx_ffit_ml_cpe
+blackbox *ml_bank *ml_pass *ml_rotate *ml_cpe
+cutpoint -blackbox
 prep -top mrx_ffit_ml_banks_harness
-# Undefined constants (unassigned default branches) take any value
+# Reads of table arrays past their last entry take any value
+memory_map
 setundef -anyseq
 
 [files]
