@@ -302,7 +302,8 @@ ML_TAPS of the bank with Q = 0  the burst keeps its bank but has no filter: its
                                 preambles pulse ML_DROP and its data symbols
                                 are erased
 a preamble of the burst arrives the burst's data symbols are erased (a lost
-as a DROP marker                preamble)
+as a DROP marker                preamble), and its later preambles are not
+                                accumulated
 fewer than M preambles of some  the burst's data symbols are erased
 layer before its first data
 symbol
@@ -312,7 +313,12 @@ mrx_ffit towards mrx_eq         when that symbol is a DROP marker
 
 A bank is therefore owned by its burst from the burst's first symbol until
 its last data symbol has been equalized, and no preamble of a later burst
-writes it in between. An erased data symbol is sent as in 10.8.1 with
+writes it in between. Every symbol of a burst with a bank that waits for
+the bank (a data symbol, or the burst's last symbol) is held until every
+pass of the bank has ended, also when the burst is erased, so a bank is
+never released while a pass still writes it. The release takes effect when
+mrx_eq accepts the last beat of the symbol, whatever the LLR sink does
+later. An erased data symbol is sent as in 10.8.1 with
 ffit_eq_erase set and H zero, so its LLRs are zero and carry the erasure
 flag in TUSER. Such a symbol raises no ERASE event. A lost data symbol of
 an ML burst passes as a marker and does not disturb the bank, and a lost
