@@ -204,7 +204,9 @@ The ML RAM holds the sum A(sc) of the ramped estimates of the preambles of
 one layer, for every antenna, as 20-bit signed I and Q. The first preamble
 of a layer in the burst writes its values, the next M - 1 add theirs. The
 sum of eight 16-bit values cannot overflow, so A is exact. Preambles of a
-layer beyond the M-th are ignored. Pilots of a preamble frame of an
+layer beyond the M-th are ignored, and so is a preamble that follows a data
+symbol of its burst or ends the burst, because the bank may already be read
+or released by then. Pilots of a preamble frame of an
 antenna outside ANT_MASK are never received, so every preamble of a burst
 must carry the same ANT_MASK.
 

@@ -260,6 +260,10 @@ module mrx_ffit_ml #(
 
   assign job_start = job_valid & !running_reg;
 
+  // A pass counts as ended only inside its job, and a new request of a
+  // sub-bank is kept even when a pass of the same sub-bank ends with it
+  wire pass_end = pass_done & running_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       pending_reg     <= {2 * PAIRS{1'b0}};
@@ -267,16 +271,16 @@ module mrx_ffit_ml #(
       running_job_reg <= {(SUB_W + 1) {1'b0}};
       passes_count    <= 32'd0;
     end else begin
-      if (trigger_valid) pending_reg[{trigger_bank, trigger_sub}] <= 1'b1;
       if (job_start) begin
         running_reg     <= 1'b1;
         running_job_reg <= job;
       end
-      if (pass_done) begin
-        running_reg                   <= 1'b0;
-        pending_reg[running_job_reg]  <= 1'b0;
-        passes_count                  <= passes_count + 32'd1;
+      if (pass_end) begin
+        running_reg                  <= 1'b0;
+        pending_reg[running_job_reg] <= 1'b0;
+        passes_count                 <= passes_count + 32'd1;
       end
+      if (trigger_valid) pending_reg[{trigger_bank, trigger_sub}] <= 1'b1;
     end
   end
 
@@ -439,7 +443,7 @@ module mrx_ffit_ml #(
         residual_low_reg[claim_bank]  <= 32'd0;
         residual_high_reg[claim_bank] <= 16'd0;
       end
-      if (pass_done) begin
+      if (pass_end) begin
         residual_low_reg[done_bank]  <= low_sum[31:0];
         residual_high_reg[done_bank] <= residual_high_reg[done_bank] + pass_residual[47:32];
         residual_carry_reg           <= low_sum[32];
@@ -472,7 +476,7 @@ module mrx_ffit_ml #(
     end
   endgenerate
 
-  wire noise_start = (noise_stage_reg == 5'd0) & (|bank_quiet) & !residual_carry_reg & !pass_done;
+  wire noise_start = (noise_stage_reg == 5'd0) & (|bank_quiet) & !residual_carry_reg & !pass_end;
   wire [5:0] leading;
   /* verilator lint_off UNUSEDSIGNAL */
   wire leading_zero;

@@ -210,7 +210,10 @@ module mrx_ffit_ml_intake #(
   wire       missing = (now_count0 < now_target) | ((NUM_LAYER > 1) & (now_count1 < now_target));
   wire       usable = now_has_bank & now_loaded;
   wire       send_record = symbol_beat & !now_record_sent & (!is_preamble | h_burst_end);
-  wire       accumulate = is_preamble & !h_drop & (head_type == BEAT_START) & usable & !now_erased &
+  // A preamble after the burst's record (after a data symbol, or ending the
+  // burst) is not accumulated, because the bank may already be read or released
+  wire       late = now_record_sent | h_burst_end;
+  wire       accumulate = is_preamble & !h_drop & (head_type == BEAT_START) & usable & !now_erased & !late &
       (now_index < now_target);
   wire [1:0] role_decided = accumulate ? ROLE_ACC :
       (is_data & !h_drop & (head_type == BEAT_START)) ? ROLE_CPE : ROLE_NONE;
@@ -271,7 +274,7 @@ module mrx_ffit_ml_intake #(
         end else if (is_preamble && (head_type == BEAT_START)) begin
           if (!usable) begin
             ml_drop <= 1'b1;
-          end else if (!now_erased && (now_index < now_target)) begin
+          end else if (!now_erased && !late && (now_index < now_target)) begin
             symbol_first_reg <= (now_index == 4'd0);
             symbol_last_reg  <= (now_index == now_target - 4'd1);
             if (h_pre_layer) count_reg[1] <= now_count1 + 4'd1;

@@ -123,15 +123,18 @@ module mrx_ffit_ml_banks_harness (
   );
 
   // --------------------------------------------------------------------------
-  // Equalizer side: a burst's data symbols read its bank from the time its
-  // passes have ended until its record is popped, which may happen at any time
+  // Equalizer side, as mrx_ffit serves it: a burst's data symbols read its
+  // bank from the time its passes have ended until its record is popped. A
+  // record with a bank is popped only once the bank is ready, because every
+  // symbol that waits for the bank is held until then.
   // --------------------------------------------------------------------------
   reg  reading_reg;
   reg  reading_bank_reg;
   wire head_usable = record_valid & record_data[2] & !record_data[0];
+  wire head_released = record_valid & (!record_data[2] | bank_ready[record_data[1]]);
   wire start_read = !reading_reg & head_usable & bank_ready[record_data[1]] & start_choice;
 
-  assign record_pop   = record_valid & pop_choice & !start_read;
+  assign record_pop   = head_released & pop_choice & !start_read;
   assign eq_req_valid = reading_reg & read_choice;
   assign eq_req_bank  = reading_bank_reg;
 
