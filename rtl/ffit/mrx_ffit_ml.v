@@ -234,7 +234,8 @@ module mrx_ffit_ml #(
   wire             pass_busy;
   wire             pass_done;
   wire [     47:0] pass_residual;
-  reg  [2*PAIRS-1:0] pending_reg;
+  reg  [2*PAIRS-1:0] pending;
+  reg  [        1:0] requests_reg [0:2*PAIRS-1];
   reg  [SUB_W:0]   running_job_reg;
   reg              running_reg;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -260,13 +261,13 @@ module mrx_ffit_ml #(
 
   assign job_start = job_valid & !running_reg;
 
-  // A pass counts as ended only inside its job, and a new request of a
-  // sub-bank is kept even when a pass of the same sub-bank ends with it
+  // A pass counts as ended only inside its job. Requests of each sub-bank
+  // are counted, so a second request is still pending when the first ends.
   wire pass_end = pass_done & running_reg;
+  integer sub_bank;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pending_reg     <= {2 * PAIRS{1'b0}};
       running_reg     <= 1'b0;
       running_job_reg <= {(SUB_W + 1) {1'b0}};
       passes_count    <= 32'd0;
@@ -276,12 +277,27 @@ module mrx_ffit_ml #(
         running_job_reg <= job;
       end
       if (pass_end) begin
-        running_reg                  <= 1'b0;
-        pending_reg[running_job_reg] <= 1'b0;
-        passes_count                 <= passes_count + 32'd1;
+        running_reg  <= 1'b0;
+        passes_count <= passes_count + 32'd1;
       end
-      if (trigger_valid) pending_reg[{trigger_bank, trigger_sub}] <= 1'b1;
     end
+  end
+
+  always @(posedge clk) begin
+    for (sub_bank = 0; sub_bank < 2 * PAIRS; sub_bank = sub_bank + 1) begin
+      if (!rst_n) begin
+        requests_reg[sub_bank] <= 2'd0;
+      end else begin
+        requests_reg[sub_bank] <= requests_reg[sub_bank] +
+            {1'b0, trigger_valid && ({trigger_bank, trigger_sub} == sub_bank[SUB_W:0])} -
+            {1'b0, pass_end && (running_job_reg == sub_bank[SUB_W:0])};
+      end
+    end
+  end
+
+  always @(*) begin
+    for (sub_bank = 0; sub_bank < 2 * PAIRS; sub_bank = sub_bank + 1)
+      pending[sub_bank] = (requests_reg[sub_bank] != 2'd0);
   end
 
   // Pass parameters of the job's burst
@@ -367,7 +383,7 @@ module mrx_ffit_ml #(
       .rst_n        (rst_n),
       .pilot_valid  (cpe_pilot_valid),
       .pilot_data   (cpe_pilot_data),
-      .pending      (pending_reg),
+      .pending      (pending),
       .ram_req_valid(cpe_req_valid),
       .ram_req_bank (cpe_req_bank),
       .ram_req_sub  (cpe_req_sub),
@@ -471,7 +487,7 @@ module mrx_ffit_ml #(
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_quiet
       // The record of a burst overtakes its last preamble words, so the intake must drain first
-      assign bank_quiet[bank] = preambles_done_reg[bank] & (pending_reg[bank*PAIRS+:PAIRS] == {PAIRS{1'b0}}) &
+      assign bank_quiet[bank] = preambles_done_reg[bank] & (pending[bank*PAIRS+:PAIRS] == {PAIRS{1'b0}}) &
           !intake_accumulating & !noise_valid_reg[bank];
     end
   endgenerate
