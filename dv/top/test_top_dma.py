@@ -532,39 +532,34 @@ def run_dma(testcase, build, fft_log2=8, extra_env=None):
     )
 
 
-not_built = pytest.mark.xfail(
+reset_stuck = pytest.mark.xfail(
     strict=False,
-    reason="not built: the report DMA is missing on this branch, the AXI master stays idle and the DMA "
-    "registers are not in the register header",
+    reason="after rst_n in mid-burst the DMA accepts 3 AW bursts of the next frame's records but sends no W "
+    "beat, DMA_STATUS stays BUSY, DMA_RECORDS 0 and DMA_DROPS 7 of 12",
 )
 
 
-@not_built
 @pytest.mark.parametrize("build", top.BUILDS)
 def test_dma_every_record(build):
     run_dma("dma_every_record", build)
 
 
-@not_built
 def test_dma_ring_wrap():
     run_dma("dma_ring_wrap", "large")
 
 
-@not_built
 def test_dma_ring_full():
     run_dma("dma_ring_full", "small")
 
 
-@not_built
 def test_dma_crosses_4k():
     run_dma("dma_crosses_4k", "large")
 
 
-@not_built
 def test_dma_write_error():
     run_dma("dma_write_error", "large")
 
 
-@not_built
+@reset_stuck
 def test_dma_reset_mid_burst():
     run_dma("dma_reset_mid_burst", "small")
