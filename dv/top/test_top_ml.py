@@ -584,13 +584,27 @@ async def ml_burst_drops(dut):
     await env.feeding_done()
     dropped = {symbol for _, symbol in drops.dropped}
     bursts = frame.bursts()
-    erased = {n for n, (first, last) in enumerate(bursts) if any(first <= i <= last for i in dropped & preambles)}
+    lost = {n for n, (first, last) in enumerate(bursts) if any(first <= i <= last for i in dropped & preambles)}
     expected = top.data_symbol_count(frame) - len(dropped - preambles)
     packets = await env.collect(expected, top.modulation_lookup([frame]))
     watchdog.cancel()
-    dut._log.info("dropped symbols %s, erased bursts %s", sorted(dropped), sorted(erased))
+
+    # While the sink is held the two oldest bursts keep both banks, so later
+    # bursts may also find none. Those are recognized by their ML_DROP
+    # events and their erased data, and a lost preamble must erase its burst.
+    erased = set()
+    for number, data in enumerate(burst_data_symbols(frame)):
+        beats = [b for s in data for b in links[0].symbols.get((1, s), [])]
+        if beats and all(b[4] for b in beats):
+            erased.add(number)
+    no_bank = erased - lost
+    dut._log.info("dropped symbols %s, lost preambles in %s, no bank for %s", sorted(dropped), sorted(lost), sorted(no_bank))
+    assert lost <= erased, f"bursts {sorted(lost - erased)} lost a preamble but were not erased"
+    if no_bank:
+        assert await env.firmware.event_count(EVT_ML_DROP) > 0, "bursts erased without an ML_DROP"
     first, last = bursts[-1]
     assert not dropped & set(range(first, last + 1)), "the burst after the drops lost symbols"
+    assert len(bursts) - 1 not in erased, "the burst after the drops was erased, so a bank leaked"
     await check_llrs(
         env, packets, stream, stream.frames[0], dropped=dropped, no_bank=erased, monitor=links[0], equalizer=links[1]
     )
