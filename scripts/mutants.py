@@ -196,6 +196,9 @@ def run_one(row, units):
     rtl = work / "rtl"
     shutil.copytree(REPO / "rtl", rtl)
     target = rtl / Path(row["file"]).relative_to("rtl")
+    if not target.exists():
+        shutil.rmtree(work)
+        return row["id"], "line gone"
     lines = target.read_text().splitlines(keepends=True)
     index = locate(lines, row)
     if index is None:
@@ -229,6 +232,19 @@ def run_one(row, units):
         return row["id"], "survived"
     failed = [line.split()[1] for line in result.stdout.splitlines() if line.startswith("FAILED ")]
     return row["id"], "killed by " + failed[0] if failed else "killed"
+
+
+def prune(args):
+    """Drop the rows whose line is gone from the RTL, the one reason a row may leave."""
+    kept = []
+    for row in read_table():
+        path = REPO / row["file"]
+        if path.exists() and locate(path.read_text().splitlines(), row) is not None:
+            kept.append(row)
+        else:
+            print(f"mutants: {row['id']} leaves the table, its line is gone")
+    write_table(kept)
+    return 0
 
 
 def run(args):
@@ -302,6 +318,7 @@ def main():
     run_parser.add_argument("--units", nargs="+", default=UNITS)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--record", action="store_true", help="write the killing test case into the table")
+    sub.add_parser("prune")
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("id")
     args = parser.parse_args()
@@ -310,6 +327,8 @@ def main():
         return 0
     if args.command == "prove":
         return prove(args)
+    if args.command == "prune":
+        return prune(args)
     return run(args)
 
 
