@@ -739,9 +739,11 @@ noise_after_drops = pytest.mark.xfail(
     reason="the burst after the drops is received whole, but its ffit_eq noise differs from the model "
     "(852405 against 852946 at symbol 51) after bursts 2, 4 and 5 were erased",
 )
-not_run = pytest.mark.xfail(
+ramp_after_step = pytest.mark.xfail(
     strict=False,
-    reason="not run yet on the integrated RTL (tracking and ML together)",
+    reason="tracking steps once (+1) after the one-sample delay and every LLR equals the bit-true model, but "
+    "data symbols after the step fail hard decisions (symbol 4): the ramp of STEP_ACC that mrx_map removes "
+    "undoes a window move that followed the signal, so the preamble estimate no longer fits",
 )
 
 
@@ -784,6 +786,6 @@ def test_ml_taps_refused():
     run_ml("ml_taps_refused", "small", 7)
 
 
-@not_run
+@ramp_after_step
 def test_ml_timing_step():
     run_ml("ml_timing_step", "large", 8)
