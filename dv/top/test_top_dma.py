@@ -491,7 +491,10 @@ async def dma_reset_mid_burst(dut):
     env.sink.clear()
 
     env.packets = []
+    # Removing a pause generator leaves its last value in place, so the
+    # channel is released by hand as well
     env.memory.write_if.w_channel.set_pause_generator(None)
+    env.memory.write_if.w_channel.pause = False
     await dma_setup(env, RING_BASE, ring, 0, 0)
     monitor = AxiMonitor(dut, RING_BASE, ring)
     frame = report_frame(frame_size(), env.num_layer, [7] * 4)
