@@ -123,6 +123,41 @@ module mrx_ffit_ml_banks_harness (
   );
 
   // --------------------------------------------------------------------------
+  // The link from mrx_ls follows the map_ls framing: a frame is START, its
+  // pilots and END, a MARKER stands alone, and every antenna has at most one
+  // frame per symbol (a START with ls_ffit_first opens a symbol)
+  // --------------------------------------------------------------------------
+  reg       in_frame_reg;
+  reg [3:0] seen_reg;
+  wire      beat_start = ls_ffit_valid & (ls_ffit_type == 2'd1);
+  wire      beat_inside = ls_ffit_valid & ((ls_ffit_type == 2'd0) | (ls_ffit_type == 2'd2));
+  wire      beat_marker = ls_ffit_valid & (ls_ffit_type == 2'd3);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_frame_reg <= 1'b0;
+      seen_reg     <= 4'd0;
+    end else begin
+      if (beat_start) begin
+        in_frame_reg <= 1'b1;
+        seen_reg     <= (ls_ffit_first ? 4'd0 : seen_reg) | (4'd1 << ls_ffit_ant);
+      end
+      if (ls_ffit_valid && (ls_ffit_type == 2'd2)) in_frame_reg <= 1'b0;
+      if (beat_marker) seen_reg <= 4'd0;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      assume (!beat_start || !in_frame_reg);
+      assume (!beat_start || ls_ffit_first || !seen_reg[ls_ffit_ant]);
+      assume (!beat_inside || in_frame_reg);
+      assume (!beat_marker || !in_frame_reg);
+    end
+    if (!rst_n) assume (!ls_ffit_valid);
+  end
+
+  // --------------------------------------------------------------------------
   // Equalizer side, as mrx_ffit serves it: a burst's data symbols read its
   // bank from the time its passes have ended until its record is popped. A
   // record with a bank is popped only once the bank is ready, because every
