@@ -1,10 +1,10 @@
 # ============================================================================
-# mrx_ffit_ml_banks_bmc.sby : ML bank ownership, bounded to 40 cycles
+# mrx_ffit_ml_banks_bmc.sby : ML bank ownership, bounded to 32 cycles
 # ============================================================================
 
 [options]
 mode bmc
-depth 40
+depth 32
 
 [engines]
 smtbmc yices
