@@ -295,8 +295,9 @@ ownership.
 =============================== ===============================================
 Event                           Action
 =============================== ===============================================
-first symbol of an ML burst     the burst claims the bank after the bank of the
-                                previous ML burst, if that bank is free
+first symbol of an ML burst     the burst claims the bank after the last bank
+                                claimed (bank 0 after reset), if that bank is
+                                free, so a burst without a bank changes nothing
 no free bank at the claim       the burst has no bank: every preamble symbol of
                                 it pulses ML_DROP and is dropped, and its data
                                 symbols are erased
