@@ -535,13 +535,6 @@ def run_dma(testcase, build, fft_log2=8, extra_env=None):
     )
 
 
-reset_stuck = pytest.mark.xfail(
-    strict=False,
-    reason="after rst_n in mid-burst the DMA accepts 3 AW bursts of the next frame's records but sends no W "
-    "beat, DMA_STATUS stays BUSY, DMA_RECORDS 0 and DMA_DROPS 7 of 12",
-)
-
-
 @pytest.mark.parametrize("build", top.BUILDS)
 def test_dma_every_record(build):
     run_dma("dma_every_record", build)
@@ -563,6 +556,5 @@ def test_dma_write_error():
     run_dma("dma_write_error", "large")
 
 
-@reset_stuck
 def test_dma_reset_mid_burst():
     run_dma("dma_reset_mid_burst", "small")
