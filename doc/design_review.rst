@@ -24,7 +24,7 @@ DR-01  Tail fits of a burst wait for symbols    hang         Fits are queued and
        that never come, or stall the map                     segment end, decoupled from the map
 DR-02  CPE reference missing for the first LA   hang, data   CPE against the symbol's own fitted      see section 2
        symbols, or another user's channel       corruption   line, all antennas but the last
-DR-03  Next ML burst overwrites the ML RAM      data         Two ML banks owned until the burst's     not built (ML mode is later work)
+DR-03  Next ML burst overwrites the ML RAM      data         Two ML banks owned until the burst's     see section 2
        while the last burst is equalized        corruption   last data symbol is equalized
 DR-04  Toggle handshake replays or completes    data         Four-phase handshake, each side cleared  see section 2
        a stale APB access after one reset       corruption   while the other is in reset
@@ -40,7 +40,7 @@ DR-09  Stream buffer overwritten under decoder  data         Slots freed only by
        backpressure                             corruption   drops only whole and at the map
 DR-10  Size change 4096 to 128 and back finds   data loss    Window FIFO freed sample by sample,      see section 2
        no window slot                                        skip symbols never stored
-DR-11  First ML data symbol reads the ML RAM    data         Two-value pass on sub-banks, ML CPE      not built (ML mode is later work)
+DR-11  First ML data symbol reads the ML RAM    data         Two-value pass on sub-banks, ML CPE      see section 2
        before the pass writes it                corruption   from the history after the pass
 DR-12  Residual needs a second pass over the    missed       Residual from per-stream sums in the     see section 2
        window                                   requirement  same pass
@@ -48,10 +48,11 @@ DR-13  Equalizer waits for the whole symbol's   missed       Equalizer trails th
        fit and misses latency at 128 points     requirement  cluster by cluster
 DR-14  Saturated determinant reciprocal gives   data         Reciprocal covers determinants down to   see section 2
        confident LLRs on a rank-deficient       corruption   the floor squared, SINR forced to zero
-       channel                                               below
+       channel                                               below, and below a firmware fraction
+                                                             of the diagonal product (section 3)
 DR-15  Short segments have no residual degrees  lesser       Shapes under three pilots carry no       see section 2
-       of freedom and the noise falls to the                 residual, the segment's last estimate
-       floor                                                 is kept
+       of freedom and the noise falls to the                 residual, the cluster's last estimate
+       floor                                                 is kept (section 3)
 DR-16  LA decrease needs two fits per symbol    hang         LA decrease needs that many leading      see section 2
        period                                                skip symbols, else the start is rejected
 ====== ======================================== ============ ======================================== ========================================
@@ -65,8 +66,8 @@ SR-1   A 4096 to 128 size decrease right after  data loss    Data RE buffer and 
        a burst end drops over 100 symbols,                   allocated by actual RE and pilot count
        because large fits hold the N_max data
        RE slots
-SR-2   A dropped preamble or last data symbol   hang         Every dropped symbol continues as a      not built (ML mode is later work);
-       of an ML burst stalls the receiver or                 marker descriptor, so bank releases and  markers are in the fit-mode path
+SR-2   A dropped preamble or last data symbol   hang         Every dropped symbol continues as a      see section 2
+       of an ML burst stalls the receiver or                 marker descriptor, so bank releases and
        leaks an ML bank                                      erasure happen in order
 SR-3   Idle units and powered-down lanes get    data         Every gate enable is forced on while     see section 2
        no clock edge during synchronous reset   corruption   rst_n is asserted
@@ -78,6 +79,27 @@ SR-5   The fractional offset is subtracted      data         The cross-correlato
                                                              directly
 SR-6   A core reset shorter than a pclk period  hang         The core-in-reset indication is held     see section 2
        during an APB access hangs the bus                    until the bridge drops its request
+====== ======================================== ============ ======================================== ========================================
+
+The table below lists the cases of the review of the amended FFT output
+buffer and memory organization.
+
+====== ======================================== ============ ======================================== ========================================
+ID     Failing case                             Severity     Fix                                      Covered by
+====== ======================================== ============ ======================================== ========================================
+AR-01  mrx_map returns an output half late and  data         Three output slots, admission only when  see section 2
+       the FFT drops its writes silently        corruption   the slot is released before the first
+                                                             write, no drop path
+AR-02  A reset while mrx_map is idle leaves its data         Gate enables forced on during reset      see section 2
+       slot pointer, frames read permuted       corruption
+AR-03  A hold during a 4096 to 128 change       lesser       No hold, frames wait in the window FIFO  see section 2
+       confuses a clearance counter
+AR-04  A hold freezes a delay line with a read  data         RAM pipelines never stall, issued reads  not covered by a backpressure test of
+       in flight                                corruption   complete into skid buffers               every RAM reader yet
+AR-05  The ML pass needs a read and a write per lesser       Each sub-bank alternates a read and a    see section 2
+       clock on one port                                     write-back
+AR-06  The ownership property passes a permuted lesser       Exactly-once reads in admission order    see section 2
+       order and an endless wait                             and an admission bound, at the pins
 ====== ======================================== ============ ======================================== ========================================
 
 2 Covering tests
@@ -92,21 +114,70 @@ ID     Tests
 ====== ========================================================================
 DR-01  tfit:segment_release; top:bursts_before_skip
 DR-02  ls:ls_cpe_bursts_dr02; top:two_users_back_to_back
+DR-03  top_ml:ml_back_to_back (two ML bursts, different channels, 70% sink); ML bank ownership as SVA and in make formal (dv/formal/ml, bounded)
 DR-04  ctl:test_presetn_alone, test_rst_n_alone; top:core_reset_mid_traffic, apb_reset_mid_traffic
 DR-05  sync:carrier_offsets at 256 points; sync:offset_sweep at 2048 and 4096 points (model error rate at 0 dB is an expected failure)
-DR-06  ctl:test_commit_against_frame_start
-DR-07  ctl:test_commit_against_frame_start (search set); top:end_to_end at 128 and 512 points; tracking is not built
+DR-06  ctl:test_commit_against_frame_start; top:commit_frame_start
+DR-07  ctl:test_commit_against_frame_start (search set); sync_track:size_change_between_frames; top:end_to_end at 128 and 512 points
 DR-08  tfit:short_bursts, worked_layout; ffit:absent_streams_and_erase; top:lookahead_zero_short_bursts
 DR-09  tfit:stream_slot_held; top:backpressure_drop
-DR-10  cp:test_size_drop_large (4096, 128, 4096 at guard N/32)
+DR-10  cp:test_size_drop_large; top:size_sequence_guard32 (4096, 128, 4096 at guard N/32)
+DR-11  top_ml:ml_first_data_symbol (128 points, G = N/32, both builds)
 DR-12  tfit:noise_versus_snr
-DR-13  eq_llr:latency; top:latency_sink_ready
+DR-13  eq_llr:latency; top:latency_sink_ready (fails at 128 and 256 points, see the README), throughput; breakdown in the interface datasheet, section 10.9.6
 DR-14  eq:rank_deficient; eq_llr:rank_deficient_llrs; top:rank_deficient_channel
-DR-15  tfit:short_bursts
-DR-16  ctl:test_frame_rules (R6); tfit:segment_release
-SR-1   map:map_rebuf_full_drop (allocation by count); top:fft_size_decrease
+DR-15  tfit:short_bursts, noise_kept; top:short_bursts_noise
+DR-16  ctl:test_frame_rules (R6); tfit:segment_release; top:lookahead_decrease
+SR-1   map:map_rebuf_full_drop (allocation by count); top:fft_size_decrease (fails, section 3)
+SR-2   top_ml:ml_burst_drops, top:ml_burst_with_drop (both fail on the noise of the following burst, see the README)
 SR-3   top:gates_open_in_reset
-SR-4   map:map_random_layouts (ramp removal); the ML case is not built
+SR-4   map:map_random_layouts (ramp removal); top_ml:ml_timing_step (fails, section 3)
 SR-5   sync:carrier_offsets
 SR-6   ctl:test_rst_n_one_cycle_pulse; top:one_cycle_core_reset_during_apb
+AR-01  fft:test_early_claim, test_three_slots_at_symbol_rate; top:map_overhead; make formal mrx_fft_slots proofs (depth 24)
+AR-02  top:idle_core_reset
+AR-03  fft:test_size_decrease_to_smallest, test_size_decrease_by_half; map:map_size_change; top:size_decrease_traffic (4096 to 2048), size_sequence_guard32
+AR-05  ffit ML pass unit tests; top_ml:ml_first_data_symbol
+AR-06  make formal mrx_fft_slots_order and mrx_fft_slots_bound (depth 24)
 ====== ========================================================================
+
+3 Faults found in verification
+==============================
+
+The cases below were found by tests or by reading the design after the
+reviews. Each changed the design or stands open, as the table says.
+
+====== ======================================== ============ ======================================== ========================================
+ID     Failing case                             Severity     Fix or reason for none                   Covered by
+====== ======================================== ============ ======================================== ========================================
+VF-01  An estimated rank-one channel is never   data         A firmware threshold on the normalized   eq:rank_deficient; top:rank_deficient_
+       exactly singular, so the DR-14 rule      corruption   determinant against the product of the   channel
+       never fires and the LLRs are confident                diagonal terms (RANK_LOG2)
+VF-02  A burst of two symbols has no residual   lesser       A cluster keeps its last estimate across tfit:noise_kept; top:short_bursts_noise
+       anywhere and falls to the noise floor                 segments and frames, the floor only
+                                                             before its first estimate
+VF-03  A one-layer frame of the large build     data         A layer with zero channel power is       eq:absent_layer; top:lookahead_zero_
+       gives every RE the two-layer terms, so   corruption   absent and the other takes the one-      short_bursts
+       every layer-0 LLR is zero                             layer terms
+VF-04  More than 17 drop markers while a fit    data loss    A run of markers takes one queue entry   tfit:marker_flood, marker_banks
+       waits for a stream slot lose notices                  with a count
+VF-05  A core reset left the schedule's leading data         The reset clears the schedule table      ctl:test_sched_after_core_reset
+       skip count inconsistent with the table   corruption
+VF-06  FRAME_END was never raised, so RUNNING   hang         mrx_cp raises FRAME_END once per         cp frame cases; ctl:test_running_
+       stayed set and a bank stayed busy                     accepted frame                           across_continued_frames
+VF-07  A change of the antenna mask mid-window  data loss    The applied mask changes only at symbol  cp:test_power_change_no_drop
+       dropped the symbol                                    starts, and an antenna stays powered
+                                                             until its last window is complete
+VF-08  After a 4096 to 128 change with LA = 6   data loss    open: the history has 15 slot numbers,   top:fft_size_decrease (expected
+       the history's 15 slot numbers run out                 which run out long before its capacity   failure)
+       while the large tail fits run, and 66
+       symbols are dropped
+VF-09  A tracking step that follows a real      data         open: the accumulated-step ramp must     top_ml:ml_timing_step (expected
+       delay after an ML preamble gets a        corruption   count only window moves that the signal  failure)
+       one-sample ramp removed that the signal               did not make
+       does not carry
+VF-10  The last antenna's fit waits for its     missed       open: release per cluster in mrx_ls and  top:latency_sink_ready (expected
+       whole map pass, about N clocks more      requirement  mrx_tfit                                 failure at 128 and 256 points)
+       than the timeline, so the latency target
+       is missed at 128 and 256 points
+====== ======================================== ============ ======================================== ========================================
