@@ -35,9 +35,10 @@ SYNTH_MEMORY_MAX_BITS 32768                 constant tables are inferred as ROMs
 CORNERS               WC BC                 WC is SS at 0.63 V and 100 C, BC is FF
                                             at 0.77 V and 25 C
 CORNER                WC                    timing-driven steps use the slow corner
-CORE_UTILIZATION      40 %
+CORE_UTILIZATION      35 %
 PLACE_DENSITY         0.60
-MACRO_PLACE_HALO      2 um by 2 um
+MACRO_PLACE_HALO      4 um by 4 um          a 2 um halo left pockets beside the
+                                            macros that hold repair could not use
 GDS_ALLOW_EMPTY       fake.*                the fakeram macros have no layout
 ===================== ===================== ==========================================
 
@@ -68,24 +69,32 @@ mrx_top).
 2.2 Port budgets
 ----------------
 
-Every port other than a clock has a maximum and a minimum delay relative to
-its own clock. The APB ports (s_apb_*) and presetn belong to pclk, and every
-other port to clk. The table below gives the budgets as a share of the
-clock period.
+Every port other than a clock has a maximum and a minimum delay. The APB
+ports (s_apb_*) and presetn belong to pclk. Every other port is timed
+against clk_port, a virtual copy of clk whose source latency of 450 ps
+stands for the clock-tree insertion delay of the neighbouring units that
+drive and receive these ports. Referenced to the ideal edge of clk, every
+input flop needed hundreds of picoseconds of hold buffers that the assembled
+block does not need. One latency value serves launch and capture, because
+an early and a late value on the same clock add their difference as skew to
+every feed-through and output hold check. The table below gives the budgets
+as a share of the clock period.
 
 =================== ============= ============= ==============================
 Port group          Max delay     Min delay     Note
 =================== ============= ============= ==============================
 Data inputs         30 %          5 %
-Data outputs        30 %          -5 %          the block covers the hold
-                                                share of the receiving input
+Data outputs        30 %          0 %           the receiving input's budget
+                                                holds its own hold share
 rst_n, presetn      40 %          5 %           timed as data
 =================== ============= ============= ==============================
 
 Every input is driven by BUFx2_ASAP7_75t_R, and every output carries 3.9 fF
 (about four buffer inputs). Because unit budgets are applied to every port
 of a unit top, a unit run also times its links to neighbouring units, which
-are flop-to-flop paths once the block is assembled.
+are flop-to-flop paths once the block is assembled. Before clock-tree
+synthesis the clocks are ideal, so the 450 ps latency makes input paths look
+450 ps slower and output paths 450 ps faster than they will be after it.
 
 2.3 Timing exceptions
 ---------------------
@@ -163,7 +172,7 @@ Unit     Cells    Cell area Flops  Macros     Macro    Setup     Internal
                   (um2)                       area     slack     slack
                                               (um2)    (ps)      (ps)
 ======== ======== ========= ====== ========== ======== ========= ========
-mrx_ctl  109121   15205     19838  0          0        746.8     937.6
+mrx_ctl  75905    9341      8129   5          n/a      -298.9    674.5
 mrx_fft  83000    12175     12732  31         23028    142.4     465.3
 mrx_cp   30862    4311      5595   21         55596    290.0     968.7
 mrx_fe   58065    7595      6330   0          0        -49.4     483.3
@@ -181,8 +190,8 @@ latch. The table below names the worst path behind each slack figure.
 ======== ======== ==================================== ==========================================================
 Unit     Slack    Startpoint                           Endpoint
 ======== ======== ==================================== ==========================================================
-mrx_ctl  setup    sched_rd_en (port)                   u_sched.g_bank[1].u_ram.array_rdata[6]
-mrx_ctl  internal u_frame.span_reg[0]                  u_frame.r2_bad_reg
+mrx_ctl  setup    rst_n (port)                         u_event count register
+mrx_ctl  internal not recorded                         not recorded
 mrx_fft  setup    cp_fft_desc[17] (port)               fft_cp_ready (port)
 mrx_fft  internal g_stage[6].g_twiddle.u_twiddle       g_stage[6].g_twiddle.u_twiddle.rr_high_reg[28]
                   .operand_re_reg[3]
@@ -240,36 +249,50 @@ fakeram7_2048x39 macros. In both units the macros take 14 times or more
 the area of the standard cells, so the size and tiling of these RAMs need
 a second look.
 
-The mrx_ctl and mrx_fft figures come from the same flow steps and report
-script run by hand before scripts/synth.sh was complete, mrx_ctl with
-SYNTH_MEMORY_MAX_BITS set to 8192 in the environment. make synth on
-mrx_ctl stops at the writable-array check (section 5).
+The mrx_fft figures come from the same flow steps and report script run by
+hand before scripts/synth.sh was complete. The mrx_ctl row is from make
+synth TOP=mrx_ctl BUILD=large with the report DMA and the power manager in
+place, under the port clock of section 2.2. It passes the writable-array
+check. Before the cfg bank was cut to the defined bits and the schedule
+moved into a RAM of two fakeram7_256x32 macros, the unit had 109,088 cells
+and 19,839 flops. Of its 8,129 flops, 3,444 are in the report DMA. Its worst
+path starts at the rst_n port, whose budget places it at 40 % of the period
+after the 450 ps port latency, and reaches an event counter without a
+register. mrx_tfit after its later changes gives -50.2 ps internal slack
+(u_engine.la_reg to u_engine.factor_reg) and -1576 ps from the
+ffit_tfit_rd_addr port to its stream RAM (make synth TOP=mrx_tfit
+BUILD=large). The table row above still holds the earlier run, as do the
+rows of every other unit.
 
 4.2 Layout
 ----------
 
-No layout has completed. make pnr TOP=mrx_cp BUILD=small was run twice to
-prove the flow on a unit with macros, and both runs stopped in detailed
-placement. The table below gives how far each run went.
+No layout has completed. make pnr TOP=mrx_cp BUILD=small was run six
+times to prove the flow on a unit with macros. The table below gives how far
+each run went. The first two runs predate the port clock of section 2.2.
 
-============ ================= ================================================
-Utilization  Stopped in        Cause
-============ ================= ================================================
-40 %         CTS               6,909 hold buffers were inserted after the clock
-                               tree, and 105 of them could not be legalized
-30 %         placement         5 flops of lane 0 could not be legalized next
-                               to the macros
-============ ================= ================================================
+===== ============================== ============== =============================================
+Run   Settings                       Stopped in     Cause
+===== ============================== ============== =============================================
+1     ideal-edge ports, 40 %         CTS            6,909 hold buffers, 105 not legalized
+2     ideal-edge ports, 30 %         placement      5 flops of lane 0 not legalized beside macros
+3     port clock 500/900 ps early    CTS            maximum buffer count reached after 7,381 hold
+      and late                                      buffers, the early/late skew on every output
+4     port clock 700 ps, output      CTS            3,469 hold buffers, mostly at macro data
+      minimum delay -5 %                            inputs, 30 not legalized
+5     port clock 450 ps, output      floorplan      the cells did not fit beside the macros with
+      minimum delay 0, halo 8 um                    a halo of 8 um
+6     as 5, halo 4 um, 35 %          detailed route stopped by hand at 40 % of the first
+                                                    iteration (1,684 violations, 15 GB) to free
+                                                    the machine
+===== ============================== ============== =============================================
 
-The first run reached clock-tree synthesis with 33,827 placed instances
-and 35 macros (fakeram7_256x32 and fakeregfile_128x64 tiles). Before hold
-repair its worst hold slack was -349.3 ps, on flops fed directly from
-input ports and on macro data inputs. An STA probe of the stopped database
-gave a clk insertion delay of 552 ps to 903 ps at WC and 332 ps to 687 ps
-at BC. Input minimum delays are referenced to the ideal clock edge, so
-most of this insertion delay appears as hold violation at input flops,
-although a neighbouring unit on the same balanced tree would launch that
-late as well. config.mk keeps 40 %, the value of the first run.
+Run 6 passed clock-tree synthesis with 1,247 hold buffers and global
+routing with 1,437 more, with no setup violation at WC after either step.
+Its hold repairs sit mainly on macro data inputs, whose clock pins see a
+longer insertion delay than the flops that drive them. Run 6 is the best
+result so far, and its settings (MACRO_PLACE_HALO = 4 4, CORE_UTILIZATION =
+35) are now the defaults of config.mk.
 
 4.3 Gate-level check
 --------------------
@@ -296,25 +319,13 @@ The items below were not run or did not pass.
   make synth or make pnr figure yet. Its file list appeared only after the
   unit runs, and a run of its size did not fit the time available on a
   shared machine.
-* mrx_sync and mrx_ffit have no synthesis figure. mrx_sync did not pass
-  lint when the runs were made, and mrx_ffit was not reached in the time
-  available.
 * No unit was synthesized for the small build, except mrx_cp as part of
   the layout runs in section 4.2.
-* mrx_ctl fails the writable-array check of make synth. Its configuration
-  array (u_regs.cfg_reg) is a register bank with every word read in
-  parallel, but it is written as a Verilog array, so Yosys infers it as a
-  memory of 8,192 bits. Yosys does not infer a memory from a flat vector,
-  so declaring the bank as one vector clears the check. Its two schedule
-  banks of 256 x 16 bits are exactly 4,096 bits each, so they are built
-  from flops and not from macros, and they account for 8,192 of its
-  19,838 flops.
+* mrx_sync, mrx_ffit and mrx_fe after its DC change have no synthesis
+  figure, and the make synth run of mrx_eq after its adder changes did not
+  finish in 50 minutes.
 * make pnr has not passed on any top, so no figure for routed nets, router
-  DRC or post-route slack exists (section 4.2). The runs point to two
-  changes, neither tried yet: port delays referenced to a virtual clock
-  whose source latency models the insertion delay of the neighbouring
-  units, and macro placement settings that leave no pockets too small to
-  legalize.
+  DRC or post-route slack exists (section 4.2).
 * Hold is not checked at synthesis, because clocks are ideal there.
 * The clk to pclk crossing is excluded from STA by the clock groups, and no
   CDC tool is run on it.
