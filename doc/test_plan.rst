@@ -105,8 +105,9 @@ flat        0                                    0                            no
 
 Status is one of: runs (the test runs and passes), xfail (the test runs and
 fails for the reason given in section 9) and none (no test yet). Test names
-are pytest entries, with top for dv/top/test_top.py, models for
-dv/model/test_models.py and bittrue for dv/model/test_bittrue.py.
+are pytest entries, with top for dv/top/test_top.py, top_ml, top_dma and
+top_power for dv/top/test_top_ml.py, test_top_dma.py and test_top_power.py,
+models for dv/model/test_models.py and bittrue for dv/model/test_bittrue.py.
 
 The table below lists the features of the requirements and the tests that
 cover them.
@@ -136,7 +137,9 @@ F9   ML smoothing error within 0.5 dB of the  models::test_ml_error_variance_mat
      filter-energy prediction, M-symbol
      average divides it by M within 0.3 dB
      (float model)
-F10  ML smoothing in the RTL                  top::test_ml_burst_with_drop                         xfail
+F10  ML smoothing in the RTL: error variance top_ml::test_ml_error_variance,                      runs
+     against the prediction and 1/M, LLRs     top_ml::test_ml_bittrue
+     equal to the bit-true model
 F11  Worked layout of the first reference     top::test_worked_layout,                             runs
      document, 10-symbol window, four streams bittrue::test_worked_layout_recovers_four_streams
      recovered
@@ -144,9 +147,10 @@ F12  Throughput at 4096 points, guard 1/8,    top::test_throughput              
      two 256-QAM layers, sink ready on 70%
 F13  Latency within two symbol periods after  top::test_latency_sink_ready, top::test_throughput   xfail,
      the last sample of symbol n + LA                                                              runs
-F14  Power with 10% of clusters allocated     none at the top level                                none
-F15  Powered-down antennas get no enabled     none at the top level                                none
-     cycle
+F14  Power with 10% of clusters allocated     top_power::test_power_sparse_allocation              runs
+     (512 and 4096 points)
+F15  Powered-down antennas get no enabled     top_power::test_antenna_powered_down,                runs
+     cycle                                    top_power::test_antenna_selection
 F16  Reset of each domain alone, mid-traffic, top::test_core_reset_mid_traffic,                    runs
      access in the first cycle after it       top::test_apb_reset_mid_traffic
 F17  Backpressure on the LLR port             top::test_backpressure_random,                       runs
@@ -156,6 +160,19 @@ F18  Max-log LLR scaled by SINR, 8-bit        bittrue::test_demapper_matches_max
 F19  Jakes fading bounded by the Doppler      models::test_jakes_spectrum_is_bounded_by_doppler,   runs
      frequency, profile taps as listed        models::test_profile_matches_table,
                                               models::test_profile_impulse_response
+F20  Report DMA: every record kind against    top_dma::test_dma_every_record, test_dma_ring_wrap,  runs
+     the models, ring wrap and full, 4 KB     test_dma_ring_full, test_dma_crosses_4k,
+     crossing, write error, reset mid-burst   test_dma_write_error, test_dma_reset_mid_burst
+F21  Sync tracking: drift with steps, offset  top_power::test_tracking_drift,                      runs,
+     near half a subcarrier at 2048 points,   top_power::test_tracking_half_subcarrier,            xfail
+     sync loss                                top_power::test_sync_lost                            (small
+                                                                                                   drift)
+F22  AGC steps at frame boundaries within     top_power::test_agc_power_step                       runs
+     its limits
+F23  ML review cases: back-to-back bursts,    top_ml::test_ml_back_to_back,                        runs,
+     first data symbol at G = N/32, taps at   top_ml::test_ml_first_data_symbol,                   xfail
+     their limits and refused, no free bank   top_ml::test_ml_taps_limits, test_ml_taps_refused,
+                                              top_ml::test_ml_no_free_bank (xfail)
 ==== ======================================== ==================================================== ========
 
 The system tests measure the targets as follows.
@@ -194,8 +211,8 @@ The table below lists the corner cases of the requirements.
 ID   Corner case                              Test                                                 Status
 ==== ======================================== ==================================================== ========
 C1   Frequency offset near half a subcarrier  top::test_frequency_offset_half_subcarrier           runs
-C2   Window step across the prefix boundary   none in test_top.py                                  none
-     mid-burst
+C2   Window step across the prefix boundary   top_power::test_tracking_drift,                      runs,
+     mid-burst                                sync_track unit cases                                xfail
 C3   One allocated cluster at the band edge   top::test_band_edge_cluster                          runs
 C4   FFT-size and pattern change between      top::test_size_and_pattern_change,                   runs,
      frames under traffic                     top::test_fft_size_decrease                          xfail
@@ -291,11 +308,11 @@ ID   Case                                         Test                          
 SR1  4096 to 128 points with LA = 6 right after   top::test_fft_size_decrease                xfail
      a burst end drops no symbol over the next
      100 symbols
-SR2  A dropped symbol in an ML burst neither      top::test_ml_burst_with_drop               xfail
-     stalls the receiver nor leaks a bank
+SR2  A dropped symbol in an ML burst neither      top::test_ml_burst_with_drop,              xfail
+     stalls the receiver nor leaks a bank         top_ml::test_ml_burst_drops
 SR3  Every clock-gate enable is forced on during  top::test_gates_open_in_reset              runs
      reset, so powered-down lanes reset
-SR4  Timing step after the preamble of an ML      none in test_top.py                        none
+SR4  Timing step after the preamble of an ML      top_ml::test_ml_timing_step                xfail
      burst, ramp removed by mrx_map
 SR5  Integer offset is the cross-correlator's     top::test_frequency_offset_half_subcarrier runs
      estimate rounded directly
@@ -394,8 +411,21 @@ The items below stand as known issues until they are closed.
   criterion in the bit-true model. With stream values up to 8000 its
   rounding reaches 1.5 LSB against numpy.linalg.lstsq.
   bittrue::test_frequency_fit_matches_lstsq is marked xfail for this.
-* DR-03, DR-11, SR4 and C2 have no case in dv/top/test_top.py.
-* The power targets (F14, F15) have no case in dv/top/test_top.py.
+* test_ml_timing_step: every LLR equals the bit-true model, but when the
+  tracker's step follows a real one-sample delay, the accumulated-step ramp
+  that mrx_map removes adds a one-sample ramp against the preamble
+  estimate, and the hard decisions fail. The datasheet rule for the
+  accumulated step must be restated.
+* test_ml_no_free_bank: the data symbol of the burst that found no bank
+  arrives with ERASE clear. The ML datasheet releases a bank when mrx_eq
+  accepts the burst's last beat, so which burst is left without a bank
+  depends on how far mrx_eq and mrx_llr absorb the held symbols, and the
+  test's choice has not been checked against that rule.
+* test_ml_burst_drops and test_ml_burst_with_drop: the noise estimate of the
+  burst after the dropped ML symbols differs from the model (852405 against
+  852946), seen before the last bank-release fix of mrx_ffit.
+* test_tracking_drift (small build): the step loop dithers by one sample
+  with STEP_LIMIT = 2, 12 steps for a drift of 3 samples.
 * The CPE angle and phasor of section 10.6.4 are specified to within 4 LSB,
   not bit for bit. The bit-true chain is equalized with the design's phasor
   after checking it against the model's reference within that tolerance.
@@ -421,8 +451,6 @@ The items below stand as known issues until they are closed.
 * test_ml_burst_with_drop was written while ML smoothing was not built. It
   still fails with the ML units merged, and that failure has not been
   examined yet.
-* A rank-deficient channel gives some non-zero LLRs
-  (test_rank_deficient_channel): the estimated channel keeps the
-  determinant a few LSB above zero, and the RTL does not yet have the
-  RANK_LOG2 threshold of section 10.9.3 step 6 as amended, which the
-  bit-true model follows.
+* A rank-deficient channel kept the determinant a few LSB above zero, so
+  the first rule of section 10.9.3 step 6 never fired. The RANK_LOG2
+  threshold of the amended step 6 is in the RTL and the bit-true model.
