@@ -330,9 +330,9 @@ On a frame start mrx_cp pulses cp_frame_req. mrx_ctl answers within four
 cycles with ctl_frame_ack and ctl_frame_ok. When the frame is accepted, the
 committed set (or, if none is committed, the active set) is the active set,
 FRAME has been incremented, and act_tmpl (a descriptor with the frame-level
-fields filled in), act_num_symbols and act_continue describe the frame until
+fields filled in), act_num_symbols (also to mrx_sync) and act_continue describe the frame until
 the next ack. mrx_cp reads schedule entries by sched_rd_en, sched_rd_bank and
-sched_rd_addr, with sched_rd_data two cycles later. It reports every captured
+sched_rd_addr, with sched_rd_data three cycles later. It reports every captured
 non-skip descriptor by desc_capture_valid with its bank, and mrx_llr reports
 each retired symbol (sent, dropped or marker) by retire_valid with its bank.
 mrx_ctl counts the symbols in flight per bank from these.
@@ -547,7 +547,7 @@ Index Event       Condition and action
 13    CLIP        an FFT output sample saturated (counted per sample)
 14    SYNC_FOUND  a frame start was found
 15    FRAME_START a frame started
-16    FRAME_END   a frame ended
+16    FRAME_END   a frame ended (raised by mrx_cp once per accepted frame)
 17    APB_ERROR   a transfer ended with PSLVERR
 18    DC_CLIP     DC removal output saturated
 19    LLR_SAT     an LLR saturated
@@ -573,6 +573,8 @@ R5   LB + LA + 1 greater than 14, or LA greater than 6
 R6   LA lower than the previous frame's LA and fewer leading skip symbols
      than the difference
 R7   a pilot of layer 1 in the small build, or NUM_SYMBOLS of 0
+R8   an ML_TAPS set of the frame's bank with Q other than 0 that breaks the
+     filter rule of section 10.8.6.1
 ==== ==========================================================================
 
 10 Units

@@ -10,7 +10,8 @@ and table accesses are passed to the owning unit over the table bus. The unit
 also keeps the shadow and active frame sets, answers frame requests from
 mrx_cp, counts symbols in flight per bank, holds the event status,
 interrupt and counters, and contains the power manager (AGC and antenna
-selection, section 6.10). mrx_ctl is not clock-gated.
+selection, section 6.10). mrx_ctl is not clock-gated, except its report DMA,
+which runs on gate 19 (section 10.11).
 
 6.1 Ports
 ---------
