@@ -1,5 +1,5 @@
 # ============================================================================
-# mrx_fifo_once.sby : unbounded exactly-once proof of mrx_fifo
+# mrx_fifo_once.sby : unbounded exactly-once and stability proof of mrx_fifo
 # ============================================================================
 
 [options]

@@ -85,10 +85,29 @@ module mrx_fifo_once_harness (
   end
 
   // --------------------------------------------------------------------------
+  // Output held while stalled
+  // --------------------------------------------------------------------------
+  reg                stalled_reg;
+  reg  [ DATA_W-1:0] stalled_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stalled_reg <= 1'b0;
+      stalled_data_reg <= {DATA_W{1'b0}};
+    end else begin
+      stalled_reg <= m_valid & ~m_ready;
+      stalled_data_reg <= m_data;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst_n) begin
+      // AXI-Stream stability of the output, which is the LLR port's
+      if (stalled_reg) assert (m_valid && m_data == stalled_data_reg);
+
       // Nothing is invented or lost
       assert (level == count_reg);
       assert (m_valid == (count_reg != {LEVEL_W{1'b0}}));
