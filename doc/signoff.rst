@@ -92,9 +92,10 @@ rst_n, presetn      40 %          5 %           timed as data
 Every input is driven by BUFx2_ASAP7_75t_R, and every output carries 3.9 fF
 (about four buffer inputs). Because unit budgets are applied to every port
 of a unit top, a unit run also times its links to neighbouring units, which
-are flop-to-flop paths once the block is assembled. Before clock-tree
-synthesis the clocks are ideal, so the 450 ps latency makes input paths look
-450 ps slower and output paths 450 ps faster than they will be after it.
+are flop-to-flop paths once the block is assembled. While clk is ideal
+(synthesis and placement) it carries the same 450 ps as network latency, so
+the port paths are timed as they will be once the tree is built, and
+clock-tree synthesis replaces that value with the propagated tree.
 
 2.3 Timing exceptions
 ---------------------

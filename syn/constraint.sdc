@@ -35,6 +35,11 @@ create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name clk_port -period $clk_period
 set_clock_latency -source $insertion_delay [get_clocks clk_port]
 
+# While clk is ideal (synthesis and placement) it carries the same delay as
+# network latency, so the ports are not charged for a tree that is not built
+# yet. Clock-tree synthesis propagates clk and drops this value.
+set_clock_latency $insertion_delay [get_clocks clk]
+
 set pclk_port [get_ports -quiet pclk]
 if { [llength $pclk_port] > 0 } {
   create_clock -name pclk -period $pclk_period $pclk_port
