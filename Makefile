@@ -15,7 +15,7 @@ TOPS  ?= mrx_top mrx_ctl mrx_fe mrx_sync mrx_cp mrx_fft mrx_map mrx_ls mrx_tfit 
 # ----------------------------------------------------------------------------
 # Per-landing checks
 # ----------------------------------------------------------------------------
-.PHONY: ci lint elab test mutants formal synth pnr gls clean
+.PHONY: ci lint elab test test-long mutants formal synth pnr gls clean
 
 ci: lint elab test
 
@@ -26,7 +26,10 @@ elab:
 	scripts/elab.sh $(TOPS)
 
 test:
-	python3 -m pytest -q -n $(JOBS) dv
+	python3 -m pytest -q -rfEX --durations=15 -n $(JOBS) -m "not long" dv
+
+test-long:
+	python3 -m pytest -q -rfEX --durations=15 -n $(JOBS) -m long dv
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)

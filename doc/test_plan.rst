@@ -405,6 +405,14 @@ test_throughput                        158 s        4096 points, 70 % ready sink
 test_latency_sink_ready[large-10]      155 s        1024 points, four guards
 ====================================== ============ ===============================
 
+Seven cases are marked long and run only by make test-long, before a
+release, because each takes several minutes at 2048 or 4096 points:
+test_latency_sink_ready[large-11], [large-12] and [small-11],
+test_backpressure_drop[small-11-18-14], test_fft_size_decrease,
+top_power::test_power_sparse_allocation[4096] and
+top_power::test_tracking_half_subcarrier[4096]. Their checks run in make
+test at smaller sizes.
+
 The items below stand as known issues until they are closed.
 
 * The frequency fit of the datasheet (section 10.8.3) misses the one-LSB

@@ -981,7 +981,9 @@ def test_backpressure_random(build):
     run_top("backpressure_random", build, 7)
 
 
-@pytest.mark.parametrize("build,fft_log2,burst,hold", [("large", 7, 40, 24), ("small", 11, 18, 14)])
+@pytest.mark.parametrize(
+    "build,fft_log2,burst,hold", [("large", 7, 40, 24), pytest.param("small", 11, 18, 14, marks=pytest.mark.long)]
+)
 def test_backpressure_drop(build, fft_log2, burst, hold):
     run_top("backpressure_drop", build, fft_log2, extra_env={"MRX_BURST": str(burst), "MRX_HOLD": str(hold)})
 
@@ -1031,6 +1033,7 @@ def test_rank_deficient_channel():
     run_top("rank_deficient_channel", "large", 7)
 
 
+@pytest.mark.long
 @size_change_stall
 def test_fft_size_decrease():
     run_top("fft_size_decrease", "large")
@@ -1048,7 +1051,8 @@ latency_missed = xfail(
     "the fit waits for it, and mrx_eq's 2 clocks per RE then end the symbol at 1229 against 1056"
 )
 LATENCY_CASES = [pytest.param("large", size, marks=latency_missed) for size in (7, 8)]
-LATENCY_CASES += [("large", size) for size in range(9, 13)] + [("small", size) for size in (7, 9, 11)]
+LATENCY_CASES += [("large", size) for size in (9, 10)] + [("small", size) for size in (7, 9)]
+LATENCY_CASES += [pytest.param(build, size, marks=pytest.mark.long) for build, size in (("large", 11), ("large", 12), ("small", 11))]
 
 
 @pytest.mark.parametrize("build,fft_log2", LATENCY_CASES)

@@ -148,11 +148,21 @@ stated in the test plan.
 |---------------|---------------------------------------------------------------------|
 | make lint     | Verilator -Wall and slang on every top, both builds                 |
 | make elab     | Yosys read of every top, both builds: no latch, loop, undriven or multiply driven net, no initial value |
-| make test     | every unit, model and top-level test (pytest, parallel)             |
+| make test     | every unit, model and top-level test except the long ones (pytest, parallel) |
+| make test-long| the long top-level runs listed below, run before a release          |
 | make formal   | the SymbiYosys proofs                                               |
 | make mutants  | the deliberate test faults of dv/mutants/mutants.tsv                |
 | make synth    | ASAP7 synthesis and STA of one top (TOP, BUILD)                     |
 | make pnr      | the OpenROAD flow to a routed layout of one top                     |
+
+Seven top-level runs of several minutes each at 2048 and 4096 points are
+marked long and run by make test-long, outside the per-landing checks, to
+keep make test near its time budget: latency with the sink always ready at
+2048 and 4096 points (large) and 2048 points (small), whole-symbol drops
+under backpressure at 2048 points (small), the 4096 to 128 point change
+(an expected failure), the power figure at 4096 points, and tracking at
+4096 points (an expected failure). The same checks run at smaller sizes in
+make test.
 
 ## Known issues
 
