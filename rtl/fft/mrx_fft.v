@@ -124,8 +124,10 @@ module mrx_fft #(
   reg  [        3:0] gate_log2_reg;
   wire               gate_enable;
 
-  assign gate_enable = !rst_n || cp_fft_valid || fft_cp_ready || (flush_reg != {FLUSH_W{1'b0}}) ||
-                       map_fft_ready || map_fft_rd_en || read_pending_reg || map_fft_done;
+  // Both ready signals are high in idle, so only a waiting valid counts
+  assign gate_enable = !rst_n || cp_fft_valid || (flush_reg != {FLUSH_W{1'b0}}) ||
+                       (fft_map_valid && map_fft_ready) || map_fft_rd_en || read_pending_reg ||
+                       map_fft_done;
   assign gate_en = gate_enable;
 
   mrx_clock_gate u_gate (
