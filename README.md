@@ -216,4 +216,9 @@ or a weakness found and not yet fixed.
   unit a generic cfg and sts bus, although only the defined bits are held
   in flops.
 - Coverage does not run, and neither the proofs nor the mutants run in CI
-  yet. The mutant table has no complete clean run on the current RTL.
+  yet. The last make mutants run on the current RTL killed 20 of 30,
+  three rows are waived or proved equivalent (M15, M19, M26), five
+  survived and need a test (M21 in mrx_map, M24 and M31 in mrx_sync, M32
+  in mrx_tfit, M34 in mrx_ls), and M25 timed out, which counts as no kill.
+  M30 did not build and left the table, and M36 was drawn in its place
+  and has not been run.
