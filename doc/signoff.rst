@@ -176,7 +176,7 @@ Unit     Cells    Cell area Flops  Macros     Macro    Setup     Internal
 mrx_ctl  75905    9341      8129   5          n/a      -298.9    674.5
 mrx_fft  83000    12175     12732  31         23028    142.4     465.3
 mrx_cp   30862    4311      5595   21         55596    290.0     968.7
-mrx_fe   58065    7595      6330   0          0        -49.4     483.3
+mrx_fe   58212    7604      n/a    0          0        105.0     374.8
 mrx_eq   231715   31165     20424  0          0        181.2     181.2
 mrx_map  49847    6202      5490   68         230315   -517.6    -517.6
 mrx_ls   88887    9948      5740   512        143819   -5703.4   -5703.4
@@ -199,8 +199,8 @@ mrx_fft  internal g_stage[6].g_twiddle.u_twiddle       g_stage[6].g_twiddle.u_tw
 mrx_cp   setup    rst_n (port)                         gate_en[1] (port)
 mrx_cp   internal g_lane[2].u_lane.free_ptr_reg[2]     g_lane[2].u_lane.u_ram.g_macro.u_macro.g_rows[0]
                                                        .g_cols[0].g_deep.u_tile/addr_in[1]
-mrx_fe   setup    cfg[5] (port)                        g_lane[3].u_lane.dc_acc_i_reg[28]
-mrx_fe   internal g_lane[2].u_lane.dc_acc_q_reg[2]     g_lane[2].u_lane.dc_acc_q_reg[28]
+mrx_fe   setup    cfg[32] (port)                       freq_reg[31]
+mrx_fe   internal g_lane[0].u_lane.dc_shift_reg[1]     g_lane[0].u_lane.dc_acc_q_reg[31]
 mrx_eq   setup    u_gram.phasor_r9[22]                 u_gram.rot_qq_r10[0][30]
 mrx_map  setup    _87503_ (flop)                       u_rebuf.g_ant[0].u_ram.g_macro.u_macro.g_rows[0]
                                                        .g_cols[0].g_deep.u_tile/addr_in[10]
@@ -213,12 +213,13 @@ mrx_llr  setup    rst_n (port)                         gate_en (port)
 mrx_llr  internal u_demap.scale_reg[0][112]            u_demap.low_r8[1][26]
 ======== ======== ==================================== ==========================================================
 
-Every unit above except mrx_fe, mrx_map, mrx_ls and mrx_tfit has
-positive slack at 491.52 MHz before placement. mrx_fe misses by 49.4 ps
-on a path from its cfg input through the carry chain of the DC
-accumulator, because the
-configuration word reaches the adder without a register in between. Its
-internal paths have 483.3 ps of slack. The smallest other margins are the
+Every unit above except mrx_ctl, mrx_map, mrx_ls and mrx_tfit has
+positive slack at 491.52 MHz before placement. The mrx_fe row is from
+make synth TOP=mrx_fe BUILD=large after its DC control word was
+registered in the lane, under the port clock of section 2.2, so the cell
+count includes that change and the flop count was not recorded. It had
+missed by 49.4 ps on the path from that word into the DC accumulator. The
+smallest other margins are the
 mrx_eq rotation stage (181.2 ps) and a combinational path from the
 cp_fft_desc input to the fft_cp_ready output of mrx_fft (142.4 ps), which
 spends 60 % of the period in port budgets. The rst_n to gate_en paths of
@@ -322,9 +323,9 @@ The items below were not run or did not pass.
   shared machine.
 * No unit was synthesized for the small build, except mrx_cp as part of
   the layout runs in section 4.2.
-* mrx_sync, mrx_ffit and mrx_fe after its DC change have no synthesis
-  figure, and the make synth run of mrx_eq after its adder changes did not
-  finish in 50 minutes.
+* mrx_sync and mrx_ffit have no synthesis figure. A make synth run of
+  mrx_sync was stopped in ABC after 31 minutes, and the run of mrx_eq
+  after its adder changes did not finish in 50 minutes.
 * make pnr has not passed on any top, so no figure for routed nets, router
   DRC or post-route slack exists (section 4.2).
 * Hold is not checked at synthesis, because clocks are ideal there.

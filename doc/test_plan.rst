@@ -216,8 +216,8 @@ C2   Window step across the prefix boundary   top_power::test_tracking_drift,   
 C3   One allocated cluster at the band edge   top::test_band_edge_cluster                          runs
 C4   FFT-size and pattern change between      top::test_size_and_pattern_change,                   runs,
      frames under traffic                     top::test_fft_size_decrease                          xfail
-C5   Rank-deficient channel                   top::test_rank_deficient_channel,                    xfail,
-                                              bittrue::test_rank_deficient_channel_gives_zero      runs
+C5   Rank-deficient channel                   top::test_rank_deficient_channel,                    runs
+                                              bittrue::test_rank_deficient_channel_gives_zero
 C6   Burst shorter than the fit window        top::test_short_bursts_noise,                        runs
                                               top::test_lookahead_zero_short_bursts
 ==== ======================================== ==================================================== ========
@@ -405,11 +405,10 @@ test_throughput                        158 s        4096 points, 70 % ready sink
 test_latency_sink_ready[large-10]      155 s        1024 points, four guards
 ====================================== ============ ===============================
 
-Seven cases are marked long and run only by make test-long, before a
+Six cases are marked long and run only by make test-long, before a
 release, because each takes several minutes at 2048 or 4096 points:
 test_latency_sink_ready[large-11], [large-12] and [small-11],
-test_backpressure_drop[small-11-18-14], test_fft_size_decrease,
-top_power::test_power_sparse_allocation[4096] and
+test_backpressure_drop[small-11-18-14], test_fft_size_decrease and
 top_power::test_tracking_half_subcarrier[4096]. Their checks run in make
 test at smaller sizes.
 

@@ -952,11 +952,6 @@ ml_not_built = xfail(
     "first written while ML smoothing was not built; it still fails with the ML units merged, and that "
     "failure has not been examined yet"
 )
-rank_not_zero = xfail(
-    "with both layers through one channel at the minimum noise floor some LLRs are not zero: the two layers "
-    "are estimated from different pilots, so the determinant stays a few LSB above zero; the datasheet as "
-    "amended (10.9.3 step 6) takes D < (g(0) g(1)) >> RANK_LOG2 as rank-deficient, which this RTL lacks"
-)
 size_change_stall = xfail(
     "mrx_map drops 66 of the 100 symbols at 128 points (MAP_DROP 66, map status word 4 0x42, no CP_DROP) "
     "after the 4096-point burst with LA = 6, so the collection waits for symbols that never come until the "
@@ -1028,7 +1023,6 @@ def test_frequency_offset_half_subcarrier(offset):
     run_top("frequency_offset_half_subcarrier", "large", extra_env={"MRX_CFO": offset})
 
 
-@rank_not_zero
 def test_rank_deficient_channel():
     run_top("rank_deficient_channel", "large", 7)
 

@@ -155,13 +155,12 @@ stated in the test plan.
 | make synth    | ASAP7 synthesis and STA of one top (TOP, BUILD)                     |
 | make pnr      | the OpenROAD flow to a routed layout of one top                     |
 
-Seven top-level runs of several minutes each at 2048 and 4096 points are
+Six top-level runs of several minutes each at 2048 and 4096 points are
 marked long and run by make test-long, outside the per-landing checks, to
 keep make test near its time budget: latency with the sink always ready at
 2048 and 4096 points (large) and 2048 points (small), whole-symbol drops
 under backpressure at 2048 points (small), the 4096 to 128 point change
-(an expected failure), the power figure at 4096 points, and tracking at
-4096 points (an expected failure). The same checks run at smaller sizes in
+(an expected failure), and tracking at 4096 points (an expected failure). The same checks run at smaller sizes in
 make test.
 
 ## Known issues
@@ -205,7 +204,7 @@ or a weakness found and not yet fixed.
 - Timing: the rst_n input of mrx_ctl reaches its counters without a
   register (-299 ps in make synth of mrx_ctl), mrx_tfit has -50 ps inside
   its engine and 37- to 45-bit accumulators, mrx_eq keeps 33- to 35-bit
-  sums in one stage, and the mrx_fe DC fix has no synthesis figure yet.
+  sums in one stage. mrx_sync and mrx_ffit have no synthesis figure.
   mrx_ls and mrx_tfit still tile their arrays from small 1R1W macros with
   one address driving many macro pins (mrx_ls -5.7 ns, mrx_tfit -1.6 ns at
   a port). The RAM wrappers do not yet register address and data in front
