@@ -135,9 +135,9 @@ corner (doc/signoff.rst).
 | mrx_map rate at 128 points, G = N/32            | 131 clocks per frame (budget 132)       | make test  |
 | Worst slack, unit synthesis at 491.52 MHz       | see doc/signoff.rst 4.1                 | make synth |
 
-The latency figures were taken before the last changes to mrx_tfit and
-mrx_eq were merged, on a loaded machine, and the README's other rows as
-stated in the test plan.
+The latency, EVM and MSE rows were measured before the last mrx_tfit and
+mrx_eq changes were merged. Every top-level run appends its figures to
+build/reports/top_figures.txt.
 
 ## Running
 
