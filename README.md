@@ -136,7 +136,7 @@ corner (doc/signoff.rst).
 | Worst slack, unit synthesis at 491.52 MHz       | see doc/signoff.rst 4.1                 | make synth |
 
 The latency, EVM and MSE rows were measured before the last mrx_tfit and
-mrx_eq changes were merged. Every top-level run appends its figures to
+mrx_eq changes were merged. The cases of dv/top/test_top.py append their figures to
 build/reports/top_figures.txt.
 
 ## Running
