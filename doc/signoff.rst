@@ -173,7 +173,7 @@ Unit     Cells    Cell area Flops  Macros     Macro    Setup     Internal
                   (um2)                       area     slack     slack
                                               (um2)    (ps)      (ps)
 ======== ======== ========= ====== ========== ======== ========= ========
-mrx_ctl  75905    9341      8129   5          n/a      -298.9    674.5
+mrx_ctl  75859    9313      8129   5          1545     79.1      501.2
 mrx_fft  83000    12175     12732  31         23028    142.4     465.3
 mrx_cp   30862    4311      5595   21         55596    290.0     968.7
 mrx_fe   58212    7604      n/a    0          0        105.0     374.8
@@ -191,8 +191,8 @@ latch. The table below names the worst path behind each slack figure.
 ======== ======== ==================================== ==========================================================
 Unit     Slack    Startpoint                           Endpoint
 ======== ======== ==================================== ==========================================================
-mrx_ctl  setup    rst_n (port)                         u_event count register
-mrx_ctl  internal not recorded                         not recorded
+mrx_ctl  setup    eq_llr_marker (port)                 u_dma.u_regs.drops_reg[31]
+mrx_ctl  internal u_power.u_antsel.snap_shift_reg[0]   u_power.u_antsel.eff_reg[3][26]
 mrx_fft  setup    cp_fft_desc[17] (port)               fft_cp_ready (port)
 mrx_fft  internal g_stage[6].g_twiddle.u_twiddle       g_stage[6].g_twiddle.u_twiddle.rr_high_reg[28]
                   .operand_re_reg[3]
@@ -213,7 +213,7 @@ mrx_llr  setup    rst_n (port)                         gate_en (port)
 mrx_llr  internal u_demap.scale_reg[0][112]            u_demap.low_r8[1][26]
 ======== ======== ==================================== ==========================================================
 
-Every unit above except mrx_ctl, mrx_map, mrx_ls and mrx_tfit has
+Every unit above except mrx_map, mrx_ls and mrx_tfit has
 positive slack at 491.52 MHz before placement. The mrx_fe row is from
 make synth TOP=mrx_fe BUILD=large after its DC control word was
 registered in the lane, under the port clock of section 2.2, so the cell
@@ -257,10 +257,9 @@ synth TOP=mrx_ctl BUILD=large with the report DMA and the power manager in
 place, under the port clock of section 2.2. It passes the writable-array
 check. Before the cfg bank was cut to the defined bits and the schedule
 moved into a RAM of two fakeram7_256x32 macros, the unit had 109,088 cells
-and 19,839 flops. Of its 8,129 flops, 3,444 are in the report DMA. Its worst
-path starts at the rst_n port, whose budget places it at 40 % of the period
-after the 450 ps port latency, and reaches an event counter without a
-register. mrx_tfit after its later changes gives -50.2 ps internal slack
+and 19,839 flops. Of its 8,129 flops, 3,444 are in the report DMA. A run
+before the ideal clk carried the port latency showed -298.9 ps from the
+rst_n port, an artefact of that constraint. mrx_tfit after its later changes gives -50.2 ps internal slack
 (u_engine.la_reg to u_engine.factor_reg) and -1576 ps from the
 ffit_tfit_rd_addr port to its stream RAM (make synth TOP=mrx_tfit
 BUILD=large). The table row above still holds the earlier run, as do the

@@ -201,8 +201,7 @@ or a weakness found and not yet fixed.
 - Acquisition at 0 dB per antenna: the coarse offset spread is 1.6 to 1.7
   times the stated figure, and 4-bit quantization sets a floor near 0.1
   subcarrier at 4096 points (test_sync_sweep, model-rate cases).
-- Timing: the rst_n input of mrx_ctl reaches its counters without a
-  register (-299 ps in make synth of mrx_ctl), mrx_tfit has -50 ps inside
+- Timing: mrx_tfit has -50 ps inside
   its engine and 37- to 45-bit accumulators, mrx_eq keeps 33- to 35-bit
   sums in one stage. mrx_sync and mrx_ffit have no synthesis figure.
   mrx_ls and mrx_tfit still tile their arrays from small 1R1W macros with
