@@ -744,12 +744,6 @@ def test_power_sparse_allocation(fft_log2, symbols):
     run_power("power_sparse_allocation", "large", fft_log2, {"MRX_SYMBOLS": symbols})
 
 
-@pytest.mark.xfail(
-    strict=False,
-    reason="before the merge of the equalizer fixes, SINR words on the eq_llr link differed from the "
-    "bit-true model near 36 dB (0xcfd6 against 0xd8c0, symbol 3 cluster 5 RE 0) with H, noise and X equal; "
-    "not run again since",
-)
 def test_sparse_allocation_bittrue():
     run_power("power_sparse_allocation", "large", 9, {"MRX_SYMBOLS": "8", "MRX_BITTRUE": "1"})
 
