@@ -18,7 +18,8 @@ The unit has the shell ports clk, rst_n, scan_enable, cfg, sts, events and
 gate_en, and no table. It receives the link from mrx_map described in
 section 10.5.8 and returns ls_map_hist_free. The tfit link is that of section
 5.6 and the CPE link that of section 5.7. The table below lists the widths
-that those sections leave open.
+that those sections leave open. W is SLOT_W, the width of a history slot
+number (section 10.5.7).
 
 ===================== ====== ======= ==========================================
 Port                  Dir    Width   Description
@@ -26,10 +27,10 @@ Port                  Dir    Width   Description
 ls_tfit_valid         out    1       an antenna frame or marker is complete
 ls_tfit_desc          out    176     its descriptor
 ls_tfit_ant           out    2       its antenna
-ls_tfit_slot          out    4       its history slot (0 for a marker)
+ls_tfit_slot          out    W       its history slot (0 for a marker)
 tfit_hist_rd_en       in     1       history read request
 tfit_hist_rd_ant      in     2
-tfit_hist_rd_slot     in     4
+tfit_hist_rd_slot     in     W
 tfit_hist_rd_cluster  in     9       ordinal among the allocated clusters
 ls_hist_rd_data       out    128     lane i in bits 32i+31:32i
 tfit_hist_free        in     1       releases the oldest slot
@@ -93,12 +94,14 @@ multiplier stage.
 
 The history of each antenna is a circular store of 4 * N_max raw estimates,
 held in four RAM banks so that pilot address a is word floor(a/4) of bank
-a mod 4. The store is larger than 15 slots of N_max/4 pilots so that a
-preamble, which carries a pilot on every allocated RE, fits beside the data
-symbols. The slots are allocated by mrx_map (section 10.5.7). A frame writes
-its pilots from the slot base upwards in the order they arrive, so the
-pilots of allocated cluster j of a data symbol lie at base + j * stride to
-base + j * stride + stride - 1 in ascending position order.
+a mod 4. The slots are allocated by mrx_map by the actual pilot count of
+each symbol (section 10.5.7). At the densest layout the store holds 16 data
+symbols of N_max points or N_max/8 data symbols of 128 points. Each of the
+2^W slot numbers has an entry in the slot table with its base and stride,
+written by the START beat of the first antenna frame of the slot. A frame
+writes its pilots from the slot base upwards in the order they arrive, so
+the pilots of allocated cluster j of a data symbol lie at base + j * stride
+to base + j * stride + stride - 1 in ascending position order.
 
 A read of slot s and cluster j returns the estimates at addresses
 base + j*t + i (modulo 4 * N_max) in lane i, three cycles after the request,

@@ -20,7 +20,8 @@ every descriptor (data, preamble or marker) is passed on to mrx_ls in order.
 The unit has the shell ports of every unit (clk, rst_n, scan_enable, cfg,
 sts, events, gate_en and the table bus), the FFT link of section 5.5 and the
 data RE buffer read port of section 5.8. The table below lists the ports
-beyond the shell. Widths use A = NUM_ANT and M = FFT_LOG2_MAX.
+beyond the shell. Widths use A = NUM_ANT, M = FFT_LOG2_MAX and W = SLOT_W,
+the width of a history slot number (M - 3 in both builds).
 
 ===================== ====== ========= ==========================================
 Port                  Dir    Width     Description
@@ -181,15 +182,35 @@ Resource                      Condition for admission
 ============================= ================================================
 Data RE buffer (data only)    write pointer - eq_rebuf_rd_ptr, modulo
                               16 * N_max, is at most 8 * N_max - N
-History slot                  fewer than 15 slots are in use
+History slot                  fewer than SLOT_LIMIT slots are in use
 History space                 pilots in use are at most 4 * N_max - N/4 for a
                               data symbol and 4 * N_max - N for a preamble
 ============================= ================================================
 
-An admitted symbol takes the next history slot (slot numbers run 0 to 14 and
-wrap) and its space. When its first antenna frame ends, the pilot and RE
-counts are corrected to the numbers actually written. A slot and its pilots
-are freed by ls_map_hist_free, oldest first.
+An admitted symbol takes the next history slot (slot numbers run 0 to
+2^W - 1 and wrap) and its space. When its first antenna frame ends, the
+pilot and RE counts are corrected to the numbers actually written, so both
+stores are allocated by the actual counts of each symbol. A slot and its
+pilots are freed by ls_map_hist_free, oldest first. A release is applied
+within four cycles of its pulse, and releases that arrive back to back are
+applied one every three cycles. Until it is applied the slot and its pilots
+still count as in use, so a late release can only delay an admission.
+
+The table below gives the slot parameters. A fully allocated 128-point data
+symbol at the densest pilot layout and without nulls has 32 pilots and 96
+data REs, so the data RE buffer holds 8 * N_max / 96 such symbols (341 in
+the large build, 170 in the small one) and the history N_max/8. With
+W = M - 3 there are N_max/8 slot numbers, so the capacity of the two stores
+and not the numbering limits a run of such symbols. SLOT_LIMIT bounds the
+symbols that hold a slot at once to what mrx_tfit can queue (section
+10.7.10).
+
+=========== ========= ========= ==============================================
+Parameter   Large     Small     Meaning
+=========== ========= ========= ==============================================
+SLOT_W      9         8         width of a slot number
+SLOT_LIMIT  15        15        slots in use at most, at most 2^SLOT_W
+=========== ========= ========= ==============================================
 
 A symbol that fails any rule is dropped whole. Event MAP_DROP is pulsed once,
 and one marker (the descriptor with DROP set) is passed to mrx_ls in place of
@@ -214,7 +235,7 @@ map_ls_type         2      0 PILOT, 1 START, 2 END, 3 MARKER
 map_ls_ant          2      antenna of the frame
 map_ls_desc         176    descriptor (START, END and MARKER)
 map_ls_first        1      first antenna frame of the symbol (START)
-map_ls_slot         4      history slot (START and END)
+map_ls_slot         W      history slot (START and END)
 map_ls_base         M+2    pilot store address of the first pilot (START)
 map_ls_stride       6      pilots per allocated cluster (START)
 map_ls_layer        1      layer (PILOT)
@@ -235,7 +256,7 @@ not listed read as zero.
 Word  Content
 ===== ====================================================================
 0     data RE buffer write pointer (bits M+3:0)
-1     history slots in use (bits 3:0) and next slot (bits 11:8)
+1     history slots in use (bits W:0) and next slot (bits W+15:16)
 2     history pilots in use (bits M+2:0)
 3     frames mapped, wrapping 32-bit count
 4     symbols dropped, wrapping 32-bit count
@@ -278,9 +299,10 @@ Small 131              320         288         272         264
 
 The gate of mrx_map (index 13) is enabled while a frame is offered, held or
 in flight, while a table request or a data RE buffer access is in progress,
-and for the cycle of ls_map_hist_free. The layout check runs on the ungated
-clock. The table below gives the enabled fraction of cycles measured by the
-map_gate_activity test (make test) with every tenth cluster of 16
+while a slot release is pending, and for the cycle of ls_map_hist_free. The
+layout check runs on the ungated clock. The table below gives the enabled
+fraction of cycles measured by the map_gate_activity test (make test) with
+every tenth cluster of 16
 subcarriers allocated, N = 512, G = N/8, all antennas active and one frame
 per antenna every symbol period. The requirements set 15 % for mrx_map
 through mrx_llr.
