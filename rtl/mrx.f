@@ -47,6 +47,8 @@ fft/mrx_fft_output.v
 fft/mrx_fft_slots.v
 fft/mrx_fft.v
 map/mrx_map.v
+map/mrx_map_front.v
+map/mrx_map_run.v
 map/mrx_map_tables.v
 map/mrx_map_check.v
 map/mrx_map_counter.v

@@ -3,7 +3,9 @@
 // ============================================================================
 
 module mrx_map_checker #(
-    parameter integer FFT_LOG2_MAX = 12
+    parameter integer FFT_LOG2_MAX = 12,
+    parameter integer SLOT_W       = FFT_LOG2_MAX - 3,
+    parameter integer SLOT_LIMIT   = 1 << SLOT_W
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -26,7 +28,7 @@ module mrx_map_checker #(
     input logic                    context_ready,
     input logic                    finder_push,
     input logic                    finder_ready,
-    input logic [             3:0] slots_used,
+    input logic [        SLOT_W:0] slots_used,
     input logic [FFT_LOG2_MAX+2:0] hist_used,
     input logic [FFT_LOG2_MAX+3:0] rebuf_wr_ptr,
     input logic [FFT_LOG2_MAX+3:0] rebuf_rd_ptr,
@@ -88,11 +90,11 @@ module mrx_map_checker #(
 
   // History slots
   a_slots_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) slots_used == 4'd15 |=> slots_used != 4'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) slots_used <= SLOT_LIMIT);
   a_hist_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) hist_used <= HIST_CAPACITY);
   a_free_needs_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) hist_free |-> slots_used != 4'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) hist_free |-> slots_used != 0);
 
   // Pulses and markers
   a_table_pulse :
@@ -108,7 +110,9 @@ module mrx_map_checker #(
 endmodule
 
 bind mrx_map mrx_map_checker #(
-    .FFT_LOG2_MAX(FFT_LOG2_MAX)
+    .FFT_LOG2_MAX(FFT_LOG2_MAX),
+    .SLOT_W      (SLOT_W),
+    .SLOT_LIMIT  (SLOT_LIMIT)
 ) u_map_checker (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -118,8 +122,8 @@ bind mrx_map mrx_map_checker #(
     .map_fft_done  (map_fft_done),
     .map_fft_left  (map_fft_left),
     .map_fft_rd_en (map_fft_rd_en),
-    .reading       (in_read),
-    .issue         (issue),
+    .reading       (u_run.in_read),
+    .issue         (u_run.issue),
     .eq_rebuf_rd_en(eq_rebuf_rd_en),
     .tbl_rsp_valid (tbl_rsp_valid),
     .map_ls_valid  (map_ls_valid),
@@ -129,11 +133,11 @@ bind mrx_map mrx_map_checker #(
     .stage_ready   (stage_ready),
     .context_push  (u_output.ctx_push),
     .context_ready (u_output.ctx_ready),
-    .finder_push   (u_finder.found_valid_reg),
-    .finder_ready  (u_finder.queue_s_ready),
-    .slots_used    (slots_used_reg),
-    .hist_used     (hist_used_reg),
-    .rebuf_wr_ptr  (rebuf_wr_ptr_reg),
+    .finder_push   (u_run.u_finder.found_valid_reg),
+    .finder_ready  (u_run.u_finder.queue_s_ready),
+    .slots_used    (slots_used),
+    .hist_used     (hist_used),
+    .rebuf_wr_ptr  (rebuf_wr_ptr),
     .rebuf_rd_ptr  (eq_rebuf_rd_ptr),
     .hist_free     (ls_map_hist_free),
     .gate_en       (gate_en[0])

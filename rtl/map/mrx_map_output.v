@@ -6,7 +6,8 @@
 
 module mrx_map_output #(
     parameter integer NUM_ANT      = 4,
-    parameter integer FFT_LOG2_MAX = 12
+    parameter integer FFT_LOG2_MAX = 12,
+    parameter integer SLOT_W       = FFT_LOG2_MAX - 3
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -16,7 +17,7 @@ module mrx_map_output #(
     input  wire [             1:0] ctx_ant,
     input  wire                    ctx_first,
     input  wire                    ctx_drop,
-    input  wire [             3:0] ctx_slot,
+    input  wire [      SLOT_W-1:0] ctx_slot,
     input  wire [FFT_LOG2_MAX+1:0] ctx_hist_base,
     input  wire [             5:0] ctx_stride,
     input  wire [FFT_LOG2_MAX+3:0] ctx_rebuf_base,
@@ -37,7 +38,7 @@ module mrx_map_output #(
     output reg  [             1:0] map_ls_ant,
     output reg  [ `MRX_DESC_W-1:0] map_ls_desc,
     output reg                     map_ls_first,
-    output reg  [             3:0] map_ls_slot,
+    output reg  [      SLOT_W-1:0] map_ls_slot,
     output reg  [FFT_LOG2_MAX+1:0] map_ls_base,
     output reg  [             5:0] map_ls_stride,
     output reg                     map_ls_layer,
@@ -45,7 +46,7 @@ module mrx_map_output #(
     output reg  [            31:0] map_ls_data,
     // frame close of a first antenna frame
     output reg                     close_valid,
-    output reg  [             3:0] close_slot,
+    output reg  [      SLOT_W-1:0] close_slot,
     output reg  [  FFT_LOG2_MAX:0] close_pilots,
     output reg  [  FFT_LOG2_MAX:0] close_data,
     output reg                     drop_event,
@@ -56,7 +57,7 @@ module mrx_map_output #(
   localparam integer RE_PTR_W = M + 4;
   localparam integer COUNT_W = M + 1;
   localparam integer ANT_W = (NUM_ANT > 1) ? $clog2(NUM_ANT) : 1;
-  localparam integer CTX_W = `MRX_DESC_W + 2 + 1 + 1 + 4 + (M + 2) + 6 + RE_PTR_W;
+  localparam integer CTX_W = `MRX_DESC_W + 2 + 1 + 1 + SLOT_W + (M + 2) + 6 + RE_PTR_W;
   localparam integer CTX_DEPTH = 4;
 
   localparam [1:0] BEAT_PILOT = 2'd0;
@@ -97,10 +98,10 @@ module mrx_map_output #(
   );
 
   wire [`MRX_DESC_W-1:0] head_desc = head[CTX_W-1-:`MRX_DESC_W];
-  wire [            1:0] head_ant = head[RE_PTR_W+6+M+2+4+1+1+:2];
-  wire                   head_first = head[RE_PTR_W+6+M+2+4+1];
-  wire                   head_drop = head[RE_PTR_W+6+M+2+4];
-  wire [            3:0] head_slot = head[RE_PTR_W+6+M+2+:4];
+  wire [            1:0] head_ant = head[RE_PTR_W+6+M+2+SLOT_W+1+1+:2];
+  wire                   head_first = head[RE_PTR_W+6+M+2+SLOT_W+1];
+  wire                   head_drop = head[RE_PTR_W+6+M+2+SLOT_W];
+  wire [     SLOT_W-1:0] head_slot = head[RE_PTR_W+6+M+2+:SLOT_W];
   wire [          M+1:0] head_hist_base = head[RE_PTR_W+6+:M+2];
   wire [            5:0] head_stride = head[RE_PTR_W+:6];
   wire [   RE_PTR_W-1:0] head_rebuf_base = head[RE_PTR_W-1:0];
@@ -111,7 +112,7 @@ module mrx_map_output #(
   reg  [`MRX_DESC_W-1:0] frame_desc_reg;
   reg  [            1:0] frame_ant_reg;
   reg                    frame_first_reg;
-  reg  [            3:0] frame_slot_reg;
+  reg  [     SLOT_W-1:0] frame_slot_reg;
   reg  [   RE_PTR_W-1:0] frame_rebuf_base_reg;
   reg  [    COUNT_W-1:0] data_count_reg;
   reg  [    COUNT_W-1:0] pilot_count_reg;

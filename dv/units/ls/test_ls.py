@@ -302,7 +302,8 @@ async def ls_raw_and_history(dut):
 
 @cocotb.test()
 async def ls_slot_ring_wrap(dut):
-    """Slot numbers wrap after 15 and pilot addresses wrap around the store."""
+    """Slot numbers from the whole range of 2^SLOT_W, in the order mrx_map gives
+    them past the wrap, and pilot addresses that wrap around the store."""
     bench = LsBench(dut, 800000)
     rng = random.Random(SEED + 1)
     await bench.reset()
@@ -311,8 +312,9 @@ async def ls_slot_ring_wrap(dut):
     base = capacity - 37
     layout = {}
     expected_notes = []
+    num_slots = 1 << int(dut.SLOT_W.value)
     for symbol in range(40):
-        slot = symbol % 15
+        slot = (num_slots - 20 + symbol) % num_slots if symbol < 30 else (symbol * 97) % num_slots
         clusters = rng.randint(5, 30)
         stride = rng.randint(1, 4)
         desc = symbol_desc(rng, symbol, 1)

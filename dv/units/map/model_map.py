@@ -54,7 +54,6 @@ RE_NULL = 1
 RE_PILOT0 = 2
 RE_PILOT1 = 3
 
-NUM_SLOTS = 15
 
 
 def pack_desc(**fields):
@@ -189,10 +188,13 @@ def layout_ok(pattern_bank, size, num_layer):
 # Mapper
 # ----------------------------------------------------------------------------
 class MapModel:
-    def __init__(self, num_ant, num_layer, fft_log2_max):
+    def __init__(self, num_ant, num_layer, fft_log2_max, slot_limit=None):
         self.num_ant = num_ant
         self.num_layer = num_layer
         self.nmax = 1 << fft_log2_max
+        # Slot numbers are FFT_LOG2_MAX - 3 bits wide (datasheet 10.5.7)
+        self.num_slots = 1 << (fft_log2_max - 3)
+        self.slot_limit = self.num_slots if slot_limit is None else slot_limit
         self.rebuf_capacity = 8 * self.nmax
         self.rebuf_modulus = 16 * self.nmax
         self.hist_capacity = 4 * self.nmax
@@ -203,7 +205,7 @@ class MapModel:
         self.slots_used = 0
         self.next_slot = 0
         self.oldest_slot = 0
-        self.slot_count = [0] * NUM_SLOTS
+        self.slot_count = [0] * self.num_slots
         self.hist_used = 0
         self.hist_head = 0
         self.admitted = None
@@ -215,7 +217,7 @@ class MapModel:
     def free(self):
         if self.slots_used:
             self.hist_used -= self.slot_count[self.oldest_slot]
-            self.oldest_slot = (self.oldest_slot + 1) % NUM_SLOTS
+            self.oldest_slot = (self.oldest_slot + 1) % self.num_slots
             self.slots_used -= 1
 
     def frame(self, desc, ant, marker, bins, tables, rd_ptr):
@@ -242,7 +244,7 @@ class MapModel:
         if first:
             used = (self.rebuf_wr - rd_ptr) % self.rebuf_modulus
             rebuf_ok = preamble or used + n <= self.rebuf_capacity
-            hist_ok = self.slots_used < NUM_SLOTS and self.hist_used + bound <= self.hist_capacity
+            hist_ok = self.slots_used < self.slot_limit and self.hist_used + bound <= self.hist_capacity
             if not (rebuf_ok and hist_ok):
                 self.dropped = ident
                 self.admitted = None
@@ -257,7 +259,7 @@ class MapModel:
             self.slot_count[self.next_slot] = bound
             self.hist_used += bound
             self.slots_used += 1
-            self.next_slot = (self.next_slot + 1) % NUM_SLOTS
+            self.next_slot = (self.next_slot + 1) % self.num_slots
             self.admitted = ident
             self.dropped = None
         elif self.admitted != ident:

@@ -57,7 +57,7 @@ class MapBench:
         self.num_layer = int(dut.NUM_LAYER.value)
         self.log2_max = int(dut.FFT_LOG2_MAX.value)
         self.nmax = 1 << self.log2_max
-        self.model = MapModel(self.num_ant, self.num_layer, self.log2_max)
+        self.model = MapModel(self.num_ant, self.num_layer, self.log2_max, int(dut.SLOT_LIMIT.value))
         self.tables = Tables(self.log2_max)
         self.beats = []
         self.drop_events = 0
@@ -507,11 +507,94 @@ async def map_rebuf_full_drop(dut):
     assert drops == 0
 
 
+async def free_slots(bench, count):
+    """Release the oldest history slots, one pulse every other cycle, and wait
+    until the last release is applied (three cycles per release)."""
+    for _ in range(count):
+        bench.model.free()
+        bench.dut.ls_map_hist_free.value = 1
+        await FallingEdge(bench.dut.clk)
+        bench.dut.ls_map_hist_free.value = 0
+        await FallingEdge(bench.dut.clk)
+    await ClockCycles(bench.dut.clk, 3 * count + 4)
+    await FallingEdge(bench.dut.clk)
+
+
 @cocotb.test()
-async def map_history_full_drop(dut):
-    """No slot released: the sixteenth symbol is dropped, then admitted after a free."""
+async def map_history_capacity_drop(dut):
+    """No slot released: data symbols are admitted until the pilot history is
+    full, then dropped whole, and admitted again after releases. The slot
+    numbers never run out first."""
     bench = MapBench(dut, 3_000_000)
     rng = random.Random(SEED + 2)
+    await bench.reset()
+    bench.start_agents()
+    log2n = 9
+    bank = 1
+    layout = random_layout(rng, bench.tables, bank, log2n, bench.num_layer, size=8, period=1)
+    await bench.load_tables(bank)
+    mask = 1
+    frames = 0
+    index = 0
+    expected = []
+    while bench.model.drops < 2:
+        assert index < 1000, "the history never filled"
+        bench.rd_ptr = bench.model.rebuf_wr
+        await FallingEdge(dut.clk)
+        part, drops = await run_symbols(bench, rng, [(KIND_DATA, index, 0, 0, layout)], log2n, bank, mask,
+                                        frame=index)
+        expected += part
+        frames += 1
+        index += 1
+        await bench.wait_frames(frames)
+    assert bench.model.slots_used < bench.model.slot_limit, "the slot numbers ran out before the history"
+    assert bench.model.hist_used + (1 << log2n) // 4 > bench.model.hist_capacity
+    await free_slots(bench, 3)
+    bench.rd_ptr = bench.model.rebuf_wr
+    part, drops = await run_symbols(bench, rng, [(KIND_DATA, 1, 0, 0, layout)], log2n, bank, mask, frame=index)
+    expected += part
+    await bench.wait_frames(frames + 1)
+    assert drops == 0
+    compare_beats(bench.beats, expected)
+    assert bench.drop_events == 2
+
+
+@cocotb.test()
+async def map_slot_numbers_wrap(dut):
+    """Slots released as symbols end: slot numbers and history bases run past
+    2^SLOT_W and wrap, against the model."""
+    bench = MapBench(dut, 6_000_000)
+    rng = random.Random(SEED + 11)
+    await bench.reset()
+    bench.start_agents()
+    log2n = 7
+    bank = 0
+    layout = random_layout(rng, bench.tables, bank, log2n, bench.num_layer, size=16, period=4)
+    await bench.load_tables(bank)
+    mask = 1
+    expected = []
+    count = bench.model.num_slots + 9
+    for index in range(count):
+        part, drops = await run_symbols(bench, rng, [(KIND_DATA, index, 0, 0, layout)], log2n, bank, mask,
+                                        frame=index >> 8)
+        expected += part
+        assert drops == 0
+        await bench.wait_frames(index + 1)
+        bench.rd_ptr = bench.model.rebuf_wr
+        if index >= 4:
+            await free_slots(bench, 1)
+    compare_beats(bench.beats, expected)
+    starts = [b[4] for b in bench.beats if b[0] == "START"]
+    assert starts[-1] == (count - 1) % bench.model.num_slots and max(starts) == bench.model.num_slots - 1
+    assert bench.drop_events == 0
+
+
+@cocotb.test(skip=os.environ.get("MRX_SLOT_LIMIT_CASE") != "1")
+async def map_slot_limit_drop(dut):
+    """Built with a small SLOT_LIMIT and no slot released: the symbol after the
+    limit is dropped whole, then admitted after one release."""
+    bench = MapBench(dut, 3_000_000)
+    rng = random.Random(SEED + 12)
     await bench.reset()
     bench.start_agents()
     log2n = 7
@@ -519,26 +602,59 @@ async def map_history_full_drop(dut):
     layout = random_layout(rng, bench.tables, bank, log2n, bench.num_layer, size=8, period=1)
     await bench.load_tables(bank)
     mask = 1
-    frames = 0
-    for index in range(17):
+    limit = bench.model.slot_limit
+    assert limit < bench.model.num_slots
+    expected = []
+    for index in range(limit + 2):
         bench.rd_ptr = bench.model.rebuf_wr
         await FallingEdge(dut.clk)
         part, drops = await run_symbols(bench, rng, [(KIND_DATA, index, 0, 0, layout)], log2n, bank, mask,
-                                        frame=index, marker_every=0)
-        frames += 1
-        await bench.wait_frames(frames)
+                                        frame=index)
+        expected += part
+        await bench.wait_frames(index + 1)
     assert bench.model.drops == 2, f"model dropped {bench.model.drops}"
-    bench.model.free()
-    dut.ls_map_hist_free.value = 1
-    await FallingEdge(dut.clk)
-    dut.ls_map_hist_free.value = 0
+    await free_slots(bench, 1)
     bench.rd_ptr = bench.model.rebuf_wr
     part, drops = await run_symbols(bench, rng, [(KIND_DATA, 1, 0, 0, layout)], log2n, bank, mask, frame=50)
-    await bench.wait_frames(frames + 1)
+    expected += part
+    await bench.wait_frames(limit + 3)
     assert drops == 0
+    compare_beats(bench.beats, expected)
     assert bench.drop_events == 2
-    starts = [b for b in bench.beats if b[0] == "START"]
-    assert [b[4] for b in starts] == list(range(15)) + [0]
+
+
+@cocotb.test()
+async def map_count_after_idle(dut):
+    """From idle, two N_max frames of 8-subcarrier clusters back to back, in
+    banks with different allocations: the RE count of the first frame takes
+    many cycles, and the second frame must not be taken until the run stage
+    has it. Every beat and map_fft_left match the model."""
+    bench = MapBench(dut, 3_000_000)
+    rng = random.Random(SEED + 13)
+    await bench.reset()
+    bench.start_agents()
+    log2n = bench.log2_max
+    layouts = []
+    for bank, fraction in ((0, 1.0), (1, 0.3)):
+        layouts.append(random_layout(rng, bench.tables, bank, log2n, bench.num_layer, allocated_fraction=fraction,
+                                     size=8, period=1))
+        await bench.load_tables(bank)
+    mask = 1
+    expected = []
+    frames = 0
+    for pair in range(3):
+        order = (0, 1) if pair % 2 == 0 else (1, 0)
+        bench.rd_ptr = bench.model.rebuf_wr
+        for position, bank in enumerate(order):
+            part, drops = await run_symbols(bench, rng, [(KIND_DATA, position, 0, 0, layouts[bank])], log2n, bank,
+                                            mask, frame=2 * pair + position)
+            expected += part
+            assert drops == 0
+        frames += 2
+        await bench.wait_frames(frames)
+        await free_slots(bench, 2)
+    compare_beats(bench.beats, expected)
+    assert bench.drop_events == 0
 
 
 @cocotb.test()
@@ -813,6 +929,8 @@ async def map_size_change(dut):
 SOURCES = [
     "rtl/common/mrx_clock_gate.v",
     "rtl/common/mrx_fifo.v",
+    "rtl/common/mrx_ram_1r1w.v",
+    "rtl/common/mrx_ram_1r1w_macro.v",
     "rtl/common/mrx_ram_sp.v",
     "rtl/common/mrx_ram_sp_macro.v",
 ] + [str(p) for p in mrx_runner.filelist("map/map.f")]
@@ -829,4 +947,17 @@ def test_map(build):
         build_name=f"map_{build}",
         parameters=parameters,
         checkers=CHECKERS,
+    )
+
+
+def test_map_slot_limit():
+    mrx_runner.run(
+        toplevel="mrx_map",
+        sources=SOURCES,
+        test_module=sys.modules[__name__],
+        build_name="map_slot_limit",
+        parameters={**mrx_runner.LARGE, "SLOT_LIMIT": 15},
+        checkers=CHECKERS,
+        testcase="map_slot_limit_drop",
+        extra_env={"MRX_SLOT_LIMIT_CASE": "1"},
     )

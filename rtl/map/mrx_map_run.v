@@ -1,0 +1,425 @@
+// ============================================================================
+// mrx_map_run.v : cluster scan, RE reads and the mapping pipeline
+// ============================================================================
+
+`include "mrx_defs.vh"
+
+module mrx_map_run #(
+    parameter integer NUM_LAYER    = 2,
+    parameter integer FFT_LOG2_MAX = 12,
+    parameter integer SEQ_ADDR_W   = FFT_LOG2_MAX,
+    parameter integer SEQ_W        = 24 * NUM_LAYER
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    // front frame
+    input  wire                    front_take,
+    input  wire                    front_valid,
+    input  wire                    front_decided,
+    input  wire                    front_map,
+    input  wire                    front_emit,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the fields of the scan and the ramp are used here
+    input  wire [ `MRX_DESC_W-1:0] front_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [             1:0] front_fft_slot,
+    input  wire                    front_marker,
+    input  wire [             1:0] front_row,
+    input  wire [            63:0] front_pattern,
+    input  wire                    front_rotate,
+    input  wire [             3:0] front_angle_shift,
+    input  wire                    count_valid,
+    input  wire [  FFT_LOG2_MAX:0] count_reads,
+    output wire                    load_run,
+    output wire                    run_count_take,
+    // cluster table
+    input  wire [          1023:0] cluster_both,
+    // FFT output slot reads
+    output reg                     map_fft_done,
+    output reg  [  FFT_LOG2_MAX:0] map_fft_left,
+    output wire                    map_fft_rd_en,
+    output wire [             1:0] map_fft_rd_slot,
+    output wire [FFT_LOG2_MAX-1:0] map_fft_rd_addr,
+    input  wire [            31:0] fft_map_rd_data,
+    // pilot sequence reads
+    input  wire                    seq_invalidate,
+    output wire                    seq_rd_en,
+    output wire [  SEQ_ADDR_W-1:0] seq_rd_addr,
+    input  wire [       SEQ_W-1:0] seq_rd_data,
+    // last pipeline stage
+    output wire                    f_valid,
+    output wire                    f_token,
+    output wire [             1:0] f_kind,
+    output wire [             2:0] f_seq,
+    output wire [            31:0] f_data,
+    output wire                    busy
+);
+
+  localparam integer M = FFT_LOG2_MAX;
+  localparam [2:0] START_LEVEL = 3'd4;
+
+  localparam [1:0] TOKEN_START = 2'd1;
+  localparam [1:0] TOKEN_END = 2'd2;
+  localparam [1:0] TOKEN_MARKER = 2'd3;
+
+  localparam [1:0] R_IDLE = 2'd0;
+  localparam [1:0] R_WAIT = 2'd1;
+  localparam [1:0] R_READ = 2'd2;
+  localparam [1:0] R_END = 2'd3;
+
+  wire [3:0] desc_log2 = front_desc[`MRX_DESC_FFT_LOG2];
+  wire [5:0] desc_size = front_desc[`MRX_DESC_CLUSTER_SIZE];
+  wire       desc_preamble = (front_desc[`MRX_DESC_KIND] == `MRX_KIND_PREAMBLE);
+
+  // --------------------------------------------------------------------------
+  // Cluster scan
+  // --------------------------------------------------------------------------
+  reg  [1:0] run_state_reg;
+  reg        run_map_reg;
+  reg        run_scan_reg;
+  reg        run_tag_reg;
+  reg  [5:0] run_size_reg;
+  reg [11:0] run_first_sc_reg;
+  reg  [9:0] run_num_clusters_reg;
+  reg        run_bank_reg;
+
+  reg        front_scan_reg;
+  reg        front_tag_reg;
+
+  wire        finder_valid;
+  wire [11:0] finder_sc;
+  wire        finder_tag;
+  wire [ 2:0] finder_level;
+  wire        finder_scanning;
+  wire        finder_scan_tag;
+  wire        finder_idle;
+  wire        run_needs_scan = (run_state_reg != R_IDLE) & run_map_reg & ~run_scan_reg;
+  wire        front_needs_scan = front_valid & front_decided & front_map & ~front_scan_reg;
+  wire        scan_run = finder_idle & run_needs_scan;
+  wire        scan_front = finder_idle & ~run_needs_scan & front_needs_scan;
+  wire        finder_start = scan_run | scan_front;
+  wire        issue_head;
+  wire        pop_cluster;
+
+  mrx_map_finder u_finder (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (finder_start),
+      .start_bank        (scan_run ? run_bank_reg : front_desc[`MRX_DESC_BANK]),
+      .start_num_clusters(scan_run ? run_num_clusters_reg : front_desc[`MRX_DESC_NUM_CLUSTERS]),
+      .start_cluster_size(scan_run ? run_size_reg : desc_size),
+      .start_first_sc    (scan_run ? run_first_sc_reg : front_desc[`MRX_DESC_FIRST_SC]),
+      .cluster_both      (cluster_both),
+      .m_valid           (finder_valid),
+      .m_ready           (pop_cluster),
+      .m_first_sc        (finder_sc),
+      .m_tag             (finder_tag),
+      .level             (finder_level),
+      .scanning          (finder_scanning),
+      .tag               (finder_scan_tag),
+      .idle              (finder_idle)
+  );
+
+  always @(posedge clk) begin
+    if (front_take) front_scan_reg <= 1'b0;
+    else if (scan_front) front_scan_reg <= 1'b1;
+    if (scan_front) front_tag_reg <= ~finder_scan_tag;
+  end
+
+  // --------------------------------------------------------------------------
+  // Run stage
+  // --------------------------------------------------------------------------
+  // A frame's reads start only when four of its clusters wait or its scan has
+  // ended. The queue then stays ahead of the reads, so a frame is read without
+  // a gap and map_fft_left is exact.
+  reg        [     3:0] run_log2;
+  reg        [     3:0] run_step;
+  reg                   run_preamble;
+  reg                   run_pre_layer;
+  reg        [     1:0] run_slot_reg;
+  reg        [     1:0] run_row_reg;
+  reg        [    63:0] run_pattern_reg;
+  reg                   run_rotate_reg;
+  reg        [     3:0] run_angle_shift_reg;
+  reg                   run_count_valid_reg;
+  reg        [     M:0] run_reads_reg;
+  reg        [     M:0] left_reg;
+  reg                   done_next;
+
+  wire                  in_idle = (run_state_reg == R_IDLE);
+  wire                  in_wait = (run_state_reg == R_WAIT);
+  wire                  in_read = (run_state_reg == R_READ);
+  wire                  in_end = (run_state_reg == R_END);
+  wire                  run_scan_ended = run_scan_reg & ~(finder_scanning & (finder_scan_tag == run_tag_reg));
+  wire                  clusters_ready = run_scan_ended | (finder_level >= START_LEVEL);
+  wire                  read_go = in_wait & run_count_valid_reg & run_scan_reg & clusters_ready;
+  wire                  no_reads = (run_reads_reg == {(M + 1) {1'b0}});
+
+  assign load_run = in_idle & front_valid & front_decided;
+  assign run_count_take = (run_state_reg != R_IDLE) & run_map_reg & ~run_count_valid_reg & count_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_state_reg <= R_IDLE;
+      run_map_reg   <= 1'b0;
+      run_scan_reg  <= 1'b0;
+      run_count_valid_reg <= 1'b0;
+    end else begin
+      case (run_state_reg)
+        R_IDLE: if (load_run && front_map) run_state_reg <= R_WAIT;
+        R_WAIT: if (read_go) run_state_reg <= no_reads ? R_END : R_READ;
+        R_READ: if (left_reg == {{M{1'b0}}, 1'b1}) run_state_reg <= R_END;
+        default: run_state_reg <= R_IDLE;
+      endcase
+
+      if (load_run) begin
+        run_map_reg         <= front_map;
+        run_scan_reg        <= front_scan_reg | scan_front;
+        run_count_valid_reg <= front_map & count_valid;
+      end else begin
+        if (scan_run) run_scan_reg <= 1'b1;
+        if (run_count_take) run_count_valid_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_run) begin
+      run_log2             <= desc_log2;
+      run_step             <= front_desc[`MRX_DESC_STEP_ACC];
+      run_preamble         <= desc_preamble;
+      run_pre_layer        <= front_desc[`MRX_DESC_PRE_LAYER];
+      run_slot_reg         <= front_fft_slot;
+      run_row_reg          <= front_row;
+      run_pattern_reg      <= front_pattern;
+      run_rotate_reg       <= front_rotate;
+      run_angle_shift_reg  <= front_angle_shift;
+      run_size_reg         <= desc_size;
+      run_first_sc_reg     <= front_desc[`MRX_DESC_FIRST_SC];
+      run_num_clusters_reg <= front_desc[`MRX_DESC_NUM_CLUSTERS];
+      run_bank_reg         <= front_desc[`MRX_DESC_BANK];
+      run_tag_reg          <= scan_front ? ~finder_scan_tag : front_tag_reg;
+    end else if (scan_run) begin
+      run_tag_reg <= ~finder_scan_tag;
+    end
+    if (load_run | run_count_take) run_reads_reg <= count_reads;
+    if (read_go) left_reg <= run_reads_reg;
+    else if (in_read) left_reg <= left_reg - {{M{1'b0}}, 1'b1};
+  end
+
+  // A slot is released with the last read, or at once when nothing is read
+  always @(*) begin
+    done_next = 1'b0;
+    if (load_run && !front_map && !front_marker) done_next = 1'b1;
+    if (read_go && no_reads) done_next = 1'b1;
+    if (in_read && left_reg == {{M{1'b0}}, 1'b1}) done_next = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      map_fft_done <= 1'b0;
+      map_fft_left <= {(M + 1) {1'b0}};
+    end else begin
+      map_fft_done <= done_next;
+      map_fft_left <= in_read ? left_reg : {(M + 1) {1'b0}};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // RE issue
+  // --------------------------------------------------------------------------
+  reg cur_valid_reg;
+  reg [11:0] cur_sc_reg;
+  reg [4:0] cur_pos_reg;
+
+  wire head_ours = finder_valid & (finder_tag == run_tag_reg);
+  wire issue_cur = in_read & cur_valid_reg;
+  wire cluster_end = (cur_pos_reg == run_size_reg[4:0] - 5'd1);
+  wire issue = issue_head | issue_cur;
+
+  assign issue_head  = in_read & ~cur_valid_reg & head_ours;
+  assign pop_cluster = issue_head | (issue_cur & cluster_end & head_ours);
+
+  wire [11:0] issue_sc = issue_head ? finder_sc : cur_sc_reg;
+  wire [4:0] issue_pos = issue_head ? 5'd0 : cur_pos_reg;
+  wire [1:0] issue_type = run_preamble ? {1'b1, run_pre_layer} :
+      run_pattern_reg[2*issue_pos+:2];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Subcarriers of the small build fit in FFT_LOG2_MAX bits, so bit 11 is unused there
+  wire [11:0] issue_bin = issue_sc ^ (12'd1 << (run_log2 - 4'd1));
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cur_valid_reg <= 1'b0;
+    end else begin
+      if (issue_head) cur_valid_reg <= 1'b1;
+      else if (issue_cur & cluster_end) cur_valid_reg <= head_ours;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_head) begin
+      cur_sc_reg  <= finder_sc + 12'd1;
+      cur_pos_reg <= 5'd1;
+    end else if (issue_cur & cluster_end) begin
+      cur_sc_reg  <= finder_sc;
+      cur_pos_reg <= 5'd0;
+    end else if (issue_cur) begin
+      cur_sc_reg  <= cur_sc_reg + 12'd1;
+      cur_pos_reg <= cur_pos_reg + 5'd1;
+    end
+  end
+
+  // Pilot sequence words are read only when the word changes
+  wire [SEQ_ADDR_W-1:0] issue_seq_addr = {run_bank_reg, run_row_reg, issue_sc[M-1:3]};
+  reg seq_last_valid_reg;
+  reg [SEQ_ADDR_W-1:0] seq_last_addr_reg;
+  wire seq_fresh = ~seq_last_valid_reg | (issue_seq_addr != seq_last_addr_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) seq_last_valid_reg <= 1'b0;
+    else if (seq_invalidate) seq_last_valid_reg <= 1'b0;
+    else if (issue) seq_last_valid_reg <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (issue) seq_last_addr_reg <= issue_seq_addr;
+  end
+
+  // --------------------------------------------------------------------------
+  // Pipeline: A read, B angle, C data, D products, E sums, F rounded
+  // --------------------------------------------------------------------------
+  reg          a_valid_reg;
+  reg          a_token_reg;
+  reg          a_seq_read_reg;
+  reg [SEQ_ADDR_W-1:0] a_seq_addr_reg;
+  reg          a_rotate_reg;
+  reg          b_rotate_reg;
+  reg          b_seq_read_reg;
+  reg          c_rotate_reg;
+  reg          c_seq_read_reg;
+  reg [SEQ_W-1:0] seq_hold_reg;
+  wire [SEQ_W-1:0] seq_word;
+  wire c_layer;
+  reg  [  1:0] a_kind_reg;
+  reg  [M-1:0] a_bin_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [ 11:0] a_sc_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg          b_valid_reg;
+  reg          b_token_reg;
+  reg  [  1:0] b_kind_reg;
+  reg  [  2:0] b_sc_low_reg;
+  reg  [ 11:0] b_angle_reg;
+  reg          c_valid_reg;
+  reg          c_token_reg;
+  reg  [  1:0] c_kind_reg;
+  reg  [  2:0] c_sc_low_reg;
+  reg          d_valid_reg;
+  reg          d_token_reg;
+  reg  [  1:0] d_kind_reg;
+  reg  [  2:0] d_seq_reg;
+  reg          e_valid_reg;
+  reg          e_token_reg;
+  reg  [  1:0] e_kind_reg;
+  reg  [  2:0] e_seq_reg;
+  reg          f_valid_reg;
+  reg          f_token_reg;
+  reg  [  1:0] f_kind_reg;
+  reg  [  2:0] f_seq_reg;
+
+  // START and MARKER tokens enter when a frame reaches the run stage, END after its last RE
+  wire         inject_start = load_run & front_map;
+  wire         inject_marker = load_run & front_emit;
+  wire         inject_end = in_end;
+  wire         inject = inject_start | inject_marker | inject_end;
+  wire [  1:0] inject_kind = inject_start ? TOKEN_START : inject_marker ? TOKEN_MARKER : TOKEN_END;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_valid_reg <= 1'b0;
+      b_valid_reg <= 1'b0;
+      c_valid_reg <= 1'b0;
+      d_valid_reg <= 1'b0;
+      e_valid_reg <= 1'b0;
+      f_valid_reg <= 1'b0;
+    end else begin
+      a_valid_reg <= issue | inject;
+      b_valid_reg <= a_valid_reg;
+      c_valid_reg <= b_valid_reg;
+      d_valid_reg <= c_valid_reg;
+      e_valid_reg <= d_valid_reg;
+      f_valid_reg <= e_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    a_token_reg    <= inject;
+    a_kind_reg     <= inject ? inject_kind : issue_type;
+    a_seq_read_reg <= issue & seq_fresh;
+    a_rotate_reg   <= run_rotate_reg;
+    if (issue) begin
+      a_sc_reg       <= issue_sc;
+      a_bin_reg      <= issue_bin[M-1:0];
+      a_seq_addr_reg <= issue_seq_addr;
+    end
+  end
+
+  assign map_fft_rd_en   = a_valid_reg & ~a_token_reg;
+  assign map_fft_rd_slot = run_slot_reg;
+  assign map_fft_rd_addr = a_bin_reg;
+  assign seq_rd_en       = a_valid_reg & ~a_token_reg & a_seq_read_reg;
+  assign seq_rd_addr     = a_seq_addr_reg;
+
+  // Only the angle modulo one turn is kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [16:0] ramp_product = $signed({{(13 - M) {1'b0}}, a_bin_reg}) * $signed(run_step);
+  wire        [16:0] ramp_negated = -ramp_product;
+  wire        [16:0] ramp_scaled = ramp_negated << run_angle_shift_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign seq_word = c_seq_read_reg ? seq_rd_data : seq_hold_reg;
+  assign c_layer  = (NUM_LAYER > 1) & c_kind_reg[0];
+
+  always @(posedge clk) begin
+    b_token_reg  <= a_token_reg;
+    b_kind_reg   <= a_kind_reg;
+    b_sc_low_reg <= a_sc_reg[2:0];
+    b_angle_reg  <= ramp_scaled[11:0];
+    c_token_reg  <= b_token_reg;
+    c_kind_reg   <= b_kind_reg;
+    c_sc_low_reg <= b_sc_low_reg;
+    b_rotate_reg <= a_rotate_reg;
+    c_rotate_reg <= b_rotate_reg;
+    b_seq_read_reg <= a_valid_reg & ~a_token_reg & a_seq_read_reg;
+    c_seq_read_reg <= b_seq_read_reg;
+    if (c_seq_read_reg) seq_hold_reg <= seq_rd_data;
+    d_token_reg  <= c_token_reg;
+    d_kind_reg   <= c_kind_reg;
+    d_seq_reg    <= seq_word[24*c_layer+3*c_sc_low_reg+:3];
+    e_token_reg  <= d_token_reg;
+    e_kind_reg   <= d_kind_reg;
+    e_seq_reg    <= d_seq_reg;
+    f_token_reg  <= e_token_reg;
+    f_kind_reg   <= e_kind_reg;
+    f_seq_reg    <= e_seq_reg;
+  end
+
+  mrx_map_rotate u_rotate (
+      .clk        (clk),
+      .bypass     (~c_rotate_reg),
+      .angle_index(b_angle_reg),
+      .data_in    (fft_map_rd_data),
+      .data_out   (f_data)
+  );
+  assign f_valid = f_valid_reg;
+  assign f_token = f_token_reg;
+  assign f_kind  = f_kind_reg;
+  assign f_seq   = f_seq_reg;
+
+  wire pipe_busy = a_valid_reg | b_valid_reg | c_valid_reg | d_valid_reg | e_valid_reg | f_valid_reg;
+
+  assign busy = ~in_idle | finder_scanning | pipe_busy;
+
+endmodule
