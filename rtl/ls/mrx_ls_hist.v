@@ -8,31 +8,31 @@ module mrx_ls_hist #(
     parameter integer PTR_W        = FFT_LOG2_MAX + 2,
     parameter integer SLOT_W       = FFT_LOG2_MAX - 3
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
+    input  wire              clk,
+    input  wire              rst_n,
     // slot description
-    input  wire             meta_write,
-    input  wire [ SLOT_W-1:0] meta_slot,
-    input  wire [PTR_W-1:0] meta_base,
-    input  wire [      5:0] meta_stride,
-    input  wire             meta_preamble,
+    input  wire              meta_write,
+    input  wire [SLOT_W-1:0] meta_slot,
+    input  wire [ PTR_W-1:0] meta_base,
+    input  wire [       5:0] meta_stride,
+    input  wire              meta_preamble,
     // pilot writes
-    input  wire             wr_valid,
+    input  wire              wr_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Antenna numbers at or above NUM_ANT do not occur
-    input  wire [      1:0] wr_ant,
+    input  wire [       1:0] wr_ant,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [PTR_W-1:0] wr_addr,
-    input  wire [     31:0] wr_data,
+    input  wire [ PTR_W-1:0] wr_addr,
+    input  wire [      31:0] wr_data,
     // cluster reads
-    input  wire             rd_en,
+    input  wire              rd_en,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [      1:0] rd_ant,
+    input  wire [       1:0] rd_ant,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [ SLOT_W-1:0] rd_slot,
-    input  wire [      8:0] rd_cluster,
-    output wire [    127:0] rd_data,
-    output wire             busy
+    input  wire [SLOT_W-1:0] rd_slot,
+    input  wire [       8:0] rd_cluster,
+    output wire [     127:0] rd_data,
+    output wire              busy
 );
 
   localparam integer NUM_SLOTS = 1 << SLOT_W;
@@ -51,7 +51,7 @@ module mrx_ls_hist #(
 
   always @(posedge clk) begin
     if (meta_write) begin
-      slot_base_reg[meta_slot]   <= meta_base;
+      slot_base_reg[meta_slot] <= meta_base;
       slot_stride_reg[meta_slot] <= (meta_preamble || meta_stride > 6'd4) ? 3'd4 : meta_stride[2:0];
     end
   end

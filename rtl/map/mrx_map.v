@@ -100,8 +100,8 @@ module mrx_map #(
   // Tables and layout check
   // --------------------------------------------------------------------------
   wire                  tables_busy;
-  wire [          1023:0] cluster_both;
-  wire [           511:0] pattern_both;
+  wire [        1023:0] cluster_both;
+  wire [         511:0] pattern_both;
   wire                  seq_rd_en;
   wire [SEQ_ADDR_W-1:0] seq_rd_addr;
   wire [     SEQ_W-1:0] seq_rd_data;
@@ -287,12 +287,12 @@ module mrx_map #(
   // --------------------------------------------------------------------------
   // Output stage and data RE buffer
   // --------------------------------------------------------------------------
-  wire                   push_valid;
-  wire [            1:0] push_ant;
-  wire [          M+1:0] push_addr;
-  wire [           63:0] push_data;
-  wire                   drop_event;
-  wire                   output_busy;
+  wire         push_valid;
+  wire [  1:0] push_ant;
+  wire [M+1:0] push_addr;
+  wire [ 63:0] push_data;
+  wire         drop_event;
+  wire         output_busy;
 
   mrx_map_output #(
       .NUM_ANT     (NUM_ANT),

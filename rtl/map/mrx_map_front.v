@@ -18,8 +18,8 @@ module mrx_map_front #(
     input  wire [             1:0] fft_map_ant,
     input  wire [ `MRX_DESC_W-1:0] fft_map_desc,
     input  wire                    fft_map_marker,
-    input  wire [            1023:0] cluster_both,
-    input  wire [             511:0] pattern_both,
+    input  wire [          1023:0] cluster_both,
+    input  wire [           511:0] pattern_both,
     // front frame towards the run stage
     input  wire                    load_run,
     input  wire                    run_count_take,
@@ -128,16 +128,16 @@ module mrx_map_front #(
   // --------------------------------------------------------------------------
   // Frame capture
   // --------------------------------------------------------------------------
-  reg         count_pending_reg;
-  reg  [ 1:0] ant_reg;
-  reg         first_reg;
-  reg         same_admitted_reg;
-  reg         admitted_valid_reg;
-  reg  [15:0] admitted_id_reg;
+  reg count_pending_reg;
+  reg [1:0] ant_reg;
+  reg first_reg;
+  reg same_admitted_reg;
+  reg admitted_valid_reg;
+  reg [15:0] admitted_id_reg;
 
-  wire        take = fft_map_valid & map_fft_ready;
-  wire [ 1:0] next_kind = fft_map_desc[`MRX_DESC_KIND];
-  wire [ 1:0] next_row = pattern_row(
+  wire take = fft_map_valid & map_fft_ready;
+  wire [1:0] next_kind = fft_map_desc[`MRX_DESC_KIND];
+  wire [1:0] next_row = pattern_row(
       fft_map_desc[`MRX_DESC_BURST_SYM], fft_map_desc[`MRX_DESC_PERIOD]
   );
   wire [255:0] next_patterns = fft_map_desc[`MRX_DESC_BANK] ? pattern_both[511:256] : pattern_both[255:0];
@@ -146,41 +146,41 @@ module mrx_map_front #(
 
   always @(posedge clk) begin
     if (take) begin
-      front_desc        <= fft_map_desc;
-      front_fft_slot    <= fft_map_slot;
-      front_marker      <= fft_map_marker;
-      front_row         <= next_row;
-      front_pattern     <= next_patterns[next_row*64+:64];
-      front_rotate      <= (fft_map_desc[`MRX_DESC_STEP_ACC] != 4'd0);
+      front_desc <= fft_map_desc;
+      front_fft_slot <= fft_map_slot;
+      front_marker <= fft_map_marker;
+      front_row <= next_row;
+      front_pattern <= next_patterns[next_row*64+:64];
+      front_rotate <= (fft_map_desc[`MRX_DESC_STEP_ACC] != 4'd0);
       front_angle_shift <= 4'd12 - fft_map_desc[`MRX_DESC_FFT_LOG2];
-      ant_reg           <= fft_map_ant;
-      first_reg         <= (fft_map_ant == lowest_antenna(fft_map_desc[`MRX_DESC_ANT_MASK]));
+      ant_reg <= fft_map_ant;
+      first_reg <= (fft_map_ant == lowest_antenna(fft_map_desc[`MRX_DESC_ANT_MASK]));
       same_admitted_reg <= admitted_valid_reg &&
           (admitted_id_reg == {fft_map_desc[`MRX_DESC_FRAME], fft_map_desc[`MRX_DESC_SYMBOL]});
     end
   end
 
-  wire [  3:0] desc_log2 = front_desc[`MRX_DESC_FFT_LOG2];
-  wire [  1:0] desc_kind = front_desc[`MRX_DESC_KIND];
-  wire [  5:0] desc_size = front_desc[`MRX_DESC_CLUSTER_SIZE];
-  wire [ 15:0] desc_id = {front_desc[`MRX_DESC_FRAME], front_desc[`MRX_DESC_SYMBOL]};
-  wire         desc_preamble = (desc_kind == `MRX_KIND_PREAMBLE);
-  wire         desc_data = (desc_kind == `MRX_KIND_DATA);
-  wire [  M:0] fft_size = {{M{1'b0}}, 1'b1} << desc_log2;
+  wire [3:0] desc_log2 = front_desc[`MRX_DESC_FFT_LOG2];
+  wire [1:0] desc_kind = front_desc[`MRX_DESC_KIND];
+  wire [5:0] desc_size = front_desc[`MRX_DESC_CLUSTER_SIZE];
+  wire [15:0] desc_id = {front_desc[`MRX_DESC_FRAME], front_desc[`MRX_DESC_SYMBOL]};
+  wire desc_preamble = (desc_kind == `MRX_KIND_PREAMBLE);
+  wire desc_data = (desc_kind == `MRX_KIND_DATA);
+  wire [M:0] fft_size = {{M{1'b0}}, 1'b1} << desc_log2;
 
   // --------------------------------------------------------------------------
   // Space rules
   // --------------------------------------------------------------------------
-  reg  [RE_PTR_W-1:0] rebuf_used_reg;
-  reg  [HIST_PTR_W-1:0] hist_head_reg;
-  reg  [COUNT_W-1:0] open_bound_reg;
-  reg                close_pending_reg;
+  reg [RE_PTR_W-1:0] rebuf_used_reg;
+  reg [HIST_PTR_W-1:0] hist_head_reg;
+  reg [COUNT_W-1:0] open_bound_reg;
+  reg close_pending_reg;
 
-  wire [          5:0] row_pilots = row_pilot_count(front_pattern, desc_size);
-  wire [          5:0] stride = desc_preamble ? desc_size : row_pilots;
-  wire [  COUNT_W-1:0] pilot_bound = desc_preamble ? fft_size : {2'b00, fft_size[M:2]};
-  wire [          M+4:0] rebuf_need = {4'd0, fft_size} + {1'b0, rebuf_used_reg};
-  wire [          M+4:0] rebuf_capacity = {{4{1'b0}}, 1'b1, {M{1'b0}}} << 3;
+  wire [5:0] row_pilots = row_pilot_count(front_pattern, desc_size);
+  wire [5:0] stride = desc_preamble ? desc_size : row_pilots;
+  wire [COUNT_W-1:0] pilot_bound = desc_preamble ? fft_size : {2'b00, fft_size[M:2]};
+  wire [M+4:0] rebuf_need = {4'd0, fft_size} + {1'b0, rebuf_used_reg};
+  wire [M+4:0] rebuf_capacity = {{4{1'b0}}, 1'b1, {M{1'b0}}} << 3;
   wire [HIST_USED_W:0] hist_need = {1'b0, hist_used} + {{(HIST_USED_W - COUNT_W + 1) {1'b0}}, pilot_bound};
   wire [HIST_USED_W:0] hist_capacity = {{(HIST_USED_W - M) {1'b0}}, 1'b1, {M{1'b0}}} << 2;
   wire rebuf_ok = !desc_data || (rebuf_need <= rebuf_capacity);
@@ -255,10 +255,10 @@ module mrx_map_front #(
   // Closed pilot counts are kept per slot number and read back when the slot
   // is released. Releases are applied one at a time, late by the RAM read, so
   // the rules above see the space a little longer than it is held.
-  reg  [SLOT_W-1:0] oldest_slot_reg;
-  reg  [  SLOT_W:0] release_pending_reg;
-  reg               release_read_reg;
-  reg               release_wait_reg;
+  reg [SLOT_W-1:0] oldest_slot_reg;
+  reg [SLOT_W:0] release_pending_reg;
+  reg release_read_reg;
+  reg release_wait_reg;
   wire [COUNT_W-1:0] released_count;
 
   wire release_issue = (release_pending_reg != {(SLOT_W + 1) {1'b0}}) & ~release_read_reg & ~release_wait_reg;
@@ -362,13 +362,13 @@ module mrx_map_front #(
     if (emit_marker) ctx_desc[`MRX_DESC_DROP] = 1'b1;
   end
 
-  assign ctx_push       = start_frame | emit_marker;
-  assign ctx_ant        = ant_reg;
-  assign ctx_first      = first_reg;
-  assign ctx_drop       = drop;
-  assign ctx_slot       = admit ? next_slot : sym_slot_reg;
-  assign ctx_hist_base  = admit ? hist_head_reg : sym_hist_base_reg;
-  assign ctx_stride     = stride;
+  assign ctx_push = start_frame | emit_marker;
+  assign ctx_ant = ant_reg;
+  assign ctx_first = first_reg;
+  assign ctx_drop = drop;
+  assign ctx_slot = admit ? next_slot : sym_slot_reg;
+  assign ctx_hist_base = admit ? hist_head_reg : sym_hist_base_reg;
+  assign ctx_stride = stride;
   assign ctx_rebuf_base = admit ? rebuf_wr_ptr : sym_rebuf_base_reg;
 
   assign busy = front_valid | count_pending_reg | (release_pending_reg != {(SLOT_W + 1) {1'b0}}) |

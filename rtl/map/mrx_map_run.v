@@ -67,24 +67,24 @@ module mrx_map_run #(
   localparam [1:0] R_READ = 2'd2;
   localparam [1:0] R_END = 2'd3;
 
-  wire [3:0] desc_log2 = front_desc[`MRX_DESC_FFT_LOG2];
-  wire [5:0] desc_size = front_desc[`MRX_DESC_CLUSTER_SIZE];
-  wire       desc_preamble = (front_desc[`MRX_DESC_KIND] == `MRX_KIND_PREAMBLE);
+  wire [ 3:0] desc_log2 = front_desc[`MRX_DESC_FFT_LOG2];
+  wire [ 5:0] desc_size = front_desc[`MRX_DESC_CLUSTER_SIZE];
+  wire        desc_preamble = (front_desc[`MRX_DESC_KIND] == `MRX_KIND_PREAMBLE);
 
   // --------------------------------------------------------------------------
   // Cluster scan
   // --------------------------------------------------------------------------
-  reg  [1:0] run_state_reg;
-  reg        run_map_reg;
-  reg        run_scan_reg;
-  reg        run_tag_reg;
-  reg  [5:0] run_size_reg;
-  reg [11:0] run_first_sc_reg;
-  reg  [9:0] run_num_clusters_reg;
-  reg        run_bank_reg;
+  reg  [ 1:0] run_state_reg;
+  reg         run_map_reg;
+  reg         run_scan_reg;
+  reg         run_tag_reg;
+  reg  [ 5:0] run_size_reg;
+  reg  [11:0] run_first_sc_reg;
+  reg  [ 9:0] run_num_clusters_reg;
+  reg         run_bank_reg;
 
-  reg        front_scan_reg;
-  reg        front_tag_reg;
+  reg         front_scan_reg;
+  reg         front_tag_reg;
 
   wire        finder_valid;
   wire [11:0] finder_sc;
@@ -132,28 +132,28 @@ module mrx_map_run #(
   // A frame's reads start only when four of its clusters wait or its scan has
   // ended. The queue then stays ahead of the reads, so a frame is read without
   // a gap and map_fft_left is exact.
-  reg        [     3:0] run_log2;
-  reg        [     3:0] run_step;
-  reg                   run_preamble;
-  reg                   run_pre_layer;
-  reg        [     1:0] run_slot_reg;
-  reg        [     1:0] run_row_reg;
-  reg        [    63:0] run_pattern_reg;
-  reg                   run_rotate_reg;
-  reg        [     3:0] run_angle_shift_reg;
-  reg                   run_count_valid_reg;
-  reg        [     M:0] run_reads_reg;
-  reg        [     M:0] left_reg;
-  reg                   done_next;
+  reg  [ 3:0] run_log2;
+  reg  [ 3:0] run_step;
+  reg         run_preamble;
+  reg         run_pre_layer;
+  reg  [ 1:0] run_slot_reg;
+  reg  [ 1:0] run_row_reg;
+  reg  [63:0] run_pattern_reg;
+  reg         run_rotate_reg;
+  reg  [ 3:0] run_angle_shift_reg;
+  reg         run_count_valid_reg;
+  reg  [ M:0] run_reads_reg;
+  reg  [ M:0] left_reg;
+  reg         done_next;
 
-  wire                  in_idle = (run_state_reg == R_IDLE);
-  wire                  in_wait = (run_state_reg == R_WAIT);
-  wire                  in_read = (run_state_reg == R_READ);
-  wire                  in_end = (run_state_reg == R_END);
-  wire                  run_scan_ended = run_scan_reg & ~(finder_scanning & (finder_scan_tag == run_tag_reg));
-  wire                  clusters_ready = run_scan_ended | (finder_level >= START_LEVEL);
-  wire                  read_go = in_wait & run_count_valid_reg & run_scan_reg & clusters_ready;
-  wire                  no_reads = (run_reads_reg == {(M + 1) {1'b0}});
+  wire        in_idle = (run_state_reg == R_IDLE);
+  wire        in_wait = (run_state_reg == R_WAIT);
+  wire        in_read = (run_state_reg == R_READ);
+  wire        in_end = (run_state_reg == R_END);
+  wire        run_scan_ended = run_scan_reg & ~(finder_scanning & (finder_scan_tag == run_tag_reg));
+  wire        clusters_ready = run_scan_ended | (finder_level >= START_LEVEL);
+  wire        read_go = in_wait & run_count_valid_reg & run_scan_reg & clusters_ready;
+  wire        no_reads = (run_reads_reg == {(M + 1) {1'b0}});
 
   assign load_run = in_idle & front_valid & front_decided;
   assign run_count_take = (run_state_reg != R_IDLE) & run_map_reg & ~run_count_valid_reg & count_valid;
@@ -161,14 +161,14 @@ module mrx_map_run #(
   always @(posedge clk) begin
     if (!rst_n) begin
       run_state_reg <= R_IDLE;
-      run_map_reg   <= 1'b0;
-      run_scan_reg  <= 1'b0;
+      run_map_reg <= 1'b0;
+      run_scan_reg <= 1'b0;
       run_count_valid_reg <= 1'b0;
     end else begin
       case (run_state_reg)
-        R_IDLE: if (load_run && front_map) run_state_reg <= R_WAIT;
-        R_WAIT: if (read_go) run_state_reg <= no_reads ? R_END : R_READ;
-        R_READ: if (left_reg == {{M{1'b0}}, 1'b1}) run_state_reg <= R_END;
+        R_IDLE:  if (load_run && front_map) run_state_reg <= R_WAIT;
+        R_WAIT:  if (read_go) run_state_reg <= no_reads ? R_END : R_READ;
+        R_READ:  if (left_reg == {{M{1'b0}}, 1'b1}) run_state_reg <= R_END;
         default: run_state_reg <= R_IDLE;
       endcase
 
@@ -241,9 +241,8 @@ module mrx_map_run #(
   assign pop_cluster = issue_head | (issue_cur & cluster_end & head_ours);
 
   wire [11:0] issue_sc = issue_head ? finder_sc : cur_sc_reg;
-  wire [4:0] issue_pos = issue_head ? 5'd0 : cur_pos_reg;
-  wire [1:0] issue_type = run_preamble ? {1'b1, run_pre_layer} :
-      run_pattern_reg[2*issue_pos+:2];
+  wire [ 4:0] issue_pos = issue_head ? 5'd0 : cur_pos_reg;
+  wire [ 1:0] issue_type = run_preamble ? {1'b1, run_pre_layer} : run_pattern_reg[2*issue_pos+:2];
   /* verilator lint_off UNUSEDSIGNAL */
   // Subcarriers of the small build fit in FFT_LOG2_MAX bits, so bit 11 is unused there
   wire [11:0] issue_bin = issue_sc ^ (12'd1 << (run_log2 - 4'd1));
@@ -290,51 +289,51 @@ module mrx_map_run #(
   // --------------------------------------------------------------------------
   // Pipeline: A read, B angle, C data, D products, E sums, F rounded
   // --------------------------------------------------------------------------
-  reg          a_valid_reg;
-  reg          a_token_reg;
-  reg          a_seq_read_reg;
+  reg a_valid_reg;
+  reg a_token_reg;
+  reg a_seq_read_reg;
   reg [SEQ_ADDR_W-1:0] a_seq_addr_reg;
-  reg          a_rotate_reg;
-  reg          b_rotate_reg;
-  reg          b_seq_read_reg;
-  reg          c_rotate_reg;
-  reg          c_seq_read_reg;
+  reg a_rotate_reg;
+  reg b_rotate_reg;
+  reg b_seq_read_reg;
+  reg c_rotate_reg;
+  reg c_seq_read_reg;
   reg [SEQ_W-1:0] seq_hold_reg;
   wire [SEQ_W-1:0] seq_word;
   wire c_layer;
-  reg  [  1:0] a_kind_reg;
-  reg  [M-1:0] a_bin_reg;
+  reg [1:0] a_kind_reg;
+  reg [M-1:0] a_bin_reg;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [ 11:0] a_sc_reg;
+  reg [11:0] a_sc_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg          b_valid_reg;
-  reg          b_token_reg;
-  reg  [  1:0] b_kind_reg;
-  reg  [  2:0] b_sc_low_reg;
-  reg  [ 11:0] b_angle_reg;
-  reg          c_valid_reg;
-  reg          c_token_reg;
-  reg  [  1:0] c_kind_reg;
-  reg  [  2:0] c_sc_low_reg;
-  reg          d_valid_reg;
-  reg          d_token_reg;
-  reg  [  1:0] d_kind_reg;
-  reg  [  2:0] d_seq_reg;
-  reg          e_valid_reg;
-  reg          e_token_reg;
-  reg  [  1:0] e_kind_reg;
-  reg  [  2:0] e_seq_reg;
-  reg          f_valid_reg;
-  reg          f_token_reg;
-  reg  [  1:0] f_kind_reg;
-  reg  [  2:0] f_seq_reg;
+  reg b_valid_reg;
+  reg b_token_reg;
+  reg [1:0] b_kind_reg;
+  reg [2:0] b_sc_low_reg;
+  reg [11:0] b_angle_reg;
+  reg c_valid_reg;
+  reg c_token_reg;
+  reg [1:0] c_kind_reg;
+  reg [2:0] c_sc_low_reg;
+  reg d_valid_reg;
+  reg d_token_reg;
+  reg [1:0] d_kind_reg;
+  reg [2:0] d_seq_reg;
+  reg e_valid_reg;
+  reg e_token_reg;
+  reg [1:0] e_kind_reg;
+  reg [2:0] e_seq_reg;
+  reg f_valid_reg;
+  reg f_token_reg;
+  reg [1:0] f_kind_reg;
+  reg [2:0] f_seq_reg;
 
   // START and MARKER tokens enter when a frame reaches the run stage, END after its last RE
-  wire         inject_start = load_run & front_map;
-  wire         inject_marker = load_run & front_emit;
-  wire         inject_end = in_end;
-  wire         inject = inject_start | inject_marker | inject_end;
-  wire [  1:0] inject_kind = inject_start ? TOKEN_START : inject_marker ? TOKEN_MARKER : TOKEN_END;
+  wire inject_start = load_run & front_map;
+  wire inject_marker = load_run & front_emit;
+  wire inject_end = in_end;
+  wire inject = inject_start | inject_marker | inject_end;
+  wire [1:0] inject_kind = inject_start ? TOKEN_START : inject_marker ? TOKEN_MARKER : TOKEN_END;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -383,27 +382,27 @@ module mrx_map_run #(
   assign c_layer  = (NUM_LAYER > 1) & c_kind_reg[0];
 
   always @(posedge clk) begin
-    b_token_reg  <= a_token_reg;
-    b_kind_reg   <= a_kind_reg;
+    b_token_reg <= a_token_reg;
+    b_kind_reg <= a_kind_reg;
     b_sc_low_reg <= a_sc_reg[2:0];
-    b_angle_reg  <= ramp_scaled[11:0];
-    c_token_reg  <= b_token_reg;
-    c_kind_reg   <= b_kind_reg;
+    b_angle_reg <= ramp_scaled[11:0];
+    c_token_reg <= b_token_reg;
+    c_kind_reg <= b_kind_reg;
     c_sc_low_reg <= b_sc_low_reg;
     b_rotate_reg <= a_rotate_reg;
     c_rotate_reg <= b_rotate_reg;
     b_seq_read_reg <= a_valid_reg & ~a_token_reg & a_seq_read_reg;
     c_seq_read_reg <= b_seq_read_reg;
     if (c_seq_read_reg) seq_hold_reg <= seq_rd_data;
-    d_token_reg  <= c_token_reg;
-    d_kind_reg   <= c_kind_reg;
-    d_seq_reg    <= seq_word[24*c_layer+3*c_sc_low_reg+:3];
-    e_token_reg  <= d_token_reg;
-    e_kind_reg   <= d_kind_reg;
-    e_seq_reg    <= d_seq_reg;
-    f_token_reg  <= e_token_reg;
-    f_kind_reg   <= e_kind_reg;
-    f_seq_reg    <= e_seq_reg;
+    d_token_reg <= c_token_reg;
+    d_kind_reg  <= c_kind_reg;
+    d_seq_reg   <= seq_word[24*c_layer+3*c_sc_low_reg+:3];
+    e_token_reg <= d_token_reg;
+    e_kind_reg  <= d_kind_reg;
+    e_seq_reg   <= d_seq_reg;
+    f_token_reg <= e_token_reg;
+    f_kind_reg  <= e_kind_reg;
+    f_seq_reg   <= e_seq_reg;
   end
 
   mrx_map_rotate u_rotate (
