@@ -53,7 +53,6 @@ map/mrx_map_tables.v
 map/mrx_map_check.v
 map/mrx_map_counter.v
 map/mrx_map_finder.v
-map/mrx_map_rotate.v
 map/mrx_map_sine_rom.v
 map/mrx_map_rebuf.v
 map/mrx_map_output.v

@@ -240,7 +240,7 @@ map_ls_base         M+2    pilot store address of the first pilot (START)
 map_ls_stride       6      pilots per allocated cluster (START)
 map_ls_layer        1      layer (PILOT)
 map_ls_seq          3      sequence value p (PILOT)
-map_ls_data         32     pilot RE after ramp removal (PILOT)
+map_ls_data         32     pilot RE (PILOT)
 =================== ====== =====================================================
 
 The stride is the number of pilots of row r inside a cluster for a data

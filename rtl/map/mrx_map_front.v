@@ -32,8 +32,6 @@ module mrx_map_front #(
     output reg                     front_marker,
     output reg  [             1:0] front_row,
     output reg  [            63:0] front_pattern,
-    output reg                     front_rotate,
-    output reg  [             3:0] front_angle_shift,
     output wire                    count_valid,
     output wire [  FFT_LOG2_MAX:0] count_reads,
     // context of a decided frame
@@ -151,8 +149,6 @@ module mrx_map_front #(
       front_marker <= fft_map_marker;
       front_row <= next_row;
       front_pattern <= next_patterns[next_row*64+:64];
-      front_rotate <= (fft_map_desc[`MRX_DESC_STEP_ACC] != 4'd0);
-      front_angle_shift <= 4'd12 - fft_map_desc[`MRX_DESC_FFT_LOG2];
       ant_reg <= fft_map_ant;
       first_reg <= (fft_map_ant == lowest_antenna(fft_map_desc[`MRX_DESC_ANT_MASK]));
       same_admitted_reg <= admitted_valid_reg &&

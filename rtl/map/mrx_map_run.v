@@ -19,15 +19,13 @@ module mrx_map_run #(
     input  wire                    front_map,
     input  wire                    front_emit,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the fields of the scan and the ramp are used here
+    // Only the fields of the scan and the pattern are used here
     input  wire [ `MRX_DESC_W-1:0] front_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [             1:0] front_fft_slot,
     input  wire                    front_marker,
     input  wire [             1:0] front_row,
     input  wire [            63:0] front_pattern,
-    input  wire                    front_rotate,
-    input  wire [             3:0] front_angle_shift,
     input  wire                    count_valid,
     input  wire [  FFT_LOG2_MAX:0] count_reads,
     output wire                    load_run,
@@ -133,14 +131,11 @@ module mrx_map_run #(
   // ended. The queue then stays ahead of the reads, so a frame is read without
   // a gap and map_fft_left is exact.
   reg  [ 3:0] run_log2;
-  reg  [ 3:0] run_step;
   reg         run_preamble;
   reg         run_pre_layer;
   reg  [ 1:0] run_slot_reg;
   reg  [ 1:0] run_row_reg;
   reg  [63:0] run_pattern_reg;
-  reg         run_rotate_reg;
-  reg  [ 3:0] run_angle_shift_reg;
   reg         run_count_valid_reg;
   reg  [ M:0] run_reads_reg;
   reg  [ M:0] left_reg;
@@ -186,14 +181,11 @@ module mrx_map_run #(
   always @(posedge clk) begin
     if (load_run) begin
       run_log2             <= desc_log2;
-      run_step             <= front_desc[`MRX_DESC_STEP_ACC];
       run_preamble         <= desc_preamble;
       run_pre_layer        <= front_desc[`MRX_DESC_PRE_LAYER];
       run_slot_reg         <= front_fft_slot;
       run_row_reg          <= front_row;
       run_pattern_reg      <= front_pattern;
-      run_rotate_reg       <= front_rotate;
-      run_angle_shift_reg  <= front_angle_shift;
       run_size_reg         <= desc_size;
       run_first_sc_reg     <= front_desc[`MRX_DESC_FIRST_SC];
       run_num_clusters_reg <= front_desc[`MRX_DESC_NUM_CLUSTERS];
@@ -287,16 +279,13 @@ module mrx_map_run #(
   end
 
   // --------------------------------------------------------------------------
-  // Pipeline: A read, B angle, C data, D products, E sums, F rounded
+  // Pipeline: A read, B wait, C data, D to F aligned with the old rotator
   // --------------------------------------------------------------------------
   reg a_valid_reg;
   reg a_token_reg;
   reg a_seq_read_reg;
   reg [SEQ_ADDR_W-1:0] a_seq_addr_reg;
-  reg a_rotate_reg;
-  reg b_rotate_reg;
   reg b_seq_read_reg;
-  reg c_rotate_reg;
   reg c_seq_read_reg;
   reg [SEQ_W-1:0] seq_hold_reg;
   wire [SEQ_W-1:0] seq_word;
@@ -310,7 +299,6 @@ module mrx_map_run #(
   reg b_token_reg;
   reg [1:0] b_kind_reg;
   reg [2:0] b_sc_low_reg;
-  reg [11:0] b_angle_reg;
   reg c_valid_reg;
   reg c_token_reg;
   reg [1:0] c_kind_reg;
@@ -357,7 +345,6 @@ module mrx_map_run #(
     a_token_reg    <= inject;
     a_kind_reg     <= inject ? inject_kind : issue_type;
     a_seq_read_reg <= issue & seq_fresh;
-    a_rotate_reg   <= run_rotate_reg;
     if (issue) begin
       a_sc_reg       <= issue_sc;
       a_bin_reg      <= issue_bin[M-1:0];
@@ -371,26 +358,16 @@ module mrx_map_run #(
   assign seq_rd_en       = a_valid_reg & ~a_token_reg & a_seq_read_reg;
   assign seq_rd_addr     = a_seq_addr_reg;
 
-  // Only the angle modulo one turn is kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [16:0] ramp_product = $signed({{(13 - M) {1'b0}}, a_bin_reg}) * $signed(run_step);
-  wire        [16:0] ramp_negated = -ramp_product;
-  wire        [16:0] ramp_scaled = ramp_negated << run_angle_shift_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign seq_word = c_seq_read_reg ? seq_rd_data : seq_hold_reg;
-  assign c_layer  = (NUM_LAYER > 1) & c_kind_reg[0];
+  assign seq_word        = c_seq_read_reg ? seq_rd_data : seq_hold_reg;
+  assign c_layer         = (NUM_LAYER > 1) & c_kind_reg[0];
 
   always @(posedge clk) begin
     b_token_reg <= a_token_reg;
     b_kind_reg <= a_kind_reg;
     b_sc_low_reg <= a_sc_reg[2:0];
-    b_angle_reg <= ramp_scaled[11:0];
     c_token_reg <= b_token_reg;
     c_kind_reg <= b_kind_reg;
     c_sc_low_reg <= b_sc_low_reg;
-    b_rotate_reg <= a_rotate_reg;
-    c_rotate_reg <= b_rotate_reg;
     b_seq_read_reg <= a_valid_reg & ~a_token_reg & a_seq_read_reg;
     c_seq_read_reg <= b_seq_read_reg;
     if (c_seq_read_reg) seq_hold_reg <= seq_rd_data;
@@ -405,13 +382,18 @@ module mrx_map_run #(
     f_seq_reg   <= e_seq_reg;
   end
 
-  mrx_map_rotate u_rotate (
-      .clk        (clk),
-      .bypass     (~c_rotate_reg),
-      .angle_index(b_angle_reg),
-      .data_in    (fft_map_rd_data),
-      .data_out   (f_data)
-  );
+  // REs pass unrotated. The three stages keep the beat timing of the link.
+  reg [31:0] d_data_reg;
+  reg [31:0] e_data_reg;
+  reg [31:0] f_data_reg;
+
+  always @(posedge clk) begin
+    d_data_reg <= fft_map_rd_data;
+    e_data_reg <= d_data_reg;
+    f_data_reg <= e_data_reg;
+  end
+
+  assign f_data  = f_data_reg;
   assign f_valid = f_valid_reg;
   assign f_token = f_token_reg;
   assign f_kind  = f_kind_reg;

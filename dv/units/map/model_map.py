@@ -2,8 +2,6 @@
 # model_map.py : bit-true reference model of mrx_map
 # ============================================================================
 
-import math
-
 import numpy as np
 
 # ----------------------------------------------------------------------------
@@ -89,43 +87,6 @@ def unpack_iq(word):
 # ----------------------------------------------------------------------------
 # Arithmetic
 # ----------------------------------------------------------------------------
-def round_shift(value, shift):
-    """Divide by 2**shift, nearest, ties away from zero."""
-    magnitude = (abs(value) + (1 << (shift - 1))) >> shift
-    return -magnitude if value < 0 else magnitude
-
-
-def saturate(value, width=16):
-    top = (1 << (width - 1)) - 1
-    return max(-top - 1, min(top, value))
-
-
-SINE = [int(math.floor(16384 * math.sin(2 * math.pi * v / 4096) + 0.5)) for v in range(1025)]
-
-
-def phasor(u):
-    quadrant, v = u >> 10, u & 1023
-    if quadrant == 0:
-        return SINE[1024 - v], SINE[v]
-    if quadrant == 1:
-        return -SINE[v], SINE[1024 - v]
-    if quadrant == 2:
-        return -SINE[1024 - v], -SINE[v]
-    return SINE[v], -SINE[1024 - v]
-
-
-def remove_ramp(word, k, step, log2n):
-    if step == 0:
-        return word
-    n = 1 << log2n
-    u = ((-k * step) % n) * (4096 // n)
-    c, s = phasor(u)
-    yi, yq = unpack_iq(word)
-    out_i = saturate(round_shift(yi * c - yq * s, 14))
-    out_q = saturate(round_shift(yi * s + yq * c, 14))
-    return pack_iq(out_i, out_q)
-
-
 def pattern_row(burst_sym, period_field):
     return burst_sym % (period_field + 1)
 
@@ -267,7 +228,6 @@ class MapModel:
 
         sym = self.symbol
         beats = [("START", ant, desc, int(first), sym["slot"], sym["hist_base"], stride)]
-        step = signed(desc_field(desc, "STEP_ACC"), 4)
         first_sc = desc_field(desc, "FIRST_SC")
         num_clusters = desc_field(desc, "NUM_CLUSTERS")
         data_count = 0
@@ -278,7 +238,8 @@ class MapModel:
             for position in range(size):
                 sc = first_sc + cluster * size + position
                 k = (sc + n // 2) % n
-                value = remove_ramp(int(bins[k]), k, step, log2n)
+                # REs leave unrotated whatever STEP_ACC holds (datasheet 10.5.5)
+                value = int(bins[k])
                 kind_re = RE_PILOT0 + desc_field(desc, "PRE_LAYER") if preamble else int(row_types[position])
                 if kind_re == RE_DATA:
                     address = (sym["rebuf_base"] + data_count) % self.rebuf_capacity

@@ -855,8 +855,9 @@ async def map_eq_reads_during_mapping(dut):
 
 
 @cocotb.test()
-async def map_rounding_ties(dut):
-    """REs of +-8192 meet odd phasor values, so many rotated products land on a rounding tie."""
+async def map_steps_unrotated(dut):
+    """Symbols with nonzero STEP_ACC and full-scale REs: every RE leaves
+    unchanged, as the model gives it."""
     bench = MapBench(dut, 1_000_000)
     rng = random.Random(SEED + 9)
     await bench.reset()
@@ -871,7 +872,7 @@ async def map_rounding_ties(dut):
     expected = []
     for index, step in enumerate([1, -1, 3, 5]):
         desc = make_desc(layout, 0, index, log2n, bank, mask, KIND_DATA, 0, step)
-        bins = [pack_iq(rng.choice([8192, -8192, 0]), rng.choice([8192, -8192, 0])) for _ in range(n)]
+        bins = [pack_iq(rng.choice([32767, -32768, 1, 0]), rng.choice([32767, -32768, -1, 0])) for _ in range(n)]
         bench.queue_frame(desc, 0, bins)
         beats, _ = bench.model.frame(desc, 0, False, bins, bench.tables, bench.rd_ptr)
         expected += beats
