@@ -749,13 +749,17 @@ async def size_decrease_traffic(dut):
 
 @top_test
 async def fft_size_decrease(dut):
-    """4096 points with LA = 6 then 128 points right after a burst end: no
-    symbol is dropped over the next 100 symbols."""
+    """4096 points with LA = 6 then a smaller size right after a burst end (128
+    points and 100 symbols unless MRX_SMALL_LOG2 and MRX_SMALL_BURST say
+    otherwise): no symbol is dropped."""
     env = TopEnv(dut, memory=False)
     await env.reset()
+    small_log2 = int(os.environ.get("MRX_SMALL_LOG2", "7"))
+    small_burst = int(os.environ.get("MRX_SMALL_BURST", "100"))
     large = default_frame(12, env.num_layer, bursts=(8,), lookahead=6, lookback=4)
     large.extra["fft_shift"] = scale_shift(12)
-    small = default_frame(7, env.num_layer, bursts=(100,), lookahead=6, lookback=4)
+    small = default_frame(small_log2, env.num_layer, bursts=(small_burst,), lookahead=6, lookback=4)
+    small.extra["fft_shift"] = scale_shift(small_log2)
     frames = [large, small]
     channel = ChannelConfig(snr_db=30, seed=SEED)
     stream, _ = make_stream(env, frames, [channel])
@@ -1031,6 +1035,11 @@ def test_rank_deficient_channel():
 @size_change_stall
 def test_fft_size_decrease():
     run_top("fft_size_decrease", "large")
+
+
+@pytest.mark.long
+def test_fft_size_decrease_2048():
+    run_top("fft_size_decrease", "large", extra_env={"MRX_SMALL_LOG2": "11", "MRX_SMALL_BURST": "12"})
 
 
 @ml_not_built
