@@ -58,7 +58,7 @@ does not define are ignored on a write and read as zero. A write to an index
 outside the table is ignored, and a read of it returns zero. Both banks are
 held inside mrx_map, and the bank of a frame is the BANK field of its
 descriptor. CLUSTER and PATTERN requests are answered one cycle after the
-request, and PILOT_SEQ requests at most six cycles after it. The pilot
+request, and PILOT_SEQ requests at most seven cycles after it. The pilot
 sequence table is one RAM per layer, and the mapper reads both layers' words
 of a subcarrier group together, only when the group changes, so it reads at
 most two cycles in a row and a request takes the next free cycle. The
@@ -157,9 +157,9 @@ without a gap. Because the RAM has no write mask, a frame that ends on an even
 address writes its last word with zero in the odd lane, and the next symbol
 rewrites that word with the same even RE, which mrx_map keeps per antenna.
 
-A read on eq_rebuf_rd_en is served in the next cycle on every antenna RAM,
-and map_rebuf_rd_data is valid three cycles after the request and held until
-the next read returns. Reads must be at least two cycles apart. A read has
+A read on eq_rebuf_rd_en goes to every antenna RAM in its own cycle, and
+map_rebuf_rd_data is valid three cycles after the request and held until the
+next read returns. Reads must be at least two cycles apart. A read has
 priority over a write in its cycle, and the write waits in a staging queue
 of eight words. The mapper pushes at most one word every two cycles, so with
 reads at most every other cycle the queue never fills (the bound checker
@@ -192,8 +192,8 @@ An admitted symbol takes the next history slot (slot numbers run 0 to
 pilot and RE counts are corrected to the numbers actually written, so both
 stores are allocated by the actual counts of each symbol. A slot and its
 pilots are freed by ls_map_hist_free, oldest first. A release is applied
-within four cycles of its pulse, and releases that arrive back to back are
-applied one every three cycles. Until it is applied the slot and its pilots
+within five cycles of its pulse, and releases that arrive back to back are
+applied one every four cycles. Until it is applied the slot and its pilots
 still count as in use, so a late release can only delay an admission.
 
 The table below gives the slot parameters. A fully allocated 128-point data

@@ -250,20 +250,22 @@ module mrx_map_front #(
   // --------------------------------------------------------------------------
   // Closed pilot counts are kept per slot number and read back when the slot
   // is released. Releases are applied one at a time, late by the RAM read, so
-  // the rules above see the space a little longer than it is held.
+  // the rules above see the space a little longer than it is held. The RAM
+  // writes a cycle after close_valid, which holds the gate open.
   reg [SLOT_W-1:0] oldest_slot_reg;
   reg [SLOT_W:0] release_pending_reg;
-  reg release_read_reg;
-  reg release_wait_reg;
+  reg [2:0] release_stage_reg;
+  reg count_write_reg;
   wire [COUNT_W-1:0] released_count;
 
-  wire release_issue = (release_pending_reg != {(SLOT_W + 1) {1'b0}}) & ~release_read_reg & ~release_wait_reg;
-  wire release_apply = release_wait_reg;
+  wire release_issue = (release_pending_reg != {(SLOT_W + 1) {1'b0}}) & (release_stage_reg == 3'd0);
+  wire release_apply = release_stage_reg[2];
 
   mrx_ram_1r1w #(
-      .DATA_W(COUNT_W),
-      .DEPTH (NUM_SLOTS),
-      .ADDR_W(SLOT_W)
+      .DATA_W   (COUNT_W),
+      .DEPTH    (NUM_SLOTS),
+      .ADDR_W   (SLOT_W),
+      .INPUT_REG(1)
   ) u_slot_counts (
       .clk      (clk),
       .wr_enable(close_valid),
@@ -276,11 +278,11 @@ module mrx_map_front #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      release_read_reg <= 1'b0;
-      release_wait_reg <= 1'b0;
+      release_stage_reg <= 3'd0;
+      count_write_reg   <= 1'b0;
     end else begin
-      release_read_reg <= release_issue;
-      release_wait_reg <= release_read_reg;
+      release_stage_reg <= {release_stage_reg[1:0], release_issue};
+      count_write_reg   <= close_valid;
     end
   end
 
@@ -368,6 +370,6 @@ module mrx_map_front #(
   assign ctx_rebuf_base = admit ? rebuf_wr_ptr : sym_rebuf_base_reg;
 
   assign busy = front_valid | count_pending_reg | (release_pending_reg != {(SLOT_W + 1) {1'b0}}) |
-      release_read_reg | release_wait_reg;
+      (release_stage_reg != 3'd0) | count_write_reg;
 
 endmodule

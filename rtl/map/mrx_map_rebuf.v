@@ -32,8 +32,10 @@ module mrx_map_rebuf #(
   // --------------------------------------------------------------------------
   // Read request
   // --------------------------------------------------------------------------
+  // A read goes to the wrappers in its own cycle. Their input registers take
+  // the place of the request register, so the data still comes three cycles
+  // after the request.
   reg                   read_reg;
-  reg [WORD_ADDR_W-1:0] read_word_reg;
   reg                   read_lane_reg;
   reg                   read_d1_reg;
   reg                   read_lane_d1_reg;
@@ -50,10 +52,7 @@ module mrx_map_rebuf #(
   end
 
   always @(posedge clk) begin
-    if (rd_en) begin
-      read_word_reg <= rd_addr[RE_ADDR_W-1:1];
-      read_lane_reg <= rd_addr[0];
-    end
+    if (rd_en) read_lane_reg <= rd_addr[0];
     read_lane_d1_reg <= read_lane_reg;
     if (read_d1_reg) lane_hold_reg <= read_lane_d1_reg;
   end
@@ -63,7 +62,7 @@ module mrx_map_rebuf #(
   // --------------------------------------------------------------------------
   wire               stage_valid;
   wire [STAGE_W-1:0] stage_data;
-  wire               stage_pop = stage_valid & ~read_reg;
+  wire               stage_pop = stage_valid & ~rd_en;
 
   mrx_fifo #(
       .DATA_W (STAGE_W),
@@ -85,6 +84,14 @@ module mrx_map_rebuf #(
   wire [WORD_ADDR_W-1:0] stage_addr = stage_data[64+:WORD_ADDR_W];
   wire [           63:0] stage_word = stage_data[63:0];
 
+  // The wrappers write one cycle after the pop, so the gate stays open for it
+  reg                    write_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) write_reg <= 1'b0;
+    else write_reg <= stage_pop;
+  end
+
   // --------------------------------------------------------------------------
   // Antenna RAMs
   // --------------------------------------------------------------------------
@@ -95,14 +102,15 @@ module mrx_map_rebuf #(
       wire        write_here = stage_pop & (stage_ant == ant);
 
       mrx_ram_sp #(
-          .DATA_W(64),
-          .DEPTH (DEPTH),
-          .ADDR_W(WORD_ADDR_W)
+          .DATA_W   (64),
+          .DEPTH    (DEPTH),
+          .ADDR_W   (WORD_ADDR_W),
+          .INPUT_REG(1)
       ) u_ram (
           .clk   (clk),
-          .enable(read_reg | write_here),
-          .write (~read_reg),
-          .addr  (read_reg ? read_word_reg : stage_addr),
+          .enable(rd_en | write_here),
+          .write (~rd_en),
+          .addr  (rd_en ? rd_addr[RE_ADDR_W-1:1] : stage_addr),
           .wdata (stage_word),
           .rdata (ram_rdata)
       );
@@ -111,6 +119,6 @@ module mrx_map_rebuf #(
     end
   endgenerate
 
-  assign busy = stage_valid | read_reg | read_d1_reg;
+  assign busy = stage_valid | write_reg | read_reg | read_d1_reg;
 
 endmodule

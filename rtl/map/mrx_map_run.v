@@ -287,9 +287,10 @@ module mrx_map_run #(
   reg [SEQ_ADDR_W-1:0] a_seq_addr_reg;
   reg b_seq_read_reg;
   reg c_seq_read_reg;
+  reg d_seq_read_reg;
   reg [SEQ_W-1:0] seq_hold_reg;
   wire [SEQ_W-1:0] seq_word;
-  wire c_layer;
+  wire d_layer;
   reg [1:0] a_kind_reg;
   reg [M-1:0] a_bin_reg;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -306,7 +307,7 @@ module mrx_map_run #(
   reg d_valid_reg;
   reg d_token_reg;
   reg [1:0] d_kind_reg;
-  reg [2:0] d_seq_reg;
+  reg [2:0] d_sc_low_reg;
   reg e_valid_reg;
   reg e_token_reg;
   reg [1:0] e_kind_reg;
@@ -358,8 +359,9 @@ module mrx_map_run #(
   assign seq_rd_en       = a_valid_reg & ~a_token_reg & a_seq_read_reg;
   assign seq_rd_addr     = a_seq_addr_reg;
 
-  assign seq_word        = c_seq_read_reg ? seq_rd_data : seq_hold_reg;
-  assign c_layer         = (NUM_LAYER > 1) & c_kind_reg[0];
+  // Sequence words arrive in stage D, three cycles after the read
+  assign seq_word        = d_seq_read_reg ? seq_rd_data : seq_hold_reg;
+  assign d_layer         = (NUM_LAYER > 1) & d_kind_reg[0];
 
   always @(posedge clk) begin
     b_token_reg <= a_token_reg;
@@ -370,16 +372,17 @@ module mrx_map_run #(
     c_sc_low_reg <= b_sc_low_reg;
     b_seq_read_reg <= a_valid_reg & ~a_token_reg & a_seq_read_reg;
     c_seq_read_reg <= b_seq_read_reg;
-    if (c_seq_read_reg) seq_hold_reg <= seq_rd_data;
+    d_seq_read_reg <= c_seq_read_reg;
+    if (d_seq_read_reg) seq_hold_reg <= seq_rd_data;
     d_token_reg <= c_token_reg;
-    d_kind_reg  <= c_kind_reg;
-    d_seq_reg   <= seq_word[24*c_layer+3*c_sc_low_reg+:3];
+    d_kind_reg <= c_kind_reg;
+    d_sc_low_reg <= c_sc_low_reg;
     e_token_reg <= d_token_reg;
-    e_kind_reg  <= d_kind_reg;
-    e_seq_reg   <= d_seq_reg;
+    e_kind_reg <= d_kind_reg;
+    e_seq_reg <= seq_word[24*d_layer+3*d_sc_low_reg+:3];
     f_token_reg <= e_token_reg;
-    f_kind_reg  <= e_kind_reg;
-    f_seq_reg   <= e_seq_reg;
+    f_kind_reg <= e_kind_reg;
+    f_seq_reg <= e_seq_reg;
   end
 
   // REs pass unrotated. The three stages keep the beat timing of the link.

@@ -94,8 +94,11 @@ module mrx_map_tables #(
   reg  [          23:0] seq_wdata_reg;
   reg                   seq_read_d1_reg;
   reg                   seq_read_d2_reg;
+  reg                   seq_read_d3_reg;
+  reg                   seq_write_d1_reg;
   reg                   seq_layer_d1_reg;
   reg                   seq_layer_d2_reg;
+  reg                   seq_layer_d3_reg;
 
   wire [SEQ_ADDR_W-1:0] request_seq_addr = {
     tbl_req_bank, tbl_req_addr[11:10], tbl_req_addr[WORD_W-1:0]
@@ -107,11 +110,15 @@ module mrx_map_tables #(
       seq_pending_reg <= 1'b0;
       seq_read_d1_reg <= 1'b0;
       seq_read_d2_reg <= 1'b0;
+      seq_read_d3_reg <= 1'b0;
+      seq_write_d1_reg <= 1'b0;
     end else begin
       if (is_seq & seq_in_range) seq_pending_reg <= 1'b1;
       else if (seq_go) seq_pending_reg <= 1'b0;
       seq_read_d1_reg <= seq_go & ~seq_write_reg;
       seq_read_d2_reg <= seq_read_d1_reg;
+      seq_read_d3_reg <= seq_read_d2_reg;
+      seq_write_d1_reg <= seq_go & seq_write_reg;
     end
   end
 
@@ -124,6 +131,7 @@ module mrx_map_tables #(
     end
     seq_layer_d1_reg <= seq_layer_reg;
     seq_layer_d2_reg <= seq_layer_d1_reg;
+    seq_layer_d3_reg <= seq_layer_d2_reg;
   end
 
   genvar layer;
@@ -132,9 +140,10 @@ module mrx_map_tables #(
       wire request_here = seq_go & (seq_layer_reg == layer[0]);
 
       mrx_ram_sp #(
-          .DATA_W(24),
-          .DEPTH (SEQ_DEPTH),
-          .ADDR_W(SEQ_ADDR_W)
+          .DATA_W   (24),
+          .DEPTH    (SEQ_DEPTH),
+          .ADDR_W   (SEQ_ADDR_W),
+          .INPUT_REG(1)
       ) u_seq_ram (
           .clk(clk),
           .enable(request_here | seq_rd_en),
@@ -146,7 +155,7 @@ module mrx_map_tables #(
     end
   endgenerate
 
-  wire [23:0] seq_response = (NUM_LAYER > 1 && seq_layer_d2_reg) ?
+  wire [23:0] seq_response = (NUM_LAYER > 1 && seq_layer_d3_reg) ?
       seq_rd_data[24*NUM_LAYER-1-:24] : seq_rd_data[23:0];
 
   // --------------------------------------------------------------------------
@@ -172,13 +181,14 @@ module mrx_map_tables #(
         tbl_rsp_rdata <= 32'd0;
       end else if (seq_go & seq_write_reg) begin
         tbl_rsp_valid <= 1'b1;
-      end else if (seq_read_d2_reg) begin
+      end else if (seq_read_d3_reg) begin
         tbl_rsp_valid <= 1'b1;
         tbl_rsp_rdata <= {8'd0, seq_response};
       end
     end
   end
 
-  assign busy = seq_pending_reg | seq_read_d1_reg | seq_read_d2_reg | tbl_rsp_valid;
+  assign busy = seq_pending_reg | seq_read_d1_reg | seq_read_d2_reg | seq_read_d3_reg | seq_write_d1_reg |
+      tbl_rsp_valid;
 
 endmodule

@@ -509,14 +509,14 @@ async def map_rebuf_full_drop(dut):
 
 async def free_slots(bench, count):
     """Release the oldest history slots, one pulse every other cycle, and wait
-    until the last release is applied (three cycles per release)."""
+    until the last release is applied (four cycles per release)."""
     for _ in range(count):
         bench.model.free()
         bench.dut.ls_map_hist_free.value = 1
         await FallingEdge(bench.dut.clk)
         bench.dut.ls_map_hist_free.value = 0
         await FallingEdge(bench.dut.clk)
-    await ClockCycles(bench.dut.clk, 3 * count + 4)
+    await ClockCycles(bench.dut.clk, 4 * count + 5)
     await FallingEdge(bench.dut.clk)
 
 
