@@ -957,10 +957,9 @@ ml_not_built = xfail(
     "failure has not been examined yet"
 )
 size_change_stall = xfail(
-    "mrx_map drops 66 of the 100 symbols at 128 points (MAP_DROP 66, map status word 4 0x42, no CP_DROP) "
-    "after the 4096-point burst with LA = 6, so the collection waits for symbols that never come until the "
-    "cycle watchdog; the LA tail fits of the 4096-point symbols, released at the burst end, hold history "
-    "slots while the small symbols arrive, cause not isolated further"
+    "about 108 symbols are in flight behind the six 4096-point tail fits (about 98,000 clocks), but mrx_map "
+    "admits at most SLOT_LIMIT = 15 symbols with history slots, because the symbol queues of mrx_tfit and of "
+    "the mrx_ls CPE hold 32 entries; the run ends at the cycle watchdog (413,600 cycles)"
 )
 
 
