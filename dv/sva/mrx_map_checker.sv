@@ -29,6 +29,7 @@ module mrx_map_checker #(
     input logic                    finder_push,
     input logic                    finder_ready,
     input logic [        SLOT_W:0] slots_used,
+    input logic [        SLOT_W:0] release_pending,
     input logic [FFT_LOG2_MAX+2:0] hist_used,
     input logic [FFT_LOG2_MAX+3:0] rebuf_wr_ptr,
     input logic [FFT_LOG2_MAX+3:0] rebuf_rd_ptr,
@@ -93,6 +94,8 @@ module mrx_map_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) slots_used <= SLOT_LIMIT);
   a_hist_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) hist_used <= HIST_CAPACITY);
+  a_release_pending_held :
+  assert property (@(posedge clk) disable iff (!rst_n) release_pending <= slots_used);
   a_free_needs_slot :
   assert property (@(posedge clk) disable iff (!rst_n) hist_free |-> slots_used != 0);
 
@@ -114,31 +117,32 @@ bind mrx_map mrx_map_checker #(
     .SLOT_W      (SLOT_W),
     .SLOT_LIMIT  (SLOT_LIMIT)
 ) u_map_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .fft_map_valid (fft_map_valid),
-    .map_fft_ready (map_fft_ready),
-    .fft_map_marker(fft_map_marker),
-    .map_fft_done  (map_fft_done),
-    .map_fft_left  (map_fft_left),
-    .map_fft_rd_en (map_fft_rd_en),
-    .reading       (u_run.in_read),
-    .issue         (u_run.issue),
-    .eq_rebuf_rd_en(eq_rebuf_rd_en),
-    .tbl_rsp_valid (tbl_rsp_valid),
-    .map_ls_valid  (map_ls_valid),
-    .map_ls_type   (map_ls_type),
-    .drop_event    (drop_event),
-    .stage_push    (push_valid),
-    .stage_ready   (stage_ready),
-    .context_push  (u_output.ctx_push),
-    .context_ready (u_output.ctx_ready),
-    .finder_push   (u_run.u_finder.found_valid_reg),
-    .finder_ready  (u_run.u_finder.queue_s_ready),
-    .slots_used    (slots_used),
-    .hist_used     (hist_used),
-    .rebuf_wr_ptr  (rebuf_wr_ptr),
-    .rebuf_rd_ptr  (eq_rebuf_rd_ptr),
-    .hist_free     (ls_map_hist_free),
-    .gate_en       (gate_en[0])
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .fft_map_valid   (fft_map_valid),
+    .map_fft_ready   (map_fft_ready),
+    .fft_map_marker  (fft_map_marker),
+    .map_fft_done    (map_fft_done),
+    .map_fft_left    (map_fft_left),
+    .map_fft_rd_en   (map_fft_rd_en),
+    .reading         (u_run.in_read),
+    .issue           (u_run.issue),
+    .eq_rebuf_rd_en  (eq_rebuf_rd_en),
+    .tbl_rsp_valid   (tbl_rsp_valid),
+    .map_ls_valid    (map_ls_valid),
+    .map_ls_type     (map_ls_type),
+    .drop_event      (drop_event),
+    .stage_push      (push_valid),
+    .stage_ready     (stage_ready),
+    .context_push    (u_output.ctx_push),
+    .context_ready   (u_output.ctx_ready),
+    .finder_push     (u_run.u_finder.found_valid_reg),
+    .finder_ready    (u_run.u_finder.queue_s_ready),
+    .slots_used      (slots_used),
+    .release_pending (u_front.release_pending_reg),
+    .hist_used       (hist_used),
+    .rebuf_wr_ptr    (rebuf_wr_ptr),
+    .rebuf_rd_ptr    (eq_rebuf_rd_ptr),
+    .hist_free       (ls_map_hist_free),
+    .gate_en         (gate_en[0])
 );
