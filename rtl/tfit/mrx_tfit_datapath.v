@@ -93,7 +93,7 @@ module mrx_tfit_datapath #(
 
   localparam integer CLUSTER_W = FFT_LOG2_MAX - 3;
   localparam integer BASE_W = FFT_LOG2_MAX - 1;
-  localparam integer ACC_DELAY = 7;
+  localparam integer ACC_DELAY = 8;
   localparam [3:0] START_GAP = 4'd11;
 
   // --------------------------------------------------------------------------
@@ -305,8 +305,8 @@ module mrx_tfit_datapath #(
     end
   end
 
-  assign cache_rd_en   = tag_reg[1][CORE_W-2];
-  assign cache_rd_addr = {job_cache_bank_reg, tag_reg[1][CORE_W-5-:4]};
+  assign cache_rd_en   = tag_reg[2][CORE_W-2];
+  assign cache_rd_addr = {job_cache_bank_reg, tag_reg[2][CORE_W-5-:4]};
 
   // Fields of a tag
   `define TAG_END(t) t[TAG_W-1]
@@ -324,18 +324,20 @@ module mrx_tfit_datapath #(
   `define TAG_ORDINAL(t) t[CLUSTER_W+BASE_W-1-:CLUSTER_W]
   `define TAG_BASE(t) t[BASE_W-1:0]
 
-  // History data of the last reads is still three cycles out
+  // History data of the last reads is still four cycles out
   assign reads_busy = (read_state_reg != READ_DONE) |
       `TAG_SLOT(tag_reg[1])
       |
       `TAG_SLOT(tag_reg[2])
       |
-      `TAG_SLOT(tag_reg[3]);
+      `TAG_SLOT(tag_reg[3])
+      |
+      `TAG_SLOT(tag_reg[4]);
 
   // --------------------------------------------------------------------------
   // Lanes
   // --------------------------------------------------------------------------
-  wire [TAG_W-1:0] tag_data = tag_reg[3];
+  wire [TAG_W-1:0] tag_data = tag_reg[4];
   wire [      3:0] lane_valid_bus;
   wire [     11:0] lane_stream_bus;
   wire [    159:0] lane_prod_a_i_bus;

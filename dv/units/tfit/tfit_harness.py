@@ -25,7 +25,7 @@ from model_tfit import (
     unpack_iq,
 )
 
-HIST_LATENCY = 3
+HIST_LATENCY = 4
 READ_LATENCY = 2
 HISTORY_SLOTS = 15
 
