@@ -411,10 +411,10 @@ fft_map_rd_data   32     Y[k], two cycles after the request
 
 After each antenna frame of a symbol is in the pilot history, mrx_ls
 pulses ls_tfit_valid with the descriptor, the antenna and the history slot
-(ls_tfit_slot, 4 bits). A marker is passed the same way with DROP set and no
-slot. mrx_tfit reads the history by tfit_hist_rd_en, tfit_hist_rd_ant,
+(ls_tfit_slot, SLOT_W bits). A marker is passed the same way with DROP set
+and no slot. mrx_tfit reads the history by tfit_hist_rd_en, tfit_hist_rd_ant,
 tfit_hist_rd_slot and tfit_hist_rd_cluster (the ordinal of the cluster among
-the allocated clusters), one request per clock. Three cycles later
+the allocated clusters), one request per clock. Four cycles later
 ls_hist_rd_data returns four consecutive raw pilot estimates of that symbol
 in 32-bit lanes, starting at the first pilot of that cluster. Lanes past the
 cluster's own pilots hold the first pilots of the following clusters, so one

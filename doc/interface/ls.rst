@@ -104,7 +104,7 @@ the pilots of allocated cluster j of a data symbol lie at base + j * stride
 to base + j * stride + stride - 1 in ascending position order.
 
 A read of slot s and cluster j returns the estimates at addresses
-base + j*t + i (modulo 4 * N_max) in lane i, three cycles after the request,
+base + j*t + i (modulo 4 * N_max) in lane i, four cycles after the request,
 where t is the stride for a data slot and 4 for a preamble slot. In a data
 slot the lanes at and above the stride therefore hold the first pilots of
 the following clusters, so a slot with a stride of one or two returns two

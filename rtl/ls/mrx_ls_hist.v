@@ -87,21 +87,30 @@ module mrx_ls_hist #(
 
   reg [1:0] rotation_d1_reg;
   reg [1:0] rotation_d2_reg;
+  reg [1:0] rotation_d3_reg;
 
   always @(posedge clk) begin
     rotation_d1_reg <= rotation;
     rotation_d2_reg <= rotation_d1_reg;
+    rotation_d3_reg <= rotation_d2_reg;
   end
 
+  // The wrappers write a cycle after wr_valid, which holds the gate open
   reg read_d1_reg;
   reg read_d2_reg;
+  reg read_d3_reg;
+  reg write_d1_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_d1_reg <= 1'b0;
-      read_d2_reg <= 1'b0;
+      read_d1_reg  <= 1'b0;
+      read_d2_reg  <= 1'b0;
+      read_d3_reg  <= 1'b0;
+      write_d1_reg <= 1'b0;
     end else begin
-      read_d1_reg <= request_reg;
-      read_d2_reg <= read_d1_reg;
+      read_d1_reg  <= request_reg;
+      read_d2_reg  <= read_d1_reg;
+      read_d3_reg  <= read_d2_reg;
+      write_d1_reg <= wr_valid;
     end
   end
 
@@ -120,9 +129,10 @@ module mrx_ls_hist #(
       /* verilator lint_on UNUSEDSIGNAL */
 
       mrx_ram_1r1w #(
-          .DATA_W(32),
-          .DEPTH (RAM_DEPTH),
-          .ADDR_W(RAM_ADDR_W)
+          .DATA_W   (32),
+          .DEPTH    (RAM_DEPTH),
+          .ADDR_W   (RAM_ADDR_W),
+          .INPUT_REG(1)
       ) u_ram (
           .clk      (clk),
           .wr_enable(wr_valid & (wr_addr[1:0] == bank)),
@@ -141,11 +151,11 @@ module mrx_ls_hist #(
   genvar lane_index;
   generate
     for (lane_index = 0; lane_index < 4; lane_index = lane_index + 1) begin : g_lane
-      wire [1:0] source = rotation_d2_reg + lane_index[1:0];
+      wire [1:0] source = rotation_d3_reg + lane_index[1:0];
       assign rd_data[32*lane_index+:32] = bank_data[source];
     end
   endgenerate
 
-  assign busy = request_reg | read_d1_reg | read_d2_reg;
+  assign busy = request_reg | read_d1_reg | read_d2_reg | read_d3_reg | write_d1_reg;
 
 endmodule

@@ -118,10 +118,10 @@ class LsBench:
 
     async def driver(self):
         dut = self.dut
-        read_pipe = [None, None, None]
+        read_pipe = [None, None, None, None]
         while True:
             await FallingEdge(dut.clk)
-            # history read data three cycles after the request
+            # history read data four cycles after the request
             done = read_pipe.pop(0)
             if done is not None:
                 word = int(dut.ls_hist_rd_data.value)
