@@ -186,14 +186,16 @@ module mrx_cp_interleave #(
   // --------------------------------------------------------------------------
   reg                    fetch_pend1_reg;
   reg                    fetch_pend2_reg;
+  reg                    fetch_pend3_reg;
   wire                   fetch_entry;
   wire [`MRX_DESC_W-1:0] ram_desc;
   wire [   STATUS_W-1:0] ram_status;
 
   mrx_ram_1r1w #(
-      .DATA_W(`MRX_DESC_W),
-      .DEPTH (ENTRIES),
-      .ADDR_W(Q)
+      .DATA_W   (`MRX_DESC_W),
+      .DEPTH    (ENTRIES),
+      .ADDR_W   (Q),
+      .INPUT_REG(1)
   ) u_desc_ram (
       .clk      (clk),
       .wr_enable(cap_valid),
@@ -205,9 +207,10 @@ module mrx_cp_interleave #(
   );
 
   mrx_ram_1r1w #(
-      .DATA_W(STATUS_W),
-      .DEPTH (ENTRIES),
-      .ADDR_W(Q)
+      .DATA_W   (STATUS_W),
+      .DEPTH    (ENTRIES),
+      .ADDR_W   (Q),
+      .INPUT_REG(1)
   ) u_status_ram (
       .clk      (clk),
       .wr_enable(finish),
@@ -244,7 +247,7 @@ module mrx_cp_interleave #(
   reg                   window_issued_reg;
   reg                   marker_issued_reg;
 
-  assign fetch_entry = ~next_valid_reg & ~fetch_pend1_reg & ~fetch_pend2_reg &
+  assign fetch_entry = ~next_valid_reg & ~fetch_pend1_reg & ~fetch_pend2_reg & ~fetch_pend3_reg &
       (head_reg != collect_reg);
 
   // Window length of the current symbol
@@ -320,6 +323,7 @@ module mrx_cp_interleave #(
       head_reg <= {(Q + 1) {1'b0}};
       fetch_pend1_reg <= 1'b0;
       fetch_pend2_reg <= 1'b0;
+      fetch_pend3_reg <= 1'b0;
       next_valid_reg <= 1'b0;
       cur_valid_reg <= 1'b0;
       cur_left_reg <= {NUM_ANT{1'b0}};
@@ -338,8 +342,9 @@ module mrx_cp_interleave #(
     end else begin
       fetch_pend1_reg <= fetch_entry;
       fetch_pend2_reg <= fetch_pend1_reg;
+      fetch_pend3_reg <= fetch_pend2_reg;
       if (fetch_entry) head_reg <= head_reg + 1'b1;
-      if (fetch_pend2_reg) next_valid_reg <= 1'b1;
+      if (fetch_pend3_reg) next_valid_reg <= 1'b1;
       else if (take_next) next_valid_reg <= 1'b0;
 
       window_issued_reg <= out_valid_reg & out_sof_reg & ~out_marker_reg & fft_cp_ready;
@@ -383,7 +388,7 @@ module mrx_cp_interleave #(
 
   // Descriptor payloads hold data only
   always @(posedge clk) begin
-    if (fetch_pend2_reg) begin
+    if (fetch_pend3_reg) begin
       next_desc_reg   <= ram_desc;
       next_status_reg <= ram_status;
     end
@@ -412,8 +417,8 @@ module mrx_cp_interleave #(
   assign new_drops = new_drops_reg;
   assign window_issued = window_issued_reg;
   assign marker_issued = marker_issued_reg;
-  assign busy = (tail_reg != head_reg) | fetch_pend1_reg | fetch_pend2_reg | next_valid_reg |
-      cur_valid_reg | out_valid_reg | (new_drops_reg != 2'd0) | window_issued_reg |
-      marker_issued_reg;
+  assign busy = (tail_reg != head_reg) | fetch_pend1_reg | fetch_pend2_reg | fetch_pend3_reg |
+      next_valid_reg | cur_valid_reg | out_valid_reg | (new_drops_reg != 2'd0) |
+      window_issued_reg | marker_issued_reg;
 
 endmodule

@@ -176,6 +176,7 @@ module mrx_cp_lane #(
   reg [PTR_W-1:0] fetch_ptr_reg;
   reg pend1_reg;
   reg pend2_reg;
+  reg pend3_reg;
   reg [1:0] head_reg;
   reg [1:0] tail_reg;
   reg [2:0] count_reg;
@@ -183,10 +184,10 @@ module mrx_cp_lane #(
   reg [WORD_W-1:0] buffer_reg[0:BUF_WORDS-1];
 
   wire [WORD_W-1:0] ram_rdata;
-  wire [2:0] in_flight = {2'b00, pend1_reg} + {2'b00, pend2_reg};
+  wire [2:0] in_flight = {2'b00, pend1_reg} + {2'b00, pend2_reg} + {2'b00, pend3_reg};
   wire [3:0] reserved = {1'b0, count_reg} + {1'b0, in_flight};
   wire fetch = ~write_word & ~rd_skip & (fetch_ptr_reg != commit_ptr_reg) & (reserved < 4'd4);
-  wire land = pend2_reg;
+  wire land = pend3_reg;
   wire pop_word = rd_pop & (sub_reg == 2'd3);
   wire [PTR_W-1:0] head_ptr = free_ptr_reg - {{(PTR_W - 3) {1'b0}}, count_reg};
   wire [PTR_W-1:0] skip_ptr = head_ptr + rd_skip_words;
@@ -197,16 +198,19 @@ module mrx_cp_lane #(
       free_ptr_reg <= {PTR_W{1'b0}};
       pend1_reg <= 1'b0;
       pend2_reg <= 1'b0;
+      pend3_reg <= 1'b0;
       head_reg <= 2'd0;
       tail_reg <= 2'd0;
       count_reg <= 3'd0;
       sub_reg <= 2'd0;
     end else if (rd_skip) begin
-      // Drop the buffered and in-flight words of a discarded window
+      // Drop the buffered and in-flight words of a discarded window. The
+      // reads already issued still complete in the RAM and are not landed.
       fetch_ptr_reg <= skip_ptr;
       free_ptr_reg <= skip_ptr;
       pend1_reg <= 1'b0;
       pend2_reg <= 1'b0;
+      pend3_reg <= 1'b0;
       head_reg <= 2'd0;
       tail_reg <= 2'd0;
       count_reg <= 3'd0;
@@ -214,6 +218,7 @@ module mrx_cp_lane #(
     end else begin
       pend1_reg <= fetch;
       pend2_reg <= pend1_reg;
+      pend3_reg <= pend2_reg;
       if (fetch) fetch_ptr_reg <= fetch_ptr_reg + 1'b1;
       if (land) begin
         free_ptr_reg <= free_ptr_reg + 1'b1;
@@ -230,9 +235,10 @@ module mrx_cp_lane #(
   end
 
   mrx_ram_sp #(
-      .DATA_W(WORD_W),
-      .DEPTH (DEPTH),
-      .ADDR_W(ADDR_W)
+      .DATA_W   (WORD_W),
+      .DEPTH    (DEPTH),
+      .ADDR_W   (ADDR_W),
+      .INPUT_REG(1)
   ) u_ram (
       .clk   (clk),
       .enable(write_word | fetch),
@@ -249,7 +255,7 @@ module mrx_cp_lane #(
 
   assign rd_data = head_word[{sub_reg, 5'd0}+:32];
   assign rd_ready = (count_reg == 3'd4) |
-      ((fetch_ptr_reg == commit_ptr_reg) & ~pend1_reg & ~pend2_reg & (count_reg != 3'd0));
+      ((fetch_ptr_reg == commit_ptr_reg) & (in_flight == 3'd0) & (count_reg != 3'd0));
   assign open_valid = open_reg;
   assign open_entry = entry_reg;
   assign close_valid = close_valid_reg;
@@ -257,7 +263,7 @@ module mrx_cp_lane #(
   assign close_peak = close_peak_reg;
   assign overflow_valid = overflow_valid_reg;
   assign overflow_entry = overflow_entry_reg;
-  assign busy = open_reg | (wr_ptr_reg != free_ptr_reg) | (count_reg != 3'd0) | pend1_reg |
-      pend2_reg | close_valid_reg | overflow_valid_reg;
+  assign busy = open_reg | (wr_ptr_reg != free_ptr_reg) | (count_reg != 3'd0) |
+      (in_flight != 3'd0) | close_valid_reg | overflow_valid_reg;
 
 endmodule
