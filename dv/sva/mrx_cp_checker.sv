@@ -332,7 +332,8 @@ module mrx_cp_lane_checker #(
     input wire             rd_pop,
     input wire             rd_skip,
     input wire             pend1_reg,
-    input wire             pend2_reg
+    input wire             pend2_reg,
+    input wire             pend3_reg
 );
 
   localparam integer DEPTH = 1 << (PTR_W - 1);
@@ -341,7 +342,7 @@ module mrx_cp_lane_checker #(
   wire [PTR_W-1:0] committed = commit_ptr_reg - free_ptr_reg;
   wire [PTR_W-1:0] fetched = fetch_ptr_reg - free_ptr_reg;
   wire [PTR_W-1:0] window = wr_ptr_reg - start_ptr_reg;
-  wire [      2:0] in_flight = {2'b00, pend1_reg} + {2'b00, pend2_reg};
+  wire [      2:0] in_flight = {2'b00, pend1_reg} + {2'b00, pend2_reg} + {2'b00, pend3_reg};
 
   occupancy_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) used <= DEPTH);
