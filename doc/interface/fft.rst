@@ -51,7 +51,7 @@ map_fft_left      in     M+1    reads of that slot up to its release
 map_fft_rd_en     in     1      read request
 map_fft_rd_slot   in     2      slot read
 map_fft_rd_addr   in     M      FFT bin k
-fft_map_rd_data   out    32     Y[k], two cycles after the request
+fft_map_rd_data   out    32     Y[k], three cycles after the request
 ================= ====== ====== ===============================================
 
 10.4.2 Arithmetic
@@ -199,8 +199,8 @@ release by mrx_map if that comes later, until mrx_map takes the entry. It is
 owned by mrx_map from that take up to and including the cycle of its
 map_fft_done. Every write of a window goes to the slot it claimed at
 acceptance and is never held or dropped, and a read request is served only
-for a slot that mrx_map owns. SymbiYosys checks the following at the RAM
-pins of the three slots with slots of four words, the pipeline replaced by
+for a slot that mrx_map owns. SymbiYosys checks the following at the
+wrapper ports of the three slots with slots of four words, the pipeline replaced by
 a fixed write latency of six cycles and mrx_map by its read rule of section
 5.5 (``make formal``, three proofs). The proofs are bounded to a depth of 24
 cycles after reset, about four windows of four words:
@@ -212,7 +212,10 @@ cycles after reset, about four windows of four words:
 * a waiting window is accepted within two cycles after the release of its
   slot.
 
-The bound checker asserts the same properties in every simulation.
+The bound checker asserts the same properties in every simulation. The
+wrapper registers every request of a slot for exactly one clock before it
+reaches the macro pins, and reads and writes alike, so the order of accesses
+at the macro pins is the order proved at the wrapper ports.
 
 10.4.6 Rate
 ~~~~~~~~~~~
@@ -265,12 +268,34 @@ Word  Content
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The feedback delay of stage d holds 2^d - 1 values of 36 bits. Delays above
-4,096 bits (stages 7 and up) are single-port RAMs (mrx_ram_sp) of two-value
-words, written on even cycles and read on odd cycles. Smaller delays are
-flops. The three output slots are single-port RAMs of N_max words of 32
-bits. The unit's gate (FFT) is enabled while a window is offered or input,
-until the last frame in flight has been written, and while mrx_map takes an
-entry, reads or releases a slot. The pipeline state outside reset does not
+4,096 bits (stages 7 and up) are single-port RAMs (mrx_ram_sp with
+INPUT_REG = 1) of two-value words, written on even cycles and read on odd
+cycles. A read returns three clocks later on an even cycle, and an output
+register supplies the last clock of the delay, so the pair read is the one
+three words ahead of the pair being written. Smaller delays are flops. The
+three output slots are single-port RAMs of N_max words of 32 bits, also with
+INPUT_REG = 1, which is why fft_map_rd_data follows its request by three
+cycles.
+
+The table below gives the macros that the synthesis view of the RAM
+wrapper (11.1) places for these arrays.
+
+================ ================ ================= ===== =====
+Array            Words x bits     Macro             Large Small
+================ ================ ================= ===== =====
+Delay, stage 11  1024 x 72        fakeram7_2048x39  2     0
+Delay, stage 10  512 x 72         fakeram7_256x256  2     2
+Delay, stage 9   256 x 72         fakeram7_256x256  1     1
+Delay, stage 8   128 x 72         fakeram7_64x256   2     2
+Delay, stage 7   64 x 72          fakeram7_64x256   1     1
+Output slots     3 x N_max x 32   fakeram7_2048x39  6     3
+Total                                               14    9
+================ ================ ================= ===== =====
+
+The unit's gate (FFT) is enabled while a window is offered or input, until
+the last frame in flight has been written, while mrx_map takes an entry,
+reads or releases a slot, and for two clocks after the last read so that
+its data reaches fft_map_rd_data. The pipeline state outside reset does not
 depend on the contents of the delay lines, so they are not reset.
 
 10.4.9 Accuracy

@@ -120,13 +120,13 @@ module mrx_fft #(
   // --------------------------------------------------------------------------
   wire               fft_clk;
   reg  [FLUSH_W-1:0] flush_reg;
-  reg                read_pending_reg;
+  reg  [        1:0] read_pending_reg;
   reg  [        3:0] gate_log2_reg;
   wire               gate_enable;
 
   // Both ready signals are high in idle, so only a waiting valid counts
   assign gate_enable = !rst_n || cp_fft_valid || (flush_reg != {FLUSH_W{1'b0}}) ||
-                       (fft_map_valid && map_fft_ready) || map_fft_rd_en || read_pending_reg ||
+                       (fft_map_valid && map_fft_ready) || map_fft_rd_en || (|read_pending_reg) ||
                        map_fft_done;
   assign gate_en = gate_enable;
 
@@ -178,10 +178,10 @@ module mrx_fft #(
   always @(posedge clk) begin
     if (!rst_n) begin
       flush_reg        <= {FLUSH_W{1'b0}};
-      read_pending_reg <= 1'b0;
+      read_pending_reg <= 2'b00;
       gate_log2_reg    <= 4'd0;
     end else begin
-      read_pending_reg <= map_fft_rd_en;
+      read_pending_reg <= {read_pending_reg[0], map_fft_rd_en};
       if (frame_accept) gate_log2_reg <= offered_log2;
       if (frame_end) flush_reg <= flush_table[gate_log2_reg];
       else if (flush_reg != {FLUSH_W{1'b0}}) flush_reg <= flush_reg - 1'b1;

@@ -38,8 +38,9 @@ module mrx_fft_delay #(
       // Two samples per word, one port
       // --------------------------------------------------------------------
       // Even cycles write the pair collected in the previous two cycles and
-      // odd cycles read the pair due out. DELAY must be odd and at least 7,
-      // and DELAY + 1 a power of two.
+      // odd cycles read the pair three words ahead. The read word lands on
+      // an even cycle, and the output register adds the last clock of the
+      // delay. DELAY must be odd and at least 7, and DELAY + 1 a power of two.
       localparam integer WORDS = (DELAY + 1) / 2;
       localparam integer WORD_ADDR_W = $clog2(WORDS);
       localparam integer COUNT_W = WORD_ADDR_W + 1;
@@ -47,10 +48,11 @@ module mrx_fft_delay #(
       reg  [    COUNT_W-1:0] count_reg;
       reg  [      WIDTH-1:0] even_hold_reg;
       reg  [    2*WIDTH-1:0] word_reg;
+      reg  [      WIDTH-1:0] out_reg;
       wire                   odd_cycle = count_reg[0];
       wire [WORD_ADDR_W-1:0] pair = count_reg[COUNT_W-1:1];
       wire [WORD_ADDR_W-1:0] write_addr = pair - 1'b1;
-      wire [WORD_ADDR_W-1:0] read_addr = pair + {{(WORD_ADDR_W - 2) {1'b0}}, 2'd2};
+      wire [WORD_ADDR_W-1:0] read_addr = pair + {{(WORD_ADDR_W - 2) {1'b0}}, 2'd3};
       wire [    2*WIDTH-1:0] read_word;
 
       always @(posedge clk) begin
@@ -64,9 +66,10 @@ module mrx_fft_delay #(
       end
 
       mrx_ram_sp #(
-          .DATA_W(2 * WIDTH),
-          .DEPTH (WORDS),
-          .ADDR_W(WORD_ADDR_W)
+          .DATA_W   (2 * WIDTH),
+          .DEPTH    (WORDS),
+          .ADDR_W   (WORD_ADDR_W),
+          .INPUT_REG(1)
       ) u_ram (
           .clk   (clk),
           .enable(1'b1),
@@ -76,8 +79,12 @@ module mrx_fft_delay #(
           .rdata (read_word)
       );
 
-      // Read data arrives on an odd cycle with the even sample first
-      assign out_data = odd_cycle ? read_word[WIDTH-1:0] : read_word[2*WIDTH-1:WIDTH];
+      // Even sample first
+      always @(posedge clk) begin
+        out_reg <= odd_cycle ? read_word[2*WIDTH-1:WIDTH] : read_word[WIDTH-1:0];
+      end
+
+      assign out_data = out_reg;
     end
   endgenerate
 

@@ -189,7 +189,7 @@ module mrx_fft_slots #(
   // slot that mrx_map owns, and the bound checker and the proof assert it.
   wire [       1:0] write_slot = entry_slot[write_entry];
   wire [DATA_W-1:0] slot_rdata     [0:SLOTS-1];
-  reg  [       1:0] read_slot_pipe [      0:1];
+  reg  [       1:0] read_slot_pipe [      0:2];
 
   genvar slot;
   generate
@@ -202,9 +202,10 @@ module mrx_fft_slots #(
       assign ram_write[slot]  = slot_write;
 
       mrx_ram_sp #(
-          .DATA_W(DATA_W),
-          .DEPTH (1 << ADDR_W),
-          .ADDR_W(ADDR_W)
+          .DATA_W   (DATA_W),
+          .DEPTH    (1 << ADDR_W),
+          .ADDR_W   (ADDR_W),
+          .INPUT_REG(1)
       ) u_ram (
           .clk   (clk),
           .enable(ram_enable[slot]),
@@ -219,9 +220,10 @@ module mrx_fft_slots #(
   always @(posedge clk) begin
     read_slot_pipe[0] <= map_rd_slot;
     read_slot_pipe[1] <= read_slot_pipe[0];
+    read_slot_pipe[2] <= read_slot_pipe[1];
   end
 
-  assign map_rd_data = (read_slot_pipe[1] == 2'd2) ? slot_rdata[2] :
-                       (read_slot_pipe[1] == 2'd1) ? slot_rdata[1] : slot_rdata[0];
+  assign map_rd_data = (read_slot_pipe[2] == 2'd2) ? slot_rdata[2] :
+                       (read_slot_pipe[2] == 2'd1) ? slot_rdata[1] : slot_rdata[0];
 
 endmodule

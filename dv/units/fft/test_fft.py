@@ -35,6 +35,7 @@ TINY_ERROR_BOUND = 1.5
 TWIDDLE_LATENCY = 7
 RELEASE_MARGIN = 4
 SLOTS = 3
+MAP_READ_LATENCY = 3
 
 
 def set_field(value, field, content):
@@ -304,7 +305,7 @@ class Bench:
         current = None
         sample_index = 0
         gap = 0
-        read_pipe = deque([None, None])
+        read_pipe = deque([None] * MAP_READ_LATENCY)
         reset_left = 0
         reset_cycles = dict(reset_cycles or {})
 
@@ -327,7 +328,7 @@ class Bench:
                 self.rule.reset()
                 in_state = "idle"
                 current = None
-                read_pipe = deque([None, None])
+                read_pipe = deque([None] * MAP_READ_LATENCY)
                 await FallingEdge(dut.clk)
                 if int(dut.fft_cp_ready.value):
                     self.ready_seen_in_reset = True
@@ -457,7 +458,7 @@ class Bench:
                 item, slot = self.held.popleft()
                 item.done_cycle = self.cycle
                 self.rule.release(slot)
-                self.returning.append((self.cycle + 2, item))
+                self.returning.append((self.cycle + MAP_READ_LATENCY, item))
 
             valid = int(dut.fft_map_valid.value)
             if valid:
