@@ -51,17 +51,21 @@ registers are replicated per tile column and per group of up to eight tile
 rows, and every tile has its own enable register, so no register drives more
 than eight macros.
 
-The tile of mrx_ram_sp is chosen from the word width and the depth as the
-table below gives, in that order.
+mrx_ram_sp takes the tile that gives the fewest macros for its width and
+depth, and of tiles with equal counts the one of smaller area. A tile is a
+candidate only if the macros it needs hold at most four times the bits of
+the array, except fakeram7_256x32, which is always one. mrx_ram_1r1w always
+uses the register-file macro. The table below lists the macros in order of
+area.
 
 ============== ==================== ==========================================
-Wrapper        Macro                Used for
+Wrapper        Macro                Area (um x um)
 ============== ==================== ==========================================
-mrx_ram_sp     fakeram7_2048x39     depth of 2,048 words or more
-mrx_ram_sp     fakeram7_64x256      words of 128 bits or more, depth up to 64
-mrx_ram_sp     fakeram7_256x256     words of 128 bits or more, other depths
-mrx_ram_sp     fakeram7_256x32      every other array
-mrx_ram_1r1w   fakeregfile_128x64   every array
+mrx_ram_sp     fakeram7_256x32      8.36 x 42.0
+mrx_ram_sp     fakeram7_64x256      33.25 x 46.8
+mrx_ram_sp     fakeram7_256x256     33.25 x 84.0
+mrx_ram_sp     fakeram7_2048x39     20.33 x 166.6
+mrx_ram_1r1w   fakeregfile_128x64   8.36 x 33.6
 ============== ==================== ==========================================
 
 Simulation models of these macros are in syn/macros and are used by the

@@ -18,14 +18,14 @@ module mrx_ram_1r1w_macro #(
 );
 
   localparam integer TILE_ADDR_W = 7;
-  localparam integer TILE_W      = 64;
-  localparam integer TILE_DEPTH  = 1 << TILE_ADDR_W;
-  localparam integer FANOUT_MAX  = 8;
-  localparam integer COLS        = (DATA_W + TILE_W - 1) / TILE_W;
-  localparam integer ROWS        = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-  localparam integer ROW_W       = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam integer WIDE_W      = COLS * TILE_W;
-  localparam integer GROUPS      = (ROWS + FANOUT_MAX - 1) / FANOUT_MAX;
+  localparam integer TILE_W = 64;
+  localparam integer TILE_DEPTH = 1 << TILE_ADDR_W;
+  localparam integer FANOUT_MAX = 8;
+  localparam integer COLS = (DATA_W + TILE_W - 1) / TILE_W;
+  localparam integer ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam integer WIDE_W = COLS * TILE_W;
+  localparam integer GROUPS = (ROWS + FANOUT_MAX - 1) / FANOUT_MAX;
 
   wire [     WIDE_W-1:0] wide_wdata;
   wire [TILE_ADDR_W-1:0] tile_wr_addr_in;
@@ -123,39 +123,41 @@ module mrx_ram_1r1w_macro #(
           assign tile_rd_addr = tile_rd_addr_in;
         end
 
-        for (row = group * FANOUT_MAX; row < (group + 1) * FANOUT_MAX && row < ROWS; row = row + 1) begin : g_rows
-          localparam integer ROW_INDEX = row;
+        for (row = 0; row < ROWS; row = row + 1) begin : g_rows
+          if (row / FANOUT_MAX == group) begin : g_tile
+            localparam integer ROW_INDEX = row;
 
-          wire tile_wr_enable;
-          wire tile_rd_enable;
+            wire tile_wr_enable;
+            wire tile_rd_enable;
 
-          if (INPUT_REG != 0) begin : g_enable_reg
-            reg wr_enable_reg;
-            reg rd_enable_reg;
+            if (INPUT_REG != 0) begin : g_enable_reg
+              reg wr_enable_reg;
+              reg rd_enable_reg;
 
-            always @(posedge clk) begin
-              wr_enable_reg <= wr_enable & (write_row == ROW_INDEX[ROW_W-1:0]);
-              rd_enable_reg <= rd_enable & (read_row == ROW_INDEX[ROW_W-1:0]);
+              always @(posedge clk) begin
+                wr_enable_reg <= wr_enable & (write_row == ROW_INDEX[ROW_W-1:0]);
+                rd_enable_reg <= rd_enable & (read_row == ROW_INDEX[ROW_W-1:0]);
+              end
+
+              assign tile_wr_enable = wr_enable_reg;
+              assign tile_rd_enable = rd_enable_reg;
+            end else begin : g_enable_direct
+              assign tile_wr_enable = wr_enable & (write_row == ROW_INDEX[ROW_W-1:0]);
+              assign tile_rd_enable = rd_enable & (read_row == ROW_INDEX[ROW_W-1:0]);
             end
 
-            assign tile_wr_enable = wr_enable_reg;
-            assign tile_rd_enable = rd_enable_reg;
-          end else begin : g_enable_direct
-            assign tile_wr_enable = wr_enable & (write_row == ROW_INDEX[ROW_W-1:0]);
-            assign tile_rd_enable = rd_enable & (read_row == ROW_INDEX[ROW_W-1:0]);
+            fakeregfile_128x64 u_tile (
+                .rclk     (clk),
+                .wclk     (clk),
+                .ren_in   (tile_rd_enable),
+                .raddr_in (tile_rd_addr),
+                .rdata_out(row_rdata[row*WIDE_W+col*TILE_W+:TILE_W]),
+                .wen_in   (tile_wr_enable),
+                .waddr_in (tile_wr_addr),
+                .wdata_in (tile_wr_data),
+                .wmask_in ({TILE_W{1'b1}})
+            );
           end
-
-          fakeregfile_128x64 u_tile (
-              .rclk     (clk),
-              .wclk     (clk),
-              .ren_in   (tile_rd_enable),
-              .raddr_in (tile_rd_addr),
-              .rdata_out(row_rdata[row*WIDE_W+col*TILE_W+:TILE_W]),
-              .wen_in   (tile_wr_enable),
-              .waddr_in (tile_wr_addr),
-              .wdata_in (tile_wr_data),
-              .wmask_in ({TILE_W{1'b1}})
-          );
         end
       end
     end

@@ -19,26 +19,42 @@ module mrx_ram_sp_macro #(
   // --------------------------------------------------------------------------
   // Tile choice
   // --------------------------------------------------------------------------
-  localparam integer KIND_DEEP    = 0;  // fakeram7_2048x39
-  localparam integer KIND_WIDE    = 1;  // fakeram7_256x256
+  localparam integer KIND_DEEP = 0;  // fakeram7_2048x39
+  localparam integer KIND_WIDE = 1;  // fakeram7_256x256
   localparam integer KIND_WIDE_64 = 2;  // fakeram7_64x256
-  localparam integer KIND_SMALL   = 3;  // fakeram7_256x32
+  localparam integer KIND_SMALL = 3;  // fakeram7_256x32
 
-  localparam integer WIDE_MIN_W = 128;
   localparam integer FANOUT_MAX = 8;
 
-  localparam integer KIND = (DEPTH >= 2048) ? KIND_DEEP :
-                            (DATA_W < WIDE_MIN_W) ? KIND_SMALL :
-                            (DEPTH <= 64) ? KIND_WIDE_64 : KIND_WIDE;
+  localparam integer BITS = DATA_W * DEPTH;
+
+  // Fewest macros wins among the tiles that waste at most three quarters of
+  // their bits, and a tie goes to the smaller macro. The 256x32 tile is
+  // always a candidate.
+  localparam integer COUNT_SMALL = ((DEPTH + 255) / 256) * ((DATA_W + 31) / 32);
+  localparam integer COUNT_WIDE_64 = ((DEPTH + 63) / 64) * ((DATA_W + 255) / 256);
+  localparam integer COUNT_WIDE = ((DEPTH + 255) / 256) * ((DATA_W + 255) / 256);
+  localparam integer COUNT_DEEP = ((DEPTH + 2047) / 2048) * ((DATA_W + 38) / 39);
+  localparam integer LIMIT = 1 << 30;
+
+  localparam integer COST_SMALL = COUNT_SMALL;
+  localparam integer COST_WIDE_64 = (COUNT_WIDE_64 * 64 * 256 <= 4 * BITS) ? COUNT_WIDE_64 : LIMIT;
+  localparam integer COST_WIDE = (COUNT_WIDE * 256 * 256 <= 4 * BITS) ? COUNT_WIDE : LIMIT;
+  localparam integer COST_DEEP = (COUNT_DEEP * 2048 * 39 <= 4 * BITS) ? COUNT_DEEP : LIMIT;
+
+  localparam integer KIND =
+      (COST_SMALL <= COST_WIDE_64 && COST_SMALL <= COST_WIDE && COST_SMALL <= COST_DEEP) ?
+      KIND_SMALL : (COST_WIDE_64 <= COST_WIDE && COST_WIDE_64 <= COST_DEEP) ? KIND_WIDE_64 :
+      (COST_WIDE <= COST_DEEP) ? KIND_WIDE : KIND_DEEP;
 
   localparam integer TILE_ADDR_W = (KIND == KIND_DEEP) ? 11 : (KIND == KIND_WIDE_64) ? 6 : 8;
-  localparam integer TILE_W      = (KIND == KIND_DEEP) ? 39 : (KIND == KIND_SMALL) ? 32 : 256;
-  localparam integer TILE_DEPTH  = 1 << TILE_ADDR_W;
-  localparam integer COLS        = (DATA_W + TILE_W - 1) / TILE_W;
-  localparam integer ROWS        = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-  localparam integer ROW_W       = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam integer WIDE_W      = COLS * TILE_W;
-  localparam integer GROUPS      = (ROWS + FANOUT_MAX - 1) / FANOUT_MAX;
+  localparam integer TILE_W = (KIND == KIND_DEEP) ? 39 : (KIND == KIND_SMALL) ? 32 : 256;
+  localparam integer TILE_DEPTH = 1 << TILE_ADDR_W;
+  localparam integer COLS = (DATA_W + TILE_W - 1) / TILE_W;
+  localparam integer ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam integer WIDE_W = COLS * TILE_W;
+  localparam integer GROUPS = (ROWS + FANOUT_MAX - 1) / FANOUT_MAX;
 
   wire [     WIDE_W-1:0] wide_wdata;
   wire [TILE_ADDR_W-1:0] tile_addr_in;
@@ -130,63 +146,65 @@ module mrx_ram_sp_macro #(
           assign tile_wdata = wide_wdata[col*TILE_W+:TILE_W];
         end
 
-        for (row = group * FANOUT_MAX; row < (group + 1) * FANOUT_MAX && row < ROWS; row = row + 1) begin : g_rows
-          localparam integer ROW_INDEX = row;
+        for (row = 0; row < ROWS; row = row + 1) begin : g_rows
+          if (row / FANOUT_MAX == group) begin : g_tile
+            localparam integer ROW_INDEX = row;
 
-          wire              tile_enable;
-          wire [TILE_W-1:0] tile_rdata;
+            wire              tile_enable;
+            wire [TILE_W-1:0] tile_rdata;
 
-          if (INPUT_REG != 0) begin : g_enable_reg
-            reg enable_reg;
+            if (INPUT_REG != 0) begin : g_enable_reg
+              reg enable_reg;
 
-            always @(posedge clk) begin
-              enable_reg <= enable & (row_sel == ROW_INDEX[ROW_W-1:0]);
+              always @(posedge clk) begin
+                enable_reg <= enable & (row_sel == ROW_INDEX[ROW_W-1:0]);
+              end
+
+              assign tile_enable = enable_reg;
+            end else begin : g_enable_direct
+              assign tile_enable = enable & (row_sel == ROW_INDEX[ROW_W-1:0]);
             end
 
-            assign tile_enable = enable_reg;
-          end else begin : g_enable_direct
-            assign tile_enable = enable & (row_sel == ROW_INDEX[ROW_W-1:0]);
-          end
+            if (KIND == KIND_DEEP) begin : g_deep
+              fakeram7_2048x39 u_tile (
+                  .clk    (clk),
+                  .ce_in  (tile_enable),
+                  .we_in  (tile_write),
+                  .addr_in(tile_addr),
+                  .wd_in  (tile_wdata),
+                  .rd_out (tile_rdata)
+              );
+            end else if (KIND == KIND_WIDE) begin : g_wide
+              fakeram7_256x256 u_tile (
+                  .clk    (clk),
+                  .ce_in  (tile_enable),
+                  .we_in  (tile_write),
+                  .addr_in(tile_addr),
+                  .wd_in  (tile_wdata),
+                  .rd_out (tile_rdata)
+              );
+            end else if (KIND == KIND_WIDE_64) begin : g_wide_64
+              fakeram7_64x256 u_tile (
+                  .clk    (clk),
+                  .ce_in  (tile_enable),
+                  .we_in  (tile_write),
+                  .addr_in(tile_addr),
+                  .wd_in  (tile_wdata),
+                  .rd_out (tile_rdata)
+              );
+            end else begin : g_small
+              fakeram7_256x32 u_tile (
+                  .clk    (clk),
+                  .ce_in  (tile_enable),
+                  .we_in  (tile_write),
+                  .addr_in(tile_addr),
+                  .wd_in  (tile_wdata),
+                  .rd_out (tile_rdata)
+              );
+            end
 
-          if (KIND == KIND_DEEP) begin : g_deep
-            fakeram7_2048x39 u_tile (
-                .clk    (clk),
-                .ce_in  (tile_enable),
-                .we_in  (tile_write),
-                .addr_in(tile_addr),
-                .wd_in  (tile_wdata),
-                .rd_out (tile_rdata)
-            );
-          end else if (KIND == KIND_WIDE) begin : g_wide
-            fakeram7_256x256 u_tile (
-                .clk    (clk),
-                .ce_in  (tile_enable),
-                .we_in  (tile_write),
-                .addr_in(tile_addr),
-                .wd_in  (tile_wdata),
-                .rd_out (tile_rdata)
-            );
-          end else if (KIND == KIND_WIDE_64) begin : g_wide_64
-            fakeram7_64x256 u_tile (
-                .clk    (clk),
-                .ce_in  (tile_enable),
-                .we_in  (tile_write),
-                .addr_in(tile_addr),
-                .wd_in  (tile_wdata),
-                .rd_out (tile_rdata)
-            );
-          end else begin : g_small
-            fakeram7_256x32 u_tile (
-                .clk    (clk),
-                .ce_in  (tile_enable),
-                .we_in  (tile_write),
-                .addr_in(tile_addr),
-                .wd_in  (tile_wdata),
-                .rd_out (tile_rdata)
-            );
+            assign row_rdata[row*WIDE_W+col*TILE_W+:TILE_W] = tile_rdata;
           end
-
-          assign row_rdata[row*WIDE_W+col*TILE_W+:TILE_W] = tile_rdata;
         end
       end
     end

@@ -235,9 +235,9 @@ def test_fifo(depth):
     )
 
 
-# Shapes reach every tile kind: flops, 256x32 in columns, 2048x39 in rows
-# and columns and in more than eight rows, 256x256 in rows and 64x256
-RAM_SP_SHAPES = [(24, 64), (72, 512), (40, 4096), (12, 18432), (160, 600), (200, 48)]
+# Shapes reach flops and every tile kind: 256x32, 2048x39 in rows and
+# columns and in more than eight rows, 256x256 in rows, and 64x256
+RAM_SP_SHAPES = [(24, 64), (32, 256), (40, 4096), (12, 18432), (160, 600), (72, 512), (200, 48)]
 
 
 @pytest.mark.parametrize("input_reg", [0, 1])
