@@ -124,3 +124,23 @@ Word Content
 0    beats sent since reset, wrapping
 1    packets sent since reset, wrapping
 ==== ==========================================================================
+
+10.10.6 Cluster buffer and backpressure
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two-cluster buffer is a RAM with one read and one write port
+(mrx_ram_1r1w with INPUT_REG = 1) of 64 words of 48 L bits. Cluster halves
+alternate from half 0 after reset, and RE i of a half is at word 32 h + i.
+Each half is read layer by layer in ascending RE order. A read returns three
+clocks after it is issued and then passes the demapper into an entry FIFO of
+32 entries ahead of the packer and the output FIFO.
+
+A read is issued only while the entry FIFO has room for it and for every
+read still in flight, so an issued read is never held or repeated. When the
+sink holds m_axis_llr_tready low, the output FIFO and then the entry FIFO
+fill and new reads stop, while the reads in flight complete into the entry
+FIFO. A test with bursts of sink backpressure (issued_reads_complete) checks
+that the read addresses issued equal the order above, each exactly once,
+that every issued read lands in the entry FIFO, and that the reader waited
+for room at least once. The buffer is two fakeregfile_128x64 macros in the
+large build and flops in the small build.

@@ -21,6 +21,8 @@ module mrx_llr_checker (
     input logic        take_re,
     input logic [ 4:0] write_index_reg,
     input logic [ 1:0] half_full_reg,
+    input logic        issue,
+    input logic [ 2:0] side_valid_reg,
     input logic [ 0:0] gate_en
 );
 
@@ -64,6 +66,11 @@ module mrx_llr_checker (
   // Credits never overflow the entry FIFO
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) demap_valid |-> entry_s_ready);
 
+  // An issued read reaches the demapper three clocks later, also when the
+  // gated clock would otherwise stop behind it
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      issue |-> ##3 side_valid_reg[2]);
+
   // The gate is open whenever work is offered or buffered
   assert property (@(posedge clk) (eq_llr_valid || !rst_n || half_full_reg != 2'b00) |-> gate_en[0]);
 
@@ -88,5 +95,7 @@ bind mrx_llr mrx_llr_checker u_mrx_llr_checker (
     .take_re          (take_re),
     .write_index_reg  (write_index_reg),
     .half_full_reg    (half_full_reg),
+    .issue            (issue),
+    .side_valid_reg   (side_valid_reg),
     .gate_en          (gate_en)
 );

@@ -49,7 +49,7 @@ module mrx_llr #(
   localparam integer OUT_W = 1 + 32 + 1 + 8 + 64;
   localparam integer OUT_DEPTH = 16;
   localparam integer OUT_LEVEL_W = 5;
-  localparam integer READ_LAT = 2;
+  localparam integer READ_LAT = 3;
   localparam integer LAST_LAYER_INT = L - 1;
   localparam [0:0] LAST_LAYER = LAST_LAYER_INT[0:0];
 
@@ -177,9 +177,10 @@ module mrx_llr #(
   wire [  RE_W-1:0] read_data;
 
   mrx_ram_1r1w #(
-      .DATA_W(RE_W),
-      .DEPTH (64),
-      .ADDR_W(SLOT_W + 1)
+      .DATA_W   (RE_W),
+      .DEPTH    (64),
+      .ADDR_W   (SLOT_W + 1),
+      .INPUT_REG(1)
   ) u_cluster_ram (
       .clk      (gated_clk),
       .wr_enable(take_re),
@@ -193,6 +194,9 @@ module mrx_llr #(
   // --------------------------------------------------------------------------
   // Reader, one layer of one RE per clock
   // --------------------------------------------------------------------------
+  // A read issues only while the entry FIFO has room for it and every read
+  // in flight, so the read pipeline never stalls and the sink's ready stops
+  // only new reads.
   reg [5:0] inflight_reg;
   wire [ENTRY_LEVEL_W-1:0] entry_level;
   wire [6:0] credit_used = {1'b0, inflight_reg} + {1'b0, entry_level};

@@ -310,6 +310,83 @@ async def backpressure(dut):
     bench.check(stream)
 
 
+class ReadLog:
+    """Cluster RAM reads at the wrapper port and entries pushed behind the demapper."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.reads = []
+        self.pushes = 0
+        self.credit_stalls = 0
+
+    async def run(self):
+        dut = self.dut
+        ram = dut.u_cluster_ram
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.rst_n.value):
+                continue
+            if int(ram.rd_enable.value):
+                self.reads.append(int(ram.rd_addr.value))
+            if int(dut.u_entry_fifo.s_valid.value):
+                self.pushes += 1
+            # a full cluster waits on credits while reads are still in flight
+            if (int(dut.half_full_reg.value) and not int(dut.credit_ok.value)
+                    and int(dut.inflight_reg.value)):
+                self.credit_stalls += 1
+
+
+def expected_reads(stream):
+    """Read addresses in issue order: each cluster alternates halves, layers in turn."""
+    addresses = []
+    half = 0
+    sizes = []
+    for beat in stream.beats:
+        if beat["marker"]:
+            continue
+        if beat["soc"]:
+            sizes.append(0)
+        sizes[-1] += 1
+    for size in sizes:
+        for _ in range(stream.layers):
+            addresses += [half * 32 + index for index in range(size)]
+        half ^= 1
+    return addresses
+
+
+@cocotb.test()
+async def issued_reads_complete(dut):
+    """Bursts of sink backpressure stop new reads only: every issued read lands once, in order."""
+    bench = Bench(dut, seed_of("issued_reads_complete"))
+    await bench.start(200000)
+    await bench.reset()
+    log = ReadLog(dut)
+    cocotb.start_soon(log.run())
+    stream = Stream(bench.layers)
+    for number in range(10):
+        mods = [int(m) for m in bench.rng.integers(0, 4, bench.layers)]
+        stream.add_symbol(bench.rng, clusters=4, mods=mods, shift=int(bench.rng.integers(0, 10)),
+                          bank=number & 1, sizes=bench.rng.integers(1, 33, 4))
+
+    async def bursty_ready():
+        while True:
+            level = float(bench.rng.choice([0.0, 0.1, 0.5, 1.0]))
+            for _ in range(int(bench.rng.integers(5, 120))):
+                dut.m_axis_llr_tready.value = int(bench.rng.random() < level)
+                await RisingEdge(dut.clk)
+
+    cocotb.start_soon(bursty_ready())
+    await bench.drive_input(stream.beats)
+    await bench.wait_for(len(stream.expected_beats()))
+    bench.check(stream)
+    want = expected_reads(stream)
+    assert len(log.reads) == len(want), f"{len(log.reads)} reads issued for {len(want)} RE layers"
+    assert log.reads == want, "read addresses differ from the issue order"
+    assert log.pushes == len(want), f"{log.pushes} entries landed for {len(want)} reads issued"
+    assert log.credit_stalls > 0, "backpressure never reached the reader"
+
+
 @cocotb.test()
 async def full_rate(dut):
     """256-QAM on every layer with one RE per two clocks fills the port at L/2 beats per clock."""
