@@ -75,45 +75,32 @@ module mrx_ctl_sched (
   end
 
   // --------------------------------------------------------------------------
-  // Registered RAM request
+  // RAM request, registered inside the wrapper
   // --------------------------------------------------------------------------
-  reg              ram_enable_reg;
-  reg              ram_write_reg;
-  reg [ADDR_W-1:0] ram_addr_reg;
-  reg [      15:0] ram_wdata_reg;
-  reg [       2:0] stale_pipe_reg;
+  reg  [       2:0] stale_pipe_reg;
+  wire              ram_enable = sched_rd_en | clear_slot | grant;
+  wire              ram_write = ~sched_rd_en & (clear_slot | (grant & access_write));
+  wire [ADDR_W-1:0] ram_addr = sched_rd_en ? cp_addr :
+                               clearing ? clear_ptr_reg[ADDR_W-1:0] : access_addr;
+  wire [      15:0] ram_wdata = clearing ? 16'd0 : access_wdata;
+  wire [      15:0] ram_rdata;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      ram_enable_reg <= 1'b0;
-      ram_write_reg  <= 1'b0;
-      stale_pipe_reg <= 3'b000;
-    end else begin
-      ram_enable_reg <= sched_rd_en | clear_slot | grant;
-      ram_write_reg  <= ~sched_rd_en & (clear_slot | (grant & access_write));
-      stale_pipe_reg <= {stale_pipe_reg[1:0], sched_rd_en & cp_stale};
-    end
+    if (!rst_n) stale_pipe_reg <= 3'b000;
+    else stale_pipe_reg <= {stale_pipe_reg[1:0], sched_rd_en & cp_stale};
   end
-
-  always @(posedge clk) begin
-    if (sched_rd_en) ram_addr_reg <= cp_addr;
-    else if (clearing) ram_addr_reg <= clear_ptr_reg[ADDR_W-1:0];
-    else ram_addr_reg <= access_addr;
-    ram_wdata_reg <= clearing ? 16'd0 : access_wdata;
-  end
-
-  wire [15:0] ram_rdata;
 
   mrx_ram_sp #(
-      .DATA_W(16),
-      .DEPTH (WORDS),
-      .ADDR_W(ADDR_W)
+      .DATA_W   (16),
+      .DEPTH    (WORDS),
+      .ADDR_W   (ADDR_W),
+      .INPUT_REG(1)
   ) u_ram (
       .clk   (clk),
-      .enable(ram_enable_reg),
-      .write (ram_write_reg),
-      .addr  (ram_addr_reg),
-      .wdata (ram_wdata_reg),
+      .enable(ram_enable),
+      .write (ram_write),
+      .addr  (ram_addr),
+      .wdata (ram_wdata),
       .rdata (ram_rdata)
   );
 
