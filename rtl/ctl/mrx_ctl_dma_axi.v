@@ -229,13 +229,19 @@ module mrx_ctl_dma_axi (
   reg pipe2_last_reg;
   reg [1:0] pipe2_kind_reg;
   reg pipe2_slot_reg;
+  reg pipe3_valid_reg;
+  reg pipe3_header_reg;
+  reg pipe3_last_reg;
+  reg [1:0] pipe3_kind_reg;
+  reg pipe3_slot_reg;
 
   wire [2:0] skid_level;
   wire skid_valid;
   wire [BEAT_W-1:0] skid_data;
   wire skid_pop;
 
-  wire [3:0] pending = {1'b0, skid_level} + {3'd0, pipe1_valid_reg} + {3'd0, pipe2_valid_reg};
+  wire [3:0] pending = {1'b0, skid_level} + {3'd0, pipe1_valid_reg} + {3'd0, pipe2_valid_reg} +
+      {3'd0, pipe3_valid_reg};
   wire data_cmd = wcmd_valid & (cmd_type != TYPE_DISCARD);
   wire read_go = data_cmd & (pending < SKID_SLOTS);
   wire read_last = ({1'b0, beat_reg} == cmd_len - 6'd1);
@@ -251,12 +257,14 @@ module mrx_ctl_dma_axi (
       beat_reg        <= 5'd0;
       pipe1_valid_reg <= 1'b0;
       pipe2_valid_reg <= 1'b0;
+      pipe3_valid_reg <= 1'b0;
     end else begin
       if (discard_go) read_ptr_reg[cmd_kind] <= read_ptr_reg[cmd_kind] + cmd_len;
       else if (ram_rd_en) read_ptr_reg[cmd_kind] <= read_ptr_reg[cmd_kind] + 6'd1;
       if (read_go) beat_reg <= read_last ? 5'd0 : beat_reg + 5'd1;
       pipe1_valid_reg <= read_go;
       pipe2_valid_reg <= pipe1_valid_reg;
+      pipe3_valid_reg <= pipe2_valid_reg;
     end
   end
 
@@ -273,11 +281,17 @@ module mrx_ctl_dma_axi (
       pipe2_kind_reg   <= pipe1_kind_reg;
       pipe2_slot_reg   <= pipe1_slot_reg;
     end
+    if (pipe2_valid_reg) begin
+      pipe3_header_reg <= pipe2_header_reg;
+      pipe3_last_reg   <= pipe2_last_reg;
+      pipe3_kind_reg   <= pipe2_kind_reg;
+      pipe3_slot_reg   <= pipe2_slot_reg;
+    end
   end
 
   assign fifo_rd_ptr = {read_ptr_reg[2], read_ptr_reg[1], read_ptr_reg[0]};
-  assign hdr_kind = pipe2_kind_reg;
-  assign hdr_slot = pipe2_slot_reg;
+  assign hdr_kind = pipe3_kind_reg;
+  assign hdr_slot = pipe3_slot_reg;
 
   // Strobes of a partial last beat from its count of 32-bit words
   reg [15:0] strobe;
@@ -289,10 +303,10 @@ module mrx_ctl_dma_axi (
       2'd3:    strobe = 16'h0FFF;
       default: strobe = 16'hFFFF;
     endcase
-    if (pipe2_header_reg) strobe = 16'hFFFF;
+    if (pipe3_header_reg) strobe = 16'hFFFF;
   end
 
-  wire [127:0] beat_data = pipe2_header_reg ? hdr_data : ram_rd_data[127:0];
+  wire [127:0] beat_data = pipe3_header_reg ? hdr_data : ram_rd_data[127:0];
 
   mrx_fifo #(
       .DATA_W(BEAT_W),
@@ -300,9 +314,9 @@ module mrx_ctl_dma_axi (
   ) u_skid (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(pipe2_valid_reg),
+      .s_valid(pipe3_valid_reg),
       .s_ready(skid_ready),
-      .s_data ({pipe2_last_reg, strobe, beat_data}),
+      .s_data ({pipe3_last_reg, strobe, beat_data}),
       .m_valid(skid_valid),
       .m_ready(skid_pop),
       .m_data (skid_data),
@@ -341,6 +355,6 @@ module mrx_ctl_dma_axi (
   assign b_resp = m_axi_bresp;
 
   assign idle = ~aw_cmd_valid_reg & ~awvalid_reg & ~wcmd_valid & ~pipe1_valid_reg &
-      ~pipe2_valid_reg & ~skid_valid & ~wvalid_reg & ~bq_valid;
+      ~pipe2_valid_reg & ~pipe3_valid_reg & ~skid_valid & ~wvalid_reg & ~bq_valid;
 
 endmodule
