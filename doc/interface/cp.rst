@@ -131,11 +131,27 @@ after that symbol has been captured.
 ~~~~~~~~~~~~~~~~~~
 
 Each antenna has a window FIFO of 2*N_max samples in one single-port RAM of
-four-sample words (mrx_ram_sp, N_max/2 words of 128 bits). Writes take
-priority over reads. A word is released as soon as it has been read into
-the lane's four-word output buffer, so space returns one word at a time as
-the FFT reads. Windows are stored back to back, and a window is committed to
+four-sample words (mrx_ram_sp with INPUT_REG = 1, N_max/2 words of 128
+bits). Writes take priority over reads. A read lands in the lane's four-word
+output buffer three clocks after it is issued, and a read is issued only
+while the buffered words and the reads in flight number fewer than four. A
+word is released when it lands, so space returns one word at a time as the
+FFT reads. Windows are stored back to back, and a window is committed to
 the reader when its last word is written.
+
+The window queue keeps each entry's descriptor and status in two RAMs with
+one read and one write port (mrx_ram_1r1w with INPUT_REG = 1, 64 entries),
+so the descriptor of the next window is ready three clocks after the
+interleaver fetches it. The table below gives the macros of these arrays.
+
+=============== ===================== ================== ===== =====
+Array           Words x bits          Macro              Large Small
+=============== ===================== ================== ===== =====
+Window FIFO     A x N_max/2 x 128     fakeram7_2048x39   16
+Window FIFO     A x N_max/2 x 128     fakeram7_256x256         8
+Descriptors     64 x 176              fakeregfile_128x64 3     3
+Status          64 x (17 A + 2)       fakeregfile_128x64 2     flops
+=============== ===================== ================== ===== =====
 
 A window that finds its FIFO full when it writes a word is discarded, and its
 write pointer returns to the window start. The whole symbol is then dropped
@@ -303,9 +319,9 @@ Check                         Engine       Result
 exactly-once, unbounded       abc pdr      not closed (see below)
 exactly-once, bounded         smtbmc       no failure up to depth 25
                               bitwuzla
-tracked sample reaches link   smtbmc       reached at step 15
+tracked sample reaches link   smtbmc       reached at step 16
                               bitwuzla
-tracked sample in a marker    smtbmc       reached at step 18
+tracked sample in a marker    smtbmc       reached at step 19
                               bitwuzla
 ============================= ============ ===================================
 
