@@ -147,8 +147,8 @@ module mrx_sync_cp #(
   reg                     s0_last_reg;
   reg                     s0_first_reg;
   reg                     s0_tag_reg;
-  reg  [DELAY_ADDR_W-1:0] s0_write_addr_reg;
-  reg  [DELAY_ADDR_W-1:0] s0_read_addr_reg;
+  wire [     SMALL_W-1:0] take_i = reduce(fe_data[15:0], sample_shift);
+  wire [     SMALL_W-1:0] take_q = reduce(fe_data[31:16], sample_shift);
   wire [FFT_LOG2_MAX-1:0] delayed_index = fe_index[FFT_LOG2_MAX-1:0] - fft_size[FFT_LOG2_MAX-1:0];
 
   always @(posedge clk) begin
@@ -158,16 +158,14 @@ module mrx_sync_cp #(
 
   always @(posedge clk) begin
     if (take) begin
-      s0_i_reg          <= reduce(fe_data[15:0], sample_shift);
-      s0_q_reg          <= reduce(fe_data[31:16], sample_shift);
+      s0_i_reg          <= take_i;
+      s0_q_reg          <= take_q;
       s0_ant_reg        <= fe_ant[ANT_BITS-1:0];
       s0_index_reg      <= fe_index;
       s0_offset_reg     <= (armed_reg && !track) ? (32'd0 - fft_size) : offset_now;
       s0_last_reg       <= is_highest;
       s0_first_reg      <= first_now;
       s0_tag_reg        <= search_tag_reg;
-      s0_write_addr_reg <= {fe_ant[ANT_BITS-1:0], fe_index[FFT_LOG2_MAX-1:0]};
-      s0_read_addr_reg  <= {fe_ant[ANT_BITS-1:0], delayed_index};
     end
   end
 
@@ -175,20 +173,23 @@ module mrx_sync_cp #(
   // Delay lines
   // --------------------------------------------------------------------------
   // Both lines are addressed by the index modulo their depth, so a sample
-  // taken for one search serves the next one whatever its N and G
+  // taken for one search serves the next one whatever its N and G. The N
+  // line takes its request in the take cycle, and its input registers stand
+  // in for stage 0, so x(k-N) still arrives in stage 2.
   wire [2*SMALL_W-1:0] delayed_n;
 
   mrx_ram_1r1w #(
-      .DATA_W(2 * SMALL_W),
-      .DEPTH (NUM_ANT << FFT_LOG2_MAX),
-      .ADDR_W(DELAY_ADDR_W)
+      .DATA_W   (2 * SMALL_W),
+      .DEPTH    (NUM_ANT << FFT_LOG2_MAX),
+      .ADDR_W   (DELAY_ADDR_W),
+      .INPUT_REG(1)
   ) u_delay_n (
       .clk      (clk),
-      .wr_enable(s0_valid_reg),
-      .wr_addr  (s0_write_addr_reg),
-      .wr_data  ({s0_q_reg, s0_i_reg}),
-      .rd_enable(s0_valid_reg),
-      .rd_addr  (s0_read_addr_reg),
+      .wr_enable(take),
+      .wr_addr  ({fe_ant[ANT_BITS-1:0], fe_index[FFT_LOG2_MAX-1:0]}),
+      .wr_data  ({take_q, take_i}),
+      .rd_enable(take),
+      .rd_addr  ({fe_ant[ANT_BITS-1:0], delayed_index}),
       .rd_data  (delayed_n)
   );
 
@@ -258,9 +259,10 @@ module mrx_sync_cp #(
   wire [4*SMALL_W-1:0] delayed_g;
 
   mrx_ram_1r1w #(
-      .DATA_W(4 * SMALL_W),
-      .DEPTH (NUM_ANT << (FFT_LOG2_MAX - 2)),
-      .ADDR_W(GUARD_ADDR_W)
+      .DATA_W   (4 * SMALL_W),
+      .DEPTH    (NUM_ANT << (FFT_LOG2_MAX - 2)),
+      .ADDR_W   (GUARD_ADDR_W),
+      .INPUT_REG(1)
   ) u_delay_g (
       .clk      (clk),
       .wr_enable(s2_valid_reg),
@@ -271,66 +273,59 @@ module mrx_sync_cp #(
       .rd_data  (delayed_g)
   );
 
-  reg                 s3_valid_reg;
-  reg                 s4_valid_reg;
-  reg [4*SMALL_W-1:0] s3_pair_reg;
-  reg [4*SMALL_W-1:0] s4_pair_reg;
-  reg [         31:0] s3_index_reg;
-  reg [         31:0] s4_index_reg;
-  reg                 s3_last_reg;
-  reg                 s4_last_reg;
-  reg                 s3_first_reg;
-  reg                 s3_tag_reg;
-  reg                 s4_first_reg;
-  reg                 s4_tag_reg;
-  reg                 s3_add_reg;
-  reg                 s4_add_reg;
-  reg                 s3_sub_reg;
-  reg                 s4_sub_reg;
-  reg [         31:0] s3_window_offset_reg;
-  reg [         31:0] s4_window_offset_reg;
+  // Stages 3 to 5 only wait for the G line, so they carry one packed word
+  localparam integer LAG_W = 4 * SMALL_W + 32 + 5 + 32;
+  localparam integer LAG_STAGES = 3;
+
+  reg  [LAG_STAGES-1:0] lag_valid_reg;
+  reg  [     LAG_W-1:0] lag_reg       [0:LAG_STAGES-1];
+  integer               lag;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      s3_valid_reg <= 1'b0;
-      s4_valid_reg <= 1'b0;
-    end else begin
-      s3_valid_reg <= s2_valid_reg;
-      s4_valid_reg <= s3_valid_reg;
-    end
+    if (!rst_n) lag_valid_reg <= {LAG_STAGES{1'b0}};
+    else lag_valid_reg <= {lag_valid_reg[LAG_STAGES-2:0], s2_valid_reg};
   end
 
   always @(posedge clk) begin
     if (s2_valid_reg) begin
-      s3_pair_reg          <= {delayed_n, s2_sample_reg};
-      s3_index_reg         <= s2_index_reg;
-      s3_last_reg          <= s2_last_reg;
-      s3_first_reg         <= s2_first_reg;
-      s3_tag_reg           <= s2_tag_reg;
-      s3_add_reg           <= s2_add_reg;
-      s3_sub_reg           <= s2_sub_reg;
-      s3_window_offset_reg <= s2_window_offset_reg;
+      lag_reg[0] <= {
+        s2_window_offset_reg,
+        s2_sub_reg,
+        s2_add_reg,
+        s2_tag_reg,
+        s2_first_reg,
+        s2_last_reg,
+        s2_index_reg,
+        delayed_n,
+        s2_sample_reg
+      };
     end
-    if (s3_valid_reg) begin
-      s4_pair_reg          <= s3_pair_reg;
-      s4_index_reg         <= s3_index_reg;
-      s4_last_reg          <= s3_last_reg;
-      s4_first_reg         <= s3_first_reg;
-      s4_tag_reg           <= s3_tag_reg;
-      s4_add_reg           <= s3_add_reg;
-      s4_sub_reg           <= s3_sub_reg;
-      s4_window_offset_reg <= s3_window_offset_reg;
+    for (lag = 1; lag < LAG_STAGES; lag = lag + 1) begin
+      if (lag_valid_reg[lag-1]) lag_reg[lag] <= lag_reg[lag-1];
     end
   end
+
+  wire                 s5_valid = lag_valid_reg[LAG_STAGES-1];
+  wire [4*SMALL_W-1:0] s5_pair;
+  wire [         31:0] s5_index;
+  wire                 s5_last;
+  wire                 s5_first;
+  wire                 s5_tag;
+  wire                 s5_add;
+  wire                 s5_sub;
+  wire [         31:0] s5_window_offset;
+
+  assign {s5_window_offset, s5_sub, s5_add, s5_tag, s5_first, s5_last, s5_index, s5_pair} =
+      lag_reg[LAG_STAGES-1];
 
   // --------------------------------------------------------------------------
   // Products
   // --------------------------------------------------------------------------
   // Each pair is {x(k-N) Q, x(k-N) I, x(k) Q, x(k) I}
-  wire signed [SMALL_W-1:0] new_ai = s4_pair_reg[SMALL_W-1:0];
-  wire signed [SMALL_W-1:0] new_aq = s4_pair_reg[2*SMALL_W-1:SMALL_W];
-  wire signed [SMALL_W-1:0] new_bi = s4_pair_reg[3*SMALL_W-1:2*SMALL_W];
-  wire signed [SMALL_W-1:0] new_bq = s4_pair_reg[4*SMALL_W-1:3*SMALL_W];
+  wire signed [SMALL_W-1:0] new_ai = s5_pair[SMALL_W-1:0];
+  wire signed [SMALL_W-1:0] new_aq = s5_pair[2*SMALL_W-1:SMALL_W];
+  wire signed [SMALL_W-1:0] new_bi = s5_pair[3*SMALL_W-1:2*SMALL_W];
+  wire signed [SMALL_W-1:0] new_bq = s5_pair[4*SMALL_W-1:3*SMALL_W];
   wire signed [SMALL_W-1:0] old_ai = delayed_g[SMALL_W-1:0];
   wire signed [SMALL_W-1:0] old_aq = delayed_g[2*SMALL_W-1:SMALL_W];
   wire signed [SMALL_W-1:0] old_bi = delayed_g[3*SMALL_W-1:2*SMALL_W];
@@ -349,11 +344,11 @@ module mrx_sync_cp #(
 
   always @(posedge clk) begin
     if (!rst_n) p_valid_reg <= 1'b0;
-    else p_valid_reg <= s4_valid_reg;
+    else p_valid_reg <= s5_valid;
   end
 
   always @(posedge clk) begin
-    if (s4_valid_reg) begin
+    if (s5_valid) begin
       p_new_reg[0]        <= new_ai * new_bi;
       p_new_reg[1]        <= new_aq * new_bq;
       p_new_reg[2]        <= new_aq * new_bi;
@@ -370,13 +365,13 @@ module mrx_sync_cp #(
       p_old_reg[5]        <= old_aq * old_aq;
       p_old_reg[6]        <= old_bi * old_bi;
       p_old_reg[7]        <= old_bq * old_bq;
-      p_index_reg         <= s4_index_reg;
-      p_last_reg          <= s4_last_reg;
-      p_first_reg         <= s4_first_reg;
-      p_tag_reg           <= s4_tag_reg;
-      p_add_reg           <= s4_add_reg;
-      p_sub_reg           <= s4_sub_reg;
-      p_window_offset_reg <= s4_window_offset_reg;
+      p_index_reg         <= s5_index;
+      p_last_reg          <= s5_last;
+      p_first_reg         <= s5_first;
+      p_tag_reg           <= s5_tag;
+      p_add_reg           <= s5_add;
+      p_sub_reg           <= s5_sub;
+      p_window_offset_reg <= s5_window_offset;
     end
   end
 
@@ -623,7 +618,7 @@ module mrx_sync_cp #(
                          {{(INFLIGHT_W - 1) {1'b0}}, polar_valid};
   end
 
-  assign busy = arm | s0_valid_reg | s1_valid_reg | s2_valid_reg | s3_valid_reg | s4_valid_reg |
+  assign busy = arm | s0_valid_reg | s1_valid_reg | s2_valid_reg | (|lag_valid_reg) |
                 p_valid_reg | t_valid_reg | d_valid_reg | sum_valid_reg | vector_valid_reg |
                 (inflight_reg != {INFLIGHT_W{1'b0}}) | limit_valid_reg | done;
 
