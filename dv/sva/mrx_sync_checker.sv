@@ -56,8 +56,8 @@ endmodule
 module mrx_sync_cp_checker (
     input wire        clk,
     input wire        rst_n,
-    input wire        s4_valid_reg,
-    input wire [31:0] s4_pair_reg,
+    input wire        s5_valid,
+    input wire [31:0] s5_pair,
     input wire [31:0] delayed_g,
     input wire        polar_valid,
     input wire [50:0] polar_tag
@@ -69,9 +69,9 @@ module mrx_sync_cp_checker (
 
   // Operand isolation of the product and limit multipliers
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      !s4_valid_reg && $past(rst_n) |-> $stable(s4_pair_reg));
+      !s5_valid && $past(rst_n) |-> $stable(s5_pair));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      !s4_valid_reg && $past(rst_n) |-> $stable(delayed_g));
+      !s5_valid && $past(rst_n) |-> $stable(delayed_g));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !polar_valid && $past(rst_n) |-> $stable(polar_tag[47:32]));
 
