@@ -235,14 +235,33 @@ def test_fifo(depth):
     )
 
 
-# Shapes reach flops and every tile kind: 256x32, 2048x39 in rows and
-# columns and in more than eight rows, 256x256 in rows, and 64x256
-RAM_SP_SHAPES = [(24, 64), (32, 256), (40, 4096), (12, 18432), (160, 600), (72, 512), (200, 48)]
+# The behavioural view is run on two shapes. The macro view is run on one
+# shape per tile kind with INPUT_REG = 1: 256x32, 2048x39 in rows and
+# columns and in more than eight rows, 256x256 in rows, and 64x256. One
+# shape of each wrapper keeps INPUT_REG = 0 in both views while unconverted
+# instances remain.
+RAM_SP_CASES = [
+    ("array", (24, 64), 0),
+    ("array", (72, 512), 1),
+    ("macro", (40, 4096), 0),
+    ("macro", (32, 256), 1),
+    ("macro", (40, 4096), 1),
+    ("macro", (12, 18432), 1),
+    ("macro", (160, 600), 1),
+    ("macro", (72, 512), 1),
+    ("macro", (200, 48), 1),
+]
+
+RAM_1R1W_CASES = [
+    ("array", (20, 32), 0),
+    ("array", (20, 32), 1),
+    ("macro", (100, 384), 0),
+    ("macro", (100, 384), 1),
+    ("macro", (16, 1152), 1),
+]
 
 
-@pytest.mark.parametrize("input_reg", [0, 1])
-@pytest.mark.parametrize("view", ["array", "macro"])
-@pytest.mark.parametrize("shape", RAM_SP_SHAPES)
+@pytest.mark.parametrize("view,shape,input_reg", RAM_SP_CASES)
 def test_ram_sp(view, shape, input_reg):
     width, depth = shape
     mrx_runner.run(
@@ -256,9 +275,7 @@ def test_ram_sp(view, shape, input_reg):
     )
 
 
-@pytest.mark.parametrize("input_reg", [0, 1])
-@pytest.mark.parametrize("view", ["array", "macro"])
-@pytest.mark.parametrize("shape", [(20, 32), (100, 384), (16, 1152)])
+@pytest.mark.parametrize("view,shape,input_reg", RAM_1R1W_CASES)
 def test_ram_1r1w(view, shape, input_reg):
     width, depth = shape
     mrx_runner.run(

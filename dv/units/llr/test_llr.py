@@ -8,16 +8,17 @@ from pathlib import Path
 
 import cocotb
 import numpy as np
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parent / "eq"))
+import mrx_bench  # noqa: E402
 import mrx_desc  # noqa: E402
 import model_llr  # noqa: E402
 
 EVT_LLR_SAT = 19
+IDLE = {"scan_enable": 0, "cfg": 0, "eq_llr_valid": 0, "m_axis_llr_tready": 0}
 
 
 # ----------------------------------------------------------------------------
@@ -104,25 +105,9 @@ class Bench:
         self.done_cycles = []
 
     async def start(self, cycles):
-        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
-        cocotb.start_soon(self.watchdog(cycles))
+        """Reset with idle inputs from time zero, then watch the ports."""
+        await mrx_bench.start(self.dut, cycles, reset_cycles=4, idle=IDLE)
         cocotb.start_soon(self.monitor())
-
-    async def watchdog(self, cycles):
-        for _ in range(cycles):
-            await RisingEdge(self.dut.clk)
-        raise AssertionError(f"watchdog expired after {cycles} cycles")
-
-    async def reset(self, cycles=4):
-        dut = self.dut
-        dut.rst_n.value = 0
-        dut.scan_enable.value = 0
-        dut.cfg.value = 0
-        dut.eq_llr_valid.value = 0
-        dut.m_axis_llr_tready.value = 0
-        for _ in range(cycles):
-            await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
 
     async def monitor(self):
         dut = self.dut
@@ -226,7 +211,6 @@ async def every_modulation(dut):
     """Every modulation and LLR_SHIFT, bit-exact LLRs and packet format."""
     bench = Bench(dut, seed_of("every_modulation"))
     await bench.start(100000)
-    await bench.reset()
     stream = Stream(bench.layers)
     for mod in range(4):
         for shift in (0, 4, 9):
@@ -247,7 +231,6 @@ async def saturation(dut):
     """High SINR and large symbols saturate to +-127 and pulse LLR_SAT."""
     bench = Bench(dut, seed_of("saturation"))
     await bench.start(60000)
-    await bench.reset()
     stream = Stream(bench.layers)
     for mod in range(4):
         stream.add_symbol(bench.rng, clusters=2, mods=[mod] * bench.layers, shift=12, symbol_scale=3.0,
@@ -267,7 +250,6 @@ async def erasure_and_markers(dut):
     """Erased clusters give zero LLRs with ERASE set, markers retire on arrival."""
     bench = Bench(dut, seed_of("erasure_and_markers"))
     await bench.start(60000)
-    await bench.reset()
     stream = Stream(bench.layers)
     rng = bench.rng
     stream.add_marker(bank=1)
@@ -296,7 +278,6 @@ async def backpressure(dut):
     """Random input valid and a 20% ready sink keep every beat and the payload stable."""
     bench = Bench(dut, seed_of("backpressure"))
     await bench.start(150000)
-    await bench.reset()
     stream = Stream(bench.layers)
     for number in range(8):
         mods = [int(m) for m in bench.rng.integers(0, 4, bench.layers)]
@@ -360,7 +341,6 @@ async def issued_reads_complete(dut):
     """Bursts of sink backpressure stop new reads only: every issued read lands once, in order."""
     bench = Bench(dut, seed_of("issued_reads_complete"))
     await bench.start(200000)
-    await bench.reset()
     log = ReadLog(dut)
     cocotb.start_soon(log.run())
     stream = Stream(bench.layers)
@@ -392,7 +372,6 @@ async def full_rate(dut):
     """256-QAM on every layer with one RE per two clocks fills the port at L/2 beats per clock."""
     bench = Bench(dut, seed_of("full_rate"))
     await bench.start(40000)
-    await bench.reset()
     stream = Stream(bench.layers)
     for _ in range(4):
         stream.add_symbol(bench.rng, clusters=8, mods=[3] * bench.layers, shift=4, sizes=[32] * 8)
@@ -414,7 +393,6 @@ async def reset_under_traffic(dut):
     """Reset in mid-stream, then a new stream whose first beat is offered in the first cycle."""
     bench = Bench(dut, seed_of("reset_under_traffic"))
     await bench.start(60000)
-    await bench.reset()
     first = Stream(bench.layers)
     for _ in range(3):
         first.add_symbol(bench.rng, clusters=3, mods=[2] * bench.layers, shift=4)
