@@ -38,6 +38,11 @@ three clocks from that address. Writes take effect in the array one clock
 later with the input registers, and reads are delayed by the same clock, so
 the order of reads and writes seen at the ports is unchanged.
 
+The wrappers have no reset, and their input registers are data registers.
+At power-up and in the first clock of a reset they can still apply the last
+request presented to them, so no unit relies on a word of an array until it
+has written that word after its reset.
+
 INPUT_REG = 1 is the setting that meets the timing rules of the
 architecture. INPUT_REG = 0 keeps the former two-clock read for instances
 that have not been converted yet.
