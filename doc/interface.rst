@@ -403,7 +403,7 @@ map_fft_left      M+1    reads of that slot from this cycle to its release
 map_fft_rd_en     1      read request
 map_fft_rd_slot   2      slot read
 map_fft_rd_addr   M      FFT bin k
-fft_map_rd_data   32     Y[k], two cycles after the request
+fft_map_rd_data   32     Y[k], three cycles after the request
 ================= ====== ======================================================
 
 5.6 mrx_map and mrx_ls to mrx_tfit

@@ -38,7 +38,7 @@ map_fft_left          out    M+1       reads left of the slot read now
 map_fft_rd_en         out    1         read request
 map_fft_rd_slot       out    2         slot read
 map_fft_rd_addr       out    M         FFT bin read
-fft_map_rd_data       in     32        RE, two cycles after the request
+fft_map_rd_data       in     32        RE, three cycles after the request
 eq_rebuf_rd_en        in     1         data RE buffer read request
 eq_rebuf_rd_addr      in     M+3       RE address
 eq_rebuf_rd_ptr       in     M+4       release pointer, modulo 16 * N_max

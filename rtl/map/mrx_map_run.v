@@ -279,7 +279,7 @@ module mrx_map_run #(
   end
 
   // --------------------------------------------------------------------------
-  // Pipeline: A read, B wait, C data, D to F aligned with the old rotator
+  // Pipeline: A read, B and C wait, D data and sequence word, E and F aligned
   // --------------------------------------------------------------------------
   reg a_valid_reg;
   reg a_token_reg;
@@ -385,14 +385,13 @@ module mrx_map_run #(
     f_seq_reg <= e_seq_reg;
   end
 
-  // REs pass unrotated. The three stages keep the beat timing of the link.
-  reg [31:0] d_data_reg;
+  // REs pass unrotated. The FFT slot read returns in stage D, and two stages
+  // keep the beat timing of the link.
   reg [31:0] e_data_reg;
   reg [31:0] f_data_reg;
 
   always @(posedge clk) begin
-    d_data_reg <= fft_map_rd_data;
-    e_data_reg <= d_data_reg;
+    e_data_reg <= fft_map_rd_data;
     f_data_reg <= e_data_reg;
   end
 

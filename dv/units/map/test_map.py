@@ -125,10 +125,10 @@ class MapBench:
         cocotb.start_soon(self.monitor())
         cocotb.start_soon(self.eq_agent())
 
-    # FFT side: entries in order in three slots, reads answered two cycles later
+    # FFT side: entries in order in three slots, reads answered three cycles later
     async def fft_agent(self):
         dut = self.dut
-        pipe = [None, None]
+        pipe = [None, None, None]
         current = None
         expected_left = 0
         ready_before = 0
