@@ -310,8 +310,9 @@ as a DROP marker                preamble), and its later preambles are not
 fewer than M preambles of some  the burst's data symbols are erased
 layer before its first data
 symbol
-last symbol of the burst leaves the bank is released, in burst order, also
-mrx_ffit towards mrx_eq         when that symbol is a DROP marker
+the burst's last symbol that    the bank is released, in burst order, once the
+was not dropped has left        burst's last symbol (dropped or not) has
+mrx_ffit towards mrx_eq         reached the unit on the ML link
 =============================== ===============================================
 
 A bank is therefore owned by its burst from the burst's first symbol until
@@ -326,6 +327,18 @@ ffit_eq_erase set and H zero, so its LLRs are zero and carry the erasure
 flag in TUSER. Such a symbol raises no ERASE event. A lost data symbol of
 an ML burst passes as a marker and does not disturb the bank, and a lost
 last data symbol still ends the burst and releases its bank in order.
+
+A DROP marker from mrx_tfit carries the descriptor of the first marker of
+its run (10.7.10), so the unit never takes a burst end from it. Burst ends
+come from the ML link of mrx_ls, which carries every symbol of an ML burst
+with its own descriptor. The unit counts the ML symbols that were not
+dropped, both as they arrive on that link and as they leave towards mrx_eq,
+and each burst end is queued with the count at its last symbol. A burst is
+released when the count of symbols that have left equals that value, and an
+ML symbol is started only after every earlier burst end has been released,
+so each data symbol reads the record of its own burst. A burst without a
+bank is queued only when one of its data symbols reaches mrx_eq, so a run
+of bursts lost whole while the sink is held occupies no queue entry.
 
 During a pass nothing else uses the sub-bank. Each sub-bank's port
 alternates a read and a write-back, so a sub-bank streams at most one value

@@ -948,9 +948,10 @@ def xfail(reason):
     return pytest.mark.xfail(strict=False, reason=reason)
 
 
-ml_not_built = xfail(
-    "first written while ML smoothing was not built; it still fails with the ML units merged, and that "
-    "failure has not been examined yet"
+ml_edge_decision = xfail(
+    "one hard decision differs (symbol 19, the last bit of cluster 11, the last allocated cluster, layer 1); "
+    "the same stimulus with every H, noise, CPE and LLR checked against the bit-true model passes, and the "
+    "test checks hard decisions only"
 )
 size_change_stall = xfail(
     "mrx_map drops 66 of the 100 symbols at 128 points (MAP_DROP 66, map status word 4 0x42, no CP_DROP) "
@@ -1033,7 +1034,7 @@ def test_fft_size_decrease():
     run_top("fft_size_decrease", "large")
 
 
-@ml_not_built
+@ml_edge_decision
 def test_ml_burst_with_drop():
     run_top("ml_burst_with_drop", "large")
 

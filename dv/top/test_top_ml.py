@@ -504,15 +504,75 @@ async def any_event(env, indices):
         await ClockCycles(env.dut.clk, 200)
 
 
+class BankMonitor:
+    """Cycles of the events that claim and release ML banks: the first beat
+    of every ML symbol on the ls_ffit link, and the last beat of every symbol
+    that mrx_eq accepts, by frame and symbol."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.first = {}
+        self.left = {}
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        cycle = 0
+        key = None
+        while True:
+            await RisingEdge(dut.clk)
+            cycle += 1
+            if not int(dut.rst_n.value):
+                continue
+            if int(dut.ls_ffit_valid.value):
+                kind = int(dut.ls_ffit_type.value)
+                if kind == 3 or (kind == 1 and int(dut.ls_ffit_first.value)):
+                    desc = int(dut.ls_ffit_desc.value)
+                    self.first.setdefault((desc & 0xFF, (desc >> 8) & 0xFF), cycle)
+            if int(dut.ffit_eq_valid.value) and int(dut.eq_ffit_ready.value):
+                if int(dut.ffit_eq_sos.value):
+                    desc = int(dut.ffit_eq_desc.value)
+                    key = (desc & 0xFF, (desc >> 8) & 0xFF)
+                if int(dut.ffit_eq_eos.value):
+                    self.left[key] = cycle
+
+
+def bankless_bursts(frame, banks, frame_count=1, margin=16):
+    """Bursts that find no free bank under the ownership rules of the
+    datasheet: a burst claims the bank after the last one claimed if that
+    bank's burst has had its last symbol accepted by mrx_eq, and a burst
+    without a bank changes nothing. A claim within margin cycles of the
+    release it depends on is too close to call and fails the test."""
+    release = {0: None, 1: None}
+    last_claimed = 1
+    missing = set()
+    for number, (first, last) in enumerate(frame.bursts()):
+        start = banks.first[(frame_count, first)]
+        bank = 1 - last_claimed
+        held_until = release[bank]
+        if held_until is not None:
+            assert abs(start - held_until) > margin, f"burst {number}: claim {start} too close to release {held_until}"
+        if held_until is None or held_until < start:
+            release[bank] = banks.left.get((frame_count, last), float("inf"))
+            last_claimed = bank
+        else:
+            missing.add(number)
+    return missing
+
+
 @top.top_test
 async def ml_no_free_bank(dut):
-    """Three ML bursts while the sink is held: the third preamble finds both
-    banks owned and is dropped (ML_DROP), its data symbols are erased and
-    flagged, and a fourth burst after the sink is released is received."""
+    """ML bursts of one data symbol while the sink is held: a burst that
+    finds its bank still owned is dropped (one ML_DROP per preamble), its
+    data symbols are erased and flagged, and the burst after the sink is
+    released gets a bank. Which burst finds no bank depends on how much of
+    the held bursts mrx_eq can still accept, so it is derived from the
+    observed claim and release events by the ownership rules."""
     env = top.TopEnv(dut)
     await env.reset()
     links = ChannelMonitor(dut, env.num_ant, env.num_layer), EqualizerMonitor(dut, env.num_layer)
-    frame = ml_frame(7, env.num_layer, 1, bursts=4, data_length=1, mod=(3, 3))
+    banks = BankMonitor(dut)
+    frame = ml_frame(7, env.num_layer, 1, bursts=5, data_length=1, mod=(3, 3))
     stream, sync = top.make_stream(env, [frame], [ChannelConfig(profile="flat", static=True, snr_db=30, seed=SEED)])
     await top.start_acquisition(env, stream, sync)
     env.stream = stream
@@ -522,14 +582,23 @@ async def ml_no_free_bank(dut):
     expected = top.data_symbol_count(frame)
     packets = await env.collect(expected, top.modulation_lookup([frame]))
     watchdog.cancel()
+
+    no_bank = bankless_bursts(frame, banks)
+    dut._log.info("bursts without a bank: %s", sorted(no_bank))
+    assert no_bank, "every burst found a bank, so the held sink never blocked a claim"
+    assert len(frame.bursts()) - 1 not in no_bank, "the burst after the release found no bank"
+    preambles = sum(
+        1 for n in no_bank for i in range(frame.bursts()[n][0], frame.bursts()[n][1] + 1)
+        if frame.symbols[i].kind == KIND_PREAMBLE
+    )
     drops = await env.events([EVT_ML_DROP, top.EVT_MAP_DROP, top.EVT_CP_DROP])
-    assert drops == {EVT_ML_DROP: env.num_layer, top.EVT_MAP_DROP: 0, top.EVT_CP_DROP: 0}, f"drop events {drops}"
+    assert drops == {EVT_ML_DROP: preambles, top.EVT_MAP_DROP: 0, top.EVT_CP_DROP: 0}, f"drop events {drops}"
     top.sample_event("ML_DROP")
-    third = burst_data_symbols(frame)[2]
+    erased = {s for n in no_bank for s in burst_data_symbols(frame)[n]}
     for packet in packets:
-        if packet.symbol in third:
+        if packet.symbol in erased:
             assert packet.erase and not any(packet.llrs), f"symbol {packet.symbol}: not erased"
-    await check_llrs(env, packets, stream, stream.frames[0], no_bank=(2,), monitor=links[0], equalizer=links[1])
+    await check_llrs(env, packets, stream, stream.frames[0], no_bank=no_bank, monitor=links[0], equalizer=links[1])
 
 
 class DropMonitor:
@@ -729,16 +798,6 @@ def run_ml(testcase, build, fft_log2=8, extra_env=None):
     )
 
 
-no_bank_not_erased = pytest.mark.xfail(
-    strict=False,
-    reason="the third burst's two preambles raise ML_DROP, but its data symbol 11 leaves with ERASE clear "
-    "and non-zero LLRs instead of erased",
-)
-noise_after_drops = pytest.mark.xfail(
-    strict=False,
-    reason="the burst after the drops is received whole, but its ffit_eq noise differs from the model "
-    "(852405 against 852946 at symbol 51) after bursts 2, 4 and 5 were erased",
-)
 ramp_after_step = pytest.mark.xfail(
     strict=False,
     reason="tracking steps once (+1) after the one-sample delay and every LLR equals the bit-true model, but "
@@ -767,12 +826,10 @@ def test_ml_first_data_symbol(build):
     run_ml("ml_first_data_symbol", build, 7)
 
 
-@no_bank_not_erased
 def test_ml_no_free_bank():
     run_ml("ml_no_free_bank", "large", 7)
 
 
-@noise_after_drops
 def test_ml_burst_drops():
     run_ml("ml_burst_drops", "large", 7)
 

@@ -199,22 +199,29 @@ module mrx_ffit #(
   end
 
   // --------------------------------------------------------------------------
-  // ML bursts: a data symbol waits for its bank, the burst's last symbol
-  // releases it
+  // ML bursts: a data symbol waits for its bank, and a burst's record is
+  // popped once its last symbol that was not dropped has left
   // --------------------------------------------------------------------------
   wire        ml_record_valid;
   wire [ 2:0] ml_record;
   wire        ml_record_pop;
+  wire        ml_end_valid;
+  wire [ 7:0] ml_end_count;
+  wire [ 7:0] ml_seen_count;
   wire [ 1:0] ml_bank_ready;
   wire [63:0] ml_bank_noise;
+  reg  [ 7:0] ml_done_count_reg;
   wire        ml_symbol = (desc_reg[`MRX_DESC_FIT_MODE] == `MRX_FIT_ML);
-  wire        ml_burst_end = ml_symbol & (desc_reg[`MRX_DESC_BURST_END] | desc_reg[`MRX_DESC_FRAME_LAST]);
+  wire        ml_live = ml_symbol & !desc_reg[`MRX_DESC_DROP];
   wire        ml_data = ml_symbol & !info_marker;
-  wire        ml_wait = ml_data | ml_burst_end;
   wire        ml_usable = ml_record[2] & !ml_record[0];
-  // Every symbol that waits holds a bank until its passes have ended, so a
-  // burst never releases a bank that a pass still writes
-  wire        ml_go = ml_record_valid & (!ml_record[2] | ml_bank_ready[ml_record[1]]);
+  // A DROP marker from mrx_tfit carries the descriptor of the first marker of
+  // its run, so burst ends are counted in symbols that were not dropped
+  wire        ml_ended = ml_end_valid & (ml_end_count == ml_done_count_reg);
+  // A bank is never released while a pass still writes it
+  wire        ml_bank_free = !ml_record[2] | ml_bank_ready[ml_record[1]];
+  wire        ml_order = (ml_seen_count != ml_done_count_reg) & !ml_ended;
+  wire        ml_go = ml_order & (!ml_data | (ml_record_valid & ml_bank_free));
   reg         ml_read_reg;
   reg         ml_bank_reg;
   reg  [31:0] ml_noise_reg;
@@ -258,7 +265,7 @@ module mrx_ffit #(
         end
         SYM_DECIDE: begin
           data_mask_reg <= data_mask_now;
-          if (ml_wait) sym_state_reg <= SYM_ML_WAIT;
+          if (ml_live) sym_state_reg <= SYM_ML_WAIT;
           else if (info_marker) sym_state_reg <= SYM_MARKER;
           else if (data_mask_now == 32'd0) sym_state_reg <= SYM_DRAIN;
           else sym_state_reg <= SYM_SETUP;
@@ -782,8 +789,14 @@ module mrx_ffit #(
   wire [        1:0] ml_write_request;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ml_record_pop = ((sym_state_reg == SYM_RUN) & run_done | (sym_state_reg == SYM_MARKER) & marker_taken) &
-      ml_burst_end;
+  assign ml_record_pop = ml_ended & ml_record_valid & ml_bank_free;
+
+  wire symbol_left = (sym_state_reg == SYM_RUN) & run_done | (sym_state_reg == SYM_MARKER) & marker_taken;
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) ml_done_count_reg <= 8'd0;
+    else if (symbol_left && ml_live) ml_done_count_reg <= ml_done_count_reg + 8'd1;
+  end
 
   mrx_ffit_ml #(
       .NUM_ANT     (NUM_ANT),
@@ -818,6 +831,9 @@ module mrx_ffit #(
       .record_valid     (ml_record_valid),
       .record_data      (ml_record),
       .record_pop       (ml_record_pop),
+      .end_valid        (ml_end_valid),
+      .end_count        (ml_end_count),
+      .seen_count       (ml_seen_count),
       .bank_ready       (ml_bank_ready),
       .bank_noise       (ml_bank_noise),
       .eq_req_valid     (ml_issue),
@@ -860,7 +876,7 @@ module mrx_ffit #(
   wire stalled = (sym_state_reg == SYM_RUN) & out_valid_reg & !eq_ffit_ready & coef_blocked;
   wire gate_enable = !rst_n | tfit_ffit_valid | tbl_req_valid | busy_tables | erase_event_reg |
       ffit_tfit_free | ((sym_state_reg != SYM_IDLE) & !waiting_tfit & !stalled) | ls_ffit_valid |
-      ml_busy | ml_drop_event_reg | (ml_read_valid_reg != 3'd0) | ffit_ls_cpe_valid;
+      ml_busy | ml_drop_event_reg | (ml_read_valid_reg != 3'd0) | ffit_ls_cpe_valid | ml_record_pop;
 
   mrx_clock_gate u_gate (
       .clk        (clk),

@@ -42,6 +42,9 @@ module mrx_ffit_ml #(
     output wire                               record_valid,
     output wire [                        2:0] record_data,
     input  wire                               record_pop,
+    output wire                               end_valid,
+    output wire [                        7:0] end_count,
+    output reg  [                        7:0] seen_count,
     output wire [                        1:0] bank_ready,
     output wire [                       63:0] bank_noise,
     input  wire                               eq_req_valid,
@@ -115,6 +118,9 @@ module mrx_ffit_ml #(
   wire [      35:0] claim_params;
   wire              push_record;
   wire [       2:0] push_record_data;
+  wire              push_end;
+  wire [       7:0] push_end_count;
+  wire [       7:0] intake_seen;
   wire              acc_req_valid;
   wire              acc_req_write;
   wire              acc_req_bank;
@@ -156,6 +162,9 @@ module mrx_ffit_ml #(
       .claim_params (claim_params),
       .record_valid (push_record),
       .record_data  (push_record_data),
+      .end_valid    (push_end),
+      .end_count    (push_end_count),
+      .seen_count   (intake_seen),
       .acc_req_valid(acc_req_valid),
       .acc_req_write(acc_req_write),
       .acc_req_bank (acc_req_bank),
@@ -202,15 +211,20 @@ module mrx_ffit_ml #(
 
   assign owned = owned_reg;
 
+  // Records and burst ends leave in burst order and are popped together. A
+  // burst queues both only when it holds a bank or sends a data symbol, so
+  // at most two banked bursts and the bursts of the symbols in flight wait.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [3:0] record_level;
+  wire [4:0] record_level;
+  wire [4:0] end_level;
   /* verilator lint_on UNUSEDSIGNAL */
   wire record_ready;
+  wire end_ready;
 
   mrx_fifo #(
       .DATA_W (3),
-      .DEPTH  (4),
-      .LEVEL_W(3)
+      .DEPTH  (16),
+      .LEVEL_W(5)
   ) u_records (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -220,10 +234,31 @@ module mrx_ffit_ml #(
       .m_valid(record_valid),
       .m_ready(record_pop),
       .m_data (record_data),
-      .level  (record_level[2:0])
+      .level  (record_level)
   );
 
-  assign record_level[3] = 1'b0;
+  mrx_fifo #(
+      .DATA_W (8),
+      .DEPTH  (16),
+      .LEVEL_W(5)
+  ) u_ends (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(push_end),
+      .s_ready(end_ready),
+      .s_data (push_end_count),
+      .m_valid(end_valid),
+      .m_ready(record_pop),
+      .m_data (end_count),
+      .level  (end_level)
+  );
+
+  // The count is delayed by the FIFO's cycle, so a symbol is never seen
+  // before the record or the burst end that its first beat pushed
+  always @(posedge clk) begin
+    if (!rst_n) seen_count <= 8'd0;
+    else seen_count <= intake_seen;
+  end
 
   // --------------------------------------------------------------------------
   // Pass queue, one pass at a time
@@ -562,8 +597,10 @@ module mrx_ffit_ml #(
     end
   endgenerate
 
-  assign errors = {cpe_overflow, intake_overflow, trigger_valid & !job_ready, push_record & !record_ready};
+  assign errors = {
+    cpe_overflow, intake_overflow, trigger_valid & !job_ready, (push_record & !record_ready) | (push_end & !end_ready)
+  };
   assign busy = taps_busy | intake_busy | cpe_busy | pass_busy | running_reg | job_valid |
-      (noise_stage_reg != 5'd0) | (|bank_quiet) | residual_carry_reg | claim_valid;
+      (noise_stage_reg != 5'd0) | (|bank_quiet) | residual_carry_reg | claim_valid | (seen_count != intake_seen);
 
 endmodule

@@ -32,9 +32,12 @@ module mrx_ffit_ml_intake #(
     output reg                    claim_valid,
     output reg                    claim_bank,
     output reg  [           35:0] claim_params,
-    // burst record for the equalizer side
+    // burst record, burst end and symbol count for the equalizer side
     output reg                    record_valid,
     output reg  [            2:0] record_data,
+    output reg                    end_valid,
+    output reg  [            7:0] end_count,
+    output reg  [            7:0] seen_count,
     // accumulation port
     output wire                   acc_req_valid,
     output wire                   acc_req_write,
@@ -209,7 +212,11 @@ module mrx_ffit_ml_intake #(
   wire       is_data = (h_kind == `MRX_KIND_DATA);
   wire       missing = (now_count0 < now_target) | ((NUM_LAYER > 1) & (now_count1 < now_target));
   wire       usable = now_has_bank & now_loaded;
-  wire       send_record = symbol_beat & !now_record_sent & (!is_preamble | h_burst_end);
+  // A burst without a bank needs a record only for a data symbol that reaches
+  // the equalizer, so a run of dropped bursts queues nothing
+  wire       needs_record = now_has_bank | (is_data & !h_drop);
+  wire       send_record = symbol_beat & !now_record_sent & (!is_preamble | h_burst_end) & needs_record;
+  wire       send_end = symbol_beat & h_burst_end & (now_record_sent | send_record);
   // A preamble after the burst's record (after a data symbol, or ending the
   // burst) is not accumulated, because the bank may already be read or released
   wire       late = now_record_sent | h_burst_end;
@@ -236,6 +243,9 @@ module mrx_ffit_ml_intake #(
       claim_params    <= 36'd0;
       record_valid    <= 1'b0;
       record_data     <= 3'd0;
+      end_valid       <= 1'b0;
+      end_count       <= 8'd0;
+      seen_count      <= 8'd0;
       ml_drop         <= 1'b0;
       symbol_role_reg <= ROLE_NONE;
       symbol_first_reg <= 1'b0;
@@ -246,8 +256,12 @@ module mrx_ffit_ml_intake #(
     end else begin
       claim_valid  <= 1'b0;
       record_valid <= 1'b0;
+      end_valid    <= 1'b0;
       ml_drop      <= 1'b0;
       if (symbol_beat && head_pop) begin
+        if (!h_drop) seen_count <= seen_count + 8'd1;
+        end_valid <= send_end;
+        end_count <= seen_count + {7'd0, !h_drop};
         in_burst_reg    <= !h_burst_end;
         has_bank_reg    <= now_has_bank;
         bank_reg        <= now_bank;
@@ -627,7 +641,7 @@ module mrx_ffit_ml_intake #(
   end
 
   assign busy = head_valid | s1_valid_reg | s2_valid_reg | (|rotate_valid_reg) | word_valid_reg |
-      rmw_valid | (|stage_valid_reg) | trigger_valid | claim_valid | record_valid | cpe_valid | ml_drop;
+      rmw_valid | (|stage_valid_reg) | trigger_valid | claim_valid | record_valid | end_valid | cpe_valid | ml_drop;
   assign overflow = (ls_ffit_valid & !queue_ready) | (push_word & !rmw_ready);
 
   // Preamble words and pass requests still on their way to the pass queue
