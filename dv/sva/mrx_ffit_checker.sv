@@ -158,12 +158,12 @@ bind mrx_ffit mrx_ffit_checker #(
     .ml_issue(ml_issue),
     .ml_bank_ready(ml_bank_ready),
     .ml_errors(ml_errors),
-    .ml_consume(ml_consume),
-    .skid_empty(skid_empty),
-    .ml_arrive(ml_read_valid_reg[2]),
-    .skid_count(skid_count_reg),
-    .slope_valid(issue),
-    .slope_operands({{(2048 - 128 * NUM_ANT * NUM_LAYER - 5) {1'b0}}, p1_coef_reg, p1_position_reg})
+    .ml_consume(u_emit.ml_consume),
+    .skid_empty(u_emit.skid_empty),
+    .ml_arrive(u_emit.ml_read_valid_reg[2]),
+    .skid_count(u_emit.skid_count_reg),
+    .slope_valid(u_emit.issue),
+    .slope_operands({{(2048 - 128 * NUM_ANT * NUM_LAYER - 5) {1'b0}}, u_emit.p1_coef_reg, u_emit.p1_position_reg})
 );
 
 // Multiplier operands change only in the cycle after their load, so they hold
@@ -218,7 +218,7 @@ bind mrx_ffit_ml_cpe mrx_ffit_operand_checker #(
     .operands({raw_i_reg, raw_q_reg, fit_i_reg, fit_q_reg})
 );
 
-bind mrx_ffit_ml_pass mrx_ffit_operand_checker #(
+bind mrx_ffit_ml_residual mrx_ffit_operand_checker #(
     .WIDTH(64)
 ) u_residual_operands (
     .clk(clk),

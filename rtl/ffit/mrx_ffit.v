@@ -454,314 +454,63 @@ module mrx_ffit #(
 
   assign free_now = ffit_tfit_free;
 
-  integer       item;
-
   // --------------------------------------------------------------------------
-  // RE beats: position, product, output
+  // RE beats
   // --------------------------------------------------------------------------
-  reg     [4:0] emit_position_reg;
-  reg           emit_started_reg;
-  reg           symbol_started_reg;
+  wire [FFT_LOG2_MAX-3:0] ml_issue_addr;
+  wire                    ml_issue;
+  wire [ 160*PAIRS-1:0]   ml_rd_data;
+  wire                    emit_waiting;
+  wire                    emit_holding;
+  wire                    ml_reading;
 
-  // Next data position at or after the current one
-  reg     [4:0] next_position;
-  reg           next_found;
-  reg     [4:0] after_position;
-  reg           after_found;
-  always @(*) begin
-    next_found     = 1'b0;
-    next_position  = 5'd0;
-    after_found    = 1'b0;
-    after_position = 5'd0;
-    for (position = 31; position >= 0; position = position - 1) begin
-      if (data_mask_reg[position] && (position >= emit_position_reg)) begin
-        next_found    = 1'b1;
-        next_position = position[4:0];
-      end
-    end
-    for (position = 31; position >= 0; position = position - 1) begin
-      if (data_mask_reg[position] && (position > next_position)) begin
-        after_found    = 1'b1;
-        after_position = position[4:0];
-      end
-    end
-  end
+  mrx_ffit_emit #(
+      .NUM_ANT     (NUM_ANT),
+      .NUM_LAYER   (NUM_LAYER),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_emit (
+      .clk            (gated_clk),
+      .rst_n          (rst_n),
+      .run            (sym_state_reg == SYM_RUN),
+      .marker         (sym_state_reg == SYM_MARKER),
+      .data_mask      (data_mask_reg),
+      .slot_done      (slot_done),
+      .slot_final     (slot_final),
+      .erase          (erase_reg),
+      .ant_mask       (ant_mask),
+      .ml_symbol      (ml_symbol),
+      .ml_read        (ml_read_reg),
+      .ml_noise       (ml_noise_reg),
+      .entry_valid    (entry_valid),
+      .entry_coef     (entry_coef),
+      .entry_cluster  (entry_cluster),
+      .entry_noise    (entry_noise),
+      .entry_ordinal  (entry_ordinal),
+      .entry_sc       (entry_sc),
+      .buffer_pop     (buffer_pop),
+      .ml_issue       (ml_issue),
+      .ml_issue_addr  (ml_issue_addr),
+      .ml_rd_data     (ml_rd_data),
+      .ffit_eq_valid  (ffit_eq_valid),
+      .eq_ffit_ready  (eq_ffit_ready),
+      .ffit_eq_sos    (ffit_eq_sos),
+      .ffit_eq_eos    (ffit_eq_eos),
+      .ffit_eq_marker (ffit_eq_marker),
+      .ffit_eq_cluster(ffit_eq_cluster),
+      .ffit_eq_soc    (ffit_eq_soc),
+      .ffit_eq_eoc    (ffit_eq_eoc),
+      .ffit_eq_sc     (ffit_eq_sc),
+      .ffit_eq_h      (ffit_eq_h),
+      .ffit_eq_noise  (ffit_eq_noise),
+      .ffit_eq_erase  (ffit_eq_erase),
+      .run_done       (run_done),
+      .marker_taken   (marker_taken),
+      .waiting        (emit_waiting),
+      .holding        (emit_holding),
+      .reading        (ml_reading)
+  );
 
-  wire current_valid = entry_valid & (sym_state_reg == SYM_RUN);
-  wire [10:0] next_ordinal = {{(11 - CLUSTER_W) {1'b0}}, entry_ordinal} + 11'd1;
-  wire more_clusters = next_ordinal < {1'b0, slot_done};
-  wire no_more = !more_clusters & slot_final;
-  wire last_in_cluster = !after_found;
-  wire end_known = !last_in_cluster | more_clusters | no_more;
-
-  // Stall-able pipeline: P1 position and coefficients, P2 slope products, P3 sums, output
-  reg p1_valid_reg;
-  reg p2_valid_reg;
-  reg p3_valid_reg;
-  reg out_valid_reg;
-  wire advance = !out_valid_reg | eq_ffit_ready;
-  wire issue = advance & current_valid & next_found & end_known;
-
-  assign buffer_pop = issue & last_in_cluster;
-
-  always @(posedge gated_clk) begin
-    if (!rst_n) begin
-      emit_position_reg  <= 5'd0;
-      emit_started_reg   <= 1'b0;
-      symbol_started_reg <= 1'b0;
-    end else if (sym_state_reg != SYM_RUN) begin
-      emit_position_reg  <= 5'd0;
-      emit_started_reg   <= 1'b0;
-      symbol_started_reg <= 1'b0;
-    end else if (issue) begin
-      symbol_started_reg <= 1'b1;
-      if (last_in_cluster) begin
-        emit_position_reg <= 5'd0;
-        emit_started_reg  <= 1'b0;
-      end else begin
-        emit_position_reg <= after_position;
-        emit_started_reg  <= 1'b1;
-      end
-    end
-  end
-
-  reg        [  COEF_W-1:0] p1_coef_reg;
-  reg        [         4:0] p1_position_reg;
-  reg                       p1_sos_reg;
-  reg                       p1_eos_reg;
-  reg                       p1_soc_reg;
-  reg                       p1_eoc_reg;
-  reg        [         8:0] p1_cluster_reg;
-  reg        [        31:0] p1_noise_reg;
-  reg        [        11:0] p1_sc_reg;
-
-  reg        [74*PAIRS-1:0] p2_slope_reg;
-  reg        [64*PAIRS-1:0] p2_intercept_reg;
-  reg                       p2_sos_reg;
-  reg                       p2_eos_reg;
-  reg                       p2_soc_reg;
-  reg                       p2_eoc_reg;
-  reg        [         8:0] p2_cluster_reg;
-  reg        [        31:0] p2_noise_reg;
-  reg        [        11:0] p2_sc_reg;
-
-  reg        [60*PAIRS-1:0] p3_sum_reg;
-  reg                       p3_sos_reg;
-  reg                       p3_eos_reg;
-  reg                       p3_soc_reg;
-  reg                       p3_eoc_reg;
-  reg        [         8:0] p3_cluster_reg;
-  reg        [        31:0] p3_noise_reg;
-  reg        [        11:0] p3_sc_reg;
-
-  reg        [32*PAIRS-1:0] out_h_reg;
-  reg                       out_sos_reg;
-  reg                       out_eos_reg;
-  reg                       out_marker_reg;
-  reg                       out_soc_reg;
-  reg                       out_eoc_reg;
-  reg        [         8:0] out_cluster_reg;
-  reg        [        31:0] out_noise_reg;
-  reg        [        11:0] out_sc_reg;
-  reg                       out_erase_reg;
-
-  // Slope times position, then the line A + x*B with its rounding constant
-  reg        [74*PAIRS-1:0] p2_slope_next;
-  reg        [64*PAIRS-1:0] p2_intercept_next;
-  reg        [60*PAIRS-1:0] p3_sum_next;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The eight fraction bits are dropped once the rounding constant is in
-  reg signed [        37:0] line_i;
-  reg signed [        37:0] line_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  always @(*) begin
-    for (item = 0; item < PAIRS; item = item + 1) begin
-      p2_slope_next[item*74+:37] = $signed(p1_coef_reg[item*128+64+:32]) *
-          $signed({1'b0, p1_position_reg});
-      p2_slope_next[item*74+37+:37] = $signed(p1_coef_reg[item*128+96+:32]) *
-          $signed({1'b0, p1_position_reg});
-      p2_intercept_next[item*64+:64] = p1_coef_reg[item*128+:64];
-      line_i = $signed({{6{p2_intercept_reg[item*64+31]}}, p2_intercept_reg[item*64+:32]}) +
-          $signed({p2_slope_reg[item*74+36], p2_slope_reg[item*74+:37]}) + 38'sd128;
-      line_q = $signed({{6{p2_intercept_reg[item*64+63]}}, p2_intercept_reg[item*64+32+:32]}) +
-          $signed({p2_slope_reg[item*74+73], p2_slope_reg[item*74+37+:37]}) + 38'sd128;
-      p3_sum_next[item*60+:30] = line_i[37:8];
-      p3_sum_next[item*60+30+:30] = line_q[37:8];
-    end
-  end
-
-  // The rounding constant was added before the shift
-  function automatic [15:0] round_channel(input signed [29:0] shifted);
-    begin
-      if (shifted > 30'sd32767) round_channel = 16'h7fff;
-      else if (shifted < -30'sd32768) round_channel = 16'h8000;
-      else round_channel = shifted[15:0];
-    end
-  endfunction
-
-  // --------------------------------------------------------------------------
-  // ML reads: issued with the RE, completed into a skid buffer
-  // --------------------------------------------------------------------------
-  localparam integer ML_W = 32 * PAIRS;
-
-  wire [        11:0] issue_sc = entry_sc + {7'd0, next_position};
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The top subcarrier bit is beyond the small build's ML RAM
-  wire                issue_sc_top = issue_sc[11];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                ml_issue = issue & ml_read_reg;
-  wire [160*PAIRS-1:0] ml_rd_data;
-  reg  [         2:0] ml_read_valid_reg;
-  reg  [         1:0] ml_read_field_reg [0:2];
-  reg  [    ML_W-1:0] ml_arrived;
-  integer             stage;
-
-  always @(posedge gated_clk) begin
-    if (!rst_n) ml_read_valid_reg <= 3'd0;
-    else ml_read_valid_reg <= {ml_read_valid_reg[1:0], ml_issue};
-  end
-
-  always @(posedge gated_clk) begin
-    ml_read_field_reg[0] <= issue_sc[1:0];
-    for (stage = 1; stage < 3; stage = stage + 1) ml_read_field_reg[stage] <= ml_read_field_reg[stage-1];
-  end
-
-  always @(*) begin
-    for (item = 0; item < PAIRS; item = item + 1)
-      ml_arrived[item*32+:32] = {
-        ml_rd_data[item*160+ml_read_field_reg[2]*40+20+:16], ml_rd_data[item*160+ml_read_field_reg[2]*40+:16]
-      };
-  end
-
-  reg  [ML_W-1:0] skid_reg  [0:3];
-  reg  [     1:0] skid_write_reg;
-  reg  [     1:0] skid_read_reg;
-  reg  [     2:0] skid_count_reg;
-  wire            skid_empty = (skid_count_reg == 3'd0);
-  wire            ml_consume = advance & p3_valid_reg & ml_read_reg;
-  wire            skid_push = ml_read_valid_reg[2] & !(ml_consume & skid_empty);
-  wire            skid_pop = ml_consume & !skid_empty;
-  wire [ML_W-1:0] ml_value = skid_empty ? ml_arrived : skid_reg[skid_read_reg];
-
-  always @(posedge gated_clk) begin
-    if (!rst_n) begin
-      skid_write_reg <= 2'd0;
-      skid_read_reg  <= 2'd0;
-      skid_count_reg <= 3'd0;
-    end else begin
-      if (skid_push) skid_write_reg <= skid_write_reg + 2'd1;
-      if (skid_pop) skid_read_reg <= skid_read_reg + 2'd1;
-      skid_count_reg <= skid_count_reg + {2'd0, skid_push} - {2'd0, skid_pop};
-    end
-  end
-
-  always @(posedge gated_clk) begin
-    if (skid_push) skid_reg[skid_write_reg] <= ml_arrived;
-  end
-
-  reg [32*PAIRS-1:0] out_h_next;
-  always @(*) begin
-    for (item = 0; item < PAIRS; item = item + 1) begin
-      if (erase_reg || !ant_mask[item/NUM_LAYER]) out_h_next[item*32+:32] = 32'd0;
-      else if (ml_read_reg) out_h_next[item*32+:32] = ml_value[item*32+:32];
-      else
-        out_h_next[item*32+:32] = {
-          round_channel(p3_sum_reg[item*60+30+:30]), round_channel(p3_sum_reg[item*60+:30])
-        };
-    end
-  end
-
-  reg marker_sent_reg;
-  wire marker_load = (sym_state_reg == SYM_MARKER) & advance & !p1_valid_reg & !p2_valid_reg &
-      !p3_valid_reg & !marker_sent_reg;
-
-  always @(posedge gated_clk) begin
-    if (!rst_n) marker_sent_reg <= 1'b0;
-    else if (sym_state_reg != SYM_MARKER) marker_sent_reg <= 1'b0;
-    else if (marker_load) marker_sent_reg <= 1'b1;
-  end
-
-  assign marker_taken = marker_sent_reg & !out_valid_reg;
-
-  always @(posedge gated_clk) begin
-    if (!rst_n) begin
-      p1_valid_reg  <= 1'b0;
-      p2_valid_reg  <= 1'b0;
-      p3_valid_reg  <= 1'b0;
-      out_valid_reg <= 1'b0;
-    end else if (advance) begin
-      p1_valid_reg  <= issue;
-      p2_valid_reg  <= p1_valid_reg;
-      p3_valid_reg  <= p2_valid_reg;
-      out_valid_reg <= p3_valid_reg | marker_load;
-    end
-  end
-
-  // Slope multiply operands hold while no RE is issued
-  always @(posedge gated_clk) begin
-    if (issue) begin
-      p1_coef_reg     <= entry_coef;
-      p1_position_reg <= next_position;
-    end
-  end
-
-  always @(posedge gated_clk) begin
-    if (advance) begin
-      p1_sos_reg       <= !symbol_started_reg;
-      p1_eos_reg       <= last_in_cluster & no_more;
-      p1_soc_reg       <= !emit_started_reg;
-      p1_eoc_reg       <= last_in_cluster;
-      p1_cluster_reg   <= entry_cluster;
-      p1_noise_reg     <= entry_noise;
-      p1_sc_reg        <= entry_sc + {7'd0, next_position};
-
-      p2_slope_reg     <= p2_slope_next;
-      p2_intercept_reg <= p2_intercept_next;
-      p2_sos_reg       <= p1_sos_reg;
-      p2_eos_reg       <= p1_eos_reg;
-      p2_soc_reg       <= p1_soc_reg;
-      p2_eoc_reg       <= p1_eoc_reg;
-      p2_cluster_reg   <= p1_cluster_reg;
-      p2_noise_reg     <= p1_noise_reg;
-      p2_sc_reg        <= p1_sc_reg;
-
-      p3_sum_reg       <= p3_sum_next;
-      p3_sos_reg       <= p2_sos_reg;
-      p3_eos_reg       <= p2_eos_reg;
-      p3_soc_reg       <= p2_soc_reg;
-      p3_eoc_reg       <= p2_eoc_reg;
-      p3_cluster_reg   <= p2_cluster_reg;
-      p3_noise_reg     <= p2_noise_reg;
-      p3_sc_reg        <= p2_sc_reg;
-
-      out_h_reg        <= marker_load ? {32 * PAIRS{1'b0}} : out_h_next;
-      out_sos_reg      <= marker_load | p3_sos_reg;
-      out_eos_reg      <= marker_load | p3_eos_reg;
-      out_marker_reg   <= marker_load;
-      out_soc_reg      <= !marker_load & p3_soc_reg;
-      out_eoc_reg      <= !marker_load & p3_eoc_reg;
-      out_cluster_reg  <= marker_load ? 9'd0 : p3_cluster_reg;
-      out_noise_reg    <= marker_load ? 32'd0 : ml_symbol ? ml_noise_reg : p3_noise_reg;
-      out_sc_reg       <= marker_load ? 12'd0 : p3_sc_reg;
-      out_erase_reg    <= !marker_load & erase_reg;
-    end
-  end
-
-  // The symbol ends when its last beat is accepted
-  assign run_done        = (sym_state_reg == SYM_RUN) & out_valid_reg & eq_ffit_ready & out_eos_reg;
-
-  assign ffit_eq_valid   = out_valid_reg;
-  assign ffit_eq_sos     = out_sos_reg;
-  assign ffit_eq_eos     = out_eos_reg;
-  assign ffit_eq_marker  = out_marker_reg;
-  assign ffit_eq_desc    = desc_reg;
-  assign ffit_eq_cluster = out_cluster_reg;
-  assign ffit_eq_soc     = out_soc_reg;
-  assign ffit_eq_eoc     = out_eoc_reg;
-  assign ffit_eq_sc      = out_sc_reg;
-  assign ffit_eq_h       = out_h_reg;
-  assign ffit_eq_noise   = out_noise_reg;
-  assign ffit_eq_erase   = out_erase_reg;
+  assign ffit_eq_desc = desc_reg;
 
   // --------------------------------------------------------------------------
   // Events, status and clock gate
@@ -838,7 +587,7 @@ module mrx_ffit #(
       .bank_noise       (ml_bank_noise),
       .eq_req_valid     (ml_issue),
       .eq_req_bank      (ml_bank_reg),
-      .eq_req_addr      (issue_sc[FFT_LOG2_MAX-1:2]),
+      .eq_req_addr      (ml_issue_addr),
       .eq_rd_data       (ml_rd_data),
       .owned            (ml_owned),
       .ml_drop          (ml_drop),
@@ -869,14 +618,12 @@ module mrx_ffit #(
   };
 
   // The gate stays closed while waiting for mrx_tfit or for a stalled equalizer
-  wire emit_blocked = !p1_valid_reg & !p2_valid_reg & !p3_valid_reg & !out_valid_reg &
-      !(current_valid & next_found & end_known);
-  wire waiting_tfit = ((sym_state_reg == SYM_RUN) & coef_blocked & emit_blocked) |
+  wire waiting_tfit = ((sym_state_reg == SYM_RUN) & coef_blocked & emit_waiting) |
       ((sym_state_reg == SYM_DRAIN) & !slot_final);
-  wire stalled = (sym_state_reg == SYM_RUN) & out_valid_reg & !eq_ffit_ready & coef_blocked;
+  wire stalled = (sym_state_reg == SYM_RUN) & emit_holding & coef_blocked;
   wire gate_enable = !rst_n | tfit_ffit_valid | tbl_req_valid | busy_tables | erase_event_reg |
       ffit_tfit_free | ((sym_state_reg != SYM_IDLE) & !waiting_tfit & !stalled) | ls_ffit_valid |
-      ml_busy | ml_drop_event_reg | (ml_read_valid_reg != 3'd0) | ffit_ls_cpe_valid | ml_record_pop;
+      ml_busy | ml_drop_event_reg | ml_reading | ffit_ls_cpe_valid | ml_record_pop;
 
   mrx_clock_gate u_gate (
       .clk        (clk),

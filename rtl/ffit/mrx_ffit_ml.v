@@ -56,7 +56,7 @@ module mrx_ffit_ml #(
     output wire                               ml_drop,
     output reg  [                       31:0] passes_count,
     output reg  [                       31:0] drops_count,
-    output reg  [                       31:0] last_noise,
+    output wire [                       31:0] last_noise,
     output wire [                        3:0] errors,
     output wire [      2*NUM_ANT*NUM_LAYER-1:0] ram_write,
     output wire [      2*NUM_ANT*NUM_LAYER-1:0] ram_read,
@@ -471,113 +471,39 @@ module mrx_ffit_ml #(
   );
 
   // --------------------------------------------------------------------------
-  // Residual sums, the carry of the low half enters a cycle later
+  // Residual sums and noise, once a bank's passes and accumulation are over
   // --------------------------------------------------------------------------
-  reg [31:0] residual_low_reg [0:1];
-  reg [15:0] residual_high_reg[0:1];
-  reg        residual_carry_reg;
-  reg        residual_carry_bank_reg;
-  wire       done_bank = running_job_reg[SUB_W];
-  wire [32:0] low_sum = {1'b0, residual_low_reg[done_bank]} + {1'b0, pass_residual[31:0]};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      residual_low_reg[0]  <= 32'd0;
-      residual_low_reg[1]  <= 32'd0;
-      residual_high_reg[0] <= 16'd0;
-      residual_high_reg[1] <= 16'd0;
-      residual_carry_reg   <= 1'b0;
-      residual_carry_bank_reg <= 1'b0;
-    end else begin
-      residual_carry_reg <= 1'b0;
-      if (claim_valid) begin
-        residual_low_reg[claim_bank]  <= 32'd0;
-        residual_high_reg[claim_bank] <= 16'd0;
-      end
-      if (pass_end) begin
-        residual_low_reg[done_bank]  <= low_sum[31:0];
-        residual_high_reg[done_bank] <= residual_high_reg[done_bank] + pass_residual[47:32];
-        residual_carry_reg           <= low_sum[32];
-        residual_carry_bank_reg      <= done_bank;
-      end
-      if (residual_carry_reg)
-        residual_high_reg[residual_carry_bank_reg] <= residual_high_reg[residual_carry_bank_reg] + 16'd1;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Noise: mantissa of R times NOISE_SCALE, shifted by its exponent less NOISE_SHIFT
-  // --------------------------------------------------------------------------
-  reg  [1:0] noise_valid_reg;
-  reg  [31:0] noise_reg[0:1];
-  reg  [4:0] noise_stage_reg;
-  reg        noise_bank_reg;
   wire [1:0] bank_quiet;
-  wire       noise_table_bank = params_reg[noise_bank_reg][35];
-  wire [15:0] noise_scale = noise_table_bank ? noise_both[37:22] : noise_both[15:0];
-  wire [ 5:0] noise_shift = noise_table_bank ? noise_both[43:38] : noise_both[21:16];
-  wire [47:0] noise_residual = {residual_high_reg[noise_bank_reg], residual_low_reg[noise_bank_reg]};
 
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_quiet
       // The record of a burst overtakes its last preamble words, so the intake must drain first
       assign bank_quiet[bank] = preambles_done_reg[bank] & (pending[bank*PAIRS+:PAIRS] == {PAIRS{1'b0}}) &
-          !intake_accumulating & !noise_valid_reg[bank];
+          !intake_accumulating & !bank_ready[bank];
     end
   endgenerate
 
-  wire noise_start = (noise_stage_reg == 5'd0) & (|bank_quiet) & !residual_carry_reg & !pass_end;
-  wire [5:0] leading;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire leading_zero;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire noise_busy;
 
-  mrx_lzc #(
-      .WIDTH  (48),
-      .COUNT_W(6)
-  ) u_lzc (
-      .value(noise_residual),
-      .count(leading),
-      .zero (leading_zero)
+  mrx_ffit_ml_noise u_noise (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .claim_valid  (claim_valid),
+      .claim_bank   (claim_bank),
+      .pass_end     (pass_end),
+      .done_bank    (running_job_reg[SUB_W]),
+      .pass_residual(pass_residual),
+      .bank_quiet   (bank_quiet),
+      .release_valid(release_valid),
+      .release_bank (release_bank),
+      .table_banks  ({params_reg[1][35], params_reg[0][35]}),
+      .noise_both   (noise_both),
+      .noise_valid  (bank_ready),
+      .bank_noise   (bank_noise),
+      .last_noise   (last_noise),
+      .busy         (noise_busy)
   );
-
-  reg [5:0] exponent_reg;
-  reg [15:0] mantissa_reg;
-  reg [31:0] scaled_reg;
-  reg signed [7:0] shift_reg;
-  wire [63:0] shifted = (shift_reg >= 0) ? {32'd0, scaled_reg} << shift_reg[5:0] :
-      {32'd0, scaled_reg} >> (-shift_reg);
-  wire [5:0] bit_length = 6'd48 - leading;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      noise_stage_reg <= 5'd0;
-      noise_bank_reg  <= 1'b0;
-      noise_valid_reg <= 2'b00;
-      last_noise      <= 32'd0;
-      noise_reg[0]    <= 32'd0;
-      noise_reg[1]    <= 32'd0;
-    end else begin
-      noise_stage_reg <= {noise_stage_reg[3:0], noise_start};
-      if (noise_start) noise_bank_reg <= bank_quiet[0] ? 1'b0 : 1'b1;
-      if (noise_stage_reg[0]) exponent_reg <= (bit_length > 6'd16) ? bit_length - 6'd16 : 6'd0;
-      if (noise_stage_reg[1]) mantissa_reg <= noise_residual[exponent_reg+:16];
-      if (noise_stage_reg[2]) begin
-        scaled_reg <= mantissa_reg * noise_scale;
-        shift_reg  <= $signed({2'b00, exponent_reg}) - $signed({2'b00, noise_shift});
-      end
-      if (noise_stage_reg[3]) begin
-        noise_reg[noise_bank_reg] <= (shifted[63:32] != 32'd0) ? 32'hffffffff : shifted[31:0];
-        last_noise <= (shifted[63:32] != 32'd0) ? 32'hffffffff : shifted[31:0];
-      end
-      if (noise_stage_reg[4]) noise_valid_reg[noise_bank_reg] <= 1'b1;
-      if (release_valid) noise_valid_reg[release_bank] <= 1'b0;
-    end
-  end
-
-  assign bank_ready = noise_valid_reg;
-  assign bank_noise = {noise_reg[1], noise_reg[0]};
 
   // --------------------------------------------------------------------------
   // Counters and activity
@@ -601,6 +527,6 @@ module mrx_ffit_ml #(
     cpe_overflow, intake_overflow, trigger_valid & !job_ready, (push_record & !record_ready) | (push_end & !end_ready)
   };
   assign busy = taps_busy | intake_busy | cpe_busy | pass_busy | running_reg | job_valid |
-      (noise_stage_reg != 5'd0) | (|bank_quiet) | residual_carry_reg | claim_valid | (seen_count != intake_seen);
+      noise_busy | (|bank_quiet) | claim_valid | (seen_count != intake_seen);
 
 endmodule
