@@ -544,10 +544,60 @@ async def ml_pass_time(dut):
     assert elapsed <= bound, f"{elapsed} > {bound}"
 
 
+class ReadMonitor:
+    """Every ML RAM read that mrx_ffit issues for an RE, and every RE beat of
+    an ML data symbol that mrx_eq takes, in order. Each taken beat must
+    consume the oldest issued read, so a read that is lost, duplicated or
+    overtaken shows as a word address that does not match."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.issued = []
+        self.taken = 0
+        self.errors = []
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                continue
+            if int(dut.u_emit.ml_issue.value):
+                self.issued.append(int(dut.u_emit.ml_issue_addr.value))
+            taken = int(dut.ffit_eq_valid.value) and int(dut.eq_ffit_ready.value)
+            if taken and not int(dut.ffit_eq_marker.value) and not int(dut.ffit_eq_erase.value):
+                word = int(dut.ffit_eq_sc.value) >> 2
+                if self.taken >= len(self.issued):
+                    self.errors.append(f"beat {self.taken} (word {word}) taken with no read issued for it")
+                elif self.issued[self.taken] != word:
+                    self.errors.append(f"beat {self.taken}: word {word}, oldest issued read {self.issued[self.taken]}")
+                self.taken += 1
+
+
+@cocotb.test()
+async def ml_read_backpressure(dut):
+    """The equalizer's ready is low on a random 70% of cycles while an ML
+    burst of four data symbols is read: every issued ML RAM read reaches
+    exactly one RE beat in order, and every H and noise equals the model."""
+    num_ant, num_layer, _ = env_params()
+    rng = np.random.default_rng(23)
+    burst = Burst(rng, num_ant, num_layer, data_symbols=4, noise_scale=3000, noise_shift=18)
+    reads = ReadMonitor(dut)
+    harness, _ = await run_bursts(dut, [burst], ready=0.3)
+    await harness.wait_idle()
+    burst.model()
+    errors = compare(burst, symbol_beats(harness.beats), label="burst") + harness.errors + reads.errors
+    data_beats = sum(len(burst.expected(record)) for record in burst.data_records)
+    assert reads.taken == data_beats, f"{reads.taken} ML beats taken, {data_beats} expected"
+    assert len(reads.issued) == reads.taken, f"{len(reads.issued)} reads issued for {reads.taken} beats"
+    assert not errors, f"{len(errors)} mismatches, first: {errors[:5]}"
+
+
 # ----------------------------------------------------------------------------
 # pytest entry
 # ----------------------------------------------------------------------------
-TESTS = ["ml_pass_bit_true", "ml_limit_smallest_q", "ml_limit_largest_q", "ml_rule_r8", "ml_back_to_back",
+TESTS = ["ml_pass_bit_true", "ml_read_backpressure", "ml_limit_smallest_q", "ml_limit_largest_q", "ml_rule_r8", "ml_back_to_back",
          "ml_no_free_bank", "ml_no_free_bank_held_sink", "ml_lost_preamble", "ml_pass_time",
          "ml_error_variance"]
 
