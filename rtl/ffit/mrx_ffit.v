@@ -306,8 +306,8 @@ module mrx_ffit #(
   reg [1:0] set_phase_reg;
   reg [5:0] set_issue_reg;
   reg [5:0] set_return_reg;
-  reg [1:0] set_valid_reg;
-  reg [5:0] set_tag_reg[0:1];
+  reg [2:0] set_valid_reg;
+  reg [5:0] set_tag_reg[0:2];
   reg [5:0] layer_set_reg[0:1];
   reg [1:0] layer_valid_reg;
   reg [31:0] weight_reg[0:31];
@@ -328,7 +328,7 @@ module mrx_ffit #(
 
   wire set_issue = (mask_rd_en & mask_rd_grant) | (weight_rd_en & weight_rd_grant);
   wire set_drained = (set_issue_reg == set_total) & (set_return_reg == set_total);
-  wire [4:0] return_tag = set_tag_reg[1][4:0];
+  wire [4:0] return_tag = set_tag_reg[2][4:0];
   integer index;
 
   always @(posedge gated_clk) begin
@@ -336,18 +336,20 @@ module mrx_ffit #(
       set_phase_reg <= SET_MASK;
       set_issue_reg <= 6'd0;
       set_return_reg <= 6'd0;
-      set_valid_reg <= 2'b00;
+      set_valid_reg <= 3'b000;
       set_tag_reg[0] <= 6'd0;
       set_tag_reg[1] <= 6'd0;
+      set_tag_reg[2] <= 6'd0;
       layer_set_reg[0] <= 6'd0;
       layer_set_reg[1] <= 6'd0;
       layer_valid_reg <= 2'b00;
       setup_done_reg <= 1'b0;
       for (index = 0; index < 32; index = index + 1) weight_reg[index] <= 32'd0;
     end else begin
-      set_valid_reg  <= {set_valid_reg[0], set_issue};
+      set_valid_reg  <= {set_valid_reg[1:0], set_issue};
       set_tag_reg[0] <= set_issue_reg;
       set_tag_reg[1] <= set_tag_reg[0];
+      set_tag_reg[2] <= set_tag_reg[1];
       setup_done_reg <= 1'b0;
       if (!in_setup) begin
         set_phase_reg  <= SET_MASK;
@@ -357,7 +359,7 @@ module mrx_ffit #(
         if (!setup_done_reg) setup_done_reg <= 1'b1;
       end else begin
         if (set_issue) set_issue_reg <= set_issue_reg + 6'd1;
-        if (set_valid_reg[1]) begin
+        if (set_valid_reg[2]) begin
           set_return_reg <= set_return_reg + 6'd1;
           if (set_phase_reg == SET_MASK) begin
             layer_set_reg[return_tag[0]]   <= mask_data[5:0];

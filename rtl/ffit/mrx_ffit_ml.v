@@ -441,7 +441,6 @@ module mrx_ffit_ml #(
       .ADDR_W(ADDR_W)
   ) u_bank (
       .clk           (clk),
-      .rst_n         (rst_n),
       .pass_req_valid(pass_req_valid),
       .pass_req_write(pass_req_write),
       .pass_req_bank (running_job_reg[SUB_W]),

@@ -8,7 +8,6 @@ module mrx_ffit_ml_bank #(
     parameter integer ADDR_W = 10
 ) (
     input  wire                  clk,
-    input  wire                  rst_n,
     // pass
     input  wire                  pass_req_valid,
     input  wire                  pass_req_write,
@@ -46,54 +45,39 @@ module mrx_ffit_ml_bank #(
   localparam integer DEPTH = 1 << ADDR_W;
 
   // --------------------------------------------------------------------------
-  // Request selection, registered in front of every RAM
+  // Request selection, registered by each RAM wrapper in front of its macros
   // --------------------------------------------------------------------------
   assign cpe_req_grant = cpe_req_valid & !(eq_req_valid & (eq_req_bank == cpe_req_bank)) &
       !(pass_req_valid & (pass_req_bank == cpe_req_bank) & (pass_req_sub == cpe_req_sub)) &
       !(acc_req_valid & (acc_req_bank == cpe_req_bank) & (acc_req_sub == cpe_req_sub));
 
-  reg  [ RAMS-1:0] enable_reg;
-  reg  [ RAMS-1:0] write_reg;
-  reg  [ADDR_W-1:0] addr_reg [0:RAMS-1];
-  reg  [    159:0] wdata_reg[0:RAMS-1];
-  wire [    159:0] rdata    [0:RAMS-1];
+  reg  [  RAMS-1:0] enable;
+  reg  [  RAMS-1:0] write;
+  reg  [ADDR_W-1:0] addr    [0:RAMS-1];
+  reg  [     159:0] wdata   [0:RAMS-1];
+  wire [     159:0] rdata   [0:RAMS-1];
   integer ram;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      enable_reg <= {RAMS{1'b0}};
-      write_reg  <= {RAMS{1'b0}};
-    end else begin
-      for (ram = 0; ram < RAMS; ram = ram + 1) begin
-        enable_reg[ram] <= 1'b0;
-        write_reg[ram]  <= 1'b0;
-        if (pass_req_valid && ({pass_req_bank, pass_req_sub} == ram[SUB_W:0])) begin
-          enable_reg[ram] <= 1'b1;
-          write_reg[ram]  <= pass_req_write;
-        end else if (acc_req_valid && ({acc_req_bank, acc_req_sub} == ram[SUB_W:0])) begin
-          enable_reg[ram] <= 1'b1;
-          write_reg[ram]  <= acc_req_write;
-        end else if (eq_req_valid && (eq_req_bank == ram[SUB_W])) begin
-          enable_reg[ram] <= 1'b1;
-        end else if (cpe_req_grant && ({cpe_req_bank, cpe_req_sub} == ram[SUB_W:0])) begin
-          enable_reg[ram] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
+  always @(*) begin
     for (ram = 0; ram < RAMS; ram = ram + 1) begin
+      enable[ram] = 1'b0;
+      write[ram]  = 1'b0;
+      addr[ram]   = eq_req_addr;
+      wdata[ram]  = pass_req_wdata;
       if (pass_req_valid && ({pass_req_bank, pass_req_sub} == ram[SUB_W:0])) begin
-        addr_reg[ram]  <= pass_req_addr;
-        wdata_reg[ram] <= pass_req_wdata;
+        enable[ram] = 1'b1;
+        write[ram]  = pass_req_write;
+        addr[ram]   = pass_req_addr;
       end else if (acc_req_valid && ({acc_req_bank, acc_req_sub} == ram[SUB_W:0])) begin
-        addr_reg[ram]  <= acc_req_addr;
-        wdata_reg[ram] <= acc_req_wdata;
+        enable[ram] = 1'b1;
+        write[ram]  = acc_req_write;
+        addr[ram]   = acc_req_addr;
+        wdata[ram]  = acc_req_wdata;
       end else if (eq_req_valid && (eq_req_bank == ram[SUB_W])) begin
-        addr_reg[ram] <= eq_req_addr;
+        enable[ram] = 1'b1;
       end else if (cpe_req_grant && ({cpe_req_bank, cpe_req_sub} == ram[SUB_W:0])) begin
-        addr_reg[ram] <= cpe_req_addr;
+        enable[ram] = 1'b1;
+        addr[ram]   = cpe_req_addr;
       end
     end
   end
@@ -102,22 +86,24 @@ module mrx_ffit_ml_bank #(
   generate
     for (g_ram = 0; g_ram < RAMS; g_ram = g_ram + 1) begin : g_sub_bank
       mrx_ram_sp #(
-          .DATA_W(160),
-          .DEPTH (DEPTH),
-          .ADDR_W(ADDR_W)
+          .DATA_W   (160),
+          .DEPTH    (DEPTH),
+          .ADDR_W   (ADDR_W),
+          .INPUT_REG(1)
       ) u_ram (
           .clk   (clk),
-          .enable(enable_reg[g_ram]),
-          .write (write_reg[g_ram]),
-          .addr  (addr_reg[g_ram]),
-          .wdata (wdata_reg[g_ram]),
+          .enable(enable[g_ram]),
+          .write (write[g_ram]),
+          .addr  (addr[g_ram]),
+          .wdata (wdata[g_ram]),
           .rdata (rdata[g_ram])
       );
     end
   endgenerate
 
-  assign ram_write = enable_reg & write_reg;
-  assign ram_read  = enable_reg & ~write_reg;
+  // Requests as the wrappers take them, a cycle before the macro pins
+  assign ram_write = enable & write;
+  assign ram_read  = enable & ~write;
 
   // --------------------------------------------------------------------------
   // Read data, three cycles after the request

@@ -14,8 +14,8 @@ module mrx_ffit_tables (
     input  wire [13:0] tbl_req_addr,
     input  wire [31:0] tbl_req_wdata,
     output reg         tbl_rsp_valid,
-    output reg  [31:0] tbl_rsp_rdata,
-    // setup reads, data two cycles after a granted request
+    output wire [31:0] tbl_rsp_rdata,
+    // setup reads, data three cycles after a granted request
     input  wire        mask_rd_en,
     input  wire [ 9:0] mask_rd_addr,
     output wire        mask_rd_grant,
@@ -40,9 +40,10 @@ module mrx_ffit_tables (
   // RAMs
   // --------------------------------------------------------------------------
   mrx_ram_sp #(
-      .DATA_W(32),
-      .DEPTH (2048),
-      .ADDR_W(11)
+      .DATA_W   (32),
+      .DEPTH    (2048),
+      .ADDR_W   (11),
+      .INPUT_REG(1)
   ) u_weight (
       .clk   (clk),
       .enable(weight_access | weight_rd_en),
@@ -53,9 +54,10 @@ module mrx_ffit_tables (
   );
 
   mrx_ram_sp #(
-      .DATA_W(7),
-      .DEPTH (1024),
-      .ADDR_W(10)
+      .DATA_W   (7),
+      .DEPTH    (1024),
+      .ADDR_W   (10),
+      .INPUT_REG(1)
   ) u_mask (
       .clk   (clk),
       .enable(mask_access | mask_rd_en),
@@ -69,29 +71,28 @@ module mrx_ffit_tables (
   assign mask_rd_grant   = !mask_access;
 
   // --------------------------------------------------------------------------
-  // Response, three cycles after the request
+  // Response, three cycles after the request, straight from the RAM's
+  // output register
   // --------------------------------------------------------------------------
   reg [2:0] respond_reg;
-  reg [1:0] read_weight_reg;
-  reg [1:0] read_mask_reg;
+  reg [2:0] read_weight_reg;
+  reg [2:0] read_mask_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       respond_reg     <= 3'd0;
-      read_weight_reg <= 2'd0;
-      read_mask_reg   <= 2'd0;
+      read_weight_reg <= 3'd0;
+      read_mask_reg   <= 3'd0;
       tbl_rsp_valid   <= 1'b0;
-      tbl_rsp_rdata   <= 32'd0;
     end else begin
       respond_reg     <= {respond_reg[1:0], own};
-      read_weight_reg <= {read_weight_reg[0], weight_access & !tbl_req_write};
-      read_mask_reg   <= {read_mask_reg[0], mask_access & !tbl_req_write};
+      read_weight_reg <= {read_weight_reg[1:0], weight_access & !tbl_req_write};
+      read_mask_reg   <= {read_mask_reg[1:0], mask_access & !tbl_req_write};
       tbl_rsp_valid   <= respond_reg[1];
-      if (read_weight_reg[1]) tbl_rsp_rdata <= weight_data;
-      else if (read_mask_reg[1]) tbl_rsp_rdata <= {25'd0, mask_data};
-      else tbl_rsp_rdata <= 32'd0;
     end
   end
+
+  assign tbl_rsp_rdata = read_weight_reg[2] ? weight_data : read_mask_reg[2] ? {25'd0, mask_data} : 32'd0;
 
   assign busy = own | (respond_reg != 3'd0) | tbl_rsp_valid;
 
