@@ -192,13 +192,26 @@ reference (the reference document's gS and S), firmware loads
   RAMP = round(65536 * (L_s/2 - L_p) / N) mod 65536.
 
 A pilot at subcarrier sc has the ramp index u(sc) = floor(((sc * RAMP) mod
-65536) / 16), and its phasor (C, S) is taken from the quarter-wave table of
-section 10.5.5 for that u. The ramped estimate of a raw estimate r is
+65536) / 16). Its phasor (C, S) comes from the quarter-wave table
+Q(v) = round(16384 * sin(2*pi*v/4096)) for v from 0 to 1024, held as a
+generated constant table. With q = floor(u/1024) and v = u mod 1024 the
+phasor is given in the table below.
+
+===== =================== ===================
+q     C                   S
+===== =================== ===================
+0     Q(1024 - v)         Q(v)
+1     -Q(v)               Q(1024 - v)
+2     -Q(1024 - v)        -Q(v)
+3     Q(v)                -Q(1024 - v)
+===== =================== ===================
+
+The ramped estimate of a raw estimate r is
 
   x = (sat16(rnd14(rI*C - rQ*S)), sat16(rnd14(rI*S + rQ*C))),
 
 where rnd14 divides by 2^14 and rounds to nearest with ties away from zero
-and sat16 limits to [-32768, 32767], as in 10.5.5.
+and sat16 limits to [-32768, 32767].
 
 The ML RAM holds the sum A(sc) of the ramped estimates of the preambles of
 one layer, for every antenna, as 20-bit signed I and Q. The first preamble
@@ -384,6 +397,11 @@ noise estimate is known. Every RE read of the ML RAM is issued only while
 its result has a place in the output pipeline, and reads complete into a
 skid buffer as deep as the read latency, so backpressure from mrx_eq stops
 only new reads.
+
+A timing step inside an ML burst needs no correction of the bank. The
+tracker steps the window by the sample that the signal has moved, so the
+data symbols after the step see the channel that the preambles saw, and
+mrx_map leaves their REs unrotated (10.5.5).
 
 For every data symbol of an ML burst that mrx_map admitted, the unit also
 forms the sums of the common phase error and sends them to mrx_ls (10.6.6).

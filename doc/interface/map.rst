@@ -6,11 +6,10 @@
 ------------
 
 mrx_map reads every frame from its slot of the FFT output buffer, visits only
-the allocated clusters in ascending subcarrier order at one RE per clock,
-removes the phase ramp of the accumulated timing steps and classifies each RE
-by the pattern row of its symbol. Data REs are written into the data RE
-buffer, pilots go to mrx_ls with their 8-PSK sequence value and layer, and
-null REs are discarded. mrx_map also owns the admission of every symbol. A
+the allocated clusters in ascending subcarrier order at one RE per clock and
+classifies each RE by the pattern row of its symbol. Data REs are written
+into the data RE buffer, pilots go to mrx_ls with their 8-PSK sequence value
+and layer, and null REs are discarded. mrx_map also owns the admission of every symbol. A
 symbol is admitted or dropped whole when its first antenna frame starts, and
 every descriptor (data, preamble or marker) is passed on to mrx_ls in order.
 
@@ -120,28 +119,18 @@ one cycle after its decision when it is not read (a dropped or not admitted
 frame, or a skip descriptor). Markers from the FFT are taken and never
 released.
 
-10.5.5 Ramp removal
+10.5.5 Timing steps
 ~~~~~~~~~~~~~~~~~~~
 
-When STEP_ACC (s, signed) is zero every RE passes unchanged. Otherwise the RE
-y of bin k is multiplied by exp(j*2*pi*u/4096), where u = ((-k*s) mod N) *
-4096/N, which equals exp(-j*2*pi*k*s/N) exactly. The phasor comes from the
-quarter-wave table Q(v) = round(16384 * sin(2*pi*v/4096)) for v from 0 to
-1024, held as a generated constant table. With q = floor(u/1024) and
-v = u mod 1024 the phasor (C, S) is given in the table below.
-
-===== =================== ===================
-q     C                   S
-===== =================== ===================
-0     Q(1024 - v)         Q(v)
-1     -Q(v)               Q(1024 - v)
-2     -Q(1024 - v)        -Q(v)
-3     Q(v)                -Q(1024 - v)
-===== =================== ===================
-
-The output is I = sat(rnd(yI*C - yQ*S)) and Q = sat(rnd(yI*S + yQ*C)), where
-rnd divides by 2^14 and rounds to nearest with ties away from zero, and sat
-limits to [-32768, 32767]. Pilots leave for mrx_ls after this step.
+Every RE leaves mrx_map as the FFT delivered it, whatever STEP_ACC holds. A
+timing step of the tracker moves the window by the one sample that the
+received signal has moved, so the channel seen through the window is the
+same before and after the step. An estimate kept across the step, such as
+the ML estimate of a burst whose preambles precede it, therefore stays valid
+without a correction. Removing the phase ramp exp(-j*2*pi*k*STEP_ACC/N)
+would instead add the ramp of a one-sample delay against that estimate. A
+step still ends the fit segment (SEG_START), and STEP_ACC travels in the
+descriptor without changing any RE.
 
 10.5.6 Data RE buffer
 ~~~~~~~~~~~~~~~~~~~~~

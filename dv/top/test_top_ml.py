@@ -729,9 +729,10 @@ def insert_sample(stream, at):
 @top.top_test
 async def ml_timing_step(dut):
     """The delay grows by one sample in the prefix of the first data symbol
-    after the preambles: tracking steps the window, mrx_map removes the ramp
-    of STEP_ACC, and every LLR equals the bit-true model with the observed
-    windows, so the preamble estimate stays valid after the step."""
+    after the preambles: tracking steps the window with the signal, mrx_map
+    leaves every RE unrotated, every LLR equals the bit-true model with the
+    observed windows and no ramp removal, and the symbols after the step are
+    recovered with the preamble estimate."""
     import test_top_power as tpw
 
     env = top.TopEnv(dut)
@@ -751,7 +752,6 @@ async def ml_timing_step(dut):
     assert [s for _, s in steps.steps] == [1], f"steps {steps.steps} for a one-sample delay"
     offsets = tpw.symbol_offsets(stream, steps.steps)[0]
     shift = [offsets[i] for i in range(len(frame.symbols))]
-    _, step_acc = tpw.step_segments(frame, shift)
     await check_llrs(
         env,
         packets,
@@ -761,7 +761,6 @@ async def ml_timing_step(dut):
         equalizer=links[1],
         samples=samples,
         window_start=stream_frame.window_start + np.array(shift),
-        steps=step_acc,
     )
     after = [i for i in burst_data_symbols(frame)[0] if shift[i] == 1]
     assert after, "no data symbol after the step"
@@ -800,9 +799,9 @@ def run_ml(testcase, build, fft_log2=8, extra_env=None):
 
 ramp_after_step = pytest.mark.xfail(
     strict=False,
-    reason="tracking steps once (+1) after the one-sample delay and every LLR equals the bit-true model, but "
-    "data symbols after the step fail hard decisions (symbol 4): the ramp of STEP_ACC that mrx_map removes "
-    "undoes a window move that followed the signal, so the preamble estimate no longer fits",
+    reason="tracking steps once (+1) after the one-sample delay, and mrx_map still removes the ramp of "
+    "STEP_ACC, which the datasheet no longer specifies: the LLRs after the step differ from the bit-true "
+    "model, which removes no ramp, and their hard decisions fail",
 )
 
 
