@@ -277,9 +277,9 @@ SEG_START is set on a burst start, on a timing step, on a change of ANT_MASK
 and on the first symbol after a dropped symbol. Skip symbols have no
 descriptor downstream of mrx_cp. A dropped symbol continues as a marker
 (DROP set) through every later unit in order, so segment ends, slot releases
-and bank retirement happen in order whatever was dropped. mrx_map also
-removes the phase ramp exp(-j*2*pi*k*STEP_ACC/N) of the accumulated timing
-steps from every RE of bin k, so estimates kept across a step stay valid.
+and bank retirement happen in order whatever was dropped. STEP_ACC changes
+no RE, because a timing step moves the window with the signal and so leaves
+the channel seen through it unchanged (section 10.5.5).
 
 5 Unit links
 ============
