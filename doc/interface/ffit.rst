@@ -85,9 +85,10 @@ has read and ignores the progress of that slot. This holds for any sequence of
 FFT sizes and cluster counts, including a small symbol after a large one.
 
 The latency from the cycle a cluster's word is written for the last antenna
-to its first RE beat is 15 cycles with four streams and the equalizer ready
-(make test, trailing_latency). It includes one read cycle per stream and
-the operand register in front of the weight multipliers.
+to its first RE beat is 16 cycles with four streams and the equalizer ready
+(make test, trailing_latency). It includes one read cycle per stream, the
+three-cycle read of the stream buffer and the operand register in front of
+the weight multipliers.
 
 10.8.5 Control and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~

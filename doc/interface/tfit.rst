@@ -192,7 +192,7 @@ cluster word holds the cluster index c in bits 40:32 and the noise estimate
 in bits 31:0.
 
 The table below lists the link signals. FL is FFT_LOG2_MAX. Both read ports
-return data two cycles after the request.
+return data three cycles after the request.
 
 ===================== ======== ================================================
 Signal                Width    Meaning

@@ -259,6 +259,6 @@ bind mrx_ffit_coef mrx_ffit_operand_checker #(
 ) u_coef_operands (
     .clk(clk),
     .rst_n(rst_n),
-    .load(read_tag_reg[2][6]),
+    .load(read_tag_reg[VALUE_STAGE][6]),
     .operands({g_pair[0].value_i, g_pair[0].value_q, g_pair[0].weight_a, g_pair[0].weight_b})
 );

@@ -51,6 +51,9 @@ module mrx_ffit_coef #(
   localparam integer CLUSTER_W = FFT_LOG2_MAX - 3;
   localparam integer COUNT_W = CLUSTER_W + 1;
   localparam integer BASE_W = FFT_LOG2_MAX - 1;
+  localparam integer READ_LATENCY = 3;
+  localparam integer VALUE_STAGE = READ_LATENCY;
+  localparam integer SUM_STAGE = READ_LATENCY + 3;
 
   // --------------------------------------------------------------------------
   // Cluster coefficients
@@ -131,7 +134,7 @@ module mrx_ffit_coef #(
   assign ffit_tfit_crd_addr = coef_ordinal_reg[CLUSTER_W-1:0];
 
   // Read tags: valid, first, last, stream
-  reg [6:0] read_tag_reg[1:5];
+  reg [6:0] read_tag_reg[1:SUM_STAGE];
   wire [6:0] read_tag_now = {
     coef_reading,
     coef_step_reg == 4'd0,
@@ -143,21 +146,21 @@ module mrx_ffit_coef #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (stage = 1; stage <= 5; stage = stage + 1) read_tag_reg[stage] <= 7'd0;
+      for (stage = 1; stage <= SUM_STAGE; stage = stage + 1) read_tag_reg[stage] <= 7'd0;
     end else begin
       read_tag_reg[1] <= read_tag_now;
-      for (stage = 2; stage <= 5; stage = stage + 1) read_tag_reg[stage] <= read_tag_reg[stage-1];
+      for (stage = 2; stage <= SUM_STAGE; stage = stage + 1) read_tag_reg[stage] <= read_tag_reg[stage-1];
     end
   end
 
-  // Cluster word arrives with read_tag_reg[2]
+  // Read data arrive with read_tag_reg[VALUE_STAGE]
   reg [40:0] cluster_word_reg;
   always @(posedge clk) begin
-    if (read_tag_reg[2][6] && read_tag_reg[2][5]) cluster_word_reg <= tfit_ffit_crd_data;
+    if (read_tag_reg[VALUE_STAGE][6] && read_tag_reg[VALUE_STAGE][5]) cluster_word_reg <= tfit_ffit_crd_data;
   end
 
-  // Products of every antenna and layer, valid with read_tag_reg[5]
-  wire [2:0] data_stream = read_tag_reg[2][2:0];
+  // Products of every antenna and layer, valid with read_tag_reg[SUM_STAGE]
+  wire [2:0] data_stream = read_tag_reg[VALUE_STAGE][2:0];
   wire signed [47:0] prod_a_i[0:PAIRS-1];
   wire signed [47:0] prod_a_q[0:PAIRS-1];
   wire signed [47:0] prod_b_i[0:PAIRS-1];
@@ -180,9 +183,9 @@ module mrx_ffit_coef #(
 
       // Operands hold between stream reads
       always @(posedge clk) begin
-        if (read_tag_reg[2][6]) begin
-          value_i  <= read_tag_reg[2][3] ? value[15:0] : 16'sd0;
-          value_q  <= read_tag_reg[2][3] ? value[31:16] : 16'sd0;
+        if (read_tag_reg[VALUE_STAGE][6]) begin
+          value_i  <= read_tag_reg[VALUE_STAGE][3] ? value[15:0] : 16'sd0;
+          value_q  <= read_tag_reg[VALUE_STAGE][3] ? value[31:16] : 16'sd0;
           weight_a <= weights[(LAYER*16+data_stream*2)*32+:32];
           weight_b <= weights[(LAYER*16+data_stream*2+1)*32+:32];
         end
@@ -193,7 +196,7 @@ module mrx_ffit_coef #(
           .B_W(16)
       ) u_mul_a_i (
           .clk    (clk),
-          .enable (read_tag_reg[3][6] | read_tag_reg[4][6]),
+          .enable (read_tag_reg[VALUE_STAGE+1][6] | read_tag_reg[VALUE_STAGE+2][6]),
           .a      (weight_a),
           .b      (value_i),
           .product(prod_a_i[pair])
@@ -204,7 +207,7 @@ module mrx_ffit_coef #(
           .B_W(16)
       ) u_mul_a_q (
           .clk    (clk),
-          .enable (read_tag_reg[3][6] | read_tag_reg[4][6]),
+          .enable (read_tag_reg[VALUE_STAGE+1][6] | read_tag_reg[VALUE_STAGE+2][6]),
           .a      (weight_a),
           .b      (value_q),
           .product(prod_a_q[pair])
@@ -215,7 +218,7 @@ module mrx_ffit_coef #(
           .B_W(16)
       ) u_mul_b_i (
           .clk    (clk),
-          .enable (read_tag_reg[3][6] | read_tag_reg[4][6]),
+          .enable (read_tag_reg[VALUE_STAGE+1][6] | read_tag_reg[VALUE_STAGE+2][6]),
           .a      (weight_b),
           .b      (value_i),
           .product(prod_b_i[pair])
@@ -226,7 +229,7 @@ module mrx_ffit_coef #(
           .B_W(16)
       ) u_mul_b_q (
           .clk    (clk),
-          .enable (read_tag_reg[3][6] | read_tag_reg[4][6]),
+          .enable (read_tag_reg[VALUE_STAGE+1][6] | read_tag_reg[VALUE_STAGE+2][6]),
           .a      (weight_b),
           .b      (value_q),
           .product(prod_b_q[pair])
@@ -234,8 +237,8 @@ module mrx_ffit_coef #(
 
       // Sums restart at the first stream of a cluster
       always @(posedge clk) begin
-        if (read_tag_reg[5][6]) begin
-          if (read_tag_reg[5][5]) begin
+        if (read_tag_reg[SUM_STAGE][6]) begin
+          if (read_tag_reg[SUM_STAGE][5]) begin
             sum_a_i_reg[pair] <= {{3{prod_a_i[pair][47]}}, prod_a_i[pair]};
             sum_a_q_reg[pair] <= {{3{prod_a_q[pair][47]}}, prod_a_q[pair]};
             sum_b_i_reg[pair] <= {{3{prod_b_i[pair][47]}}, prod_b_i[pair]};
@@ -251,11 +254,11 @@ module mrx_ffit_coef #(
     end
   endgenerate
 
-  // Sums complete the cycle after the last stream leaves read_tag_reg[5]
+  // Sums complete the cycle after the last stream leaves read_tag_reg[SUM_STAGE]
   reg sums_ready_reg;
   always @(posedge clk) begin
     if (!rst_n) sums_ready_reg <= 1'b0;
-    else sums_ready_reg <= read_tag_reg[5][6] & read_tag_reg[5][4];
+    else sums_ready_reg <= read_tag_reg[SUM_STAGE][6] & read_tag_reg[SUM_STAGE][4];
   end
 
   assign coef_write = sums_ready_reg;
@@ -342,8 +345,14 @@ module mrx_ffit_coef #(
   assign entry_sc      = buffer_sc_reg[buffer_read_reg];
 
   // Nothing can move until mrx_tfit writes a cluster or the entries drain
-  wire reads_in_flight = read_tag_reg[1][6] | read_tag_reg[2][6] | read_tag_reg[3][6] |
-      read_tag_reg[4][6] | read_tag_reg[5][6] | sums_ready_reg;
+  reg     reads_in_flight;
+  integer flight;
+
+  always @(*) begin
+    reads_in_flight = sums_ready_reg;
+    for (flight = 1; flight <= SUM_STAGE; flight = flight + 1)
+      reads_in_flight = reads_in_flight | read_tag_reg[flight][6];
+  end
 
   assign blocked = !reads_in_flight & ((coef_state_reg == COEF_END) |
       ((coef_state_reg == COEF_WAIT) & !(cluster_ready & buffer_space) &

@@ -33,7 +33,7 @@ from model_tfit import (  # noqa: E402
     unpack_iq,
 )
 
-READ_LATENCY = 2
+READ_LATENCY = 3
 EVENT_ERASE = 7
 
 

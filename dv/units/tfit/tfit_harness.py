@@ -26,7 +26,7 @@ from model_tfit import (
 )
 
 HIST_LATENCY = 3
-READ_LATENCY = 2
+READ_LATENCY = 3
 HISTORY_SLOTS = 15
 
 
