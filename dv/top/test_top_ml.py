@@ -799,8 +799,8 @@ def run_ml(testcase, build, fft_log2=8, extra_env=None):
 ramp_after_step = pytest.mark.xfail(
     strict=False,
     reason="tracking steps once (+1) after the one-sample delay, and mrx_map still removes the ramp of "
-    "STEP_ACC, which the datasheet no longer specifies: the LLRs after the step differ from the bit-true "
-    "model, which removes no ramp, and their hard decisions fail",
+    "STEP_ACC, which the datasheet no longer specifies: the CPE angle of symbol 4, the first after the step, "
+    "is 178 LSB off the bit-true model, which removes no ramp",
 )
 
 
