@@ -32,6 +32,11 @@ module mrx_ffit_checker #(
     input logic                 skid_empty,
     input logic                 ml_arrive,
     input logic [          2:0] skid_count,
+    input logic [          7:0] ml_seen,
+    input logic [          7:0] ml_done,
+    input logic                 ml_release,
+    input logic                 ml_end_valid,
+    input logic                 ml_record_valid,
     // operand isolation
     input logic                 slope_valid,
     input logic [       2047:0] slope_operands
@@ -96,6 +101,15 @@ module mrx_ffit_checker #(
           ml_issue && (ml_bank == bank) |-> ml_owned[bank] && ml_bank_ready[bank]);
     end
   endgenerate
+
+  // Burst ends are matched by equality of 8-bit symbol counts, so the symbols
+  // seen by the intake and not yet sent stay well inside the count range
+  a_ml_count_window :
+  assert property (@(posedge clk) disable iff (!rst_n) 8'(ml_seen - ml_done) < 8'd128);
+
+  // A burst's record and its end leave together
+  a_ml_release_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) ml_release |-> ml_end_valid && ml_record_valid);
 
   // ML queues never overflow
   a_ml_no_overflow :
@@ -162,6 +176,11 @@ bind mrx_ffit mrx_ffit_checker #(
     .skid_empty(u_emit.skid_empty),
     .ml_arrive(u_emit.ml_read_valid_reg[2]),
     .skid_count(u_emit.skid_count_reg),
+    .ml_seen(ml_seen_count),
+    .ml_done(ml_done_count_reg),
+    .ml_release(ml_record_pop),
+    .ml_end_valid(ml_end_valid),
+    .ml_record_valid(ml_record_valid),
     .slope_valid(u_emit.issue),
     .slope_operands({{(2048 - 128 * NUM_ANT * NUM_LAYER - 5) {1'b0}}, u_emit.p1_coef_reg, u_emit.p1_position_reg})
 );
