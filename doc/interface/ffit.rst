@@ -331,12 +331,12 @@ mrx_ffit towards mrx_eq         reached the unit on the ML link
 
 A bank is therefore owned by its burst from the burst's first symbol until
 its last data symbol has been equalized, and no preamble of a later burst
-writes it in between. Every symbol of a burst with a bank that waits for
-the bank (a data symbol, or the burst's last symbol) is held until every
-pass of the bank has ended, also when the burst is erased, so a bank is
-never released while a pass still writes it. The release takes effect when
-mrx_eq accepts the last beat of the symbol, whatever the LLR sink does
-later. An erased data symbol is sent as in 10.8.1 with
+writes it in between. A data symbol of a burst with a bank is held until
+every pass of the bank has ended, and so is the release of the bank, also
+when the burst is erased, so a bank is never released while a pass still
+writes it. The release takes effect one cycle after mrx_eq accepts the last
+beat of the burst's last symbol that was not dropped, whatever the LLR sink
+does later. An erased data symbol is sent as in 10.8.1 with
 ffit_eq_erase set and H zero, so its LLRs are zero and carry the erasure
 flag in TUSER. Such a symbol raises no ERASE event. A lost data symbol of
 an ML burst passes as a marker and does not disturb the bank, and a lost
@@ -351,7 +351,7 @@ and each burst end is queued with the count at its last symbol. A burst is
 released when the count of symbols that have left equals that value, and an
 ML symbol is started only after every earlier burst end has been released,
 so each data symbol reads the record of its own burst. A burst without a
-bank is queued only when one of its data symbols reaches mrx_eq, so a run
+bank is queued only when one of its data symbols was not dropped, so a run
 of bursts lost whole while the sink is held occupies no queue entry.
 
 During a pass nothing else uses the sub-bank. Each sub-bank's port
