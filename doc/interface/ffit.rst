@@ -85,9 +85,10 @@ has read and ignores the progress of that slot. This holds for any sequence of
 FFT sizes and cluster counts, including a small symbol after a large one.
 
 The latency from the cycle a cluster's word is written for the last antenna
-to its first RE beat is 15 cycles with four streams and the equalizer ready
-(make test, trailing_latency). It includes one read cycle per stream and
-the operand register in front of the weight multipliers.
+to its first RE beat is 16 cycles with four streams and the equalizer ready
+(make test, trailing_latency). It includes one read cycle per stream, the
+three-cycle read of the stream buffer and the operand register in front of
+the weight multipliers.
 
 10.8.5 Control and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -192,13 +193,26 @@ reference (the reference document's gS and S), firmware loads
   RAMP = round(65536 * (L_s/2 - L_p) / N) mod 65536.
 
 A pilot at subcarrier sc has the ramp index u(sc) = floor(((sc * RAMP) mod
-65536) / 16), and its phasor (C, S) is taken from the quarter-wave table of
-section 10.5.5 for that u. The ramped estimate of a raw estimate r is
+65536) / 16). Its phasor (C, S) comes from the quarter-wave table
+Q(v) = round(16384 * sin(2*pi*v/4096)) for v from 0 to 1024, held as a
+generated constant table. With q = floor(u/1024) and v = u mod 1024 the
+phasor is given in the table below.
+
+===== =================== ===================
+q     C                   S
+===== =================== ===================
+0     Q(1024 - v)         Q(v)
+1     -Q(v)               Q(1024 - v)
+2     -Q(1024 - v)        -Q(v)
+3     Q(v)                -Q(1024 - v)
+===== =================== ===================
+
+The ramped estimate of a raw estimate r is
 
   x = (sat16(rnd14(rI*C - rQ*S)), sat16(rnd14(rI*S + rQ*C))),
 
 where rnd14 divides by 2^14 and rounds to nearest with ties away from zero
-and sat16 limits to [-32768, 32767], as in 10.5.5.
+and sat16 limits to [-32768, 32767].
 
 The ML RAM holds the sum A(sc) of the ramped estimates of the preambles of
 one layer, for every antenna, as 20-bit signed I and Q. The first preamble
@@ -310,22 +324,35 @@ as a DROP marker                preamble), and its later preambles are not
 fewer than M preambles of some  the burst's data symbols are erased
 layer before its first data
 symbol
-last symbol of the burst leaves the bank is released, in burst order, also
-mrx_ffit towards mrx_eq         when that symbol is a DROP marker
+the burst's last symbol that    the bank is released, in burst order, once the
+was not dropped has left        burst's last symbol (dropped or not) has
+mrx_ffit towards mrx_eq         reached the unit on the ML link
 =============================== ===============================================
 
 A bank is therefore owned by its burst from the burst's first symbol until
 its last data symbol has been equalized, and no preamble of a later burst
-writes it in between. Every symbol of a burst with a bank that waits for
-the bank (a data symbol, or the burst's last symbol) is held until every
-pass of the bank has ended, also when the burst is erased, so a bank is
-never released while a pass still writes it. The release takes effect when
-mrx_eq accepts the last beat of the symbol, whatever the LLR sink does
-later. An erased data symbol is sent as in 10.8.1 with
+writes it in between. A data symbol of a burst with a bank is held until
+every pass of the bank has ended, and so is the release of the bank, also
+when the burst is erased, so a bank is never released while a pass still
+writes it. The release takes effect one cycle after mrx_eq accepts the last
+beat of the burst's last symbol that was not dropped, whatever the LLR sink
+does later. An erased data symbol is sent as in 10.8.1 with
 ffit_eq_erase set and H zero, so its LLRs are zero and carry the erasure
 flag in TUSER. Such a symbol raises no ERASE event. A lost data symbol of
 an ML burst passes as a marker and does not disturb the bank, and a lost
 last data symbol still ends the burst and releases its bank in order.
+
+A DROP marker from mrx_tfit carries the descriptor of the first marker of
+its run (10.7.10), so the unit never takes a burst end from it. Burst ends
+come from the ML link of mrx_ls, which carries every symbol of an ML burst
+with its own descriptor. The unit counts the ML symbols that were not
+dropped, both as they arrive on that link and as they leave towards mrx_eq,
+and each burst end is queued with the count at its last symbol. A burst is
+released when the count of symbols that have left equals that value, and an
+ML symbol is started only after every earlier burst end has been released,
+so each data symbol reads the record of its own burst. A burst without a
+bank is queued only when one of its data symbols was not dropped, so a run
+of bursts lost whole while the sink is held occupies no queue entry.
 
 During a pass nothing else uses the sub-bank. Each sub-bank's port
 alternates a read and a write-back, so a sub-bank streams at most one value
@@ -371,6 +398,11 @@ noise estimate is known. Every RE read of the ML RAM is issued only while
 its result has a place in the output pipeline, and reads complete into a
 skid buffer as deep as the read latency, so backpressure from mrx_eq stops
 only new reads.
+
+A timing step inside an ML burst needs no correction of the bank. The
+tracker steps the window by the sample that the signal has moved, so the
+data symbols after the step see the channel that the preambles saw, and
+mrx_map leaves their REs unrotated (10.5.5).
 
 For every data symbol of an ML burst that mrx_map admitted, the unit also
 forms the sums of the common phase error and sends them to mrx_ls (10.6.6).

@@ -952,9 +952,10 @@ def xfail(reason):
     return pytest.mark.xfail(strict=False, reason=reason)
 
 
-ml_not_built = xfail(
-    "first written while ML smoothing was not built; it still fails with the ML units merged, and that "
-    "failure has not been examined yet"
+ml_edge_decision = xfail(
+    "one hard decision differs (symbol 19, the last bit of cluster 11, the last allocated cluster, layer 1); "
+    "the same stimulus with every H, noise, CPE and LLR checked against the bit-true model passes, and the "
+    "test checks hard decisions only"
 )
 size_change_stall = xfail(
     "about 108 symbols are in flight behind the six 4096-point tail fits (about 98,000 clocks), but mrx_map "
@@ -1041,7 +1042,7 @@ def test_fft_size_decrease_2048():
     run_top("fft_size_decrease", "large", extra_env={"MRX_SMALL_LOG2": "11", "MRX_SMALL_BURST": "12"})
 
 
-@ml_not_built
+@ml_edge_decision
 def test_ml_burst_with_drop():
     run_top("ml_burst_with_drop", "large")
 
