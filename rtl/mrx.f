@@ -35,6 +35,7 @@ sync/mrx_sync_freq.v
 sync/mrx_sync_xc.v
 sync/mrx_sync_track.v
 sync/mrx_sync.v
+cp/mrx_cp_marker.v
 cp/mrx_cp_framer.v
 cp/mrx_cp_lane.v
 cp/mrx_cp_interleave.v

@@ -149,24 +149,6 @@ module mrx_cp_framer #(
   reg [Q-1:0] sym_entry_reg, sym_entry_next;
   reg [NUM_ANT-1:0] sym_mask_reg, sym_mask_next;
 
-  reg open_valid_reg, open_valid_next;
-  reg [POS_W-1:0] open_left_reg, open_left_next;
-  reg [Q-1:0] open_entry_reg, open_entry_next;
-  reg [NUM_ANT-1:0] open_mask_reg, open_mask_next;
-
-  reg smp_old_reg, smp_old_next;
-  reg smp_last_reg, smp_last_next;
-  reg smp_new_reg, smp_new_next;
-  reg [Q-1:0] smp_entry_new_reg, smp_entry_new_next;
-  reg [Q-1:0] smp_entry_old_reg, smp_entry_old_next;
-  reg [NUM_ANT-1:0] got_reg, got_next;
-  reg miss_open_reg, miss_open_next;
-  reg [Q-1:0] miss_open_entry_reg, miss_open_entry_next;
-  reg miss_closed_reg, miss_closed_next;
-  reg [Q-1:0] miss_closed_entry_reg, miss_closed_entry_next;
-  reg [NUM_ANT-1:0] smp_mask_old_reg, smp_mask_old_next;
-  reg [NUM_ANT-1:0] smp_mask_new_reg, smp_mask_new_next;
-
   reg [7:0] burst_sym_reg, burst_sym_next;
   reg [3:0] step_acc_reg, step_acc_next;
   reg [NUM_ANT-1:0] prev_mask_reg, prev_mask_next;
@@ -190,25 +172,9 @@ module mrx_cp_framer #(
   reg [31:0] s1_data_reg;
   reg [NUM_ANT-1:0] s1_running_reg;
 
-  // Marked beat stage
-  reg s2_valid_reg;
-  reg [1:0] s2_ant_reg;
-  reg [31:0] s2_data_reg;
-  reg [15:0] s2_mag_reg;
-  reg s2_wr_old_reg;
-  reg s2_close_reg;
-  reg s2_wr_new_reg;
-  reg [Q-1:0] s2_entry_new_reg;
-
   // --------------------------------------------------------------------------
-  // Sample magnitude
+  // Sample index
   // --------------------------------------------------------------------------
-  wire [15:0] abs_i = s1_data_reg[15] ? (~s1_data_reg[15:0] + 1'b1) : s1_data_reg[15:0];
-  wire [15:0] abs_q = s1_data_reg[31] ? (~s1_data_reg[31:16] + 1'b1) : s1_data_reg[31:16];
-  wire [15:0] s1_mag = (abs_i > abs_q) ? abs_i : abs_q;
-
-  localparam [2:0] ANT_COUNT = NUM_ANT[2:0];
-  wire in_range = ({1'b0, s1_ant_reg} < ANT_COUNT);
   wire new_sample = s1_valid_reg & (~seen_reg | (s1_index_reg != last_index_reg));
   wire [31:0] start_distance = start_index_reg - last_index_reg;
   wire start_ahead = ~start_distance[31] & (start_distance != 32'd0);
@@ -231,16 +197,9 @@ module mrx_cp_framer #(
   reg [3:0] mask4;
   reg take;
   reg [3:0] step_sum;
-  reg cls_old;
-  reg cls_last;
-  reg cls_new;
-  reg [Q-1:0] cls_entry_new;
-  reg [NUM_ANT-1:0] cls_mask_old;
-  reg [NUM_ANT-1:0] cls_mask_new;
-  reg [NUM_ANT-1:0] gap_open;
-  reg [NUM_ANT-1:0] gap_closed;
-  reg [NUM_ANT-1:0] beat_onehot;
-  integer a;
+  reg window_start;
+  reg [Q-1:0] window_entry;
+  reg [NUM_ANT-1:0] window_mask;
   reg [`MRX_DESC_W-1:0] desc;
 
   always @* begin
@@ -274,22 +233,6 @@ module mrx_cp_framer #(
     sym_window_next = sym_window_reg;
     sym_entry_next = sym_entry_reg;
     sym_mask_next = sym_mask_reg;
-    open_valid_next = open_valid_reg;
-    open_left_next = open_left_reg;
-    open_entry_next = open_entry_reg;
-    open_mask_next = open_mask_reg;
-    smp_old_next = smp_old_reg;
-    smp_last_next = smp_last_reg;
-    smp_new_next = smp_new_reg;
-    smp_entry_new_next = smp_entry_new_reg;
-    smp_entry_old_next = smp_entry_old_reg;
-    got_next = got_reg;
-    miss_open_next = 1'b0;
-    miss_open_entry_next = miss_open_entry_reg;
-    miss_closed_next = 1'b0;
-    miss_closed_entry_next = miss_closed_entry_reg;
-    smp_mask_old_next = smp_mask_old_reg;
-    smp_mask_new_next = smp_mask_new_reg;
     burst_sym_next = burst_sym_reg;
     step_acc_next = step_acc_reg;
     prev_mask_next = prev_mask_reg;
@@ -318,15 +261,9 @@ module mrx_cp_framer #(
     mask4 = 4'd0;
     take = 1'b0;
     step_sum = 4'd0;
-    cls_old = smp_old_reg;
-    cls_last = smp_last_reg;
-    cls_new = smp_new_reg;
-    cls_entry_new = smp_entry_new_reg;
-    cls_mask_old = smp_mask_old_reg;
-    cls_mask_new = smp_mask_new_reg;
-    gap_open = {NUM_ANT{1'b0}};
-    gap_closed = {NUM_ANT{1'b0}};
-    beat_onehot = {NUM_ANT{1'b0}};
+    window_start = 1'b0;
+    window_entry = sym_entry_reg;
+    window_mask = sym_mask_reg;
     desc = act_tmpl;
 
     // Sample index tracking
@@ -542,51 +479,12 @@ module mrx_cp_framer #(
       end
     end
 
-    // Lanes that delivered the current sample
-    for (a = 0; a < NUM_ANT; a = a + 1) beat_onehot[a] = s1_valid_reg && (s1_ant_reg == a[1:0]);
-    got_next = new_sample ? beat_onehot : (got_reg | beat_onehot);
-
-    // A masked lane that missed the previous sample drops its windows and
-    // gets no further beat of them, so a gap never reaches a lane FIFO.
-    if (new_sample) begin
-      gap_open = open_valid_reg ? (open_mask_reg & ~got_reg) : {NUM_ANT{1'b0}};
-      gap_closed = (smp_old_reg && smp_last_reg) ? (smp_mask_old_reg & ~got_reg) : {NUM_ANT{1'b0}};
-      miss_open_next = (gap_open != {NUM_ANT{1'b0}});
-      miss_open_entry_next = open_entry_reg;
-      miss_closed_next = (gap_closed != {NUM_ANT{1'b0}});
-      miss_closed_entry_next = smp_entry_old_reg;
-    end
-
-    // Window marking of a new sample
-    if (new_sample) begin
-      cls_old = open_valid_reg;
-      cls_last = open_valid_reg && (open_left_reg == {{(POS_W - 1) {1'b0}}, 1'b1});
-      cls_mask_old = open_mask_reg & ~gap_open;
-      cls_new = 1'b0;
-      cls_entry_new = open_entry_reg;
-      cls_mask_new = {NUM_ANT{1'b0}};
-      smp_entry_old_next = open_entry_reg;
-      if (open_valid_reg) begin
-        open_left_next = open_left_reg - 1'b1;
-        open_mask_next = cls_mask_old;
-        if (cls_last) open_valid_next = 1'b0;
-      end
-      if ((state_next == ST_RUN) && (pos_next == f_win_pos) &&
-          (do_symbol ? take : sym_window_reg)) begin
-        cls_new = 1'b1;
-        cls_entry_new = do_symbol ? queue_tail : sym_entry_reg;
-        cls_mask_new = do_symbol ? mask : sym_mask_reg;
-        open_valid_next = 1'b1;
-        open_left_next = f_n_m1;
-        open_entry_next = cls_entry_new;
-        open_mask_next = cls_mask_new;
-      end
-      smp_old_next = cls_old;
-      smp_last_next = cls_last;
-      smp_new_next = cls_new;
-      smp_entry_new_next = cls_entry_new;
-      smp_mask_old_next = cls_mask_old;
-      smp_mask_new_next = cls_mask_new;
+    // Window of the symbol, opened on its window position
+    if (new_sample && (state_next == ST_RUN) && (pos_next == f_win_pos) &&
+        (do_symbol ? take : sym_window_reg)) begin
+      window_start = 1'b1;
+      window_entry = do_symbol ? queue_tail : sym_entry_reg;
+      window_mask  = do_symbol ? mask : sym_mask_reg;
     end
   end
 
@@ -628,22 +526,6 @@ module mrx_cp_framer #(
       sym_window_reg <= 1'b0;
       sym_entry_reg <= {Q{1'b0}};
       sym_mask_reg <= {NUM_ANT{1'b0}};
-      open_valid_reg <= 1'b0;
-      open_left_reg <= {POS_W{1'b0}};
-      open_entry_reg <= {Q{1'b0}};
-      open_mask_reg <= {NUM_ANT{1'b0}};
-      smp_old_reg <= 1'b0;
-      smp_last_reg <= 1'b0;
-      smp_new_reg <= 1'b0;
-      smp_entry_new_reg <= {Q{1'b0}};
-      smp_entry_old_reg <= {Q{1'b0}};
-      got_reg <= {NUM_ANT{1'b0}};
-      miss_open_reg <= 1'b0;
-      miss_open_entry_reg <= {Q{1'b0}};
-      miss_closed_reg <= 1'b0;
-      miss_closed_entry_reg <= {Q{1'b0}};
-      smp_mask_old_reg <= {NUM_ANT{1'b0}};
-      smp_mask_new_reg <= {NUM_ANT{1'b0}};
       burst_sym_reg <= 8'd0;
       step_acc_reg <= 4'd0;
       prev_mask_reg <= {NUM_ANT{1'b0}};
@@ -692,22 +574,6 @@ module mrx_cp_framer #(
       sym_window_reg <= sym_window_next;
       sym_entry_reg <= sym_entry_next;
       sym_mask_reg <= sym_mask_next;
-      open_valid_reg <= open_valid_next;
-      open_left_reg <= open_left_next;
-      open_entry_reg <= open_entry_next;
-      open_mask_reg <= open_mask_next;
-      smp_old_reg <= smp_old_next;
-      smp_last_reg <= smp_last_next;
-      smp_new_reg <= smp_new_next;
-      smp_entry_new_reg <= smp_entry_new_next;
-      smp_entry_old_reg <= smp_entry_old_next;
-      got_reg <= got_next;
-      miss_open_reg <= miss_open_next;
-      miss_open_entry_reg <= miss_open_entry_next;
-      miss_closed_reg <= miss_closed_next;
-      miss_closed_entry_reg <= miss_closed_entry_next;
-      smp_mask_old_reg <= smp_mask_old_next;
-      smp_mask_new_reg <= smp_mask_new_next;
       burst_sym_reg <= burst_sym_next;
       step_acc_reg <= step_acc_next;
       prev_mask_reg <= prev_mask_next;
@@ -726,18 +592,8 @@ module mrx_cp_framer #(
   end
 
   // --------------------------------------------------------------------------
-  // Input and marked beat stages
+  // Input stage
   // --------------------------------------------------------------------------
-  reg [3:0] old_mask4;
-  reg [3:0] new_mask4;
-
-  always @* begin
-    old_mask4 = 4'd0;
-    new_mask4 = 4'd0;
-    old_mask4[NUM_ANT-1:0] = cls_mask_old;
-    new_mask4[NUM_ANT-1:0] = cls_mask_new;
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_valid_reg <= 1'b0;
@@ -745,30 +601,51 @@ module mrx_cp_framer #(
       s1_index_reg <= 32'd0;
       s1_data_reg <= 32'd0;
       s1_running_reg <= {NUM_ANT{1'b0}};
-      s2_valid_reg <= 1'b0;
-      s2_ant_reg <= 2'd0;
-      s2_data_reg <= 32'd0;
-      s2_mag_reg <= 16'd0;
-      s2_wr_old_reg <= 1'b0;
-      s2_close_reg <= 1'b0;
-      s2_wr_new_reg <= 1'b0;
-      s2_entry_new_reg <= {Q{1'b0}};
     end else begin
       s1_valid_reg <= fe_valid;
       s1_ant_reg <= fe_ant;
       s1_index_reg <= fe_index;
       s1_data_reg <= fe_data;
       s1_running_reg <= fe_running;
-      s2_valid_reg <= s1_valid_reg & in_range;
-      s2_ant_reg <= s1_ant_reg;
-      s2_data_reg <= s1_data_reg;
-      s2_mag_reg <= s1_mag;
-      s2_wr_old_reg <= s1_valid_reg & in_range & cls_old & old_mask4[s1_ant_reg];
-      s2_close_reg <= cls_last;
-      s2_wr_new_reg <= s1_valid_reg & in_range & cls_new & new_mask4[s1_ant_reg];
-      s2_entry_new_reg <= cls_entry_new;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Window marking
+  // --------------------------------------------------------------------------
+  wire               open_valid;
+  wire [NUM_ANT-1:0] open_mask;
+  wire               marker_busy;
+
+  mrx_cp_marker #(
+      .NUM_ANT     (NUM_ANT),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX),
+      .QUEUE_LOG2  (QUEUE_LOG2)
+  ) u_marker (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (s1_valid_reg),
+      .in_ant        (s1_ant_reg),
+      .in_data       (s1_data_reg),
+      .new_sample    (new_sample),
+      .window_start  (window_start),
+      .window_entry  (window_entry),
+      .window_mask   (window_mask),
+      .window_n_m1   (f_n_m1),
+      .open_valid    (open_valid),
+      .open_mask     (open_mask),
+      .beat_valid    (beat_valid),
+      .beat_ant      (beat_ant),
+      .beat_data     (beat_data),
+      .beat_mag      (beat_mag),
+      .beat_wr_old   (beat_wr_old),
+      .beat_close    (beat_close),
+      .beat_wr_new   (beat_wr_new),
+      .beat_entry_new(beat_entry_new),
+      .miss_valid    (miss_valid),
+      .miss_entry    (miss_entry),
+      .busy          (marker_busy)
+  );
 
   // --------------------------------------------------------------------------
   // Outputs
@@ -784,28 +661,16 @@ module mrx_cp_framer #(
   assign cap_valid = capture_reg;
   assign cap_desc = cap_desc_reg;
   assign cap_mask = cap_mask_reg;
-  assign beat_valid = s2_valid_reg;
-  assign beat_ant = s2_ant_reg;
-  assign beat_data = s2_data_reg;
-  assign beat_mag = s2_mag_reg;
-  assign beat_wr_old = s2_wr_old_reg;
-  assign beat_close = s2_close_reg;
-  assign beat_wr_new = s2_wr_new_reg;
-  assign beat_entry_new = s2_entry_new_reg;
-  assign miss_valid = {miss_closed_reg, miss_open_reg};
-  assign miss_entry = {miss_closed_entry_reg, miss_open_entry_reg};
   assign late_start = late_reg;
   assign armed_drop = armed_drop_reg;
   assign lost_symbol = lost_reg;
-  assign busy = (state_reg != ST_IDLE) | s1_valid_reg | s2_valid_reg | open_valid_reg |
-      frame_req_reg | frame_end_reg | capture_reg | late_reg | armed_drop_reg | lost_reg |
-      miss_open_reg |
-      miss_closed_reg | sched_en_reg | sched_pend1_reg | sched_pend2_reg | sched_pend3_reg |
-      sym_start_reg;
+  assign busy = (state_reg != ST_IDLE) | s1_valid_reg | marker_busy | frame_req_reg |
+      frame_end_reg | capture_reg | late_reg | armed_drop_reg | lost_reg | sched_en_reg |
+      sched_pend1_reg | sched_pend2_reg | sched_pend3_reg | sym_start_reg;
 
   // The current symbol's antennas and the open window stay powered
   assign cp_ant_hold = ((state_reg == ST_RUN) ? sym_mask_reg : {NUM_ANT{1'b0}}) |
-      (open_valid_reg ? open_mask_reg : {NUM_ANT{1'b0}});
+      (open_valid ? open_mask : {NUM_ANT{1'b0}});
   assign cp_sym_start = sym_start_reg;
 
 endmodule
