@@ -275,7 +275,8 @@ within 48 clocks of the beat of its last candidate.
 **Timing loop.** The tracker keeps a signed 16-bit accumulator A, which is 0
 when tracking begins, and d, the step it requested from the previous search
 (0 at first). With T = STEP_LIMIT, each search j with an accepted peak
-computes A' = sat16(A + e_j - d) and then
+computes the limited error c_j, which is e_j - d clipped to the range -1 to
++1, then A' = sat16(A + c_j), and then
 
 * d_j = +1 and A = A' - T if T > 0 and A' >= T,
 * d_j = -1 and A = A' + T if T > 0 and A' <= -T,
@@ -283,7 +284,14 @@ computes A' = sat16(A + e_j - d) and then
 
 A search whose peak is not accepted leaves A unchanged and gives d_j = 0.
 The term -d removes the step that has been requested but is not yet seen in
-e_j. A nonzero d_j is sent on sync_step_valid and sync_step when the result
+e_j. The clipping keeps a single outlying peak from forcing steps. At 256
+points and G = N/8 the CP peak of a data symbol falls several samples from
+the boundary now and then, and a search over an empty skip symbol can
+accept a peak anywhere within W. Added in full, such an error forced about
+e_j / T steps in a row, which the loop then took back, so the symbol start
+dithered around a slow drift. A persistent error moves the symbol start by
+at most one sample per T searches, which is the fastest drift that tracking
+follows. A nonzero d_j is sent on sync_step_valid and sync_step when the result
 is known. The request reaches mrx_cp after sample s_j + N_j + G_j - 2, so
 mrx_cp applies it at the end of symbol j+1 (10.3.2), and step_(j+1) = d_j,
 also when symbol j+1 is the first symbol of the next frame. A result that is

@@ -253,9 +253,33 @@ module mrx_sync_track (
   reg [1:0] r4_step_reg;
   reg [31:0] r4_residual_reg;
 
-  wire signed [17:0] step_term = {{16{last_step_reg[1]}}, last_step_reg};
-  wire signed [17:0] sum_next = {{2{accumulator_reg[15]}}, accumulator_reg} +
-                                {{2{r2_error_reg[15]}}, r2_error_reg} - step_term;
+  // The error less the step still in flight counts as one sample at most, so
+  // an outlying peak, such as one found in an empty symbol, moves A by one.
+  // Comparing e with d - 1 and d + 1 gives the sign of e - d without an add.
+  reg signed [15:0] error_high;
+  reg signed [15:0] error_low;
+
+  always @* begin
+    case (last_step_reg)
+      STEP_LATE: begin
+        error_high = 16'sd2;
+        error_low  = 16'sd0;
+      end
+      STEP_EARLY: begin
+        error_high = 16'sd0;
+        error_low  = -16'sd2;
+      end
+      default: begin
+        error_high = 16'sd1;
+        error_low  = -16'sd1;
+      end
+    endcase
+  end
+
+  wire error_late = (r2_error_reg >= error_high);
+  wire error_early = (r2_error_reg <= error_low);
+  wire signed [17:0] error_sign = error_late ? 18'sd1 : (error_early ? -18'sd1 : 18'sd0);
+  wire signed [17:0] sum_next = {{2{accumulator_reg[15]}}, accumulator_reg} + error_sign;
   wire signed [17:0] limit = {10'd0, step_limit};
   wire signed [17:0] sum_clipped = (r3_sum_reg > ACC_MAX) ? ACC_MAX :
                                    (r3_sum_reg < ACC_MIN) ? ACC_MIN : r3_sum_reg;

@@ -275,7 +275,7 @@ class TrackLoops:
         if not accepted:
             self.last_step = 0
             return 0, None
-        total = saturate16(self.accumulator + error - self.last_step)
+        total = saturate16(self.accumulator + max(-1, min(1, error - self.last_step)))
         step = 0
         if self.step_limit and total >= self.step_limit:
             step, total = STEP_LATE, total - self.step_limit
