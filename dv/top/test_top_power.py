@@ -753,16 +753,7 @@ def test_antenna_powered_down(build):
     run_power("antenna_powered_down", build, 7)
 
 
-
-
-step_dither = pytest.mark.xfail(
-    strict=False,
-    reason="small build: the step loop dithers by one sample with STEP_LIMIT = 2, 12 steps "
-    "(+1, -1, +1, +1, -1, -1, ...) for a drift of 3 samples against at most 8",
-)
-
-
-@pytest.mark.parametrize("build", ["large", pytest.param("small", marks=step_dither)])
+@pytest.mark.parametrize("build", ["large", "small"])
 def test_tracking_drift(build):
     run_power("tracking_drift", build, 8)
 
