@@ -7,17 +7,22 @@ module mrx_fe_checker #(
 ) (
     input wire               clk,
     input wire               rst_n,
+    input wire [32*NUM_ANT-1:0] s_axis_ant_tdata,
     input wire [NUM_ANT-1:0] s_axis_ant_tvalid,
     input wire [NUM_ANT-1:0] s_axis_ant_tready,
     input wire [NUM_ANT-1:0] pm_ant_active,
     input wire [NUM_ANT-1:0] active_reg,
     input wire [NUM_ANT-1:0] lane_pop,
     input wire [NUM_ANT-1:0] lane_head_valid,
+    input wire [32*NUM_ANT-1:0] lane_head_data,
+    input wire [NUM_ANT-1:0] lane_push,
+    input wire [NUM_ANT-1:0] lane_flush,
     input wire [NUM_ANT-1:0] pop_lane,
     input wire [NUM_ANT-1:0] running_reg,
     input wire [NUM_ANT-1:0] joining_reg,
     input wire [  NUM_ANT:0] gate_en,
     input wire [       31:0] events,
+    input wire               dc_enable,
     input wire               fe_valid,
     input wire [        1:0] fe_ant,
     input wire [       31:0] fe_index,
@@ -58,8 +63,94 @@ module mrx_fe_checker #(
                                (index_step != 0 && !index_step[31]));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fe_valid |-> fe_running[fe_ant]);
 
-  // Power-down and events
+  // --------------------------------------------------------------------------
+  // Antenna stream handshake
+  // --------------------------------------------------------------------------
+  localparam integer HELD_W = 5;
+  localparam [HELD_W-1:0] LANE_DEPTH = 5'd16;
+
   genvar lane;
+
+  // Samples a lane holds, from its own handshakes
+  reg [HELD_W-1:0] held_reg[0:NUM_ANT-1];
+
+  generate
+    for (lane = 0; lane < NUM_ANT; lane = lane + 1) begin : g_held
+      always @(posedge clk) begin
+        if (!rst_n || lane_flush[lane]) held_reg[lane] <= {HELD_W{1'b0}};
+        else
+          held_reg[lane] <= held_reg[lane] + {{(HELD_W - 1) {1'b0}}, lane_push[lane]} -
+              {{(HELD_W - 1) {1'b0}}, lane_pop[lane]};
+      end
+
+      // Source rules
+      source_holds_valid :
+      assume property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          s_axis_ant_tvalid[lane] && !s_axis_ant_tready[lane] |=> s_axis_ant_tvalid[lane]);
+
+      source_holds_data :
+      assume property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          s_axis_ant_tvalid[lane] && !s_axis_ant_tready[lane] |=>
+          $stable(s_axis_ant_tdata[32*lane+:32]));
+
+      // tready is low exactly while the lane is full or the core in reset
+      ready_unless_full :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          s_axis_ant_tready[lane] == (!active_reg[lane] || held_reg[lane] < LANE_DEPTH));
+
+      lane_never_invents :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          active_reg[lane] && lane_head_valid[lane] |-> held_reg[lane] != {HELD_W{1'b0}});
+    end
+  endgenerate
+
+  // One accepted sample, picked by an LFSR, leaves its lane once, in order and
+  // with its data. The data is compared only when DC removal was off as the
+  // sample was accepted, because the lane takes the word with the sample.
+  reg [15:0] lfsr_reg;
+  reg [1:0] track_ant_reg;
+  reg tracked_reg;
+  reg [31:0] tracked_data_reg;
+  reg [HELD_W-1:0] ahead_reg;
+  reg dc_on_reg;
+
+  wire [1:0] pick_ant = lfsr_reg[5:4] % NUM_ANT;
+  wire tracked_pop = tracked_reg & lane_pop[track_ant_reg] & (ahead_reg == {HELD_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lfsr_reg    <= 16'hB5C3;
+      tracked_reg <= 1'b0;
+      ahead_reg   <= {HELD_W{1'b0}};
+      dc_on_reg   <= 1'b0;
+    end else begin
+      lfsr_reg <= {lfsr_reg[14:0], lfsr_reg[15] ^ lfsr_reg[13] ^ lfsr_reg[12] ^ lfsr_reg[10]};
+      if (tracked_reg && lane_flush[track_ant_reg]) tracked_reg <= 1'b0;
+      else if (tracked_pop) tracked_reg <= 1'b0;
+      else if (tracked_reg && lane_pop[track_ant_reg]) ahead_reg <= ahead_reg - 1'b1;
+      else if (!tracked_reg && lane_push[pick_ant] && lfsr_reg[2:0] == 3'd0) begin
+        tracked_reg      <= 1'b1;
+        track_ant_reg    <= pick_ant;
+        tracked_data_reg <= s_axis_ant_tdata[32*pick_ant+:32];
+        ahead_reg        <= held_reg[pick_ant] - {{(HELD_W - 1) {1'b0}}, lane_pop[pick_ant]};
+        dc_on_reg        <= dc_enable;
+      end
+    end
+  end
+
+  tracked_sample_inside :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tracked_reg |-> ahead_reg < held_reg[track_ant_reg]);
+
+  tracked_sample_data :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tracked_pop && !dc_on_reg |->
+      lane_head_data[32*track_ant_reg+:32] == tracked_data_reg);
+
+  tracked_sample_leaves :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) tracked_pop);
+
+  // Power-down and events
   generate
     for (lane = 0; lane < NUM_ANT; lane = lane + 1) begin : g_lane
       assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
