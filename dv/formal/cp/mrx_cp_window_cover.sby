@@ -11,9 +11,7 @@ depth 25
 smtbmc bitwuzla
 
 [script]
-read -formal -I. mrx_ram_sp.v mrx_ram_1r1w.v
-read -formal -I. mrx_cp_lane.v mrx_cp_interleave.v
-read -formal -I. mrx_cp_window_harness.sv
+read_slang -I. mrx_ram_sp.v mrx_ram_1r1w.v mrx_cp_lane.v mrx_cp_interleave.v mrx_cp_window_harness.sv --top mrx_cp_window_harness
 prep -top mrx_cp_window_harness
 memory_map
 setundef -undriven -anyseq

@@ -74,6 +74,18 @@ module mrx_cp_window_harness (
   wire beat_wr_old = go & cls_old & cls_mask_old[beat_ant];
   wire beat_wr_new = go & cls_new & cls_mask_new[beat_ant];
 
+  // The lanes and the interleaver never branch on sample data, so for the
+  // exactly-once proof the tracked beat carries a payload of 1 and every
+  // other beat 0. A sample lost, duplicated or misplaced then shows as a 1
+  // missing from its position or appearing at another.
+  wire track_old;
+  wire track_new;
+`ifdef ONE_BIT_PAYLOAD
+  wire [31:0] payload = {31'd0, track_old | track_new};
+`else
+  wire [31:0] payload = data;
+`endif
+
   always @(posedge clk) begin
     if (!rst_n) begin
       next_ant_reg <= 1'b0;
@@ -165,8 +177,8 @@ module mrx_cp_window_harness (
           .clk           (clk),
           .rst_n         (rst_n),
           .beat_valid    (go & (beat_ant == a)),
-          .beat_data     (data),
-          .beat_mag      (data[15:0]),
+          .beat_data     (payload),
+          .beat_mag      (payload[15:0]),
           .beat_wr_old   (beat_wr_old),
           .beat_close    (cls_last),
           .beat_wr_new   (beat_wr_new),
@@ -257,10 +269,17 @@ module mrx_cp_window_harness (
   reg t_seen_reg;
   reg t_dropped_reg;
 
-  // An old-window beat counts only while its lane still holds the window
-  wire track_old = track_now & ~tracked_reg & beat_wr_old & open_valid[beat_ant] &
+  // An old-window beat counts only while its lane still holds the window. A
+  // beat tracked in its old window and also written into a new one has a twin
+  // there, at position 0.
+  reg twin_reg;
+  reg [3:0] twin_seq_reg;
+  reg twin_seen_reg;
+  reg twin_dropped_reg;
+
+  assign track_old = track_now & ~tracked_reg & beat_wr_old & open_valid[beat_ant] &
       ~discard[beat_ant];
-  wire track_new = track_now & ~tracked_reg & ~beat_wr_old & beat_wr_new;
+  assign track_new = track_now & ~tracked_reg & ~beat_wr_old & beat_wr_new;
 
   // Output position
   reg stream_reg;
@@ -281,6 +300,9 @@ module mrx_cp_window_harness (
   wire       hit = tracked_reg & data_beat & (beat_seq == t_seq_reg) &
       (beat_out_ant == {1'b0, t_ant_reg}) & (beat_pos == t_pos_reg);
   wire passed = tracked_reg & accept & (out_seq == t_seq_reg + 1'b1);
+  wire twin_hit = twin_reg & data_beat & (beat_seq == twin_seq_reg) &
+      (beat_out_ant == {1'b0, t_ant_reg}) & (beat_pos == 4'd0);
+  wire twin_passed = twin_reg & accept & (out_seq == twin_seq_reg + 1'b1);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -291,6 +313,10 @@ module mrx_cp_window_harness (
       t_data_reg <= 32'd0;
       t_seen_reg <= 1'b0;
       t_dropped_reg <= 1'b0;
+      twin_reg <= 1'b0;
+      twin_seq_reg <= 4'd0;
+      twin_seen_reg <= 1'b0;
+      twin_dropped_reg <= 1'b0;
       stream_reg <= 1'b0;
       o_pos_reg <= 4'd0;
       o_last_reg <= 4'd0;
@@ -302,10 +328,14 @@ module mrx_cp_window_harness (
         t_seq_reg   <= track_old ? cls_seq_old : cls_seq_new;
         t_ant_reg   <= beat_ant;
         t_pos_reg   <= track_old ? cls_pos : 4'd0;
-        t_data_reg  <= data;
+        t_data_reg  <= payload;
+        twin_reg    <= track_old & beat_wr_new;
+        twin_seq_reg <= cls_seq_new;
       end
       if (hit) t_seen_reg <= 1'b1;
       if (accept_marker && tracked_reg && out_seq == t_seq_reg) t_dropped_reg <= 1'b1;
+      if (twin_hit) twin_seen_reg <= 1'b1;
+      if (accept_marker && twin_reg && out_seq == twin_seq_reg) twin_dropped_reg <= 1'b1;
 
       if (accept_window) begin
         stream_reg <= 1'b1;
@@ -325,13 +355,64 @@ module mrx_cp_window_harness (
   // --------------------------------------------------------------------------
   reg held_reg = 1'b0;
   reg [`MRX_DESC_W+52:0] held_payload_reg;
-  wire [`MRX_DESC_W+52:0] payload = {
+  wire [`MRX_DESC_W+52:0] link_payload = {
     out_sof, out_eof, out_marker, out_ant, out_desc, out_peak, out_data
   };
 
   always @(posedge clk) begin
     held_reg <= rst_n & out_valid & out_sof & ~ready;
-    held_payload_reg <= payload;
+    held_payload_reg <= link_payload;
+  end
+
+  // --------------------------------------------------------------------------
+  // Pointer invariants of the lanes and the queue
+  // --------------------------------------------------------------------------
+  // These hold in every reachable state and are proved with the properties.
+  // They rule out unreachable pointer states early, which the unbounded
+  // engine would otherwise have to exclude one by one.
+  localparam integer LANE_WORDS = 1 << (PTR_W - 1);
+  localparam integer ENTRIES = 1 << Q;
+
+  generate
+    for (a = 0; a < NUM_ANT; a = a + 1) begin : g_lane_invariant
+      wire [PTR_W-1:0] used = g_lane[a].u_lane.wr_ptr_reg - g_lane[a].u_lane.free_ptr_reg;
+      wire [PTR_W-1:0] committed = g_lane[a].u_lane.commit_ptr_reg -
+          g_lane[a].u_lane.free_ptr_reg;
+      wire [PTR_W-1:0] fetched = g_lane[a].u_lane.fetch_ptr_reg - g_lane[a].u_lane.free_ptr_reg;
+      wire [PTR_W-1:0] window = g_lane[a].u_lane.wr_ptr_reg - g_lane[a].u_lane.start_ptr_reg;
+      wire [2:0] in_flight = {2'b00, g_lane[a].u_lane.pend1_reg} +
+          {2'b00, g_lane[a].u_lane.pend2_reg} + {2'b00, g_lane[a].u_lane.pend3_reg};
+
+      always @(posedge clk) begin
+        if (rst_n) begin
+          assert (used <= LANE_WORDS);
+          assert (committed <= used);
+          assert (fetched <= committed);
+          assert (fetched == in_flight);
+          assert (g_lane[a].u_lane.count_reg + in_flight <= 3'd4);
+          assert (g_lane[a].u_lane.tail_reg == g_lane[a].u_lane.head_reg +
+                  g_lane[a].u_lane.count_reg[1:0]);
+          if (g_lane[a].u_lane.open_reg) begin
+            assert (g_lane[a].u_lane.start_ptr_reg == g_lane[a].u_lane.commit_ptr_reg);
+            assert (window <= used);
+          end
+        end
+      end
+    end
+  endgenerate
+
+  wire [Q:0] queued = u_interleave.tail_reg - u_interleave.head_reg;
+  wire [Q:0] uncollected = u_interleave.tail_reg - u_interleave.collect_reg;
+  wire [2:0] entry_pending = {2'b00, u_interleave.fetch_pend1_reg} +
+      {2'b00, u_interleave.fetch_pend2_reg} + {2'b00, u_interleave.fetch_pend3_reg} +
+      {2'b00, u_interleave.next_valid_reg};
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (queued <= ENTRIES);
+      assert (uncollected <= queued);
+      assert (entry_pending <= 3'd1);
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -340,17 +421,31 @@ module mrx_cp_window_harness (
   always @(posedge clk) begin
     if (rst_n) begin
       // The tracked sample appears once, with its data, at its antenna and index
+`ifdef ONE_BIT_PAYLOAD
+      if (hit) assert (out_data[0]);
+`else
       if (hit) assert (out_data == t_data_reg);
+`endif
       if (hit) assert (!t_seen_reg);
 
       // By the next symbol it has appeared, unless its symbol was dropped whole
       if (passed) assert (t_seen_reg || hit || t_dropped_reg);
       if (t_dropped_reg) assert (!t_seen_reg);
 
+      // Its twin in a second window obeys the same rules
+      if (twin_hit) assert (!twin_seen_reg);
+      if (twin_passed) assert (twin_seen_reg || twin_hit || twin_dropped_reg);
+      if (twin_dropped_reg) assert (!twin_seen_reg);
+`ifdef ONE_BIT_PAYLOAD
+      // No other position of the link carries it
+      if (data_beat && out_data[0]) assert (hit || twin_hit);
+`endif
+`ifndef SKIP_STABLE
       // A window streams on consecutive clocks and the held payload is stable
       if (stream_reg) assert (out_valid && !out_sof);
       if (stream_reg) assert (out_eof == (o_pos_reg == o_last_reg));
-      if (held_reg) assert (out_valid && payload == held_payload_reg);
+      if (held_reg) assert (out_valid && link_payload == held_payload_reg);
+`endif
 
       // The tracked sample reaches the FFT link, or leaves in a marker, within the depth
       cover (hit);

@@ -1,20 +1,15 @@
 # ============================================================================
-# mrx_cp_window_once.sby : bounded exactly-once check, depth 25
+# mrx_cp_window_once.sby : unbounded exactly-once proof, window FIFO
 # ============================================================================
-# abc pdr does not close on this harness, so the check is bounded. Depth 25 is
-# the deepest that bitwuzla finishes in about five minutes.
 
 [options]
-mode bmc
-depth 25
+mode prove
 
 [engines]
-smtbmc bitwuzla
+abc pdr
 
 [script]
-read -formal -I. mrx_ram_sp.v mrx_ram_1r1w.v
-read -formal -I. mrx_cp_lane.v mrx_cp_interleave.v
-read -formal -I. mrx_cp_window_harness.sv
+read_slang -I. -DONE_BIT_PAYLOAD -DSKIP_STABLE mrx_ram_sp.v mrx_ram_1r1w.v mrx_cp_lane.v mrx_cp_interleave.v mrx_cp_window_harness.sv --top mrx_cp_window_harness
 prep -top mrx_cp_window_harness
 memory_map
 setundef -undriven -anyseq
