@@ -430,7 +430,6 @@ async def tracking_drift(dut):
             equalizer=equalizer,
             samples=samples,
             window_start=stream_frame.window_start + np.array(shift),
-            steps=step_acc,
             segments=spans,
         )
 
@@ -541,7 +540,7 @@ async def tracking_half_subcarrier(dut):
     samples = await tracked_samples(env, stream)
     frame = frames[0]
     shift = [symbol_offsets(stream, steps.steps)[0][i] for i in range(len(frame.symbols))]
-    spans, step_acc = step_segments(frame, shift)
+    spans, _ = step_segments(frame, shift)
     await tml.check_llrs(
         env,
         packets,
@@ -549,7 +548,6 @@ async def tracking_half_subcarrier(dut):
         stream.frames[0],
         samples=samples,
         window_start=stream.frames[0].window_start + np.array(shift),
-        steps=step_acc,
         segments=spans,
     )
 
