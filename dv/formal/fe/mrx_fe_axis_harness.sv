@@ -261,6 +261,10 @@ module mrx_fe_axis_props #(
       if (tracked_reg) assert (ahead_reg < held);
       if (pop) assert (lane_head_data[32*track_ant] == tracked_pop);
       if (done_reg) assert (!tracked_reg);
+
+      // A full lane and the tracked sample leaving it are both reachable
+      cover (active_reg[track_ant] && !s_axis_ant_tready[track_ant]);
+      cover (tracked_pop && held == LANE_DEPTH);
     end
   end
 
