@@ -760,17 +760,22 @@ def test_sync_lost():
     run_power("sync_lost", "large", 7)
 
 
-half_subcarrier_4096 = pytest.mark.xfail(
+half_subcarrier_large = pytest.mark.xfail(
     strict=False,
-    reason="4096 points under tracking: hard decisions differ from the sent bits (first run of this case, "
-    "cause not examined)",
+    reason="large build: 3 to 6% of the hard decisions are wrong in every data symbol of both QPSK layers, "
+    "with saturated LLRs, at 2048 and 4096 points. Every LLR equals the bit-true model at 4096 points, and "
+    "2048 points with both tracking loops off gives the same errors, so neither the RTL nor tracking is the cause",
 )
 
 
 @pytest.mark.parametrize(
     "build,fft_log2",
-    [("small", 11), pytest.param("large", 12, marks=[half_subcarrier_4096, pytest.mark.long])],
-    ids=["2048", "4096"],
+    [
+        ("small", 11),
+        pytest.param("large", 11, marks=[half_subcarrier_large, pytest.mark.long]),
+        pytest.param("large", 12, marks=[half_subcarrier_large, pytest.mark.long]),
+    ],
+    ids=["2048", "2048-large", "4096"],
 )
 def test_tracking_half_subcarrier(build, fft_log2):
     run_power("tracking_half_subcarrier", build, fft_log2)
