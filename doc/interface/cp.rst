@@ -292,27 +292,36 @@ the occupancy never differs from the count of accepted words. The harness of
 the window FIFO and interleaver (dv/formal/cp) drives two lanes and the
 interleaver at N_max = 16 with windows of 4 and 8 samples, random masks,
 shared samples, overflow, drop requests for the open window at any sample
-boundary and random ready. It follows one chosen sample with the same
-properties as the bound checker, and it checks stream contiguity and
-stability while a sof beat is held. The results are listed in the table
-below.
+boundary and random ready, with the RAMs read in three clocks. It follows
+one chosen sample with the same properties as the bound checker, and a
+sample written into two windows is followed in both. It also checks stream
+contiguity and stability while a sof beat is held, and it carries pointer
+invariants of the lanes and the window queue, which are proved with the
+properties. The unbounded proof gives every beat a one-bit payload, 1 on
+the tracked beat and 0 elsewhere, and asserts that no other position of
+the link carries a 1. The lanes and the interleaver never branch on sample
+data, so this shows loss, duplication and misplacement as the full word
+would. The bounded check keeps the full payload. The results are listed in
+the table below.
 
 ============================= ============ ===================================
 Check                         Engine       Result
 ============================= ============ ===================================
 exactly-once, unbounded       abc pdr      not closed (see below)
-exactly-once, bounded         smtbmc       no failure up to depth 25
+exactly-once and stability,   smtbmc       no failure up to depth 25
+bounded                       bitwuzla
+tracked sample reaches link   smtbmc       reached at step 16
                               bitwuzla
-tracked sample reaches link   smtbmc       reached at step 15
-                              bitwuzla
-tracked sample in a marker    smtbmc       reached at step 18
+tracked sample in a marker    smtbmc       reached at step 19
                               bitwuzla
 ============================= ============ ===================================
 
-The check of the window FIFO and interleaver is therefore bounded at a depth
-of 25 cycles, which covers about three windows of 4 samples, and it is not an
-unbounded proof. abc pdr was run on the same harness for 30 minutes and had
-neither proved nor refuted the properties. The bounded depth is the deepest
-that finishes in about five minutes. The two lanes are driven directly, so
+The unbounded proof is not closed, so ``make formal`` reports it as failed
+and the window FIFO and interleaver are checked to a depth of 25 cycles
+only, which covers about three windows of 4 samples. In a run of about an
+hour outside the 15-minute limit of ``make formal``, abc pdr proved 9 of its
+27 assertions and had neither proved nor refuted the others. Closing it
+needs invariants that place the tracked sample in the lane FIFO relative to
+the window the interleaver streams. The two lanes are driven directly, so
 the framer's detection of a missed sample is covered by the unit tests and
 the bound checker only.

@@ -180,3 +180,50 @@ is idle. The bound checker asserts this on every clock without a sample.
 STALLa and DC_CLIP are one-clock pulses registered on the free-running
 clock. DC_CLIP is the OR over the powered-up lanes and counts one per
 clipped sample clock.
+
+10.1.8 Verification
+~~~~~~~~~~~~~~~~~~~
+
+The unit tests run with ``python3 -m pytest dv/units/fe`` and compare every
+fe beat with the NumPy model of this section. The bound checker runs in
+every unit and top-level test. It states the AXI4-Stream source rules of
+the antenna inputs (tvalid held and tdata stable while tready is low) as
+assumptions and asserts the receiving side:
+
+* tready is low while rst_n is asserted,
+* outside reset, tready equals "lane powered down or holding fewer than 16
+  samples", with the lane's occupancy counted from its own pushes, pops and
+  flushes,
+* a lane never presents a sample it has not accepted,
+* one accepted sample per run, picked by an LFSR, stays in its lane and
+  leaves it once, in order, and with its data when DC removal was off as it
+  was accepted.
+
+The same properties are proved by ``make formal`` (dv/formal/fe) on mrx_fe
+with two antennas, with the source rules as assumptions. The lanes never
+branch on sample data, so each antenna carries a one-bit payload, and the
+tracked sample is the only one of its antenna with a payload of 1. A sample
+that is lost, duplicated or reordered then leaves the lane with the wrong
+payload at some pop. DC removal is held off so that a lane passes its
+samples unchanged. The clock gates are replaced by an always-open stand-in,
+and the proof asserts instead that both gates are enabled on every clock
+that moves a sample into, through or out of a powered lane and on every
+flush. A powered-down lane is frozen on purpose, and its content is flushed
+before it runs again. The results of ``make formal`` are listed in the
+table below.
+
+============================= ============ ===================================
+Check                         Engine       Result
+============================= ============ ===================================
+antenna inputs, unbounded     abc pdr      not closed (see below)
+antenna inputs, bounded       abc bmc3     no failure up to depth 40
+full lane (tready low)        smtbmc yices reached at step 20
+tracked sample leaves a full  smtbmc yices reached at step 20
+lane
+============================= ============ ===================================
+
+The unbounded proof is not closed, so ``make formal`` reports it as failed
+and the antenna inputs are checked to a depth of 40 cycles only. In a run
+of 48 minutes outside the 15-minute limit of ``make formal``, abc pdr proved
+15 of its 57 assertions and had neither proved nor refuted the others. The covers show
+that the bounded depth reaches a full lane.
