@@ -762,9 +762,10 @@ def test_sync_lost():
 
 half_subcarrier_large = pytest.mark.xfail(
     strict=False,
-    reason="large build: 3 to 6% of the hard decisions are wrong in every data symbol of both QPSK layers, "
+    reason="large build: 2 to 6% of the hard decisions are wrong in every data symbol of both QPSK layers, "
     "with saturated LLRs, at 2048 and 4096 points. Every LLR equals the bit-true model at 4096 points, and "
-    "2048 points with both tracking loops off gives the same errors, so neither the RTL nor tracking is the cause",
+    "2048 points with both tracking loops off gives the same errors, also with no frequency offset, so "
+    "neither the RTL, the tracking loops nor the offset is the cause",
 )
 
 
