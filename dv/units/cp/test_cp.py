@@ -891,8 +891,6 @@ async def test_power_change_no_drop(dut):
 # ----------------------------------------------------------------------------
 # pytest entries
 # ----------------------------------------------------------------------------
-REPO = Path(__file__).resolve().parents[3]
-
 # The small build runs every case of the module, which keeps the run directory
 # name short, and test_size_drop_large skips itself there.
 SMALL_TESTS = None
@@ -904,7 +902,7 @@ def _sources():
     import mrx_runner
 
     common = ["mrx_clock_gate.v", "mrx_ram_sp.v", "mrx_ram_1r1w.v"]
-    return [REPO / "rtl" / "common" / c for c in common] + mrx_runner.filelist("cp/cp.f")
+    return [mrx_runner.RTL / "common" / c for c in common] + mrx_runner.filelist("cp/cp.f")
 
 
 def _run(build, params, tests):
