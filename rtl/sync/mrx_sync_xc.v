@@ -75,7 +75,10 @@ module mrx_sync_xc #(
   // --------------------------------------------------------------------------
   // Sequence table
   // --------------------------------------------------------------------------
-  reg  [TAP_W-1:0] table_reg                                                   [0:2*TAPS-1];
+  // Both banks are flat vectors rather than an array, because every tap reads
+  // its own constant entry and an array would be built with 256 read ports
+  reg  [TAPS*TAP_W-1:0] bank0_reg;
+  reg  [TAPS*TAP_W-1:0] bank1_reg;
   reg              request_reg;
   reg              request_write_reg;
   reg  [      8:0] request_entry_reg;
@@ -94,6 +97,9 @@ module mrx_sync_xc #(
     end
   end
 
+  wire [TAP_W-1:0] request_word = request_entry_reg[8] ?
+      bank1_reg[request_entry_reg[7:0]*TAP_W+:TAP_W] : bank0_reg[request_entry_reg[7:0]*TAP_W+:TAP_W];
+
   always @(posedge clk) begin
     if (request) begin
       request_write_reg <= tbl_req_write;
@@ -102,9 +108,12 @@ module mrx_sync_xc #(
       request_data_reg  <= tbl_req_wdata[TAP_W-1:0];
     end
     if (request_reg) begin
-      if (request_write_reg && request_hit_reg) table_reg[request_entry_reg] <= request_data_reg;
+      if (request_write_reg && request_hit_reg) begin
+        if (request_entry_reg[8]) bank1_reg[request_entry_reg[7:0]*TAP_W+:TAP_W] <= request_data_reg;
+        else bank0_reg[request_entry_reg[7:0]*TAP_W+:TAP_W] <= request_data_reg;
+      end
       tbl_rsp_rdata <= (request_hit_reg && !request_write_reg) ?
-                       {{(32 - TAP_W) {1'b0}}, table_reg[request_entry_reg]} : 32'd0;
+                       {{(32 - TAP_W) {1'b0}}, request_word} : 32'd0;
     end
   end
 
@@ -116,7 +125,8 @@ module mrx_sync_xc #(
   generate
     for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
       wire used = ((tap / SEG_TAPS) < segment_count);
-      assign taps[tap*TAP_W+:TAP_W] = used ? table_reg[{bank, tap[7:0]}] : {TAP_W{1'b0}};
+      wire [TAP_W-1:0] entry = bank ? bank1_reg[tap*TAP_W+:TAP_W] : bank0_reg[tap*TAP_W+:TAP_W];
+      assign taps[tap*TAP_W+:TAP_W] = used ? entry : {TAP_W{1'b0}};
     end
   endgenerate
 
