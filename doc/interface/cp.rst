@@ -312,7 +312,7 @@ boundary and random ready, with the RAMs read in three clocks. It follows
 one chosen sample with the same properties as the bound checker, and a
 sample written into two windows is followed in both. It also checks stream
 contiguity and stability while a sof beat is held, and it carries pointer
-invariants of the lanes and the window queue, which are proved with the
+invariants of the lanes and the window queue, which are checked with the
 properties. The unbounded proof gives every beat a one-bit payload, 1 on
 the tracked beat and 0 elsewhere, and asserts that no other position of
 the link carries a 1. The lanes and the interleaver never branch on sample

@@ -367,7 +367,7 @@ module mrx_cp_window_harness (
   // --------------------------------------------------------------------------
   // Pointer invariants of the lanes and the queue
   // --------------------------------------------------------------------------
-  // These hold in every reachable state and are proved with the properties.
+  // These are checked with the properties, bounded and unbounded.
   // They rule out unreachable pointer states early, which the unbounded
   // engine would otherwise have to exclude one by one.
   localparam integer LANE_WORDS = 1 << (PTR_W - 1);
