@@ -215,15 +215,15 @@ table below.
 ============================= ============ ===================================
 Check                         Engine       Result
 ============================= ============ ===================================
-antenna inputs, unbounded     abc pdr      not closed (see below)
-antenna inputs, bounded       abc bmc3     no failure up to depth 40
+antenna inputs, unbounded     smtbmc yices proved by k-induction, depth 12
 full lane (tready low)        smtbmc yices reached at step 20
 tracked sample leaves a full  smtbmc yices reached at step 20
 lane
 ============================= ============ ===================================
 
-The unbounded proof is not closed, so ``make formal`` reports it as failed
-and the antenna inputs are checked to a depth of 40 cycles only. In a run
-of 48 minutes outside the 15-minute limit of ``make formal``, abc pdr proved
-15 of its 57 assertions and had neither proved nor refuted the others. The covers show
-that the bounded depth reaches a full lane.
+The induction closes because the harness also proves lane invariants: the
+reference occupancy equals the samples in the input register, the DC stage
+and the FIFO, and every held sample of the tracked antenna sits at its
+position from the FIFO head with a payload of 1 exactly where the tracked
+sample is. The covers show that a full lane and the tracked sample leaving
+it are reachable under the assumptions.

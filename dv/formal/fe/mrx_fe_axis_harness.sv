@@ -216,7 +216,7 @@ module mrx_fe_axis_props #(
   // --------------------------------------------------------------------------
   // Lane invariants
   // --------------------------------------------------------------------------
-  // These hold in every reachable state and are proved with the properties.
+  // These are proved with the properties.
   // They place every held sample of a lane at a position counted from the
   // FIFO head, which lets the unbounded engine close the tracking argument.
   localparam integer POSITIONS = 18;

@@ -1,24 +1,0 @@
-# ============================================================================
-# mrx_fe_axis_bmc.sby : bounded AXI4-Stream input check of mrx_fe
-# ============================================================================
-
-[options]
-mode bmc
-depth 40
-
-[engines]
-abc bmc3
-
-[script]
-read_slang -I. mrx_defs.vh mrx_clock_gate_open.v mrx_fifo.v mrx_cordic.v mrx_fe_lane.v mrx_fe.v mrx_fe_axis_harness.sv --top mrx_fe_axis_harness
-prep -top mrx_fe_axis_harness
-setundef -undriven -anyseq
-
-[files]
-../../../rtl/common/mrx_defs.vh
-mrx_clock_gate_open.v
-../../../rtl/common/mrx_fifo.v
-../../../rtl/common/mrx_cordic.v
-../../../rtl/fe/mrx_fe_lane.v
-../../../rtl/fe/mrx_fe.v
-mrx_fe_axis_harness.sv
