@@ -323,7 +323,7 @@ the table below.
 ============================= ============ ===================================
 Check                         Engine       Result
 ============================= ============ ===================================
-exactly-once, unbounded       abc pdr      not closed (see below)
+exactly-once, unbounded       smtbmc yices not closed (see below)
 exactly-once and stability,   smtbmc       no failure up to depth 25
 bounded                       bitwuzla
 tracked sample reaches link   smtbmc       reached at step 16
@@ -334,10 +334,12 @@ tracked sample in a marker    smtbmc       reached at step 19
 
 The unbounded proof is not closed, so ``make formal`` reports it as failed
 and the window FIFO and interleaver are checked to a depth of 25 cycles
-only, which covers about three windows of 4 samples. In a run of about an
-hour outside the 15-minute limit of ``make formal``, abc pdr proved 9 of its
-27 assertions and had neither proved nor refuted the others. Closing it
-needs invariants that place the tracked sample in the lane FIFO relative to
-the window the interleaver streams. The two lanes are driven directly, so
+only, which covers about three windows of 4 samples. k-induction to depth
+20 finds no failure in the base case, and the induction step fails on an
+unreachable state in which the twin of the tracked sample has been both
+seen and dropped, because the invariants do not yet tie the tracking state
+to the lane FIFO and the window that the interleaver streams. abc pdr, run for about
+an hour outside ``make formal``, proved 9 of the 27 assertions and had
+neither proved nor refuted the others. The two lanes are driven directly, so
 the framer's detection of a missed sample is covered by the unit tests and
 the bound checker only.

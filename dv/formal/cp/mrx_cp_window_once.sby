@@ -4,9 +4,10 @@
 
 [options]
 mode prove
+depth 20
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -I. -DONE_BIT_PAYLOAD -DSKIP_STABLE mrx_ram_sp.v mrx_ram_1r1w.v mrx_cp_lane.v mrx_cp_interleave.v mrx_cp_window_harness.sv --top mrx_cp_window_harness
