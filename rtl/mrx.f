@@ -30,6 +30,7 @@ ctl/mrx_ctl_dma.v
 ctl/mrx_ctl.v
 fe/mrx_fe_lane.v
 fe/mrx_fe.v
+sync/mrx_sync_cp_line.v
 sync/mrx_sync_cp.v
 sync/mrx_sync_freq.v
 sync/mrx_sync_xc.v

@@ -56,9 +56,9 @@ endmodule
 module mrx_sync_cp_checker (
     input wire        clk,
     input wire        rst_n,
-    input wire        s5_valid,
-    input wire [31:0] s5_pair,
-    input wire [31:0] delayed_g,
+    input wire        s3_valid_reg,
+    input wire [31:0] s3_new_reg,
+    input wire [31:0] s3_old_reg,
     input wire        polar_valid,
     input wire [50:0] polar_tag
 );
@@ -69,11 +69,40 @@ module mrx_sync_cp_checker (
 
   // Operand isolation of the product and limit multipliers
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      !s5_valid && $past(rst_n) |-> $stable(s5_pair));
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      !s5_valid && $past(rst_n) |-> $stable(delayed_g));
+      !s3_valid_reg && $past(rst_n) |-> $stable({s3_new_reg, s3_old_reg}));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !polar_valid && $past(rst_n) |-> $stable(polar_tag[47:32]));
+
+endmodule
+
+module mrx_sync_cp_line_checker #(
+    parameter integer WORD_ADDR_W = 11
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   take,
+    input wire [            1:0] take_lane,
+    input wire [WORD_ADDR_W-1:0] take_word,
+    input wire [WORD_ADDR_W-1:0] gather_word_reg,
+    input wire                   dirty_reg,
+    input wire                   fetch,
+    input wire                   stage_valid,
+    input wire [            2:0] land_valid_reg
+);
+
+  reg reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  // A gather word is written before a take moves past it
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      take && take_lane != 2'd0 && dirty_reg |-> take_word == gather_word_reg);
+
+  // Window-start fetches run only between windows
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fetch |-> !dirty_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      land_valid_reg[2] |-> !stage_valid);
 
 endmodule
 
@@ -126,5 +155,6 @@ endmodule
 
 bind mrx_sync mrx_sync_checker u_sync_checker (.*);
 bind mrx_sync_cp mrx_sync_cp_checker u_cp_checker (.*);
+bind mrx_sync_cp_line mrx_sync_cp_line_checker #(.WORD_ADDR_W(WORD_ADDR_W)) u_line_checker (.*);
 bind mrx_sync_xc mrx_sync_xc_checker u_xc_checker (.*);
 bind mrx_sync_freq mrx_sync_freq_checker u_freq_checker (.*);

@@ -42,8 +42,6 @@ module mrx_sync_cp #(
   // Widths
   // --------------------------------------------------------------------------
   localparam integer ANT_BITS = (NUM_ANT > 2) ? 2 : 1;
-  localparam integer DELAY_ADDR_W = ANT_BITS + FFT_LOG2_MAX;
-  localparam integer GUARD_ADDR_W = ANT_BITS + FFT_LOG2_MAX - 2;
   localparam integer SMALL_W = 8;
   localparam integer TERM_W = 2 * SMALL_W + 2;
   localparam integer SUM_W = 32;
@@ -138,18 +136,17 @@ module mrx_sync_cp #(
   assign taking = take;
 
   // Stage 0
-  reg                     s0_valid_reg;
-  reg  [     SMALL_W-1:0] s0_i_reg;
-  reg  [     SMALL_W-1:0] s0_q_reg;
-  reg  [    ANT_BITS-1:0] s0_ant_reg;
-  reg  [            31:0] s0_index_reg;
-  reg  [            31:0] s0_offset_reg;
-  reg                     s0_last_reg;
-  reg                     s0_first_reg;
-  reg                     s0_tag_reg;
-  wire [     SMALL_W-1:0] take_i = reduce(fe_data[15:0], sample_shift);
-  wire [     SMALL_W-1:0] take_q = reduce(fe_data[31:16], sample_shift);
-  wire [FFT_LOG2_MAX-1:0] delayed_index = fe_index[FFT_LOG2_MAX-1:0] - fft_size[FFT_LOG2_MAX-1:0];
+  reg                 s0_valid_reg;
+  reg  [ SMALL_W-1:0] s0_i_reg;
+  reg  [ SMALL_W-1:0] s0_q_reg;
+  reg  [ANT_BITS-1:0] s0_ant_reg;
+  reg  [        31:0] s0_index_reg;
+  reg  [        31:0] s0_offset_reg;
+  reg                 s0_last_reg;
+  reg                 s0_first_reg;
+  reg                 s0_tag_reg;
+  wire [ SMALL_W-1:0] take_i = reduce(fe_data[15:0], sample_shift);
+  wire [ SMALL_W-1:0] take_q = reduce(fe_data[31:16], sample_shift);
 
   always @(posedge clk) begin
     if (!rst_n) s0_valid_reg <= 1'b0;
@@ -158,65 +155,122 @@ module mrx_sync_cp #(
 
   always @(posedge clk) begin
     if (take) begin
-      s0_i_reg          <= take_i;
-      s0_q_reg          <= take_q;
-      s0_ant_reg        <= fe_ant[ANT_BITS-1:0];
-      s0_index_reg      <= fe_index;
-      s0_offset_reg     <= (armed_reg && !track) ? (32'd0 - fft_size) : offset_now;
-      s0_last_reg       <= is_highest;
-      s0_first_reg      <= first_now;
-      s0_tag_reg        <= search_tag_reg;
+      s0_i_reg      <= take_i;
+      s0_q_reg      <= take_q;
+      s0_ant_reg    <= fe_ant[ANT_BITS-1:0];
+      s0_index_reg  <= fe_index;
+      s0_offset_reg <= (armed_reg && !track) ? (32'd0 - fft_size) : offset_now;
+      s0_last_reg   <= is_highest;
+      s0_first_reg  <= first_now;
+      s0_tag_reg    <= search_tag_reg;
     end
   end
 
   // --------------------------------------------------------------------------
   // Delay lines
   // --------------------------------------------------------------------------
-  // Both lines are addressed by the index modulo their depth, so a sample
-  // taken for one search serves the next one whatever its N and G. The N
-  // line takes its request in the take cycle, and its input registers stand
-  // in for stage 0, so x(k-N) still arrives in stage 2.
-  wire [2*SMALL_W-1:0] delayed_n;
+  // Each antenna keeps its reduced samples in a ring of 2 N_max, four to a
+  // word of one single-port RAM, addressed by the index modulo the ring, so a
+  // sample taken for one search serves the next one whatever its N and G.
+  // Each taken sample makes at most one access in the take cycle, chosen by
+  // its lane k mod 4. Lane 0 writes the gathered word, and lanes 1 to 3 read
+  // the words of x(k-N), x(k-G) and x(k-N-G) for the next word.
+  localparam integer WORD_ADDR_W = FFT_LOG2_MAX - 1;
+  localparam integer SAMPLE_W = 2 * SMALL_W;
+  localparam integer WORD_W = 4 * SAMPLE_W;
 
-  mrx_ram_1r1w #(
-      .DATA_W   (2 * SMALL_W),
-      .DEPTH    (NUM_ANT << FFT_LOG2_MAX),
-      .ADDR_W   (DELAY_ADDR_W),
-      .INPUT_REG(1)
-  ) u_delay_n (
-      .clk      (clk),
-      .wr_enable(take),
-      .wr_addr  ({fe_ant[ANT_BITS-1:0], fe_index[FFT_LOG2_MAX-1:0]}),
-      .wr_data  ({take_q, take_i}),
-      .rd_enable(take),
-      .rd_addr  ({fe_ant[ANT_BITS-1:0], delayed_index}),
-      .rd_data  (delayed_n)
-  );
+  wire [            1:0] take_lane = fe_index[1:0];
+  wire [WORD_ADDR_W-1:0] take_word = fe_index[FFT_LOG2_MAX:2];
+  wire [WORD_ADDR_W-1:0] n_words = fft_size[FFT_LOG2_MAX:2];
+  wire [WORD_ADDR_W-1:0] g_words = guard_size[FFT_LOG2_MAX:2];
 
-  wire [FFT_LOG2_MAX-3:0] guard_index = s0_index_reg[FFT_LOG2_MAX-3:0] - guard_size[FFT_LOG2_MAX-3:0];
+  // Words behind the taken word, by lane
+  reg  [WORD_ADDR_W-1:0] lane_back_reg                        [0:3];
+  reg                    guard_four_reg;
 
-  reg s1_valid_reg;
-  reg s2_valid_reg;
-  reg [2*SMALL_W-1:0] s1_sample_reg;
-  reg [2*SMALL_W-1:0] s2_sample_reg;
-  reg [GUARD_ADDR_W-1:0] s1_guard_write_reg;
-  reg [GUARD_ADDR_W-1:0] s2_guard_write_reg;
-  reg [GUARD_ADDR_W-1:0] s1_guard_read_reg;
-  reg [GUARD_ADDR_W-1:0] s2_guard_read_reg;
-  reg [31:0] s1_index_reg;
-  reg [31:0] s2_index_reg;
-  reg s1_last_reg;
-  reg s2_last_reg;
-  reg s1_first_reg;
-  reg s1_tag_reg;
-  reg s2_first_reg;
-  reg s2_tag_reg;
-  reg s1_add_reg;
-  reg s2_add_reg;
-  reg s1_sub_reg;
-  reg s2_sub_reg;
-  reg [31:0] s1_window_offset_reg;
-  reg [31:0] s2_window_offset_reg;
+  always @(posedge clk) begin
+    lane_back_reg[0] <= {{(WORD_ADDR_W - 1) {1'b0}}, 1'b1};
+    lane_back_reg[1] <= n_words - 1'b1;
+    lane_back_reg[2] <= g_words - 1'b1;
+    lane_back_reg[3] <= n_words + g_words - 1'b1;
+    guard_four_reg   <= (g_words == {{(WORD_ADDR_W - 1) {1'b0}}, 1'b1});
+  end
+
+  // Window-start fetch
+  // A tracking search fetches the words of x(q-N) once an untaken beat lies
+  // eight periods past q-N, so both words are complete in the RAM.
+  reg  [31:0] fetch_from_reg;
+  // The low bits of the distance are below the eight-period margin
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] fetch_distance = fe_index - fetch_from_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        fetch_past = lane_beat & ~take & ~fetch_distance[31] & (|fetch_distance[30:3]);
+
+  always @(posedge clk) begin
+    if (arm && track) fetch_from_reg <= origin - fft_size;
+  end
+
+  wire [   WORD_ADDR_W-1:0] read_addr = take_word - lane_back_reg[take_lane];
+  wire [NUM_ANT*WORD_W-1:0] line_word_n;
+  wire [NUM_ANT*WORD_W-1:0] line_word_g;
+  wire [NUM_ANT*WORD_W-1:0] line_word_ng;
+  wire [       NUM_ANT-1:0] line_busy;
+  reg                       s2_valid_reg;
+  reg  [      ANT_BITS-1:0] s2_ant_reg;
+  reg  [              31:0] s2_index_reg;
+
+  genvar line;
+  generate
+    for (line = 0; line < NUM_ANT; line = line + 1) begin : g_line
+      localparam integer LINE = line;
+      wire is_line = (fe_ant[ANT_BITS-1:0] == LINE[ANT_BITS-1:0]);
+
+      mrx_sync_cp_line #(
+          .FFT_LOG2_MAX(FFT_LOG2_MAX),
+          .SAMPLE_W    (SAMPLE_W)
+      ) u_line (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .take           (take & is_line),
+          .idle           (~take),
+          .take_lane      (take_lane),
+          .take_word      (take_word),
+          .read_addr      (read_addr),
+          .take_sample    ({take_q, take_i}),
+          .fetch_arm      (arm),
+          .fetch_track    (track),
+          .fetch_past     (fetch_past & is_line),
+          .fetch_addr     (fetch_from_reg[FFT_LOG2_MAX:2]),
+          .fetch_lane_zero(fetch_from_reg[1:0] == 2'd0),
+          .stage_valid    (s2_valid_reg && (s2_ant_reg == LINE[ANT_BITS-1:0])),
+          .stage_lane     (s2_index_reg[1:0]),
+          .guard_four     (guard_four_reg),
+          .word_n         (line_word_n[line*WORD_W+:WORD_W]),
+          .word_g         (line_word_g[line*WORD_W+:WORD_W]),
+          .word_ng        (line_word_ng[line*WORD_W+:WORD_W]),
+          .busy           (line_busy[line])
+      );
+    end
+  endgenerate
+
+  // Stages 1 and 2
+  reg                s1_valid_reg;
+  reg [SAMPLE_W-1:0] s1_sample_reg;
+  reg [SAMPLE_W-1:0] s2_sample_reg;
+  reg [ANT_BITS-1:0] s1_ant_reg;
+  reg [        31:0] s1_index_reg;
+  reg                s1_last_reg;
+  reg                s2_last_reg;
+  reg                s1_first_reg;
+  reg                s1_tag_reg;
+  reg                s2_first_reg;
+  reg                s2_tag_reg;
+  reg                s1_add_reg;
+  reg                s2_add_reg;
+  reg                s1_sub_reg;
+  reg                s2_sub_reg;
+  reg [        31:0] s1_window_offset_reg;
+  reg [        31:0] s2_window_offset_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -231,8 +285,7 @@ module mrx_sync_cp #(
   always @(posedge clk) begin
     if (s0_valid_reg) begin
       s1_sample_reg        <= {s0_q_reg, s0_i_reg};
-      s1_guard_write_reg   <= {s0_ant_reg, s0_index_reg[FFT_LOG2_MAX-3:0]};
-      s1_guard_read_reg    <= {s0_ant_reg, guard_index};
+      s1_ant_reg           <= s0_ant_reg;
       s1_index_reg         <= s0_index_reg;
       s1_last_reg          <= s0_last_reg;
       s1_first_reg         <= s0_first_reg;
@@ -243,8 +296,7 @@ module mrx_sync_cp #(
     end
     if (s1_valid_reg) begin
       s2_sample_reg        <= s1_sample_reg;
-      s2_guard_write_reg   <= s1_guard_write_reg;
-      s2_guard_read_reg    <= s1_guard_read_reg;
+      s2_ant_reg           <= s1_ant_reg;
       s2_index_reg         <= s1_index_reg;
       s2_last_reg          <= s1_last_reg;
       s2_first_reg         <= s1_first_reg;
@@ -255,85 +307,60 @@ module mrx_sync_cp #(
     end
   end
 
-  // Pairs of x(k) and x(k-N) wait G samples to leave the running sum
-  wire [4*SMALL_W-1:0] delayed_g;
+  // Delayed samples of the stage-2 sample
+  wire [          1:0] s2_lane = s2_index_reg[1:0];
+  wire [   WORD_W-1:0] word_n = line_word_n[s2_ant_reg*WORD_W+:WORD_W];
+  wire [   WORD_W-1:0] word_g = line_word_g[s2_ant_reg*WORD_W+:WORD_W];
+  wire [   WORD_W-1:0] word_ng = line_word_ng[s2_ant_reg*WORD_W+:WORD_W];
 
-  mrx_ram_1r1w #(
-      .DATA_W   (4 * SMALL_W),
-      .DEPTH    (NUM_ANT << (FFT_LOG2_MAX - 2)),
-      .ADDR_W   (GUARD_ADDR_W),
-      .INPUT_REG(1)
-  ) u_delay_g (
-      .clk      (clk),
-      .wr_enable(s2_valid_reg),
-      .wr_addr  (s2_guard_write_reg),
-      .wr_data  ({delayed_n, s2_sample_reg}),
-      .rd_enable(s2_valid_reg),
-      .rd_addr  (s2_guard_read_reg),
-      .rd_data  (delayed_g)
-  );
-
-  // Stages 3 to 5 only wait for the G line, so they carry one packed word
-  localparam integer LAG_W = 4 * SMALL_W + 32 + 5 + 32;
-  localparam integer LAG_STAGES = 3;
-
-  reg  [LAG_STAGES-1:0] lag_valid_reg;
-  reg  [     LAG_W-1:0] lag_reg       [0:LAG_STAGES-1];
-  integer               lag;
+  // Stage 3
+  reg                  s3_valid_reg;
+  reg  [4*SMALL_W-1:0] s3_new_reg;
+  reg  [4*SMALL_W-1:0] s3_old_reg;
+  reg  [         31:0] s3_index_reg;
+  reg                  s3_last_reg;
+  reg                  s3_first_reg;
+  reg                  s3_tag_reg;
+  reg                  s3_add_reg;
+  reg                  s3_sub_reg;
+  reg  [         31:0] s3_window_offset_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) lag_valid_reg <= {LAG_STAGES{1'b0}};
-    else lag_valid_reg <= {lag_valid_reg[LAG_STAGES-2:0], s2_valid_reg};
+    if (!rst_n) s3_valid_reg <= 1'b0;
+    else s3_valid_reg <= s2_valid_reg;
   end
 
   always @(posedge clk) begin
     if (s2_valid_reg) begin
-      lag_reg[0] <= {
-        s2_window_offset_reg,
-        s2_sub_reg,
-        s2_add_reg,
-        s2_tag_reg,
-        s2_first_reg,
-        s2_last_reg,
-        s2_index_reg,
-        delayed_n,
-        s2_sample_reg
-      };
-    end
-    for (lag = 1; lag < LAG_STAGES; lag = lag + 1) begin
-      if (lag_valid_reg[lag-1]) lag_reg[lag] <= lag_reg[lag-1];
+      s3_new_reg <= {word_n[s2_lane*SAMPLE_W+:SAMPLE_W], s2_sample_reg};
+      s3_old_reg <= {word_ng[s2_lane*SAMPLE_W+:SAMPLE_W], word_g[s2_lane*SAMPLE_W+:SAMPLE_W]};
+      s3_index_reg <= s2_index_reg;
+      s3_last_reg <= s2_last_reg;
+      s3_first_reg <= s2_first_reg;
+      s3_tag_reg <= s2_tag_reg;
+      s3_add_reg <= s2_add_reg;
+      s3_sub_reg <= s2_sub_reg;
+      s3_window_offset_reg <= s2_window_offset_reg;
     end
   end
-
-  wire                 s5_valid = lag_valid_reg[LAG_STAGES-1];
-  wire [4*SMALL_W-1:0] s5_pair;
-  wire [         31:0] s5_index;
-  wire                 s5_last;
-  wire                 s5_first;
-  wire                 s5_tag;
-  wire                 s5_add;
-  wire                 s5_sub;
-  wire [         31:0] s5_window_offset;
-
-  assign {s5_window_offset, s5_sub, s5_add, s5_tag, s5_first, s5_last, s5_index, s5_pair} =
-      lag_reg[LAG_STAGES-1];
 
   // --------------------------------------------------------------------------
   // Products
   // --------------------------------------------------------------------------
-  // Each pair is {x(k-N) Q, x(k-N) I, x(k) Q, x(k) I}
-  wire signed [SMALL_W-1:0] new_ai = s5_pair[SMALL_W-1:0];
-  wire signed [SMALL_W-1:0] new_aq = s5_pair[2*SMALL_W-1:SMALL_W];
-  wire signed [SMALL_W-1:0] new_bi = s5_pair[3*SMALL_W-1:2*SMALL_W];
-  wire signed [SMALL_W-1:0] new_bq = s5_pair[4*SMALL_W-1:3*SMALL_W];
-  wire signed [SMALL_W-1:0] old_ai = delayed_g[SMALL_W-1:0];
-  wire signed [SMALL_W-1:0] old_aq = delayed_g[2*SMALL_W-1:SMALL_W];
-  wire signed [SMALL_W-1:0] old_bi = delayed_g[3*SMALL_W-1:2*SMALL_W];
-  wire signed [SMALL_W-1:0] old_bq = delayed_g[4*SMALL_W-1:3*SMALL_W];
+  // The new pair is {x(k-N), x(k)} and the old pair {x(k-N-G), x(k-G)}, each
+  // sample {Q, I}
+  wire signed [SMALL_W-1:0] new_ai = s3_new_reg[SMALL_W-1:0];
+  wire signed [SMALL_W-1:0] new_aq = s3_new_reg[2*SMALL_W-1:SMALL_W];
+  wire signed [SMALL_W-1:0] new_bi = s3_new_reg[3*SMALL_W-1:2*SMALL_W];
+  wire signed [SMALL_W-1:0] new_bq = s3_new_reg[4*SMALL_W-1:3*SMALL_W];
+  wire signed [SMALL_W-1:0] old_ai = s3_old_reg[SMALL_W-1:0];
+  wire signed [SMALL_W-1:0] old_aq = s3_old_reg[2*SMALL_W-1:SMALL_W];
+  wire signed [SMALL_W-1:0] old_bi = s3_old_reg[3*SMALL_W-1:2*SMALL_W];
+  wire signed [SMALL_W-1:0] old_bq = s3_old_reg[4*SMALL_W-1:3*SMALL_W];
 
   reg                       p_valid_reg;
-  reg signed  [ TERM_W-1:0] p_new_reg                                   [0:7];
-  reg signed  [ TERM_W-1:0] p_old_reg                                   [0:7];
+  reg signed  [ TERM_W-1:0] p_new_reg                                  [0:7];
+  reg signed  [ TERM_W-1:0] p_old_reg                                  [0:7];
   reg         [       31:0] p_index_reg;
   reg                       p_last_reg;
   reg                       p_first_reg;
@@ -344,11 +371,11 @@ module mrx_sync_cp #(
 
   always @(posedge clk) begin
     if (!rst_n) p_valid_reg <= 1'b0;
-    else p_valid_reg <= s5_valid;
+    else p_valid_reg <= s3_valid_reg;
   end
 
   always @(posedge clk) begin
-    if (s5_valid) begin
+    if (s3_valid_reg) begin
       p_new_reg[0]        <= new_ai * new_bi;
       p_new_reg[1]        <= new_aq * new_bq;
       p_new_reg[2]        <= new_aq * new_bi;
@@ -365,13 +392,13 @@ module mrx_sync_cp #(
       p_old_reg[5]        <= old_aq * old_aq;
       p_old_reg[6]        <= old_bi * old_bi;
       p_old_reg[7]        <= old_bq * old_bq;
-      p_index_reg         <= s5_index;
-      p_last_reg          <= s5_last;
-      p_first_reg         <= s5_first;
-      p_tag_reg           <= s5_tag;
-      p_add_reg           <= s5_add;
-      p_sub_reg           <= s5_sub;
-      p_window_offset_reg <= s5_window_offset;
+      p_index_reg         <= s3_index_reg;
+      p_last_reg          <= s3_last_reg;
+      p_first_reg         <= s3_first_reg;
+      p_tag_reg           <= s3_tag_reg;
+      p_add_reg           <= s3_add_reg;
+      p_sub_reg           <= s3_sub_reg;
+      p_window_offset_reg <= s3_window_offset_reg;
     end
   end
 
@@ -618,7 +645,7 @@ module mrx_sync_cp #(
                          {{(INFLIGHT_W - 1) {1'b0}}, polar_valid};
   end
 
-  assign busy = arm | s0_valid_reg | s1_valid_reg | s2_valid_reg | (|lag_valid_reg) |
+  assign busy = arm | (|line_busy) | s0_valid_reg | s1_valid_reg | s2_valid_reg | s3_valid_reg |
                 p_valid_reg | t_valid_reg | d_valid_reg | sum_valid_reg | vector_valid_reg |
                 (inflight_reg != {INFLIGHT_W{1'b0}}) | limit_valid_reg | done;
 

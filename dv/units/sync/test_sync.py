@@ -414,10 +414,11 @@ async def wait_after_timed_out_start(dut):
 # ----------------------------------------------------------------------------
 SOURCES = [
     "rtl/common/mrx_clock_gate.v",
-    "rtl/common/mrx_ram_1r1w.v",
-    "rtl/common/mrx_ram_1r1w_macro.v",
+    "rtl/common/mrx_ram_sp.v",
+    "rtl/common/mrx_ram_sp_macro.v",
     "rtl/common/mrx_lzc.v",
     "rtl/common/mrx_cordic.v",
+    "rtl/sync/mrx_sync_cp_line.v",
     "rtl/sync/mrx_sync_cp.v",
     "rtl/sync/mrx_sync_freq.v",
     "rtl/sync/mrx_sync_xc.v",
