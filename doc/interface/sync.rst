@@ -163,13 +163,46 @@ turn. The peak is the first candidate with the largest abs(Ps), and it is
 accepted when abs(Ps) * 2^16 >= Es * CP_THRESH.
 
 The running sums need x(j-N) for every summed period, so every sample from
-q - N on must have been taken. Samples are written into a delay line of
-N_max samples per antenna at the index modulo N_max, and each product pair
-into a line of N_max/4 pairs at the index modulo N_max/4, both in 1R1W RAM.
-The lines therefore do not depend on N or G, and a search can use samples
-that were taken for an earlier one. A search evaluates only candidates of
-beats taken after it was armed, so a search that is abandoned while its beats
-are still in the pipeline leaves no trace in the next one.
+q - N on must have been taken. Every antenna keeps its taken samples in a
+ring of 2 N_max samples, four to a 64-bit word of one single-port RAM
+(mrx_ram_sp with INPUT_REG = 1), at the index modulo 2 N_max. The ring
+does not depend on N or G, and a search can use samples that were taken for
+an earlier one. A sample k uses x(k-N), x(k-G) and x(k-N-G) from the ring.
+
+The port is shared by time. Each taken beat makes at most one access, chosen
+by its lane k mod 4, as the table below lists. A read lands three clocks
+later, as the beat reaches the stage that selects its delayed samples, and
+serves the next word of the antenna.
+
+====== ============================================================
+Lane   Access in the clock of the taken beat
+====== ============================================================
+0      write of the gathered word, if it holds unwritten samples
+1      read of the word of x(k-N) for the next word
+2      read of the word of x(k-G) for the next word
+3      read of the word of x(k-N-G) for the next word
+====== ============================================================
+
+Every taken sample is placed in a gather word of its antenna. A clock on
+which no beat is taken writes a gather word that holds unwritten samples, so
+a word cut by the end of a window reaches the RAM before the next window.
+The gather keeps its samples after that write, and a later beat of the same
+word is merged before the word is written again. At G = 4 the x(k-G) word of
+the next word is the gathered word itself, which is taken from a copy made on
+lane 3 instead of from the RAM.
+
+A tracking search sums x(q-N) from its first beat q, which opens a new window
+after a gap in which no beat is taken, so no lane slot has read its word. On
+a tracking arm each antenna therefore reads the word of x(q-N), and the next
+word when q is not a word start, on clocks without a taken beat of that
+antenna. The reads start after the first untaken beat at least eight periods
+past q - N and the write of the gather word, and land before q is taken
+because the gap is at least N/2 periods. Products that are not summed (before
+q for x(k-N), before q + G for the other two) may use stale words.
+
+A search evaluates only candidates of beats taken after it was armed, so a
+search that is abandoned while its beats are still in the pipeline leaves no
+trace in the next one.
 
 In acquisition the search begins on the first used beat of the lowest used
 antenna after START, with index s0, and takes every period from s0 to its
@@ -347,7 +380,11 @@ firmware sets FRAME_EN.
 
 The SYNC_CP gate is enabled on every clock on which the CP autocorrelator
 takes a beat, on the clock that arms a search and while its pipeline holds a
-beat, which ends at most 48 clocks after the last beat taken. The SYNC_XC
+beat, which ends at most 48 clocks after the last beat taken. It is also
+enabled while a gather word holds unwritten samples, and from a tracking arm
+until the window-start reads of 10.2.5 have landed, which for the first
+search of a tracking run covers the periods between the start pulse and its
+first window. The SYNC_XC
 gate is enabled on every clock on which the cross-correlator takes a beat,
 on an arming clock, while its pipeline or the acceptance step holds work,
 which ends at most 160 clocks after the last beat taken, and on a SYNC_SEQ
@@ -365,7 +402,7 @@ operands are unchanged on every clock with its valid low.
 Multiplier       Operands                               Valid
 ================ ====================================== =====================
 CP products      x(k), x(k-N) of a new pair             pair enters the sums
-CP products      pair leaving the sums, from the G line same
+CP products      x(k-G), x(k-N-G) leaving the sums      same
 CP limit         Es of a candidate, CP_THRESH           CORDIC output
 XC taps          sample history of one antenna, taps    tap stage
 XC squares       segment sums of one antenna            square stage
