@@ -24,7 +24,9 @@ that those sections leave open.
 Port                  Dir    Width   Description
 ===================== ====== ======= ==========================================
 ls_tfit_valid         out    1       an antenna frame or marker is complete
-ls_tfit_desc          out    176     its descriptor
+ls_tfit_open          out    1       an antenna frame is opened
+ls_tfit_pilot         out    1       one pilot of the open frame is written
+ls_tfit_desc          out    176     descriptor of the frame or marker
 ls_tfit_ant           out    2       its antenna
 ls_tfit_slot          out    4       its history slot (0 for a marker)
 tfit_hist_rd_en       in     1       history read request
@@ -109,11 +111,17 @@ or four clusters in one read. Past the last pilot of a slot the lanes hold
 whatever the store contains. A preamble slot is read in groups of four
 pilots, and the 9-bit cluster field reaches its first 2048 pilots only.
 Reads may be issued on every cycle, and a read of a pilot in the cycle it is
-written returns the old value, so a slot must be read only after its frame
-has been reported on ls_tfit_valid.
+written returns the old value. A pilot may be read from the cycle after its
+ls_tfit_pilot pulse.
 
-ls_tfit_valid pulses once per START/END pair from mrx_map, after the last
-pilot of the frame is written, and once per marker.
+The notices to mrx_tfit keep the order of the map_ls beats. ls_tfit_open
+pulses once per START from mrx_map, after every pilot of the frames before
+it is written and before the first pilot of its own frame. ls_tfit_pilot
+pulses once per pilot written into the history, one cycle after the write
+is presented to the store. ls_tfit_valid pulses once per END, after the
+last pilot of the frame is written, and once per marker. ls_tfit_desc,
+ls_tfit_ant and ls_tfit_slot belong to the latest ls_tfit_open or
+ls_tfit_valid pulse, and two of these pulses never fall in one cycle.
 
 10.6.4 Common phase error
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -35,11 +35,20 @@ and lookahead, W = lb + la + 1 is the window length, window term i (0 to
 W - 1) is symbol m - lb + i and its time is t = i - lb. The pattern row of a
 symbol is BURST_SYM mod P.
 
-The fit of m for antenna a starts once antenna a of symbol m + la is in the
-history. When the segment end is known before m + LA has arrived, la is
-already clipped, so every remaining fit of the segment starts without waiting
-for a later symbol. Fits run in symbol order and, within a symbol, in
-ascending order of the antennas in ANT_MASK.
+The fit of m for antenna a starts once mrx_ls has opened antenna a's frame
+of symbol m + la (ls_tfit_open, section 10.6.3), so the fit runs while that
+frame is mapped. Its reads of each cluster, or pair of clusters in pair
+mode, wait until the frame's pilots up to the end of the last of those
+clusters are written. The read of ordinals o to o + k - 1 is held until
+ls_tfit_pilot has counted (o + k) * t pilots of the open frame, where t is
+the number of pilots per cluster of the frame's pattern row, and the hold
+ends at once when the frame's END notice (ls_tfit_valid) arrives. Every
+other window symbol is complete by then, because mrx_ls writes frames in
+symbol order and, within a symbol, in antenna order. When the segment end
+is known before m + LA has arrived, la is already clipped, so every
+remaining fit of the segment starts without waiting for a later symbol.
+Fits run in symbol order and, within a symbol, in ascending order of the
+antennas in ANT_MASK.
 
 10.7.2 Shape selection
 ~~~~~~~~~~~~~~~~~~~~~~
