@@ -34,6 +34,8 @@ module mrx_ls #(
     output reg                     ls_map_hist_free,
     // link to mrx_tfit
     output reg                     ls_tfit_valid,
+    output reg                     ls_tfit_open,
+    output reg                     ls_tfit_pilot,
     output reg  [ `MRX_DESC_W-1:0] ls_tfit_desc,
     output reg  [             1:0] ls_tfit_ant,
     output reg  [             3:0] ls_tfit_slot,
@@ -68,8 +70,8 @@ module mrx_ls #(
 );
 
   localparam integer PTR_W = FFT_LOG2_MAX + 2;
-  localparam integer NOTE_W = `MRX_DESC_W + 2 + 4;
-  localparam integer NOTE_DEPTH = 4;
+  localparam integer NOTE_W = 1 + `MRX_DESC_W + 2 + 4;
+  localparam integer NOTE_DEPTH = 8;
 
   localparam [1:0] BEAT_PILOT = 2'd0;
   localparam [1:0] BEAT_START = 2'd1;
@@ -132,6 +134,7 @@ module mrx_ls #(
   wire in_pilot = in_valid_reg & (in_type_reg == BEAT_PILOT);
   wire in_start = in_valid_reg & (in_type_reg == BEAT_START);
   wire in_note = in_valid_reg & ((in_type_reg == BEAT_END) | (in_type_reg == BEAT_MARKER));
+  wire in_notice = in_note | in_start;
   wire in_marker = in_valid_reg & (in_type_reg == BEAT_MARKER);
   wire in_data_symbol = (in_desc_reg[`MRX_DESC_KIND] == `MRX_KIND_DATA) & ~in_desc_reg[`MRX_DESC_DROP];
   wire in_preamble = (in_desc_reg[`MRX_DESC_KIND] == `MRX_KIND_PREAMBLE);
@@ -183,18 +186,18 @@ module mrx_ls #(
   ) u_raw (
       .clk      (gated_clk),
       .rst_n    (rst_n),
-      .in_valid (in_pilot | in_note | ml_start),
+      .in_valid (in_pilot | in_notice),
       .in_data  (in_data_reg),
       .in_seq   (in_seq_reg),
       .in_rboost(pilot_rboost),
-      .in_tag   ({ml_tag, in_note, tag_ant, pilot_addr}),
+      .in_tag   ({ml_tag, in_notice, tag_ant, pilot_addr}),
       .out_valid(raw_valid),
       .out_raw  (raw_data),
       .out_tag  (raw_tag)
   );
 
   wire              raw_note = raw_valid & raw_tag[TAG_W-6];
-  wire              raw_start = raw_valid & raw_tag[TAG_W-2];
+  wire              raw_start = raw_valid & raw_tag[TAG_W-1] & raw_tag[TAG_W-2];
   wire              raw_write = raw_valid & ~raw_tag[TAG_W-6] & ~raw_tag[TAG_W-2];
   wire [       1:0] raw_ant = raw_tag[PTR_W+:2];
   wire [ PTR_W-1:0] raw_addr = raw_tag[PTR_W-1:0];
@@ -206,39 +209,46 @@ module mrx_ls #(
   // Ready and level are observed by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire              note_ready;
-  wire [NOTE_W-1:0] note_data;
-  wire [       2:0] note_level;
+  wire [       3:0] note_level;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [NOTE_W-1:0] note_data;
   wire [       3:0] note_slot = in_marker ? 4'd0 : in_slot_reg;
+  wire              note_open = note_data[NOTE_W-1];
 
-  // END and MARKER wait here while their token follows the last pilot through u_raw
+  // START, END and MARKER wait here while their token follows the pilots before them through u_raw
   mrx_fifo #(
       .DATA_W (NOTE_W),
       .DEPTH  (NOTE_DEPTH),
-      .LEVEL_W(3)
+      .LEVEL_W(4)
   ) u_notes (
       .clk    (gated_clk),
       .rst_n  (rst_n),
-      .s_valid(in_note),
+      .s_valid(in_notice),
       .s_ready(note_ready),
-      .s_data ({in_desc_reg, in_ant_reg, note_slot}),
+      .s_data ({in_start, in_desc_reg, in_ant_reg, note_slot}),
       .m_valid(note_valid),
       .m_ready(raw_note),
       .m_data (note_data),
       .level  (note_level)
   );
 
+  // A frame is announced at its START and reported at its END, and every
+  // history write is counted, so mrx_tfit can read clusters of an open frame
   always @(posedge gated_clk) begin
     if (!rst_n) begin
       ls_tfit_valid <= 1'b0;
+      ls_tfit_open  <= 1'b0;
+      ls_tfit_pilot <= 1'b0;
     end else begin
-      ls_tfit_valid <= raw_note;
+      ls_tfit_valid <= raw_note & !note_open;
+      ls_tfit_open  <= raw_note & note_open;
+      ls_tfit_pilot <= raw_write;
     end
   end
 
   always @(posedge gated_clk) begin
     if (raw_note) begin
-      ls_tfit_desc <= note_data[NOTE_W-1-:`MRX_DESC_W];
+      ls_tfit_desc <= note_data[NOTE_W-2-:`MRX_DESC_W];
       ls_tfit_ant  <= note_data[5:4];
       ls_tfit_slot <= note_data[3:0];
     end
@@ -285,7 +295,7 @@ module mrx_ls #(
       ls_ffit_first <= raw_tag[TAG_W-4];
       ls_ffit_layer <= raw_tag[TAG_W-5];
       ls_ffit_raw   <= raw_data;
-      ls_ffit_desc  <= raw_tag[TAG_W-2] ? start_desc : note_data[NOTE_W-1-:`MRX_DESC_W];
+      ls_ffit_desc  <= raw_tag[TAG_W-2] ? start_desc : note_data[NOTE_W-2-:`MRX_DESC_W];
     end
   end
 
@@ -376,7 +386,7 @@ module mrx_ls #(
     end
   end
 
-  wire raw_busy = in_valid_reg | note_valid | ls_tfit_valid | ls_ffit_valid;
+  wire raw_busy = in_valid_reg | note_valid | ls_tfit_valid | ls_tfit_open | ls_tfit_pilot | ls_ffit_valid;
 
   assign gate_enable = ~rst_n | map_ls_valid | raw_busy | tfit_hist_rd_en | hist_busy | tfit_hist_free |
       ls_map_hist_free | tfit_ls_valid | cpe_busy | (ls_eq_cpe_valid & eq_ls_cpe_ready) | ffit_ls_cpe_valid;
