@@ -294,6 +294,8 @@ module mrx_top #(
   wire [          32*NUM_ANT-1:0] map_rebuf_rd_data;
 
   wire                            ls_tfit_valid;
+  wire                            ls_tfit_open;
+  wire                            ls_tfit_pilot;
   wire [              DESC_W-1:0] ls_tfit_desc;
   wire [                     1:0] ls_tfit_ant;
   wire [                     3:0] ls_tfit_slot;
@@ -737,6 +739,8 @@ module mrx_top #(
       .map_ls_data         (map_ls_data),
       .ls_map_hist_free    (ls_map_hist_free),
       .ls_tfit_valid       (ls_tfit_valid),
+      .ls_tfit_open        (ls_tfit_open),
+      .ls_tfit_pilot       (ls_tfit_pilot),
       .ls_tfit_desc        (ls_tfit_desc),
       .ls_tfit_ant         (ls_tfit_ant),
       .ls_tfit_slot        (ls_tfit_slot),
@@ -789,6 +793,8 @@ module mrx_top #(
       .tbl_rsp_valid       (tbl_rsp_valid_tfit),
       .tbl_rsp_rdata       (tbl_rsp_rdata_tfit),
       .ls_tfit_valid       (ls_tfit_valid),
+      .ls_tfit_open        (ls_tfit_open),
+      .ls_tfit_pilot       (ls_tfit_pilot),
       .ls_tfit_desc        (ls_tfit_desc),
       .ls_tfit_ant         (ls_tfit_ant),
       .ls_tfit_slot        (ls_tfit_slot),
