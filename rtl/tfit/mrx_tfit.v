@@ -30,6 +30,8 @@ module mrx_tfit #(
     output wire [                 31:0] tbl_rsp_rdata,
     // pilot history
     input  wire                         ls_tfit_valid,
+    input  wire                         ls_tfit_open,
+    input  wire                         ls_tfit_pilot,
     input  wire [      `MRX_DESC_W-1:0] ls_tfit_desc,
     input  wire [                  1:0] ls_tfit_ant,
     input  wire [                  3:0] ls_tfit_slot,
@@ -70,6 +72,7 @@ module mrx_tfit #(
 );
 
   localparam integer CLUSTER_W = FFT_LOG2_MAX - 3;
+  localparam integer FILL_W = FFT_LOG2_MAX + 2;
 
   // --------------------------------------------------------------------------
   // Clock gate
@@ -84,7 +87,8 @@ module mrx_tfit #(
 
   wire       link_activity = ffit_tfit_rd_en | ffit_tfit_crd_en | ffit_tfit_free |
       (tfit_ffit_valid & ffit_tfit_ready);
-  wire       gate_enable = !rst_n | ls_tfit_valid | tbl_req_valid | link_activity |
+  wire       gate_enable = !rst_n | ls_tfit_valid | ls_tfit_open | ls_tfit_pilot | tbl_req_valid |
+      link_activity |
       (read_tail_reg != 2'b00) | busy_sched | busy_engine | busy_datapath | busy_tables |
       busy_pattern;
 
@@ -198,6 +202,8 @@ module mrx_tfit #(
   // Symbol queue
   // --------------------------------------------------------------------------
   wire                   job_valid;
+  wire                   job_partial;
+  wire [     FILL_W-1:0] fill_count;
   wire                   job_done;
   wire                   job_record_only;
   wire [            1:0] job_ant;
@@ -213,16 +219,21 @@ module mrx_tfit #(
   wire                   reads_busy;
 
   mrx_tfit_sched #(
-      .NUM_ANT(NUM_ANT)
+      .NUM_ANT(NUM_ANT),
+      .FILL_W (FILL_W)
   ) u_sched (
       .clk            (gated_clk),
       .rst_n          (rst_n),
       .ls_tfit_valid  (ls_tfit_valid),
+      .ls_tfit_open   (ls_tfit_open),
+      .ls_tfit_pilot  (ls_tfit_pilot),
       .ls_tfit_desc   (ls_tfit_desc),
       .ls_tfit_ant    (ls_tfit_ant),
       .ls_tfit_slot   (ls_tfit_slot),
       .tfit_hist_free (tfit_hist_free),
       .job_valid      (job_valid),
+      .job_partial    (job_partial),
+      .fill_count     (fill_count),
       .job_done       (job_done),
       .retire_hold    (reads_busy),
       .job_record_only(job_record_only),
@@ -443,11 +454,14 @@ module mrx_tfit #(
       .run_cache_bank      (run_cache_bank),
       .run_pair            (run_pair),
       .run_bank            (run_bank),
+      .run_partial         (job_partial),
       .run_ready           (run_ready),
       .reads_busy          (reads_busy),
       .symbol_complete     (symbol_complete),
       .tail_slot           (tail_slot),
       .tail_bank           (tail_bank),
+      .fill_count          (fill_count),
+      .fill_end            (ls_tfit_valid),
       .walk_valid          (walk_out_valid),
       .walk_ready          (walk_out_ready),
       .walk_end            (walk_out_data[19]),

@@ -17,7 +17,8 @@ module mrx_tfit_datapath #(
     parameter integer COUNT_W      = 3,
     parameter integer SCALE_W      = 18,
     parameter integer PILOT_W      = 32,
-    parameter integer WEIGHT_W     = 24
+    parameter integer WEIGHT_W     = 24,
+    parameter integer FILL_W       = FFT_LOG2_MAX + 2
 ) (
     input  wire                           clk,
     input  wire                           rst_n,
@@ -43,11 +44,15 @@ module mrx_tfit_datapath #(
     input  wire                           run_cache_bank,
     input  wire                           run_pair,
     input  wire                           run_bank,
+    input  wire                           run_partial,
     output wire                           run_ready,
     output wire                           reads_busy,
     output reg                            symbol_complete,
     output wire                           tail_slot,
     output wire                           tail_bank,
+    // progress of the open history frame
+    input  wire [             FILL_W-1:0] fill_count,
+    input  wire                           fill_end,
     // cluster walk
     input  wire                           walk_valid,
     output wire                           walk_ready,
@@ -186,10 +191,34 @@ module mrx_tfit_datapath #(
   reg [CLUSTER_W-1:0] read_ordinal_reg;
   reg [BASE_W-1:0] read_base_reg;
 
+  // Open frame of the window's last symbol
+  reg                job_wait_reg;
+  reg  [FILL_W-1:0]  job_stride_reg;
+  reg  [FILL_W-1:0]  read_pilot_reg;
+  wire [3:0]         end_term = (run_terms != 4'd0) ? run_terms - 4'd1 : 4'd0;
+  wire [ROW_W-1:0]   end_row = run_window_row[end_term*ROW_W+:ROW_W];
+  wire [COUNT_W-1:0] end_stride = run_row_count[end_row*COUNT_W+:COUNT_W];
+  wire [FILL_W-1:0]  group_end = read_pilot_reg + (read_has_second_reg ? {job_stride_reg[FILL_W-2:0], 1'b0} :
+      job_stride_reg);
+  wire               read_hold = job_wait_reg & (read_state_reg == READ_CLUSTER) &
+      (read_term_reg == 4'd0) & (fill_count < group_end);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_wait_reg   <= 1'b0;
+      job_stride_reg <= {FILL_W{1'b0}};
+    end else if (run_start) begin
+      job_wait_reg   <= run_partial & !fill_end;
+      job_stride_reg <= {{(FILL_W - COUNT_W) {1'b0}}, end_stride};
+    end else if (fill_end) begin
+      job_wait_reg <= 1'b0;
+    end
+  end
+
   wire [3:0] stream_span = job_pair_reg ? {job_streams_reg[2:0], 1'b0} : job_streams_reg;
   wire [3:0] slot_count = (job_terms_reg > stream_span) ? job_terms_reg :
       (stream_span != 4'd0) ? stream_span : 4'd1;
-  wire reading = (read_state_reg == READ_CLUSTER);
+  wire reading = (read_state_reg == READ_CLUSTER) & !read_hold;
   wire read_last = reading & (read_term_reg == read_count_reg - 4'd1);
   wire term_read = reading & (read_term_reg < job_terms_reg);
 
@@ -210,10 +239,12 @@ module mrx_tfit_datapath #(
       read_has_second_reg <= 1'b0;
       read_ordinal_reg    <= {CLUSTER_W{1'b0}};
       read_base_reg       <= {BASE_W{1'b0}};
+      read_pilot_reg      <= {FILL_W{1'b0}};
     end else if (run_start) begin
       read_state_reg   <= READ_IDLE;
       read_ordinal_reg <= {CLUSTER_W{1'b0}};
       read_base_reg    <= {BASE_W{1'b0}};
+      read_pilot_reg   <= {FILL_W{1'b0}};
     end else begin
       case (read_state_reg)
         READ_IDLE: begin
@@ -230,11 +261,12 @@ module mrx_tfit_datapath #(
           end
         end
         READ_CLUSTER: begin
-          read_term_reg <= read_term_reg + 4'd1;
+          if (!read_hold) read_term_reg <= read_term_reg + 4'd1;
           if (read_last) begin
             read_ordinal_reg <= read_ordinal_reg +
                 {{(CLUSTER_W - 2) {1'b0}}, read_has_second_reg, !read_has_second_reg};
             read_base_reg <= read_base_reg + {{(BASE_W - 4) {1'b0}}, group_streams};
+            read_pilot_reg <= group_end;
             if (chain) begin
               read_term_reg       <= 4'd0;
               read_count_reg      <= slot_count;
@@ -252,13 +284,14 @@ module mrx_tfit_datapath #(
   end
 
   // Jobs start at least START_GAP + 1 cycles apart, so one antenna's partial
-  // noise sum of a cluster is written before the next antenna reads it.
+  // noise sum of a cluster is written before the next antenna reads it. A
+  // held read restarts the count, because the job after it reads at full pace.
   reg [3:0] start_gap_reg;
   reg       tail_pending_reg;
 
   always @(posedge clk) begin
     if (!rst_n) start_gap_reg <= 4'd15;
-    else if (run_start) start_gap_reg <= 4'd0;
+    else if (run_start | read_hold) start_gap_reg <= 4'd0;
     else if (start_gap_reg != 4'd15) start_gap_reg <= start_gap_reg + 4'd1;
   end
 

@@ -5,18 +5,23 @@
 `include "mrx_defs.vh"
 
 module mrx_tfit_sched #(
-    parameter integer NUM_ANT = 4
+    parameter integer NUM_ANT = 4,
+    parameter integer FILL_W  = 14
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
     // history notices from mrx_ls
     input  wire                   ls_tfit_valid,
+    input  wire                   ls_tfit_open,
+    input  wire                   ls_tfit_pilot,
     input  wire [`MRX_DESC_W-1:0] ls_tfit_desc,
     input  wire [            1:0] ls_tfit_ant,
     input  wire [            3:0] ls_tfit_slot,
     output reg                    tfit_hist_free,
     // next job
     output wire                   job_valid,
+    output wire                   job_partial,
+    output reg  [     FILL_W-1:0] fill_count,
     input  wire                   job_done,
     input  wire                   retire_hold,
     output wire                   job_record_only,
@@ -46,7 +51,11 @@ module mrx_tfit_sched #(
   reg [5:0] job_reg;
   reg [1:0] job_ant_reg;
   reg [5:0] arrival_seq_reg;
-  reg [1:0] arrival_ant_reg;
+  reg [5:0] complete_seq_reg;
+  reg [1:0] complete_ant_reg;
+  reg open_reg;
+  reg [5:0] open_seq_reg;
+  reg [1:0] open_ant_reg;
   reg [15:0] last_id_reg;
   reg any_arrival_reg;
 
@@ -72,7 +81,9 @@ module mrx_tfit_sched #(
   // Arrival decode
   // --------------------------------------------------------------------------
   wire [15:0] arrival_id = {ls_tfit_desc[`MRX_DESC_FRAME], ls_tfit_desc[`MRX_DESC_SYMBOL]};
-  wire arrival_new = ls_tfit_valid & (!any_arrival_reg | (arrival_id != last_id_reg));
+  // A notice is the START (open) or the END of an antenna frame, or a marker
+  wire notice = ls_tfit_valid | ls_tfit_open;
+  wire arrival_new = notice & (!any_arrival_reg | (arrival_id != last_id_reg));
   wire arrival_drop = ls_tfit_desc[`MRX_DESC_DROP];
   wire        arrival_data = (ls_tfit_desc[`MRX_DESC_KIND] == `MRX_KIND_DATA) & !arrival_drop &
       (ls_tfit_desc[`MRX_DESC_ANT_MASK] & ((1 << NUM_ANT) - 1)) != 0;
@@ -199,11 +210,13 @@ module mrx_tfit_sched #(
     end
   end
 
-  // Antenna a of the window's last symbol is in the history
+  // Antenna a of the window's last symbol is in the history, or is being
+  // written, in which case the datapath reads each cluster once its pilots are
   wire [5:0] end_seq = job_reg + {3'd0, la_clip};
-  wire [5:0] end_after = arrival_seq_reg - end_seq;
+  wire [5:0] end_after = complete_seq_reg - end_seq;
   wire       end_arrived = ((end_after != 6'd0) && !end_after[5]) ||
-      ((end_after == 6'd0) && (job_ant_reg <= arrival_ant_reg));
+      ((end_after == 6'd0) && (job_ant_reg <= complete_ant_reg));
+  wire       end_open = open_reg & (open_seq_reg == end_seq) & (open_ant_reg == job_ant_reg);
 
   wire record_only = !fit_reg[job_index];
 
@@ -221,11 +234,12 @@ module mrx_tfit_sched #(
   end
 
   wire       job_ready = job_present & (desc_wait_reg == 2'd2) &
-      (record_only | (la_known & end_arrived & job_mask_wide[job_ant_reg]));
+      (record_only | (la_known & (end_arrived | end_open) & job_mask_wide[job_ant_reg]));
 
   wire run_emitted = job_ready & job_done & job_run;
 
   assign job_valid = job_ready;
+  assign job_partial = !record_only & !end_arrived;
   assign job_record_only = record_only;
   assign job_ant = job_ant_reg;
   assign job_first = record_only | (job_ant_reg == first_ant);
@@ -261,7 +275,13 @@ module mrx_tfit_sched #(
       job_reg         <= 6'd0;
       job_ant_reg     <= 2'd0;
       arrival_seq_reg <= 6'd0;
-      arrival_ant_reg <= 2'd0;
+      // Nothing is complete yet: one entry before the first, on the last antenna
+      complete_seq_reg <= 6'h3F;
+      complete_ant_reg <= 2'd3;
+      open_reg        <= 1'b0;
+      open_seq_reg    <= 6'd0;
+      open_ant_reg    <= 2'd0;
+      fill_count      <= {FILL_W{1'b0}};
       last_id_reg     <= 16'd0;
       any_arrival_reg <= 1'b0;
       seg_last_reg    <= {DEPTH{1'b0}};
@@ -276,10 +296,24 @@ module mrx_tfit_sched #(
       tfit_hist_free <= 1'b0;
 
       // arrivals
-      if (ls_tfit_valid) begin
+      if (notice) begin
         last_id_reg     <= arrival_id;
         any_arrival_reg <= 1'b1;
-        arrival_ant_reg <= ls_tfit_ant;
+      end
+
+      // open frame and completed frames, in arrival order
+      if (ls_tfit_open) begin
+        open_reg     <= 1'b1;
+        open_seq_reg <= arrival_store ? tail_reg : arrival_seq_reg;
+        open_ant_reg <= ls_tfit_ant;
+        fill_count   <= {FILL_W{1'b0}};
+      end else if (ls_tfit_pilot) begin
+        fill_count <= fill_count + {{(FILL_W - 1) {1'b0}}, 1'b1};
+      end
+      if (ls_tfit_valid) begin
+        open_reg         <= 1'b0;
+        complete_seq_reg <= arrival_store ? tail_reg : arrival_seq_reg;
+        complete_ant_reg <= ls_tfit_ant;
       end
       if (arrival_new & !arrival_merge & queue_full) overflow <= 1'b1;
       if (arrival_store) begin
@@ -349,7 +383,7 @@ module mrx_tfit_sched #(
   always @(posedge clk) begin
     if (!rst_n) begin
       for (entry = 0; entry < DEPTH; entry = entry + 1) slot_reg[entry] <= {SLOT_W{1'b0}};
-    end else if (ls_tfit_valid && !ls_tfit_desc[`MRX_DESC_DROP] && !(arrival_new & !arrival_store)) begin
+    end else if (notice && !ls_tfit_desc[`MRX_DESC_DROP] && !(arrival_new & !arrival_store)) begin
       if (arrival_new) slot_reg[tail_index][ls_tfit_ant*4+:4] <= ls_tfit_slot;
       else slot_reg[previous_index][ls_tfit_ant*4+:4] <= ls_tfit_slot;
     end

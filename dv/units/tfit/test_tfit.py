@@ -240,6 +240,28 @@ async def worked_layout(dut):
 
 
 @cocotb.test()
+async def open_frame_release(dut):
+    """Pilots arrive one by one after each frame's START, so fits of the
+    window's last symbol read clusters of an open frame. Every value must
+    still equal the model, and some reads must have met an open frame."""
+    num_ant, fft_log2_max = env_params()
+    pattern = worked_pattern()
+    harness = TfitHarness(dut, num_ant, fft_log2_max)
+    await harness.start()
+    await harness.load_tables(pattern, make_time_tables(pattern, 2, 5, 4), default_alloc())
+    harness.stream_pilots = True
+    harness.pilot_gap = (2, 12)
+    symbols = make_symbols([10], lb=5, la=4, ant_mask=all_ants(), clusters=6)
+    await run_scenario(dut, symbols, default_alloc(), harness=harness, spacing=0, seed=11)
+    after_lookahead = harness.open_reads
+    symbols = make_symbols([5, ("gap", 2), 3], lb=5, la=0, ant_mask=all_ants(), clusters=6, frame=1)
+    await run_scenario(dut, symbols, default_alloc(), harness=harness, spacing=0, seed=12)
+    dut._log.info("%d history reads met an open frame", harness.open_reads)
+    assert after_lookahead > 0, "no fit read a cluster of an open frame with LA = 4"
+    assert harness.open_reads > after_lookahead, "no fit read a cluster of an open frame with LA = 0"
+
+
+@cocotb.test()
 async def short_bursts(dut):
     """LA = 0 at burst starts and bursts of one to four symbols."""
     symbols = make_symbols([1, ("gap", 2), 2, ("pre",), 3, ("gap", 3), 4], lb=5, la=4,
@@ -601,6 +623,7 @@ sys.path.insert(0, str(REPO / "dv" / "lib"))
 
 TESTS = [
     "worked_layout",
+    "open_frame_release",
     "short_bursts",
     "segment_release",
     "stream_slot_held",
@@ -660,7 +683,7 @@ def test_tfit_large(testcase):
     run_build(mrx_runner.LARGE, "tfit_large", testcase)
 
 
-@pytest.mark.parametrize("testcase", ["worked_layout", "short_bursts", "reset_under_traffic"])
+@pytest.mark.parametrize("testcase", ["worked_layout", "open_frame_release", "short_bursts", "reset_under_traffic"])
 def test_tfit_small(testcase):
     import mrx_runner
 

@@ -152,6 +152,11 @@ class TfitHarness:
         self.arrivals = []
         self.beat_cycles = []
         self.noise_errors = []
+        # Pilots of an antenna frame written so far, while mrx_ls writes it
+        self.written = {}
+        self.stream_pilots = False
+        self.pilot_gap = (0, 4)
+        self.open_reads = 0
 
     async def start(self, watchdog_cycles=2000000):
         self.idle_inputs()
@@ -172,6 +177,8 @@ class TfitHarness:
         dut.tbl_req_addr.value = 0
         dut.tbl_req_wdata.value = 0
         dut.ls_tfit_valid.value = 0
+        dut.ls_tfit_open.value = 0
+        dut.ls_tfit_pilot.value = 0
         dut.ls_tfit_desc.value = 0
         dut.ls_tfit_ant.value = 0
         dut.ls_tfit_slot.value = 0
@@ -261,10 +268,13 @@ class TfitHarness:
                     # stores a symbol's clusters back to back
                     values = self.history[(ant, slot)]
                     flat = values.reshape(-1)
+                    written = self.written.get((ant, slot), flat.size)
+                    if written < flat.size:
+                        self.open_reads += 1
                     first = ordinal * values.shape[1]
                     word = 0
                     for lane in range(4):
-                        if first + lane < flat.size:
+                        if first + lane < written:
                             sample = flat[first + lane]
                             lane_word = ((int(sample.imag) & 0xFFFF) << 16) | (int(sample.real) & 0xFFFF)
                         else:
@@ -294,6 +304,8 @@ class TfitHarness:
         for ant in ants:
             if not drop:
                 self.history[(ant, slot)] = pilots[(index, ant)]
+            if self.stream_pilots and not drop:
+                await self.stream_frame(desc, ant, slot)
             await FallingEdge(dut.clk)
             dut.ls_tfit_valid.value = 1
             dut.ls_tfit_desc.value = desc
@@ -303,6 +315,29 @@ class TfitHarness:
             dut.ls_tfit_valid.value = 0
             for _ in range(spacing):
                 await FallingEdge(dut.clk)
+
+    async def stream_frame(self, desc, ant, slot):
+        """Opens an antenna frame and writes its pilots one by one, with a
+        random number of clocks from pilot_gap between them, as mrx_map and
+        mrx_ls deliver a frame."""
+        dut = self.dut
+        total = self.history[(ant, slot)].size
+        self.written[(ant, slot)] = 0
+        await FallingEdge(dut.clk)
+        dut.ls_tfit_open.value = 1
+        dut.ls_tfit_desc.value = desc
+        dut.ls_tfit_ant.value = ant
+        dut.ls_tfit_slot.value = slot
+        await FallingEdge(dut.clk)
+        dut.ls_tfit_open.value = 0
+        for count in range(1, total + 1):
+            for _ in range(int(self.rng.integers(*self.pilot_gap))):
+                await FallingEdge(dut.clk)
+            self.written[(ant, slot)] = count
+            dut.ls_tfit_pilot.value = 1
+            await FallingEdge(dut.clk)
+            dut.ls_tfit_pilot.value = 0
+        del self.written[(ant, slot)]
 
     # ------------------------------------------------------------------
     # Outputs
