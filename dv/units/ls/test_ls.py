@@ -50,6 +50,8 @@ class LsBench:
         self.history = History(self.num_ant, self.log2_max)
         self.link = []
         self.notes = []
+        self.events = []
+        self.expected_events = []
         self.reads = []
         self.read_results = []
         self.tfit = []
@@ -191,9 +193,17 @@ class LsBench:
             await FallingEdge(dut.clk)
             if self.in_reset:
                 continue
+            notice = (int(dut.ls_tfit_desc.value), int(dut.ls_tfit_ant.value), int(dut.ls_tfit_slot.value))
+            if int(dut.ls_tfit_open.value):
+                self.events.append(("open",) + notice)
+            if int(dut.ls_tfit_pilot.value):
+                if self.events and self.events[-1][0] == "pilots":
+                    self.events[-1] = ("pilots", self.events[-1][1] + 1)
+                else:
+                    self.events.append(("pilots", 1))
             if int(dut.ls_tfit_valid.value):
-                self.notes.append((int(dut.ls_tfit_desc.value), int(dut.ls_tfit_ant.value),
-                                   int(dut.ls_tfit_slot.value)))
+                self.notes.append(notice)
+                self.events.append(("end",) + notice)
             if int(dut.ls_ffit_valid.value):
                 kind = int(dut.ls_ffit_type.value)
                 beat = (kind, int(dut.ls_ffit_ant.value))
@@ -224,10 +234,15 @@ class LsBench:
             rboost = desc_field(desc, "RBOOST1" if layer else "RBOOST0")
             self.history.write(ant, base + index, raw_estimate(data, seq, rboost))
         self.link.append({"type": BEAT_END, "ant": ant, "desc": desc})
+        self.expected_events.append(("open", desc, ant, slot))
+        if pilots:
+            self.expected_events.append(("pilots", len(pilots)))
+        self.expected_events.append(("end", desc, ant, slot))
         return (desc, ant, slot)
 
     def marker(self, desc, ant):
         self.link.append({"type": BEAT_MARKER, "ant": ant, "desc": with_drop(desc)})
+        self.expected_events.append(("end", with_drop(desc), ant, 0))
         return (with_drop(desc), ant, 0)
 
 
@@ -283,6 +298,8 @@ async def ls_raw_and_history(dut):
             await send_symbol_beats(bench, mask, {a: [] for a in antennas(mask)}, rng)
     await bench.settle()
     assert bench.notes == expected_notes
+    # every frame is opened before its first pilot is counted and ends after its last
+    assert bench.events == bench.expected_events, "START notices and pilot pulses out of order"
     requests = []
     for slot, (mask, clusters, stride, preamble) in layout.items():
         groups = (clusters * stride + 3) // 4 if preamble else clusters
