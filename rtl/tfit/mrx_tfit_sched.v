@@ -153,12 +153,13 @@ module mrx_tfit_sched #(
   // Lookahead clipped by a known segment end
   reg     [        2:0] la_clip;
   reg                   la_known;
-  integer               ahead;
+  reg signed [3:0] ahead;
   always @(*) begin
     la_clip  = la_full;
     la_known = 1'b0;
     for (ahead = 6; ahead >= 0; ahead = ahead - 1) begin
-      if ((ahead <= la_full) && (ahead < pending_count) && seg_last_reg[job_index+ahead[4:0]]) begin
+      if ((ahead[2:0] <= la_full) && ({3'd0, ahead[2:0]} < pending_count) &&
+          seg_last_reg[job_index+{2'd0, ahead[2:0]}]) begin
         la_clip  = ahead[2:0];
         la_known = 1'b1;
       end
