@@ -262,6 +262,28 @@ async def open_frame_release(dut):
 
 
 @cocotb.test()
+async def status_after_reset(dut):
+    """With no traffic after reset no stream slot is final and no symbol is
+    counted. After a run status word 0 counts exactly the fitted data
+    symbols, and markers and preambles are not counted."""
+    num_ant, fft_log2_max = env_params()
+    harness = TfitHarness(dut, num_ant, fft_log2_max)
+    await harness.start()
+    for cycle in range(200):
+        await FallingEdge(dut.clk)
+        assert int(dut.tfit_ffit_final.value) == 0, f"a stream slot is final {cycle} cycles after reset"
+        assert int(dut.tfit_ffit_valid.value) == 0, f"a record is offered {cycle} cycles after reset"
+        assert int(dut.sts.value) & 0xFFFFFFFF == 0, f"a symbol is counted {cycle} cycles after reset"
+    pattern = worked_pattern()
+    await harness.load_tables(pattern, make_time_tables(pattern, 2, 5, 4), default_alloc())
+    symbols = make_symbols([5, ("drop",), 3, ("pre",), 2], lb=5, la=4, ant_mask=all_ants(), clusters=6)
+    await run_scenario(dut, symbols, default_alloc(), harness=harness, seed=13)
+    fitted = int(dut.sts.value) & 0xFFFFFFFF
+    wanted = sum(1 for symbol in symbols if is_fitted(symbol))
+    assert fitted == wanted, f"status word 0 counts {fitted} fitted symbols, {wanted} were sent"
+
+
+@cocotb.test()
 async def short_bursts(dut):
     """LA = 0 at burst starts and bursts of one to four symbols."""
     symbols = make_symbols([1, ("gap", 2), 2, ("pre",), 3, ("gap", 3), 4], lb=5, la=4,
@@ -624,6 +646,7 @@ sys.path.insert(0, str(REPO / "dv" / "lib"))
 TESTS = [
     "worked_layout",
     "open_frame_release",
+    "status_after_reset",
     "short_bursts",
     "segment_release",
     "stream_slot_held",
