@@ -37,10 +37,11 @@ symbol is BURST_SYM mod P.
 
 The fit of m for antenna a starts once mrx_ls has opened antenna a's frame
 of symbol m + la (ls_tfit_open, section 10.6.3), so the fit runs while that
-frame is mapped. Its reads of each cluster, or pair of clusters in pair
-mode, wait until the frame's pilots up to the end of the last of those
-clusters are written. The read of ordinals o to o + k - 1 is held until
-ls_tfit_pilot has counted (o + k) * t pilots of the open frame, where t is
+frame is mapped. Its read of the last window term for each cluster, or
+pair of clusters in pair mode, waits until the frame's pilots up to the end
+of the last of those clusters are written. The last term's read of ordinals
+o to o + k - 1 is held until ls_tfit_pilot has counted (o + k) * t pilots
+of the open frame, where t is
 the number of pilots per cluster of the frame's pattern row, and the hold
 ends at once when the frame's END notice (ls_tfit_valid) arrives. Every
 other window symbol is complete by then, because mrx_ls writes frames in

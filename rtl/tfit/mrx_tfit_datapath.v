@@ -200,8 +200,9 @@ module mrx_tfit_datapath #(
   wire [COUNT_W-1:0] end_stride = run_row_count[end_row*COUNT_W+:COUNT_W];
   wire [FILL_W-1:0]  group_end = read_pilot_reg + (read_has_second_reg ? {job_stride_reg[FILL_W-2:0], 1'b0} :
       job_stride_reg);
+  // Only the read of the last window term waits, the older terms are complete
   wire               read_hold = job_wait_reg & (read_state_reg == READ_CLUSTER) &
-      (read_term_reg == 4'd0) & (fill_count < group_end);
+      (read_term_reg == job_terms_reg - 4'd1) & (fill_count < group_end);
 
   always @(posedge clk) begin
     if (!rst_n) begin
