@@ -53,7 +53,7 @@ export ADDER_MAP_FILE :=
 # ----------------------------------------------------------------------------
 # SRAM macros
 # ----------------------------------------------------------------------------
-MRX_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64
+MRX_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64
 
 export ADDITIONAL_LEFS = $(foreach macro,$(MRX_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MRX_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

@@ -16,7 +16,13 @@ import mrx_bench
 import mrx_runner
 
 SEED = int(os.environ.get("MRX_SEED", "1"))
-MACROS = ["syn/macros/fakeram7_2048x39.v", "syn/macros/fakeram7_256x32.v", "syn/macros/fakeregfile_128x64.v"]
+MACROS = [
+    "syn/macros/fakeram7_2048x39.v",
+    "syn/macros/fakeram7_256x32.v",
+    "syn/macros/fakeram7_256x256.v",
+    "syn/macros/fakeram7_64x256.v",
+    "syn/macros/fakeregfile_128x64.v",
+]
 
 
 async def start(dut, idle, watchdog_cycles=200000, reset_cycles=3):
@@ -73,6 +79,11 @@ async def fifo_random(dut):
 # ----------------------------------------------------------------------------
 # RAM wrappers
 # ----------------------------------------------------------------------------
+def read_latency(dut):
+    """Edges after the request edge until the read word is out: one more with input registers."""
+    return 2 if int(dut.INPUT_REG.value) else 1
+
+
 @cocotb.test()
 async def ram_sp_random(dut):
     await start(dut, {"enable": 0, "write": 0})
@@ -81,7 +92,7 @@ async def ram_sp_random(dut):
     width = int(dut.DATA_W.value)
     model = {}
     pool = rng.sample(range(depth), min(depth, 96)) + [0, depth - 1]
-    pending = deque([None])
+    pending = deque([None] * read_latency(dut))
     last_read = None
     checked = 0
     await ClockCycles(dut.clk, 2)
@@ -118,7 +129,7 @@ async def ram_1r1w_random(dut):
     depth = int(dut.DEPTH.value)
     width = int(dut.DATA_W.value)
     model = {}
-    pending = deque([None])
+    pending = deque([None] * read_latency(dut))
     last_read = None
     checked = 0
     await ClockCycles(dut.clk, 2)
@@ -224,31 +235,38 @@ def test_fifo(depth):
     )
 
 
+# Shapes reach every tile kind: flops, 256x32 in columns, 2048x39 in rows
+# and columns and in more than eight rows, 256x256 in rows and 64x256
+RAM_SP_SHAPES = [(24, 64), (72, 512), (40, 4096), (12, 18432), (160, 600), (200, 48)]
+
+
+@pytest.mark.parametrize("input_reg", [0, 1])
 @pytest.mark.parametrize("view", ["array", "macro"])
-@pytest.mark.parametrize("shape", [(24, 64), (72, 512), (40, 4096)])
-def test_ram_sp(view, shape):
+@pytest.mark.parametrize("shape", RAM_SP_SHAPES)
+def test_ram_sp(view, shape, input_reg):
     width, depth = shape
     mrx_runner.run(
         "mrx_ram_sp",
         ["rtl/common/mrx_ram_sp.v", "rtl/common/mrx_ram_sp_macro.v"] + MACROS,
         THIS,
-        f"common_ram_sp_{view}_{width}x{depth}",
-        parameters={"DATA_W": width, "DEPTH": depth},
+        f"common_ram_sp_{view}_{width}x{depth}_r{input_reg}",
+        parameters={"DATA_W": width, "DEPTH": depth, "INPUT_REG": input_reg},
         defines={"MRX_SRAM_MACROS": 1} if view == "macro" else {},
         testcase="ram_sp_random",
     )
 
 
+@pytest.mark.parametrize("input_reg", [0, 1])
 @pytest.mark.parametrize("view", ["array", "macro"])
-@pytest.mark.parametrize("shape", [(20, 32), (100, 384)])
-def test_ram_1r1w(view, shape):
+@pytest.mark.parametrize("shape", [(20, 32), (100, 384), (16, 1152)])
+def test_ram_1r1w(view, shape, input_reg):
     width, depth = shape
     mrx_runner.run(
         "mrx_ram_1r1w",
         ["rtl/common/mrx_ram_1r1w.v", "rtl/common/mrx_ram_1r1w_macro.v"] + MACROS,
         THIS,
-        f"common_ram_1r1w_{view}_{width}x{depth}",
-        parameters={"DATA_W": width, "DEPTH": depth},
+        f"common_ram_1r1w_{view}_{width}x{depth}_r{input_reg}",
+        parameters={"DATA_W": width, "DEPTH": depth, "INPUT_REG": input_reg},
         defines={"MRX_SRAM_MACROS": 1} if view == "macro" else {},
         testcase="ram_1r1w_random",
     )
