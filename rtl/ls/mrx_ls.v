@@ -7,7 +7,8 @@
 module mrx_ls #(
     parameter integer NUM_ANT      = 4,
     parameter integer NUM_LAYER    = 2,
-    parameter integer FFT_LOG2_MAX = 12
+    parameter integer FFT_LOG2_MAX = 12,
+    parameter integer SLOT_W       = FFT_LOG2_MAX - 3
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -25,7 +26,7 @@ module mrx_ls #(
     input  wire [             1:0] map_ls_ant,
     input  wire [ `MRX_DESC_W-1:0] map_ls_desc,
     input  wire                    map_ls_first,
-    input  wire [             3:0] map_ls_slot,
+    input  wire [      SLOT_W-1:0] map_ls_slot,
     input  wire [FFT_LOG2_MAX+1:0] map_ls_base,
     input  wire [             5:0] map_ls_stride,
     input  wire                    map_ls_layer,
@@ -38,10 +39,10 @@ module mrx_ls #(
     output reg                     ls_tfit_pilot,
     output reg  [ `MRX_DESC_W-1:0] ls_tfit_desc,
     output reg  [             1:0] ls_tfit_ant,
-    output reg  [             3:0] ls_tfit_slot,
+    output reg  [      SLOT_W-1:0] ls_tfit_slot,
     input  wire                    tfit_hist_rd_en,
     input  wire [             1:0] tfit_hist_rd_ant,
-    input  wire [             3:0] tfit_hist_rd_slot,
+    input  wire [      SLOT_W-1:0] tfit_hist_rd_slot,
     input  wire [             8:0] tfit_hist_rd_cluster,
     output wire [           127:0] ls_hist_rd_data,
     input  wire                    tfit_hist_free,
@@ -70,7 +71,7 @@ module mrx_ls #(
 );
 
   localparam integer PTR_W = FFT_LOG2_MAX + 2;
-  localparam integer NOTE_W = 1 + `MRX_DESC_W + 2 + 4;
+  localparam integer NOTE_W = 1 + `MRX_DESC_W + 2 + SLOT_W;
   localparam integer NOTE_DEPTH = 8;
 
   localparam [1:0] BEAT_PILOT = 2'd0;
@@ -101,7 +102,7 @@ module mrx_ls #(
   reg [            1:0] in_ant_reg;
   reg [`MRX_DESC_W-1:0] in_desc_reg;
   reg                   in_first_reg;
-  reg [            3:0] in_slot_reg;
+  reg [     SLOT_W-1:0] in_slot_reg;
   reg [      PTR_W-1:0] in_base_reg;
   reg [            5:0] in_stride_reg;
   reg                   in_layer_reg;
@@ -212,7 +213,7 @@ module mrx_ls #(
   wire [       3:0] note_level;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NOTE_W-1:0] note_data;
-  wire [       3:0] note_slot = in_marker ? 4'd0 : in_slot_reg;
+  wire [SLOT_W-1:0] note_slot = in_marker ? {SLOT_W{1'b0}} : in_slot_reg;
   wire              note_open = note_data[NOTE_W-1];
 
   // START, END and MARKER wait here while their token follows the pilots before them through u_raw
@@ -249,8 +250,8 @@ module mrx_ls #(
   always @(posedge gated_clk) begin
     if (raw_note) begin
       ls_tfit_desc <= note_data[NOTE_W-2-:`MRX_DESC_W];
-      ls_tfit_ant  <= note_data[5:4];
-      ls_tfit_slot <= note_data[3:0];
+      ls_tfit_ant  <= note_data[SLOT_W+:2];
+      ls_tfit_slot <= note_data[SLOT_W-1:0];
     end
   end
 
@@ -307,7 +308,8 @@ module mrx_ls #(
   mrx_ls_hist #(
       .NUM_ANT     (NUM_ANT),
       .FFT_LOG2_MAX(FFT_LOG2_MAX),
-      .PTR_W       (PTR_W)
+      .PTR_W       (PTR_W),
+      .SLOT_W      (SLOT_W)
   ) u_hist (
       .clk          (gated_clk),
       .rst_n        (rst_n),

@@ -5,13 +5,14 @@
 module mrx_ls_hist #(
     parameter integer NUM_ANT      = 4,
     parameter integer FFT_LOG2_MAX = 12,
-    parameter integer PTR_W        = FFT_LOG2_MAX + 2
+    parameter integer PTR_W        = FFT_LOG2_MAX + 2,
+    parameter integer SLOT_W       = FFT_LOG2_MAX - 3
 ) (
     input  wire             clk,
     input  wire             rst_n,
     // slot description
     input  wire             meta_write,
-    input  wire [      3:0] meta_slot,
+    input  wire [ SLOT_W-1:0] meta_slot,
     input  wire [PTR_W-1:0] meta_base,
     input  wire [      5:0] meta_stride,
     input  wire             meta_preamble,
@@ -28,13 +29,13 @@ module mrx_ls_hist #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [      1:0] rd_ant,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [      3:0] rd_slot,
+    input  wire [ SLOT_W-1:0] rd_slot,
     input  wire [      8:0] rd_cluster,
     output wire [    127:0] rd_data,
     output wire             busy
 );
 
-  localparam integer NUM_SLOTS = 15;
+  localparam integer NUM_SLOTS = 1 << SLOT_W;
   localparam integer ANT_W = (NUM_ANT > 1) ? $clog2(NUM_ANT) : 1;
   localparam integer WORD_W = PTR_W - 2;
   localparam integer RAM_ADDR_W = ANT_W + WORD_W;
@@ -43,18 +44,14 @@ module mrx_ls_hist #(
   // --------------------------------------------------------------------------
   // Slot table
   // --------------------------------------------------------------------------
-  reg     [PTR_W-1:0] slot_base_reg  [0:NUM_SLOTS-1];
-  reg     [      2:0] slot_stride_reg[0:NUM_SLOTS-1];
+  // Every slot is described by the START beat of its frame before mrx_tfit is
+  // told of it, so entries are never read before they are written.
+  reg [PTR_W-1:0] slot_base_reg  [0:NUM_SLOTS-1];
+  reg [      2:0] slot_stride_reg[0:NUM_SLOTS-1];
 
-  integer             slot;
   always @(posedge clk) begin
-    if (!rst_n) begin
-      for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
-        slot_base_reg[slot]   <= {PTR_W{1'b0}};
-        slot_stride_reg[slot] <= 3'd0;
-      end
-    end else if (meta_write && meta_slot < NUM_SLOTS[3:0]) begin
-      slot_base_reg[meta_slot] <= meta_base;
+    if (meta_write) begin
+      slot_base_reg[meta_slot]   <= meta_base;
       slot_stride_reg[meta_slot] <= (meta_preamble || meta_stride > 6'd4) ? 3'd4 : meta_stride[2:0];
     end
   end
@@ -62,9 +59,12 @@ module mrx_ls_hist #(
   // --------------------------------------------------------------------------
   // Read address
   // --------------------------------------------------------------------------
+  // The slot table is looked up while the request is registered, so the
+  // address stage holds only the offset product and the sums.
   reg             request_reg;
   reg [ANT_W-1:0] request_ant_reg;
-  reg [      3:0] request_slot_reg;
+  reg [PTR_W-1:0] request_base_reg;
+  reg [      2:0] request_stride_reg;
   reg [      8:0] request_cluster_reg;
 
   always @(posedge clk) begin
@@ -75,15 +75,14 @@ module mrx_ls_hist #(
   always @(posedge clk) begin
     if (rd_en) begin
       request_ant_reg     <= rd_ant[ANT_W-1:0];
-      request_slot_reg    <= (rd_slot < NUM_SLOTS[3:0]) ? rd_slot : 4'd0;
+      request_base_reg    <= slot_base_reg[rd_slot];
+      request_stride_reg  <= slot_stride_reg[rd_slot];
       request_cluster_reg <= rd_cluster;
     end
   end
 
-  wire [PTR_W-1:0] read_base = slot_base_reg[request_slot_reg];
-  wire [2:0] read_stride = slot_stride_reg[request_slot_reg];
-  wire [11:0] read_offset = request_cluster_reg * read_stride;
-  wire [PTR_W-1:0] read_first = read_base + {{(PTR_W - 12) {1'b0}}, read_offset};
+  wire [11:0] read_offset = request_cluster_reg * request_stride_reg;
+  wire [PTR_W-1:0] read_first = request_base_reg + {{(PTR_W - 12) {1'b0}}, read_offset};
   wire [1:0] rotation = read_first[1:0];
 
   reg [1:0] rotation_d1_reg;

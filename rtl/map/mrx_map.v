@@ -7,7 +7,9 @@
 module mrx_map #(
     parameter integer NUM_ANT      = 4,
     parameter integer NUM_LAYER    = 2,
-    parameter integer FFT_LOG2_MAX = 12
+    parameter integer FFT_LOG2_MAX = 12,
+    parameter integer SLOT_W       = FFT_LOG2_MAX - 3,
+    parameter integer SLOT_LIMIT   = 15
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -60,7 +62,7 @@ module mrx_map #(
     output wire [             1:0] map_ls_ant,
     output wire [ `MRX_DESC_W-1:0] map_ls_desc,
     output wire                    map_ls_first,
-    output wire [             3:0] map_ls_slot,
+    output wire [      SLOT_W-1:0] map_ls_slot,
     output wire [FFT_LOG2_MAX+1:0] map_ls_base,
     output wire [             5:0] map_ls_stride,
     output wire                    map_ls_layer,
@@ -79,8 +81,8 @@ module mrx_map #(
   localparam integer SLOT_COUNT_W = M + 1;
   localparam integer SEQ_ADDR_W = 1 + 2 + M - 3;
   localparam integer SEQ_W = 24 * NUM_LAYER;
-  localparam integer NUM_SLOTS = 15;
-  localparam [3:0] LAST_SLOT = 4'd14;
+  localparam integer NUM_SLOTS = SLOT_LIMIT;
+  localparam [3:0] LAST_SLOT = SLOT_LIMIT[3:0] - 4'd1;
   localparam integer STAGE_LEVEL_W = 4;
   localparam [2:0] START_LEVEL = 3'd4;
 
@@ -785,6 +787,7 @@ module mrx_map #(
   // Output stage and data RE buffer
   // --------------------------------------------------------------------------
   reg  [`MRX_DESC_W-1:0] marker_desc;
+  wire [            3:0] ls_slot;
   wire                   push_valid;
   wire [            1:0] push_ant;
   wire [          M+1:0] push_addr;
@@ -826,7 +829,7 @@ module mrx_map #(
       .map_ls_ant    (map_ls_ant),
       .map_ls_desc   (map_ls_desc),
       .map_ls_first  (map_ls_first),
-      .map_ls_slot   (map_ls_slot),
+      .map_ls_slot   (ls_slot),
       .map_ls_base   (map_ls_base),
       .map_ls_stride (map_ls_stride),
       .map_ls_layer  (map_ls_layer),
@@ -839,6 +842,8 @@ module mrx_map #(
       .drop_event    (drop_event),
       .busy          (output_busy)
   );
+
+  assign map_ls_slot = {{(SLOT_W - 4) {1'b0}}, ls_slot};
 
   // The staging queue takes at most one word in two cycles against reads at
   // most every other cycle, so it never fills and the issue never waits for it.

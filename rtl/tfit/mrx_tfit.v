@@ -10,7 +10,8 @@ module mrx_tfit #(
     /* verilator lint_off UNUSEDPARAM */
     parameter integer NUM_LAYER    = 2,
     /* verilator lint_on UNUSEDPARAM */
-    parameter integer FFT_LOG2_MAX = 12
+    parameter integer FFT_LOG2_MAX = 12,
+    parameter integer SLOT_W       = FFT_LOG2_MAX - 3
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
@@ -34,10 +35,10 @@ module mrx_tfit #(
     input  wire                         ls_tfit_pilot,
     input  wire [      `MRX_DESC_W-1:0] ls_tfit_desc,
     input  wire [                  1:0] ls_tfit_ant,
-    input  wire [                  3:0] ls_tfit_slot,
+    input  wire [         SLOT_W-1:0] ls_tfit_slot,
     output wire                         tfit_hist_rd_en,
     output wire [                  1:0] tfit_hist_rd_ant,
-    output wire [                  3:0] tfit_hist_rd_slot,
+    output wire [         SLOT_W-1:0] tfit_hist_rd_slot,
     output wire [                  8:0] tfit_hist_rd_cluster,
     input  wire [                127:0] ls_hist_rd_data,
     output wire                         tfit_hist_free,
@@ -211,7 +212,7 @@ module mrx_tfit #(
   wire                   job_last;
   wire [            3:0] job_lb;
   wire [            2:0] job_la;
-  wire [           55:0] job_window_slot;
+  wire [  14*SLOT_W-1:0] job_window_slot;
   wire [           27:0] job_window_row;
   wire [`MRX_DESC_W-1:0] job_desc;
   wire [            5:0] queue_level;
@@ -220,7 +221,8 @@ module mrx_tfit #(
 
   mrx_tfit_sched #(
       .NUM_ANT(NUM_ANT),
-      .FILL_W (FILL_W)
+      .FILL_W (FILL_W),
+      .SLOT_W (SLOT_W)
   ) u_sched (
       .clk            (gated_clk),
       .rst_n          (rst_n),
@@ -270,7 +272,7 @@ module mrx_tfit #(
   wire [ 11:0] run_row_count;
   wire [ 47:0] run_row_stream;
   wire [ 27:0] run_window_row;
-  wire [ 55:0] run_window_slot;
+  wire [14*SLOT_W-1:0] run_window_slot;
   wire [143:0] run_scale;
   wire [  1:0] run_ant;
   wire         run_first_ant;
@@ -292,7 +294,8 @@ module mrx_tfit #(
   wire [ 31:0] slot_wait_count;
 
   mrx_tfit_engine #(
-      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+      .FFT_LOG2_MAX(FFT_LOG2_MAX),
+      .SLOT_W      (SLOT_W)
   ) u_engine (
       .clk                (gated_clk),
       .rst_n              (rst_n),
@@ -429,7 +432,8 @@ module mrx_tfit #(
   wire                    progress_inc;
 
   mrx_tfit_datapath #(
-      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+      .FFT_LOG2_MAX(FFT_LOG2_MAX),
+      .SLOT_W      (SLOT_W)
   ) u_datapath (
       .clk                 (gated_clk),
       .rst_n               (rst_n),

@@ -11,7 +11,7 @@ module mrx_tfit_datapath #(
     parameter integer STREAMS      = 8,
     parameter integer ROWS         = 4,
     parameter integer LANES        = 4,
-    parameter integer SLOT_W       = 4,
+    parameter integer SLOT_W       = FFT_LOG2_MAX - 3,
     parameter integer ROW_W        = 2,
     parameter integer STREAM_W     = 3,
     parameter integer COUNT_W      = 3,
@@ -67,7 +67,7 @@ module mrx_tfit_datapath #(
     // history
     output wire                           tfit_hist_rd_en,
     output wire [                    1:0] tfit_hist_rd_ant,
-    output wire [                    3:0] tfit_hist_rd_slot,
+    output wire [             SLOT_W-1:0] tfit_hist_rd_slot,
     output wire [                    8:0] tfit_hist_rd_cluster,
     input  wire [      LANES*PILOT_W-1:0] ls_hist_rd_data,
     // count reciprocal

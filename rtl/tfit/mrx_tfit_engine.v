@@ -5,7 +5,8 @@
 `include "mrx_defs.vh"
 
 module mrx_tfit_engine #(
-    parameter integer FFT_LOG2_MAX = 12
+    parameter integer FFT_LOG2_MAX = 12,
+    parameter integer SLOT_W       = FFT_LOG2_MAX - 3
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -18,7 +19,7 @@ module mrx_tfit_engine #(
     input  wire                    job_last,
     input  wire [             3:0] job_lb,
     input  wire [             2:0] job_la,
-    input  wire [            55:0] job_window_slot,
+    input  wire [   14*SLOT_W-1:0] job_window_slot,
     input  wire [            27:0] job_window_row,
     input  wire [ `MRX_DESC_W-1:0] job_desc,
     // stream list
@@ -69,7 +70,7 @@ module mrx_tfit_engine #(
     output wire [            11:0] run_row_count,
     output wire [            47:0] run_row_stream,
     output wire [            27:0] run_window_row,
-    output wire [            55:0] run_window_slot,
+    output wire [   14*SLOT_W-1:0] run_window_slot,
     output wire [           143:0] run_scale,
     output wire [             1:0] run_ant,
     output wire                    run_first_ant,
@@ -110,7 +111,7 @@ module mrx_tfit_engine #(
   reg         last_reg;
   reg  [ 3:0] lb_reg;
   reg  [ 2:0] la_reg;
-  reg  [55:0] window_slot_reg;
+  reg  [14*SLOT_W-1:0] window_slot_reg;
   reg  [27:0] window_row_reg;
   reg         bank_reg;
   reg  [ 1:0] mode_reg;
@@ -135,7 +136,7 @@ module mrx_tfit_engine #(
       last_reg         <= 1'b0;
       lb_reg           <= 4'd0;
       la_reg           <= 3'd0;
-      window_slot_reg  <= 56'd0;
+      window_slot_reg  <= {(14 * SLOT_W) {1'b0}};
       window_row_reg   <= 28'd0;
       bank_reg         <= 1'b0;
       mode_reg         <= 2'd0;

@@ -6,7 +6,8 @@
 
 module mrx_tfit_sched #(
     parameter integer NUM_ANT = 4,
-    parameter integer FILL_W  = 14
+    parameter integer FILL_W  = 14,
+    parameter integer SLOT_W  = 9
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -16,7 +17,7 @@ module mrx_tfit_sched #(
     input  wire                   ls_tfit_pilot,
     input  wire [`MRX_DESC_W-1:0] ls_tfit_desc,
     input  wire [            1:0] ls_tfit_ant,
-    input  wire [            3:0] ls_tfit_slot,
+    input  wire [     SLOT_W-1:0] ls_tfit_slot,
     output reg                    tfit_hist_free,
     // next job
     output wire                   job_valid,
@@ -30,7 +31,7 @@ module mrx_tfit_sched #(
     output wire                   job_last,
     output wire [            3:0] job_lb,
     output wire [            2:0] job_la,
-    output wire [           55:0] job_window_slot,
+    output wire [ 14*SLOT_W-1:0] job_window_slot,
     output wire [           27:0] job_window_row,
     output reg  [`MRX_DESC_W-1:0] job_desc,
     // status
@@ -40,7 +41,7 @@ module mrx_tfit_sched #(
 );
 
   localparam integer DEPTH = 32;
-  localparam integer SLOT_W = 4 * NUM_ANT;
+  localparam integer ENTRY_SLOT_W = SLOT_W * NUM_ANT;
   localparam integer COUNT_W = 32;
 
   // --------------------------------------------------------------------------
@@ -66,7 +67,7 @@ module mrx_tfit_sched #(
   reg [DEPTH-1:0] run_reg;
   reg [COUNT_W-1:0] run_count0_reg[0:DEPTH-1];
   reg [COUNT_W-1:0] run_count1_reg[0:DEPTH-1];
-  reg [SLOT_W-1:0] slot_reg[0:DEPTH-1];
+  reg [ENTRY_SLOT_W-1:0] slot_reg[0:DEPTH-1];
   reg [1:0] row_reg[0:DEPTH-1];
   reg [3:0] lb_reg[0:DEPTH-1];
   reg [2:0] la_reg[0:DEPTH-1];
@@ -187,8 +188,8 @@ module mrx_tfit_sched #(
   generate
     for (term = 0; term < 14; term = term + 1) begin : g_window
       wire [4:0] term_index = job_index - {1'b0, lb_clip} + term[4:0];
-      wire [SLOT_W-1:0] term_slots = slot_reg[term_index];
-      assign job_window_slot[term*4+:4] = term_slots[job_ant_reg*4+:4];
+      wire [ENTRY_SLOT_W-1:0] term_slots = slot_reg[term_index];
+      assign job_window_slot[term*SLOT_W+:SLOT_W] = term_slots[job_ant_reg*SLOT_W+:SLOT_W];
       assign job_window_row[term*2+:2]  = row_reg[term_index];
     end
   endgenerate
@@ -383,10 +384,10 @@ module mrx_tfit_sched #(
   integer entry;
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (entry = 0; entry < DEPTH; entry = entry + 1) slot_reg[entry] <= {SLOT_W{1'b0}};
+      for (entry = 0; entry < DEPTH; entry = entry + 1) slot_reg[entry] <= {ENTRY_SLOT_W{1'b0}};
     end else if (notice && !ls_tfit_desc[`MRX_DESC_DROP] && !(arrival_new & !arrival_store)) begin
-      if (arrival_new) slot_reg[tail_index][ls_tfit_ant*4+:4] <= ls_tfit_slot;
-      else slot_reg[previous_index][ls_tfit_ant*4+:4] <= ls_tfit_slot;
+      if (arrival_new) slot_reg[tail_index][ls_tfit_ant*SLOT_W+:SLOT_W] <= ls_tfit_slot;
+      else slot_reg[previous_index][ls_tfit_ant*SLOT_W+:SLOT_W] <= ls_tfit_slot;
     end
   end
 

@@ -86,6 +86,11 @@ module mrx_top #(
   localparam integer CFG_W = `MRX_CFG_WORDS * 32;
   localparam integer DESC_W = `MRX_DESC_W;
   localparam integer REBUF_ADDR_W = FFT_LOG2_MAX + 3;
+  localparam integer HIST_SLOT_W = FFT_LOG2_MAX - 3;
+
+  // The symbol queue of mrx_tfit holds 15 symbols with history slots and the
+  // marker runs between them, so mrx_map admits no more than that.
+  localparam integer HIST_SLOT_LIMIT = 15;
 
   // ==========================================================================
   // Control fabric
@@ -280,7 +285,7 @@ module mrx_top #(
   wire [                     1:0] map_ls_ant;
   wire [              DESC_W-1:0] map_ls_desc;
   wire                            map_ls_first;
-  wire [                     3:0] map_ls_slot;
+  wire [           HIST_SLOT_W-1:0] map_ls_slot;
   wire [        FFT_LOG2_MAX+1:0] map_ls_base;
   wire [                     5:0] map_ls_stride;
   wire                            map_ls_layer;
@@ -298,10 +303,10 @@ module mrx_top #(
   wire                            ls_tfit_pilot;
   wire [              DESC_W-1:0] ls_tfit_desc;
   wire [                     1:0] ls_tfit_ant;
-  wire [                     3:0] ls_tfit_slot;
+  wire [           HIST_SLOT_W-1:0] ls_tfit_slot;
   wire                            tfit_hist_rd_en;
   wire [                     1:0] tfit_hist_rd_ant;
-  wire [                     3:0] tfit_hist_rd_slot;
+  wire [           HIST_SLOT_W-1:0] tfit_hist_rd_slot;
   wire [                     8:0] tfit_hist_rd_cluster;
   wire [                   127:0] ls_hist_rd_data;
   wire                            tfit_hist_free;
@@ -663,7 +668,9 @@ module mrx_top #(
   mrx_map #(
       .NUM_ANT     (NUM_ANT),
       .NUM_LAYER   (NUM_LAYER),
-      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+      .FFT_LOG2_MAX(FFT_LOG2_MAX),
+      .SLOT_W      (HIST_SLOT_W),
+      .SLOT_LIMIT  (HIST_SLOT_LIMIT)
   ) u_map (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -717,7 +724,8 @@ module mrx_top #(
   mrx_ls #(
       .NUM_ANT     (NUM_ANT),
       .NUM_LAYER   (NUM_LAYER),
-      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+      .FFT_LOG2_MAX(FFT_LOG2_MAX),
+      .SLOT_W      (HIST_SLOT_W)
   ) u_ls (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -775,7 +783,8 @@ module mrx_top #(
   mrx_tfit #(
       .NUM_ANT     (NUM_ANT),
       .NUM_LAYER   (NUM_LAYER),
-      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+      .FFT_LOG2_MAX(FFT_LOG2_MAX),
+      .SLOT_W      (HIST_SLOT_W)
   ) u_tfit (
       .clk                 (clk),
       .rst_n               (rst_n),
