@@ -251,6 +251,6 @@ bind mrx_tfit mrx_tfit_isolation_checker u_tfit_isolation_checker (
         u_datapath.u_residual.residual_reg}),
     .noise_valid    (u_datapath.u_residual.n1_valid_reg),
     .noise_operands ({u_datapath.u_residual.n1_recip_reg, u_datapath.u_residual.n1_sum_reg}),
-    .square_valid   (u_datapath.u_residual.value_valid_reg),
-    .square_operands({u_datapath.u_residual.value_q_reg, u_datapath.u_residual.value_i_reg})
+    .square_valid   (u_datapath.u_residual.u_snr.value_valid_reg),
+    .square_operands({u_datapath.u_residual.u_snr.value_q_reg, u_datapath.u_residual.u_snr.value_i_reg})
 );

@@ -5,6 +5,7 @@ tfit/mrx_tfit_pattern.v
 tfit/mrx_tfit_tables.v
 tfit/mrx_tfit_sched.v
 tfit/mrx_tfit_engine.v
+tfit/mrx_tfit_snr.v
 tfit/mrx_tfit_residual.v
 tfit/mrx_tfit_lanes.v
 tfit/mrx_tfit_sums.v
