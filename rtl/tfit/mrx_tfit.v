@@ -73,6 +73,17 @@ module mrx_tfit #(
 );
 
   localparam integer CLUSTER_W = FFT_LOG2_MAX - 3;
+
+  // Window, pattern and weight buses, packed per term, stream, row and lane
+  localparam integer TERMS = 14;
+  localparam integer STREAMS = 8;
+  localparam integer ROWS = 4;
+  localparam integer LANES = 4;
+  localparam integer ROW_W = 2;
+  localparam integer STREAM_W = 3;
+  localparam integer COUNT_W = 3;
+  localparam integer SCALE_W = 18;
+  localparam integer WEIGHT_W = 24;
   localparam integer FILL_W = FFT_LOG2_MAX + 2;
 
   // --------------------------------------------------------------------------
@@ -113,9 +124,9 @@ module mrx_tfit #(
   wire                 pattern_bank;
   wire [          3:0] stream_count;
   wire [          7:0] stream_layer1;
-  wire [         31:0] stream_rows;
-  wire [         11:0] row_count;
-  wire [         47:0] row_stream;
+  wire [     STREAMS*ROWS-1:0] stream_rows;
+  wire [     ROWS*COUNT_W-1:0] row_count;
+  wire [ROWS*LANES*STREAM_W-1:0] row_stream;
   wire                 alloc_bank;
   wire [CLUSTER_W-1:0] alloc_index;
   wire                 alloc_flag;
@@ -212,8 +223,8 @@ module mrx_tfit #(
   wire                   job_last;
   wire [            3:0] job_lb;
   wire [            2:0] job_la;
-  wire [  14*SLOT_W-1:0] job_window_slot;
-  wire [           27:0] job_window_row;
+  wire [TERMS*SLOT_W-1:0] job_window_slot;
+  wire [ TERMS*ROW_W-1:0] job_window_row;
   wire [`MRX_DESC_W-1:0] job_desc;
   wire [            5:0] queue_level;
   wire                   queue_overflow;
@@ -269,11 +280,11 @@ module mrx_tfit #(
   wire [  7:0] run_present;
   wire [  7:0] run_residual;
   wire [  1:0] run_row;
-  wire [ 11:0] run_row_count;
-  wire [ 47:0] run_row_stream;
-  wire [ 27:0] run_window_row;
-  wire [14*SLOT_W-1:0] run_window_slot;
-  wire [143:0] run_scale;
+  wire [       ROWS*COUNT_W-1:0] run_row_count;
+  wire [ROWS*LANES*STREAM_W-1:0] run_row_stream;
+  wire [        TERMS*ROW_W-1:0] run_window_row;
+  wire [       TERMS*SLOT_W-1:0] run_window_slot;
+  wire [      STREAMS*SCALE_W-1:0] run_scale;
   wire [  1:0] run_ant;
   wire         run_first_ant;
   wire         run_last_ant;
@@ -282,7 +293,7 @@ module mrx_tfit #(
   wire         symbol_complete;
   wire         cache_rd_en;
   wire [  4:0] cache_rd_addr;
-  wire [191:0] cache_rd_data;
+  wire [LANES*2*WEIGHT_W-1:0] cache_rd_data;
   wire         walk_valid;
   wire         walk_ready;
   wire         walk_end;

@@ -98,6 +98,17 @@ module mrx_tfit_datapath #(
 
   localparam integer CLUSTER_W = FFT_LOG2_MAX - 3;
   localparam integer BASE_W = FFT_LOG2_MAX - 1;
+
+  // Lane products and window sums
+  localparam integer PRODUCT_W = 40;
+  localparam integer SQUARE_W = 35;
+  localparam integer TIME_W = 22;
+  localparam integer CENTER_W = 17;
+  localparam integer ACC_W = 44;
+  localparam integer WSUM_W = 28;
+  localparam integer SQ_W = 37;
+  localparam integer TP_W = 26;
+  localparam integer P_W = 21;
   localparam integer ACC_DELAY = 7;
   localparam [3:0] START_GAP = 4'd11;
 
@@ -339,8 +350,9 @@ module mrx_tfit_datapath #(
     end
   end
 
-  assign cache_rd_en   = tag_reg[1][CORE_W-2];
-  assign cache_rd_addr = {job_cache_bank_reg, tag_reg[1][CORE_W-5-:4]};
+  // The weight cache answers in three cycles, like the history, so both are read with the term
+  assign cache_rd_en   = term_read;
+  assign cache_rd_addr = {job_cache_bank_reg, read_term_reg};
 
   // Fields of a tag
   `define TAG_END(t) t[TAG_W-1]
@@ -370,23 +382,33 @@ module mrx_tfit_datapath #(
   // Lanes
   // --------------------------------------------------------------------------
   wire [TAG_W-1:0] tag_data = tag_reg[3];
-  wire [      3:0] lane_valid_bus;
-  wire [     11:0] lane_stream_bus;
-  wire [    159:0] lane_prod_a_i_bus;
-  wire [    159:0] lane_prod_a_q_bus;
-  wire [    159:0] lane_prod_b_i_bus;
-  wire [    159:0] lane_prod_b_q_bus;
-  wire [     95:0] lane_wa_bus;
-  wire [     95:0] lane_wb_bus;
-  wire [    139:0] lane_square_bus;
-  wire [     87:0] lane_time_i_bus;
-  wire [     87:0] lane_time_q_bus;
-  wire [     67:0] lane_center_i_bus;
-  wire [     67:0] lane_center_q_bus;
-  wire [    127:0] lane_reference_bus;
-  wire [    127:0] lane_pilot_bus;
+  wire [          LANES-1:0] lane_valid_bus;
+  wire [ LANES*STREAM_W-1:0] lane_stream_bus;
+  wire [LANES*PRODUCT_W-1:0] lane_prod_a_i_bus;
+  wire [LANES*PRODUCT_W-1:0] lane_prod_a_q_bus;
+  wire [LANES*PRODUCT_W-1:0] lane_prod_b_i_bus;
+  wire [LANES*PRODUCT_W-1:0] lane_prod_b_q_bus;
+  wire [ LANES*WEIGHT_W-1:0] lane_wa_bus;
+  wire [ LANES*WEIGHT_W-1:0] lane_wb_bus;
+  wire [ LANES*SQUARE_W-1:0] lane_square_bus;
+  wire [   LANES*TIME_W-1:0] lane_time_i_bus;
+  wire [   LANES*TIME_W-1:0] lane_time_q_bus;
+  wire [ LANES*CENTER_W-1:0] lane_center_i_bus;
+  wire [ LANES*CENTER_W-1:0] lane_center_q_bus;
+  wire [  LANES*PILOT_W-1:0] lane_reference_bus;
+  wire [  LANES*PILOT_W-1:0] lane_pilot_bus;
 
-  mrx_tfit_lanes u_lanes (
+  mrx_tfit_lanes #(
+      .LANES    (LANES),
+      .TERMS    (TERMS),
+      .ROWS     (ROWS),
+      .PILOT_W  (PILOT_W),
+      .WEIGHT_W (WEIGHT_W),
+      .PRODUCT_W(PRODUCT_W),
+      .SQUARE_W (SQUARE_W),
+      .TIME_W   (TIME_W),
+      .CENTER_W (CENTER_W)
+  ) u_lanes (
       .clk            (clk),
       .rst_n          (rst_n),
       .term_slot      (`TAG_SLOT(tag_data)),
@@ -436,21 +458,35 @@ module mrx_tfit_datapath #(
   reg                     finish_active_reg;
   reg     [          2:0] finish_stream_reg;
   wire    [          2:0] fs = finish_stream_reg;
-  wire    [         43:0] finish_a_i;
-  wire    [         43:0] finish_a_q;
-  wire    [         43:0] finish_b_i;
-  wire    [         43:0] finish_b_q;
-  wire    [         27:0] finish_wa;
-  wire    [         27:0] finish_wb;
-  wire    [         36:0] finish_sq;
-  wire    [         25:0] finish_tp_i;
-  wire    [         25:0] finish_tp_q;
-  wire    [         20:0] finish_p_i;
-  wire    [         20:0] finish_p_q;
-  wire    [         31:0] finish_reference;
-  wire    [        127:0] snap_raw_bus;
+  wire    [        ACC_W-1:0] finish_a_i;
+  wire    [        ACC_W-1:0] finish_a_q;
+  wire    [        ACC_W-1:0] finish_b_i;
+  wire    [        ACC_W-1:0] finish_b_q;
+  wire    [       WSUM_W-1:0] finish_wa;
+  wire    [       WSUM_W-1:0] finish_wb;
+  wire    [         SQ_W-1:0] finish_sq;
+  wire    [         TP_W-1:0] finish_tp_i;
+  wire    [         TP_W-1:0] finish_tp_q;
+  wire    [          P_W-1:0] finish_p_i;
+  wire    [          P_W-1:0] finish_p_q;
+  wire    [      PILOT_W-1:0] finish_reference;
+  wire    [LANES*PILOT_W-1:0] snap_raw_bus;
 
-  mrx_tfit_sums u_sums (
+  mrx_tfit_sums #(
+      .LANES    (LANES),
+      .STREAMS  (STREAMS),
+      .PILOT_W  (PILOT_W),
+      .WEIGHT_W (WEIGHT_W),
+      .PRODUCT_W(PRODUCT_W),
+      .SQUARE_W (SQUARE_W),
+      .TIME_W   (TIME_W),
+      .CENTER_W (CENTER_W),
+      .ACC_W    (ACC_W),
+      .WSUM_W   (WSUM_W),
+      .SQ_W     (SQ_W),
+      .TP_W     (TP_W),
+      .P_W      (P_W)
+  ) u_sums (
       .clk             (clk),
       .term_first      (`TAG_FIRST(tag_acc)),
       .term_slot       (`TAG_SLOT(tag_acc)),
@@ -564,20 +600,20 @@ module mrx_tfit_datapath #(
   reg [2:0] f0_stream_reg;
   reg signed [15:0] f0_value_i_reg;
   reg signed [15:0] f0_value_q_reg;
-  reg [43:0] f0_a_i_reg;
-  reg [43:0] f0_a_q_reg;
-  reg [43:0] f0_b_i_reg;
-  reg [43:0] f0_b_q_reg;
-  reg [27:0] f0_wa_reg;
-  reg [27:0] f0_wb_reg;
-  reg [36:0] f0_sq_reg;
-  reg [25:0] f0_tp_i_reg;
-  reg [25:0] f0_tp_q_reg;
-  reg [20:0] f0_p_i_reg;
-  reg [20:0] f0_p_q_reg;
-  reg [31:0] f0_reference_reg;
-  reg [31:0] f0_raw_reg;
-  reg [17:0] f0_scale_reg;
+  reg [ACC_W-1:0] f0_a_i_reg;
+  reg [ACC_W-1:0] f0_a_q_reg;
+  reg [ACC_W-1:0] f0_b_i_reg;
+  reg [ACC_W-1:0] f0_b_q_reg;
+  reg [WSUM_W-1:0] f0_wa_reg;
+  reg [WSUM_W-1:0] f0_wb_reg;
+  reg [SQ_W-1:0] f0_sq_reg;
+  reg [TP_W-1:0] f0_tp_i_reg;
+  reg [TP_W-1:0] f0_tp_q_reg;
+  reg [P_W-1:0] f0_p_i_reg;
+  reg [P_W-1:0] f0_p_q_reg;
+  reg [PILOT_W-1:0] f0_reference_reg;
+  reg [PILOT_W-1:0] f0_raw_reg;
+  reg [SCALE_W-1:0] f0_scale_reg;
   reg [8:0] f0_cluster_reg;
   reg [CLUSTER_W-1:0] f0_ordinal_reg;
   reg [BASE_W-1:0] f0_base_reg;
@@ -605,7 +641,7 @@ module mrx_tfit_datapath #(
     f0_stream_reg    <= fs;
     f0_value_i_reg   <= present_now ? round_value(finish_b_i) : 16'sd0;
     f0_value_q_reg   <= present_now ? round_value(finish_b_q) : 16'sd0;
-    f0_raw_reg       <= snap_raw_bus[row_lane*32+:32];
+    f0_raw_reg       <= snap_raw_bus[row_lane*PILOT_W+:PILOT_W];
     f0_cluster_reg   <= fs_half ? snap_cluster2_reg : snap_cluster_reg;
     f0_ordinal_reg   <= snap_ordinal_reg + {{(CLUSTER_W - 1) {1'b0}}, fs_half};
     f0_base_reg      <= snap_base_reg;

@@ -6,7 +6,17 @@
 
 module mrx_tfit_engine #(
     parameter integer FFT_LOG2_MAX = 12,
-    parameter integer SLOT_W       = FFT_LOG2_MAX - 3
+    parameter integer SLOT_W       = FFT_LOG2_MAX - 3,
+    // Window, pattern and weight buses, packed per term, stream, row and lane
+    parameter integer TERMS        = 14,
+    parameter integer STREAMS      = 8,
+    parameter integer ROWS         = 4,
+    parameter integer LANES        = 4,
+    parameter integer ROW_W        = 2,
+    parameter integer STREAM_W     = 3,
+    parameter integer COUNT_W      = 3,
+    parameter integer SCALE_W      = 18,
+    parameter integer WEIGHT_W     = 24
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -20,15 +30,15 @@ module mrx_tfit_engine #(
     input  wire [             3:0] job_lb,
     input  wire [             2:0] job_la,
     input  wire [   14*SLOT_W-1:0] job_window_slot,
-    input  wire [            27:0] job_window_row,
+    input  wire [ TERMS*ROW_W-1:0] job_window_row,
     input  wire [ `MRX_DESC_W-1:0] job_desc,
     // stream list
     output wire                    pattern_bank,
     input  wire [             3:0] stream_count,
     input  wire [             7:0] stream_layer1,
-    input  wire [            31:0] stream_rows,
-    input  wire [            11:0] row_count,
-    input  wire [            47:0] row_stream,
+    input  wire [STREAMS*ROWS-1:0] stream_rows,
+    input  wire [ROWS*COUNT_W-1:0] row_count,
+    input  wire [ROWS*LANES*STREAM_W-1:0] row_stream,
     output wire                    alloc_bank,
     output wire [FFT_LOG2_MAX-4:0] alloc_index,
     input  wire                    alloc_flag,
@@ -67,11 +77,11 @@ module mrx_tfit_engine #(
     output wire [             7:0] run_present,
     output wire [             7:0] run_residual,
     output wire [             1:0] run_row,
-    output wire [            11:0] run_row_count,
-    output wire [            47:0] run_row_stream,
-    output wire [            27:0] run_window_row,
+    output wire [ROWS*COUNT_W-1:0] run_row_count,
+    output wire [ROWS*LANES*STREAM_W-1:0] run_row_stream,
+    output wire [ TERMS*ROW_W-1:0] run_window_row,
     output wire [   14*SLOT_W-1:0] run_window_slot,
-    output wire [           143:0] run_scale,
+    output wire [STREAMS*SCALE_W-1:0] run_scale,
     output wire [             1:0] run_ant,
     output wire                    run_first_ant,
     output wire                    run_last_ant,
@@ -84,7 +94,7 @@ module mrx_tfit_engine #(
     // weight cache read by the datapath
     input  wire                    cache_rd_en,
     input  wire [             4:0] cache_rd_addr,
-    output wire [           191:0] cache_rd_data,
+    output wire [LANES*2*WEIGHT_W-1:0] cache_rd_data,
     // cluster walk
     output wire                    walk_valid,
     input  wire                    walk_ready,
@@ -112,7 +122,7 @@ module mrx_tfit_engine #(
   reg  [ 3:0] lb_reg;
   reg  [ 2:0] la_reg;
   reg  [14*SLOT_W-1:0] window_slot_reg;
-  reg  [27:0] window_row_reg;
+  reg  [TERMS*ROW_W-1:0] window_row_reg;
   reg         bank_reg;
   reg  [ 1:0] mode_reg;
   reg  [ 1:0] period_reg;
@@ -137,7 +147,7 @@ module mrx_tfit_engine #(
       lb_reg           <= 4'd0;
       la_reg           <= 3'd0;
       window_slot_reg  <= {(14 * SLOT_W) {1'b0}};
-      window_row_reg   <= 28'd0;
+      window_row_reg   <= {(TERMS * ROW_W) {1'b0}};
       bank_reg         <= 1'b0;
       mode_reg         <= 2'd0;
       period_reg       <= 2'd0;
@@ -284,9 +294,10 @@ module mrx_tfit_engine #(
   reg [5:0] return_tag_reg[0:1];
   reg [7:0] base_reg;
   reg [7:0] shape_reg[0:7];
-  reg [17:0] scale_reg[0:7];
+  reg [SCALE_W-1:0] scale_reg[0:STREAMS-1];
   reg [19:0] factor_reg[0:7];
-  reg [143:0] hold_reg;
+  // Weight pairs of the first three lanes, written with the fourth
+  reg [(LANES-1)*2*WEIGHT_W-1:0] hold_reg;
   reg [7:0] present_reg;
   reg [7:0] residual_reg;
   wire in_setup = (job_state_reg == JOB_SETUP);
@@ -338,11 +349,11 @@ module mrx_tfit_engine #(
   // Linear weights of one term
   wire [3:0] linear_term = issue_count_reg[3:0];
   wire [1:0] linear_row = window_row_reg[linear_term*2+:2];
-  reg [191:0] linear_word;
+  reg [LANES*2*WEIGHT_W-1:0] linear_word;
   integer lane;
   reg [2:0] lane_stream;
   always @(*) begin
-    linear_word = 192'd0;
+    linear_word = {(LANES * 2 * WEIGHT_W) {1'b0}};
     for (lane = 0; lane < 4; lane = lane + 1) begin
       lane_stream = row_stream[linear_row*12+lane*3+:3];
       if (lane < row_count[linear_row*3+:3]) begin
@@ -356,12 +367,23 @@ module mrx_tfit_engine #(
     end
   end
 
-  // Interpolation factor of one stream
-  wire [ 2:0] factor_stream = issue_count_reg[2:0];
-  wire [ 3:0] factor_gap = after_term[factor_stream] - before_term[factor_stream];
-  wire [ 3:0] factor_distance = lb_reg - before_term[factor_stream];
-  wire [19:0] factor_product = recip_spacing * {16'd0, factor_distance};
-  assign recip_spacing_index = {2'd0, factor_gap};
+  // Interpolation factor of one stream, its pilot spacing registered before the reciprocal lookup
+  wire [2:0] factor_stream = issue_count_reg[2:0];
+  reg        factor_valid_reg;
+  reg  [2:0] factor_slot_reg;
+  reg  [3:0] factor_gap_reg;
+  reg  [3:0] factor_distance_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) factor_valid_reg <= 1'b0;
+    else factor_valid_reg <= in_setup & (setup_phase_reg == SETUP_FACTOR) & !issue_count_reg[3];
+    factor_slot_reg     <= factor_stream;
+    factor_gap_reg      <= after_term[factor_stream] - before_term[factor_stream];
+    factor_distance_reg <= lb_reg - before_term[factor_stream];
+  end
+
+  wire [19:0] factor_product = recip_spacing * {16'd0, factor_distance_reg};
+  assign recip_spacing_index = {2'd0, factor_gap_reg};
   assign recip_spacing_bank  = bank_reg;
 
   // Returned data
@@ -374,8 +396,8 @@ module mrx_tfit_engine #(
   wire cache_write = in_setup & (((setup_phase_reg == SETUP_WEIGHT) & return_valid_reg[1] &
       (return_lane == 2'd3)) | ((setup_phase_reg == SETUP_LINEAR) & (issue_count_reg < {2'd0, terms})));
   wire [3:0] cache_write_addr = (setup_phase_reg == SETUP_LINEAR) ? linear_term : return_term;
-  wire [191:0] weight_word = {return_lane_used ? {weight_b, weight_a} : 48'd0, hold_reg[143:0]};
-  wire [191:0] cache_write_data = (setup_phase_reg == SETUP_LINEAR) ? linear_word : weight_word;
+  wire [LANES*2*WEIGHT_W-1:0] weight_word = {return_lane_used ? {weight_b, weight_a} : 48'd0, hold_reg};
+  wire [LANES*2*WEIGHT_W-1:0] cache_write_data = (setup_phase_reg == SETUP_LINEAR) ? linear_word : weight_word;
 
   integer index;
   always @(posedge clk) begin
@@ -395,7 +417,7 @@ module mrx_tfit_engine #(
       end
       return_tag_reg[0] <= 6'd0;
       return_tag_reg[1] <= 6'd0;
-      hold_reg <= 144'd0;
+      hold_reg <= {((LANES - 1) * 2 * WEIGHT_W) {1'b0}};
     end else begin
       return_valid_reg  <= {return_valid_reg[0], issue};
       return_tag_reg[0] <= issue_count_reg;
@@ -421,9 +443,8 @@ module mrx_tfit_engine #(
         end
         case (setup_phase_reg)
           SETUP_FACTOR: begin
-            factor_reg[factor_stream] <= factor_product[19:0];
             issue_count_reg <= issue_count_reg + 6'd1;
-            if (issue_count_reg == 6'd7) begin
+            if (issue_count_reg == 6'd8) begin
               setup_phase_reg <= SETUP_LINEAR;
               issue_count_reg <= 6'd0;
             end
@@ -444,6 +465,7 @@ module mrx_tfit_engine #(
             end
           end
         endcase
+        if (factor_valid_reg) factor_reg[factor_slot_reg] <= factor_product[19:0];
         for (index = 0; index < 8; index = index + 1) begin
           present_reg[index]  <= pilot_count[index] != 4'd0;
           residual_reg[index] <= mode_fit & (pilot_count[index] >= 4'd3);
@@ -454,9 +476,10 @@ module mrx_tfit_engine #(
 
   // Two banks, so the next symbol's weights load while this one is read
   mrx_ram_1r1w #(
-      .DATA_W(192),
-      .DEPTH (32),
-      .ADDR_W(5)
+      .DATA_W   (192),
+      .DEPTH    (32),
+      .ADDR_W   (5),
+      .INPUT_REG(1)
   ) u_cache (
       .clk      (clk),
       .wr_enable(cache_write),
@@ -558,7 +581,7 @@ module mrx_tfit_engine #(
   genvar g;
   generate
     for (g = 0; g < 8; g = g + 1) begin : g_run
-      assign run_scale[g*18+:18] = scale_reg[g];
+      assign run_scale[g*SCALE_W+:SCALE_W] = scale_reg[g];
     end
   endgenerate
 

@@ -126,13 +126,16 @@ module mrx_tfit_sched #(
   // --------------------------------------------------------------------------
   // Descriptor store
   // --------------------------------------------------------------------------
+  localparam [1:0] DESC_READY = 2'd3;
+
   reg [1:0] desc_wait_reg;
   wire [`MRX_DESC_W-1:0] stored_desc;
 
   mrx_ram_1r1w #(
-      .DATA_W(`MRX_DESC_W),
-      .DEPTH (DEPTH),
-      .ADDR_W(5)
+      .DATA_W   (`MRX_DESC_W),
+      .DEPTH    (DEPTH),
+      .ADDR_W   (5),
+      .INPUT_REG(1)
   ) u_desc_ram (
       .clk      (clk),
       .wr_enable(arrival_store),
@@ -235,7 +238,7 @@ module mrx_tfit_sched #(
     if (job_run) job_desc[`MRX_DESC_BANK] = emit_bank;
   end
 
-  wire       job_ready = job_present & (desc_wait_reg == 2'd2) &
+  wire       job_ready = job_present & (desc_wait_reg == DESC_READY) &
       (record_only | (la_known & (end_arrived | end_open) & job_mask_wide[job_ant_reg]));
 
   wire run_emitted = job_ready & job_done & job_run;
@@ -293,7 +296,7 @@ module mrx_tfit_sched #(
       run_reg         <= {DEPTH{1'b0}};
       overflow        <= 1'b0;
       tfit_hist_free  <= 1'b0;
-      desc_wait_reg   <= 2'd2;
+      desc_wait_reg   <= DESC_READY;
     end else begin
       tfit_hist_free <= 1'b0;
 
@@ -341,11 +344,11 @@ module mrx_tfit_sched #(
         job_ant_reg <= first_ant;
       end
 
-      // descriptor read settles two cycles after the job symbol changes
+      // descriptor read settles three cycles after the job symbol changes
       if ((job_ready & job_done & job_last & !(job_run & run_more)) ||
           (arrival_store && (tail_reg == job_reg)))
         desc_wait_reg <= 2'd0;
-      else if (desc_wait_reg != 2'd2) desc_wait_reg <= desc_wait_reg + 2'd1;
+      else if (desc_wait_reg != DESC_READY) desc_wait_reg <= desc_wait_reg + 2'd1;
 
       // retirement
       if (retire) begin
@@ -392,7 +395,7 @@ module mrx_tfit_sched #(
   end
 
   assign queue_level = level;
-  assign busy        = job_ready | retire | tfit_hist_free | (desc_wait_reg != 2'd2) |
+  assign busy        = job_ready | retire | tfit_hist_free | (desc_wait_reg != DESC_READY) |
       (job_present && !record_only && (job_ant_reg < first_ant));
 
 endmodule
