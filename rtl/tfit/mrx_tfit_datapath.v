@@ -74,21 +74,21 @@ module mrx_tfit_datapath #(
     output wire [                    5:0] recip_count_index,
     input  wire [                   19:0] recip_count,
     // stream buffer and cluster words
-    output reg                            stream_wr_en,
-    output reg  [                    1:0] stream_wr_ant,
-    output reg  [       FFT_LOG2_MAX-1:0] stream_wr_addr,
-    output reg  [                   31:0] stream_wr_data,
-    output reg                            cluster_wr_en,
+    output wire                           stream_wr_en,
+    output wire [                    1:0] stream_wr_ant,
+    output wire [       FFT_LOG2_MAX-1:0] stream_wr_addr,
+    output wire [                   31:0] stream_wr_data,
+    output wire                           cluster_wr_en,
     output wire [       FFT_LOG2_MAX-3:0] cluster_wr_addr,
-    output reg  [                   40:0] cluster_wr_data,
-    output reg                            progress_inc,
+    output wire [                   40:0] cluster_wr_data,
+    output wire                           progress_inc,
     // fitted line to mrx_ls
-    output reg                            tfit_ls_valid,
-    output reg  [                    1:0] tfit_ls_ant,
-    output reg  [                   31:0] tfit_ls_fit,
-    output reg  [                   31:0] tfit_ls_raw,
-    output reg                            tfit_ls_last,
-    output reg                            tfit_ls_empty,
+    output wire                           tfit_ls_valid,
+    output wire [                    1:0] tfit_ls_ant,
+    output wire [                   31:0] tfit_ls_fit,
+    output wire [                   31:0] tfit_ls_raw,
+    output wire                           tfit_ls_last,
+    output wire                           tfit_ls_empty,
     output wire                           tfit_snr_valid,
     output wire [                    1:0] tfit_snr_ant,
     output wire [                   31:0] tfit_snr_signal,
@@ -442,22 +442,11 @@ module mrx_tfit_datapath #(
   );
 
 
-  integer                 lane;
 
   // Sums of the cluster, held for the finisher from its last term
   wire    [    TAG_W-1:0] tag_acc = tag_reg[ACC_DELAY];
   wire                    snapshot = `TAG_SLOT(tag_acc) & `TAG_LAST(tag_acc);
-  reg     [          8:0] snap_cluster_reg;
-  reg     [CLUSTER_W-1:0] snap_ordinal_reg;
-  reg     [   BASE_W-1:0] snap_base_reg;
-  reg     [          1:0] snap_ant_reg;
-  reg                     snap_first_ant_reg;
-  reg                     snap_last_ant_reg;
-  reg                     snap_second_reg;
-  reg     [          8:0] snap_cluster2_reg;
-  reg                     finish_active_reg;
-  reg     [          2:0] finish_stream_reg;
-  wire    [          2:0] fs = finish_stream_reg;
+  wire    [          2:0] fs;
   wire    [        ACC_W-1:0] finish_a_i;
   wire    [        ACC_W-1:0] finish_a_q;
   wire    [        ACC_W-1:0] finish_b_i;
@@ -525,277 +514,85 @@ module mrx_tfit_datapath #(
       .snap_raw        (snap_raw_bus)
   );
 
-  always @(posedge clk) begin
-    if (snapshot) begin
-      snap_cluster_reg   <= `TAG_CLUSTER(tag_acc);
-      snap_ordinal_reg   <= `TAG_ORDINAL(tag_acc);
-      snap_base_reg      <= `TAG_BASE(tag_acc);
-      snap_ant_reg       <= `TAG_ANT(tag_acc);
-      snap_first_ant_reg <= `TAG_FIRST_ANT(tag_acc);
-      snap_last_ant_reg  <= `TAG_LAST_ANT(tag_acc);
-      snap_second_reg    <= `TAG_SECOND(tag_acc);
-      snap_cluster2_reg  <= `TAG_CLUSTER2(tag_acc);
-    end
-  end
-
   // --------------------------------------------------------------------------
-  // Finisher, one stream per clock
+  // Finisher, residual and beats to mrx_ls
   // --------------------------------------------------------------------------
-  wire [3:0] stream_total = (job_pair_reg & snap_second_reg) ? stream_span : job_streams_reg;
-  wire [3:0] finish_count = (stream_total != 4'd0) ? stream_total : 4'd1;
-  wire       finish_last = finish_active_reg & ({1'b0, finish_stream_reg} == finish_count - 4'd1);
+  wire finish_busy;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      finish_active_reg <= 1'b0;
-      finish_stream_reg <= 3'd0;
-    end else if (snapshot) begin
-      finish_active_reg <= 1'b1;
-      finish_stream_reg <= 3'd0;
-    end else if (finish_active_reg) begin
-      finish_stream_reg <= finish_stream_reg + 3'd1;
-      if (finish_last) finish_active_reg <= 1'b0;
-    end
-  end
-
-  // Round and saturate helpers
-  function automatic signed [15:0] round_value(input signed [43:0] sum);
-    reg signed [44:0] rounded;
-    begin
-      rounded = ($signed({sum[43], sum}) + 45'sd131072) >>> 18;
-      if (rounded > 45'sd32767) round_value = 16'sh7fff;
-      else if (rounded < -45'sd32768) round_value = 16'sh8000;
-      else round_value = rounded[15:0];
-    end
-  endfunction
-
-
-  // Stage F0
-  // In pair mode streams NS and up belong to the second cluster
-  wire       fs_half = job_pair_reg & ({1'b0, fs} >= job_streams_reg);
-  wire [2:0] fs_local = fs_half ? (fs - job_streams_reg[2:0]) : fs;
-  wire [2:0] own_row_count = job_row_count_reg[job_row_reg*COUNT_W+:COUNT_W];
-  reg        in_row;
-  reg  [1:0] row_lane;
-  always @(*) begin
-    in_row   = 1'b0;
-    row_lane = 2'd0;
-    for (lane = 0; lane < 4; lane = lane + 1) begin
-      if ((lane < own_row_count) &&
-          (job_row_stream_reg[(job_row_reg*LANES+lane)*STREAM_W+:STREAM_W] == fs_local)) begin
-        in_row = 1'b1;
-        if (!job_pair_reg) row_lane = lane[1:0];
-        else if (own_row_count == 3'd2) row_lane = {fs_half, lane[0]};
-        else row_lane = {1'b0, fs_half};
-      end
-    end
-  end
-
-  reg f0_valid_reg;
-  reg f0_write_reg;
-  reg f0_beat_reg;
-  reg f0_first_reg;
-  reg f0_last_reg;
-  reg f0_residual_reg;
-  reg [2:0] f0_stream_reg;
-  reg signed [15:0] f0_value_i_reg;
-  reg signed [15:0] f0_value_q_reg;
-  reg [ACC_W-1:0] f0_a_i_reg;
-  reg [ACC_W-1:0] f0_a_q_reg;
-  reg [ACC_W-1:0] f0_b_i_reg;
-  reg [ACC_W-1:0] f0_b_q_reg;
-  reg [WSUM_W-1:0] f0_wa_reg;
-  reg [WSUM_W-1:0] f0_wb_reg;
-  reg [SQ_W-1:0] f0_sq_reg;
-  reg [TP_W-1:0] f0_tp_i_reg;
-  reg [TP_W-1:0] f0_tp_q_reg;
-  reg [P_W-1:0] f0_p_i_reg;
-  reg [P_W-1:0] f0_p_q_reg;
-  reg [PILOT_W-1:0] f0_reference_reg;
-  reg [PILOT_W-1:0] f0_raw_reg;
-  reg [SCALE_W-1:0] f0_scale_reg;
-  reg [8:0] f0_cluster_reg;
-  reg [CLUSTER_W-1:0] f0_ordinal_reg;
-  reg [BASE_W-1:0] f0_base_reg;
-  reg [1:0] f0_ant_reg;
-  reg f0_first_ant_reg;
-  reg f0_last_ant_reg;
-
-  wire present_now = job_present_reg[fs_local];
-  wire                       stream_end = finish_last |
-      (job_pair_reg & snap_second_reg & ({1'b0, fs} == job_streams_reg - 4'd1));
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      f0_valid_reg <= 1'b0;
-      f0_write_reg <= 1'b0;
-      f0_beat_reg  <= 1'b0;
-    end else begin
-      f0_valid_reg <= finish_active_reg;
-      f0_write_reg <= finish_active_reg & ({1'b0, fs} < stream_total);
-      f0_beat_reg  <= finish_active_reg & job_mode_fit_reg & in_row & ({1'b0, fs} < stream_total);
-    end
-    f0_first_reg     <= (fs_local == 3'd0);
-    f0_last_reg      <= stream_end;
-    f0_residual_reg  <= job_residual_reg[fs_local] & ({1'b0, fs} < stream_total);
-    f0_stream_reg    <= fs;
-    f0_value_i_reg   <= present_now ? round_value(finish_b_i) : 16'sd0;
-    f0_value_q_reg   <= present_now ? round_value(finish_b_q) : 16'sd0;
-    f0_raw_reg       <= snap_raw_bus[row_lane*PILOT_W+:PILOT_W];
-    f0_cluster_reg   <= fs_half ? snap_cluster2_reg : snap_cluster_reg;
-    f0_ordinal_reg   <= snap_ordinal_reg + {{(CLUSTER_W - 1) {1'b0}}, fs_half};
-    f0_base_reg      <= snap_base_reg;
-    f0_ant_reg       <= snap_ant_reg;
-    f0_first_ant_reg <= snap_first_ant_reg;
-    f0_last_ant_reg  <= snap_last_ant_reg;
-  end
-
-  // The sums of the stream being finished hold between clusters, so the
-  // residual multipliers see no new operand without a stream
-  always @(posedge clk) begin
-    if (finish_active_reg) begin
-      f0_a_i_reg       <= finish_a_i;
-      f0_a_q_reg       <= finish_a_q;
-      f0_b_i_reg       <= finish_b_i;
-      f0_b_q_reg       <= finish_b_q;
-      f0_wa_reg        <= finish_wa;
-      f0_wb_reg        <= finish_wb;
-      f0_sq_reg        <= finish_sq;
-      f0_tp_i_reg      <= finish_tp_i;
-      f0_tp_q_reg      <= finish_tp_q;
-      f0_p_i_reg       <= finish_p_i;
-      f0_p_q_reg       <= finish_p_q;
-      f0_reference_reg <= finish_reference;
-      f0_scale_reg     <= job_scale_reg[fs_local*SCALE_W+:SCALE_W];
-    end
-  end
-
-  // Stream buffer write
-  always @(posedge clk) begin
-    if (!rst_n) stream_wr_en <= 1'b0;
-    else stream_wr_en <= f0_write_reg;
-    stream_wr_ant  <= f0_ant_reg;
-    stream_wr_addr <= {job_slot_reg, f0_base_reg + {{(BASE_W - 3) {1'b0}}, f0_stream_reg}};
-    stream_wr_data <= {f0_value_q_reg, f0_value_i_reg};
-  end
-
-  // --------------------------------------------------------------------------
-  // Job end, queued behind the finisher
-  // --------------------------------------------------------------------------
-  // The end token follows the job's last read through the tags. It fires once
-  // the finisher has let go of the job's last cluster, so the next job's
-  // beats on tfit_ls always come after this job's last beat.
-  wire       end_arrive = `TAG_END(tag_acc);
-  reg        end_wait_reg;
-  reg  [1:0] end_ant_reg;
-  reg        f0_end_reg;
-  reg  [1:0] f0_end_ant_reg;
-  wire       end_fire = (end_arrive | end_wait_reg) & !finish_active_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      end_wait_reg <= 1'b0;
-      f0_end_reg   <= 1'b0;
-    end else begin
-      end_wait_reg <= (end_arrive | end_wait_reg) & finish_active_reg;
-      f0_end_reg   <= end_fire;
-    end
-    if (end_arrive) end_ant_reg <= `TAG_ANT(tag_acc);
-    f0_end_ant_reg <= end_arrive ? `TAG_ANT(tag_acc) : end_ant_reg;
-  end
-
-  // --------------------------------------------------------------------------
-  // Residual and cluster noise
-  // --------------------------------------------------------------------------
-  wire residual_busy;
-
-  mrx_tfit_residual #(
-      .FFT_LOG2_MAX(FFT_LOG2_MAX)
-  ) u_residual (
+  mrx_tfit_finish #(
+      .FFT_LOG2_MAX(FFT_LOG2_MAX),
+      .STREAMS     (STREAMS),
+      .ROWS        (ROWS),
+      .LANES       (LANES),
+      .STREAM_W    (STREAM_W),
+      .COUNT_W     (COUNT_W),
+      .SCALE_W     (SCALE_W),
+      .PILOT_W     (PILOT_W),
+      .ACC_W       (ACC_W),
+      .WSUM_W      (WSUM_W),
+      .SQ_W        (SQ_W),
+      .TP_W        (TP_W),
+      .P_W         (P_W)
+  ) u_finish (
       .clk              (clk),
       .rst_n            (rst_n),
-      .stream_valid     (f0_valid_reg),
-      .stream_first     (f0_first_reg),
-      .stream_last      (f0_last_reg),
-      .stream_residual  (f0_residual_reg),
-      .stream_written   (f0_write_reg),
-      .stream_ant       (f0_ant_reg),
-      .stream_value     ({f0_value_q_reg, f0_value_i_reg}),
-      .job_end          (f0_end_reg),
-      .job_end_ant      (f0_end_ant_reg),
-      .stream_scale     (f0_scale_reg),
-      .stream_cluster   (f0_cluster_reg),
-      .stream_ordinal   (f0_ordinal_reg),
-      .sum_a_i          (f0_a_i_reg),
-      .sum_a_q          (f0_a_q_reg),
-      .sum_b_i          (f0_b_i_reg),
-      .sum_b_q          (f0_b_q_reg),
-      .sum_wa           (f0_wa_reg),
-      .sum_wb           (f0_wb_reg),
-      .sum_sq           (f0_sq_reg),
-      .sum_tp_i         (f0_tp_i_reg),
-      .sum_tp_q         (f0_tp_q_reg),
-      .sum_p_i          (f0_p_i_reg),
-      .sum_p_q          (f0_p_q_reg),
-      .sum_reference    (f0_reference_reg),
-      .stream_first_ant (f0_first_ant_reg),
-      .stream_last_ant  (f0_last_ant_reg),
-      .run_mode_fit     (job_mode_fit_reg),
-      .run_noise_floor  (job_noise_floor_reg),
-      .run_slot         (job_slot_reg),
+      .snapshot         (snapshot),
+      .tag_cluster      (`TAG_CLUSTER(tag_acc)),
+      .tag_ordinal      (`TAG_ORDINAL(tag_acc)),
+      .tag_base         (`TAG_BASE(tag_acc)),
+      .tag_ant          (`TAG_ANT(tag_acc)),
+      .tag_first_ant    (`TAG_FIRST_ANT(tag_acc)),
+      .tag_last_ant     (`TAG_LAST_ANT(tag_acc)),
+      .tag_second       (`TAG_SECOND(tag_acc)),
+      .tag_cluster2     (`TAG_CLUSTER2(tag_acc)),
+      .tag_end          (`TAG_END(tag_acc)),
+      .job_mode_fit     (job_mode_fit_reg),
+      .job_pair         (job_pair_reg),
+      .job_streams      (job_streams_reg),
+      .job_present      (job_present_reg),
+      .job_residual     (job_residual_reg),
+      .job_row          (job_row_reg),
+      .job_row_count    (job_row_count_reg),
+      .job_row_stream   (job_row_stream_reg),
+      .job_scale        (job_scale_reg),
+      .job_noise_floor  (job_noise_floor_reg),
+      .job_slot         (job_slot_reg),
+      .finish_stream    (fs),
+      .finish_a_i       (finish_a_i),
+      .finish_a_q       (finish_a_q),
+      .finish_b_i       (finish_b_i),
+      .finish_b_q       (finish_b_q),
+      .finish_wa        (finish_wa),
+      .finish_wb        (finish_wb),
+      .finish_sq        (finish_sq),
+      .finish_tp_i      (finish_tp_i),
+      .finish_tp_q      (finish_tp_q),
+      .finish_p_i       (finish_p_i),
+      .finish_p_q       (finish_p_q),
+      .finish_reference (finish_reference),
+      .snap_raw         (snap_raw_bus),
       .recip_count_index(recip_count_index),
       .recip_count      (recip_count),
+      .stream_wr_en     (stream_wr_en),
+      .stream_wr_ant    (stream_wr_ant),
+      .stream_wr_addr   (stream_wr_addr),
+      .stream_wr_data   (stream_wr_data),
       .cluster_wr_en    (cluster_wr_en),
       .cluster_wr_addr  (cluster_wr_addr),
       .cluster_wr_data  (cluster_wr_data),
       .progress_inc     (progress_inc),
+      .tfit_ls_valid    (tfit_ls_valid),
+      .tfit_ls_ant      (tfit_ls_ant),
+      .tfit_ls_fit      (tfit_ls_fit),
+      .tfit_ls_raw      (tfit_ls_raw),
+      .tfit_ls_last     (tfit_ls_last),
+      .tfit_ls_empty    (tfit_ls_empty),
       .tfit_snr_valid   (tfit_snr_valid),
       .tfit_snr_ant     (tfit_snr_ant),
       .tfit_snr_signal  (tfit_snr_signal),
       .tfit_snr_resid   (tfit_snr_resid),
-      .busy             (residual_busy)
+      .busy             (finish_busy)
   );
-
-  // --------------------------------------------------------------------------
-  // Fitted line to mrx_ls, one beat held back to mark the last
-  // --------------------------------------------------------------------------
-  reg        pending_valid_reg;
-  reg [31:0] pending_fit_reg;
-  reg [31:0] pending_raw_reg;
-  reg [ 1:0] pending_ant_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pending_valid_reg <= 1'b0;
-      tfit_ls_valid     <= 1'b0;
-      tfit_ls_last      <= 1'b0;
-      tfit_ls_empty     <= 1'b0;
-    end else begin
-      tfit_ls_valid <= 1'b0;
-      tfit_ls_last  <= 1'b0;
-      tfit_ls_empty <= 1'b0;
-      if (f0_beat_reg) begin
-        pending_valid_reg <= 1'b1;
-        if (pending_valid_reg) tfit_ls_valid <= 1'b1;
-      end
-      if (f0_end_reg) begin
-        tfit_ls_valid     <= 1'b1;
-        tfit_ls_last      <= 1'b1;
-        tfit_ls_empty     <= !pending_valid_reg;
-        pending_valid_reg <= 1'b0;
-      end
-    end
-    if (f0_beat_reg) begin
-      pending_fit_reg <= {f0_value_q_reg, f0_value_i_reg};
-      pending_raw_reg <= f0_raw_reg;
-      pending_ant_reg <= f0_ant_reg;
-    end
-    if (f0_beat_reg || f0_end_reg) begin
-      tfit_ls_fit <= pending_valid_reg ? pending_fit_reg : 32'd0;
-      tfit_ls_raw <= pending_valid_reg ? pending_raw_reg : 32'd0;
-      tfit_ls_ant <= f0_end_reg ? f0_end_ant_reg : pending_ant_reg;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Symbol completion
@@ -808,9 +605,7 @@ module mrx_tfit_datapath #(
     tags_active = tags_active | `TAG_SLOT(tag_reg[stage]) | `TAG_END(tag_reg[stage]);
   end
 
-  wire tail_idle = (read_state_reg == READ_DONE) & !tags_active & !finish_active_reg &
-      !end_wait_reg & !f0_valid_reg & !f0_end_reg & !stream_wr_en & !residual_busy &
-      !tfit_ls_valid;
+  wire tail_idle = (read_state_reg == READ_DONE) & !tags_active & !finish_busy;
 
   always @(posedge clk) begin
     if (!rst_n) begin

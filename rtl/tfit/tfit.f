@@ -9,5 +9,6 @@ tfit/mrx_tfit_snr.v
 tfit/mrx_tfit_residual.v
 tfit/mrx_tfit_lanes.v
 tfit/mrx_tfit_sums.v
+tfit/mrx_tfit_finish.v
 tfit/mrx_tfit_datapath.v
 tfit/mrx_tfit.v
