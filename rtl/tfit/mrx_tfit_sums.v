@@ -203,16 +203,67 @@ module mrx_tfit_sums #(
   reg     [PILOT_W-1:0] next_reference    [0:STREAMS-1];
   integer               stream;
 
+  // The wide sums add their low 32 bits in one stage and carry into the high
+  // part one term later. A stored sum is its high and low parts plus the
+  // carry still pending, and the snapshot keeps that carry for the output.
+  localparam integer LOW_W = 32;
+
+  reg [STREAMS-1:0] carry_a_i_reg;
+  reg [STREAMS-1:0] carry_a_q_reg;
+  reg [STREAMS-1:0] carry_b_i_reg;
+  reg [STREAMS-1:0] carry_b_q_reg;
+  reg [STREAMS-1:0] carry_sq_reg;
+  reg [STREAMS-1:0] snap_carry_a_i_reg;
+  reg [STREAMS-1:0] snap_carry_a_q_reg;
+  reg [STREAMS-1:0] snap_carry_b_i_reg;
+  reg [STREAMS-1:0] snap_carry_b_q_reg;
+  reg [STREAMS-1:0] snap_carry_sq_reg;
+  reg [STREAMS-1:0] next_carry_a_i;
+  reg [STREAMS-1:0] next_carry_a_q;
+  reg [STREAMS-1:0] next_carry_b_i;
+  reg [STREAMS-1:0] next_carry_b_q;
+  reg [STREAMS-1:0] next_carry_sq;
+
+  // {carry out, high, low} of one accumulation step
+  function automatic [ACC_W:0] acc_step(input first, input [ACC_W-1:0] sum, input carry,
+                                        input [ACC_W-1:0] add);
+    reg [LOW_W:0] low;
+    reg [ACC_W-LOW_W-1:0] high;
+    begin
+      low = {1'b0, first ? {LOW_W{1'b0}} : sum[LOW_W-1:0]} + {1'b0, add[LOW_W-1:0]};
+      high = (first ? {(ACC_W - LOW_W) {1'b0}} :
+          sum[ACC_W-1:LOW_W] + {{(ACC_W - LOW_W - 1) {1'b0}}, carry}) + add[ACC_W-1:LOW_W];
+      acc_step = {low[LOW_W], high, low[LOW_W-1:0]};
+    end
+  endfunction
+
+  function automatic [SQ_W:0] sq_step(input first, input [SQ_W-1:0] sum, input carry,
+                                      input [SQ_W-1:0] add);
+    reg [LOW_W:0] low;
+    reg [SQ_W-LOW_W-1:0] high;
+    begin
+      low = {1'b0, first ? {LOW_W{1'b0}} : sum[LOW_W-1:0]} + {1'b0, add[LOW_W-1:0]};
+      high = (first ? {(SQ_W - LOW_W) {1'b0}} :
+          sum[SQ_W-1:LOW_W] + {{(SQ_W - LOW_W - 1) {1'b0}}, carry}) + add[SQ_W-1:LOW_W];
+      sq_step = {low[LOW_W], high, low[LOW_W-1:0]};
+    end
+  endfunction
+
   // The first term of a cluster starts every sum from zero
   always @(*) begin
     for (stream = 0; stream < STREAMS; stream = stream + 1) begin
-      next_a_i[stream] = (term_first ? {ACC_W{1'b0}} : sum_a_i_reg[stream]) + add_a_i_reg[stream];
-      next_a_q[stream] = (term_first ? {ACC_W{1'b0}} : sum_a_q_reg[stream]) + add_a_q_reg[stream];
-      next_b_i[stream] = (term_first ? {ACC_W{1'b0}} : sum_b_i_reg[stream]) + add_b_i_reg[stream];
-      next_b_q[stream] = (term_first ? {ACC_W{1'b0}} : sum_b_q_reg[stream]) + add_b_q_reg[stream];
+      {next_carry_a_i[stream], next_a_i[stream]} =
+          acc_step(term_first, sum_a_i_reg[stream], carry_a_i_reg[stream], add_a_i_reg[stream]);
+      {next_carry_a_q[stream], next_a_q[stream]} =
+          acc_step(term_first, sum_a_q_reg[stream], carry_a_q_reg[stream], add_a_q_reg[stream]);
+      {next_carry_b_i[stream], next_b_i[stream]} =
+          acc_step(term_first, sum_b_i_reg[stream], carry_b_i_reg[stream], add_b_i_reg[stream]);
+      {next_carry_b_q[stream], next_b_q[stream]} =
+          acc_step(term_first, sum_b_q_reg[stream], carry_b_q_reg[stream], add_b_q_reg[stream]);
       next_wa[stream] = (term_first ? {WSUM_W{1'b0}} : sum_wa_reg[stream]) + add_wa_reg[stream];
       next_wb[stream] = (term_first ? {WSUM_W{1'b0}} : sum_wb_reg[stream]) + add_wb_reg[stream];
-      next_sq[stream] = (term_first ? {SQ_W{1'b0}} : sum_sq_reg[stream]) + add_sq_reg[stream];
+      {next_carry_sq[stream], next_sq[stream]} =
+          sq_step(term_first, sum_sq_reg[stream], carry_sq_reg[stream], add_sq_reg[stream]);
       next_tp_i[stream] = (term_first ? {TP_W{1'b0}} : sum_tp_i_reg[stream]) + add_tp_i_reg[stream];
       next_tp_q[stream] = (term_first ? {TP_W{1'b0}} : sum_tp_q_reg[stream]) + add_tp_q_reg[stream];
       next_p_i[stream] = (term_first ? {P_W{1'b0}} : sum_p_i_reg[stream]) + add_p_i_reg[stream];
@@ -225,6 +276,11 @@ module mrx_tfit_sums #(
   always @(posedge clk) begin
     for (stream = 0; stream < STREAMS; stream = stream + 1) begin
       if (term_slot) begin
+        carry_a_i_reg[stream]     <= next_carry_a_i[stream];
+        carry_a_q_reg[stream]     <= next_carry_a_q[stream];
+        carry_b_i_reg[stream]     <= next_carry_b_i[stream];
+        carry_b_q_reg[stream]     <= next_carry_b_q[stream];
+        carry_sq_reg[stream]      <= next_carry_sq[stream];
         sum_a_i_reg[stream]       <= next_a_i[stream];
         sum_a_q_reg[stream]       <= next_a_q[stream];
         sum_b_i_reg[stream]       <= next_b_i[stream];
@@ -239,6 +295,11 @@ module mrx_tfit_sums #(
         sum_reference_reg[stream] <= next_reference[stream];
       end
       if (snapshot) begin
+        snap_carry_a_i_reg[stream] <= next_carry_a_i[stream];
+        snap_carry_a_q_reg[stream] <= next_carry_a_q[stream];
+        snap_carry_b_i_reg[stream] <= next_carry_b_i[stream];
+        snap_carry_b_q_reg[stream] <= next_carry_b_q[stream];
+        snap_carry_sq_reg[stream]  <= next_carry_sq[stream];
         snap_a_i_reg[stream]       <= next_a_i[stream];
         snap_a_q_reg[stream]       <= next_a_q[stream];
         snap_b_i_reg[stream]       <= next_b_i[stream];
@@ -279,13 +340,22 @@ module mrx_tfit_sums #(
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign finish_a_i       = snap_a_i_reg[finish_stream];
-  assign finish_a_q       = snap_a_q_reg[finish_stream];
-  assign finish_b_i       = snap_b_i_reg[finish_stream];
-  assign finish_b_q       = snap_b_q_reg[finish_stream];
+  // The pending carry of a snapshot joins its high part here
+  function automatic [ACC_W-1:0] acc_join(input [ACC_W-1:0] sum, input carry);
+    acc_join = {sum[ACC_W-1:LOW_W] + {{(ACC_W - LOW_W - 1) {1'b0}}, carry}, sum[LOW_W-1:0]};
+  endfunction
+
+  function automatic [SQ_W-1:0] sq_join(input [SQ_W-1:0] sum, input carry);
+    sq_join = {sum[SQ_W-1:LOW_W] + {{(SQ_W - LOW_W - 1) {1'b0}}, carry}, sum[LOW_W-1:0]};
+  endfunction
+
+  assign finish_a_i       = acc_join(snap_a_i_reg[finish_stream], snap_carry_a_i_reg[finish_stream]);
+  assign finish_a_q       = acc_join(snap_a_q_reg[finish_stream], snap_carry_a_q_reg[finish_stream]);
+  assign finish_b_i       = acc_join(snap_b_i_reg[finish_stream], snap_carry_b_i_reg[finish_stream]);
+  assign finish_b_q       = acc_join(snap_b_q_reg[finish_stream], snap_carry_b_q_reg[finish_stream]);
   assign finish_wa        = snap_wa_reg[finish_stream];
   assign finish_wb        = snap_wb_reg[finish_stream];
-  assign finish_sq        = snap_sq_reg[finish_stream];
+  assign finish_sq        = sq_join(snap_sq_reg[finish_stream], snap_carry_sq_reg[finish_stream]);
   assign finish_tp_i      = snap_tp_i_reg[finish_stream];
   assign finish_tp_q      = snap_tp_q_reg[finish_stream];
   assign finish_p_i       = snap_p_i_reg[finish_stream];
