@@ -33,16 +33,16 @@ module mrx_tfit_checker (
 
   wire owned = tbl_req_valid && (tbl_req_id >= 6'h1C) && (tbl_req_id <= 6'h1F);
 
-  // Table bus answers three cycles after an owned request and never otherwise
+  // Table bus answers four cycles after an owned request and never otherwise
   property p_table_answer;
-    @(posedge clk) disable iff (!rst_n) owned |-> ##3 tbl_rsp_valid;
+    @(posedge clk) disable iff (!rst_n) owned |-> ##4 tbl_rsp_valid;
   endproperty
   a_table_answer :
   assert property (p_table_answer);
 
   property p_table_unasked;
     @(posedge clk) disable iff (!rst_n) tbl_rsp_valid |-> $past(
-        owned, 3
+        owned, 4
     );
   endproperty
   a_table_unasked :

@@ -290,8 +290,8 @@ module mrx_tfit_engine #(
   reg [2:0] setup_phase_reg;
   reg [5:0] issue_count_reg;
   reg [5:0] return_count_reg;
-  reg [1:0] return_valid_reg;
-  reg [5:0] return_tag_reg[0:1];
+  reg [2:0] return_valid_reg;
+  reg [5:0] return_tag_reg[0:2];
   reg [7:0] base_reg;
   reg [7:0] shape_reg[0:7];
   reg [SCALE_W-1:0] scale_reg[0:STREAMS-1];
@@ -387,13 +387,13 @@ module mrx_tfit_engine #(
   assign recip_spacing_bank  = bank_reg;
 
   // Returned data
-  wire [5:0] return_tag = return_tag_reg[1];
+  wire [5:0] return_tag = return_tag_reg[2];
   wire [1:0] return_lane = return_tag[1:0];
   wire [3:0] return_term = return_tag[5:2];
   wire [1:0] return_row = window_row_reg[return_term*2+:2];
   wire return_lane_used = {1'b0, return_lane} < row_count[return_row*3+:3];
 
-  wire cache_write = in_setup & (((setup_phase_reg == SETUP_WEIGHT) & return_valid_reg[1] &
+  wire cache_write = in_setup & (((setup_phase_reg == SETUP_WEIGHT) & return_valid_reg[2] &
       (return_lane == 2'd3)) | ((setup_phase_reg == SETUP_LINEAR) & (issue_count_reg < {2'd0, terms})));
   wire [3:0] cache_write_addr = (setup_phase_reg == SETUP_LINEAR) ? linear_term : return_term;
   wire [LANES*2*WEIGHT_W-1:0] weight_word = {return_lane_used ? {weight_b, weight_a} : 48'd0, hold_reg};
@@ -405,7 +405,7 @@ module mrx_tfit_engine #(
       setup_phase_reg  <= SETUP_BASE;
       issue_count_reg  <= 6'd0;
       return_count_reg <= 6'd0;
-      return_valid_reg <= 2'b00;
+      return_valid_reg <= 3'b000;
       base_reg         <= 8'd0;
       present_reg      <= 8'd0;
       residual_reg     <= 8'd0;
@@ -417,11 +417,13 @@ module mrx_tfit_engine #(
       end
       return_tag_reg[0] <= 6'd0;
       return_tag_reg[1] <= 6'd0;
+      return_tag_reg[2] <= 6'd0;
       hold_reg <= {((LANES - 1) * 2 * WEIGHT_W) {1'b0}};
     end else begin
-      return_valid_reg  <= {return_valid_reg[0], issue};
+      return_valid_reg  <= {return_valid_reg[1:0], issue};
       return_tag_reg[0] <= issue_count_reg;
       return_tag_reg[1] <= return_tag_reg[0];
+      return_tag_reg[2] <= return_tag_reg[1];
       setup_done        <= 1'b0;
       if (!in_setup) begin
         setup_phase_reg  <= mode_fit ? SETUP_BASE : mode_linear ? SETUP_FACTOR : SETUP_END;
@@ -429,7 +431,7 @@ module mrx_tfit_engine #(
         return_count_reg <= 6'd0;
       end else begin
         if (issue) issue_count_reg <= issue_count_reg + 6'd1;
-        if (return_valid_reg[1]) begin
+        if (return_valid_reg[2]) begin
           return_count_reg <= return_count_reg + 6'd1;
           case (setup_phase_reg)
             SETUP_BASE:  base_reg <= shape_data;

@@ -368,10 +368,11 @@ module mrx_tfit_residual #(
   // Word: last estimate, partial sum, partial count
   localparam integer PART_W = 32 + 43 + 6;
   wire [   META_W-1:0] meta_close = meta_reg[14];
-  wire                 partial_read = `META_VALID(meta_reg[12]) & `META_LAST(meta_reg[12]);
+  // The read is issued three stages ahead of meta_close, the read latency of the wrapper
+  wire                 partial_read = `META_VALID(meta_reg[11]) & `META_LAST(meta_reg[11]);
   // Cluster indices of a build fit in CLUSTER_W bits
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [          8:0] meta_partial_word = `META_CLUSTER(meta_reg[12]);
+  wire [          8:0] meta_partial_word = `META_CLUSTER(meta_reg[11]);
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CLUSTER_W-1:0] meta_partial_cluster = meta_partial_word[CLUSTER_W-1:0];
   wire [   PART_W-1:0] partial_rdata;
@@ -380,9 +381,10 @@ module mrx_tfit_residual #(
   reg  [   PART_W-1:0] partial_wr_data;
 
   mrx_ram_1r1w #(
-      .DATA_W(PART_W),
-      .DEPTH (1 << CLUSTER_W),
-      .ADDR_W(CLUSTER_W)
+      .DATA_W   (PART_W),
+      .DEPTH    (1 << CLUSTER_W),
+      .ADDR_W   (CLUSTER_W),
+      .INPUT_REG(1)
   ) u_partial (
       .clk      (clk),
       .wr_enable(partial_wr_en),

@@ -16,7 +16,7 @@ module mrx_tfit_tables (
     input  wire [31:0] tbl_req_wdata,
     output reg         tbl_rsp_valid,
     output reg  [31:0] tbl_rsp_rdata,
-    // setup reads, data two cycles after a granted request
+    // setup reads, data three cycles after a granted request
     input  wire        weight_rd_en,
     input  wire [12:0] weight_rd_addr,
     output wire        weight_rd_grant,
@@ -65,9 +65,10 @@ module mrx_tfit_tables (
   wire [23:0] weight_b_rdata;
 
   mrx_ram_sp #(
-      .DATA_W(24),
-      .DEPTH (8192),
-      .ADDR_W(13)
+      .DATA_W   (24),
+      .DEPTH    (8192),
+      .ADDR_W   (13),
+      .INPUT_REG(1)
   ) u_weight_a (
       .clk   (clk),
       .enable((weight_access & !weight_select_b) | (!weight_access & weight_rd_en)),
@@ -78,9 +79,10 @@ module mrx_tfit_tables (
   );
 
   mrx_ram_sp #(
-      .DATA_W(24),
-      .DEPTH (8192),
-      .ADDR_W(13)
+      .DATA_W   (24),
+      .DEPTH    (8192),
+      .ADDR_W   (13),
+      .INPUT_REG(1)
   ) u_weight_b (
       .clk   (clk),
       .enable((weight_access & weight_select_b) | (!weight_access & weight_rd_en)),
@@ -91,9 +93,10 @@ module mrx_tfit_tables (
   );
 
   mrx_ram_sp #(
-      .DATA_W(8),
-      .DEPTH (512),
-      .ADDR_W(9)
+      .DATA_W   (8),
+      .DEPTH    (512),
+      .ADDR_W   (9),
+      .INPUT_REG(1)
   ) u_shape (
       .clk   (clk),
       .enable(shape_access | shape_rd_en),
@@ -104,9 +107,10 @@ module mrx_tfit_tables (
   );
 
   mrx_ram_sp #(
-      .DATA_W(18),
-      .DEPTH (512),
-      .ADDR_W(9)
+      .DATA_W   (18),
+      .DEPTH    (512),
+      .ADDR_W   (9),
+      .INPUT_REG(1)
   ) u_scale (
       .clk   (clk),
       .enable(scale_access | scale_rd_en),
@@ -140,7 +144,7 @@ module mrx_tfit_tables (
   assign recip_count   = recip_reg[{recip_count_bank, recip_count_index}];
 
   // --------------------------------------------------------------------------
-  // Response, three cycles after the request
+  // Response, four cycles after the request
   // --------------------------------------------------------------------------
   localparam [1:0] SOURCE_NONE = 2'd0, SOURCE_RAM = 2'd1, SOURCE_RECIP = 2'd2;
 
@@ -149,6 +153,7 @@ module mrx_tfit_tables (
   reg [1:0] ram_reg[0:2];
   reg [19:0] recip_data_reg;
   reg [19:0] recip_hold_reg;
+  reg [19:0] recip_late_reg;
   integer stage;
 
   wire [1:0] source_now = (weight_access | shape_access | scale_access) & !tbl_req_write ?
@@ -172,17 +177,17 @@ module mrx_tfit_tables (
         source_reg[stage] <= source_reg[stage-1];
         ram_reg[stage]    <= ram_reg[stage-1];
       end
-      tbl_rsp_valid <= respond_reg[1];
-      case (source_reg[1])
+      tbl_rsp_valid <= respond_reg[2];
+      case (source_reg[2])
         SOURCE_RAM: begin
-          case (ram_reg[1])
+          case (ram_reg[2])
             2'd0: tbl_rsp_rdata <= {{8{weight_a_rdata[23]}}, weight_a_rdata};
             2'd1: tbl_rsp_rdata <= {{8{weight_b_rdata[23]}}, weight_b_rdata};
             2'd2: tbl_rsp_rdata <= {24'd0, shape_data};
             default: tbl_rsp_rdata <= {14'd0, scale_data};
           endcase
         end
-        SOURCE_RECIP: tbl_rsp_rdata <= {12'd0, recip_hold_reg};
+        SOURCE_RECIP: tbl_rsp_rdata <= {12'd0, recip_late_reg};
         default: tbl_rsp_rdata <= 32'd0;
       endcase
     end
@@ -191,6 +196,7 @@ module mrx_tfit_tables (
   always @(posedge clk) begin
     recip_data_reg <= recip_reg[{tbl_req_bank, tbl_req_addr[5:0]}];
     recip_hold_reg <= recip_data_reg;
+    recip_late_reg <= recip_hold_reg;
   end
 
   assign busy = own | (respond_reg != 3'd0) | tbl_rsp_valid;

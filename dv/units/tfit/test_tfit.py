@@ -35,6 +35,9 @@ from tfit_harness import (  # noqa: E402
 
 NOISE_TOLERANCE = 0.01
 
+# Cycles from a table request to its answer, datasheet section 10.7.3
+TABLE_LATENCY = 4
+
 
 # ----------------------------------------------------------------------------
 # Scenario
@@ -587,6 +590,7 @@ async def table_access(dut):
             await harness.table_write_many(table_id, {index: word}, bank)
             answers = await harness.table_read(table_id, index, bank)
             assert len(answers) == 1, f"table {table_id:#x}: {len(answers)} answers"
+            assert answers[0][0] == TABLE_LATENCY, f"table {table_id:#x}: answered after {answers[0][0]} cycles"
             value = answers[0][1]
             if signed and word >> (width - 1):
                 word |= 0xFFFFFFFF ^ ((1 << width) - 1)
