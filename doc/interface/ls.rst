@@ -7,7 +7,7 @@
 
 mrx_ls turns every pilot from mrx_map into a raw least-squares estimate,
 writes it into the pilot history and tells mrx_tfit when each antenna frame
-is complete. It also forms the common phase error (CPE) of every data symbol
+opens, when each of its pilots is written and when it is complete. It also forms the common phase error (CPE) of every data symbol
 from the fitted lines that mrx_tfit returns, and passes it to mrx_eq as an
 angle and a phasor.
 

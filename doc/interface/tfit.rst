@@ -74,7 +74,7 @@ contribute a residual.
 Every table is double-banked, and the descriptor's BANK selects the bank of a
 symbol. A read returns the stored bits (sign-extended for weights) and zero
 elsewhere. A write or read outside the listed indices is answered and
-ignored. Every request is answered three cycles after it is presented.
+ignored. Every request is answered four cycles after it is presented.
 
 The table below lists the TFIT_WEIGHT (0x1C) layout.
 
@@ -293,8 +293,9 @@ of a pair at once. The weights of a symbol are loaded
 while the previous symbol's last antenna is fitted, into the second bank of
 the weight cache. The reads of an antenna start as soon as the previous
 antenna's reads have been issued, but never less than 12 cycles after the
-previous start, so that an antenna's partial noise sum of a cluster is
-written before the next antenna reads it. A symbol's first antenna waits
+previous start or after the previous antenna's last held read (10.7.1), so
+that an antenna's partial noise sum of a cluster is written before the next
+antenna reads it. A symbol's first antenna waits
 until the previous symbol has drained completely, which with the antenna
 changes adds about 47 cycles per symbol.
 
@@ -344,3 +345,44 @@ still flags a lost notice.
 
 The marker_flood and marker_banks tests (make test) send 40 and 30 markers,
 of both banks, while the fits wait for a stream slot.
+
+10.7.11 Latency
+~~~~~~~~~~~~~~~
+
+The fit of symbol n for antenna a runs while mrx_map maps antenna a of
+symbol n + LA, and the equalizer starts symbol n once its CPE is known and
+its first cluster is fitted for every antenna. The table below gives where
+the clocks go between the last sample of symbol n + LA and the last LLR of
+symbol n, for the worst symbol at 128 points and G = N/32 (T = 528, target
+2T = 1056) with four antennas, 16-subcarrier clusters with four pilots
+each, 96 data REs, LA = 1 and the sink always ready. The rows marked (m)
+come from a monitor of the unit handshakes run outside the testbench on the
+same case. The other rows are reported by test_latency_sink_ready[large-7]
+(make test). The last column gives the interval of the timeline of the
+Malambo-RX Architecture, section 5, which leaves out pipeline delays.
+
+================================================ ======= =================
+Event                                            Clock   Timeline
+================================================ ======= =================
+mrx_map starts antenna 0 of n + LA (m)           349     256
+mrx_map starts antenna 3 of n + LA (m)           746     640
+last tfit_ls beat of antenna 2 for n (m)         773
+first cluster of n fitted for every antenna (m)  812
+CPE of n leaves mrx_ls (m)                       823     about 640
+first RE of n enters mrx_eq                      833     from 640
+mrx_map ends antenna 3 of n + LA                 875     768
+every cluster of n fitted                        927
+last RE of n enters mrx_eq                       1023
+last RE of n leaves mrx_eq                       1056
+last LLR of n leaves mrx_llr                     1086    1056 at most
+================================================ ======= =================
+
+The fit trails the map of the same antenna by about 30 clocks at the end of
+a frame, and the CPE takes 50 clocks after the last beat of the highest
+summed antenna. Both the CPE and the first fitted cluster are ready about
+80 clocks after mrx_map starts the last antenna, and the equalizer pass of
+2 clocks per data RE (190 clocks) then sets the end, followed by 63 clocks
+of mrx_eq and mrx_llr pipeline. The largest departure from the timeline is
+before mrx_map: the last antenna's map pass starts 106 clocks after 5N,
+because the front end and window FIFO add about 45 clocks before the FFT
+and the FFT adds about 60 clocks of pipeline delay to its N-clock frame.
