@@ -386,3 +386,24 @@ of mrx_eq and mrx_llr pipeline. The largest departure from the timeline is
 before mrx_map: the last antenna's map pass starts 106 clocks after 5N,
 because the front end and window FIFO add about 45 clocks before the FFT
 and the FFT adds about 60 clocks of pipeline delay to its N-clock frame.
+
+The table below gives the largest latency of any symbol, in symbol periods
+after the last sample of symbol n + LA, measured by test_latency_sink_ready
+with four frames at G = N/4 to N/32 and the sink always ready. The 2048- and
+4096-point entries run in make test-long and the others in make test. The
+target is 2 at every size and guard, and it is missed only at 128 points in
+the large build, where the four guards give 1.697, 1.887, 1.994 and 2.057.
+
+======= ======= ============== ==============
+Build   N       G = N/4        G = N/32
+======= ======= ============== ==============
+large   128     1.697          2.057
+large   256     1.499          1.818
+large   512     1.403          1.700
+large   1024    1.352          1.639
+large   2048    1.327          1.609
+large   4096    1.314          1.592
+small   128     1.317          1.600
+small   512     1.037          1.257
+small   2048    0.968          1.174
+======= ======= ============== ==============

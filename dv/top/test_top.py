@@ -1039,13 +1039,13 @@ def test_ml_burst_with_drop():
 
 
 latency_missed = xfail(
-    "latency above two symbol periods with the sink always ready in the large build: at 128 points 1.88, "
-    "2.09, 2.21 and 2.33 periods at N/4 to N/32, at 256 points 2.05 at N/32; at 128 points and N/32 the "
-    "last map END of symbol n + LA comes 901 clocks after its last sample (6N = 768 in the architecture), "
-    "the fit waits for it, and mrx_eq's 2 clocks per RE then end the symbol at 1229 against 1056"
+    "latency above two symbol periods at 128 points and G = N/32 in the large build: 2.057 periods (last LLR "
+    "1086 clocks after the last sample of symbol n + LA, target 1056); the last antenna's map pass starts at "
+    "746 against 5N = 640, and the CPE and the first fitted cluster are ready about 80 clocks after it, "
+    "before the 190-clock equalizer pass"
 )
-LATENCY_CASES = [pytest.param("large", size, marks=latency_missed) for size in (7, 8)]
-LATENCY_CASES += [("large", size) for size in (9, 10)] + [("small", size) for size in (7, 9)]
+LATENCY_CASES = [pytest.param("large", 7, marks=latency_missed)]
+LATENCY_CASES += [("large", size) for size in (8, 9, 10)] + [("small", size) for size in (7, 9)]
 LATENCY_CASES += [pytest.param(build, size, marks=pytest.mark.long) for build, size in (("large", 11), ("large", 12), ("small", 11))]
 
 
