@@ -33,16 +33,16 @@ module mrx_tfit_checker (
 
   wire owned = tbl_req_valid && (tbl_req_id >= 6'h1C) && (tbl_req_id <= 6'h1F);
 
-  // Table bus answers three cycles after an owned request and never otherwise
+  // Table bus answers four cycles after an owned request and never otherwise
   property p_table_answer;
-    @(posedge clk) disable iff (!rst_n) owned |-> ##3 tbl_rsp_valid;
+    @(posedge clk) disable iff (!rst_n) owned |-> ##4 tbl_rsp_valid;
   endproperty
   a_table_answer :
   assert property (p_table_answer);
 
   property p_table_unasked;
     @(posedge clk) disable iff (!rst_n) tbl_rsp_valid |-> $past(
-        owned, 3
+        owned, 4
     );
   endproperty
   a_table_unasked :
@@ -139,17 +139,17 @@ bind mrx_tfit mrx_tfit_checker u_tfit_checker (
     .slot_reset_index (slot_reset_index),
     .slot_busy        (u_engine.slot_busy_reg),
     .snapshot         (u_datapath.snapshot),
-    .finish_active    (u_datapath.finish_active_reg),
-    .finish_last      (u_datapath.finish_last),
+    .finish_active    (u_datapath.u_finish.finish_active_reg),
+    .finish_last      (u_datapath.u_finish.finish_last),
     .queue_store      (u_sched.arrival_store),
     .queue_level      (queue_level),
     .hist_rd_en       (tfit_hist_rd_en),
     .tfit_hist_free   (tfit_hist_free),
     .ls_tfit_valid    (ls_tfit_valid),
-    .partial_write    (u_datapath.u_residual.partial_write),
-    .final_write      (u_datapath.u_residual.final_write),
-    .end_beat         (u_datapath.f0_end_reg),
-    .stream_beat      (u_datapath.f0_beat_reg),
+    .partial_write    (u_datapath.u_finish.u_residual.partial_write),
+    .final_write      (u_datapath.u_finish.u_residual.final_write),
+    .end_beat         (u_datapath.u_finish.f0_end_reg),
+    .stream_beat      (u_datapath.u_finish.f0_beat_reg),
     .tfit_ls_valid    (tfit_ls_valid),
     .tfit_ls_last     (tfit_ls_last),
     .tfit_ls_ant      (tfit_ls_ant)
@@ -238,19 +238,19 @@ bind mrx_tfit mrx_tfit_isolation_checker u_tfit_isolation_checker (
     .lane_center_q  ({u_datapath.u_lanes.lane_center_q_reg[3], u_datapath.u_lanes.lane_center_q_reg[2],
         u_datapath.u_lanes.lane_center_q_reg[1], u_datapath.u_lanes.lane_center_q_reg[0]}),
     .lane_time      (u_datapath.u_lanes.lane_time_reg),
-    .stream_valid   (u_datapath.u_residual.stream_valid),
-    .shift_operands ({u_datapath.u_residual.sum_wa, u_datapath.u_residual.sum_wb,
-        u_datapath.u_residual.sum_reference}),
-    .cross_valid    (u_datapath.u_residual.meta_reg[4][u_datapath.u_residual.META_W-3]),
-    .cross_operands ({u_datapath.u_residual.f4_a_i_reg, u_datapath.u_residual.f4_a_q_reg,
-        u_datapath.u_residual.f4_b_i_reg, u_datapath.u_residual.f4_b_q_reg,
-        u_datapath.u_residual.tp_i_reg[4], u_datapath.u_residual.tp_q_reg[4],
-        u_datapath.u_residual.p_i_reg[4], u_datapath.u_residual.p_q_reg[4]}),
-    .scale_valid    (u_datapath.u_residual.meta_reg[10][u_datapath.u_residual.META_W-3]),
-    .scale_operands ({u_datapath.u_residual.meta_reg[10][u_datapath.u_residual.META_W-9-:18],
-        u_datapath.u_residual.residual_reg}),
-    .noise_valid    (u_datapath.u_residual.n1_valid_reg),
-    .noise_operands ({u_datapath.u_residual.n1_recip_reg, u_datapath.u_residual.n1_sum_reg}),
-    .square_valid   (u_datapath.u_residual.value_valid_reg),
-    .square_operands({u_datapath.u_residual.value_q_reg, u_datapath.u_residual.value_i_reg})
+    .stream_valid   (u_datapath.u_finish.u_residual.stream_valid),
+    .shift_operands ({u_datapath.u_finish.u_residual.sum_wa, u_datapath.u_finish.u_residual.sum_wb,
+        u_datapath.u_finish.u_residual.sum_reference}),
+    .cross_valid    (u_datapath.u_finish.u_residual.meta_reg[4][u_datapath.u_finish.u_residual.META_W-3]),
+    .cross_operands ({u_datapath.u_finish.u_residual.f4_a_i_reg, u_datapath.u_finish.u_residual.f4_a_q_reg,
+        u_datapath.u_finish.u_residual.f4_b_i_reg, u_datapath.u_finish.u_residual.f4_b_q_reg,
+        u_datapath.u_finish.u_residual.tp_i_reg[4], u_datapath.u_finish.u_residual.tp_q_reg[4],
+        u_datapath.u_finish.u_residual.p_i_reg[4], u_datapath.u_finish.u_residual.p_q_reg[4]}),
+    .scale_valid    (u_datapath.u_finish.u_residual.meta_reg[10][u_datapath.u_finish.u_residual.META_W-3]),
+    .scale_operands ({u_datapath.u_finish.u_residual.meta_reg[10][u_datapath.u_finish.u_residual.META_W-9-:18],
+        u_datapath.u_finish.u_residual.residual_reg}),
+    .noise_valid    (u_datapath.u_finish.u_residual.n1_valid_reg),
+    .noise_operands ({u_datapath.u_finish.u_residual.n1_recip_reg, u_datapath.u_finish.u_residual.n1_sum_reg}),
+    .square_valid   (u_datapath.u_finish.u_residual.u_snr.value_valid_reg),
+    .square_operands({u_datapath.u_finish.u_residual.u_snr.value_q_reg, u_datapath.u_finish.u_residual.u_snr.value_i_reg})
 );

@@ -31,6 +31,8 @@ module mrx_tfit #(
     output wire [                 31:0] tbl_rsp_rdata,
     // pilot history
     input  wire                         ls_tfit_valid,
+    input  wire                         ls_tfit_open,
+    input  wire                         ls_tfit_pilot,
     input  wire [      `MRX_DESC_W-1:0] ls_tfit_desc,
     input  wire [                  1:0] ls_tfit_ant,
     input  wire [         SLOT_W-1:0] ls_tfit_slot,
@@ -72,6 +74,18 @@ module mrx_tfit #(
 
   localparam integer CLUSTER_W = FFT_LOG2_MAX - 3;
 
+  // Window, pattern and weight buses, packed per term, stream, row and lane
+  localparam integer TERMS = 14;
+  localparam integer STREAMS = 8;
+  localparam integer ROWS = 4;
+  localparam integer LANES = 4;
+  localparam integer ROW_W = 2;
+  localparam integer STREAM_W = 3;
+  localparam integer COUNT_W = 3;
+  localparam integer SCALE_W = 18;
+  localparam integer WEIGHT_W = 24;
+  localparam integer FILL_W = FFT_LOG2_MAX + 2;
+
   // --------------------------------------------------------------------------
   // Clock gate
   // --------------------------------------------------------------------------
@@ -85,7 +99,8 @@ module mrx_tfit #(
 
   wire       link_activity = ffit_tfit_rd_en | ffit_tfit_crd_en | ffit_tfit_free |
       (tfit_ffit_valid & ffit_tfit_ready);
-  wire       gate_enable = !rst_n | ls_tfit_valid | tbl_req_valid | link_activity |
+  wire       gate_enable = !rst_n | ls_tfit_valid | ls_tfit_open | ls_tfit_pilot | tbl_req_valid |
+      link_activity |
       (read_tail_reg != 2'b00) | busy_sched | busy_engine | busy_datapath | busy_tables |
       busy_pattern;
 
@@ -109,9 +124,9 @@ module mrx_tfit #(
   wire                 pattern_bank;
   wire [          3:0] stream_count;
   wire [          7:0] stream_layer1;
-  wire [         31:0] stream_rows;
-  wire [         11:0] row_count;
-  wire [         47:0] row_stream;
+  wire [     STREAMS*ROWS-1:0] stream_rows;
+  wire [     ROWS*COUNT_W-1:0] row_count;
+  wire [ROWS*LANES*STREAM_W-1:0] row_stream;
   wire                 alloc_bank;
   wire [CLUSTER_W-1:0] alloc_index;
   wire                 alloc_flag;
@@ -199,6 +214,8 @@ module mrx_tfit #(
   // Symbol queue
   // --------------------------------------------------------------------------
   wire                   job_valid;
+  wire                   job_partial;
+  wire [     FILL_W-1:0] fill_count;
   wire                   job_done;
   wire                   job_record_only;
   wire [            1:0] job_ant;
@@ -206,8 +223,8 @@ module mrx_tfit #(
   wire                   job_last;
   wire [            3:0] job_lb;
   wire [            2:0] job_la;
-  wire [  14*SLOT_W-1:0] job_window_slot;
-  wire [           27:0] job_window_row;
+  wire [TERMS*SLOT_W-1:0] job_window_slot;
+  wire [ TERMS*ROW_W-1:0] job_window_row;
   wire [`MRX_DESC_W-1:0] job_desc;
   wire [            5:0] queue_level;
   wire                   queue_overflow;
@@ -215,16 +232,21 @@ module mrx_tfit #(
 
   mrx_tfit_sched #(
       .NUM_ANT(NUM_ANT),
+      .FILL_W (FILL_W),
       .SLOT_W (SLOT_W)
   ) u_sched (
       .clk            (gated_clk),
       .rst_n          (rst_n),
       .ls_tfit_valid  (ls_tfit_valid),
+      .ls_tfit_open   (ls_tfit_open),
+      .ls_tfit_pilot  (ls_tfit_pilot),
       .ls_tfit_desc   (ls_tfit_desc),
       .ls_tfit_ant    (ls_tfit_ant),
       .ls_tfit_slot   (ls_tfit_slot),
       .tfit_hist_free (tfit_hist_free),
       .job_valid      (job_valid),
+      .job_partial    (job_partial),
+      .fill_count     (fill_count),
       .job_done       (job_done),
       .retire_hold    (reads_busy),
       .job_record_only(job_record_only),
@@ -258,11 +280,11 @@ module mrx_tfit #(
   wire [  7:0] run_present;
   wire [  7:0] run_residual;
   wire [  1:0] run_row;
-  wire [ 11:0] run_row_count;
-  wire [ 47:0] run_row_stream;
-  wire [ 27:0] run_window_row;
-  wire [14*SLOT_W-1:0] run_window_slot;
-  wire [143:0] run_scale;
+  wire [       ROWS*COUNT_W-1:0] run_row_count;
+  wire [ROWS*LANES*STREAM_W-1:0] run_row_stream;
+  wire [        TERMS*ROW_W-1:0] run_window_row;
+  wire [       TERMS*SLOT_W-1:0] run_window_slot;
+  wire [      STREAMS*SCALE_W-1:0] run_scale;
   wire [  1:0] run_ant;
   wire         run_first_ant;
   wire         run_last_ant;
@@ -271,7 +293,7 @@ module mrx_tfit #(
   wire         symbol_complete;
   wire         cache_rd_en;
   wire [  4:0] cache_rd_addr;
-  wire [191:0] cache_rd_data;
+  wire [LANES*2*WEIGHT_W-1:0] cache_rd_data;
   wire         walk_valid;
   wire         walk_ready;
   wire         walk_end;
@@ -447,11 +469,14 @@ module mrx_tfit #(
       .run_cache_bank      (run_cache_bank),
       .run_pair            (run_pair),
       .run_bank            (run_bank),
+      .run_partial         (job_partial),
       .run_ready           (run_ready),
       .reads_busy          (reads_busy),
       .symbol_complete     (symbol_complete),
       .tail_slot           (tail_slot),
       .tail_bank           (tail_bank),
+      .fill_count          (fill_count),
+      .fill_end            (ls_tfit_valid),
       .walk_valid          (walk_out_valid),
       .walk_ready          (walk_out_ready),
       .walk_end            (walk_out_data[19]),

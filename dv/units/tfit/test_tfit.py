@@ -35,6 +35,9 @@ from tfit_harness import (  # noqa: E402
 
 NOISE_TOLERANCE = 0.01
 
+# Cycles from a table request to its answer, datasheet section 10.7.3
+TABLE_LATENCY = 4
+
 
 # ----------------------------------------------------------------------------
 # Scenario
@@ -237,6 +240,50 @@ async def worked_layout(dut):
     """Worked layout, 10-symbol window, a 12-symbol burst clipped at both ends."""
     symbols = make_symbols([12], lb=5, la=4, ant_mask=all_ants(), clusters=6)
     await run_scenario(dut, symbols, default_alloc())
+
+
+@cocotb.test()
+async def open_frame_release(dut):
+    """Pilots arrive one by one after each frame's START, so fits of the
+    window's last symbol read clusters of an open frame. Every value must
+    still equal the model, and some reads must have met an open frame."""
+    num_ant, fft_log2_max = env_params()
+    pattern = worked_pattern()
+    harness = TfitHarness(dut, num_ant, fft_log2_max)
+    await harness.start()
+    await harness.load_tables(pattern, make_time_tables(pattern, 2, 5, 4), default_alloc())
+    harness.stream_pilots = True
+    harness.pilot_gap = (2, 12)
+    symbols = make_symbols([10], lb=5, la=4, ant_mask=all_ants(), clusters=6)
+    await run_scenario(dut, symbols, default_alloc(), harness=harness, spacing=0, seed=11)
+    after_lookahead = harness.open_reads
+    symbols = make_symbols([5, ("gap", 2), 3], lb=5, la=0, ant_mask=all_ants(), clusters=6, frame=1)
+    await run_scenario(dut, symbols, default_alloc(), harness=harness, spacing=0, seed=12)
+    dut._log.info("%d history reads met an open frame", harness.open_reads)
+    assert after_lookahead > 0, "no fit read a cluster of an open frame with LA = 4"
+    assert harness.open_reads > after_lookahead, "no fit read a cluster of an open frame with LA = 0"
+
+
+@cocotb.test()
+async def status_after_reset(dut):
+    """With no traffic after reset no stream slot is final and no symbol is
+    counted. After a run status word 0 counts exactly the fitted data
+    symbols, and markers and preambles are not counted."""
+    num_ant, fft_log2_max = env_params()
+    harness = TfitHarness(dut, num_ant, fft_log2_max)
+    await harness.start()
+    for cycle in range(200):
+        await FallingEdge(dut.clk)
+        assert int(dut.tfit_ffit_final.value) == 0, f"a stream slot is final {cycle} cycles after reset"
+        assert int(dut.tfit_ffit_valid.value) == 0, f"a record is offered {cycle} cycles after reset"
+        assert int(dut.sts.value) & 0xFFFFFFFF == 0, f"a symbol is counted {cycle} cycles after reset"
+    pattern = worked_pattern()
+    await harness.load_tables(pattern, make_time_tables(pattern, 2, 5, 4), default_alloc())
+    symbols = make_symbols([5, ("drop",), 3, ("pre",), 2], lb=5, la=4, ant_mask=all_ants(), clusters=6)
+    await run_scenario(dut, symbols, default_alloc(), harness=harness, seed=13)
+    fitted = int(dut.sts.value) & 0xFFFFFFFF
+    wanted = sum(1 for symbol in symbols if is_fitted(symbol))
+    assert fitted == wanted, f"status word 0 counts {fitted} fitted symbols, {wanted} were sent"
 
 
 @cocotb.test()
@@ -543,6 +590,7 @@ async def table_access(dut):
             await harness.table_write_many(table_id, {index: word}, bank)
             answers = await harness.table_read(table_id, index, bank)
             assert len(answers) == 1, f"table {table_id:#x}: {len(answers)} answers"
+            assert answers[0][0] == TABLE_LATENCY, f"table {table_id:#x}: answered after {answers[0][0]} cycles"
             value = answers[0][1]
             if signed and word >> (width - 1):
                 word |= 0xFFFFFFFF ^ ((1 << width) - 1)
@@ -601,6 +649,8 @@ sys.path.insert(0, str(REPO / "dv" / "lib"))
 
 TESTS = [
     "worked_layout",
+    "open_frame_release",
+    "status_after_reset",
     "short_bursts",
     "segment_release",
     "stream_slot_held",
@@ -660,7 +710,7 @@ def test_tfit_large(testcase):
     run_build(mrx_runner.LARGE, "tfit_large", testcase)
 
 
-@pytest.mark.parametrize("testcase", ["worked_layout", "short_bursts", "reset_under_traffic"])
+@pytest.mark.parametrize("testcase", ["worked_layout", "open_frame_release", "short_bursts", "reset_under_traffic"])
 def test_tfit_small(testcase):
     import mrx_runner
 
