@@ -82,6 +82,7 @@ ffit/mrx_ffit_coef.v
 ffit/mrx_ffit.v
 eq/mrx_eq.v
 eq/mrx_eq_gram.v
+eq/mrx_eq_norm.v
 eq/mrx_eq_solve.v
 llr/mrx_llr.v
 llr/mrx_llr_demap.v

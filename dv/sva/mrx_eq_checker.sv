@@ -117,23 +117,14 @@ bind mrx_eq mrx_eq_checker #(
 module mrx_eq_gram_checker #(
     parameter integer NUM_ANT   = 4,
     parameter integer NUM_LAYER = 2,
-    parameter integer PAIRS     = 6,
-    parameter integer STAGES    = 15
+    parameter integer STAGES    = 7
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic [             STAGES-1:0] valid_reg,
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [              STAGES-1:0] valid_reg,
     input logic [32*NUM_ANT*NUM_LAYER-1:0] h_r1,
     input logic [          32*NUM_ANT-1:0] y_r1,
-    input logic                           phase_reg,
-    input logic signed [15:0]             minor_i_r9 [PAIRS],
-    input logic signed [15:0]             minor_q_r9 [PAIRS],
-    input logic        [15:0]             power_r9   [NUM_LAYER],
-    input logic signed [15:0]             z_i_r9     [NUM_LAYER],
-    input logic signed [15:0]             z_q_r9     [NUM_LAYER],
-    input logic        [15:0]             noise_r9,
-    input logic        [31:0]             phasor_r9,
-    input logic        [ NUM_LAYER-1:0]   absent_r9
+    input logic                            phase_reg
 );
 
   // Data registers are not reset, so the checks start once they have flushed
@@ -151,7 +142,37 @@ module mrx_eq_gram_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !valid_reg[0] && !valid_reg[1] |-> $stable({h_r1, y_r1, phase_reg}));
 
-  // Squared minors, noise products and CPE rotation
+endmodule
+
+module mrx_eq_norm_checker #(
+    parameter integer NUM_LAYER = 2,
+    parameter integer PAIRS     = 6,
+    parameter integer STAGES    = 8
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic [         STAGES-1:0] valid_reg,
+    input logic signed [        15:0] minor_i_r9[PAIRS],
+    input logic signed [        15:0] minor_q_r9[PAIRS],
+    input logic        [        15:0] power_r9  [NUM_LAYER],
+    input logic signed [        15:0] z_i_r9    [NUM_LAYER],
+    input logic signed [        15:0] z_q_r9    [NUM_LAYER],
+    input logic        [        15:0] noise_r9,
+    input logic        [        31:0] phasor_r9,
+    input logic        [NUM_LAYER-1:0] absent_r9
+);
+
+  logic [5:0] flushed = 6'd0;
+  logic reset_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) flushed <= 6'd1;
+    else if (flushed != 6'd0 && flushed != 6'd40) flushed <= flushed + 6'd1;
+  end
+
+  assign reset_seen = (flushed == 6'd40);
+
+  // Squared minors, noise products and CPE rotation, loaded in r9
   logic [32*PAIRS-1:0] minors;
   logic [48*NUM_LAYER-1:0] layers;
 
@@ -164,7 +185,7 @@ module mrx_eq_gram_checker #(
   end
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      !valid_reg[9] |-> $stable({minors, layers, noise_r9, phasor_r9, absent_r9}));
+      !valid_reg[2] |-> $stable({minors, layers, noise_r9, phasor_r9, absent_r9}));
 
 endmodule
 
@@ -226,15 +247,24 @@ endmodule
 bind mrx_eq_gram mrx_eq_gram_checker #(
     .NUM_ANT  (NUM_ANT),
     .NUM_LAYER(NUM_LAYER),
-    .PAIRS    (PAIRS),
     .STAGES   (STAGES)
 ) u_mrx_eq_gram_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .valid_reg(valid_reg),
+    .h_r1     (h_r1),
+    .y_r1     (y_r1),
+    .phase_reg(phase_reg)
+);
+
+bind mrx_eq_norm mrx_eq_norm_checker #(
+    .NUM_LAYER(NUM_LAYER),
+    .PAIRS    (PAIRS),
+    .STAGES   (STAGES)
+) u_mrx_eq_norm_checker (
     .clk       (clk),
     .rst_n     (rst_n),
     .valid_reg (valid_reg),
-    .h_r1      (h_r1),
-    .y_r1      (y_r1),
-    .phase_reg (phase_reg),
     .minor_i_r9(minor_i_r9),
     .minor_q_r9(minor_q_r9),
     .power_r9  (power_r9),

@@ -253,44 +253,90 @@ module mrx_eq #(
   // --------------------------------------------------------------------------
   // Arithmetic
   // --------------------------------------------------------------------------
-  wire             gram_valid;
-  wire [TAG_W-1:0] gram_tag;
-  wire [ 16*L-1:0] gram_power;
-  wire [     15:0] gram_noise;
-  wire [     15:0] gram_noise_mant;
-  wire [      4:0] gram_noise_diff;
-  wire [     31:0] gram_cross;
-  wire [     31:0] gram_det;
-  wire [ 32*L-1:0] gram_noise_power;
-  wire [     31:0] gram_noise_sq;
-  wire [ 32*L-1:0] gram_z;
-  wire [    L-1:0] gram_absent;
+  localparam integer SUM_W = 35;
+  localparam integer MINOR_W = 34;
+  localparam integer PAIRS = (L == 2) ? A * (A - 1) / 2 : 1;
+
+  wire                       gram_valid;
+  wire [          TAG_W-1:0] gram_tag;
+  wire [        SUM_W*L-1:0] gram_power;
+  wire [        SUM_W*L-1:0] gram_total;
+  wire [      2*SUM_W*L-1:0] gram_z;
+  wire [        2*SUM_W-1:0] gram_cross;
+  wire [2*MINOR_W*PAIRS-1:0] gram_minor;
+  wire [               31:0] gram_noise;
+  wire [               31:0] gram_phasor;
 
   mrx_eq_gram #(
       .NUM_ANT  (A),
       .NUM_LAYER(L),
-      .TAG_W    (TAG_W)
+      .TAG_W    (TAG_W),
+      .SUM_W    (SUM_W),
+      .MINOR_W  (MINOR_W),
+      .PAIRS    (PAIRS)
   ) u_gram (
+      .clk       (gated_clk),
+      .rst_n     (rst_n),
+      .in_valid  (beat_valid_reg[READ_DELAY]),
+      .in_tag    (beat_tag_reg[READ_DELAY]),
+      .in_h      (masked_h),
+      .in_y      (masked_y),
+      .in_noise  (beat_noise_reg[READ_DELAY]),
+      .in_phasor (beat_phasor_reg[READ_DELAY]),
+      .out_valid (gram_valid),
+      .out_tag   (gram_tag),
+      .out_power (gram_power),
+      .out_total (gram_total),
+      .out_z     (gram_z),
+      .out_cross (gram_cross),
+      .out_minor (gram_minor),
+      .out_noise (gram_noise),
+      .out_phasor(gram_phasor)
+  );
+
+  wire             norm_valid;
+  wire [TAG_W-1:0] norm_tag;
+  wire [ 16*L-1:0] norm_power;
+  wire [     15:0] norm_noise;
+  wire [     15:0] norm_noise_mant;
+  wire [      4:0] norm_noise_diff;
+  wire [     31:0] norm_cross;
+  wire [     31:0] norm_det;
+  wire [ 32*L-1:0] norm_noise_power;
+  wire [     31:0] norm_noise_sq;
+  wire [ 32*L-1:0] norm_z;
+  wire [    L-1:0] norm_absent;
+
+  mrx_eq_norm #(
+      .NUM_LAYER(L),
+      .TAG_W    (TAG_W),
+      .SUM_W    (SUM_W),
+      .MINOR_W  (MINOR_W),
+      .PAIRS    (PAIRS)
+  ) u_norm (
       .clk            (gated_clk),
       .rst_n          (rst_n),
-      .in_valid       (beat_valid_reg[READ_DELAY]),
-      .in_tag         (beat_tag_reg[READ_DELAY]),
-      .in_h           (masked_h),
-      .in_y           (masked_y),
-      .in_noise       (beat_noise_reg[READ_DELAY]),
-      .in_phasor      (beat_phasor_reg[READ_DELAY]),
-      .out_valid      (gram_valid),
-      .out_tag        (gram_tag),
-      .out_power      (gram_power),
-      .out_noise      (gram_noise),
-      .out_noise_mant (gram_noise_mant),
-      .out_noise_diff (gram_noise_diff),
-      .out_cross      (gram_cross),
-      .out_det        (gram_det),
-      .out_noise_power(gram_noise_power),
-      .out_noise_sq   (gram_noise_sq),
-      .out_z          (gram_z),
-      .out_absent     (gram_absent)
+      .in_valid       (gram_valid),
+      .in_tag         (gram_tag),
+      .in_power       (gram_power),
+      .in_total       (gram_total),
+      .in_z           (gram_z),
+      .in_cross       (gram_cross),
+      .in_minor       (gram_minor),
+      .in_noise       (gram_noise),
+      .in_phasor      (gram_phasor),
+      .out_valid      (norm_valid),
+      .out_tag        (norm_tag),
+      .out_power      (norm_power),
+      .out_noise      (norm_noise),
+      .out_noise_mant (norm_noise_mant),
+      .out_noise_diff (norm_noise_diff),
+      .out_cross      (norm_cross),
+      .out_det        (norm_det),
+      .out_noise_power(norm_noise_power),
+      .out_noise_sq   (norm_noise_sq),
+      .out_z          (norm_z),
+      .out_absent     (norm_absent)
   );
 
   wire             solve_valid;
@@ -305,18 +351,18 @@ module mrx_eq #(
   ) u_solve (
       .clk           (gated_clk),
       .rst_n         (rst_n),
-      .in_valid      (gram_valid),
-      .in_tag        (gram_tag),
-      .in_power      (gram_power),
-      .in_noise      (gram_noise),
-      .in_noise_mant (gram_noise_mant),
-      .in_noise_diff (gram_noise_diff),
-      .in_cross      (gram_cross),
-      .in_det        (gram_det),
-      .in_noise_power(gram_noise_power),
-      .in_noise_sq   (gram_noise_sq),
-      .in_z          (gram_z),
-      .in_absent     (gram_absent),
+      .in_valid      (norm_valid),
+      .in_tag        (norm_tag),
+      .in_power      (norm_power),
+      .in_noise      (norm_noise),
+      .in_noise_mant (norm_noise_mant),
+      .in_noise_diff (norm_noise_diff),
+      .in_cross      (norm_cross),
+      .in_det        (norm_det),
+      .in_noise_power(norm_noise_power),
+      .in_noise_sq   (norm_noise_sq),
+      .in_z          (norm_z),
+      .in_absent     (norm_absent),
       .rank_log2     (rank_log2_reg),
       .out_valid     (solve_valid),
       .out_tag       (solve_tag),

@@ -1,11 +1,14 @@
 // ============================================================================
-// mrx_eq_gram.v : Gram terms, minors, normalization and CPE rotation
+// mrx_eq_gram.v : Gram, correlation and minor sums of one RE
 // ============================================================================
 
 module mrx_eq_gram #(
     parameter integer NUM_ANT   = 4,
     parameter integer NUM_LAYER = 2,
-    parameter integer TAG_W     = 16
+    parameter integer TAG_W     = 16,
+    parameter integer SUM_W     = 35,
+    parameter integer MINOR_W   = 34,
+    parameter integer PAIRS     = 6
 ) (
     input  wire                            clk,
     input  wire                            rst_n,
@@ -17,32 +20,22 @@ module mrx_eq_gram #(
     input  wire [                    31:0] in_phasor,
     output wire                            out_valid,
     output wire [               TAG_W-1:0] out_tag,
-    output wire [        16*NUM_LAYER-1:0] out_power,
-    output wire [                    15:0] out_noise,
-    output wire [                    15:0] out_noise_mant,
-    output wire [                     4:0] out_noise_diff,
-    output wire [                    31:0] out_cross,
-    output wire [                    31:0] out_det,
-    output wire [        32*NUM_LAYER-1:0] out_noise_power,
-    output wire [                    31:0] out_noise_sq,
-    output wire [        32*NUM_LAYER-1:0] out_z,
-    output wire [           NUM_LAYER-1:0] out_absent
+    output wire [     SUM_W*NUM_LAYER-1:0] out_power,
+    output wire [     SUM_W*NUM_LAYER-1:0] out_total,
+    output wire [   2*SUM_W*NUM_LAYER-1:0] out_z,
+    output wire [             2*SUM_W-1:0] out_cross,
+    output wire [     2*MINOR_W*PAIRS-1:0] out_minor,
+    output wire [                    31:0] out_noise,
+    output wire [                    31:0] out_phasor
 );
 
   localparam integer A = NUM_ANT;
   localparam integer L = NUM_LAYER;
   localparam integer SLOTS = A / 2;
-  localparam integer PAIRS = (L == 2) ? A * (A - 1) / 2 : 1;
   localparam integer PAIR_SLOTS = (PAIRS + 1) / 2;
   localparam integer PROD_W = 32;
   localparam integer ANT_P_W = 32;
-  localparam integer SUM_W = 35;
-  localparam integer MINOR_W = 34;
-  localparam integer T_W = 35;
-  localparam integer LZ_W = 6;
-  localparam integer SHIFT_W = 5;
-  localparam integer NORM_BITS = 15;
-  localparam integer STAGES = 15;
+  localparam integer STAGES = 7;
 
   // Antennas of pair index k, in the order (0,1), (0,2), ..., (A-2,A-1)
   function automatic integer pair_first;
@@ -183,13 +176,13 @@ module mrx_eq_gram #(
     phase_r4 <= phase_r3;
   end
 
-  // The correlation, cross and minor sums are carried as a low part of LOW_W
-  // bits with its carries and a high part, and joined in the first stage
-  // after the phase sum, where they are only delayed. No stage adds more than
-  // LOW_W + 2 bits of them.
+  // Every sum wider than 32 bits is carried as a low part of LOW_W bits with
+  // its carries and a high part, and joined in r6, so no stage adds more
+  // than 32 bits. The noise power enters the total in the first phase.
   localparam integer LOW_W = 17;
   localparam integer HIGH_W = SUM_W - LOW_W;
   localparam integer MINOR_HIGH_W = MINOR_W - LOW_W;
+  localparam integer NOISE_HIGH_W = 32 - LOW_W;
 
   function automatic [LOW_W:0] low_add;
     input [LOW_W-1:0] first;
@@ -207,18 +200,41 @@ module mrx_eq_gram #(
     end
   endfunction
 
-  reg [SUM_W-1:0] power_r4[0:L-1], power_hold[0:L-1], power_r5[0:L-1];
+  function automatic [SUM_W-1:0] join_total;
+    input [HIGH_W-1:0] high;
+    input [LOW_W+2:0] low;
+    begin
+      join_total = {high + {{(HIGH_W - 3) {1'b0}}, low[LOW_W+2:LOW_W]}, low[LOW_W-1:0]};
+    end
+  endfunction
+
+  reg [31:0] noise_r2, noise_r3, noise_r4, noise_r5, noise_r6;
+  reg [31:0] phasor_r2, phasor_r3, phasor_r4, phasor_r5, phasor_r6;
+
+  reg [LOW_W:0] power_low_r4[0:L-1], power_low_hold[0:L-1];
+  reg [HIGH_W-1:0] power_high_r4[0:L-1], power_high_hold[0:L-1], power_high_r5[0:L-1];
+  reg [LOW_W+1:0] power_low_r5[0:L-1], total_low_hold[0:L-1];
+  reg [HIGH_W-1:0] total_high_hold[0:L-1], total_high_r5[0:L-1];
+  reg [LOW_W+2:0] total_low_r5[0:L-1];
   reg [LOW_W:0] z_i_low_r4[0:L-1], z_i_low_hold[0:L-1];
   reg [LOW_W:0] z_q_low_r4[0:L-1], z_q_low_hold[0:L-1];
   reg [HIGH_W-1:0] z_i_high_r4[0:L-1], z_i_high_hold[0:L-1], z_i_high_r5[0:L-1];
   reg [HIGH_W-1:0] z_q_high_r4[0:L-1], z_q_high_hold[0:L-1], z_q_high_r5[0:L-1];
   reg [LOW_W+1:0] z_i_low_r5[0:L-1], z_q_low_r5[0:L-1];
 
+  wire [LOW_W-1:0] noise_low_r4 = noise_r4[LOW_W-1:0];
+  wire [HIGH_W-1:0] noise_high_r4 = {{(HIGH_W - NOISE_HIGH_W) {1'b0}}, noise_r4[31:LOW_W]};
+
   always @(posedge clk) begin : p_slot_sum
     integer lay;
 
     for (lay = 0; lay < L; lay = lay + 1) begin
-      power_r4[lay] <= slot_power[lay] + ((SLOTS > 1) ? slot_power[(SLOTS-1)*L+lay] : 0);
+      power_low_r4[lay] <= low_add(
+          slot_power[lay][LOW_W-1:0],
+          (SLOTS > 1) ? slot_power[(SLOTS-1)*L+lay][LOW_W-1:0] : {LOW_W{1'b0}}
+      );
+      power_high_r4[lay] <= slot_power[lay][SUM_W-1:LOW_W] +
+          ((SLOTS > 1) ? slot_power[(SLOTS-1)*L+lay][SUM_W-1:LOW_W] : {HIGH_W{1'b0}});
       z_i_low_r4[lay] <= low_add(
           slot_z_i[lay][LOW_W-1:0],
           (SLOTS > 1) ? slot_z_i[(SLOTS-1)*L+lay][LOW_W-1:0] : {LOW_W{1'b0}}
@@ -239,14 +255,20 @@ module mrx_eq_gram #(
 
     for (lay = 0; lay < L; lay = lay + 1) begin
       if (!phase_r4) begin
-        power_hold[lay] <= power_r4[lay];
+        power_low_hold[lay] <= power_low_r4[lay];
+        power_high_hold[lay] <= power_high_r4[lay];
+        total_low_hold[lay] <= {1'b0, power_low_r4[lay]} + {2'b00, noise_low_r4};
+        total_high_hold[lay] <= power_high_r4[lay] + noise_high_r4;
         z_i_low_hold[lay] <= z_i_low_r4[lay];
         z_q_low_hold[lay] <= z_q_low_r4[lay];
         z_i_high_hold[lay] <= z_i_high_r4[lay];
         z_q_high_hold[lay] <= z_q_high_r4[lay];
       end
       if (phase_r4) begin
-        power_r5[lay] <= power_hold[lay] + power_r4[lay];
+        power_low_r5[lay] <= {1'b0, power_low_hold[lay]} + {1'b0, power_low_r4[lay]};
+        power_high_r5[lay] <= power_high_hold[lay] + power_high_r4[lay];
+        total_low_r5[lay] <= {1'b0, total_low_hold[lay]} + {2'b00, power_low_r4[lay]};
+        total_high_r5[lay] <= total_high_hold[lay] + power_high_r4[lay];
         z_i_low_r5[lay] <= {1'b0, z_i_low_hold[lay]} + {1'b0, z_i_low_r4[lay]};
         z_q_low_r5[lay] <= {1'b0, z_q_low_hold[lay]} + {1'b0, z_q_low_r4[lay]};
         z_i_high_r5[lay] <= z_i_high_hold[lay] + z_i_high_r4[lay];
@@ -430,83 +452,26 @@ module mrx_eq_gram #(
   endgenerate
 
   // --------------------------------------------------------------------------
-  // Noise delay to the power sums
+  // Noise and phasor delay
   // --------------------------------------------------------------------------
-  reg [31:0] noise_r2, noise_r3, noise_r4, noise_r5;
-  reg [31:0] phasor_r2, phasor_r3, phasor_r4, phasor_r5;
-
   always @(posedge clk) begin
-    noise_r2 <= noise_r1;
-    noise_r3 <= noise_r2;
-    noise_r4 <= noise_r3;
-    if (phase_r4) noise_r5 <= noise_r4;
+    noise_r2  <= noise_r1;
+    noise_r3  <= noise_r2;
+    noise_r4  <= noise_r3;
+    noise_r6  <= noise_r5;
     phasor_r2 <= phasor_r1;
     phasor_r3 <= phasor_r2;
     phasor_r4 <= phasor_r3;
-    if (phase_r4) phasor_r5 <= phasor_r4;
+    phasor_r6 <= phasor_r5;
+    if (phase_r4) begin
+      noise_r5  <= noise_r4;
+      phasor_r5 <= phasor_r4;
+    end
   end
 
   // --------------------------------------------------------------------------
-  // Normalization shift
+  // Joined sums
   // --------------------------------------------------------------------------
-  reg [SUM_W-1:0] power_max_r6;
-  reg [L-1:0] absent_r6, absent_r7, absent_r8, absent_r9;
-  reg [SUM_W-1:0] power_r6[0:L-1], power_r7[0:L-1], power_r8[0:L-1];
-  reg signed [SUM_W-1:0] z_i_r6[0:L-1], z_i_r7[0:L-1], z_i_r8[0:L-1];
-  reg signed [SUM_W-1:0] z_q_r6[0:L-1], z_q_r7[0:L-1], z_q_r8[0:L-1];
-  reg signed [SUM_W-1:0] cross_i_r6, cross_i_r7, cross_i_r8;
-  reg signed [SUM_W-1:0] cross_q_r6, cross_q_r7, cross_q_r8;
-  reg signed [MINOR_W-1:0] minor_i_r6[0:PAIRS-1], minor_i_r7[0:PAIRS-1], minor_i_r8[0:PAIRS-1];
-  reg signed [MINOR_W-1:0] minor_q_r6[0:PAIRS-1], minor_q_r7[0:PAIRS-1], minor_q_r8[0:PAIRS-1];
-  reg [31:0] noise_r6, noise_r7, noise_r8;
-  reg [31:0] phasor_r6, phasor_r7, phasor_r8;
-  reg [T_W-1:0] total_r7;
-  reg [SHIFT_W-1:0] shift_r8;
-
-  wire [LZ_W-1:0] total_lz;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire total_zero;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  mrx_lzc #(
-      .WIDTH  (T_W),
-      .COUNT_W(LZ_W)
-  ) u_total_lzc (
-      .value(total_r7),
-      .count(total_lz),
-      .zero (total_zero)
-  );
-
-  // The noise power keeps its own 15-bit mantissa for the SINR, because at high
-  // SNR the common shift leaves it with only a few bits.
-  wire [LZ_W-1:0] noise_lz;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire noise_zero;
-  wire [LZ_W-1:0] noise_shift_next = (noise_lz >= 6'd17) ? {LZ_W{1'b0}} : (6'd17 - noise_lz);
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [SHIFT_W-1:0] noise_shift_r8;
-
-  mrx_lzc #(
-      .WIDTH  (32),
-      .COUNT_W(LZ_W)
-  ) u_noise_lzc (
-      .value(noise_r7),
-      .count(noise_lz),
-      .zero (noise_zero)
-  );
-
-  always @(posedge clk) begin
-    noise_shift_r8 <= noise_shift_next[SHIFT_W-1:0];
-  end
-
-  // Shift so that the total fits in 15 bits: s = max(0, 20 - lz)
-  localparam integer LZ_KEEP_INT = T_W - NORM_BITS;
-  localparam [LZ_W-1:0] LZ_KEEP = LZ_KEEP_INT[LZ_W-1:0];
-  wire [LZ_W-1:0] shift_next = (total_lz >= LZ_KEEP) ? {LZ_W{1'b0}} : (LZ_KEEP - total_lz);
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire shift_next_unused = shift_next[LZ_W-1];
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // The borrow of a low difference is its top bit, a carry of 0 or -1
   function automatic [MINOR_W-1:0] join_difference;
     input [MINOR_HIGH_W-1:0] high;
@@ -516,257 +481,26 @@ module mrx_eq_gram #(
     end
   endfunction
 
-  always @(posedge clk) begin : p_normalize_shift
+  reg [SUM_W-1:0] power_r6[0:L-1], total_r6[0:L-1];
+  reg [SUM_W-1:0] z_i_r6[0:L-1], z_q_r6[0:L-1];
+  reg [SUM_W-1:0] cross_i_r6, cross_q_r6;
+  reg [MINOR_W-1:0] minor_i_r6[0:PAIRS-1], minor_q_r6[0:PAIRS-1];
+
+  always @(posedge clk) begin : p_join
     integer lay, pair;
 
-    power_max_r6 <= (L == 2 && power_r5[L-1] > power_r5[0]) ? power_r5[L-1] : power_r5[0];
-    absent_r7    <= absent_r6;
-    absent_r8    <= absent_r7;
-    total_r7     <= power_max_r6 + {{(T_W - 32) {1'b0}}, noise_r6};
-    shift_r8     <= shift_next[SHIFT_W-1:0];
     for (lay = 0; lay < L; lay = lay + 1) begin
-      absent_r6[lay] <= (power_r5[lay] == {SUM_W{1'b0}});
-      power_r6[lay] <= power_r5[lay];
-      power_r7[lay] <= power_r6[lay];
-      power_r8[lay] <= power_r7[lay];
-      z_i_r6[lay] <= join_sum(z_i_high_r5[lay], z_i_low_r5[lay]);
-      z_i_r7[lay] <= z_i_r6[lay];
-      z_i_r8[lay] <= z_i_r7[lay];
-      z_q_r6[lay] <= join_sum(z_q_high_r5[lay], z_q_low_r5[lay]);
-      z_q_r7[lay] <= z_q_r6[lay];
-      z_q_r8[lay] <= z_q_r7[lay];
+      power_r6[lay] <= join_sum(power_high_r5[lay], power_low_r5[lay]);
+      total_r6[lay] <= join_total(total_high_r5[lay], total_low_r5[lay]);
+      z_i_r6[lay]   <= join_sum(z_i_high_r5[lay], z_i_low_r5[lay]);
+      z_q_r6[lay]   <= join_sum(z_q_high_r5[lay], z_q_low_r5[lay]);
     end
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin
       minor_i_r6[pair] <= join_difference(minor_i_high_r5[pair], minor_i_low_r5[pair]);
-      minor_i_r7[pair] <= minor_i_r6[pair];
-      minor_i_r8[pair] <= minor_i_r7[pair];
       minor_q_r6[pair] <= join_difference(minor_q_high_r5[pair], minor_q_low_r5[pair]);
-      minor_q_r7[pair] <= minor_q_r6[pair];
-      minor_q_r8[pair] <= minor_q_r7[pair];
     end
     cross_i_r6 <= join_sum(cross_i_high_r5, cross_i_low_r5);
-    cross_i_r7 <= cross_i_r6;
-    cross_i_r8 <= cross_i_r7;
     cross_q_r6 <= join_sum(cross_q_high_r5, cross_q_low_r5);
-    cross_q_r7 <= cross_q_r6;
-    cross_q_r8 <= cross_q_r7;
-    noise_r6   <= noise_r5;
-    noise_r7   <= noise_r6;
-    noise_r8   <= noise_r7;
-    phasor_r6  <= phasor_r5;
-    phasor_r7  <= phasor_r6;
-    phasor_r8  <= phasor_r7;
-  end
-
-  // --------------------------------------------------------------------------
-  // Normalized terms
-  // --------------------------------------------------------------------------
-  function automatic signed [15:0] saturate16;
-    input signed [SUM_W-1:0] value;
-    begin
-      if (value > 32767) saturate16 = 16'sh7fff;
-      else if (value < -32768) saturate16 = 16'sh8000;
-      else saturate16 = value[15:0];
-    end
-  endfunction
-
-  reg [15:0] power_r9[0:L-1];
-  reg [15:0] noise_r9;
-  reg [15:0] noise_mant_r9;
-  reg [SHIFT_W-1:0] noise_diff_r9;
-  reg signed [15:0] cross_i_r9, cross_q_r9;
-  reg signed [15:0] minor_i_r9[0:PAIRS-1], minor_q_r9[0:PAIRS-1];
-  reg signed [15:0] z_i_r9[0:L-1], z_q_r9[0:L-1];
-  reg [31:0] phasor_r9;
-
-  wire [SHIFT_W:0] z_shift = {1'b0, shift_r8} + {{(SHIFT_W - 1) {1'b0}}, 2'd2};
-
-  // The bounds of the normalization keep every truncated value in 16 bits
-  /* verilator lint_off WIDTHTRUNC */
-  always @(posedge clk) begin : p_normalize
-    integer lay, pair;
-
-    for (lay = 0; lay < L; lay = lay + 1) begin
-      power_r9[lay] <= power_r8[lay] >> shift_r8;
-      z_i_r9[lay]   <= saturate16(z_i_r8[lay] >>> z_shift);
-      z_q_r9[lay]   <= saturate16(z_q_r8[lay] >>> z_shift);
-    end
-    for (pair = 0; pair < PAIRS; pair = pair + 1) begin
-      minor_i_r9[pair] <= minor_i_r8[pair] >>> shift_r8;
-      minor_q_r9[pair] <= minor_q_r8[pair] >>> shift_r8;
-    end
-    noise_r9 <= noise_r8 >> shift_r8;
-    noise_mant_r9 <= noise_r8 >> noise_shift_r8;
-    noise_diff_r9 <= shift_r8 - noise_shift_r8;
-    cross_i_r9 <= cross_i_r8 >>> shift_r8;
-    cross_q_r9 <= cross_q_r8 >>> shift_r8;
-    phasor_r9 <= phasor_r8;
-    absent_r9 <= absent_r8;
-  end
-  /* verilator lint_on WIDTHTRUNC */
-
-  // --------------------------------------------------------------------------
-  // Squares, noise products and rotation products
-  // --------------------------------------------------------------------------
-  reg [31:0] minor_sq_i_r10[0:PAIRS-1], minor_sq_q_r10[0:PAIRS-1];
-  reg [31:0] noise_power_r10[0:L-1];
-  reg [31:0] noise_sq_r10;
-  reg signed [31:0] rot_ii_r10[0:L-1], rot_qq_r10[0:L-1], rot_iq_r10[0:L-1], rot_qi_r10[0:L-1];
-  reg [15:0] power_r10 [0:L-1];
-  reg [15:0] noise_r10;
-  reg [15:0] noise_mant_r10, noise_mant_r11, noise_mant_r12, noise_mant_r13, noise_mant_r14;
-  reg [SHIFT_W-1:0] noise_diff_r10, noise_diff_r11, noise_diff_r12, noise_diff_r13, noise_diff_r14;
-  reg signed [15:0] cross_i_r10, cross_q_r10;
-  reg [L-1:0] absent_r10, absent_r11, absent_r12, absent_r13, absent_r14;
-
-  wire signed [15:0] phasor_i = phasor_r9[15:0];
-  wire signed [15:0] phasor_q = phasor_r9[31:16];
-
-  // A layer with no channel on any antenna is absent, and the other layer is
-  // then solved by the one-layer terms. A unit operand in place of s2' turns
-  // u into p' and D into p' + s2', because every term of the absent layer is 0.
-  wire [15:0] noise_operand[0:L-1];
-  wire [15:0] noise_sq_operand = (|absent_r9) ? 16'd1 : noise_r9;
-
-  generate
-    if (L == 2) begin : g_absent_operand
-      assign noise_operand[0] = absent_r9[1] ? 16'd1 : noise_r9;
-      assign noise_operand[1] = absent_r9[0] ? 16'd1 : noise_r9;
-    end else begin : g_one_operand
-      assign noise_operand[0] = noise_r9;
-    end
-  endgenerate
-
-  always @(posedge clk) begin : p_products
-    integer lay, pair;
-
-    for (pair = 0; pair < PAIRS; pair = pair + 1) begin
-      minor_sq_i_r10[pair] <= minor_i_r9[pair] * minor_i_r9[pair];
-      minor_sq_q_r10[pair] <= minor_q_r9[pair] * minor_q_r9[pair];
-    end
-    for (lay = 0; lay < L; lay = lay + 1) begin
-      noise_power_r10[lay] <= noise_operand[lay] * power_r9[lay];
-      rot_ii_r10[lay]      <= z_i_r9[lay] * phasor_i;
-      rot_qq_r10[lay]      <= z_q_r9[lay] * phasor_q;
-      rot_iq_r10[lay]      <= z_i_r9[lay] * phasor_q;
-      rot_qi_r10[lay]      <= z_q_r9[lay] * phasor_i;
-      power_r10[lay]       <= power_r9[lay];
-    end
-    noise_sq_r10 <= noise_r9 * noise_sq_operand;
-    absent_r10   <= absent_r9;
-    noise_r10    <= noise_r9;
-    noise_mant_r10 <= noise_mant_r9;
-    noise_diff_r10 <= noise_diff_r9;
-    cross_i_r10  <= cross_i_r9;
-    cross_q_r10  <= cross_q_r9;
-  end
-
-  // --------------------------------------------------------------------------
-  // Rotation sums and squared minors
-  // --------------------------------------------------------------------------
-  reg [31:0] minor_sq_r11[0:7];
-  reg signed [15:0] z_i_r11[0:L-1], z_q_r11[0:L-1];
-  reg [31:0] noise_power_r11[0:L-1];
-  reg [31:0] noise_sq_r11;
-  reg [15:0] power_r11[0:L-1];
-  reg [15:0] noise_r11;
-  reg signed [15:0] cross_i_r11, cross_q_r11;
-
-  wire signed [SUM_W-1:0] rot_i_sum[0:L-1];
-  wire signed [SUM_W-1:0] rot_q_sum[0:L-1];
-
-  generate
-    for (layer = 0; layer < L; layer = layer + 1) begin : g_rot
-      assign rot_i_sum[layer] = {{(SUM_W - 32) {rot_ii_r10[layer][31]}}, rot_ii_r10[layer]}
-          - {{(SUM_W - 32) {rot_qq_r10[layer][31]}}, rot_qq_r10[layer]};
-      assign rot_q_sum[layer] = {{(SUM_W - 32) {rot_iq_r10[layer][31]}}, rot_iq_r10[layer]}
-          + {{(SUM_W - 32) {rot_qi_r10[layer][31]}}, rot_qi_r10[layer]};
-    end
-  endgenerate
-
-  always @(posedge clk) begin : p_rotate
-    integer lay, pair;
-
-    for (pair = 0; pair < 8; pair = pair + 1) begin
-      if (L == 2 && pair < PAIRS) minor_sq_r11[pair] <= minor_sq_i_r10[pair] + minor_sq_q_r10[pair];
-      else minor_sq_r11[pair] <= 32'd0;
-    end
-    for (lay = 0; lay < L; lay = lay + 1) begin
-      z_i_r11[lay]         <= saturate16(rot_i_sum[lay] >>> 14);
-      z_q_r11[lay]         <= saturate16(rot_q_sum[lay] >>> 14);
-      noise_power_r11[lay] <= noise_power_r10[lay];
-      power_r11[lay]       <= power_r10[lay];
-    end
-    noise_sq_r11 <= noise_sq_r10;
-    absent_r11   <= absent_r10;
-    noise_r11    <= noise_r10;
-    noise_mant_r11 <= noise_mant_r10;
-    noise_diff_r11 <= noise_diff_r10;
-    cross_i_r11  <= cross_i_r10;
-    cross_q_r11  <= cross_q_r10;
-  end
-
-  // --------------------------------------------------------------------------
-  // Determinant adder tree
-  // --------------------------------------------------------------------------
-  // Every partial sum of the squared minors is below 2^31, because the sum is
-  // at most p'(0) p'(1) < 2^30 plus the truncation of the minors, so the tree
-  // adds in 32 bits.
-  reg [31:0] det_quad_r12[0:3];
-  reg [31:0] det_half_r13[0:1];
-  reg [31:0] det_r14;
-  reg [15:0] power_r12[0:L-1], power_r13[0:L-1], power_r14[0:L-1];
-  reg [15:0] noise_r12, noise_r13, noise_r14;
-  reg [31:0] noise_power_r12[0:L-1], noise_power_r13[0:L-1], noise_power_r14[0:L-1];
-  reg [31:0] noise_sq_r12, noise_sq_r13, noise_sq_r14;
-  reg signed [15:0] cross_i_r12, cross_i_r13, cross_i_r14;
-  reg signed [15:0] cross_q_r12, cross_q_r13, cross_q_r14;
-  reg signed [15:0] z_i_r12[0:L-1], z_i_r13[0:L-1], z_i_r14[0:L-1];
-  reg signed [15:0] z_q_r12[0:L-1], z_q_r13[0:L-1], z_q_r14[0:L-1];
-
-  always @(posedge clk) begin : p_det_tree
-    integer lay, pair;
-
-    for (pair = 0; pair < 4; pair = pair + 1)
-    det_quad_r12[pair] <= minor_sq_r11[2*pair] + minor_sq_r11[2*pair+1];
-    det_half_r13[0] <= det_quad_r12[0] + det_quad_r12[1];
-    det_half_r13[1] <= det_quad_r12[2] + det_quad_r12[3];
-    det_r14 <= det_half_r13[0] + det_half_r13[1];
-    for (lay = 0; lay < L; lay = lay + 1) begin
-      power_r12[lay]       <= power_r11[lay];
-      power_r13[lay]       <= power_r12[lay];
-      power_r14[lay]       <= power_r13[lay];
-      noise_power_r12[lay] <= noise_power_r11[lay];
-      noise_power_r13[lay] <= noise_power_r12[lay];
-      noise_power_r14[lay] <= noise_power_r13[lay];
-      z_i_r12[lay]         <= z_i_r11[lay];
-      z_i_r13[lay]         <= z_i_r12[lay];
-      z_i_r14[lay]         <= z_i_r13[lay];
-      z_q_r12[lay]         <= z_q_r11[lay];
-      z_q_r13[lay]         <= z_q_r12[lay];
-      z_q_r14[lay]         <= z_q_r13[lay];
-    end
-    noise_r12    <= noise_r11;
-    noise_r13    <= noise_r12;
-    noise_r14    <= noise_r13;
-    noise_mant_r12 <= noise_mant_r11;
-    noise_mant_r13 <= noise_mant_r12;
-    noise_mant_r14 <= noise_mant_r13;
-    noise_diff_r12 <= noise_diff_r11;
-    noise_diff_r13 <= noise_diff_r12;
-    noise_diff_r14 <= noise_diff_r13;
-    noise_sq_r12 <= noise_sq_r11;
-    noise_sq_r13 <= noise_sq_r12;
-    noise_sq_r14 <= noise_sq_r13;
-    absent_r12   <= absent_r11;
-    absent_r13   <= absent_r12;
-    absent_r14   <= absent_r13;
-    cross_i_r12  <= cross_i_r11;
-    cross_i_r13  <= cross_i_r12;
-    cross_i_r14  <= cross_i_r13;
-    cross_q_r12  <= cross_q_r11;
-    cross_q_r13  <= cross_q_r12;
-    cross_q_r14  <= cross_q_r13;
   end
 
   // --------------------------------------------------------------------------
@@ -774,18 +508,17 @@ module mrx_eq_gram #(
   // --------------------------------------------------------------------------
   generate
     for (layer = 0; layer < L; layer = layer + 1) begin : g_out
-      assign out_power[16*layer+:16]       = power_r14[layer];
-      assign out_z[32*layer+:32]           = {z_q_r14[layer], z_i_r14[layer]};
-      assign out_noise_power[32*layer+:32] = noise_power_r14[layer];
+      assign out_power[SUM_W*layer+:SUM_W] = power_r6[layer];
+      assign out_total[SUM_W*layer+:SUM_W] = total_r6[layer];
+      assign out_z[2*SUM_W*layer+:2*SUM_W] = {z_q_r6[layer], z_i_r6[layer]};
+    end
+    for (slot = 0; slot < PAIRS; slot = slot + 1) begin : g_out_minor
+      assign out_minor[2*MINOR_W*slot+:2*MINOR_W] = {minor_q_r6[slot], minor_i_r6[slot]};
     end
   endgenerate
 
-  assign out_det = det_r14;
-  assign out_noise = noise_r14;
-  assign out_noise_mant = noise_mant_r14;
-  assign out_noise_diff = noise_diff_r14;
-  assign out_noise_sq = noise_sq_r14;
-  assign out_cross = {cross_q_r14, cross_i_r14};
-  assign out_absent = absent_r14;
+  assign out_cross  = {cross_q_r6, cross_i_r6};
+  assign out_noise  = noise_r6;
+  assign out_phasor = phasor_r6;
 
 endmodule

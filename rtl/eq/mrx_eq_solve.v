@@ -312,12 +312,13 @@ module mrx_eq_solve #(
   // --------------------------------------------------------------------------
   localparam integer WIDE_W = N_W + 32;
 
+  // A value fits in 16 bits when its bits from 15 up all equal its sign
   function automatic signed [15:0] saturate16;
     input signed [WIDE_W-1:0] value;
     begin
-      if (value > 32767) saturate16 = 16'sh7fff;
-      else if (value < -32768) saturate16 = 16'sh8000;
-      else saturate16 = value[15:0];
+      if (&value[WIDE_W-1:15] || ~|value[WIDE_W-1:15]) saturate16 = value[15:0];
+      else if (value[WIDE_W-1]) saturate16 = 16'sh8000;
+      else saturate16 = 16'sh7fff;
     end
   endfunction
 
