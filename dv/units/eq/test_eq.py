@@ -140,6 +140,7 @@ class Bench:
         self.received = []
         self.rank_events = 0
         self.read_cycles = []
+        self.read_addresses = []
         self.cycle = 0
         self.capacity = 8 << int(os.environ["MRX_FFT_LOG2_MAX"])
 
@@ -187,6 +188,7 @@ class Bench:
                 assert address in self.memory, f"read of unwritten RE address {address}"
                 pending[self.cycle + READ_LATENCY] = self.memory[address]
                 self.read_cycles.append(self.cycle)
+                self.read_addresses.append(address)
 
     async def monitor(self):
         dut = self.dut
@@ -267,6 +269,18 @@ class Bench:
         while True:
             dut.llr_eq_ready.value = int(self.rng.random() < ready_prob)
             await RisingEdge(dut.clk)
+
+    async def drive_ready_bursts(self):
+        """Stalls of 20 to 80 clocks between runs of random ready."""
+        dut = self.dut
+        while True:
+            dut.llr_eq_ready.value = 0
+            for _ in range(int(self.rng.integers(20, 81))):
+                await RisingEdge(dut.clk)
+            probability = float(self.rng.choice([0.1, 0.5, 1.0]))
+            for _ in range(int(self.rng.integers(10, 61))):
+                dut.llr_eq_ready.value = int(self.rng.random() < probability)
+                await RisingEdge(dut.clk)
 
     async def wait_for(self, count, limit=200000):
         for _ in range(limit):
@@ -577,6 +591,62 @@ async def reset_under_traffic(dut):
         await RisingEdge(dut.clk)
     bench.check(second)
     assert int(dut.eq_rebuf_rd_ptr.value) == len(second.res)
+
+
+@cocotb.test()
+async def read_backpressure(dut):
+    """Stalls of the sink behind the RE buffer and mrx_ffit reads: every issued
+    read reaches the output exactly once, in order, with its own data."""
+    bench = Bench(dut, seed_of("read_backpressure"))
+    await bench.start(120000)
+    stream = Stream(bench.ants, bench.layers)
+    rng = bench.rng
+    for number in range(8):
+        stream.add_symbol(rng, clusters=3, res_per_cluster=int(rng.integers(8, 25)), scale=2.0**11,
+                          noise=int(rng.integers(0, 4000)), floor=64, angle=rng.uniform(-np.pi, np.pi),
+                          tx_noise=8.0)
+        if number % 3 == 1:
+            stream.add_marker(drop=1)
+    bench.load(stream)
+
+    # Count the REs in flight and the longest run of offered beats refused
+    # while no CPE is awaited, which only the output credits can cause
+    longest_hold = 0
+    most_in_flight = 0
+
+    async def watch():
+        nonlocal longest_hold, most_in_flight
+        delivered = 0
+        hold = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if (int(dut.eq_llr_valid.value) and int(dut.llr_eq_ready.value)
+                    and not int(dut.eq_llr_marker.value)):
+                delivered += 1
+            most_in_flight = max(most_in_flight, len(bench.read_addresses) - delivered)
+            waiting_cpe = (int(dut.sts.value) >> 32) & 1
+            if int(dut.ffit_eq_valid.value) and not int(dut.eq_ffit_ready.value) and not waiting_cpe:
+                hold += 1
+                longest_hold = max(longest_hold, hold)
+            else:
+                hold = 0
+
+    cocotb.start_soon(watch())
+    cocotb.start_soon(bench.drive_ready_bursts())
+    cocotb.start_soon(bench.drive_cpe(stream.phasors, valid_prob=0.5))
+    await bench.drive_ffit(stream.beats, valid_prob=0.8)
+    await bench.wait_for(len(stream.beats))
+    for _ in range(40):
+        await RisingEdge(dut.clk)
+
+    res = len(stream.res)
+    dut._log.info("%d reads, at most %d REs in flight, intake held for up to %d clocks",
+                  len(bench.read_addresses), most_in_flight, longest_hold)
+    assert longest_hold >= 10, "the sink never held the intake back"
+    assert bench.read_addresses == list(range(res)), "RE buffer read lost, repeated or out of order"
+    assert int(dut.eq_rebuf_rd_ptr.value) == res
+    bench.check(stream)
 
 
 # ----------------------------------------------------------------------------
