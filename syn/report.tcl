@@ -39,16 +39,29 @@ set macros 0
 set cell_area 0.0
 set macro_area 0.0
 
+# Counts per unit follow the first level of the instance name
+array set unit_cells {}
+array set unit_macros {}
+
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set area [expr { double([$master getWidth]) * [$master getHeight] / $dbu / $dbu }]
+  if { ![regexp {^\\?([^./\\]+)\\?[./]} [$inst getName] -> unit] } {
+    set unit "(top)"
+  }
+  if { ![info exists unit_cells($unit)] } {
+    set unit_cells($unit) 0
+    set unit_macros($unit) 0
+  }
   if { [$master isBlock] } {
     incr macros
+    incr unit_macros($unit)
     set macro_area [expr { $macro_area + $area }]
   } elseif { ![string match {FILLER*} [$master getName]] &&
              ![string match {DECAP*} [$master getName]] &&
              ![string match {TAPCELL*} [$master getName]] } {
     incr cells
+    incr unit_cells($unit)
     set cell_area [expr { $cell_area + $area }]
   }
 }
@@ -59,6 +72,9 @@ lappend lines [format "%-28s %d" "standard cells" $cells]
 lappend lines [format "%-28s %.1f" "standard cell area (um2)" $cell_area]
 lappend lines [format "%-28s %d" "macros" $macros]
 lappend lines [format "%-28s %.1f" "macro area (um2)" $macro_area]
+foreach unit [lsort [array names unit_cells]] {
+  lappend lines [format "%-28s %d cells, %d macros" "unit $unit" $unit_cells($unit) $unit_macros($unit)]
+}
 
 # ----------------------------------------------------------------------------
 # Routed nets

@@ -62,6 +62,13 @@ count against the output FIFO, so the arithmetic pipeline itself never
 stalls. The operands of every multiplier hold in the cycles in which no RE
 passes its stage, so an idle or half-rate pipeline does not toggle them.
 
+Each pipeline stage holds at most one 16x16 multiply or one add of two
+32-bit operands. The power, correlation, cross and minor sums reach 35 bits,
+so they are carried as a 17-bit low part with its carries and a high part,
+and the parts are joined one stage later. The normalization shift of step 3
+is taken from the bit lengths of p(0) + s2 and p(1) + s2, each formed in
+parts and counted alone, because the larger total has the larger bit length.
+
 10.9.3 Arithmetic
 ~~~~~~~~~~~~~~~~~
 
@@ -165,7 +172,9 @@ define every output bit.
    range is kept at 16 bits because the accuracy target covers an SNR of
    0 to 30 dB, and four antennas add at most 6 dB of array gain, so every
    SINR that the targets give is at least 9 dB below saturation. An RE above
-   45.2 dB is demapped as at 45.2 dB.
+   45.2 dB is demapped as at 45.2 dB. Because mrx_llr scales every metric
+   by the SINR, a saturated word can only lower the magnitude of an LLR,
+   never change its sign.
 
 The float reference for verification is the unbiased MMSE estimate
 x(l) = (G^-1 H^H y)(l) / (G^-1 H^H H)(l,l) and the SINR
