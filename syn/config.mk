@@ -41,6 +41,13 @@ export SYNTH_HDL_FRONTEND     = slang
 export SYNTH_ARGS             = -noabc
 export ABC_CLOCK_PERIOD_IN_PS = $(MRX_CLK_PERIOD)
 
+# Modules above the platform's keep size (1,000 NAND2 equivalents) keep their
+# hierarchy, so the clean-up passes and ABC work on one module at a time and
+# equal instances are mapped once. Flattened, the small mrx_top was still in
+# the register clean-up after techmap at 36 minutes and 5.9 GB, and ABC had
+# not started.
+export SYNTH_HIERARCHICAL    ?= 1
+
 # Constant tables such as the FFT twiddles are inferred as ROMs and become
 # logic, and the RAM wrappers put every writable array over 4,096 bits into
 # macros, so the flow's memory limit is raised only to admit the ROMs

@@ -66,10 +66,18 @@ foreach inst [$block getInsts] {
   }
 }
 
+set flops 0
+foreach register [all_registers -cells] {
+  if { ![[[sta::sta_to_db_inst $register] getMaster] isBlock] } {
+    incr flops
+  }
+}
+
 set lines {}
 lappend lines [format "%-28s %s" "design" "$::env(DESIGN_NAME) ($::env(BUILD), $stage)"]
 lappend lines [format "%-28s %d" "standard cells" $cells]
 lappend lines [format "%-28s %.1f" "standard cell area (um2)" $cell_area]
+lappend lines [format "%-28s %d" "registers (flops, latches)" $flops]
 lappend lines [format "%-28s %d" "macros" $macros]
 lappend lines [format "%-28s %.1f" "macro area (um2)" $macro_area]
 foreach unit [lsort [array names unit_cells]] {
