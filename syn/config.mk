@@ -42,11 +42,17 @@ export SYNTH_ARGS             = -noabc
 export ABC_CLOCK_PERIOD_IN_PS = $(MRX_CLK_PERIOD)
 
 # Modules above the platform's keep size (1,000 NAND2 equivalents) keep their
-# hierarchy, so the clean-up passes and ABC work on one module at a time and
-# equal instances are mapped once. Flattened, the small mrx_top was still in
-# the register clean-up after techmap at 36 minutes and 5.9 GB, and ABC had
-# not started.
+# hierarchy, so the clean-up passes and ABC work on one module at a time.
+# Flattened, the small mrx_top was still in the register clean-up after
+# techmap at 36 minutes and 5.9 GB, and ABC had not started.
 export SYNTH_HIERARCHICAL    ?= 1
+
+# The timing-driven speed script spends about 20 minutes in ABC on mrx_eq
+# alone, so the whole block is mapped with the platform's area script, one
+# delay-aware mapping followed by buffering and sizing.
+ifeq ($(DESIGN_NAME),mrx_top)
+  export ABC_AREA = 1
+endif
 
 # Constant tables such as the FFT twiddles are inferred as ROMs and become
 # logic, and the RAM wrappers put every writable array over 4,096 bits into
