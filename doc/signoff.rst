@@ -16,8 +16,8 @@ The top is chosen by DESIGN_NAME and the build by BUILD (large or small). The
 file list and top parameters come from the same .f lists as lint, through
 scripts/design_files.sh. The define MRX_SRAM_MACROS selects the synthesis
 view of mrx_ram_sp and mrx_ram_1r1w, which tiles every writable array over
-4,096 bits from the platform macros fakeram7_2048x39, fakeram7_256x32 and
-fakeregfile_128x64. The simulation models of these macros are in syn/macros.
+4,096 bits from the platform macros named by MRX_MACROS in syn/config.mk.
+The simulation models of these macros are in syn/macros.
 
 The table below lists the flow settings that differ from the platform
 defaults.
@@ -28,6 +28,12 @@ Setting               Value                 Reason
 SYNTH_HDL_FRONTEND    slang                 same parser as lint
 SYNTH_ARGS            -noabc                mapping is left to the flow's own
                                             timing-driven ABC script
+SYNTH_HIERARCHICAL    1                     modules above 1,000 NAND2
+                                            equivalents keep their hierarchy,
+                                            so clean-up and ABC see one module
+                                            at a time
+ABC_AREA              1 (mrx_top only)      the speed script spends about 20
+                                            minutes of ABC on mrx_eq alone
 ADDER_MAP_FILE        empty                 adders keep the Kogge-Stone carry map
                                             instead of chains of full-adder cells
 SYNTH_MEMORY_MAX_BITS 32768                 constant tables are inferred as ROMs
@@ -135,7 +141,9 @@ variables. The table below lists the targets.
 Target     Script               Result
 ========== ==================== ==============================================
 make synth scripts/synth.sh     synthesis and STA of the netlist at WC, with
-                                cells, area and the worst setup path
+                                cells, area, registers, macros, the cells
+                                and macros of each instance under the top
+                                and the worst setup path
 make pnr   scripts/pnr.sh       the whole flow to the final layout, then STA
                                 with OpenRCX parasitics at WC and BC, routed
                                 nets and router DRC count
@@ -177,7 +185,7 @@ mrx_ctl  75859    9313      8129   5          1545     79.1      501.2
 mrx_fft  83000    12175     12732  31         23028    142.4     465.3
 mrx_cp   30862    4311      5595   21         55596    290.0     968.7
 mrx_fe   58212    7604      n/a    0          0        105.0     374.8
-mrx_eq   231715   31165     20424  0          0        181.2     181.2
+mrx_eq   240948   32302     20966  0          0        176.5     250.9
 mrx_map  49847    6202      5490   68         230315   -517.6    -517.6
 mrx_ls   88887    9948      5740   512        143819   -5703.4   -5703.4
 mrx_tfit 266306   34381     27530  160        69933    -675.8    -190.3
@@ -201,7 +209,8 @@ mrx_cp   internal g_lane[2].u_lane.free_ptr_reg[2]     g_lane[2].u_lane.u_ram.g_
                                                        .g_cols[0].g_deep.u_tile/addr_in[1]
 mrx_fe   setup    cfg[32] (port)                       freq_reg[31]
 mrx_fe   internal g_lane[0].u_lane.dc_shift_reg[1]     g_lane[0].u_lane.dc_acc_q_reg[31]
-mrx_eq   setup    u_gram.phasor_r9[22]                 u_gram.rot_qq_r10[0][30]
+mrx_eq   setup    rst_n (port)                         gate_en (port)
+mrx_eq   internal u_gram/phase_reg                     u_gram/g_two_layers.g_minor[1].q_iq_r2[31]
 mrx_map  setup    _87503_ (flop)                       u_rebuf.g_ant[0].u_ram.g_macro.u_macro.g_rows[0]
                                                        .g_cols[0].g_deep.u_tile/addr_in[10]
 mrx_ls   setup    _165067_ (flop)                      u_hist.g_bank[2].u_ram.g_macro.u_macro.g_rows[0]
@@ -214,13 +223,24 @@ mrx_llr  internal u_demap.scale_reg[0][112]            u_demap.low_r8[1][26]
 ======== ======== ==================================== ==========================================================
 
 Every unit above except mrx_map, mrx_ls and mrx_tfit has
-positive slack at 491.52 MHz before placement. The mrx_fe row is from
+positive slack at 491.52 MHz before placement. The mrx_eq row is from
+make synth TOP=mrx_eq BUILD=large on commit cde2f2a, the first unit run
+with hierarchical synthesis, after its sums were split so that no stage
+adds more than two 32-bit operands. The run took 24 minutes with a peak of
+1.4 GB, and 20 of those minutes were spent in ABC (11.5 for mrx_eq_gram and
+5 for mrx_eq_norm). A flattened run of the unit had been stopped after 50
+minutes. Flattened, the whole unit of about 240,000 cells goes to ABC as
+one netlist, and ABC's run time grows faster than the netlist does. That
+run was not repeated, so this cause is inferred and not measured. The
+worst internal path starts at the phase register of mrx_eq_gram, which
+spends 300 ps in its buffer tree before the operand multiplexer of a
+minor product. The mrx_fe row is from
 make synth TOP=mrx_fe BUILD=large after its DC control word was
 registered in the lane, under the port clock of section 2.2, so the cell
 count includes that change and the flop count was not recorded. It had
 missed by 49.4 ps on the path from that word into the DC accumulator. The
-smallest other margins are the
-mrx_eq rotation stage (181.2 ps) and a combinational path from the
+smallest other margins are the combinational rst_n to gate_en path of
+mrx_eq (176.5 ps) and a combinational path from the
 cp_fft_desc input to the fft_cp_ready output of mrx_fft (142.4 ps), which
 spends 60 % of the period in port budgets. The rst_n to gate_en paths of
 mrx_cp and mrx_llr are also combinational from input to output, because
