@@ -331,20 +331,99 @@ mrx_ctl  synthesis pass, every control output and configuration word
 The same testbench with rst_n never asserted was run once on this netlist
 as a probe, and it failed on unknown outputs, so the check can fail.
 
+4.4 Whole-block synthesis
+-------------------------
+
+make synth TOP=mrx_top was run for the first time. The table below lists
+every attempt, with the commit it ran on. Times are wall-clock on a shared eight-core machine, and memory is the
+peak resident size of the run.
+
+===== ======= ========================== ======= ====== =====================================
+Build Commit  Flow                       Time    Memory Result
+===== ======= ========================== ======= ====== =====================================
+small 51d9f8b flattened, speed script    36 min  5.9 GB stopped by hand in the register
+                                                        clean-up after techmap (opt -fast),
+                                                        ABC not reached
+large 63ce111 hierarchical, area script  102 min 6.8 GB netlist and database written, STA
+                                                        report stopped at its start
+===== ======= ========================== ======= ====== =====================================
+
+The flattened small run spent its last 18 minutes in one opt -fast pass
+over the gate-level netlist. Each of its rounds took about two minutes and
+removed registers, and after ten rounds it was still removing them. Bits
+that become constant only at gate level move one pipeline level per round,
+which would explain the count, but the removed registers were not listed.
+The hierarchical flow of section 1 keeps each module apart, but opt -fast
+still sweeps the whole design in every round, so the same clean-up took
+30 minutes of the large run as well, in 14 rounds. ABC then mapped 261
+modules in 40 minutes, mrx_eq_gram in about two minutes against 11.5
+minutes with the speed script in the unit run of section 4.1, and
+mrx_sync_xc in less than five minutes.
+
+The table below gives the Yosys statistics of the large netlist. The
+cell count leaves out the macros, and the areas are Yosys's sums of the
+Liberty areas.
+
+=========================== ==========
+Figure                      Large
+=========================== ==========
+Standard cells              2,679,708
+Registers                   190,612 flops and 20 clock-gate latches
+Macros                      1,286
+Total area (um2)            1,007,285
+Macro area (um2)            about 683,000
+=========================== ==========
+
+The STA report of make synth was stopped at 4 GB by a memory guard of the
+run that counted the threads of OpenROAD as separate processes, so the
+large netlist has no slack figure. The small build was not run with the
+hierarchical flow.
+
+4.5 Macros per unit
+-------------------
+
+The table below gives the macros of each unit in the large build, as
+counted in the make synth TOP=mrx_top BUILD=large netlist of section 4.4,
+beside the estimate of the Malambo-RX Architecture, section 5, which
+assumes the wide single-port tiles. The RAM wrappers of this commit still
+tile from fakeram7_2048x39, fakeram7_256x32 and fakeregfile_128x64 only,
+which explains most of the difference.
+
+======== ========== ============ =========================================
+Unit     make synth Architecture Note
+======== ========== ============ =========================================
+mrx_ctl  5          none listed  schedule RAM of two fakeram7_256x32
+mrx_fe   0          none listed
+mrx_sync 160        8            CP delay lines
+mrx_cp   21         16
+mrx_fft  33         18
+mrx_map  68         72           cluster tables and data RE buffer
+mrx_ls   512        32           fakeregfile_128x64, each half used
+mrx_tfit 160        14
+mrx_ffit 325        32           ML RAM
+mrx_eq   0          none listed
+mrx_llr  2          none listed
+Total    1,286      about 190    limit 250
+======== ========== ============ =========================================
+
 5 Known limitations
 ===================
 
 The items below were not run or did not pass.
 
-* mrx_top was not synthesized or laid out, so the full-size design has no
-  make synth or make pnr figure yet. Its file list appeared only after the
-  unit runs, and a run of its size did not fit the time available on a
-  shared machine.
+* mrx_top has no make pnr figure, and make synth finished its netlist for
+  the large build only (section 4.4), without a slack figure. The small
+  build was not
+  run with the hierarchical flow, and its flattened run stalled in the
+  register clean-up after techmap.
 * No unit was synthesized for the small build, except mrx_cp as part of
   the layout runs in section 4.2.
-* mrx_sync and mrx_ffit have no synthesis figure. A make synth run of
-  mrx_sync was stopped in ABC after 31 minutes, and the run of mrx_eq
-  after its adder changes did not finish in 50 minutes.
+* mrx_sync and mrx_ffit have no unit synthesis figure. The last make synth
+  run of mrx_sync, flattened, was stopped in ABC after 31 minutes, and it
+  was not rerun with the hierarchical flow. Its cross-correlator holds 774
+  of its 824 multiply-accumulate cells at word level.
+* Unit rows other than mrx_eq come from flattened runs, so their cell
+  counts and slacks are not exactly comparable with the hierarchical runs.
 * make pnr has not passed on any top, so no figure for routed nets, router
   DRC or post-route slack exists (section 4.2).
 * Hold is not checked at synthesis, because clocks are ideal there.
