@@ -358,7 +358,7 @@ still sweeps the whole design in every round, so the same clean-up took
 30 minutes of the large run as well, in 14 rounds. ABC then mapped 261
 modules in 40 minutes, mrx_eq_gram in about two minutes against 11.5
 minutes with the speed script in the unit run of section 4.1, and
-mrx_sync_xc in less than five minutes.
+mrx_sync_xc in less than six minutes.
 
 The table below gives the Yosys statistics of the large netlist. The
 cell count leaves out the macros, and the areas are Yosys's sums of the
@@ -400,7 +400,7 @@ mrx_fft  33         18
 mrx_map  68         72           cluster tables and data RE buffer
 mrx_ls   512        32           fakeregfile_128x64, each half used
 mrx_tfit 160        14
-mrx_ffit 325        32           ML RAM
+mrx_ffit 325        32
 mrx_eq   0          none listed
 mrx_llr  2          none listed
 Total    1,286      about 190    limit 250
@@ -420,8 +420,10 @@ The items below were not run or did not pass.
   the layout runs in section 4.2.
 * mrx_sync and mrx_ffit have no unit synthesis figure. The last make synth
   run of mrx_sync, flattened, was stopped in ABC after 31 minutes, and it
-  was not rerun with the hierarchical flow. Its cross-correlator holds 774
-  of its 824 multiply-accumulate cells at word level.
+  was not rerun alone with the hierarchical flow. Its cross-correlator
+  holds 774 of its 824 multiply-accumulate cells at word level, and in the
+  whole-block run of section 4.4 ABC mapped it in less than six minutes
+  with the area script.
 * Unit rows other than mrx_eq come from flattened runs, so their cell
   counts and slacks are not exactly comparable with the hierarchical runs.
 * make pnr has not passed on any top, so no figure for routed nets, router
