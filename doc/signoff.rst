@@ -374,8 +374,10 @@ Total area (um2)            1,007,285
 Macro area (um2)            about 683,000
 =========================== ==========
 
-The STA report of make synth was stopped at 4 GB by a memory guard of the
-run that counted the threads of OpenROAD as separate processes, so the
+The STA report of make synth was first stopped at 4 GB by a memory guard
+of the run that counted the threads of OpenROAD as separate processes. The
+report alone was then rerun on the same database and stopped by hand
+after six minutes at 12.1 GB resident, before it printed anything, so the
 large netlist has no slack figure. The small build was not run with the
 hierarchical flow.
 
