@@ -232,8 +232,13 @@ def run_stress(testcase, build, fft_log2, extra_env=None):
 PATTERNS = ["toggle", "hold", "random10", "random90"]
 
 
+# The 256-point cases take 50 to 110 s each and repeat the 128-point checks
+# with twice the clusters, so they run in make test-long.
+SIZES = [7, pytest.param(8, marks=pytest.mark.long)]
+
+
 @pytest.mark.parametrize("pattern", PATTERNS)
-@pytest.mark.parametrize("fft_log2", [7, 8])
+@pytest.mark.parametrize("fft_log2", SIZES)
 @pytest.mark.parametrize("build", top.BUILDS)
 def test_sink_pattern(build, fft_log2, pattern):
     run_stress("sink_pattern", build, fft_log2, {"MRX_READY": pattern})
