@@ -59,20 +59,13 @@ def test_fft_input_shift():
 
 
 # ----------------------------------------------------------------------------
-# Map ramp and raw estimate against floating point
+# Ramp phasor and raw estimate against floating point
 # ----------------------------------------------------------------------------
-def test_ramp_removal_within_one_lsb():
-    rng = np.random.default_rng(8)
-    for size in (128, 256, 4096):
-        for step in (-3, -1, 1, 2, 7):
-            for _ in range(50):
-                k = int(rng.integers(0, size))
-                value = complex(rng.integers(-30000, 30000), rng.integers(-30000, 30000))
-                out = mapper.remove_ramp(value.real, value.imag, k, step, size)
-                expected = clip(value * np.exp(-2j * np.pi * k * step / size))
-                # half an LSB of output rounding plus half an LSB of each phasor component
-                bound = 0.5 + (abs(value.real) + abs(value.imag)) * 0.5 / 16384
-                assert abs(out[0] - expected.real) <= bound and abs(out[1] - expected.imag) <= bound
+def test_ramp_phasor_within_half_lsb():
+    for u in range(4096):
+        c, s = mapper.ramp_phasor(u)
+        angle = 2 * np.pi * u / 4096
+        assert abs(c - 16384 * np.cos(angle)) <= 0.5 and abs(s - 16384 * np.sin(angle)) <= 0.5, f"u = {u}"
 
 
 def test_raw_estimate_within_one_lsb():

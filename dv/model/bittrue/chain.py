@@ -66,7 +66,7 @@ class BitTrueChain:
     # ------------------------------------------------------------------------
     # FFT, map and raw estimates
     # ------------------------------------------------------------------------
-    def front(self, received, window_start, steps=None):
+    def front(self, received, window_start):
         frame = self.frame
         size = frame.fft_size
         for index, symbol in enumerate(frame.symbols):
@@ -79,8 +79,7 @@ class BitTrueChain:
                     np.real(window).astype(np.int64), np.imag(window).astype(np.int64), self.fft_shift
                 )
                 self.exponent[(index, ant)] = exponent
-                step = 0 if steps is None else steps[index]
-                pilots, data = mapper.map_frame(frame, index, yi, yq, step)
+                pilots, data = mapper.map_frame(frame, index, yi, yq)
                 raw = {}
                 for ordinal, sc, layer, seq, pi, pq in pilots:
                     raw[sc] = ls.raw_estimate(pi, pq, seq, self.rboost[layer])
@@ -194,8 +193,8 @@ class BitTrueChain:
                     start = None
         return spans
 
-    def run(self, received, window_start, steps=None, dropped=()):
-        self.front(received, window_start, steps)
+    def run(self, received, window_start, dropped=()):
+        self.front(received, window_start)
         frame = self.frame
 
         # ML smoothing frames

@@ -1,11 +1,11 @@
 # ============================================================================
-# map.py : bit-true mapping and timing-step ramp removal
+# map.py : bit-true mapping and the quarter-wave phasor
 # ============================================================================
 
 import numpy as np
 
 from ..frame import KIND_PREAMBLE, RE_DATA, RE_NULL, RE_PILOT0
-from .arith import round_away, round_half_away, saturate
+from .arith import round_half_away
 
 QUARTER = round_half_away(16384 * np.sin(2 * np.pi * np.arange(1025) / 4096))
 
@@ -21,18 +21,7 @@ def ramp_phasor(u):
     return QUARTER[v], -QUARTER[1024 - v]
 
 
-def remove_ramp(yi, yq, fft_bin, step, fft_size):
-    """Multiply the RE of bin k by exp(-j 2 pi k s / N)."""
-    if step == 0:
-        return int(yi), int(yq)
-    u = ((-fft_bin * step) % fft_size) * (4096 // fft_size)
-    c, s = ramp_phasor(u)
-    out_i = saturate(round_away(int(yi) * c - int(yq) * s, 14), 16)
-    out_q = saturate(round_away(int(yi) * s + int(yq) * c, 14), 16)
-    return int(out_i), int(out_q)
-
-
-def map_frame(frame, symbol_index, spectrum_i, spectrum_q, step=0):
+def map_frame(frame, symbol_index, spectrum_i, spectrum_q):
     """Pilots [(cluster ordinal, sc, layer, seq, I, Q)] and data REs [(sc, I, Q)]
     of one antenna frame in visiting order. spectrum_* are indexed by bin."""
     layout = frame.layout
@@ -44,7 +33,7 @@ def map_frame(frame, symbol_index, spectrum_i, spectrum_q, step=0):
     for ordinal, cluster in enumerate(layout.allocated_clusters()):
         for position, sc in enumerate(layout.cluster_scs(cluster)):
             k = (sc + size // 2) % size
-            yi, yq = remove_ramp(spectrum_i[k], spectrum_q[k], k, step, size)
+            yi, yq = int(spectrum_i[k]), int(spectrum_q[k])
             if symbol.kind == KIND_PREAMBLE:
                 layer = symbol.pre_layer
                 pilots.append((ordinal, sc, layer, int(layout.pilot_seq[row, layer, sc]), yi, yq))
