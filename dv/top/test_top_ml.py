@@ -203,7 +203,6 @@ async def bittrue_results(
     stream_frame,
     samples=None,
     window_start=None,
-    steps=None,
     segments=None,
     dropped=(),
     no_bank=(),
@@ -224,7 +223,7 @@ async def bittrue_results(
     chain.segment_spans = segments
     chain.no_bank = set(no_bank)
     start = stream_frame.window_start if window_start is None else window_start
-    results = chain.run(samples, start, steps, dropped=dropped)
+    results = chain.run(samples, start, dropped=dropped)
     return chain, results
 
 
