@@ -5,6 +5,9 @@
 import fcntl
 import hashlib
 import os
+import re
+import shutil
+import time
 import zlib
 from pathlib import Path
 
@@ -13,6 +16,13 @@ from cocotb_tools.runner import get_runner
 REPO = Path(__file__).resolve().parents[2]
 RTL = Path(os.environ.get("MRX_RTL", REPO / "rtl"))
 BUILD = Path(os.environ.get("MRX_BUILD", REPO / "build"))
+
+# The Verilator runtime is the same in every model, so its objects come from
+# one compiler cache for every build, mutated copies included
+if shutil.which("ccache"):
+    os.environ.setdefault("OBJCACHE", "ccache")
+    os.environ.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
+    os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
 
 LARGE = {"NUM_ANT": 4, "NUM_LAYER": 2, "FFT_LOG2_MAX": 12}
 SMALL = {"NUM_ANT": 2, "NUM_LAYER": 1, "FFT_LOG2_MAX": 11}
@@ -42,6 +52,11 @@ def run_env(test_module, seed):
     }
 
 
+def testcases(path):
+    """Names of the cocotb tests of a test file, in file order."""
+    return re.findall(r"^@cocotb\.test\([^)]*\)\s*\nasync def (\w+)", Path(path).read_text(), re.M)
+
+
 def filelist(name):
     """Source paths of an rtl/*.f list, relative entries taken from rtl/."""
     paths = []
@@ -53,23 +68,12 @@ def filelist(name):
     return paths
 
 
-def run(
-    toplevel,
-    sources,
-    test_module,
-    build_name,
-    parameters=None,
-    checkers=(),
-    testcase=None,
-    seed=None,
-    extra_args=(),
-    extra_env=None,
-    defines=None,
-):
-    """Build toplevel with Verilator (assertions on, random initial state) and run test_module.
+def build(toplevel, sources, build_name, parameters=None, checkers=(), extra_args=(), defines=None):
+    """Build toplevel with Verilator (assertions on, random initial state)
+    under build/sim/build_name, unless the same sources and options were
+    built there already. Returns the build folder.
 
     sources and checkers are paths relative to the repository root or absolute.
-    The seed defaults to a hash of build_name so every run is repeatable.
     """
     build_dir = BUILD / "sim" / build_name
     srcs = [resolve(s) for s in sources] + [resolve(c) for c in checkers]
@@ -86,14 +90,10 @@ def run(
         "-Wno-TIMESCALEMOD",
         "--timescale",
         "1ns/1ps",
-        "-j",
-        str(min(4, os.cpu_count() or 1)),
         "-O2",
     ]
     args += list(extra_args)
-    if seed is None:
-        seed = default_seed(build_name)
-    runner = get_runner("verilator")
+    jobs = os.environ.get("MRX_BUILD_JOBS", str(min(4, os.cpu_count() or 1)))
     build_dir.mkdir(parents=True, exist_ok=True)
     digest = hashlib.sha256()
     for path in srcs + sorted((RTL / "common").glob("*.vh")):
@@ -106,18 +106,46 @@ def run(
         fcntl.flock(lock, fcntl.LOCK_EX)
         if not stamp.exists() or stamp.read_text() != digest.hexdigest():
             stamp.unlink(missing_ok=True)
-            runner.build(
+            began = time.monotonic()
+            get_runner("verilator").build(
                 sources=srcs,
                 includes=[RTL / "common"],
                 hdl_toplevel=toplevel,
                 parameters=parameters or {},
                 defines=defines or {},
-                build_args=args,
+                build_args=args + ["-j", jobs],
                 build_dir=build_dir,
                 always=True,
                 timescale=("1ns", "1ps"),
             )
             stamp.write_text(digest.hexdigest())
+            # Every build is logged, so a model built twice in one run shows up
+            with open(BUILD / "sim" / "builds.log", "a") as log:
+                log.write(f"{build_name} {digest.hexdigest()[:12]} {time.monotonic() - began:.0f} s\n")
+    return build_dir
+
+
+def run(
+    toplevel,
+    sources,
+    test_module,
+    build_name,
+    parameters=None,
+    checkers=(),
+    testcase=None,
+    seed=None,
+    extra_args=(),
+    extra_env=None,
+    defines=None,
+):
+    """Build toplevel (see build) and run test_module on it.
+
+    The seed defaults to a hash of build_name so every run is repeatable.
+    """
+    build_dir = build(toplevel, sources, build_name, parameters, checkers, extra_args, defines)
+    if seed is None:
+        seed = default_seed(build_name)
+    runner = get_runner("verilator")
     module_name = test_module.__name__ if hasattr(test_module, "__name__") else test_module
     env = run_env(test_module, seed)
     if extra_env:
@@ -125,7 +153,8 @@ def run(
     label = testcase if isinstance(testcase, str) else ",".join(testcase or ["all"])
     if len(label) > 40:
         label = hashlib.sha256(label.encode()).hexdigest()[:12]
-    run_dir = build_dir / f"run_{label}_{os.getpid()}"
+    runs = Path(os.environ["MRX_RUN_DIR"]) / build_name if "MRX_RUN_DIR" in os.environ else build_dir
+    run_dir = runs / f"run_{label}_{os.getpid()}"
     run_dir.mkdir(parents=True, exist_ok=True)
     return runner.test(
         hdl_toplevel=toplevel,
