@@ -17,7 +17,7 @@ TOPS  ?= mrx_top mrx_ctl mrx_fe mrx_sync mrx_cp mrx_fft mrx_map mrx_ls mrx_tfit 
 # ----------------------------------------------------------------------------
 .PHONY: ci lint elab test test-long mutants formal synth pnr gls clean
 
-ci: lint elab test
+ci: lint elab test mutants
 
 lint:
 	scripts/lint.sh $(TOPS)
@@ -25,11 +25,14 @@ lint:
 elab:
 	scripts/elab.sh $(TOPS)
 
+# Tests are handed out one at a time, in the order dv/conftest.py sets
+PYTEST := python3 -m pytest -q -rfEX --durations=25 -n $(JOBS) --maxschedchunk=1
+
 test:
-	python3 -m pytest -q -rfEX --durations=15 -n $(JOBS) -m "not long" dv
+	$(PYTEST) -m "not long" dv
 
 test-long:
-	python3 -m pytest -q -rfEX --durations=15 -n $(JOBS) -m long dv
+	$(PYTEST) -m long dv
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)

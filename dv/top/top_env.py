@@ -43,7 +43,12 @@ REPO = HERE.parents[1]
 
 SEED = int(os.environ.get("MRX_SEED", "1"))
 CORE_PERIOD_NS = 2
-APB_PERIOD_NS = 7.3
+
+# Table loads over APB take most of the simulated time of a small frame.
+# pclk runs at half the clk rate with its edges on the falling edges of clk,
+# because every edge between those of clk costs a simulator step. It must not
+# be faster than clk, or the first access after a core reset is refused.
+APB_PERIOD_NS = 2 * CORE_PERIOD_NS
 
 EVT_STALL0 = 0
 EVT_CP_DROP = 4
@@ -398,9 +403,6 @@ class TopEnv:
     # ------------------------------------------------------------------------
     # Stimulus and capture
     # ------------------------------------------------------------------------
-    async def monitor_accepts(self):
-        """Kept for callers: the cycle loop records accept_times itself."""
-
     def start_capture(self, count):
         self.cpe = []
         self.fe_samples = np.zeros((self.num_ant, count), dtype=complex)
@@ -1147,6 +1149,14 @@ def sources():
 
 def checkers():
     return sorted(str(p) for p in (REPO / "dv" / "sva").glob("*_checker.sv"))
+
+
+def build_top(build):
+    """The shared Verilator model of mrx_top for one build."""
+    from mrx_runner import LARGE, SMALL, build as build_model
+
+    parameters = LARGE if build == "large" else SMALL
+    return build_model("mrx_top", sources(), f"top_{build}", parameters, checkers())
 
 
 def run_top(testcase, build, fft_log2=8, extra_env=None, module=None):
