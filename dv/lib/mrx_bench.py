@@ -23,21 +23,28 @@ async def reset(clk, rst_n, cycles=4):
     rst_n.value = 1
 
 
-async def start(dut, watchdog_cycles, reset_cycles=4, period_ns=CLK_PERIOD_NS, clk=None, rst_n=None, idle=None):
+async def start(dut, watchdog_cycles, reset_cycles=4, period_ns=CLK_PERIOD_NS, clk=None, rst_n=None, idle=None, clocks=()):
     """Drive reset and the idle inputs before the first edge, then start the
-    clock and the watchdog and release reset.
+    clocks and the watchdog and release reset.
 
-    idle maps input names to the values they hold from time zero.
+    idle maps input names to the values they hold from time zero. clocks
+    lists further (signal, period, unit) clocks, started with the main one.
+    A module without rst_n gets no reset.
     """
     clk = dut.clk if clk is None else clk
-    rst_n = dut.rst_n if rst_n is None else rst_n
+    if rst_n is None and hasattr(dut, "rst_n"):
+        rst_n = dut.rst_n
 
     # Reset and idle inputs are set before the first edge
-    rst_n.value = 0
+    if rst_n is not None:
+        rst_n.value = 0
     for name, value in (idle or {}).items():
         getattr(dut, name).value = value
     await Timer(1, unit="ns")
 
     cocotb.start_soon(Clock(clk, period_ns, unit="ns").start())
+    for signal, period, unit in clocks:
+        cocotb.start_soon(Clock(signal, period, unit=unit).start())
     cocotb.start_soon(watchdog(clk, watchdog_cycles))
-    await reset(clk, rst_n, reset_cycles)
+    if rst_n is not None:
+        await reset(clk, rst_n, reset_cycles)

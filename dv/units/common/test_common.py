@@ -9,7 +9,6 @@ from collections import deque
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 import mrx_bench
@@ -20,16 +19,7 @@ MACROS = ["syn/macros/fakeram7_2048x39.v", "syn/macros/fakeram7_256x32.v", "syn/
 
 
 async def start(dut, idle, watchdog_cycles=200000, reset_cycles=3):
-    """Shared start-up for a module with a reset. The RAM wrappers have none,
-    so for them only the idle inputs, the clock and the watchdog are set up."""
-    if hasattr(dut, "rst_n"):
-        await mrx_bench.start(dut, watchdog_cycles, reset_cycles=reset_cycles, idle=idle)
-        return
-    for name, value in idle.items():
-        getattr(dut, name).value = value
-    await Timer(1, unit="ns")
-    cocotb.start_soon(Clock(dut.clk, mrx_bench.CLK_PERIOD_NS, unit="ns").start())
-    cocotb.start_soon(mrx_bench.watchdog(dut.clk, watchdog_cycles))
+    await mrx_bench.start(dut, watchdog_cycles, reset_cycles=reset_cycles, idle=idle)
 
 
 # ----------------------------------------------------------------------------

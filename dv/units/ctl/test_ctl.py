@@ -9,7 +9,7 @@ import sys
 from pathlib import Path
 
 import cocotb
-from cocotb.clock import Clock
+import pytest
 from cocotb.triggers import ClockCycles, FallingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
@@ -17,6 +17,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "lib"))
 
 import mrx_bench  # noqa: E402
+import mrx_runner  # noqa: E402
 import model_ctl  # noqa: E402
 from model_ctl import (  # noqa: E402
     AntennaSelection,
@@ -98,9 +99,9 @@ class Env:
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.pclk, seednum=1)
         self.apb.return_int = True
         self.apb.log.setLevel(logging.WARNING)
-        cocotb.start_soon(Clock(dut.pclk, PCLK_PS, unit="ps").start())
+        idle["presetn"] = 0
         await mrx_bench.start(dut, WATCHDOG_CYCLES, reset_cycles=4, period_ns=CLK_PS / 1000,
-                              idle=idle)
+                              idle=idle, clocks=[(dut.pclk, PCLK_PS, "ps")])
         cocotb.start_soon(self.responder())
         await self.reset()
 
@@ -1485,8 +1486,6 @@ SOURCES = ["rtl/common/mrx_sync2.v", "rtl/common/mrx_ram_sp.v", "rtl/common/mrx_
 
 
 def _run(build, values, testcase=None, pclk_ps=None):
-    import mrx_runner
-
     sources = SOURCES + [str(p) for p in mrx_runner.filelist("ctl/ctl.f")]
     mrx_runner.run(
         toplevel="mrx_ctl",
@@ -1506,21 +1505,16 @@ def _run(build, values, testcase=None, pclk_ps=None):
     )
 
 
-def test_ctl_large():
-    import mrx_runner
-
-    _run("ctl_large", mrx_runner.LARGE)
+@pytest.mark.parametrize("case", mrx_runner.testcases(__file__))
+def test_ctl_large(case):
+    _run("ctl_large", mrx_runner.LARGE, testcase=case)
 
 
 def test_ctl_small():
-    import mrx_runner
-
     _run("ctl_small", mrx_runner.SMALL)
 
 
 def test_ctl_fast_pclk():
     """presetn alone with pclk faster than clk, so a new request can follow a
     discarded one while the core is still busy with it."""
-    import mrx_runner
-
-    _run("ctl_fast_pclk", mrx_runner.LARGE, testcase="test_presetn_alone", pclk_ps=1130)
+    _run("ctl_large", mrx_runner.LARGE, testcase="test_presetn_alone", pclk_ps=1130)

@@ -8,30 +8,19 @@ from pathlib import Path
 
 import cocotb
 import numpy as np
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "lib"))
+
+import mrx_bench  # noqa: E402
 import model_recip  # noqa: E402
 
 LATENCY = 7
 WIDTH = 32
 
 
-async def watchdog(dut, cycles):
-    for _ in range(cycles):
-        await RisingEdge(dut.clk)
-    raise AssertionError(f"watchdog expired after {cycles} cycles")
-
-
-async def reset(dut):
-    dut.rst_n.value = 0
-    dut.in_valid.value = 0
-    dut.in_value.value = 0
-    dut.in_floor.value = 0
-    for _ in range(3):
-        await RisingEdge(dut.clk)
-    dut.rst_n.value = 1
+IDLE_INPUTS = {"in_valid": 0, "in_value": 0, "in_floor": 0}
 
 
 async def run_vectors(dut, values, floors):
@@ -84,9 +73,7 @@ async def run_vectors(dut, values, floors):
 @cocotb.test()
 async def every_mantissa(dut):
     """All 2^15 normalized mantissas, bit-exact and within the error bound."""
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-    cocotb.start_soon(watchdog(dut, 40000))
-    await reset(dut)
+    await mrx_bench.start(dut, 40000, reset_cycles=3, idle=IDLE_INPUTS)
     values = np.arange(1 << 15, 1 << 16, dtype=np.int64) << 16
     got = await run_vectors(dut, values, np.ones_like(values))
     approx = got[:, 0] * 2.0 ** (-got[:, 1].astype(np.float64))
@@ -98,9 +85,7 @@ async def every_mantissa(dut):
 @cocotb.test()
 async def random_operands(dut):
     """Random operands of every magnitude, zero, and the range floor."""
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-    cocotb.start_soon(watchdog(dut, 20000))
-    await reset(dut)
+    await mrx_bench.start(dut, 20000, reset_cycles=3, idle=IDLE_INPUTS)
     rng = np.random.default_rng(int(os.environ.get("MRX_SEED", "1")))
     exponents = rng.integers(0, 32, 4000)
     values = (rng.integers(0, 1 << 32, 4000, dtype=np.int64) >> (31 - exponents)) & 0xFFFFFFFF
@@ -118,9 +103,7 @@ async def random_operands(dut):
 @cocotb.test()
 async def reset_mid_stream(dut):
     """A reset in mid-stream clears every valid, and the first operand after it is served."""
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-    cocotb.start_soon(watchdog(dut, 2000))
-    await reset(dut)
+    await mrx_bench.start(dut, 2000, reset_cycles=3, idle=IDLE_INPUTS)
     dut.in_valid.value = 1
     dut.in_value.value = 12345
     dut.in_floor.value = 1
@@ -139,7 +122,6 @@ async def reset_mid_stream(dut):
 
 
 def test_recip():
-    sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "lib"))
     import mrx_runner
 
     mrx_runner.run(
