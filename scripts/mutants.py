@@ -2,13 +2,6 @@
 # ============================================================================
 # mutants.py : draw and run one-line RTL fault mutants
 # ============================================================================
-"""Deliberate one-line faults applied to a copy of rtl/ to measure the tests.
-
-draw: picks lines with shuf across the units, half in control logic, and
-      appends rows to the table (existing rows are never redrawn).
-run:  applies each row to its own copy of rtl/ and runs the row's test,
-      which must fail for the mutant to count as killed.
-"""
 
 import argparse
 import csv
@@ -19,10 +12,13 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
+from xml.etree import ElementTree
 
 REPO = Path(__file__).resolve().parents[1]
+RTL = REPO / "rtl"
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 SEED = "malambo-rx mutants"
@@ -119,8 +115,9 @@ def write_table(rows):
         handle.write("# " + "=" * 76 + "\n")
         handle.write("# mutants.tsv : deliberate test bugs, one line each\n")
         handle.write("# " + "=" * 76 + "\n")
-        handle.write("# Written by scripts/mutants.py draw. Every row is a deliberate fault\n")
-        handle.write("# applied only to a copy of rtl/ by scripts/mutants.py run.\n")
+        handle.write("# Rows are drawn by scripts/mutants.py draw. Every row is a deliberate fault\n")
+        handle.write("# applied only to a copy of rtl/ by scripts/mutants.py run, and its test is\n")
+        handle.write("# the one pytest node that must fail on that copy.\n")
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
@@ -159,87 +156,221 @@ def draw(args):
 
 
 def locate(lines, row):
-    """Index of the row's line: its own number, or the one unique line with its text after edits above it."""
-    index = int(row["line"]) - 1
-    if index < len(lines) and lines[index].strip() == row["old"]:
-        return index
+    """Index of the row's line, found by its old text. The recorded number
+    only breaks a tie between identical lines."""
     matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    if len(matches) == 1:
+        return matches[0]
+    index = int(row["line"]) - 1
+    return index if index in matches else None
 
 
-def builds(rtl, unit):
-    """Whether the mutated unit still elaborates in Verilator with both parameter sets."""
-    files = []
-    for listing in (rtl / "common" / "common.f", rtl / unit / f"{unit}.f"):
-        for line in listing.read_text().splitlines():
-            line = line.split("//")[0].strip()
-            if line:
-                files.append(str(rtl / line))
-    for params in (["-GNUM_ANT=4", "-GNUM_LAYER=2", "-GFFT_LOG2_MAX=12"], ["-GNUM_ANT=2", "-GNUM_LAYER=1", "-GFFT_LOG2_MAX=11"]):
-        top = rtl / unit / f"mrx_{unit}.v"
-        header = top.read_text()
-        flags = [p for p in params if p[2:].split("=")[0] in header]
-        result = subprocess.run(
-            ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", f"-I{rtl / 'common'}", *flags,
-             "--top-module", f"mrx_{unit}", *files],
-            capture_output=True,
-            text=True,
-            timeout=300,
-        )
-        if result.returncode != 0:
-            return False
-    return True
+def find(rtl, row):
+    """File and line index of the row's text under rtl. A line that left its
+    file, when a module was split, is looked for once in every other file of
+    the unit and must be found there exactly once."""
+    path = rtl / Path(row["file"]).relative_to("rtl")
+    if path.exists():
+        index = locate(path.read_text().splitlines(keepends=True), row)
+        if index is not None:
+            return path, index
+    found = []
+    for other in sorted((rtl / row["unit"]).glob("*.v")):
+        if other != path:
+            lines = other.read_text().splitlines()
+            found += [(other, i) for i, line in enumerate(lines) if line.strip() == row["old"]]
+    return found[0] if len(found) == 1 else (None, None)
 
 
-def run_one(row, units):
-    work = Path(tempfile.mkdtemp(prefix=f"mrx_{row['id']}_", dir=os.environ.get("TMPDIR", "/tmp")))
-    rtl = work / "rtl"
-    shutil.copytree(REPO / "rtl", rtl)
-    target = rtl / Path(row["file"]).relative_to("rtl")
-    if not target.exists():
-        shutil.rmtree(work)
-        return row["id"], "line gone"
-    lines = target.read_text().splitlines(keepends=True)
-    index = locate(lines, row)
-    if index is None:
-        shutil.rmtree(work)
-        return row["id"], "line gone"
+def apply(rtl, row):
+    """Write the row's fault into the copy of rtl/ at rtl; the file changed, or None."""
+    path, index = find(rtl, row)
+    if path is None:
+        return None
+    lines = path.read_text().splitlines(keepends=True)
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
-    if not builds(rtl, row["unit"]):
-        shutil.rmtree(work, ignore_errors=True)
-        return row["id"], "build error"
-    env = dict(os.environ, MRX_RTL=str(rtl), MRX_BUILD=str(work / "build"))
+    path.write_text("".join(lines))
+    return path
+
+
+# ----------------------------------------------------------------------------
+# Campaign
+# ----------------------------------------------------------------------------
+def results(runs):
+    """Test count and failing cocotb tests of every results file under runs."""
+    counts = []
+    for path in sorted(Path(runs).glob("*/run_*/*.xml")):
+        tests = 0
+        failing = []
+        for case in ElementTree.parse(path).getroot().iter("testcase"):
+            tests += 1
+            if case.find("failure") is not None or case.find("error") is not None:
+                failing.append(case.get("name"))
+        counts.append((tests, failing))
+    return counts
+
+
+def compiled(build, path):
+    """Whether a Verilator build under build read the file at path."""
+    return any(str(path) in listing.read_text() for listing in Path(build).glob("sim/*/*__verFiles.dat"))
+
+
+def pytest_node(node, rtl, build, runs, timeout, build_jobs):
+    env = dict(os.environ, MRX_RTL=str(rtl), MRX_BUILD=str(build), MRX_RUN_DIR=str(runs), MRX_BUILD_JOBS=str(build_jobs))
+    command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "-p", "no:xdist", node]
     try:
-        result = subprocess.run(
-            [sys.executable, "-m", "pytest", "-q", "-x", "-rf", "-p", "no:cacheprovider", row["test"]],
-            cwd=REPO,
-            env=env,
-            capture_output=True,
-            text=True,
-            timeout=1800,
-        )
+        result = subprocess.run(command, cwd=REPO, env=env, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
-        # A wall-clock time-out is no kill: only the testbench's cycle watchdog counts
-        shutil.rmtree(work, ignore_errors=True)
-        return row["id"], "timeout"
+        return None, ""
+    return result.returncode, result.stdout[-3000:] + result.stderr[-2000:]
+
+
+def verdict(returncode, runs):
+    """Outcome of one pytest run, from the cocotb results files it left.
+    Only a failing cocotb test (a check, an assertion or the cycle watchdog)
+    is a failure of the design; anything else is an error of the run."""
+    if returncode is None:
+        return "timeout", []
+    counts = results(runs)
+    if not counts or any(tests == 0 for tests, _ in counts):
+        return "no results", []
+    failing = [name for _, names in counts for name in names]
+    if failing:
+        return "failed", failing
+    return ("passed" if returncode == 0 else "error"), []
+
+
+def collect_marked(nodes):
+    command = [sys.executable, "-m", "pytest", "--collect-only", "-q", "-p", "no:cacheprovider", "-p", "no:xdist",
+               "-m", "xfail or skip or skipif", *nodes]
+    return subprocess.run(command, cwd=REPO, capture_output=True, text=True)
+
+
+def collect(nodes):
+    """The nodes that carry an xfail or skip mark, whose failure would count
+    as a kill although they fail on the unmutated RTL as well, and the nodes
+    that pytest does not find."""
+    missing = []
+    result = collect_marked(nodes)
+    if "not found" in result.stdout + result.stderr:
+        with ThreadPoolExecutor(max_workers=4) as pool:
+            alone = dict(zip(nodes, pool.map(lambda node: collect_marked([node]), nodes)))
+        missing = [node for node in nodes if "not found" in alone[node].stdout + alone[node].stderr]
+        result = collect_marked([node for node in nodes if node not in missing])
+    if result.returncode not in (0, 5):
+        raise SystemExit(f"mutants: collection of the killing tests failed\n{result.stdout}{result.stderr}")
+    marked = {line.strip() for line in result.stdout.splitlines() if "::" in line}
+    return sorted(marked), missing
+
+
+def baseline(node, args):
+    """The killing test on the unmutated RTL, with the models of make test."""
+    work = Path(tempfile.mkdtemp(prefix="mrx_base_", dir=os.environ.get("TMPDIR", "/tmp")))
+    began = time.monotonic()
+    returncode, output = pytest_node(node, RTL, REPO / "build", work, args.timeout, args.build_jobs)
+    outcome, _ = verdict(returncode, work)
     shutil.rmtree(work, ignore_errors=True)
-    tail = result.stdout.strip().splitlines()[-1:] or [""]
-    if "error" in tail[0] and "failed" not in tail[0]:
-        return row["id"], "build error"
-    if result.returncode == 0:
-        return row["id"], "survived"
-    failed = [line.split()[1] for line in result.stdout.splitlines() if line.startswith("FAILED ")]
-    return row["id"], "killed by " + failed[0] if failed else "killed"
+    return node, outcome, time.monotonic() - began, output
+
+
+def mutant(row, args):
+    work = Path(tempfile.mkdtemp(prefix=f"mrx_{row['id']}_", dir=os.environ.get("TMPDIR", "/tmp")))
+    began = time.monotonic()
+    try:
+        rtl = work / "rtl"
+        shutil.copytree(RTL, rtl)
+        target = apply(rtl, row)
+        if target is None:
+            return row["id"], "line gone", 0.0, ""
+        returncode, output = pytest_node(row["test"], rtl, work / "build", work / "runs", args.timeout, args.build_jobs)
+        outcome, failing = verdict(returncode, work / "runs")
+        if outcome in ("failed", "passed") and not compiled(work / "build", target):
+            outcome = "not compiled"
+        if outcome == "failed":
+            output = "failing: " + ", ".join(failing)
+        status = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
+        return row["id"], status, time.monotonic() - began, output
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
+
+
+def run(args):
+    rows = [row for row in read_table() if row["unit"] in args.units and (not args.ids or row["id"] in args.ids)]
+    if not rows:
+        print("mutants: no rows selected")
+        return 1
+
+    # Rows that cannot run are listed and count as unresolved
+    problems = {}
+    for row in rows:
+        path, index = find(RTL, row)
+        if path is None:
+            problems[row["id"]] = f"line not found in {row['file']} or once elsewhere in rtl/{row['unit']}"
+        elif not row["waiver"] and "::" not in row["test"]:
+            problems[row["id"]] = f"names no single test ({row['test']})"
+        elif path != RTL / Path(row["file"]).relative_to("rtl"):
+            print(f"mutants: {row['id']} found in {path.relative_to(REPO)} line {index + 1}")
+    waived = [row for row in rows if row["waiver"] and row["id"] not in problems]
+    argued = [row for row in waived if not row["waiver"].startswith("proved equivalent by eqy")]
+    active = [row for row in rows if not row["waiver"] and row["id"] not in problems]
+    nodes = sorted({row["test"] for row in active})
+    marked, missing = collect(nodes)
+    for row in active:
+        if row["test"] in marked:
+            problems[row["id"]] = f"{row['test']} is marked xfail or skip, so its failure is no kill"
+        if row["test"] in missing:
+            problems[row["id"]] = f"{row['test']} is not found by pytest"
+    active = [row for row in active if row["id"] not in problems]
+
+    began = time.monotonic()
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        mutant_jobs = [pool.submit(mutant, row, args) for row in active]
+        baseline_jobs = [pool.submit(baseline, node, args) for node in nodes] if args.baseline else []
+        outcomes = {job.result()[0]: job.result()[1:] for job in mutant_jobs}
+        clean = {job.result()[0]: job.result()[1:] for job in baseline_jobs}
+
+    # Report
+    unresolved = 0
+    print(f"{'id':<5} {'unit':<5} {'outcome':<13} {'time':>6}  test")
+    for row in rows:
+        if row["id"] in problems:
+            unresolved += 1
+            print(f"{row['id']:<5} {row['unit']:<5} {'not run':<13} {'':>6}  {problems[row['id']]}")
+            continue
+        if row["waiver"]:
+            print(f"{row['id']:<5} {row['unit']:<5} {'waived':<13} {'':>6}  {row['waiver']}")
+            continue
+        status, seconds, output = outcomes[row["id"]]
+        print(f"{row['id']:<5} {row['unit']:<5} {status:<13} {seconds:6.0f}  {row['test']}")
+        if status == "killed":
+            print(f"      | {output}")
+        else:
+            unresolved += 1
+            if status != "survived":
+                print("\n".join("      | " + line for line in output.strip().splitlines()[-15:]))
+    for node in clean:
+        status, seconds, output = clean[node]
+        if status != "passed":
+            unresolved += 1
+            print(f"mutants: {node} does not pass on the unmutated RTL ({status}), so its kills do not count")
+            print("\n".join("      | " + line for line in output.strip().splitlines()[-15:]))
+    if len(argued) > 2:
+        unresolved += 1
+        print(f"mutants: {len(argued)} rows are waived without a proof, at most two may be")
+    killed = sum(1 for status, _, _ in outcomes.values() if status == "killed")
+    print(
+        f"mutants: {killed} killed, {len(waived)} waived or proved equivalent, {unresolved} unresolved, "
+        f"{len(rows)} rows, {time.monotonic() - began:.0f} s"
+    )
+    return 1 if unresolved else 0
 
 
 def prune(args):
     """Drop the rows whose line is gone from the RTL, the one reason a row may leave."""
     kept = []
     for row in read_table():
-        path = REPO / row["file"]
-        if path.exists() and locate(path.read_text().splitlines(), row) is not None:
+        if find(RTL, row)[0] is not None:
             kept.append(row)
         else:
             print(f"mutants: {row['id']} leaves the table, its line is gone")
@@ -247,63 +378,39 @@ def prune(args):
     return 0
 
 
-def run(args):
-    rows = [row for row in read_table() if row["unit"] in args.units]
-    if not rows:
-        print("mutants: no rows for the selected units")
-        return 1
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = dict(pool.map(lambda row: run_one(row, args.units), rows))
-    survivors = 0
-    for row in rows:
-        status = results[row["id"]]
-        waived = bool(row["waiver"])
-        print(f"{row['id']}\t{row['unit']}\t{status}{' (waived: ' + row['waiver'] + ')' if waived and not status.startswith('killed') else ''}")
-        if args.record and status.startswith("killed by ") and "::" not in row["test"]:
-            row["test"] = status[len("killed by "):]
-        if status == "survived" and not waived:
-            survivors += 1
-        if status == "timeout":
-            print(f"mutants: {row['id']} timed out, which is no kill")
-            survivors += 1
-        if status in ("build error", "line gone"):
-            print(f"mutants: {row['id']} is {status} and must leave the table")
-            survivors += 1
-    killed = sum(1 for status in results.values() if status.startswith("killed"))
-    if args.record:
-        # Narrow each folder entry to the test case that killed the mutant
-        recorded = {row["id"]: row for row in rows}
-        write_table([recorded.get(row["id"], row) for row in read_table()])
-    print(f"mutants: {killed} killed, {survivors} unresolved, {len(rows)} run")
-    return 1 if survivors else 0
-
-
 def prove(args):
-    """Equivalence of a mutated module with the original by eqy."""
+    """Equivalence of a mutated unit with the original by eqy."""
     row = next(r for r in read_table() if r["id"] == args.id)
     work = REPO / "build" / "eqy" / row["id"]
     shutil.rmtree(work, ignore_errors=True)
-    work.mkdir(parents=True)
-    source = REPO / row["file"]
-    lines = source.read_text().splitlines(keepends=True)
-    index = locate(lines, row)
-    if index is None:
-        print(f"mutants: {row['id']} line gone")
+    (work / "rtl").mkdir(parents=True)
+    shutil.copytree(RTL, work / "rtl", dirs_exist_ok=True)
+    target = apply(work / "rtl", row)
+    if target is None:
+        print(f"mutants: {row['id']} line not found")
         return 1
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    (work / "gate.v").write_text("".join(lines))
+    source = RTL / target.relative_to(work / "rtl")
     module = re.search(r"^module\s+(\w+)", source.read_text(), re.M).group(1)
-    others = " ".join(str(p) for p in sorted((REPO / "rtl" / "common").glob("*.v")))
     declared = [name for name in ("NUM_ANT", "NUM_LAYER", "FFT_LOG2_MAX") if re.search(rf"parameter[^;]*\b{name}\b", source.read_text())]
     values = {"NUM_ANT": 4, "NUM_LAYER": 2, "FFT_LOG2_MAX": 12}
     params = ("chparam " + " ".join(f"-set {name} {values[name]}" for name in declared) + " " + module) if declared else ""
-    side = "read_verilog -I{inc} {others} {design}\n" + params + "\nprep -top " + module + "\n"
-    config = "[gold]\n" + side.format(inc=REPO / "rtl" / "common", others=others, design=source)
-    config += "\n[gate]\n" + side.format(inc=REPO / "rtl" / "common", others=others, design=work / "gate.v")
+
+    def side(rtl):
+        files = []
+        for listing in ("common/common.f", f"{row['unit']}/{row['unit']}.f"):
+            for line in (rtl / listing).read_text().splitlines():
+                line = line.split("//")[0].strip()
+                if line.endswith(".v") and str(rtl / line) not in files:
+                    files.append(str(rtl / line))
+        return f"read_verilog -I{rtl / 'common'} {' '.join(files)}\n{params}\nprep -top {module}\n"
+
+    config = "[gold]\n" + side(RTL) + "\n[gate]\n" + side(work / "rtl")
+    # A net named here is not a cut point, so the proof reaches the flops it feeds
+    if args.nomatch:
+        config += f"\n[match {module}]\n" + "".join(f"gold-nomatch {n}\ngate-nomatch {n}\n" for n in args.nomatch)
     config += "\n[strategy sat]\nuse sat\ndepth 5\n"
     (work / "prove.eqy").write_text(config)
-    result = subprocess.run(["eqy", "-f", "prove.eqy"], cwd=work, capture_output=True, text=True)
+    result = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "prove.eqy"], cwd=work, capture_output=True, text=True)
     print(result.stdout.strip().splitlines()[-1] if result.stdout else result.stderr)
     return 0 if "DONE (PASS" in result.stdout else 1
 
@@ -316,11 +423,16 @@ def main():
     draw_parser.add_argument("--units", nargs="+", default=UNITS)
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="+", default=UNITS)
+    run_parser.add_argument("--ids", nargs="+", default=[])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    run_parser.add_argument("--record", action="store_true", help="write the killing test case into the table")
+    run_parser.add_argument("--build-jobs", type=int, default=2)
+    run_parser.add_argument("--timeout", type=int, default=300, help="wall-clock limit of one test run in seconds")
+    run_parser.add_argument("--baseline", action="store_true", help="also run every killing test on the unmutated RTL")
     sub.add_parser("prune")
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("id")
+    prove_parser.add_argument("--nomatch", nargs="+", default=[], help="nets left unmatched between gold and gate")
+    prove_parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
