@@ -28,6 +28,8 @@ LONG_CASES = (
     "test_latency_sink_ready",
     "test_power_sparse_allocation",
     "test_commit_frame_start",
+    "test_dma_ring_wrap",
+    "test_dma_crosses_4k",
 )
 
 
