@@ -71,9 +71,10 @@ SR-2   A dropped preamble or last data symbol   hang         Every dropped symbo
        leaks an ML bank                                      erasure happen in order
 SR-3   Idle units and powered-down lanes get    data         Every gate enable is forced on while     see section 2
        no clock edge during synchronous reset   corruption   rst_n is asserted
-SR-4   A timing step after the preamble leaves  data         The descriptor carries the accumulated   see section 2
-       an uncorrected phase ramp on the ML      corruption   step and mrx_map removes its ramp
-       estimate
+SR-4   A timing step after the preamble leaves  data         A tracking step moves the window with    see section 2
+       an uncorrected phase ramp on the ML      corruption   the signal, so no RE is rotated and the
+       estimate                                              preamble estimate stays valid (restated,
+                                                             section 3, VF-09)
 SR-5   The fractional offset is subtracted      data         The cross-correlator estimate, taken on  see section 2
        twice from the integer estimate          corruption   already corrected samples, is rounded
                                                              directly
@@ -94,8 +95,8 @@ AR-02  A reset while mrx_map is idle leaves its data         Gate enables forced
        slot pointer, frames read permuted       corruption
 AR-03  A hold during a 4096 to 128 change       lesser       No hold, frames wait in the window FIFO  see section 2
        confuses a clearance counter
-AR-04  A hold freezes a delay line with a read  data         RAM pipelines never stall, issued reads  not covered by a backpressure test of
-       in flight                                corruption   complete into skid buffers               every RAM reader yet
+AR-04  A hold freezes a delay line with a read  data         RAM pipelines never stall, issued reads  see section 2
+       in flight                                corruption   complete into skid buffers
 AR-05  The ML pass needs a read and a write per lesser       Each sub-bank alternates a read and a    see section 2
        clock on one port                                     write-back
 AR-06  The ownership property passes a permuted lesser       Exactly-once reads in admission order    see section 2
@@ -114,7 +115,7 @@ ID     Tests
 ====== ========================================================================
 DR-01  tfit:segment_release; top:bursts_before_skip
 DR-02  ls:ls_cpe_bursts_dr02; top:two_users_back_to_back
-DR-03  top_ml:ml_back_to_back (two ML bursts, different channels, 70% sink); ML bank ownership as SVA and in make formal (dv/formal/ml, bounded)
+DR-03  top_ml:ml_back_to_back (two ML bursts, different channels, 70% sink); ML bank ownership as SVA and in make formal (dv/formal/ml, bounded, depth 32, RAM, pass and CPE left out)
 DR-04  ctl:test_presetn_alone, test_rst_n_alone; top:core_reset_mid_traffic, apb_reset_mid_traffic
 DR-05  sync:carrier_offsets at 256 points; sync:offset_sweep at 2048 and 4096 points (model error rate at 0 dB is an expected failure)
 DR-06  ctl:test_commit_against_frame_start; top:commit_frame_start
@@ -124,19 +125,20 @@ DR-09  tfit:stream_slot_held; top:backpressure_drop
 DR-10  cp:test_size_drop_large; top:size_sequence_guard32 (4096, 128, 4096 at guard N/32)
 DR-11  top_ml:ml_first_data_symbol (128 points, G = N/32, both builds)
 DR-12  tfit:noise_versus_snr
-DR-13  eq_llr:latency; top:latency_sink_ready (fails at 128 and 256 points, see the README), throughput; breakdown in the interface datasheet, section 10.9.6
+DR-13  eq_llr:latency; tfit:open_frame_release; top:latency_sink_ready (passes at every size and guard except 128 points, G = N/32, large build, see the README), throughput; breakdown in the interface datasheet, section 10.7.11
 DR-14  eq:rank_deficient; eq_llr:rank_deficient_llrs; top:rank_deficient_channel
 DR-15  tfit:short_bursts, noise_kept; top:short_bursts_noise
 DR-16  ctl:test_frame_rules (R6); tfit:segment_release; top:lookahead_decrease
-SR-1   map:map_rebuf_full_drop (allocation by count); top:fft_size_decrease (fails, section 3)
-SR-2   top_ml:ml_burst_drops, top:ml_burst_with_drop (both fail on the noise of the following burst, see the README)
+SR-1   map:map_rebuf_full_drop (allocation by count), map_history_capacity_drop, map_slot_numbers_wrap, map_slot_limit_drop; top:fft_size_decrease (fails, section 3, VF-08)
+SR-2   top_ml:ml_burst_drops, ml_no_free_bank; top:ml_burst_with_drop (one hard decision fails while every LLR equals the model, see the README)
 SR-3   top:gates_open_in_reset
-SR-4   map:map_random_layouts (ramp removal); top_ml:ml_timing_step (fails, section 3)
+SR-4   map:map_steps_unrotated; top_ml:ml_timing_step
 SR-5   sync:carrier_offsets
 SR-6   ctl:test_rst_n_one_cycle_pulse; top:one_cycle_core_reset_during_apb
 AR-01  fft:test_early_claim, test_three_slots_at_symbol_rate; top:map_overhead; make formal mrx_fft_slots proofs (depth 24)
 AR-02  top:idle_core_reset
-AR-03  fft:test_size_decrease_to_smallest, test_size_decrease_by_half; map:map_size_change; top:size_decrease_traffic (4096 to 2048), size_sequence_guard32
+AR-03  fft:test_size_decrease_to_smallest, test_size_decrease_by_half; map:map_size_change; top:size_decrease_traffic (4096 to 2048), size_sequence_guard32, fft_size_decrease_2048 (long); top_size:size_decrease_tail (4096 to 2048 after LA = 6, every window and admission counted, long)
+AR-04  llr:issued_reads_complete; eq:read_backpressure; ffit:ml_read_backpressure; top_stress:sink_pattern (ready toggling, held low for six symbol periods, random 10 % and 90 %, 128 and 256 points, both builds), sink_pattern_ml (the ML RAM reader); top:backpressure_random, backpressure_drop
 AR-05  ffit ML pass unit tests; top_ml:ml_first_data_symbol
 AR-06  make formal mrx_fft_slots_order and mrx_fft_slots_bound (depth 24)
 ====== ========================================================================
@@ -150,34 +152,44 @@ reviews. Each changed the design or stands open, as the table says.
 ====== ======================================== ============ ======================================== ========================================
 ID     Failing case                             Severity     Fix or reason for none                   Covered by
 ====== ======================================== ============ ======================================== ========================================
-VF-01  An estimated rank-one channel is never   data         A firmware threshold on the normalized   eq:rank_deficient; top:rank_deficient_
+VF-01  An estimated rank-one channel is never   data         A firmware threshold on the normalized   eq:rank_deficient;
        exactly singular, so the DR-14 rule      corruption   determinant against the product of the   channel
        never fires and the LLRs are confident                diagonal terms (RANK_LOG2)
 VF-02  A burst of two symbols has no residual   lesser       A cluster keeps its last estimate across tfit:noise_kept; top:short_bursts_noise
        anywhere and falls to the noise floor                 segments and frames, the floor only
                                                              before its first estimate
-VF-03  A one-layer frame of the large build     data         A layer with zero channel power is       eq:absent_layer; top:lookahead_zero_
-       gives every RE the two-layer terms, so   corruption   absent and the other takes the one-      short_bursts
+VF-03  A one-layer frame of the large build     data         A layer with zero channel power is       eq:absent_layer;
+       gives every RE the two-layer terms, so   corruption   absent and the other takes the one-      top:lookahead_zero_short_bursts
        every layer-0 LLR is zero                             layer terms
 VF-04  More than 17 drop markers while a fit    data loss    A run of markers takes one queue entry   tfit:marker_flood, marker_banks
        waits for a stream slot lose notices                  with a count
 VF-05  A core reset left the schedule's leading data         The reset clears the schedule table      ctl:test_sched_after_core_reset
        skip count inconsistent with the table   corruption
-VF-06  FRAME_END was never raised, so RUNNING   hang         mrx_cp raises FRAME_END once per         cp frame cases; ctl:test_running_
-       stayed set and a bank stayed busy                     accepted frame                           across_continued_frames
+VF-06  FRAME_END was never raised, so RUNNING   hang         mrx_cp raises FRAME_END once per         cp frame cases;
+       stayed set and a bank stayed busy                     accepted frame                           ctl:test_running_across_continued_frames
 VF-07  A change of the antenna mask mid-window  data loss    The applied mask changes only at symbol  cp:test_power_change_no_drop
        dropped the symbol                                    starts, and an antenna stays powered
                                                              until its last window is complete
-VF-08  After a 4096 to 128 change with LA = 6   data loss    open: the history has 15 slot numbers,   top:fft_size_decrease (expected
-       the history's 15 slot numbers run out                 which run out long before its capacity   failure)
-       while the large tail fits run, and 66
-       symbols are dropped
-VF-09  A tracking step that follows a real      data         open: the accumulated-step ramp must     top_ml:ml_timing_step (expected
-       delay after an ML preamble gets a        corruption   count only window moves that the signal  failure)
-       one-sample ramp removed that the signal               did not make
-       does not carry
-VF-10  The last antenna's fit waits for its     missed       open: release per cluster in mrx_ls and  top:latency_sink_ready (expected
-       whole map pass, about N clocks more      requirement  mrx_tfit                                 failure at 128 and 256 points)
-       than the timeline, so the latency target
-       is missed at 128 and 256 points
+VF-08  After a 4096 to 128 change with LA = 6   data loss    open: history slot numbers now have      top:fft_size_decrease (expected
+       the history's 15 slot numbers run out                 FFT_LOG2_MAX - 3 bits, but the 32-entry  failure)
+       while the large tail fits run, and 66                 symbol queues of mrx_tfit and the
+       symbols are dropped                                   mrx_ls CPE bound the slots in use to 15
+VF-09  A tracking step that follows a real      data         A tracking step rotates no RE: the       top_ml:ml_timing_step;
+       delay after an ML preamble gets a        corruption   window follows the signal, so the        map:map_steps_unrotated
+       one-sample ramp removed that the signal               preamble estimate stays valid (the
+       does not carry                                        accumulated-step ramp removal is gone)
+VF-10  The last antenna's fit waits for its     missed       The fit is released per cluster from     tfit:open_frame_release;
+       whole map pass, about N clocks more      requirement  START notices and per-pilot pulses of    top:latency_sink_ready (128 points,
+       than the timeline, so the latency target              mrx_ls. Open at 128 points, G = N/32:    G = N/32 an expected failure)
+       is missed at 128 and 256 points                       2.057 periods in the large build
+VF-11  A dropped last data symbol of an ML      data         mrx_ffit counts the ML symbols that were top_ml:ml_burst_drops
+       burst reached mrx_ffit without           corruption   not dropped and releases a burst's bank
+       BURST_END, because a marker run carries               after that count has left
+       its first marker's descriptor, so the
+       burst's bank was never released and
+       later bursts used the wrong bank
+VF-12  Sync tracking stepped 12 times for a     lesser       The error less the step in flight is     sync_track cases; top_power:
+       drift of three samples, because CP peaks              clipped to one sample before it enters   tracking_drift (both builds)
+       off by several samples entered the loop               the accumulator
+       in full
 ====== ======================================== ============ ======================================== ========================================

@@ -279,11 +279,15 @@ check. Before the cfg bank was cut to the defined bits and the schedule
 moved into a RAM of two fakeram7_256x32 macros, the unit had 109,088 cells
 and 19,839 flops. Of its 8,129 flops, 3,444 are in the report DMA. A run
 before the ideal clk carried the port latency showed -298.9 ps from the
-rst_n port, an artefact of that constraint. mrx_tfit after its later changes gives -50.2 ps internal slack
-(u_engine.la_reg to u_engine.factor_reg) and -1576 ps from the
-ffit_tfit_rd_addr port to its stream RAM (make synth TOP=mrx_tfit
-BUILD=large). The table row above still holds the earlier run, as do the
-rows of every other unit.
+rst_n port, an artefact of that constraint. mrx_tfit, after its
+interpolation factor path was pipelined, its 37- and 44-bit window sums
+were split into adds of at most 32 bits and its table RAMs took registered
+inputs, gives 325,370 cells, 160 macros, +25.8 ps internal slack and
+-675.8 ps from the ffit_tfit_rd_addr port to its stream RAM (make synth
+TOP=mrx_tfit BUILD=large on the commit before its stream RAM took
+registered inputs as well). Before these changes it gave -50.2 ps internal
+and -1576 ps at that port. The table row above still holds the earliest
+run, as do the rows of every other unit except mrx_eq.
 
 4.2 Layout
 ----------
@@ -384,29 +388,43 @@ hierarchical flow.
 4.5 Macros per unit
 -------------------
 
-The table below gives the macros of each unit in the large build, as
-counted in the make synth TOP=mrx_top BUILD=large netlist of section 4.4,
-beside the estimate of the Malambo-RX Architecture, section 5, which
-assumes the wide single-port tiles. The RAM wrappers of this commit still
-tile from fakeram7_2048x39, fakeram7_256x32 and fakeregfile_128x64 only,
-which explains most of the difference.
+The table below gives the macros of each unit in the large build. The
+make synth column is counted in the make synth TOP=mrx_top BUILD=large
+netlist of section 4.4, whose RAM wrappers still tiled from
+fakeram7_2048x39, fakeram7_256x32 and fakeregfile_128x64 only. The next
+column is the count of this commit, whose wrappers add the wide
+single-port tiles (fakeram7_256x256 and fakeram7_64x256) and take the
+fewest macros (doc/interface/common.rst, section 11.1). It was counted by
+flattening each unit with Yosys and MRX_SRAM_MACROS defined, a command run
+by hand and not a make target, except the mrx_tfit figure, which is from
+make synth TOP=mrx_tfit BUILD=large. The last column is the estimate of the
+Malambo-RX Architecture, section 5.
 
-======== ========== ============ =========================================
-Unit     make synth Architecture Note
-======== ========== ============ =========================================
-mrx_ctl  5          none listed  schedule RAM of two fakeram7_256x32
-mrx_fe   0          none listed
-mrx_sync 160        8            CP delay lines
-mrx_cp   21         16
-mrx_fft  33         18
-mrx_map  68         72           cluster tables and data RE buffer
-mrx_ls   512        32           fakeregfile_128x64, each half used
-mrx_tfit 160        14
-mrx_ffit 325        32
-mrx_eq   0          none listed
-mrx_llr  2          none listed
-Total    1,286      about 190    limit 250
-======== ========== ============ =========================================
+======== ========== =========== ============ ====================================
+Unit     make synth This commit Architecture Note
+======== ========== =========== ============ ====================================
+mrx_ctl  5          5           none listed  schedule RAM and DMA FIFO
+mrx_fe   0          0           none listed
+mrx_sync 160        8           8            CP delay lines, one single-port ring
+                                             per antenna
+mrx_cp   21         21          16           window FIFO 16 fakeram7_2048x39
+mrx_fft  33         14          18
+mrx_map  68         68          72           not recounted after the data RE
+                                             buffer moved to the new wrappers
+mrx_ls   512        512         32           history still in four 1R1W banks
+mrx_tfit 160        160         14
+mrx_ffit 325        69          32
+mrx_eq   0          0           none listed
+mrx_llr  2          2           none listed
+Total    1,286      859         about 190    limit 250
+======== ========== =========== ============ ====================================
+
+The pilot history of mrx_ls is still built from 1R1W register files,
+against the rule of section 5 that only arrays of 16 kbit or less may use
+them. mrx_tfit reads it on every cycle of a fit, so a single-port history
+needs a schedule that fits the writes of mrx_ls between those reads, and
+that has not been designed. mrx_tfit's 160 macros are its stream buffer
+and weight tables, also still on 1R1W register files.
 
 5 Known limitations
 ===================

@@ -20,22 +20,25 @@ testbenches under dv/units check single units against the same arithmetic.
 
 The table below lists the parts of the testbench.
 
-========================== ===================================================
-File                       Content
-========================== ===================================================
-dv/model/frame.py          frame, layout and schedule description
-dv/model/tx.py             Gray QAM, pilots, sync symbol, OFDM with prefix
-dv/model/channel.py        tapped-delay profiles, Jakes fading, AWGN, offsets
-dv/model/link.py           transmitter, channel and 16-bit quantizer in one call
-dv/model/float_rx.py       floating-point receiver
-dv/model/bittrue/          bit-true FFT, map, ls, tfit, ffit, eq and llr
-dv/model/firmware.py       register and table contents, APB programming
-dv/model/test_models.py    self-tests of the models
-dv/model/test_bittrue.py   bit-true units against independent references
-dv/model/test_firmware.py  table and register contents against numpy
-dv/top/top_env.py          top-level environment, checks and runner
-dv/top/test_top.py         top-level tests and their pytest entries
-========================== ===================================================
+============================== =====================================================
+File                           Content
+============================== =====================================================
+dv/model/frame.py              frame, layout and schedule description
+dv/model/tx.py                 Gray QAM, pilots, sync symbol, OFDM with prefix
+dv/model/channel.py            tapped-delay profiles, Jakes fading, AWGN, offsets
+dv/model/link.py               transmitter, channel and 16-bit quantizer in one call
+dv/model/float_rx.py           floating-point receiver
+dv/model/bittrue/              bit-true FFT, map, ls, tfit, ffit, eq and llr
+dv/model/firmware.py           register and table contents, APB programming
+dv/model/test_models.py        self-tests of the models
+dv/model/test_bittrue.py       bit-true units against independent references
+dv/model/test_firmware.py      table and register contents against numpy
+dv/top/top_env.py              top-level environment, checks and runner
+dv/top/test_top.py             top-level tests and their pytest entries
+dv/top/test_top_stress.py      LLR-sink ready patterns against every reader
+dv/top/test_top_ml_sizes.py    ML mode at 512 points
+dv/top/test_top_size_change.py size decrease after a burst with LA = 6
+============================== =====================================================
 
 1.1 Stimulus
 ------------
@@ -105,8 +108,10 @@ flat        0                                    0                            no
 
 Status is one of: runs (the test runs and passes), xfail (the test runs and
 fails for the reason given in section 9) and none (no test yet). Test names
-are pytest entries, with top for dv/top/test_top.py, top_ml, top_dma and
-top_power for dv/top/test_top_ml.py, test_top_dma.py and test_top_power.py,
+are pytest entries, with top for dv/top/test_top.py, top_ml, top_dma,
+top_power, top_stress, top_ml_sizes and top_size for dv/top/test_top_ml.py,
+test_top_dma.py, test_top_power.py, test_top_stress.py,
+test_top_ml_sizes.py and test_top_size_change.py,
 models for dv/model/test_models.py and bittrue for dv/model/test_bittrue.py.
 
 The table below lists the features of the requirements and the tests that
@@ -137,16 +142,18 @@ F9   ML smoothing error within 0.5 dB of the  models::test_ml_error_variance_mat
      filter-energy prediction, M-symbol
      average divides it by M within 0.3 dB
      (float model)
-F10  ML smoothing in the RTL: error variance top_ml::test_ml_error_variance,                      runs
-     against the prediction and 1/M, LLRs     top_ml::test_ml_bittrue
-     equal to the bit-true model
+F10  ML smoothing in the RTL: error           top_ml::test_ml_error_variance,                      runs
+     variance against the prediction and      top_ml::test_ml_bittrue (128 and 512 points),
+     1/M, LLRs equal to the bit-true model    top_ml_sizes::test_ml_size (512 points, M = 4)
 F11  Worked layout of the first reference     top::test_worked_layout,                             runs
      document, 10-symbol window, four streams bittrue::test_worked_layout_recovers_four_streams
      recovered
 F12  Throughput at 4096 points, guard 1/8,    top::test_throughput                                 runs
      two 256-QAM layers, sink ready on 70%
-F13  Latency within two symbol periods after  top::test_latency_sink_ready, top::test_throughput   xfail,
-     the last sample of symbol n + LA                                                              runs
+F13  Latency within two symbol periods after  top::test_latency_sink_ready, top::test_throughput   runs,
+     the last sample of symbol n + LA                                                              xfail
+                                                                                                   (128,
+                                                                                                   large)
 F14  Power with 10% of clusters allocated     top_power::test_power_sparse_allocation              runs
      (512 and 4096 points)
 F15  Powered-down antennas get no enabled     top_power::test_antenna_powered_down,                runs
@@ -154,7 +161,9 @@ F15  Powered-down antennas get no enabled     top_power::test_antenna_powered_do
 F16  Reset of each domain alone, mid-traffic, top::test_core_reset_mid_traffic,                    runs
      access in the first cycle after it       top::test_apb_reset_mid_traffic
 F17  Backpressure on the LLR port             top::test_backpressure_random,                       runs
-                                              top::test_backpressure_drop
+                                              top::test_backpressure_drop,
+                                              top_stress::test_sink_pattern,
+                                              top_stress::test_sink_pattern_ml
 F18  Max-log LLR scaled by SINR, 8-bit        bittrue::test_demapper_matches_maxlog,               runs
      saturation                               bittrue::test_chain_llrs_follow_float_model
 F19  Jakes fading bounded by the Doppler      models::test_jakes_spectrum_is_bounded_by_doppler,   runs
@@ -165,14 +174,15 @@ F20  Report DMA: every record kind against    top_dma::test_dma_every_record, te
      crossing, write error, reset mid-burst   test_dma_write_error, test_dma_reset_mid_burst
 F21  Sync tracking: drift with steps, offset  top_power::test_tracking_drift,                      runs,
      near half a subcarrier at 2048 points,   top_power::test_tracking_half_subcarrier,            xfail
-     sync loss                                top_power::test_sync_lost                            (small
-                                                                                                   drift)
+     sync loss                                top_power::test_sync_lost                            (large,
+                                                                                                   2048 and
+                                                                                                   4096)
 F22  AGC steps at frame boundaries within     top_power::test_agc_power_step                       runs
      its limits
-F23  ML review cases: back-to-back bursts,    top_ml::test_ml_back_to_back,                        runs,
-     first data symbol at G = N/32, taps at   top_ml::test_ml_first_data_symbol,                   xfail
+F23  ML review cases: back-to-back bursts,    top_ml::test_ml_back_to_back,                        runs
+     first data symbol at G = N/32, taps at   top_ml::test_ml_first_data_symbol,
      their limits and refused, no free bank   top_ml::test_ml_taps_limits, test_ml_taps_refused,
-                                              top_ml::test_ml_no_free_bank (xfail)
+                                              top_ml::test_ml_no_free_bank
 ==== ======================================== ==================================================== ========
 
 The system tests measure the targets as follows.
@@ -211,8 +221,8 @@ The table below lists the corner cases of the requirements.
 ID   Corner case                              Test                                                 Status
 ==== ======================================== ==================================================== ========
 C1   Frequency offset near half a subcarrier  top::test_frequency_offset_half_subcarrier           runs
-C2   Window step across the prefix boundary   top_power::test_tracking_drift,                      runs,
-     mid-burst                                sync_track unit cases                                xfail
+C2   Window step across the prefix boundary   top_power::test_tracking_drift,                      runs
+     mid-burst                                sync_track unit cases
 C3   One allocated cluster at the band edge   top::test_band_edge_cluster                          runs
 C4   FFT-size and pattern change between      top::test_size_and_pattern_change,                   runs,
      frames under traffic                     top::test_fft_size_decrease                          xfail
@@ -241,7 +251,7 @@ DR-01  Bursts ending before skip symbols, every   top::test_bursts_before_skip  
        tail symbol delivered
 DR-02  Back-to-back bursts of two users with      top::test_two_users_back_to_back           runs
        different channels and per-symbol phase
-DR-03  Two ML bursts back to back                 none in test_top.py                        none
+DR-03  Two ML bursts back to back                 top_ml::test_ml_back_to_back               runs
 DR-04  presetn alone and rst_n alone after odd    top::test_core_reset_mid_traffic,          runs
        and even transfer counts (parity is        top::test_apb_reset_mid_traffic
        controlled for presetn only)
@@ -254,11 +264,12 @@ DR-08  Worked layout with LA = 0, bursts of one   top::test_lookahead_zero_short
        to four symbols
 DR-09  Sink held back until symbols drop          top::test_backpressure_drop                runs
 DR-10  4096 to 128 and back at G = N/32           top::test_size_sequence_guard32            runs
-DR-11  ML burst at 128 points, G = N/32           none in test_top.py                        none
+DR-11  ML burst at 128 points, G = N/32           top_ml::test_ml_first_data_symbol          runs
 DR-12  Residual from the same pass, 0 to 30 dB    bittrue::test_time_fit_residual_precision  runs
-DR-13  Latency at every size and guard            top::test_latency_sink_ready,              xfail,
-                                                  top::test_throughput                       runs
-DR-14  Rank-deficient channel, floor at minimum   top::test_rank_deficient_channel           xfail
+DR-13  Latency at every size and guard            top::test_latency_sink_ready,              runs,
+                                                  top::test_throughput                       xfail
+                                                                                             (128)
+DR-14  Rank-deficient channel, floor at minimum   top::test_rank_deficient_channel           runs
 DR-15  Bursts of two to four symbols at a known   top::test_short_bursts_noise               runs
        SNR, noise estimate within tolerance
 DR-16  LA decrease with and without skip symbols  top::test_lookahead_decrease               runs
@@ -308,12 +319,12 @@ ID   Case                                         Test                          
 SR1  4096 to 128 points with LA = 6 right after   top::test_fft_size_decrease                xfail
      a burst end drops no symbol over the next
      100 symbols
-SR2  A dropped symbol in an ML burst neither      top::test_ml_burst_with_drop,              xfail
-     stalls the receiver nor leaks a bank         top_ml::test_ml_burst_drops
+SR2  A dropped symbol in an ML burst neither      top_ml::test_ml_burst_drops,               runs,
+     stalls the receiver nor leaks a bank         top::test_ml_burst_with_drop               xfail
 SR3  Every clock-gate enable is forced on during  top::test_gates_open_in_reset              runs
      reset, so powered-down lanes reset
-SR4  Timing step after the preamble of an ML      top_ml::test_ml_timing_step                xfail
-     burst, ramp removed by mrx_map
+SR4  Timing step after the preamble of an ML      top_ml::test_ml_timing_step                runs
+     burst, no ramp removed by mrx_map
 SR5  Integer offset is the cross-correlator's     top::test_frequency_offset_half_subcarrier runs
      estimate rounded directly
 SR6  One-cycle core reset during a pending APB    top::test_one_cycle_core_reset_during_apb  runs
@@ -336,7 +347,14 @@ AR-01 mrx_map at its largest per-frame overhead   top::test_map_overhead        
 AR-02 A core reset with every unit idle, then     top::test_idle_core_reset                  runs
       traffic, every LLR equal to the model
 AR-03 4096 to 128 and 4096 to 2048 under traffic  top::test_size_decrease_traffic (2048),    runs,
-      with no dropped sample                      top::test_size_sequence_guard32 (128)      runs
+      with no dropped sample                      top::test_size_sequence_guard32 (128),     runs,
+                                                  top::test_fft_size_decrease_2048,          runs,
+                                                  top_size::test_size_decrease_tail          runs
+AR-04 Random backpressure behind every RAM reader top_stress::test_sink_pattern,             runs
+      (the LLR sink's ready toggling, held low    top_stress::test_sink_pattern_ml, the
+      and released, random 10 % and 90 %), every  unit cases issued_reads_complete (llr),
+      LLR equal to the model, drops whole         read_backpressure (eq) and
+                                                  ml_read_backpressure (ffit)
 ===== =========================================== ========================================== ========
 
 test_map_overhead allocates every subcarrier of a 128-point symbol in
@@ -347,6 +365,22 @@ receives a one-symbol frame on a single antenna, so every slot pointer has
 moved by one frame, checks that no gate from mrx_fft to mrx_llr is enabled
 over a symbol period, pulses rst_n alone, and then receives a frame on every
 antenna.
+
+test_sink_pattern drives the LLR sink's ready from the first beat with one
+of four patterns (toggling every cycle, low for six symbol periods then high
+for three, random 10 % and random 90 %) at 128 and 256 points in both
+builds, and test_sink_pattern_ml does the same at 128 points with three ML
+bursts and 256-QAM data. Each checks that every delivered symbol is whole
+and in order, that the missing symbols are exactly the drop markers on the
+mrx_map to mrx_ls link and their count equals MAP_DROP, that CP_DROP,
+ML_DROP and the stall counters stay zero, that the mrx_llr beat counter
+equals the beats taken, and that every H, X, SINR word and LLR equals the
+bit-true model run with the same drops. At 10 % ready the large build drops
+symbols and the small build does not. test_size_decrease_tail receives 8
+symbols of 4096 points with LA = 6 and then 12 of 2048 points, and checks
+that every window reaches the FFT exactly once with N samples, that every
+antenna frame is admitted by mrx_map exactly once, the drop and stall
+counters, and every LLR of both sizes against the bit-true model.
 
 8 Cover points
 ==============
