@@ -188,8 +188,10 @@ tfit_hist_rd_cluster is 9 bits wide.
 
 One tfit_hist_free pulse is sent for every symbol that arrived with a history
 slot (every notice without DROP), in arrival order, once no later window can
-read it. A symbol's notices for several antennas count as one symbol, so
-mrx_ls must release the symbol's slots of every antenna on one pulse.
+read it and the END notice of its first antenna frame has arrived, because
+mrx_map writes the slot's pilot count only when that frame ends. A symbol's
+notices for several antennas count as one symbol, so mrx_ls must release
+the symbol's slots of every antenna on one pulse.
 
 10.7.6 Stream buffer and link to mrx_ffit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

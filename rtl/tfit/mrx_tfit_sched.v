@@ -262,9 +262,14 @@ module mrx_tfit_sched #(
   wire closed_before_job = |(seg_last_rotated & before_job);
   wire [4:0] reference_index = job_present ? job_index : (tail_reg[4:0] - 5'd1);
   wire [3:0] reference_lb = lb_reg[reference_index];
+  // The head waits for its first END notice even when no window needs it.
+  // An entry made at START can finish its job early, and mrx_map writes the
+  // slot's pilot count only when that frame ends.
+  wire [5:0] head_after = complete_seq_reg - head_reg;
+  wire head_ended = (head_after != 6'h3F);
   // A job leaves the queue when its reads start, so nothing retires while
   // reads are in flight
-  wire retire = !retire_hold & (job_offset != 6'd0) &
+  wire retire = !retire_hold & head_ended & (job_offset != 6'd0) &
       (closed_before_job | (job_offset > {2'd0, reference_lb}));
 
   // --------------------------------------------------------------------------
