@@ -125,7 +125,12 @@ def write_table(rows):
 
 def draw(args):
     rows = read_table()
-    taken = {(row["file"], row["line"]) for row in rows}
+    # Rows are matched by where their text is now, as lines move between draws
+    taken = set()
+    for row in rows:
+        path, index = find(RTL, row)
+        if path is not None:
+            taken.add((str(path.relative_to(REPO)), str(index + 1)))
     pool = [c for c in candidates(args.units) if (c[1], str(c[2])) not in taken]
     control = [c for c in pool if c[3] == "control"]
     data = [c for c in pool if c[3] == "data"]
@@ -370,8 +375,12 @@ def prune(args):
     """Drop the rows whose line is gone from the RTL, the one reason a row may leave."""
     kept = []
     for row in read_table():
-        if find(RTL, row)[0] is not None:
+        anywhere = [path for path in (RTL / row["unit"]).glob("*.v")
+                    if any(line.strip() == row["old"] for line in path.read_text().splitlines())]
+        if anywhere:
             kept.append(row)
+            if find(RTL, row)[0] is None:
+                print(f"mutants: {row['id']} matches several lines, give its line number")
         else:
             print(f"mutants: {row['id']} leaves the table, its line is gone")
     write_table(kept)
