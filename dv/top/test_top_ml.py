@@ -796,14 +796,6 @@ def run_ml(testcase, build, fft_log2=8, extra_env=None):
     )
 
 
-ramp_after_step = pytest.mark.xfail(
-    strict=False,
-    reason="tracking steps once (+1) after the one-sample delay, and mrx_map still removes the ramp of "
-    "STEP_ACC, which the datasheet no longer specifies: the CPE angle of symbol 4, the first after the step, "
-    "is 178 LSB off the bit-true model, which removes no ramp",
-)
-
-
 @pytest.mark.parametrize("build", ["large"])
 def test_ml_error_variance(build):
     run_ml("ml_error_variance", build, 9)
@@ -841,6 +833,5 @@ def test_ml_taps_refused():
     run_ml("ml_taps_refused", "small", 7)
 
 
-@ramp_after_step
 def test_ml_timing_step():
     run_ml("ml_timing_step", "large", 8)
