@@ -181,7 +181,7 @@ VF-09  A tracking step that follows a real      data         A tracking step rot
 VF-10  The last antenna's fit waits for its     missed       The fit is released per cluster from     tfit:open_frame_release;
        whole map pass, about N clocks more      requirement  START notices and per-pilot pulses of    top:latency_sink_ready (128 points,
        than the timeline, so the latency target              mrx_ls. Open at 128 points, G = N/32:    G = N/32 an expected failure)
-       is missed at 128 and 256 points                       2.057 periods in the large build
+       is missed at 128 and 256 points                       2.06 periods in the large build
 VF-11  A dropped last data symbol of an ML      data         mrx_ffit counts the ML symbols that were top_ml:ml_burst_drops
        burst reached mrx_ffit without           corruption   not dropped and releases a burst's bank
        BURST_END, because a marker run carries               after that count has left

@@ -1048,8 +1048,8 @@ def test_ml_burst_with_drop():
 
 
 latency_missed = xfail(
-    "latency above two symbol periods at 128 points and G = N/32 in the large build: 2.057 periods (last LLR "
-    "1086 clocks after the last sample of symbol n + LA, target 1056); the last antenna's map pass starts at "
+    "latency above two symbol periods at 128 points in the large build: 2.002 at G = N/16 and 2.064 at N/32 "
+    "(last LLR 1090 clocks after the last sample of symbol n + LA, target 1056); the last antenna's map pass starts at "
     "746 against 5N = 640, and the CPE and the first fitted cluster are ready about 80 clocks after it, "
     "before the 190-clock equalizer pass"
 )
