@@ -396,8 +396,8 @@ with four frames at G = N/4 to N/32 and the sink always ready. The 2048- and
 target is 2 at every size and guard, and it is missed only at 128 points in
 the large build, where the four guards give 1.697, 1.887, 1.994 and 2.057.
 These figures were measured before the pilot history moved to registered
-wrapper inputs (four-clock reads). With them, make test gives 1.697, 1.889,
-1.998 and 2.064 at 128 points (1090 clocks at G = N/32) and 1.817 at 256
+wrapper inputs (four-clock reads). With them, make test gives 1.703, 1.894,
+2.002 and 2.064 at 128 points (1090 clocks at G = N/32) and 1.822 at 256
 points and G = N/32.
 
 ======= ======= ============== ==============
