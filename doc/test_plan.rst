@@ -439,12 +439,23 @@ test_throughput                        158 s        4096 points, 70 % ready sink
 test_latency_sink_ready[large-10]      155 s        1024 points, four guards
 ====================================== ============ ===============================
 
-Six cases are marked long and run only by make test-long, before a
-release, because each takes several minutes at 2048 or 4096 points:
-test_latency_sink_ready[large-11], [large-12] and [small-11],
-test_backpressure_drop[small-11-18-14], test_fft_size_decrease and
-top_power::test_tracking_half_subcarrier[4096]. Their checks run in make
-test at smaller sizes.
+Seventeen cases are marked long and run only by make test-long, before a
+release, because each takes several minutes at 2048 or 4096 points or
+repeats a make test case at 256 points: test_latency_sink_ready[large-11],
+[large-12] and [small-11], test_backpressure_drop[small-11-18-14],
+test_fft_size_decrease, test_fft_size_decrease_2048,
+top_size::test_size_decrease_tail,
+top_power::test_tracking_half_subcarrier[2048-large] and [4096], and the
+eight 256-point cases of top_stress::test_sink_pattern. Their checks run in
+make test at smaller sizes.
+
+make test hands the tests to the workers one at a time in the order
+dv/conftest.py sets. The unit and model tests run first while the session
+builds top_large and then top_small in the background, then the large
+build's cases, the longest first, then the small build's. Models are
+compiled through ccache, and build/sim/builds.log lists every build. The
+top-level environment runs pclk at 4 ns, half the clk rate, because APB
+table loads take most of the simulated time of a small frame.
 
 The items below stand as known issues until they are closed.
 
@@ -452,21 +463,21 @@ The items below stand as known issues until they are closed.
   criterion in the bit-true model. With stream values up to 8000 its
   rounding reaches 1.5 LSB against numpy.linalg.lstsq.
   bittrue::test_frequency_fit_matches_lstsq is marked xfail for this.
-* test_ml_timing_step: every LLR equals the bit-true model, but when the
-  tracker's step follows a real one-sample delay, the accumulated-step ramp
-  that mrx_map removes adds a one-sample ramp against the preamble
-  estimate, and the hard decisions fail. The datasheet rule for the
-  accumulated step must be restated.
-* test_ml_no_free_bank: the data symbol of the burst that found no bank
-  arrives with ERASE clear. The ML datasheet releases a bank when mrx_eq
-  accepts the burst's last beat, so which burst is left without a bank
-  depends on how far mrx_eq and mrx_llr absorb the held symbols, and the
-  test's choice has not been checked against that rule.
-* test_ml_burst_drops and test_ml_burst_with_drop: the noise estimate of the
-  burst after the dropped ML symbols differs from the model (852405 against
-  852946), seen before the last bank-release fix of mrx_ffit.
-* test_tracking_drift (small build): the step loop dithers by one sample
-  with STEP_LIMIT = 2, 12 steps for a drift of 3 samples.
+* test_latency_sink_ready[large-7] misses the target at 128 points in the
+  large build (2.002 symbol periods at N/16 and 2.064 at N/32) and is kept
+  as an expected failure. The breakdown is in the datasheet, section
+  10.7.11.
+* test_fft_size_decrease (4096 points with LA = 6, then 100 symbols at 128
+  points) fails: mrx_map admits at most 15 symbols with history slots,
+  because the symbol queues of mrx_tfit and the mrx_ls CPE hold 32 entries,
+  so small symbols are dropped and the case ends at its cycle watchdog.
+* test_ml_burst_with_drop: one hard decision differs (symbol 19, the last
+  allocated cluster, layer 1) while every H, noise, CPE and LLR equals the
+  bit-true model.
+* top_power::test_tracking_half_subcarrier at 2048 (large build) and 4096
+  points: 2 to 6 % of the hard decisions are wrong in every data symbol
+  while every LLR equals the bit-true model, with or without the tracking
+  loops and the offset. The cause is not found.
 * The CPE angle and phasor of section 10.6.4 are specified to within 4 LSB,
   not bit for bit. The bit-true chain is equalized with the design's phasor
   after checking it against the model's reference within that tolerance.
@@ -474,24 +485,28 @@ The items below stand as known issues until they are closed.
   between neighbouring filter shifts, and the float model then reconstructs
   a short channel only to about -19 dB. The tests use a roll-off of 0.5.
 * Latency (F13, DR-13) is measured, as the requirement words it, to the
-  last sample of symbol period n + LA, whatever that symbol's kind. For the last LA symbols of a burst that period lies past the
-  burst, because the architecture runs the fits released at a segment end
-  over the next LA periods. Counted from the burst's last symbol instead,
-  the last symbol of a burst takes 1.51 to 2.92 symbol periods, and the test
-  reports that figure beside the other.
-* test_latency_sink_ready misses the target at 128 points (1.88 to 2.33
-  symbol periods from N/4 to N/32) and at 256 points (2.05 at N/32) in the
-  large build, and is kept as an expected failure there. At 128 points and
-  N/32 the last map END of symbol n + LA comes 901 clocks after its last
-  sample, against 6N = 768 in the architecture, and 328 clocks pass from it
-  to the last LLR, against the 120 budgeted.
-* test_fft_size_decrease (4096 points with LA = 6, then 100 symbols at 128
-  points) fails: mrx_map drops 66 of the 100 small symbols (MAP_DROP), with
-  no window drop, so the case ends at its cycle watchdog. The 4096, 128,
-  4096 sequence with LA = 1 at G = N/32 and the 4096 to 2048 change pass.
-* test_ml_burst_with_drop was written while ML smoothing was not built. It
-  still fails with the ML units merged, and that failure has not been
-  examined yet.
-* A rank-deficient channel kept the determinant a few LSB above zero, so
-  the first rule of section 10.9.3 step 6 never fired. The RANK_LOG2
-  threshold of the amended step 6 is in the RTL and the bit-true model.
+  last sample of symbol period n + LA, whatever that symbol's kind. For the
+  last LA symbols of a burst that period lies past the burst, because the
+  architecture runs the fits released at a segment end over the next LA
+  periods. Counted from the burst's last symbol instead, the last symbol of
+  a burst takes up to 2.75 symbol periods, and the test reports that figure
+  beside the other.
+* The small build never drops a symbol at 10 % sink ready, so drops under
+  random ready are exercised in the large build only.
+* The sync unit tests do not run 128 points with G = N/32 (the G = 4 path
+  of the CP delay lines) or one antenna at one sample per clock.
+
+10 Mutants
+==========
+
+make mutants applies every row of dv/mutants/mutants.tsv to its own copy of
+rtl/, builds only the model of the one pytest node the row names, and runs
+it. A row is killed only when a cocotb test of that node fails on a check,
+an assertion or the cycle watchdog, and only if the mutated file was
+compiled into the model. A survivor without a waiver, a row whose old text
+is not found, a build error, a run with no results, a wall-clock time-out
+of 300 s, a node that pytest cannot find or that is marked xfail or skip,
+and more than two waivers without a proof each make the target fail. The
+old text locates the line, so a line moved inside its file is still found,
+and a line whose file was split is looked for once in the other files of
+its unit. The last run's results are in the README.
