@@ -51,7 +51,7 @@ spacing jitters by up to three cycles. The LLR sink takes beats on a seeded
 random fraction of cycles (70 or 100 percent, 20 percent in the ML case) or
 holds tready low for a set number of cycles. The report master is answered
 by an AXI RAM only in tests that request reports. APB runs on pclk with a
-period of 7.3 ns, which is asynchronous to the 2 ns clk. Every random choice
+period of 4 ns, which is asynchronous to the 2 ns clk. Every random choice
 takes its seed from the build name through the runner, so every run repeats.
 
 Frames start with a skip symbol whose useful part begins with the sync
