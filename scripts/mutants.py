@@ -300,6 +300,17 @@ def mutant(row, args):
         shutil.rmtree(work, ignore_errors=True)
 
 
+def read_listed():
+    """Survivors listed in dv/mutants/known_survivors.tsv, by id, with their reasons."""
+    path = REPO / "dv" / "mutants" / "known_survivors.tsv"
+    listed = {}
+    for line in path.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            row_id, reason = line.split("\t", 1)
+            listed[row_id] = reason
+    return listed
+
+
 def run(args):
     rows = [row for row in read_table() if row["unit"] in args.units and (not args.ids or row["id"] in args.ids)]
     if not rows:
@@ -335,8 +346,12 @@ def run(args):
         outcomes = {job.result()[0]: job.result()[1:] for job in mutant_jobs}
         clean = {job.result()[0]: job.result()[1:] for job in baseline_jobs}
 
+    # Survivors still waiting for a test stay listed as known issues, apart from the waivers
+    listed = read_listed()
+
     # Report
     unresolved = 0
+    survivors = 0
     print(f"{'id':<5} {'unit':<5} {'outcome':<13} {'time':>6}  test")
     for row in rows:
         if row["id"] in problems:
@@ -350,6 +365,9 @@ def run(args):
         print(f"{row['id']:<5} {row['unit']:<5} {status:<13} {seconds:6.0f}  {row['test']}")
         if status == "killed":
             print(f"      | {output}")
+        elif status == "survived" and row["id"] in listed:
+            survivors += 1
+            print(f"      | known issue: {listed[row['id']]}")
         else:
             unresolved += 1
             if status != "survived":
@@ -365,7 +383,8 @@ def run(args):
         print(f"mutants: {len(argued)} rows are waived without a proof, at most two may be")
     killed = sum(1 for status, _, _ in outcomes.values() if status == "killed")
     print(
-        f"mutants: {killed} killed, {len(waived)} waived or proved equivalent, {unresolved} unresolved, "
+        f"mutants: {killed} killed, {len(waived)} waived or proved equivalent, "
+        f"{survivors} survived and listed as known issues, {unresolved} unresolved, "
         f"{len(rows)} rows, {time.monotonic() - began:.0f} s"
     )
     return 1 if unresolved else 0

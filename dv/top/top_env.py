@@ -44,11 +44,12 @@ REPO = HERE.parents[1]
 SEED = int(os.environ.get("MRX_SEED", "1"))
 CORE_PERIOD_NS = 2
 
-# Table loads over APB take most of the simulated time of a small frame.
-# pclk runs at half the clk rate with its edges on the falling edges of clk,
-# because every edge between those of clk costs a simulator step. It must not
-# be faster than clk, or the first access after a core reset is refused.
-APB_PERIOD_NS = 2 * CORE_PERIOD_NS
+# Table loads over APB take most of the simulated time of a small frame, so
+# pclk runs near half the clk rate. Its period is not a multiple of clk's, so
+# the phase of every pclk edge against clk drifts and the bridge sees every
+# crossing. It must not be faster than clk, or the first access after a core
+# reset is refused.
+APB_PERIOD_NS = 4.3
 
 EVT_STALL0 = 0
 EVT_CP_DROP = 4

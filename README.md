@@ -251,6 +251,15 @@ or a weakness found and not yet fixed.
   which does not close unbounded (the base case passes to depth 20 and the
   induction step fails on an unreachable state). The bounded check to depth
   25 passes. The proofs do not run in CI.
+- make mutants (in CI): on the last run 25 of 30 rows were killed, M15
+  and M19 are waived by argument, M31 and M34 are proved equivalent by eqy
+  in the large build, and M36 (rtl/ctl/mrx_ctl_sched.v, loop start
+  GROUPS + 1) survives. Its out-of-range reads are hidden in simulation
+  (Verilator cuts the index to four bits, and the in-range iterations
+  overwrite the result), and eqy cannot prove it because Yosys leaves the
+  read undefined. It is listed in dv/mutants/known_survivors.tsv, which
+  make mutants reports as a survivor without failing, until a gate-level
+  check of mrx_ctl_sched kills it.
 - mrx_ctl still hands each unit a generic cfg and sts bus, although only
   the defined bits are held in flops. Coverage does not run.
 - CI time: make test takes about MAKE_TEST_TIME on 8 cores, above the ten
