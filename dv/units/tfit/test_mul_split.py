@@ -8,7 +8,6 @@ import sys
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 LATENCY = 2
@@ -19,20 +18,15 @@ def signed(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
-async def watchdog(dut, cycles):
-    for _ in range(cycles):
-        await RisingEdge(dut.clk)
-    assert False, f"watchdog: no end after {cycles} cycles"
-
-
 @cocotb.test()
 async def products(dut):
     """Random and extreme operands, with enable gaps, against exact products."""
     a_width = int(os.environ["MRX_A_W"])
     b_width = int(os.environ["MRX_B_W"])
     rng = random.Random(int(os.environ.get("MRX_SEED", "1")))
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-    cocotb.start_soon(watchdog(dut, 20000))
+    import mrx_bench
+
+    await mrx_bench.start(dut, 20000, idle={"enable": 0, "a": 0, "b": 0})
 
     extremes_a = [0, 1, -1, (1 << (a_width - 1)) - 1, -(1 << (a_width - 1))]
     extremes_b = [0, 1, -1, (1 << (b_width - 1)) - 1, -(1 << (b_width - 1)), (1 << (b_width // 2)) - 1]
@@ -42,9 +36,6 @@ async def products(dut):
             (rng.randrange(-(1 << (a_width - 1)), 1 << (a_width - 1)), rng.randrange(-(1 << (b_width - 1)), 1 << (b_width - 1)))
         )
 
-    dut.enable.value = 0
-    dut.a.value = 0
-    dut.b.value = 0
     await RisingEdge(dut.clk)
 
     # The pipeline advances only on enabled edges, so each expected product
