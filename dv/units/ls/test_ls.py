@@ -12,7 +12,7 @@ from pathlib import Path
 import cocotb
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
@@ -63,8 +63,8 @@ class LsBench:
         self.reset_cycles = 0
         self.ml_beats = []
         self.ml_sums = []
-        cocotb.start_soon(Clock(dut.clk, mrx_bench.CLK_PERIOD_NS, unit="ns").start())
-        cocotb.start_soon(mrx_bench.watchdog(dut.clk, watchdog_cycles))
+        self.watchdog_cycles = watchdog_cycles
+        self.clock_started = False
 
     def idle_inputs(self):
         dut = self.dut
@@ -102,6 +102,12 @@ class LsBench:
         dut.scan_enable.value = 0
         dut.cfg.value = 0
         self.idle_inputs()
+        if not self.clock_started:
+            # Reset and idle inputs are in place before the first edge
+            self.clock_started = True
+            await Timer(1, unit="ns")
+            cocotb.start_soon(Clock(dut.clk, mrx_bench.CLK_PERIOD_NS, unit="ns").start())
+            cocotb.start_soon(mrx_bench.watchdog(dut.clk, self.watchdog_cycles))
         if self.agents_running:
             # The driver releases reset and sends queued traffic in the same cycle
             self.reset_cycles = cycles
