@@ -262,6 +262,7 @@ or a weakness found and not yet fixed.
   check of mrx_ctl_sched kills it.
 - mrx_ctl still hands each unit a generic cfg and sts bus, although only
   the defined bits are held in flops. Coverage does not run.
-- CI time: make test takes about MAKE_TEST_TIME on 8 cores, above the ten
-  minutes asked for the per-landing checks, and make mutants adds about
-  MUTANT_TIME (.ci/run in all: CI_TIME).
+- CI time: on a fresh clone with 8 cores, bash .ci/run took 18 minutes
+  (lint and elab about 3.5, make test 12.2, make mutants 2.5), against about
+  ten asked for lint, elab and test. On 2 cores the whole run is estimated
+  from per-test times at about 65 minutes, not measured.
