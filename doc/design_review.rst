@@ -192,4 +192,9 @@ VF-12  Sync tracking stepped 12 times for a     lesser       The error less the 
        drift of three samples, because CP peaks              clipped to one sample before it enters   tracking_drift (both builds)
        off by several samples entered the loop               the accumulator
        in full
+VF-13  With fits released per cluster, a        data         A history slot is released only after    top_ml:ml_bittrue and every
+       preamble's queue entry retired before    corruption   the END notice of the symbol's first     ML top case (checker
+       its frame ended, so mrx_map read the                  frame                                    a_hist_bounded)
+       slot's pilot count before writing it
+       and its history count wrapped
 ====== ======================================== ============ ======================================== ========================================
