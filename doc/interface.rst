@@ -484,9 +484,11 @@ eight cycles with one pulse on its tbl_rsp_valid and, for a read, the data on
 its tbl_rsp_rdata. Other units may snoop writes of a table they also need.
 A request that no unit answers ends with PSLVERR.
 
-Each unit receives its immediate control words as cfg (16 words of 32 bits)
-and returns 16 status words as sts. It pulses events (32-bit vector, indices
-in section 8) and exports its clock-gate enables.
+Each unit receives every control field that its section defines on an input
+of its own (cfg_<field>, held in mrx_ctl) and returns every status field on
+an output of its own (sts_<field>). Section 6.6 lists these ports with their
+places in the unit's words of the register map. A unit also pulses events
+(32-bit vector, indices in section 8) and exports its clock-gate enables.
 
 6 Registers
 ===========

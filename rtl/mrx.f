@@ -15,6 +15,7 @@ common/mrx_recip.v
 common/mrx_recip_seed.v
 ctl/mrx_ctl_bridge.v
 ctl/mrx_ctl_regs.v
+ctl/mrx_ctl_unit.v
 ctl/mrx_ctl_frame.v
 ctl/mrx_ctl_sched.v
 ctl/mrx_ctl_event.v

@@ -106,7 +106,7 @@ UNIT_CFG_MASKS = {
     ("SYNC", 3): 0x00FFFFFF, ("SYNC", 4): 0x00FFFFFF, ("SYNC", 5): 0x0000FFFF,
     ("SYNC", 6): 0x00FFFFFF, ("SYNC", 8): 0x00000FFF, ("SYNC", 9): 0x00000FFF,
     ("SYNC", 10): 0x0000FFFF, ("SYNC", 11): 0x000000FF,
-    ("FFT", 0): 0x0000FF01,
+    ("EQ", 0): 0x0000001F,
 }
 
 # Tables

@@ -331,7 +331,7 @@
 #define MRX_UNIT_CFG_SYNC9_HELD                      0x00000FFFu
 #define MRX_UNIT_CFG_SYNC10_HELD                     0x0000FFFFu
 #define MRX_UNIT_CFG_SYNC11_HELD                     0x000000FFu
-#define MRX_UNIT_CFG_FFT0_HELD                       0x0000FF01u
+#define MRX_UNIT_CFG_EQ0_HELD                        0x0000001Fu
 
 /* Tables */
 #define MRX_TBL_SCHED                                0x00u

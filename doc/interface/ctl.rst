@@ -37,8 +37,8 @@ frame_enable        out    1        CONTROL.FRAME_EN
 tbl_req_*           out             table request bus (section 5.10)
 tbl_rsp_valid       in     1        OR of the answers of every table owner
 tbl_rsp_rdata       in     32       OR of the read data of every table owner
-cfg_<unit>          out    16*32    control words of the unit (section 6.6)
-sts_<unit>          in     16*32    status words of the unit
+cfg_<unit>_<field>  out             control field of a unit (section 6.6)
+sts_<unit>_<field>  in              status field of a unit (section 6.6)
 unit_events         in     32       OR of the events of every unit
 gate_en             in     20       gate enables at the indices of section 2.2
 srch_fft_log2       out    4        FFT_LOG2 of the search set
@@ -204,6 +204,7 @@ DMA_SNAP      8      LAYER         layer of the channel snapshot
 DMA_DROPS     31:0   COUNT         records refused or cut
 DMA_RECORDS   31:0   COUNT         records committed, DROPPED ones included
 ============= ====== ============= ============================================
+
 When SYNC_LOST is raised while LOST_CONTINUE is 0, FRAME_EN is cleared, and
 mrx_ctl refuses frame requests until firmware sets it again.
 
@@ -308,33 +309,123 @@ reset and always agrees with the table contents.
 6.6 Unit control and status words
 ---------------------------------
 
-Unit u has 16 control words at 0x001000 + 0x100u + 4i, driven on bits
-32i+31:32i of cfg_<unit>, and 16 read-only status words at
-0x001080 + 0x100u + 4i, read from sts_<unit>. The unit numbers are fe 0,
-sync 1, cp 2, fft 3, map 4, ls 5, tfit 6, ffit 7, eq 8 and llr 9. A write
-reaches cfg_<unit> in the cycle after it is executed. Only the fields that a
-unit's section defines are held. Every other bit of a control word reads
-zero, ignores writes and is driven as zero. The table below lists the held
-bits, and every word not listed is held at zero.
+Unit u has 16 control words at 0x001000 + 0x100u + 4i and 16 read-only
+status words at 0x001080 + 0x100u + 4i, with the unit numbers fe 0, sync 1,
+cp 2, fft 3, map 4, ls 5, tfit 6, ffit 7, eq 8 and llr 9. The words exist
+only in the register map. Each field that a unit's section defines travels
+on a port of its own, named after the field, between mrx_ctl and the unit.
+mrx_ctl holds only the defined control fields, in flops that drive the field
+ports and take a write in the cycle after it is executed. A status word is
+assembled from the unit's status ports when it is read, so it holds no copy.
+Every other bit of the page reads zero and ignores writes.
 
-====== ====== ============ ====================================================
-Unit   Word   Held bits    Fields
-====== ====== ============ ====================================================
-fe     0      0x00000FF1   DC_ENABLE, DC_SHIFT, POWER_LOG2
-fe     1      0xFFFFFFFF   NCO_FREQ
-sync   0      0x000FFFF3   FRAMING_EN, TRACK_EN, shifts, ANT_MASK
-sync   1      0x00FFFFFF   CP_WINDOW
-sync   2      0x0000FFFF   CP_THRESH
-sync   3      0x00FFFFFF   XC_START
-sync   4      0x00FFFFFF   XC_WINDOW
-sync   5      0x0000FFFF   XC_THRESH
-sync   6      0x00FFFFFF   FRAME_TIMEOUT
-sync   8      0x00000FFF   TRACK_CP_WINDOW
-sync   9      0x00000FFF   TRACK_XC_WINDOW
-sync   10     0x0000FFFF   FREQ_P, FREQ_I, STEP_LIMIT
-sync   11     0x000000FF   TRACK_LOST
-fft    0      0x0000FF01   LATE_CLAIM, MAP_LAG
-====== ====== ============ ====================================================
+The table below lists the control fields with the bits that they occupy in
+their word. A port is named cfg_<field> at the unit and cfg_<unit>_<field>
+at mrx_ctl. Every word not listed is held at zero.
+
+====== ==== ====== ======================== ====================================
+Unit   Word Bits   Port at the unit         Field
+====== ==== ====== ======================== ====================================
+fe     0    0      cfg_dc_enable            DC_ENABLE
+fe     0    7:4    cfg_dc_shift             DC_SHIFT
+fe     0    11:8   cfg_power_log2           POWER_LOG2
+fe     1    31:0   cfg_nco_freq             NCO_FREQ
+sync   0    0      cfg_framing_en           FRAMING_EN
+sync   0    1      cfg_track_en             TRACK_EN
+sync   0    7:4    cfg_cp_shift             CP_SHIFT
+sync   0    11:8   cfg_cp_metric_shift      CP_METRIC_SHIFT
+sync   0    15:12  cfg_xc_shift             XC_SHIFT
+sync   0    19:16  cfg_ant_mask             ANT_MASK, one bit per antenna
+sync   1    23:0   cfg_cp_window            CP_WINDOW
+sync   2    15:0   cfg_cp_thresh            CP_THRESH
+sync   3    23:0   cfg_xc_start             XC_START
+sync   4    23:0   cfg_xc_window            XC_WINDOW
+sync   5    15:0   cfg_xc_thresh            XC_THRESH
+sync   6    23:0   cfg_frame_timeout        FRAME_TIMEOUT
+sync   8    11:0   cfg_track_cp_window      TRACK_CP_WINDOW
+sync   9    11:0   cfg_track_xc_window      TRACK_XC_WINDOW
+sync   10   3:0    cfg_freq_p               FREQ_P
+sync   10   7:4    cfg_freq_i               FREQ_I
+sync   10   15:8   cfg_step_limit           STEP_LIMIT
+sync   11   7:0    cfg_track_lost           TRACK_LOST
+eq     0    3:0    cfg_rank_log2            RANK_LOG2
+eq     0    4      cfg_rank_own             RANK_OWN
+====== ==== ====== ======================== ====================================
+
+ANT_MASK has bits only for the antennas of the build, so in the small build
+bits 19:18 of sync word 0 read zero. mrx_cp, mrx_fft, mrx_map, mrx_ls,
+mrx_tfit, mrx_ffit and mrx_llr have no control field.
+
+The table below lists the status fields. A port is named sts_<field> at the
+unit and sts_<unit>_<field> at mrx_ctl. A per-antenna port carries antenna a
+in bits 32a+31:32a and fills word w + a. M is FFT_LOG2_MAX, W = M - 3 is
+the width of a history slot index, and Q = 6 is QUEUE_LOG2 of mrx_cp.
+
+====== ===== ======= ======================== ================================
+Unit   Word  Bits    Port at the unit         Field
+====== ===== ======= ======================== ================================
+fe     0+a   31:0    sts_power                POWER[a]
+fe     4+a   31:0    sts_dc                   DC[a]
+fe     8+a   31:0    sts_accepted             ACCEPTED[a]
+fe     12    31:0    sts_index                INDEX
+fe     13    31:0    sts_freq                 FREQ
+fe     14    31:0    sts_phase                PHASE
+fe     15    A-1:0   sts_running              LANES, running
+fe     15    A+3:4   sts_joining              LANES, joining
+fe     15    A+7:8   sts_powered              LANES, powered up
+sync   0     3:0     sts_state                STATE, state
+sync   0     31:16   sts_attempts             STATE, attempts
+sync   1     31:0    sts_cp_peak              CP_PEAK
+sync   2     15:0    sts_cp_magnitude         CP_POLAR, magnitude
+sync   2     31:16   sts_cp_angle             CP_POLAR, angle
+sync   3     31:0    sts_xc_peak              XC_PEAK
+sync   4     31:0    sts_xc_metric            XC_METRIC
+sync   5     17:0    sts_xc_energy            XC_ENERGY
+sync   6     15:0    sts_coarse_angle         COARSE, angle
+sync   6     31:16   sts_integer_offset       COARSE, integer offset
+sync   7     31:0    sts_correction           CORRECTION
+sync   8     31:0    sts_start                START
+sync   9     31:0    sts_track_time           TRACK_TIME
+sync   10    25:0    sts_track_count          TRACK_COUNT
+sync   11    31:0    sts_track_freq           TRACK_FREQ
+sync   12    31:0    sts_track_symbol         TRACK_SYMBOL
+sync   13    31:0    sts_track_xc             TRACK_XC
+cp     0     0       sts_framing              cp_framing
+cp     0     1       sts_window_open          a window is being written
+cp     0     Q+8:8   sts_queue_level          queue entries reserved
+cp     1     15:0    sts_late_starts          frame starts dropped
+cp     2     15:0    sts_dropped              symbols dropped
+cp     3     15:0    sts_lost                 symbols lost
+cp     4     31:0    sts_windows              windows sent
+cp     5     15:0    sts_markers              markers sent
+fft    0     31:0    sts_frames               frames written
+fft    1     31:0    sts_clips                clipped bins
+fft    2     31:0    sts_markers              markers accepted
+fft    3     13:0    sts_slots                queue and slot state
+fft    4     31:0    sts_waits                admission wait cycles
+map    0     M+3:0   sts_rebuf_wr_ptr         data RE buffer write pointer
+map    1     W:0     sts_slots_used           history slots in use
+map    1     W+15:16 sts_next_slot            next history slot
+map    2     M+2:0   sts_pilots_used          history pilots in use
+map    3     31:0    sts_frames               frames mapped
+map    4     31:0    sts_drops                symbols dropped
+ls     0     31:0    sts_pilots               pilots written
+ls     1     31:0    sts_cpes                 CPEs sent
+ls     2     5:0     sts_waiting              data symbols waiting for a CPE
+tfit   0     31:0    sts_fitted               data symbols fitted
+tfit   1     31:0    sts_slot_waits           stream slot wait cycles
+tfit   2     0       sts_queue_overflow       symbol queue overflow
+tfit   2     13:8    sts_queue_level          symbols held in the queue
+ffit   0     31:0    sts_symbols              symbols sent to mrx_eq
+ffit   1     31:0    sts_erased               clusters erased
+ffit   2     31:0    sts_ml_passes            ML passes completed
+ffit   3     31:0    sts_ml_drops             ML preambles dropped
+ffit   4     1:0     sts_ml_owned             ML banks owned
+ffit   5     31:0    sts_ml_noise             noise of the last ML burst
+eq     0     31:0    sts_res                  REs equalized
+llr    0     31:0    sts_beats                beats sent
+llr    1     31:0    sts_packets              packets sent
+====== ===== ======= ======================== ================================
 
 6.7 Events, interrupt and counters
 ----------------------------------
@@ -477,7 +568,7 @@ below, and never otherwise.
   In the cycle in which it holds PERIOD - 1 it triggers an update and
   returns to zero.
 
-An update compares the level L, the largest POWER[a] (sts_fe word a, section
+An update compares the level L, the largest POWER[a] (sts_fe_power, section
 10.1.2) over the antennas of the applied mask, or zero when the mask is
 empty, with the two targets. The new gain is computed without wrap from the
 gain word G as
@@ -575,7 +666,9 @@ after the pulse, whatever ANT_SEL holds.
 
 The unit tests (dv/units/ctl/test_ctl.py, run with
 ``python3 -m pytest -q dv/units/ctl``) exercise every register class, the
-table bus with a test responder, the schedule table and its read port, the
+unit field ports of section 6.6 (every control port after random writes,
+and every status word assembled from random values on the status ports),
+the table bus with a test responder, the schedule table and its read port, the
 schedule table and SCHED_LEAD after a core reset (also one that lands
 during the clear), RUNNING across continued frames and with a FRAME_END in
 the cycle of an accept, bank busy, every frame-start rule at its boundary,

@@ -18,8 +18,9 @@ normalization per RE, followed by 16-bit products and the reciprocal unit of
 ~~~~~~~~~~~~
 
 The table below lists the ports beyond the unit shell (clk, rst_n,
-scan_enable, cfg, sts, events, gate_en). A = NUM_ANT, L = NUM_LAYER and
-M = FFT_LOG2_MAX. gate_en has one bit, the EQ gate, and events carries RANK.
+scan_enable, the field ports of section 6.6, events, gate_en).
+A = NUM_ANT, L = NUM_LAYER and M = FFT_LOG2_MAX. gate_en has one bit, the
+EQ gate, and events carries RANK.
 
 =================== === ========== ============================================
 Port                Dir Width      Meaning

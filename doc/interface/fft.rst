@@ -22,10 +22,10 @@ yet enter waits in the window FIFO of mrx_cp.
 10.4.1 Ports
 ~~~~~~~~~~~~
 
-The unit has the shell ports clk, rst_n, scan_enable, cfg, sts, events and
-gate_en (one bit, gate FFT), the input link of section 5.4 and the output
-link of section 5.5. It owns no table. The table below lists the link ports.
-M is FFT_LOG2_MAX.
+The unit has the shell ports clk, rst_n, scan_enable, the status field ports
+of section 6.6, events and gate_en (one bit, gate FFT), the input link of
+section 5.4 and the output link of section 5.5. It owns no table. The table
+below lists the link ports. M is FFT_LOG2_MAX.
 
 ================= ====== ====== ===============================================
 Port              Dir    Width  Description

@@ -26,8 +26,8 @@ by make test (dv/units/eq/test_eq_llr.py, latency).
 ~~~~~~~~~~~~~
 
 The table below lists the ports beyond the unit shell (clk, rst_n,
-scan_enable, cfg, sts, events, gate_en). gate_en has one bit, the LLR gate,
-and events carries LLR_SAT.
+scan_enable, the status field ports of section 6.6, events, gate_en). gate_en
+has one bit, the LLR gate, and events carries LLR_SAT.
 
 ================== === ====== =================================================
 Port               Dir Width  Meaning

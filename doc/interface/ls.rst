@@ -14,12 +14,12 @@ angle and a phasor.
 10.6.1 Ports
 ~~~~~~~~~~~~
 
-The unit has the shell ports clk, rst_n, scan_enable, cfg, sts, events and
-gate_en, and no table. It receives the link from mrx_map described in
-section 10.5.8 and returns ls_map_hist_free. The tfit link is that of section
-5.6 and the CPE link that of section 5.7. The table below lists the widths
-that those sections leave open. W is SLOT_W, the width of a history slot
-number (section 10.5.7).
+The unit has the shell ports clk, rst_n, scan_enable, the status field ports
+of section 6.6, events and gate_en, and no table. It receives the link from
+mrx_map described in section 10.5.8 and returns ls_map_hist_free. The tfit
+link is that of section 5.6 and the CPE link that of section 5.7. The table
+below lists the widths that those sections leave open. W is SLOT_W, the width
+of a history slot number (section 10.5.7).
 
 ===================== ====== ======= ==========================================
 Port                  Dir    Width   Description

@@ -16,11 +16,12 @@ every descriptor (data, preamble or marker) is passed on to mrx_ls in order.
 10.5.1 Ports
 ~~~~~~~~~~~~
 
-The unit has the shell ports of every unit (clk, rst_n, scan_enable, cfg,
-sts, events, gate_en and the table bus), the FFT link of section 5.5 and the
-data RE buffer read port of section 5.8. The table below lists the ports
-beyond the shell. Widths use A = NUM_ANT, M = FFT_LOG2_MAX and W = SLOT_W,
-the width of a history slot number (M - 3 in both builds).
+The unit has the shell ports of every unit (clk, rst_n, scan_enable, the
+status field ports of section 6.6, events, gate_en and the table bus), the FFT
+link of section 5.5 and the data RE buffer read port of section 5.8. The table
+below lists the ports beyond the shell. Widths use A = NUM_ANT,
+M = FFT_LOG2_MAX and W = SLOT_W, the width of a history slot number (M - 3 in
+both builds).
 
 ===================== ====== ========= ==========================================
 Port                  Dir    Width     Description

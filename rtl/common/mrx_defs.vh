@@ -16,9 +16,34 @@
 `define MRX_TBL_ADDR_W      14
 `define MRX_NUM_GATES       20
 `define MRX_NUM_EVENTS      32
-`define MRX_CFG_WORDS       16
 `define MRX_NOISE_W         32
 `define MRX_DESC_W          176
+
+// ----------------------------------------------------------------------------
+// Unit control and status fields
+// ----------------------------------------------------------------------------
+`define MRX_COUNT_W         32
+`define MRX_ANGLE_W         16
+`define MRX_FE_DC_SHIFT_W   4
+`define MRX_FE_POWER_LOG2_W 4
+`define MRX_NCO_FREQ_W      32
+`define MRX_SYNC_SHIFT_W    4
+`define MRX_SYNC_PERIODS_W  24
+`define MRX_SYNC_THRESH_W   16
+`define MRX_SYNC_HALF_W     12
+`define MRX_SYNC_GAIN_W     4
+`define MRX_SYNC_LIMIT_W    8
+`define MRX_SYNC_STATE_W    4
+`define MRX_SYNC_ATTEMPTS_W 16
+`define MRX_SYNC_ENERGY_W   18
+`define MRX_SYNC_TRACK_W    26
+`define MRX_CP_QUEUE_LOG2   6
+`define MRX_CP_COUNT_W      16
+`define MRX_FFT_SLOTS_W     14
+`define MRX_LS_WAITING_W    6
+`define MRX_TFIT_QUEUE_W    6
+`define MRX_ML_BANKS        2
+`define MRX_EQ_RANK_LOG2_W  4
 
 // ----------------------------------------------------------------------------
 // Symbol descriptor fields

@@ -7,15 +7,21 @@
 module mrx_cp #(
     parameter integer NUM_ANT      = 4,
     parameter integer FFT_LOG2_MAX = 12,
-    parameter integer QUEUE_LOG2   = 6
+    parameter integer QUEUE_LOG2   = `MRX_CP_QUEUE_LOG2
 ) (
     input wire clk,
     input wire rst_n,
     input wire scan_enable,
 
-    // control and status
-    input  wire [`MRX_CFG_WORDS*32-1:0] cfg,
-    output wire [`MRX_CFG_WORDS*32-1:0] sts,
+    // Status
+    output wire                         sts_framing,
+    output wire                         sts_window_open,
+    output wire [         QUEUE_LOG2:0] sts_queue_level,
+    output wire [  `MRX_CP_COUNT_W-1:0] sts_late_starts,
+    output wire [  `MRX_CP_COUNT_W-1:0] sts_dropped,
+    output wire [  `MRX_CP_COUNT_W-1:0] sts_lost,
+    output wire [     `MRX_COUNT_W-1:0] sts_windows,
+    output wire [  `MRX_CP_COUNT_W-1:0] sts_markers,
     output wire [  `MRX_NUM_EVENTS-1:0] events,
     output wire [            NUM_ANT:0] gate_en,
 
@@ -321,15 +327,14 @@ module mrx_cp #(
 
   assign gate_en = {lane_enable, core_enable};
 
-  assign sts[0*32+:32] = {
-    16'd0, {(8 - (Q + 1)) {1'b0}}, queue_level, 6'd0, |open_valid, cp_framing
-  };
-  assign sts[1*32+:32] = {16'd0, late_count_reg};
-  assign sts[2*32+:32] = {16'd0, drop_count_reg};
-  assign sts[3*32+:32] = {16'd0, lost_count_reg};
-  assign sts[4*32+:32] = window_count_reg;
-  assign sts[5*32+:32] = {16'd0, marker_count_reg};
-  assign sts[`MRX_CFG_WORDS*32-1:6*32] = {(`MRX_CFG_WORDS - 6) * 32{1'b0}};
+  assign sts_framing = cp_framing;
+  assign sts_window_open = |open_valid;
+  assign sts_queue_level = queue_level;
+  assign sts_late_starts = late_count_reg;
+  assign sts_dropped = drop_count_reg;
+  assign sts_lost = lost_count_reg;
+  assign sts_windows = window_count_reg;
+  assign sts_markers = marker_count_reg;
 
   // Every accepted frame ends with one FRAME_END, also one whose start passed
   reg [`MRX_NUM_EVENTS-1:0] event_bits;
@@ -341,10 +346,5 @@ module mrx_cp #(
   end
 
   assign events = event_bits;
-
-  // Every frame parameter arrives in the template, so no control word is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_cfg = ^cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -13,6 +13,7 @@ ctl/mrx_ctl_dma_ring.v
 ctl/mrx_ctl_dma_axi.v
 ctl/mrx_ctl_dma.v
 ctl/mrx_ctl_regs.v
+ctl/mrx_ctl_unit.v
 ctl/mrx_ctl_frame.v
 ctl/mrx_ctl_sched.v
 ctl/mrx_ctl_event.v

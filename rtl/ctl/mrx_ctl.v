@@ -57,27 +57,110 @@ module mrx_ctl #(
     input  wire                       tbl_rsp_valid,
     input  wire [               31:0] tbl_rsp_rdata,
 
-    // Unit control and status words
-    output wire [16*32-1:0] cfg_fe,
-    output wire [16*32-1:0] cfg_sync,
-    output wire [16*32-1:0] cfg_cp,
-    output wire [16*32-1:0] cfg_fft,
-    output wire [16*32-1:0] cfg_map,
-    output wire [16*32-1:0] cfg_ls,
-    output wire [16*32-1:0] cfg_tfit,
-    output wire [16*32-1:0] cfg_ffit,
-    output wire [16*32-1:0] cfg_eq,
-    output wire [16*32-1:0] cfg_llr,
-    input  wire [16*32-1:0] sts_fe,
-    input  wire [16*32-1:0] sts_sync,
-    input  wire [16*32-1:0] sts_cp,
-    input  wire [16*32-1:0] sts_fft,
-    input  wire [16*32-1:0] sts_map,
-    input  wire [16*32-1:0] sts_ls,
-    input  wire [16*32-1:0] sts_tfit,
-    input  wire [16*32-1:0] sts_ffit,
-    input  wire [16*32-1:0] sts_eq,
-    input  wire [16*32-1:0] sts_llr,
+    // Unit control and status fields, mrx_fe
+    output wire                            cfg_fe_dc_enable,
+    output wire [  `MRX_FE_DC_SHIFT_W-1:0] cfg_fe_dc_shift,
+    output wire [`MRX_FE_POWER_LOG2_W-1:0] cfg_fe_power_log2,
+    output wire [     `MRX_NCO_FREQ_W-1:0] cfg_fe_nco_freq,
+    input  wire [          32*NUM_ANT-1:0] sts_fe_power,
+    input  wire [          32*NUM_ANT-1:0] sts_fe_dc,
+    input  wire [          32*NUM_ANT-1:0] sts_fe_accepted,
+    input  wire [        `MRX_INDEX_W-1:0] sts_fe_index,
+    input  wire [     `MRX_NCO_FREQ_W-1:0] sts_fe_freq,
+    input  wire [                    31:0] sts_fe_phase,
+    input  wire [             NUM_ANT-1:0] sts_fe_running,
+    input  wire [             NUM_ANT-1:0] sts_fe_joining,
+    input  wire [             NUM_ANT-1:0] sts_fe_powered,
+
+    // mrx_sync
+    output wire                            cfg_sync_framing_en,
+    output wire                            cfg_sync_track_en,
+    output wire [   `MRX_SYNC_SHIFT_W-1:0] cfg_sync_cp_shift,
+    output wire [   `MRX_SYNC_SHIFT_W-1:0] cfg_sync_cp_metric_shift,
+    output wire [   `MRX_SYNC_SHIFT_W-1:0] cfg_sync_xc_shift,
+    output wire [             NUM_ANT-1:0] cfg_sync_ant_mask,
+    output wire [ `MRX_SYNC_PERIODS_W-1:0] cfg_sync_cp_window,
+    output wire [  `MRX_SYNC_THRESH_W-1:0] cfg_sync_cp_thresh,
+    output wire [ `MRX_SYNC_PERIODS_W-1:0] cfg_sync_xc_start,
+    output wire [ `MRX_SYNC_PERIODS_W-1:0] cfg_sync_xc_window,
+    output wire [  `MRX_SYNC_THRESH_W-1:0] cfg_sync_xc_thresh,
+    output wire [ `MRX_SYNC_PERIODS_W-1:0] cfg_sync_frame_timeout,
+    output wire [    `MRX_SYNC_HALF_W-1:0] cfg_sync_track_cp_window,
+    output wire [    `MRX_SYNC_HALF_W-1:0] cfg_sync_track_xc_window,
+    output wire [    `MRX_SYNC_GAIN_W-1:0] cfg_sync_freq_p,
+    output wire [    `MRX_SYNC_GAIN_W-1:0] cfg_sync_freq_i,
+    output wire [   `MRX_SYNC_LIMIT_W-1:0] cfg_sync_step_limit,
+    output wire [   `MRX_SYNC_LIMIT_W-1:0] cfg_sync_track_lost,
+    input  wire [   `MRX_SYNC_STATE_W-1:0] sts_sync_state,
+    input  wire [`MRX_SYNC_ATTEMPTS_W-1:0] sts_sync_attempts,
+    input  wire [        `MRX_INDEX_W-1:0] sts_sync_cp_peak,
+    input  wire [        `MRX_ANGLE_W-1:0] sts_sync_cp_magnitude,
+    input  wire [        `MRX_ANGLE_W-1:0] sts_sync_cp_angle,
+    input  wire [        `MRX_INDEX_W-1:0] sts_sync_xc_peak,
+    input  wire [                    31:0] sts_sync_xc_metric,
+    input  wire [  `MRX_SYNC_ENERGY_W-1:0] sts_sync_xc_energy,
+    input  wire [        `MRX_ANGLE_W-1:0] sts_sync_coarse_angle,
+    input  wire [                    15:0] sts_sync_integer_offset,
+    input  wire [     `MRX_NCO_FREQ_W-1:0] sts_sync_correction,
+    input  wire [        `MRX_INDEX_W-1:0] sts_sync_start,
+    input  wire [                    31:0] sts_sync_track_time,
+    input  wire [   `MRX_SYNC_TRACK_W-1:0] sts_sync_track_count,
+    input  wire [                    31:0] sts_sync_track_freq,
+    input  wire [        `MRX_INDEX_W-1:0] sts_sync_track_symbol,
+    input  wire [                    31:0] sts_sync_track_xc,
+
+    // mrx_cp
+    input wire                        sts_cp_framing,
+    input wire                        sts_cp_window_open,
+    input wire [`MRX_CP_QUEUE_LOG2:0] sts_cp_queue_level,
+    input wire [ `MRX_CP_COUNT_W-1:0] sts_cp_late_starts,
+    input wire [ `MRX_CP_COUNT_W-1:0] sts_cp_dropped,
+    input wire [ `MRX_CP_COUNT_W-1:0] sts_cp_lost,
+    input wire [    `MRX_COUNT_W-1:0] sts_cp_windows,
+    input wire [ `MRX_CP_COUNT_W-1:0] sts_cp_markers,
+
+    // mrx_fft
+    input wire [    `MRX_COUNT_W-1:0] sts_fft_frames,
+    input wire [    `MRX_COUNT_W-1:0] sts_fft_clips,
+    input wire [    `MRX_COUNT_W-1:0] sts_fft_markers,
+    input wire [`MRX_FFT_SLOTS_W-1:0] sts_fft_slots,
+    input wire [    `MRX_COUNT_W-1:0] sts_fft_waits,
+
+    // mrx_map
+    input wire [FFT_LOG2_MAX+3:0] sts_map_rebuf_wr_ptr,
+    input wire [FFT_LOG2_MAX-3:0] sts_map_slots_used,
+    input wire [FFT_LOG2_MAX-4:0] sts_map_next_slot,
+    input wire [FFT_LOG2_MAX+2:0] sts_map_pilots_used,
+    input wire [`MRX_COUNT_W-1:0] sts_map_frames,
+    input wire [`MRX_COUNT_W-1:0] sts_map_drops,
+
+    // mrx_ls
+    input wire [     `MRX_COUNT_W-1:0] sts_ls_pilots,
+    input wire [     `MRX_COUNT_W-1:0] sts_ls_cpes,
+    input wire [`MRX_LS_WAITING_W-1:0] sts_ls_waiting,
+
+    // mrx_tfit
+    input wire [     `MRX_COUNT_W-1:0] sts_tfit_fitted,
+    input wire [     `MRX_COUNT_W-1:0] sts_tfit_slot_waits,
+    input wire                         sts_tfit_queue_overflow,
+    input wire [`MRX_TFIT_QUEUE_W-1:0] sts_tfit_queue_level,
+
+    // mrx_ffit
+    input wire [ `MRX_COUNT_W-1:0] sts_ffit_symbols,
+    input wire [ `MRX_COUNT_W-1:0] sts_ffit_erased,
+    input wire [ `MRX_COUNT_W-1:0] sts_ffit_ml_passes,
+    input wire [ `MRX_COUNT_W-1:0] sts_ffit_ml_drops,
+    input wire [`MRX_ML_BANKS-1:0] sts_ffit_ml_owned,
+    input wire [ `MRX_NOISE_W-1:0] sts_ffit_ml_noise,
+
+    // mrx_eq
+    output wire [`MRX_EQ_RANK_LOG2_W-1:0] cfg_eq_rank_log2,
+    output wire                           cfg_eq_rank_own,
+    input  wire [       `MRX_COUNT_W-1:0] sts_eq_res,
+
+    // mrx_llr
+    input wire [`MRX_COUNT_W-1:0] sts_llr_beats,
+    input wire [`MRX_COUNT_W-1:0] sts_llr_packets,
 
     // Events and gates
     input wire [`MRX_NUM_EVENTS-1:0] unit_events,
@@ -226,8 +309,8 @@ module mrx_ctl #(
   wire                       sched_done;
   wire [               15:0] sched_rdata;
 
-  wire [         10*512-1:0] cfg_all;
-  wire [         10*512-1:0] sts_all;
+  wire [               31:0] unit_rd_data;
+  wire                       unit_rd_hit;
 
   reg  [`MRX_NUM_EVENTS-1:0] unit_events_reg;
   reg  [`MRX_NUM_EVENTS-1:0] ctl_events;
@@ -250,19 +333,6 @@ module mrx_ctl #(
 
   assign all_events = unit_events_reg | ctl_events;
 
-  assign sts_all = {
-    sts_llr, sts_eq, sts_ffit, sts_tfit, sts_ls, sts_map, sts_fft, sts_cp, sts_sync, sts_fe
-  };
-  assign cfg_fe = cfg_all[0*512+:512];
-  assign cfg_sync = cfg_all[1*512+:512];
-  assign cfg_cp = cfg_all[2*512+:512];
-  assign cfg_fft = cfg_all[3*512+:512];
-  assign cfg_map = cfg_all[4*512+:512];
-  assign cfg_ls = cfg_all[5*512+:512];
-  assign cfg_tfit = cfg_all[6*512+:512];
-  assign cfg_ffit = cfg_all[7*512+:512];
-  assign cfg_eq = cfg_all[8*512+:512];
-  assign cfg_llr = cfg_all[9*512+:512];
 
   // --------------------------------------------------------------------------
   // Units
@@ -320,6 +390,8 @@ module mrx_ctl #(
       .power_rd_hit  (power_rd_hit),
       .dma_rd_data   (dma_rd_data),
       .dma_rd_hit    (dma_rd_hit),
+      .unit_rd_data  (unit_rd_data),
+      .unit_rd_hit   (unit_rd_hit),
       .committed     (committed),
       .running       (running),
       .active_bank   (active_bank),
@@ -332,8 +404,6 @@ module mrx_ctl #(
       .lead_skip1    (lead_skip1),
       .sync_lost     (unit_events_reg[`MRX_EVT_SYNC_LOST]),
       .frame_enable  (frame_enable),
-      .cfg_all       (cfg_all),
-      .sts_all       (sts_all),
       .tbl_req_valid (tbl_req_valid),
       .tbl_req_write (tbl_req_write),
       .tbl_req_bank  (tbl_req_bank),
@@ -420,6 +490,108 @@ module mrx_ctl #(
   );
 
   // --------------------------------------------------------------------------
+  // Unit control fields and status
+  // --------------------------------------------------------------------------
+  mrx_ctl_unit #(
+      .NUM_ANT     (NUM_ANT),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_unit (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .wr_en                   (wr_en),
+      .wr_addr                 (wr_addr),
+      .wr_data                 (wr_data),
+      .rd_addr                 (rd_addr),
+      .rd_data                 (unit_rd_data),
+      .rd_hit                  (unit_rd_hit),
+      .cfg_fe_dc_enable        (cfg_fe_dc_enable),
+      .cfg_fe_dc_shift         (cfg_fe_dc_shift),
+      .cfg_fe_power_log2       (cfg_fe_power_log2),
+      .cfg_fe_nco_freq         (cfg_fe_nco_freq),
+      .sts_fe_power            (sts_fe_power),
+      .sts_fe_dc               (sts_fe_dc),
+      .sts_fe_accepted         (sts_fe_accepted),
+      .sts_fe_index            (sts_fe_index),
+      .sts_fe_freq             (sts_fe_freq),
+      .sts_fe_phase            (sts_fe_phase),
+      .sts_fe_running          (sts_fe_running),
+      .sts_fe_joining          (sts_fe_joining),
+      .sts_fe_powered          (sts_fe_powered),
+      .cfg_sync_framing_en     (cfg_sync_framing_en),
+      .cfg_sync_track_en       (cfg_sync_track_en),
+      .cfg_sync_cp_shift       (cfg_sync_cp_shift),
+      .cfg_sync_cp_metric_shift(cfg_sync_cp_metric_shift),
+      .cfg_sync_xc_shift       (cfg_sync_xc_shift),
+      .cfg_sync_ant_mask       (cfg_sync_ant_mask),
+      .cfg_sync_cp_window      (cfg_sync_cp_window),
+      .cfg_sync_cp_thresh      (cfg_sync_cp_thresh),
+      .cfg_sync_xc_start       (cfg_sync_xc_start),
+      .cfg_sync_xc_window      (cfg_sync_xc_window),
+      .cfg_sync_xc_thresh      (cfg_sync_xc_thresh),
+      .cfg_sync_frame_timeout  (cfg_sync_frame_timeout),
+      .cfg_sync_track_cp_window(cfg_sync_track_cp_window),
+      .cfg_sync_track_xc_window(cfg_sync_track_xc_window),
+      .cfg_sync_freq_p         (cfg_sync_freq_p),
+      .cfg_sync_freq_i         (cfg_sync_freq_i),
+      .cfg_sync_step_limit     (cfg_sync_step_limit),
+      .cfg_sync_track_lost     (cfg_sync_track_lost),
+      .sts_sync_state          (sts_sync_state),
+      .sts_sync_attempts       (sts_sync_attempts),
+      .sts_sync_cp_peak        (sts_sync_cp_peak),
+      .sts_sync_cp_magnitude   (sts_sync_cp_magnitude),
+      .sts_sync_cp_angle       (sts_sync_cp_angle),
+      .sts_sync_xc_peak        (sts_sync_xc_peak),
+      .sts_sync_xc_metric      (sts_sync_xc_metric),
+      .sts_sync_xc_energy      (sts_sync_xc_energy),
+      .sts_sync_coarse_angle   (sts_sync_coarse_angle),
+      .sts_sync_integer_offset (sts_sync_integer_offset),
+      .sts_sync_correction     (sts_sync_correction),
+      .sts_sync_start          (sts_sync_start),
+      .sts_sync_track_time     (sts_sync_track_time),
+      .sts_sync_track_count    (sts_sync_track_count),
+      .sts_sync_track_freq     (sts_sync_track_freq),
+      .sts_sync_track_symbol   (sts_sync_track_symbol),
+      .sts_sync_track_xc       (sts_sync_track_xc),
+      .sts_cp_framing          (sts_cp_framing),
+      .sts_cp_window_open      (sts_cp_window_open),
+      .sts_cp_queue_level      (sts_cp_queue_level),
+      .sts_cp_late_starts      (sts_cp_late_starts),
+      .sts_cp_dropped          (sts_cp_dropped),
+      .sts_cp_lost             (sts_cp_lost),
+      .sts_cp_windows          (sts_cp_windows),
+      .sts_cp_markers          (sts_cp_markers),
+      .sts_fft_frames          (sts_fft_frames),
+      .sts_fft_clips           (sts_fft_clips),
+      .sts_fft_markers         (sts_fft_markers),
+      .sts_fft_slots           (sts_fft_slots),
+      .sts_fft_waits           (sts_fft_waits),
+      .sts_map_rebuf_wr_ptr    (sts_map_rebuf_wr_ptr),
+      .sts_map_slots_used      (sts_map_slots_used),
+      .sts_map_next_slot       (sts_map_next_slot),
+      .sts_map_pilots_used     (sts_map_pilots_used),
+      .sts_map_frames          (sts_map_frames),
+      .sts_map_drops           (sts_map_drops),
+      .sts_ls_pilots           (sts_ls_pilots),
+      .sts_ls_cpes             (sts_ls_cpes),
+      .sts_ls_waiting          (sts_ls_waiting),
+      .sts_tfit_fitted         (sts_tfit_fitted),
+      .sts_tfit_slot_waits     (sts_tfit_slot_waits),
+      .sts_tfit_queue_overflow (sts_tfit_queue_overflow),
+      .sts_tfit_queue_level    (sts_tfit_queue_level),
+      .sts_ffit_symbols        (sts_ffit_symbols),
+      .sts_ffit_erased         (sts_ffit_erased),
+      .sts_ffit_ml_passes      (sts_ffit_ml_passes),
+      .sts_ffit_ml_drops       (sts_ffit_ml_drops),
+      .sts_ffit_ml_owned       (sts_ffit_ml_owned),
+      .sts_ffit_ml_noise       (sts_ffit_ml_noise),
+      .cfg_eq_rank_log2        (cfg_eq_rank_log2),
+      .cfg_eq_rank_own         (cfg_eq_rank_own),
+      .sts_eq_res              (sts_eq_res),
+      .sts_llr_beats           (sts_llr_beats),
+      .sts_llr_packets         (sts_llr_packets)
+  );
+
+  // --------------------------------------------------------------------------
   // Power manager
   // --------------------------------------------------------------------------
   mrx_ctl_power #(
@@ -435,7 +607,7 @@ module mrx_ctl #(
       .rd_hit         (power_rd_hit),
       .running        (running),
       .frame_end      (unit_events_reg[`MRX_EVT_FRAME_END]),
-      .power_words    (sts_fe[32*NUM_ANT-1:0]),
+      .power_words    (sts_fe_power),
       .cp_ant_hold    (cp_ant_hold),
       .cp_sym_start   (cp_sym_start),
       .tfit_snr_valid (tfit_snr_valid),

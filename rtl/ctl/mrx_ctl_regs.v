@@ -1,5 +1,5 @@
 // ============================================================================
-// mrx_ctl_regs.v : register access engine, control and unit words
+// mrx_ctl_regs.v : register access engine and control register
 // ============================================================================
 
 `include "mrx_defs.vh"
@@ -36,6 +36,8 @@ module mrx_ctl_regs #(
     input  wire                    power_rd_hit,
     input  wire [            31:0] dma_rd_data,
     input  wire                    dma_rd_hit,
+    input  wire [            31:0] unit_rd_data,
+    input  wire                    unit_rd_hit,
 
     // Status sources
     input wire       committed,
@@ -51,9 +53,7 @@ module mrx_ctl_regs #(
     input wire       sync_lost,
 
     // Control outputs
-    output wire              frame_enable,
-    output wire [10*512-1:0] cfg_all,
-    input  wire [10*512-1:0] sts_all,
+    output wire frame_enable,
 
     // Table bus
     output reg                        tbl_req_valid,
@@ -92,10 +92,6 @@ module mrx_ctl_regs #(
   localparam [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam [31:0] BUILD_VALUE = {20'd0, FFT_LOG2_MAX[3:0], NUM_LAYER[3:0], NUM_ANT[3:0]};
 
-  localparam integer NUM_UNITS = 10;
-  localparam [3:0] LAST_UNIT = 4'd9;
-  localparam integer UNIT_WORDS = `MRX_CFG_WORDS;
-  localparam [11:0] UNIT_PAGE = 12'h001;
   localparam [4:0] TABLE_TIMEOUT = 5'd16;
 
   // --------------------------------------------------------------------------
@@ -106,23 +102,24 @@ module mrx_ctl_regs #(
   localparam [2:0] S_TABLE = 3'd2;
   localparam [2:0] S_SCHED = 3'd3;
 
-  reg  [ 2:0] state_reg;
-  reg  [ 4:0] timer_reg;
-  reg         sched_issued_reg;
+  reg [2:0] state_reg;
+  reg [4:0] timer_reg;
+  reg sched_issued_reg;
 
-  wire        is_table = req_addr[23];
-  wire        table_bank = req_addr[22];
-  wire [ 5:0] table_id = req_addr[21:16];
+  wire is_table = req_addr[23];
+  wire table_bank = req_addr[22];
+  wire [5:0] table_id = req_addr[21:16];
   wire [13:0] table_index = req_addr[15:2];
-  wire        is_sched = (table_id == `MRX_TBL_SCHED);
-  wire        aligned = (req_addr[1:0] == 2'd0);
+  wire is_sched = (table_id == `MRX_TBL_SCHED);
+  wire aligned = (req_addr[1:0] == 2'd0);
 
-  wire        exec = (state_reg == S_EXEC);
-  wire        own_hit;
+  wire exec = (state_reg == S_EXEC);
+  wire own_hit;
   wire [31:0] own_rd_data;
-  wire        mapped = aligned & (own_hit | frame_rd_hit | event_rd_hit | power_rd_hit | dma_rd_hit);
-  wire        table_refused = req_write & bank_busy_now[table_bank];
-  wire        sched_range = (table_index[13:8] == 6'd0);
+  wire        mapped = aligned & (own_hit | frame_rd_hit | event_rd_hit | power_rd_hit | dma_rd_hit |
+      unit_rd_hit);
+  wire table_refused = req_write & bank_busy_now[table_bank];
+  wire sched_range = (table_index[13:8] == 6'd0);
 
   assign wr_en   = exec & ~is_table & req_write & req_strb_ok & mapped;
   assign wr_addr = req_addr;
@@ -214,6 +211,7 @@ module mrx_ctl_regs #(
       else if (frame_rd_hit) rsp_rdata <= frame_rd_data;
       else if (power_rd_hit) rsp_rdata <= power_rd_data;
       else if (dma_rd_hit) rsp_rdata <= dma_rd_data;
+      else if (unit_rd_hit) rsp_rdata <= unit_rd_data;
       else rsp_rdata <= event_rd_data;
     end else if (state_reg == S_TABLE && tbl_rsp_valid) begin
       rsp_rdata <= req_write ? 32'd0 : tbl_rsp_rdata;
@@ -258,64 +256,6 @@ module mrx_ctl_regs #(
   assign frame_enable = frame_enable_reg;
 
   // --------------------------------------------------------------------------
-  // Unit control words
-  // --------------------------------------------------------------------------
-  // Only the fields that the unit sections define are held, so every other
-  // bit has no flop and reads zero. Each word is a register of its own to
-  // keep the bank out of memory inference.
-  localparam [NUM_UNITS*UNIT_WORDS*32-1:0] CFG_MASKS = {
-    // llr, eq, ffit, tfit, ls, map
-    {6 * UNIT_WORDS{32'h0000_0000}},
-    // fft
-    {(UNIT_WORDS - 1) {32'h0000_0000}},
-    32'h0000_FF01,
-    // cp
-    {UNIT_WORDS{32'h0000_0000}},
-    // sync, words 15 down to 0
-    {4{32'h0000_0000}},
-    32'h0000_00FF,
-    32'h0000_FFFF,
-    32'h0000_0FFF,
-    32'h0000_0FFF,
-    32'h0000_0000,
-    32'h00FF_FFFF,
-    32'h0000_FFFF,
-    32'h00FF_FFFF,
-    32'h00FF_FFFF,
-    32'h0000_FFFF,
-    32'h00FF_FFFF,
-    32'h000F_FFF3,
-    // fe
-    {(UNIT_WORDS - 2) {32'h0000_0000}},
-    32'hFFFF_FFFF,
-    32'h0000_0FF1
-  };
-
-  wire unit_page = (req_addr[23:12] == UNIT_PAGE) & (req_addr[11:8] <= LAST_UNIT);
-  wire unit_cfg = unit_page & (req_addr[7:6] == 2'b00);
-  wire unit_sts = unit_page & (req_addr[7:6] == 2'b10);
-  wire [7:0] unit_word = {req_addr[11:8], req_addr[5:2]};
-
-  genvar word;
-  generate
-    for (word = 0; word < NUM_UNITS * UNIT_WORDS; word = word + 1) begin : g_cfg
-      localparam [31:0] MASK = CFG_MASKS[32*word+:32];
-      if (MASK != 32'd0) begin : g_held
-        reg [31:0] word_reg;
-
-        always @(posedge clk) begin
-          if (!rst_n) word_reg <= 32'd0;
-          else if (wr_en && unit_cfg && unit_word == word) word_reg <= wr_data & MASK;
-        end
-
-        assign cfg_all[32*word+:32] = word_reg & MASK;
-      end else begin : g_none
-        assign cfg_all[32*word+:32] = 32'd0;
-      end
-    end
-  endgenerate
-
-  // --------------------------------------------------------------------------
   // Own read port
   // --------------------------------------------------------------------------
   reg [31:0] own_data;
@@ -333,15 +273,7 @@ module mrx_ctl_regs #(
       own_data = {16'd0, frame_count, 2'd0, bank_busy, 1'b0, active_bank, running, committed};
       INFLIGHT_ADDR: own_data = {6'd0, inflight1, 6'd0, inflight0};
       SCHED_LEAD_ADDR: own_data = {7'd0, lead_skip1, 7'd0, lead_skip0};
-      default: begin
-        if (unit_cfg) begin
-          own_data = cfg_all[32*unit_word+:32];
-        end else if (unit_sts) begin
-          own_data = sts_all[32*unit_word+:32];
-        end else begin
-          own_match = 1'b0;
-        end
-      end
+      default: own_match = 1'b0;
     endcase
   end
 

@@ -12,8 +12,9 @@ module mrx_eq #(
     input  wire                            clk,
     input  wire                            rst_n,
     input  wire                            scan_enable,
-    input  wire [               16*32-1:0] cfg,
-    output wire [               16*32-1:0] sts,
+    input  wire [ `MRX_EQ_RANK_LOG2_W-1:0] cfg_rank_log2,
+    input  wire                            cfg_rank_own,
+    output wire [        `MRX_COUNT_W-1:0] sts_res,
     output wire [                    31:0] events,
     output wire [                     0:0] gate_en,
     // H from mrx_ffit
@@ -68,8 +69,6 @@ module mrx_eq #(
   localparam integer READ_DELAY = 3;
 
   // Control word 0 fields
-  localparam integer CFG_RANK_OWN = 4;
-  localparam integer CFG_RANK_LOG2 = 0;
 
   // Tag fields
   localparam integer TAG_MARKER = 14;
@@ -150,7 +149,7 @@ module mrx_eq #(
 
   always @(posedge gated_clk) begin
     if (!rst_n) rank_log2_reg <= 4'd10;
-    else rank_log2_reg <= cfg[CFG_RANK_OWN] ? cfg[CFG_RANK_LOG2+:4] : 4'd10;
+    else rank_log2_reg <= cfg_rank_own ? cfg_rank_log2 : 4'd10;
   end
 
   // Per-symbol state
@@ -449,18 +448,14 @@ module mrx_eq #(
   assign busy = (inflight_reg != 6'd0) || out_valid || cooldown_reg || (|read_pending_reg)
       || read_en_reg;
 
-  wire waiting_cpe = ffit_eq_valid && needs_cpe && !cpe_full_reg;
-
   // The RE that raised the pulse sits in the FIFO, so the clock runs on and clears it
   assign events = {{(31 - `MRX_EVT_RANK) {1'b0}}, rank_event_reg, {`MRX_EVT_RANK{1'b0}}};
 
-  assign sts[31:0] = re_count_reg;
-  assign sts[63:32] = {18'd0, fifo_level, 7'd0, waiting_cpe};
-  assign sts[16*32-1:64] = {(14 * 32) {1'b0}};
+  assign sts_res = re_count_reg;
 
   // Unused inputs
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = |{cfg[16*32-1:5], ffit_eq_sc, ls_eq_cpe_angle, desc_ant_mask};
+  wire unused_inputs = |{ffit_eq_sc, ls_eq_cpe_angle, desc_ant_mask};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

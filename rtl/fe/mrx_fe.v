@@ -7,54 +7,49 @@
 module mrx_fe #(
     parameter integer NUM_ANT = 4
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         scan_enable,
-    // Words 2 to 15 are reserved
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`MRX_CFG_WORDS*32-1:0] cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire [`MRX_CFG_WORDS*32-1:0] sts,
-    output wire [  `MRX_NUM_EVENTS-1:0] events,
-    output wire [            NUM_ANT:0] gate_en,
-    input  wire [       32*NUM_ANT-1:0] s_axis_ant_tdata,
-    input  wire [          NUM_ANT-1:0] s_axis_ant_tvalid,
-    output wire [          NUM_ANT-1:0] s_axis_ant_tready,
-    input  wire [          NUM_ANT-1:0] pm_ant_active,
-    input  wire                         sync_nco_valid,
-    input  wire [                 31:0] sync_nco_delta,
-    output wire                         fe_valid,
-    output wire [       `MRX_ANT_W-1:0] fe_ant,
-    output wire [     `MRX_INDEX_W-1:0] fe_index,
-    output wire [    `MRX_SAMPLE_W-1:0] fe_data,
-    output wire [          NUM_ANT-1:0] fe_running
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            scan_enable,
+    input  wire                            cfg_dc_enable,
+    input  wire [  `MRX_FE_DC_SHIFT_W-1:0] cfg_dc_shift,
+    input  wire [`MRX_FE_POWER_LOG2_W-1:0] cfg_power_log2,
+    input  wire [     `MRX_NCO_FREQ_W-1:0] cfg_nco_freq,
+    output wire [          32*NUM_ANT-1:0] sts_power,
+    output wire [          32*NUM_ANT-1:0] sts_dc,
+    output wire [          32*NUM_ANT-1:0] sts_accepted,
+    output wire [        `MRX_INDEX_W-1:0] sts_index,
+    output wire [     `MRX_NCO_FREQ_W-1:0] sts_freq,
+    output wire [                    31:0] sts_phase,
+    output wire [             NUM_ANT-1:0] sts_running,
+    output wire [             NUM_ANT-1:0] sts_joining,
+    output wire [             NUM_ANT-1:0] sts_powered,
+    output wire [     `MRX_NUM_EVENTS-1:0] events,
+    output wire [               NUM_ANT:0] gate_en,
+    input  wire [          32*NUM_ANT-1:0] s_axis_ant_tdata,
+    input  wire [             NUM_ANT-1:0] s_axis_ant_tvalid,
+    output wire [             NUM_ANT-1:0] s_axis_ant_tready,
+    input  wire [             NUM_ANT-1:0] pm_ant_active,
+    input  wire                            sync_nco_valid,
+    input  wire [                    31:0] sync_nco_delta,
+    output wire                            fe_valid,
+    output wire [          `MRX_ANT_W-1:0] fe_ant,
+    output wire [        `MRX_INDEX_W-1:0] fe_index,
+    output wire [       `MRX_SAMPLE_W-1:0] fe_data,
+    output wire [             NUM_ANT-1:0] fe_running
 );
 
   // --------------------------------------------------------------------------
   // Fields and widths
   // --------------------------------------------------------------------------
-  localparam integer WORD_CTRL = 0;
-  localparam integer WORD_FREQ = 1;
-  localparam integer CTRL_DC_ENABLE = 0;
-  localparam integer CTRL_DC_SHIFT_LSB = 4;
-  localparam integer CTRL_POWER_LOG2_LSB = 8;
-  localparam integer STS_POWER = 0;
-  localparam integer STS_DC = 4;
-  localparam integer STS_ACCEPTED = 8;
-  localparam integer STS_INDEX = 12;
-  localparam integer STS_FREQ = 13;
-  localparam integer STS_PHASE = 14;
-  localparam integer STS_LANES = 15;
   localparam integer INDEX_W = `MRX_INDEX_W;
   localparam integer ANT_W = `MRX_ANT_W;
   localparam integer TAG_W = NUM_ANT + INDEX_W + ANT_W;
   localparam integer INFLIGHT_W = 5;
 
-  wire [          31:0] ctrl_word = cfg[WORD_CTRL*32+:32];
-  wire                  dc_enable = ctrl_word[CTRL_DC_ENABLE];
-  wire [           3:0] dc_shift = ctrl_word[CTRL_DC_SHIFT_LSB+:4];
-  wire [           3:0] power_log2 = ctrl_word[CTRL_POWER_LOG2_LSB+:4];
-  wire [          31:0] cfg_freq = cfg[WORD_FREQ*32+:32];
+  wire                  dc_enable = cfg_dc_enable;
+  wire [           3:0] dc_shift = cfg_dc_shift;
+  wire [           3:0] power_log2 = cfg_power_log2;
+  wire [          31:0] cfg_freq = cfg_nco_freq;
 
   // --------------------------------------------------------------------------
   // Always-on lane control
@@ -353,37 +348,27 @@ module mrx_fe #(
   // --------------------------------------------------------------------------
   // Status and events
   // --------------------------------------------------------------------------
-  genvar word;
+  genvar ant;
   generate
-    for (word = 0; word < 4; word = word + 1) begin : g_status
-      if (word < NUM_ANT) begin : g_present
-        assign sts[(STS_POWER+word)*32+:32]    = lane_power[32*word+:32];
-        assign sts[(STS_DC+word)*32+:32]       = lane_dc[32*word+:32];
-        assign sts[(STS_ACCEPTED+word)*32+:32] = accepted_reg[word];
-      end else begin : g_absent
-        assign sts[(STS_POWER+word)*32+:32]    = 32'd0;
-        assign sts[(STS_DC+word)*32+:32]       = 32'd0;
-        assign sts[(STS_ACCEPTED+word)*32+:32] = 32'd0;
-      end
+    for (ant = 0; ant < NUM_ANT; ant = ant + 1) begin : g_status
+      assign sts_accepted[32*ant+:32] = accepted_reg[ant];
     end
   endgenerate
 
-  // Lane fields are padded to four antennas, the upper pad bits are unused
+  assign sts_power   = lane_power;
+  assign sts_dc      = lane_dc;
+  assign sts_index   = next_index_reg;
+  assign sts_freq    = freq_reg;
+  assign sts_phase   = phase_reg;
+  assign sts_running = run_mask;
+  assign sts_joining = joining_reg;
+  assign sts_powered = active_reg;
+
+  // Stall bits are padded to four antennas, the upper pad bits are unused
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [NUM_ANT+3:0] running_pad = {4'd0, run_mask};
-  wire [NUM_ANT+3:0] joining_pad = {4'd0, joining_reg};
-  wire [NUM_ANT+3:0] active_pad = {4'd0, active_reg};
   wire [NUM_ANT+3:0] stall_pad = {4'd0, stall_reg};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [        3:0] running_field = running_pad[3:0];
-  wire [        3:0] joining_field = joining_pad[3:0];
-  wire [        3:0] active_field = active_pad[3:0];
   wire [        3:0] stall_field = stall_pad[3:0];
-
-  assign sts[STS_INDEX*32+:32] = next_index_reg;
-  assign sts[STS_FREQ*32+:32] = freq_reg;
-  assign sts[STS_PHASE*32+:32] = phase_reg;
-  assign sts[STS_LANES*32+:32] = {20'd0, active_field, joining_field, running_field};
 
   assign events = {
     {(`MRX_NUM_EVENTS - `MRX_EVT_DC_CLIP - 1) {1'b0}},

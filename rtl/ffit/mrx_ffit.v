@@ -12,8 +12,12 @@ module mrx_ffit #(
     input  wire                            clk,
     input  wire                            rst_n,
     input  wire                            scan_enable,
-    input  wire [   `MRX_CFG_WORDS*32-1:0] cfg,
-    output wire [   `MRX_CFG_WORDS*32-1:0] sts,
+    output wire [        `MRX_COUNT_W-1:0] sts_symbols,
+    output wire [        `MRX_COUNT_W-1:0] sts_erased,
+    output wire [        `MRX_COUNT_W-1:0] sts_ml_passes,
+    output wire [        `MRX_COUNT_W-1:0] sts_ml_drops,
+    output wire [       `MRX_ML_BANKS-1:0] sts_ml_owned,
+    output wire [        `MRX_NOISE_W-1:0] sts_ml_noise,
     output wire [     `MRX_NUM_EVENTS-1:0] events,
     output wire [                     0:0] gate_en,
     // table bus
@@ -615,9 +619,12 @@ module mrx_ffit #(
     ml_drop_event_reg,
     {`MRX_EVT_ML_DROP{1'b0}}
   };
-  assign sts = {
-    {10{32'd0}}, ml_last_noise, {30'd0, ml_owned}, ml_drops, ml_passes, erased_count, symbols_sent_reg
-  };
+  assign sts_symbols = symbols_sent_reg;
+  assign sts_erased = erased_count;
+  assign sts_ml_passes = ml_passes;
+  assign sts_ml_drops = ml_drops;
+  assign sts_ml_owned = ml_owned;
+  assign sts_ml_noise = ml_last_noise;
 
   // The gate stays closed while waiting for mrx_tfit or for a stalled equalizer
   wire waiting_tfit = ((sym_state_reg == SYM_RUN) & coef_blocked & emit_waiting) |
@@ -635,10 +642,5 @@ module mrx_ffit #(
   );
 
   assign gate_en = gate_enable;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Control words are not used by this unit
-  wire unused_cfg = ^cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

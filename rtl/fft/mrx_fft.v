@@ -7,40 +7,40 @@
 module mrx_fft #(
     parameter integer FFT_LOG2_MAX = 12
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    scan_enable,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // No control word is defined for this unit
-    input  wire [           511:0] cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire [           511:0] sts,
-    output wire [            31:0] events,
-    output wire [             0:0] gate_en,
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        scan_enable,
+    output wire [    `MRX_COUNT_W-1:0] sts_frames,
+    output wire [    `MRX_COUNT_W-1:0] sts_clips,
+    output wire [    `MRX_COUNT_W-1:0] sts_markers,
+    output wire [`MRX_FFT_SLOTS_W-1:0] sts_slots,
+    output wire [    `MRX_COUNT_W-1:0] sts_waits,
+    output wire [                31:0] events,
+    output wire [                 0:0] gate_en,
     // window input
-    input  wire                    cp_fft_valid,
-    output wire                    fft_cp_ready,
-    input  wire                    cp_fft_sof,
-    input  wire                    cp_fft_eof,
-    input  wire                    cp_fft_marker,
-    input  wire [             1:0] cp_fft_ant,
-    input  wire [ `MRX_DESC_W-1:0] cp_fft_desc,
-    input  wire [            15:0] cp_fft_peak,
-    input  wire [            31:0] cp_fft_data,
+    input  wire                        cp_fft_valid,
+    output wire                        fft_cp_ready,
+    input  wire                        cp_fft_sof,
+    input  wire                        cp_fft_eof,
+    input  wire                        cp_fft_marker,
+    input  wire [                 1:0] cp_fft_ant,
+    input  wire [     `MRX_DESC_W-1:0] cp_fft_desc,
+    input  wire [                15:0] cp_fft_peak,
+    input  wire [                31:0] cp_fft_data,
     // output slots
-    output wire                    fft_map_valid,
-    input  wire                    map_fft_ready,
-    output wire [             1:0] fft_map_slot,
-    output wire [             1:0] fft_map_ant,
-    output wire [ `MRX_DESC_W-1:0] fft_map_desc,
-    output wire                    fft_map_marker,
-    output wire [             4:0] fft_map_exp,
-    input  wire                    map_fft_done,
-    input  wire [  FFT_LOG2_MAX:0] map_fft_left,
-    input  wire                    map_fft_rd_en,
-    input  wire [             1:0] map_fft_rd_slot,
-    input  wire [FFT_LOG2_MAX-1:0] map_fft_rd_addr,
-    output wire [            31:0] fft_map_rd_data
+    output wire                        fft_map_valid,
+    input  wire                        map_fft_ready,
+    output wire [                 1:0] fft_map_slot,
+    output wire [                 1:0] fft_map_ant,
+    output wire [     `MRX_DESC_W-1:0] fft_map_desc,
+    output wire                        fft_map_marker,
+    output wire [                 4:0] fft_map_exp,
+    input  wire                        map_fft_done,
+    input  wire [      FFT_LOG2_MAX:0] map_fft_left,
+    input  wire                        map_fft_rd_en,
+    input  wire [                 1:0] map_fft_rd_slot,
+    input  wire [    FFT_LOG2_MAX-1:0] map_fft_rd_addr,
+    output wire [                31:0] fft_map_rd_data
 );
 
   // --------------------------------------------------------------------------
@@ -597,13 +597,10 @@ module mrx_fft #(
   end
 
   assign events = {{(31 - `MRX_EVT_CLIP) {1'b0}}, write_clip, {`MRX_EVT_CLIP{1'b0}}};
-  assign sts = {
-    {11{32'd0}},
-    wait_count_reg,
-    {18'd0, release_slot, claim_slot, map_owned, in_frame_reg, claimed, level},
-    marker_count_reg,
-    clip_count_reg,
-    frame_count_reg
-  };
+  assign sts_frames = frame_count_reg;
+  assign sts_clips = clip_count_reg;
+  assign sts_markers = marker_count_reg;
+  assign sts_slots = {release_slot, claim_slot, map_owned, in_frame_reg, claimed, level};
+  assign sts_waits = wait_count_reg;
 
 endmodule

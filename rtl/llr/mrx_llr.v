@@ -10,8 +10,8 @@ module mrx_llr #(
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire                    scan_enable,
-    input  wire [       16*32-1:0] cfg,
-    output wire [       16*32-1:0] sts,
+    output wire [`MRX_COUNT_W-1:0] sts_beats,
+    output wire [`MRX_COUNT_W-1:0] sts_packets,
     output wire [            31:0] events,
     output wire [             0:0] gate_en,
     // Symbols from mrx_eq
@@ -447,13 +447,12 @@ module mrx_llr #(
 
   assign events = {{(31 - `MRX_EVT_LLR_SAT) {1'b0}}, saturated_event_reg, {`MRX_EVT_LLR_SAT{1'b0}}};
 
-  assign sts[31:0] = beat_count_reg;
-  assign sts[63:32] = packet_count_reg;
-  assign sts[16*32-1:64] = {(14 * 32) {1'b0}};
+  assign sts_beats = beat_count_reg;
+  assign sts_packets = packet_count_reg;
 
   // Unused inputs
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = |{cfg, eq_llr_soc, eq_llr_desc};
+  wire unused_inputs = |{eq_llr_soc, eq_llr_desc};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -13,11 +13,9 @@ module mrx_ls #(
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire                    scan_enable,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // No control word is defined for this unit
-    input  wire [       16*32-1:0] cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire [       16*32-1:0] sts,
+    output wire [     `MRX_COUNT_W-1:0] sts_pilots,
+    output wire [     `MRX_COUNT_W-1:0] sts_cpes,
+    output wire [`MRX_LS_WAITING_W-1:0] sts_waiting,
     output wire [            31:0] events,
     output wire [             0:0] gate_en,
     // link from mrx_map
@@ -394,9 +392,8 @@ module mrx_ls #(
       ls_map_hist_free | tfit_ls_valid | cpe_busy | (ls_eq_cpe_valid & eq_ls_cpe_ready) | ffit_ls_cpe_valid;
 
   assign events = 32'd0;
-  assign sts[0*32+:32] = pilots_count_reg;
-  assign sts[1*32+:32] = cpe_count_reg;
-  assign sts[2*32+:32] = {26'd0, symbols_waiting};
-  assign sts[16*32-1:3*32] = {(13 * 32) {1'b0}};
+  assign sts_pilots = pilots_count_reg;
+  assign sts_cpes = cpe_count_reg;
+  assign sts_waiting = symbols_waiting;
 
 endmodule

@@ -14,11 +14,12 @@ module mrx_map #(
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire                    scan_enable,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // No control word is defined for this unit
-    input  wire [       16*32-1:0] cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire [       16*32-1:0] sts,
+    output wire [FFT_LOG2_MAX+3:0] sts_rebuf_wr_ptr,
+    output wire [        SLOT_W:0] sts_slots_used,
+    output wire [      SLOT_W-1:0] sts_next_slot,
+    output wire [FFT_LOG2_MAX+2:0] sts_pilots_used,
+    output wire [`MRX_COUNT_W-1:0] sts_frames,
+    output wire [`MRX_COUNT_W-1:0] sts_drops,
     output wire [            31:0] events,
     output wire [             0:0] gate_en,
     // table bus
@@ -384,11 +385,11 @@ module mrx_map #(
 
   assign events = {{(31 - `MRX_EVT_MAP_DROP) {1'b0}}, drop_event, {`MRX_EVT_MAP_DROP{1'b0}}};
 
-  assign sts[0*32+:32] = {{(32 - RE_PTR_W) {1'b0}}, rebuf_wr_ptr};
-  assign sts[1*32+:32] = {{(16 - SLOT_W) {1'b0}}, next_slot, {(15 - SLOT_W) {1'b0}}, slots_used};
-  assign sts[2*32+:32] = {{(32 - HIST_USED_W) {1'b0}}, hist_used};
-  assign sts[3*32+:32] = frames_count_reg;
-  assign sts[4*32+:32] = drops_count_reg;
-  assign sts[16*32-1:5*32] = {(11 * 32) {1'b0}};
+  assign sts_rebuf_wr_ptr = rebuf_wr_ptr;
+  assign sts_slots_used = slots_used;
+  assign sts_next_slot = next_slot;
+  assign sts_pilots_used = hist_used;
+  assign sts_frames = frames_count_reg;
+  assign sts_drops = drops_count_reg;
 
 endmodule

@@ -11,11 +11,41 @@ module mrx_sync #(
     input  wire                         clk,
     input  wire                         rst_n,
     input  wire                         scan_enable,
-    // Words 7 and 12 to 15 are reserved
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`MRX_CFG_WORDS*32-1:0] cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire [`MRX_CFG_WORDS*32-1:0] sts,
+    input  wire                            cfg_framing_en,
+    input  wire                            cfg_track_en,
+    input  wire [   `MRX_SYNC_SHIFT_W-1:0] cfg_cp_shift,
+    input  wire [   `MRX_SYNC_SHIFT_W-1:0] cfg_cp_metric_shift,
+    input  wire [   `MRX_SYNC_SHIFT_W-1:0] cfg_xc_shift,
+    input  wire [             NUM_ANT-1:0] cfg_ant_mask,
+    input  wire [ `MRX_SYNC_PERIODS_W-1:0] cfg_cp_window,
+    input  wire [  `MRX_SYNC_THRESH_W-1:0] cfg_cp_thresh,
+    input  wire [ `MRX_SYNC_PERIODS_W-1:0] cfg_xc_start,
+    input  wire [ `MRX_SYNC_PERIODS_W-1:0] cfg_xc_window,
+    input  wire [  `MRX_SYNC_THRESH_W-1:0] cfg_xc_thresh,
+    input  wire [ `MRX_SYNC_PERIODS_W-1:0] cfg_frame_timeout,
+    input  wire [    `MRX_SYNC_HALF_W-1:0] cfg_track_cp_window,
+    input  wire [    `MRX_SYNC_HALF_W-1:0] cfg_track_xc_window,
+    input  wire [    `MRX_SYNC_GAIN_W-1:0] cfg_freq_p,
+    input  wire [    `MRX_SYNC_GAIN_W-1:0] cfg_freq_i,
+    input  wire [   `MRX_SYNC_LIMIT_W-1:0] cfg_step_limit,
+    input  wire [   `MRX_SYNC_LIMIT_W-1:0] cfg_track_lost,
+    output wire [   `MRX_SYNC_STATE_W-1:0] sts_state,
+    output wire [`MRX_SYNC_ATTEMPTS_W-1:0] sts_attempts,
+    output wire [        `MRX_INDEX_W-1:0] sts_cp_peak,
+    output wire [        `MRX_ANGLE_W-1:0] sts_cp_magnitude,
+    output wire [        `MRX_ANGLE_W-1:0] sts_cp_angle,
+    output wire [        `MRX_INDEX_W-1:0] sts_xc_peak,
+    output wire [                    31:0] sts_xc_metric,
+    output wire [  `MRX_SYNC_ENERGY_W-1:0] sts_xc_energy,
+    output wire [        `MRX_ANGLE_W-1:0] sts_coarse_angle,
+    output wire [                    15:0] sts_integer_offset,
+    output wire [     `MRX_NCO_FREQ_W-1:0] sts_correction,
+    output wire [        `MRX_INDEX_W-1:0] sts_start,
+    output wire [                    31:0] sts_track_time,
+    output wire [   `MRX_SYNC_TRACK_W-1:0] sts_track_count,
+    output wire [                    31:0] sts_track_freq,
+    output wire [        `MRX_INDEX_W-1:0] sts_track_symbol,
+    output wire [                    31:0] sts_track_xc,
     output wire [  `MRX_NUM_EVENTS-1:0] events,
     output wire [                  1:0] gate_en,
     input  wire                         tbl_req_valid,
@@ -53,41 +83,26 @@ module mrx_sync #(
   // --------------------------------------------------------------------------
   // Control words
   // --------------------------------------------------------------------------
-  localparam integer WORD_CTRL = 0;
-  localparam integer WORD_CP_WINDOW = 1;
-  localparam integer WORD_CP_THRESH = 2;
-  localparam integer WORD_XC_START = 3;
-  localparam integer WORD_XC_WINDOW = 4;
-  localparam integer WORD_XC_THRESH = 5;
-  localparam integer WORD_TIMEOUT = 6;
-  localparam integer WORD_TRACK_CP = 8;
-  localparam integer WORD_TRACK_XC = 9;
-  localparam integer WORD_TRACK_GAIN = 10;
-  localparam integer WORD_TRACK_LOST = 11;
   localparam integer SEQ_TAPS = 256;
 
-  // Bits 3:2 and those above ANT_MASK are reserved
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [       31:0] ctrl_word = cfg[WORD_CTRL*32+:32];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire               framing_enable = ctrl_word[0];
-  wire               track_enable = ctrl_word[1];
-  wire [        3:0] cp_sample_shift = ctrl_word[7:4];
-  wire [        3:0] cp_metric_shift = ctrl_word[11:8];
-  wire [        3:0] xc_sample_shift = ctrl_word[15:12];
-  wire [NUM_ANT-1:0] ant_mask = ctrl_word[16+:NUM_ANT];
-  wire [       23:0] cp_window = cfg[WORD_CP_WINDOW*32+:24];
-  wire [       15:0] cp_threshold = cfg[WORD_CP_THRESH*32+:16];
-  wire [       23:0] xc_start_offset = cfg[WORD_XC_START*32+:24];
-  wire [       23:0] xc_window = cfg[WORD_XC_WINDOW*32+:24];
-  wire [       15:0] xc_threshold = cfg[WORD_XC_THRESH*32+:16];
-  wire [       23:0] frame_timeout = cfg[WORD_TIMEOUT*32+:24];
-  wire [       11:0] track_cp_half = cfg[WORD_TRACK_CP*32+:12];
-  wire [       11:0] track_xc_half = cfg[WORD_TRACK_XC*32+:12];
-  wire [        3:0] freq_p_shift = cfg[WORD_TRACK_GAIN*32+:4];
-  wire [        3:0] freq_i_shift = cfg[WORD_TRACK_GAIN*32+4+:4];
-  wire [        7:0] step_limit = cfg[WORD_TRACK_GAIN*32+8+:8];
-  wire [        7:0] lost_limit = cfg[WORD_TRACK_LOST*32+:8];
+  wire               framing_enable = cfg_framing_en;
+  wire               track_enable = cfg_track_en;
+  wire [        3:0] cp_sample_shift = cfg_cp_shift;
+  wire [        3:0] cp_metric_shift = cfg_cp_metric_shift;
+  wire [        3:0] xc_sample_shift = cfg_xc_shift;
+  wire [NUM_ANT-1:0] ant_mask = cfg_ant_mask;
+  wire [       23:0] cp_window = cfg_cp_window;
+  wire [       15:0] cp_threshold = cfg_cp_thresh;
+  wire [       23:0] xc_start_offset = cfg_xc_start;
+  wire [       23:0] xc_window = cfg_xc_window;
+  wire [       15:0] xc_threshold = cfg_xc_thresh;
+  wire [       23:0] frame_timeout = cfg_frame_timeout;
+  wire [       11:0] track_cp_half = cfg_track_cp_window;
+  wire [       11:0] track_xc_half = cfg_track_xc_window;
+  wire [        3:0] freq_p_shift = cfg_freq_p;
+  wire [        3:0] freq_i_shift = cfg_freq_i;
+  wire [        7:0] step_limit = cfg_step_limit;
+  wire [        7:0] lost_limit = cfg_track_lost;
 
   // --------------------------------------------------------------------------
   // Acquisition states
@@ -445,21 +460,28 @@ module mrx_sync #(
   // --------------------------------------------------------------------------
   // Status and events
   // --------------------------------------------------------------------------
-  assign sts[0*32+:32] = {attempts_reg, 12'd0, state_reg};
-  assign sts[1*32+:32] = cp_peak_index;
-  assign sts[2*32+:32] = {cp_peak_angle, cp_peak_magnitude};
-  assign sts[3*32+:32] = sequence_end;
-  assign sts[4*32+:32] = xc_peak_metric;
-  assign sts[5*32+:32] = {14'd0, xc_peak_energy};
-  assign sts[6*32+:32] = {integer_offset_reg, coarse_angle_reg};
-  assign sts[7*32+:32] = correction_reg;
-  assign sts[8*32+:32] = sync_start_index;
-  assign sts[9*32+:32] = track_status_time;
-  assign sts[10*32+:32] = track_status_count;
-  assign sts[11*32+:32] = track_status_freq;
-  assign sts[12*32+:32] = track_status_symbol;
-  assign sts[13*32+:32] = track_status_xc;
-  assign sts[`MRX_CFG_WORDS*32-1:14*32] = {(`MRX_CFG_WORDS - 14) * 32{1'b0}};
+  assign sts_state          = state_reg;
+  assign sts_attempts       = attempts_reg;
+  assign sts_cp_peak        = cp_peak_index;
+  assign sts_cp_magnitude   = cp_peak_magnitude;
+  assign sts_cp_angle       = cp_peak_angle;
+  assign sts_xc_peak        = sequence_end;
+  assign sts_xc_metric      = xc_peak_metric;
+  assign sts_xc_energy      = xc_peak_energy;
+  assign sts_coarse_angle   = coarse_angle_reg;
+  assign sts_integer_offset = integer_offset_reg;
+  assign sts_correction     = correction_reg;
+  assign sts_start          = sync_start_index;
+  assign sts_track_time     = track_status_time;
+  assign sts_track_count    = track_status_count[`MRX_SYNC_TRACK_W-1:0];
+  assign sts_track_freq     = track_status_freq;
+  assign sts_track_symbol   = track_status_symbol;
+  assign sts_track_xc       = track_status_xc;
+
+  // The top of the count word is padding
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_track_count = ^track_status_count[31:`MRX_SYNC_TRACK_W];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign events = {
     {(`MRX_NUM_EVENTS - `MRX_EVT_SYNC_FOUND - 1) {1'b0}},

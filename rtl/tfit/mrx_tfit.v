@@ -16,8 +16,10 @@ module mrx_tfit #(
     input  wire                         clk,
     input  wire                         rst_n,
     input  wire                         scan_enable,
-    input  wire [`MRX_CFG_WORDS*32-1:0] cfg,
-    output wire [`MRX_CFG_WORDS*32-1:0] sts,
+    output wire [     `MRX_COUNT_W-1:0] sts_fitted,
+    output wire [     `MRX_COUNT_W-1:0] sts_slot_waits,
+    output wire                         sts_queue_overflow,
+    output wire [`MRX_TFIT_QUEUE_W-1:0] sts_queue_level,
     output wire [  `MRX_NUM_EVENTS-1:0] events,
     output wire [                  0:0] gate_en,
     // table bus
@@ -577,14 +579,15 @@ module mrx_tfit #(
   // --------------------------------------------------------------------------
   // Status
   // --------------------------------------------------------------------------
-  assign sts = {
-    {13{32'd0}}, {18'd0, queue_level, 7'd0, queue_overflow}, slot_wait_count, fitted_count
-  };
+  assign sts_fitted         = fitted_count;
+  assign sts_slot_waits     = slot_wait_count;
+  assign sts_queue_overflow = queue_overflow;
+  assign sts_queue_level    = queue_level;
   assign events = {`MRX_NUM_EVENTS{1'b0}};
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // No control word, and the queue levels are not needed
-  wire unused_inputs = ^{cfg, walk_level, record_level};
+  // The queue levels are not needed
+  wire unused_inputs = ^{walk_level, record_level};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -83,7 +83,6 @@ module mrx_top #(
     output wire [NUM_ANT-1:0] rf_ant_en
 );
 
-  localparam integer CFG_W = `MRX_CFG_WORDS * 32;
   localparam integer DESC_W = `MRX_DESC_W;
   localparam integer REBUF_ADDR_W = FFT_LOG2_MAX + 3;
   localparam integer HIST_SLOT_W = FFT_LOG2_MAX - 3;
@@ -95,26 +94,91 @@ module mrx_top #(
   // ==========================================================================
   // Control fabric
   // ==========================================================================
-  wire [          CFG_W-1:0] cfg_fe;
-  wire [          CFG_W-1:0] cfg_sync;
-  wire [          CFG_W-1:0] cfg_cp;
-  wire [          CFG_W-1:0] cfg_fft;
-  wire [          CFG_W-1:0] cfg_map;
-  wire [          CFG_W-1:0] cfg_ls;
-  wire [          CFG_W-1:0] cfg_tfit;
-  wire [          CFG_W-1:0] cfg_ffit;
-  wire [          CFG_W-1:0] cfg_eq;
-  wire [          CFG_W-1:0] cfg_llr;
-  wire [          CFG_W-1:0] sts_fe;
-  wire [          CFG_W-1:0] sts_sync;
-  wire [          CFG_W-1:0] sts_cp;
-  wire [          CFG_W-1:0] sts_fft;
-  wire [          CFG_W-1:0] sts_map;
-  wire [          CFG_W-1:0] sts_ls;
-  wire [          CFG_W-1:0] sts_tfit;
-  wire [          CFG_W-1:0] sts_ffit;
-  wire [          CFG_W-1:0] sts_eq;
-  wire [          CFG_W-1:0] sts_llr;
+  wire                            cfg_fe_dc_enable;
+  wire [  `MRX_FE_DC_SHIFT_W-1:0] cfg_fe_dc_shift;
+  wire [`MRX_FE_POWER_LOG2_W-1:0] cfg_fe_power_log2;
+  wire [     `MRX_NCO_FREQ_W-1:0] cfg_fe_nco_freq;
+  wire [          32*NUM_ANT-1:0] sts_fe_power;
+  wire [          32*NUM_ANT-1:0] sts_fe_dc;
+  wire [          32*NUM_ANT-1:0] sts_fe_accepted;
+  wire [        `MRX_INDEX_W-1:0] sts_fe_index;
+  wire [     `MRX_NCO_FREQ_W-1:0] sts_fe_freq;
+  wire [                    31:0] sts_fe_phase;
+  wire [             NUM_ANT-1:0] sts_fe_running;
+  wire [             NUM_ANT-1:0] sts_fe_joining;
+  wire [             NUM_ANT-1:0] sts_fe_powered;
+  wire                            cfg_sync_framing_en;
+  wire                            cfg_sync_track_en;
+  wire [   `MRX_SYNC_SHIFT_W-1:0] cfg_sync_cp_shift;
+  wire [   `MRX_SYNC_SHIFT_W-1:0] cfg_sync_cp_metric_shift;
+  wire [   `MRX_SYNC_SHIFT_W-1:0] cfg_sync_xc_shift;
+  wire [             NUM_ANT-1:0] cfg_sync_ant_mask;
+  wire [ `MRX_SYNC_PERIODS_W-1:0] cfg_sync_cp_window;
+  wire [  `MRX_SYNC_THRESH_W-1:0] cfg_sync_cp_thresh;
+  wire [ `MRX_SYNC_PERIODS_W-1:0] cfg_sync_xc_start;
+  wire [ `MRX_SYNC_PERIODS_W-1:0] cfg_sync_xc_window;
+  wire [  `MRX_SYNC_THRESH_W-1:0] cfg_sync_xc_thresh;
+  wire [ `MRX_SYNC_PERIODS_W-1:0] cfg_sync_frame_timeout;
+  wire [    `MRX_SYNC_HALF_W-1:0] cfg_sync_track_cp_window;
+  wire [    `MRX_SYNC_HALF_W-1:0] cfg_sync_track_xc_window;
+  wire [    `MRX_SYNC_GAIN_W-1:0] cfg_sync_freq_p;
+  wire [    `MRX_SYNC_GAIN_W-1:0] cfg_sync_freq_i;
+  wire [   `MRX_SYNC_LIMIT_W-1:0] cfg_sync_step_limit;
+  wire [   `MRX_SYNC_LIMIT_W-1:0] cfg_sync_track_lost;
+  wire [   `MRX_SYNC_STATE_W-1:0] sts_sync_state;
+  wire [`MRX_SYNC_ATTEMPTS_W-1:0] sts_sync_attempts;
+  wire [        `MRX_INDEX_W-1:0] sts_sync_cp_peak;
+  wire [        `MRX_ANGLE_W-1:0] sts_sync_cp_magnitude;
+  wire [        `MRX_ANGLE_W-1:0] sts_sync_cp_angle;
+  wire [        `MRX_INDEX_W-1:0] sts_sync_xc_peak;
+  wire [                    31:0] sts_sync_xc_metric;
+  wire [  `MRX_SYNC_ENERGY_W-1:0] sts_sync_xc_energy;
+  wire [        `MRX_ANGLE_W-1:0] sts_sync_coarse_angle;
+  wire [                    15:0] sts_sync_integer_offset;
+  wire [     `MRX_NCO_FREQ_W-1:0] sts_sync_correction;
+  wire [        `MRX_INDEX_W-1:0] sts_sync_start;
+  wire [                    31:0] sts_sync_track_time;
+  wire [   `MRX_SYNC_TRACK_W-1:0] sts_sync_track_count;
+  wire [                    31:0] sts_sync_track_freq;
+  wire [        `MRX_INDEX_W-1:0] sts_sync_track_symbol;
+  wire [                    31:0] sts_sync_track_xc;
+  wire                            sts_cp_framing;
+  wire                            sts_cp_window_open;
+  wire [    `MRX_CP_QUEUE_LOG2:0] sts_cp_queue_level;
+  wire [     `MRX_CP_COUNT_W-1:0] sts_cp_late_starts;
+  wire [     `MRX_CP_COUNT_W-1:0] sts_cp_dropped;
+  wire [     `MRX_CP_COUNT_W-1:0] sts_cp_lost;
+  wire [        `MRX_COUNT_W-1:0] sts_cp_windows;
+  wire [     `MRX_CP_COUNT_W-1:0] sts_cp_markers;
+  wire [        `MRX_COUNT_W-1:0] sts_fft_frames;
+  wire [        `MRX_COUNT_W-1:0] sts_fft_clips;
+  wire [        `MRX_COUNT_W-1:0] sts_fft_markers;
+  wire [    `MRX_FFT_SLOTS_W-1:0] sts_fft_slots;
+  wire [        `MRX_COUNT_W-1:0] sts_fft_waits;
+  wire [        FFT_LOG2_MAX+3:0] sts_map_rebuf_wr_ptr;
+  wire [        FFT_LOG2_MAX-3:0] sts_map_slots_used;
+  wire [        FFT_LOG2_MAX-4:0] sts_map_next_slot;
+  wire [        FFT_LOG2_MAX+2:0] sts_map_pilots_used;
+  wire [        `MRX_COUNT_W-1:0] sts_map_frames;
+  wire [        `MRX_COUNT_W-1:0] sts_map_drops;
+  wire [        `MRX_COUNT_W-1:0] sts_ls_pilots;
+  wire [        `MRX_COUNT_W-1:0] sts_ls_cpes;
+  wire [   `MRX_LS_WAITING_W-1:0] sts_ls_waiting;
+  wire [        `MRX_COUNT_W-1:0] sts_tfit_fitted;
+  wire [        `MRX_COUNT_W-1:0] sts_tfit_slot_waits;
+  wire                            sts_tfit_queue_overflow;
+  wire [   `MRX_TFIT_QUEUE_W-1:0] sts_tfit_queue_level;
+  wire [        `MRX_COUNT_W-1:0] sts_ffit_symbols;
+  wire [        `MRX_COUNT_W-1:0] sts_ffit_erased;
+  wire [        `MRX_COUNT_W-1:0] sts_ffit_ml_passes;
+  wire [        `MRX_COUNT_W-1:0] sts_ffit_ml_drops;
+  wire [       `MRX_ML_BANKS-1:0] sts_ffit_ml_owned;
+  wire [        `MRX_NOISE_W-1:0] sts_ffit_ml_noise;
+  wire [ `MRX_EQ_RANK_LOG2_W-1:0] cfg_eq_rank_log2;
+  wire                            cfg_eq_rank_own;
+  wire [        `MRX_COUNT_W-1:0] sts_eq_res;
+  wire [        `MRX_COUNT_W-1:0] sts_llr_beats;
+  wire [        `MRX_COUNT_W-1:0] sts_llr_packets;
 
   wire [`MRX_NUM_EVENTS-1:0] events_fe;
   wire [`MRX_NUM_EVENTS-1:0] events_sync;
@@ -381,143 +445,208 @@ module mrx_top #(
       .NUM_LAYER   (NUM_LAYER),
       .FFT_LOG2_MAX(FFT_LOG2_MAX)
   ) u_ctl (
-      .pclk              (pclk),
-      .presetn           (presetn),
-      .s_apb_paddr       (s_apb_paddr),
-      .s_apb_psel        (s_apb_psel),
-      .s_apb_penable     (s_apb_penable),
-      .s_apb_pwrite      (s_apb_pwrite),
-      .s_apb_pwdata      (s_apb_pwdata),
-      .s_apb_pstrb       (s_apb_pstrb),
-      .s_apb_pprot       (s_apb_pprot),
-      .s_apb_prdata      (s_apb_prdata),
-      .s_apb_pready      (s_apb_pready),
-      .s_apb_pslverr     (s_apb_pslverr),
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .scan_enable       (scan_enable),
-      .irq               (irq),
-      .rf_gain           (rf_gain),
-      .rf_ant_en         (rf_ant_en),
-      .pm_ant_request    (pm_ant_request),
-      .pm_ant_active     (pm_ant_active),
-      .cp_ant_hold       (cp_ant_hold),
-      .cp_sym_start      (cp_sym_start),
-      .frame_enable      (frame_enable),
-      .tfit_snr_valid    (tfit_snr_valid),
-      .tfit_snr_ant      (tfit_snr_ant),
-      .tfit_snr_signal   (tfit_snr_signal),
-      .tfit_snr_resid    (tfit_snr_resid),
-      .tbl_req_valid     (tbl_req_valid),
-      .tbl_req_write     (tbl_req_write),
-      .tbl_req_bank      (tbl_req_bank),
-      .tbl_req_id        (tbl_req_id),
-      .tbl_req_addr      (tbl_req_addr),
-      .tbl_req_wdata     (tbl_req_wdata),
-      .tbl_rsp_valid     (tbl_rsp_valid),
-      .tbl_rsp_rdata     (tbl_rsp_rdata),
-      .cfg_fe            (cfg_fe),
-      .cfg_sync          (cfg_sync),
-      .cfg_cp            (cfg_cp),
-      .cfg_fft           (cfg_fft),
-      .cfg_map           (cfg_map),
-      .cfg_ls            (cfg_ls),
-      .cfg_tfit          (cfg_tfit),
-      .cfg_ffit          (cfg_ffit),
-      .cfg_eq            (cfg_eq),
-      .cfg_llr           (cfg_llr),
-      .sts_fe            (sts_fe),
-      .sts_sync          (sts_sync),
-      .sts_cp            (sts_cp),
-      .sts_fft           (sts_fft),
-      .sts_map           (sts_map),
-      .sts_ls            (sts_ls),
-      .sts_tfit          (sts_tfit),
-      .sts_ffit          (sts_ffit),
-      .sts_eq            (sts_eq),
-      .sts_llr           (sts_llr),
-      .unit_events       (unit_events),
-      .gate_en           (gate_en),
-      .cp_frame_req      (cp_frame_req),
-      .ctl_frame_ack     (ctl_frame_ack),
-      .ctl_frame_ok      (ctl_frame_ok),
-      .act_tmpl          (act_tmpl),
-      .act_num_symbols   (act_num_symbols),
-      .act_continue      (act_continue),
-      .sched_rd_en       (sched_rd_en),
-      .sched_rd_bank     (sched_rd_bank),
-      .sched_rd_addr     (sched_rd_addr),
-      .sched_rd_data     (sched_rd_data),
-      .desc_capture_valid(desc_capture_valid),
-      .desc_capture_bank (desc_capture_bank),
-      .retire_valid      (retire_valid),
-      .retire_bank       (retire_bank),
-      .srch_fft_log2     (srch_fft_log2),
-      .srch_guard        (srch_guard),
-      .srch_bank         (srch_bank),
-      .srch_frame_offset (srch_frame_offset),
-      .srch_seq_len      (srch_seq_len),
-      .chk_bank          (chk_bank),
-      .chk_cluster_size  (chk_cluster_size),
-      .map_chk_ok        (layout_chk_ok),
-      .ffit_eq_valid     (ffit_eq_valid),
-      .eq_ffit_ready     (eq_ffit_ready),
-      .ffit_eq_sos       (ffit_eq_sos),
-      .ffit_eq_eos       (ffit_eq_eos),
-      .ffit_eq_marker    (ffit_eq_marker),
-      .ffit_eq_desc      (ffit_eq_desc),
-      .ffit_eq_cluster   (ffit_eq_cluster),
-      .ffit_eq_soc       (ffit_eq_soc),
-      .ffit_eq_erase     (ffit_eq_erase),
-      .ffit_eq_noise     (ffit_eq_noise),
-      .ffit_eq_h         (ffit_eq_h),
-      .eq_llr_valid      (eq_llr_valid),
-      .llr_eq_ready      (llr_eq_ready),
-      .eq_llr_sos        (eq_llr_sos),
-      .eq_llr_eos        (eq_llr_eos),
-      .eq_llr_marker     (eq_llr_marker),
-      .eq_llr_desc       (eq_llr_desc),
-      .eq_llr_cluster    (eq_llr_cluster),
-      .eq_llr_soc        (eq_llr_soc),
-      .eq_llr_eoc        (eq_llr_eoc),
-      .eq_llr_erase      (eq_llr_erase),
-      .eq_llr_sinr       (eq_llr_sinr),
-      .m_axi_awid        (m_axi_awid),
-      .m_axi_awaddr      (m_axi_awaddr),
-      .m_axi_awlen       (m_axi_awlen),
-      .m_axi_awsize      (m_axi_awsize),
-      .m_axi_awburst     (m_axi_awburst),
-      .m_axi_awlock      (m_axi_awlock),
-      .m_axi_awcache     (m_axi_awcache),
-      .m_axi_awprot      (m_axi_awprot),
-      .m_axi_awvalid     (m_axi_awvalid),
-      .m_axi_awready     (m_axi_awready),
-      .m_axi_wdata       (m_axi_wdata),
-      .m_axi_wstrb       (m_axi_wstrb),
-      .m_axi_wlast       (m_axi_wlast),
-      .m_axi_wvalid      (m_axi_wvalid),
-      .m_axi_wready      (m_axi_wready),
-      .m_axi_bid         (m_axi_bid),
-      .m_axi_bresp       (m_axi_bresp),
-      .m_axi_bvalid      (m_axi_bvalid),
-      .m_axi_bready      (m_axi_bready),
-      .m_axi_arid        (m_axi_arid),
-      .m_axi_araddr      (m_axi_araddr),
-      .m_axi_arlen       (m_axi_arlen),
-      .m_axi_arsize      (m_axi_arsize),
-      .m_axi_arburst     (m_axi_arburst),
-      .m_axi_arlock      (m_axi_arlock),
-      .m_axi_arcache     (m_axi_arcache),
-      .m_axi_arprot      (m_axi_arprot),
-      .m_axi_arvalid     (m_axi_arvalid),
-      .m_axi_arready     (m_axi_arready),
-      .m_axi_rid         (m_axi_rid),
-      .m_axi_rdata       (m_axi_rdata),
-      .m_axi_rresp       (m_axi_rresp),
-      .m_axi_rlast       (m_axi_rlast),
-      .m_axi_rvalid      (m_axi_rvalid),
-      .m_axi_rready      (m_axi_rready),
-      .gate_en_dma       (gate_en_dma)
+      .pclk                     (pclk),
+      .presetn                  (presetn),
+      .s_apb_paddr              (s_apb_paddr),
+      .s_apb_psel               (s_apb_psel),
+      .s_apb_penable            (s_apb_penable),
+      .s_apb_pwrite             (s_apb_pwrite),
+      .s_apb_pwdata             (s_apb_pwdata),
+      .s_apb_pstrb              (s_apb_pstrb),
+      .s_apb_pprot              (s_apb_pprot),
+      .s_apb_prdata             (s_apb_prdata),
+      .s_apb_pready             (s_apb_pready),
+      .s_apb_pslverr            (s_apb_pslverr),
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .scan_enable              (scan_enable),
+      .irq                      (irq),
+      .rf_gain                  (rf_gain),
+      .rf_ant_en                (rf_ant_en),
+      .pm_ant_request           (pm_ant_request),
+      .pm_ant_active            (pm_ant_active),
+      .cp_ant_hold              (cp_ant_hold),
+      .cp_sym_start             (cp_sym_start),
+      .frame_enable             (frame_enable),
+      .tfit_snr_valid           (tfit_snr_valid),
+      .tfit_snr_ant             (tfit_snr_ant),
+      .tfit_snr_signal          (tfit_snr_signal),
+      .tfit_snr_resid           (tfit_snr_resid),
+      .tbl_req_valid            (tbl_req_valid),
+      .tbl_req_write            (tbl_req_write),
+      .tbl_req_bank             (tbl_req_bank),
+      .tbl_req_id               (tbl_req_id),
+      .tbl_req_addr             (tbl_req_addr),
+      .tbl_req_wdata            (tbl_req_wdata),
+      .tbl_rsp_valid            (tbl_rsp_valid),
+      .tbl_rsp_rdata            (tbl_rsp_rdata),
+      .cfg_fe_dc_enable         (cfg_fe_dc_enable),
+      .cfg_fe_dc_shift          (cfg_fe_dc_shift),
+      .cfg_fe_power_log2        (cfg_fe_power_log2),
+      .cfg_fe_nco_freq          (cfg_fe_nco_freq),
+      .sts_fe_power             (sts_fe_power),
+      .sts_fe_dc                (sts_fe_dc),
+      .sts_fe_accepted          (sts_fe_accepted),
+      .sts_fe_index             (sts_fe_index),
+      .sts_fe_freq              (sts_fe_freq),
+      .sts_fe_phase             (sts_fe_phase),
+      .sts_fe_running           (sts_fe_running),
+      .sts_fe_joining           (sts_fe_joining),
+      .sts_fe_powered           (sts_fe_powered),
+      .cfg_sync_framing_en      (cfg_sync_framing_en),
+      .cfg_sync_track_en        (cfg_sync_track_en),
+      .cfg_sync_cp_shift        (cfg_sync_cp_shift),
+      .cfg_sync_cp_metric_shift (cfg_sync_cp_metric_shift),
+      .cfg_sync_xc_shift        (cfg_sync_xc_shift),
+      .cfg_sync_ant_mask        (cfg_sync_ant_mask),
+      .cfg_sync_cp_window       (cfg_sync_cp_window),
+      .cfg_sync_cp_thresh       (cfg_sync_cp_thresh),
+      .cfg_sync_xc_start        (cfg_sync_xc_start),
+      .cfg_sync_xc_window       (cfg_sync_xc_window),
+      .cfg_sync_xc_thresh       (cfg_sync_xc_thresh),
+      .cfg_sync_frame_timeout   (cfg_sync_frame_timeout),
+      .cfg_sync_track_cp_window (cfg_sync_track_cp_window),
+      .cfg_sync_track_xc_window (cfg_sync_track_xc_window),
+      .cfg_sync_freq_p          (cfg_sync_freq_p),
+      .cfg_sync_freq_i          (cfg_sync_freq_i),
+      .cfg_sync_step_limit      (cfg_sync_step_limit),
+      .cfg_sync_track_lost      (cfg_sync_track_lost),
+      .sts_sync_state           (sts_sync_state),
+      .sts_sync_attempts        (sts_sync_attempts),
+      .sts_sync_cp_peak         (sts_sync_cp_peak),
+      .sts_sync_cp_magnitude    (sts_sync_cp_magnitude),
+      .sts_sync_cp_angle        (sts_sync_cp_angle),
+      .sts_sync_xc_peak         (sts_sync_xc_peak),
+      .sts_sync_xc_metric       (sts_sync_xc_metric),
+      .sts_sync_xc_energy       (sts_sync_xc_energy),
+      .sts_sync_coarse_angle    (sts_sync_coarse_angle),
+      .sts_sync_integer_offset  (sts_sync_integer_offset),
+      .sts_sync_correction      (sts_sync_correction),
+      .sts_sync_start           (sts_sync_start),
+      .sts_sync_track_time      (sts_sync_track_time),
+      .sts_sync_track_count     (sts_sync_track_count),
+      .sts_sync_track_freq      (sts_sync_track_freq),
+      .sts_sync_track_symbol    (sts_sync_track_symbol),
+      .sts_sync_track_xc        (sts_sync_track_xc),
+      .sts_cp_framing           (sts_cp_framing),
+      .sts_cp_window_open       (sts_cp_window_open),
+      .sts_cp_queue_level       (sts_cp_queue_level),
+      .sts_cp_late_starts       (sts_cp_late_starts),
+      .sts_cp_dropped           (sts_cp_dropped),
+      .sts_cp_lost              (sts_cp_lost),
+      .sts_cp_windows           (sts_cp_windows),
+      .sts_cp_markers           (sts_cp_markers),
+      .sts_fft_frames           (sts_fft_frames),
+      .sts_fft_clips            (sts_fft_clips),
+      .sts_fft_markers          (sts_fft_markers),
+      .sts_fft_slots            (sts_fft_slots),
+      .sts_fft_waits            (sts_fft_waits),
+      .sts_map_rebuf_wr_ptr     (sts_map_rebuf_wr_ptr),
+      .sts_map_slots_used       (sts_map_slots_used),
+      .sts_map_next_slot        (sts_map_next_slot),
+      .sts_map_pilots_used      (sts_map_pilots_used),
+      .sts_map_frames           (sts_map_frames),
+      .sts_map_drops            (sts_map_drops),
+      .sts_ls_pilots            (sts_ls_pilots),
+      .sts_ls_cpes              (sts_ls_cpes),
+      .sts_ls_waiting           (sts_ls_waiting),
+      .sts_tfit_fitted          (sts_tfit_fitted),
+      .sts_tfit_slot_waits      (sts_tfit_slot_waits),
+      .sts_tfit_queue_overflow  (sts_tfit_queue_overflow),
+      .sts_tfit_queue_level     (sts_tfit_queue_level),
+      .sts_ffit_symbols         (sts_ffit_symbols),
+      .sts_ffit_erased          (sts_ffit_erased),
+      .sts_ffit_ml_passes       (sts_ffit_ml_passes),
+      .sts_ffit_ml_drops        (sts_ffit_ml_drops),
+      .sts_ffit_ml_owned        (sts_ffit_ml_owned),
+      .sts_ffit_ml_noise        (sts_ffit_ml_noise),
+      .cfg_eq_rank_log2         (cfg_eq_rank_log2),
+      .cfg_eq_rank_own          (cfg_eq_rank_own),
+      .sts_eq_res               (sts_eq_res),
+      .sts_llr_beats            (sts_llr_beats),
+      .sts_llr_packets          (sts_llr_packets),
+      .unit_events              (unit_events),
+      .gate_en                  (gate_en),
+      .cp_frame_req             (cp_frame_req),
+      .ctl_frame_ack            (ctl_frame_ack),
+      .ctl_frame_ok             (ctl_frame_ok),
+      .act_tmpl                 (act_tmpl),
+      .act_num_symbols          (act_num_symbols),
+      .act_continue             (act_continue),
+      .sched_rd_en              (sched_rd_en),
+      .sched_rd_bank            (sched_rd_bank),
+      .sched_rd_addr            (sched_rd_addr),
+      .sched_rd_data            (sched_rd_data),
+      .desc_capture_valid       (desc_capture_valid),
+      .desc_capture_bank        (desc_capture_bank),
+      .retire_valid             (retire_valid),
+      .retire_bank              (retire_bank),
+      .srch_fft_log2            (srch_fft_log2),
+      .srch_guard               (srch_guard),
+      .srch_bank                (srch_bank),
+      .srch_frame_offset        (srch_frame_offset),
+      .srch_seq_len             (srch_seq_len),
+      .chk_bank                 (chk_bank),
+      .chk_cluster_size         (chk_cluster_size),
+      .map_chk_ok               (layout_chk_ok),
+      .ffit_eq_valid            (ffit_eq_valid),
+      .eq_ffit_ready            (eq_ffit_ready),
+      .ffit_eq_sos              (ffit_eq_sos),
+      .ffit_eq_eos              (ffit_eq_eos),
+      .ffit_eq_marker           (ffit_eq_marker),
+      .ffit_eq_desc             (ffit_eq_desc),
+      .ffit_eq_cluster          (ffit_eq_cluster),
+      .ffit_eq_soc              (ffit_eq_soc),
+      .ffit_eq_erase            (ffit_eq_erase),
+      .ffit_eq_noise            (ffit_eq_noise),
+      .ffit_eq_h                (ffit_eq_h),
+      .eq_llr_valid             (eq_llr_valid),
+      .llr_eq_ready             (llr_eq_ready),
+      .eq_llr_sos               (eq_llr_sos),
+      .eq_llr_eos               (eq_llr_eos),
+      .eq_llr_marker            (eq_llr_marker),
+      .eq_llr_desc              (eq_llr_desc),
+      .eq_llr_cluster           (eq_llr_cluster),
+      .eq_llr_soc               (eq_llr_soc),
+      .eq_llr_eoc               (eq_llr_eoc),
+      .eq_llr_erase             (eq_llr_erase),
+      .eq_llr_sinr              (eq_llr_sinr),
+      .m_axi_awid               (m_axi_awid),
+      .m_axi_awaddr             (m_axi_awaddr),
+      .m_axi_awlen              (m_axi_awlen),
+      .m_axi_awsize             (m_axi_awsize),
+      .m_axi_awburst            (m_axi_awburst),
+      .m_axi_awlock             (m_axi_awlock),
+      .m_axi_awcache            (m_axi_awcache),
+      .m_axi_awprot             (m_axi_awprot),
+      .m_axi_awvalid            (m_axi_awvalid),
+      .m_axi_awready            (m_axi_awready),
+      .m_axi_wdata              (m_axi_wdata),
+      .m_axi_wstrb              (m_axi_wstrb),
+      .m_axi_wlast              (m_axi_wlast),
+      .m_axi_wvalid             (m_axi_wvalid),
+      .m_axi_wready             (m_axi_wready),
+      .m_axi_bid                (m_axi_bid),
+      .m_axi_bresp              (m_axi_bresp),
+      .m_axi_bvalid             (m_axi_bvalid),
+      .m_axi_bready             (m_axi_bready),
+      .m_axi_arid               (m_axi_arid),
+      .m_axi_araddr             (m_axi_araddr),
+      .m_axi_arlen              (m_axi_arlen),
+      .m_axi_arsize             (m_axi_arsize),
+      .m_axi_arburst            (m_axi_arburst),
+      .m_axi_arlock             (m_axi_arlock),
+      .m_axi_arcache            (m_axi_arcache),
+      .m_axi_arprot             (m_axi_arprot),
+      .m_axi_arvalid            (m_axi_arvalid),
+      .m_axi_arready            (m_axi_arready),
+      .m_axi_rid                (m_axi_rid),
+      .m_axi_rdata              (m_axi_rdata),
+      .m_axi_rresp              (m_axi_rresp),
+      .m_axi_rlast              (m_axi_rlast),
+      .m_axi_rvalid             (m_axi_rvalid),
+      .m_axi_rready             (m_axi_rready),
+      .gate_en_dma              (gate_en_dma)
   );
 
   mrx_fe #(
@@ -526,8 +655,19 @@ module mrx_top #(
       .clk              (clk),
       .rst_n            (rst_n),
       .scan_enable      (scan_enable),
-      .cfg              (cfg_fe),
-      .sts              (sts_fe),
+      .cfg_dc_enable    (cfg_fe_dc_enable),
+      .cfg_dc_shift     (cfg_fe_dc_shift),
+      .cfg_power_log2   (cfg_fe_power_log2),
+      .cfg_nco_freq     (cfg_fe_nco_freq),
+      .sts_power        (sts_fe_power),
+      .sts_dc           (sts_fe_dc),
+      .sts_accepted     (sts_fe_accepted),
+      .sts_index        (sts_fe_index),
+      .sts_freq         (sts_fe_freq),
+      .sts_phase        (sts_fe_phase),
+      .sts_running      (sts_fe_running),
+      .sts_joining      (sts_fe_joining),
+      .sts_powered      (sts_fe_powered),
       .events           (events_fe),
       .gate_en          (gate_en_fe),
       .s_axis_ant_tdata (s_axis_ant_tdata),
@@ -550,8 +690,41 @@ module mrx_top #(
       .clk              (clk),
       .rst_n            (rst_n),
       .scan_enable      (scan_enable),
-      .cfg              (cfg_sync),
-      .sts              (sts_sync),
+      .cfg_framing_en   (cfg_sync_framing_en),
+      .cfg_track_en     (cfg_sync_track_en),
+      .cfg_cp_shift     (cfg_sync_cp_shift),
+      .cfg_cp_metric_shift(cfg_sync_cp_metric_shift),
+      .cfg_xc_shift     (cfg_sync_xc_shift),
+      .cfg_ant_mask     (cfg_sync_ant_mask),
+      .cfg_cp_window    (cfg_sync_cp_window),
+      .cfg_cp_thresh    (cfg_sync_cp_thresh),
+      .cfg_xc_start     (cfg_sync_xc_start),
+      .cfg_xc_window    (cfg_sync_xc_window),
+      .cfg_xc_thresh    (cfg_sync_xc_thresh),
+      .cfg_frame_timeout(cfg_sync_frame_timeout),
+      .cfg_track_cp_window(cfg_sync_track_cp_window),
+      .cfg_track_xc_window(cfg_sync_track_xc_window),
+      .cfg_freq_p       (cfg_sync_freq_p),
+      .cfg_freq_i       (cfg_sync_freq_i),
+      .cfg_step_limit   (cfg_sync_step_limit),
+      .cfg_track_lost   (cfg_sync_track_lost),
+      .sts_state        (sts_sync_state),
+      .sts_attempts     (sts_sync_attempts),
+      .sts_cp_peak      (sts_sync_cp_peak),
+      .sts_cp_magnitude (sts_sync_cp_magnitude),
+      .sts_cp_angle     (sts_sync_cp_angle),
+      .sts_xc_peak      (sts_sync_xc_peak),
+      .sts_xc_metric    (sts_sync_xc_metric),
+      .sts_xc_energy    (sts_sync_xc_energy),
+      .sts_coarse_angle (sts_sync_coarse_angle),
+      .sts_integer_offset(sts_sync_integer_offset),
+      .sts_correction   (sts_sync_correction),
+      .sts_start        (sts_sync_start),
+      .sts_track_time   (sts_sync_track_time),
+      .sts_track_count  (sts_sync_track_count),
+      .sts_track_freq   (sts_sync_track_freq),
+      .sts_track_symbol (sts_sync_track_symbol),
+      .sts_track_xc     (sts_sync_track_xc),
       .events           (events_sync),
       .gate_en          (gate_en_sync),
       .tbl_req_valid    (tbl_req_valid),
@@ -590,8 +763,14 @@ module mrx_top #(
       .clk               (clk),
       .rst_n             (rst_n),
       .scan_enable       (scan_enable),
-      .cfg               (cfg_cp),
-      .sts               (sts_cp),
+      .sts_framing       (sts_cp_framing),
+      .sts_window_open   (sts_cp_window_open),
+      .sts_queue_level   (sts_cp_queue_level),
+      .sts_late_starts   (sts_cp_late_starts),
+      .sts_dropped       (sts_cp_dropped),
+      .sts_lost          (sts_cp_lost),
+      .sts_windows       (sts_cp_windows),
+      .sts_markers       (sts_cp_markers),
       .events            (events_cp),
       .gate_en           (gate_en_cp),
       .fe_valid          (fe_valid),
@@ -637,8 +816,11 @@ module mrx_top #(
       .clk            (clk),
       .rst_n          (rst_n),
       .scan_enable    (scan_enable),
-      .cfg            (cfg_fft),
-      .sts            (sts_fft),
+      .sts_frames     (sts_fft_frames),
+      .sts_clips      (sts_fft_clips),
+      .sts_markers    (sts_fft_markers),
+      .sts_slots      (sts_fft_slots),
+      .sts_waits      (sts_fft_waits),
       .events         (events_fft),
       .gate_en        (gate_en_fft),
       .cp_fft_valid   (cp_fft_valid),
@@ -675,8 +857,12 @@ module mrx_top #(
       .clk              (clk),
       .rst_n            (rst_n),
       .scan_enable      (scan_enable),
-      .cfg              (cfg_map),
-      .sts              (sts_map),
+      .sts_rebuf_wr_ptr (sts_map_rebuf_wr_ptr),
+      .sts_slots_used   (sts_map_slots_used),
+      .sts_next_slot    (sts_map_next_slot),
+      .sts_pilots_used  (sts_map_pilots_used),
+      .sts_frames       (sts_map_frames),
+      .sts_drops        (sts_map_drops),
       .events           (events_map),
       .gate_en          (gate_en_map),
       .tbl_req_valid    (tbl_req_valid),
@@ -730,8 +916,9 @@ module mrx_top #(
       .clk                 (clk),
       .rst_n               (rst_n),
       .scan_enable         (scan_enable),
-      .cfg                 (cfg_ls),
-      .sts                 (sts_ls),
+      .sts_pilots          (sts_ls_pilots),
+      .sts_cpes            (sts_ls_cpes),
+      .sts_waiting         (sts_ls_waiting),
       .events              (events_ls),
       .gate_en             (gate_en_ls),
       .map_ls_valid        (map_ls_valid),
@@ -789,8 +976,10 @@ module mrx_top #(
       .clk                 (clk),
       .rst_n               (rst_n),
       .scan_enable         (scan_enable),
-      .cfg                 (cfg_tfit),
-      .sts                 (sts_tfit),
+      .sts_fitted          (sts_tfit_fitted),
+      .sts_slot_waits      (sts_tfit_slot_waits),
+      .sts_queue_overflow  (sts_tfit_queue_overflow),
+      .sts_queue_level     (sts_tfit_queue_level),
       .events              (events_tfit),
       .gate_en             (gate_en_tfit),
       .tbl_req_valid       (tbl_req_valid),
@@ -848,8 +1037,12 @@ module mrx_top #(
       .clk               (clk),
       .rst_n             (rst_n),
       .scan_enable       (scan_enable),
-      .cfg               (cfg_ffit),
-      .sts               (sts_ffit),
+      .sts_symbols       (sts_ffit_symbols),
+      .sts_erased        (sts_ffit_erased),
+      .sts_ml_passes     (sts_ffit_ml_passes),
+      .sts_ml_drops      (sts_ffit_ml_drops),
+      .sts_ml_owned      (sts_ffit_ml_owned),
+      .sts_ml_noise      (sts_ffit_ml_noise),
       .events            (events_ffit),
       .gate_en           (gate_en_ffit),
       .tbl_req_valid     (tbl_req_valid),
@@ -910,8 +1103,9 @@ module mrx_top #(
       .clk              (clk),
       .rst_n            (rst_n),
       .scan_enable      (scan_enable),
-      .cfg              (cfg_eq),
-      .sts              (sts_eq),
+      .cfg_rank_log2    (cfg_eq_rank_log2),
+      .cfg_rank_own     (cfg_eq_rank_own),
+      .sts_res          (sts_eq_res),
       .events           (events_eq),
       .gate_en          (gate_en_eq),
       .ffit_eq_valid    (ffit_eq_valid),
@@ -955,8 +1149,8 @@ module mrx_top #(
       .clk              (clk),
       .rst_n            (rst_n),
       .scan_enable      (scan_enable),
-      .cfg              (cfg_llr),
-      .sts              (sts_llr),
+      .sts_beats        (sts_llr_beats),
+      .sts_packets      (sts_llr_packets),
       .events           (events_llr),
       .gate_en          (gate_en_llr),
       .eq_llr_valid     (eq_llr_valid),

@@ -7,7 +7,9 @@
 module mrx_fe_axis_harness (
     input wire                         clk,
     input wire                         rst_request,
-    input wire [`MRX_CFG_WORDS*32-1:0] cfg,
+    input wire [  `MRX_FE_DC_SHIFT_W-1:0] cfg_dc_shift,
+    input wire [`MRX_FE_POWER_LOG2_W-1:0] cfg_power_log2,
+    input wire [     `MRX_NCO_FREQ_W-1:0] cfg_nco_freq,
     input wire                         scan_enable,
     input wire [                  1:0] payload,
     input wire [                  1:0] s_axis_ant_tvalid,
@@ -34,7 +36,6 @@ module mrx_fe_axis_harness (
   // shows loss, duplication and reordering as well as the full word would.
   // DC removal is held off, which makes a lane pass its samples unchanged.
   wire [63:0] s_axis_ant_tdata = {31'd0, payload[1], 31'd0, payload[0]};
-  wire [`MRX_CFG_WORDS*32-1:0] cfg_dc_off = {cfg[`MRX_CFG_WORDS*32-1:1], 1'b0};
 
   /* verilator lint_off PINCONNECTEMPTY */
   mrx_fe #(
@@ -43,8 +44,19 @@ module mrx_fe_axis_harness (
       .clk              (clk),
       .rst_n            (rst_n),
       .scan_enable      (scan_enable),
-      .cfg              (cfg_dc_off),
-      .sts              (),
+      .cfg_dc_enable    (1'b0),
+      .cfg_dc_shift     (cfg_dc_shift),
+      .cfg_power_log2   (cfg_power_log2),
+      .cfg_nco_freq     (cfg_nco_freq),
+      .sts_power        (),
+      .sts_dc           (),
+      .sts_accepted     (),
+      .sts_index        (),
+      .sts_freq         (),
+      .sts_phase        (),
+      .sts_running      (),
+      .sts_joining      (),
+      .sts_powered      (),
       .events           (),
       .gate_en          (),
       .s_axis_ant_tdata (s_axis_ant_tdata),
@@ -72,7 +84,6 @@ module mrx_fe_axis_props #(
 ) (
     input wire                         clk,
     input wire                         rst_n,
-    input wire [`MRX_CFG_WORDS*32-1:0] cfg,
     input wire [       32*NUM_ANT-1:0] s_axis_ant_tdata,
     input wire [          NUM_ANT-1:0] s_axis_ant_tvalid,
     input wire [          NUM_ANT-1:0] s_axis_ant_tready,

@@ -106,7 +106,6 @@ class Bench:
         d.pm_ant_request.value = self.pm
         d.fft_cp_ready.value = 0
         d.scan_enable.value = 0
-        d.cfg.value = 0
 
     async def start(self):
         self.idle()
@@ -265,7 +264,7 @@ class Bench:
         raise AssertionError("watchdog: cycle bound reached")
 
     def drained(self):
-        return int(self.dut.cp_fft_valid.value) == 0 and int(self.dut.sts.value) >> 8 & 0xFF == 0
+        return int(self.dut.cp_fft_valid.value) == 0 and int(self.dut.sts_queue_level.value) == 0
 
     def monitor(self):
         d = self.dut
@@ -517,7 +516,7 @@ async def test_overflow_drop(dut):
     exp, _, _ = await run_chain(b, [f])
     markers = check_items(b, exp, allow_drops=True)
     assert markers >= 1, "the stall must overflow the window FIFO"
-    assert int(dut.sts.value) >> 64 & 0xFFFF == markers
+    assert int(dut.sts_dropped.value) == markers
 
 
 @cocotb.test()
@@ -591,7 +590,7 @@ async def test_late_and_rejected_start(dut):
     b.queue_samples(200)
     await b.run(20000)
     assert b.frame_reqs == 0 and not b.items
-    assert int(dut.sts.value) >> 32 & 0xFFFF == 1
+    assert int(dut.sts_late_starts.value) == 1
     b.ctl_ok = False
     b.start_frame(b.index + 5, b.index + 60)
     b.queue_samples(200)
@@ -610,7 +609,7 @@ async def test_late_and_rejected_start(dut):
     b.queue_samples(200)
     await b.run(20000)
     assert b.frame_acks == acks + 1, "the late start must have been accepted"
-    assert int(dut.sts.value) >> 32 & 0xFFFF == 2
+    assert int(dut.sts_late_starts.value) == 2
     assert b.frame_end_events == 2, "an accepted start that passed raises FRAME_END"
     assert int(dut.cp_framing.value) == 0
 
@@ -750,13 +749,12 @@ async def test_queue_full_lost(dut):
         seen.append(sym)
 
     lost = len(exp) - len(seen)
-    sts = int(dut.sts.value)
     assert lost >= 1, "the stall must fill the window queue"
     assert len(b.captures) == len(seen), (
         f"{len(b.captures)} captures but {len(seen)} symbols reached the FFT link"
     )
-    assert sts >> 96 & 0xFFFF == lost, "STS3 counts the lost symbols"
-    assert sts >> 64 & 0xFFFF == markers, "STS2 counts the overflow drops"
+    assert int(dut.sts_lost.value) == lost, "STS3 counts the lost symbols"
+    assert int(dut.sts_dropped.value) == markers, "STS2 counts the overflow drops"
     assert b.events == markers + lost, "one CP_DROP per dropped or lost symbol"
 
 
@@ -802,7 +800,7 @@ async def test_lane_stops(dut):
     markers = [get_field(d, "SYMBOL") for kind, d, _, _, _ in b.items if kind == "marker"]
     assert set(markers) == plan["dropped"], f"markers for symbols {markers}"
     check_items(b, exp, allow_drops=True)
-    assert int(dut.sts.value) >> 64 & 0xFFFF == len(plan["dropped"])
+    assert int(dut.sts_dropped.value) == len(plan["dropped"])
 
 
 @cocotb.test()

@@ -118,6 +118,9 @@ class RegisterModel:
             for word in range(regmap.UNIT_WORDS):
                 base = regmap.UNIT_BASE + regmap.UNIT_STRIDE * unit + 4 * word
                 mask = regmap.UNIT_CFG_MASKS.get((regmap.UNITS[unit], word), 0)
+                if (regmap.UNITS[unit], word) == ("SYNC", 0):
+                    # ANT_MASK has no bit for an absent antenna
+                    mask &= ~(((1 << (4 - num_ant)) - 1) << (16 + num_ant))
                 self.regs[base + regmap.UNIT_CFG_OFFSET] = {
                     "name": f"CFG{unit}_{word}", "access": "RW", "mask": mask, "value": 0}
                 self.regs[base + regmap.UNIT_STS_OFFSET] = {

@@ -47,6 +47,59 @@ SCHED_ID = 0x00
 
 UNITS = ["fe", "sync", "cp", "fft", "map", "ls", "tfit", "ffit", "eq", "llr"]
 
+# Unit control and status fields as (port, unit, word, lowest bit), placed as
+# the unit sections place them. A per-antenna port covers word + a for
+# antenna a.
+CFG_FIELDS = [
+    ("cfg_fe_dc_enable", 0, 0, 0), ("cfg_fe_dc_shift", 0, 0, 4), ("cfg_fe_power_log2", 0, 0, 8),
+    ("cfg_fe_nco_freq", 0, 1, 0),
+    ("cfg_sync_framing_en", 1, 0, 0), ("cfg_sync_track_en", 1, 0, 1), ("cfg_sync_cp_shift", 1, 0, 4),
+    ("cfg_sync_cp_metric_shift", 1, 0, 8), ("cfg_sync_xc_shift", 1, 0, 12), ("cfg_sync_ant_mask", 1, 0, 16),
+    ("cfg_sync_cp_window", 1, 1, 0), ("cfg_sync_cp_thresh", 1, 2, 0), ("cfg_sync_xc_start", 1, 3, 0),
+    ("cfg_sync_xc_window", 1, 4, 0), ("cfg_sync_xc_thresh", 1, 5, 0), ("cfg_sync_frame_timeout", 1, 6, 0),
+    ("cfg_sync_track_cp_window", 1, 8, 0), ("cfg_sync_track_xc_window", 1, 9, 0), ("cfg_sync_freq_p", 1, 10, 0),
+    ("cfg_sync_freq_i", 1, 10, 4), ("cfg_sync_step_limit", 1, 10, 8), ("cfg_sync_track_lost", 1, 11, 0),
+    ("cfg_eq_rank_log2", 8, 0, 0), ("cfg_eq_rank_own", 8, 0, 4),
+]
+STS_FIELDS = [
+    ("sts_fe_power", 0, 0, 0), ("sts_fe_dc", 0, 4, 0), ("sts_fe_accepted", 0, 8, 0), ("sts_fe_index", 0, 12, 0),
+    ("sts_fe_freq", 0, 13, 0), ("sts_fe_phase", 0, 14, 0), ("sts_fe_running", 0, 15, 0),
+    ("sts_fe_joining", 0, 15, 4), ("sts_fe_powered", 0, 15, 8),
+    ("sts_sync_state", 1, 0, 0), ("sts_sync_attempts", 1, 0, 16), ("sts_sync_cp_peak", 1, 1, 0),
+    ("sts_sync_cp_magnitude", 1, 2, 0), ("sts_sync_cp_angle", 1, 2, 16), ("sts_sync_xc_peak", 1, 3, 0),
+    ("sts_sync_xc_metric", 1, 4, 0), ("sts_sync_xc_energy", 1, 5, 0), ("sts_sync_coarse_angle", 1, 6, 0),
+    ("sts_sync_integer_offset", 1, 6, 16), ("sts_sync_correction", 1, 7, 0), ("sts_sync_start", 1, 8, 0),
+    ("sts_sync_track_time", 1, 9, 0), ("sts_sync_track_count", 1, 10, 0), ("sts_sync_track_freq", 1, 11, 0),
+    ("sts_sync_track_symbol", 1, 12, 0), ("sts_sync_track_xc", 1, 13, 0),
+    ("sts_cp_framing", 2, 0, 0), ("sts_cp_window_open", 2, 0, 1), ("sts_cp_queue_level", 2, 0, 8),
+    ("sts_cp_late_starts", 2, 1, 0), ("sts_cp_dropped", 2, 2, 0), ("sts_cp_lost", 2, 3, 0),
+    ("sts_cp_windows", 2, 4, 0), ("sts_cp_markers", 2, 5, 0),
+    ("sts_fft_frames", 3, 0, 0), ("sts_fft_clips", 3, 1, 0), ("sts_fft_markers", 3, 2, 0),
+    ("sts_fft_slots", 3, 3, 0), ("sts_fft_waits", 3, 4, 0),
+    ("sts_map_rebuf_wr_ptr", 4, 0, 0), ("sts_map_slots_used", 4, 1, 0), ("sts_map_next_slot", 4, 1, 16),
+    ("sts_map_pilots_used", 4, 2, 0), ("sts_map_frames", 4, 3, 0), ("sts_map_drops", 4, 4, 0),
+    ("sts_ls_pilots", 5, 0, 0), ("sts_ls_cpes", 5, 1, 0), ("sts_ls_waiting", 5, 2, 0),
+    ("sts_tfit_fitted", 6, 0, 0), ("sts_tfit_slot_waits", 6, 1, 0), ("sts_tfit_queue_overflow", 6, 2, 0),
+    ("sts_tfit_queue_level", 6, 2, 8),
+    ("sts_ffit_symbols", 7, 0, 0), ("sts_ffit_erased", 7, 1, 0), ("sts_ffit_ml_passes", 7, 2, 0),
+    ("sts_ffit_ml_drops", 7, 3, 0), ("sts_ffit_ml_owned", 7, 4, 0), ("sts_ffit_ml_noise", 7, 5, 0),
+    ("sts_eq_res", 8, 0, 0),
+    ("sts_llr_beats", 9, 0, 0), ("sts_llr_packets", 9, 1, 0),
+]
+PER_ANTENNA = ("sts_fe_power", "sts_fe_dc", "sts_fe_accepted")
+
+
+def status_words(values, num_ant):
+    """Status words as the register map shows the port values, by (unit, word)."""
+    words = {}
+    for name, unit, word, low in STS_FIELDS:
+        if name in PER_ANTENNA:
+            for ant in range(num_ant):
+                words[(unit, word + ant)] = (values[name] >> (32 * ant)) & 0xFFFFFFFF
+        else:
+            words[(unit, word)] = words.get((unit, word), 0) | values[name] << low
+    return words
+
 
 def params():
     return tuple(int(x) for x in os.environ["MRX_CTL_PARAMS"].split(","))
@@ -89,13 +142,13 @@ class Env:
             "tbl_rsp_valid", "tbl_rsp_rdata", "cp_ant_hold", "cp_sym_start", "tfit_snr_valid",
             "tfit_snr_ant", "tfit_snr_signal", "tfit_snr_resid")}
         idle["map_chk_ok"] = 1
-        for index, unit in enumerate(UNITS):
-            words = [self.rng.getrandbits(32) for _ in range(16)]
-            if unit == "fe":
+        for name, _, _, _ in STS_FIELDS:
+            value = self.rng.getrandbits(len(getattr(dut, name)))
+            if name == "sts_fe_power":
                 # POWER words are below 2^31
-                words[:4] = [w >> 1 for w in words[:4]]
-            self.sts[index] = words
-            idle[f"sts_{unit}"] = sum(w << (32 * i) for i, w in enumerate(words))
+                value &= sum(0x7FFFFFFF << (32 * ant) for ant in range(self.num_ant))
+            self.sts[name] = value
+            idle[name] = value
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.pclk, seednum=1)
         self.apb.return_int = True
         self.apb.log.setLevel(logging.WARNING)
@@ -119,10 +172,11 @@ class Env:
     def reset_model(self):
         self.model = RegisterModel(*params())
         self.sched = {0: [0] * 256, 1: [0] * 256}
-        for unit, words in self.sts.items():
-            for word, value in enumerate(words):
-                addr = regmap.UNIT_BASE + regmap.UNIT_STRIDE * unit + regmap.UNIT_STS_OFFSET
-                self.model.regs[addr + 4 * word]["value"] = value
+        words = status_words(self.sts, self.num_ant)
+        for unit in range(len(UNITS)):
+            for word in range(regmap.UNIT_WORDS):
+                addr = regmap.UNIT_BASE + regmap.UNIT_STRIDE * unit + regmap.UNIT_STS_OFFSET + 4 * word
+                self.model.regs[addr]["value"] = words.get((unit, word), 0)
 
     async def responder(self):
         """Tiny table owner for a few ids, answering after a random delay."""
@@ -239,12 +293,11 @@ async def test_register_read_write(dut):
     for addr in sorted(addrs):
         await env.check_read(addr)
 
-    # Unit words reach their ports
-    for index, unit in enumerate(UNITS):
-        port = int(getattr(dut, f"cfg_{unit}").value)
-        for word in range(16):
-            addr = regmap.UNIT_BASE + regmap.UNIT_STRIDE * index + 4 * word
-            assert (port >> (32 * word)) & 0xFFFFFFFF == model.read(addr), f"cfg_{unit}[{word}]"
+    # Unit fields reach their ports
+    for name, unit, word, low in CFG_FIELDS:
+        port = getattr(dut, name)
+        addr = regmap.UNIT_BASE + regmap.UNIT_STRIDE * unit + 4 * word
+        assert int(port.value) == (model.read(addr) >> low) & ((1 << len(port)) - 1), name
     await ClockCycles(dut.clk, 3)
     assert int(dut.rf_gain.value) == model.read(0x030)
     assert int(dut.rf_ant_en.value) == model.read(0x034) & model.read(0x038)
@@ -1139,14 +1192,12 @@ async def test_sched_after_core_reset(dut):
 # ----------------------------------------------------------------------------
 # Power manager
 # ----------------------------------------------------------------------------
-FE_UNIT = 0
-
-
 def set_powers(env, powers):
-    words = list(env.sts[FE_UNIT])
-    words[:len(powers)] = powers
-    env.sts[FE_UNIT] = words
-    env.dut.sts_fe.value = sum(w << (32 * i) for i, w in enumerate(words))
+    value = env.sts["sts_fe_power"]
+    for ant, power in enumerate(powers):
+        value = (value & ~(0xFFFFFFFF << (32 * ant))) | power << (32 * ant)
+    env.sts["sts_fe_power"] = value
+    env.dut.sts_fe_power.value = value
 
 
 @cocotb.test()

@@ -12,7 +12,8 @@ module mrx_eq_llr_tb #(
     input  wire                            clk,
     input  wire                            rst_n,
     input  wire                            scan_enable,
-    input  wire [               16*32-1:0] cfg,
+    input  wire [ `MRX_EQ_RANK_LOG2_W-1:0] cfg_rank_log2,
+    input  wire                            cfg_rank_own,
     output wire [                    31:0] events,
     input  wire                            ffit_eq_valid,
     output wire                            eq_ffit_ready,
@@ -57,8 +58,6 @@ module mrx_eq_llr_tb #(
   wire                    eq_llr_erase;
   wire [32*NUM_LAYER-1:0] eq_llr_symbol;
   wire [16*NUM_LAYER-1:0] eq_llr_sinr;
-  wire [       16*32-1:0] eq_sts;
-  wire [       16*32-1:0] llr_sts;
   wire [            31:0] eq_events;
   wire [            31:0] llr_events;
   wire [             0:0] eq_gate_en;
@@ -72,8 +71,9 @@ module mrx_eq_llr_tb #(
       .clk              (clk),
       .rst_n            (rst_n),
       .scan_enable      (scan_enable),
-      .cfg              (cfg),
-      .sts              (eq_sts),
+      .cfg_rank_log2    (cfg_rank_log2),
+      .cfg_rank_own     (cfg_rank_own),
+      .sts_res          (),
       .events           (eq_events),
       .gate_en          (eq_gate_en),
       .ffit_eq_valid    (ffit_eq_valid),
@@ -117,8 +117,8 @@ module mrx_eq_llr_tb #(
       .clk              (clk),
       .rst_n            (rst_n),
       .scan_enable      (scan_enable),
-      .cfg              (cfg),
-      .sts              (llr_sts),
+      .sts_beats        (),
+      .sts_packets      (),
       .events           (llr_events),
       .gate_en          (llr_gate_en),
       .eq_llr_valid     (eq_llr_valid),

@@ -145,7 +145,7 @@ class Bench:
         self.capacity = 8 << int(os.environ["MRX_FFT_LOG2_MAX"])
 
     async def start(self, cycles):
-        idle = dict(scan_enable=0, cfg=0, ffit_eq_valid=0, ls_eq_cpe_valid=0, llr_eq_ready=0)
+        idle = dict(scan_enable=0, cfg_rank_log2=0, cfg_rank_own=0, ffit_eq_valid=0, ls_eq_cpe_valid=0, llr_eq_ready=0)
         await mrx_bench.start(self.dut, cycles, idle=idle)
         cocotb.start_soon(self.rebuf())
         cocotb.start_soon(self.monitor())
@@ -154,7 +154,8 @@ class Bench:
         dut = self.dut
         dut.rst_n.value = 0
         dut.scan_enable.value = 0
-        dut.cfg.value = 0
+        dut.cfg_rank_log2.value = 0
+        dut.cfg_rank_own.value = 0
         dut.ffit_eq_valid.value = 0
         dut.ls_eq_cpe_valid.value = 0
         dut.llr_eq_ready.value = 0
@@ -540,7 +541,7 @@ async def full_rate(dut):
     await bench.drive_ffit(stream.beats)
     await bench.wait_for(len(stream.beats))
     bench.check(stream)
-    assert int(dut.sts.value) & 0xFFFFFFFF == len(stream.res), "status word 0 is not the RE count"
+    assert int(dut.sts_res.value) == len(stream.res), "status word 0 is not the RE count"
     span = bench.read_cycles[-1] - bench.read_cycles[0]
     dut._log.info("%d REs read over %d clocks", len(bench.read_cycles), span)
     assert span == 2 * (len(bench.read_cycles) - 1)
@@ -625,7 +626,10 @@ async def read_backpressure(dut):
                     and not int(dut.eq_llr_marker.value)):
                 delivered += 1
             most_in_flight = max(most_in_flight, len(bench.read_addresses) - delivered)
-            waiting_cpe = (int(dut.sts.value) >> 32) & 1
+            desc = int(dut.ffit_eq_desc.value)
+            needs_cpe = (int(dut.ffit_eq_sos.value) and not mrx_desc.field(desc, "DROP")
+                         and mrx_desc.field(desc, "KIND") == mrx_desc.KIND_DATA)
+            waiting_cpe = needs_cpe and int(dut.eq_ls_cpe_ready.value)
             if int(dut.ffit_eq_valid.value) and not int(dut.eq_ffit_ready.value) and not waiting_cpe:
                 hold += 1
                 longest_hold = max(longest_hold, hold)

@@ -46,7 +46,8 @@ class Bench(test_eq.Bench):
         self.dut.ls_eq_cpe_valid.value = 0
         self.dut.rst_n.value = 0
         self.dut.scan_enable.value = 0
-        self.dut.cfg.value = 0
+        self.dut.cfg_rank_log2.value = 0
+        self.dut.cfg_rank_own.value = 0
         for _ in range(cycles):
             await RisingEdge(self.dut.clk)
         self.dut.rst_n.value = 1

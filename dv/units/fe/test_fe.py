@@ -23,7 +23,6 @@ import model_fe  # noqa: E402
 # ----------------------------------------------------------------------------
 ROTATION_BOUND = 2.0
 EVT_DC_CLIP = 18
-STS_POWER, STS_DC, STS_ACCEPTED, STS_INDEX, STS_LANES = 0, 4, 8, 12, 15
 
 
 def signed16(value):
@@ -44,8 +43,10 @@ def word(bus, index):
 
 
 def set_cfg(dut, dc_enable=1, dc_shift=6, power_log2=4, freq=0):
-    ctrl = (dc_enable & 1) | ((dc_shift & 0xF) << 4) | ((power_log2 & 0xF) << 8)
-    dut.cfg.value = ctrl | ((freq & 0xFFFFFFFF) << 32)
+    dut.cfg_dc_enable.value = dc_enable & 1
+    dut.cfg_dc_shift.value = dc_shift & 0xF
+    dut.cfg_power_log2.value = power_log2 & 0xF
+    dut.cfg_nco_freq.value = freq & 0xFFFFFFFF
 
 
 class Harness:
@@ -231,16 +232,16 @@ async def lockstep_stream(dut):
         out, clip_flags, dcs = model_fe.dc_remove(streams[ant], True, dc_shift)
         reference[ant] = out
         clips += sum(clip_flags)
-        status_dc = word(dut.sts, STS_DC + ant)
+        status_dc = word(dut.sts_dc, ant)
         assert (signed16(status_dc), signed16(status_dc >> 16)) == dcs[-1], f"DC status of antenna {ant}"
         means = model_fe.power_windows(out, power_log2)
-        assert word(dut.sts, STS_POWER + ant) == means[-1], f"power of antenna {ant}"
-        assert word(dut.sts, STS_ACCEPTED + ant) == count
+        assert word(dut.sts_power, ant) == means[-1], f"power of antenna {ant}"
+        assert word(dut.sts_accepted, ant) == count
     groups = check_order(harness.beats, (1 << num_ant) - 1)
     assert len(groups) == count, f"{len(groups)} sample periods, expected {count}"
     worst = check_data(harness.beats, reference, freq)
     assert harness.events[EVT_DC_CLIP] == clips
-    assert word(dut.sts, STS_INDEX) == count
+    assert int(dut.sts_index.value) == count
     dut._log.info(f"worst rotation error {worst:.2f} LSB")
 
 
@@ -359,7 +360,7 @@ async def dc_clip_single_lane(dut):
     assert harness.events[EVT_DC_CLIP] == sum(clips)
     assert [b[1] for b in harness.beats] == [0] * len(samples)
     check_data(harness.beats, {0: out}, 0)
-    assert word(dut.sts, STS_POWER) == model_fe.power_windows(out, power_log2)[-1]
+    assert word(dut.sts_power, 0) == model_fe.power_windows(out, power_log2)[-1]
 
 
 @cocotb.test()

@@ -112,7 +112,6 @@ class FfitHarness:
     def idle_inputs(self):
         dut = self.dut
         dut.scan_enable.value = 0
-        dut.cfg.value = 0
         dut.tbl_req_valid.value = 0
         dut.tbl_req_write.value = 0
         dut.tbl_req_bank.value = 0
@@ -534,7 +533,7 @@ async def absent_streams_and_erase(dut):
     ]
     await run_records(harness, records, pattern, model)
     assert harness.events == 3, f"{harness.events} ERASE events for 3 erased clusters"
-    erased = int(dut.sts.value) >> 32 & 0xFFFFFFFF
+    erased = int(dut.sts_erased.value)
     assert erased == 3, f"erased counter {erased}"
 
 

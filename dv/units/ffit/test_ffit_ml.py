@@ -322,14 +322,13 @@ async def ml_pass_bit_true(dut):
     harness, _ = await run_bursts(dut, [burst], ready=0.6)
     await harness.wait_idle()
     burst.model()
-    status = int(dut.sts.value)
-    dut._log.info(f"passes {status >> 64 & 0xFFFFFFFF} drops {status >> 96 & 0xFFFFFFFF} "
-                  f"owned {status >> 128 & 3} noise {status >> 160 & 0xFFFFFFFF}")
+    dut._log.info(f"passes {int(dut.sts_ml_passes.value)} drops {int(dut.sts_ml_drops.value)} "
+                  f"owned {int(dut.sts_ml_owned.value)} noise {int(dut.sts_ml_noise.value)}")
     errors = compare(burst, symbol_beats(harness.beats), label="burst") + harness.errors
     if harness.cpe != burst.cpe:
         errors.append(f"CPE sums {harness.cpe} != {burst.cpe}")
     assert not errors, f"{len(errors)} mismatches, first: {errors[:5]}"
-    assert int(dut.sts.value) >> 64 & 0xFFFFFFFF == len(burst.active()) * num_layer, "passes counted"
+    assert int(dut.sts_ml_passes.value) == len(burst.active()) * num_layer, "passes counted"
 
 
 async def limit_case(dut, q, half, rolloff, fft_log2=8, first_sc=8):

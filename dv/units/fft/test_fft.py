@@ -149,7 +149,7 @@ IDLE = {
     "cp_fft_valid": 0, "cp_fft_sof": 0, "cp_fft_eof": 0, "cp_fft_marker": 0, "cp_fft_ant": 0,
     "cp_fft_desc": 0, "cp_fft_peak": 0, "cp_fft_data": 0, "map_fft_ready": 0, "map_fft_done": 0,
     "map_fft_left": 0, "map_fft_rd_en": 0, "map_fft_rd_slot": 0, "map_fft_rd_addr": 0,
-    "scan_enable": 0, "cfg": 0,
+    "scan_enable": 0,
 }
 
 
@@ -666,9 +666,8 @@ async def test_clipping_and_exponent(dut):
     await run_items(bench, items, 50000)
     assert expected_clips > 0, "stimulus does not clip"
     assert bench.clip_events == expected_clips, f"CLIP events {bench.clip_events} != {expected_clips}"
-    status = int(dut.sts.value)
-    assert status >> 32 & 0xFFFFFFFF == expected_clips, "status word 1 differs from the clip count"
-    assert status & 0xFFFFFFFF == len(items), "status word 0 differs from the frame count"
+    assert int(dut.sts_clips.value) == expected_clips, "status word 1 differs from the clip count"
+    assert int(dut.sts_frames.value) == len(items), "status word 0 differs from the frame count"
     exponents = {item.expected["exponent"] for item in items}
     assert len(exponents) > 1, "stimulus gives one exponent only"
 
@@ -683,7 +682,7 @@ async def test_map_backpressure(dut):
     items = frame_items(bench, rng, sizes)
     await run_items(bench, items, 200000)
     assert bench.rule.waits > 0, "no frame waited for its slot"
-    assert int(dut.sts.value) >> 128 & 0xFFFFFFFF > 0, "status word 4 counted no wait"
+    assert int(dut.sts_waits.value) > 0, "status word 4 counted no wait"
 
 
 @cocotb.test()
@@ -766,7 +765,7 @@ async def test_three_slots_at_symbol_rate(dut):
     of N + 3: the three slots never make a window wait."""
     bench, interval = await measure_rate(dut, 7, 24, SEED + 11, gap=3)
     assert bench.rule.waits == 0, f"{bench.rule.waits} cycles of slot wait"
-    assert int(dut.sts.value) >> 128 & 0xFFFFFFFF == 0, "status word 4 counted a wait"
+    assert int(dut.sts_waits.value) == 0, "status word 4 counted a wait"
     assert interval <= 132, f"{interval:.1f} cycles per window"
 
 

@@ -18,7 +18,7 @@ import mrx_desc  # noqa: E402
 import model_llr  # noqa: E402
 
 EVT_LLR_SAT = 19
-IDLE = {"scan_enable": 0, "cfg": 0, "eq_llr_valid": 0, "m_axis_llr_tready": 0}
+IDLE = {"scan_enable": 0, "eq_llr_valid": 0, "m_axis_llr_tready": 0}
 
 
 # ----------------------------------------------------------------------------
@@ -221,9 +221,8 @@ async def every_modulation(dut):
     await bench.drive_input(stream.beats)
     await bench.wait_for(len(stream.expected_beats()))
     bench.check(stream)
-    status = int(dut.sts.value)
-    assert status & 0xFFFFFFFF == len(bench.beats), "status word 0 is not the beat count"
-    assert (status >> 32) & 0xFFFFFFFF == len(stream.packets), "status word 1 is not the packet count"
+    assert int(dut.sts_beats.value) == len(bench.beats), "status word 0 is not the beat count"
+    assert int(dut.sts_packets.value) == len(stream.packets), "status word 1 is not the packet count"
 
 
 @cocotb.test()

@@ -100,7 +100,6 @@ class LsBench:
         self.in_reset = True
         dut.rst_n.value = 0
         dut.scan_enable.value = 0
-        dut.cfg.value = 0
         self.idle_inputs()
         if not self.clock_started:
             # Reset and idle inputs are in place before the first edge
@@ -436,7 +435,7 @@ async def ls_cpe_float(dut):
     bench.marker(symbol_desc(rng, 90, 1), 0)
     admit_symbols(bench, rng, [symbol_desc(rng, 91, 1, kind=KIND_PREAMBLE)])
     await bench.settle()
-    assert (int(dut.sts.value) >> 32) & 0xFFFFFFFF == len(expected)
+    assert int(dut.sts_cpes.value) == len(expected)
     assert len(bench.cpes) == len(expected), f"{len(bench.cpes)} CPEs for {len(expected)} symbols"
     for observed, (sums, linear) in zip(bench.cpes, expected):
         worst = max(worst, check_cpe(observed, sums, linear))

@@ -39,7 +39,7 @@ EVT_MAP_DROP = 5
 BEAT_NAMES = {0: "PILOT", 1: "START", 2: "END", 3: "MARKER"}
 SLOTS = 3
 IDLE = {
-    "scan_enable": 0, "cfg": 0, "tbl_req_valid": 0, "tbl_req_write": 0, "tbl_req_bank": 0, "tbl_req_id": 0,
+    "scan_enable": 0, "tbl_req_valid": 0, "tbl_req_write": 0, "tbl_req_bank": 0, "tbl_req_id": 0,
     "tbl_req_addr": 0, "tbl_req_wdata": 0, "fft_map_valid": 0, "fft_map_slot": 0, "fft_map_ant": 0,
     "fft_map_desc": 0, "fft_map_marker": 0, "fft_map_exp": 0, "fft_map_rd_data": 0, "chk_bank": 0,
     "chk_cluster_size": 8, "eq_rebuf_rd_en": 0, "eq_rebuf_rd_addr": 0, "eq_rebuf_rd_ptr": 0,
@@ -88,7 +88,6 @@ class MapBench:
         self.in_reset = True
         dut.rst_n.value = 0
         dut.scan_enable.value = 0
-        dut.cfg.value = 0
         dut.tbl_req_valid.value = 0
         dut.tbl_req_write.value = 0
         dut.tbl_req_bank.value = 0

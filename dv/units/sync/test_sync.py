@@ -56,6 +56,43 @@ def to_signed(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
+# ----------------------------------------------------------------------------
+# Control and status fields, placed as in the unit's word tables
+# ----------------------------------------------------------------------------
+# (port, word, lowest bit); the width is the port's own
+CFG_FIELDS = [
+    ("cfg_framing_en", 0, 0), ("cfg_track_en", 0, 1), ("cfg_cp_shift", 0, 4),
+    ("cfg_cp_metric_shift", 0, 8), ("cfg_xc_shift", 0, 12), ("cfg_ant_mask", 0, 16),
+    ("cfg_cp_window", 1, 0), ("cfg_cp_thresh", 2, 0), ("cfg_xc_start", 3, 0), ("cfg_xc_window", 4, 0),
+    ("cfg_xc_thresh", 5, 0), ("cfg_frame_timeout", 6, 0), ("cfg_track_cp_window", 8, 0),
+    ("cfg_track_xc_window", 9, 0), ("cfg_freq_p", 10, 0), ("cfg_freq_i", 10, 4), ("cfg_step_limit", 10, 8),
+    ("cfg_track_lost", 11, 0),
+]
+STS_FIELDS = [
+    ("sts_state", 0, 0), ("sts_attempts", 0, 16), ("sts_cp_peak", 1, 0), ("sts_cp_magnitude", 2, 0),
+    ("sts_cp_angle", 2, 16), ("sts_xc_peak", 3, 0), ("sts_xc_metric", 4, 0), ("sts_xc_energy", 5, 0),
+    ("sts_coarse_angle", 6, 0), ("sts_integer_offset", 6, 16), ("sts_correction", 7, 0), ("sts_start", 8, 0),
+    ("sts_track_time", 9, 0), ("sts_track_count", 10, 0), ("sts_track_freq", 11, 0),
+    ("sts_track_symbol", 12, 0), ("sts_track_xc", 13, 0),
+]
+
+
+def drive_words(dut, words):
+    """Drive the control fields from words laid out as firmware writes them."""
+    for name, word, low in CFG_FIELDS:
+        port = getattr(dut, name)
+        value = words[word] if word < len(words) else 0
+        port.value = (value >> low) & ((1 << len(port)) - 1)
+
+
+def status_words(dut):
+    """The status fields packed into the unit's status words, word 0 lowest."""
+    value = 0
+    for name, word, low in STS_FIELDS:
+        value |= int(getattr(dut, name).value) << (32 * word + low)
+    return value
+
+
 IDLE_INPUTS = {
     "scan_enable": 0,
     "fe_valid": 0,
@@ -71,7 +108,7 @@ IDLE_INPUTS = {
     "cp_framing": 0,
     "cp_frame_end": 0,
     "act_num_symbols": 1,
-    "cfg": 0,
+    **{name: 0 for name, _, _ in CFG_FIELDS},
 }
 
 
@@ -103,10 +140,7 @@ class Harness:
         if track is not None:
             words[0] |= 2
             words += [0, track["cp_half"], track["xc_half"], track["gain"], track["lost"]]
-        value = 0
-        for index, word in enumerate(words):
-            value |= (word & 0xFFFFFFFF) << (32 * index)
-        self.dut.cfg.value = value
+        drive_words(self.dut, words)
 
     def set_search(self, bank=0):
         dut = self.dut
@@ -271,7 +305,7 @@ def check_acquisition(dut, harness, starts, seq_i, seq_q, seq_len, cfo):
     assert abs(fraction - expected_fraction) <= 4 << (16 - FFT_LOG2), (
         f"fractional step {fraction} expected {expected_fraction}"
     )
-    status = int(dut.sts.value)
+    status = status_words(dut)
     metric = status >> (4 * 32) & 0xFFFFFFFF
     energy = status >> (5 * 32) & 0xFFFFFFFF
     assert metric == xc["peak_metric"], f"XC metric {metric} expected {xc['peak_metric']}"
@@ -338,7 +372,7 @@ async def threshold_no_peak(dut):
         await ClockCycles(dut.clk, 200)
         harness.monitor_task.cancel()
         assert not harness.starts and harness.found_events == 0, "frame start without the sequence"
-        attempts = int(dut.sts.value) >> 16 & 0xFFFF
+        attempts = status_words(dut) >> 16 & 0xFFFF
         assert attempts >= 2, f"{attempts} acquisition attempts"
         if noise_only:
             cp = model_sync.cp_search(harness.driven, 0, FFT_LOG2, GUARD, CP_SHIFT, metric_shift(harness.num_ant),
@@ -366,7 +400,7 @@ async def reset_under_traffic(dut):
     first = await harness.table_access(1, 1, 5, 0x3A)
     assert first == 0
     assert await harness.table_access(0, 1, 5) == 0x3A
-    assert int(dut.sts.value) >> 16 & 0xFFFF == 0, "attempt count survived reset"
+    assert status_words(dut) >> 16 & 0xFFFF == 0, "attempt count survived reset"
     harness.driven = [[] for _ in range(harness.num_ant)]
     harness.nco.clear()
     harness.freq = 0
@@ -403,7 +437,7 @@ async def wait_after_timed_out_start(dut):
     await harness.drive([s[: LEAD_SYMBOLS * SYMBOL + 3 * FRAME_LENGTH] for s in streams])
     await ClockCycles(dut.clk, 200)
     harness.monitor_task.cancel()
-    status = int(dut.sts.value)
+    status = status_words(dut)
     assert len(harness.starts) == 2, f"{len(harness.starts)} frame starts, expected 2"
     assert status >> 16 & 0xFFFF == 2, f"{status >> 16 & 0xFFFF} attempts, expected 2"
     assert status & 0xF == STATE_WAIT, f"state {status & 0xF} after the second start, expected WAIT"

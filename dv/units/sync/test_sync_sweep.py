@@ -246,10 +246,7 @@ class SweepHarness(base.Harness):
         ctrl = (enable & 1) | (CP_SHIFT << 4) | (plan.metric_shift << 8) | (XC_SHIFT << 12)
         ctrl |= ((1 << self.num_ant) - 1) << 16
         words = [ctrl, plan.cp_window, CP_THRESHOLD, XC_START, XC_WINDOW, XC_THRESHOLD, FRAME_TIMEOUT]
-        value = 0
-        for index, word in enumerate(words):
-            value |= (word & 0xFFFFFFFF) << (32 * index)
-        self.dut.cfg.value = value
+        base.drive_words(self.dut, words)
 
     def set_search(self, bank=0):
         dut = self.dut
@@ -304,12 +301,12 @@ def check_trial(dut, harness, plan, snr_db, seq_i, seq_q, cfo):
     if not (model["cp"]["peak_accepted"] and model["xc"]["found"]):
         return [f"offset {cfo:+.2f}: the model finds no frame on this stimulus"], None
     if len(harness.nco) != 3 or len(harness.starts) != 1 or harness.found_events != 1:
-        status = int(dut.sts.value)
+        status = base.status_words(dut)
         return [
             f"offset {cfo:+.2f}: NCO pulses {harness.nco}, starts {harness.starts} and {harness.found_events} "
             f"SYNC_FOUND events, expected 3, 1 and 1 (state {status & 0xF}, {status >> 16 & 0xFFFF} attempts)"
         ], None
-    status = int(dut.sts.value)
+    status = base.status_words(dut)
     if status & 0xF != STATE_WAIT:
         problems.append(f"offset {cfo:+.2f}: state {status & 0xF} after the start, expected WAIT")
     if harness.nco[1][0] > plan.xc_first:

@@ -185,7 +185,7 @@ class TrackHarness(base.Harness):
             self.cycle += 1
             if int(dut.rst_n.value) == 0:
                 continue
-            status = int(dut.sts.value)
+            status = base.status_words(dut)
             word = lambda index: status >> (32 * index) & 0xFFFFFFFF  # noqa: E731
             if int(dut.sync_nco_valid.value):
                 self.freq = int(dut.sync_nco_delta.value)
@@ -518,7 +518,7 @@ async def sync_lost_and_restart(dut):
     assert [count for _, count in harness.lost] == lost_after, (
         f"SYNC_LOST after XC searches {[c for _, c in harness.lost]}, model {lost_after}"
     )
-    status = int(dut.sts.value)
+    status = base.status_words(dut)
     assert status & 0xF == STATE_FRAMING, "framing was expected to go on after SYNC_LOST"
 
     # Framing stops, and acquisition restarts
@@ -526,7 +526,7 @@ async def sync_lost_and_restart(dut):
     harness.framing_on = False
     dut.cp_framing.value = 0
     await ClockCycles(dut.clk, 8)
-    status = int(dut.sts.value)
+    status = base.status_words(dut)
     assert status & 0xF in (STATE_START, STATE_CP), f"state {status & 0xF} after framing stopped"
     assert status >> 16 & 0xFFFF == attempts + 1, "no new acquisition attempt"
     assert not (status >> (10 * 32 + 25) & 1), "tracking still active"
@@ -675,7 +675,7 @@ async def xc_window_too_early(dut):
     assert not harness.lost, "SYNC_LOST without an XC search"
     tracked = (frames - first_frame - 1) * FRAME_SYMBOLS
     assert len(harness.searches) >= tracked, f"{len(harness.searches)} CP searches for {tracked} symbols"
-    status = int(dut.sts.value)
+    status = base.status_words(dut)
     assert status & 0xF == STATE_FRAMING and status >> (10 * 32 + 25) & 1, "tracking stopped"
 
 

@@ -276,12 +276,12 @@ async def status_after_reset(dut):
         await FallingEdge(dut.clk)
         assert int(dut.tfit_ffit_final.value) == 0, f"a stream slot is final {cycle} cycles after reset"
         assert int(dut.tfit_ffit_valid.value) == 0, f"a record is offered {cycle} cycles after reset"
-        assert int(dut.sts.value) & 0xFFFFFFFF == 0, f"a symbol is counted {cycle} cycles after reset"
+        assert int(dut.sts_fitted.value) == 0, f"a symbol is counted {cycle} cycles after reset"
     pattern = worked_pattern()
     await harness.load_tables(pattern, make_time_tables(pattern, 2, 5, 4), default_alloc())
     symbols = make_symbols([5, ("drop",), 3, ("pre",), 2], lb=5, la=4, ant_mask=all_ants(), clusters=6)
     await run_scenario(dut, symbols, default_alloc(), harness=harness, seed=13)
-    fitted = int(dut.sts.value) & 0xFFFFFFFF
+    fitted = int(dut.sts_fitted.value)
     wanted = sum(1 for symbol in symbols if is_fitted(symbol))
     assert fitted == wanted, f"status word 0 counts {fitted} fitted symbols, {wanted} were sent"
 
@@ -319,7 +319,7 @@ async def stream_slot_held(dut):
     """The consumer holds each stream slot, so fits wait and never overwrite."""
     symbols = make_symbols([8], lb=5, la=4, ant_mask=all_ants(), clusters=6)
     harness, _, _ = await run_scenario(dut, symbols, default_alloc(), hold_cycles=3000, spacing=10)
-    waits = int(harness.dut.sts.value) >> 32 & 0xFFFFFFFF
+    waits = int(harness.dut.sts_slot_waits.value)
     assert waits > 0, "fits never waited for a stream slot"
 
 
@@ -539,7 +539,7 @@ async def marker_flood_case(dut, markers):
                            period=1)
     await run_scenario(dut, symbols, [1, 1], pattern=pattern, lb_max=13, la_max=0, hold_cycles=1500,
                        spacing=4, bound=60000)
-    overflow = int(dut.sts.value) >> 64 & 1
+    overflow = int(dut.sts_queue_overflow.value)
     assert not overflow, "symbol queue overflow flagged"
 
 
@@ -553,7 +553,7 @@ async def marker_banks(dut):
     for number, symbol in enumerate(symbols[14:]):
         symbol["BANK"] = (number // 4) % 2
     await run_scenario(dut, symbols, [1, 1], banks=banks, hold_cycles=1500, spacing=4, bound=60000)
-    overflow = int(dut.sts.value) >> 64 & 1
+    overflow = int(dut.sts_queue_overflow.value)
     assert not overflow, "symbol queue overflow flagged"
 
 

@@ -169,7 +169,6 @@ class TfitHarness:
     def idle_inputs(self):
         dut = self.dut
         dut.scan_enable.value = 0
-        dut.cfg.value = 0
         dut.tbl_req_valid.value = 0
         dut.tbl_req_write.value = 0
         dut.tbl_req_bank.value = 0
