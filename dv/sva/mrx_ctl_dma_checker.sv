@@ -77,7 +77,7 @@ module mrx_ctl_dma_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       bq_full |-> !(issue_go && issue_type != 2'd2));
   a_skid :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) skid_pending <= 4'd4);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) skid_pending <= 4'd8);
 
   // Strobes cover whole entries from byte 0, and only the last beat of a burst is partial
   a_strobe :

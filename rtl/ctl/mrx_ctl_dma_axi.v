@@ -87,8 +87,10 @@ module mrx_ctl_dma_axi (
   localparam [1:0] TYPE_DISCARD = 2'd2;
   localparam integer WCMD_W = 11;
   localparam integer BEAT_W = 145;
-  localparam integer SKID_DEPTH = 4;
-  localparam [3:0] SKID_SLOTS = 4'd4;
+  // Reads land three clocks after issue and one beat waits for WREADY, so a
+  // skid of eight keeps a read going out on every clock
+  localparam integer SKID_DEPTH = 8;
+  localparam [3:0] SKID_SLOTS = 4'd8;
 
   integer k;
 
@@ -235,12 +237,12 @@ module mrx_ctl_dma_axi (
   reg [1:0] pipe3_kind_reg;
   reg pipe3_slot_reg;
 
-  wire [2:0] skid_level;
+  wire [3:0] skid_level;
   wire skid_valid;
   wire [BEAT_W-1:0] skid_data;
   wire skid_pop;
 
-  wire [3:0] pending = {1'b0, skid_level} + {3'd0, pipe1_valid_reg} + {3'd0, pipe2_valid_reg} +
+  wire [3:0] pending = skid_level + {3'd0, pipe1_valid_reg} + {3'd0, pipe2_valid_reg} +
       {3'd0, pipe3_valid_reg};
   wire data_cmd = wcmd_valid & (cmd_type != TYPE_DISCARD);
   wire read_go = data_cmd & (pending < SKID_SLOTS);

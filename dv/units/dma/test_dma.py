@@ -400,6 +400,50 @@ async def test_records(dut):
 
 
 @cocotb.test()
+async def test_stream_rate(dut):
+    """Full bursts leave at one W beat per clock with WREADY always high."""
+    bench = Bench(dut, "stream_rate")
+    await bench.start(busy=0.0)
+    await bench.ring(0x10000, 0x40000)
+    symbols = [make_symbol(bench.rng, bench.num_ant, bench.num_layer, 500 + number, report=4, fft_log2=9,
+                           used=16, sizes=(16, 16)) for number in range(6)]
+
+    # Cycles of every W handshake, split into bursts at WLAST
+    bursts = []
+    current = []
+
+    async def watch_w():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
+                current.append(bench.cycle)
+                if int(dut.m_axi_wlast.value):
+                    bursts.append(list(current))
+                    current.clear()
+
+    watcher = cocotb.start_soon(watch_w())
+    done = False
+    fw = cocotb.start_soon(bench.firmware(500, lambda: done))
+    await bench.send(symbols, gap=0.0, idle_between=(20, 40))
+    await bench.settle()
+    done = True
+    await fw
+    watcher.cancel()
+    await bench.consume()
+    bench.check(symbols)
+
+    full = [burst for burst in bursts if len(burst) == 16]
+    assert len(full) >= 2 * len(symbols), f"only {len(full)} bursts of 16 beats"
+    beats = 16 * len(full)
+    cycles = sum(burst[-1] - burst[0] + 1 for burst in full)
+    dut._log.info("%d full bursts, %d beats in %d clocks (%.3f beats per clock)", len(full), beats, cycles,
+                  beats / cycles)
+    slow = [burst[-1] - burst[0] + 1 for burst in full if burst[-1] - burst[0] != 15]
+    assert not slow, f"bursts of 16 beats took {slow} clocks"
+
+
+@cocotb.test()
 async def test_sinr_extremes(dut):
     """Mean SINR at every RE count from 1 to 32, with full-scale and zero words."""
     bench = Bench(dut, "sinr")
