@@ -9,7 +9,6 @@ module mrx_ctl_gls_tb #(
     parameter integer NUM_ANT = 4
 );
 
-  localparam integer WORD_BITS = 16 * 32;
   localparam integer CONTROL_W = 64 + 3 * NUM_ANT;
   localparam integer RESET_CYCLES = 16;
   localparam integer CHECK_CYCLES = 64;
@@ -33,7 +32,6 @@ module mrx_ctl_gls_tb #(
   wire [3:0] s_apb_pstrb = 4'd0;
   wire [2:0] s_apb_pprot = 3'd0;
   wire [31:0] tbl_rsp_rdata = 32'd0;
-  wire [WORD_BITS-1:0] sts_word = {WORD_BITS{1'b0}};
   wire [`MRX_NUM_EVENTS-1:0] unit_events = {`MRX_NUM_EVENTS{1'b0}};
   wire [`MRX_NUM_GATES-1:0] gate_en = {`MRX_NUM_GATES{1'b0}};
 
@@ -55,16 +53,30 @@ module mrx_ctl_gls_tb #(
   wire [`MRX_TBL_ID_W-1:0] tbl_req_id;
   wire [`MRX_TBL_ADDR_W-1:0] tbl_req_addr;
   wire [31:0] tbl_req_wdata;
-  wire [WORD_BITS-1:0] cfg_fe;
-  wire [WORD_BITS-1:0] cfg_sync;
-  wire [WORD_BITS-1:0] cfg_cp;
-  wire [WORD_BITS-1:0] cfg_fft;
-  wire [WORD_BITS-1:0] cfg_map;
-  wire [WORD_BITS-1:0] cfg_ls;
-  wire [WORD_BITS-1:0] cfg_tfit;
-  wire [WORD_BITS-1:0] cfg_ffit;
-  wire [WORD_BITS-1:0] cfg_eq;
-  wire [WORD_BITS-1:0] cfg_llr;
+  wire cfg_fe_dc_enable;
+  wire [`MRX_FE_DC_SHIFT_W-1:0] cfg_fe_dc_shift;
+  wire [`MRX_FE_POWER_LOG2_W-1:0] cfg_fe_power_log2;
+  wire [`MRX_NCO_FREQ_W-1:0] cfg_fe_nco_freq;
+  wire cfg_sync_framing_en;
+  wire cfg_sync_track_en;
+  wire [`MRX_SYNC_SHIFT_W-1:0] cfg_sync_cp_shift;
+  wire [`MRX_SYNC_SHIFT_W-1:0] cfg_sync_cp_metric_shift;
+  wire [`MRX_SYNC_SHIFT_W-1:0] cfg_sync_xc_shift;
+  wire [NUM_ANT-1:0] cfg_sync_ant_mask;
+  wire [`MRX_SYNC_PERIODS_W-1:0] cfg_sync_cp_window;
+  wire [`MRX_SYNC_THRESH_W-1:0] cfg_sync_cp_thresh;
+  wire [`MRX_SYNC_PERIODS_W-1:0] cfg_sync_xc_start;
+  wire [`MRX_SYNC_PERIODS_W-1:0] cfg_sync_xc_window;
+  wire [`MRX_SYNC_THRESH_W-1:0] cfg_sync_xc_thresh;
+  wire [`MRX_SYNC_PERIODS_W-1:0] cfg_sync_frame_timeout;
+  wire [`MRX_SYNC_HALF_W-1:0] cfg_sync_track_cp_window;
+  wire [`MRX_SYNC_HALF_W-1:0] cfg_sync_track_xc_window;
+  wire [`MRX_SYNC_GAIN_W-1:0] cfg_sync_freq_p;
+  wire [`MRX_SYNC_GAIN_W-1:0] cfg_sync_freq_i;
+  wire [`MRX_SYNC_LIMIT_W-1:0] cfg_sync_step_limit;
+  wire [`MRX_SYNC_LIMIT_W-1:0] cfg_sync_track_lost;
+  wire [`MRX_EQ_RANK_LOG2_W-1:0] cfg_eq_rank_log2;
+  wire cfg_eq_rank_own;
   wire ctl_frame_ack;
   wire ctl_frame_ok;
   wire [`MRX_DESC_W-1:0] act_tmpl;
@@ -114,26 +126,91 @@ module mrx_ctl_gls_tb #(
       .tbl_req_wdata     (tbl_req_wdata),
       .tbl_rsp_valid     (1'b0),
       .tbl_rsp_rdata     (tbl_rsp_rdata),
-      .cfg_fe            (cfg_fe),
-      .cfg_sync          (cfg_sync),
-      .cfg_cp            (cfg_cp),
-      .cfg_fft           (cfg_fft),
-      .cfg_map           (cfg_map),
-      .cfg_ls            (cfg_ls),
-      .cfg_tfit          (cfg_tfit),
-      .cfg_ffit          (cfg_ffit),
-      .cfg_eq            (cfg_eq),
-      .cfg_llr           (cfg_llr),
-      .sts_fe            (sts_word),
-      .sts_sync          (sts_word),
-      .sts_cp            (sts_word),
-      .sts_fft           (sts_word),
-      .sts_map           (sts_word),
-      .sts_ls            (sts_word),
-      .sts_tfit          (sts_word),
-      .sts_ffit          (sts_word),
-      .sts_eq            (sts_word),
-      .sts_llr           (sts_word),
+      .cfg_fe_dc_enable   (cfg_fe_dc_enable),
+      .cfg_fe_dc_shift    (cfg_fe_dc_shift),
+      .cfg_fe_power_log2  (cfg_fe_power_log2),
+      .cfg_fe_nco_freq    (cfg_fe_nco_freq),
+      .sts_fe_power       ('0),
+      .sts_fe_dc          ('0),
+      .sts_fe_accepted    ('0),
+      .sts_fe_index       ('0),
+      .sts_fe_freq        ('0),
+      .sts_fe_phase       ('0),
+      .sts_fe_running     ('0),
+      .sts_fe_joining     ('0),
+      .sts_fe_powered     ('0),
+      .cfg_sync_framing_en (cfg_sync_framing_en),
+      .cfg_sync_track_en  (cfg_sync_track_en),
+      .cfg_sync_cp_shift  (cfg_sync_cp_shift),
+      .cfg_sync_cp_metric_shift (cfg_sync_cp_metric_shift),
+      .cfg_sync_xc_shift  (cfg_sync_xc_shift),
+      .cfg_sync_ant_mask  (cfg_sync_ant_mask),
+      .cfg_sync_cp_window (cfg_sync_cp_window),
+      .cfg_sync_cp_thresh (cfg_sync_cp_thresh),
+      .cfg_sync_xc_start  (cfg_sync_xc_start),
+      .cfg_sync_xc_window (cfg_sync_xc_window),
+      .cfg_sync_xc_thresh (cfg_sync_xc_thresh),
+      .cfg_sync_frame_timeout (cfg_sync_frame_timeout),
+      .cfg_sync_track_cp_window (cfg_sync_track_cp_window),
+      .cfg_sync_track_xc_window (cfg_sync_track_xc_window),
+      .cfg_sync_freq_p    (cfg_sync_freq_p),
+      .cfg_sync_freq_i    (cfg_sync_freq_i),
+      .cfg_sync_step_limit (cfg_sync_step_limit),
+      .cfg_sync_track_lost (cfg_sync_track_lost),
+      .sts_sync_state     ('0),
+      .sts_sync_attempts  ('0),
+      .sts_sync_cp_peak   ('0),
+      .sts_sync_cp_magnitude ('0),
+      .sts_sync_cp_angle  ('0),
+      .sts_sync_xc_peak   ('0),
+      .sts_sync_xc_metric ('0),
+      .sts_sync_xc_energy ('0),
+      .sts_sync_coarse_angle ('0),
+      .sts_sync_integer_offset ('0),
+      .sts_sync_correction ('0),
+      .sts_sync_start     ('0),
+      .sts_sync_track_time ('0),
+      .sts_sync_track_count ('0),
+      .sts_sync_track_freq ('0),
+      .sts_sync_track_symbol ('0),
+      .sts_sync_track_xc  ('0),
+      .sts_cp_framing     ('0),
+      .sts_cp_window_open ('0),
+      .sts_cp_queue_level ('0),
+      .sts_cp_late_starts ('0),
+      .sts_cp_dropped     ('0),
+      .sts_cp_lost        ('0),
+      .sts_cp_windows     ('0),
+      .sts_cp_markers     ('0),
+      .sts_fft_frames     ('0),
+      .sts_fft_clips      ('0),
+      .sts_fft_markers    ('0),
+      .sts_fft_slots      ('0),
+      .sts_fft_waits      ('0),
+      .sts_map_rebuf_wr_ptr ('0),
+      .sts_map_slots_used ('0),
+      .sts_map_next_slot  ('0),
+      .sts_map_pilots_used ('0),
+      .sts_map_frames     ('0),
+      .sts_map_drops      ('0),
+      .sts_ls_pilots      ('0),
+      .sts_ls_cpes        ('0),
+      .sts_ls_waiting     ('0),
+      .sts_tfit_fitted    ('0),
+      .sts_tfit_slot_waits ('0),
+      .sts_tfit_queue_overflow ('0),
+      .sts_tfit_queue_level ('0),
+      .sts_ffit_symbols   ('0),
+      .sts_ffit_erased    ('0),
+      .sts_ffit_ml_passes ('0),
+      .sts_ffit_ml_drops  ('0),
+      .sts_ffit_ml_owned  ('0),
+      .sts_ffit_ml_noise  ('0),
+      .cfg_eq_rank_log2   (cfg_eq_rank_log2),
+      .cfg_eq_rank_own    (cfg_eq_rank_own),
+      .sts_eq_res         ('0),
+      .sts_llr_beats      ('0),
+      .sts_llr_packets    ('0),
       .unit_events       (unit_events),
       .gate_en           (gate_en),
       .cp_frame_req      (1'b0),
@@ -163,8 +240,31 @@ module mrx_ctl_gls_tb #(
   // ==========================================================================
   // Control outputs that must be known once reset ends
   // ==========================================================================
-  wire [WORD_BITS*10-1:0] cfg_all = {
-    cfg_fe, cfg_sync, cfg_cp, cfg_fft, cfg_map, cfg_ls, cfg_tfit, cfg_ffit, cfg_eq, cfg_llr
+  wire [255:0] cfg_all = {
+    cfg_fe_dc_enable,
+    cfg_fe_dc_shift,
+    cfg_fe_power_log2,
+    cfg_fe_nco_freq,
+    cfg_sync_framing_en,
+    cfg_sync_track_en,
+    cfg_sync_cp_shift,
+    cfg_sync_cp_metric_shift,
+    cfg_sync_xc_shift,
+    cfg_sync_ant_mask,
+    cfg_sync_cp_window,
+    cfg_sync_cp_thresh,
+    cfg_sync_xc_start,
+    cfg_sync_xc_window,
+    cfg_sync_xc_thresh,
+    cfg_sync_frame_timeout,
+    cfg_sync_track_cp_window,
+    cfg_sync_track_xc_window,
+    cfg_sync_freq_p,
+    cfg_sync_freq_i,
+    cfg_sync_step_limit,
+    cfg_sync_track_lost,
+    cfg_eq_rank_log2,
+    cfg_eq_rank_own
   };
 
   wire [CONTROL_W-1:0] control = {
