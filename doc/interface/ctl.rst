@@ -411,11 +411,11 @@ map    3     31:0    sts_frames               frames mapped
 map    4     31:0    sts_drops                symbols dropped
 ls     0     31:0    sts_pilots               pilots written
 ls     1     31:0    sts_cpes                 CPEs sent
-ls     2     5:0     sts_waiting              data symbols waiting for a CPE
+ls     2     8:0     sts_waiting              data symbols waiting for a CPE
 tfit   0     31:0    sts_fitted               data symbols fitted
 tfit   1     31:0    sts_slot_waits           stream slot wait cycles
 tfit   2     0       sts_queue_overflow       symbol queue overflow
-tfit   2     13:8    sts_queue_level          symbols held in the queue
+tfit   2     16:8    sts_queue_level          symbols held in the queue
 ffit   0     31:0    sts_symbols              symbols sent to mrx_eq
 ffit   1     31:0    sts_erased               clusters erased
 ffit   2     31:0    sts_ml_passes            ML passes completed

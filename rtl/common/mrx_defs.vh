@@ -40,8 +40,8 @@
 `define MRX_CP_QUEUE_LOG2   6
 `define MRX_CP_COUNT_W      16
 `define MRX_FFT_SLOTS_W     14
-`define MRX_LS_WAITING_W    6
-`define MRX_TFIT_QUEUE_W    6
+`define MRX_LS_WAITING_W    9
+`define MRX_TFIT_QUEUE_W    9
 `define MRX_ML_BANKS        2
 `define MRX_EQ_RANK_LOG2_W  4
 

@@ -394,6 +394,6 @@ module mrx_ls #(
   assign events = 32'd0;
   assign sts_pilots = pilots_count_reg;
   assign sts_cpes = cpe_count_reg;
-  assign sts_waiting = symbols_waiting;
+  assign sts_waiting = {{(`MRX_LS_WAITING_W - 6) {1'b0}}, symbols_waiting};
 
 endmodule

@@ -582,7 +582,7 @@ module mrx_tfit #(
   assign sts_fitted         = fitted_count;
   assign sts_slot_waits     = slot_wait_count;
   assign sts_queue_overflow = queue_overflow;
-  assign sts_queue_level    = queue_level;
+  assign sts_queue_level    = {{(`MRX_TFIT_QUEUE_W - 6) {1'b0}}, queue_level};
   assign events = {`MRX_NUM_EVENTS{1'b0}};
 
   /* verilator lint_off UNUSEDSIGNAL */
