@@ -67,7 +67,9 @@ module mrx_ls #(
     output reg  [            31:0] ls_ffit_raw,
     input  wire                    ffit_ls_cpe_valid,
     input  wire [            35:0] ffit_ls_cpe_x,
-    input  wire [            35:0] ffit_ls_cpe_y
+    input  wire [            35:0] ffit_ls_cpe_y,
+    // history read flow control to mrx_tfit
+    output wire                    ls_hist_rd_ready
 );
 
   localparam integer PTR_W = FFT_LOG2_MAX + 2;
@@ -322,6 +324,8 @@ module mrx_ls #(
       .wr_ant       (raw_ant),
       .wr_addr      (raw_addr),
       .wr_data      (raw_data),
+      .wr_close     (raw_note),
+      .rd_ready     (ls_hist_rd_ready),
       .rd_en        (tfit_hist_rd_en),
       .rd_ant       (tfit_hist_rd_ant),
       .rd_slot      (tfit_hist_rd_slot),

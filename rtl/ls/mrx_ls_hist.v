@@ -1,5 +1,5 @@
 // ============================================================================
-// mrx_ls_hist.v : pilot history store and cluster reads
+// mrx_ls_hist.v : pilot history on wide single-port banks
 // ============================================================================
 
 module mrx_ls_hist #(
@@ -24,22 +24,32 @@ module mrx_ls_hist #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ PTR_W-1:0] wr_addr,
     input  wire [      31:0] wr_data,
+    input  wire              wr_close,
     // cluster reads
+    output wire              rd_ready,
     input  wire              rd_en,
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [       1:0] rd_ant,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [SLOT_W-1:0] rd_slot,
     input  wire [       8:0] rd_cluster,
-    output wire [     127:0] rd_data,
+    output reg  [     127:0] rd_data,
     output wire              busy
 );
 
   localparam integer NUM_SLOTS = 1 << SLOT_W;
   localparam integer ANT_W = (NUM_ANT > 1) ? $clog2(NUM_ANT) : 1;
-  localparam integer WORD_W = PTR_W - 2;
-  localparam integer RAM_ADDR_W = ANT_W + WORD_W;
-  localparam integer RAM_DEPTH = 1 << RAM_ADDR_W;
+  localparam integer LANES = 8;
+  localparam integer WORD_W = 32 * LANES;
+  localparam integer INDEX_W = PTR_W - 3;
+  localparam integer TAG_W = ANT_W + INDEX_W;
+  localparam integer ROW_W = TAG_W - 1;
+  localparam integer BANK_DEPTH = 1 << ROW_W;
+  localparam integer QUEUE_DEPTH = 4;
+  localparam integer QUEUE_PTR_W = 2;
+  localparam integer LEVEL_W = 3;
+  localparam integer AGE_W = 4;
+  localparam [AGE_W-1:0] AGE_LIMIT = 4'd8;
 
   // --------------------------------------------------------------------------
   // Slot table
@@ -57,20 +67,82 @@ module mrx_ls_hist #(
   end
 
   // --------------------------------------------------------------------------
-  // Read address
+  // Word assembly
   // --------------------------------------------------------------------------
-  // The slot table is looked up while the request is registered, so the
-  // address stage holds only the offset product and the sums.
+  // Pilots of a frame fill one word at a time. A word leaves for its bank
+  // queue when its last lane is written or the frame closes. The lanes below
+  // a frame's first pilot come from the antenna's last flushed word, because
+  // mrx_map places each slot right after the previous one and the macros have
+  // no write mask.
+  reg combine_active_reg;
+  reg [ANT_W-1:0] combine_ant_reg;
+  reg [INDEX_W-1:0] combine_index_reg;
+  reg [WORD_W-1:0] combine_data_reg;
+  reg [WORD_W-33:0] carry_data_reg[0:NUM_ANT-1];
+
+  wire [ANT_W-1:0] write_ant = wr_ant[ANT_W-1:0];
+  wire [INDEX_W-1:0] write_index = wr_addr[PTR_W-1:3];
+  wire [2:0] write_lane = wr_addr[2:0];
+  wire [   WORD_W-1:0] combine_base = combine_active_reg ? combine_data_reg :
+      {wr_data, carry_data_reg[write_ant]};
+  reg [WORD_W-1:0] combine_fill;
+  integer fill_lane;
+
+  always @(*) begin
+    combine_fill = combine_base;
+    for (fill_lane = 0; fill_lane < LANES; fill_lane = fill_lane + 1) begin
+      if (write_lane == fill_lane[2:0]) combine_fill[32*fill_lane+:32] = wr_data;
+    end
+  end
+
+  wire flush_full = wr_valid & (write_lane == 3'd7);
+  wire flush_close = wr_close & combine_active_reg;
+  wire push = flush_full | flush_close;
+  wire [  TAG_W-1:0] push_tag = flush_full ? {write_ant, write_index} : {combine_ant_reg, combine_index_reg};
+  wire [WORD_W-1:0] push_data = flush_full ? combine_fill : combine_data_reg;
+  wire [ANT_W-1:0] push_ant = push_tag[TAG_W-1-:ANT_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) combine_active_reg <= 1'b0;
+    else if (push) combine_active_reg <= 1'b0;
+    else if (wr_valid) combine_active_reg <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (wr_valid) begin
+      combine_ant_reg   <= write_ant;
+      combine_index_reg <= write_index;
+      combine_data_reg  <= combine_fill;
+    end
+    if (push) carry_data_reg[push_ant] <= push_data[WORD_W-33:0];
+  end
+
+  // --------------------------------------------------------------------------
+  // Read request and address
+  // --------------------------------------------------------------------------
+  // The slot table is looked up while the request is registered, and the
+  // first pilot's address is registered before it selects words and banks.
   reg             request_reg;
   reg [ANT_W-1:0] request_ant_reg;
   reg [PTR_W-1:0] request_base_reg;
   reg [      2:0] request_stride_reg;
   reg [      8:0] request_cluster_reg;
+  reg             address_reg;
+  reg [ANT_W-1:0] address_ant_reg;
+  reg [PTR_W-1:0] address_first_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) request_reg <= 1'b0;
-    else request_reg <= rd_en;
+    if (!rst_n) begin
+      request_reg <= 1'b0;
+      address_reg <= 1'b0;
+    end else begin
+      request_reg <= rd_en;
+      address_reg <= request_reg;
+    end
   end
+
+  wire [     11:0] read_offset = request_cluster_reg * request_stride_reg;
+  wire [PTR_W-1:0] read_first = request_base_reg + {{(PTR_W - 12) {1'b0}}, read_offset};
 
   always @(posedge clk) begin
     if (rd_en) begin
@@ -79,83 +151,213 @@ module mrx_ls_hist #(
       request_stride_reg  <= slot_stride_reg[rd_slot];
       request_cluster_reg <= rd_cluster;
     end
-  end
-
-  wire [11:0] read_offset = request_cluster_reg * request_stride_reg;
-  wire [PTR_W-1:0] read_first = request_base_reg + {{(PTR_W - 12) {1'b0}}, read_offset};
-  wire [1:0] rotation = read_first[1:0];
-
-  reg [1:0] rotation_d1_reg;
-  reg [1:0] rotation_d2_reg;
-  reg [1:0] rotation_d3_reg;
-
-  always @(posedge clk) begin
-    rotation_d1_reg <= rotation;
-    rotation_d2_reg <= rotation_d1_reg;
-    rotation_d3_reg <= rotation_d2_reg;
-  end
-
-  // The wrappers write a cycle after wr_valid, which holds the gate open
-  reg read_d1_reg;
-  reg read_d2_reg;
-  reg read_d3_reg;
-  reg write_d1_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      read_d1_reg  <= 1'b0;
-      read_d2_reg  <= 1'b0;
-      read_d3_reg  <= 1'b0;
-      write_d1_reg <= 1'b0;
-    end else begin
-      read_d1_reg  <= request_reg;
-      read_d2_reg  <= read_d1_reg;
-      read_d3_reg  <= read_d2_reg;
-      write_d1_reg <= wr_valid;
+    if (request_reg) begin
+      address_ant_reg   <= request_ant_reg;
+      address_first_reg <= read_first;
     end
   end
 
+  // Four pilots from any lane span at most two words, one in each bank
+  wire [INDEX_W-1:0] first_index = address_first_reg[PTR_W-1:3];
+  wire [INDEX_W-1:0] next_index = first_index + {{(INDEX_W - 1) {1'b0}}, 1'b1};
+  wire [        2:0] first_lane = address_first_reg[2:0];
+  wire               spans = (first_lane > 3'd4);
+  wire               first_odd = first_index[0];
+  wire [INDEX_W-1:0] even_index = first_odd ? next_index : first_index;
+  wire [INDEX_W-1:0] odd_index = first_odd ? first_index : next_index;
+  wire [        1:0] read_need;
+  wire [  TAG_W-1:0] read_tag                                                  [0:1];
+
+  assign read_need[0] = address_reg & (!first_odd | spans);
+  assign read_need[1] = address_reg & (first_odd | spans);
+  assign read_tag[0]  = {address_ant_reg, even_index};
+  assign read_tag[1]  = {address_ant_reg, odd_index};
+
   // --------------------------------------------------------------------------
-  // Banks
+  // Banks and write queues
   // --------------------------------------------------------------------------
-  wire [31:0] bank_data[0:3];
+  // A queued word is written in any cycle in which the read at the port does
+  // not need its bank. One that has waited AGE_LIMIT cycles, or a second word
+  // in the queue, blocks new reads, so a free port cycle reaches the bank
+  // three cycles later and the queue never holds more than three words.
+  wire [       1:0] queue_block;
+  wire [       1:0] queue_pending;
+  wire [       1:0] bank_write;
+  wire [       1:0] forward_hit;
+  wire [WORD_W-1:0] forward_data  [0:1];
+  wire [WORD_W-1:0] bank_rdata    [0:1];
 
   genvar bank;
   generate
-    for (bank = 0; bank < 4; bank = bank + 1) begin : g_bank
-      wire [1:0] lane = bank[1:0] - rotation;
-      // The two low bits select the bank and are dropped from the word address
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [PTR_W-1:0] lane_addr = read_first + {{(PTR_W - 2) {1'b0}}, lane};
-      /* verilator lint_on UNUSEDSIGNAL */
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      reg  [      ROW_W-1:0] queue_row_reg                                      [0:QUEUE_DEPTH-1];
+      reg  [     WORD_W-1:0] queue_data_reg                                     [0:QUEUE_DEPTH-1];
+      reg  [QUEUE_PTR_W-1:0] queue_head_reg;
+      reg  [QUEUE_PTR_W-1:0] queue_tail_reg;
+      reg  [    LEVEL_W-1:0] queue_level_reg;
+      reg  [      AGE_W-1:0] queue_age_reg;
 
-      mrx_ram_1r1w #(
-          .DATA_W   (32),
-          .DEPTH    (RAM_DEPTH),
-          .ADDR_W   (RAM_ADDR_W),
+      wire                   queue_push = push & (push_tag[0] == bank[0]);
+      wire                   queue_pop = bank_write[bank];
+      wire                   queue_valid = (queue_level_reg != {LEVEL_W{1'b0}});
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          queue_head_reg  <= {QUEUE_PTR_W{1'b0}};
+          queue_tail_reg  <= {QUEUE_PTR_W{1'b0}};
+          queue_level_reg <= {LEVEL_W{1'b0}};
+          queue_age_reg   <= {AGE_W{1'b0}};
+        end else begin
+          if (queue_push) queue_tail_reg <= queue_tail_reg + {{(QUEUE_PTR_W - 1) {1'b0}}, 1'b1};
+          if (queue_pop) queue_head_reg <= queue_head_reg + {{(QUEUE_PTR_W - 1) {1'b0}}, 1'b1};
+          queue_level_reg <= queue_level_reg + {{(LEVEL_W - 1) {1'b0}}, queue_push} -
+              {{(LEVEL_W - 1) {1'b0}}, queue_pop};
+          if (queue_pop || !queue_valid) queue_age_reg <= {AGE_W{1'b0}};
+          else if (queue_age_reg != AGE_LIMIT)
+            queue_age_reg <= queue_age_reg + {{(AGE_W - 1) {1'b0}}, 1'b1};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (queue_push) begin
+          queue_row_reg[queue_tail_reg]  <= {push_ant, push_tag[INDEX_W-1:1]};
+          queue_data_reg[queue_tail_reg] <= push_data;
+        end
+      end
+
+      assign queue_pending[bank] = queue_valid;
+      assign queue_block[bank] = (queue_level_reg >= 3'd2) | (queue_valid & (queue_age_reg == AGE_LIMIT));
+      assign bank_write[bank] = queue_valid & !read_need[bank];
+
+      // Port
+      // The word's parity is the bank, so it is dropped from the row
+      wire [ROW_W-1:0] head_row = queue_row_reg[queue_head_reg];
+      wire [ROW_W-1:0] read_row = {read_tag[bank][TAG_W-1-:ANT_W], read_tag[bank][INDEX_W-1:1]};
+
+      mrx_ram_sp #(
+          .DATA_W   (WORD_W),
+          .DEPTH    (BANK_DEPTH),
+          .ADDR_W   (ROW_W),
           .INPUT_REG(1)
       ) u_ram (
-          .clk      (clk),
-          .wr_enable(wr_valid & (wr_addr[1:0] == bank)),
-          .wr_addr  ({wr_ant[ANT_W-1:0], wr_addr[PTR_W-1:2]}),
-          .wr_data  (wr_data),
-          .rd_enable(request_reg),
-          .rd_addr  ({request_ant_reg, lane_addr[PTR_W-1:2]}),
-          .rd_data  (bank_data[bank])
+          .clk(clk),
+          .enable(read_need[bank] | bank_write[bank]),
+          .write(bank_write[bank]),
+          .addr(bank_write[bank] ? head_row : read_row),
+          .wdata(queue_data_reg[queue_head_reg]),
+          .rdata(bank_rdata[bank])
       );
+
+      // Words not yet in the bank, newest last
+      reg                       hit;
+      reg     [     WORD_W-1:0] hit_data;
+      reg     [QUEUE_PTR_W-1:0] entry;
+      integer                   age;
+
+      always @(*) begin
+        hit      = 1'b0;
+        hit_data = queue_data_reg[queue_head_reg];
+        for (age = 0; age < QUEUE_DEPTH; age = age + 1) begin
+          entry = queue_head_reg + age[QUEUE_PTR_W-1:0];
+          if ((age < queue_level_reg) && (queue_row_reg[entry] == read_row)) begin
+            hit      = 1'b1;
+            hit_data = queue_data_reg[entry];
+          end
+        end
+        if (combine_active_reg && ({combine_ant_reg, combine_index_reg} == read_tag[bank])) begin
+          hit      = 1'b1;
+          hit_data = combine_data_reg;
+        end
+      end
+
+      assign forward_hit[bank]  = hit;
+      assign forward_data[bank] = hit_data;
     end
   endgenerate
 
   // --------------------------------------------------------------------------
-  // Lane order
+  // Lane selection and merge
   // --------------------------------------------------------------------------
-  genvar lane_index;
-  generate
-    for (lane_index = 0; lane_index < 4; lane_index = lane_index + 1) begin : g_lane
-      wire [1:0] source = rotation_d3_reg + lane_index[1:0];
-      assign rd_data[32*lane_index+:32] = bank_data[source];
-    end
-  endgenerate
+  // Lane i is pilot first + i. Its forwarded value is taken in the cycle its
+  // read reaches the port and waits beside the bank read.
+  localparam integer STAGES = 3;
 
-  assign busy = request_reg | read_d1_reg | read_d2_reg | read_d3_reg | write_d1_reg;
+  reg     [     3:0] position         [     0:3];
+  reg     [     3:0] lane_source      [     0:3];
+  reg     [     3:0] lane_hit;
+  reg     [    31:0] lane_forward     [     0:3];
+  reg     [STAGES:1] stage_valid_reg;
+  reg     [    15:0] stage_source_reg [1:STAGES];
+  reg     [     3:0] stage_hit_reg    [1:STAGES];
+  reg     [   127:0] stage_forward_reg[1:STAGES];
+  integer            lane;
+  integer            stage;
+
+  // The source of a lane is its bank and lane within the word
+  always @(*) begin
+    for (lane = 0; lane < 4; lane = lane + 1) begin
+      position[lane]     = {1'b0, first_lane} + lane[3:0];
+      lane_source[lane]  = {first_odd ^ position[lane][3], position[lane][2:0]};
+      lane_hit[lane]     = forward_hit[lane_source[lane][3]];
+      lane_forward[lane] = forward_data[lane_source[lane][3]][32*lane_source[lane][2:0]+:32];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) stage_valid_reg <= {STAGES{1'b0}};
+    else stage_valid_reg <= {stage_valid_reg[STAGES-1:1], address_reg};
+  end
+
+  always @(posedge clk) begin
+    if (address_reg) begin
+      stage_source_reg[1]  <= {lane_source[3], lane_source[2], lane_source[1], lane_source[0]};
+      stage_hit_reg[1]     <= lane_hit;
+      stage_forward_reg[1] <= {lane_forward[3], lane_forward[2], lane_forward[1], lane_forward[0]};
+    end
+    for (stage = 2; stage <= STAGES; stage = stage + 1) begin
+      if (stage_valid_reg[stage-1]) begin
+        stage_source_reg[stage]  <= stage_source_reg[stage-1];
+        stage_hit_reg[stage]     <= stage_hit_reg[stage-1];
+        stage_forward_reg[stage] <= stage_forward_reg[stage-1];
+      end
+    end
+  end
+
+  reg [  3:0] merge_source;
+  reg [127:0] merge_data;
+
+  always @(*) begin
+    for (lane = 0; lane < 4; lane = lane + 1) begin
+      merge_source = stage_source_reg[STAGES][4*lane+:4];
+      if (stage_hit_reg[STAGES][lane])
+        merge_data[32*lane+:32] = stage_forward_reg[STAGES][32*lane+:32];
+      else merge_data[32*lane+:32] = bank_rdata[merge_source[3]][32*merge_source[2:0]+:32];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stage_valid_reg[STAGES]) rd_data <= merge_data;
+  end
+
+  // --------------------------------------------------------------------------
+  // Read block and clock demand
+  // --------------------------------------------------------------------------
+  reg block_reg;
+  reg write_d1_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      block_reg    <= 1'b0;
+      write_d1_reg <= 1'b0;
+    end else begin
+      block_reg    <= |queue_block;
+      write_d1_reg <= |bank_write;
+    end
+  end
+
+  assign rd_ready = !block_reg;
+
+  // The wrappers write a cycle after the queue pops, which holds the gate open
+  assign busy = request_reg | address_reg | (|stage_valid_reg) | write_d1_reg | block_reg | (|queue_pending);
 
 endmodule

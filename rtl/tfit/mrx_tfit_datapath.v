@@ -70,6 +70,7 @@ module mrx_tfit_datapath #(
     output wire [             SLOT_W-1:0] tfit_hist_rd_slot,
     output wire [                    8:0] tfit_hist_rd_cluster,
     input  wire [      LANES*PILOT_W-1:0] ls_hist_rd_data,
+    input  wire                           ls_hist_rd_ready,
     // count reciprocal
     output wire [                    5:0] recip_count_index,
     input  wire [                   19:0] recip_count,
@@ -109,7 +110,8 @@ module mrx_tfit_datapath #(
   localparam integer SQ_W = 37;
   localparam integer TP_W = 26;
   localparam integer P_W = 21;
-  localparam integer ACC_DELAY = 8;
+  localparam integer HIST_DELAY = 6;
+  localparam integer ACC_DELAY = HIST_DELAY + 4;
   localparam [3:0] START_GAP = 4'd11;
 
   // --------------------------------------------------------------------------
@@ -211,9 +213,12 @@ module mrx_tfit_datapath #(
   wire [COUNT_W-1:0] end_stride = run_row_count[end_row*COUNT_W+:COUNT_W];
   wire [FILL_W-1:0]  group_end = read_pilot_reg + (read_has_second_reg ? {job_stride_reg[FILL_W-2:0], 1'b0} :
       job_stride_reg);
-  // Only the read of the last window term waits, the older terms are complete
-  wire               read_hold = job_wait_reg & (read_state_reg == READ_CLUSTER) &
+  // Only the read of the last window term waits, the older terms are complete.
+  // The history also holds reads while it writes back queued words.
+  wire               fill_hold = job_wait_reg & (read_state_reg == READ_CLUSTER) &
       (read_term_reg == job_terms_reg - 4'd1) & (fill_count < group_end);
+  wire               read_hold = fill_hold | ((read_state_reg == READ_CLUSTER) &
+      (read_term_reg < job_terms_reg) & !ls_hist_rd_ready);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -366,24 +371,26 @@ module mrx_tfit_datapath #(
   `define TAG_ORDINAL(t) t[CLUSTER_W+BASE_W-1-:CLUSTER_W]
   `define TAG_BASE(t) t[BASE_W-1:0]
 
-  // The history answers in four cycles and the weight cache in three, so the cache is read a stage later
-  assign cache_rd_en   = `TAG_TERM_VALID(tag_reg[1]);
-  assign cache_rd_addr = {job_cache_bank_reg, `TAG_TERM(tag_reg[1])};
+  // The history answers in six cycles and the weight cache in three, so the cache is read three stages later
+  assign cache_rd_en   = `TAG_TERM_VALID(tag_reg[HIST_DELAY-3]);
+  assign cache_rd_addr = {job_cache_bank_reg, `TAG_TERM(tag_reg[HIST_DELAY-3])};
 
-  // History data of the last reads is still four cycles out
-  assign reads_busy = (read_state_reg != READ_DONE) |
-      `TAG_SLOT(tag_reg[1])
-      |
-      `TAG_SLOT(tag_reg[2])
-      |
-      `TAG_SLOT(tag_reg[3])
-      |
-      `TAG_SLOT(tag_reg[4]);
+  // History data of the last reads is still in flight
+  reg reads_in_flight;
+  integer flight;
+
+  always @(*) begin
+    reads_in_flight = 1'b0;
+    for (flight = 1; flight <= HIST_DELAY; flight = flight + 1)
+    reads_in_flight = reads_in_flight | `TAG_SLOT(tag_reg[flight]);
+  end
+
+  assign reads_busy = (read_state_reg != READ_DONE) | reads_in_flight;
 
   // --------------------------------------------------------------------------
   // Lanes
   // --------------------------------------------------------------------------
-  wire [TAG_W-1:0] tag_data = tag_reg[4];
+  wire [TAG_W-1:0] tag_data = tag_reg[HIST_DELAY];
   wire [          LANES-1:0] lane_valid_bus;
   wire [ LANES*STREAM_W-1:0] lane_stream_bus;
   wire [LANES*PRODUCT_W-1:0] lane_prod_a_i_bus;

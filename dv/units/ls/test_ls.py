@@ -126,10 +126,10 @@ class LsBench:
 
     async def driver(self):
         dut = self.dut
-        read_pipe = [None, None, None, None]
+        read_pipe = [None] * 6
         while True:
             await FallingEdge(dut.clk)
-            # history read data four cycles after the request
+            # history read data six cycles after the request
             done = read_pipe.pop(0)
             if done is not None:
                 word = int(dut.ls_hist_rd_data.value)
@@ -142,7 +142,7 @@ class LsBench:
                 self.reset_cycles = 0
                 dut.rst_n.value = 1
                 self.in_reset = False
-            if self.reads:
+            if self.reads and int(dut.ls_hist_rd_ready.value):
                 request = self.reads.pop(0)
                 dut.tfit_hist_rd_en.value = 1
                 dut.tfit_hist_rd_ant.value = request[0]
@@ -346,8 +346,9 @@ async def ls_slot_ring_wrap(dut):
         await send_symbol_beats(bench, 1, {0: []}, rng)
         layout[slot] = (clusters, stride)
         base = (base + clusters * stride) % capacity
+        # A base that does not follow the previous slot must start a word
         if symbol == 3:
-            base = capacity - 11
+            base = capacity - 16
         if symbol % 4 == 3:
             await bench.settle()
     await bench.settle()
@@ -603,8 +604,10 @@ SOURCES = [
     "rtl/common/mrx_cordic.v",
     "rtl/common/mrx_ram_1r1w.v",
     "rtl/common/mrx_ram_1r1w_macro.v",
+    "rtl/common/mrx_ram_sp.v",
+    "rtl/common/mrx_ram_sp_macro.v",
 ] + [str(p) for p in mrx_runner.filelist("ls/ls.f")]
-CHECKERS = ["dv/sva/mrx_ls_checker.sv"]
+CHECKERS = ["dv/sva/mrx_ls_checker.sv", "dv/sva/mrx_ls_hist_checker.sv"]
 
 
 @pytest.mark.parametrize("build", ["large", "small"])

@@ -1,0 +1,94 @@
+// ============================================================================
+// mrx_ls_hist_checker.sv : bound assertions of the pilot history
+// ============================================================================
+
+module mrx_ls_hist_checker #(
+    parameter integer TAG_W   = 13,
+    parameter integer LEVEL_W = 3,
+    parameter integer AGE_W   = 4
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               wr_valid,
+    input logic               wr_close,
+    input logic               rd_en,
+    input logic               rd_ready,
+    input logic               combine_active,
+    input logic [  TAG_W-1:0] combine_tag,
+    input logic [  TAG_W-1:0] write_tag,
+    input logic [        1:0] read_need,
+    input logic [        1:0] bank_write,
+    input logic [        1:0] forward_hit,
+    input logic [LEVEL_W-1:0] level_even,
+    input logic [LEVEL_W-1:0] level_odd,
+    input logic [  AGE_W-1:0] age_even,
+    input logic [  AGE_W-1:0] age_odd,
+    input logic [  AGE_W-1:0] age_limit
+);
+
+  // Write side
+  a_pilot_or_close :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wr_valid && wr_close));
+  a_pilot_in_open_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid && combine_active |-> write_tag == combine_tag);
+
+  // Queues stay within the three words that the read block allows
+  a_even_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) level_even <= 3);
+  a_odd_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) level_odd <= 3);
+
+  // A word that has waited its limit is written within three cycles
+  a_even_write_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      level_even != 0 && age_even == age_limit |-> ##[0:3] bank_write[0]);
+  a_odd_write_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      level_odd != 0 && age_odd == age_limit |-> ##[0:3] bank_write[1]);
+
+  // One port per bank
+  a_even_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bank_write[0] && read_need[0]));
+  a_odd_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bank_write[1] && read_need[1]));
+
+  // Reads only while ready
+  a_read_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> rd_ready);
+
+  // Cases the testbench must reach
+  c_forward_even :
+  cover property (@(posedge clk) disable iff (!rst_n) read_need[0] && forward_hit[0]);
+  c_forward_odd :
+  cover property (@(posedge clk) disable iff (!rst_n) read_need[1] && forward_hit[1]);
+  c_read_block :
+  cover property (@(posedge clk) disable iff (!rst_n) !rd_ready);
+  c_queue_three :
+  cover property (@(posedge clk) disable iff (!rst_n) level_even == 3 || level_odd == 3);
+
+endmodule
+
+bind mrx_ls_hist mrx_ls_hist_checker #(
+    .TAG_W  (TAG_W),
+    .LEVEL_W(LEVEL_W),
+    .AGE_W  (AGE_W)
+) u_hist_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .wr_valid      (wr_valid),
+    .wr_close      (wr_close),
+    .rd_en         (rd_en),
+    .rd_ready      (rd_ready),
+    .combine_active(combine_active_reg),
+    .combine_tag   ({combine_ant_reg, combine_index_reg}),
+    .write_tag     ({write_ant, write_index}),
+    .read_need     (read_need),
+    .bank_write    (bank_write),
+    .forward_hit   (forward_hit),
+    .level_even    (g_bank[0].queue_level_reg),
+    .level_odd     (g_bank[1].queue_level_reg),
+    .age_even      (g_bank[0].queue_age_reg),
+    .age_odd       (g_bank[1].queue_age_reg),
+    .age_limit     (AGE_LIMIT)
+);
