@@ -69,7 +69,9 @@ module mrx_tfit #(
     input  wire                         ffit_tfit_crd_slot,
     input  wire [     FFT_LOG2_MAX-4:0] ffit_tfit_crd_addr,
     output wire [                 40:0] tfit_ffit_crd_data,
-    input  wire                         ffit_tfit_free
+    input  wire                         ffit_tfit_free,
+    // history read flow control from mrx_ls
+    input  wire                         ls_hist_rd_ready
 );
 
   localparam integer CLUSTER_W = FFT_LOG2_MAX - 3;
@@ -491,6 +493,7 @@ module mrx_tfit #(
       .tfit_hist_rd_slot   (tfit_hist_rd_slot),
       .tfit_hist_rd_cluster(tfit_hist_rd_cluster),
       .ls_hist_rd_data     (ls_hist_rd_data),
+      .ls_hist_rd_ready    (ls_hist_rd_ready),
       .recip_count_index   (recip_count_index),
       .recip_count         (recip_count),
       .stream_wr_en        (stream_wr_en),

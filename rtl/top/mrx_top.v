@@ -309,6 +309,7 @@ module mrx_top #(
   wire [           HIST_SLOT_W-1:0] tfit_hist_rd_slot;
   wire [                     8:0] tfit_hist_rd_cluster;
   wire [                   127:0] ls_hist_rd_data;
+  wire                            ls_hist_rd_ready;
   wire                            tfit_hist_free;
   wire                            tfit_ls_valid;
   wire [                     1:0] tfit_ls_ant;
@@ -777,7 +778,8 @@ module mrx_top #(
       .ls_ffit_raw         (ls_ffit_raw),
       .ffit_ls_cpe_valid   (ffit_ls_cpe_valid),
       .ffit_ls_cpe_x       (ffit_ls_cpe_x),
-      .ffit_ls_cpe_y       (ffit_ls_cpe_y)
+      .ffit_ls_cpe_y       (ffit_ls_cpe_y),
+      .ls_hist_rd_ready    (ls_hist_rd_ready)
   );
 
   mrx_tfit #(
@@ -837,7 +839,8 @@ module mrx_top #(
       .ffit_tfit_crd_slot  (ffit_tfit_crd_slot),
       .ffit_tfit_crd_addr  (ffit_tfit_crd_addr),
       .tfit_ffit_crd_data  (tfit_ffit_crd_data),
-      .ffit_tfit_free      (ffit_tfit_free)
+      .ffit_tfit_free      (ffit_tfit_free),
+      .ls_hist_rd_ready    (ls_hist_rd_ready)
   );
 
   mrx_ffit #(
