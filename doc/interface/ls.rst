@@ -35,6 +35,7 @@ tfit_hist_rd_ant      in     2
 tfit_hist_rd_slot     in     W
 tfit_hist_rd_cluster  in     9       ordinal among the allocated clusters
 ls_hist_rd_data       out    128     lane i in bits 32i+31:32i
+ls_hist_rd_ready      out    1       a history read may be requested
 tfit_hist_free        in     1       releases the oldest slot
 ls_map_hist_free      out    1       tfit_hist_free, one cycle later
 tfit_ls_valid         in     1
@@ -94,37 +95,81 @@ multiplier stage.
 10.6.3 Pilot history
 ~~~~~~~~~~~~~~~~~~~~
 
-The history of each antenna is a circular store of 4 * N_max raw estimates,
-held in four RAM banks so that pilot address a is word floor(a/4) of bank
-a mod 4. The slots are allocated by mrx_map by the actual pilot count of
-each symbol (section 10.5.7). At the densest layout the store holds 16 data
-symbols of N_max points or N_max/8 data symbols of 128 points. Each of the
-2^W slot numbers has an entry in the slot table with its base and stride,
-written by the START beat of the first antenna frame of the slot. A frame
-writes its pilots from the slot base upwards in the order they arrive, so
-the pilots of allocated cluster j of a data symbol lie at base + j * stride
-to base + j * stride + stride - 1 in ascending position order.
+The history of each antenna is a circular store of 4 * N_max raw estimates.
+Eight consecutive pilot addresses form one 256-bit word (pilot a is lane
+a mod 8 of word floor(a/8)), and the words are held in two single-port
+banks by word parity, so any four consecutive pilots lie in at most one word
+of each bank. The slots are allocated by mrx_map by the actual pilot count
+of each symbol (section 10.5.7). At the densest layout the store holds 16
+data symbols of N_max points or N_max/8 data symbols of 128 points. Each of
+the 2^W slot numbers has an entry in the slot table with its base and
+stride, written by the START beat of the first antenna frame of the slot. A
+frame writes its pilots from the slot base upwards in the order they
+arrive, so the pilots of allocated cluster j of a data symbol lie at
+base + j * stride to base + j * stride + stride - 1 in ascending position
+order.
 
 A read of slot s and cluster j returns the estimates at addresses
-base + j*t + i (modulo 4 * N_max) in lane i, four cycles after the request,
+base + j*t + i (modulo 4 * N_max) in lane i, six cycles after the request,
 where t is the stride for a data slot and 4 for a preamble slot. In a data
 slot the lanes at and above the stride therefore hold the first pilots of
 the following clusters, so a slot with a stride of one or two returns two
 or four clusters in one read. Past the last pilot of a slot the lanes hold
 whatever the store contains. A preamble slot is read in groups of four
 pilots, and the 9-bit cluster field reaches its first 2048 pilots only.
-Reads may be issued on every cycle, and a read of a pilot in the cycle it is
-written returns the old value. A pilot may be read from the cycle after its
-ls_tfit_pilot pulse.
+A request may be made in every cycle in which ls_hist_rd_ready is high, and
+tfit_hist_rd_en must stay low while it is low. Read data always arrives at
+the fixed delay, in request order. A pilot may be read from the cycle after
+its ls_tfit_pilot pulse.
+
+Pilots are assembled into words, because the macros have no write mask. A
+word leaves for the write queue of its bank when its lane 7 is written or
+when a notice (START, END or MARKER) follows its last pilot. The lanes below
+the first pilot of a frame are filled from the last word that the same
+antenna flushed. mrx_map places every slot directly after the previous one,
+so those lanes hold the antenna's pilots of the previous slot, and a word is
+never written partly. A base that does not follow the antenna's previous
+frame must be a multiple of eight, otherwise the lanes below it in its
+first word are lost.
+
+Each bank's port serves one read or one write per cycle, and a read has
+priority. A queued word is written in any cycle in which the read at the
+port does not need its bank. The queue holds four words. When a word has
+waited eight cycles, or a second word is queued, ls_hist_rd_ready falls for
+a cycle, so a cycle without a read reaches the port three cycles later. Two
+flushes into one bank are at least two cycles apart, and three are at
+least five cycles apart, so a queue never holds more than three words and
+no pilot is lost. mrx_map is never held up. A read sees the newest copy of
+each word, whether it is in the bank, in a queue or still being assembled,
+as it stands in the cycle the read reaches the port.
+
+The table below gives the read delay at each step, in cycles after the
+request.
+
+====== ===================================================================
+Cycle  Step
+====== ===================================================================
+1      slot table entry registered
+2      first pilot address registered, bank ports and queued words consulted
+5      bank words registered by the RAM wrappers
+6      lanes selected, merged with the queued copies and registered
+====== ===================================================================
 
 The notices to mrx_tfit keep the order of the map_ls beats. ls_tfit_open
 pulses once per START from mrx_map, after every pilot of the frames before
 it is written and before the first pilot of its own frame. ls_tfit_pilot
-pulses once per pilot written into the history, one cycle after the write
-is presented to the store. ls_tfit_valid pulses once per END, after the
-last pilot of the frame is written, and once per marker. ls_tfit_desc,
-ls_tfit_ant and ls_tfit_slot belong to the latest ls_tfit_open or
-ls_tfit_valid pulse, and two of these pulses never fall in one cycle.
+pulses once per pilot, one cycle after the pilot is presented to the
+history. ls_tfit_valid pulses once per END, after the last pilot of the
+frame, and once per marker. ls_tfit_desc, ls_tfit_ant and ls_tfit_slot
+belong to the latest ls_tfit_open or ls_tfit_valid pulse, and two of these
+pulses never fall in one cycle.
+
+The bound checker asserts that a queue holds at most three words, that a
+word that has waited eight cycles is written within three more, that a
+bank's port never has a read and a write in one cycle, and that no read is
+requested while ls_hist_rd_ready is low. The ls_hist test (make test) drives
+random frames of zero to 300 pilots with reads at the write frontier against
+a timed model, and reads back every pilot of the live slots.
 
 10.6.4 Common phase error
 ~~~~~~~~~~~~~~~~~~~~~~~~~
