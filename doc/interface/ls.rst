@@ -110,7 +110,7 @@ base + j * stride to base + j * stride + stride - 1 in ascending position
 order.
 
 A read of slot s and cluster j returns the estimates at addresses
-base + j*t + i (modulo 4 * N_max) in lane i, six cycles after the request,
+base + j*t + i (modulo 4 * N_max) in lane i, four cycles after the request,
 where t is the stride for a data slot and 4 for a preamble slot. In a data
 slot the lanes at and above the stride therefore hold the first pilots of
 the following clusters, so a slot with a stride of one or two returns two
@@ -136,12 +136,15 @@ Each bank's port serves one read or one write per cycle, and a read has
 priority. A queued word is written in any cycle in which the read at the
 port does not need its bank. The queue holds four words. When a word has
 waited eight cycles, or a second word is queued, ls_hist_rd_ready falls for
-a cycle, so a cycle without a read reaches the port three cycles later. Two
+a cycle, so a cycle without a read reaches the port in the next cycle. Two
 flushes into one bank are at least two cycles apart, and three are at
 least five cycles apart, so a queue never holds more than three words and
 no pilot is lost. mrx_map is never held up. A read sees the newest copy of
-each word, whether it is in the bank, in a queue or still being assembled,
-as it stands in the cycle the read reaches the port.
+each word, whether it is in the bank, in a queue or still being assembled.
+The queues and the word being assembled are looked up in the cycle after
+the read reaches the port. A word of a bank that the read needs cannot be
+written in that cycle, so every copy that the port missed is still there,
+and a later copy only adds lanes.
 
 The table below gives the read delay at each step, in cycles after the
 request.
@@ -149,10 +152,11 @@ request.
 ====== ===================================================================
 Cycle  Step
 ====== ===================================================================
-1      slot table entry registered
-2      first pilot address registered, bank ports and queued words consulted
-5      bank words registered by the RAM wrappers
-6      lanes selected, merged with the queued copies and registered
+1      slot table entry registered, first pilot address presented to the
+       wrappers
+2      queued and assembled words looked up
+4      bank words valid in the wrappers' output registers, lanes selected
+       and merged with the queued copies on rd_data
 ====== ===================================================================
 
 The notices to mrx_tfit keep the order of the map_ls beats. ls_tfit_open
@@ -165,7 +169,7 @@ belong to the latest ls_tfit_open or ls_tfit_valid pulse, and two of these
 pulses never fall in one cycle.
 
 The bound checker asserts that a queue holds at most three words, that a
-word that has waited eight cycles is written within three more, that a
+word that has waited eight cycles is written within two more, that a
 bank's port never has a read and a write in one cycle, and that no read is
 requested while ls_hist_rd_ready is low. The ls_hist test (make test) drives
 random frames of zero to 300 pilots with reads at the write frontier against

@@ -39,13 +39,13 @@ module mrx_ls_hist_checker #(
   a_odd_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) level_odd <= 3);
 
-  // A word that has waited its limit is written within three cycles
+  // A word that has waited its limit is written within two cycles
   a_even_write_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      level_even != 0 && age_even == age_limit |-> ##[0:3] bank_write[0]);
+      level_even != 0 && age_even == age_limit |-> ##[0:2] bank_write[0]);
   a_odd_write_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      level_odd != 0 && age_odd == age_limit |-> ##[0:3] bank_write[1]);
+      level_odd != 0 && age_odd == age_limit |-> ##[0:2] bank_write[1]);
 
   // One port per bank
   a_even_port :

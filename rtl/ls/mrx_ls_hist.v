@@ -120,29 +120,19 @@ module mrx_ls_hist #(
   // --------------------------------------------------------------------------
   // Read request and address
   // --------------------------------------------------------------------------
-  // The slot table is looked up while the request is registered, and the
-  // first pilot's address is registered before it selects words and banks.
+  // The slot table is looked up while the request is registered. The first
+  // pilot's address is formed in the next cycle and goes to the wrappers'
+  // input registers, which present it to the macros.
   reg             request_reg;
   reg [ANT_W-1:0] request_ant_reg;
   reg [PTR_W-1:0] request_base_reg;
   reg [      2:0] request_stride_reg;
   reg [      8:0] request_cluster_reg;
-  reg             address_reg;
-  reg [ANT_W-1:0] address_ant_reg;
-  reg [PTR_W-1:0] address_first_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      request_reg <= 1'b0;
-      address_reg <= 1'b0;
-    end else begin
-      request_reg <= rd_en;
-      address_reg <= request_reg;
-    end
+    if (!rst_n) request_reg <= 1'b0;
+    else request_reg <= rd_en;
   end
-
-  wire [     11:0] read_offset = request_cluster_reg * request_stride_reg;
-  wire [PTR_W-1:0] read_first = request_base_reg + {{(PTR_W - 12) {1'b0}}, read_offset};
 
   always @(posedge clk) begin
     if (rd_en) begin
@@ -151,27 +141,49 @@ module mrx_ls_hist #(
       request_stride_reg  <= slot_stride_reg[rd_slot];
       request_cluster_reg <= rd_cluster;
     end
-    if (request_reg) begin
-      address_ant_reg   <= request_ant_reg;
-      address_first_reg <= read_first;
-    end
   end
 
+  wire [       11:0] read_offset = request_cluster_reg * request_stride_reg;
+  wire [  PTR_W-1:0] read_first = request_base_reg + {{(PTR_W - 12) {1'b0}}, read_offset};
+
   // Four pilots from any lane span at most two words, one in each bank
-  wire [INDEX_W-1:0] first_index = address_first_reg[PTR_W-1:3];
+  wire [INDEX_W-1:0] first_index = read_first[PTR_W-1:3];
   wire [INDEX_W-1:0] next_index = first_index + {{(INDEX_W - 1) {1'b0}}, 1'b1};
-  wire [        2:0] first_lane = address_first_reg[2:0];
+  wire [        2:0] first_lane = read_first[2:0];
   wire               spans = (first_lane > 3'd4);
   wire               first_odd = first_index[0];
   wire [INDEX_W-1:0] even_index = first_odd ? next_index : first_index;
   wire [INDEX_W-1:0] odd_index = first_odd ? first_index : next_index;
   wire [        1:0] read_need;
-  wire [  TAG_W-1:0] read_tag                                                  [0:1];
+  wire [  TAG_W-1:0] read_tag                                                             [0:1];
 
-  assign read_need[0] = address_reg & (!first_odd | spans);
-  assign read_need[1] = address_reg & (first_odd | spans);
-  assign read_tag[0]  = {address_ant_reg, even_index};
-  assign read_tag[1]  = {address_ant_reg, odd_index};
+  assign read_need[0] = request_reg & (!first_odd | spans);
+  assign read_need[1] = request_reg & (first_odd | spans);
+  assign read_tag[0]  = {request_ant_reg, even_index};
+  assign read_tag[1]  = {request_ant_reg, odd_index};
+
+  // The words still outside the banks are looked up a cycle after the read
+  // reaches the port. A word of a bank the read needs cannot be written in
+  // that cycle, so every copy the port missed is still queued or assembled,
+  // and any later copy only adds lanes.
+  reg             snap_reg;
+  reg [TAG_W-1:0] snap_tag_reg  [0:1];
+  reg [      2:0] snap_lane_reg;
+  reg             snap_odd_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) snap_reg <= 1'b0;
+    else snap_reg <= request_reg;
+  end
+
+  always @(posedge clk) begin
+    if (request_reg) begin
+      snap_tag_reg[0] <= read_tag[0];
+      snap_tag_reg[1] <= read_tag[1];
+      snap_lane_reg   <= first_lane;
+      snap_odd_reg    <= first_odd;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Banks and write queues
@@ -179,7 +191,7 @@ module mrx_ls_hist #(
   // A queued word is written in any cycle in which the read at the port does
   // not need its bank. One that has waited AGE_LIMIT cycles, or a second word
   // in the queue, blocks new reads, so a free port cycle reaches the bank
-  // three cycles later and the queue never holds more than three words.
+  // two cycles later and the queue never holds more than three words.
   wire [       1:0] queue_block;
   wire [       1:0] queue_pending;
   wire [       1:0] bank_write;
@@ -233,6 +245,9 @@ module mrx_ls_hist #(
       // The word's parity is the bank, so it is dropped from the row
       wire [ROW_W-1:0] head_row = queue_row_reg[queue_head_reg];
       wire [ROW_W-1:0] read_row = {read_tag[bank][TAG_W-1-:ANT_W], read_tag[bank][INDEX_W-1:1]};
+      wire [ROW_W-1:0] snap_row = {
+        snap_tag_reg[bank][TAG_W-1-:ANT_W], snap_tag_reg[bank][INDEX_W-1:1]
+      };
 
       mrx_ram_sp #(
           .DATA_W   (WORD_W),
@@ -259,12 +274,12 @@ module mrx_ls_hist #(
         hit_data = queue_data_reg[queue_head_reg];
         for (age = 0; age < QUEUE_DEPTH; age = age + 1) begin
           entry = queue_head_reg + age[QUEUE_PTR_W-1:0];
-          if ((age < queue_level_reg) && (queue_row_reg[entry] == read_row)) begin
+          if ((age < queue_level_reg) && (queue_row_reg[entry] == snap_row)) begin
             hit      = 1'b1;
             hit_data = queue_data_reg[entry];
           end
         end
-        if (combine_active_reg && ({combine_ant_reg, combine_index_reg} == read_tag[bank])) begin
+        if (combine_active_reg && ({combine_ant_reg, combine_index_reg} == snap_tag_reg[bank])) begin
           hit      = 1'b1;
           hit_data = combine_data_reg;
         end
@@ -278,9 +293,10 @@ module mrx_ls_hist #(
   // --------------------------------------------------------------------------
   // Lane selection and merge
   // --------------------------------------------------------------------------
-  // Lane i is pilot first + i. Its forwarded value is taken in the cycle its
-  // read reaches the port and waits beside the bank read.
-  localparam integer STAGES = 3;
+  // Lane i is pilot first + i. Its forwarded value waits beside the bank
+  // read, and the merge drives rd_data straight from the wrappers' output
+  // registers and the stage registers.
+  localparam integer STAGES = 2;
 
   reg     [     3:0] position         [     0:3];
   reg     [     3:0] lane_source      [     0:3];
@@ -296,8 +312,8 @@ module mrx_ls_hist #(
   // The source of a lane is its bank and lane within the word
   always @(*) begin
     for (lane = 0; lane < 4; lane = lane + 1) begin
-      position[lane]     = {1'b0, first_lane} + lane[3:0];
-      lane_source[lane]  = {first_odd ^ position[lane][3], position[lane][2:0]};
+      position[lane]     = {1'b0, snap_lane_reg} + lane[3:0];
+      lane_source[lane]  = {snap_odd_reg ^ position[lane][3], position[lane][2:0]};
       lane_hit[lane]     = forward_hit[lane_source[lane][3]];
       lane_forward[lane] = forward_data[lane_source[lane][3]][32*lane_source[lane][2:0]+:32];
     end
@@ -305,11 +321,11 @@ module mrx_ls_hist #(
 
   always @(posedge clk) begin
     if (!rst_n) stage_valid_reg <= {STAGES{1'b0}};
-    else stage_valid_reg <= {stage_valid_reg[STAGES-1:1], address_reg};
+    else stage_valid_reg <= {stage_valid_reg[STAGES-1:1], snap_reg};
   end
 
   always @(posedge clk) begin
-    if (address_reg) begin
+    if (snap_reg) begin
       stage_source_reg[1]  <= {lane_source[3], lane_source[2], lane_source[1], lane_source[0]};
       stage_hit_reg[1]     <= lane_hit;
       stage_forward_reg[1] <= {lane_forward[3], lane_forward[2], lane_forward[1], lane_forward[0]};
@@ -323,20 +339,15 @@ module mrx_ls_hist #(
     end
   end
 
-  reg [  3:0] merge_source;
-  reg [127:0] merge_data;
+  reg [3:0] merge_source;
 
   always @(*) begin
     for (lane = 0; lane < 4; lane = lane + 1) begin
       merge_source = stage_source_reg[STAGES][4*lane+:4];
       if (stage_hit_reg[STAGES][lane])
-        merge_data[32*lane+:32] = stage_forward_reg[STAGES][32*lane+:32];
-      else merge_data[32*lane+:32] = bank_rdata[merge_source[3]][32*merge_source[2:0]+:32];
+        rd_data[32*lane+:32] = stage_forward_reg[STAGES][32*lane+:32];
+      else rd_data[32*lane+:32] = bank_rdata[merge_source[3]][32*merge_source[2:0]+:32];
     end
-  end
-
-  always @(posedge clk) begin
-    if (stage_valid_reg[STAGES]) rd_data <= merge_data;
   end
 
   // --------------------------------------------------------------------------
@@ -358,6 +369,6 @@ module mrx_ls_hist #(
   assign rd_ready = !block_reg;
 
   // The wrappers write a cycle after the queue pops, which holds the gate open
-  assign busy = request_reg | address_reg | (|stage_valid_reg) | write_d1_reg | block_reg | (|queue_pending);
+  assign busy = request_reg | snap_reg | (|stage_valid_reg) | write_d1_reg | block_reg | (|queue_pending);
 
 endmodule

@@ -110,7 +110,7 @@ module mrx_tfit_datapath #(
   localparam integer SQ_W = 37;
   localparam integer TP_W = 26;
   localparam integer P_W = 21;
-  localparam integer HIST_DELAY = 6;
+  localparam integer HIST_DELAY = 4;
   localparam integer ACC_DELAY = HIST_DELAY + 4;
   localparam [3:0] START_GAP = 4'd11;
 
@@ -371,7 +371,7 @@ module mrx_tfit_datapath #(
   `define TAG_ORDINAL(t) t[CLUSTER_W+BASE_W-1-:CLUSTER_W]
   `define TAG_BASE(t) t[BASE_W-1:0]
 
-  // The history answers in six cycles and the weight cache in three, so the cache is read three stages later
+  // The history answers in four cycles and the weight cache in three, so the cache is read a stage later
   assign cache_rd_en   = `TAG_TERM_VALID(tag_reg[HIST_DELAY-3]);
   assign cache_rd_addr = {job_cache_bank_reg, `TAG_TERM(tag_reg[HIST_DELAY-3])};
 

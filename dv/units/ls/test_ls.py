@@ -126,10 +126,10 @@ class LsBench:
 
     async def driver(self):
         dut = self.dut
-        read_pipe = [None] * 6
+        read_pipe = [None] * 4
         while True:
             await FallingEdge(dut.clk)
-            # history read data six cycles after the request
+            # history read data four cycles after the request
             done = read_pipe.pop(0)
             if done is not None:
                 word = int(dut.ls_hist_rd_data.value)

@@ -18,7 +18,7 @@ import mrx_bench  # noqa: E402
 import mrx_runner  # noqa: E402
 
 SEED = int(os.environ.get("MRX_SEED", "1"))
-READ_LATENCY = 6
+READ_LATENCY = 4
 # A pilot may be read two cycles after its write (the cycle after ls_tfit_pilot)
 READ_AFTER = 2
 LIVE_SLOTS = 15

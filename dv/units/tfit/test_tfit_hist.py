@@ -17,8 +17,7 @@ sys.path.insert(0, str(HERE.parents[1] / "lib"))
 
 import tfit_harness  # noqa: E402
 
-# The history answers six cycles after the request and may hold reads
-tfit_harness.HIST_LATENCY = 6
+# The history may hold reads
 READY_RATE = float(os.environ.get("MRX_HIST_READY_RATE", "0.8"))
 
 _idle_inputs = tfit_harness.TfitHarness.idle_inputs
