@@ -101,9 +101,12 @@ a mod 8 of word floor(a/8)), and the words are held in two single-port
 banks by word parity, so any four consecutive pilots lie in at most one word
 of each bank. The slots are allocated by mrx_map by the actual pilot count
 of each symbol (section 10.5.7). At the densest layout the store holds 16
-data symbols of N_max points or N_max/8 data symbols of 128 points. Each of
-the 2^W slot numbers has an entry in the slot table with its base and
-stride, written by the START beat of the first antenna frame of the slot. A
+data symbols of N_max points or N_max/8 data symbols of 128 points. The
+slot table holds the base and stride of 16 slots, at the low four bits of
+the slot number, written by the START beat of the first antenna frame of
+the slot. mrx_map hands out slot numbers in turn and holds at most
+SLOT_LIMIT = 15 slots in use (section 10.5.7), so a slot that can still be
+read keeps its entry, and a larger SLOT_LIMIT needs a larger table. A
 frame writes its pilots from the slot base upwards in the order they
 arrive, so the pilots of allocated cluster j of a data symbol lie at
 base + j * stride to base + j * stride + stride - 1 in ascending position
@@ -168,7 +171,8 @@ frame, and once per marker. ls_tfit_desc, ls_tfit_ant and ls_tfit_slot
 belong to the latest ls_tfit_open or ls_tfit_valid pulse, and two of these
 pulses never fall in one cycle.
 
-The bound checker asserts that a queue holds at most three words, that a
+The bound checker asserts that every read finds the table entry of its own
+slot, that a queue holds at most three words, that a
 word that has waited eight cycles is written within two more, that a
 bank's port never has a read and a write in one cycle, and that no read is
 requested while ls_hist_rd_ready is low. The ls_hist test (make test) drives

@@ -3,6 +3,8 @@
 // ============================================================================
 
 module mrx_ls_hist_checker #(
+    parameter integer SLOT_W  = 9,
+    parameter integer TABLE_W = 4,
     parameter integer TAG_W   = 13,
     parameter integer LEVEL_W = 3,
     parameter integer AGE_W   = 4
@@ -11,7 +13,10 @@ module mrx_ls_hist_checker #(
     input logic               rst_n,
     input logic               wr_valid,
     input logic               wr_close,
+    input logic               meta_write,
+    input logic [ SLOT_W-1:0] meta_slot,
     input logic               rd_en,
+    input logic [ SLOT_W-1:0] rd_slot,
     input logic               rd_ready,
     input logic               combine_active,
     input logic [  TAG_W-1:0] combine_tag,
@@ -25,6 +30,23 @@ module mrx_ls_hist_checker #(
     input logic [  AGE_W-1:0] age_odd,
     input logic [  AGE_W-1:0] age_limit
 );
+
+  // A read finds the table entry of its own slot, not of a later slot with
+  // the same low bits
+  logic [SLOT_W-1:0] entry_slot [2**TABLE_W];
+  logic [2**TABLE_W-1:0] entry_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) entry_valid <= '0;
+    else if (meta_write) begin
+      entry_valid[meta_slot[TABLE_W-1:0]] <= 1'b1;
+      entry_slot[meta_slot[TABLE_W-1:0]]  <= meta_slot;
+    end
+  end
+
+  a_slot_entry_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_en && entry_valid[rd_slot[TABLE_W-1:0]] |-> entry_slot[rd_slot[TABLE_W-1:0]] == rd_slot);
 
   // Write side
   a_pilot_or_close :
@@ -70,6 +92,8 @@ module mrx_ls_hist_checker #(
 endmodule
 
 bind mrx_ls_hist mrx_ls_hist_checker #(
+    .SLOT_W (SLOT_W),
+    .TABLE_W(TABLE_W),
     .TAG_W  (TAG_W),
     .LEVEL_W(LEVEL_W),
     .AGE_W  (AGE_W)
@@ -78,7 +102,10 @@ bind mrx_ls_hist mrx_ls_hist_checker #(
     .rst_n         (rst_n),
     .wr_valid      (wr_valid),
     .wr_close      (wr_close),
+    .meta_write    (meta_write),
+    .meta_slot     (meta_slot),
     .rd_en         (rd_en),
+    .rd_slot       (rd_slot),
     .rd_ready      (rd_ready),
     .combine_active(combine_active_reg),
     .combine_tag   ({combine_ant_reg, combine_index_reg}),

@@ -12,7 +12,10 @@ module mrx_ls_hist #(
     input  wire              rst_n,
     // slot description
     input  wire              meta_write,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the low four bits of a slot number select a table entry
     input  wire [SLOT_W-1:0] meta_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ PTR_W-1:0] meta_base,
     input  wire [       5:0] meta_stride,
     input  wire              meta_preamble,
@@ -30,14 +33,15 @@ module mrx_ls_hist #(
     input  wire              rd_en,
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [       1:0] rd_ant,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [SLOT_W-1:0] rd_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [       8:0] rd_cluster,
     output reg  [     127:0] rd_data,
     output wire              busy
 );
 
-  localparam integer NUM_SLOTS = 1 << SLOT_W;
+  localparam integer TABLE_W = 4;
+  localparam integer TABLE_SLOTS = 1 << TABLE_W;
   localparam integer ANT_W = (NUM_ANT > 1) ? $clog2(NUM_ANT) : 1;
   localparam integer LANES = 8;
   localparam integer WORD_W = 32 * LANES;
@@ -55,14 +59,18 @@ module mrx_ls_hist #(
   // Slot table
   // --------------------------------------------------------------------------
   // Every slot is described by the START beat of its frame before mrx_tfit is
-  // told of it, so entries are never read before they are written.
-  reg [PTR_W-1:0] slot_base_reg  [0:NUM_SLOTS-1];
-  reg [      2:0] slot_stride_reg[0:NUM_SLOTS-1];
+  // told of it, so entries are never read before they are written. mrx_map
+  // hands out slot numbers in turn and holds at most 15 in use, so the low
+  // four bits of a slot number that can still be read are unique.
+  reg  [  PTR_W-1:0] slot_base_reg                       [0:TABLE_SLOTS-1];
+  reg  [        2:0] slot_stride_reg                     [0:TABLE_SLOTS-1];
+  wire [TABLE_W-1:0] meta_entry = meta_slot[TABLE_W-1:0];
+  wire [TABLE_W-1:0] read_entry = rd_slot[TABLE_W-1:0];
 
   always @(posedge clk) begin
     if (meta_write) begin
-      slot_base_reg[meta_slot] <= meta_base;
-      slot_stride_reg[meta_slot] <= (meta_preamble || meta_stride > 6'd4) ? 3'd4 : meta_stride[2:0];
+      slot_base_reg[meta_entry] <= meta_base;
+      slot_stride_reg[meta_entry] <= (meta_preamble || meta_stride > 6'd4) ? 3'd4 : meta_stride[2:0];
     end
   end
 
@@ -137,8 +145,8 @@ module mrx_ls_hist #(
   always @(posedge clk) begin
     if (rd_en) begin
       request_ant_reg     <= rd_ant[ANT_W-1:0];
-      request_base_reg    <= slot_base_reg[rd_slot];
-      request_stride_reg  <= slot_stride_reg[rd_slot];
+      request_base_reg    <= slot_base_reg[read_entry];
+      request_stride_reg  <= slot_stride_reg[read_entry];
       request_cluster_reg <= rd_cluster;
     end
   end

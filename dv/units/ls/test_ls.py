@@ -325,40 +325,44 @@ async def ls_raw_and_history(dut):
 
 @cocotb.test()
 async def ls_slot_ring_wrap(dut):
-    """Slot numbers from the whole range of 2^SLOT_W, in the order mrx_map gives
-    them past the wrap, and pilot addresses that wrap around the store."""
+    """Slot numbers handed out in turn past the wrap of 2^SLOT_W, at most 15
+    of them live as mrx_map allows, and pilot addresses that wrap around the
+    store."""
     bench = LsBench(dut, 800000)
     rng = random.Random(SEED + 1)
     await bench.reset()
     bench.start_agents()
     capacity = bench.history.capacity
     base = capacity - 37
-    layout = {}
     expected_notes = []
     num_slots = 1 << int(dut.SLOT_W.value)
-    for symbol in range(40):
-        slot = (num_slots - 20 + symbol) % num_slots if symbol < 30 else (symbol * 97) % num_slots
-        clusters = rng.randint(5, 30)
-        stride = rng.randint(1, 4)
-        desc = symbol_desc(rng, symbol, 1)
-        pilots = [random_pilot(rng, bench.num_layer) for _ in range(clusters * stride)]
-        expected_notes.append(bench.frame(desc, 0, True, slot, base, stride, pilots))
-        await send_symbol_beats(bench, 1, {0: []}, rng)
-        layout[slot] = (clusters, stride)
-        base = (base + clusters * stride) % capacity
-        # A base that does not follow the previous slot must start a word
-        if symbol == 3:
-            base = capacity - 16
-        if symbol % 4 == 3:
-            await bench.settle()
-    await bench.settle()
+    for group in range(4):
+        layout = {}
+        for index in range(10):
+            symbol = 10 * group + index
+            slot = (num_slots - 20 + symbol) % num_slots
+            clusters = rng.randint(5, 30)
+            stride = rng.randint(1, 4)
+            desc = symbol_desc(rng, symbol, 1)
+            pilots = [random_pilot(rng, bench.num_layer) for _ in range(clusters * stride)]
+            expected_notes.append(bench.frame(desc, 0, True, slot, base, stride, pilots))
+            await send_symbol_beats(bench, 1, {0: []}, rng)
+            layout[slot] = (clusters, stride)
+            base = (base + clusters * stride) % capacity
+            # A base that does not follow the previous slot must start a word
+            if symbol == 3:
+                base = capacity - 16
+            if symbol % 4 == 3:
+                await bench.settle()
+        await bench.settle()
+        bench.read_results = []
+        bench.reads = [(0, slot, c) for slot, (clusters, stride) in layout.items() for c in range(clusters)]
+        expected = list(bench.reads)
+        await bench.settle()
+        assert [r for r, _ in bench.read_results] == expected
+        for request, lanes in bench.read_results:
+            assert lanes_match(lanes, bench.history.read(*request)), f"read {request}"
     assert bench.notes == expected_notes
-    bench.reads = [(0, slot, c) for slot, (clusters, stride) in layout.items() for c in range(clusters)]
-    expected = list(bench.reads)
-    await bench.settle()
-    assert [r for r, _ in bench.read_results] == expected
-    for request, lanes in bench.read_results:
-        assert lanes_match(lanes, bench.history.read(*request)), f"read {request}"
 
 
 def lanes_match(lanes, want):

@@ -82,6 +82,7 @@ class HistBench:
         self.errors = []
         self.open = None
         self.live = []
+        self.described = {}
         self.read_queue = []
         self.random_reads = True
 
@@ -136,6 +137,7 @@ class HistBench:
                 dut.meta_stride.value = stride
                 dut.meta_preamble.value = int(preamble)
                 self.model.allocate(slot, base, count, stride, preamble)
+                self.described[slot] = self.cycle
                 self.live.append(slot)
                 if len(self.live) > LIVE_SLOTS:
                     self.live.pop(0)
@@ -180,6 +182,9 @@ class HistBench:
         if request is None:
             return
         ant, slot, cluster = request
+        # mrx_tfit learns of a slot only after its START
+        if self.described.get(slot, self.cycle) >= self.cycle:
+            return
         dut.rd_en.value = 1
         dut.rd_ant.value = ant
         dut.rd_slot.value = slot
