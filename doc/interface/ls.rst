@@ -102,11 +102,11 @@ banks by word parity, so any four consecutive pilots lie in at most one word
 of each bank. The slots are allocated by mrx_map by the actual pilot count
 of each symbol (section 10.5.7). At the densest layout the store holds 16
 data symbols of N_max points or N_max/8 data symbols of 128 points. The
-slot table holds the base and stride of 16 slots, at the low four bits of
+slot table holds the base and stride of 128 slots, at the low seven bits of
 the slot number, written by the START beat of the first antenna frame of
 the slot. mrx_map hands out slot numbers in turn and holds at most
-SLOT_LIMIT = 15 slots in use (section 10.5.7), so a slot that can still be
-read keeps its entry, and a larger SLOT_LIMIT needs a larger table. A
+SLOT_LIMIT slots in use (section 10.5.7), so with SLOT_LIMIT at most 127 a
+slot that can still be read keeps its entry. A
 frame writes its pilots from the slot base upwards in the order they
 arrive, so the pilots of allocated cluster j of a data symbol lie at
 base + j * stride to base + j * stride + stride - 1 in ascending position

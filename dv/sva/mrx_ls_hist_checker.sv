@@ -4,7 +4,7 @@
 
 module mrx_ls_hist_checker #(
     parameter integer SLOT_W  = 9,
-    parameter integer TABLE_W = 4,
+    parameter integer TABLE_W = 7,
     parameter integer TAG_W   = 13,
     parameter integer LEVEL_W = 3,
     parameter integer AGE_W   = 4

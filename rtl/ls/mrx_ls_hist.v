@@ -13,7 +13,7 @@ module mrx_ls_hist #(
     // slot description
     input  wire              meta_write,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the low four bits of a slot number select a table entry
+    // Only the low TABLE_W bits of a slot number select a table entry
     input  wire [SLOT_W-1:0] meta_slot,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ PTR_W-1:0] meta_base,
@@ -40,7 +40,7 @@ module mrx_ls_hist #(
     output wire              busy
 );
 
-  localparam integer TABLE_W = 4;
+  localparam integer TABLE_W = (SLOT_W < 7) ? SLOT_W : 7;
   localparam integer TABLE_SLOTS = 1 << TABLE_W;
   localparam integer ANT_W = (NUM_ANT > 1) ? $clog2(NUM_ANT) : 1;
   localparam integer LANES = 8;
@@ -60,8 +60,8 @@ module mrx_ls_hist #(
   // --------------------------------------------------------------------------
   // Every slot is described by the START beat of its frame before mrx_tfit is
   // told of it, so entries are never read before they are written. mrx_map
-  // hands out slot numbers in turn and holds at most 15 in use, so the low
-  // four bits of a slot number that can still be read are unique.
+  // hands out slot numbers in turn and holds at most 127 in use, so the low
+  // seven bits of a slot number that can still be read are unique.
   reg  [  PTR_W-1:0] slot_base_reg                       [0:TABLE_SLOTS-1];
   reg  [        2:0] slot_stride_reg                     [0:TABLE_SLOTS-1];
   wire [TABLE_W-1:0] meta_entry = meta_slot[TABLE_W-1:0];
