@@ -21,7 +21,8 @@ SEED = int(os.environ.get("MRX_SEED", "1"))
 READ_LATENCY = 4
 # A pilot may be read two cycles after its write (the cycle after ls_tfit_pilot)
 READ_AFTER = 2
-LIVE_SLOTS = 15
+# mrx_map holds at most 127 slots in use
+LIVE_SLOTS = 127
 
 
 # ----------------------------------------------------------------------------
