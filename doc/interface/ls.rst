@@ -106,11 +106,10 @@ slot table holds the base and stride of 128 slots, at the low seven bits of
 the slot number, written by the START beat of the first antenna frame of
 the slot. mrx_map hands out slot numbers in turn and holds at most
 SLOT_LIMIT slots in use (section 10.5.7), so with SLOT_LIMIT at most 127 a
-slot that can still be read keeps its entry. A
-frame writes its pilots from the slot base upwards in the order they
-arrive, so the pilots of allocated cluster j of a data symbol lie at
-base + j * stride to base + j * stride + stride - 1 in ascending position
-order.
+slot that can still be read keeps its entry. A frame writes its pilots from
+the slot base upwards in the order they arrive, so the pilots of allocated
+cluster j of a data symbol lie at base + j * stride to
+base + j * stride + stride - 1 in ascending position order.
 
 A read of slot s and cluster j returns the estimates at addresses
 base + j*t + i (modulo 4 * N_max) in lane i, four cycles after the request,
@@ -159,7 +158,7 @@ Cycle  Step
        wrappers
 2      queued and assembled words looked up
 4      bank words valid in the wrappers' output registers, lanes selected
-       and merged with the queued copies on rd_data
+       and merged with the queued copies on ls_hist_rd_data
 ====== ===================================================================
 
 The notices to mrx_tfit keep the order of the map_ls beats. ls_tfit_open
@@ -172,10 +171,10 @@ belong to the latest ls_tfit_open or ls_tfit_valid pulse, and two of these
 pulses never fall in one cycle.
 
 The bound checker asserts that every read finds the table entry of its own
-slot, that a queue holds at most three words, that a
-word that has waited eight cycles is written within two more, that a
-bank's port never has a read and a write in one cycle, and that no read is
-requested while ls_hist_rd_ready is low. The ls_hist test (make test) drives
+slot, that a queue holds at most three words, that a word that has waited
+eight cycles is written within two more, that a bank's port never has a
+read and a write in one cycle, and that no read is requested while
+ls_hist_rd_ready is low. The ls_hist test (make test) drives
 random frames of zero to 300 pilots with reads at the write frontier against
 a timed model, and reads back every pilot of the live slots.
 
