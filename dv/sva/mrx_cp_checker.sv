@@ -322,6 +322,7 @@ module mrx_cp_lane_checker #(
     input wire [PTR_W-1:0] start_ptr_reg,
     input wire [PTR_W-1:0] fetch_ptr_reg,
     input wire [PTR_W-1:0] free_ptr_reg,
+    input wire [PTR_W-1:0] used,
     input wire [      2:0] count_reg,
     input wire [      1:0] sub_reg,
     input wire [      1:0] pack_count_reg,
@@ -338,17 +339,21 @@ module mrx_cp_lane_checker #(
 
   localparam integer DEPTH = 1 << (PTR_W - 1);
 
-  wire [PTR_W-1:0] used = wr_ptr_reg - free_ptr_reg;
+  wire [PTR_W-1:0] unread = wr_ptr_reg - free_ptr_reg;
   wire [PTR_W-1:0] committed = commit_ptr_reg - free_ptr_reg;
   wire [PTR_W-1:0] fetched = fetch_ptr_reg - free_ptr_reg;
   wire [PTR_W-1:0] window = wr_ptr_reg - start_ptr_reg;
   wire [      2:0] in_flight = {2'b00, pend1_reg} + {2'b00, pend2_reg} + {2'b00, pend3_reg};
 
   occupancy_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) used <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) unread <= DEPTH && used <= DEPTH);
+
+  landed_words_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      used == unread + {{(PTR_W - 3) {1'b0}}, count_reg});
 
   commit_within_written :
-  assert property (@(posedge clk) disable iff (!rst_n) committed <= used);
+  assert property (@(posedge clk) disable iff (!rst_n) committed <= unread);
 
   fetch_within_commit :
   assert property (@(posedge clk) disable iff (!rst_n) fetched <= committed);
@@ -361,7 +366,14 @@ module mrx_cp_lane_checker #(
 
   open_window_after_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      open_reg |-> (start_ptr_reg == commit_ptr_reg) && (window <= used));
+      open_reg |-> (start_ptr_reg == commit_ptr_reg) && (window <= unread));
+
+  closed_lane_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !open_reg |-> (wr_ptr_reg == commit_ptr_reg) && (pack_count_reg == 2'd0));
+
+  empty_buffer_at_word_start :
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg == 3'd0 |-> sub_reg == 2'd0);
 
   pop_needs_data :
   assert property (@(posedge clk) disable iff (!rst_n) rd_pop |-> count_reg != 3'd0);

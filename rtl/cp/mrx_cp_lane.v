@@ -65,8 +65,11 @@ module mrx_cp_lane #(
   reg [Q-1:0] overflow_entry_reg, overflow_entry_next;
 
   reg [PTR_W-1:0] free_ptr_reg;
+  reg [2:0] count_reg;
 
-  wire [PTR_W-1:0] used = wr_ptr_reg - free_ptr_reg;
+  // Landed words still count against the RAM, because a skip that drops
+  // fewer words than the buffer holds reads the rest again from the RAM
+  wire [PTR_W-1:0] used = wr_ptr_reg - free_ptr_reg + {{(PTR_W - 3) {1'b0}}, count_reg};
   wire full = (used == DEPTH[PTR_W-1:0]);
   wire take_old = beat_valid & beat_wr_old & open_reg & ~discard;
   wire word_done = take_old & (pack_count_reg == 2'd3);
@@ -179,7 +182,6 @@ module mrx_cp_lane #(
   reg pend3_reg;
   reg [1:0] head_reg;
   reg [1:0] tail_reg;
-  reg [2:0] count_reg;
   reg [1:0] sub_reg;
   reg [WORD_W-1:0] buffer_reg[0:BUF_WORDS-1];
 
