@@ -455,6 +455,37 @@ xc_window_too_early              continued frames that keep the acquisition
                                  SYNC_LOST and CP tracking going on
 ================================ =============================================
 
+The CP delay lines are checked by test_sync_line.py, which compares every
+delayed sample of a summed product with the driven stream as the beat
+leaves stage 3, and the acquisition with the model of 10.2.5 to 10.2.7. Its
+cases are listed in the table below.
+
+================================ =============================================
+Case                             Checked
+================================ =============================================
+guard_four_all_antennas          128 points at G = 4 on every antenna of the
+                                 build, where x(k-G) of a word start comes
+                                 from the gather copy. Delayed samples, start,
+                                 XC metric and energy and both NCO steps equal
+                                 the model, the start is within 2 samples of
+                                 the truth, and the integer offset rounds the
+                                 residual left by the fractional step
+one_antenna_every_clock          the top antenna alone with one beat per clock,
+                                 at 128 points with G = 4 and at 256 points
+                                 with G = 32, with the same checks, and the
+                                 total correction within a quarter subcarrier
+                                 of the offset at G = 32
+test_guard_four_fraction         the model alone over 100 acquisitions at 128
+                                 points, G = 4, two antennas and 12 dB
+================================ =============================================
+
+With a guard of four samples the CP sum has four products per antenna, and
+its largest value often falls on a data candidate. test_guard_four_fraction
+measured the model's fractional estimate missing the offset by a quarter
+subcarrier or more in 37 of 100 acquisitions (standard deviation 0.24
+subcarrier), so the total correction after acquisition at G = 4 is left to
+tracking, and the case is an expected failure.
+
 The replay takes the peak period and angle that the design reports for each
 search, checks them against its own search (equal period unless the two best
 candidates are within 4 LSB, angle within the CORDIC tolerance of 10.1.5),
