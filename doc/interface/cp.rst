@@ -135,9 +135,13 @@ four-sample words (mrx_ram_sp with INPUT_REG = 1, N_max/2 words of 128
 bits). Writes take priority over reads. A read lands in the lane's four-word
 output buffer three clocks after it is issued, and a read is issued only
 while the buffered words and the reads in flight number fewer than four. A
-word is released when it lands, so space returns one word at a time as the
-FFT reads. Windows are stored back to back, and a window is committed to
-the reader when its last word is written.
+word counts against the FIFO until its last sample has been popped from the
+output buffer, so space returns one word at a time as the FFT reads. A
+marker beat makes the lanes that committed the dropped window skip its
+words, and words that had already landed behind them are read again from
+the RAM, which still holds them because landed words are counted. Windows
+are stored back to back, and a window is committed to the reader when its
+last word is written.
 
 The window queue keeps each entry's descriptor and status in two RAMs with
 one read and one write port (mrx_ram_1r1w with INPUT_REG = 1, 64 entries),
@@ -311,14 +315,19 @@ shared samples, overflow, drop requests for the open window at any sample
 boundary and random ready, with the RAMs read in three clocks. It follows
 one chosen sample with the same properties as the bound checker, and a
 sample written into two windows is followed in both. It also checks stream
-contiguity and stability while a sof beat is held, and it carries pointer
-invariants of the lanes and the window queue, which are checked with the
-properties. The unbounded proof gives every beat a one-bit payload, 1 on
+contiguity and stability while a sof beat is held. The unbounded proof gives every beat a one-bit payload, 1 on
 the tracked beat and 0 elsewhere, and asserts that no other position of
 the link carries a 1. The lanes and the interleaver never branch on sample
 data, so this shows loss, duplication and misplacement as the full word
-would. The bounded check keeps the full payload. The results are listed in
-the table below.
+would. The bounded check keeps the full payload. The harness numbers its
+windows with four-bit sequence numbers, which wrap after 16 windows, so a
+tracked sample is followed only until the first symbol after its own is
+accepted on the link. A copy that appears later still carries the payload
+bit and fails the check that no other position carries it. Every data beat
+must also lie inside a window that the harness counts. Reset is held for two
+clocks with no beat, so the unreset input registers of the RAM wrappers
+load from reset state before the first beat. The results are listed in the
+table below.
 
 ============================= ============ ===================================
 Check                         Engine       Result
@@ -326,20 +335,46 @@ Check                         Engine       Result
 exactly-once, unbounded       smtbmc yices not closed (see below)
 exactly-once and stability,   smtbmc       no failure up to depth 25
 bounded                       bitwuzla
-tracked sample reaches link   smtbmc       reached at step 16
+tracked sample reaches link   smtbmc       reached at step 17
                               bitwuzla
-tracked sample in a marker    smtbmc       reached at step 19
+tracked sample in a marker    smtbmc       reached at step 20
                               bitwuzla
 ============================= ============ ===================================
 
 The unbounded proof is not closed, so ``make formal`` reports it as failed
 and the window FIFO and interleaver are checked to a depth of 25 cycles
-only, which covers about three windows of 4 samples. k-induction to depth
-20 finds no failure in the base case, and the induction step fails on an
-unreachable state in which the twin of the tracked sample has been both
-seen and dropped, because the invariants do not yet tie the tracking state
-to the lane FIFO and the window that the interleaver streams. abc pdr, run for about
-an hour outside ``make formal``, proved 9 of the 27 assertions and had
-neither proved nor refuted the others. The two lanes are driven directly, so
-the framer's detection of a missed sample is covered by the unit tests and
-the bound checker only.
+only, which covers about three windows of 4 samples. Without a bound the
+property as first written was false, because a window 16 windows after the
+tracked sample's own carries the same sequence number. The proof now runs
+with strengthening invariants (harness define PROOF_INVARIANTS) that are
+asserted with the properties. Bookkeeping registers that the properties do
+not use record, for the last eight entries, each window's length, mask and
+drop state and each lane's window start and close. The invariants tie the
+harness's window to the lanes and the window queue, the queue to the
+descriptor and status RAMs and the issue registers, and the output register
+to the harness's position. They lay out each lane's windows back to back
+from its read position and place the tracked sample and its twin in the
+gather word, the RAM, the read pipeline, the output buffer or the link
+register, with a payload of 1 there and 0 in every other live location.
+
+The induction step was run outside ``make formal`` at depth 12 and then 8,
+and each failure was traced to an unreachable state and closed by a further
+invariant, until the depth-8 step no longer finished within about ten
+minutes. A last run at depth 4 fails where a window streams from a lane
+whose output buffer is empty. Closing that needs a rate invariant, that the
+buffered and in-flight words of the streaming lane cover its next pops while
+a pop is taken every clock and word writes take the RAM port first, which
+is not yet written. In ``make formal`` the base case with every invariant
+passes to depth 20 in about 13 minutes, and the depth-20 induction step is
+stopped by the 900 s limit of the run.
+
+The invariant work showed one fault, found by reasoning from an induction
+counterexample without a trace from reset, and it is fixed. A marker made a lane
+skip the words of its dropped window and read again from the RAM the words
+that had already landed behind them, but those landed words no longer
+counted against the FIFO, so the writer could have overwritten their RAM
+copies, and the occupancy could exceed the RAM. This needs a skip of fewer
+words than the output buffer holds, so it needs windows of 12 samples or
+fewer, which occur only in the proof. Landed words now count until popped
+(10.3.4). The two lanes are driven directly, so the framer's detection of a
+missed sample is covered by the unit tests and the bound checker only.

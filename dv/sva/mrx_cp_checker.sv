@@ -387,6 +387,58 @@ module mrx_cp_lane_checker #(
 
 endmodule
 
+// ============================================================================
+// Queue and issue bookkeeping
+// ============================================================================
+
+module mrx_cp_interleave_checker #(
+    parameter integer QUEUE_LOG2   = 6,
+    parameter integer FFT_LOG2_MAX = 12
+) (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire [  QUEUE_LOG2:0] tail_reg,
+    input wire [  QUEUE_LOG2:0] collect_reg,
+    input wire [  QUEUE_LOG2:0] head_reg,
+    input wire                  fetch_pend1_reg,
+    input wire                  fetch_pend2_reg,
+    input wire                  fetch_pend3_reg,
+    input wire                  next_valid_reg,
+    input wire                  cur_valid_reg,
+    input wire                  cur_stream_reg,
+    input wire [FFT_LOG2_MAX:0] cur_count_reg,
+    input wire [FFT_LOG2_MAX:0] cur_n,
+    input wire                  out_valid_reg,
+    input wire                  out_sof_reg,
+    input wire                  out_eof_reg,
+    input wire                  out_marker_reg
+);
+
+  wire [QUEUE_LOG2:0] queued = tail_reg - head_reg;
+  wire [QUEUE_LOG2:0] uncollected = tail_reg - collect_reg;
+  wire [         2:0] entry_pending = {2'b00, fetch_pend1_reg} + {2'b00, fetch_pend2_reg} +
+      {2'b00, fetch_pend3_reg} + {2'b00, next_valid_reg};
+
+  collect_within_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) uncollected <= queued);
+
+  one_entry_in_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_pending <= 3'd1);
+
+  stream_inside_symbol :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cur_stream_reg |-> cur_valid_reg && cur_count_reg != 0 && cur_count_reg < cur_n);
+
+  marker_is_one_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid_reg && out_marker_reg |-> out_sof_reg && out_eof_reg && !cur_stream_reg);
+
+  window_sof_not_eof :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid_reg && out_sof_reg && !out_marker_reg |-> !out_eof_reg && cur_stream_reg);
+
+endmodule
+
 bind mrx_cp mrx_cp_checker #(
     .NUM_ANT     (NUM_ANT),
     .FFT_LOG2_MAX(FFT_LOG2_MAX),
@@ -394,3 +446,8 @@ bind mrx_cp mrx_cp_checker #(
 ) u_mrx_cp_checker (.*);
 
 bind mrx_cp_lane mrx_cp_lane_checker #(.PTR_W(PTR_W)) u_mrx_cp_lane_checker (.*);
+
+bind mrx_cp_interleave mrx_cp_interleave_checker #(
+    .QUEUE_LOG2  (QUEUE_LOG2),
+    .FFT_LOG2_MAX(FFT_LOG2_MAX)
+) u_mrx_cp_interleave_checker (.*);
