@@ -116,10 +116,7 @@ class LineHarness(base.Harness):
         ctrl = (enable & 1) | (CP_SHIFT << 4) | (plan.metric_shift << 8) | (XC_SHIFT << 12)
         ctrl |= ((1 << self.num_ant) - 1) << 16
         words = [ctrl, plan.cp_window, CP_THRESHOLD, XC_START, XC_WINDOW, XC_THRESHOLD, FRAME_TIMEOUT]
-        value = 0
-        for index, word in enumerate(words):
-            value |= (word & 0xFFFFFFFF) << (32 * index)
-        self.dut.cfg.value = value
+        base.drive_words(self.dut, words)
 
     def set_search(self, bank=0):
         dut = self.dut
@@ -257,7 +254,7 @@ def acquisition_problems(dut, harness, seq_i, seq_q, cfo):
     model = model_acquisition(harness, seq_i, seq_q)
     if not (model["cp"]["peak_accepted"] and model["xc"]["found"]):
         return ["the model finds no frame on this stimulus"]
-    status = int(dut.sts.value)
+    status = base.status_words(dut)
     if len(harness.nco) != 3 or len(harness.starts) != 1 or harness.found_events != 1:
         return [
             f"NCO pulses {harness.nco}, starts {harness.starts} and {harness.found_events} SYNC_FOUND "
