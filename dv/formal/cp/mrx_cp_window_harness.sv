@@ -387,6 +387,7 @@ module mrx_cp_window_harness (
   // induction step from them, and each is proved along with the properties.
   // The bounded checks leave them out, because they only slow the solver.
 `ifdef PROOF_INVARIANTS
+  // Hierarchical names of the lanes and the RAM wrappers' internals
 `define MRX_LANE(a) g_lane[a].u_lane
 `define MRX_LANE_RAM(a) g_lane[a].u_lane.u_ram.g_array
 `define MRX_LANE_RAM_IN(a) g_lane[a].u_lane.u_ram.g_array.g_input_reg
