@@ -191,7 +191,23 @@ module mrx_sync_xc #(
   // --------------------------------------------------------------------------
   // Sample history, newest at position 0
   // --------------------------------------------------------------------------
-  reg [TAPS*TAP_W-1:0] history_reg   [0:NUM_ANT-1];
+  // One shift line per antenna, every tap read in parallel, so the lines
+  // stay in flops rather than in a memory
+  wire [TAPS*TAP_W-1:0] history       [0:NUM_ANT-1];
+
+  genvar line;
+  generate
+    for (line = 0; line < NUM_ANT; line = line + 1) begin : g_history
+      reg [TAPS*TAP_W-1:0] line_reg;
+
+      always @(posedge clk) begin
+        if (x0_valid_reg && (x0_ant_reg == line[ANT_BITS-1:0])) line_reg <= {line_reg[(TAPS-1)*TAP_W-1:0], x0_sample_reg};
+      end
+
+      assign history[line] = line_reg;
+    end
+  endgenerate
+
 
   reg                  x1_valid_reg;
   reg [  ANT_BITS-1:0] x1_ant_reg;
@@ -207,7 +223,6 @@ module mrx_sync_xc #(
 
   always @(posedge clk) begin
     if (x0_valid_reg) begin
-      history_reg[x0_ant_reg] <= {history_reg[x0_ant_reg][(TAPS-1)*TAP_W-1:0], x0_sample_reg};
       x1_ant_reg              <= x0_ant_reg;
       x1_index_reg            <= x0_index_reg;
       x1_offset_reg           <= x0_offset_reg;
@@ -219,7 +234,7 @@ module mrx_sync_xc #(
   // --------------------------------------------------------------------------
   // Tap products, summed in groups of four
   // --------------------------------------------------------------------------
-  wire       [TAPS*TAP_W-1:0] window = history_reg[x1_ant_reg];
+  wire       [TAPS*TAP_W-1:0] window = history[x1_ant_reg];
 
   reg signed [  GROUP4_W-1:0] group4_re                        [0:63];
   reg signed [  GROUP4_W-1:0] group4_im                        [0:63];
