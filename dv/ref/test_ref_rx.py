@@ -1,0 +1,82 @@
+# ============================================================================
+# test_ref_rx.py : reference receiver and the bit-true chain per stage
+# ============================================================================
+
+import numpy as np
+import pytest
+
+from model.channel import ChannelConfig
+from model.frame import Frame, data_burst, skip_symbols, two_layer_layout
+from model.link import run_link
+from model.tx import qam_map
+
+from .ref_rx import ReferenceReceiver, lstsq_line
+from .stages import compare, tracking_stimulus
+
+# FFT_SHIFT of the top tests: 4, and N/2 + 1 from 2048 points up
+FIXED_SHIFT = 4
+
+
+def scale_shift(fft_log2):
+    return fft_log2 // 2 + 1
+
+
+def test_line_fit():
+    times = np.array([-3.0, -1.0, 0.0, 2.0])
+    values = (1 + 2j) + (0.25 - 0.5j) * times
+    value, residual = lstsq_line(times, values, 1.0)
+    assert abs(value - (1.25 + 1.5j)) < 1e-12
+    assert residual < 1e-20
+
+
+def test_reference_noiseless():
+    """A static two-layer channel without noise: the reference recovers
+    every sent point within -40 dB of EVM."""
+    layout = two_layer_layout(256, 12)
+    frame = Frame(
+        fft_log2=8,
+        guard=1,
+        layout=layout,
+        symbols=skip_symbols(1) + data_burst(6, mod=(1, 1)) + skip_symbols(1),
+        num_layer=2,
+    )
+    link = run_link(frame, 4, ChannelConfig(profile="flat"), seed=3)
+    results = ReferenceReceiver(frame, 4, 0, noise_floor=1e-9).run(link.received, link.window_start)
+    for index, result in results.items():
+        for layer in range(2):
+            sent = qam_map(link.signal.bits[index][layer], 4)
+            error = np.mean(np.abs(result.symbols[:, layer] - sent) ** 2)
+            assert 10 * np.log10(error) < -40, f"symbol {index} layer {layer}"
+            assert np.array_equal(result.llr[layer] < 0, link.signal.bits[index][layer] == 1)
+
+
+@pytest.mark.parametrize("fft_log2", [11, 12])
+def test_stages_without_clipping(fft_log2):
+    """The half-subcarrier tracking stimulus at FFT_SHIFT N/2 + 1: every stage
+    of the bit-true chain is within its quantization of the reference, and
+    both make exactly the decisions the reference predicts (none wrong)."""
+    stream, stream_frame = tracking_stimulus(fft_log2)
+    figures = compare(stream, stream_frame, 4, scale_shift(fft_log2))
+    print(figures)
+    assert figures["clipped_percent"] == 0
+    for stage in ("fft", "raw", "streams", "channel"):
+        assert figures[stage] < -45, f"{stage} error {figures[stage]:.1f} dB"
+    assert figures["symbols"] < -50
+    assert figures["expected_errors"] < 0.01
+    assert figures["reference_errors"] == 0
+    assert figures["sign_differs"] == 0
+    assert figures["bittrue_errors"] == 0
+
+
+@pytest.mark.parametrize("fft_log2", [11, 12])
+def test_stages_fixed_shift_clip(fft_log2):
+    """The same stimulus at FFT_SHIFT 4: the FFT output saturates in a third
+    or more of the bins, the chain departs from the reference at the FFT
+    stage, and wrong hard decisions follow that the reference does not make."""
+    stream, stream_frame = tracking_stimulus(fft_log2)
+    figures = compare(stream, stream_frame, 4, FIXED_SHIFT)
+    print(figures)
+    assert figures["clipped_percent"] > 30
+    assert figures["fft"] > -15
+    assert figures["reference_errors"] == 0
+    assert figures["bittrue_errors"] > 0.01 * figures["bits"]
