@@ -217,7 +217,7 @@ async def bittrue_results(
         assert abs(shift) <= frame.guard_size // 4, f"frame start found {shift} samples from the model's"
         if window_start is None:
             window_start = stream_frame.window_start + shift
-    chain = BitTrueChain(frame, env.num_ant, 4, noise_floor=1, llr_shift=4, kept_noise=kept_noise)
+    chain = BitTrueChain(frame, env.num_ant, env.fft_shift, noise_floor=1, llr_shift=4, kept_noise=kept_noise)
     chain.dropped = set(dropped)
     chain.build_layers = env.num_layer
     chain.segment_spans = segments

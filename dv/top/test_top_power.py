@@ -24,6 +24,7 @@ from model.channel import ChannelConfig  # noqa: E402
 from model.frame import MOD_BITS, Frame, data_burst, skip_symbols, two_layer_layout, worked_layout  # noqa: E402
 
 SEED = top.SEED
+FFT_STATUS_CLIPPED = 1
 
 GATE_FE_LANE0 = 1
 GATE_CP_LANE0 = 8
@@ -516,9 +517,11 @@ async def poll_correction(env, readings):
 @top.top_test
 async def tracking_half_subcarrier(dut):
     """An offset of 2.45 subcarriers under tracking in one short slot: the
-    bits are recovered and the final correction is within 0.05 subcarrier."""
+    bits are recovered and the final correction is within 0.05 subcarrier.
+    FFT_SHIFT grows with the size, so that no FFT output bin clips."""
     env = top.TopEnv(dut)
     await env.reset()
+    env.fft_shift = top.scale_shift(frame_size())
     offset = 2.45
     frames = tracked_frames(frame_size(), env.num_layer, 1, bursts=(3,), mod=(1, 1))
     config = ChannelConfig(profile="flat", snr_db=30, seed=SEED, cfo_subcarriers=offset)
@@ -535,6 +538,7 @@ async def tracking_half_subcarrier(dut):
     found = correction * frames[0].fft_size / 2**32
     dut._log.info("correction %.4f subcarriers for %.2f", found, offset)
     assert abs(found - offset) <= 0.05, f"correction {found:.3f} subcarriers for {offset}"
+    assert await env.firmware.unit_status(top.UNIT_FFT, FFT_STATUS_CLIPPED) == 0, "FFT output bins clipped"
     seen = top.check_hard_decisions(packets, stream.frames[0], lambda p: True)
     assert seen == set(stream.frames[0].signal.bits)
     samples = await tracked_samples(env, stream)
@@ -760,21 +764,12 @@ def test_sync_lost():
     run_power("sync_lost", "large", 7)
 
 
-half_subcarrier_large = pytest.mark.xfail(
-    strict=False,
-    reason="large build: 2 to 6% of the hard decisions are wrong in every data symbol of both QPSK layers, "
-    "with saturated LLRs, at 2048 and 4096 points. Every LLR equals the bit-true model at 4096 points, and "
-    "2048 points with both tracking loops off gives the same errors, also with no frequency offset, so "
-    "neither the RTL, the tracking loops nor the offset is the cause",
-)
-
-
 @pytest.mark.parametrize(
     "build,fft_log2",
     [
         ("small", 11),
-        pytest.param("large", 11, marks=[half_subcarrier_large, pytest.mark.long]),
-        pytest.param("large", 12, marks=[half_subcarrier_large, pytest.mark.long]),
+        pytest.param("large", 11, marks=pytest.mark.long),
+        pytest.param("large", 12, marks=pytest.mark.long),
     ],
     ids=["2048", "2048-large", "4096"],
 )
