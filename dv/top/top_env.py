@@ -444,6 +444,10 @@ class TopEnv:
         counts = [await self.firmware.event_count(index) for index in range(20)]
         self.dut._log.info("event counts %s", counts)
         self.dut._log.info("packets received %d", len(self.packets))
+        symbols = sorted({(p.frame_count, p.symbol) for p in self.packets if p.eos})
+        self.dut._log.info("symbols ended (frame, symbol) %s", symbols)
+        tail = [(p.frame_count, p.symbol, p.cluster, p.layer, int(p.eos), int(p.erase)) for p in self.packets[-16:]]
+        self.dut._log.info("last packets (frame, symbol, cluster, layer, eos, erase) %s", tail)
 
     def feed(self, received):
         """Start the receive samples (antennas x samples) on every antenna."""
