@@ -44,18 +44,18 @@ def qam_bit_error(sinr, bits_per_re):
     return 4.0 / bits_per_re * (1 - 1 / np.sqrt(order)) * tail
 
 
-def tracking_frame(fft_log2, num_layer=2):
+def tracking_frame(fft_log2, num_layer=2, length=3):
     """The frame of the top-level half-subcarrier tracking case: one burst of
     three two-layer 16-QAM symbols over three quarters of the band."""
     size = 1 << fft_log2
     layout = two_layer_layout(size, max(1, (size * 3 // 4) // 16))
-    symbols = skip_symbols(1) + data_burst(3, mod=(1, 1)) + skip_symbols(1)
+    symbols = skip_symbols(1) + data_burst(length, mod=(1, 1)) + skip_symbols(1)
     return Frame(fft_log2=fft_log2, guard=1, layout=layout, symbols=symbols, num_layer=num_layer, lookback=4, lookahead=2)
 
 
-def tracking_stimulus(fft_log2, num_ant=4, snr_db=30, seed=1):
+def tracking_stimulus(fft_log2, num_ant=4, snr_db=30, seed=1, length=3):
     """The stream of that case without its frequency offset, at 12 dB back-off."""
-    frame = tracking_frame(fft_log2)
+    frame = tracking_frame(fft_log2, length=length)
     sync = sync_sequence(min(256, frame.fft_size))
     config = ChannelConfig(profile="flat", snr_db=snr_db, seed=seed)
     stream = run_stream([frame], num_ant, [config], sync=sync)
@@ -130,9 +130,15 @@ def compare(stream, stream_frame, num_ant, fft_shift):
     figures = {name: error_db(*pair) for name, pair in stages.items()}
     figures["clipped_percent"] = 100.0 * clipped / bins
     figures["noise_ratio_db"] = float(10 * np.log10(np.mean(noise[0]) / np.mean(noise[1])))
-    figures["sinr_ratio_db"] = float(10 * np.log10(np.mean(sinr[0]) / np.mean(sinr[1])))
-    figures["true_noise"] = true_noise
-    figures["true_sinr_db"] = float(10 * np.log10(np.mean(np.concatenate([true_sinr(reference[i].channel, true_noise) for i in reference]))))
+    # medians, because symbols at the start of a segment have only the noise floor
+    sinr_db = [10 * np.log10(np.maximum(np.asarray(values), 1e-12)) for values in sinr]
+    figures["sinr_ratio_db"] = float(np.median(sinr_db[0] - sinr_db[1]))
+    figures["true_noise_db"] = float(10 * np.log10(true_noise))
+    estimated = [value for value in noise[1] if value > 1.0]
+    figures["reference_noise_db"] = float(10 * np.log10(np.mean(estimated))) if estimated else float("-inf")
+    figures["reference_sinr_db"] = float(np.median(sinr_db[1]))
+    actual = np.concatenate([true_sinr(reference[i].channel, true_noise).ravel() for i in sorted(reference)])
+    figures["true_sinr_db"] = float(np.median(10 * np.log10(actual)))
     figures["sign_differs"] = sign_differs
     figures["bittrue_errors"] = bit_errors["bittrue"]
     figures["reference_errors"] = bit_errors["reference"]

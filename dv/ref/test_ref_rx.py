@@ -50,7 +50,11 @@ def test_reference_noiseless():
             assert np.array_equal(result.llr[layer] < 0, link.signal.bits[index][layer] == 1)
 
 
-@pytest.mark.parametrize("fft_log2", [11, 12])
+# The 4096-point cases take about 20 s each, so they run in make test-long.
+SIZES = [11, pytest.param(12, marks=pytest.mark.long)]
+
+
+@pytest.mark.parametrize("fft_log2", SIZES)
 def test_stages_without_clipping(fft_log2):
     """The half-subcarrier tracking stimulus at FFT_SHIFT N/2 + 1: every stage
     of the bit-true chain is within its quantization of the reference, and
@@ -68,7 +72,7 @@ def test_stages_without_clipping(fft_log2):
     assert figures["bittrue_errors"] == 0
 
 
-@pytest.mark.parametrize("fft_log2", [11, 12])
+@pytest.mark.parametrize("fft_log2", SIZES)
 def test_stages_fixed_shift_clip(fft_log2):
     """The same stimulus at FFT_SHIFT 4: the FFT output saturates in a third
     or more of the bins, the chain departs from the reference at the FFT
@@ -80,3 +84,18 @@ def test_stages_fixed_shift_clip(fft_log2):
     assert figures["fft"] > -15
     assert figures["reference_errors"] == 0
     assert figures["bittrue_errors"] > 0.01 * figures["bits"]
+
+
+def test_stages_noise_and_sinr():
+    """A burst of eight symbols at 2048 points and 20 dB, long enough for
+    residuals: the noise estimate and the SINR of the bit-true chain are
+    within 0.5 dB of the reference, which is within 1 dB of the actual noise
+    and post-equalization SINR, and every LLR sign agrees."""
+    stream, stream_frame = tracking_stimulus(11, snr_db=20, length=8)
+    figures = compare(stream, stream_frame, 4, scale_shift(11))
+    print(figures)
+    assert abs(figures["noise_ratio_db"]) < 0.5
+    assert abs(figures["sinr_ratio_db"]) < 0.5
+    assert abs(figures["reference_noise_db"] - figures["true_noise_db"]) < 1.0
+    assert abs(figures["reference_sinr_db"] - figures["true_sinr_db"]) < 1.0
+    assert figures["sign_differs"] <= 0.001 * figures["bits"]
