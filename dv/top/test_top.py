@@ -63,6 +63,7 @@ from model.float_rx import FloatReceiver  # noqa: E402
 from model.frame import (  # noqa: E402
     FIT_ML,
     KIND_DATA,
+    KIND_PREAMBLE,
     MOD_BITS,
     RE_DATA,
     Frame,
@@ -81,6 +82,11 @@ from model.tx import qam_map  # noqa: E402
 # spreads by about 35 %, and six clusters bring the mean to about 15 %, so
 # 1.5 dB is near three standard deviations.
 NOISE_TOLERANCE_DB = 1.5
+
+# Hard decisions of ML bursts are checked where the float receiver's LLR is
+# at least EDGE_LLR nats, and at most EDGE_FRACTION of the bits may fall below.
+EDGE_LLR = 4
+EDGE_FRACTION = 0.01
 
 UNIT_FFT = 3
 UNIT_MAP = 4
@@ -347,7 +353,15 @@ async def rank_deficient_channel(dut):
 
 @top_test
 async def ml_burst_with_drop(dut):
-    """A dropped symbol in an ML burst neither stalls the receiver nor leaks a bank."""
+    """Two ML bursts back to back with the sink ready on 20% of cycles:
+    nothing stalls, no bank leaks, and every LLR equals the bit-true model
+    with the symbols that were dropped. ML smoothing attenuates the estimate
+    at the last subcarriers of the allocation, so a bit there can sit on the
+    decision boundary. Hard decisions must equal the sent bits wherever the
+    floating-point receiver on the same samples decides them with an LLR of
+    at least EDGE_LLR nats, and only a small fraction may fall below."""
+    import test_top_ml as tml
+
     env = TopEnv(dut, memory=False)
     await env.reset()
     size = 1 << frame_size()
@@ -359,8 +373,49 @@ async def ml_burst_with_drop(dut):
         num_layer=env.num_layer,
         fit_mode=FIT_ML,
     )
+    drops = tml.DropMonitor(dut)
     stream, packets = await run_frames(env, [frame], [ChannelConfig(snr_db=30, seed=SEED)], ready_percent=20)
-    assert check_hard_decisions(packets, stream.frames[0], lambda p: True)
+    stream_frame = stream.frames[0]
+    samples = await front_end_samples(env, stream)
+    shift = await frame_start_shift(env, stream, stream_frame)
+    assert shift == 0, f"frame start found {shift} samples from the model's"
+    dropped = {symbol for _, symbol in drops.dropped}
+    lost = {
+        n
+        for n, (first, last) in enumerate(frame.bursts())
+        if any(first <= i <= last and frame.symbols[i].kind == KIND_PREAMBLE for i in dropped)
+    }
+    dut._log.info("dropped symbols %s, bursts that lost a preamble %s", sorted(dropped), sorted(lost))
+    await tml.check_llrs(
+        env, packets, stream, stream_frame, dropped=dropped, no_bank=lost, samples=samples, window_start=stream_frame.window_start
+    )
+
+    # hard decisions where the float receiver is sure of them
+    floating = FloatReceiver(frame, env.num_ant).run(samples, stream_frame.window_start)
+    layout = frame.layout
+    excluded = 0
+    total = 0
+    places = set()
+    for packet in packets:
+        if packet.symbol not in floating or packet.layer >= frame.num_layer or packet.erase:
+            continue
+        ordinal = layout.allocated_clusters().index(packet.cluster)
+        row = frame.burst_symbol_index()[packet.symbol] % layout.period
+        per_cluster = int(np.sum(layout.pattern[row, : layout.cluster_size] == RE_DATA))
+        res = slice(ordinal * per_cluster, (ordinal + 1) * per_cluster)
+        sent = stream_frame.signal.bits[packet.symbol][packet.layer][res].reshape(-1)
+        sure = np.abs(floating[packet.symbol].llr[packet.layer][res].reshape(-1)) >= EDGE_LLR
+        hard = (np.array(packet.llrs) < 0).astype(int)
+        wrong = np.flatnonzero((hard != sent) & sure)
+        assert not wrong.size, f"symbol {packet.symbol} cluster {packet.cluster} layer {packet.layer}: bits {wrong}"
+        excluded += int(np.sum(~sure))
+        total += sure.size
+        if not sure.all():
+            width = MOD_BITS[frame.symbols[packet.symbol].mod[packet.layer]]
+            places.update((packet.cluster, int(bit) // width) for bit in np.flatnonzero(~sure))
+    report_figure(dut, f"ML burst bits below {EDGE_LLR} nats in the float receiver", f"{excluded} of {total}")
+    dut._log.info("(cluster, RE in cluster) of those bits: %s", sorted(places))
+    assert total and excluded <= EDGE_FRACTION * total, f"{excluded} of {total} bits below {EDGE_LLR} nats"
 
 
 @top_test
@@ -837,8 +892,9 @@ async def hold_sink(env, cycles):
 @top_test
 async def backpressure_drop(dut):
     """The sink holds tready low for many symbol periods from its first LLR,
-    so a slot of mrx_map runs out and symbols are dropped. Drops are whole
-    symbols, counted by MAP_DROP, with no LLR for them, and every other
+    so a slot of mrx_map runs out and symbols are dropped. At 128 points the
+    burst is longer than the history slots that mrx_map hands out. Drops are
+    whole symbols, counted by MAP_DROP, with no LLR for them, and every other
     symbol's LLRs equal the model run with the same drops."""
     env = TopEnv(dut, memory=False)
     await env.reset()
@@ -857,7 +913,7 @@ async def backpressure_drop(dut):
     # the resource that ran out, from the map status words at the first drop
     while (await env.firmware.event_count(EVT_MAP_DROP)) == 0:
         await ClockCycles(dut.clk, 200)
-    history = await env.firmware.unit_status(UNIT_MAP, MAP_STATUS_HISTORY) & 0xF
+    history = await env.firmware.unit_status(UNIT_MAP, MAP_STATUS_HISTORY) & 0xFFFF
     report_figure(dut, "history slots in use at the first MAP_DROP", str(history))
     sample_event("MAP_DROP")
     await env.feeding_done()
@@ -952,11 +1008,6 @@ def xfail(reason):
     return pytest.mark.xfail(strict=False, reason=reason)
 
 
-ml_edge_decision = xfail(
-    "one hard decision differs (symbol 19, the last bit of cluster 11, the last allocated cluster, layer 1); "
-    "the same stimulus with every H, noise, CPE and LLR checked against the bit-true model passes, and the "
-    "test checks hard decisions only"
-)
 size_change_stall = xfail(
     "about 108 symbols are in flight behind the six 4096-point tail fits (about 98,000 clocks), but mrx_map "
     "admits at most SLOT_LIMIT = 15 symbols with history slots, because the symbol queues of mrx_tfit and of "
@@ -981,7 +1032,7 @@ def test_backpressure_random(build):
 
 
 @pytest.mark.parametrize(
-    "build,fft_log2,burst,hold", [("large", 7, 40, 24), pytest.param("small", 11, 18, 14, marks=pytest.mark.long)]
+    "build,fft_log2,burst,hold", [("large", 7, 150, 140), pytest.param("small", 11, 18, 14, marks=pytest.mark.long)]
 )
 def test_backpressure_drop(build, fft_log2, burst, hold):
     run_top("backpressure_drop", build, fft_log2, extra_env={"MRX_BURST": str(burst), "MRX_HOLD": str(hold)})
@@ -1042,7 +1093,6 @@ def test_fft_size_decrease_2048():
     run_top("fft_size_decrease", "large", extra_env={"MRX_SMALL_LOG2": "11", "MRX_SMALL_BURST": "12"})
 
 
-@ml_edge_decision
 def test_ml_burst_with_drop():
     run_top("ml_burst_with_drop", "large")
 
