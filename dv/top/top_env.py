@@ -1153,7 +1153,13 @@ def sources():
 
 
 def checkers():
-    return sorted(str(p) for p in (REPO / "dv" / "sva").glob("*_checker.sv"))
+    """Bound checkers of the tree whose RTL runs (MRX_RTL), else ours, so
+    every test file builds the same model of a build."""
+    rtl = os.environ.get("MRX_RTL")
+    folder = Path(rtl).parent / "dv" / "sva" if rtl else REPO / "dv" / "sva"
+    if not folder.is_dir():
+        folder = REPO / "dv" / "sva"
+    return sorted(str(p) for p in folder.glob("*_checker.sv"))
 
 
 def build_top(build):
