@@ -621,12 +621,14 @@ class DropMonitor:
 @top.top_test
 async def ml_burst_drops(dut):
     """The sink is held until a preamble and the last data symbol of an ML
-    burst have been dropped. The burst that lost a preamble is erased, the
-    other symbols equal the bit-true model, nothing stalls, and a burst
-    after the drops is received, so no bank leaked."""
+    burst have been dropped, or until 16 symbol periods after the last
+    sample. The burst that lost a preamble is erased, the other symbols
+    equal the bit-true model, nothing stalls, and a burst after the drops
+    is received, so no bank leaked."""
     env = top.TopEnv(dut)
     await env.reset()
     links = ChannelMonitor(dut, env.num_ant, env.num_layer), EqualizerMonitor(dut, env.num_layer)
+    banks = BankMonitor(dut)
     frame = ml_frame(7, env.num_layer, 2, bursts=6, data_length=3, gap=0)
     tail = ml_frame(7, env.num_layer, 2, bursts=1, data_length=3)
     frame.symbols += skip_symbols(4) + tail.symbols[1:]
@@ -638,12 +640,17 @@ async def ml_burst_drops(dut):
     watched = {i for i in preambles if i < tail_first}
     last_data = {data[-1] for data in burst_data_symbols(frame)[:-1]}
 
+    # mrx_map may hand out enough slots that nothing is dropped, so the sink
+    # is also released 16 symbol periods after the last sample
     async def both_dropped():
-        while True:
+        quiet = 0
+        while quiet < 16 * 4 * frame.symbol_length:
             await ClockCycles(dut.clk, 100)
             seen = {symbol for _, symbol in drops.dropped}
             if seen & watched and seen & last_data:
                 return
+            if env.fed.is_set():
+                quiet += 100
 
     cocotb.start_soon(hold_sink(env, both_dropped()))
     env.feed(stream.received)
@@ -651,6 +658,7 @@ async def ml_burst_drops(dut):
     await both_dropped()
     await env.feeding_done()
     dropped = {symbol for _, symbol in drops.dropped}
+    top.report_figure(dut, "ML symbols dropped by mrx_map under the held sink", str(sorted(dropped)))
     bursts = frame.bursts()
     lost = {n for n, (first, last) in enumerate(bursts) if any(first <= i <= last for i in dropped & preambles)}
     expected = top.data_symbol_count(frame) - len(dropped - preambles)
@@ -672,7 +680,14 @@ async def ml_burst_drops(dut):
         assert await env.firmware.event_count(EVT_ML_DROP) > 0, "bursts erased without an ML_DROP"
     first, last = bursts[-1]
     assert not dropped & set(range(first, last + 1)), "the burst after the drops lost symbols"
-    assert len(bursts) - 1 not in erased, "the burst after the drops was erased, so a bank leaked"
+    if any(first in dropped for first, _ in bursts):
+        assert len(bursts) - 1 not in erased, "the burst after the drops was erased, so a bank leaked"
+    else:
+        # Without a dropped burst start every claim is seen, so the bursts
+        # without a bank follow from the ownership rules. The last burst can
+        # then find both banks still held by the bursts behind the sink.
+        expected = bankless_bursts(frame, banks)
+        assert no_bank == expected, f"bursts without a bank {sorted(no_bank)}, by the ownership rules {sorted(expected)}"
     await check_llrs(
         env, packets, stream, stream.frames[0], dropped=dropped, no_bank=erased, monitor=links[0], equalizer=links[1]
     )
