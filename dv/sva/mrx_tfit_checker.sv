@@ -18,7 +18,7 @@ module mrx_tfit_checker (
     input logic         finish_active,
     input logic         finish_last,
     input logic         queue_store,
-    input logic [  5:0] queue_level,
+    input logic [  8:0] queue_level,
     input logic         hist_rd_en,
     input logic         tfit_hist_free,
     input logic         ls_tfit_valid,
@@ -72,9 +72,9 @@ module mrx_tfit_checker (
   a_snapshot_spacing :
   assert property (p_snapshot_spacing);
 
-  // The symbol queue never takes a 33rd entry
+  // The symbol queue never takes a 257th entry
   property p_queue_bound;
-    @(posedge clk) disable iff (!rst_n) queue_level <= 6'd32;
+    @(posedge clk) disable iff (!rst_n) queue_level <= 9'd256;
   endproperty
   a_queue_bound :
   assert property (p_queue_bound);
@@ -82,7 +82,7 @@ module mrx_tfit_checker (
   property p_free_needs_entry;
     @(posedge clk) disable iff (!rst_n) tfit_hist_free |-> $past(
         queue_level
-    ) != 6'd0;
+    ) != 9'd0;
   endproperty
   a_free_needs_entry :
   assert property (p_free_needs_entry);
@@ -253,4 +253,120 @@ bind mrx_tfit mrx_tfit_isolation_checker u_tfit_isolation_checker (
     .noise_operands ({u_datapath.u_finish.u_residual.n1_recip_reg, u_datapath.u_finish.u_residual.n1_sum_reg}),
     .square_valid   (u_datapath.u_finish.u_residual.u_snr.value_valid_reg),
     .square_operands({u_datapath.u_finish.u_residual.u_snr.value_q_reg, u_datapath.u_finish.u_residual.u_snr.value_i_reg})
+);
+
+// ============================================================================
+// Stream buffer write queues
+// ============================================================================
+
+module mrx_tfit_stream_checker #(
+    parameter integer FFT_LOG2_MAX = 12
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    stream_wr_en,
+    input logic [FFT_LOG2_MAX-1:0] stream_wr_addr,
+    input logic                    write_same,
+    input logic                    stream_push,
+    input logic                    stream_ready,
+    input logic                    cluster_push,
+    input logic                    cluster_ready,
+    input logic                    stream_pop,
+    input logic                    direct_write,
+    input logic                    cluster_pop,
+    input logic                    rd_en,
+    input logic                    crd_en
+);
+
+  // The write queues never overflow, because the datapath cannot wait
+  a_stream_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) stream_push |-> stream_ready);
+  a_cluster_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cluster_push |-> cluster_ready);
+
+  // Values of a pass come in ascending address order, so a word opens at its low value
+  a_word_opens_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stream_wr_en && !write_same |-> stream_wr_addr[2:0] == 3'd0);
+
+  // A queued write never takes a port from a read of mrx_ffit
+  a_stream_read_first :
+  assert property (@(posedge clk) disable iff (!rst_n) !((stream_pop || direct_write) && rd_en));
+  a_cluster_read_first :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cluster_pop && crd_en));
+
+endmodule
+
+bind mrx_tfit_stream mrx_tfit_stream_checker #(
+    .FFT_LOG2_MAX(FFT_LOG2_MAX)
+) u_stream_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .stream_wr_en  (stream_wr_en),
+    .stream_wr_addr(stream_wr_addr),
+    .write_same    (write_same),
+    .stream_push   (stream_push),
+    .stream_ready  (stream_q_ready),
+    .cluster_push  (cluster_wr_en),
+    .cluster_ready (cluster_q_ready),
+    .stream_pop    (stream_pop),
+    .direct_write  (direct_write),
+    .cluster_pop   (cluster_pop),
+    .rd_en         (ffit_tfit_rd_en),
+    .crd_en        (ffit_tfit_crd_en)
+);
+
+// ============================================================================
+// Read runs of mrx_ffit on the stream buffer link
+// ============================================================================
+// Counted on the free-running clock, because the unit's gate may be closed
+// between runs.
+
+module mrx_tfit_read_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic rd_en,
+    input logic crd_en
+);
+
+  // Reads come in runs of at most eight, each followed by four idle cycles
+  logic [3:0] read_run;
+  logic [3:0] read_idle;
+  logic [3:0] cluster_run;
+  logic [3:0] cluster_idle;
+  // Counters start at the first reset, since the checker sees random state before it
+  logic       armed = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed        <= 1'b1;
+      read_run     <= 4'd0;
+      read_idle    <= 4'd15;
+      cluster_run  <= 4'd0;
+      cluster_idle <= 4'd15;
+    end else begin
+      read_run     <= rd_en ? read_run + 4'd1 : 4'd0;
+      read_idle    <= rd_en ? 4'd0 : (read_idle == 4'd15 ? 4'd15 : read_idle + 4'd1);
+      cluster_run  <= crd_en ? cluster_run + 4'd1 : 4'd0;
+      cluster_idle <= crd_en ? 4'd0 : (cluster_idle == 4'd15 ? 4'd15 : cluster_idle + 4'd1);
+    end
+  end
+
+  a_read_run :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rd_en |-> read_run < 4'd8);
+  a_read_gap :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      rd_en && read_run == 4'd0 |-> read_idle >= 4'd4);
+  a_cluster_read_run :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) crd_en |-> cluster_run < 4'd8);
+  a_cluster_read_gap :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      crd_en && cluster_run == 4'd0 |-> cluster_idle >= 4'd4);
+endmodule
+
+bind mrx_tfit mrx_tfit_read_checker u_read_checker (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .rd_en (ffit_tfit_rd_en),
+    .crd_en(ffit_tfit_crd_en)
 );

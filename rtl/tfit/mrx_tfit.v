@@ -95,6 +95,7 @@ module mrx_tfit #(
   wire busy_datapath;
   wire busy_tables;
   wire busy_pattern;
+  wire busy_stream;
   reg [1:0] read_tail_reg;
 
   wire       link_activity = ffit_tfit_rd_en | ffit_tfit_crd_en | ffit_tfit_free |
@@ -102,7 +103,7 @@ module mrx_tfit #(
   wire       gate_enable = !rst_n | ls_tfit_valid | ls_tfit_open | ls_tfit_pilot | tbl_req_valid |
       link_activity |
       (read_tail_reg != 2'b00) | busy_sched | busy_engine | busy_datapath | busy_tables |
-      busy_pattern;
+      busy_pattern | busy_stream;
 
   always @(posedge clk) begin
     if (!rst_n) read_tail_reg <= 2'b00;
@@ -226,7 +227,7 @@ module mrx_tfit #(
   wire [TERMS*SLOT_W-1:0] job_window_slot;
   wire [ TERMS*ROW_W-1:0] job_window_row;
   wire [`MRX_DESC_W-1:0] job_desc;
-  wire [            5:0] queue_level;
+  wire [            8:0] queue_level;
   wire                   queue_overflow;
   wire                   reads_busy;
 
@@ -517,68 +518,42 @@ module mrx_tfit #(
   // --------------------------------------------------------------------------
   // Stream buffer
   // --------------------------------------------------------------------------
-  genvar ant;
-  generate
-    for (ant = 0; ant < NUM_ANT; ant = ant + 1) begin : g_stream
-      mrx_ram_1r1w #(
-          .DATA_W   (32),
-          .DEPTH    (1 << FFT_LOG2_MAX),
-          .ADDR_W   (FFT_LOG2_MAX),
-          .INPUT_REG(1)
-      ) u_stream_ram (
-          .clk      (gated_clk),
-          .wr_enable(stream_wr_en & (stream_wr_ant == ant)),
-          .wr_addr  (stream_wr_addr),
-          .wr_data  (stream_wr_data),
-          .rd_enable(ffit_tfit_rd_en),
-          .rd_addr  ({ffit_tfit_rd_slot, ffit_tfit_rd_addr}),
-          .rd_data  (tfit_ffit_rd_data[ant*32+:32])
-      );
-    end
-  endgenerate
-
-  mrx_ram_1r1w #(
-      .DATA_W   (41),
-      .DEPTH    (1 << (CLUSTER_W + 1)),
-      .ADDR_W   (CLUSTER_W + 1),
-      .INPUT_REG(1)
-  ) u_cluster_ram (
-      .clk      (gated_clk),
-      .wr_enable(cluster_wr_en),
-      .wr_addr  (cluster_wr_addr),
-      .wr_data  (cluster_wr_data),
-      .rd_enable(ffit_tfit_crd_en),
-      .rd_addr  ({ffit_tfit_crd_slot, ffit_tfit_crd_addr}),
-      .rd_data  (tfit_ffit_crd_data)
+  mrx_tfit_stream #(
+      .NUM_ANT     (NUM_ANT),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_stream (
+      .clk               (gated_clk),
+      .rst_n             (rst_n),
+      .stream_wr_en      (stream_wr_en),
+      .stream_wr_ant     (stream_wr_ant),
+      .stream_wr_addr    (stream_wr_addr),
+      .stream_wr_data    (stream_wr_data),
+      .cluster_wr_en     (cluster_wr_en),
+      .cluster_wr_addr   (cluster_wr_addr),
+      .cluster_wr_data   (cluster_wr_data),
+      .progress_inc      (progress_inc),
+      .symbol_complete   (symbol_complete),
+      .tail_slot         (tail_slot),
+      .slot_reset        (slot_reset),
+      .slot_reset_index  (slot_reset_index),
+      .ffit_tfit_rd_en   (ffit_tfit_rd_en),
+      .ffit_tfit_rd_slot (ffit_tfit_rd_slot),
+      .ffit_tfit_rd_addr (ffit_tfit_rd_addr),
+      .tfit_ffit_rd_data (tfit_ffit_rd_data),
+      .ffit_tfit_crd_en  (ffit_tfit_crd_en),
+      .ffit_tfit_crd_slot(ffit_tfit_crd_slot),
+      .ffit_tfit_crd_addr(ffit_tfit_crd_addr),
+      .tfit_ffit_crd_data(tfit_ffit_crd_data),
+      .tfit_ffit_done    (tfit_ffit_done),
+      .tfit_ffit_final   (tfit_ffit_final),
+      .busy              (busy_stream)
   );
-
-  // Progress per slot
-  reg [9:0] done_reg  [0:1];
-  reg [1:0] final_reg;
-
-  always @(posedge gated_clk) begin
-    if (!rst_n) begin
-      done_reg[0] <= 10'd0;
-      done_reg[1] <= 10'd0;
-      final_reg   <= 2'b00;
-    end else begin
-      if (slot_reset) begin
-        done_reg[slot_reset_index]  <= 10'd0;
-        final_reg[slot_reset_index] <= 1'b0;
-      end
-      if (progress_inc) done_reg[tail_slot] <= done_reg[tail_slot] + 10'd1;
-      if (symbol_complete) final_reg[tail_slot] <= 1'b1;
-    end
-  end
-
-  assign tfit_ffit_done = {done_reg[1], done_reg[0]};
-  assign tfit_ffit_final = final_reg;
 
   // --------------------------------------------------------------------------
   // Status
   // --------------------------------------------------------------------------
   assign sts = {
-    {13{32'd0}}, {18'd0, queue_level, 7'd0, queue_overflow}, slot_wait_count, fitted_count
+    {13{32'd0}}, {15'd0, queue_level, 7'd0, queue_overflow}, slot_wait_count, fitted_count
   };
   assign events = {`MRX_NUM_EVENTS{1'b0}};
 

@@ -31,52 +31,63 @@ module mrx_tfit_sched #(
     output wire                   job_last,
     output wire [            3:0] job_lb,
     output wire [            2:0] job_la,
-    output wire [ 14*SLOT_W-1:0] job_window_slot,
+    output wire [ 14*SLOT_W-1:0]  job_window_slot,
     output wire [           27:0] job_window_row,
     output reg  [`MRX_DESC_W-1:0] job_desc,
     // status
-    output wire [            5:0] queue_level,
+    output wire [            8:0] queue_level,
     output reg                    overflow,
     output wire                   busy
 );
 
-  localparam integer DEPTH = 32;
+  // Queue entries live in one single-port RAM. The window fields of the
+  // symbols around the job (13 behind, 6 ahead) are also kept in a ring of
+  // flops indexed by sequence number, because a job reads 14 of them at once.
+  localparam integer DEPTH = 256;
+  localparam integer INDEX_W = 8;
+  localparam integer SEQ_W = INDEX_W + 1;
+  localparam integer RING = 32;
+  localparam integer RING_W = 5;
+  localparam integer BEHIND_MAX = 13;
+  localparam integer AHEAD_MAX = 6;
+  localparam integer WINDOW_SPAN = BEHIND_MAX + AHEAD_MAX;
   localparam integer ENTRY_SLOT_W = SLOT_W * NUM_ANT;
   localparam integer COUNT_W = 32;
+  localparam integer UNION_W = 2 * COUNT_W;
+  localparam integer DESC_W = `MRX_DESC_W;
+
+  // Entry word: descriptor, pattern row, segment end, flags, and either the
+  // history slots of every antenna or, for a marker run, its two counts
+  localparam integer E_UNION = 0;
+  localparam integer E_RUN = E_UNION + UNION_W;
+  localparam integer E_WINDOWED = E_RUN + 1;
+  localparam integer E_FIT = E_WINDOWED + 1;
+  localparam integer E_SEG = E_FIT + 1;
+  localparam integer E_ROW = E_SEG + 1;
+  localparam integer E_DESC = E_ROW + 2;
+  localparam integer ENTRY_W = E_DESC + DESC_W;
 
   // --------------------------------------------------------------------------
   // Queue state
   // --------------------------------------------------------------------------
-  reg [5:0] head_reg;
-  reg [5:0] tail_reg;
-  reg [5:0] job_reg;
-  reg [1:0] job_ant_reg;
-  reg [5:0] arrival_seq_reg;
-  reg [5:0] complete_seq_reg;
-  reg [1:0] complete_ant_reg;
-  reg open_reg;
-  reg [5:0] open_seq_reg;
-  reg [1:0] open_ant_reg;
-  reg [15:0] last_id_reg;
-  reg any_arrival_reg;
+  reg  [SEQ_W-1:0] head_reg;
+  reg  [SEQ_W-1:0] tail_reg;
+  reg  [SEQ_W-1:0] job_reg;
+  reg  [      1:0] job_ant_reg;
+  reg  [SEQ_W-1:0] arrival_seq_reg;
+  reg  [SEQ_W-1:0] complete_seq_reg;
+  reg  [      1:0] complete_ant_reg;
+  reg              open_reg;
+  reg  [SEQ_W-1:0] open_seq_reg;
+  reg  [      1:0] open_ant_reg;
+  reg  [     15:0] last_id_reg;
+  reg              any_arrival_reg;
 
-  reg [DEPTH-1:0] seg_last_reg;
-  reg [DEPTH-1:0] fit_reg;
-  reg [DEPTH-1:0] windowed_reg;
-  reg [DEPTH-1:0] has_slot_reg;
-  reg [DEPTH-1:0] run_reg;
-  reg [COUNT_W-1:0] run_count0_reg[0:DEPTH-1];
-  reg [COUNT_W-1:0] run_count1_reg[0:DEPTH-1];
-  reg [ENTRY_SLOT_W-1:0] slot_reg[0:DEPTH-1];
-  reg [1:0] row_reg[0:DEPTH-1];
-  reg [3:0] lb_reg[0:DEPTH-1];
-  reg [2:0] la_reg[0:DEPTH-1];
-  reg [NUM_ANT-1:0] mask_reg[0:DEPTH-1];
-
-  wire [5:0] level = tail_reg - head_reg;
-  wire [5:0] job_offset = job_reg - head_reg;
-  wire job_present = (job_reg != tail_reg);
-  wire [4:0] job_index = job_reg[4:0];
+  wire [SEQ_W-1:0] level = tail_reg - head_reg;
+  wire [SEQ_W-1:0] job_offset = job_reg - head_reg;
+  wire [SEQ_W-1:0] pending_count = tail_reg - job_reg;
+  wire             job_present = (job_reg != tail_reg);
+  wire [SEQ_W-1:0] last_seq = tail_reg - {{(SEQ_W - 1) {1'b0}}, 1'b1};
 
   // --------------------------------------------------------------------------
   // Arrival decode
@@ -92,15 +103,8 @@ module mrx_tfit_sched #(
   wire        arrival_end = !arrival_windowed | ls_tfit_desc[`MRX_DESC_BURST_END] |
       ls_tfit_desc[`MRX_DESC_FRAME_LAST];
   wire arrival_cut = !arrival_windowed | ls_tfit_desc[`MRX_DESC_SEG_START];
-  wire queue_full = (level == DEPTH[5:0]);
+  wire queue_full = (level == DEPTH[SEQ_W-1:0]);
   wire arrival_bank = ls_tfit_desc[`MRX_DESC_BANK];
-  wire [4:0] last_index = tail_reg[4:0] - 5'd1;
-
-  // A DROP marker joins the run of markers at the tail unless the job has
-  // reached that run, so a stall of any length takes one queue entry per run.
-  wire [5:0] pending_count = tail_reg - job_reg;
-  wire arrival_merge = arrival_new & arrival_drop & run_reg[last_index] & (pending_count >= 6'd2);
-  wire arrival_store = arrival_new & !arrival_merge & !queue_full;
 
   // Pattern row, BURST_SYM mod P
   wire [7:0] burst_sym = ls_tfit_desc[`MRX_DESC_BURST_SYM];
@@ -124,35 +128,188 @@ module mrx_tfit_sched #(
   end
 
   // --------------------------------------------------------------------------
-  // Descriptor store
+  // Newest entry
   // --------------------------------------------------------------------------
-  localparam [1:0] DESC_READY = 2'd3;
+  // The newest entry stays in flops while its later notices, a merged marker
+  // or the next symbol's segment cut can still change it, and is written to
+  // the RAM once the next symbol arrives.
+  reg  [ENTRY_W-1:0] newest_reg;
 
-  reg [1:0] desc_wait_reg;
-  wire [`MRX_DESC_W-1:0] stored_desc;
+  wire               newest_run = newest_reg[E_RUN];
+  wire [COUNT_W-1:0] newest_count0 = newest_reg[E_UNION+:COUNT_W];
+  wire [COUNT_W-1:0] newest_count1 = newest_reg[E_UNION+COUNT_W+:COUNT_W];
+  wire [        3:0] newest_lb = newest_reg[E_DESC+58+:4];
 
-  mrx_ram_1r1w #(
-      .DATA_W   (`MRX_DESC_W),
+  // A DROP marker joins the run of markers at the tail unless the job has
+  // reached that run, so a stall of any length takes one queue entry per run.
+  wire arrival_merge = arrival_new & arrival_drop & newest_run &
+      (pending_count >= {{(SEQ_W - 2) {1'b0}}, 2'd2});
+  wire arrival_store = arrival_new & !arrival_merge & !queue_full;
+  wire slot_update = notice & !arrival_drop & !arrival_new;
+  wire cut_previous = arrival_store & arrival_cut & (level != {SEQ_W{1'b0}});
+
+  reg  [ENTRY_W-1:0] newest_now;
+  integer ant;
+  always @(*) begin
+    newest_now = newest_reg;
+    if (arrival_merge & !arrival_bank)
+      newest_now[E_UNION+:COUNT_W] = newest_count0 + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+    if (arrival_merge & arrival_bank)
+      newest_now[E_UNION+COUNT_W+:COUNT_W] = newest_count1 + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+    if (cut_previous) newest_now[E_SEG] = 1'b1;
+    for (ant = 0; ant < NUM_ANT; ant = ant + 1) begin
+      if (slot_update && (ls_tfit_ant == ant[1:0]))
+        newest_now[E_UNION+ant*SLOT_W+:SLOT_W] = ls_tfit_slot;
+    end
+  end
+
+  reg [ENTRY_W-1:0] arrival_entry;
+  always @(*) begin
+    arrival_entry = {ENTRY_W{1'b0}};
+    arrival_entry[E_DESC+:DESC_W] = ls_tfit_desc;
+    arrival_entry[E_ROW+:2] = arrival_row;
+    arrival_entry[E_SEG] = arrival_end;
+    arrival_entry[E_FIT] = arrival_data;
+    arrival_entry[E_WINDOWED] = arrival_windowed;
+    arrival_entry[E_RUN] = arrival_drop;
+    if (arrival_drop) begin
+      arrival_entry[E_UNION+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, !arrival_bank};
+      arrival_entry[E_UNION+COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, arrival_bank};
+    end else begin
+      for (ant = 0; ant < NUM_ANT; ant = ant + 1) begin
+        if (ls_tfit_ant == ant[1:0]) arrival_entry[E_UNION+ant*SLOT_W+:SLOT_W] = ls_tfit_slot;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arrival_store) newest_reg <= arrival_entry;
+    else newest_reg <= newest_now;
+  end
+
+  // --------------------------------------------------------------------------
+  // Entry RAM
+  // --------------------------------------------------------------------------
+  reg                seal_reg;
+  reg  [INDEX_W-1:0] seal_index_reg;
+  reg  [ENTRY_W-1:0] seal_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) seal_reg <= 1'b0;
+    else seal_reg <= arrival_store & (level != {SEQ_W{1'b0}});
+    if (arrival_store) begin
+      seal_index_reg <= last_seq[INDEX_W-1:0];
+      seal_data_reg  <= newest_now;
+    end
+  end
+
+  reg              load_done_reg;
+  reg              load_issued_reg;
+  reg              fill_wait_reg;
+  reg              fill_issued_reg;
+  reg  [SEQ_W-1:0] fill_seq_reg;
+
+  wire             job_is_newest = job_present & (job_reg == last_seq);
+  wire             load_read = !load_done_reg & !load_issued_reg & job_present & !job_is_newest;
+  wire [SEQ_W-1:0] fill_ahead = fill_seq_reg - tail_reg;
+  wire             fill_arrived = fill_ahead[SEQ_W-1];
+  wire             fill_in_ram = fill_arrived & (fill_ahead != {SEQ_W{1'b1}});
+  wire             fill_read = fill_wait_reg & !fill_issued_reg & fill_in_ram;
+  wire             grant_load = !seal_reg & load_read;
+  wire             grant_fill = !seal_reg & !load_read & fill_read;
+
+  wire [ENTRY_W-1:0] entry_rdata;
+
+  mrx_ram_sp #(
+      .DATA_W   (ENTRY_W),
       .DEPTH    (DEPTH),
-      .ADDR_W   (5),
+      .ADDR_W   (INDEX_W),
       .INPUT_REG(1)
-  ) u_desc_ram (
-      .clk      (clk),
-      .wr_enable(arrival_store),
-      .wr_addr  (tail_reg[4:0]),
-      .wr_data  (ls_tfit_desc),
-      .rd_enable(1'b1),
-      .rd_addr  (job_index),
-      .rd_data  (stored_desc)
+  ) u_entry_ram (
+      .clk   (clk),
+      .enable(seal_reg | grant_load | grant_fill),
+      .write (seal_reg),
+      .addr  (seal_reg ? seal_index_reg : grant_load ? job_reg[INDEX_W-1:0] :
+              fill_seq_reg[INDEX_W-1:0]),
+      .wdata (seal_data_reg),
+      .rdata (entry_rdata)
   );
 
+  // Read kinds, aligned with the word three cycles later
+  reg [2:0] load_pipe_reg;
+  reg [2:0] fill_pipe_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_pipe_reg <= 3'd0;
+      fill_pipe_reg <= 3'd0;
+    end else begin
+      load_pipe_reg <= {load_pipe_reg[1:0], grant_load};
+      fill_pipe_reg <= {fill_pipe_reg[1:0], grant_fill};
+    end
+  end
+
+  wire load_return = load_pipe_reg[2];
+  wire fill_return = fill_pipe_reg[2];
+
   // --------------------------------------------------------------------------
-  // Window of the job symbol
+  // Window ring
   // --------------------------------------------------------------------------
-  wire    [        3:0] lb_full = lb_reg[job_index];
-  wire    [        2:0] la_full = la_reg[job_index];
-  wire    [NUM_ANT-1:0] job_mask = mask_reg[job_index];
-  wire    [        3:0] job_mask_wide = {{(4 - NUM_ANT) {1'b0}}, job_mask};
+  reg  [ENTRY_SLOT_W-1:0] ring_slot_reg[0:RING-1];
+  reg  [           1:0] ring_row_reg [0:RING-1];
+  reg  [      RING-1:0] ring_seg_reg;
+
+  // Sequence s is kept while s - job lies in [-13, 6]
+  function automatic in_window;
+    input [SEQ_W-1:0] seq;
+    input [SEQ_W-1:0] job;
+    reg [SEQ_W-1:0] shifted;
+    begin
+      shifted   = seq - job + BEHIND_MAX[SEQ_W-1:0];
+      in_window = (shifted <= WINDOW_SPAN[SEQ_W-1:0]);
+    end
+  endfunction
+
+  wire [RING_W-1:0] newest_slot_index = last_seq[RING_W-1:0];
+  wire [RING_W-1:0] arrival_index = tail_reg[RING_W-1:0];
+  wire [RING_W-1:0] fill_index = fill_seq_reg[RING_W-1:0];
+  wire newest_to_ring = (level != {SEQ_W{1'b0}}) & in_window(last_seq, job_reg);
+  wire arrival_to_ring = arrival_store & in_window(tail_reg, job_reg);
+
+  integer position;
+  always @(posedge clk) begin
+    for (position = 0; position < RING; position = position + 1) begin
+      if (fill_return && (fill_index == position[RING_W-1:0])) begin
+        ring_slot_reg[position] <= entry_rdata[E_UNION+:ENTRY_SLOT_W];
+        ring_row_reg[position]  <= entry_rdata[E_ROW+:2];
+        ring_seg_reg[position]  <= entry_rdata[E_SEG];
+      end else if (newest_to_ring && (newest_slot_index == position[RING_W-1:0])) begin
+        ring_slot_reg[position] <= newest_now[E_UNION+:ENTRY_SLOT_W];
+        ring_row_reg[position]  <= newest_now[E_ROW+:2];
+        ring_seg_reg[position]  <= newest_now[E_SEG];
+      end else if (arrival_to_ring && (arrival_index == position[RING_W-1:0])) begin
+        ring_slot_reg[position] <= arrival_entry[E_UNION+:ENTRY_SLOT_W];
+        ring_row_reg[position]  <= arrival_entry[E_ROW+:2];
+        ring_seg_reg[position]  <= arrival_entry[E_SEG];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Job symbol
+  // --------------------------------------------------------------------------
+  reg  [ENTRY_W-1:0] job_entry_reg;
+
+  wire [        3:0] lb_full = job_entry_reg[E_DESC+58+:4];
+  wire [        2:0] la_full = job_entry_reg[E_DESC+62+:3];
+  wire [NUM_ANT-1:0] job_mask = job_entry_reg[E_DESC+65+:NUM_ANT];
+  wire [        3:0] job_mask_wide = {{(4 - NUM_ANT) {1'b0}}, job_mask};
+  wire               job_fit = job_entry_reg[E_FIT];
+  wire               job_windowed = job_entry_reg[E_WINDOWED];
+  wire               job_run = job_entry_reg[E_RUN];
+  wire [COUNT_W-1:0] job_count0 = job_entry_reg[E_UNION+:COUNT_W];
+  wire [COUNT_W-1:0] job_count1 = job_entry_reg[E_UNION+COUNT_W+:COUNT_W];
+  wire [ RING_W-1:0] job_index = job_reg[RING_W-1:0];
 
   // Lookahead clipped by a known segment end
   reg     [        2:0] la_clip;
@@ -162,13 +319,13 @@ module mrx_tfit_sched #(
     la_clip  = la_full;
     la_known = 1'b0;
     for (ahead = 6; ahead >= 0; ahead = ahead - 1) begin
-      if ((ahead[2:0] <= la_full) && ({3'd0, ahead[2:0]} < pending_count) &&
-          seg_last_reg[job_index+{2'd0, ahead[2:0]}]) begin
+      if ((ahead[2:0] <= la_full) && ({6'd0, ahead[2:0]} < pending_count) &&
+          ring_seg_reg[job_index+{2'd0, ahead[2:0]}]) begin
         la_clip  = ahead[2:0];
         la_known = 1'b1;
       end
     end
-    if ({3'd0, la_full} < pending_count) la_known = 1'b1;
+    if ({6'd0, la_full} < pending_count) la_known = 1'b1;
   end
 
   // Lookback clipped by the segment start or the queue head
@@ -178,9 +335,9 @@ module mrx_tfit_sched #(
   always @(*) begin
     lb_clip = 4'd0;
     lb_open = 1'b1;
-    for (behind = 1; behind <= 13; behind = behind + 1) begin
+    for (behind = 1; behind <= BEHIND_MAX; behind = behind + 1) begin
       if (lb_open && (behind <= lb_full) && (behind <= job_offset) &&
-          !seg_last_reg[job_index-behind[4:0]])
+          !ring_seg_reg[job_index-behind[RING_W-1:0]])
         lb_clip = behind[3:0];
       else lb_open = 1'b0;
     end
@@ -190,10 +347,10 @@ module mrx_tfit_sched #(
   genvar term;
   generate
     for (term = 0; term < 14; term = term + 1) begin : g_window
-      wire [4:0] term_index = job_index - {1'b0, lb_clip} + term[4:0];
-      wire [ENTRY_SLOT_W-1:0] term_slots = slot_reg[term_index];
+      wire [RING_W-1:0] term_index = job_index - {1'b0, lb_clip} + term[RING_W-1:0];
+      wire [ENTRY_SLOT_W-1:0] term_slots = ring_slot_reg[term_index];
       assign job_window_slot[term*SLOT_W+:SLOT_W] = term_slots[job_ant_reg*SLOT_W+:SLOT_W];
-      assign job_window_row[term*2+:2]  = row_reg[term_index];
+      assign job_window_row[term*2+:2]  = ring_row_reg[term_index];
     end
   endgenerate
 
@@ -201,7 +358,6 @@ module mrx_tfit_sched #(
   reg [1:0] first_ant;
   reg [1:0] last_ant;
   reg [1:0] next_ant;
-  integer ant;
   always @(*) begin
     first_ant = 2'd0;
     last_ant  = 2'd0;
@@ -217,31 +373,30 @@ module mrx_tfit_sched #(
 
   // Antenna a of the window's last symbol is in the history, or is being
   // written, in which case the datapath reads each cluster once its pilots are
-  wire [5:0] end_seq = job_reg + {3'd0, la_clip};
-  wire [5:0] end_after = complete_seq_reg - end_seq;
-  wire       end_arrived = ((end_after != 6'd0) && !end_after[5]) ||
-      ((end_after == 6'd0) && (job_ant_reg <= complete_ant_reg));
-  wire       end_open = open_reg & (open_seq_reg == end_seq) & (open_ant_reg == job_ant_reg);
+  wire [SEQ_W-1:0] end_seq = job_reg + {6'd0, la_clip};
+  wire [SEQ_W-1:0] end_after = complete_seq_reg - end_seq;
+  wire             end_arrived = ((end_after != {SEQ_W{1'b0}}) && !end_after[SEQ_W-1]) ||
+      ((end_after == {SEQ_W{1'b0}}) && (job_ant_reg <= complete_ant_reg));
+  wire             end_open = open_reg & (open_seq_reg == end_seq) & (open_ant_reg == job_ant_reg);
 
-  wire record_only = !fit_reg[job_index];
+  wire record_only = !job_fit;
 
   // Marker runs give one record per marker, the markers of bank 0 first
-  wire job_run = run_reg[job_index];
-  wire [COUNT_W-1:0] job_count0 = run_count0_reg[job_index];
-  wire [COUNT_W-1:0] job_count1 = run_count1_reg[job_index];
   wire emit_bank = (job_count0 == {COUNT_W{1'b0}});
   wire run_more = emit_bank ? (job_count1 > {{(COUNT_W - 1) {1'b0}}, 1'b1}) :
       ((job_count0 > {{(COUNT_W - 1) {1'b0}}, 1'b1}) | (job_count1 != {COUNT_W{1'b0}}));
 
   always @(*) begin
-    job_desc = stored_desc;
+    job_desc = job_entry_reg[E_DESC+:DESC_W];
     if (job_run) job_desc[`MRX_DESC_BANK] = emit_bank;
   end
 
-  wire       job_ready = job_present & (desc_wait_reg == DESC_READY) &
+  wire job_settled = load_done_reg & !fill_wait_reg;
+  wire       job_ready = job_present & job_settled &
       (record_only | (la_known & (end_arrived | end_open) & job_mask_wide[job_ant_reg]));
 
   wire run_emitted = job_ready & job_done & job_run;
+  wire job_advance = job_ready & job_done & job_last & !(job_run & run_more);
 
   assign job_valid = job_ready;
   assign job_partial = !record_only & !end_arrived;
@@ -249,59 +404,143 @@ module mrx_tfit_sched #(
   assign job_ant = job_ant_reg;
   assign job_first = record_only | (job_ant_reg == first_ant);
   assign job_last = record_only | (job_ant_reg == last_ant);
-  assign job_lb = windowed_reg[job_index] ? lb_clip : 4'd0;
-  assign job_la = windowed_reg[job_index] ? la_clip : 3'd0;
+  assign job_lb = job_windowed ? lb_clip : 4'd0;
+  assign job_la = job_windowed ? la_clip : 3'd0;
+
+  // Job entry and the ring slot six symbols ahead, loaded after every advance
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_done_reg   <= 1'b0;
+      load_issued_reg <= 1'b0;
+      fill_wait_reg   <= 1'b0;
+      fill_issued_reg <= 1'b0;
+      fill_seq_reg    <= AHEAD_MAX[SEQ_W-1:0];
+    end else if (job_advance) begin
+      load_done_reg   <= 1'b0;
+      load_issued_reg <= 1'b0;
+      fill_wait_reg   <= 1'b1;
+      fill_issued_reg <= 1'b0;
+      fill_seq_reg    <= job_reg + AHEAD_MAX[SEQ_W-1:0] + {{(SEQ_W - 1) {1'b0}}, 1'b1};
+    end else begin
+      if (grant_load) load_issued_reg <= 1'b1;
+      if (job_is_newest & !load_done_reg) load_done_reg <= 1'b1;
+      if (load_return) begin
+        load_done_reg   <= 1'b1;
+        load_issued_reg <= 1'b0;
+      end
+      if (grant_fill) fill_issued_reg <= 1'b1;
+      if (fill_wait_reg & !fill_issued_reg & !fill_in_ram) fill_wait_reg <= 1'b0;
+      if (fill_return) begin
+        fill_wait_reg   <= 1'b0;
+        fill_issued_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_entry_reg <= {ENTRY_W{1'b0}};
+    end else if (load_return) begin
+      job_entry_reg <= entry_rdata;
+    end else if (job_is_newest & !load_done_reg) begin
+      job_entry_reg <= newest_now;
+    end else if (run_emitted & !emit_bank) begin
+      job_entry_reg[E_UNION+:COUNT_W] <= job_count0 - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+    end else if (run_emitted & emit_bank) begin
+      job_entry_reg[E_UNION+COUNT_W+:COUNT_W] <= job_count1 - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Retirement of the head symbol
   // --------------------------------------------------------------------------
-  wire [DEPTH-1:0] seg_last_rotated = (seg_last_reg >> head_reg[4:0]) |
-      (seg_last_reg << (DEPTH[5:0] - {1'b0, head_reg[4:0]}));
-  wire [DEPTH-1:0] before_job = (job_offset >= DEPTH[5:0]) ? {DEPTH{1'b1}} :
-      ((32'd1 << job_offset[4:0]) - 32'd1);
-  wire closed_before_job = |(seg_last_rotated & before_job);
-  wire [4:0] reference_index = job_present ? job_index : (tail_reg[4:0] - 5'd1);
-  wire [3:0] reference_lb = lb_reg[reference_index];
+  // A segment end behind the job closes every older entry. The latest such
+  // end is kept instead of a search over the queue.
+  reg              cut_valid_reg;
+  reg  [SEQ_W-1:0] cut_seq_reg;
+
+  wire             job_seg = ring_seg_reg[job_index] | (cut_previous & job_is_newest);
+  wire             cut_behind = cut_previous & !job_present;
+
+  // History slot flag of the head, read from a small RAM three cycles ahead
+  wire             retire;
+  wire [SEQ_W-1:0] head_next = head_reg + {{(SEQ_W - 1) {1'b0}}, retire};
+  wire             head_has_slot;
+  reg  [      2:0] head_read_ok_reg;
+  reg  [SEQ_W-1:0] head_read_seq_reg[0:2];
+
+  mrx_ram_1r1w #(
+      .DATA_W   (1),
+      .DEPTH    (DEPTH),
+      .ADDR_W   (INDEX_W),
+      .INPUT_REG(1)
+  ) u_slot_flags (
+      .clk      (clk),
+      .wr_enable(arrival_store),
+      .wr_addr  (tail_reg[INDEX_W-1:0]),
+      .wr_data  (!arrival_drop),
+      .rd_enable(1'b1),
+      .rd_addr  (head_next[INDEX_W-1:0]),
+      .rd_data  (head_has_slot)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) head_read_ok_reg <= 3'd0;
+    else head_read_ok_reg <= {head_read_ok_reg[1:0], head_next != tail_reg};
+    head_read_seq_reg[0] <= head_next;
+    head_read_seq_reg[1] <= head_read_seq_reg[0];
+    head_read_seq_reg[2] <= head_read_seq_reg[1];
+  end
+
+  wire head_known = head_read_ok_reg[2] & (head_read_seq_reg[2] == head_reg);
+  wire [3:0] reference_lb = job_present ? lb_full : newest_lb;
   // The head waits for its first END notice even when no window needs it.
   // An entry made at START can finish its job early, and mrx_map writes the
   // slot's pilot count only when that frame ends.
-  wire [5:0] head_after = complete_seq_reg - head_reg;
-  wire head_ended = (head_after != 6'h3F);
+  wire [SEQ_W-1:0] head_after = complete_seq_reg - head_reg;
+  wire head_ended = (head_after != {SEQ_W{1'b1}});
   // A job leaves the queue when its reads start, so nothing retires while
   // reads are in flight
-  wire retire = !retire_hold & head_ended & (job_offset != 6'd0) &
-      (closed_before_job | (job_offset > {2'd0, reference_lb}));
+  assign retire = !retire_hold & head_ended & head_known & (job_offset != {SEQ_W{1'b0}}) &
+      (!job_present | load_done_reg) &
+      (cut_valid_reg | (job_offset > {5'd0, reference_lb}));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cut_valid_reg <= 1'b0;
+      cut_seq_reg   <= {SEQ_W{1'b0}};
+    end else if (job_advance & job_seg) begin
+      cut_valid_reg <= 1'b1;
+      cut_seq_reg   <= job_reg;
+    end else if (cut_behind) begin
+      cut_valid_reg <= 1'b1;
+      cut_seq_reg   <= last_seq;
+    end else if (retire && (head_reg == cut_seq_reg)) begin
+      cut_valid_reg <= 1'b0;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Sequencing
   // --------------------------------------------------------------------------
-  wire [4:0] tail_index = tail_reg[4:0];
-  wire [4:0] previous_index = last_index;
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      head_reg        <= 6'd0;
-      tail_reg        <= 6'd0;
-      job_reg         <= 6'd0;
+      head_reg        <= {SEQ_W{1'b0}};
+      tail_reg        <= {SEQ_W{1'b0}};
+      job_reg         <= {SEQ_W{1'b0}};
       job_ant_reg     <= 2'd0;
-      arrival_seq_reg <= 6'd0;
+      arrival_seq_reg <= {SEQ_W{1'b0}};
       // Nothing is complete yet: one entry before the first, on the last antenna
-      complete_seq_reg <= 6'h3F;
+      complete_seq_reg <= {SEQ_W{1'b1}};
       complete_ant_reg <= 2'd3;
       open_reg        <= 1'b0;
-      open_seq_reg    <= 6'd0;
+      open_seq_reg    <= {SEQ_W{1'b0}};
       open_ant_reg    <= 2'd0;
       fill_count      <= {FILL_W{1'b0}};
       last_id_reg     <= 16'd0;
       any_arrival_reg <= 1'b0;
-      seg_last_reg    <= {DEPTH{1'b0}};
-      fit_reg         <= {DEPTH{1'b0}};
-      windowed_reg    <= {DEPTH{1'b0}};
-      has_slot_reg    <= {DEPTH{1'b0}};
-      run_reg         <= {DEPTH{1'b0}};
       overflow        <= 1'b0;
       tfit_hist_free  <= 1'b0;
-      desc_wait_reg   <= DESC_READY;
     end else begin
       tfit_hist_free <= 1'b0;
 
@@ -327,80 +566,39 @@ module mrx_tfit_sched #(
       end
       if (arrival_new & !arrival_merge & queue_full) overflow <= 1'b1;
       if (arrival_store) begin
-        tail_reg                 <= tail_reg + 6'd1;
-        arrival_seq_reg          <= tail_reg;
-        seg_last_reg[tail_index] <= arrival_end;
-        fit_reg[tail_index]      <= arrival_data;
-        windowed_reg[tail_index] <= arrival_windowed;
-        has_slot_reg[tail_index] <= !arrival_drop;
-        run_reg[tail_index]      <= arrival_drop;
-        if (level != 6'd0 && arrival_cut) seg_last_reg[previous_index] <= 1'b1;
+        tail_reg        <= tail_reg + {{(SEQ_W - 1) {1'b0}}, 1'b1};
+        arrival_seq_reg <= tail_reg;
       end
 
       // job progress
       if (job_ready & job_done & !(job_run & run_more)) begin
         if (job_last) begin
-          job_reg     <= job_reg + 6'd1;
+          job_reg     <= job_reg + {{(SEQ_W - 1) {1'b0}}, 1'b1};
           job_ant_reg <= 2'd0;
         end else begin
           job_ant_reg <= next_ant;
         end
-      end else if (job_present && !record_only && (job_ant_reg < first_ant)) begin
+      end else if (job_present && job_settled && !record_only && (job_ant_reg < first_ant)) begin
         job_ant_reg <= first_ant;
       end
 
-      // descriptor read settles three cycles after the job symbol changes
-      if ((job_ready & job_done & job_last & !(job_run & run_more)) ||
-          (arrival_store && (tail_reg == job_reg)))
-        desc_wait_reg <= 2'd0;
-      else if (desc_wait_reg != DESC_READY) desc_wait_reg <= desc_wait_reg + 2'd1;
-
       // retirement
       if (retire) begin
-        head_reg       <= head_reg + 6'd1;
-        tfit_hist_free <= has_slot_reg[head_reg[4:0]];
+        head_reg       <= head_next;
+        tfit_hist_free <= head_has_slot;
       end
-    end
-  end
-
-  // Marker counts, written at the tail and read down at the job
-  always @(posedge clk) begin
-    if (arrival_store) begin
-      run_count0_reg[tail_index] <= {{(COUNT_W - 1) {1'b0}}, arrival_drop & !arrival_bank};
-      run_count1_reg[tail_index] <= {{(COUNT_W - 1) {1'b0}}, arrival_drop & arrival_bank};
-    end
-    if (arrival_merge & !arrival_bank)
-      run_count0_reg[last_index] <= run_count0_reg[last_index] + {{(COUNT_W - 1) {1'b0}}, 1'b1};
-    if (arrival_merge & arrival_bank)
-      run_count1_reg[last_index] <= run_count1_reg[last_index] + {{(COUNT_W - 1) {1'b0}}, 1'b1};
-    if (run_emitted & !emit_bank)
-      run_count0_reg[job_index] <= job_count0 - {{(COUNT_W - 1) {1'b0}}, 1'b1};
-    if (run_emitted & emit_bank)
-      run_count1_reg[job_index] <= job_count1 - {{(COUNT_W - 1) {1'b0}}, 1'b1};
-  end
-
-  // Per-entry fields
-  always @(posedge clk) begin
-    if (arrival_store) begin
-      row_reg[tail_index]  <= arrival_row;
-      lb_reg[tail_index]   <= ls_tfit_desc[`MRX_DESC_LB];
-      la_reg[tail_index]   <= ls_tfit_desc[`MRX_DESC_LA];
-      mask_reg[tail_index] <= ls_tfit_desc[65+NUM_ANT-1:65];
-    end
-  end
-
-  integer entry;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (entry = 0; entry < DEPTH; entry = entry + 1) slot_reg[entry] <= {ENTRY_SLOT_W{1'b0}};
-    end else if (notice && !ls_tfit_desc[`MRX_DESC_DROP] && !(arrival_new & !arrival_store)) begin
-      if (arrival_new) slot_reg[tail_index][ls_tfit_ant*SLOT_W+:SLOT_W] <= ls_tfit_slot;
-      else slot_reg[previous_index][ls_tfit_ant*SLOT_W+:SLOT_W] <= ls_tfit_slot;
     end
   end
 
   assign queue_level = level;
-  assign busy        = job_ready | retire | tfit_hist_free | (desc_wait_reg != DESC_READY) |
-      (job_present && !record_only && (job_ant_reg < first_ant));
+  assign busy        = job_ready | retire | tfit_hist_free | seal_reg |
+      (job_present & !load_done_reg) | fill_wait_reg | (load_pipe_reg != 3'd0) |
+      ((level != {SEQ_W{1'b0}}) & !head_known) |
+      (job_present && job_settled && !record_only && (job_ant_reg < first_ant));
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the window fields of a filled word go into the ring
+  wire unused_fill = ^entry_rdata[E_UNION+UNION_W-1:E_UNION+ENTRY_SLOT_W];
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

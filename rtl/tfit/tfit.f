@@ -11,4 +11,5 @@ tfit/mrx_tfit_lanes.v
 tfit/mrx_tfit_sums.v
 tfit/mrx_tfit_finish.v
 tfit/mrx_tfit_datapath.v
+tfit/mrx_tfit_stream.v
 tfit/mrx_tfit.v

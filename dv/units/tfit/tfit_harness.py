@@ -27,6 +27,9 @@ from model_tfit import (
 
 HIST_LATENCY = 4
 READ_LATENCY = 3
+# Read runs of the stream buffer link: at most READ_RUN reads, then at least READ_GAP idle cycles
+READ_RUN = 8
+READ_GAP = 4
 HISTORY_SLOTS = 15
 
 
@@ -133,6 +136,7 @@ class TfitHarness:
         self.history = {}
         self.slot_owner = {}
         self.outstanding = []
+        self.history_slots = HISTORY_SLOTS
         self.next_slot = 0
         self.pending_reads = []
         self.table_responses = 0
@@ -143,6 +147,8 @@ class TfitHarness:
         self.last_noise = {}
         self.records = []
         self.hold_cycles = 0
+        self.extra_gap = 0
+        self.read_early = False
         self.ready_probability = 1.0
         self.rng = np.random.default_rng(int(os.environ.get("MRX_SEED", "1")))
         self.errors = []
@@ -295,10 +301,10 @@ class TfitHarness:
         self.arrivals.append(self.cycle)
         drop = symbol.get("DROP", 0)
         if not drop:
-            while len(self.outstanding) >= HISTORY_SLOTS:
+            while len(self.outstanding) >= self.history_slots:
                 await FallingEdge(dut.clk)
             slot = self.next_slot
-            self.next_slot = (self.next_slot + 1) % HISTORY_SLOTS
+            self.next_slot = (self.next_slot + 1) % self.history_slots
             self.outstanding.append(slot)
         ants = [a for a in range(self.num_ant) if symbol["ANT_MASK"] >> a & 1] if not drop else [0]
         for ant in ants:
@@ -385,56 +391,115 @@ class TfitHarness:
                           present=info >> 9 & 255, layer1=info >> 17 & 255, cycle=self.cycle)
             if not record["marker"]:
                 slot = record["slot"]
-                while not (int(dut.tfit_ffit_final.value) >> slot & 1):
+                if self.read_early:
+                    await self.read_slot_early(record)
+                else:
+                    while not (int(dut.tfit_ffit_final.value) >> slot & 1):
+                        await FallingEdge(dut.clk)
+                    done = (int(dut.tfit_ffit_done.value) >> (10 * slot)) & 0x3FF
+                    record["done"] = done
+                    record["values"] = await self.read_slot(slot, done, record["ns"])
+                    record["clusters"] = await self.read_clusters(slot, done)
+                waited = 0
+                while waited < self.hold_cycles:
                     await FallingEdge(dut.clk)
-                done = (int(dut.tfit_ffit_done.value) >> (10 * slot)) & 0x3FF
-                record["done"] = done
-                record["values"] = await self.read_slot(slot, done, record["ns"])
-                record["clusters"] = await self.read_clusters(slot, done)
-                for _ in range(self.hold_cycles):
-                    await FallingEdge(dut.clk)
+                    waited += 1
                 dut.ffit_tfit_free.value = 1
                 await FallingEdge(dut.clk)
                 dut.ffit_tfit_free.value = 0
             record["done_cycle"] = self.cycle
             self.records.append(record)
 
+    def read_schedule(self, count, run):
+        """Cycle steps of count reads in runs of at most run, with READ_GAP to
+        READ_GAP + extra_gap idle cycles after every run."""
+        steps = []
+        step = 0
+        for index in range(count):
+            if index and index % run == 0:
+                step += READ_GAP + int(self.rng.integers(0, self.extra_gap + 1))
+            steps.append(step)
+            step += 1
+        return steps
+
+    async def read_port(self, enable, slot_signal, addr_signal, data_signal, slot, addresses, run):
+        """Issues reads at the scheduled steps and returns the word of each,
+        sampled READ_LATENCY cycles after its request."""
+        dut = self.dut
+        steps = self.read_schedule(len(addresses), run)
+        by_step = {step: index for index, step in enumerate(steps)}
+        words = [None] * len(addresses)
+        last = (steps[-1] if steps else -1) + READ_LATENCY
+        for step in range(last + 1):
+            if step in by_step:
+                enable.value = 1
+                slot_signal.value = slot
+                addr_signal.value = addresses[by_step[step]]
+            else:
+                enable.value = 0
+            await FallingEdge(dut.clk)
+            issued = step - READ_LATENCY + 1
+            if issued in by_step:
+                words[by_step[issued]] = int(data_signal.value)
+        enable.value = 0
+        return words
+
     async def read_slot(self, slot, ordinals, streams):
         dut = self.dut
         values = {}
         addresses = [(o, s) for o in range(ordinals) for s in range(streams)]
-        issued = []
-        for step in range(len(addresses) + READ_LATENCY - 1):
-            if step < len(addresses):
-                ordinal, stream = addresses[step]
-                dut.ffit_tfit_rd_en.value = 1
-                dut.ffit_tfit_rd_slot.value = slot
-                dut.ffit_tfit_rd_addr.value = ordinal * streams + stream
-                issued.append((ordinal, stream))
-            else:
-                dut.ffit_tfit_rd_en.value = 0
-            await FallingEdge(dut.clk)
-            if step >= READ_LATENCY - 1:
-                ordinal, stream = issued[step - READ_LATENCY + 1]
-                word = int(dut.tfit_ffit_rd_data.value)
-                for ant in range(self.num_ant):
-                    values[(ant, ordinal, stream)] = complex(*unpack_iq((word >> (32 * ant)) & 0xFFFFFFFF))
-        dut.ffit_tfit_rd_en.value = 0
+        run = min(READ_RUN, max(streams, 1))
+        words = await self.read_port(dut.ffit_tfit_rd_en, dut.ffit_tfit_rd_slot, dut.ffit_tfit_rd_addr,
+                                     dut.tfit_ffit_rd_data, slot, [o * streams + s for o, s in addresses], run)
+        for (ordinal, stream), word in zip(addresses, words):
+            for ant in range(self.num_ant):
+                values[(ant, ordinal, stream)] = complex(*unpack_iq((word >> (32 * ant)) & 0xFFFFFFFF))
         return values
+
+    async def read_slot_early(self, record):
+        """Reads each cluster as soon as tfit_ffit_done covers it, as mrx_ffit
+        does at the equalizer's pace: the cluster word and the NS streams in one
+        run, then a random gap, until the slot is final and fully read."""
+        dut = self.dut
+        slot, streams = record["slot"], record["ns"]
+        values, clusters = {}, []
+        ordinal = 0
+        while True:
+            done = (int(dut.tfit_ffit_done.value) >> (10 * slot)) & 0x3FF
+            final = int(dut.tfit_ffit_final.value) >> slot & 1
+            if ordinal >= done:
+                if final:
+                    break
+                await FallingEdge(dut.clk)
+                continue
+            steps = max(streams, 1)
+            for step in range(steps + READ_LATENCY - 1):
+                dut.ffit_tfit_rd_en.value = int(step < streams)
+                dut.ffit_tfit_rd_slot.value = slot
+                dut.ffit_tfit_rd_addr.value = ordinal * streams + min(step, max(streams - 1, 0))
+                dut.ffit_tfit_crd_en.value = int(step == 0)
+                dut.ffit_tfit_crd_slot.value = slot
+                dut.ffit_tfit_crd_addr.value = ordinal
+                await FallingEdge(dut.clk)
+                issued = step - READ_LATENCY + 1
+                if 0 <= issued < streams:
+                    word = int(dut.tfit_ffit_rd_data.value)
+                    for ant in range(self.num_ant):
+                        values[(ant, ordinal, issued)] = complex(*unpack_iq((word >> (32 * ant)) & 0xFFFFFFFF))
+                if issued == 0:
+                    word = int(dut.tfit_ffit_crd_data.value)
+                    clusters.append((word >> 32, word & 0xFFFFFFFF))
+            dut.ffit_tfit_rd_en.value = 0
+            dut.ffit_tfit_crd_en.value = 0
+            for _ in range(max(0, READ_GAP - READ_LATENCY + 1) + int(self.rng.integers(0, self.extra_gap + 1))):
+                await FallingEdge(dut.clk)
+            ordinal += 1
+        record["done"] = ordinal
+        record["values"] = values
+        record["clusters"] = clusters
 
     async def read_clusters(self, slot, ordinals):
         dut = self.dut
-        words = []
-        for step in range(ordinals + READ_LATENCY - 1):
-            if step < ordinals:
-                dut.ffit_tfit_crd_en.value = 1
-                dut.ffit_tfit_crd_slot.value = slot
-                dut.ffit_tfit_crd_addr.value = step
-            else:
-                dut.ffit_tfit_crd_en.value = 0
-            await FallingEdge(dut.clk)
-            if step >= READ_LATENCY - 1:
-                word = int(dut.tfit_ffit_crd_data.value)
-                words.append((word >> 32, word & 0xFFFFFFFF))
-        dut.ffit_tfit_crd_en.value = 0
-        return words
+        words = await self.read_port(dut.ffit_tfit_crd_en, dut.ffit_tfit_crd_slot, dut.ffit_tfit_crd_addr,
+                                     dut.tfit_ffit_crd_data, slot, list(range(ordinals)), READ_RUN)
+        return [(word >> 32, word & 0xFFFFFFFF) for word in words]

@@ -1,0 +1,307 @@
+// ============================================================================
+// mrx_tfit_stream.v : stream buffer and cluster words on single-port RAM
+// ============================================================================
+
+module mrx_tfit_stream #(
+    parameter integer NUM_ANT      = 4,
+    parameter integer FFT_LOG2_MAX = 12
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    // writes from the fit
+    input  wire                        stream_wr_en,
+    input  wire [                 1:0] stream_wr_ant,
+    input  wire [    FFT_LOG2_MAX-1:0] stream_wr_addr,
+    input  wire [                31:0] stream_wr_data,
+    input  wire                        cluster_wr_en,
+    input  wire [    FFT_LOG2_MAX-3:0] cluster_wr_addr,
+    input  wire [                40:0] cluster_wr_data,
+    input  wire                        progress_inc,
+    input  wire                        symbol_complete,
+    input  wire                        tail_slot,
+    input  wire                        slot_reset,
+    input  wire                        slot_reset_index,
+    // reads from mrx_ffit
+    input  wire                        ffit_tfit_rd_en,
+    input  wire                        ffit_tfit_rd_slot,
+    input  wire [    FFT_LOG2_MAX-2:0] ffit_tfit_rd_addr,
+    output wire [      32*NUM_ANT-1:0] tfit_ffit_rd_data,
+    input  wire                        ffit_tfit_crd_en,
+    input  wire                        ffit_tfit_crd_slot,
+    input  wire [    FFT_LOG2_MAX-4:0] ffit_tfit_crd_addr,
+    output wire [                40:0] tfit_ffit_crd_data,
+    // progress per slot
+    output wire [                19:0] tfit_ffit_done,
+    output wire [                 1:0] tfit_ffit_final,
+    output wire                        busy
+);
+
+  // Eight stream values per word, so the writes of a fit take an eighth of
+  // the port at most
+  localparam integer WORD_VALUES_W = 3;
+  localparam integer WORD_ADDR_W = FFT_LOG2_MAX - WORD_VALUES_W;
+  localparam integer WORD_W = 32 << WORD_VALUES_W;
+  localparam integer CLUSTER_ADDR_W = FFT_LOG2_MAX - 2;
+  localparam integer MARK_W = 6;
+  localparam integer STREAM_ENTRY_W = 2 + WORD_ADDR_W + WORD_W;
+  localparam integer CLUSTER_ENTRY_W = MARK_W + 1 + CLUSTER_ADDR_W + 41;
+
+  // --------------------------------------------------------------------------
+  // Write combining
+  // --------------------------------------------------------------------------
+  // Values arrive in ascending address order within an antenna's pass. The
+  // open word goes to the write queue when the next word starts, and is
+  // written early only while a cluster or a symbol end waits for it.
+  reg                    dirty_reg;
+  reg                    open_reg;
+  reg  [            1:0] open_ant_reg;
+  reg  [WORD_ADDR_W-1:0] open_word_reg;
+  reg  [     WORD_W-1:0] open_data_reg;
+
+  wire [  WORD_ADDR_W-1:0] write_word = stream_wr_addr[FFT_LOG2_MAX-1:WORD_VALUES_W];
+  wire [WORD_VALUES_W-1:0] write_position = stream_wr_addr[WORD_VALUES_W-1:0];
+  wire                     write_same = open_reg & (open_ant_reg == stream_wr_ant) &
+      (open_word_reg == write_word);
+
+  reg  [       WORD_W-1:0] merged_data;
+  integer value;
+  always @(*) begin
+    merged_data = write_same ? open_data_reg : {WORD_W{1'b0}};
+    for (value = 0; value < (1 << WORD_VALUES_W); value = value + 1) begin
+      if (write_position == value[WORD_VALUES_W-1:0]) merged_data[value*32+:32] = stream_wr_data;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Write queues
+  // --------------------------------------------------------------------------
+  // Reads of mrx_ffit always take the ports, and writes use the cycles
+  // between them, so the read latency is fixed.
+  wire                      stream_q_valid;
+  wire                      stream_q_ready;
+  wire [STREAM_ENTRY_W-1:0] stream_q_data;
+  wire [               2:0] stream_q_level;
+  wire                      cluster_q_valid;
+  wire [               1:0] final_wait;
+
+  wire need_flush = cluster_q_valid | (final_wait != 2'b00);
+  wire stream_pop = stream_q_valid & !ffit_tfit_rd_en;
+  wire direct_write = !stream_q_valid & !ffit_tfit_rd_en & dirty_reg & need_flush;
+  wire stream_push = stream_wr_en & !write_same & dirty_reg & !direct_write;
+  wire word_written = stream_pop | direct_write;
+  wire dirty_next = stream_wr_en | (dirty_reg & !direct_write);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg  <= 1'b0;
+      dirty_reg <= 1'b0;
+    end else begin
+      open_reg  <= open_reg | stream_wr_en;
+      dirty_reg <= dirty_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stream_wr_en) begin
+      open_ant_reg  <= stream_wr_ant;
+      open_word_reg <= write_word;
+      open_data_reg <= merged_data;
+    end
+  end
+
+  mrx_fifo #(
+      .DATA_W (STREAM_ENTRY_W),
+      .DEPTH  (4),
+      .LEVEL_W(3)
+  ) u_stream_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(stream_push),
+      .s_ready(stream_q_ready),
+      .s_data ({open_ant_reg, open_word_reg, open_data_reg}),
+      .m_valid(stream_q_valid),
+      .m_ready(stream_pop),
+      .m_data (stream_q_data),
+      .level  (stream_q_level)
+  );
+
+  // Every value written so far is in one of the next outstanding words, so
+  // a cluster or symbol end counts as written once that many words have gone
+  reg  [MARK_W-1:0] written_reg;
+  wire [MARK_W-1:0] written_next = written_reg + {{(MARK_W - 1) {1'b0}}, word_written};
+  wire [       2:0] queue_level_next = stream_q_level + {2'd0, stream_push} - {2'd0, stream_pop};
+  wire [MARK_W-1:0] outstanding_mark = written_next + {{(MARK_W - 3) {1'b0}}, queue_level_next} +
+      {{(MARK_W - 1) {1'b0}}, dirty_next};
+
+  always @(posedge clk) begin
+    if (!rst_n) written_reg <= {MARK_W{1'b0}};
+    else written_reg <= written_next;
+  end
+
+  wire                       cluster_q_ready;
+  wire [CLUSTER_ENTRY_W-1:0] cluster_q_data;
+  wire [                3:0] cluster_q_level;
+  wire [         MARK_W-1:0] cluster_q_mark = cluster_q_data[CLUSTER_ENTRY_W-1-:MARK_W];
+  wire                       cluster_q_progress = cluster_q_data[CLUSTER_ADDR_W+41];
+  wire [ CLUSTER_ADDR_W-1:0] cluster_q_addr = cluster_q_data[41+:CLUSTER_ADDR_W];
+  wire [               40:0] cluster_q_word = cluster_q_data[40:0];
+  wire [         MARK_W-1:0] cluster_q_behind = written_next - cluster_q_mark;
+  wire                       cluster_pop = cluster_q_valid & !ffit_tfit_crd_en &
+      !cluster_q_behind[MARK_W-1];
+
+  mrx_fifo #(
+      .DATA_W (CLUSTER_ENTRY_W),
+      .DEPTH  (8),
+      .LEVEL_W(4)
+  ) u_cluster_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(cluster_wr_en),
+      .s_ready(cluster_q_ready),
+      .s_data ({outstanding_mark, progress_inc, cluster_wr_addr, cluster_wr_data}),
+      .m_valid(cluster_q_valid),
+      .m_ready(cluster_pop),
+      .m_data (cluster_q_data),
+      .level  (cluster_q_level)
+  );
+
+  // --------------------------------------------------------------------------
+  // Stream banks, one per antenna
+  // --------------------------------------------------------------------------
+  wire [            1:0] write_ant = stream_pop ? stream_q_data[STREAM_ENTRY_W-1-:2] : open_ant_reg;
+  wire [WORD_ADDR_W-1:0] write_address = stream_pop ? stream_q_data[WORD_W+:WORD_ADDR_W] :
+      open_word_reg;
+  wire [     WORD_W-1:0] write_data = stream_pop ? stream_q_data[WORD_W-1:0] : open_data_reg;
+  wire [WORD_ADDR_W-1:0] read_word = {
+    ffit_tfit_rd_slot, ffit_tfit_rd_addr[FFT_LOG2_MAX-2:WORD_VALUES_W]
+  };
+  reg  [WORD_VALUES_W-1:0] read_position_reg[0:2];
+
+  always @(posedge clk) begin
+    read_position_reg[0] <= ffit_tfit_rd_addr[WORD_VALUES_W-1:0];
+    read_position_reg[1] <= read_position_reg[0];
+    read_position_reg[2] <= read_position_reg[1];
+  end
+
+  genvar ant;
+  generate
+    for (ant = 0; ant < NUM_ANT; ant = ant + 1) begin : g_bank
+      wire              bank_write = word_written & (write_ant == ant);
+      wire [WORD_W-1:0] bank_rdata;
+
+      mrx_ram_sp #(
+          .DATA_W   (WORD_W),
+          .DEPTH    (1 << WORD_ADDR_W),
+          .ADDR_W   (WORD_ADDR_W),
+          .INPUT_REG(1)
+      ) u_ram (
+          .clk   (clk),
+          .enable(ffit_tfit_rd_en | bank_write),
+          .write (!ffit_tfit_rd_en),
+          .addr  (ffit_tfit_rd_en ? read_word : write_address),
+          .wdata (write_data),
+          .rdata (bank_rdata)
+      );
+
+      assign tfit_ffit_rd_data[ant*32+:32] = bank_rdata[read_position_reg[2]*32+:32];
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Cluster words
+  // --------------------------------------------------------------------------
+  mrx_ram_sp #(
+      .DATA_W   (41),
+      .DEPTH    (1 << CLUSTER_ADDR_W),
+      .ADDR_W   (CLUSTER_ADDR_W),
+      .INPUT_REG(1)
+  ) u_cluster_ram (
+      .clk   (clk),
+      .enable(ffit_tfit_crd_en | cluster_pop),
+      .write (!ffit_tfit_crd_en),
+      .addr  (ffit_tfit_crd_en ? {ffit_tfit_crd_slot, ffit_tfit_crd_addr} : cluster_q_addr),
+      .wdata (cluster_q_word),
+      .rdata (tfit_ffit_crd_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Progress per slot
+  // --------------------------------------------------------------------------
+  // A symbol's final flag waits until every value and cluster word written
+  // before its end has reached the RAM
+  reg  [       9:0] done_reg         [0:1];
+  reg  [       1:0] final_reg;
+  reg  [       1:0] final_wait_reg;
+  reg  [MARK_W-1:0] final_words_reg  [0:1];
+  reg  [MARK_W-1:0] final_cluster_reg[0:1];
+  reg  [MARK_W-1:0] cluster_pushed_reg;
+  reg  [MARK_W-1:0] cluster_popped_reg;
+
+  wire [MARK_W-1:0] cluster_pushed_next = cluster_pushed_reg +
+      {{(MARK_W - 1) {1'b0}}, cluster_wr_en};
+  wire [MARK_W-1:0] cluster_popped_next = cluster_popped_reg + {{(MARK_W - 1) {1'b0}}, cluster_pop};
+  wire              progress_slot = cluster_q_addr[CLUSTER_ADDR_W-1];
+  wire              progress_now = cluster_pop & cluster_q_progress;
+  wire [MARK_W-1:0] words_behind_0 = written_next - final_words_reg[0];
+  wire [MARK_W-1:0] words_behind_1 = written_next - final_words_reg[1];
+  wire [MARK_W-1:0] cluster_behind_0 = cluster_popped_next - final_cluster_reg[0];
+  wire [MARK_W-1:0] cluster_behind_1 = cluster_popped_next - final_cluster_reg[1];
+  wire [       1:0] final_reached = {
+    !words_behind_1[MARK_W-1] & !cluster_behind_1[MARK_W-1],
+    !words_behind_0[MARK_W-1] & !cluster_behind_0[MARK_W-1]
+  };
+
+  assign final_wait = final_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cluster_pushed_reg <= {MARK_W{1'b0}};
+      cluster_popped_reg <= {MARK_W{1'b0}};
+    end else begin
+      cluster_pushed_reg <= cluster_pushed_next;
+      cluster_popped_reg <= cluster_popped_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_reg[0]    <= 10'd0;
+      done_reg[1]    <= 10'd0;
+      final_reg      <= 2'b00;
+      final_wait_reg <= 2'b00;
+    end else begin
+      if (slot_reset) begin
+        done_reg[slot_reset_index]       <= 10'd0;
+        final_reg[slot_reset_index]      <= 1'b0;
+        final_wait_reg[slot_reset_index] <= 1'b0;
+      end
+      if (progress_now) done_reg[progress_slot] <= done_reg[progress_slot] + 10'd1;
+      if (final_wait_reg[0] & final_reached[0]) begin
+        final_reg[0]      <= 1'b1;
+        final_wait_reg[0] <= 1'b0;
+      end
+      if (final_wait_reg[1] & final_reached[1]) begin
+        final_reg[1]      <= 1'b1;
+        final_wait_reg[1] <= 1'b0;
+      end
+      if (symbol_complete) final_wait_reg[tail_slot] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (symbol_complete) begin
+      final_words_reg[tail_slot]   <= outstanding_mark;
+      final_cluster_reg[tail_slot] <= cluster_pushed_next;
+    end
+  end
+
+  assign tfit_ffit_done  = {done_reg[1], done_reg[0]};
+  assign tfit_ffit_final = final_reg;
+  assign busy            = stream_q_valid | cluster_q_valid | (final_wait_reg != 2'b00);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker only
+  wire unused_queue = ^{stream_q_ready, stream_q_level, cluster_q_ready, cluster_q_level};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
