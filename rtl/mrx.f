@@ -72,6 +72,7 @@ tfit/mrx_tfit_lanes.v
 tfit/mrx_tfit_sums.v
 tfit/mrx_tfit_finish.v
 tfit/mrx_tfit_datapath.v
+tfit/mrx_tfit_stream.v
 tfit/mrx_tfit.v
 ffit/mrx_ffit_tables.v
 ffit/mrx_ffit_ml_taps.v
