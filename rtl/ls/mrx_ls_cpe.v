@@ -10,7 +10,7 @@ module mrx_ls_cpe (
     input  wire [ 3:0] symbol_mask,
     input  wire        symbol_linear,
     input  wire        symbol_ml,
-    output wire [ 5:0] symbol_level,
+    output wire [ 8:0] symbol_level,
     // fitted lines from mrx_tfit
     input  wire        beat_valid,
     input  wire [ 1:0] beat_ant,
@@ -37,34 +37,93 @@ module mrx_ls_cpe (
   localparam integer TERM_SHIFT = 8;
   localparam [5:0] NORM_W = 6'd14;
   localparam integer CORDIC_STAGES = 16;
-  localparam integer SYMBOL_DEPTH = 32;
+  localparam integer SYMBOL_DEPTH = 256;
   localparam integer OUT_DEPTH = 8;
   localparam signed [15:0] UNIT = 16'sd16384;
 
   // --------------------------------------------------------------------------
   // Symbol queue
   // --------------------------------------------------------------------------
-  wire       head_valid;
-  wire [5:0] head_data;
-  wire       symbol_ready;
-  wire       retire;
+  // Symbols wait in a RAM and the oldest few in a prefetch FIFO, so the head
+  // is ready when its beats arrive. A symbol goes straight to the prefetch
+  // FIFO while nothing older is in the RAM or in flight.
+  localparam integer ENTRY_W = 6;
+  localparam integer INDEX_W = 8;
+  localparam integer PREFETCH = 4;
+
+  wire               head_valid;
+  wire [ENTRY_W-1:0] head_data;
+  wire               symbol_ready;
+  wire               retire;
+
+  reg  [INDEX_W:0] write_ptr_reg;
+  reg  [INDEX_W:0] read_ptr_reg;
+  reg  [INDEX_W:0] level_reg;
+  reg  [      2:0] read_pipe_reg;
+  wire [      2:0] prefetch_level;
+  // Observed by the bound checker only, the level counter bounds the prefetch
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire             prefetch_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [      2:0] reads_in_flight = {2'd0, read_pipe_reg[0]} + {2'd0, read_pipe_reg[1]} +
+      {2'd0, read_pipe_reg[2]};
+  wire             ram_empty = (write_ptr_reg == read_ptr_reg);
+  wire             prefetch_room = ({1'b0, prefetch_level} + {1'b0, reads_in_flight}) < PREFETCH[3:0];
+  wire             symbol_push = symbol_valid & symbol_ready;
+  wire             direct = symbol_push & ram_empty & (read_pipe_reg == 3'd0) & prefetch_room;
+  wire             ram_write = symbol_push & !direct;
+  wire             ram_read = !ram_empty & prefetch_room;
+  wire [ENTRY_W-1:0] symbol_entry = {symbol_ml, symbol_linear, symbol_mask};
+  wire [ENTRY_W-1:0] ram_rdata;
+
+  assign symbol_ready = (level_reg != SYMBOL_DEPTH[INDEX_W:0]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr_reg <= {(INDEX_W + 1) {1'b0}};
+      read_ptr_reg  <= {(INDEX_W + 1) {1'b0}};
+      level_reg     <= {(INDEX_W + 1) {1'b0}};
+      read_pipe_reg <= 3'd0;
+    end else begin
+      if (ram_write) write_ptr_reg <= write_ptr_reg + {{INDEX_W{1'b0}}, 1'b1};
+      if (ram_read) read_ptr_reg <= read_ptr_reg + {{INDEX_W{1'b0}}, 1'b1};
+      level_reg     <= level_reg + {{INDEX_W{1'b0}}, symbol_push} - {{INDEX_W{1'b0}}, retire};
+      read_pipe_reg <= {read_pipe_reg[1:0], ram_read};
+    end
+  end
+
+  mrx_ram_1r1w #(
+      .DATA_W   (ENTRY_W),
+      .DEPTH    (SYMBOL_DEPTH),
+      .ADDR_W   (INDEX_W),
+      .INPUT_REG(1)
+  ) u_symbol_ram (
+      .clk      (clk),
+      .wr_enable(ram_write),
+      .wr_addr  (write_ptr_reg[INDEX_W-1:0]),
+      .wr_data  (symbol_entry),
+      .rd_enable(ram_read),
+      .rd_addr  (read_ptr_reg[INDEX_W-1:0]),
+      .rd_data  (ram_rdata)
+  );
 
   mrx_fifo #(
-      .DATA_W (6),
-      .DEPTH  (SYMBOL_DEPTH),
-      .LEVEL_W(6)
+      .DATA_W (ENTRY_W),
+      .DEPTH  (PREFETCH),
+      .LEVEL_W(3)
   ) u_symbols (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(symbol_valid),
-      .s_ready(symbol_ready),
-      .s_data ({symbol_ml, symbol_linear, symbol_mask}),
+      .s_valid(direct | read_pipe_reg[2]),
+      .s_ready(prefetch_ready),
+      .s_data (read_pipe_reg[2] ? ram_rdata : symbol_entry),
       .m_valid(head_valid),
       .m_ready(retire),
       .m_data (head_data),
-      .level  (symbol_level)
+      .level  (prefetch_level)
   );
 
+  assign symbol_level = level_reg;
   assign queue_overflow = symbol_valid & ~symbol_ready;
 
   // Bit 0 of the mask only selects the default
@@ -457,6 +516,6 @@ module mrx_ls_cpe (
 
   assign busy = b0_valid_reg | p_sum_reg | p_emit_reg | t_sum_reg | t_emit_reg | n0_valid_reg | emit_valid |
       ml_head_valid |
-      n1_valid_reg | n2_valid_reg | (in_flight_reg != 6'd0);
+      n1_valid_reg | n2_valid_reg | (in_flight_reg != 6'd0) | (read_pipe_reg != 3'd0) | ram_read;
 
 endmodule
