@@ -338,7 +338,7 @@ module mrx_ls #(
   // --------------------------------------------------------------------------
   // Common phase error
   // --------------------------------------------------------------------------
-  wire [5:0] symbols_waiting;
+  wire [8:0] symbols_waiting;
   wire       cpe_busy;
   /* verilator lint_off UNUSEDSIGNAL */
   // Protocol errors of mrx_tfit and mrx_map, observed by the bound checker
@@ -396,7 +396,7 @@ module mrx_ls #(
   assign events = 32'd0;
   assign sts[0*32+:32] = pilots_count_reg;
   assign sts[1*32+:32] = cpe_count_reg;
-  assign sts[2*32+:32] = {26'd0, symbols_waiting};
+  assign sts[2*32+:32] = {23'd0, symbols_waiting};
   assign sts[16*32-1:3*32] = {(13 * 32) {1'b0}};
 
 endmodule
