@@ -88,9 +88,9 @@ module mrx_top #(
   localparam integer REBUF_ADDR_W = FFT_LOG2_MAX + 3;
   localparam integer HIST_SLOT_W = FFT_LOG2_MAX - 3;
 
-  // The symbol queue of mrx_tfit holds 15 symbols with history slots and the
+  // The symbol queue of mrx_tfit holds 127 symbols with history slots and the
   // marker runs between them, so mrx_map admits no more than that.
-  localparam integer HIST_SLOT_LIMIT = 15;
+  localparam integer HIST_SLOT_LIMIT = 127;
 
   // ==========================================================================
   // Control fabric
