@@ -641,6 +641,90 @@ async def reset_under_traffic(dut):
     await run_scenario(dut, symbols, default_alloc(), harness=harness, seed=4)
 
 
+@cocotb.test()
+async def stream_reads_during_fit(dut):
+    """mrx_ffit reads each cluster as soon as it is done, with random gaps,
+    while later antennas and the next symbol are fitted into the other slot,
+    and firmware rewrites the weights of the idle bank. Every stream value,
+    cluster word and residual must equal the model, and every table word read
+    back must be the one written."""
+    num_ant, fft_log2_max = env_params()
+    pattern = worked_pattern()
+    harness = TfitHarness(dut, num_ant, fft_log2_max)
+    await harness.start()
+    await harness.load_tables(pattern, make_time_tables(pattern, 2, 5, 4), default_alloc())
+    harness.read_early = True
+    harness.extra_gap = 9
+    harness.ready_probability = 0.5
+    rng = np.random.default_rng(21)
+    written = {}
+
+    async def firmware():
+        while True:
+            index = int(rng.integers(0, 256 * 32))
+            if (index % 32) // 2 >= 14:
+                continue
+            word = int(rng.integers(0, 1 << 24))
+            await harness.table_write_many(TBL_TFIT_WEIGHT, {index: word}, 1)
+            written[index] = word
+            for _ in range(int(rng.integers(0, 40))):
+                await FallingEdge(dut.clk)
+
+    writer = cocotb.start_soon(firmware())
+    symbols = make_symbols([12, ("gap", 2), 9, 3], lb=5, la=4, ant_mask=all_ants(), clusters=6)
+    await run_scenario(dut, symbols, default_alloc(), harness=harness, spacing=6, seed=22)
+    writer.cancel()
+    await FallingEdge(dut.clk)
+    dut.tbl_req_valid.value = 0
+    for _ in range(16):
+        await FallingEdge(dut.clk)
+    assert len(written) > 20, f"only {len(written)} weight writes ran beside the fits"
+    for index, word in sorted(written.items()):
+        answers = await harness.table_read(TBL_TFIT_WEIGHT, index, 1)
+        value = answers[0][1] & 0xFFFFFF if answers else None
+        assert value == word, f"weight {index} of bank 1: {value} != {word:#x}"
+
+
+@cocotb.test()
+async def queue_deep(dut):
+    """127 one-symbol segments, each followed by a marker, arrive while the
+    stream slots are held, so the symbol queue reaches 255 entries. Nothing
+    overflows and every record and value matches the model once the slots
+    are released."""
+    num_ant, fft_log2_max = env_params()
+    pattern = every_row_pattern()
+    harness = TfitHarness(dut, num_ant, fft_log2_max)
+    await harness.start()
+    await harness.load_tables(pattern, make_time_tables(pattern, 1, 2, 0), [1])
+    harness.history_slots = 127
+    bursts = []
+    for _ in range(127):
+        bursts += [1, ("drop",)]
+    symbols = make_symbols(bursts, lb=2, la=0, ant_mask=all_ants(), clusters=1, period=1)
+    peak = [0]
+
+    async def watch_level():
+        while True:
+            await FallingEdge(dut.clk)
+            peak[0] = max(peak[0], int(dut.sts.value) >> 72 & 0x1FF)
+
+    async def release():
+        while len(harness.arrivals) < len(symbols):
+            await FallingEdge(dut.clk)
+        for _ in range(200):
+            await FallingEdge(dut.clk)
+        harness.hold_cycles = 0
+
+    watcher = cocotb.start_soon(watch_level())
+    cocotb.start_soon(release())
+    await run_scenario(dut, symbols, [1], pattern=pattern, lb_max=2, la_max=0, hold_cycles=10 ** 7,
+                       spacing=1, bound=400000, harness=harness, seed=23)
+    watcher.cancel()
+    overflow = int(dut.sts.value) >> 64 & 1
+    assert not overflow, "symbol queue overflow flagged"
+    assert peak[0] >= 248, f"the symbol queue held at most {peak[0]} entries"
+
+
 # ----------------------------------------------------------------------------
 # pytest entry
 # ----------------------------------------------------------------------------
@@ -669,6 +753,8 @@ TESTS = [
     "marker_margin",
     "marker_flood",
     "marker_banks",
+    "stream_reads_during_fit",
+    "queue_deep",
 ]
 
 
