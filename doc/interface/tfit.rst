@@ -204,7 +204,12 @@ cluster word holds the cluster index c in bits 40:32 and the noise estimate
 in bits 31:0.
 
 The table below lists the link signals. FL is FFT_LOG2_MAX. Both read ports
-return data three cycles after the request.
+return data three cycles after the request, and a read is never refused or
+delayed. Each port must see its reads in runs of at most eight consecutive
+cycles, and every run must be followed by at least four cycles without a
+read on that port. mrx_ffit reads NS streams of one cluster and one cluster
+word per run and then waits for its own pipeline, so it keeps to this rule.
+The writes of the fit use the cycles between the runs (section 10.7.12).
 
 ===================== ======== ================================================
 Signal                Width    Meaning
@@ -281,7 +286,7 @@ Word  Bits   Content
 0     31:0   data symbols fitted (wraps)
 1     31:0   cycles a fit waited for a free stream slot (wraps)
 2     0      symbol queue overflow (sticky until reset)
-2     13:8   symbols held in the queue
+2     16:8   symbols held in the queue
 ===== ====== ==================================================================
 
 10.7.9 Throughput
@@ -323,7 +328,7 @@ of the map passes, the limits that fit_rate checks.
 10.7.10 Symbol queue
 ~~~~~~~~~~~~~~~~~~~~
 
-The symbol queue holds 32 entries, from the oldest symbol that a window can
+The symbol queue holds 256 entries, from the oldest symbol that a window can
 still read to the newest notice. A DROP marker joins the marker run at the
 tail of the queue unless the job has already reached that run, so a run of
 consecutive markers takes one entry however long it is. The entry counts the
@@ -333,20 +338,27 @@ the run's first marker and its own BANK. Downstream units use only BANK and
 DROP of a marker record.
 
 The queue never overflows. An entry with a history slot stays until its slot
-is freed, and mrx_map admits a symbol only while fewer than 15 slots are in
-use (section 10.5.7), so at most 15 entries hold slots. The runs lie in the
-16 gaps before, between and after them. Two runs share a gap only when the
+is freed, and mrx_map admits a symbol only while fewer than 127 slots are in
+use (section 10.5.7), so at most 127 entries hold slots. The runs lie in the
+128 gaps before, between and after them. Two runs share a gap only when the
 job had reached the first when the second began, which can happen in the
-gap of the job alone, so at most 17 entries are runs and 15 + 17 = 32. A run
-the job has passed leaves the queue at the next retirement, which waits only
-for history reads in flight and so ends well within one symbol period, the
+gap of the job alone, so at most 129 entries are runs and 127 + 129 = 256.
+A run the job has passed leaves the queue at a later retirement, which waits
+for history reads in flight and for a read of the entry's flags (one entry
+every three cycles at most), so it ends well within one symbol period, the
 shortest spacing of two notices. A run splits only past 2^32 - 1 markers of
 one bank, more than 70 minutes of symbols at the shortest symbol period of
 528 clocks, so no stall of the LLR sink can fill the queue. Status word 2
 still flags a lost notice.
 
+After the job moves to the next symbol, the unit loads that symbol's entry
+and the window fields of the symbol six places ahead before it offers the
+job, which takes up to eight cycles when they come from the queue RAM.
+
 The marker_flood and marker_banks tests (make test) send 40 and 30 markers,
-of both banks, while the fits wait for a stream slot.
+of both banks, while the fits wait for a stream slot. The queue_deep test
+(make test) holds the stream slots while 127 one-symbol segments and 127
+markers arrive, and checks that the queue reaches at least 248 entries.
 
 10.7.11 Latency
 ~~~~~~~~~~~~~~~
@@ -413,3 +425,42 @@ small   128     1.317          1.600
 small   512     1.037          1.257
 small   2048    0.968          1.174
 ======= ======= ============== ==============
+
+10.7.12 Memories
+~~~~~~~~~~~~~~~~
+
+Every array of more than 16 kbit is a single-port RAM whose port is shared
+by its reader and its writer. The stream buffer has one bank per antenna,
+each holding both slots in words of eight stream values (addresses 8w to
+8w + 7 of one slot). The fit writes the values of an antenna in ascending
+address order into an open word, which is written to its bank when the next
+word starts, or earlier when a finished cluster or symbol waits for it. A
+word that leaves before it is written waits in a queue of four words. The
+cluster words have a single-port RAM of their own with a queue of eight
+words. Reads of mrx_ffit always take the port, and queued writes take the
+cycles between read runs. A cluster counts in tfit_ffit_done, and a slot
+sets tfit_ffit_final, only once every value and cluster word written before
+it has reached its RAM, so a read that the link allows always finds its
+data.
+
+The table below lists the arrays of the unit and the macros they take in the
+large build. Arrays of 4,096 bits or less stay in flops.
+
+=================== ================= ============ ======================== ======
+Array               Words x bits      Port         Macro                    Count
+=================== ================= ============ ======================== ======
+Stream banks        4 x 512 x 256     single       fakeram7_256x256         8
+Cluster words       1,024 x 41        single       fakeram7_2048x39         2
+Weights, slope      8,192 x 24        single       fakeram7_2048x39         4
+Weights, intercept  8,192 x 24        single       fakeram7_2048x39         4
+Noise scales        512 x 18          single       fakeram7_256x32          2
+Symbol queue        256 x 246         single       fakeram7_256x256         1
+Weight cache        32 x 192          1R1W         fakeregfile_128x64       3
+Partial noise sums  512 x 81          1R1W         fakeregfile_128x64       8
+Shapes              512 x 8           single       flops                    0
+Queue flags         256 x 1           1R1W         flops                    0
+=================== ================= ============ ======================== ======
+
+The partial noise sums (41 kbit) are still a 1R1W array, against the rule
+of the Malambo-RX Architecture, section 5, because each cluster reads and
+writes its word within a few cycles of the next cluster's read.
