@@ -957,11 +957,6 @@ ml_edge_decision = xfail(
     "the same stimulus with every H, noise, CPE and LLR checked against the bit-true model passes, and the "
     "test checks hard decisions only"
 )
-size_change_stall = xfail(
-    "about 108 symbols are in flight behind the six 4096-point tail fits (about 98,000 clocks), but mrx_map "
-    "admits at most SLOT_LIMIT = 15 symbols with history slots, because the symbol queues of mrx_tfit and of "
-    "the mrx_ls CPE hold 32 entries; the run ends at the cycle watchdog (413,600 cycles)"
-)
 
 
 @pytest.mark.parametrize("build", BUILDS)
@@ -1032,7 +1027,6 @@ def test_rank_deficient_channel():
 
 
 @pytest.mark.long
-@size_change_stall
 def test_fft_size_decrease():
     run_top("fft_size_decrease", "large")
 
