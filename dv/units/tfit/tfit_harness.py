@@ -197,6 +197,9 @@ class TfitHarness:
         dut.ffit_tfit_crd_slot.value = 0
         dut.ffit_tfit_crd_addr.value = 0
         dut.ffit_tfit_free.value = 0
+        # The history read grant exists only where the pilot history can hold a read
+        if hasattr(dut, "ls_hist_rd_ready"):
+            dut.ls_hist_rd_ready.value = 1
 
     async def cycle_counter(self):
         while True:
