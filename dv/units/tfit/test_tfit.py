@@ -659,8 +659,11 @@ async def stream_reads_during_fit(dut):
     rng = np.random.default_rng(21)
     written = {}
 
+    symbols = make_symbols([12, ("gap", 2), 9, 3], lb=5, la=4, ant_mask=all_ants(), clusters=6)
+
+    # Writes stop with the last arrival, so the idle check at the end sees a closed gate
     async def firmware():
-        while True:
+        while len(harness.arrivals) < len(symbols):
             index = int(rng.integers(0, 256 * 32))
             if (index % 32) // 2 >= 14:
                 continue
@@ -671,7 +674,6 @@ async def stream_reads_during_fit(dut):
                 await FallingEdge(dut.clk)
 
     writer = cocotb.start_soon(firmware())
-    symbols = make_symbols([12, ("gap", 2), 9, 3], lb=5, la=4, ant_mask=all_ants(), clusters=6)
     await run_scenario(dut, symbols, default_alloc(), harness=harness, spacing=6, seed=22)
     writer.cancel()
     await FallingEdge(dut.clk)
@@ -796,7 +798,10 @@ def test_tfit_large(testcase):
     run_build(mrx_runner.LARGE, "tfit_large", testcase)
 
 
-@pytest.mark.parametrize("testcase", ["worked_layout", "open_frame_release", "short_bursts", "reset_under_traffic"])
+@pytest.mark.parametrize(
+    "testcase",
+    ["worked_layout", "open_frame_release", "short_bursts", "reset_under_traffic", "stream_reads_during_fit", "queue_deep"],
+)
 def test_tfit_small(testcase):
     import mrx_runner
 
