@@ -51,28 +51,28 @@ module mrx_ls_cpe (
   localparam integer INDEX_W = 8;
   localparam integer PREFETCH = 4;
 
-  wire               head_valid;
+  wire head_valid;
   wire [ENTRY_W-1:0] head_data;
-  wire               symbol_ready;
-  wire               retire;
+  wire symbol_ready;
+  wire retire;
 
-  reg  [INDEX_W:0] write_ptr_reg;
-  reg  [INDEX_W:0] read_ptr_reg;
-  reg  [INDEX_W:0] level_reg;
-  reg  [      2:0] read_pipe_reg;
-  wire [      2:0] prefetch_level;
+  reg [INDEX_W:0] write_ptr_reg;
+  reg [INDEX_W:0] read_ptr_reg;
+  reg [INDEX_W:0] level_reg;
+  reg [2:0] read_pipe_reg;
+  wire [2:0] prefetch_level;
   // Observed by the bound checker only, the level counter bounds the prefetch
   /* verilator lint_off UNUSEDSIGNAL */
-  wire             prefetch_ready;
+  wire prefetch_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [      2:0] reads_in_flight = {2'd0, read_pipe_reg[0]} + {2'd0, read_pipe_reg[1]} +
       {2'd0, read_pipe_reg[2]};
-  wire             ram_empty = (write_ptr_reg == read_ptr_reg);
-  wire             prefetch_room = ({1'b0, prefetch_level} + {1'b0, reads_in_flight}) < PREFETCH[3:0];
-  wire             symbol_push = symbol_valid & symbol_ready;
-  wire             direct = symbol_push & ram_empty & (read_pipe_reg == 3'd0) & prefetch_room;
-  wire             ram_write = symbol_push & !direct;
-  wire             ram_read = !ram_empty & prefetch_room;
+  wire ram_empty = (write_ptr_reg == read_ptr_reg);
+  wire prefetch_room = ({1'b0, prefetch_level} + {1'b0, reads_in_flight}) < PREFETCH[3:0];
+  wire symbol_push = symbol_valid & symbol_ready;
+  wire direct = symbol_push & ram_empty & (read_pipe_reg == 3'd0) & prefetch_room;
+  wire ram_write = symbol_push & !direct;
+  wire ram_read = !ram_empty & prefetch_room;
   wire [ENTRY_W-1:0] symbol_entry = {symbol_ml, symbol_linear, symbol_mask};
   wire [ENTRY_W-1:0] ram_rdata;
 
@@ -123,7 +123,7 @@ module mrx_ls_cpe (
       .level  (prefetch_level)
   );
 
-  assign symbol_level = level_reg;
+  assign symbol_level   = level_reg;
   assign queue_overflow = symbol_valid & ~symbol_ready;
 
   // Bit 0 of the mask only selects the default
@@ -280,17 +280,17 @@ module mrx_ls_cpe (
   // --------------------------------------------------------------------------
   localparam integer EMIT_W = 2 + 2 * ACC_W;
 
-  wire              emit_valid;
-  wire [EMIT_W-1:0] emit_head;
-  wire              emit_pop;
-  wire              ml_head_valid;
+  wire               emit_valid;
+  wire [ EMIT_W-1:0] emit_head;
+  wire               emit_pop;
+  wire               ml_head_valid;
   wire [2*ACC_W-1:0] ml_head;
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker only
-  wire              emit_ready;
-  wire              ml_ready;
-  wire [       3:0] emit_level;
-  wire [       3:0] ml_level;
+  wire               emit_ready;
+  wire               ml_ready;
+  wire [        3:0] emit_level;
+  wire [        3:0] ml_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mrx_fifo #(

@@ -31,7 +31,7 @@ module mrx_tfit_sched #(
     output wire                   job_last,
     output wire [            3:0] job_lb,
     output wire [            2:0] job_la,
-    output wire [ 14*SLOT_W-1:0]  job_window_slot,
+    output wire [  14*SLOT_W-1:0] job_window_slot,
     output wire [           27:0] job_window_row,
     output reg  [`MRX_DESC_W-1:0] job_desc,
     // status
@@ -70,23 +70,23 @@ module mrx_tfit_sched #(
   // --------------------------------------------------------------------------
   // Queue state
   // --------------------------------------------------------------------------
-  reg  [SEQ_W-1:0] head_reg;
-  reg  [SEQ_W-1:0] tail_reg;
-  reg  [SEQ_W-1:0] job_reg;
-  reg  [      1:0] job_ant_reg;
-  reg  [SEQ_W-1:0] arrival_seq_reg;
-  reg  [SEQ_W-1:0] complete_seq_reg;
-  reg  [      1:0] complete_ant_reg;
-  reg              open_reg;
-  reg  [SEQ_W-1:0] open_seq_reg;
-  reg  [      1:0] open_ant_reg;
-  reg  [     15:0] last_id_reg;
-  reg              any_arrival_reg;
+  reg [SEQ_W-1:0] head_reg;
+  reg [SEQ_W-1:0] tail_reg;
+  reg [SEQ_W-1:0] job_reg;
+  reg [1:0] job_ant_reg;
+  reg [SEQ_W-1:0] arrival_seq_reg;
+  reg [SEQ_W-1:0] complete_seq_reg;
+  reg [1:0] complete_ant_reg;
+  reg open_reg;
+  reg [SEQ_W-1:0] open_seq_reg;
+  reg [1:0] open_ant_reg;
+  reg [15:0] last_id_reg;
+  reg any_arrival_reg;
 
   wire [SEQ_W-1:0] level = tail_reg - head_reg;
   wire [SEQ_W-1:0] job_offset = job_reg - head_reg;
   wire [SEQ_W-1:0] pending_count = tail_reg - job_reg;
-  wire             job_present = (job_reg != tail_reg);
+  wire job_present = (job_reg != tail_reg);
   wire [SEQ_W-1:0] last_seq = tail_reg - {{(SEQ_W - 1) {1'b0}}, 1'b1};
 
   // --------------------------------------------------------------------------
@@ -133,12 +133,12 @@ module mrx_tfit_sched #(
   // The newest entry stays in flops while its later notices, a merged marker
   // or the next symbol's segment cut can still change it, and is written to
   // the RAM once the next symbol arrives.
-  reg  [ENTRY_W-1:0] newest_reg;
+  reg [ENTRY_W-1:0] newest_reg;
 
-  wire               newest_run = newest_reg[E_RUN];
+  wire newest_run = newest_reg[E_RUN];
   wire [COUNT_W-1:0] newest_count0 = newest_reg[E_UNION+:COUNT_W];
   wire [COUNT_W-1:0] newest_count1 = newest_reg[E_UNION+COUNT_W+:COUNT_W];
-  wire [        3:0] newest_lb = newest_reg[E_DESC+58+:4];
+  wire [3:0] newest_lb = newest_reg[E_DESC+58+:4];
 
   // A DROP marker joins the run of markers at the tail unless the job has
   // reached that run, so a stall of any length takes one queue entry per run.
@@ -148,7 +148,7 @@ module mrx_tfit_sched #(
   wire slot_update = notice & !arrival_drop & !arrival_new;
   wire cut_previous = arrival_store & arrival_cut & (level != {SEQ_W{1'b0}});
 
-  reg  [ENTRY_W-1:0] newest_now;
+  reg [ENTRY_W-1:0] newest_now;
   integer ant;
   always @(*) begin
     newest_now = newest_reg;
@@ -190,9 +190,9 @@ module mrx_tfit_sched #(
   // --------------------------------------------------------------------------
   // Entry RAM
   // --------------------------------------------------------------------------
-  reg                seal_reg;
-  reg  [INDEX_W-1:0] seal_index_reg;
-  reg  [ENTRY_W-1:0] seal_data_reg;
+  reg               seal_reg;
+  reg [INDEX_W-1:0] seal_index_reg;
+  reg [ENTRY_W-1:0] seal_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) seal_reg <= 1'b0;
@@ -203,20 +203,20 @@ module mrx_tfit_sched #(
     end
   end
 
-  reg              load_done_reg;
-  reg              load_issued_reg;
-  reg              fill_wait_reg;
-  reg              fill_issued_reg;
-  reg  [SEQ_W-1:0] fill_seq_reg;
+  reg                load_done_reg;
+  reg                load_issued_reg;
+  reg                fill_wait_reg;
+  reg                fill_issued_reg;
+  reg  [  SEQ_W-1:0] fill_seq_reg;
 
-  wire             job_is_newest = job_present & (job_reg == last_seq);
-  wire             load_read = !load_done_reg & !load_issued_reg & job_present & !job_is_newest;
-  wire [SEQ_W-1:0] fill_ahead = fill_seq_reg - tail_reg;
-  wire             fill_arrived = fill_ahead[SEQ_W-1];
-  wire             fill_in_ram = fill_arrived & (fill_ahead != {SEQ_W{1'b1}});
-  wire             fill_read = fill_wait_reg & !fill_issued_reg & fill_in_ram;
-  wire             grant_load = !seal_reg & load_read;
-  wire             grant_fill = !seal_reg & !load_read & fill_read;
+  wire               job_is_newest = job_present & (job_reg == last_seq);
+  wire               load_read = !load_done_reg & !load_issued_reg & job_present & !job_is_newest;
+  wire [  SEQ_W-1:0] fill_ahead = fill_seq_reg - tail_reg;
+  wire               fill_arrived = fill_ahead[SEQ_W-1];
+  wire               fill_in_ram = fill_arrived & (fill_ahead != {SEQ_W{1'b1}});
+  wire               fill_read = fill_wait_reg & !fill_issued_reg & fill_in_ram;
+  wire               grant_load = !seal_reg & load_read;
+  wire               grant_fill = !seal_reg & !load_read & fill_read;
 
   wire [ENTRY_W-1:0] entry_rdata;
 
@@ -226,13 +226,13 @@ module mrx_tfit_sched #(
       .ADDR_W   (INDEX_W),
       .INPUT_REG(1)
   ) u_entry_ram (
-      .clk   (clk),
+      .clk(clk),
       .enable(seal_reg | grant_load | grant_fill),
-      .write (seal_reg),
+      .write(seal_reg),
       .addr  (seal_reg ? seal_index_reg : grant_load ? job_reg[INDEX_W-1:0] :
               fill_seq_reg[INDEX_W-1:0]),
-      .wdata (seal_data_reg),
-      .rdata (entry_rdata)
+      .wdata(seal_data_reg),
+      .rdata(entry_rdata)
   );
 
   // Read kinds, aligned with the word three cycles later
@@ -249,15 +249,15 @@ module mrx_tfit_sched #(
     end
   end
 
-  wire load_return = load_pipe_reg[2];
-  wire fill_return = fill_pipe_reg[2];
+  wire                    load_return = load_pipe_reg[2];
+  wire                    fill_return = fill_pipe_reg[2];
 
   // --------------------------------------------------------------------------
   // Window ring
   // --------------------------------------------------------------------------
-  reg  [ENTRY_SLOT_W-1:0] ring_slot_reg[0:RING-1];
-  reg  [           1:0] ring_row_reg [0:RING-1];
-  reg  [      RING-1:0] ring_seg_reg;
+  reg  [ENTRY_SLOT_W-1:0] ring_slot_reg                  [0:RING-1];
+  reg  [             1:0] ring_row_reg                   [0:RING-1];
+  reg  [        RING-1:0] ring_seg_reg;
 
   // Sequence s is kept while s - job lies in [-13, 6]
   function automatic in_window;
@@ -298,23 +298,23 @@ module mrx_tfit_sched #(
   // --------------------------------------------------------------------------
   // Job symbol
   // --------------------------------------------------------------------------
-  reg  [ENTRY_W-1:0] job_entry_reg;
+  reg        [ENTRY_W-1:0] job_entry_reg;
 
-  wire [        3:0] lb_full = job_entry_reg[E_DESC+58+:4];
-  wire [        2:0] la_full = job_entry_reg[E_DESC+62+:3];
-  wire [NUM_ANT-1:0] job_mask = job_entry_reg[E_DESC+65+:NUM_ANT];
-  wire [        3:0] job_mask_wide = {{(4 - NUM_ANT) {1'b0}}, job_mask};
-  wire               job_fit = job_entry_reg[E_FIT];
-  wire               job_windowed = job_entry_reg[E_WINDOWED];
-  wire               job_run = job_entry_reg[E_RUN];
-  wire [COUNT_W-1:0] job_count0 = job_entry_reg[E_UNION+:COUNT_W];
-  wire [COUNT_W-1:0] job_count1 = job_entry_reg[E_UNION+COUNT_W+:COUNT_W];
-  wire [ RING_W-1:0] job_index = job_reg[RING_W-1:0];
+  wire       [        3:0] lb_full = job_entry_reg[E_DESC+58+:4];
+  wire       [        2:0] la_full = job_entry_reg[E_DESC+62+:3];
+  wire       [NUM_ANT-1:0] job_mask = job_entry_reg[E_DESC+65+:NUM_ANT];
+  wire       [        3:0] job_mask_wide = {{(4 - NUM_ANT) {1'b0}}, job_mask};
+  wire                     job_fit = job_entry_reg[E_FIT];
+  wire                     job_windowed = job_entry_reg[E_WINDOWED];
+  wire                     job_run = job_entry_reg[E_RUN];
+  wire       [COUNT_W-1:0] job_count0 = job_entry_reg[E_UNION+:COUNT_W];
+  wire       [COUNT_W-1:0] job_count1 = job_entry_reg[E_UNION+COUNT_W+:COUNT_W];
+  wire       [ RING_W-1:0] job_index = job_reg[RING_W-1:0];
 
   // Lookahead clipped by a known segment end
-  reg     [        2:0] la_clip;
-  reg                   la_known;
-  reg signed [3:0] ahead;
+  reg        [        2:0] la_clip;
+  reg                      la_known;
+  reg signed [        3:0] ahead;
   always @(*) begin
     la_clip  = la_full;
     la_known = 1'b0;
@@ -350,7 +350,7 @@ module mrx_tfit_sched #(
       wire [RING_W-1:0] term_index = job_index - {1'b0, lb_clip} + term[RING_W-1:0];
       wire [ENTRY_SLOT_W-1:0] term_slots = ring_slot_reg[term_index];
       assign job_window_slot[term*SLOT_W+:SLOT_W] = term_slots[job_ant_reg*SLOT_W+:SLOT_W];
-      assign job_window_row[term*2+:2]  = ring_row_reg[term_index];
+      assign job_window_row[term*2+:2] = ring_row_reg[term_index];
     end
   endgenerate
 
@@ -377,7 +377,7 @@ module mrx_tfit_sched #(
   wire [SEQ_W-1:0] end_after = complete_seq_reg - end_seq;
   wire             end_arrived = ((end_after != {SEQ_W{1'b0}}) && !end_after[SEQ_W-1]) ||
       ((end_after == {SEQ_W{1'b0}}) && (job_ant_reg <= complete_ant_reg));
-  wire             end_open = open_reg & (open_seq_reg == end_seq) & (open_ant_reg == job_ant_reg);
+  wire end_open = open_reg & (open_seq_reg == end_seq) & (open_ant_reg == job_ant_reg);
 
   wire record_only = !job_fit;
 
@@ -467,7 +467,7 @@ module mrx_tfit_sched #(
   wire [SEQ_W-1:0] head_next = head_reg + {{(SEQ_W - 1) {1'b0}}, retire};
   wire             head_has_slot;
   reg  [      2:0] head_read_ok_reg;
-  reg  [SEQ_W-1:0] head_read_seq_reg[0:2];
+  reg  [SEQ_W-1:0] head_read_seq_reg                                                  [0:2];
 
   mrx_ram_1r1w #(
       .DATA_W   (1),
@@ -525,22 +525,22 @@ module mrx_tfit_sched #(
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
-      head_reg        <= {SEQ_W{1'b0}};
-      tail_reg        <= {SEQ_W{1'b0}};
-      job_reg         <= {SEQ_W{1'b0}};
-      job_ant_reg     <= 2'd0;
-      arrival_seq_reg <= {SEQ_W{1'b0}};
+      head_reg         <= {SEQ_W{1'b0}};
+      tail_reg         <= {SEQ_W{1'b0}};
+      job_reg          <= {SEQ_W{1'b0}};
+      job_ant_reg      <= 2'd0;
+      arrival_seq_reg  <= {SEQ_W{1'b0}};
       // Nothing is complete yet: one entry before the first, on the last antenna
       complete_seq_reg <= {SEQ_W{1'b1}};
       complete_ant_reg <= 2'd3;
-      open_reg        <= 1'b0;
-      open_seq_reg    <= {SEQ_W{1'b0}};
-      open_ant_reg    <= 2'd0;
-      fill_count      <= {FILL_W{1'b0}};
-      last_id_reg     <= 16'd0;
-      any_arrival_reg <= 1'b0;
-      overflow        <= 1'b0;
-      tfit_hist_free  <= 1'b0;
+      open_reg         <= 1'b0;
+      open_seq_reg     <= {SEQ_W{1'b0}};
+      open_ant_reg     <= 2'd0;
+      fill_count       <= {FILL_W{1'b0}};
+      last_id_reg      <= 16'd0;
+      any_arrival_reg  <= 1'b0;
+      overflow         <= 1'b0;
+      tfit_hist_free   <= 1'b0;
     end else begin
       tfit_hist_free <= 1'b0;
 

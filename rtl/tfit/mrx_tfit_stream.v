@@ -6,34 +6,34 @@ module mrx_tfit_stream #(
     parameter integer NUM_ANT      = 4,
     parameter integer FFT_LOG2_MAX = 12
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
+    input  wire                    clk,
+    input  wire                    rst_n,
     // writes from the fit
-    input  wire                        stream_wr_en,
-    input  wire [                 1:0] stream_wr_ant,
-    input  wire [    FFT_LOG2_MAX-1:0] stream_wr_addr,
-    input  wire [                31:0] stream_wr_data,
-    input  wire                        cluster_wr_en,
-    input  wire [    FFT_LOG2_MAX-3:0] cluster_wr_addr,
-    input  wire [                40:0] cluster_wr_data,
-    input  wire                        progress_inc,
-    input  wire                        symbol_complete,
-    input  wire                        tail_slot,
-    input  wire                        slot_reset,
-    input  wire                        slot_reset_index,
+    input  wire                    stream_wr_en,
+    input  wire [             1:0] stream_wr_ant,
+    input  wire [FFT_LOG2_MAX-1:0] stream_wr_addr,
+    input  wire [            31:0] stream_wr_data,
+    input  wire                    cluster_wr_en,
+    input  wire [FFT_LOG2_MAX-3:0] cluster_wr_addr,
+    input  wire [            40:0] cluster_wr_data,
+    input  wire                    progress_inc,
+    input  wire                    symbol_complete,
+    input  wire                    tail_slot,
+    input  wire                    slot_reset,
+    input  wire                    slot_reset_index,
     // reads from mrx_ffit
-    input  wire                        ffit_tfit_rd_en,
-    input  wire                        ffit_tfit_rd_slot,
-    input  wire [    FFT_LOG2_MAX-2:0] ffit_tfit_rd_addr,
-    output wire [      32*NUM_ANT-1:0] tfit_ffit_rd_data,
-    input  wire                        ffit_tfit_crd_en,
-    input  wire                        ffit_tfit_crd_slot,
-    input  wire [    FFT_LOG2_MAX-4:0] ffit_tfit_crd_addr,
-    output wire [                40:0] tfit_ffit_crd_data,
+    input  wire                    ffit_tfit_rd_en,
+    input  wire                    ffit_tfit_rd_slot,
+    input  wire [FFT_LOG2_MAX-2:0] ffit_tfit_rd_addr,
+    output wire [  32*NUM_ANT-1:0] tfit_ffit_rd_data,
+    input  wire                    ffit_tfit_crd_en,
+    input  wire                    ffit_tfit_crd_slot,
+    input  wire [FFT_LOG2_MAX-4:0] ffit_tfit_crd_addr,
+    output wire [            40:0] tfit_ffit_crd_data,
     // progress per slot
-    output wire [                19:0] tfit_ffit_done,
-    output wire [                 1:0] tfit_ffit_final,
-    output wire                        busy
+    output wire [            19:0] tfit_ffit_done,
+    output wire [             1:0] tfit_ffit_final,
+    output wire                    busy
 );
 
   // Eight stream values per word, so the writes of a fit take an eighth of
@@ -52,18 +52,17 @@ module mrx_tfit_stream #(
   // Values arrive in ascending address order within an antenna's pass. The
   // open word goes to the write queue when the next word starts, and is
   // written early only while a cluster or a symbol end waits for it.
-  reg                    dirty_reg;
-  reg                    open_reg;
-  reg  [            1:0] open_ant_reg;
-  reg  [WORD_ADDR_W-1:0] open_word_reg;
-  reg  [     WORD_W-1:0] open_data_reg;
+  reg dirty_reg;
+  reg open_reg;
+  reg [1:0] open_ant_reg;
+  reg [WORD_ADDR_W-1:0] open_word_reg;
+  reg [WORD_W-1:0] open_data_reg;
 
-  wire [  WORD_ADDR_W-1:0] write_word = stream_wr_addr[FFT_LOG2_MAX-1:WORD_VALUES_W];
+  wire [WORD_ADDR_W-1:0] write_word = stream_wr_addr[FFT_LOG2_MAX-1:WORD_VALUES_W];
   wire [WORD_VALUES_W-1:0] write_position = stream_wr_addr[WORD_VALUES_W-1:0];
-  wire                     write_same = open_reg & (open_ant_reg == stream_wr_ant) &
-      (open_word_reg == write_word);
+  wire write_same = open_reg & (open_ant_reg == stream_wr_ant) & (open_word_reg == write_word);
 
-  reg  [       WORD_W-1:0] merged_data;
+  reg [WORD_W-1:0] merged_data;
   integer value;
   always @(*) begin
     merged_data = write_same ? open_data_reg : {WORD_W{1'b0}};
@@ -77,12 +76,12 @@ module mrx_tfit_stream #(
   // --------------------------------------------------------------------------
   // Reads of mrx_ffit always take the ports, and writes use the cycles
   // between them, so the read latency is fixed.
-  wire                      stream_q_valid;
-  wire                      stream_q_ready;
+  wire stream_q_valid;
+  wire stream_q_ready;
   wire [STREAM_ENTRY_W-1:0] stream_q_data;
-  wire [               2:0] stream_q_level;
-  wire                      cluster_q_valid;
-  wire [               1:0] final_wait;
+  wire [2:0] stream_q_level;
+  wire cluster_q_valid;
+  wire [1:0] final_wait;
 
   wire need_flush = cluster_q_valid | (final_wait != 2'b00);
   wire stream_pop = stream_q_valid & !ffit_tfit_rd_en;
@@ -127,9 +126,9 @@ module mrx_tfit_stream #(
 
   // Every value written so far is in one of the next outstanding words, so
   // a cluster or symbol end counts as written once that many words have gone
-  reg  [MARK_W-1:0] written_reg;
+  reg [MARK_W-1:0] written_reg;
   wire [MARK_W-1:0] written_next = written_reg + {{(MARK_W - 1) {1'b0}}, word_written};
-  wire [       2:0] queue_level_next = stream_q_level + {2'd0, stream_push} - {2'd0, stream_pop};
+  wire [2:0] queue_level_next = stream_q_level + {2'd0, stream_push} - {2'd0, stream_pop};
   wire [MARK_W-1:0] outstanding_mark = written_next + {{(MARK_W - 3) {1'b0}}, queue_level_next} +
       {{(MARK_W - 1) {1'b0}}, dirty_next};
 
@@ -138,16 +137,15 @@ module mrx_tfit_stream #(
     else written_reg <= written_next;
   end
 
-  wire                       cluster_q_ready;
+  wire cluster_q_ready;
   wire [CLUSTER_ENTRY_W-1:0] cluster_q_data;
-  wire [                3:0] cluster_q_level;
-  wire [         MARK_W-1:0] cluster_q_mark = cluster_q_data[CLUSTER_ENTRY_W-1-:MARK_W];
-  wire                       cluster_q_progress = cluster_q_data[CLUSTER_ADDR_W+41];
-  wire [ CLUSTER_ADDR_W-1:0] cluster_q_addr = cluster_q_data[41+:CLUSTER_ADDR_W];
-  wire [               40:0] cluster_q_word = cluster_q_data[40:0];
-  wire [         MARK_W-1:0] cluster_q_behind = written_next - cluster_q_mark;
-  wire                       cluster_pop = cluster_q_valid & !ffit_tfit_crd_en &
-      !cluster_q_behind[MARK_W-1];
+  wire [3:0] cluster_q_level;
+  wire [MARK_W-1:0] cluster_q_mark = cluster_q_data[CLUSTER_ENTRY_W-1-:MARK_W];
+  wire cluster_q_progress = cluster_q_data[CLUSTER_ADDR_W+41];
+  wire [CLUSTER_ADDR_W-1:0] cluster_q_addr = cluster_q_data[41+:CLUSTER_ADDR_W];
+  wire [40:0] cluster_q_word = cluster_q_data[40:0];
+  wire [MARK_W-1:0] cluster_q_behind = written_next - cluster_q_mark;
+  wire cluster_pop = cluster_q_valid & !ffit_tfit_crd_en & !cluster_q_behind[MARK_W-1];
 
   mrx_fifo #(
       .DATA_W (CLUSTER_ENTRY_W),
@@ -168,14 +166,14 @@ module mrx_tfit_stream #(
   // --------------------------------------------------------------------------
   // Stream banks, one per antenna
   // --------------------------------------------------------------------------
-  wire [            1:0] write_ant = stream_pop ? stream_q_data[STREAM_ENTRY_W-1-:2] : open_ant_reg;
+  wire [1:0] write_ant = stream_pop ? stream_q_data[STREAM_ENTRY_W-1-:2] : open_ant_reg;
   wire [WORD_ADDR_W-1:0] write_address = stream_pop ? stream_q_data[WORD_W+:WORD_ADDR_W] :
       open_word_reg;
-  wire [     WORD_W-1:0] write_data = stream_pop ? stream_q_data[WORD_W-1:0] : open_data_reg;
+  wire [WORD_W-1:0] write_data = stream_pop ? stream_q_data[WORD_W-1:0] : open_data_reg;
   wire [WORD_ADDR_W-1:0] read_word = {
     ffit_tfit_rd_slot, ffit_tfit_rd_addr[FFT_LOG2_MAX-2:WORD_VALUES_W]
   };
-  reg  [WORD_VALUES_W-1:0] read_position_reg[0:2];
+  reg [WORD_VALUES_W-1:0] read_position_reg[0:2];
 
   always @(posedge clk) begin
     read_position_reg[0] <= ffit_tfit_rd_addr[WORD_VALUES_W-1:0];
@@ -229,24 +227,24 @@ module mrx_tfit_stream #(
   // --------------------------------------------------------------------------
   // A symbol's final flag waits until every value and cluster word written
   // before its end has reached the RAM
-  reg  [       9:0] done_reg         [0:1];
-  reg  [       1:0] final_reg;
-  reg  [       1:0] final_wait_reg;
-  reg  [MARK_W-1:0] final_words_reg  [0:1];
-  reg  [MARK_W-1:0] final_cluster_reg[0:1];
-  reg  [MARK_W-1:0] cluster_pushed_reg;
-  reg  [MARK_W-1:0] cluster_popped_reg;
+  reg [9:0] done_reg[0:1];
+  reg [1:0] final_reg;
+  reg [1:0] final_wait_reg;
+  reg [MARK_W-1:0] final_words_reg[0:1];
+  reg [MARK_W-1:0] final_cluster_reg[0:1];
+  reg [MARK_W-1:0] cluster_pushed_reg;
+  reg [MARK_W-1:0] cluster_popped_reg;
 
   wire [MARK_W-1:0] cluster_pushed_next = cluster_pushed_reg +
       {{(MARK_W - 1) {1'b0}}, cluster_wr_en};
   wire [MARK_W-1:0] cluster_popped_next = cluster_popped_reg + {{(MARK_W - 1) {1'b0}}, cluster_pop};
-  wire              progress_slot = cluster_q_addr[CLUSTER_ADDR_W-1];
-  wire              progress_now = cluster_pop & cluster_q_progress;
+  wire progress_slot = cluster_q_addr[CLUSTER_ADDR_W-1];
+  wire progress_now = cluster_pop & cluster_q_progress;
   wire [MARK_W-1:0] words_behind_0 = written_next - final_words_reg[0];
   wire [MARK_W-1:0] words_behind_1 = written_next - final_words_reg[1];
   wire [MARK_W-1:0] cluster_behind_0 = cluster_popped_next - final_cluster_reg[0];
   wire [MARK_W-1:0] cluster_behind_1 = cluster_popped_next - final_cluster_reg[1];
-  wire [       1:0] final_reached = {
+  wire [1:0] final_reached = {
     !words_behind_1[MARK_W-1] & !cluster_behind_1[MARK_W-1],
     !words_behind_0[MARK_W-1] & !cluster_behind_0[MARK_W-1]
   };
