@@ -58,14 +58,14 @@ module mrx_tfit_sched #(
 
   // Entry word: descriptor, pattern row, segment end, flags, and either the
   // history slots of every antenna or, for a marker run, its two counts
-  localparam integer E_UNION = 0;
-  localparam integer E_RUN = E_UNION + UNION_W;
-  localparam integer E_WINDOWED = E_RUN + 1;
-  localparam integer E_FIT = E_WINDOWED + 1;
-  localparam integer E_SEG = E_FIT + 1;
-  localparam integer E_ROW = E_SEG + 1;
-  localparam integer E_DESC = E_ROW + 2;
-  localparam integer ENTRY_W = E_DESC + DESC_W;
+  localparam integer BIT_UNION = 0;
+  localparam integer BIT_RUN = BIT_UNION + UNION_W;
+  localparam integer BIT_WINDOWED = BIT_RUN + 1;
+  localparam integer BIT_FIT = BIT_WINDOWED + 1;
+  localparam integer BIT_SEGMENT_END = BIT_FIT + 1;
+  localparam integer BIT_ROW = BIT_SEGMENT_END + 1;
+  localparam integer BIT_DESC = BIT_ROW + 2;
+  localparam integer ENTRY_W = BIT_DESC + DESC_W;
 
   // --------------------------------------------------------------------------
   // Queue state
@@ -135,10 +135,11 @@ module mrx_tfit_sched #(
   // the RAM once the next symbol arrives.
   reg [ENTRY_W-1:0] newest_reg;
 
-  wire newest_run = newest_reg[E_RUN];
-  wire [COUNT_W-1:0] newest_count0 = newest_reg[E_UNION+:COUNT_W];
-  wire [COUNT_W-1:0] newest_count1 = newest_reg[E_UNION+COUNT_W+:COUNT_W];
-  wire [3:0] newest_lb = newest_reg[E_DESC+58+:4];
+  wire newest_run = newest_reg[BIT_RUN];
+  wire [COUNT_W-1:0] newest_count0 = newest_reg[BIT_UNION+:COUNT_W];
+  wire [COUNT_W-1:0] newest_count1 = newest_reg[BIT_UNION+COUNT_W+:COUNT_W];
+  wire [DESC_W-1:0] newest_desc = newest_reg[BIT_DESC+:DESC_W];
+  wire [3:0] newest_lb = newest_desc[`MRX_DESC_LB];
 
   // A DROP marker joins the run of markers at the tail unless the job has
   // reached that run, so a stall of any length takes one queue entry per run.
@@ -149,36 +150,38 @@ module mrx_tfit_sched #(
   wire cut_previous = arrival_store & arrival_cut & (level != {SEQ_W{1'b0}});
 
   reg [ENTRY_W-1:0] newest_now;
+  integer update_ant;
+  integer entry_ant;
   integer ant;
   always @(*) begin
     newest_now = newest_reg;
     if (arrival_merge & !arrival_bank)
-      newest_now[E_UNION+:COUNT_W] = newest_count0 + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      newest_now[BIT_UNION+:COUNT_W] = newest_count0 + {{(COUNT_W - 1) {1'b0}}, 1'b1};
     if (arrival_merge & arrival_bank)
-      newest_now[E_UNION+COUNT_W+:COUNT_W] = newest_count1 + {{(COUNT_W - 1) {1'b0}}, 1'b1};
-    if (cut_previous) newest_now[E_SEG] = 1'b1;
-    for (ant = 0; ant < NUM_ANT; ant = ant + 1) begin
-      if (slot_update && (ls_tfit_ant == ant[1:0]))
-        newest_now[E_UNION+ant*SLOT_W+:SLOT_W] = ls_tfit_slot;
+      newest_now[BIT_UNION+COUNT_W+:COUNT_W] = newest_count1 + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+    if (cut_previous) newest_now[BIT_SEGMENT_END] = 1'b1;
+    for (update_ant = 0; update_ant < NUM_ANT; update_ant = update_ant + 1) begin
+      if (slot_update && (ls_tfit_ant == update_ant[1:0]))
+        newest_now[BIT_UNION+update_ant*SLOT_W+:SLOT_W] = ls_tfit_slot;
     end
   end
 
   reg [ENTRY_W-1:0] arrival_entry;
   always @(*) begin
     arrival_entry = {ENTRY_W{1'b0}};
-    arrival_entry[E_DESC+:DESC_W] = ls_tfit_desc;
-    arrival_entry[E_ROW+:2] = arrival_row;
-    arrival_entry[E_SEG] = arrival_end;
-    arrival_entry[E_FIT] = arrival_data;
-    arrival_entry[E_WINDOWED] = arrival_windowed;
-    arrival_entry[E_RUN] = arrival_drop;
+    arrival_entry[BIT_DESC+:DESC_W] = ls_tfit_desc;
+    arrival_entry[BIT_ROW+:2] = arrival_row;
+    arrival_entry[BIT_SEGMENT_END] = arrival_end;
+    arrival_entry[BIT_FIT] = arrival_data;
+    arrival_entry[BIT_WINDOWED] = arrival_windowed;
+    arrival_entry[BIT_RUN] = arrival_drop;
+    for (entry_ant = 0; entry_ant < NUM_ANT; entry_ant = entry_ant + 1) begin
+      if (!arrival_drop && (ls_tfit_ant == entry_ant[1:0]))
+        arrival_entry[BIT_UNION+entry_ant*SLOT_W+:SLOT_W] = ls_tfit_slot;
+    end
     if (arrival_drop) begin
-      arrival_entry[E_UNION+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, !arrival_bank};
-      arrival_entry[E_UNION+COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, arrival_bank};
-    end else begin
-      for (ant = 0; ant < NUM_ANT; ant = ant + 1) begin
-        if (ls_tfit_ant == ant[1:0]) arrival_entry[E_UNION+ant*SLOT_W+:SLOT_W] = ls_tfit_slot;
-      end
+      arrival_entry[BIT_UNION+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, !arrival_bank};
+      arrival_entry[BIT_UNION+COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, arrival_bank};
     end
   end
 
@@ -280,17 +283,17 @@ module mrx_tfit_sched #(
   always @(posedge clk) begin
     for (position = 0; position < RING; position = position + 1) begin
       if (fill_return && (fill_index == position[RING_W-1:0])) begin
-        ring_slot_reg[position] <= entry_rdata[E_UNION+:ENTRY_SLOT_W];
-        ring_row_reg[position]  <= entry_rdata[E_ROW+:2];
-        ring_seg_reg[position]  <= entry_rdata[E_SEG];
+        ring_slot_reg[position] <= entry_rdata[BIT_UNION+:ENTRY_SLOT_W];
+        ring_row_reg[position]  <= entry_rdata[BIT_ROW+:2];
+        ring_seg_reg[position]  <= entry_rdata[BIT_SEGMENT_END];
       end else if (newest_to_ring && (newest_slot_index == position[RING_W-1:0])) begin
-        ring_slot_reg[position] <= newest_now[E_UNION+:ENTRY_SLOT_W];
-        ring_row_reg[position]  <= newest_now[E_ROW+:2];
-        ring_seg_reg[position]  <= newest_now[E_SEG];
+        ring_slot_reg[position] <= newest_now[BIT_UNION+:ENTRY_SLOT_W];
+        ring_row_reg[position]  <= newest_now[BIT_ROW+:2];
+        ring_seg_reg[position]  <= newest_now[BIT_SEGMENT_END];
       end else if (arrival_to_ring && (arrival_index == position[RING_W-1:0])) begin
-        ring_slot_reg[position] <= arrival_entry[E_UNION+:ENTRY_SLOT_W];
-        ring_row_reg[position]  <= arrival_entry[E_ROW+:2];
-        ring_seg_reg[position]  <= arrival_entry[E_SEG];
+        ring_slot_reg[position] <= arrival_entry[BIT_UNION+:ENTRY_SLOT_W];
+        ring_row_reg[position]  <= arrival_entry[BIT_ROW+:2];
+        ring_seg_reg[position]  <= arrival_entry[BIT_SEGMENT_END];
       end
     end
   end
@@ -300,15 +303,17 @@ module mrx_tfit_sched #(
   // --------------------------------------------------------------------------
   reg        [ENTRY_W-1:0] job_entry_reg;
 
-  wire       [        3:0] lb_full = job_entry_reg[E_DESC+58+:4];
-  wire       [        2:0] la_full = job_entry_reg[E_DESC+62+:3];
-  wire       [NUM_ANT-1:0] job_mask = job_entry_reg[E_DESC+65+:NUM_ANT];
+  wire       [ DESC_W-1:0] job_entry_desc = job_entry_reg[BIT_DESC+:DESC_W];
+  wire       [        3:0] job_mask_field = job_entry_desc[`MRX_DESC_ANT_MASK];
+  wire       [        3:0] lb_full = job_entry_desc[`MRX_DESC_LB];
+  wire       [        2:0] la_full = job_entry_desc[`MRX_DESC_LA];
+  wire       [NUM_ANT-1:0] job_mask = job_mask_field[NUM_ANT-1:0];
   wire       [        3:0] job_mask_wide = {{(4 - NUM_ANT) {1'b0}}, job_mask};
-  wire                     job_fit = job_entry_reg[E_FIT];
-  wire                     job_windowed = job_entry_reg[E_WINDOWED];
-  wire                     job_run = job_entry_reg[E_RUN];
-  wire       [COUNT_W-1:0] job_count0 = job_entry_reg[E_UNION+:COUNT_W];
-  wire       [COUNT_W-1:0] job_count1 = job_entry_reg[E_UNION+COUNT_W+:COUNT_W];
+  wire                     job_fit = job_entry_reg[BIT_FIT];
+  wire                     job_windowed = job_entry_reg[BIT_WINDOWED];
+  wire                     job_run = job_entry_reg[BIT_RUN];
+  wire       [COUNT_W-1:0] job_count0 = job_entry_reg[BIT_UNION+:COUNT_W];
+  wire       [COUNT_W-1:0] job_count1 = job_entry_reg[BIT_UNION+COUNT_W+:COUNT_W];
   wire       [ RING_W-1:0] job_index = job_reg[RING_W-1:0];
 
   // Lookahead clipped by a known segment end
@@ -387,7 +392,7 @@ module mrx_tfit_sched #(
       ((job_count0 > {{(COUNT_W - 1) {1'b0}}, 1'b1}) | (job_count1 != {COUNT_W{1'b0}}));
 
   always @(*) begin
-    job_desc = job_entry_reg[E_DESC+:DESC_W];
+    job_desc = job_entry_desc;
     if (job_run) job_desc[`MRX_DESC_BANK] = emit_bank;
   end
 
@@ -445,9 +450,9 @@ module mrx_tfit_sched #(
     end else if (job_is_newest & !load_done_reg) begin
       job_entry_reg <= newest_now;
     end else if (run_emitted & !emit_bank) begin
-      job_entry_reg[E_UNION+:COUNT_W] <= job_count0 - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      job_entry_reg[BIT_UNION+:COUNT_W] <= job_count0 - {{(COUNT_W - 1) {1'b0}}, 1'b1};
     end else if (run_emitted & emit_bank) begin
-      job_entry_reg[E_UNION+COUNT_W+:COUNT_W] <= job_count1 - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      job_entry_reg[BIT_UNION+COUNT_W+:COUNT_W] <= job_count1 - {{(COUNT_W - 1) {1'b0}}, 1'b1};
     end
   end
 
@@ -597,8 +602,11 @@ module mrx_tfit_sched #(
       (job_present && job_settled && !record_only && (job_ant_reg < first_ant));
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the window fields of a filled word go into the ring
-  wire unused_fill = ^entry_rdata[E_UNION+UNION_W-1:E_UNION+ENTRY_SLOT_W];
+  // Only the window fields of a filled word go into the ring, only LB of the
+  // newest descriptor is read here, and a small build has fewer antennas
+  wire unused_fields = ^{
+    entry_rdata[BIT_UNION+UNION_W-1:BIT_UNION+ENTRY_SLOT_W], newest_desc, job_mask_field
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
