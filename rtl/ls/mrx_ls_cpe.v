@@ -290,7 +290,6 @@ module mrx_ls_cpe (
   wire               emit_ready;
   wire               ml_ready;
   wire [        3:0] emit_level;
-  wire [        3:0] ml_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mrx_fifo #(
@@ -309,20 +308,76 @@ module mrx_ls_cpe (
       .level  (emit_level)
   );
 
+  // The sums of ML symbols can run ahead of their beats by as many symbols as
+  // the symbol queue holds, so they wait in a single-port RAM of the same
+  // depth. A push takes the port at once, because mrx_ffit cannot wait, and
+  // the prefetch reads use the other cycles.
+  localparam integer SUMS_W = 2 * ACC_W;
+
+  reg [INDEX_W:0] sums_write_ptr_reg;
+  reg [INDEX_W:0] sums_read_ptr_reg;
+  reg [INDEX_W:0] sums_level_reg;
+  reg [2:0] sums_pipe_reg;
+  wire [2:0] sums_prefetch_level;
+  wire [      2:0] sums_in_flight = {2'd0, sums_pipe_reg[0]} + {2'd0, sums_pipe_reg[1]} +
+      {2'd0, sums_pipe_reg[2]};
+  wire sums_ram_empty = (sums_write_ptr_reg == sums_read_ptr_reg);
+  wire sums_room = ({1'b0, sums_prefetch_level} + {1'b0, sums_in_flight}) < PREFETCH[3:0];
+  wire sums_direct = ml_valid & sums_ram_empty & (sums_pipe_reg == 3'd0) & sums_room;
+  wire sums_write = ml_valid & !sums_direct;
+  wire sums_read = !ml_valid & !sums_ram_empty & sums_room;
+  wire sums_pop = emit_pop & emit_head[EMIT_W-1];
+  wire [SUMS_W-1:0] sums_rdata;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker only, the level counter bounds the prefetch
+  wire sums_prefetch_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ml_ready = (sums_level_reg != SYMBOL_DEPTH[INDEX_W:0]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sums_write_ptr_reg <= {(INDEX_W + 1) {1'b0}};
+      sums_read_ptr_reg  <= {(INDEX_W + 1) {1'b0}};
+      sums_level_reg     <= {(INDEX_W + 1) {1'b0}};
+      sums_pipe_reg      <= 3'd0;
+    end else begin
+      if (sums_write) sums_write_ptr_reg <= sums_write_ptr_reg + {{INDEX_W{1'b0}}, 1'b1};
+      if (sums_read) sums_read_ptr_reg <= sums_read_ptr_reg + {{INDEX_W{1'b0}}, 1'b1};
+      sums_level_reg <= sums_level_reg + {{INDEX_W{1'b0}}, ml_valid & ml_ready} -
+          {{INDEX_W{1'b0}}, sums_pop};
+      sums_pipe_reg <= {sums_pipe_reg[1:0], sums_read};
+    end
+  end
+
+  mrx_ram_sp #(
+      .DATA_W   (SUMS_W),
+      .DEPTH    (SYMBOL_DEPTH),
+      .ADDR_W   (INDEX_W),
+      .INPUT_REG(1)
+  ) u_sums_ram (
+      .clk   (clk),
+      .enable(sums_write | sums_read),
+      .write (sums_write),
+      .addr  (sums_write ? sums_write_ptr_reg[INDEX_W-1:0] : sums_read_ptr_reg[INDEX_W-1:0]),
+      .wdata ({ml_x, ml_y}),
+      .rdata (sums_rdata)
+  );
+
   mrx_fifo #(
-      .DATA_W (2 * ACC_W),
-      .DEPTH  (8),
-      .LEVEL_W(4)
+      .DATA_W (SUMS_W),
+      .DEPTH  (PREFETCH),
+      .LEVEL_W(3)
   ) u_ml_sums (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(ml_valid),
-      .s_ready(ml_ready),
-      .s_data ({ml_x, ml_y}),
+      .s_valid(sums_direct | sums_pipe_reg[2]),
+      .s_ready(sums_prefetch_ready),
+      .s_data (sums_pipe_reg[2] ? sums_rdata : {ml_x, ml_y}),
       .m_valid(ml_head_valid),
-      .m_ready(emit_pop & emit_head[EMIT_W-1]),
+      .m_ready(sums_pop),
       .m_data (ml_head),
-      .level  (ml_level)
+      .level  (sums_prefetch_level)
   );
 
   wire               emit_ml = emit_head[EMIT_W-1];
@@ -516,6 +571,7 @@ module mrx_ls_cpe (
 
   assign busy = b0_valid_reg | p_sum_reg | p_emit_reg | t_sum_reg | t_emit_reg | n0_valid_reg | emit_valid |
       ml_head_valid |
-      n1_valid_reg | n2_valid_reg | (in_flight_reg != 6'd0) | (read_pipe_reg != 3'd0) | ram_read;
+      n1_valid_reg | n2_valid_reg | (in_flight_reg != 6'd0) | (read_pipe_reg != 3'd0) | ram_read |
+      (sums_pipe_reg != 3'd0) | sums_read;
 
 endmodule
