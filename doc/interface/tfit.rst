@@ -464,3 +464,10 @@ Queue flags         256 x 1           1R1W         flops                    0
 The partial noise sums (41 kbit) are still a 1R1W array, against the rule
 of the Malambo-RX Architecture, section 5, because each cluster reads and
 writes its word within a few cycles of the next cluster's read.
+
+make synth TOP=mrx_tfit BUILD=large gives 357,008 standard cells of
+46,266 um2, 39,046 registers and the 32 macros above (62,799 um2). The
+worst setup slack at the WC corner is +40.4 ps, on the combinational path
+from the queue's tail pointer to the gate_en output, and the worst internal
+path has +407.1 ps. The ffit_tfit_rd_addr port now reaches four wrapper
+input registers and is not among the worst paths.
