@@ -469,5 +469,5 @@ make synth TOP=mrx_tfit BUILD=large gives 357,008 standard cells of
 46,266 um2, 39,046 registers and the 32 macros above (62,799 um2). The
 worst setup slack at the WC corner is +40.4 ps, on the combinational path
 from the queue's tail pointer to the gate_en output, and the worst internal
-path has +407.1 ps. The ffit_tfit_rd_addr port now reaches four wrapper
-input registers and is not among the worst paths.
+path has +407.1 ps, so the paths from the ffit_tfit_rd_addr port, which
+now reaches four wrapper input registers, have at least +40.4 ps.
