@@ -1008,13 +1008,6 @@ def xfail(reason):
     return pytest.mark.xfail(strict=False, reason=reason)
 
 
-size_change_stall = xfail(
-    "about 108 symbols are in flight behind the six 4096-point tail fits (about 98,000 clocks), but mrx_map "
-    "admits at most SLOT_LIMIT = 15 symbols with history slots, because the symbol queues of mrx_tfit and of "
-    "the mrx_ls CPE hold 32 entries; the run ends at the cycle watchdog (413,600 cycles)"
-)
-
-
 @pytest.mark.parametrize("build", BUILDS)
 @pytest.mark.parametrize("fft_log2", [7, 8, 9])
 def test_end_to_end(build, fft_log2):
@@ -1083,7 +1076,6 @@ def test_rank_deficient_channel():
 
 
 @pytest.mark.long
-@size_change_stall
 def test_fft_size_decrease():
     run_top("fft_size_decrease", "large")
 

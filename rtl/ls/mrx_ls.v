@@ -340,7 +340,7 @@ module mrx_ls #(
   // --------------------------------------------------------------------------
   // Common phase error
   // --------------------------------------------------------------------------
-  wire [5:0] symbols_waiting;
+  wire [8:0] symbols_waiting;
   wire       cpe_busy;
   /* verilator lint_off UNUSEDSIGNAL */
   // Protocol errors of mrx_tfit and mrx_map, observed by the bound checker
@@ -398,6 +398,6 @@ module mrx_ls #(
   assign events = 32'd0;
   assign sts_pilots = pilots_count_reg;
   assign sts_cpes = cpe_count_reg;
-  assign sts_waiting = {{(`MRX_LS_WAITING_W - 6) {1'b0}}, symbols_waiting};
+  assign sts_waiting = symbols_waiting;
 
 endmodule
