@@ -27,7 +27,7 @@ module mrx_ffit_checker #(
     input logic                 ml_bank,
     input logic                 ml_issue,
     input logic [          1:0] ml_bank_ready,
-    input logic [          3:0] ml_errors,
+    input logic [          4:0] ml_errors,
     input logic                 ml_consume,
     input logic                 skid_empty,
     input logic                 ml_arrive,
@@ -113,7 +113,7 @@ module mrx_ffit_checker #(
 
   // ML queues never overflow
   a_ml_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) ml_errors == 4'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) ml_errors == 5'd0);
 
   // Every RE that leaves for the equalizer has its ML read completed
   a_ml_skid_data :
@@ -247,7 +247,7 @@ bind mrx_ffit_ml_residual mrx_ffit_operand_checker #(
 );
 
 bind mrx_ffit_ml_pass mrx_ffit_operand_checker #(
-    .WIDTH(40 * LANES)
+    .WIDTH(38 * LANES)
 ) u_average_operands (
     .clk(clk),
     .rst_n(rst_n),

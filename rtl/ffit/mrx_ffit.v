@@ -461,7 +461,8 @@ module mrx_ffit #(
   // --------------------------------------------------------------------------
   wire [FFT_LOG2_MAX-3:0] ml_issue_addr;
   wire                    ml_issue;
-  wire [ 160*PAIRS-1:0]   ml_rd_data;
+  wire [ 152*PAIRS-1:0]   ml_rd_data;
+  wire                    ml_free;
   wire                    emit_waiting;
   wire                    emit_holding;
   wire                    ml_reading;
@@ -490,6 +491,7 @@ module mrx_ffit #(
       .entry_ordinal  (entry_ordinal),
       .entry_sc       (entry_sc),
       .buffer_pop     (buffer_pop),
+      .ml_free        (ml_free),
       .ml_issue       (ml_issue),
       .ml_issue_addr  (ml_issue_addr),
       .ml_rd_data     (ml_rd_data),
@@ -534,7 +536,7 @@ module mrx_ffit #(
   wire          ml_busy;
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker
-  wire [   3:0] ml_errors;
+  wire [   4:0] ml_errors;
   wire [2*PAIRS-1:0] ml_ram_write;
   wire [2*PAIRS-1:0] ml_ram_read;
   wire [        1:0] ml_write_request;
@@ -587,6 +589,7 @@ module mrx_ffit #(
       .seen_count       (ml_seen_count),
       .bank_ready       (ml_bank_ready),
       .bank_noise       (ml_bank_noise),
+      .eq_free          (ml_free),
       .eq_req_valid     (ml_issue),
       .eq_req_bank      (ml_bank_reg),
       .eq_req_addr      (ml_issue_addr),

@@ -5,7 +5,8 @@
 module mrx_ffit_emit #(
     parameter integer NUM_ANT      = 4,
     parameter integer NUM_LAYER    = 2,
-    parameter integer FFT_LOG2_MAX = 12
+    parameter integer FFT_LOG2_MAX = 12,
+    parameter integer WORD_W       = 152
 ) (
     input  wire                               clk,
     input  wire                               rst_n,
@@ -29,9 +30,10 @@ module mrx_ffit_emit #(
     input  wire [                       11:0] entry_sc,
     output wire                               buffer_pop,
     // ML RAM reads
+    input  wire                               ml_free,
     output wire                               ml_issue,
     output wire [             FFT_LOG2_MAX-3:0] ml_issue_addr,
-    input  wire [    160*NUM_ANT*NUM_LAYER-1:0] ml_rd_data,
+    input  wire [ WORD_W*NUM_ANT*NUM_LAYER-1:0] ml_rd_data,
     // equalizer link
     output wire                               ffit_eq_valid,
     input  wire                               eq_ffit_ready,
@@ -104,7 +106,9 @@ module mrx_ffit_emit #(
   reg p3_valid_reg;
   reg out_valid_reg;
   wire advance = !out_valid_reg | eq_ffit_ready;
-  wire issue = advance & current_valid & next_found & end_known;
+  // An RE of an ML symbol waits for a cycle in which no pass or accumulation
+  // takes the ML RAM, because the two banks share every sub-bank's port
+  wire issue = advance & current_valid & next_found & end_known & (ml_free | !ml_read);
 
   assign buffer_pop = issue & last_in_cluster;
 
@@ -207,6 +211,8 @@ module mrx_ffit_emit #(
   // ML reads: issued with the RE, completed into a skid buffer
   // --------------------------------------------------------------------------
   localparam integer ML_W = 32 * PAIRS;
+  localparam integer VALUE_W = WORD_W / 4;
+  localparam integer PART_W = VALUE_W / 2;
 
   wire [        11:0] issue_sc = entry_sc + {7'd0, next_position};
   /* verilator lint_off UNUSEDSIGNAL */
@@ -233,7 +239,8 @@ module mrx_ffit_emit #(
   always @(*) begin
     for (item = 0; item < PAIRS; item = item + 1)
       ml_arrived[item*32+:32] = {
-        ml_rd_data[item*160+ml_read_field_reg[2]*40+20+:16], ml_rd_data[item*160+ml_read_field_reg[2]*40+:16]
+        ml_rd_data[item*WORD_W+ml_read_field_reg[2]*VALUE_W+PART_W+:16],
+        ml_rd_data[item*WORD_W+ml_read_field_reg[2]*VALUE_W+:16]
       };
   end
 

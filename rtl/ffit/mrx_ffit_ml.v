@@ -47,17 +47,18 @@ module mrx_ffit_ml #(
     output reg  [                        7:0] seen_count,
     output wire [                        1:0] bank_ready,
     output wire [                       63:0] bank_noise,
+    output wire                               eq_free,
     input  wire                               eq_req_valid,
     input  wire                               eq_req_bank,
     input  wire [             FFT_LOG2_MAX-3:0] eq_req_addr,
-    output wire [160*NUM_ANT*NUM_LAYER-1:0] eq_rd_data,
+    output wire [152*NUM_ANT*NUM_LAYER-1:0] eq_rd_data,
     // status, events and observation
     output wire [                        1:0] owned,
     output wire                               ml_drop,
     output reg  [                       31:0] passes_count,
     output reg  [                       31:0] drops_count,
     output wire [                       31:0] last_noise,
-    output wire [                        3:0] errors,
+    output wire [                        4:0] errors,
     output wire [      2*NUM_ANT*NUM_LAYER-1:0] ram_write,
     output wire [      2*NUM_ANT*NUM_LAYER-1:0] ram_read,
     output wire [                        1:0] write_request,
@@ -69,6 +70,8 @@ module mrx_ffit_ml #(
   localparam integer ADDR_W = FFT_LOG2_MAX - 2;
   localparam integer LANES = (NUM_ANT > 2) ? 2 : 1;
   localparam integer NUM_TAPS = 65;
+  // Four values of 19-bit I and Q per word, so one word fills four 39-bit macros
+  localparam integer WORD_W = 152;
 
   // --------------------------------------------------------------------------
   // ML_TAPS
@@ -126,8 +129,11 @@ module mrx_ffit_ml #(
   wire              acc_req_bank;
   wire [ SUB_W-1:0] acc_req_sub;
   wire [ADDR_W-1:0] acc_req_addr;
-  wire [     159:0] acc_req_wdata;
-  wire [     159:0] acc_rd_data;
+  wire [WORD_W-1:0] acc_req_wdata;
+  wire [WORD_W-1:0] acc_rd_data;
+  wire              announce_valid;
+  wire              announce_bank;
+  wire [ SUB_W-1:0] announce_sub;
   wire              trigger_valid;
   wire              trigger_bank;
   wire [ SUB_W-1:0] trigger_sub;
@@ -141,7 +147,8 @@ module mrx_ffit_ml #(
   mrx_ffit_ml_intake #(
       .NUM_LAYER(NUM_LAYER),
       .SUB_W    (SUB_W),
-      .ADDR_W   (ADDR_W)
+      .ADDR_W   (ADDR_W),
+      .WORD_W   (WORD_W)
   ) u_intake (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -172,6 +179,9 @@ module mrx_ffit_ml #(
       .acc_req_addr (acc_req_addr),
       .acc_req_wdata(acc_req_wdata),
       .acc_rd_data  (acc_rd_data),
+      .announce_valid(announce_valid),
+      .announce_bank(announce_bank),
+      .announce_sub (announce_sub),
       .trigger_valid(trigger_valid),
       .trigger_bank (trigger_bank),
       .trigger_sub  (trigger_sub),
@@ -297,7 +307,8 @@ module mrx_ffit_ml #(
   assign job_start = job_valid & !running_reg;
 
   // A pass counts as ended only inside its job. Requests of each sub-bank
-  // are counted, so a second request is still pending when the first ends.
+  // are counted from their announcement, so a second request is still
+  // pending when the first ends.
   wire pass_end = pass_done & running_reg;
   integer sub_bank;
 
@@ -324,7 +335,7 @@ module mrx_ffit_ml #(
         requests_reg[sub_bank] <= 2'd0;
       end else begin
         requests_reg[sub_bank] <= requests_reg[sub_bank] +
-            {1'b0, trigger_valid && ({trigger_bank, trigger_sub} == sub_bank[SUB_W:0])} -
+            {1'b0, announce_valid && ({announce_bank, announce_sub} == sub_bank[SUB_W:0])} -
             {1'b0, pass_end && (running_job_reg == sub_bank[SUB_W:0])};
       end
     end
@@ -362,13 +373,16 @@ module mrx_ffit_ml #(
   wire              pass_req_valid;
   wire              pass_req_write;
   wire [ADDR_W-1:0] pass_req_addr;
-  wire [     159:0] pass_req_wdata;
-  wire [     159:0] pass_rd_data;
+  wire [WORD_W-1:0] pass_req_wdata;
+  wire              pass_req_grant;
+  wire [WORD_W-1:0] pass_rd_data;
+  wire              pass_overflow;
 
   mrx_ffit_ml_pass #(
       .LANES   (LANES),
       .ADDR_W  (ADDR_W),
-      .NUM_TAPS(NUM_TAPS)
+      .NUM_TAPS(NUM_TAPS),
+      .WORD_W  (WORD_W)
   ) u_pass (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -387,10 +401,12 @@ module mrx_ffit_ml #(
       .ram_req_write(pass_req_write),
       .ram_req_addr (pass_req_addr),
       .ram_req_wdata(pass_req_wdata),
+      .ram_req_grant(pass_req_grant),
       .ram_rd_data  (pass_rd_data),
       .busy         (pass_busy),
       .done         (pass_done),
-      .residual     (pass_residual)
+      .residual     (pass_residual),
+      .overflow     (pass_overflow)
   );
 
   // The bank of a pass is owned from its trigger to its end, so requests are
@@ -405,14 +421,15 @@ module mrx_ffit_ml #(
   wire [ SUB_W-1:0] cpe_req_sub;
   wire [ADDR_W-1:0] cpe_req_addr;
   wire              cpe_req_grant;
-  wire [     159:0] cpe_rd_data;
+  wire [WORD_W-1:0] cpe_rd_data;
   wire              cpe_busy;
   wire              cpe_overflow;
 
   mrx_ffit_ml_cpe #(
       .PAIRS (PAIRS),
       .SUB_W (SUB_W),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .WORD_W(WORD_W)
   ) u_cpe (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -438,7 +455,8 @@ module mrx_ffit_ml #(
   mrx_ffit_ml_bank #(
       .PAIRS (PAIRS),
       .SUB_W (SUB_W),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .WORD_W(WORD_W)
   ) u_bank (
       .clk           (clk),
       .pass_req_valid(pass_req_valid),
@@ -447,6 +465,7 @@ module mrx_ffit_ml #(
       .pass_req_sub  (running_job_reg[SUB_W-1:0]),
       .pass_req_addr (pass_req_addr),
       .pass_req_wdata(pass_req_wdata),
+      .pass_req_grant(pass_req_grant),
       .pass_rd_data  (pass_rd_data),
       .acc_req_valid (acc_req_valid),
       .acc_req_write (acc_req_write),
@@ -455,6 +474,7 @@ module mrx_ffit_ml #(
       .acc_req_addr  (acc_req_addr),
       .acc_req_wdata (acc_req_wdata),
       .acc_rd_data   (acc_rd_data),
+      .eq_free       (eq_free),
       .eq_req_valid  (eq_req_valid),
       .eq_req_bank   (eq_req_bank),
       .eq_req_addr   (eq_req_addr),
@@ -523,6 +543,7 @@ module mrx_ffit_ml #(
   endgenerate
 
   assign errors = {
+    pass_overflow,
     cpe_overflow, intake_overflow, trigger_valid & !job_ready, (push_record & !record_ready) | (push_end & !end_ready)
   };
   assign busy = taps_busy | intake_busy | cpe_busy | pass_busy | running_reg | job_valid |

@@ -4,7 +4,8 @@
 
 module mrx_ffit_ml_accumulate #(
     parameter integer SUB_W  = 3,
-    parameter integer ADDR_W = 10
+    parameter integer ADDR_W = 10,
+    parameter integer WORD_W = 152
 ) (
     input  wire              clk,
     input  wire              rst_n,
@@ -23,8 +24,8 @@ module mrx_ffit_ml_accumulate #(
     output wire              acc_req_bank,
     output wire [ SUB_W-1:0] acc_req_sub,
     output wire [ADDR_W-1:0] acc_req_addr,
-    output wire [     159:0] acc_req_wdata,
-    input  wire [     159:0] acc_rd_data,
+    output wire [WORD_W-1:0] acc_req_wdata,
+    input  wire [WORD_W-1:0] acc_rd_data,
     // pass requests
     output reg               trigger_valid,
     output reg               trigger_bank,
@@ -34,21 +35,25 @@ module mrx_ffit_ml_accumulate #(
     output wire              overflow
 );
 
-  localparam integer RMW_W = 7 + ADDR_W + 160;
+  localparam integer VALUE_W = WORD_W / 4;
+  localparam integer PART_W = VALUE_W / 2;
+  localparam integer RMW_W = 7 + ADDR_W + WORD_W;
 
   // --------------------------------------------------------------------------
   // Word assembly: pilots of one four-subcarrier word
   // --------------------------------------------------------------------------
   reg               word_valid_reg;
   reg  [ADDR_W-1:0] word_addr_reg;
-  reg  [     159:0] word_values_reg;
+  reg  [WORD_W-1:0] word_values_reg;
   reg  [       2:0] word_sub_reg;
   reg               word_first_reg;
   reg               word_bank_reg;
   wire [ADDR_W-1:0] x_addr = x_sc[ADDR_W+1:2];
   wire              word_change = word_valid_reg & (!x_flush) &
       ((x_addr != word_addr_reg) | (x_sub != word_sub_reg));
-  wire [      39:0] x_field = {{4{ramped[31]}}, ramped[31:16], {4{ramped[15]}}, ramped[15:0]};
+  wire [VALUE_W-1:0] x_field = {
+    {(PART_W - 16) {ramped[31]}}, ramped[31:16], {(PART_W - 16) {ramped[15]}}, ramped[15:0]
+  };
   wire              push_word = x_valid & (word_change | (x_flush & (word_valid_reg | x_trigger)));
   wire [ RMW_W-1:0] push_entry = {
     word_valid_reg, x_flush & x_trigger, word_first_reg, word_valid_reg ? word_bank_reg : x_bank,
@@ -72,10 +77,10 @@ module mrx_ffit_ml_accumulate #(
       word_first_reg <= x_first;
       word_bank_reg  <= x_bank;
       if (word_change || !word_valid_reg) begin
-        word_values_reg <= 160'd0;
-        word_values_reg[x_sc[1:0]*40+:40] <= x_field;
+        word_values_reg <= {WORD_W{1'b0}};
+        word_values_reg[x_sc[1:0]*VALUE_W+:VALUE_W] <= x_field;
       end else begin
-        word_values_reg[x_sc[1:0]*40+:40] <= x_field;
+        word_values_reg[x_sc[1:0]*VALUE_W+:VALUE_W] <= x_field;
       end
     end
   end
@@ -109,7 +114,7 @@ module mrx_ffit_ml_accumulate #(
   wire rmw_pop = rmw_valid & !parity_reg;
   reg [4:0] stage_valid_reg;
   reg [RMW_W-1:0] stage_entry_reg[0:4];
-  reg [159:0] sum_values;
+  reg [WORD_W-1:0] sum_values;
   integer field;
 
   always @(posedge clk) begin
@@ -122,11 +127,12 @@ module mrx_ffit_ml_accumulate #(
     end
   end
 
-  // Sum of the stored word and the new values, 20-bit fields
+  // Sum of the stored word and the new values, I and Q apart
   always @(*) begin
     for (field = 0; field < 8; field = field + 1) begin
-      sum_values[field*20+:20] = stage_entry_reg[2][RMW_W-3] ? stage_entry_reg[2][field*20+:20] :
-          stage_entry_reg[2][field*20+:20] + acc_rd_data[field*20+:20];
+      sum_values[field*PART_W+:PART_W] = stage_entry_reg[2][RMW_W-3] ?
+          stage_entry_reg[2][field*PART_W+:PART_W] :
+          stage_entry_reg[2][field*PART_W+:PART_W] + acc_rd_data[field*PART_W+:PART_W];
     end
   end
 
@@ -134,7 +140,7 @@ module mrx_ffit_ml_accumulate #(
     stage_entry_reg[0] <= rmw_head;
     stage_entry_reg[1] <= stage_entry_reg[0];
     stage_entry_reg[2] <= stage_entry_reg[1];
-    stage_entry_reg[3] <= {stage_entry_reg[2][RMW_W-1:160], sum_values};
+    stage_entry_reg[3] <= {stage_entry_reg[2][RMW_W-1:WORD_W], sum_values};
     stage_entry_reg[4] <= stage_entry_reg[3];
   end
 
@@ -145,10 +151,10 @@ module mrx_ffit_ml_accumulate #(
 
   assign acc_req_valid = (rmw_pop & head_word & !head_first_word) | write_word;
   assign acc_req_write = !(rmw_pop & head_word & !head_first_word);
-  assign acc_req_bank  = acc_req_write ? write_entry[ADDR_W+163] : rmw_head[ADDR_W+163];
-  assign acc_req_sub   = acc_req_write ? write_entry[ADDR_W+160+:SUB_W] : rmw_head[ADDR_W+160+:SUB_W];
-  assign acc_req_addr  = acc_req_write ? write_entry[160+:ADDR_W] : rmw_head[160+:ADDR_W];
-  assign acc_req_wdata = write_entry[159:0];
+  assign acc_req_bank  = acc_req_write ? write_entry[ADDR_W+WORD_W+3] : rmw_head[ADDR_W+WORD_W+3];
+  assign acc_req_sub   = acc_req_write ? write_entry[ADDR_W+WORD_W+:SUB_W] : rmw_head[ADDR_W+WORD_W+:SUB_W];
+  assign acc_req_addr  = acc_req_write ? write_entry[WORD_W+:ADDR_W] : rmw_head[WORD_W+:ADDR_W];
+  assign acc_req_wdata = write_entry[WORD_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -157,8 +163,8 @@ module mrx_ffit_ml_accumulate #(
       trigger_sub   <= {SUB_W{1'b0}};
     end else begin
       trigger_valid <= stage_valid_reg[4] & write_entry[RMW_W-2];
-      trigger_bank  <= write_entry[ADDR_W+163];
-      trigger_sub   <= write_entry[ADDR_W+160+:SUB_W];
+      trigger_bank  <= write_entry[ADDR_W+WORD_W+3];
+      trigger_sub   <= write_entry[ADDR_W+WORD_W+:SUB_W];
     end
   end
 

@@ -5,7 +5,8 @@
 module mrx_ffit_ml_cpe #(
     parameter integer PAIRS  = 8,
     parameter integer SUB_W  = 3,
-    parameter integer ADDR_W = 10
+    parameter integer ADDR_W = 10,
+    parameter integer WORD_W = 152
 ) (
     input  wire               clk,
     input  wire               rst_n,
@@ -20,7 +21,7 @@ module mrx_ffit_ml_cpe #(
     output wire [  SUB_W-1:0] ram_req_sub,
     output wire [ ADDR_W-1:0] ram_req_addr,
     input  wire               ram_req_grant,
-    input  wire [      159:0] ram_rd_data,
+    input  wire [ WORD_W-1:0] ram_rd_data,
     // sums to mrx_ls
     output reg                sums_valid,
     output reg  [       35:0] sums_x,
@@ -30,6 +31,8 @@ module mrx_ffit_ml_cpe #(
 );
 
   localparam integer DEPTH = 64;
+  localparam integer VALUE_W = WORD_W / 4;
+  localparam integer PART_W = VALUE_W / 2;
 
   // --------------------------------------------------------------------------
   // Pilot queue
@@ -100,7 +103,7 @@ module mrx_ffit_ml_cpe #(
   // --------------------------------------------------------------------------
   // Terms: raw times the conjugate of the smoothed value, floored by 256
   // --------------------------------------------------------------------------
-  wire [39:0] field = ram_rd_data[read_tag_reg[2][33:32]*40+:40];
+  wire [VALUE_W-1:0] field = ram_rd_data[read_tag_reg[2][33:32]*VALUE_W+:VALUE_W];
   reg operand_valid_reg;
   reg signed [15:0] raw_i_reg;
   reg signed [15:0] raw_q_reg;
@@ -118,7 +121,7 @@ module mrx_ffit_ml_cpe #(
       raw_i_reg <= read_tag_reg[2][15:0];
       raw_q_reg <= read_tag_reg[2][31:16];
       fit_i_reg <= field[15:0];
-      fit_q_reg <= field[35:20];
+      fit_q_reg <= field[PART_W+:16];
     end
   end
 
@@ -202,7 +205,7 @@ module mrx_ffit_ml_cpe #(
   assign overflow = pilot_valid & !queue_ready;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused = ^{field[39:36], field[19:16], head_sub, head_sc[11]};
+  wire unused = ^{field[VALUE_W-1:PART_W+16], field[PART_W-1:16], head_sub, head_sc[11]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -7,7 +7,8 @@
 module mrx_ffit_ml_intake #(
     parameter integer NUM_LAYER = 2,
     parameter integer SUB_W     = 3,
-    parameter integer ADDR_W    = 10
+    parameter integer ADDR_W    = 10,
+    parameter integer WORD_W    = 152
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -44,9 +45,12 @@ module mrx_ffit_ml_intake #(
     output wire                   acc_req_bank,
     output wire [      SUB_W-1:0] acc_req_sub,
     output wire [     ADDR_W-1:0] acc_req_addr,
-    output wire [          159:0] acc_req_wdata,
-    input  wire [          159:0] acc_rd_data,
-    // pass requests
+    output wire [     WORD_W-1:0] acc_req_wdata,
+    input  wire [     WORD_W-1:0] acc_rd_data,
+    // pass requests, announced when the last preamble frame ends
+    output reg                    announce_valid,
+    output reg                    announce_bank,
+    output reg  [      SUB_W-1:0] announce_sub,
     output wire                   trigger_valid,
     output wire                   trigger_bank,
     output wire [      SUB_W-1:0] trigger_sub,
@@ -414,6 +418,22 @@ module mrx_ffit_ml_intake #(
     end
   end
 
+  // A pass is announced before its trigger leaves the accumulation, so a CPE
+  // pilot of the next frame already finds its sub-bank pending
+  wire [2:0] acc_sub = (NUM_LAYER > 1) ? {frame_ant_reg, symbol_layer_reg} : {1'b0, frame_ant_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      announce_valid <= 1'b0;
+      announce_bank  <= 1'b0;
+      announce_sub   <= {SUB_W{1'b0}};
+    end else begin
+      announce_valid <= frame_end & symbol_last_reg & (frame_role_reg == ROLE_ACC);
+      announce_bank  <= bank_reg;
+      announce_sub   <= acc_sub[SUB_W-1:0];
+    end
+  end
+
   reg        s1_valid_reg;
   reg        s1_flush_reg;
   reg        s1_trigger_reg;
@@ -437,7 +457,7 @@ module mrx_ffit_ml_intake #(
       s1_trigger_reg <= frame_end & symbol_last_reg;
       s1_sc_reg      <= pilot_sc;
       s1_raw_reg     <= head_raw;
-      s1_sub_reg     <= (NUM_LAYER > 1) ? {frame_ant_reg, symbol_layer_reg} : {1'b0, frame_ant_reg};
+      s1_sub_reg     <= acc_sub;
       s1_first_reg   <= symbol_first_reg;
       s1_bank_reg    <= bank_reg;
     end
@@ -521,7 +541,8 @@ module mrx_ffit_ml_intake #(
 
   mrx_ffit_ml_accumulate #(
       .SUB_W (SUB_W),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .WORD_W(WORD_W)
   ) u_accumulate (
       .clk          (clk),
       .rst_n        (rst_n),

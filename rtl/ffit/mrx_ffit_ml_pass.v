@@ -5,7 +5,8 @@
 module mrx_ffit_ml_pass #(
     parameter integer LANES    = 2,
     parameter integer ADDR_W   = 10,
-    parameter integer NUM_TAPS = 65
+    parameter integer NUM_TAPS = 65,
+    parameter integer WORD_W   = 152
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -21,28 +22,32 @@ module mrx_ffit_ml_pass #(
     input  wire [16*NUM_TAPS-1:0] taps,
     input  wire [             15:0] recip_m,
     input  wire [             15:0] ramp,
-    // sub-bank port, read data three cycles after a read
+    // sub-bank port, read data three cycles after a granted read
     output wire                   ram_req_valid,
     output wire                   ram_req_write,
     output wire [       ADDR_W-1:0] ram_req_addr,
-    output wire [            159:0] ram_req_wdata,
-    input  wire [            159:0] ram_rd_data,
+    output wire [       WORD_W-1:0] ram_req_wdata,
+    input  wire                   ram_req_grant,
+    input  wire [       WORD_W-1:0] ram_rd_data,
     // result
     output wire                   busy,
     output reg                    done,
-    output wire [             47:0] residual
+    output wire [             47:0] residual,
+    output wire                   overflow
 );
 
   localparam integer WORD_PERIOD = 4 / LANES;
   localparam integer DELAY = 80;
   localparam integer PAD_WORDS = DELAY / 4;
-  localparam integer DELAY_CYCLES = DELAY / LANES;
+  localparam integer DELAY_ITEMS = DELAY / LANES;
   localparam integer READ_LATENCY = 3;
-  localparam integer V_DELAY = DELAY_CYCLES + 8;
+  localparam integer LATE_STAGES = 8;
   localparam integer FLUSH_CYCLES = 24;
   localparam integer SC_W = 14;
   localparam integer LAST_PHASE = WORD_PERIOD - 1;
-  localparam integer WRITE_PHASE = WORD_PERIOD / 2;
+  localparam integer WRITE_DEPTH = 16;
+  localparam integer VALUE_W = WORD_W / 4;
+  localparam integer PART_W = VALUE_W / 2;
 
   // --------------------------------------------------------------------------
   // Job registers
@@ -84,24 +89,39 @@ module mrx_ffit_ml_pass #(
 
 
   // --------------------------------------------------------------------------
-  // Read schedule: a word every WORD_PERIOD cycles, write-backs in between
+  // Read schedule: write-backs first, reads at most one per WORD_PERIOD
   // --------------------------------------------------------------------------
-  reg  [       1:0] phase_reg;
+  // The port is shared with accumulation into the other bank, which always
+  // wins. A lost cycle only delays the stream, because every later stage
+  // advances with the values that arrive and the output cursor moves in step
+  // with the input. Reads past the first PAD_WORDS each bring one write-back
+  // word, and they are issued only while the write queue has room for every
+  // word still owed, so the queue never overflows.
   reg  [  ADDR_W:0] read_word_reg;
   reg               reading_reg;
-  wire              read_slot = running_reg & reading_reg & (phase_reg == 2'd0);
-  wire              read_real = read_slot & (read_word_reg < num_words_reg);
-  wire              read_last = read_word_reg == num_words_reg + PAD_WORDS[ADDR_W:0] - 1'b1;
-  wire              write_slot = running_reg & (phase_reg == WRITE_PHASE[1:0]);
-  reg  [       5:0] flush_reg;
+  reg  [       1:0] spacing_reg;
+  reg  [       5:0] owed_reg;
   reg               flushing_reg;
+  reg  [       5:0] flush_reg;
   reg  [SC_W-1:0] out_count_reg;
+  wire              write_valid;
+  wire [       4:0] write_level;
+  wire              read_priming = read_word_reg < PAD_WORDS[ADDR_W:0];
+  wire              read_credit = read_priming | (owed_reg + {1'b0, write_level} < WRITE_DEPTH[5:0]);
+  wire              read_want = running_reg & reading_reg & (spacing_reg == 2'd0) & read_credit;
+  wire              read_real = read_word_reg < num_words_reg;
+  wire              read_last = read_word_reg == num_words_reg + PAD_WORDS[ADDR_W:0] - 1'b1;
+  wire              write_issue = write_valid & ram_req_grant;
+  wire              read_issue = read_want & (!read_real | (!write_valid & ram_req_grant));
+  wire              push_word;
+  wire              write_drained = !write_valid & (owed_reg == 6'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       running_reg   <= 1'b0;
       reading_reg   <= 1'b0;
-      phase_reg     <= 2'd0;
+      spacing_reg   <= 2'd0;
+      owed_reg      <= 6'd0;
       read_word_reg <= {(ADDR_W + 1) {1'b0}};
       flushing_reg  <= 1'b0;
       flush_reg     <= 6'd0;
@@ -111,20 +131,25 @@ module mrx_ffit_ml_pass #(
       if (start) begin
         running_reg   <= 1'b1;
         reading_reg   <= 1'b1;
-        phase_reg     <= 2'd0;
+        spacing_reg   <= 2'd0;
+        owed_reg      <= 6'd0;
         read_word_reg <= {(ADDR_W + 1) {1'b0}};
         flushing_reg  <= 1'b0;
         flush_reg     <= 6'd0;
       end else if (running_reg) begin
-        phase_reg <= (phase_reg == LAST_PHASE[1:0]) ? 2'd0 : phase_reg + 2'd1;
-        if (read_slot) begin
+        if (read_issue) begin
+          spacing_reg   <= LAST_PHASE[1:0];
           read_word_reg <= read_word_reg + 1'b1;
           if (read_last) reading_reg <= 1'b0;
+        end else if (spacing_reg != 2'd0) begin
+          spacing_reg <= spacing_reg - 2'd1;
         end
+        owed_reg <= owed_reg + {5'd0, read_issue & !read_priming} - {5'd0, push_word};
         if (!flushing_reg && (out_count_reg == num_values_reg) && !reading_reg) flushing_reg <= 1'b1;
         if (flushing_reg) begin
-          flush_reg <= flush_reg + 6'd1;
-          if (flush_reg == FLUSH_CYCLES[5:0]) begin
+          if (flush_reg != FLUSH_CYCLES[5:0]) begin
+            flush_reg <= flush_reg + 6'd1;
+          end else if (write_drained) begin
             running_reg <= 1'b0;
             done        <= 1'b1;
           end
@@ -140,7 +165,7 @@ module mrx_ffit_ml_pass #(
   // --------------------------------------------------------------------------
   reg [READ_LATENCY-1:0] arrive_valid_reg;
   reg [READ_LATENCY-1:0] arrive_pad_reg;
-  reg [           159:0] word_reg;
+  reg [      WORD_W-1:0] word_reg;
   reg [             1:0] unpack_reg;
   reg                    feeding_reg;
 
@@ -151,8 +176,8 @@ module mrx_ffit_ml_pass #(
       feeding_reg      <= 1'b0;
       unpack_reg       <= 2'd0;
     end else begin
-      arrive_valid_reg <= {arrive_valid_reg[READ_LATENCY-2:0], read_slot};
-      arrive_pad_reg   <= {arrive_pad_reg[READ_LATENCY-2:0], read_slot & !read_real};
+      arrive_valid_reg <= {arrive_valid_reg[READ_LATENCY-2:0], read_issue};
+      arrive_pad_reg   <= {arrive_pad_reg[READ_LATENCY-2:0], read_issue & !read_real};
       if (arrive_valid_reg[READ_LATENCY-1]) begin
         feeding_reg <= 1'b1;
         unpack_reg  <= 2'd0;
@@ -165,14 +190,14 @@ module mrx_ffit_ml_pass #(
 
   always @(posedge clk) begin
     if (arrive_valid_reg[READ_LATENCY-1])
-      word_reg <= arrive_pad_reg[READ_LATENCY-1] ? 160'd0 : ram_rd_data;
+      word_reg <= arrive_pad_reg[READ_LATENCY-1] ? {WORD_W{1'b0}} : ram_rd_data;
   end
 
   // --------------------------------------------------------------------------
   // Feed stage: raw sums and allocation cursor of every lane
   // --------------------------------------------------------------------------
   reg                   f_valid_reg;
-  reg        [40*LANES-1:0] f_raw_reg;
+  reg        [VALUE_W*LANES-1:0] f_raw_reg;
   reg signed [  SC_W:0] rel_reg       [0:LANES-1];
   reg        [       5:0] position_reg  [0:LANES-1];
   reg        [       9:0] cluster_reg   [0:LANES-1];
@@ -195,7 +220,7 @@ module mrx_ffit_ml_pass #(
       wire [1:0] value_index = first_value + g_feed[1:0];
 
       always @(posedge clk) begin
-        if (feed_now) f_raw_reg[g_feed*40+:40] <= word_reg[value_index*40+:40];
+        if (feed_now) f_raw_reg[g_feed*VALUE_W+:VALUE_W] <= word_reg[value_index*VALUE_W+:VALUE_W];
       end
     end
   endgenerate
@@ -269,7 +294,7 @@ module mrx_ffit_ml_pass #(
       ) u_mul_i (
           .clk    (clk),
           .enable (f_valid_reg | a_valid_reg[0]),
-          .a      (f_raw_reg[g_lane*40+:20]),
+          .a      ({f_raw_reg[g_lane*VALUE_W+PART_W-1], f_raw_reg[g_lane*VALUE_W+:PART_W]}),
           .b      ({1'b0, recip_reg}),
           .product(product_i)
       );
@@ -280,7 +305,7 @@ module mrx_ffit_ml_pass #(
       ) u_mul_q (
           .clk    (clk),
           .enable (f_valid_reg | a_valid_reg[0]),
-          .a      (f_raw_reg[g_lane*40+20+:20]),
+          .a      ({f_raw_reg[g_lane*VALUE_W+VALUE_W-1], f_raw_reg[g_lane*VALUE_W+PART_W+:PART_W]}),
           .b      ({1'b0, recip_reg}),
           .product(product_q)
       );
@@ -308,6 +333,7 @@ module mrx_ffit_ml_pass #(
   reg [10:0] out_grid_reg;
   reg [SC_W-1:0] in_count_reg;
   reg out_valid_reg;
+  reg primed_reg;
   reg [15:0] out_angle_reg;
   reg [SC_W-1:0] out_sc_reg;
 
@@ -339,17 +365,19 @@ module mrx_ffit_ml_pass #(
     end
   end
 
-  wire out_start = v_valid_reg && (in_count_reg == DELAY[SC_W-1:0] - LANES[SC_W-1:0]);
+  // The output cursor moves only with an input value, DELAY values behind it
+  wire prime_now = v_valid_reg && (in_count_reg == DELAY[SC_W-1:0] - LANES[SC_W-1:0]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       out_valid_reg <= 1'b0;
+      primed_reg    <= 1'b0;
     end else if (start) begin
       out_valid_reg <= 1'b0;
-    end else if (out_start) begin
-      out_valid_reg <= 1'b1;
-    end else if (out_valid_reg && (out_count_reg + LANES[SC_W-1:0] == num_values_reg)) begin
-      out_valid_reg <= 1'b0;
+      primed_reg    <= 1'b0;
+    end else begin
+      if (prime_now) primed_reg <= 1'b1;
+      out_valid_reg <= a_valid_reg[1] & (primed_reg | prime_now);
     end
   end
 
@@ -423,15 +451,19 @@ module mrx_ffit_ml_pass #(
   // --------------------------------------------------------------------------
   // Averaged input delayed to meet its smoothed value
   // --------------------------------------------------------------------------
-  reg [33*LANES-1:0] v_line_reg[0:V_DELAY-1];
+  // DELAY_ITEMS input values behind, then the fixed latency of the filter
+  reg [33*LANES-1:0] item_line_reg[0:DELAY_ITEMS-1];
+  reg [33*LANES-1:0] late_line_reg[0:LATE_STAGES-1];
   integer stage;
 
   always @(posedge clk) begin
-    if (running_reg) begin
+    if (v_valid_reg) begin
       for (lane = 0; lane < LANES; lane = lane + 1)
-        v_line_reg[0][lane*33+:33] <= {v_alloc_reg[lane], v_reg[lane*32+:32]};
-      for (stage = 1; stage < V_DELAY; stage = stage + 1) v_line_reg[stage] <= v_line_reg[stage-1];
+        item_line_reg[0][lane*33+:33] <= {v_alloc_reg[lane], v_reg[lane*32+:32]};
+      for (stage = 1; stage < DELAY_ITEMS; stage = stage + 1) item_line_reg[stage] <= item_line_reg[stage-1];
     end
+    late_line_reg[0] <= item_line_reg[DELAY_ITEMS-1];
+    for (stage = 1; stage < LATE_STAGES; stage = stage + 1) late_line_reg[stage] <= late_line_reg[stage-1];
   end
 
   // --------------------------------------------------------------------------
@@ -474,11 +506,8 @@ module mrx_ffit_ml_pass #(
   endgenerate
 
   wire [SC_W-1:0] rotated_sc = sc_line_reg[11];
-  reg [159:0] pack_reg;
-  reg [159:0] pending_word_reg;
-  reg [ADDR_W-1:0] pending_addr_reg;
-  reg pending_reg;
-  reg [159:0] pack_next;
+  reg [WORD_W-1:0] pack_reg;
+  reg [WORD_W-1:0] pack_next;
   reg [1:0] field;
   reg word_complete;
 
@@ -487,35 +516,48 @@ module mrx_ffit_ml_pass #(
     word_complete = 1'b0;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       field = rotated_sc[1:0] + lane[1:0];
-      pack_next[field*40+:40] = {
-        {4{rotated[lane*32+31]}}, rotated[lane*32+16+:16], {4{rotated[lane*32+15]}}, rotated[lane*32+:16]
+      pack_next[field*VALUE_W+:VALUE_W] = {
+        {(PART_W - 16) {rotated[lane*32+31]}},
+        rotated[lane*32+16+:16],
+        {(PART_W - 16) {rotated[lane*32+15]}},
+        rotated[lane*32+:16]
       };
       if (field == 2'd3) word_complete = 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      pending_reg <= 1'b0;
-    end else if (rotate_valid_reg[3] && word_complete) begin
-      pending_reg <= 1'b1;
-    end else if (write_slot) begin
-      pending_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
     if (rotate_valid_reg[3]) pack_reg <= pack_next;
-    if (rotate_valid_reg[3] && word_complete) begin
-      pending_word_reg <= pack_next;
-      pending_addr_reg <= rotated_sc[ADDR_W+1:2];
-    end
   end
 
-  assign ram_req_valid = read_real | (write_slot & pending_reg);
-  assign ram_req_write = !read_real;
-  assign ram_req_addr  = read_real ? read_word_reg[ADDR_W-1:0] : pending_addr_reg;
-  assign ram_req_wdata = pending_word_reg;
+  assign push_word = rotate_valid_reg[3] & word_complete;
+
+  // Write-back queue
+  wire                     write_space;
+  wire [ADDR_W+WORD_W-1:0] write_head;
+
+  mrx_fifo #(
+      .DATA_W (ADDR_W + WORD_W),
+      .DEPTH  (WRITE_DEPTH),
+      .LEVEL_W(5)
+  ) u_writes (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(push_word),
+      .s_ready(write_space),
+      .s_data ({rotated_sc[ADDR_W+1:2], pack_next}),
+      .m_valid(write_valid),
+      .m_ready(write_issue),
+      .m_data (write_head),
+      .level  (write_level)
+  );
+
+  assign overflow      = push_word & !write_space;
+
+  assign ram_req_valid = write_valid | (read_want & read_real);
+  assign ram_req_write = write_valid;
+  assign ram_req_addr  = write_valid ? write_head[WORD_W+:ADDR_W] : read_word_reg[ADDR_W-1:0];
+  assign ram_req_wdata = write_head[WORD_W-1:0];
 
   // --------------------------------------------------------------------------
   // Residual of the smoothing
@@ -528,7 +570,7 @@ module mrx_ffit_ml_pass #(
       .start       (start),
       .e8_valid    (e8_valid),
       .e8_value_reg(e8_value_reg),
-      .v_late      (v_line_reg[V_DELAY-1]),
+      .v_late      (late_line_reg[LATE_STAGES-1]),
       .capture     (flushing_reg && (flush_reg == FLUSH_CYCLES[5:0])),
       .residual    (residual)
   );

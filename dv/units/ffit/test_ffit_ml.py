@@ -113,8 +113,10 @@ class MlHarness(FfitHarness):
 class Burst:
     def __init__(self, rng, num_ant, num_layer, fft_log2=7, size=16, first_sc=4, allocation=(1, 1, 0, 1, 1, 1),
                  m=2, q=4, half=8, rolloff=64, ramp=0, data_symbols=2, ant_mask=None, table_bank=0,
-                 amplitude=4000.0, noise=40.0, noise_scale=1000, noise_shift=20, start_symbol=0, seed_delay=3.0):
+                 amplitude=4000.0, noise=40.0, noise_scale=1000, noise_shift=20, start_symbol=0, seed_delay=3.0,
+                 layer_order=None):
         self.num_ant, self.num_layer = num_ant, num_layer
+        self.layer_order = list(range(num_layer)) if layer_order is None else list(layer_order)
         self.n = 1 << fft_log2
         self.fft_log2, self.size, self.first_sc = fft_log2, size, first_sc
         self.allocation = list(allocation)
@@ -162,7 +164,7 @@ class Burst:
         self.float_sums = {key: np.zeros(self.n, dtype=complex) for key in self.channel}
         self.data_pilots = []
         index = 0
-        for layer in range(self.num_layer):
+        for layer in self.layer_order:
             for _ in range(self.m):
                 desc = self.desc(index, 2, layer)
                 if lose_preamble == index:
@@ -544,6 +546,74 @@ async def ml_pass_time(dut):
     assert elapsed <= bound, f"{elapsed} > {bound}"
 
 
+class PortMonitor:
+    """Cycles in which a sub-bank port was wanted by the pass or by the
+    equalizer side but taken by accumulation or by the pass of the other bank."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.pass_held = 0
+        self.eq_held = 0
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        bank = self.dut.u_ml.u_bank
+        while True:
+            await RisingEdge(self.dut.clk)
+            if int(bank.pass_req_valid.value) and not int(bank.pass_req_grant.value):
+                self.pass_held += 1
+            emit = self.dut.u_emit
+            if int(emit.ml_read.value) and int(emit.advance.value) and int(emit.current_valid.value) \
+                    and int(emit.next_found.value) and int(emit.end_known.value) and not int(emit.ml_free.value):
+                self.eq_held += 1
+
+
+async def shared_port_case(dut, first_data_symbols):
+    """Two ML bursts on one antenna with frames N cycles apart, the second
+    with its layers in reverse order, both banks of each sub-bank on one port."""
+    num_ant, num_layer, _ = env_params()
+    rng = np.random.default_rng(83 + first_data_symbols)
+    common = dict(m=1, ant_mask=1, first_sc=0, allocation=[1] * 8, noise_scale=3000, noise_shift=18)
+    bursts = [Burst(rng, num_ant, num_layer, data_symbols=first_data_symbols, **common),
+              Burst(rng, num_ant, num_layer, data_symbols=2, table_bank=1, q=3, half=5, rolloff=100, start_symbol=10,
+                    layer_order=list(range(num_layer))[::-1], **common)]
+    ports = PortMonitor(dut)
+    harness, _ = await run_bursts(dut, bursts, ready=0.7)
+    await harness.wait_idle()
+    errors = list(harness.errors)
+    symbols = symbol_beats(harness.beats)
+    start = 0
+    for k, burst in enumerate(bursts):
+        burst.model()
+        count = len(burst.data_records) + burst.m * num_layer
+        errors += compare(burst, symbols[start:start + count], label=f"burst {k}")
+        start += count
+    want_cpe = [sums for burst in bursts for sums in burst.cpe]
+    if harness.cpe != want_cpe:
+        errors.append(f"CPE sums {harness.cpe} != {want_cpe}")
+    dut._log.info(f"pass held {ports.pass_held} cycles, equalizer reads held {ports.eq_held} cycles")
+    assert not errors, f"{len(errors)} mismatches, first: {errors[:5]}"
+    return ports
+
+
+@cocotb.test()
+async def ml_shared_port_pass(dut):
+    """The first burst has preambles only, so the second burst's first
+    preamble is accumulated into the other bank of the sub-bank whose pass
+    still runs. The pass gives way, and every value equals the model."""
+    ports = await shared_port_case(dut, 0)
+    assert ports.pass_held > 0, "no pass gave way to accumulation"
+
+
+@cocotb.test()
+async def ml_shared_port_read(dut):
+    """The second burst's preambles are accumulated while the first burst's
+    data symbol is read at the equalizer's pace, sink ready on 70% of cycles.
+    The reads give way, and every value and CPE sum equals the model."""
+    ports = await shared_port_case(dut, 1)
+    assert ports.eq_held > 0, "no equalizer read gave way"
+
+
 class ReadMonitor:
     """Every ML RAM read that mrx_ffit issues for an RE, and every RE beat of
     an ML data symbol that mrx_eq takes, in order. Each taken beat must
@@ -598,7 +668,8 @@ async def ml_read_backpressure(dut):
 # pytest entry
 # ----------------------------------------------------------------------------
 TESTS = ["ml_pass_bit_true", "ml_read_backpressure", "ml_limit_smallest_q", "ml_limit_largest_q", "ml_rule_r8", "ml_back_to_back",
-         "ml_no_free_bank", "ml_no_free_bank_held_sink", "ml_lost_preamble", "ml_pass_time",
+         "ml_no_free_bank", "ml_no_free_bank_held_sink", "ml_lost_preamble", "ml_pass_time", "ml_shared_port_pass",
+         "ml_shared_port_read",
          "ml_error_variance"]
 
 
