@@ -215,9 +215,9 @@ where rnd14 divides by 2^14 and rounds to nearest with ties away from zero
 and sat16 limits to [-32768, 32767].
 
 The ML RAM holds the sum A(sc) of the ramped estimates of the preambles of
-one layer, for every antenna, as 20-bit signed I and Q. The first preamble
+one layer, for every antenna, as 19-bit signed I and Q. The first preamble
 of a layer in the burst writes its values, the next M - 1 add theirs. The
-sum of eight 16-bit values cannot overflow, so A is exact. Preambles of a
+sum of eight 16-bit values lies within the 19-bit range, so A is exact. Preambles of a
 layer beyond the M-th are ignored, and so is a preamble that follows a data
 symbol of its burst or ends the burst, because the bank may already be read
 or released by then. Pilots of a preamble frame of an
@@ -258,7 +258,7 @@ with the same real tap. The steps below define every stored bit.
 
      h(sc) = (sat16(rnd14(eI*C + eQ*S)), sat16(rnd14(eQ*C - eI*S))).
 
-5. h(sc) is written back in place of A(sc) (sign-extended to 20 bits). It is
+5. h(sc) is written back in place of A(sc) (sign-extended to 19 bits). It is
    the channel estimate of antenna a and layer l at sc, in the units of the
    raw estimates of 10.6.2.
 
@@ -300,11 +300,14 @@ Small 959.5      241.4      within 0.01 dB
 10.8.6.4 Banks and bursts
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The ML RAM has two banks of N_max x A x L entries. Each bank is built of
-one single-port RAM per antenna and layer (a sub-bank) with words of four
-subcarriers (word floor(sc/4), subcarrier sc mod 4 in bits 40i+39:40i, I in
-the low 20 bits of each field). The table below lists the rules of
-ownership.
+The ML RAM has two banks of N_max x A x L entries. Both banks of one
+antenna and layer share one single-port RAM (a sub-bank) with words of four
+subcarriers. The bank is the top address bit and the word is floor(sc/4).
+Subcarrier sc mod 4 takes bits 38i+37:38i of the word, with I in the low 19
+bits of the field. A 152-bit word fills four fakeram7_2048x39 macros, so the
+ML RAM of the large build takes 32 macros (make synth TOP=mrx_ffit
+BUILD=large). The tiling rule of section 11.1 builds the small build's ML RAM
+from 8 macros. The table below lists the rules of ownership.
 
 =============================== ===============================================
 Event                           Action
@@ -354,12 +357,31 @@ so each data symbol reads the record of its own burst. A burst without a
 bank is queued only when one of its data symbols was not dropped, so a run
 of bursts lost whole while the sink is held occupies no queue entry.
 
-During a pass nothing else uses the sub-bank. Each sub-bank's port
-alternates a read and a write-back, so a sub-bank streams at most one value
-per clock. The pass processes two values per clock in the large build (a
-word read every other clock) and one in the small build (a word every
-fourth clock), and the passes of one burst run one after the other in the
-order of their preamble frames.
+Each sub-bank's port alternates a read and a write-back during a pass, so
+a sub-bank streams at most one value per clock. The pass processes two
+values per clock in the large build (a word read every other clock) and one
+in the small build (a word every fourth clock), and the passes run one after
+the other in the order of their preamble frames.
+
+Because both banks share the port, a cycle of the port goes to the first
+requester in the table below. A request that loses is held and repeated,
+and nothing is lost or reordered.
+
+======== ====================================================================
+Priority Requester
+======== ====================================================================
+1        accumulation of a preamble word (read or write-back)
+2        the pass, a write-back before a read
+3        an RE read of the equalizer side, which takes every sub-bank at once
+4        a CPE read
+======== ====================================================================
+
+Accumulation and the pass meet only when a later burst's preamble of an
+antenna and layer arrives while the earlier burst's pass of that antenna
+and layer still runs, which needs frames of one antenna N cycles apart. The
+pass then slows down without changing its result, because its output moves
+in step with the values read. The equalizer side waits while any pass or
+accumulation runs, which delays only the data symbols of the earlier burst.
 
 10.8.6.5 Noise estimate
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -417,10 +439,10 @@ into 36-bit sums. A pilot is used only once the pass of its sub-bank has
 ended, so pilots that arrive earlier wait in a queue of 64 pilots, which
 also holds one entry per symbol end. Because the FFT delivers antenna frames
 at least N cycles apart, the queue covers the wait at every size. An
-overflow is an error flagged by the bound checker. A symbol of an erased
-burst sends X = Y = 0. The sums of a symbol leave after its last pilot has
-been read, and a read of the ML RAM by the equalizer side has priority over
-a CPE read of the same bank.
+overflow is an error flagged by the bound checker. A pass is pending from
+the end of its last preamble frame, so a pilot of the next frame never
+reads its sub-bank before the pass. A symbol of an erased burst sends
+X = Y = 0. The sums of a symbol leave after its last pilot has been read.
 
 10.8.6.7 Timing and isolation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -442,8 +464,8 @@ pass, against the bound of 2N + D = 1104.
 ===== ======== ============ =========================================
 Build Measured Passes       Note
 ===== ======== ============ =========================================
-Large 348      8 (4 x 2)    each pass ends before the next frame
-Small 752      2 (2 x 1)    the last pass waits for the previous one
+Large 357      8 (4 x 2)    each pass ends before the next frame
+Small 786      2 (2 x 1)    the last pass waits for the previous one
 ===== ======== ============ =========================================
 
 Every multiplier of the unit takes its operands from registers that load

@@ -60,12 +60,13 @@ module mrx_ffit_ml_banks_harness (
   wire [            35:0] cpe_x;
   wire [            35:0] cpe_y;
   wire [            63:0] bank_noise;
-  wire [ 160*PAIRS-1:0] eq_rd_data;
+  wire [ 152*PAIRS-1:0] eq_rd_data;
+  wire                    eq_free;
   wire                    ml_drop;
   wire [            31:0] passes_count;
   wire [            31:0] drops_count;
   wire [            31:0] last_noise;
-  wire [             3:0] errors;
+  wire [             4:0] errors;
   wire [     2*PAIRS-1:0] ram_write;
   wire [     2*PAIRS-1:0] ram_read;
   wire                    busy;
@@ -106,6 +107,7 @@ module mrx_ffit_ml_banks_harness (
       .record_pop       (record_pop),
       .bank_ready       (bank_ready),
       .bank_noise       (bank_noise),
+      .eq_free          (eq_free),
       .eq_req_valid     (eq_req_valid),
       .eq_req_bank      (eq_req_bank),
       .eq_req_addr      (5'd0),

@@ -578,9 +578,10 @@ async def shared_port_case(dut, first_data_symbols):
               Burst(rng, num_ant, num_layer, data_symbols=2, table_bank=1, q=3, half=5, rolloff=100, start_symbol=10,
                     layer_order=list(range(num_layer))[::-1], **common)]
     ports = PortMonitor(dut)
+    reads = ReadMonitor(dut)
     harness, _ = await run_bursts(dut, bursts, ready=0.7)
     await harness.wait_idle()
-    errors = list(harness.errors)
+    errors = harness.errors + reads.errors
     symbols = symbol_beats(harness.beats)
     start = 0
     for k, burst in enumerate(bursts):
