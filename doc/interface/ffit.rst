@@ -378,9 +378,9 @@ Priority Requester
 
 Accumulation and the pass meet only when a later burst's preamble of an
 antenna and layer arrives while the earlier burst's pass of that antenna
-and layer still runs, which needs frames of one antenna N cycles apart. The
-pass then slows down without changing its result, because its output moves
-in step with the values read. The equalizer side waits while any pass or
+and layer still runs, for example with one active antenna and frames N
+cycles apart. The pass then slows down without changing its result,
+because its output moves in step with the values read. The equalizer side waits while any pass or
 accumulation runs, which delays only the data symbols of the earlier burst.
 
 10.8.6.5 Noise estimate
