@@ -26,6 +26,7 @@ module mrx_ffit_checker #(
     input logic                 ml_reading,
     input logic                 ml_bank,
     input logic                 ml_issue,
+    input logic                 ml_free,
     input logic [          1:0] ml_bank_ready,
     input logic [          4:0] ml_errors,
     input logic                 ml_consume,
@@ -102,6 +103,11 @@ module mrx_ffit_checker #(
     end
   endgenerate
 
+  // Both banks share each sub-bank's port, so an RE read waits for a cycle
+  // that no pass or accumulation takes
+  a_ml_read_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ml_issue |-> ml_free);
+
   // Burst ends are matched by equality of 8-bit symbol counts, so the symbols
   // seen by the intake and not yet sent stay well inside the count range
   a_ml_count_window :
@@ -170,6 +176,7 @@ bind mrx_ffit mrx_ffit_checker #(
     .ml_reading(ml_read_reg && (sym_state_reg != 3'd0)),
     .ml_bank(ml_bank_reg),
     .ml_issue(ml_issue),
+    .ml_free(ml_free),
     .ml_bank_ready(ml_bank_ready),
     .ml_errors(ml_errors),
     .ml_consume(u_emit.ml_consume),
