@@ -32,7 +32,6 @@ module mrx_ffit_ml_filter #(
   localparam integer ITEMS = LANES * SLOTS;
 
   integer lane;
-  integer item;
 
   function automatic [15:0] tap_at(input [6:0] index);
     begin
@@ -165,7 +164,13 @@ module mrx_ffit_ml_filter #(
   reg [            5:0] route_grid     [0:ENTRIES-1];
   integer entry;
 
-  // A lane reaches every accumulator at most once
+  // The five slots of a lane lie on five consecutive grid points, so a lane
+  // reaches every accumulator at most once. Each lane's term is picked by an
+  // AND-OR of its slots, and only the lanes are added.
+  reg signed [24:0] lane_i;
+  reg signed [24:0] lane_q;
+  integer           slot;
+
   always @(*) begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       route_i[entry]        = 32'sd0;
@@ -174,15 +179,21 @@ module mrx_ffit_ml_filter #(
       route_restart[entry]  = 1'b0;
       route_complete[entry] = 1'b0;
       route_grid[entry]     = 6'd0;
-      for (item = 0; item < ITEMS; item = item + 1) begin
-        if (p3_use_reg[item] && (p3_grid_reg[item][2:0] == entry[2:0])) begin
-          route_i[entry]        = route_i[entry] + {{7{p3_term_i_reg[item][24]}}, p3_term_i_reg[item]};
-          route_q[entry]        = route_q[entry] + {{7{p3_term_q_reg[item][24]}}, p3_term_q_reg[item]};
-          route_touch[entry]    = 1'b1;
-          route_restart[entry]  = route_restart[entry] | p3_first_reg[item];
-          route_complete[entry] = route_complete[entry] | p3_last_reg[item];
-          route_grid[entry]     = p3_grid_reg[item];
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        lane_i = 25'sd0;
+        lane_q = 25'sd0;
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+          if (p3_use_reg[lane*SLOTS+slot] && (p3_grid_reg[lane*SLOTS+slot][2:0] == entry[2:0])) begin
+            lane_i                = lane_i | p3_term_i_reg[lane*SLOTS+slot];
+            lane_q                = lane_q | p3_term_q_reg[lane*SLOTS+slot];
+            route_touch[entry]    = 1'b1;
+            route_restart[entry]  = route_restart[entry] | p3_first_reg[lane*SLOTS+slot];
+            route_complete[entry] = route_complete[entry] | p3_last_reg[lane*SLOTS+slot];
+            route_grid[entry]     = route_grid[entry] | p3_grid_reg[lane*SLOTS+slot];
+          end
         end
+        route_i[entry] = route_i[entry] + {{7{lane_i[24]}}, lane_i};
+        route_q[entry] = route_q[entry] + {{7{lane_q[24]}}, lane_q};
       end
     end
   end

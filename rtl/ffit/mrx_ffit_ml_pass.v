@@ -451,18 +451,22 @@ module mrx_ffit_ml_pass #(
   // --------------------------------------------------------------------------
   // Averaged input delayed to meet its smoothed value
   // --------------------------------------------------------------------------
-  // DELAY_ITEMS input values behind, then the fixed latency of the filter
-  reg [33*LANES-1:0] item_line_reg[0:DELAY_ITEMS-1];
-  reg [33*LANES-1:0] late_line_reg[0:LATE_STAGES-1];
-  integer stage;
+  // DELAY_ITEMS input values behind, then the fixed latency of the filter.
+  // The line is one vector, so synthesis keeps it a shift register.
+  localparam integer ITEM_W = 33 * LANES;
+
+  reg     [DELAY_ITEMS*ITEM_W-1:0] item_line_reg;
+  reg     [            ITEM_W-1:0] item_now;
+  reg     [            ITEM_W-1:0] late_line_reg [0:LATE_STAGES-1];
+  integer                          stage;
+
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) item_now[lane*33+:33] = {v_alloc_reg[lane], v_reg[lane*32+:32]};
+  end
 
   always @(posedge clk) begin
-    if (v_valid_reg) begin
-      for (lane = 0; lane < LANES; lane = lane + 1)
-        item_line_reg[0][lane*33+:33] <= {v_alloc_reg[lane], v_reg[lane*32+:32]};
-      for (stage = 1; stage < DELAY_ITEMS; stage = stage + 1) item_line_reg[stage] <= item_line_reg[stage-1];
-    end
-    late_line_reg[0] <= item_line_reg[DELAY_ITEMS-1];
+    if (v_valid_reg) item_line_reg <= {item_line_reg[(DELAY_ITEMS-1)*ITEM_W-1:0], item_now};
+    late_line_reg[0] <= item_line_reg[(DELAY_ITEMS-1)*ITEM_W+:ITEM_W];
     for (stage = 1; stage < LATE_STAGES; stage = stage + 1) late_line_reg[stage] <= late_line_reg[stage-1];
   end
 
