@@ -14,38 +14,33 @@ and one write port. Read data is held until the next read completes. There
 is no write mask. A read of the 1R1W RAM at the address written in the same
 cycle returns the old word.
 
-With INPUT_REG = 1 the wrapper registers the address, enable, write flag and
-write data in front of the macros, and registers the read data after the
-tile select. The macro adds its own read register between the two, so the
-word is valid on the third rising edge after the request is presented at
-the wrapper's ports. INPUT_REG = 0 leaves out the input registers, and the
-word is valid on the second edge. The table below gives the step of a read
-at each rising edge, numbered from the first edge after the request is
-presented.
+The wrapper registers the address, enable, write flag and write data in
+front of the macros, and registers the read data after the tile select. The
+macro adds its own read register between the two, so the word is valid on
+the third rising edge after the request is presented at the wrapper's ports.
+The table below gives the step of a read at each rising edge, numbered from
+the first edge after the request is presented.
 
-============= ================== ================== ============
-Setting       Request registered Macro read         rdata valid
-============= ================== ================== ============
-INPUT_REG = 1 edge 1             edge 2             edge 3
-INPUT_REG = 0 none               edge 1             edge 2
-============= ================== ================== ============
+========== ======================
+Edge       Step
+========== ======================
+1          request registered
+2          macro read
+3          rdata valid
+========== ======================
 
 The Malambo-RX Architecture, section 9, says that a read takes two clocks.
 It counts from the wrapper's input registers, which present the request to
 the macros, to the output register. A unit computes its address in one cycle
 and presents it at the wrapper's input, so its own read pipeline counts
 three clocks from that address. Writes take effect in the array one clock
-later with the input registers, and reads are delayed by the same clock, so
+later than they are presented, and reads are delayed by the same clock, so
 the order of reads and writes seen at the ports is unchanged.
 
 The wrappers have no reset, and their input registers are data registers.
 At power-up and in the first clock of a reset they can still apply the last
 request presented to them, so no unit relies on a word of an array until it
 has written that word after its reset.
-
-INPUT_REG = 1 is the setting that meets the timing rules of the
-architecture. INPUT_REG = 0 keeps the former two-clock read for instances
-that have not been converted yet.
 
 Both wrappers have a behavioural view for simulation, with the same latency
 as the macro view. With MRX_SRAM_MACROS defined, an array of more than
@@ -74,7 +69,7 @@ mrx_ram_1r1w   fakeregfile_128x64   8.36 x 33.6
 ============== ==================== ==========================================
 
 Simulation models of these macros are in syn/macros and are used by the
-wrapper tests in both views and with both settings of INPUT_REG.
+wrapper tests in both views.
 
 11.2 FIFO
 ---------

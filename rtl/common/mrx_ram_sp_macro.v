@@ -3,10 +3,9 @@
 // ============================================================================
 
 module mrx_ram_sp_macro #(
-    parameter integer DATA_W    = 32,
-    parameter integer DEPTH     = 4096,
-    parameter integer ADDR_W    = $clog2(DEPTH),
-    parameter integer INPUT_REG = 0
+    parameter integer DATA_W = 32,
+    parameter integer DEPTH  = 4096,
+    parameter integer ADDR_W = $clog2(DEPTH)
 ) (
     input  wire              clk,
     input  wire              enable,
@@ -59,8 +58,8 @@ module mrx_ram_sp_macro #(
   wire [     WIDE_W-1:0] wide_wdata;
   wire [TILE_ADDR_W-1:0] tile_addr_in;
   wire [      ROW_W-1:0] row_sel;
-  wire [      ROW_W-1:0] read_row;
-  wire                   read_issue;
+  reg  [      ROW_W-1:0] read_row_in_reg;
+  reg                    read_issue_reg;
   reg  [      ROW_W-1:0] read_row_reg;
   wire [ROWS*WIDE_W-1:0] row_rdata;
 
@@ -88,117 +87,82 @@ module mrx_ram_sp_macro #(
   // --------------------------------------------------------------------------
   // Read row for the tile select
   // --------------------------------------------------------------------------
-  generate
-    if (INPUT_REG != 0) begin : g_row_reg
-      reg [ROW_W-1:0] row_in_reg;
-      reg             read_in_reg;
-
-      always @(posedge clk) begin
-        read_in_reg <= enable & ~write;
-        if (enable) row_in_reg <= row_sel;
-      end
-
-      assign read_row   = row_in_reg;
-      assign read_issue = read_in_reg;
-    end else begin : g_row_direct
-      assign read_row   = row_sel;
-      assign read_issue = enable & ~write;
-    end
-  endgenerate
+  always @(posedge clk) begin
+    read_issue_reg <= enable & ~write;
+    if (enable) read_row_in_reg <= row_sel;
+  end
 
   always @(posedge clk) begin
-    if (read_issue) read_row_reg <= read_row;
+    if (read_issue_reg) read_row_reg <= read_row_in_reg;
   end
 
   // --------------------------------------------------------------------------
   // Tiles
   // --------------------------------------------------------------------------
-  // With INPUT_REG set, every column and group of up to eight rows gets its
-  // own copy of the address, write and data registers, and every tile its
-  // own enable register, so no register drives more than eight macros.
+  // Every column and group of up to eight rows gets its own copy of the
+  // address, write and data registers, and every tile its own enable
+  // register, so no register drives more than eight macros.
   genvar row, col, group;
   generate
     for (col = 0; col < COLS; col = col + 1) begin : g_cols
       for (group = 0; group < GROUPS; group = group + 1) begin : g_groups
-        wire [TILE_ADDR_W-1:0] tile_addr;
-        wire                   tile_write;
-        wire [     TILE_W-1:0] tile_wdata;
+        reg [TILE_ADDR_W-1:0] tile_addr_reg;
+        reg                   tile_write_reg;
+        reg [     TILE_W-1:0] tile_wdata_reg;
 
-        if (INPUT_REG != 0) begin : g_input_reg
-          reg [TILE_ADDR_W-1:0] addr_reg;
-          reg                   write_reg;
-          reg [     TILE_W-1:0] wdata_reg;
-
-          always @(posedge clk) begin
-            if (enable) begin
-              addr_reg  <= tile_addr_in;
-              write_reg <= write;
-              wdata_reg <= wide_wdata[col*TILE_W+:TILE_W];
-            end
+        always @(posedge clk) begin
+          if (enable) begin
+            tile_addr_reg  <= tile_addr_in;
+            tile_write_reg <= write;
+            tile_wdata_reg <= wide_wdata[col*TILE_W+:TILE_W];
           end
-
-          assign tile_addr  = addr_reg;
-          assign tile_write = write_reg;
-          assign tile_wdata = wdata_reg;
-        end else begin : g_input_direct
-          assign tile_addr  = tile_addr_in;
-          assign tile_write = write;
-          assign tile_wdata = wide_wdata[col*TILE_W+:TILE_W];
         end
 
         for (row = 0; row < ROWS; row = row + 1) begin : g_rows
           if (row / FANOUT_MAX == group) begin : g_tile
             localparam integer ROW_INDEX = row;
 
-            wire              tile_enable;
+            reg               tile_enable_reg;
             wire [TILE_W-1:0] tile_rdata;
 
-            if (INPUT_REG != 0) begin : g_enable_reg
-              reg enable_reg;
-
-              always @(posedge clk) begin
-                enable_reg <= enable & (row_sel == ROW_INDEX[ROW_W-1:0]);
-              end
-
-              assign tile_enable = enable_reg;
-            end else begin : g_enable_direct
-              assign tile_enable = enable & (row_sel == ROW_INDEX[ROW_W-1:0]);
+            always @(posedge clk) begin
+              tile_enable_reg <= enable & (row_sel == ROW_INDEX[ROW_W-1:0]);
             end
 
             if (KIND == KIND_DEEP) begin : g_deep
               fakeram7_2048x39 u_tile (
                   .clk    (clk),
-                  .ce_in  (tile_enable),
-                  .we_in  (tile_write),
-                  .addr_in(tile_addr),
-                  .wd_in  (tile_wdata),
+                  .ce_in  (tile_enable_reg),
+                  .we_in  (tile_write_reg),
+                  .addr_in(tile_addr_reg),
+                  .wd_in  (tile_wdata_reg),
                   .rd_out (tile_rdata)
               );
             end else if (KIND == KIND_WIDE) begin : g_wide
               fakeram7_256x256 u_tile (
                   .clk    (clk),
-                  .ce_in  (tile_enable),
-                  .we_in  (tile_write),
-                  .addr_in(tile_addr),
-                  .wd_in  (tile_wdata),
+                  .ce_in  (tile_enable_reg),
+                  .we_in  (tile_write_reg),
+                  .addr_in(tile_addr_reg),
+                  .wd_in  (tile_wdata_reg),
                   .rd_out (tile_rdata)
               );
             end else if (KIND == KIND_WIDE_64) begin : g_wide_64
               fakeram7_64x256 u_tile (
                   .clk    (clk),
-                  .ce_in  (tile_enable),
-                  .we_in  (tile_write),
-                  .addr_in(tile_addr),
-                  .wd_in  (tile_wdata),
+                  .ce_in  (tile_enable_reg),
+                  .we_in  (tile_write_reg),
+                  .addr_in(tile_addr_reg),
+                  .wd_in  (tile_wdata_reg),
                   .rd_out (tile_rdata)
               );
             end else begin : g_small
               fakeram7_256x32 u_tile (
                   .clk    (clk),
-                  .ce_in  (tile_enable),
-                  .we_in  (tile_write),
-                  .addr_in(tile_addr),
-                  .wd_in  (tile_wdata),
+                  .ce_in  (tile_enable_reg),
+                  .we_in  (tile_write_reg),
+                  .addr_in(tile_addr_reg),
+                  .wd_in  (tile_wdata_reg),
                   .rd_out (tile_rdata)
               );
             end

@@ -192,10 +192,9 @@ module mrx_cp_interleave #(
   wire [   STATUS_W-1:0] ram_status;
 
   mrx_ram_1r1w #(
-      .DATA_W   (`MRX_DESC_W),
-      .DEPTH    (ENTRIES),
-      .ADDR_W   (Q),
-      .INPUT_REG(1)
+      .DATA_W(`MRX_DESC_W),
+      .DEPTH (ENTRIES),
+      .ADDR_W(Q)
   ) u_desc_ram (
       .clk      (clk),
       .wr_enable(cap_valid),
@@ -207,10 +206,9 @@ module mrx_cp_interleave #(
   );
 
   mrx_ram_1r1w #(
-      .DATA_W   (STATUS_W),
-      .DEPTH    (ENTRIES),
-      .ADDR_W   (Q),
-      .INPUT_REG(1)
+      .DATA_W(STATUS_W),
+      .DEPTH (ENTRIES),
+      .ADDR_W(Q)
   ) u_status_ram (
       .clk      (clk),
       .wr_enable(finish),

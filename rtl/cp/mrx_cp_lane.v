@@ -235,10 +235,9 @@ module mrx_cp_lane #(
   end
 
   mrx_ram_sp #(
-      .DATA_W   (WORD_W),
-      .DEPTH    (DEPTH),
-      .ADDR_W   (ADDR_W),
-      .INPUT_REG(1)
+      .DATA_W(WORD_W),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W)
   ) u_ram (
       .clk   (clk),
       .enable(write_word | fetch),

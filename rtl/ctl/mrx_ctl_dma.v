@@ -428,9 +428,8 @@ module mrx_ctl_dma #(
   wire [129:0] ram_rd_data;
 
   mrx_ram_1r1w #(
-      .DATA_W   (130),
-      .DEPTH    (128),
-      .INPUT_REG(1)
+      .DATA_W(130),
+      .DEPTH (128)
   ) u_fifo_ram (
       .clk      (gated_clk),
       .wr_enable(write_en),

@@ -91,10 +91,9 @@ module mrx_ctl_sched (
   end
 
   mrx_ram_sp #(
-      .DATA_W   (16),
-      .DEPTH    (WORDS),
-      .ADDR_W   (ADDR_W),
-      .INPUT_REG(1)
+      .DATA_W(16),
+      .DEPTH (WORDS),
+      .ADDR_W(ADDR_W)
   ) u_ram (
       .clk   (clk),
       .enable(ram_enable),

@@ -86,10 +86,9 @@ module mrx_ffit_ml_bank #(
   generate
     for (g_ram = 0; g_ram < RAMS; g_ram = g_ram + 1) begin : g_sub_bank
       mrx_ram_sp #(
-          .DATA_W   (160),
-          .DEPTH    (DEPTH),
-          .ADDR_W   (ADDR_W),
-          .INPUT_REG(1)
+          .DATA_W(160),
+          .DEPTH (DEPTH),
+          .ADDR_W(ADDR_W)
       ) u_ram (
           .clk   (clk),
           .enable(enable[g_ram]),

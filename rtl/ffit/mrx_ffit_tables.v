@@ -40,10 +40,9 @@ module mrx_ffit_tables (
   // RAMs
   // --------------------------------------------------------------------------
   mrx_ram_sp #(
-      .DATA_W   (32),
-      .DEPTH    (2048),
-      .ADDR_W   (11),
-      .INPUT_REG(1)
+      .DATA_W(32),
+      .DEPTH (2048),
+      .ADDR_W(11)
   ) u_weight (
       .clk   (clk),
       .enable(weight_access | weight_rd_en),
@@ -54,10 +53,9 @@ module mrx_ffit_tables (
   );
 
   mrx_ram_sp #(
-      .DATA_W   (7),
-      .DEPTH    (1024),
-      .ADDR_W   (10),
-      .INPUT_REG(1)
+      .DATA_W(7),
+      .DEPTH (1024),
+      .ADDR_W(10)
   ) u_mask (
       .clk   (clk),
       .enable(mask_access | mask_rd_en),

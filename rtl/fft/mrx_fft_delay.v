@@ -66,10 +66,9 @@ module mrx_fft_delay #(
       end
 
       mrx_ram_sp #(
-          .DATA_W   (2 * WIDTH),
-          .DEPTH    (WORDS),
-          .ADDR_W   (WORD_ADDR_W),
-          .INPUT_REG(1)
+          .DATA_W(2 * WIDTH),
+          .DEPTH (WORDS),
+          .ADDR_W(WORD_ADDR_W)
       ) u_ram (
           .clk   (clk),
           .enable(1'b1),

@@ -202,10 +202,9 @@ module mrx_fft_slots #(
       assign ram_write[slot]  = slot_write;
 
       mrx_ram_sp #(
-          .DATA_W   (DATA_W),
-          .DEPTH    (1 << ADDR_W),
-          .ADDR_W   (ADDR_W),
-          .INPUT_REG(1)
+          .DATA_W(DATA_W),
+          .DEPTH (1 << ADDR_W),
+          .ADDR_W(ADDR_W)
       ) u_ram (
           .clk   (clk),
           .enable(ram_enable[slot]),

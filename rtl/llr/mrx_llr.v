@@ -177,10 +177,9 @@ module mrx_llr #(
   wire [  RE_W-1:0] read_data;
 
   mrx_ram_1r1w #(
-      .DATA_W   (RE_W),
-      .DEPTH    (64),
-      .ADDR_W   (SLOT_W + 1),
-      .INPUT_REG(1)
+      .DATA_W(RE_W),
+      .DEPTH (64),
+      .ADDR_W(SLOT_W + 1)
   ) u_cluster_ram (
       .clk      (gated_clk),
       .wr_enable(take_re),

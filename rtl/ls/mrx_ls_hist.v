@@ -129,10 +129,9 @@ module mrx_ls_hist #(
       /* verilator lint_on UNUSEDSIGNAL */
 
       mrx_ram_1r1w #(
-          .DATA_W   (32),
-          .DEPTH    (RAM_DEPTH),
-          .ADDR_W   (RAM_ADDR_W),
-          .INPUT_REG(1)
+          .DATA_W(32),
+          .DEPTH (RAM_DEPTH),
+          .ADDR_W(RAM_ADDR_W)
       ) u_ram (
           .clk      (clk),
           .wr_enable(wr_valid & (wr_addr[1:0] == bank)),

@@ -262,10 +262,9 @@ module mrx_map_front #(
   wire release_apply = release_stage_reg[2];
 
   mrx_ram_1r1w #(
-      .DATA_W   (COUNT_W),
-      .DEPTH    (NUM_SLOTS),
-      .ADDR_W   (SLOT_W),
-      .INPUT_REG(1)
+      .DATA_W(COUNT_W),
+      .DEPTH (NUM_SLOTS),
+      .ADDR_W(SLOT_W)
   ) u_slot_counts (
       .clk      (clk),
       .wr_enable(close_valid),

@@ -102,10 +102,9 @@ module mrx_map_rebuf #(
       wire        write_here = stage_pop & (stage_ant == ant);
 
       mrx_ram_sp #(
-          .DATA_W   (64),
-          .DEPTH    (DEPTH),
-          .ADDR_W   (WORD_ADDR_W),
-          .INPUT_REG(1)
+          .DATA_W(64),
+          .DEPTH (DEPTH),
+          .ADDR_W(WORD_ADDR_W)
       ) u_ram (
           .clk   (clk),
           .enable(rd_en | write_here),

@@ -140,10 +140,9 @@ module mrx_map_tables #(
       wire request_here = seq_go & (seq_layer_reg == layer[0]);
 
       mrx_ram_sp #(
-          .DATA_W   (24),
-          .DEPTH    (SEQ_DEPTH),
-          .ADDR_W   (SEQ_ADDR_W),
-          .INPUT_REG(1)
+          .DATA_W(24),
+          .DEPTH (SEQ_DEPTH),
+          .ADDR_W(SEQ_ADDR_W)
       ) u_seq_ram (
           .clk(clk),
           .enable(request_here | seq_rd_en),

@@ -115,10 +115,9 @@ module mrx_sync_cp_line #(
   wire [     WORD_W-1:0] rdata;
 
   mrx_ram_sp #(
-      .DATA_W   (WORD_W),
-      .DEPTH    (1 << WORD_ADDR_W),
-      .ADDR_W   (WORD_ADDR_W),
-      .INPUT_REG(1)
+      .DATA_W(WORD_W),
+      .DEPTH (1 << WORD_ADDR_W),
+      .ADDR_W(WORD_ADDR_W)
   ) u_ram (
       .clk   (clk),
       .enable(port_enable),

@@ -521,10 +521,9 @@ module mrx_tfit #(
   generate
     for (ant = 0; ant < NUM_ANT; ant = ant + 1) begin : g_stream
       mrx_ram_1r1w #(
-          .DATA_W   (32),
-          .DEPTH    (1 << FFT_LOG2_MAX),
-          .ADDR_W   (FFT_LOG2_MAX),
-          .INPUT_REG(1)
+          .DATA_W(32),
+          .DEPTH (1 << FFT_LOG2_MAX),
+          .ADDR_W(FFT_LOG2_MAX)
       ) u_stream_ram (
           .clk      (gated_clk),
           .wr_enable(stream_wr_en & (stream_wr_ant == ant)),
@@ -538,10 +537,9 @@ module mrx_tfit #(
   endgenerate
 
   mrx_ram_1r1w #(
-      .DATA_W   (41),
-      .DEPTH    (1 << (CLUSTER_W + 1)),
-      .ADDR_W   (CLUSTER_W + 1),
-      .INPUT_REG(1)
+      .DATA_W(41),
+      .DEPTH (1 << (CLUSTER_W + 1)),
+      .ADDR_W(CLUSTER_W + 1)
   ) u_cluster_ram (
       .clk      (gated_clk),
       .wr_enable(cluster_wr_en),

@@ -478,10 +478,9 @@ module mrx_tfit_engine #(
 
   // Two banks, so the next symbol's weights load while this one is read
   mrx_ram_1r1w #(
-      .DATA_W   (192),
-      .DEPTH    (32),
-      .ADDR_W   (5),
-      .INPUT_REG(1)
+      .DATA_W(192),
+      .DEPTH (32),
+      .ADDR_W(5)
   ) u_cache (
       .clk      (clk),
       .wr_enable(cache_write),

@@ -381,10 +381,9 @@ module mrx_tfit_residual #(
   reg  [   PART_W-1:0] partial_wr_data;
 
   mrx_ram_1r1w #(
-      .DATA_W   (PART_W),
-      .DEPTH    (1 << CLUSTER_W),
-      .ADDR_W   (CLUSTER_W),
-      .INPUT_REG(1)
+      .DATA_W(PART_W),
+      .DEPTH (1 << CLUSTER_W),
+      .ADDR_W(CLUSTER_W)
   ) u_partial (
       .clk      (clk),
       .wr_enable(partial_wr_en),

@@ -132,10 +132,9 @@ module mrx_tfit_sched #(
   wire [`MRX_DESC_W-1:0] stored_desc;
 
   mrx_ram_1r1w #(
-      .DATA_W   (`MRX_DESC_W),
-      .DEPTH    (DEPTH),
-      .ADDR_W   (5),
-      .INPUT_REG(1)
+      .DATA_W(`MRX_DESC_W),
+      .DEPTH (DEPTH),
+      .ADDR_W(5)
   ) u_desc_ram (
       .clk      (clk),
       .wr_enable(arrival_store),

@@ -65,10 +65,9 @@ module mrx_tfit_tables (
   wire [23:0] weight_b_rdata;
 
   mrx_ram_sp #(
-      .DATA_W   (24),
-      .DEPTH    (8192),
-      .ADDR_W   (13),
-      .INPUT_REG(1)
+      .DATA_W(24),
+      .DEPTH (8192),
+      .ADDR_W(13)
   ) u_weight_a (
       .clk   (clk),
       .enable((weight_access & !weight_select_b) | (!weight_access & weight_rd_en)),
@@ -79,10 +78,9 @@ module mrx_tfit_tables (
   );
 
   mrx_ram_sp #(
-      .DATA_W   (24),
-      .DEPTH    (8192),
-      .ADDR_W   (13),
-      .INPUT_REG(1)
+      .DATA_W(24),
+      .DEPTH (8192),
+      .ADDR_W(13)
   ) u_weight_b (
       .clk   (clk),
       .enable((weight_access & weight_select_b) | (!weight_access & weight_rd_en)),
@@ -93,10 +91,9 @@ module mrx_tfit_tables (
   );
 
   mrx_ram_sp #(
-      .DATA_W   (8),
-      .DEPTH    (512),
-      .ADDR_W   (9),
-      .INPUT_REG(1)
+      .DATA_W(8),
+      .DEPTH (512),
+      .ADDR_W(9)
   ) u_shape (
       .clk   (clk),
       .enable(shape_access | shape_rd_en),
@@ -107,10 +104,9 @@ module mrx_tfit_tables (
   );
 
   mrx_ram_sp #(
-      .DATA_W   (18),
-      .DEPTH    (512),
-      .ADDR_W   (9),
-      .INPUT_REG(1)
+      .DATA_W(18),
+      .DEPTH (512),
+      .ADDR_W(9)
   ) u_scale (
       .clk   (clk),
       .enable(scale_access | scale_rd_en),

@@ -69,9 +69,8 @@ async def fifo_random(dut):
 # ----------------------------------------------------------------------------
 # RAM wrappers
 # ----------------------------------------------------------------------------
-def read_latency(dut):
-    """Edges after the request edge until the read word is out: one more with input registers."""
-    return 2 if int(dut.INPUT_REG.value) else 1
+# A read word is out two edges after the edge that takes the request
+READ_LATENCY = 2
 
 
 @cocotb.test()
@@ -82,7 +81,7 @@ async def ram_sp_random(dut):
     width = int(dut.DATA_W.value)
     model = {}
     pool = rng.sample(range(depth), min(depth, 96)) + [0, depth - 1]
-    pending = deque([None] * read_latency(dut))
+    pending = deque([None] * READ_LATENCY)
     last_read = None
     checked = 0
     await ClockCycles(dut.clk, 2)
@@ -119,7 +118,7 @@ async def ram_1r1w_random(dut):
     depth = int(dut.DEPTH.value)
     width = int(dut.DATA_W.value)
     model = {}
-    pending = deque([None] * read_latency(dut))
+    pending = deque([None] * READ_LATENCY)
     last_read = None
     checked = 0
     await ClockCycles(dut.clk, 2)
@@ -226,54 +225,49 @@ def test_fifo(depth):
 
 
 # The behavioural view is run on two shapes. The macro view is run on one
-# shape per tile kind with INPUT_REG = 1: 256x32, 2048x39 in rows and
-# columns and in more than eight rows, 256x256 in rows, and 64x256. One
-# shape of each wrapper keeps INPUT_REG = 0 in both views while unconverted
-# instances remain.
+# shape per tile kind: 256x32, 2048x39 in rows and columns and in more than
+# eight rows, 256x256 in rows, and 64x256.
 RAM_SP_CASES = [
-    ("array", (24, 64), 0),
-    ("array", (72, 512), 1),
-    ("macro", (40, 4096), 0),
-    ("macro", (32, 256), 1),
-    ("macro", (40, 4096), 1),
-    ("macro", (12, 18432), 1),
-    ("macro", (160, 600), 1),
-    ("macro", (72, 512), 1),
-    ("macro", (200, 48), 1),
+    ("array", (24, 64)),
+    ("array", (72, 512)),
+    ("macro", (32, 256)),
+    ("macro", (40, 4096)),
+    ("macro", (12, 18432)),
+    ("macro", (160, 600)),
+    ("macro", (72, 512)),
+    ("macro", (200, 48)),
 ]
 
 RAM_1R1W_CASES = [
-    ("array", (20, 32), 0),
-    ("array", (20, 32), 1),
-    ("macro", (100, 384), 0),
-    ("macro", (100, 384), 1),
-    ("macro", (16, 1152), 1),
+    ("array", (20, 32)),
+    ("macro", (100, 384)),
+    ("macro", (16, 1152)),
 ]
 
 
-@pytest.mark.parametrize("view,shape,input_reg", RAM_SP_CASES)
-def test_ram_sp(view, shape, input_reg):
+@pytest.mark.parametrize("view,shape", RAM_SP_CASES)
+def test_ram_sp(view, shape):
     width, depth = shape
     mrx_runner.run(
         "mrx_ram_sp",
         ["rtl/common/mrx_ram_sp.v", "rtl/common/mrx_ram_sp_macro.v"] + MACROS,
         THIS,
-        f"common_ram_sp_{view}_{width}x{depth}_r{input_reg}",
-        parameters={"DATA_W": width, "DEPTH": depth, "INPUT_REG": input_reg},
+        f"common_ram_sp_{view}_{width}x{depth}",
+        parameters={"DATA_W": width, "DEPTH": depth},
         defines={"MRX_SRAM_MACROS": 1} if view == "macro" else {},
         testcase="ram_sp_random",
     )
 
 
-@pytest.mark.parametrize("view,shape,input_reg", RAM_1R1W_CASES)
-def test_ram_1r1w(view, shape, input_reg):
+@pytest.mark.parametrize("view,shape", RAM_1R1W_CASES)
+def test_ram_1r1w(view, shape):
     width, depth = shape
     mrx_runner.run(
         "mrx_ram_1r1w",
         ["rtl/common/mrx_ram_1r1w.v", "rtl/common/mrx_ram_1r1w_macro.v"] + MACROS,
         THIS,
-        f"common_ram_1r1w_{view}_{width}x{depth}_r{input_reg}",
-        parameters={"DATA_W": width, "DEPTH": depth, "INPUT_REG": input_reg},
+        f"common_ram_1r1w_{view}_{width}x{depth}",
+        parameters={"DATA_W": width, "DEPTH": depth},
         defines={"MRX_SRAM_MACROS": 1} if view == "macro" else {},
         testcase="ram_1r1w_random",
     )
