@@ -217,8 +217,9 @@ def results(runs):
 
 
 def compiled(build, path):
-    """Whether a Verilator build under build read the file at path."""
-    return any(str(path) in listing.read_text() for listing in Path(build).glob("sim/*/*__verFiles.dat"))
+    """Whether a Verilator build or a netlist synthesis under build read the file at path."""
+    listings = list(Path(build).glob("sim/*/*__verFiles.dat")) + list(Path(build).glob("netlist/*.sources"))
+    return any(str(path) in listing.read_text() for listing in listings)
 
 
 def pytest_node(node, rtl, build, runs, timeout, build_jobs):

@@ -7,6 +7,7 @@ import hashlib
 import os
 import re
 import shutil
+import subprocess
 import time
 import zlib
 from pathlib import Path
@@ -167,6 +168,28 @@ def run(
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed or 1}"],
         extra_env=env,
     )
+
+
+def netlist(toplevel, sources, name, blackboxes=()):
+    """Synthesize toplevel with Yosys's generic flow into a flat Verilog
+    netlist under build/netlist and return its path. Modules in blackboxes
+    stay instances in the netlist, so their RTL must be simulated beside it.
+    The sources read are listed in name.sources next to the netlist."""
+    folder = BUILD / "netlist"
+    folder.mkdir(parents=True, exist_ok=True)
+    srcs = [resolve(s) for s in sources]
+    boxes = [resolve(s) for s in blackboxes]
+    path = folder / f"{name}.v"
+    script = [f"read_verilog -lib -I{RTL / 'common'} {box}" for box in boxes]
+    script += [
+        f"read_verilog -I{RTL / 'common'} {' '.join(str(s) for s in srcs)}",
+        f"synth -flatten -top {toplevel}",
+        "opt_clean -purge",
+        f"write_verilog -noattr {path}",
+    ]
+    subprocess.run(["yosys", "-q", "-p", "; ".join(script)], check=True, env=dict(os.environ, TMPDIR="/tmp"))
+    (folder / f"{name}.sources").write_text("".join(f"{s}\n" for s in srcs + boxes))
+    return path
 
 
 def run_icarus(toplevel, sources, test_module, build_name, parameters=None, testcase=None, defines=None):
