@@ -4,6 +4,7 @@
 
 SHELL := /bin/bash
 JOBS  ?= $(shell nproc)
+MUTANT_JOBS ?= $(JOBS)
 
 # Top and build of the sign-off targets
 TOP   ?= mrx_top
@@ -15,9 +16,13 @@ TOPS  ?= mrx_top mrx_ctl mrx_fe mrx_sync mrx_cp mrx_fft mrx_map mrx_ls mrx_tfit 
 # ----------------------------------------------------------------------------
 # Per-landing checks
 # ----------------------------------------------------------------------------
-.PHONY: ci lint elab test test-long mutants formal synth pnr gls clean
+.PHONY: ci lint elab test test-long mutants durations formal synth pnr gls clean
 
-ci: lint elab test mutants
+# The four checks run side by side. Mutants run at a lower priority than the
+# tests, so they take the cores that the tests leave idle.
+ci:
+	$(MAKE) --no-print-directory -j4 --output-sync=target lint elab test mutants \
+	  MUTANT_NICE="nice -n 10" MUTANT_JOBS=$$(( ($(JOBS) + 1) / 2 ))
 
 lint:
 	scripts/lint.sh $(TOPS)
@@ -35,7 +40,16 @@ test-long:
 	$(PYTEST) -m long dv
 
 mutants:
-	python3 scripts/mutants.py run --jobs $(JOBS)
+	$(MUTANT_NICE) python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
+
+# Wall times of the last make test, the order data of dv/conftest.py
+durations:
+	{ printf '# %s\n' "$$(printf '=%.0s' {1..76})" \
+	    "test_durations.tsv : wall time of each test in seconds" \
+	    "$$(printf '=%.0s' {1..76})" \
+	    "Written by make durations from build/test_durations.tsv, which" \
+	    "dv/conftest.py leaves after every pytest run of dv/."; \
+	  sort -t "$$(printf '\t')" -k2 build/test_durations.tsv; } > dv/test_durations.tsv
 
 # ----------------------------------------------------------------------------
 # Proofs

@@ -503,10 +503,25 @@ make mutants applies every row of dv/mutants/mutants.tsv to its own copy of
 rtl/, builds only the model of the one pytest node the row names, and runs
 it. A row is killed only when a cocotb test of that node fails on a check,
 an assertion or the cycle watchdog, and only if the mutated file was
-compiled into the model. A survivor without a waiver, a row whose old text
-is not found, a build error, a run with no results, a wall-clock time-out
-of 300 s, a node that pytest cannot find or that is marked xfail or skip,
-and more than two waivers without a proof each make the target fail. The
-old text locates the line, so a line moved inside its file is still found,
-and a line whose file was split is looked for once in the other files of
-its unit. The last run's results are in the README.
+compiled into the model or read by the synthesis of a netlist test. A
+survivor without a waiver, a row whose old text is not found, a build error,
+a run with no results, a process that spends more than 300 s of processor
+time, a run longer than 1,200 s of wall time, a node that pytest cannot find
+or that is marked xfail or skip, and more than two waivers without a proof
+each make the target fail. The limit counts processor time, so a run that
+make ci starts at a low priority beside the tests is not cut short by the
+load. The old text locates the line, so a line moved inside its file is
+still found, and a line whose file was split is looked for once in the
+other files of its unit. The last run's results are in the README.
+
+M36 widens the priority loop of mrx_ctl_sched past its 16 groups. The reads
+of the two added indices are out of range, so simulation reads X and skips
+them, and the RTL behaves as before. Yosys's synthesis resolves the same
+reads to constants, and in its netlist SCHED_LEAD of one bank reads 0
+instead of 256 when every group is full, as it is after a core reset. The
+row's test, test_ctl_sched_full[netlist], runs the schedule-table bench on a
+netlist of mrx_ctl_sched from Yosys's generic synthesis, with the RAM wrapper
+kept as RTL, and kills it. The same bench runs on the RTL as
+test_ctl_sched_full[rtl]. It drives the register port and mrx_cp reads of
+the table against a model of the table and of the leading-skip counts,
+fills every group of both banks, and resets the core in mid-traffic.

@@ -2,6 +2,8 @@
 # conftest.py : pytest set-up for the testbench
 # ============================================================================
 
+import os
+import statistics
 import sys
 import threading
 from pathlib import Path
@@ -11,62 +13,89 @@ import pytest
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE / "lib"))
 
+DURATIONS = HERE / "test_durations.tsv"
+DEFAULT_SECONDS = 10.0
+
+
 # ----------------------------------------------------------------------------
 # Order of the run
 # ----------------------------------------------------------------------------
-# Top-level cases go last, so the workers take the unit and model tests while
-# the two mrx_top models are built once, in the background, by the session.
-# The large build is built first, so its cases come first, and the cases that
-# ran longest in full runs start before the others, so none of them is left
-# to end the run alone.
-LONG_CASES = (
-    "test_throughput",
-    "test_size_sequence_guard32",
-    "test_size_decrease_traffic",
-    "test_ml_error_variance",
-    "test_backpressure_drop",
-    "test_latency_sink_ready",
-    "test_power_sparse_allocation",
-    "test_commit_frame_start",
-    "test_dma_ring_wrap",
-    "test_dma_crosses_4k",
-)
-
-
+# Workers take the tests one at a time in the order set here. The first wave
+# holds one test of every group (a group is one test function, whose cases
+# mostly share a model), so no two workers wait on the same build. The other
+# unit and model tests follow, longest first. Top-level cases come last, the
+# longest first, so the two mrx_top models that the session builds in the
+# background are ready when the first of them starts.
 def top_build(nodeid):
     if not nodeid.startswith("dv/top/"):
         return None
     return "small" if "small" in nodeid else "large"
 
 
-def order(nodeid):
-    build = top_build(nodeid)
-    if build is None:
-        return (0, 0)
-    name = nodeid.split("::")[-1].split("[")[0]
-    return ({"large": 1, "small": 2}[build], 0 if name in LONG_CASES else 1)
+def group(nodeid):
+    return nodeid.split("[")[0]
+
+
+def read_durations():
+    """Seconds of each test in a past run. A test not listed gets the median
+    of its group, or a default."""
+    known = {}
+    if DURATIONS.exists():
+        for line in DURATIONS.read_text().splitlines():
+            if line and not line.startswith("#"):
+                seconds, nodeid = line.split("\t", 1)
+                known[nodeid] = float(seconds)
+    return known
+
+
+def estimates(nodeids):
+    known = read_durations()
+    by_group = {}
+    for nodeid, seconds in known.items():
+        by_group.setdefault(group(nodeid), []).append(seconds)
+    result = {}
+    for nodeid in nodeids:
+        if nodeid in known:
+            result[nodeid] = known[nodeid]
+        elif group(nodeid) in by_group:
+            result[nodeid] = statistics.median(by_group[group(nodeid)])
+        else:
+            result[nodeid] = DEFAULT_SECONDS
+    return result
+
+
+def schedule(nodeids):
+    seconds = estimates(nodeids)
+    longest_first = sorted(nodeids, key=lambda nodeid: -seconds[nodeid])
+    units = [nodeid for nodeid in longest_first if top_build(nodeid) is None]
+    tops = [nodeid for nodeid in longest_first if top_build(nodeid) is not None]
+    first = {}
+    for nodeid in units:
+        first.setdefault(group(nodeid), nodeid)
+    wave = list(first.values())
+    taken = set(wave)
+    return wave + [nodeid for nodeid in units if nodeid not in taken] + tops
 
 
 def pytest_collection_modifyitems(session, config, items):
-    items.sort(key=lambda item: order(item.nodeid))
+    rank = {nodeid: index for index, nodeid in enumerate(schedule([item.nodeid for item in items]))}
+    items.sort(key=lambda item: rank[item.nodeid])
 
 
 # ----------------------------------------------------------------------------
 # Background build of mrx_top
 # ----------------------------------------------------------------------------
-def build_tops(builds):
+def build_top(build):
     sys.path.insert(0, str(HERE / "top"))
     import top_env
 
-    for build in ("large", "small"):
-        if build in builds:
-            top_env.build_top(build)
+    top_env.build_top(build)
 
 
 def start_top_builds(nodeids):
-    builds = {top_build(nodeid) for nodeid in nodeids} - {None}
-    if builds:
-        threading.Thread(target=build_tops, args=(builds,), daemon=True).start()
+    builds = sorted({top_build(nodeid) for nodeid in nodeids} - {None})
+    for build in builds:
+        threading.Thread(target=build_top, args=(build,), daemon=True).start()
 
 
 class TopBuilds:
@@ -88,6 +117,53 @@ class TopBuilds:
             start_top_builds([item.nodeid for item in session.items])
 
 
+# ----------------------------------------------------------------------------
+# Durations of the run
+# ----------------------------------------------------------------------------
+class Durations:
+    """Writes the wall time of every test of the run into
+    build/test_durations.tsv, over the times of earlier runs, in the form of
+    dv/test_durations.tsv."""
+
+    def __init__(self):
+        self.seconds = {}
+
+    def pytest_runtest_logreport(self, report):
+        self.seconds[report.nodeid] = self.seconds.get(report.nodeid, 0.0) + report.duration
+
+    def pytest_sessionfinish(self, session):
+        if not self.seconds:
+            return
+        path = Path(os.environ.get("MRX_BUILD", HERE.parent / "build")) / "test_durations.tsv"
+        path.parent.mkdir(parents=True, exist_ok=True)
+        merged = {}
+        if path.exists():
+            for line in path.read_text().splitlines():
+                seconds, nodeid = line.split("\t", 1)
+                merged[nodeid] = seconds
+        merged.update({nodeid: f"{seconds:.1f}" for nodeid, seconds in self.seconds.items()})
+        path.write_text("".join(f"{seconds}\t{nodeid}\n" for nodeid, seconds in sorted(merged.items())))
+
+
+# ----------------------------------------------------------------------------
+# Compiler cache
+# ----------------------------------------------------------------------------
+# Every model links the same Verilator runtime, which ccache holds after the
+# first build. One small model is built before the workers start, so the
+# first builds of the run do not all compile the runtime at once.
+@pytest.hookimpl(tryfirst=True)
+def pytest_sessionstart(session):
+    import mrx_runner
+
+    if not session.config.pluginmanager.has_plugin("dsession") or "OBJCACHE" not in os.environ:
+        return
+    mrx_runner.build("mrx_sync2", ["rtl/common/mrx_sync2.v"], "runtime_cache", parameters={"WIDTH": 1})
+
+
 def pytest_configure(config):
-    if not hasattr(config, "workerinput"):
+    if hasattr(config, "workerinput"):
+        # Workers yield to the mrx_top builds, which gate the longest cases
+        os.nice(5)
+    else:
         config.pluginmanager.register(TopBuilds(), "mrx_top_builds")
+        config.pluginmanager.register(Durations(), "mrx_durations")

@@ -223,10 +223,14 @@ def compiled(build, path):
 
 
 def pytest_node(node, rtl, build, runs, timeout, build_jobs):
+    """Run one pytest node. Each process of the run may spend timeout seconds
+    of processor time, and the run as a whole four times that in wall time,
+    so a run at a low priority beside other work is not cut short."""
     env = dict(os.environ, MRX_RTL=str(rtl), MRX_BUILD=str(build), MRX_RUN_DIR=str(runs), MRX_BUILD_JOBS=str(build_jobs))
-    command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "-p", "no:xdist", node]
+    command = ["prlimit", f"--cpu={timeout}", sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+               "-p", "no:xdist", node]
     try:
-        result = subprocess.run(command, cwd=REPO, env=env, capture_output=True, text=True, timeout=timeout)
+        result = subprocess.run(command, cwd=REPO, env=env, capture_output=True, text=True, timeout=4 * timeout)
     except subprocess.TimeoutExpired:
         return None, ""
     return result.returncode, result.stdout[-3000:] + result.stderr[-2000:]
@@ -455,7 +459,7 @@ def main():
     run_parser.add_argument("--ids", nargs="+", default=[])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--build-jobs", type=int, default=2)
-    run_parser.add_argument("--timeout", type=int, default=300, help="wall-clock limit of one test run in seconds")
+    run_parser.add_argument("--timeout", type=int, default=300, help="processor-time limit of each process of a test run in seconds")
     run_parser.add_argument("--baseline", action="store_true", help="also run every killing test on the unmutated RTL")
     sub.add_parser("prune")
     prove_parser = sub.add_parser("prove")
