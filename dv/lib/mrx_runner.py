@@ -12,6 +12,7 @@ import time
 import zlib
 from pathlib import Path
 
+import cocotb_tools.runner as cocotb_runner
 from cocotb_tools.runner import get_runner
 
 REPO = Path(__file__).resolve().parents[2]
@@ -27,6 +28,15 @@ if shutil.which("ccache"):
 
 LARGE = {"NUM_ANT": 4, "NUM_LAYER": 2, "FFT_LOG2_MAX": 12}
 SMALL = {"NUM_ANT": 2, "NUM_LAYER": 1, "FFT_LOG2_MAX": 11}
+
+
+def build_jobs():
+    """Compiler jobs of one model build. A pytest-xdist worker builds with
+    one, as the workers already fill the cores, and so many compilers at once
+    would also exhaust the memory."""
+    if "PYTEST_XDIST_WORKER" in os.environ:
+        return 1
+    return min(4, os.cpu_count() or 1)
 
 
 def resolve(path):
@@ -94,7 +104,7 @@ def build(toplevel, sources, build_name, parameters=None, checkers=(), extra_arg
         "-O2",
     ]
     args += list(extra_args)
-    jobs = os.environ.get("MRX_BUILD_JOBS", str(min(4, os.cpu_count() or 1)))
+    jobs = os.environ.get("MRX_BUILD_JOBS", str(build_jobs()))
     build_dir.mkdir(parents=True, exist_ok=True)
     digest = hashlib.sha256()
     for path in srcs + sorted((RTL / "common").glob("*.vh")):
@@ -108,6 +118,7 @@ def build(toplevel, sources, build_name, parameters=None, checkers=(), extra_arg
         if not stamp.exists() or stamp.read_text() != digest.hexdigest():
             stamp.unlink(missing_ok=True)
             began = time.monotonic()
+            cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(jobs)
             get_runner("verilator").build(
                 sources=srcs,
                 includes=[RTL / "common"],
