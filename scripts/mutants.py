@@ -458,7 +458,7 @@ def main():
     run_parser.add_argument("--units", nargs="+", default=UNITS)
     run_parser.add_argument("--ids", nargs="+", default=[])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    run_parser.add_argument("--build-jobs", type=int, default=2)
+    run_parser.add_argument("--build-jobs", type=int, default=1)
     run_parser.add_argument("--timeout", type=int, default=300, help="processor-time limit of each process of a test run in seconds")
     run_parser.add_argument("--baseline", action="store_true", help="also run every killing test on the unmutated RTL")
     sub.add_parser("prune")
