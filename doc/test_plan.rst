@@ -449,13 +449,37 @@ top_power::test_tracking_half_subcarrier[2048-large] and [4096], and the
 eight 256-point cases of top_stress::test_sink_pattern. Their checks run in
 make test at smaller sizes.
 
-make test hands the tests to the workers one at a time in the order
-dv/conftest.py sets. The unit and model tests run first while the session
-builds top_large and then top_small in the background, then the large
-build's cases, the longest first, then the small build's. Models are
-compiled through ccache, and build/sim/builds.log lists every build. The
-top-level environment runs pclk at 4 ns, half the clk rate, because APB
-table loads take most of the simulated time of a small frame.
+make ci runs lint, elab, test and mutants side by side. lint.sh and
+elab.sh check each top and build as a job of its own, up to one job per
+core. make test hands the tests to the workers one at a time in the order
+dv/conftest.py sets. One test of every test function goes first, so that no
+two workers wait for the same model build, then the other unit and model
+tests, then the top-level cases, each part longest first by the wall times
+in dv/test_durations.tsv. A test not listed there is given the median time
+of its test function, or 10 s. Every run records its times in
+build/test_durations.tsv, and make durations copies them into
+dv/test_durations.tsv.
+
+Before the workers start, the session builds one small model, so that the
+Verilator runtime is in the compiler cache (ccache) before the first builds
+of the run, and then builds top_large and top_small in the background, side
+by side, with four compiler jobs each. The workers run at nice 5, so these
+two builds, which every top-level case waits for, take precedence, and each
+worker compiles its own models with one job, which bounds the number of
+compilers and their memory. The mutant campaign runs at nice 10 with half as
+many jobs as cores, so it takes mostly the cores that the tests leave idle,
+and its processor-time limit (section 10) keeps the low priority from
+turning into a time-out. build/sim/builds.log lists every build. The
+top-level environment runs pclk at 4.3 ns, near half the clk rate, because
+APB table loads take most of the simulated time of a small frame.
+
+No test was shortened to save time, and every model keeps --assert,
+--x-initial unique and --x-assign unique. A build of top_large with the C++
+compiler at -O2 instead of Verilator's default -Os took 2.7 times as long
+to compile and ran test_end_to_end[9-large] no faster, so the default was
+kept. About three quarters of the simulated time of make test is spent in
+the top-level cases, and the profile of one case put about 40 % of its time
+in the Python testbench and models and the rest in the model of mrx_top.
 
 The items below stand as known issues until they are closed.
 
