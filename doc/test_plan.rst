@@ -530,11 +530,12 @@ an assertion or the cycle watchdog, and only if the mutated file was
 compiled into the model or read by the synthesis of a netlist test. A
 survivor without a waiver, a row whose old text is not found, a build error,
 a run with no results, a process that spends more than 300 s of processor
-time, a run longer than 1,200 s of wall time, a node that pytest cannot find
+time, a run longer than 3,600 s of wall time, a node that pytest cannot find
 or that is marked xfail or skip, and more than two waivers without a proof
-each make the target fail. The limit counts processor time, so a run that
-make ci starts at a low priority beside the tests is not cut short by the
-load. The old text locates the line, so a line moved inside its file is
+each make the target fail. The first limit counts processor time, so a run
+that make ci starts at a low priority beside the tests is not cut short by
+the load, and the wall-time limit only stops a run that waits without
+computing. The old text locates the line, so a line moved inside its file is
 still found, and a line whose file was split is looked for once in the
 other files of its unit. The last run's results are in the README.
 

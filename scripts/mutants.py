@@ -9,6 +9,7 @@ import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
@@ -224,16 +225,22 @@ def compiled(build, path):
 
 def pytest_node(node, rtl, build, runs, timeout, build_jobs):
     """Run one pytest node. Each process of the run may spend timeout seconds
-    of processor time, and the run as a whole four times that in wall time,
-    so a run at a low priority beside other work is not cut short."""
+    of processor time. The wall-time limit, twelve times that, only catches a
+    run that waits without computing, as a run at a low priority beside other
+    work can be slowed many times over."""
     env = dict(os.environ, MRX_RTL=str(rtl), MRX_BUILD=str(build), MRX_RUN_DIR=str(runs), MRX_BUILD_JOBS=str(build_jobs))
     command = ["prlimit", f"--cpu={timeout}", sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
                "-p", "no:xdist", node]
+    process = subprocess.Popen(command, cwd=REPO, env=env, stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True,
+                               start_new_session=True)
     try:
-        result = subprocess.run(command, cwd=REPO, env=env, capture_output=True, text=True, timeout=4 * timeout)
+        stdout, stderr = process.communicate(timeout=12 * timeout)
     except subprocess.TimeoutExpired:
+        # The simulator is a grandchild, so the whole session is stopped
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         return None, ""
-    return result.returncode, result.stdout[-3000:] + result.stderr[-2000:]
+    return process.returncode, stdout[-3000:] + stderr[-2000:]
 
 
 def verdict(returncode, runs):
