@@ -485,7 +485,7 @@ This order has not yet been timed to the end on a machine of its own. On a
 machine shared with other jobs (a load of 23 to 64 on 8 cores), make lint
 elab, run as make -j2 lint elab, took 3 min 14 s of wall time and 4 min
 16 s of processor time, and a full bash .ci/run was stopped after 55
-minutes, with lint and elab clean, 150 of the unit tests done and the two
+minutes, with lint and elab clean, 150 unit-test runs ended and the two
 mrx_top models built in 14 and 17 minutes. The times in
 dv/test_durations.tsv come from the result files of the earlier run
 measured in the README, not yet from make durations.
