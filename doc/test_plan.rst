@@ -482,13 +482,16 @@ the top-level cases, and the profile of one case put about 40 % of its time
 in the Python testbench and models and the rest in the model of mrx_top.
 
 This order has not yet been timed to the end on a machine of its own. On a
-machine shared with other jobs (a load of 23 to 64 on 8 cores), make lint
-elab, run as make -j2 lint elab, took 3 min 14 s of wall time and 4 min
-16 s of processor time, and a full bash .ci/run was stopped after 55
-minutes, with lint and elab clean, 150 unit-test runs ended and the two
-mrx_top models built in 14 and 17 minutes. The times in
-dv/test_durations.tsv come from the result files of the earlier run
-measured in the README, not yet from make durations.
+machine shared with other jobs (a load of 10 to 27 on 8 cores), bash .ci/run
+with MRX_BUILD_JOBS=2 was stopped after 16 minutes. By then lint and elab
+were clean on every top and build, make mutants had ended (25 killed, five
+waived or proved equivalent, none unresolved, 416 s), every model was built
+(top_large and top_small side by side in 462 s and 446 s), the unit tests
+had ended and 29 of the top-level cases had run. The only failing cocotb
+tests were the expected ones (the understated-peak probe, whose pytest
+entry expects its failure, and test_latency_sink_ready[large-7], xfail).
+The times in dv/test_durations.tsv come from the result files of the
+earlier run measured in the README, not yet from make durations.
 
 The items below stand as known issues until they are closed.
 
