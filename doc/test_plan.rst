@@ -449,13 +449,49 @@ top_power::test_tracking_half_subcarrier[2048-large] and [4096], and the
 eight 256-point cases of top_stress::test_sink_pattern. Their checks run in
 make test at smaller sizes.
 
-make test hands the tests to the workers one at a time in the order
-dv/conftest.py sets. The unit and model tests run first while the session
-builds top_large and then top_small in the background, then the large
-build's cases, the longest first, then the small build's. Models are
-compiled through ccache, and build/sim/builds.log lists every build. The
-top-level environment runs pclk at 4 ns, half the clk rate, because APB
-table loads take most of the simulated time of a small frame.
+make ci runs lint, elab, test and mutants side by side. lint.sh and
+elab.sh check each top and build as a job of its own, up to one job per
+core. make test hands the tests to the workers one at a time in the order
+dv/conftest.py sets. One test of every test function goes first, so that no
+two workers wait for the same model build, then the other unit and model
+tests, then the top-level cases, each part longest first by the wall times
+in dv/test_durations.tsv. A test not listed there is given the median time
+of its test function, or 10 s. Every run records its times in
+build/test_durations.tsv, and make durations copies them into
+dv/test_durations.tsv.
+
+Before the workers start, the session builds one small model, so that the
+Verilator runtime is in the compiler cache (ccache) before the first builds
+of the run, and then builds top_large and top_small in the background, side
+by side, with four compiler jobs each. The workers run at nice 5, so these
+two builds, which every top-level case waits for, take precedence, and each
+worker compiles its own models with one job, which bounds the number of
+compilers and their memory. The mutant campaign runs at nice 10 with half as
+many jobs as cores, so it takes mostly the cores that the tests leave idle,
+and its processor-time limit (section 10) keeps the low priority from
+turning into a time-out. build/sim/builds.log lists every build. The
+top-level environment runs pclk at 4.3 ns, near half the clk rate, because
+APB table loads take most of the simulated time of a small frame.
+
+No test was shortened to save time, and every model keeps --assert,
+--x-initial unique and --x-assign unique. A build of top_large with the C++
+compiler at -O2 instead of Verilator's default -Os took 2.7 times as long
+to compile and ran test_end_to_end[9-large] no faster, so the default was
+kept. About three quarters of the simulated time of make test is spent in
+the top-level cases, and the profile of one case put about 40 % of its time
+in the Python testbench and models and the rest in the model of mrx_top.
+
+This order has not yet been timed to the end on a machine of its own. On a
+machine shared with other jobs (a load of 10 to 27 on 8 cores), bash .ci/run
+with MRX_BUILD_JOBS=2 was stopped after 16 minutes. By then lint and elab
+were clean on every top and build, make mutants had ended (25 killed, five
+waived or proved equivalent, none unresolved, 416 s), every model was built
+(top_large and top_small side by side in 462 s and 446 s), the unit tests
+had ended and 29 of the top-level cases had run. The only failing cocotb
+tests were the expected ones (the understated-peak probe, whose pytest
+entry expects its failure, and test_latency_sink_ready[large-7], xfail).
+The times in dv/test_durations.tsv come from the result files of the
+earlier run measured in the README, not yet from make durations.
 
 The items below stand as known issues until they are closed.
 
@@ -503,10 +539,26 @@ make mutants applies every row of dv/mutants/mutants.tsv to its own copy of
 rtl/, builds only the model of the one pytest node the row names, and runs
 it. A row is killed only when a cocotb test of that node fails on a check,
 an assertion or the cycle watchdog, and only if the mutated file was
-compiled into the model. A survivor without a waiver, a row whose old text
-is not found, a build error, a run with no results, a wall-clock time-out
-of 300 s, a node that pytest cannot find or that is marked xfail or skip,
-and more than two waivers without a proof each make the target fail. The
-old text locates the line, so a line moved inside its file is still found,
-and a line whose file was split is looked for once in the other files of
-its unit. The last run's results are in the README.
+compiled into the model or read by the synthesis of a netlist test. A
+survivor without a waiver, a row whose old text is not found, a build error,
+a run with no results, a process that spends more than 300 s of processor
+time, a run longer than 3,600 s of wall time, a node that pytest cannot find
+or that is marked xfail or skip, and more than two waivers without a proof
+each make the target fail. The first limit counts processor time, so a run
+that make ci starts at a low priority beside the tests is not cut short by
+the load, and the wall-time limit only stops a run that waits without
+computing. The old text locates the line, so a line moved inside its file is
+still found, and a line whose file was split is looked for once in the
+other files of its unit. The last run's results are in the README.
+
+M36 widens the priority loop of mrx_ctl_sched past its 16 groups. The reads
+of the two added indices are out of range, so simulation reads X and skips
+them, and the RTL behaves as before. Yosys's synthesis resolves the same
+reads to constants, and in its netlist SCHED_LEAD of one bank reads 0
+instead of 256 when every group is full, as it is after a core reset. The
+row's test, test_ctl_sched_full[netlist], runs the schedule-table bench on a
+netlist of mrx_ctl_sched from Yosys's generic synthesis, with the RAM wrapper
+kept as RTL, and kills it. The same bench runs on the RTL as
+test_ctl_sched_full[rtl]. It drives the register port and mrx_cp reads of
+the table against a model of the table and of the leading-skip counts,
+fills every group of both banks, and resets the core in mid-traffic.

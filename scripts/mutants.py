@@ -9,6 +9,7 @@ import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
@@ -217,18 +218,29 @@ def results(runs):
 
 
 def compiled(build, path):
-    """Whether a Verilator build under build read the file at path."""
-    return any(str(path) in listing.read_text() for listing in Path(build).glob("sim/*/*__verFiles.dat"))
+    """Whether a Verilator build or a netlist synthesis under build read the file at path."""
+    listings = list(Path(build).glob("sim/*/*__verFiles.dat")) + list(Path(build).glob("netlist/*.sources"))
+    return any(str(path) in listing.read_text() for listing in listings)
 
 
 def pytest_node(node, rtl, build, runs, timeout, build_jobs):
+    """Run one pytest node. Each process of the run may spend timeout seconds
+    of processor time. The wall-time limit, twelve times that, only catches a
+    run that waits without computing, as a run at a low priority beside other
+    work can be slowed many times over."""
     env = dict(os.environ, MRX_RTL=str(rtl), MRX_BUILD=str(build), MRX_RUN_DIR=str(runs), MRX_BUILD_JOBS=str(build_jobs))
-    command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "-p", "no:xdist", node]
+    command = ["prlimit", f"--cpu={timeout}", sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+               "-p", "no:xdist", node]
+    process = subprocess.Popen(command, cwd=REPO, env=env, stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True,
+                               start_new_session=True)
     try:
-        result = subprocess.run(command, cwd=REPO, env=env, capture_output=True, text=True, timeout=timeout)
+        stdout, stderr = process.communicate(timeout=12 * timeout)
     except subprocess.TimeoutExpired:
+        # The simulator is a grandchild, so the whole session is stopped
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         return None, ""
-    return result.returncode, result.stdout[-3000:] + result.stderr[-2000:]
+    return process.returncode, stdout[-3000:] + stderr[-2000:]
 
 
 def verdict(returncode, runs):
@@ -453,8 +465,8 @@ def main():
     run_parser.add_argument("--units", nargs="+", default=UNITS)
     run_parser.add_argument("--ids", nargs="+", default=[])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    run_parser.add_argument("--build-jobs", type=int, default=2)
-    run_parser.add_argument("--timeout", type=int, default=300, help="wall-clock limit of one test run in seconds")
+    run_parser.add_argument("--build-jobs", type=int, default=1)
+    run_parser.add_argument("--timeout", type=int, default=300, help="processor-time limit of each process of a test run in seconds")
     run_parser.add_argument("--baseline", action="store_true", help="also run every killing test on the unmutated RTL")
     sub.add_parser("prune")
     prove_parser = sub.add_parser("prove")

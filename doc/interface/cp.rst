@@ -131,7 +131,7 @@ after that symbol has been captured.
 ~~~~~~~~~~~~~~~~~~
 
 Each antenna has a window FIFO of 2*N_max samples in one single-port RAM of
-four-sample words (mrx_ram_sp with INPUT_REG = 1, N_max/2 words of 128
+four-sample words (mrx_ram_sp, N_max/2 words of 128
 bits). Writes take priority over reads. A read lands in the lane's four-word
 output buffer three clocks after it is issued, and a read is issued only
 while the buffered words and the reads in flight number fewer than four. A
@@ -144,7 +144,7 @@ are stored back to back, and a window is committed to the reader when its
 last word is written.
 
 The window queue keeps each entry's descriptor and status in two RAMs with
-one read and one write port (mrx_ram_1r1w with INPUT_REG = 1, 64 entries),
+one read and one write port (mrx_ram_1r1w, 64 entries),
 so the descriptor of the next window is ready three clocks after the
 interleaver fetches it. The table below gives the macros of these arrays.
 

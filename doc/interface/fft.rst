@@ -268,13 +268,11 @@ Word  Content
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The feedback delay of stage d holds 2^d - 1 values of 36 bits. Delays above
-4,096 bits (stages 7 and up) are single-port RAMs (mrx_ram_sp with
-INPUT_REG = 1) of two-value words, written on even cycles and read on odd
+4,096 bits (stages 7 and up) are single-port RAMs (mrx_ram_sp) of two-value words, written on even cycles and read on odd
 cycles. A read returns three clocks later on an even cycle, and an output
 register supplies the last clock of the delay, so the pair read is the one
 three words ahead of the pair being written. Smaller delays are flops. The
-three output slots are single-port RAMs of N_max words of 32 bits, also with
-INPUT_REG = 1, which is why fft_map_rd_data follows its request by three
+three output slots are single-port RAMs of N_max words of 32 bits, which is why fft_map_rd_data follows its request by three
 cycles.
 
 The table below gives the macros that the synthesis view of the RAM

@@ -129,7 +129,7 @@ Word Content
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The two-cluster buffer is a RAM with one read and one write port
-(mrx_ram_1r1w with INPUT_REG = 1) of 64 words of 48 L bits. Cluster halves
+(mrx_ram_1r1w) of 64 words of 48 L bits. Cluster halves
 alternate from half 0 after reset, and RE i of a half is at word 32 h + i.
 Each half is read layer by layer in ascending RE order. A read returns three
 clocks after it is issued and then passes the demapper into an entry FIFO of

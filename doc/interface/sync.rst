@@ -165,7 +165,7 @@ accepted when abs(Ps) * 2^16 >= Es * CP_THRESH.
 The running sums need x(j-N) for every summed period, so every sample from
 q - N on must have been taken. Every antenna keeps its taken samples in a
 ring of 2 N_max samples, four to a 64-bit word of one single-port RAM
-(mrx_ram_sp with INPUT_REG = 1), at the index modulo 2 N_max. The ring
+(mrx_ram_sp), at the index modulo 2 N_max. The ring
 does not depend on N or G, and a search can use samples that were taken for
 an earlier one. A sample k uses x(k-N), x(k-G) and x(k-N-G) from the ring.
 

@@ -7,10 +7,12 @@ import hashlib
 import os
 import re
 import shutil
+import subprocess
 import time
 import zlib
 from pathlib import Path
 
+import cocotb_tools.runner as cocotb_runner
 from cocotb_tools.runner import get_runner
 
 REPO = Path(__file__).resolve().parents[2]
@@ -26,6 +28,15 @@ if shutil.which("ccache"):
 
 LARGE = {"NUM_ANT": 4, "NUM_LAYER": 2, "FFT_LOG2_MAX": 12}
 SMALL = {"NUM_ANT": 2, "NUM_LAYER": 1, "FFT_LOG2_MAX": 11}
+
+
+def build_jobs():
+    """Compiler jobs of one model build. A pytest-xdist worker builds with
+    one, as the workers already fill the cores, and so many compilers at once
+    would also exhaust the memory."""
+    if "PYTEST_XDIST_WORKER" in os.environ:
+        return 1
+    return min(4, os.cpu_count() or 1)
 
 
 def resolve(path):
@@ -93,7 +104,7 @@ def build(toplevel, sources, build_name, parameters=None, checkers=(), extra_arg
         "-O2",
     ]
     args += list(extra_args)
-    jobs = os.environ.get("MRX_BUILD_JOBS", str(min(4, os.cpu_count() or 1)))
+    jobs = os.environ.get("MRX_BUILD_JOBS", str(build_jobs()))
     build_dir.mkdir(parents=True, exist_ok=True)
     digest = hashlib.sha256()
     for path in srcs + sorted((RTL / "common").glob("*.vh")):
@@ -107,6 +118,7 @@ def build(toplevel, sources, build_name, parameters=None, checkers=(), extra_arg
         if not stamp.exists() or stamp.read_text() != digest.hexdigest():
             stamp.unlink(missing_ok=True)
             began = time.monotonic()
+            cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(jobs)
             get_runner("verilator").build(
                 sources=srcs,
                 includes=[RTL / "common"],
@@ -167,6 +179,28 @@ def run(
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed or 1}"],
         extra_env=env,
     )
+
+
+def netlist(toplevel, sources, name, blackboxes=()):
+    """Synthesize toplevel with Yosys's generic flow into a flat Verilog
+    netlist under build/netlist and return its path. Modules in blackboxes
+    stay instances in the netlist, so their RTL must be simulated beside it.
+    The sources read are listed in name.sources next to the netlist."""
+    folder = BUILD / "netlist"
+    folder.mkdir(parents=True, exist_ok=True)
+    srcs = [resolve(s) for s in sources]
+    boxes = [resolve(s) for s in blackboxes]
+    path = folder / f"{name}.v"
+    script = [f"read_verilog -lib -I{RTL / 'common'} {box}" for box in boxes]
+    script += [
+        f"read_verilog -I{RTL / 'common'} {' '.join(str(s) for s in srcs)}",
+        f"synth -flatten -top {toplevel}",
+        "opt_clean -purge",
+        f"write_verilog -noattr {path}",
+    ]
+    subprocess.run(["yosys", "-q", "-p", "; ".join(script)], check=True, env=dict(os.environ, TMPDIR="/tmp"))
+    (folder / f"{name}.sources").write_text("".join(f"{s}\n" for s in srcs + boxes))
+    return path
 
 
 def run_icarus(toplevel, sources, test_module, build_name, parameters=None, testcase=None, defines=None):

@@ -103,10 +103,9 @@ module mrx_ffit_ml_bank #(
   generate
     for (g_sub = 0; g_sub < PAIRS; g_sub = g_sub + 1) begin : g_sub_bank
       mrx_ram_sp #(
-          .DATA_W   (WORD_W),
-          .DEPTH    (DEPTH),
-          .ADDR_W   (ADDR_W + 1),
-          .INPUT_REG(1)
+          .DATA_W(WORD_W),
+          .DEPTH (DEPTH),
+          .ADDR_W(ADDR_W + 1)
       ) u_ram (
           .clk   (clk),
           .enable(enable[g_sub]),

@@ -93,10 +93,9 @@ module mrx_ls_cpe (
   end
 
   mrx_ram_1r1w #(
-      .DATA_W   (ENTRY_W),
-      .DEPTH    (SYMBOL_DEPTH),
-      .ADDR_W   (INDEX_W),
-      .INPUT_REG(1)
+      .DATA_W(ENTRY_W),
+      .DEPTH (SYMBOL_DEPTH),
+      .ADDR_W(INDEX_W)
   ) u_symbol_ram (
       .clk      (clk),
       .wr_enable(ram_write),
@@ -351,10 +350,9 @@ module mrx_ls_cpe (
   end
 
   mrx_ram_sp #(
-      .DATA_W   (SUMS_W),
-      .DEPTH    (SYMBOL_DEPTH),
-      .ADDR_W   (INDEX_W),
-      .INPUT_REG(1)
+      .DATA_W(SUMS_W),
+      .DEPTH (SYMBOL_DEPTH),
+      .ADDR_W(INDEX_W)
   ) u_sums_ram (
       .clk   (clk),
       .enable(sums_write | sums_read),

@@ -258,10 +258,9 @@ module mrx_ls_hist #(
       };
 
       mrx_ram_sp #(
-          .DATA_W   (WORD_W),
-          .DEPTH    (BANK_DEPTH),
-          .ADDR_W   (ROW_W),
-          .INPUT_REG(1)
+          .DATA_W(WORD_W),
+          .DEPTH (BANK_DEPTH),
+          .ADDR_W(ROW_W)
       ) u_ram (
           .clk(clk),
           .enable(read_need[bank] | bank_write[bank]),

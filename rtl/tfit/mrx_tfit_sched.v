@@ -224,10 +224,9 @@ module mrx_tfit_sched #(
   wire [ENTRY_W-1:0] entry_rdata;
 
   mrx_ram_sp #(
-      .DATA_W   (ENTRY_W),
-      .DEPTH    (DEPTH),
-      .ADDR_W   (INDEX_W),
-      .INPUT_REG(1)
+      .DATA_W(ENTRY_W),
+      .DEPTH (DEPTH),
+      .ADDR_W(INDEX_W)
   ) u_entry_ram (
       .clk(clk),
       .enable(seal_reg | grant_load | grant_fill),
@@ -475,10 +474,9 @@ module mrx_tfit_sched #(
   reg  [SEQ_W-1:0] head_read_seq_reg                                                  [0:2];
 
   mrx_ram_1r1w #(
-      .DATA_W   (1),
-      .DEPTH    (DEPTH),
-      .ADDR_W   (INDEX_W),
-      .INPUT_REG(1)
+      .DATA_W(1),
+      .DEPTH (DEPTH),
+      .ADDR_W(INDEX_W)
   ) u_slot_flags (
       .clk      (clk),
       .wr_enable(arrival_store),

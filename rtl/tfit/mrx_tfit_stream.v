@@ -188,10 +188,9 @@ module mrx_tfit_stream #(
       wire [WORD_W-1:0] bank_rdata;
 
       mrx_ram_sp #(
-          .DATA_W   (WORD_W),
-          .DEPTH    (1 << WORD_ADDR_W),
-          .ADDR_W   (WORD_ADDR_W),
-          .INPUT_REG(1)
+          .DATA_W(WORD_W),
+          .DEPTH (1 << WORD_ADDR_W),
+          .ADDR_W(WORD_ADDR_W)
       ) u_ram (
           .clk   (clk),
           .enable(ffit_tfit_rd_en | bank_write),
@@ -209,10 +208,9 @@ module mrx_tfit_stream #(
   // Cluster words
   // --------------------------------------------------------------------------
   mrx_ram_sp #(
-      .DATA_W   (41),
-      .DEPTH    (1 << CLUSTER_ADDR_W),
-      .ADDR_W   (CLUSTER_ADDR_W),
-      .INPUT_REG(1)
+      .DATA_W(41),
+      .DEPTH (1 << CLUSTER_ADDR_W),
+      .ADDR_W(CLUSTER_ADDR_W)
   ) u_cluster_ram (
       .clk   (clk),
       .enable(ffit_tfit_crd_en | cluster_pop),

@@ -390,9 +390,9 @@ module mrx_cp_window_harness (
   // Hierarchical names of the lanes and the RAM wrappers' internals
 `define MRX_LANE(a) g_lane[a].u_lane
 `define MRX_LANE_RAM(a) g_lane[a].u_lane.u_ram.g_array
-`define MRX_LANE_RAM_IN(a) g_lane[a].u_lane.u_ram.g_array.g_input_reg
+`define MRX_LANE_RAM_IN(a) g_lane[a].u_lane.u_ram.g_array
 `define MRX_QUEUE_RAM(r) u_interleave.r.g_array
-`define MRX_QUEUE_RAM_IN(r) u_interleave.r.g_array.g_input_reg
+`define MRX_QUEUE_RAM_IN(r) u_interleave.r.g_array
 
   localparam integer LANE_WORDS = 1 << (PTR_W - 1);
   localparam integer ENTRIES = 1 << Q;
