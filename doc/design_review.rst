@@ -130,7 +130,7 @@ DR-14  eq:rank_deficient; eq_llr:rank_deficient_llrs; top:rank_deficient_channel
 DR-15  tfit:short_bursts, noise_kept; top:short_bursts_noise
 DR-16  ctl:test_frame_rules (R6); tfit:segment_release; top:lookahead_decrease
 SR-1   map:map_rebuf_full_drop (allocation by count), map_history_capacity_drop, map_slot_numbers_wrap, map_slot_limit_drop; top:fft_size_decrease (fails, section 3, VF-08)
-SR-2   top_ml:ml_burst_drops, ml_no_free_bank; top:ml_burst_with_drop (one hard decision fails while every LLR equals the model, see the README)
+SR-2   top_ml:ml_burst_drops, ml_no_free_bank; top:ml_burst_with_drop; top_edges:ml_cut_by_frame_end
 SR-3   top:gates_open_in_reset
 SR-4   map:map_steps_unrotated; top_ml:ml_timing_step
 SR-5   sync:carrier_offsets
@@ -170,10 +170,10 @@ VF-06  FRAME_END was never raised, so RUNNING   hang         mrx_cp raises FRAME
 VF-07  A change of the antenna mask mid-window  data loss    The applied mask changes only at symbol  cp:test_power_change_no_drop
        dropped the symbol                                    starts, and an antenna stays powered
                                                              until its last window is complete
-VF-08  After a 4096 to 128 change with LA = 6   data loss    open: history slot numbers now have      top:fft_size_decrease (expected
-       the history's 15 slot numbers run out                 FFT_LOG2_MAX - 3 bits, but the 32-entry  failure)
-       while the large tail fits run, and 66                 symbol queues of mrx_tfit and the
-       symbols are dropped                                   mrx_ls CPE bound the slots in use to 15
+VF-08  After a 4096 to 128 change with LA = 6   data loss    The symbol queues of mrx_tfit and the    top:fft_size_decrease (long);
+       the history's 15 slot numbers run out                 mrx_ls CPE hold 256 entries in RAM, and  tfit:queue_deep
+       while the large tail fits run, and 66                 mrx_map admits up to 127 symbols with
+       symbols are dropped                                   history slots
 VF-09  A tracking step that follows a real      data         A tracking step rotates no RE: the       top_ml:ml_timing_step;
        delay after an ML preamble gets a        corruption   window follows the signal, so the        map:map_steps_unrotated
        one-sample ramp removed that the signal               preamble estimate stays valid (the
@@ -197,4 +197,38 @@ VF-13  With fits released per cluster, a        data         A history slot is r
        its frame ended, so mrx_map read the                  frame                                    a_hist_bounded)
        slot's pilot count before writing it
        and its history count wrapped
+VF-14  With fits reading the history on         data loss    A word that has waited eight cycles, or  ls_hist:hist_tiny_frames; checker
+       every cycle, mrx_ls's word writes to the              a second queued word, drops              mrx_ls_hist_checker (queue bound,
+       single-port history starve, and mrx_map               ls_hist_rd_ready for a cycle, so a       write wait)
+       cannot be held to wait for them                       queue never holds more than three words
+VF-15  A read of a pilot whose word is still    data         The write queues and the word being      ls_hist:hist_random_interleave;
+       being assembled or queued returns the    corruption   assembled are looked up a cycle after    top:latency_sink_ready (unchanged
+       old value, and waiting for the whole                  the read reaches the port                at 1090 clocks)
+       word costs latency
+VF-16  The history macros have no write mask,   data         The lanes below a frame's first pilot    ls_hist read-back cases;
+       so a frame starting mid-word overwrites  corruption   come from the antenna's last flushed     ls:ls_slot_ring_wrap
+       the previous slot's last pilots                       word, since slots are contiguous, and
+                                                             any other base is a multiple of eight
+VF-17  With 127 symbols admitted, the ML CPE    data         A 256-entry single-port sums RAM with a  top_ml cases
+       sums overflowed the 8-entry FIFO of      corruption   prefetch FIFO
+       mrx_ls_cpe
+VF-18  One antenna, frames N clocks apart: a    data         The ML pass is pending from the end of   ffit:ml_shared_port_read
+       CPE pilot of the frame after a layer's   corruption   its last preamble frame
+       last preamble read its sub-bank before
+       the pass had run
+VF-19  A marker's skip re-read words that had   data         Landed words count as occupied until     cp checker (landed words counted);
+       landed in the lane buffer while their    corruption   popped                                   make formal base case
+       RAM copies no longer counted as
+       occupied, so the writer could overwrite
+       them (windows of 12 samples or fewer,
+       which only the proof configuration uses)
+VF-20  mrx_eq's RANK control word was defined   missed       Held in mrx_ctl's unit field register    ctl:test_register_read_write
+       but mrx_ctl held no bit of it, so        requirement  and wired to mrx_eq's named port
+       firmware could not set the rank
+       threshold
+VF-21  Hard decisions failed in 2 to 6 % of     data         None in the design. FFT_SHIFT must grow  top_power:tracking_half_subcarrier
+       the bits at 2048 and 4096 points while   corruption   with N. The top tests use N/2 + 1 from   (long); ref:test_stages_fixed_shift_clip
+       every LLR equalled the bit-true model,                1024 points up and check that no bin
+       because FFT_SHIFT = 4 saturates a third               clipped
+       to a half of the FFT output bins
 ====== ======================================== ============ ======================================== ========================================

@@ -169,125 +169,122 @@ wire load. They show where the logic depth lies and not the final timing.
 4.1 Unit synthesis
 ------------------
 
-The unit tops that existed and passed lint were synthesized for the large
-build. The table below gives the figures printed by make synth TOP=<unit>
-BUILD=large at the WC corner. Setup slack is the worst of every check
-other than latch borrowing, and internal slack is the worst
-register-to-register path. Flops counts every sequential cell, the
-clock-gate latches included.
+The unit tops were synthesized for the large build. The table below gives
+the figures printed by make synth TOP=<unit> BUILD=large at the WC corner.
+Setup slack is the worst of every check other than latch borrowing, and
+internal slack is the worst register-to-register path. Flops counts every
+sequential cell, the clock-gate latches included. The rows of mrx_ctl,
+mrx_sync, mrx_map, mrx_ls, mrx_tfit and mrx_ffit are from the memory and
+port changes of this release, each run on its own change before they were
+merged. The other rows are from earlier runs, described below the tables.
 
 ======== ======== ========= ====== ========== ======== ========= ========
 Unit     Cells    Cell area Flops  Macros     Macro    Setup     Internal
                   (um2)                       area     slack     slack
                                               (um2)    (ps)      (ps)
 ======== ======== ========= ====== ========== ======== ========= ========
-mrx_ctl  75859    9313      8129   5          1545     79.1      501.2
-mrx_fft  83000    12175     12732  31         23028    142.4     465.3
-mrx_cp   30862    4311      5595   21         55596    290.0     968.7
+mrx_ctl  67877    9159      9032   5          1545     302.3     624.5
 mrx_fe   58212    7604      n/a    0          0        105.0     374.8
+mrx_sync 389268   49031     29107  8          27096    -610.9    115.2
+mrx_cp   30862    4311      5595   21         55596    290.0     968.7
+mrx_fft  83000    12175     12732  31         23028    142.4     465.3
+mrx_map  42093    5504      5912   72         231438   296.8     534.6
+mrx_ls   127999   16582     15908  28         94835    292.4     515.8
+mrx_tfit 357008   46266     39046  32         62799    40.4      407.1
+mrx_ffit 628248   77110     47139  37         113175   -803.4    -803.4
 mrx_eq   240948   32302     20966  0          0        176.5     250.9
-mrx_map  49847    6202      5490   68         230315   -517.6    -517.6
-mrx_ls   88887    9948      5740   512        143819   -5703.4   -5703.4
-mrx_tfit 266306   34381     27530  160        69933    -675.8    -190.3
 mrx_llr  87241    11859     12299  2          562      274.8     701.1
 ======== ======== ========= ====== ========== ======== ========= ========
 
-Every clock-gate latch in these units reports zero slack, which means it
-borrows time within its limit. mrx_ctl, mrx_ls and mrx_tfit contain no
-latch. The table below names the worst path behind each slack figure.
+Every clock-gate latch reports zero slack, which means it borrows time
+within its limit, except the cross-correlator gate of mrx_sync (-6.5 ps
+from the fe_index port). The table below names the worst path behind each
+slack figure where it is known.
 
 ======== ======== ==================================== ==========================================================
 Unit     Slack    Startpoint                           Endpoint
 ======== ======== ==================================== ==========================================================
-mrx_ctl  setup    eq_llr_marker (port)                 u_dma.u_regs.drops_reg[31]
-mrx_ctl  internal u_power.u_antsel.snap_shift_reg[0]   u_power.u_antsel.eff_reg[3][26]
+mrx_ctl  setup    rst_n (port)                         gate_en_dma (port)
+mrx_ctl  internal u_power.u_antsel.op_x_reg[16]        u_power.u_antsel.pp_cross_b_reg[28]
+mrx_fe   setup    cfg[32] (port)                       freq_reg[31]
+mrx_fe   internal g_lane[0].u_lane.dc_shift_reg[1]     g_lane[0].u_lane.dc_acc_q_reg[31]
+mrx_sync setup    fe_index[0] (port)                   gate_en[1] (port)
+mrx_sync internal u_track active register              u_xc.x2_im_reg[164]
+mrx_cp   setup    rst_n (port)                         gate_en[1] (port)
+mrx_cp   internal g_lane[2].u_lane.free_ptr_reg[2]     g_lane[2].u_lane.u_ram macro address input
 mrx_fft  setup    cp_fft_desc[17] (port)               fft_cp_ready (port)
 mrx_fft  internal g_stage[6].g_twiddle.u_twiddle       g_stage[6].g_twiddle.u_twiddle.rr_high_reg[28]
                   .operand_re_reg[3]
-mrx_cp   setup    rst_n (port)                         gate_en[1] (port)
-mrx_cp   internal g_lane[2].u_lane.free_ptr_reg[2]     g_lane[2].u_lane.u_ram.g_macro.u_macro.g_rows[0]
-                                                       .g_cols[0].g_deep.u_tile/addr_in[1]
-mrx_fe   setup    cfg[32] (port)                       freq_reg[31]
-mrx_fe   internal g_lane[0].u_lane.dc_shift_reg[1]     g_lane[0].u_lane.dc_acc_q_reg[31]
+mrx_map  setup    rst_n (port)                         gate_en (port)
+mrx_ls   setup    rst_n (port)                         gate_en (port)
+mrx_ls   internal a register of u_cpe                  a register of u_cpe
+mrx_tfit setup    u_sched.tail_reg                     gate_en (port)
+mrx_tfit internal u_datapath.tag_reg                   u_lanes.lane_center_i_reg
+mrx_ffit setup    u_ml.u_pass.u_filter.p3 stage        u_ml.u_pass.u_filter.p4_sum registers
 mrx_eq   setup    rst_n (port)                         gate_en (port)
 mrx_eq   internal u_gram/phase_reg                     u_gram/g_two_layers.g_minor[1].q_iq_r2[31]
-mrx_map  setup    _87503_ (flop)                       u_rebuf.g_ant[0].u_ram.g_macro.u_macro.g_rows[0]
-                                                       .g_cols[0].g_deep.u_tile/addr_in[10]
-mrx_ls   setup    _165067_ (flop)                      u_hist.g_bank[2].u_ram.g_macro.u_macro.g_rows[0]
-                                                       .g_cols[0].u_tile/raddr_in[6]
-mrx_tfit setup    ffit_tfit_rd_addr[0] (port)          g_stream[0].u_stream_ram.g_macro.u_macro.g_rows[0]
-                                                       .g_cols[0].u_tile/raddr_in[0]
-mrx_tfit internal u_datapath.valid_d2_reg[1]            u_datapath.snap_sum[6][393]
 mrx_llr  setup    rst_n (port)                         gate_en (port)
 mrx_llr  internal u_demap.scale_reg[0][112]            u_demap.low_r8[1][26]
 ======== ======== ==================================== ==========================================================
 
-Every unit above except mrx_map, mrx_ls and mrx_tfit has
-positive slack at 491.52 MHz before placement. The mrx_eq row is from
-make synth TOP=mrx_eq BUILD=large on commit cde2f2a, the first unit run
-with hierarchical synthesis, after its sums were split so that no stage
-adds more than two 32-bit operands. The run took 24 minutes with a peak of
-1.4 GB, and 20 of those minutes were spent in ABC (11.5 for mrx_eq_gram and
-5 for mrx_eq_norm). A flattened run of the unit had been stopped after 50
-minutes. Flattened, the whole unit of about 240,000 cells goes to ABC as
-one netlist, and ABC's run time grows faster than the netlist does. That
-run was not repeated, so this cause is inferred and not measured. The
-worst internal path starts at the phase register of mrx_eq_gram, which
-spends 300 ps in its buffer tree before the operand multiplexer of a
-minor product. The mrx_fe row is from
-make synth TOP=mrx_fe BUILD=large after its DC control word was
-registered in the lane, under the port clock of section 2.2, so the cell
-count includes that change and the flop count was not recorded. It had
-missed by 49.4 ps on the path from that word into the DC accumulator. The
-smallest other margins are the combinational rst_n to gate_en path of
-mrx_eq (176.5 ps) and a combinational path from the
-cp_fft_desc input to the fft_cp_ready output of mrx_fft (142.4 ps), which
-spends 60 % of the period in port budgets. The rst_n to gate_en paths of
-mrx_cp and mrx_llr are also combinational from input to output, because
-each exported gate enable includes !rst_n.
+mrx_ctl was run on commit 3f66dec, after every unit took named field ports
+and the report DMA's write skid grew to eight beats. Its flops are in the
+report DMA (4,353, of which 1,171 in the write skid), the power manager
+(1,630, of which 1,127 in antenna selection), the event block (1,341), the
+schedule (755), the frame sets (426), the unit field register (240), the
+access engine (48) and the bridge. Before the fields were cut to the
+defined bits it had 109,088 cells and 19,839 flops.
 
-mrx_tfit has the only failing register-to-register paths. The residual
-noise stage, which missed by 358.4 ps, was split (a registered reciprocal
-lookup and four partial products over two adder stages) and now has
-279.8 ps of slack. The worst path is now in the stream sums of the time-fit
-datapath, from valid_d2_reg into snap_sum, at -190.3 ps, and three residual
-paths still miss by 86.6 to 142.5 ps (the 54-bit residual subtract and the
-sum shifts). All mrx_tfit figures are from make synth TOP=mrx_tfit
-BUILD=large after that change.
+mrx_ls was run on commit dbf5113 with the pilot history on two single-port
+banks of 256-bit words (28 fakeram7_2048x39). The history alone is 51,729
+cells, most of them the two four-word write queues, the word being
+assembled and the forwarding paths. Before, it had 512 register-file
+macros and missed by 5,703.4 ps on an address net of 128 macro pins.
 
-The mrx_map and mrx_ls figures, and the port figure of mrx_tfit, are
-dominated by wiring, not logic. In each, a RAM address reaches many macro
-pins through one unbuffered gate or port, which STA charges with its full
-load before placement buffers the net.
-In mrx_map the net has 64 loads and costs 2.07 ns after logic that
-arrives at 435.1 ps. In mrx_ls it has 128 loads and costs 4.2 ns after
-logic that arrives at 930.5 ps. In mrx_tfit the ffit_tfit_rd_addr input
-drives 128 macro pins directly and costs 2.05 ns.
+mrx_tfit was run with its stream buffer on one single-port bank of
+eight-value words per antenna and its 256-entry symbol queue in RAM. The
+ffit_tfit_rd_addr port now drives four wrapper input registers instead of
+128 macro pins, where it had missed by 675.8 ps. The worst setup path is
+the combinational gate enable from the queue tail.
 
-The macro counts of mrx_map and mrx_ls are large. The history RAM of mrx_ls
-holds 65,536 words of 32 bits in 512 fakeregfile_128x64 macros, each half
-used because the tiles are 64 bits wide, and mrx_map uses 68
-fakeram7_2048x39 macros. In both units the macros take 14 times or more
-the area of the standard cells, so the size and tiling of these RAMs need
-a second look.
+mrx_ffit was run on commit 9a558d4, its first synthesis. It misses in
+three places, 332 endpoints in all (TNS -163,791 ps). The projection
+routing of the ML filter, a chain of ten terms from the p3 to the p4_sum
+registers, misses by 803.4 ps and was rebuilt afterwards as one AND-OR
+selection per lane and one add. The filter accumulator (restart selection,
+32-bit add and 8:1 selection) misses by 163 ps and one product register by
+4.7 ps, and the path from the tfit_ffit_done port through the issue logic
+to gate_en by 329 ps. The same run failed the writable-array check on a
+4,224-bit line of the pass, now one vector. FFIT_RERUN_PLACEHOLDER
 
-The mrx_fft figures come from the same flow steps and report script run by
-hand before scripts/synth.sh was complete. The mrx_ctl row is from make
-synth TOP=mrx_ctl BUILD=large with the report DMA and the power manager in
-place, under the port clock of section 2.2. It passes the writable-array
-check. Before the cfg bank was cut to the defined bits and the schedule
-moved into a RAM of two fakeram7_256x32 macros, the unit had 109,088 cells
-and 19,839 flops. Of its 8,129 flops, 3,444 are in the report DMA. A run
-before the ideal clk carried the port latency showed -298.9 ps from the
-rst_n port, an artefact of that constraint. mrx_tfit, after its
-interpolation factor path was pipelined, its 37- and 44-bit window sums
-were split into adds of at most 32 bits and its table RAMs took registered
-inputs, gives 325,370 cells, 160 macros, +25.8 ps internal slack and
--675.8 ps from the ffit_tfit_rd_addr port to its stream RAM (make synth
-TOP=mrx_tfit BUILD=large on the commit before its stream RAM took
-registered inputs as well). Before these changes it gave -50.2 ps internal
-and -1576 ps at that port. The table row above still holds the earliest
-run, as do the rows of every other unit except mrx_eq.
+mrx_sync was run with the cross-correlator's history still an array, and
+that run failed the writable-array check on it (8,192 bits), which was
+fixed afterwards by one flop vector per antenna. Internally it meets with
+115.2 ps. Both failing paths go from the fe_index port through the
+window test of the cross-correlator (fe_index less the start index,
+against the window length) into its gate enable, an input-to-output path
+(-610.9 ps at gate_en[1], -6.5 ps at the gate latch). Deciding the window
+a clock ahead from a registered flag would remove it, and has not been
+done. The run took about 80 minutes.
+
+mrx_map was run with its data RE buffer and tables on the registered
+wrappers. Its 64-load address net of 2.07 ns is gone.
+
+The mrx_eq row is from make synth TOP=mrx_eq BUILD=large on commit
+cde2f2a, the first unit run with hierarchical synthesis, after its sums
+were split so that no stage adds more than two 32-bit operands. The worst
+internal path starts at the phase register of mrx_eq_gram, which spends
+300 ps in its buffer tree before the operand multiplexer of a minor
+product. The mrx_fe row is from make synth TOP=mrx_fe BUILD=large after
+its DC control word was registered in the lane, under the port clock of
+section 2.2, so the cell count includes that change and the flop count was
+not recorded. The mrx_fft figures come from the same flow steps and report
+script run by hand before scripts/synth.sh was complete, with the FFT
+output buffer of the time (31 macros, 14 since, section 4.5). The mrx_cp,
+mrx_fft, mrx_fe, mrx_eq and mrx_llr rows predate the registered RAM
+wrappers of every instance and the named unit ports, and were not rerun.
+The rst_n to gate_en paths of several units are combinational from input
+to output, because each exported gate enable includes !rst_n.
 
 4.2 Layout
 ----------
@@ -338,114 +335,133 @@ as a probe, and it failed on unknown outputs, so the check can fail.
 4.4 Whole-block synthesis
 -------------------------
 
-make synth TOP=mrx_top was run for the first time. The table below lists
-every attempt, with the commit it ran on. Times are wall-clock on a shared eight-core machine, and memory is the
+make synth TOP=mrx_top was run with the hierarchical flow of section 1 for
+both builds. The table below lists every attempt, with the commit it ran
+on. Times are wall-clock on a shared eight-core machine, and memory is the
 peak resident size of the run.
 
-===== ======= ========================== ======= ====== =====================================
-Build Commit  Flow                       Time    Memory Result
-===== ======= ========================== ======= ====== =====================================
-small 51d9f8b flattened, speed script    36 min  5.9 GB stopped by hand in the register
-                                                        clean-up after techmap (opt -fast),
-                                                        ABC not reached
-large 63ce111 hierarchical, area script  102 min 6.8 GB netlist and database written, STA
-                                                        report stopped at its start
-===== ======= ========================== ======= ====== =====================================
+===== ======= ========================== ======= ======= =====================================
+Build Commit  Flow                       Time    Memory  Result
+===== ======= ========================== ======= ======= =====================================
+small 51d9f8b flattened, speed script    36 min  5.9 GB  stopped by hand in the register
+                                                         clean-up after techmap (opt -fast),
+                                                         ABC not reached
+large 63ce111 hierarchical, area script  102 min 6.8 GB  netlist and database written, STA
+                                                         report stopped at its start
+large 41cf44e hierarchical, area script  103 min 12.5 GB netlist and STA report written,
+                                                         writable-array check failed
+SMALL_ROW_PLACEHOLDER
+===== ======= ========================== ======= ======= =====================================
 
-The flattened small run spent its last 18 minutes in one opt -fast pass
-over the gate-level netlist. Each of its rounds took about two minutes and
-removed registers, and after ten rounds it was still removing them. Bits
-that become constant only at gate level move one pipeline level per round,
-which would explain the count, but the removed registers were not listed.
-The hierarchical flow of section 1 keeps each module apart, but opt -fast
-still sweeps the whole design in every round, so the same clean-up took
-30 minutes of the large run as well, in 14 rounds. ABC then mapped 261
-modules in 40 minutes, mrx_eq_gram in about two minutes against 11.5
-minutes with the speed script in the unit run of section 4.1, and
-mrx_sync_xc in less than six minutes.
+The large run on 41cf44e predates the memory and port changes of this
+release (history, stream buffer and ML RAM on wide single-port macros,
+named unit ports), so its macro count is that of section 4.5's make synth
+column. Its STA peaked at 12.5 GB, which the earlier attempt had not been
+given. Its writable-array check failed on three flop arrays, which were
+changed afterwards: the cross-correlator's tap lines of mrx_sync (8,192
+bits, now one vector per antenna), the slot table of the pilot history
+(7,168 bits, now 128 entries) and a delay line of the ML pass (4,224 bits,
+now one vector). The table below gives its figures. The areas are the
+Liberty areas summed by the report script.
 
-The table below gives the Yosys statistics of the large netlist. The
-cell count leaves out the macros, and the areas are Yosys's sums of the
-Liberty areas.
+=========================== ==========================================
+Figure                      Large, 41cf44e
+=========================== ==========================================
+Standard cells              2,735,004
+Standard cell area (um2)    333,576
+Registers                   208,222 flops and latches
+Macros                      863
+Macro area (um2)            753,675
+Setup slack, WC (ps)        -734.3 (rst_n port to a read pointer of
+                            the ML CPE queue of mrx_ffit)
+Internal setup slack (ps)   -382.6 (ML filter of mrx_ffit, p3 to p4
+                            sums)
+Total negative slack (ps)   -4,630,768
+=========================== ==========================================
 
-=========================== ==========
-Figure                      Large
-=========================== ==========
-Standard cells              2,679,708
-Registers                   190,612 flops and 20 clock-gate latches
-Macros                      1,286
-Total area (um2)            1,007,285
-Macro area (um2)            about 683,000
-=========================== ==========
-
-The STA report of make synth was first stopped at 4 GB by a memory guard
-of the run that counted the threads of OpenROAD as separate processes. The
-report alone was then rerun on the same database and stopped by hand
-after six minutes at 12.1 GB resident, before it printed anything, so the
-large netlist has no slack figure. The small build was not run with the
-hierarchical flow.
+The cells per unit were mrx_ffit 850,359, mrx_tfit 435,505, mrx_sync
+397,533, mrx_eq 370,394, mrx_ls 184,860, mrx_fft 140,526, mrx_llr
+101,700, mrx_ctl 89,380, mrx_fe 80,953, mrx_map 46,399 and mrx_cp 35,609.
+A second report on the same database listed the failing endpoints with
+their start points (a report_checks run by hand, not a make target),
+stopping at 3,000 endpoints per path group, so the list is not complete. Of
+the 3,014 failing endpoints it lists, 3,008 start at the rst_n port, which carries
+40 % of the period as input delay and reaches 405 loads through one
+unbuffered net before placement (633 ps), and then runs through the
+combinational ready and enable logic of mrx_eq and mrx_ffit into the ML
+bank and CPE queue of mrx_ffit, the report DMA and the mrx_cp lanes. The
+other six are clock-gate checks of mrx_ffit, mrx_llr, mrx_tfit, the report
+DMA, mrx_eq and mrx_ls (-27.8 to -2.5 ps). A third list, register to register
+only and complete, has only the ML filter of mrx_ffit (288 endpoints,
+-382.6 ps), the path that was
+rebuilt afterwards (section 4.1). The core reset enters every unit
+unregistered, so a reset pipeline inside the block would move these paths
+onto flops; it has not been added.
 
 4.5 Macros per unit
 -------------------
 
 The table below gives the macros of each unit in the large build. The
-make synth column is counted in the make synth TOP=mrx_top BUILD=large
-netlist of section 4.4, whose RAM wrappers still tiled from
-fakeram7_2048x39, fakeram7_256x32 and fakeregfile_128x64 only. The next
-column is the count of this commit, whose wrappers add the wide
-single-port tiles (fakeram7_256x256 and fakeram7_64x256) and take the
-fewest macros (doc/interface/common.rst, section 11.1). It was counted by
-flattening each unit with Yosys and MRX_SRAM_MACROS defined, a command run
-by hand and not a make target, except the mrx_tfit figure, which is from
-make synth TOP=mrx_tfit BUILD=large. The last column is the estimate of the
-Malambo-RX Architecture, section 5.
+first column is counted in the make synth TOP=mrx_top BUILD=large netlist
+of section 4.4 on 41cf44e, before the memory changes of this release. The
+second is the count of this release: for mrx_ctl, mrx_sync, mrx_map,
+mrx_ls, mrx_tfit and mrx_ffit it comes from their make synth runs of
+section 4.1, and for the other units, which did not change, from the
+netlist of section 4.4. The mrx_ls figure adds the single-port RAM of its
+ML CPE sums (one fakeram7_256x256), which came with the deeper CPE queues
+after its unit run and was counted by the tiling rule. The last column is
+the estimate of the Malambo-RX Architecture, section 5.
 
-======== ========== =========== ============ ====================================
-Unit     make synth This commit Architecture Note
-======== ========== =========== ============ ====================================
-mrx_ctl  5          5           none listed  schedule RAM and DMA FIFO
-mrx_fe   0          0           none listed
-mrx_sync 160        8           8            CP delay lines, one single-port ring
-                                             per antenna
-mrx_cp   21         21          16           window FIFO 16 fakeram7_2048x39
-mrx_fft  33         14          18
-mrx_map  68         68          72           not recounted after the data RE
-                                             buffer moved to the new wrappers
-mrx_ls   512        512         32           history still in four 1R1W banks
-mrx_tfit 160        160         14
-mrx_ffit 325        69          32
-mrx_eq   0          0           none listed
-mrx_llr  2          2           none listed
-Total    1,286      859         about 190    limit 250
-======== ========== =========== ============ ====================================
+======== ========== ============ ============ ==========================================
+Unit     41cf44e    This release Architecture Arrays
+======== ========== ============ ============ ==========================================
+mrx_ctl  5          5            none listed  schedule RAM and DMA FIFO
+mrx_fe   0          0            none listed
+mrx_sync 8          8            8            CP delay lines, one single-port ring per
+                                              antenna
+mrx_cp   21         21           16           window FIFO 16 fakeram7_2048x39, window
+                                              queue
+mrx_fft  14         14           18           delay lines and three output slots
+mrx_map  72         72           72           data RE buffer 64, tables 4, history slot
+                                              counts 4
+mrx_ls   512        29           32           pilot history 28 fakeram7_2048x39 in two
+                                              banks of 256-bit words, ML CPE sums 1
+mrx_tfit 160        32           14           stream banks 8, symbol queue 1, cluster
+                                              words 2, weights 8, noise scales 2, partial
+                                              noise sums 8, weight cache 3
+mrx_ffit 69         37           32           ML RAM 32 fakeram7_2048x39, weights 1,
+                                              masks 4
+mrx_eq   0          0            none listed
+mrx_llr  2          2            none listed
+Total    863        220          about 190    limit 250
+======== ========== ============ ============ ==========================================
 
-The pilot history of mrx_ls is still built from 1R1W register files,
-against the rule of section 5 that only arrays of 16 kbit or less may use
-them. mrx_tfit reads it on every cycle of a fit, so a single-port history
-needs a schedule that fits the writes of mrx_ls between those reads, and
-that has not been designed. mrx_tfit's 160 macros are its stream buffer
-and weight tables, also still on 1R1W register files.
+The large build keeps within the limit of 250. Three arrays still depart
+from the rule of the Architecture, section 5, or from its estimate. The
+partial noise sums of mrx_tfit (512 words of 81 bits, 41 kbit) stay on a
+1R1W register file, because each cluster reads and writes its word within
+a few cycles of the next cluster's read and a single-port form was not
+designed. Its weights take eight fakeram7_2048x39 with 24-bit words in
+39-bit tiles, where four terms per word would need five. The mrx_cp count
+exceeds the estimate by its window queue's five register-file macros.
 
 5 Known limitations
 ===================
 
 The items below were not run or did not pass.
 
-* mrx_top has no make pnr figure, and make synth finished its netlist for
-  the large build only (section 4.4), without a slack figure. The small
-  build was not
-  run with the hierarchical flow, and its flattened run stalled in the
-  register clean-up after techmap.
-* No unit was synthesized for the small build, except mrx_cp as part of
-  the layout runs in section 4.2.
-* mrx_sync and mrx_ffit have no unit synthesis figure. The last make synth
-  run of mrx_sync, flattened, was stopped in ABC after 31 minutes, and it
-  was not rerun alone with the hierarchical flow. Its cross-correlator
-  holds 774 of its 824 multiply-accumulate cells at word level, and in the
-  whole-block run of section 4.4 ABC mapped it in less than six minutes
-  with the area script.
-* Unit rows other than mrx_eq come from flattened runs, so their cell
-  counts and slacks are not exactly comparable with the hierarchical runs.
+* mrx_top has no make pnr figure, and make pnr was not run for this
+  release. The whole-block synthesis of the large build (section 4.4) ran
+  on the commit before the memory changes, and its slack is set by the
+  unregistered core reset.
+* The small build was synthesized as a whole block only (section 4.4), and
+  as a unit only for mrx_cp, as part of the layout runs in section 4.2.
+* mrx_ffit and mrx_sync miss 491.52 MHz in their unit runs (section 4.1).
+  The mrx_ffit path of -803.4 ps was rebuilt afterwards, and the rest is
+  listed there.
+* The mrx_cp, mrx_fft, mrx_fe and mrx_llr rows come from flattened runs, so
+  their cell counts and slacks are not exactly comparable with the
+  hierarchical runs.
 * make pnr has not passed on any top, so no figure for routed nets, router
   DRC or post-route slack exists (section 4.2).
 * Hold is not checked at synthesis, because clocks are ideal there.

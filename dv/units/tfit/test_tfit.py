@@ -708,7 +708,7 @@ async def queue_deep(dut):
     async def watch_level():
         while True:
             await FallingEdge(dut.clk)
-            peak[0] = max(peak[0], int(dut.sts.value) >> 72 & 0x1FF)
+            peak[0] = max(peak[0], int(dut.sts_queue_level.value))
 
     async def release():
         while len(harness.arrivals) < len(symbols):
@@ -722,7 +722,7 @@ async def queue_deep(dut):
     await run_scenario(dut, symbols, [1], pattern=pattern, lb_max=2, la_max=0, hold_cycles=10 ** 7,
                        spacing=1, bound=400000, harness=harness, seed=23)
     watcher.cancel()
-    overflow = int(dut.sts.value) >> 64 & 1
+    overflow = int(dut.sts_queue_overflow.value)
     assert not overflow, "symbol queue overflow flagged"
     assert peak[0] >= 248, f"the symbol queue held at most {peak[0]} entries"
 

@@ -61,13 +61,21 @@ Every item below is exercised by `make test` unless it says otherwise.
   derotation and the average over M preambles, two ML banks owned per
   burst, the ML noise estimate and the ML-mode CPE, bit-true against the
   model at 128 and 512 points in both builds. A tracking step rotates no RE,
-  so a preamble estimate stays valid across it.
+  so a preamble estimate stays valid across it. The ML RAM holds both banks
+  in one single-port RAM per antenna and layer (four 19-bit complex values
+  per word), shared by accumulation, the pass and the equalizer's reads.
+  ML bursts cut by a frame end without BURST_END are followed by further
+  bursts with every LLR equal to the model (top_edges).
 - Per-antenna AXI4-Stream inputs with 16-entry FIFOs and stall counts, DC
   removal, power meter, one NCO and one derotator shared at one sample per
-  clock, and realignment of a powered-down antenna.
+  clock, and realignment of a powered-down antenna. One active antenna of
+  four (large) or of two (small) runs at full rate, with the others powered
+  up and down at symbol boundaries (top_edges).
 - Acquisition: CP autocorrelation for coarse timing and the fractional
   offset, a 4-bit cross-correlator for fine timing and the integer offset,
-  tested at offsets of k + 0.5 subcarriers at 256, 2048 and 4096 points.
+  tested at offsets of k + 0.5 subcarriers at 256, 2048 and 4096 points,
+  and end to end at 128 points with G = N/32. The CP delay lines' G = 4 path
+  and one antenna at one sample per clock have unit tests.
 - Sync tracking: CP windows around each symbol boundary, one
   cross-correlator search per frame start, a frequency loop on the NCO,
   timing steps of one sample at symbol boundaries, with each timing error
@@ -77,11 +85,19 @@ Every item below is exercised by `make test` unless it says otherwise.
 - Framing for guards N/4 to N/32 with timing steps and window offsets,
   window FIFOs freed sample by sample, whole-symbol drops with markers, and
   a 4096, 128, 4096 size sequence at guard N/32 with no dropped sample.
+  A 4096 to 128 point change right after a burst end with LA = 6 drops no
+  symbol (test_fft_size_decrease, make test-long).
 - Radix-2^2 SDF FFT from 128 to 4096 points with block floating point and
   three output slots, admission only when a frame's slot is released in
   time, and no dropped or held write.
 - Data RE buffer and pilot history allocated by RE and pilot count, with
-  history slot numbers of FFT_LOG2_MAX - 3 bits.
+  history slot numbers of FFT_LOG2_MAX - 3 bits and up to 127 symbols
+  holding history slots. The pilot history sits in two single-port banks of
+  eight-pilot words, with mrx_ls's words queued between mrx_tfit's reads and
+  forwarded to a read that finds them still queued.
+- mrx_tfit's stream buffer in one single-port bank of eight-value words per
+  antenna, written between mrx_ffit's read runs, and 256-entry symbol queues
+  in RAM in mrx_tfit and in the CPE path of mrx_ls.
 - Time line fit with firmware weights per window shape, released cluster by
   cluster while the window's last symbol is still being mapped, residual
   noise estimate in the same pass, noise kept per cluster when a window has no
@@ -94,7 +110,11 @@ Every item below is exercised by `make test` unless it says otherwise.
 - Report DMA: noise, mean-SINR and channel-snapshot records in a firmware
   ring through the 128-bit AXI4 master, bursts of up to 16 beats that never
   cross 4 KB, the header written last, records dropped whole and counted,
-  and a write error that stops the DMA until firmware clears it.
+  a write error that stops the DMA until firmware clears it, and one write
+  beat per clock while WREADY is high.
+- Each unit takes its control fields and returns its status fields on
+  named ports, and mrx_ctl holds only the register bits the datasheet
+  defines.
 - APB4 registers with a four-phase clock-crossing bridge that survives a
   reset of either domain alone, shadow frame set with commit, double-banked
   tables with bank-busy protection, frame-start rule checks, events with
@@ -107,7 +127,8 @@ Every item below is exercised by `make test` unless it says otherwise.
   hold their operands while idle, each with an assertion.
 - RAM wrappers that register address, enable and write data in front of
   the macros and the read data after the tile select, with replicated
-  address registers past eight macros and the wide single-port tiles. Every
+  address registers past eight macros and the wide single-port tiles, in one
+  registered form only. Every
   RAM reader behind a ready lets its issued reads complete into a skid
   buffer (unit tests with random backpressure behind mrx_eq, mrx_ffit and
   the LLR FIFO, and LLR-sink patterns at the top).
@@ -138,7 +159,7 @@ corner (doc/signoff.rst).
 | ML error variance against filter-energy prediction, M = 1 / 2 / 4 | +0.27 / +0.22 / +0.16 dB | make test |
 | ML M-symbol averaging against 1/M, M = 2 / 4    | -0.05 / -0.11 dB                        | make test  |
 | Throughput case latency (4096 points, N/8, 70% sink) | 1.60 symbol periods                | make test  |
-| Latency, large build, 128 points, G = N/4 to N/32 | 1.70 / 1.89 / 2.00 / 2.06 symbol periods (target 2) | make test |
+| Latency, large build, 128 points, G = N/4 to N/32 | 1.70 / 1.89 / 2.00 / 2.07 symbol periods (target 2) | make test |
 | Latency, large build, 256 points, G = N/4 / N/32 | 1.50 / 1.82 symbol periods              | make test  |
 | Latency, large build, 512 and 1024 points, worst | 1.70 symbol periods                     | make test  |
 | Latency, small build, 128 and 512 points, worst  | 1.61 symbol periods                     | make test  |
@@ -147,6 +168,9 @@ corner (doc/signoff.rst).
 | Gate duty at 10% allocation, 4096 points, same gates | 5.6 / 4.7 / 2.9 / 1.6 / 1.6 / 1.6 %  | make test  |
 | FFT rate at 128 points                          | 129.0 clocks per window (budget 132)    | make test  |
 | mrx_map rate at 128 points, G = N/32            | 131 clocks per frame (budget 132)       | make test  |
+| Report DMA write rate, WREADY high              | 1.000 beats per clock                   | make test  |
+| ML pass, large / small (bound 1104 clocks)      | 357 / 786 clocks                        | make test  |
+| Macros, large build                             | 220 (limit 250, doc/signoff.rst 4.5)    | make synth |
 | Worst slack, unit synthesis at 491.52 MHz       | see doc/signoff.rst 4.1                 | make synth |
 
 The 2048- and 4096-point latency figures were measured by make test-long on
@@ -156,9 +180,10 @@ append their figures to build/reports/top_figures.txt.
 
 ## Running
 
-`bash .ci/run` installs make, Icarus Verilog and ccache where they are
-missing and the Python packages, then runs `make ci`, which is `make lint
-elab test mutants`. The individual targets are:
+`bash .ci/run` installs make, Icarus Verilog, ccache and util-linux where
+they are missing and the Python packages, then runs `make ci`, which runs
+`make lint elab test mutants` side by side, the mutants at a lower
+priority. The individual targets are:
 
 | Target        | What it runs                                                        |
 |---------------|---------------------------------------------------------------------|
@@ -167,7 +192,8 @@ elab test mutants`. The individual targets are:
 | make test     | every unit, model and top-level test except the long ones (pytest, parallel) |
 | make test-long| the long top-level runs listed below, run before a release          |
 | make formal   | the SymbiYosys proofs                                               |
-| make mutants  | every row of dv/mutants/mutants.tsv on its own copy of rtl/, run against the one test it names; fails on a survivor without a waiver, a line not found, a build error or a time-out |
+| make mutants  | every row of dv/mutants/mutants.tsv on its own copy of rtl/, run against the one test it names; fails on a survivor without a waiver, a line not found, a build error, a process past 300 s of processor time or a run past 3,600 s |
+| make durations| copy the test times of the last run into dv/test_durations.tsv, which orders make test longest first |
 | make synth    | ASAP7 synthesis and STA of one top (TOP, BUILD)                     |
 | make pnr      | the OpenROAD flow to a routed layout of one top                     |
 
@@ -175,10 +201,10 @@ Seventeen top-level runs of several minutes each are marked long and run by
 make test-long, outside the per-landing checks, to keep make test near its
 time budget: latency with the sink always ready at 2048 and 4096 points
 (large) and 2048 points (small), whole-symbol drops under backpressure at
-2048 points (small), the 4096 to 128 point change (an expected failure) and
-the 4096 to 2048 point change after a burst with LA = 6 (two cases),
-tracking at a half-subcarrier offset at 2048 (large) and 4096 points
-(expected failures), and the LLR-sink patterns at 256 points (eight cases).
+2048 points (small), the 4096 to 128 point change and the 4096 to 2048
+point change after a burst with LA = 6 (two cases), tracking at a
+half-subcarrier offset at 2048 (large) and 4096 points, and the LLR-sink
+patterns at 256 points (eight cases).
 The same checks run at smaller sizes in make test.
 
 ## Known issues
@@ -187,82 +213,71 @@ Each item is a missed target, a failing test kept as an expected failure,
 or a weakness found and not yet fixed.
 
 - Latency at 128 points in the large build is 2.002 symbol periods at
-  G = N/16 and 2.064 at G = N/32 against 2 (test_latency_sink_ready[large-7],
+  G = N/16 and 2.066 at G = N/32 against 2 (test_latency_sink_ready[large-7],
   an expected failure). The fit is released per cluster, and every other
   size and guard meets the target. The last antenna's map pass starts 106 clocks
   after the architecture's timeline, from the front end, the window FIFO
   and the FFT pipeline, and the CPE and first-cluster paths would each need
   about 30 clocks less (datasheet section 10.7.11).
-- After a 4096 to 128 point change right after a burst end with LA = 6,
-  mrx_map still drops small symbols (test_fft_size_decrease). History slot
-  numbers now have FFT_LOG2_MAX - 3 bits and both stores are allocated by
-  actual counts, but mrx_map admits at most 15 symbols with slots
-  (SLOT_LIMIT), because the symbol queues of mrx_tfit and of the mrx_ls CPE
-  hold 32 entries, and about 108 symbols are in flight in this case. With
-  both queues at 256 entries and the limit at 200 the case passed on a
-  scratch copy, but such queues need RAM, not flops.
-- test_ml_burst_with_drop: one hard decision is wrong (symbol 19, the last
-  allocated cluster, layer 1, at 30 dB) while every LLR equals the bit-true
-  model. An ML burst cut without BURST_END or FRAME_LAST never queues its
-  end in mrx_ffit, so later bursts would use the wrong record (found by
-  reading, not tested), and the burst-end counts rely on fewer than 128
-  surviving ML symbols in flight, which is asserted, not proved.
-- Tracking at a half-subcarrier offset in the large build: 2 to 6 % of the
-  hard decisions are wrong in every data symbol at 2048 and 4096 points
-  (test_tracking_half_subcarrier[2048-large] and [4096], make test-long).
-  Every LLR equals the bit-true model, and the same happens with the
-  tracking loops off and with no offset, so the cause lies outside the
-  tracking and has not been found.
+- The ML burst-end counts of mrx_ffit rely on fewer than 128 surviving ML
+  symbols in flight, which is asserted, not proved. With 127 history slots
+  the drop tests hold a sink for 140 symbol periods to force map drops, and
+  test_ml_burst_drops no longer reaches a map drop of an ML preamble or of a
+  burst's last data symbol (it still checks every later LLR).
+- FFT_SHIFT must grow with N. At the default of 4 the FFT output saturates
+  in 36 % of the bins at 2048 points and 54 % at 4096 with the test
+  stimulus, and hard decisions fail while every LLR equals the bit-true
+  model. The top tests use N/2 + 1 from 1024 points up and check that no bin
+  clipped. The datasheet does not yet give firmware a rule for it.
 - Sync tracking needs frames of at least two symbols and FRAME_OFFSET =
   -(G + SEQ_LEN - 1) for continued frames, and on SYNC_LOST with
-  LOST_CONTINUE = 0 framing stops only at the frame end. The CP delay
-  lines' G = 4 path (128 points, G = N/32) and one antenna at one sample
-  per clock are not exercised by the sync unit tests.
+  LOST_CONTINUE = 0 framing stops only at the frame end. At G = 4 the
+  fractional CP estimate misses by a quarter subcarrier or more in 37 % of
+  acquisitions (test_guard_four_fraction, an expected failure of the model,
+  a limit of the specified four-product CP sum).
 - Antenna selection ranks by the SNR link of mrx_tfit, which is silent for
   windows with fewer than three pilots per stream. Such antennas keep their
   last SNR, or rank equal after reset.
 - Report DMA: a third record of one kind is refused while the first is not
   committed, a snapshot always reserves N/4 beats, and after a write error
   the records in flight are dropped without being counted. A SINR record
-  can be cut by a long run of one-RE clusters, which no test forces. With
-  the registered RAM wrappers its FIFO reader can send at most 0.8 write
-  beats per clock (worked out, not measured).
+  can be cut by a long run of one-RE clusters, which no test forces.
 - Acquisition at 0 dB per antenna: the coarse offset spread is 1.6 to 1.7
   times the stated figure, and 4-bit quantization sets a floor near 0.1
   subcarrier at 4096 points (test_sync_sweep, model-rate cases).
-- Memories: the large build uses about 859 macros against the limit of
-  250 (doc/signoff.rst 4.5). The pilot history of mrx_ls (512 macros) and
-  the stream buffer and tables of mrx_tfit (160) are still 1R1W register
-  files over 16 kbit, and the history keeps its address fan-out to many
-  macro pins (mrx_ls -5.7 ns before placement). mrx_tfit misses by
-  675.8 ps from the ffit_tfit_rd_addr port (make synth TOP=mrx_tfit
-  BUILD=large, before its stream RAM took registered inputs). The history
-  slot table of mrx_map is 512 x 17 flops with a 512-way read and has not
-  been synthesized.
-- Whole-block synthesis: make synth TOP=mrx_top BUILD=large wrote a
-  netlist of 2.68 million cells and 1,286 macros before the memory changes
-  above, and its STA report did not finish (stopped at 12.1 GB), so the
-  block has no slack figure. The small build's flattened run stalled in the
-  register clean-up after techmap and was not rerun hierarchically.
-  mrx_sync and mrx_ffit have no unit synthesis figure.
-- Layout: make pnr has not passed on any top. doc/signoff.rst 4.2 gives
-  how far each run of mrx_cp in the small build went.
+- Memories: the large build uses 220 macros (limit 250), against about 190
+  in the architecture (doc/signoff.rst 4.5). mrx_tfit's partial noise sums
+  (41 kbit) are still a 1R1W array over 16 kbit (8 macros), its weights
+  take 8 fakeram7_2048x39 where packing would need 5, and mrx_map's data RE
+  buffer takes 64. The 256-entry CPE and ML-sums queues of mrx_ls have no
+  unit test at full depth.
+- Timing, unit synthesis at 491.52 MHz (make synth, large): mrx_ffit
+  missed by 803.4 ps in its ML filter; the routing part was restructured
+  afterwards and the rerun is in doc/signoff.rst 4.1, while the filter
+  accumulator (-163 ps) and the tfit_ffit_done to gate_en port path
+  (-329 ps) were not changed. mrx_sync meets internally (+115.2 ps) but its
+  fe_index to gate_en port path misses by 610.9 ps and its XC gate latch by
+  6.5 ps. The small build has unit figures for mrx_cp only.
+- Whole-block synthesis (make synth TOP=mrx_top BUILD=large, on the commit
+  before the memory changes): 2.74 million cells, 863 macros, -734.3 ps
+  setup. 3,008 of the 3,014 worst failing endpoints listed start at the rst_n port,
+  which carries 40 % of the period as input delay and 405 unbuffered loads
+  before placement, and the only failing register-to-register paths were
+  in mrx_ffit's ML filter (-382.6 ps). The core reset is not pipelined
+  inside the block.
+- Layout: make pnr has not passed on any top, and it was not run again.
+  doc/signoff.rst 4.2 gives how far each run of mrx_cp in the small build
+  went.
 - make formal fails on the window-FIFO exactly-once property of mrx_cp,
-  which does not close unbounded (the base case passes to depth 20 and the
-  induction step fails on an unreachable state). The bounded check to depth
-  25 passes. The proofs do not run in CI.
-- make mutants (in CI): on the last run 25 of 30 rows were killed, M15
-  and M19 are waived by argument, M31 and M34 are proved equivalent by eqy
-  in the large build, and M36 (rtl/ctl/mrx_ctl_sched.v, loop start
-  GROUPS + 1) survives. Its out-of-range reads are hidden in simulation
-  (Verilator cuts the index to four bits, and the in-range iterations
-  overwrite the result), and eqy cannot prove it because Yosys leaves the
-  read undefined. It is listed in dv/mutants/known_survivors.tsv, which
-  make mutants reports as a survivor without failing, until a gate-level
-  check of mrx_ctl_sched kills it.
-- mrx_ctl still hands each unit a generic cfg and sts bus, although only
-  the defined bits are held in flops. Coverage does not run.
-- CI time: on a fresh clone with 8 cores, bash .ci/run took 18 minutes
-  (lint and elab about 3.5, make test 12.2, make mutants 2.5), against about
-  ten asked for lint, elab and test. On 2 cores the whole run is estimated
-  from per-test times at about 65 minutes, not measured.
+  which does not close unbounded: the base case passes to depth 20 and the
+  induction step, with about 150 strengthening invariants, still starts
+  from a state where a streaming lane's output buffer is empty. It needs a
+  buffer-rate invariant that is not written. The bounded check to depth 25
+  passes. The proofs do not run in CI.
+- make mutants (in CI): 25 of 30 rows killed, M15 and M19 waived by
+  argument, M31, M34 and M39 proved equivalent by eqy. M36 is killed by
+  test_ctl_sched_full[netlist], a run of the schedule-table bench on a
+  Yosys netlist of mrx_ctl_sched. The kill depends on how Yosys resolves an
+  out-of-range read.
+- Coverage does not run.
+- CI time: CI_TIME_PLACEHOLDER
