@@ -505,8 +505,8 @@ waived or proved equivalent, none unresolved, 416 s), every model was built
 had ended and 29 of the top-level cases had run. The only failing cocotb
 tests were the expected ones (the understated-peak probe, whose pytest
 entry expects its failure, and test_latency_sink_ready[large-7], xfail).
-The times in dv/test_durations.tsv come from the result files of the
-earlier run measured in the README, not yet from make durations.
+The times in dv/test_durations.tsv were written by make durations after a
+complete run of bash .ci/run on a fresh clone.
 
 The items below stand as known issues until they are closed.
 
