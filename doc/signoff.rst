@@ -191,7 +191,7 @@ mrx_fft  83000    12175     12732  31         23028    142.4     465.3
 mrx_map  42093    5504      5912   72         231438   296.8     534.6
 mrx_ls   127999   16582     15908  28         94835    292.4     515.8
 mrx_tfit 357008   46266     39046  32         62799    40.4      407.1
-mrx_ffit 628248   77110     47139  37         113175   -803.4    -803.4
+mrx_ffit 587169   72335     47043  37         113175   -258.0    254.3
 mrx_eq   240948   32302     20966  0          0        176.5     250.9
 mrx_llr  87241    11859     12299  2          562      274.8     701.1
 ======== ======== ========= ====== ========== ======== ========= ========
@@ -220,7 +220,8 @@ mrx_ls   setup    rst_n (port)                         gate_en (port)
 mrx_ls   internal a register of u_cpe                  a register of u_cpe
 mrx_tfit setup    u_sched.tail_reg                     gate_en (port)
 mrx_tfit internal u_datapath.tag_reg                   u_lanes.lane_center_i_reg
-mrx_ffit setup    u_ml.u_pass.u_filter.p3 stage        u_ml.u_pass.u_filter.p4_sum registers
+mrx_ffit setup    tfit_ffit_done[11] (port)            gate_en (port)
+mrx_ffit internal u_emit/p1_position_reg[3]           u_emit/p2_slope_reg[404]
 mrx_eq   setup    rst_n (port)                         gate_en (port)
 mrx_eq   internal u_gram/phase_reg                     u_gram/g_two_layers.g_minor[1].q_iq_r2[31]
 mrx_llr  setup    rst_n (port)                         gate_en (port)
@@ -247,7 +248,7 @@ ffit_tfit_rd_addr port now drives four wrapper input registers instead of
 128 macro pins, where it had missed by 675.8 ps. The worst setup path is
 the combinational gate enable from the queue tail.
 
-mrx_ffit was run on commit 9a558d4, its first synthesis. It misses in
+mrx_ffit was first run on commit 9a558d4. That run missed in
 three places, 332 endpoints in all (TNS -163,791 ps). The projection
 routing of the ML filter, a chain of ten terms from the p3 to the p4_sum
 registers, misses by 803.4 ps and was rebuilt afterwards as one AND-OR
@@ -255,7 +256,12 @@ selection per lane and one add. The filter accumulator (restart selection,
 32-bit add and 8:1 selection) misses by 163 ps and one product register by
 4.7 ps, and the path from the tfit_ffit_done port through the issue logic
 to gate_en by 329 ps. The same run failed the writable-array check on a
-4,224-bit line of the pass, now one vector. FFIT_RERUN_PLACEHOLDER
+4,224-bit line of the pass, now one vector. The row above is the rerun on
+257a36c after both changes, with the registered RAM wrappers and the named
+ports: it passes the writable-array check, every register-to-register path
+meets (+254.3 ps), and only the combinational path from the tfit_ffit_done
+port through the issue logic to the gate enable misses (-258.0 ps). It took
+41 minutes and 3.0 GB.
 
 mrx_sync was run with the cross-correlator's history still an array, and
 that run failed the writable-array check on it (8,192 bits), which was
@@ -456,9 +462,9 @@ The items below were not run or did not pass.
   unregistered core reset.
 * The small build was synthesized as a whole block only (section 4.4), and
   as a unit only for mrx_cp, as part of the layout runs in section 4.2.
-* mrx_ffit and mrx_sync miss 491.52 MHz in their unit runs (section 4.1).
-  The mrx_ffit path of -803.4 ps was rebuilt afterwards, and the rest is
-  listed there.
+* mrx_ffit and mrx_sync miss 491.52 MHz in their unit runs on
+  input-to-gate-enable port paths (-258.0 and -610.9 ps, section 4.1).
+  Their register-to-register paths meet.
 * The mrx_cp, mrx_fft, mrx_fe and mrx_llr rows come from flattened runs, so
   their cell counts and slacks are not exactly comparable with the
   hierarchical runs.

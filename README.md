@@ -251,13 +251,13 @@ or a weakness found and not yet fixed.
   take 8 fakeram7_2048x39 where packing would need 5, and mrx_map's data RE
   buffer takes 64. The 256-entry CPE and ML-sums queues of mrx_ls have no
   unit test at full depth.
-- Timing, unit synthesis at 491.52 MHz (make synth, large): mrx_ffit
-  missed by 803.4 ps in its ML filter; the routing part was restructured
-  afterwards and the rerun is in doc/signoff.rst 4.1, while the filter
-  accumulator (-163 ps) and the tfit_ffit_done to gate_en port path
-  (-329 ps) were not changed. mrx_sync meets internally (+115.2 ps) but its
-  fe_index to gate_en port path misses by 610.9 ps and its XC gate latch by
-  6.5 ps. The small build has unit figures for mrx_cp only.
+- Timing, unit synthesis at 491.52 MHz (make synth, large): every
+  register-to-register path meets, but two input-to-gate-enable port paths
+  miss. In mrx_ffit the tfit_ffit_done port reaches gate_en through the
+  issue logic (-258.0 ps), and in mrx_sync fe_index reaches gate_en[1]
+  through the cross-correlator's window test (-610.9 ps, and -6.5 ps at its
+  gate latch). Registering either decision would close them and has not
+  been done. The small build has unit figures for mrx_cp only.
 - Whole-block synthesis (make synth TOP=mrx_top BUILD=large, on the commit
   before the memory changes): 2.74 million cells, 863 macros, -734.3 ps
   setup. 3,008 of the 3,014 worst failing endpoints listed start at the rst_n port,
