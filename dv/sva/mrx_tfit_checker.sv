@@ -156,6 +156,112 @@ bind mrx_tfit mrx_tfit_checker u_tfit_checker (
 );
 
 // ============================================================================
+// History slot release
+// ============================================================================
+// Every symbol that arrives with a history slot is recorded with the slot of
+// each antenna, and each tfit_hist_free releases the oldest recorded symbol.
+// A slot counts as live again from its next notice.
+
+module mrx_tfit_hist_checker #(
+    parameter integer NUM_ANT = 4,
+    parameter integer SLOT_W  = 9
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   ls_tfit_valid,
+    input logic                   ls_tfit_open,
+    input logic [`MRX_DESC_W-1:0] ls_tfit_desc,
+    input logic [            1:0] ls_tfit_ant,
+    input logic [     SLOT_W-1:0] ls_tfit_slot,
+    input logic                   hist_rd_en,
+    input logic [            1:0] hist_rd_ant,
+    input logic [     SLOT_W-1:0] hist_rd_slot,
+    input logic                   tfit_hist_free
+);
+
+  // Kept for four antennas, so the 2-bit antenna fields index them directly
+  localparam integer SLOTS = 1 << SLOT_W;
+
+  logic [4*SLOT_W-1:0] symbol_slots[0:255];
+  logic [         3:0] symbol_ants [0:255];
+  logic [   SLOTS-1:0] released    [0:3];
+  logic [         7:0] arrival_index;
+  logic [         7:0] release_index;
+  logic [        15:0] last_id;
+  logic                any_notice;
+
+  wire        notice = ls_tfit_valid | ls_tfit_open;
+  wire [15:0] notice_id = {ls_tfit_desc[`MRX_DESC_FRAME], ls_tfit_desc[`MRX_DESC_SYMBOL]};
+  wire        notice_new = notice & (!any_notice | (notice_id != last_id));
+  wire        notice_slot = notice & !ls_tfit_desc[`MRX_DESC_DROP];
+  wire [ 7:0] notice_index = notice_new ? arrival_index : arrival_index - 8'd1;
+
+  // Slot released by a pulse in this very cycle
+  wire [4*SLOT_W-1:0] freeing_slots = symbol_slots[release_index];
+  wire [SLOT_W-1:0] freeing_slot = freeing_slots[hist_rd_ant*SLOT_W+:SLOT_W];
+  wire freeing_now = tfit_hist_free & symbol_ants[release_index][hist_rd_ant] &
+      (freeing_slot == hist_rd_slot);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrival_index <= 8'd0;
+      release_index <= 8'd0;
+      last_id       <= 16'd0;
+      any_notice    <= 1'b0;
+      for (int ant = 0; ant < 4; ant++) released[ant] <= '0;
+    end else begin
+      if (notice) begin
+        last_id    <= notice_id;
+        any_notice <= 1'b1;
+      end
+
+      // release of the oldest symbol
+      if (tfit_hist_free) begin
+        for (int ant = 0; ant < NUM_ANT; ant++) begin
+          if (symbol_ants[release_index][ant])
+            released[ant][freeing_slots[ant*SLOT_W+:SLOT_W]] <= 1'b1;
+        end
+        release_index <= release_index + 8'd1;
+      end
+
+      // arrivals and later antenna frames of the newest symbol
+      if (notice_slot) begin
+        if (notice_new) begin
+          symbol_ants[notice_index] <= 4'd1 << ls_tfit_ant;
+          arrival_index             <= arrival_index + 8'd1;
+        end else begin
+          symbol_ants[notice_index][ls_tfit_ant] <= 1'b1;
+        end
+        symbol_slots[notice_index][ls_tfit_ant*SLOT_W+:SLOT_W] <= ls_tfit_slot;
+        released[ls_tfit_ant][ls_tfit_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // No history read of a slot after its release
+  a_read_live_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hist_rd_en |-> !released[hist_rd_ant][hist_rd_slot] && !freeing_now);
+endmodule
+
+bind mrx_tfit mrx_tfit_hist_checker #(
+    .NUM_ANT(NUM_ANT),
+    .SLOT_W (SLOT_W)
+) u_hist_checker (
+    .clk           (gated_clk),
+    .rst_n         (rst_n),
+    .ls_tfit_valid (ls_tfit_valid),
+    .ls_tfit_open  (ls_tfit_open),
+    .ls_tfit_desc  (ls_tfit_desc),
+    .ls_tfit_ant   (ls_tfit_ant),
+    .ls_tfit_slot  (ls_tfit_slot),
+    .hist_rd_en    (tfit_hist_rd_en),
+    .hist_rd_ant   (tfit_hist_rd_ant),
+    .hist_rd_slot  (tfit_hist_rd_slot),
+    .tfit_hist_free(tfit_hist_free)
+);
+
+// ============================================================================
 // Operand isolation of the time-fit multipliers
 // ============================================================================
 // Each assertion covers the multipliers of one stage: their operands change

@@ -508,6 +508,11 @@ module mrx_tfit_sched #(
       (!job_present | load_done_reg) &
       (cut_valid_reg | (job_offset > {5'd0, reference_lb}));
 
+  // A cut at the newest entry is dropped when that entry retires in the same
+  // cycle. Kept, it would outlive its entry and retire the new segment's
+  // symbols while their windows still read them.
+  wire cut_retiring = retire & (head_reg == last_seq);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cut_valid_reg <= 1'b0;
@@ -515,10 +520,10 @@ module mrx_tfit_sched #(
     end else if (job_advance & job_seg) begin
       cut_valid_reg <= 1'b1;
       cut_seq_reg   <= job_reg;
-    end else if (cut_behind) begin
+    end else if (cut_behind & !cut_retiring) begin
       cut_valid_reg <= 1'b1;
       cut_seq_reg   <= last_seq;
-    end else if (retire && (head_reg == cut_seq_reg)) begin
+    end else if (retire && ((head_reg == cut_seq_reg) || cut_behind)) begin
       cut_valid_reg <= 1'b0;
     end
   end
