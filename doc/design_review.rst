@@ -231,7 +231,7 @@ VF-21  Hard decisions failed in 2 to 6 % of     data         None in the design.
        every LLR equalled the bit-true model,                1024 points up and check that no bin
        because FFT_SHIFT = 4 saturates a third               clipped
        to a half of the FFT output bins
-VF-22  A segment cut recorded at the newest   data         The cut is not recorded when its entry   tfit_hist:short_bursts (random
+VF-22  A segment cut recorded at the newest     data         The cut is not recorded when its entry   tfit_hist:short_bursts (random
        queue entry in the cycle that entry      corruption   retires in the same cycle, and a stale   history read holds); checker
        retired outlived it, so the new                       cut is cleared                           mrx_tfit_hist_checker
        segment's symbols retired, and freed                                                           (a_read_live_slot)
