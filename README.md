@@ -34,6 +34,7 @@ equalization to 8-bit LLRs. Two builds come from one RTL:
 | dv/units/        | unit tests (cocotb on Verilator) with NumPy reference models   |
 | dv/top/          | top-level environment and tests                                |
 | dv/model/        | transmitter, channel, floating-point, bit-true and firmware models |
+| dv/ref/          | floating-point reference receiver, compared stage by stage with the bit-true chain |
 | dv/sva/          | bound SystemVerilog checkers                                   |
 | dv/formal/       | SymbiYosys proofs                                              |
 | dv/mutants/      | the table of deliberate one-line test faults                   |
