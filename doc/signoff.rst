@@ -221,7 +221,7 @@ mrx_ls   internal a register of u_cpe                  a register of u_cpe
 mrx_tfit setup    u_sched.tail_reg                     gate_en (port)
 mrx_tfit internal u_datapath.tag_reg                   u_lanes.lane_center_i_reg
 mrx_ffit setup    tfit_ffit_done[11] (port)            gate_en (port)
-mrx_ffit internal u_emit/p1_position_reg[3]           u_emit/p2_slope_reg[404]
+mrx_ffit internal u_emit/p1_position_reg[3]            u_emit/p2_slope_reg[404]
 mrx_eq   setup    rst_n (port)                         gate_en (port)
 mrx_eq   internal u_gram/phase_reg                     u_gram/g_two_layers.g_minor[1].q_iq_r2[31]
 mrx_llr  setup    rst_n (port)                         gate_en (port)
@@ -356,7 +356,8 @@ large 63ce111 hierarchical, area script  102 min 6.8 GB  netlist and database wr
                                                          report stopped at its start
 large 41cf44e hierarchical, area script  103 min 12.5 GB netlist and STA report written,
                                                          writable-array check failed
-SMALL_ROW_PLACEHOLDER
+small 257a36c hierarchical, area script  65 min  8.6 GB  netlist and STA report written,
+                                                         writable-array check passed
 ===== ======= ========================== ======= ======= =====================================
 
 The large run on 41cf44e predates the memory and port changes of this
@@ -385,7 +386,17 @@ Internal setup slack (ps)   -382.6 (ML filter of mrx_ffit, p3 to p4
 Total negative slack (ps)   -4,630,768
 =========================== ==========================================
 
-The cells per unit were mrx_ffit 850,359, mrx_tfit 435,505, mrx_sync
+The small build ran on 257a36c, with every memory and port change of this
+release except the later fixes of mrx_tfit's scheduler and the common
+wrapper parameter. At 245.76 MHz it meets timing before placement: setup
+slack +254.0 ps (rst_n port to s_axis_ant_tready[0]), internal +2,135.2
+ps (from the tracking state of mrx_sync into the cross-correlator), latches
+0.0 ps (borrowing), with 1,869,901 standard cells (237,215 um2), 174,544
+flops and latches, and 92 macros (210,887 um2). Its macros per unit are
+mrx_tfit 24, mrx_map 17, mrx_ffit 13, mrx_cp 11, mrx_fft 9, mrx_ls 9,
+mrx_ctl 5 and mrx_sync 4.
+
+In the large run on 41cf44e the cells per unit were mrx_ffit 850,359, mrx_tfit 435,505, mrx_sync
 397,533, mrx_eq 370,394, mrx_ls 184,860, mrx_fft 140,526, mrx_llr
 101,700, mrx_ctl 89,380, mrx_fe 80,953, mrx_map 46,399 and mrx_cp 35,609.
 A second report on the same database listed the failing endpoints with
@@ -460,8 +471,9 @@ The items below were not run or did not pass.
   release. The whole-block synthesis of the large build (section 4.4) ran
   on the commit before the memory changes, and its slack is set by the
   unregistered core reset.
-* The small build was synthesized as a whole block only (section 4.4), and
-  as a unit only for mrx_cp, as part of the layout runs in section 4.2.
+* The small build was synthesized as a whole block (section 4.4, +254.0 ps
+  before placement), and as a unit only for mrx_cp, as part of the layout
+  runs in section 4.2.
 * mrx_ffit and mrx_sync miss 491.52 MHz in their unit runs on
   input-to-gate-enable port paths (-258.0 and -610.9 ps, section 4.1).
   Their register-to-register paths meet.

@@ -454,15 +454,16 @@ test_throughput                        158 s        4096 points, 70 % ready sink
 test_latency_sink_ready[large-10]      155 s        1024 points, four guards
 ====================================== ============ ===============================
 
-Seventeen cases are marked long and run only by make test-long, before a
+Nineteen cases are marked long and run only by make test-long, before a
 release, because each takes several minutes at 2048 or 4096 points or
 repeats a make test case at 256 points: test_latency_sink_ready[large-11],
 [large-12] and [small-11], test_backpressure_drop[small-11-18-14],
 test_fft_size_decrease, test_fft_size_decrease_2048,
 top_size::test_size_decrease_tail,
-top_power::test_tracking_half_subcarrier[2048-large] and [4096], and the
-eight 256-point cases of top_stress::test_sink_pattern. Their checks run in
-make test at smaller sizes.
+top_power::test_tracking_half_subcarrier[2048-large] and [4096], the
+eight 256-point cases of top_stress::test_sink_pattern, and the two
+4096-point cases of dv/ref/test_ref_rx.py. Their checks run in make test at
+smaller sizes.
 
 make ci runs lint, elab, test and mutants side by side. lint.sh and
 elab.sh check each top and build as a job of its own, up to one job per
@@ -496,15 +497,11 @@ kept. About three quarters of the simulated time of make test is spent in
 the top-level cases, and the profile of one case put about 40 % of its time
 in the Python testbench and models and the rest in the model of mrx_top.
 
-This order has not yet been timed to the end on a machine of its own. On a
-machine shared with other jobs (a load of 10 to 27 on 8 cores), bash .ci/run
-with MRX_BUILD_JOBS=2 was stopped after 16 minutes. By then lint and elab
-were clean on every top and build, make mutants had ended (25 killed, five
-waived or proved equivalent, none unresolved, 416 s), every model was built
-(top_large and top_small side by side in 462 s and 446 s), the unit tests
-had ended and 29 of the top-level cases had run. The only failing cocotb
-tests were the expected ones (the understated-peak probe, whose pytest
-entry expects its failure, and test_latency_sink_ready[large-7], xfail).
+On a fresh clone, bash .ci/run took 16 minutes 18 seconds on 8 cores,
+with make test at 15 minutes 56 seconds (371 passed, 4 expected failures),
+while a whole-block synthesis ran on the same machine (a load of about 10).
+Lint and elab were clean on every top and build, and make mutants ended
+with 25 killed, five waived or proved equivalent and none unresolved.
 The times in dv/test_durations.tsv were written by make durations after a
 complete run of bash .ci/run on a fresh clone.
 

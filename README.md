@@ -198,15 +198,16 @@ priority. The individual targets are:
 | make synth    | ASAP7 synthesis and STA of one top (TOP, BUILD)                     |
 | make pnr      | the OpenROAD flow to a routed layout of one top                     |
 
-Seventeen top-level runs of several minutes each are marked long and run by
-make test-long, outside the per-landing checks, to keep make test near its
-time budget: latency with the sink always ready at 2048 and 4096 points
-(large) and 2048 points (small), whole-symbol drops under backpressure at
-2048 points (small), the 4096 to 128 point change and the 4096 to 2048
-point change after a burst with LA = 6 (two cases), tracking at a
-half-subcarrier offset at 2048 (large) and 4096 points, and the LLR-sink
-patterns at 256 points (eight cases).
-The same checks run at smaller sizes in make test.
+Seventeen top-level runs of several minutes each and two model runs at
+4096 points are marked long and run by make test-long, outside the
+per-landing checks, to keep make test near its time budget: latency with
+the sink always ready at 2048 and 4096 points (large) and 2048 points
+(small), whole-symbol drops under backpressure at 2048 points (small), the
+4096 to 128 point change and the 4096 to 2048 point change after a burst
+with LA = 6 (two cases), tracking at a half-subcarrier offset at 2048
+(large) and 4096 points, the LLR-sink patterns at 256 points (eight cases)
+and the stage-by-stage comparison of the bit-true chain with the reference
+receiver at 4096 points (two cases). The same checks run at smaller sizes in make test.
 
 ## Known issues
 
@@ -259,11 +260,12 @@ or a weakness found and not yet fixed.
   through the cross-correlator's window test (-610.9 ps, and -6.5 ps at its
   gate latch). Registering either decision would close them and has not
   been done. The small build has unit figures for mrx_cp only.
-- Whole-block synthesis (make synth TOP=mrx_top BUILD=large, on the commit
-  before the memory changes): 2.74 million cells, 863 macros, -734.3 ps
-  setup. 3,008 of the 3,014 worst failing endpoints listed start at the rst_n port,
-  which carries 40 % of the period as input delay and 405 unbuffered loads
-  before placement, and the only failing register-to-register paths were
+- Whole-block synthesis: the small build meets 245.76 MHz before placement
+  (+254.0 ps, 92 macros, make synth TOP=mrx_top BUILD=small). The large
+  build was run on the commit before the memory changes: 2.74 million
+  cells, 863 macros, -734.3 ps setup. 3,008 of the 3,014 worst failing
+  endpoints listed start at the rst_n port, which carries 40 % of the
+  period as input delay and 405 unbuffered loads before placement, and the only failing register-to-register paths were
   in mrx_ffit's ML filter (-382.6 ps). The core reset is not pipelined
   inside the block.
 - Layout: make pnr has not passed on any top, and it was not run again.
@@ -281,4 +283,9 @@ or a weakness found and not yet fixed.
   Yosys netlist of mrx_ctl_sched. The kill depends on how Yosys resolves an
   out-of-range read.
 - Coverage does not run.
-- CI time: CI_TIME_PLACEHOLDER
+- CI time: bash .ci/run on a fresh clone took 16 minutes 18 seconds on 8
+  cores (make test 15 min 56 s with 371 passed and 4 expected failures;
+  lint, elab and make mutants ran beside it), on a machine that was also
+  running a whole-block synthesis (load about 10). The target is about ten
+  minutes. The 2-core time was not measured and is estimated at about 60
+  minutes from the same work.
