@@ -150,7 +150,7 @@ Index      Bits    Content
 Tap W[t] is the filter value at subcarrier distance d = t - K. The taps
 must be symmetric for the smoothing to be a projection, but the unit uses
 them as loaded. With the sampled filter of the reference document
-(equation 13, scaled so that the sum of its squares is one) the taps are
+(equation 13, scaled so that the sum of its squares is one) the taps are::
 
   W[t] = round(32768 * w(t - K)),
   w(d) = (sin(pi*(1-b)*d/Q) + 4*b*(d/Q)*cos(pi*(1+b)*d/Q)) /
@@ -250,7 +250,7 @@ with the same real tap. The steps below define every stored bit.
 
 3. Re-expansion with the same filter. For every sc from 0 to N - 1,
 
-     e(sc) = sat16(rnd8(sum over n with |sc - Q*n| <= K of
+     e(sc) = sat16(rnd8(sum over n with abs(sc - Q*n) <= K of
                         rnd7(W[sc - Q*n + K] * c(n)))).
 
 4. Derotation by the phasor (C, S) of u(sc) from 10.8.6.2, with ties away
@@ -268,7 +268,7 @@ because the 16-bit averaged input keeps every product of the pass within
 
 The error variance that the acceptance check compares against is the
 filter-energy prediction computed from the loaded taps alone. With
-w[d] = W[d + K]/32768 for |d| <= K and zero elsewhere, and every
+w[d] = W[d + K]/32768 for abs(d) <= K and zero elsewhere, and every
 subcarrier allocated, the estimate at sc is the sum over k of
 g(sc, k) * (the average of the M ramped raw estimates at k), with
 

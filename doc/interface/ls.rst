@@ -198,7 +198,7 @@ below are added, with fit f and raw estimate r.
 X and Y are 36 bits wide and cannot overflow. When FIT_MODE is 1, or X and Y
 are both zero, the angle is 0 and the phasor is exactly 16384 + j0.
 Otherwise X and Y are shifted arithmetically by the same amount, right or
-left, so that the bit length of |X| OR |Y| becomes 14, and the vectoring
+left, so that the bit length of abs(X) OR abs(Y) becomes 14, and the vectoring
 CORDIC gives the angle atan2(Y, X) of the shifted pair. The phasor is the
 rotating CORDIC applied to (16384, 0) with the negated angle. The CPE leaves
 when the last beat of the highest summed antenna has arrived, without waiting
