@@ -62,6 +62,7 @@ map/mrx_map_output.v
 ls/mrx_ls.v
 ls/mrx_ls_raw.v
 ls/mrx_ls_hist.v
+ls/mrx_ls_queue.v
 ls/mrx_ls_cpe.v
 tfit/mrx_tfit_pattern.v
 tfit/mrx_tfit_tables.v

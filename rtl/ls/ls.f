@@ -4,4 +4,5 @@
 ls/mrx_ls.v
 ls/mrx_ls_raw.v
 ls/mrx_ls_hist.v
+ls/mrx_ls_queue.v
 ls/mrx_ls_cpe.v

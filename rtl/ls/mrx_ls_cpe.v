@@ -44,85 +44,33 @@ module mrx_ls_cpe (
   // --------------------------------------------------------------------------
   // Symbol queue
   // --------------------------------------------------------------------------
-  // Symbols wait in a RAM and the oldest few in a prefetch FIFO, so the head
-  // is ready when its beats arrive. A symbol goes straight to the prefetch
-  // FIFO while nothing older is in the RAM or in flight.
   localparam integer ENTRY_W = 6;
   localparam integer INDEX_W = 8;
-  localparam integer PREFETCH = 4;
 
   wire head_valid;
   wire [ENTRY_W-1:0] head_data;
   wire symbol_ready;
   wire retire;
+  wire symbol_busy;
 
-  reg [INDEX_W:0] write_ptr_reg;
-  reg [INDEX_W:0] read_ptr_reg;
-  reg [INDEX_W:0] level_reg;
-  reg [2:0] read_pipe_reg;
-  wire [2:0] prefetch_level;
-  // Observed by the bound checker only, the level counter bounds the prefetch
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire prefetch_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [      2:0] reads_in_flight = {2'd0, read_pipe_reg[0]} + {2'd0, read_pipe_reg[1]} +
-      {2'd0, read_pipe_reg[2]};
-  wire ram_empty = (write_ptr_reg == read_ptr_reg);
-  wire prefetch_room = ({1'b0, prefetch_level} + {1'b0, reads_in_flight}) < PREFETCH[3:0];
-  wire symbol_push = symbol_valid & symbol_ready;
-  wire direct = symbol_push & ram_empty & (read_pipe_reg == 3'd0) & prefetch_room;
-  wire ram_write = symbol_push & !direct;
-  wire ram_read = !ram_empty & prefetch_room;
-  wire [ENTRY_W-1:0] symbol_entry = {symbol_ml, symbol_linear, symbol_mask};
-  wire [ENTRY_W-1:0] ram_rdata;
-
-  assign symbol_ready = (level_reg != SYMBOL_DEPTH[INDEX_W:0]);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      write_ptr_reg <= {(INDEX_W + 1) {1'b0}};
-      read_ptr_reg  <= {(INDEX_W + 1) {1'b0}};
-      level_reg     <= {(INDEX_W + 1) {1'b0}};
-      read_pipe_reg <= 3'd0;
-    end else begin
-      if (ram_write) write_ptr_reg <= write_ptr_reg + {{INDEX_W{1'b0}}, 1'b1};
-      if (ram_read) read_ptr_reg <= read_ptr_reg + {{INDEX_W{1'b0}}, 1'b1};
-      level_reg     <= level_reg + {{INDEX_W{1'b0}}, symbol_push} - {{INDEX_W{1'b0}}, retire};
-      read_pipe_reg <= {read_pipe_reg[1:0], ram_read};
-    end
-  end
-
-  mrx_ram_1r1w #(
-      .DATA_W(ENTRY_W),
-      .DEPTH (SYMBOL_DEPTH),
-      .ADDR_W(INDEX_W)
-  ) u_symbol_ram (
-      .clk      (clk),
-      .wr_enable(ram_write),
-      .wr_addr  (write_ptr_reg[INDEX_W-1:0]),
-      .wr_data  (symbol_entry),
-      .rd_enable(ram_read),
-      .rd_addr  (read_ptr_reg[INDEX_W-1:0]),
-      .rd_data  (ram_rdata)
-  );
-
-  mrx_fifo #(
-      .DATA_W (ENTRY_W),
-      .DEPTH  (PREFETCH),
-      .LEVEL_W(3)
+  mrx_ls_queue #(
+      .DATA_W     (ENTRY_W),
+      .DEPTH      (SYMBOL_DEPTH),
+      .ADDR_W     (INDEX_W),
+      .SINGLE_PORT(0)
   ) u_symbols (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(direct | read_pipe_reg[2]),
-      .s_ready(prefetch_ready),
-      .s_data (read_pipe_reg[2] ? ram_rdata : symbol_entry),
+      .s_valid(symbol_valid),
+      .s_ready(symbol_ready),
+      .s_data ({symbol_ml, symbol_linear, symbol_mask}),
       .m_valid(head_valid),
       .m_ready(retire),
       .m_data (head_data),
-      .level  (prefetch_level)
+      .level  (symbol_level),
+      .busy   (symbol_busy)
   );
 
-  assign symbol_level   = level_reg;
   assign queue_overflow = symbol_valid & ~symbol_ready;
 
   // Bit 0 of the mask only selects the default
@@ -309,73 +257,29 @@ module mrx_ls_cpe (
 
   // The sums of ML symbols can run ahead of their beats by as many symbols as
   // the symbol queue holds, so they wait in a single-port RAM of the same
-  // depth. A push takes the port at once, because mrx_ffit cannot wait, and
-  // the prefetch reads use the other cycles.
-  localparam integer SUMS_W = 2 * ACC_W;
-
-  reg [INDEX_W:0] sums_write_ptr_reg;
-  reg [INDEX_W:0] sums_read_ptr_reg;
-  reg [INDEX_W:0] sums_level_reg;
-  reg [2:0] sums_pipe_reg;
-  wire [2:0] sums_prefetch_level;
-  wire [      2:0] sums_in_flight = {2'd0, sums_pipe_reg[0]} + {2'd0, sums_pipe_reg[1]} +
-      {2'd0, sums_pipe_reg[2]};
-  wire sums_ram_empty = (sums_write_ptr_reg == sums_read_ptr_reg);
-  wire sums_room = ({1'b0, sums_prefetch_level} + {1'b0, sums_in_flight}) < PREFETCH[3:0];
-  wire sums_direct = ml_valid & sums_ram_empty & (sums_pipe_reg == 3'd0) & sums_room;
-  wire sums_write = ml_valid & !sums_direct;
-  wire sums_read = !ml_valid & !sums_ram_empty & sums_room;
-  wire sums_pop = emit_pop & emit_head[EMIT_W-1];
-  wire [SUMS_W-1:0] sums_rdata;
+  // depth. A push takes the port at once, because mrx_ffit cannot wait.
   /* verilator lint_off UNUSEDSIGNAL */
-  // Observed by the bound checker only, the level counter bounds the prefetch
-  wire sums_prefetch_ready;
+  // Not needed, because the symbol queue's level bounds it
+  wire [INDEX_W:0] sums_level;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire sums_busy;
 
-  assign ml_ready = (sums_level_reg != SYMBOL_DEPTH[INDEX_W:0]);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sums_write_ptr_reg <= {(INDEX_W + 1) {1'b0}};
-      sums_read_ptr_reg  <= {(INDEX_W + 1) {1'b0}};
-      sums_level_reg     <= {(INDEX_W + 1) {1'b0}};
-      sums_pipe_reg      <= 3'd0;
-    end else begin
-      if (sums_write) sums_write_ptr_reg <= sums_write_ptr_reg + {{INDEX_W{1'b0}}, 1'b1};
-      if (sums_read) sums_read_ptr_reg <= sums_read_ptr_reg + {{INDEX_W{1'b0}}, 1'b1};
-      sums_level_reg <= sums_level_reg + {{INDEX_W{1'b0}}, ml_valid & ml_ready} -
-          {{INDEX_W{1'b0}}, sums_pop};
-      sums_pipe_reg <= {sums_pipe_reg[1:0], sums_read};
-    end
-  end
-
-  mrx_ram_sp #(
-      .DATA_W(SUMS_W),
-      .DEPTH (SYMBOL_DEPTH),
-      .ADDR_W(INDEX_W)
-  ) u_sums_ram (
-      .clk   (clk),
-      .enable(sums_write | sums_read),
-      .write (sums_write),
-      .addr  (sums_write ? sums_write_ptr_reg[INDEX_W-1:0] : sums_read_ptr_reg[INDEX_W-1:0]),
-      .wdata ({ml_x, ml_y}),
-      .rdata (sums_rdata)
-  );
-
-  mrx_fifo #(
-      .DATA_W (SUMS_W),
-      .DEPTH  (PREFETCH),
-      .LEVEL_W(3)
+  mrx_ls_queue #(
+      .DATA_W     (2 * ACC_W),
+      .DEPTH      (SYMBOL_DEPTH),
+      .ADDR_W     (INDEX_W),
+      .SINGLE_PORT(1)
   ) u_ml_sums (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(sums_direct | sums_pipe_reg[2]),
-      .s_ready(sums_prefetch_ready),
-      .s_data (sums_pipe_reg[2] ? sums_rdata : {ml_x, ml_y}),
+      .s_valid(ml_valid),
+      .s_ready(ml_ready),
+      .s_data ({ml_x, ml_y}),
       .m_valid(ml_head_valid),
-      .m_ready(sums_pop),
+      .m_ready(emit_pop & emit_head[EMIT_W-1]),
       .m_data (ml_head),
-      .level  (sums_prefetch_level)
+      .level  (sums_level),
+      .busy   (sums_busy)
   );
 
   wire               emit_ml = emit_head[EMIT_W-1];
@@ -569,7 +473,6 @@ module mrx_ls_cpe (
 
   assign busy = b0_valid_reg | p_sum_reg | p_emit_reg | t_sum_reg | t_emit_reg | n0_valid_reg | emit_valid |
       ml_head_valid |
-      n1_valid_reg | n2_valid_reg | (in_flight_reg != 6'd0) | (read_pipe_reg != 3'd0) | ram_read |
-      (sums_pipe_reg != 3'd0) | sums_read;
+      n1_valid_reg | n2_valid_reg | (in_flight_reg != 6'd0) | symbol_busy | sums_busy;
 
 endmodule
