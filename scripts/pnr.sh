@@ -46,6 +46,14 @@ fi
 cat "$summary"
 printf '%-28s %s\n' "router DRC violations" "$drc"
 
+# Port clock reference chosen after CTS (syn/post_cts.tcl)
+port_clock=$work/reports/asap7/$nickname/base/mrx_port_clock.txt
+if [ ! -s "$port_clock" ]; then
+  echo "pnr: no port clock report written for $nickname" >&2
+  exit 1
+fi
+cat "$port_clock"
+
 # The row of the sign-off layout table. A run in a plain copy of the tree,
 # outside git, names its commit in MRX_COMMIT.
 echo

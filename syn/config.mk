@@ -118,4 +118,10 @@ export MACRO_PLACE_HALO ?= 4 4
 export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -no_insertion_delay \
   -distance_between_buffers 30
 
+# Port delays follow the unit's own tree from CTS on (sign-off section 2.2).
+# syn/post_cts.tcl references them to a flop with the median clock arrival
+# and then runs the CTS repair that the flow would otherwise run before it.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(MRX_ROOT)/syn/post_cts.tcl
+
 export TMPDIR = /tmp

@@ -35,6 +35,10 @@ create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name clk_port -period $clk_period
 set_clock_latency -source $insertion_delay [get_clocks clk_port]
 
+# After clock-tree synthesis syn/post_cts.tcl moves every delay on clk_port
+# to clk, referenced to the clock pin of a flop with the median arrival, so
+# the port clock then follows the unit's own tree at each corner.
+
 # While clk is ideal (synthesis and placement) it carries the same delay as
 # network latency, so the ports are not charged for a tree that is not built
 # yet. Clock-tree synthesis propagates clk and drops this value.
