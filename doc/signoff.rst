@@ -23,36 +23,40 @@ The simulation models of these macros are in syn/macros.
 The table below lists the flow settings that differ from the platform
 defaults.
 
-===================== ===================== ==========================================
-Setting               Value                 Reason
-===================== ===================== ==========================================
-SYNTH_HDL_FRONTEND    slang                 same parser as lint
-SYNTH_ARGS            -noabc                mapping is left to the flow's own
-                                            timing-driven ABC script
-SYNTH_HIERARCHICAL    1                     modules above 1,000 NAND2
-                                            equivalents keep their hierarchy,
-                                            so clean-up and ABC see one module
-                                            at a time
-ABC_AREA              1 (mrx_top only)      the speed script spends about 20
-                                            minutes of ABC on mrx_eq alone
-ADDER_MAP_FILE        empty                 adders keep the Kogge-Stone carry map
-                                            instead of chains of full-adder cells
-SYNTH_MEMORY_MAX_BITS 32768                 constant tables are inferred as ROMs
-                                            and become logic
-CORNERS               WC BC                 WC is SS at 0.63 V and 100 C, BC is FF
-                                            at 0.77 V and 25 C
-CORNER                WC                    timing-driven steps use the slow corner
-CORE_UTILIZATION      35 %
-PLACE_DENSITY         0.60
-MACRO_PLACE_HALO      4 um by 4 um          a 2 um halo left pockets beside the
-                                            macros that hold repair could not use
-CTS_ARGS              platform arguments    adds -no_insertion_delay (no
-                      and two more          delay-buffer chains between macro, gate
-                                            and register trees) and
-                                            -distance_between_buffers 30 (a buffer
-                                            every 30 um of tree wire), below
-GDS_ALLOW_EMPTY       fake.*                the fakeram macros have no layout
-===================== ===================== ==========================================
+====================== ===================== ==========================================
+Setting                Value                 Reason
+====================== ===================== ==========================================
+SYNTH_HDL_FRONTEND     slang                 same parser as lint
+SYNTH_ARGS             -noabc                mapping is left to the flow's own
+                                             timing-driven ABC script
+SYNTH_HIERARCHICAL     1                     modules above 1,000 NAND2
+                                             equivalents keep their hierarchy,
+                                             so clean-up and ABC see one module
+                                             at a time
+ABC_AREA               1 (mrx_top only)      the speed script spends about 20
+                                             minutes of ABC on mrx_eq alone
+ADDER_MAP_FILE         empty                 adders keep the Kogge-Stone carry map
+                                             instead of chains of full-adder cells
+SYNTH_MEMORY_MAX_BITS  32768                 constant tables are inferred as ROMs
+                                             and become logic
+CORNERS                WC BC                 WC is SS at 0.63 V and 100 C, BC is FF
+                                             at 0.77 V and 25 C
+CORNER                 WC                    timing-driven steps use the slow corner
+CORE_UTILIZATION       35 %
+PLACE_DENSITY          0.60
+MACRO_PLACE_HALO       4 um by 4 um          a 2 um halo left pockets beside the
+                                             macros that hold repair could not use
+CTS_ARGS               platform arguments    adds -no_insertion_delay (no
+                       and two more          delay-buffer chains between macro, gate
+                                             and register trees) and
+                                             -distance_between_buffers 30 (a buffer
+                                             every 30 um of tree wire), below
+SKIP_CTS_REPAIR_TIMING 1                     the CTS repair runs in the hook below,
+                                             after the port clock is derived
+POST_CTS_TCL           syn/post_cts.tcl      port delays referenced to the flop with
+                                             the median clock arrival (section 2.2)
+GDS_ALLOW_EMPTY        fake.*                the fakeram macros have no layout
+====================== ===================== ==========================================
 
 By default the clock-tree builder treats macro clock pins and clock gates
 as sinks with an internal insertion delay: it builds them trees of their
@@ -143,10 +147,46 @@ are flop-to-flop paths once the block is assembled. While clk is ideal
 the port paths are timed as they will be once the tree is built, and
 clock-tree synthesis replaces that value with the propagated tree.
 
-The 450 ps is one value for every unit. It suits a unit whose own tree is
-about that deep, such as mrx_cp, but a small unit's tree is shallower, and
-its paths from early flops to output ports then need hold buffers to wait
-for the port clock (section 4.2, run 9: 6,193 buffers on mrx_fe reduced).
+From clock-tree synthesis on, the port clock follows the unit's own tree.
+The 450 ps suits a unit whose tree is about that deep, such as mrx_cp, but
+a small unit's tree is shallower, and its paths from early flops to output
+ports then need hold buffers to wait for the port clock (section 4.2, run
+9: 6,193 buffers on mrx_fe reduced). In the assembled block both ends of a
+unit-to-unit path hang from the same tree, so the port clock should arrive
+when the unit's own flops are clocked, at each corner.
+
+After the tree is built, and before any hold repair, syn/post_cts.tcl
+(the flow's POST_CTS_TCL hook) reads the late arrival of the rising clk
+edge at the clock pin of every flop at each corner, on placement
+parasitics. Clock-gate latches, macros and pclk flops are left out. It
+takes the median at each corner and chooses as reference the flop whose
+arrival is nearest to both medians, relative to each. Every clk_port delay
+then moves to clk with that flop's clock pin as its reference pin
+(set_input_delay and set_output_delay -reference_pin), with the budgets of
+the table above unchanged. STA takes the port clock edge from the clock's
+arrival at the reference pin at each corner, so one constraint serves both
+corners. set_clock_latency cannot do this, because the flow times both
+corners with one set of constraints. The arrivals, the medians and the
+reference are written to mrx_port_clock.txt in the reports directory.
+
+The median is taken because the clock branches split the flops into a few
+tight groups. On the CTS database of run 10 (section 4.2) the flops of
+mrx_fe formed three: 133 on the ungated clock (such as accepted_reg and
+sts_freq), 1,856 behind the two lane gates and 2,327 behind the unit gate,
+most of them in u_rotator. The median lies in the largest group, where most
+port paths start and end, while the mean falls between the groups, where no
+flop sits. Flops outside the median's group keep their real skew to the
+port clock, and their port paths are repaired like any other path with
+skew.
+
+The written constraints of CTS and of every later stage carry the
+reference pin, so global routing, detailed routing and the final STA each
+take the port clock from the tree as it then stands. The reference is not
+chosen again, so after routing it can lie a little off the median of the
+routed tree (section 4.2 gives both). The flow's own CTS repair runs before
+its hook, so it is skipped (SKIP_CTS_REPAIR_TIMING = 1), and the hook runs
+the same repair, legalization and placement check after moving the port
+delays. The same setting serves every unit.
 
 2.3 Timing exceptions
 ---------------------
@@ -237,7 +277,9 @@ make gls   scripts/gls.sh       Icarus simulation of the netlist from unknown
 
 make pnr fails unless every net is routed, the router leaves no DRC
 violation, check_setup finds no unclocked or unconstrained point and no
-setup or hold slack is negative at either corner. Its last lines are the
+setup or hold slack is negative at either corner. It also prints the
+reference flop and clock arrivals of the port clock (section 2.2), and
+fails if the CTS step wrote none. Its last lines are the
 row of the layout table (section 4.2), printed by scripts/pnr_report.py,
 which can also be run on its own on any flow directory (--work). The script
 reads the final summary of syn/report.tcl (cells, macros, routed and
@@ -741,9 +783,9 @@ to an output port had to wait for the 450 ps at which the port clock
 captures it. The fixed insertion delay of the port clock (section 2.2) fits
 a unit whose tree is about that deep, such as mrx_cp, and not a small one;
 in the assembled block both ends of such a path hang from the same tree.
-Deriving the port clock's latency from each unit's own tree after CTS,
-before hold repair, would remove these buffers without dropping a check,
-and has not been done.
+The flow now references the port clock to the unit's own tree after CTS
+and before hold repair (section 2.2). Its effect on run 10 is given at the
+end of this section.
 
 Run 10 laid out mrx_fe again with the reduced set, on e7c240d (which gives
 every antenna lane a reset port of its own), with make pnr TOP=mrx_fe
@@ -767,6 +809,82 @@ then none, and detailed routing took 111 minutes in all at a peak of 15.0
 GB (the flow's figure for the step). The whole flow took 171 minutes of
 step time, its row is in the layout table above, and its one miss is the
 BC hold of an output port.
+
+Port clock from the unit's tree. The port clock of section 2.2 was tried on
+run 10 without a new layout, so the layout table keeps the row of run 10.
+First, the flow's CTS step alone (do-4_1_cts) was run again on the
+placement of run 10 (3_place.odb, e7c240d) with syn/post_cts.tcl. It chose
+stage_data_reg[19] as the reference flop, whose clock arrived at 417.9 ps at
+WC and 259.6 ps at BC on placement parasitics, against medians of 418.0 and
+259.6 ps over 4,316 flops. The table below compares its hold repair with
+that of run 10, which timed the ports against the fixed 450 ps on the same
+placement and tree.
+
+=============================================== ============== ==============
+Hold repair of the CTS step                     Run 10, 450 ps Derived
+=============================================== ============== ==============
+Endpoints violating hold before repair          546            282
+Worst hold slack before repair (ps)             -294.9         -152.9
+Total negative hold slack before repair (ps)    -79,009.7      -22,836.4
+Hold buffers inserted                           6,317          1,034
+Cell area added by the repair                   8.7 %          1.4 %
+Worst setup slack after repair, WC (ps)         53.2           255.4
+Worst hold slack after repair, WC (ps)          88.1           51.0
+Worst setup slack after repair, BC (ps)         343.5          435.3
+Worst hold slack after repair, BC (ps)          1.8            0.4
+Step time, peak memory                          5.2 min,       5.3 min,
+                                                0.77 GB        0.78 GB
+=============================================== ============== ==============
+
+The slack after repair is from STA of each CTS database on placement
+parasitics (for run 10, its 4_cts.odb timed again, below). The worst
+endpoints left before repair are register inputs behind the unit gate
+(head_index_reg, sts_phase) and status outputs (events, sts_accepted,
+sts_freq), and they were not broken down further. The one such path
+checked after repair (sts_freq[8] to sts_phase[11]) starts on the ungated
+clock, which leads the reference by about 280 ps at WC. Setup gains 202 ps at WC because the worst setup
+path, the feed-through from rst_n to gate_en[0], no longer carries the
+seven hold buffers that it had in run 10. The constraints written by the
+step carry the reference pin on all 1,094 port delays, and they read back
+and write out again unchanged, with check_setup reporting nothing. Global
+routing, detailed routing and the final STA have not been run after this
+CTS step.
+
+Second, run 10's own databases were timed again in OpenROAD, with the port
+delays as run 10 wrote them (450 ps) and with the same delays referenced to
+stage_data_reg[19]. This is an STA re-timing of run 10, not a layout run:
+both databases hold the 6,317 hold buffers of run 10's CTS and the 72 of
+its global routing, so the derived rows show the margins of run 10's layout
+under the new constraint, not those of a layout made with it. The CTS
+database was timed on placement parasitics, the final one with its SPEF.
+The table below gives the worst setup and hold slack at each corner
+(latch borrowing excepted, section 2.4), the worst hold slack of the port
+paths and the count of endpoints that miss hold at BC. No endpoint misses
+setup, or hold at WC, in any row.
+
+=========== ========= ======= ======= ======= ======= ========= ========= =========
+Database    Port      WC WNS  WC WHS  BC WNS  BC WHS  Port hold Port hold BC hold
+            clock                                     WC        BC        misses
+=========== ========= ======= ======= ======= ======= ========= ========= =========
+4_cts.odb   450 ps    53.2    88.1    343.5   1.8     205.3     1.8       0
+4_cts.odb   derived   53.2    88.1    343.5   35.3    146.4     120.6     0
+6_final.odb 450 ps    81.7    80.2    367.0   -38.4   249.5     -38.4     269
+6_final.odb derived   81.7    80.2    367.0   29.7    155.4     126.0     0
+=========== ========= ======= ======= ======= ======= ========= ========= =========
+
+The 450 ps rows of the final database repeat the layout table's figures of
+run 10, and show that its BC hold miss covers 269 endpoints, not only
+sts_index[28]. The routed tree is faster than the estimate on placement
+parasitics: the median flop clock fell from 418.0 to 377.5 ps at WC and
+from 259.6 to 215.4 ps at BC, which widened the gap to the fixed 450 ps
+after routing. With the reference pin the port clock moves with the tree,
+and sts_index[28] meets hold at BC by 208.5 ps. Setup is set in every row
+by the feed-through from rst_n to gate_en[0], whose two ends share the port
+clock, and the worst internal paths are the same in all rows (setup 291.8
+ps at WC and hold 44.1 ps at BC on the final database). The derived rows
+give up input hold margin, because the port clock now arrives at the
+reference flop's time, and the 1,034 buffers of the new CTS step would
+leave less margin than run 10's 6,389.
 
 4.3 Gate-level check
 --------------------
@@ -1069,8 +1187,7 @@ The bounded checks leave the following uncovered.
 
 The items below were not run or did not pass.
 
-* mrx_top has no make pnr figure, and make pnr was not run for this
-  release. The whole-block synthesis of the large build (section 4.4) ran
+* mrx_top has no make pnr figure. The whole-block synthesis of the large build (section 4.4) ran
   on the commit before the memory changes and before the reset tree of
   section 2.5, and its slack is set by the unregistered core reset of that
   commit.
@@ -1086,8 +1203,16 @@ The items below were not run or did not pass.
   mrx_ffit, mrx_fft, mrx_llr, mrx_eq and the report DMA of mrx_ctl, have
   not been synthesized, and neither have the 256-entry ML queues of
   mrx_ffit.
-* make pnr has not passed on any top, so no figure for routed nets, router
-  DRC or post-route slack exists (section 4.2).
+* make pnr has reached the end of the flow on one unit only, mrx_fe with
+  the reduced set (section 4.2, run 10 on e7c240d), and no unit passes
+  sign-off. Run 10 routed every net with no router violation and met setup
+  at both corners and hold at WC, but missed hold at BC by 38.4 ps on the
+  output port sts_index[28].
+* The port clock derived from the unit's own tree (section 2.2) has not
+  been through a whole layout. Its figures in section 4.2 come from the CTS
+  step alone on the placement of run 10 and from STA of run 10's databases,
+  and global routing, detailed routing and the final STA have not run with
+  it.
 * Hold is not checked at synthesis, because clocks are ideal there.
 * The clk to pclk crossing is excluded from STA by the clock groups, and no
   CDC tool is run on it.
@@ -1095,7 +1220,8 @@ The items below were not run or did not pass.
   e7c240d and that of mrx_eq from a71cc2e, and its top-level test on the
   synthesis netlist of mrx_cp only (section 4.3). The netlists of mrx_map,
   mrx_ls, mrx_fft, mrx_llr, mrx_eq and mrx_ctl predate the registered
-  clock-gate enables, no laid-out netlist exists, and mrx_tfit and mrx_ffit
-  have not been checked.
+  clock-gate enables, and neither the final netlist of run 10 (mrx_fe,
+  section 4.2) nor any netlist of mrx_tfit and mrx_ffit has been checked.
 * Detailed routing needs more memory than one run can have beside other
-  jobs: mrx_cp passed 14 GB within the first iteration (section 4.2).
+  jobs. mrx_cp passed 14 GB within the first iteration, and mrx_fe reduced
+  peaked at 15.0 GB (section 4.2).
