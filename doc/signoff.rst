@@ -832,11 +832,13 @@ Worst setup slack after repair, WC (ps)         53.2           255.4
 Worst hold slack after repair, WC (ps)          88.1           51.0
 Worst setup slack after repair, BC (ps)         343.5          435.3
 Worst hold slack after repair, BC (ps)          1.8            0.4
-Step time, peak memory                          5.2 min,       5.3 min,
-                                                0.77 GB        0.78 GB
+Step time, peak memory                          5.2 min,       6.5 min,
+                                                0.77 GB        0.76 GB
 =============================================== ============== ==============
 
-The slack after repair is from STA of each CTS database on placement
+Step times are wall-clock on the shared machine, and the extra minute of
+the new step is partly the second step report of its hook. The slack after
+repair is from STA of each CTS database on placement
 parasitics (for run 10, its 4_cts.odb timed again, below). The worst
 endpoints left before repair are register inputs behind the unit gate
 (head_index_reg, sts_phase) and status outputs (events, sts_accepted,

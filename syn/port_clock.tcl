@@ -22,7 +22,9 @@ proc mrx_flop_clock_pins { } {
   return $pins
 }
 
-# Late arrival of the rising edge of clk at one pin and scene
+# Late arrival of the rising edge of clk at one pin and scene. It is read
+# from report_arrival, because the pin arrival properties of this STA give
+# the worst over all scenes, not the arrival at one corner.
 proc mrx_clock_arrival { pin scene } {
   sta::redirect_string_begin
   report_arrival -scene $scene $pin
@@ -46,9 +48,9 @@ proc mrx_median { values } {
 # ----------------------------------------------------------------------------
 # Reference flop
 # ----------------------------------------------------------------------------
-# The gate levels split the flops into a few tight groups of arrivals, and
-# the median lies in the largest, deepest group, where most port paths start
-# and end. A mean would fall between the groups, where no flop sits. The
+# The clock branches (ungated and behind each clock gate) split the flops
+# into a few tight groups of arrivals, and the median lies in the largest
+# group, where most port paths start and end. A mean would fall between the groups, where no flop sits. The
 # reference is the flop nearest the median at every corner, taken relative
 # to each median, with ties broken by name so a rerun picks the same flop.
 proc mrx_port_reference { scenes report_file } {
