@@ -836,8 +836,8 @@ Step time, peak memory                          5.2 min,       6.5 min,
                                                 0.77 GB        0.76 GB
 =============================================== ============== ==============
 
-Step times are wall-clock on the shared machine, and the extra minute of
-the new step is partly the second step report of its hook. The slack after
+Step times are wall-clock on the shared machine, and the new step also
+writes its step report a second time, after the repair in its hook. The slack after
 repair is from STA of each CTS database on placement
 parasitics (for run 10, its 4_cts.odb timed again, below). The worst
 endpoints left before repair are register inputs behind the unit gate
