@@ -837,32 +837,32 @@ Step time, peak memory                          5.2 min,       6.5 min,
 =============================================== ============== ==============
 
 Step times are wall-clock on the shared machine, and the new step also
-writes its step report a second time, after the repair in its hook. The slack after
-repair is from STA of each CTS database on placement
-parasitics (for run 10, its 4_cts.odb timed again, below). The worst
-endpoints left before repair are register inputs behind the unit gate
-(head_index_reg, sts_phase) and status outputs (events, sts_accepted,
-sts_freq), and they were not broken down further. The one such path
-checked after repair (sts_freq[8] to sts_phase[11]) starts on the ungated
-clock, which leads the reference by about 280 ps at WC. Setup gains 202 ps at WC because the worst setup
-path, the feed-through from rst_n to gate_en[0], no longer carries the
-seven hold buffers that it had in run 10. The constraints written by the
-step carry the reference pin on all 1,094 port delays, and they read back
-and write out again unchanged, with check_setup reporting nothing. Global
-routing, detailed routing and the final STA have not been run after this
-CTS step.
+writes its step report a second time, after the repair in its hook. The
+slack after repair is from STA of each CTS database on placement parasitics
+(for run 10, its 4_cts.odb timed again, below). The worst endpoints left
+before repair are register inputs behind the unit gate (head_index_reg,
+sts_phase) and status outputs (events, sts_accepted, sts_freq), and they
+were not broken down further. The one such path checked after repair
+(sts_freq[8] to sts_phase[11]) starts on the ungated clock, which leads the
+reference by about 280 ps at WC. Setup gains 202 ps at WC because the worst
+setup path, the feed-through from rst_n to gate_en[0], no longer carries
+the seven hold buffers that it had in run 10. The constraints written by
+the step carry the reference pin on all 1,094 port delays, and they read
+back and write out again unchanged, with check_setup reporting nothing.
+Global routing, detailed routing and the final STA have not been run after
+this CTS step.
 
 Second, run 10's own databases were timed again in OpenROAD, with the port
 delays as run 10 wrote them (450 ps) and with the same delays referenced to
 stage_data_reg[19]. This is an STA re-timing of run 10, not a layout run:
-both databases hold the 6,317 hold buffers of run 10's CTS and the 72 of
-its global routing, so the derived rows show the margins of run 10's layout
-under the new constraint, not those of a layout made with it. The CTS
-database was timed on placement parasitics, the final one with its SPEF.
-The table below gives the worst setup and hold slack at each corner
-(latch borrowing excepted, section 2.4), the worst hold slack of the port
-paths and the count of endpoints that miss hold at BC. No endpoint misses
-setup, or hold at WC, in any row.
+the CTS database holds the 6,317 hold buffers of run 10's CTS, and the
+final one also the 72 of its global routing, so the derived rows show the
+margins of run 10's layout under the new constraint, not those of a layout
+made with it. The CTS database was timed on placement parasitics, the final
+one with its SPEF. The table below gives the worst setup and hold slack at
+each corner (latch borrowing excepted, section 2.4), the worst hold slack
+of the port paths and the count of endpoints that miss hold at BC. No
+endpoint misses setup, or hold at WC, in any row.
 
 =========== ========= ======= ======= ======= ======= ========= ========= =========
 Database    Port      WC WNS  WC WHS  BC WNS  BC WHS  Port hold Port hold BC hold
@@ -885,8 +885,9 @@ by the feed-through from rst_n to gate_en[0], whose two ends share the port
 clock, and the worst internal paths are the same in all rows (setup 291.8
 ps at WC and hold 44.1 ps at BC on the final database). The derived rows
 give up input hold margin, because the port clock now arrives at the
-reference flop's time, and the 1,034 buffers of the new CTS step would
-leave less margin than run 10's 6,389.
+reference flop's time. A layout made with the 1,034 buffers of the new
+CTS step, instead of run 10's 6,389, should be expected to keep less hold
+margin than these rows show, and it has not been made.
 
 4.3 Gate-level check
 --------------------
