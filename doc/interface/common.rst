@@ -77,7 +77,9 @@ wrapper tests in both views.
 mrx_fifo is a first-word fall-through FIFO of DEPTH entries (a power of
 two). s_ready is low only while it is full, m_valid is high while it holds a
 word, and level counts the words held. A word written into an empty FIFO is
-visible on m_data in the next cycle. Reset empties it. The exactly-once
+visible on m_data in the next cycle. m_valid is driven from a flop that is
+set from the next-state pointers, so a user can take it into a clock-gate
+enable. Reset empties it. The exactly-once
 property of the FIFO is proved unbounded (dv/formal/fifo).
 
 11.3 Clock gate and synchronizer

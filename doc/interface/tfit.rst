@@ -257,17 +257,16 @@ Bits   Field     Meaning
 The TFIT gate enable is the OR of registered signals only. The strobes and
 valids of the links (ls_tfit_valid, ls_tfit_open, ls_tfit_pilot,
 tbl_req_valid, the two read enables and ffit_tfit_free, which are flops of
-their senders, and tfit_ffit_valid) enter it directly. tfit_ffit_valid is a
-flop set from the next level of the record queue, so it equals the queue's
-head valid in every cycle and can also enter the enable of mrx_ffit. Every
+their senders, and tfit_ffit_valid) enter it directly. tfit_ffit_valid is
+the record queue's m_valid, which mrx_fifo drives from a flop (section
+11.2), so it can also enter the enable of mrx_ffit. Every
 internal busy term enters through a register on the free-running clock that
 holds the previous cycle's enable condition, so the gate stays open one
 cycle after the last work. This is exact: a busy term can only rise after a
 clocked cycle, and a clocked cycle with every term low leaves the unit idle.
 The bound checker asserts on the free-running clock that every cycle with a
-busy term has the gate open, that tfit_ffit_valid equals the queue's head
-valid, and that tfit_ffit_progress marks exactly the cycles in which a count
-steps or a final flag rises.
+busy term has the gate open and that tfit_ffit_progress marks exactly the
+cycles in which a count steps or a final flag rises.
 
 The reads_wake_idle_unit test (make test) sends three symbols as notices
 alone and three more as frames opened and written pilot by pilot, with 20

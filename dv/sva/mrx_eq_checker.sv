@@ -116,8 +116,6 @@ bind mrx_eq mrx_eq_checker #(
 module mrx_eq_wake_checker (
     input logic         clk,
     input logic         rst_n,
-    input logic         fifo_filled_reg,
-    input logic         fifo_valid,
     input logic         eq_llr_valid,
     input logic         eq_llr_sos,
     input logic         eq_llr_marker,
@@ -133,10 +131,6 @@ module mrx_eq_wake_checker (
     if (!rst_n) reset_seen <= 1'b1;
   end
 
-  // The registered fill equals the FIFO's own
-  fifo_fill_registered :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fifo_filled_reg == fifo_valid);
-
   // The SINR flag is high whenever a first RE with a SINR request is offered
   sinr_wake_covers_offer :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -148,8 +142,6 @@ endmodule
 bind mrx_eq mrx_eq_wake_checker u_mrx_eq_wake_checker (
     .clk                (clk),
     .rst_n              (rst_n),
-    .fifo_filled_reg    (fifo_filled_reg),
-    .fifo_valid         (fifo_valid),
     .eq_llr_valid       (eq_llr_valid),
     .eq_llr_sos         (eq_llr_sos),
     .eq_llr_marker      (eq_llr_marker),

@@ -478,17 +478,14 @@ bind mrx_tfit mrx_tfit_read_checker u_read_checker (
 );
 
 // The registered enable covers every cycle in which a busy term asks for a
-// clock, the registered record offer equals the queue's head valid, and the
-// progress strobe marks exactly the cycles in which a count steps or a final
-// flag rises. They run on the free clock, so closed-gate cycles are checked
-// too.
+// clock, and the progress strobe marks exactly the cycles in which a count
+// steps or a final flag rises. They run on the free clock, so closed-gate
+// cycles are checked too.
 module mrx_tfit_gate_checker (
     input logic        clk,
     input logic        rst_n,
     input logic        gate_busy,
     input logic        gate_enable,
-    input logic        record_offer,
-    input logic        record_head,
     input logic [19:0] tfit_ffit_done,
     input logic [ 1:0] tfit_ffit_final,
     input logic        tfit_ffit_progress
@@ -508,8 +505,6 @@ module mrx_tfit_gate_checker (
 
   a_busy_clocked :
   assert property (@(posedge clk) disable iff (!rst_n) gate_busy |-> gate_enable);
-  a_offer_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) record_offer == record_head);
   a_progress_strobe :
   assert property (@(posedge clk) disable iff (!rst_n || !$past(rst_n))
       tfit_ffit_progress == (step0 || step1 || rise));
@@ -521,8 +516,6 @@ bind mrx_tfit mrx_tfit_gate_checker u_gate_checker (
     .rst_n             (rst_n),
     .gate_busy         (gate_busy),
     .gate_enable       (gate_enable),
-    .record_offer      (tfit_ffit_valid),
-    .record_head       (record_head),
     .tfit_ffit_done    (tfit_ffit_done),
     .tfit_ffit_final   (tfit_ffit_final),
     .tfit_ffit_progress(tfit_ffit_progress)

@@ -386,10 +386,9 @@ module mrx_eq #(
 
   // An RE that finds the FIFO empty is presented in the cycle it leaves the
   // pipeline, and enters the FIFO only if mrx_llr does not take it there.
-  // eq_llr_valid takes the FIFO's fill from fifo_filled_reg rather than from
-  // its pointer difference, because it wakes the clock gate of mrx_llr.
-  reg                     fifo_filled_reg;
-  wire                    out_valid = fifo_filled_reg || solve_valid;
+  // eq_llr_valid wakes the clock gate of mrx_llr, so its FIFO term is the
+  // FIFO's own m_valid, which leaves from a flop.
+  wire                    out_valid = fifo_valid || solve_valid;
   wire [       OUT_W-1:0] out_data = fifo_valid ? fifo_data : solve_data;
   wire                    fifo_push = solve_valid && (fifo_valid || !llr_eq_ready);
 
@@ -431,15 +430,6 @@ module mrx_eq #(
       .m_data (eq_llr_desc),
       .level  (desc_level)
   );
-
-  // Output FIFO fill
-  wire [LEVEL_W-1:0] fifo_level_next = fifo_level + {{(LEVEL_W - 1) {1'b0}}, fifo_push} -
-      {{(LEVEL_W - 1) {1'b0}}, fifo_valid && llr_eq_ready};
-
-  always @(posedge gated_clk) begin
-    if (!rst_n) fifo_filled_reg <= 1'b0;
-    else fifo_filled_reg <= (fifo_level_next != {LEVEL_W{1'b0}});
-  end
 
   assign eq_llr_valid   = rst_n && out_valid;
   assign eq_llr_marker  = out_data[TAG_MARKER];

@@ -427,12 +427,9 @@ module mrx_tfit #(
   );
 
   // Record queue
+  // tfit_ffit_valid opens the gate of mrx_ffit, so it is taken straight
+  // from the queue's m_valid, which leaves from a flop.
   wire [2:0] record_level;
-  reg        record_offer_reg;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Observed by the bound checker only
-  wire       record_head;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   mrx_fifo #(
       .DATA_W (`MRX_DESC_W + 25),
@@ -444,24 +441,11 @@ module mrx_tfit #(
       .s_valid(record_valid),
       .s_ready(record_ready),
       .s_data ({record_info, job_desc}),
-      .m_valid(record_head),
+      .m_valid(tfit_ffit_valid),
       .m_ready(ffit_tfit_ready),
       .m_data ({tfit_ffit_info, tfit_ffit_desc}),
       .level  (record_level)
   );
-
-  // The offer leaves from a flop, so it can open the gate of mrx_ffit. It is
-  // set from the queue's next level and always equals record_head.
-  wire       record_push = record_valid & record_ready;
-  wire       record_pop = record_offer_reg & ffit_tfit_ready;
-  wire [2:0] record_level_next = record_level + {2'd0, record_push} - {2'd0, record_pop};
-
-  always @(posedge gated_clk) begin
-    if (!rst_n) record_offer_reg <= 1'b0;
-    else record_offer_reg <= (record_level_next != 3'd0);
-  end
-
-  assign tfit_ffit_valid = record_offer_reg;
 
   // --------------------------------------------------------------------------
   // Fit datapath
@@ -593,8 +577,8 @@ module mrx_tfit #(
   assign events = {`MRX_NUM_EVENTS{1'b0}};
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The walk queue level is not needed
-  wire unused_inputs = ^walk_level;
+  // The queue levels are not needed
+  wire unused_inputs = ^{walk_level, record_level};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

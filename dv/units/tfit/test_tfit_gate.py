@@ -107,7 +107,7 @@ async def record_offer_registered(dut):
         while True:
             await FallingEdge(dut.clk)
             await ReadOnly()
-            offered.append((int(dut.tfit_ffit_valid.value), int(dut.record_offer_reg.value),
+            offered.append((int(dut.tfit_ffit_valid.value), int(dut.u_record_fifo.filled_reg.value),
                             int(dut.gate_en.value)))
 
     watcher = cocotb.start_soon(watch_offer())
