@@ -456,6 +456,11 @@ GATE  eq_dma_sinr_pending equals in every cycle   eq::sinr_report_wake          
       the flag counted from the port handshakes,
       with markers and plain symbols mixed in,
       every beat equal to the model
+GATE  Eight short SINR-report symbols held in    eq::sinr_reports_fill_queue                  runs
+      mrx_eq by a stalled sink, the most that its
+      descriptor queue admits, with the flag high
+      throughout and every beat equal to the
+      model
 GATE  Each first beat of a DMA record offered     dma::test_gate_wake                          runs
       after a long idle time with a slow ready,
       most of them at a closed gate, every

@@ -113,14 +113,19 @@ bind mrx_eq mrx_eq_checker #(
 // ============================================================================
 // Both gate another unit's clock, so each must cover every cycle it stands for
 
-module mrx_eq_wake_checker (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         eq_llr_valid,
-    input logic         eq_llr_sos,
-    input logic         eq_llr_marker,
-    input logic [175:0] eq_llr_desc,
-    input logic         eq_dma_sinr_pending
+module mrx_eq_wake_checker #(
+    parameter integer DESC_DEPTH   = 8,
+    parameter integer DESC_LEVEL_W = 4
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    eq_llr_valid,
+    input logic                    eq_llr_sos,
+    input logic                    eq_llr_marker,
+    input logic [           175:0] eq_llr_desc,
+    input logic                    eq_dma_sinr_pending,
+    input logic [DESC_LEVEL_W-1:0] report_count,
+    input logic [DESC_LEVEL_W-1:0] desc_level
 );
 
   localparam integer REPORT_SINR_BIT = 70;
@@ -137,16 +142,33 @@ module mrx_eq_wake_checker (
       eq_llr_valid && eq_llr_sos && !eq_llr_marker && eq_llr_desc[REPORT_SINR_BIT]
       |-> eq_dma_sinr_pending);
 
+  // Pending SINR reports are bounded by the descriptor queue. Every counted
+  // symbol still has its descriptor queued, so the count never passes the
+  // queue's level, and the counter cannot wrap.
+  report_count_within_queue :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) report_count <= desc_level);
+
+  report_count_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) report_count <= DESC_DEPTH);
+
+  report_count_full :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) report_count == DESC_DEPTH);
+
 endmodule
 
-bind mrx_eq mrx_eq_wake_checker u_mrx_eq_wake_checker (
+bind mrx_eq mrx_eq_wake_checker #(
+    .DESC_DEPTH  (DESC_DEPTH),
+    .DESC_LEVEL_W(DESC_LEVEL_W)
+) u_mrx_eq_wake_checker (
     .clk                (clk),
     .rst_n              (rst_n),
     .eq_llr_valid       (eq_llr_valid),
     .eq_llr_sos         (eq_llr_sos),
     .eq_llr_marker      (eq_llr_marker),
     .eq_llr_desc        (eq_llr_desc),
-    .eq_dma_sinr_pending(eq_dma_sinr_pending)
+    .eq_dma_sinr_pending(eq_dma_sinr_pending),
+    .report_count       (report_count_reg),
+    .desc_level         (desc_level)
 );
 
 // ============================================================================

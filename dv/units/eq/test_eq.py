@@ -23,6 +23,7 @@ EVM_LIMIT_DB = -40.0
 SINR_TOLERANCE_DB = 0.1
 SINR_CEILING_DB = 40.0
 REPORT_SINR = 1
+DESC_QUEUE = 8
 
 
 # ----------------------------------------------------------------------------
@@ -715,6 +716,63 @@ async def sinr_report_wake(dut):
     dut._log.info("flag high for %d clocks, %d offer cycles of a first SINR beat", high_cycles, offers)
     assert not mismatches, f"flag differs from the expected value, first at {mismatches[0]}"
     assert offers >= 6, "too few first SINR beats were offered"
+    assert int(dut.eq_dma_sinr_pending.value) == 0
+    bench.check(stream)
+
+
+@cocotb.test()
+async def sinr_reports_fill_queue(dut):
+    """Short SINR-report symbols arrive while mrx_llr is stalled, until the
+    unit holds as many of them as its descriptor queue has entries (eight).
+    The flag stays high throughout, and every beat matches the model once the
+    sink is ready."""
+    bench = Bench(dut, seed_of("sinr_reports_fill_queue"))
+    await bench.start(80000)
+    stream = Stream(bench.ants, bench.layers)
+    rng = bench.rng
+    sinr_bit = 1 << (mrx_desc.FIELDS["REPORT"][0] + REPORT_SINR)
+    for _ in range(DESC_QUEUE + 2):
+        first = len(stream.beats)
+        stream.add_symbol(rng, clusters=1, res_per_cluster=3, scale=2.0**11, noise=int(rng.integers(0, 4000)),
+                          floor=64, angle=rng.uniform(-np.pi, np.pi), tx_noise=8.0)
+        stream.beats[first]["desc"] |= sinr_bit
+    bench.load(stream)
+
+    # Symbols inside, counted at the ports
+    mismatches = []
+    peak = 0
+
+    async def watch():
+        nonlocal peak
+        inside = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.eq_dma_sinr_pending.value) != int(inside > 0):
+                mismatches.append((bench.cycle, inside))
+            if (int(dut.ffit_eq_valid.value) and int(dut.eq_ffit_ready.value) and int(dut.ffit_eq_sos.value)
+                    and int(dut.ffit_eq_desc.value) & sinr_bit):
+                inside += 1
+            if (int(dut.eq_llr_valid.value) and int(dut.llr_eq_ready.value) and int(dut.eq_llr_sos.value)
+                    and int(dut.eq_llr_desc.value) & sinr_bit):
+                inside -= 1
+            peak = max(peak, inside)
+
+    cocotb.start_soon(watch())
+    cocotb.start_soon(bench.drive_cpe(stream.phasors))
+    feeder = cocotb.start_soon(bench.drive_ffit(stream.beats))
+    for _ in range(2000):
+        await RisingEdge(dut.clk)
+    stalled_at = peak
+    cocotb.start_soon(bench.drive_ready(0.5))
+    await feeder
+    await bench.wait_for(len(stream.beats))
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+
+    dut._log.info("SINR symbols inside the stalled unit: %d", stalled_at)
+    assert stalled_at >= DESC_QUEUE, f"only {stalled_at} SINR symbols entered the stalled unit"
+    assert not mismatches, f"flag differs from the symbols inside, first at {mismatches[0]}"
     assert int(dut.eq_dma_sinr_pending.value) == 0
     bench.check(stream)
 
