@@ -113,16 +113,19 @@ bind mrx_eq mrx_eq_checker #(
 // ============================================================================
 // Both gate another unit's clock, so each must cover every cycle it stands for
 
-module mrx_eq_wake_checker (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         fifo_filled_reg,
-    input logic         fifo_valid,
-    input logic         eq_llr_valid,
-    input logic         eq_llr_sos,
-    input logic         eq_llr_marker,
-    input logic [175:0] eq_llr_desc,
-    input logic         eq_dma_sinr_pending
+module mrx_eq_wake_checker #(
+    parameter integer DESC_DEPTH   = 8,
+    parameter integer DESC_LEVEL_W = 4
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    eq_llr_valid,
+    input logic                    eq_llr_sos,
+    input logic                    eq_llr_marker,
+    input logic [           175:0] eq_llr_desc,
+    input logic                    eq_dma_sinr_pending,
+    input logic [DESC_LEVEL_W-1:0] report_count,
+    input logic [DESC_LEVEL_W-1:0] desc_level
 );
 
   localparam integer REPORT_SINR_BIT = 70;
@@ -133,28 +136,39 @@ module mrx_eq_wake_checker (
     if (!rst_n) reset_seen <= 1'b1;
   end
 
-  // The registered fill equals the FIFO's own
-  fifo_fill_registered :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fifo_filled_reg == fifo_valid);
-
   // The SINR flag is high whenever a first RE with a SINR request is offered
   sinr_wake_covers_offer :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       eq_llr_valid && eq_llr_sos && !eq_llr_marker && eq_llr_desc[REPORT_SINR_BIT]
       |-> eq_dma_sinr_pending);
 
+  // Pending SINR reports are bounded by the descriptor queue. Every counted
+  // symbol still has its descriptor queued, so the count never passes the
+  // queue's level, and the counter cannot wrap.
+  report_count_within_queue :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) report_count <= desc_level);
+
+  report_count_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) report_count <= DESC_DEPTH);
+
+  report_count_full :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) report_count == DESC_DEPTH);
+
 endmodule
 
-bind mrx_eq mrx_eq_wake_checker u_mrx_eq_wake_checker (
+bind mrx_eq mrx_eq_wake_checker #(
+    .DESC_DEPTH  (DESC_DEPTH),
+    .DESC_LEVEL_W(DESC_LEVEL_W)
+) u_mrx_eq_wake_checker (
     .clk                (clk),
     .rst_n              (rst_n),
-    .fifo_filled_reg    (fifo_filled_reg),
-    .fifo_valid         (fifo_valid),
     .eq_llr_valid       (eq_llr_valid),
     .eq_llr_sos         (eq_llr_sos),
     .eq_llr_marker      (eq_llr_marker),
     .eq_llr_desc        (eq_llr_desc),
-    .eq_dma_sinr_pending(eq_dma_sinr_pending)
+    .eq_dma_sinr_pending(eq_dma_sinr_pending),
+    .report_count       (report_count_reg),
+    .desc_level         (desc_level)
 );
 
 // ============================================================================
