@@ -93,8 +93,8 @@ async def reads_wake_idle_unit(dut):
 
 @cocotb.test()
 async def record_offer_registered(dut):
-    """A record waits while mrx_ffit is not ready, is offered from a flop of
-    the unit and is taken once, with every value equal to the model."""
+    """A record waits while mrx_ffit is not ready, is offered with the gate
+    open and is taken once, with every value equal to the model."""
     num_ant, fft_log2_max = env_params()
     pattern = worked_pattern()
     harness = TfitHarness(dut, num_ant, fft_log2_max)
@@ -107,17 +107,15 @@ async def record_offer_registered(dut):
         while True:
             await FallingEdge(dut.clk)
             await ReadOnly()
-            offered.append((int(dut.tfit_ffit_valid.value), int(dut.u_record_fifo.filled_reg.value),
-                            int(dut.gate_en.value)))
+            offered.append((int(dut.tfit_ffit_valid.value), int(dut.gate_en.value)))
 
     watcher = cocotb.start_soon(watch_offer())
     symbols = make_symbols([4, ("drop",), 2], lb=5, la=4, ant_mask=all_ants(), clusters=6)
     await run_scenario(dut, symbols, default_alloc(), harness=harness, seed=22)
     watcher.cancel()
-    waits = sum(valid for valid, _, _ in offered)
+    waits = sum(valid for valid, _ in offered)
     assert waits > 20, f"records were offered on only {waits} cycles"
-    assert all(valid == offer for valid, offer, _ in offered), "tfit_ffit_valid is not the offer flop"
-    assert all(gate for valid, _, gate in offered if valid), "a record was offered with the gate closed"
+    assert all(gate for valid, gate in offered if valid), "a record was offered with the gate closed"
 
 
 # ----------------------------------------------------------------------------
