@@ -27,7 +27,11 @@
 # combinational cell models, the two-state sequential models of
 # syn/asap7_seq_models.v and the macro models of syn/macros. A generated
 # wrapper keeps the unit's parameterized port list, and the bound checkers of
-# the unit's modules are left out, since they look inside the RTL.
+# the unit's modules are left out, since they look inside the RTL. Only the
+# RTL's signals are public to the bench, so Verilator can fold the netlist.
+#
+# Both checks read a copy of the netlist without physical-only cells and
+# supply pins (VDD, VSS), and name the netlist they were given.
 #
 # Environment:
 #   STAGE    synth (1_2_yosys.v) or final (6_final.v); by default the final
@@ -70,6 +74,43 @@ done
 sim=$root/build/gls/${nickname}_${stage}
 mkdir -p "$sim"
 echo "gls: $top ($build, $size) on $netlist"
+
+# ----------------------------------------------------------------------------
+# Netlist for simulation
+# ----------------------------------------------------------------------------
+# Physical-only cells (the masters of empty.v: taps, fillers, decaps) have no
+# function and are dropped, and so are supply ports and pins (VDD, VSS), which
+# the cell models do not have. Both checks read the copy written here.
+python3 - "$netlist" "$top" "$cells/empty.v" "$sim/netlist.v" <<'CLEAN'
+import re
+import sys
+
+netlist, top, empty, out = sys.argv[1:]
+text = open(netlist).read()
+physical = re.findall(r"^\s*module\s+(\w+)", open(empty).read(), re.M)
+supplies = ("VDD", "VSS")
+
+text, cells = re.subn(r"^\s*(?:" + "|".join(physical) + r")\s+\S+\s*(?:\([^;]*\))?\s*;[ \t]*\n", "", text, flags=re.M)
+text, pins = re.subn(r"\.(?:" + "|".join(supplies) + r")\s*\(\s*\w*\s*\)\s*,?\s*", "", text)
+if pins:
+    # A supply pin that was the last connection leaves a comma before ")"
+    text = re.sub(r",(\s*\)\s*;)", r"\1", text)
+text, declarations = re.subn(r"^\s*(?:input|output|inout|wire|supply0|supply1)\s+(?:" + "|".join(supplies) + r")\s*;[ \t]*\n", "", text, flags=re.M)
+
+header = re.search(r"^(\s*module\s+" + re.escape(top) + r"\s*\()([^;]*?)(\)\s*;)", text, re.M)
+if not header:
+    sys.exit(f"gls: no module {top} in {netlist}")
+ports = [port.strip() for port in header.group(2).split(",")]
+kept = [port for port in ports if port not in supplies]
+if len(kept) < len(ports):
+    text = text[:header.start(2)] + ",\n    ".join(kept) + text[header.end(2):]
+
+open(out, "w").write(text)
+print(f"gls: removed {cells} physical-only cells, {pins} supply pins, "
+      f"{len(ports) - len(kept)} supply ports and {declarations} supply declarations")
+CLEAN
+original=$netlist
+netlist=$sim/netlist.v
 
 # ----------------------------------------------------------------------------
 # Port handling of the bench from the netlist's port list
@@ -188,7 +229,7 @@ fi
 # A reduced netlist has the small build's parameters, so it runs in that build
 top_build=$build
 [ "$size" = reduced ] && top_build=small
-echo "gls: test_top end_to_end (128 points, $top_build build of mrx_top) with $top as $netlist"
+echo "gls: test_top end_to_end (128 points, $top_build build of mrx_top) with $top as $original"
 if ! python3 - "$root" "$top" "$top_build" "$netlist" "$sim" "$cells" <<'TOP'
 import os
 import re
@@ -230,6 +271,16 @@ sources += sorted((root / "syn" / "macros").glob("*.v")) + models
 checkers = [path for path in top_env.checkers()
             if not set(re.findall(r"^\s*bind\s+(\w+)", Path(path).read_text(), re.M)) & unit_modules]
 
+# Only the RTL's signals are made public for the bench. Public nets of the
+# netlist would each be kept as a variable of their own and listed for VPI,
+# and the C++ compile of that model took hours.
+public = {unit}
+for path in [path for path in top_env.sources() if path not in unit_files] + checkers:
+    public.update(re.findall(r"^\s*module\s+(\w+)", Path(path).read_text(), re.M))
+(sim / "public.vlt").write_text("`verilator_config\n" + "".join(
+    f'public_flat_rw -module "{name}" -var "*"\n' for name in sorted(public)))
+sources.insert(0, sim / "public.vlt")
+
 os.environ.setdefault("MRX_RUN_DIR", str(sim / "top_runs"))
 parameters = mrx_runner.LARGE if build == "large" else mrx_runner.SMALL
 path = os.pathsep.join(str(folder) for folder in (root / "dv", root / "dv" / "top", root / "dv" / "lib"))
@@ -242,7 +293,7 @@ results = mrx_runner.run(
     checkers=checkers,
     testcase="end_to_end",
     extra_env={"MRX_FFT_LOG2": "7", "PYTHONPATH": path},
-    extra_args=["-Wno-SPECIFYIGN", "-Wno-MULTIDRIVEN", "-Wno-COMBDLY"],
+    extra_args=["-Wno-SPECIFYIGN", "-Wno-MULTIDRIVEN", "-Wno-COMBDLY", "--no-public-flat-rw"],
 )
 print(f"gls: top-level results in {results}")
 TOP
@@ -250,4 +301,4 @@ then
   echo "gls: FAIL, test_top end_to_end with the $top netlist"
   exit 1
 fi
-echo "gls: PASS, test_top end_to_end with the $top netlist ($netlist)"
+echo "gls: PASS, test_top end_to_end with the $top netlist ($original)"
