@@ -28,7 +28,9 @@
 # syn/asap7_seq_models.v and the macro models of syn/macros. A generated
 # wrapper keeps the unit's parameterized port list, and the bound checkers of
 # the unit's modules are left out, since they look inside the RTL. Only the
-# RTL's signals are public to the bench, so Verilator can fold the netlist.
+# RTL's signals are public to the bench, so Verilator can fold the netlist,
+# and the model is compiled at -O1 rather than -Os, a shorter compile for a
+# slightly slower run.
 #
 # Both checks read a copy of the netlist without physical-only cells and
 # supply pins (VDD, VSS), and name the netlist they were given.
@@ -294,6 +296,7 @@ results = mrx_runner.run(
     testcase="end_to_end",
     extra_env={"MRX_FFT_LOG2": "7", "PYTHONPATH": path},
     extra_args=["-Wno-SPECIFYIGN", "-Wno-MULTIDRIVEN", "-Wno-COMBDLY", "--no-public-flat-rw"],
+    make_options={"OPT_FAST": "-O1"},
 )
 print(f"gls: top-level results in {results}")
 TOP

@@ -103,12 +103,13 @@ def filelist(name):
     return paths
 
 
-def build(toplevel, sources, build_name, parameters=None, checkers=(), extra_args=(), defines=None):
+def build(toplevel, sources, build_name, parameters=None, checkers=(), extra_args=(), defines=None, make_options=None):
     """Build toplevel with Verilator (assertions on, random initial state)
     under build/sim/build_name, unless the same sources and options were
     built there already. Returns the build folder.
 
     sources and checkers are paths relative to the repository root or absolute.
+    make_options sets variables of the model's makefile, such as OPT_FAST.
     """
     build_dir = BUILD / "sim" / build_name
     srcs = [resolve(s) for s in sources] + [resolve(c) for c in checkers]
@@ -137,6 +138,8 @@ def build(toplevel, sources, build_name, parameters=None, checkers=(), extra_arg
         digest.update(str(path).encode())
         digest.update(path.read_bytes())
     digest.update(repr((toplevel, sorted((parameters or {}).items()), sorted((defines or {}).items()), args)).encode())
+    if make_options:
+        digest.update(repr(sorted(make_options.items())).encode())
     stamp = build_dir / ".mrx_stamp"
     # One build per build_name at a time, and only when a source changed
     with open(build_dir / ".mrx_lock", "w") as lock:
@@ -145,17 +148,28 @@ def build(toplevel, sources, build_name, parameters=None, checkers=(), extra_arg
             stamp.unlink(missing_ok=True)
             began = time.monotonic()
             cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(jobs)
-            get_runner("verilator").build(
-                sources=srcs,
-                includes=[RTL / "common"],
-                hdl_toplevel=toplevel,
-                parameters=parameters or {},
-                defines=defines or {},
-                build_args=args + ["-j", jobs],
-                build_dir=build_dir,
-                always=True,
-                timescale=("1ns", "1ps"),
-            )
+            # The runner's make command takes no variables, so they travel in MAKEFLAGS
+            saved = os.environ.get("MAKEFLAGS")
+            if make_options:
+                os.environ["MAKEFLAGS"] = " ".join(f"{name}={value}" for name, value in make_options.items())
+            try:
+                get_runner("verilator").build(
+                    sources=srcs,
+                    includes=[RTL / "common"],
+                    hdl_toplevel=toplevel,
+                    parameters=parameters or {},
+                    defines=defines or {},
+                    build_args=args + ["-j", jobs],
+                    build_dir=build_dir,
+                    always=True,
+                    timescale=("1ns", "1ps"),
+                )
+            finally:
+                if make_options:
+                    if saved is None:
+                        os.environ.pop("MAKEFLAGS")
+                    else:
+                        os.environ["MAKEFLAGS"] = saved
             stamp.write_text(digest.hexdigest())
             # Every build is logged, so a model built twice in one run shows up
             with open(BUILD / "sim" / "builds.log", "a") as log:
@@ -175,12 +189,13 @@ def run(
     extra_args=(),
     extra_env=None,
     defines=None,
+    make_options=None,
 ):
     """Build toplevel (see build) and run test_module on it.
 
     The seed defaults to a hash of build_name so every run is repeatable.
     """
-    build_dir = build(toplevel, sources, build_name, parameters, checkers, extra_args, defines)
+    build_dir = build(toplevel, sources, build_name, parameters, checkers, extra_args, defines, make_options)
     if seed is None:
         seed = default_seed(build_name)
     runner = get_runner("verilator")
