@@ -299,6 +299,13 @@ results = mrx_runner.run(
     make_options={"OPT_FAST": "-O1"},
 )
 print(f"gls: top-level results in {results}")
+
+# Outside pytest the runner returns without reading the results, so they are read here
+from cocotb_tools.check_results import get_results  # noqa: E402
+
+tests, failed = get_results(Path(results))
+if tests != 1 or failed:
+    sys.exit(f"gls: end_to_end failed ({failed} of {tests} tests failed)")
 TOP
 then
   echo "gls: FAIL, test_top end_to_end with the $top netlist"
