@@ -279,9 +279,24 @@ runs two checks.
   two-state models of the flops and latches. The bound checkers of the
   unit's own modules are left out, since they look inside the RTL. A
   reduced netlist runs in the small build of mrx_top, whose parameters it
-  has. The Verilator build of mrx_top around a netlist of 30,000 cells took
-  about two hours on the shared machine, most of it compiling the netlist.
-  GLS_TOP=0 skips this check.
+  has. Only the RTL's signals are public to the bench, through a Verilator
+  control file that the script writes in place of the runner's
+  --public-flat-rw, so Verilator can fold the netlist's nets instead of
+  keeping each one as a variable with a VPI entry. The model is compiled
+  with OPT_FAST=-O1 instead of the default -Os, a shorter compile of the
+  flattened netlist for a slightly slower run (section 4.3). The check
+  passes only when the results file of the run shows end_to_end run and
+  passed, because outside pytest the cocotb runner returns without reading
+  it. GLS_TOP=0 skips this check.
+
+Both checks read a copy of the netlist under build/gls without
+physical-only cells (the masters declared in the platform's empty.v: taps,
+fillers and decaps) and without supply ports and pins (VDD and VSS),
+because these cells have no function and the cell models have no supply
+pins. The script prints how many of each it removed, and each result names
+the netlist it was given. The flow writes 6_final.v without physical-only
+cells and supply pins already, so for a final netlist the copy is the same
+file.
 
 The synthesis figures are taken before placement, with ideal clocks and no
 wire load. They show where the logic depth lies and not the final timing.
@@ -822,14 +837,83 @@ of mrx_sync (the CP and cross-correlation peaks, metrics and angles, the
 start index, the tracking time and symbol). Both are listed in the
 README's known issues.
 
-The top-level check (section 3) was run with the mrx_cp synthesis netlist
-of run 8 (1_2_yosys.v, ad62c6d) in place of its RTL in the large build of
-mrx_top: test_top end_to_end at 128 points passed, every LLR equal to the
-bit-true model (138,314 ns simulated in 162 s, after a Verilator build of
-about two hours on the shared machine, most of it compiling the flattened
-netlist). No final netlist of mrx_cp exists yet (section 4.2). The same
-check with the reduced mrx_fe synthesis netlist, in the small build of
-mrx_top, was stopped during its Verilator build, before it finished.
+The top-level check (section 3) was run on the two netlists in the table
+below, each in place of its unit's RTL inside mrx_top of 703c001, with make
+gls TOP=mrx_fe BUILD=large SIZE=reduced STAGE=final and make gls TOP=mrx_cp
+BUILD=large STAGE=synth, WORK naming the flow directory that holds the
+netlist. The mrx_fe netlist is the final one of the layout in section 4.2,
+made on e7c240d, and neither rtl/fe nor rtl/common has changed since. The
+mrx_cp netlist comes from make synth TOP=mrx_cp BUILD=large on 703c001.
+Build is the Verilator build of the model and run the wall-clock time of
+end_to_end, both on the shared eight-core machine at a load average of 15
+to 25.
+
+====== ======================= ======= ======= ====================== ====== ===== ========== ======
+Unit   Netlist                 Commit  mrx_top Cells                  Build  Run   Simulated  Result
+====== ======================= ======= ======= ====================== ====== ===== ========== ======
+mrx_fe reduced, final          e7c240d small   44,690                 316 s  25 s  94,983 ns  pass
+mrx_cp large, synthesis        703c001 large   34,041 and 21 macros   350 s  38 s  138,976 ns pass
+====== ======================= ======= ======= ====================== ====== ===== ========== ======
+
+In both runs every LLR was equal to the bit-true model. Reruns on the same
+models, with the build reused, took 40 to 103 s of run time as the load
+changed. The final mrx_fe
+netlist holds its clock tree and hold buffers as cells, and it has no
+physical-only cells or supply pins, so the script removed none. An earlier
+run on the mrx_cp synthesis netlist of run 8 (ad62c6d), with every signal
+public and the model compiled at -Os, took a Verilator build of about two
+hours. The script of that time reported it as a pass without reading the
+test's results (see the planted faults below), so it is not counted here.
+
+The compile setting was chosen on the mrx_fe run, which passed with each of
+the three settings in the table below, run one after another on the same
+machine.
+
+======== ====== ======
+OPT_FAST Build  Run
+======== ====== ======
+-Os      828 s  21 s
+-O0      164 s  219 s
+-O1      316 s  25 s
+======== ====== ======
+
+-O1 gives the shortest total and runs nearly as fast as -Os, which matters
+for the larger netlists and longer tests.
+
+Because the bit-true chain of end_to_end starts at the FFT window, it is
+fed with the samples that leave mrx_fe on the fe link. Every unit after
+mrx_fe is therefore compared bit for bit through the LLRs, while the output
+of mrx_fe is compared with the test's front-end model within the CORDIC's
+2 LSB, with DC removal off, together with its count of sample periods and
+the frame start that mrx_sync finds. A netlist fault of mrx_fe that stays
+within 2 LSB, or lies in a function that end_to_end leaves off such as DC
+removal, does not fail this check.
+
+The faults in the table below are deliberate test bugs. Each was applied
+to a copy of a netlist outside the repository and run with make gls, and
+each made make gls fail. The faults of the mrx_fe row and the last row fail
+a check of the Python testbench, which the script sees only in the results
+file. The mrx_fe fault was first run before the script read that file, and
+the script then reported a pass although the test had failed. The other
+three fail a bound checker, which stops the simulator. Each fault was
+caught before the LLR comparison, so none of them shows that comparison
+failing on a netlist.
+
+=============== ========================================= ===========================================
+Netlist copy    Deliberate test bug                       How end_to_end failed
+=============== ========================================= ===========================================
+mrx_fe final    output buffer of fe_data[20] replaced by  fe link off the front-end model by 17.20 LSB
+                an inverter
+mrx_cp          flop of cp_fft_data[5] replaced by an     offer_stable of the mrx_fft checker
+synthesis       inverting flop, so its hold path inverts
+                too
+mrx_cp          cp_fft_data[5] inverted after its flop,   sample_within_peak of the mrx_fft checker
+synthesis       hold path unchanged
+mrx_cp          cp_fft_data[0] inverted after its flop,   sample_within_peak of the mrx_fft checker
+synthesis       hold path unchanged
+mrx_cp          I and Q of cp_fft_data swapped between    hard decisions of symbol 1 differ from the
+synthesis       the interleaver and the port              sent bits
+=============== ========================================= ===========================================
 
 4.4 Whole-block synthesis
 -------------------------

@@ -234,7 +234,7 @@ left. The individual targets are:
 | make durations| copy the test times of the last run into dv/test_durations.tsv, which orders make test longest first |
 | make synth    | ASAP7 synthesis and STA of one top (TOP, BUILD, SIZE)               |
 | make pnr      | the OpenROAD flow to a routed layout of one top (TOP, BUILD, SIZE)  |
-| make gls      | Icarus simulation of one top's netlist from unknown state through reset |
+| make gls      | Icarus simulation of one top's netlist from unknown state through reset, then end_to_end at 128 points with a unit's netlist in place of its RTL in mrx_top |
 
 SIZE is full (the build's own parameters) or reduced (the small build's
 antennas, layers and FFT size at the large build's clock), which the
@@ -343,9 +343,14 @@ or a weakness found and not yet fixed. Main is not a release.
   e7c240d unless the table says otherwise): the reset check passes for the
   full large netlists of mrx_cp, mrx_fe, mrx_sync, mrx_ls, mrx_map,
   mrx_llr, mrx_ctl and mrx_fft, and for an older mrx_eq netlist. mrx_tfit
-  and mrx_ffit have no current netlist and were not checked. The one
-  top-level run of a unit netlist (end_to_end at 128 points) passed with an
-  older mrx_cp netlist and was not repeated on the new ones. Status words
+  and mrx_ffit have no current netlist and were not checked. The top-level
+  run (end_to_end at 128 points with the unit's netlist inside mrx_top of
+  703c001) passes with the final mrx_fe netlist of the layout (e7c240d,
+  small build) and with the mrx_cp synthesis netlist of 703c001 (large
+  build), and has not been run on the other units' netlists. It compares
+  the output of mrx_fe with the front-end model within the CORDIC's 2 LSB
+  rather than bit for bit, because the bit-true chain starts at the FFT
+  window and takes its input from the fe link. Status words
   without a reset stay unknown until their first event: sts_dc of mrx_fe
   and eleven status words of mrx_sync (peaks, metrics, angles, start index,
   tracking time and symbol).
