@@ -275,7 +275,7 @@ checkers = [path for path in top_env.checkers()
 
 # Only the RTL's signals are made public for the bench. Public nets of the
 # netlist would each be kept as a variable of their own and listed for VPI,
-# and the C++ compile of that model took hours.
+# which stretches the C++ compile of a flattened netlist to hours.
 public = {unit}
 for path in [path for path in top_env.sources() if path not in unit_files] + checkers:
     public.update(re.findall(r"^\s*module\s+(\w+)", Path(path).read_text(), re.M))
