@@ -78,12 +78,14 @@ class ChannelMonitor:
 
     async def run(self):
         dut = self.dut
+        edge = RisingEdge(dut.clk)
+        rise = RisingEdge(dut.ffit_eq_valid)
         key = None
         while True:
-            await RisingEdge(dut.clk)
+            await top.valid_edge(edge, rise, dut.ffit_eq_valid)
             if not int(dut.rst_n.value):
                 continue
-            if not (int(dut.ffit_eq_valid.value) and int(dut.eq_ffit_ready.value)):
+            if not int(dut.eq_ffit_ready.value):
                 continue
             if int(dut.ffit_eq_sos.value):
                 desc = int(dut.ffit_eq_desc.value)
@@ -116,12 +118,14 @@ class EqualizerMonitor:
 
     async def run(self):
         dut = self.dut
+        edge = RisingEdge(dut.clk)
+        rise = RisingEdge(dut.eq_llr_valid)
         key = None
         while True:
-            await RisingEdge(dut.clk)
+            await top.valid_edge(edge, rise, dut.eq_llr_valid)
             if not int(dut.rst_n.value):
                 continue
-            if not (int(dut.eq_llr_valid.value) and int(dut.llr_eq_ready.value)):
+            if not int(dut.llr_eq_ready.value):
                 continue
             if int(dut.eq_llr_sos.value):
                 desc = int(dut.eq_llr_desc.value)

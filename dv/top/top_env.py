@@ -1012,6 +1012,17 @@ def stream_budget(stream, frames, margin_periods=12):
 # ----------------------------------------------------------------------------
 # Internal link monitors
 # ----------------------------------------------------------------------------
+async def valid_edge(edge, rise, valid):
+    """Wait for the next clock edge at which valid reads high. Idle cycles
+    are passed by waiting on rise, the rising edge of valid, then on the
+    clock edge after it, which is the first edge that samples the new
+    value. A valid held high is still seen at every edge."""
+    await edge
+    while not int(valid.value):
+        await rise
+        await edge
+
+
 class ChannelMonitor:
     """Beats of the mrx_ffit to mrx_eq link (datasheet section 5.9), read by
     hierarchical reference. records maps (frame count, symbol) to a list of
@@ -1027,10 +1038,11 @@ class ChannelMonitor:
     async def run(self):
         dut = self.dut
         edge = RisingEdge(dut.clk)
+        rise = RisingEdge(dut.ffit_eq_valid)
         key = None
         while True:
-            await edge
-            if not (int(dut.ffit_eq_valid.value) and int(dut.eq_ffit_ready.value)):
+            await valid_edge(edge, rise, dut.ffit_eq_valid)
+            if not int(dut.eq_ffit_ready.value):
                 continue
             if int(dut.ffit_eq_sos.value):
                 desc = int(dut.ffit_eq_desc.value)
@@ -1065,10 +1077,11 @@ class SymbolMonitor:
     async def run(self):
         dut = self.dut
         edge = RisingEdge(dut.clk)
+        rise = RisingEdge(dut.eq_llr_valid)
         key = None
         while True:
-            await edge
-            if not (int(dut.eq_llr_valid.value) and int(dut.llr_eq_ready.value)):
+            await valid_edge(edge, rise, dut.eq_llr_valid)
+            if not int(dut.llr_eq_ready.value):
                 continue
             if int(dut.eq_llr_sos.value):
                 desc = int(dut.eq_llr_desc.value)
@@ -1108,9 +1121,11 @@ class StageProbe:
         window = ffit = equalizer = None
         slots = [None, None]
         final = 0
+        links = (dut.tfit_ffit_valid, dut.cp_fft_valid, dut.map_ls_valid, dut.ffit_eq_valid, dut.eq_llr_valid)
         while True:
             await edge
-            if int(dut.tfit_ffit_valid.value) and int(dut.ffit_tfit_ready.value):
+            tfit_valid, cp_valid, map_valid, ffit_valid, eq_valid = (int(valid.value) for valid in links)
+            if tfit_valid and int(dut.ffit_tfit_ready.value):
                 desc = int(dut.tfit_ffit_desc.value)
                 slots[int(dut.tfit_ffit_info.value) >> 2 & 1] = (desc & 0xFF, desc >> 8 & 0xFF)
             done = int(dut.tfit_ffit_final.value)
@@ -1118,28 +1133,34 @@ class StageProbe:
                 if done >> slot & 1 and not final >> slot & 1:
                     self.mark(slots[slot], "tfit_final")
             final = done
-            if int(dut.cp_fft_valid.value):
+            if cp_valid:
                 if int(dut.cp_fft_sof.value):
                     desc = int(dut.cp_fft_desc.value)
                     window = (desc & 0xFF, desc >> 8 & 0xFF)
                 if int(dut.cp_fft_eof.value):
                     self.mark(window, "fft_in")
-            if int(dut.map_ls_valid.value) and int(dut.map_ls_type.value) == 2:
+            if map_valid and int(dut.map_ls_type.value) == 2:
                 desc = int(dut.map_ls_desc.value)
                 self.mark((desc & 0xFF, desc >> 8 & 0xFF), "map_end")
-            if int(dut.ffit_eq_valid.value) and int(dut.eq_ffit_ready.value):
+            if ffit_valid and int(dut.eq_ffit_ready.value):
                 if int(dut.ffit_eq_sos.value):
                     desc = int(dut.ffit_eq_desc.value)
                     ffit = (desc & 0xFF, desc >> 8 & 0xFF)
                     self.mark(ffit, "ffit_sos")
                 if int(dut.ffit_eq_eos.value):
                     self.mark(ffit, "ffit_eos")
-            if int(dut.eq_llr_valid.value) and int(dut.llr_eq_ready.value):
+            if eq_valid and int(dut.llr_eq_ready.value):
                 if int(dut.eq_llr_sos.value):
                     desc = int(dut.eq_llr_desc.value)
                     equalizer = (desc & 0xFF, desc >> 8 & 0xFF)
                 if int(dut.eq_llr_eos.value):
                     self.mark(equalizer, "eq_eos")
+
+            # Every link idle: sleep until a valid rises or a final flag
+            # moves. The next edge then compares the flags with final, as
+            # the edges passed would have.
+            if not (tfit_valid or cp_valid or map_valid or ffit_valid or eq_valid):
+                await First(*(RisingEdge(valid) for valid in links), ValueChange(dut.tfit_ffit_final))
 
 
 # ----------------------------------------------------------------------------
