@@ -132,6 +132,24 @@ class SampledFirmware(Firmware):
         return count
 
 
+class Level:
+    """Last value of a signal that changes far less often than the clock,
+    updated on its value changes instead of read at every edge. Every
+    change after an evaluation is reported before the next clock edge, so
+    value equals what a read at that edge returns."""
+
+    def __init__(self, signal):
+        self.signal = signal
+        self.value = int(signal.value)
+        self.task = cocotb.start_soon(self.follow())
+
+    async def follow(self):
+        change = ValueChange(self.signal)
+        while True:
+            self.value = int(self.signal.value)
+            await change
+
+
 class PortWatch:
     """Resets, RF outputs and write responses as seen at the ports of mrx_top."""
 
@@ -260,9 +278,12 @@ class LlrSink:
         self.pause = None
         self.data = bytearray()
         self.users = []
+        self.changed = None
 
     def set_pause_generator(self, generator=None):
         self.pause = generator
+        if self.changed is not None:
+            self.changed()
 
     def empty(self):
         return not self.queue
@@ -298,6 +319,28 @@ class LlrSink:
 # ----------------------------------------------------------------------------
 # Environment
 # ----------------------------------------------------------------------------
+# Signals of the fe and ls links sampled in capture
+LINK_SIGNALS = (
+    "ls_eq_cpe_valid",
+    "eq_ls_cpe_ready",
+    "ls_eq_cpe_phasor",
+    "ls_eq_cpe_angle",
+    "fe_valid",
+    "fe_index",
+    "fe_ant",
+    "fe_data",
+)
+
+
+class Handles:
+    """Signal handles looked up once. A lookup through the top handle is a
+    Python call of its own at every read."""
+
+    def __init__(self, dut, names):
+        for name in names:
+            setattr(self, name, getattr(dut, name))
+
+
 @dataclass
 class Packet:
     frame_count: int
@@ -323,8 +366,9 @@ class TopEnv:
     """Ports of mrx_top. One coroutine per clock drives the antenna streams
     at one beat per four clocks, takes the LLR port and samples the fe and
     CPE links, because one cocotbext driver per antenna costs several times
-    the simulation time. memory=False leaves the report master unanswered,
-    for tests that request no report."""
+    the simulation time. It sleeps through the clocks in which it has
+    nothing to drive or sample. memory=False leaves the report master
+    unanswered, for tests that request no report."""
 
     latest = None
 
@@ -364,6 +408,8 @@ class TopEnv:
 
         # LLR sink, report memory and APB
         self.sink = LlrSink()
+        self.sink.changed = self.pause_changed
+        self.napping = False
         self.sink_ready = 0
         self.set_ready(ready_percent)
         self.memory = None
@@ -381,8 +427,10 @@ class TopEnv:
         self.expected_modulation = {}
         self.capturing = False
         self.cpe = []
-        self.fe_samples = np.zeros((self.num_ant, 0), dtype=complex)
-        self.fe_seen = np.zeros((self.num_ant, 0), dtype=bool)
+        self.fe_count = 0
+        self.fe_beats = []
+        self.fe_arrays = (np.zeros((self.num_ant, 0), dtype=complex), np.zeros((self.num_ant, 0), dtype=bool))
+        self.links = Handles(dut, LINK_SIGNALS)
         cocotb.start_soon(self.cycle_loop())
 
     # ------------------------------------------------------------------------
@@ -392,13 +440,27 @@ class TopEnv:
         dut = self.dut
         edge = RisingEdge(dut.clk)
         last = 1 << (self.num_ant - 1)
+        running = Level(dut.rst_n)
+        accepting = Level(dut.s_axis_ant_tready)
+        ant_valid, ant_data = dut.s_axis_ant_tvalid, dut.s_axis_ant_tdata
+        llr_valid_port, llr_ready_port = dut.m_axis_llr_tvalid, dut.m_axis_llr_tready
+        llr_data, llr_keep, llr_last, llr_user = (
+            dut.m_axis_llr_tdata,
+            dut.m_axis_llr_tkeep,
+            dut.m_axis_llr_tlast,
+            dut.m_axis_llr_tuser,
+        )
+        llr_valid = None
         while True:
             # Nothing to drive or sample: wait for the next beat or feed.
-            if self.words is None and not self.capturing and not int(dut.m_axis_llr_tvalid.value):
+            if llr_valid is None:
+                llr_valid = int(llr_valid_port.value)
+            if self.words is None and not self.capturing and not llr_valid:
                 self.wake.clear()
-                await First(RisingEdge(dut.m_axis_llr_tvalid), self.wake.wait(), FallingEdge(dut.rst_n))
+                await First(RisingEdge(llr_valid_port), self.wake.wait(), FallingEdge(dut.rst_n))
             await edge
-            if not int(dut.rst_n.value):
+            llr_valid = None
+            if not running.value:
                 self.in_reset()
                 continue
             now = None
@@ -406,7 +468,7 @@ class TopEnv:
             # antenna beats taken at this edge
             taken = 0
             if self.valid:
-                taken = self.valid & int(dut.s_axis_ant_tready.value)
+                taken = self.valid & accepting.value
                 for ant in range(self.num_ant):
                     if taken >> ant & 1:
                         self.position[ant] += 1
@@ -426,34 +488,53 @@ class TopEnv:
                     shift = 32 * ant
                     data = (data & ~(0xFFFFFFFF << shift)) | (int(self.words[ant][self.position[ant]]) << shift)
             if valid != self.valid:
-                dut.s_axis_ant_tvalid.value = valid
+                ant_valid.value = valid
                 self.valid = valid
             if data != self.data:
-                dut.s_axis_ant_tdata.value = data
+                ant_data.value = data
                 self.data = data
             if self.words is not None and not valid and min(self.position) >= len(self.words[0]):
                 self.words = None
                 self.fed.set()
 
             # LLR port
-            if self.sink_ready and int(dut.m_axis_llr_tvalid.value):
+            llr_valid = int(llr_valid_port.value)
+            if self.sink_ready and llr_valid:
                 if now is None:
                     now = cocotb.utils.get_sim_time("ns")
-                self.sink.beat(
-                    int(dut.m_axis_llr_tdata.value),
-                    int(dut.m_axis_llr_tkeep.value),
-                    int(dut.m_axis_llr_tlast.value),
-                    int(dut.m_axis_llr_tuser.value),
-                    now,
-                )
+                self.sink.beat(int(llr_data.value), int(llr_keep.value), int(llr_last.value), int(llr_user.value), now)
             ready = 1 if self.sink.pause is None else int(not next(self.sink.pause))
             if ready != self.sink_ready:
-                dut.m_axis_llr_tready.value = ready
+                llr_ready_port.value = ready
                 self.sink_ready = ready
 
             # fe and CPE links
-            if self.capturing:
-                self.sample_links()
+            links_busy = self.capturing and self.sample_links()
+
+            # Capture with the streams done, tready held high and every
+            # watched link idle: sleep until a link or the LLR port starts,
+            # the test wakes the loop or reset is asserted. The edges passed
+            # would have sampled nothing and driven nothing new.
+            idle = self.words is None and not llr_valid and not links_busy
+            if idle and self.capturing and self.sink.pause is None and self.sink_ready:
+                self.wake.clear()
+                self.napping = True
+                await First(
+                    RisingEdge(llr_valid_port),
+                    RisingEdge(dut.fe_valid),
+                    RisingEdge(dut.ls_eq_cpe_valid),
+                    self.wake.wait(),
+                    FallingEdge(dut.rst_n),
+                )
+                self.napping = False
+                llr_valid = None
+
+    def pause_changed(self):
+        """A new sink pattern starts at the next edge, so a loop asleep in
+        capture wakes for it. The idle wait outside capture drives no
+        tready, and stays asleep as it always has."""
+        if self.napping:
+            self.wake.set()
 
     def in_reset(self):
         """Ports idle while rst_n is asserted, and the stream in progress is
@@ -471,25 +552,55 @@ class TopEnv:
 
     def sample_links(self):
         """Samples on the fe link by antenna and sample index, and the CPE of
-        every data symbol on the ls link."""
-        top = self.dut
-        if int(top.ls_eq_cpe_valid.value) and int(top.eq_ls_cpe_ready.value):
+        every data symbol on the ls link. Returns whether either valid was
+        high."""
+        top = self.links
+        cpe_valid = int(top.ls_eq_cpe_valid.value)
+        if cpe_valid and int(top.eq_ls_cpe_ready.value):
             word = int(top.ls_eq_cpe_phasor.value)
             self.cpe.append((int(top.ls_eq_cpe_angle.value), (to_signed(word, 16), to_signed(word >> 16, 16))))
-        if int(top.fe_valid.value):
+        fe_valid = int(top.fe_valid.value)
+        if fe_valid:
             index = int(top.fe_index.value)
-            if index < self.fe_samples.shape[1]:
-                ant = int(top.fe_ant.value)
-                self.fe_samples[ant, index] = complex_lanes(int(top.fe_data.value), 1)[0]
-                self.fe_seen[ant, index] = True
+            if index < self.fe_count:
+                self.fe_beats.append((int(top.fe_ant.value), index, int(top.fe_data.value) & 0xFFFFFFFF))
+        return cpe_valid or fe_valid
+
+    @property
+    def fe_samples(self):
+        self.place_fe_beats()
+        return self.fe_arrays[0]
+
+    @property
+    def fe_seen(self):
+        self.place_fe_beats()
+        return self.fe_arrays[1]
+
+    def place_fe_beats(self):
+        """Move the fe beats taken since the last call into the sample arrays."""
+        if not self.fe_beats:
+            return
+        ant, index, word = (np.array(column, dtype=np.int64) for column in zip(*self.fe_beats))
+        self.fe_beats = []
+
+        # A sample period seen twice keeps its last beat, as a write per beat would
+        _, first = np.unique((ant * self.fe_count + index)[::-1], return_index=True)
+        keep = len(ant) - 1 - first
+        ant, index, word = ant[keep], index[keep], word[keep]
+        real = (word & 0xFFFF) - ((word & 0x8000) << 1)
+        imag = (word >> 16 & 0xFFFF) - ((word >> 16 & 0x8000) << 1)
+        samples, seen = self.fe_arrays
+        samples[ant, index] = real + 1j * imag
+        seen[ant, index] = True
 
     # ------------------------------------------------------------------------
     # Stimulus and capture
     # ------------------------------------------------------------------------
     def start_capture(self, count):
         self.cpe = []
-        self.fe_samples = np.zeros((self.num_ant, count), dtype=complex)
-        self.fe_seen = np.zeros((self.num_ant, count), dtype=bool)
+        self.fe_count = count
+        self.fe_beats = []
+        self.fe_arrays = (np.zeros((self.num_ant, count), dtype=complex), np.zeros((self.num_ant, count), dtype=bool))
         self.capturing = True
         self.wake.set()
 
