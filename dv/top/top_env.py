@@ -133,10 +133,10 @@ class SampledFirmware(Firmware):
 
 
 class Level:
-    """Last value of a signal that changes far less often than the clock,
-    updated on its value changes instead of read at every edge. Every
-    change after an evaluation is reported before the next clock edge, so
-    value equals what a read at that edge returns."""
+    """Last value of a signal, updated on its value changes instead of read
+    at every clock edge, which costs less for a signal that holds for
+    several cycles. Every change after an evaluation is reported before the
+    next clock edge, so value equals what a read at that edge returns."""
 
     def __init__(self, signal):
         self.signal = signal
@@ -321,11 +321,9 @@ class LlrSink:
 # ----------------------------------------------------------------------------
 # Signals of the fe and ls links sampled in capture
 LINK_SIGNALS = (
-    "ls_eq_cpe_valid",
     "eq_ls_cpe_ready",
     "ls_eq_cpe_phasor",
     "ls_eq_cpe_angle",
-    "fe_valid",
     "fe_index",
     "fe_ant",
     "fe_data",
@@ -442,6 +440,9 @@ class TopEnv:
         last = 1 << (self.num_ant - 1)
         running = Level(dut.rst_n)
         accepting = Level(dut.s_axis_ant_tready)
+        offered = Level(dut.m_axis_llr_tvalid)
+        fe_valid = Level(dut.fe_valid)
+        cpe_valid = Level(dut.ls_eq_cpe_valid)
         ant_valid, ant_data = dut.s_axis_ant_tvalid, dut.s_axis_ant_tdata
         llr_valid_port, llr_ready_port = dut.m_axis_llr_tvalid, dut.m_axis_llr_tready
         llr_data, llr_keep, llr_last, llr_user = (
@@ -498,7 +499,7 @@ class TopEnv:
                 self.fed.set()
 
             # LLR port
-            llr_valid = int(llr_valid_port.value)
+            llr_valid = offered.value
             if self.sink_ready and llr_valid:
                 if now is None:
                     now = cocotb.utils.get_sim_time("ns")
@@ -509,7 +510,9 @@ class TopEnv:
                 self.sink_ready = ready
 
             # fe and CPE links
-            links_busy = self.capturing and self.sample_links()
+            links_busy = fe_valid.value or cpe_valid.value
+            if self.capturing and links_busy:
+                self.sample_links(fe_valid.value, cpe_valid.value)
 
             # Capture with the streams done, tready held high and every
             # watched link idle: sleep until a link or the LLR port starts,
@@ -550,21 +553,17 @@ class TopEnv:
             self.sink_ready = 0
         self.sink.flush()
 
-    def sample_links(self):
+    def sample_links(self, fe_valid, cpe_valid):
         """Samples on the fe link by antenna and sample index, and the CPE of
-        every data symbol on the ls link. Returns whether either valid was
-        high."""
+        every data symbol on the ls link."""
         top = self.links
-        cpe_valid = int(top.ls_eq_cpe_valid.value)
         if cpe_valid and int(top.eq_ls_cpe_ready.value):
             word = int(top.ls_eq_cpe_phasor.value)
             self.cpe.append((int(top.ls_eq_cpe_angle.value), (to_signed(word, 16), to_signed(word >> 16, 16))))
-        fe_valid = int(top.fe_valid.value)
         if fe_valid:
             index = int(top.fe_index.value)
             if index < self.fe_count:
                 self.fe_beats.append((int(top.fe_ant.value), index, int(top.fe_data.value) & 0xFFFFFFFF))
-        return cpe_valid or fe_valid
 
     @property
     def fe_samples(self):
