@@ -4,6 +4,7 @@
 
 import functools
 import importlib
+import itertools
 import os
 import random
 import sys
@@ -452,15 +453,22 @@ class TopEnv:
             dut.m_axis_llr_tuser,
         )
         llr_valid = None
+        napped = None
         while True:
             # Nothing to drive or sample: wait for the next beat or feed.
             if llr_valid is None:
                 llr_valid = int(llr_valid_port.value)
             if self.words is None and not self.capturing and not llr_valid:
+                if napped is not None:
+                    self.skip_pauses(napped, 0)
+                    napped = None
                 self.wake.clear()
                 await First(RisingEdge(llr_valid_port), self.wake.wait(), FallingEdge(dut.rst_n))
             await edge
             llr_valid = None
+            if napped is not None:
+                self.skip_pauses(napped, 1)
+                napped = None
             if not running.value:
                 self.in_reset()
                 continue
@@ -517,11 +525,13 @@ class TopEnv:
             # Capture with the streams done, tready held high and every
             # watched link idle: sleep until a link or the LLR port starts,
             # the test wakes the loop or reset is asserted. The edges passed
-            # would have sampled nothing and driven nothing new.
+            # would have sampled nothing and driven nothing new, and their
+            # draws from the antenna pause generators are made up after it.
             idle = self.words is None and not llr_valid and not links_busy
             if idle and self.capturing and self.sink.pause is None and self.sink_ready:
                 self.wake.clear()
                 self.napping = True
+                napped = cocotb.utils.get_sim_time("ns")
                 await First(
                     RisingEdge(llr_valid_port),
                     RisingEdge(dut.fe_valid),
@@ -531,6 +541,16 @@ class TopEnv:
                 )
                 self.napping = False
                 llr_valid = None
+
+    def skip_pauses(self, napped, current):
+        """Draw from the antenna pause generators once for every clock edge
+        passed since napped, the time of the edge before a nap, leaving out
+        the current edge if current is 1. Every edge passed in a nap was out
+        of reset and would have drawn from them, and the next stream keeps
+        the timing it always had."""
+        passed = int((cocotb.utils.get_sim_time("ns") - napped) // CORE_PERIOD_NS) - current
+        for pauses in self.pauses:
+            deque(itertools.islice(pauses, passed), maxlen=0)
 
     def pause_changed(self):
         """A new sink pattern starts at the next edge, so a loop asleep in
