@@ -26,6 +26,12 @@ if shutil.which("ccache"):
     os.environ.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
     os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
 
+# Models whose C++ is compiled at -O2 instead of Verilator's -Os. The mrx_top
+# models run for most of the test time, which repays their longer compile.
+# The set is keyed on the build name, so every caller of a name builds and
+# shares the same model.
+OPTIMIZED_BUILDS = ("top_large", "top_small")
+
 LARGE = {"NUM_ANT": 4, "NUM_LAYER": 2, "FFT_LOG2_MAX": 12}
 SMALL = {"NUM_ANT": 2, "NUM_LAYER": 1, "FFT_LOG2_MAX": 11}
 
@@ -128,6 +134,8 @@ def build(toplevel, sources, build_name, parameters=None, checkers=(), extra_arg
         "-O2",
     ]
     args += list(extra_args)
+    if build_name in OPTIMIZED_BUILDS:
+        args += ["-CFLAGS", "-O2"]
     if coverage_enabled(toplevel, srcs):
         args += ["--coverage-line"]
     jobs = os.environ.get("MRX_BUILD_JOBS", str(build_jobs()))
