@@ -761,14 +761,21 @@ only. The mrx_fifo checker is bound by the top-level models, which
 read every checker of dv/sva, and by no unit test.
 
 No test was shortened to save time, and every model keeps --assert,
---x-initial unique and --x-assign unique. A build of top_large with the C++
-compiler at -O2 instead of Verilator's default -Os took 2.7 times as long
-to compile and ran test_end_to_end[9-large] no faster, so the default was
-kept. A build at -O0 was no cheaper either: test_cp_small took 131 s of
-processor time to build and run against 115 s at -Os. About three quarters
-of the simulated time of make test is spent in the top-level cases, and the
-profile of one case put about 40 % of its time in the Python testbench and
-models and the rest in the model of mrx_top. A unit test spends most of
+--x-initial unique and --x-assign unique. The two mrx_top models
+(top_large and top_small) are compiled at -O2 instead of Verilator's
+default -Os, and every other model keeps -Os. The top_large build then
+takes 646 s of processor time instead of 396 s, and test_end_to_end[7-large]
+ran in 28.6 s of processor time instead of 34.8 s beside the -Os model. An
+earlier comparison on test_end_to_end[9-large], on a busier machine, had
+shown no gain. A perf profile of test_end_to_end[7-large] put 72.6 % of its
+samples in the model of mrx_top, 45.8 % of them in its
+input-combinational evaluation, which runs on every input change, and
+22.3 % in Python. The link monitors of the top-level environment therefore
+wait for their valid to rise instead of waking on every clock, and the
+main loop sleeps while every link is idle, which saved up to about 11 % of
+the processor time of a case. A build at -O0 was no cheaper: test_cp_small
+took 131 s of processor time to build and run against 115 s at -Os.
+A unit test spends most of
 its processor time in the build of its model: test_fe[large] took 43 s to
 build and run and 5 s to run alone, test_cp_large 90 s and test_dma_small
 82 s with their builds, against wall times of 264 s and 260 s in
