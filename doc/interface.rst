@@ -126,11 +126,13 @@ one gate, so that no path runs from a neighbour's combinational ready or
 compare into a clock gate. A wake term that a unit must see while its own
 clock is stopped is held in a free-running flop or sent as a registered
 strobe by the sender, because a flop on the stopped clock cannot see a level
-change. Every enable is
-also forced on while the unit's or lane's own reset from the tree of section
-2.3 is low, including those of powered-down lanes, so every flop sees its
-synchronous reset. No enable depends on the rst_n port itself. The
-enabled-cycle counters count only cycles outside reset.
+change. mrx_fft, mrx_map, mrx_ls, mrx_tfit, mrx_ffit, mrx_llr and the
+report DMA form their enables in mrx_clock_gate_hold (section 11.3), which
+holds the busy decode of the unit a clock late in a free-running flop.
+Every enable is also forced on while the unit's or lane's own reset from
+the tree of section 2.3 is low, including those of powered-down lanes, so
+every flop sees its synchronous reset. No enable depends on the rst_n port
+itself. The enabled-cycle counters count only cycles outside reset.
 
 The table below lists the gate indices used by the counters.
 

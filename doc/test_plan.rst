@@ -456,6 +456,10 @@ GATE  eq_dma_sinr_pending equals in every cycle   eq::sinr_report_wake          
       the flag counted from the port handshakes,
       with markers and plain symbols mixed in,
       every beat equal to the model
+GATE  The enable and the gated edges of          common::gate_hold_enable                     runs
+      mrx_clock_gate_hold equal a model of the
+      held wake cycle by cycle, with random
+      resets
 GATE  Each first beat of a DMA record offered     dma::test_gate_wake                          runs
       after a long idle time with a slow ready,
       most of them at a closed gate, every

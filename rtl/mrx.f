@@ -2,6 +2,7 @@
 // mrx.f : source list of the whole receiver
 // ============================================================================
 common/mrx_clock_gate.v
+common/mrx_clock_gate_hold.v
 common/mrx_sync2.v
 common/mrx_reset.v
 common/mrx_fifo.v

@@ -88,6 +88,12 @@ clk with it, so an enable that settles during the low phase takes effect at
 the next rising edge. test_enable forces the gate open. The race check runs
 in Verilator and in Icarus.
 
+mrx_clock_gate_hold wraps mrx_clock_gate for the units whose enable is a
+wake term and a busy term. Its enable is high while rst_n is low, in every
+cycle with wake or pulse high, and in the cycle after every cycle with wake
+or busy high, through a flop on the free-running clock that resets low. The
+busy term therefore never reaches the gate latch combinationally.
+
 mrx_sync2 is a two-flop synchronizer with a reset value parameter. It is the
 only path by which a signal crosses between clk and pclk.
 

@@ -3,6 +3,7 @@
 // ============================================================================
 ctl/mrx_ctl_bridge.v
 common/mrx_clock_gate.v
+common/mrx_clock_gate_hold.v
 common/mrx_fifo.v
 common/mrx_ram_1r1w.v
 common/mrx_ram_1r1w_macro.v

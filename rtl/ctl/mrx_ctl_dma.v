@@ -181,26 +181,21 @@ module mrx_ctl_dma #(
 
   // A record opens on a take, and the takes hang on the combinational ready
   // of mrx_eq and mrx_llr. The gate wakes on the registered offer of mrx_ffit
-  // and on eq_dma_sinr_pending instead, and busy holds it a clock late
-  // through gate_hold_reg. A cycle clocked with every term low leaves the DMA
-  // idle, so the held enable covers every busy cycle.
+  // and on eq_dma_sinr_pending instead.
   wire gated_clk;
+  wire gate_enable;
   wire ffit_wake = ffit_eq_valid & ffit_eq_sos & ~ffit_eq_marker & enable;
   wire eq_wake = eq_dma_sinr_pending & enable;
-  reg  gate_hold_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) gate_hold_reg <= 1'b0;
-    else gate_hold_reg <= ffit_wake | eq_wake | size_write | busy;
-  end
-
-  wire gate_enable = ~rst_n | ffit_wake | eq_wake | size_write | gate_hold_reg;
-
-  mrx_clock_gate u_gate (
+  mrx_clock_gate_hold u_gate (
       .clk        (clk),
-      .enable     (gate_enable),
+      .rst_n      (rst_n),
+      .wake       (ffit_wake | eq_wake | size_write),
+      .pulse      (1'b0),
+      .busy       (busy),
       .test_enable(scan_enable),
-      .gated_clk  (gated_clk)
+      .gated_clk  (gated_clk),
+      .enable     (gate_enable)
   );
 
   assign gate_en = gate_enable;

@@ -633,11 +633,9 @@ module mrx_ffit #(
   // --------------------------------------------------------------------------
   wire waiting_tfit = ((sym_state_reg == SYM_RUN) & coef_blocked & emit_waiting) |
       ((sym_state_reg == SYM_DRAIN) & !slot_final);
-  reg gate_hold_reg;
+  wire gate_enable;
 
-  // Valids and strobes of the links and pulses of the unit's own flops open
-  // the gate in their own cycle. Every other term is a decode of the unit's
-  // state and reaches the gate a cycle late through gate_hold_reg.
+  // Pulses of the unit's own flops wake the gate like the link valids
   wire gate_wake = tfit_ffit_valid | tfit_ffit_progress | tbl_req_valid | ls_ffit_valid |
       ffit_tfit_free | erase_event_reg | ml_drop_event_reg | ffit_ls_cpe_valid;
 
@@ -648,18 +646,15 @@ module mrx_ffit #(
   wire gate_busy = ((sym_state_reg != SYM_IDLE) & !waiting_tfit) | busy_tables | ml_busy | ml_reading |
       ml_record_pop;
 
-  always @(posedge clk) begin
-    if (!rst_n) gate_hold_reg <= 1'b0;
-    else gate_hold_reg <= gate_wake | gate_busy;
-  end
-
-  wire gate_enable = !rst_n | gate_wake | gate_hold_reg;
-
-  mrx_clock_gate u_gate (
+  mrx_clock_gate_hold u_gate (
       .clk        (clk),
-      .enable     (gate_enable),
+      .rst_n      (rst_n),
+      .wake       (gate_wake),
+      .pulse      (1'b0),
+      .busy       (gate_busy),
       .test_enable(scan_enable),
-      .gated_clk  (gated_clk)
+      .gated_clk  (gated_clk),
+      .enable     (gate_enable)
   );
 
   assign gate_en = gate_enable;

@@ -122,26 +122,25 @@ module mrx_fft #(
   reg  [FLUSH_W-1:0] flush_reg;
   reg  [        1:0] read_pending_reg;
   reg  [        3:0] gate_log2_reg;
-  reg                gate_hold_reg;
   wire [        2:0] map_owned;
   wire               gate_busy;
   wire               gate_enable;
 
   // A frame waiting for mrx_map and a slot that mrx_map holds are the unit's
-  // own state, so they keep the gate open through gate_hold_reg and mrx_map's
-  // ready and read enable never reach it. A cycle that was clocked with every
-  // busy term low leaves the unit idle, so the held enable covers every busy
-  // cycle.
+  // own state, so they keep the gate open and mrx_map's ready and read enable
+  // never reach it
   assign gate_busy = (flush_reg != {FLUSH_W{1'b0}}) || fft_map_valid || (|map_owned);
-  assign gate_enable = !rst_n || cp_fft_valid || gate_hold_reg || (|read_pending_reg) ||
-                       map_fft_done;
-  assign gate_en = gate_enable;
+  assign gate_en   = gate_enable;
 
-  mrx_clock_gate u_gate (
+  mrx_clock_gate_hold u_gate (
       .clk        (clk),
-      .enable     (gate_enable),
+      .rst_n      (rst_n),
+      .wake       (cp_fft_valid),
+      .pulse      ((|read_pending_reg) | map_fft_done),
+      .busy       (gate_busy),
       .test_enable(scan_enable),
-      .gated_clk  (fft_clk)
+      .gated_clk  (fft_clk),
+      .enable     (gate_enable)
   );
 
   // --------------------------------------------------------------------------
@@ -187,10 +186,8 @@ module mrx_fft #(
       flush_reg        <= {FLUSH_W{1'b0}};
       read_pending_reg <= 2'b00;
       gate_log2_reg    <= 4'd0;
-      gate_hold_reg    <= 1'b0;
     end else begin
       read_pending_reg <= {read_pending_reg[0], map_fft_rd_en};
-      gate_hold_reg    <= cp_fft_valid || gate_busy;
       if (frame_accept) gate_log2_reg <= offered_log2;
       if (frame_end) flush_reg <= flush_table[gate_log2_reg];
       else if (flush_reg != {FLUSH_W{1'b0}}) flush_reg <= flush_reg - 1'b1;

@@ -57,24 +57,20 @@ module mrx_llr #(
   // Clock gate
   // --------------------------------------------------------------------------
   wire gated_clk;
+  wire gate_enable;
   wire busy;
-  reg  gate_hold_reg;
 
-  // The busy terms, among them the reader's index compare, reach the gate a
-  // clock late through gate_hold_reg. A cycle that was clocked with every
-  // term low leaves the unit idle, so the held enable covers every busy cycle.
-  always @(posedge clk) begin
-    if (!rst_n) gate_hold_reg <= 1'b0;
-    else gate_hold_reg <= eq_llr_valid | busy;
-  end
-
-  wire gate_enable = !rst_n | eq_llr_valid | gate_hold_reg;
-
-  mrx_clock_gate u_gate (
+  // Busy includes the reader's index compare, which the hold keeps out of
+  // the enable path
+  mrx_clock_gate_hold u_gate (
       .clk        (clk),
-      .enable     (gate_enable),
+      .rst_n      (rst_n),
+      .wake       (eq_llr_valid),
+      .pulse      (1'b0),
+      .busy       (busy),
       .test_enable(scan_enable),
-      .gated_clk  (gated_clk)
+      .gated_clk  (gated_clk),
+      .enable     (gate_enable)
   );
 
   assign gate_en = gate_enable;

@@ -84,12 +84,18 @@ module mrx_ls #(
   // --------------------------------------------------------------------------
   wire gated_clk;
   wire gate_enable;
+  wire gate_wake;
+  wire gate_busy;
 
-  mrx_clock_gate u_gate (
+  mrx_clock_gate_hold u_gate (
       .clk        (clk),
-      .enable     (gate_enable),
+      .rst_n      (rst_n),
+      .wake       (gate_wake),
+      .pulse      (1'b0),
+      .busy       (gate_busy),
       .test_enable(scan_enable),
-      .gated_clk  (gated_clk)
+      .gated_clk  (gated_clk),
+      .enable     (gate_enable)
   );
 
   assign gate_en[0] = gate_enable;
@@ -396,27 +402,15 @@ module mrx_ls #(
     end
   end
 
-  // Valids and strobes of the links open the gate in their own cycle. A
-  // history read request is taken on clk and opens it a cycle later, when it
-  // is used. Every other term is a decode of the unit's state and reaches the
-  // gate a cycle late through gate_hold_reg, which covers every busy cycle,
-  // because a busy term can only rise after a clocked cycle.
-  reg gate_hold_reg;
-
-  wire gate_wake = map_ls_valid | hist_request | tfit_hist_free | ls_map_hist_free | tfit_ls_valid |
+  // A history read request is taken on clk and wakes the gate a cycle later,
+  // when it is used
+  assign gate_wake = map_ls_valid | hist_request | tfit_hist_free | ls_map_hist_free | tfit_ls_valid |
       ffit_ls_cpe_valid;
 
   // A CPE held for the equalizer keeps the gate open, because its ready is
   // decoded in mrx_eq
-  wire gate_busy = in_valid_reg | raw_busy | note_valid | ls_tfit_valid | ls_tfit_open | ls_tfit_pilot |
+  assign gate_busy = in_valid_reg | raw_busy | note_valid | ls_tfit_valid | ls_tfit_open | ls_tfit_pilot |
       ls_ffit_valid | hist_busy | cpe_busy | ls_eq_cpe_valid;
-
-  always @(posedge clk) begin
-    if (!rst_n) gate_hold_reg <= 1'b0;
-    else gate_hold_reg <= gate_wake | gate_busy;
-  end
-
-  assign gate_enable = ~rst_n | gate_wake | gate_hold_reg;
 
   assign events = 32'd0;
   assign sts_pilots = pilots_count_reg;

@@ -87,12 +87,18 @@ module mrx_map #(
   // --------------------------------------------------------------------------
   wire gated_clk;
   wire gate_enable;
+  wire gate_wake;
+  wire gate_busy;
 
-  mrx_clock_gate u_gate (
+  mrx_clock_gate_hold u_gate (
       .clk        (clk),
-      .enable     (gate_enable),
+      .rst_n      (rst_n),
+      .wake       (gate_wake),
+      .pulse      (1'b0),
+      .busy       (gate_busy),
       .test_enable(scan_enable),
-      .gated_clk  (gated_clk)
+      .gated_clk  (gated_clk),
+      .enable     (gate_enable)
   );
 
   assign gate_en[0] = gate_enable;
@@ -377,22 +383,10 @@ module mrx_map #(
     end
   end
 
-  // Valids and strobes of the links open the gate in their own cycle. Every
-  // table request does, because decoding its id would put a compare in front
-  // of the gate. Every other term is a decode of the unit's state and reaches
-  // the gate a cycle late through gate_hold_reg, which covers every busy
-  // cycle, because a busy term can only rise after a clocked cycle.
-  reg  gate_hold_reg;
-
-  wire gate_wake = fft_map_valid | tbl_req_valid | eq_rebuf_rd_en | ls_map_hist_free | map_fft_done;
-  wire gate_busy = front_busy | run_busy | output_busy | tables_busy | rebuf_busy;
-
-  always @(posedge clk) begin
-    if (!rst_n) gate_hold_reg <= 1'b0;
-    else gate_hold_reg <= gate_wake | gate_busy;
-  end
-
-  assign gate_enable = ~rst_n | gate_wake | gate_hold_reg;
+  // Every table request wakes the gate, because decoding its id would put a
+  // compare in front of it
+  assign gate_wake = fft_map_valid | tbl_req_valid | eq_rebuf_rd_en | ls_map_hist_free | map_fft_done;
+  assign gate_busy = front_busy | run_busy | output_busy | tables_busy | rebuf_busy;
 
   assign events = {{(31 - `MRX_EVT_MAP_DROP) {1'b0}}, drop_event, {`MRX_EVT_MAP_DROP{1'b0}}};
 

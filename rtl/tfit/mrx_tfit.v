@@ -102,33 +102,27 @@ module mrx_tfit #(
   wire busy_pattern;
   wire busy_stream;
   reg [1:0] read_tail_reg;
-  reg       gate_hold_reg;
+  wire      gate_enable;
 
   wire      gate_wake = ls_tfit_valid | ls_tfit_open | ls_tfit_pilot | tbl_req_valid |
       ffit_tfit_rd_en | ffit_tfit_crd_en | ffit_tfit_free | tfit_ffit_valid;
   wire      gate_busy = (read_tail_reg != 2'b00) | busy_sched | busy_engine | busy_datapath |
       busy_tables | busy_pattern | busy_stream;
 
-  // The busy terms reach the gate a clock late through gate_hold_reg. A unit
-  // that was clocked with every term low stays idle, and one that was not
-  // clocked has not changed, so the held enable covers every busy cycle.
-  always @(posedge clk) begin
-    if (!rst_n) gate_hold_reg <= 1'b0;
-    else gate_hold_reg <= gate_wake | gate_busy;
-  end
-
-  wire gate_enable = !rst_n | gate_wake | gate_hold_reg;
-
   always @(posedge clk) begin
     if (!rst_n) read_tail_reg <= 2'b00;
     else read_tail_reg <= {read_tail_reg[0], ffit_tfit_rd_en | ffit_tfit_crd_en};
   end
 
-  mrx_clock_gate u_gate (
+  mrx_clock_gate_hold u_gate (
       .clk        (clk),
-      .enable     (gate_enable),
+      .rst_n      (rst_n),
+      .wake       (gate_wake),
+      .pulse      (1'b0),
+      .busy       (gate_busy),
       .test_enable(scan_enable),
-      .gated_clk  (gated_clk)
+      .gated_clk  (gated_clk),
+      .enable     (gate_enable)
   );
 
   assign gate_en = gate_enable;

@@ -246,6 +246,46 @@ async def gate_no_race(dut):
     assert enabled > 500
 
 
+@cocotb.test()
+async def gate_hold_enable(dut):
+    """The enable and the gated edges follow a model of the held wake, with
+    resets dropped in at random."""
+    for name in ("rst_n", "wake", "pulse", "busy", "test_enable"):
+        getattr(dut, name).value = 0
+    cocotb.start_soon(Clock(dut.clk, 4, unit="ns").start())
+    rng = random.Random(SEED)
+    edges = 0
+    sampled = 0
+    hold = 0
+
+    async def count_edges():
+        nonlocal edges
+        while True:
+            await RisingEdge(dut.gated_clk)
+            edges += 1
+
+    await FallingEdge(dut.clk)
+    cocotb.start_soon(count_edges())
+    held_cycles = 0
+    for cycle in range(4000):
+        reset = cycle < 3 or rng.random() < 0.01
+        wake, pulse, busy = (int(rng.random() < rate) for rate in (0.15, 0.1, 0.2))
+        dut.rst_n.value = int(not reset)
+        dut.wake.value = wake
+        dut.pulse.value = pulse
+        dut.busy.value = busy
+        await Timer(1, unit="ns")
+        expected = int(reset or wake or pulse or hold)
+        assert int(dut.enable.value) == expected, f"cycle {cycle}: enable {int(dut.enable.value)}, model {expected}"
+        if hold and not (reset or wake or pulse):
+            held_cycles += 1
+        sampled += expected
+        hold = 0 if reset else int(wake or busy)
+        await FallingEdge(dut.clk)
+        assert edges == sampled, f"cycle {cycle}: {edges} gated edges, model {sampled}"
+    assert held_cycles > 200
+
+
 # ----------------------------------------------------------------------------
 # pytest entries
 # ----------------------------------------------------------------------------
@@ -356,3 +396,13 @@ def test_clock_gate(simulator):
         mrx_runner.run("mrx_gate_harness", sources, THIS, "common_gate", testcase="gate_no_race")
     else:
         mrx_runner.run_icarus("mrx_gate_harness", sources, THIS, "common_gate_icarus", testcase="gate_no_race")
+
+
+def test_clock_gate_hold():
+    mrx_runner.run(
+        "mrx_clock_gate_hold",
+        ["rtl/common/mrx_clock_gate.v", "rtl/common/mrx_clock_gate_hold.v"],
+        THIS,
+        "common_gate_hold",
+        testcase="gate_hold_enable",
+    )

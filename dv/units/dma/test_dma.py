@@ -934,7 +934,7 @@ async def test_gate_wake(dut):
 # ----------------------------------------------------------------------------
 # pytest entries
 # ----------------------------------------------------------------------------
-SOURCES = ["rtl/common/mrx_clock_gate.v", "rtl/common/mrx_fifo.v", "rtl/common/mrx_ram_1r1w.v",
+SOURCES = ["rtl/common/mrx_clock_gate.v", "rtl/common/mrx_clock_gate_hold.v", "rtl/common/mrx_fifo.v", "rtl/common/mrx_ram_1r1w.v",
            "rtl/common/mrx_ram_1r1w_macro.v", "rtl/ctl/mrx_ctl_dma_regs.v", "rtl/ctl/mrx_ctl_dma_pack.v",
            "rtl/ctl/mrx_ctl_dma_sinr.v", "rtl/ctl/mrx_ctl_dma_ring.v", "rtl/ctl/mrx_ctl_dma_axi.v",
            "rtl/ctl/mrx_ctl_dma.v"]

@@ -164,7 +164,7 @@ def _run(build, parameters):
     sys.path.insert(0, str(HERE.parents[1] / "lib"))
     import mrx_runner
 
-    sources = ["rtl/common/mrx_clock_gate.v", "rtl/common/mrx_fifo.v", "rtl/common/mrx_delay_line.v",
+    sources = ["rtl/common/mrx_clock_gate.v", "rtl/common/mrx_clock_gate_hold.v", "rtl/common/mrx_fifo.v", "rtl/common/mrx_delay_line.v",
                "rtl/common/mrx_lzc.v", "rtl/common/mrx_recip_seed.v", "rtl/common/mrx_recip.v", "rtl/common/mrx_ram_1r1w.v",
                "rtl/common/mrx_ram_1r1w_macro.v"]
     sources += [str(path) for path in mrx_runner.filelist("eq/eq.f")]

@@ -939,6 +939,7 @@ def run_build(params, name, testcase, module=None):
         "rtl/common/mrx_ram_sp.v",
         "rtl/common/mrx_ram_sp_macro.v",
         "rtl/common/mrx_clock_gate.v",
+        "rtl/common/mrx_clock_gate_hold.v",
         "rtl/common/mrx_mul_split.v",
     ]
     extra_env = {

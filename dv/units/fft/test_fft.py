@@ -843,7 +843,7 @@ def results_of(path):
 def fft_sources():
     import mrx_runner
 
-    common = ["rtl/common/mrx_clock_gate.v", "rtl/common/mrx_lzc.v", "rtl/common/mrx_ram_sp.v",
+    common = ["rtl/common/mrx_clock_gate.v", "rtl/common/mrx_clock_gate_hold.v", "rtl/common/mrx_lzc.v", "rtl/common/mrx_ram_sp.v",
               "rtl/common/mrx_ram_sp_macro.v"]
     return common + [str(path) for path in mrx_runner.filelist("fft/fft.f")]
 

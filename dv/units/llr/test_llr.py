@@ -479,7 +479,7 @@ def _run(build, parameters):
     sys.path.insert(0, str(HERE.parents[1] / "lib"))
     import mrx_runner
 
-    sources = ["rtl/common/mrx_clock_gate.v", "rtl/common/mrx_fifo.v", "rtl/common/mrx_ram_1r1w.v",
+    sources = ["rtl/common/mrx_clock_gate.v", "rtl/common/mrx_clock_gate_hold.v", "rtl/common/mrx_fifo.v", "rtl/common/mrx_ram_1r1w.v",
                "rtl/common/mrx_ram_1r1w_macro.v"]
     sources += [str(path) for path in mrx_runner.filelist("llr/llr.f")]
     mrx_runner.run(

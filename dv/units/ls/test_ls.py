@@ -763,6 +763,7 @@ async def ls_queues_full_depth(dut):
 # ----------------------------------------------------------------------------
 SOURCES = [
     "rtl/common/mrx_clock_gate.v",
+    "rtl/common/mrx_clock_gate_hold.v",
     "rtl/common/mrx_fifo.v",
     "rtl/common/mrx_lzc.v",
     "rtl/common/mrx_cordic.v",

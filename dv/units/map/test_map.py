@@ -928,6 +928,7 @@ async def map_size_change(dut):
 # ----------------------------------------------------------------------------
 SOURCES = [
     "rtl/common/mrx_clock_gate.v",
+    "rtl/common/mrx_clock_gate_hold.v",
     "rtl/common/mrx_fifo.v",
     "rtl/common/mrx_ram_1r1w.v",
     "rtl/common/mrx_ram_1r1w_macro.v",

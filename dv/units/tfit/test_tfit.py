@@ -770,6 +770,7 @@ def sources():
         "rtl/common/mrx_ram_1r1w_macro.v",
         "rtl/common/mrx_fifo.v",
         "rtl/common/mrx_clock_gate.v",
+        "rtl/common/mrx_clock_gate_hold.v",
         "rtl/common/mrx_mul_split.v",
     ]
     return common + [str(p) for p in mrx_runner.filelist("tfit/tfit.f")]
