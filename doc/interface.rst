@@ -566,7 +566,12 @@ ffit_eq_sc         12        subcarrier
 ffit_eq_h          32*A*L    H of antenna a, layer l at bits 32(aL+l)+31:32(aL+l)
 ffit_eq_noise      32        the cluster's noise power estimate
 ffit_eq_erase      1         the cluster is erased
+ffit_dma_first     1         wake of the report DMA (not part of the handshake)
 ================== ========= ==================================================
+
+ffit_dma_first goes to the report DMA only. It is high in the cycle before
+every cycle in which a first beat that is not a marker is offered, and may
+be high in other cycles, because the DMA registers it into its gate wake.
 
 5.10 Tables, registers, events and gates
 ----------------------------------------

@@ -177,16 +177,14 @@ list the worst latch check on a line of its own and give the worst other
 check (flop, output and clock-gating checks) as the setup slack.
 
 Every gate enable is formed from registered signals through at most one
-gate, with two exceptions. The mrx_map enable still takes fft_map_valid,
-which mrx_fft forms from entry_valid[head_reg] and entry_complete[head_reg]
-through a select and an AND. The enable of the report DMA ANDs four
-registered terms for the first-beat offer of mrx_ffit (valid, start of
-symbol, inverted marker and the DMA enable bit), and two for the SINR-report
-wake of mrx_eq, before its final OR, which makes two levels. The enable is
-forced on from the unit's own rst_n input, which is a leaf flop of the reset
-tree (section 2.5), and never from the rst_n port, so no path runs from the
-port through logic to a gate enable or a gate latch. In a unit run the
-unit's rst_n is still a port and keeps the budget of section 2.2, so the
+gate. fft_map_valid, which enters the mrx_map enable, is a flop of
+mrx_fft_slots loaded from the next queue state. The report DMA loads its
+two wakes into free-running flops a cycle ahead, from the first-beat flag of
+mrx_ffit, eq_dma_sinr_pending and the DMA enable of the next cycle. Every
+enable is forced on from the unit's own rst_n input, which is a leaf flop of
+the reset tree (section 2.5), and never from the rst_n port, so no path runs
+from the port through logic to a gate enable or a gate latch. In a unit run
+the unit's rst_n is still a port and keeps the budget of section 2.2, so the
 unit tables of section 4.1 can still show a path from rst_n to gate_en that
 mrx_top does not have.
 

@@ -260,14 +260,17 @@ its own W beats. BREADY
 rises one cycle after the first normal cycle. A register access or a tap
 beat in the first normal cycle is served as at any other time.
 
-The DMA gate is enabled while the DMA's reset from the tree is low. While
-ENABLE is 1 it is also enabled in every cycle in which mrx_ffit offers the
-first beat of a symbol that is not a marker, and in every cycle in which
-mrx_eq holds eq_dma_sinr_pending high (10.9.5). It is enabled in the cycle
-after a performed DMA_SIZE write, and one clock after every cycle with any
-of these conditions or with DMA_STATUS.BUSY at 1. BUSY is 1 while any record
-is in flight, any beat waits in the record FIFO, any burst is outstanding or
-presented, or a stop is being flushed. Every tap beat that starts a record
+The DMA gate is enabled while the DMA's reset from the tree is low. It is
+also enabled in every cycle t with ENABLE at 1 in which ffit_dma_first (5.9)
+or eq_dma_sinr_pending (10.9.5) was high in cycle t - 1. Both flags lead
+every first-beat offer that can start a record by a cycle, so every such
+offer is clocked from its first cycle. The wakes are free-running flops
+loaded with the ENABLE value of the next cycle, so no gate lies between
+them and the gate latch other than the final OR. The gate is enabled in the
+cycle after a performed DMA_SIZE write, and one clock after every cycle with
+any of these conditions or with DMA_STATUS.BUSY at 1. BUSY is 1 while any
+record is in flight, any beat waits in the record FIFO, any burst is
+outstanding or presented, or a stop is being flushed. Every tap beat that starts a record
 or belongs to a record being built is therefore clocked, and neither tap's
 ready is part of the enable. The registers themselves are in the ungated
 part of mrx_ctl, and the events REPORT_DROP and AXI_ERROR enter its event
@@ -297,6 +300,7 @@ ffit_eq_* taps      in          valid, ready, sos, eos, marker, desc, cluster,
 eq_llr_* taps       in          valid, ready, sos, eos, marker, desc, cluster,
                                 soc, eoc, erase and sinr (16*L)
 eq_dma_sinr_pending in  1       SINR wake from mrx_eq (10.9.5)
+ffit_dma_first      in  1       first-beat wake from mrx_ffit (5.9)
 m_axi_*             out         AXI4 master of section 3.3 (ready, b* in)
 evt_report_drop     out 1       event REPORT_DROP
 evt_axi_error       out 1       event AXI_ERROR
@@ -340,9 +344,11 @@ unwritten. The table below lists its cases, each run in both builds with the
 bound checkers dv/sva/mrx_axi4_wr_checker.sv and mrx_ctl_dma_checker.sv
 active. The latter also asserts, on the free-running clock, that the gate is
 open in every cycle with BUSY at 1, a record start, a beat taken for a live
-record or a performed DMA_SIZE write. On the mrx_eq link the testbench
-raises eq_dma_sinr_pending only in the cycles in which a first SINR beat is
-offered, the latest that 10.9.5 allows.
+record, a performed DMA_SIZE write, or ENABLE at 1 with a first-beat offer
+that can start a record, taken or not. The testbench raises
+eq_dma_sinr_pending and ffit_dma_first one cycle before the first offer of
+a first beat that can start a record and holds them until its take, the
+latest that 10.9.5 and 5.9 allow.
 
 ==================== ==========================================================
 Case                 Stimulus and check

@@ -276,7 +276,9 @@ high from the clock after the first RE of a symbol with REPORT bit 1 (SINR)
 is accepted from mrx_ffit until the clock after that RE's beat is taken by
 mrx_llr, and it stays high while any other such beat is inside the unit. It
 is therefore high in every cycle in which such a first beat is offered on
-the link. Marker beats do not raise it.
+the link and in the cycle before, because the RE spends more than one cycle
+in the unit. The DMA registers the flag into its gate wake and relies on the
+cycle before. Marker beats do not raise it.
 
 10.9.6 Latency
 ~~~~~~~~~~~~~~

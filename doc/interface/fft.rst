@@ -261,7 +261,9 @@ of section 5.5 (``make formal`` and ``make ci``, three proofs):
 
 The proofs close by k-induction and hold without bound, because the harness
 also ties the slot pointers, owner masks, queued entries and windows in
-flight to reference counts. Their induction depth, engine and time, and a
+flight to reference counts. fft_map_valid is a flop loaded from the next
+queue state, and every proof also asserts that it equals the valid and
+complete flags of the head entry. Their induction depth, engine and time, and a
 cover that reaches slot reuse and admission into a slot that mrx_map still
 reads, are given in the sign-off datasheet, section 4.6.
 

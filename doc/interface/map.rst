@@ -300,9 +300,7 @@ enter through a register on the free-running clock that holds the previous
 cycle's enable condition, so the gate stays open for one cycle after the
 last work. A busy term can only rise after a clocked cycle, so the held
 enable covers every busy cycle, and the bound checker asserts this on the
-free-running clock. The layout check runs on the ungated clock. Note that
-fft_map_valid is decoded in mrx_fft from its slot flags and is not a flop,
-so that one term reaches the enable through more than one gate.
+free-running clock. The layout check runs on the ungated clock.
 
 The map_tables_while_idle test (make test) writes and reads table entries
 one at a time with the gate closed and checks that a request for another

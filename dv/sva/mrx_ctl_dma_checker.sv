@@ -140,7 +140,10 @@ module mrx_ctl_dma_gate_checker (
     input logic       ffit_take,
     input logic       eq_take,
     input logic [2:0] live_reg,
-    input logic       size_write
+    input logic       size_write,
+    input logic       enable,
+    input logic       ffit_offer,
+    input logic       eq_offer
 );
 
   logic reset_seen = 1'b0;
@@ -161,6 +164,16 @@ module mrx_ctl_dma_gate_checker (
   gate_covers_size_write :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) size_write |-> gate_enable);
 
+  // The registered wakes open the gate from the first cycle of a first-beat
+  // offer, whether or not it is taken then
+  gate_covers_ffit_offer :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      enable && ffit_offer |-> gate_enable);
+
+  gate_covers_sinr_offer :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      enable && eq_offer |-> gate_enable);
+
 endmodule
 
 bind mrx_ctl_dma mrx_ctl_dma_gate_checker u_mrx_ctl_dma_gate_checker (
@@ -172,5 +185,8 @@ bind mrx_ctl_dma mrx_ctl_dma_gate_checker u_mrx_ctl_dma_gate_checker (
     .ffit_take  (ffit_take),
     .eq_take    (eq_take),
     .live_reg   (live_reg),
-    .size_write (size_write)
+    .size_write (size_write),
+    .enable     (enable),
+    .ffit_offer (ffit_eq_valid & ffit_eq_sos & ~ffit_eq_marker),
+    .eq_offer   (eq_llr_valid & eq_llr_sos & ~eq_llr_marker & eq_report[1])
 );

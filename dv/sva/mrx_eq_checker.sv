@@ -143,6 +143,15 @@ module mrx_eq_wake_checker (
       eq_llr_valid && eq_llr_sos && !eq_llr_marker && eq_llr_desc[REPORT_SINR_BIT]
       |-> eq_dma_sinr_pending);
 
+  // The report DMA registers the flag, so it must also lead the offer
+  logic pending_past = 1'b0;
+  always @(posedge clk) pending_past <= rst_n && eq_dma_sinr_pending;
+
+  sinr_wake_leads_offer :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      eq_llr_valid && eq_llr_sos && !eq_llr_marker && eq_llr_desc[REPORT_SINR_BIT]
+      |-> pending_past);
+
 endmodule
 
 bind mrx_eq mrx_eq_wake_checker u_mrx_eq_wake_checker (

@@ -300,6 +300,9 @@ module mrx_ffit_gate_checker (
     input logic       gate_enable,
     input logic       gate_busy,
     input logic       ffit_eq_valid,
+    input logic       ffit_eq_sos,
+    input logic       ffit_eq_marker,
+    input logic       ffit_dma_first,
     input logic       symbol_active,
     input logic       waiting_tfit,
     input logic       record_pop,
@@ -312,6 +315,14 @@ module mrx_ffit_gate_checker (
 
   a_beat_clocked :
   assert property (@(posedge clk) disable iff (!rst_n) ffit_eq_valid |-> gate_enable);
+
+  // The report DMA loads its wake from the flag a cycle ahead of the offer
+  logic dma_first_past = 1'b0;
+  always @(posedge clk) dma_first_past <= rst_n && ffit_dma_first;
+
+  a_dma_first_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ffit_eq_valid && ffit_eq_sos && !ffit_eq_marker |-> dma_first_past);
   a_wake_clocked :
   assert property (@(posedge clk) disable iff (!rst_n)
       symbol_active && !waiting_tfit |-> gate_enable);
@@ -329,19 +340,22 @@ module mrx_ffit_gate_checker (
 endmodule
 
 bind mrx_ffit mrx_ffit_gate_checker u_gate_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .gate_enable  (gate_enable),
-    .gate_busy    (gate_busy),
-    .ffit_eq_valid(ffit_eq_valid),
-    .symbol_active(sym_state_reg != 3'd0),
-    .waiting_tfit (waiting_tfit),
-    .record_pop   (ml_record_pop),
-    .rd_en        (ffit_tfit_rd_en),
-    .crd_en       (ffit_tfit_crd_en),
-    .coef_reading (u_coef.coef_reading),
-    .coef_step    (u_coef.coef_step_reg),
-    .info_streams (u_coef.info_streams)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .gate_enable   (gate_enable),
+    .gate_busy     (gate_busy),
+    .ffit_eq_valid (ffit_eq_valid),
+    .ffit_eq_sos   (ffit_eq_sos),
+    .ffit_eq_marker(ffit_eq_marker),
+    .ffit_dma_first(ffit_dma_first),
+    .symbol_active (sym_state_reg != 3'd0),
+    .waiting_tfit  (waiting_tfit),
+    .record_pop    (ml_record_pop),
+    .rd_en         (ffit_tfit_rd_en),
+    .crd_en        (ffit_tfit_crd_en),
+    .coef_reading  (u_coef.coef_reading),
+    .coef_step     (u_coef.coef_step_reg),
+    .info_streams  (u_coef.info_streams)
 );
 
 // ============================================================================

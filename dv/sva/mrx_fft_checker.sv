@@ -39,6 +39,7 @@ module mrx_fft_checker #(
     input wire                    write_last,
     input wire [             1:0] write_entry,
     input wire [             1:0] head_entry,
+    input wire                    head_decode,
     input wire [             2:0] ram_enable,
     input wire [             2:0] ram_write
 );
@@ -53,6 +54,10 @@ module mrx_fft_checker #(
   always @(posedge clk) begin
     if (!rst_n) armed <= 1'b1;
   end
+
+  // The registered head flag equals the decode of the head entry
+  head_flag_registered :
+  assert property (@(posedge clk) disable iff (off) fft_map_valid == head_decode);
 
   // --------------------------------------------------------------------------
   // Window length
@@ -262,6 +267,7 @@ bind mrx_fft mrx_fft_checker #(
     .write_last     (write_last),
     .write_entry    (write_entry),
     .head_entry     (head_entry),
+    .head_decode    (u_slots.entry_valid[head_entry] && u_slots.entry_complete[head_entry]),
     .ram_enable     (ram_enable),
     .ram_write      (ram_write)
 );

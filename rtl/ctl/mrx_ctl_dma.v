@@ -36,6 +36,7 @@ module mrx_ctl_dma #(
     input wire                            ffit_eq_erase,
     input wire [                    31:0] ffit_eq_noise,
     input wire [32*NUM_ANT*NUM_LAYER-1:0] ffit_eq_h,
+    input wire                            ffit_dma_first,
 
     // Tap on the link from mrx_eq to mrx_llr
     input wire                    eq_llr_valid,
@@ -109,6 +110,7 @@ module mrx_ctl_dma #(
   // Registers
   // --------------------------------------------------------------------------
   wire           enable;
+  wire           enable_next;
   wire    [19:0] base_page;
   wire    [11:0] size_page;
   wire    [19:0] rd_ptr;
@@ -138,6 +140,7 @@ module mrx_ctl_dma #(
       .rd_data    (rd_data),
       .rd_hit     (rd_hit),
       .enable     (enable),
+      .enable_next(enable_next),
       .base_page  (base_page),
       .size_page  (size_page),
       .rd_ptr     (rd_ptr),
@@ -180,17 +183,29 @@ module mrx_ctl_dma #(
   end
 
   // A record opens on a take, and the takes hang on the combinational ready
-  // of mrx_eq and mrx_llr. The gate wakes on the registered offer of mrx_ffit
-  // and on eq_dma_sinr_pending instead.
+  // of mrx_eq and mrx_llr. The gate wakes instead on free-running flops
+  // loaded a cycle ahead of each first-beat offer, from ffit_dma_first and
+  // eq_dma_sinr_pending and the enable of the next cycle, so no AND of the
+  // enable bit lies in front of the gate.
   wire gated_clk;
   wire gate_enable;
-  wire ffit_wake = ffit_eq_valid & ffit_eq_sos & ~ffit_eq_marker & enable;
-  wire eq_wake = eq_dma_sinr_pending & enable;
+  reg  ffit_wake_reg;
+  reg  eq_wake_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ffit_wake_reg <= 1'b0;
+      eq_wake_reg   <= 1'b0;
+    end else begin
+      ffit_wake_reg <= enable_next & ffit_dma_first;
+      eq_wake_reg   <= enable_next & eq_dma_sinr_pending;
+    end
+  end
 
   mrx_clock_gate_hold u_gate (
       .clk        (clk),
       .rst_n      (rst_n),
-      .wake       (ffit_wake | eq_wake | size_write),
+      .wake       (ffit_wake_reg | eq_wake_reg | size_write),
       .pulse      (1'b0),
       .busy       (busy),
       .test_enable(scan_enable),

@@ -21,6 +21,7 @@ module mrx_ctl_dma_regs (
 
     // Settings to the engine
     output wire        enable,
+    output wire        enable_next,
     output wire [19:0] base_page,
     output wire [11:0] size_page,
     output wire [19:0] rd_ptr,
@@ -75,7 +76,7 @@ module mrx_ctl_dma_regs (
       size_write_reg <= 1'b0;
     end else begin
       size_write_reg <= size_accept;
-      if (wr_en && wr_addr == CTRL_ADDR) enable_reg <= wr_data[0];
+      enable_reg     <= enable_next;
       if (wr_en && wr_addr == BASE_ADDR && ring_open) base_reg <= wr_data[31:12];
       if (size_accept) size_reg <= wr_data[23:12];
       if (size_accept) rd_ptr_reg <= 20'd0;
@@ -87,13 +88,14 @@ module mrx_ctl_dma_regs (
     end
   end
 
-  assign enable     = enable_reg;
-  assign base_page  = base_reg;
-  assign size_page  = size_reg;
-  assign rd_ptr     = rd_ptr_reg;
-  assign snap_ant   = snap_ant_reg;
-  assign snap_layer = snap_layer_reg;
-  assign size_write = size_write_reg;
+  assign enable      = enable_reg;
+  assign enable_next = (wr_en && wr_addr == CTRL_ADDR) ? wr_data[0] : enable_reg;
+  assign base_page   = base_reg;
+  assign size_page   = size_reg;
+  assign rd_ptr      = rd_ptr_reg;
+  assign snap_ant    = snap_ant_reg;
+  assign snap_layer  = snap_layer_reg;
+  assign size_write  = size_write_reg;
 
   // --------------------------------------------------------------------------
   // Error status and counters

@@ -60,6 +60,7 @@ module mrx_ffit #(
     output wire [32*NUM_ANT*NUM_LAYER-1:0] ffit_eq_h,
     output wire [                    31:0] ffit_eq_noise,
     output wire                            ffit_eq_erase,
+    output wire                            ffit_dma_first,
     // ML link from mrx_ls and CPE sums back
     input  wire                            ls_ffit_valid,
     input  wire [                     1:0] ls_ffit_type,
@@ -511,6 +512,7 @@ module mrx_ffit #(
       .ffit_eq_h      (ffit_eq_h),
       .ffit_eq_noise  (ffit_eq_noise),
       .ffit_eq_erase  (ffit_eq_erase),
+      .dma_first      (ffit_dma_first),
       .run_done       (run_done),
       .marker_taken   (marker_taken),
       .waiting        (emit_waiting),

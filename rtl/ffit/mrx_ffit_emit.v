@@ -47,6 +47,7 @@ module mrx_ffit_emit #(
     output wire [     32*NUM_ANT*NUM_LAYER-1:0] ffit_eq_h,
     output wire [                       31:0] ffit_eq_noise,
     output wire                               ffit_eq_erase,
+    output wire                               dma_first,
     // symbol progress and gate
     output wire                               run_done,
     output wire                               marker_taken,
@@ -371,6 +372,9 @@ module mrx_ffit_emit #(
   assign ffit_eq_h       = out_h_reg;
   assign ffit_eq_noise   = out_noise_reg;
   assign ffit_eq_erase   = out_erase_reg;
+
+  // A first RE in P3 or on the link, a cycle ahead of every first-RE offer
+  assign dma_first       = (p3_valid_reg & p3_sos_reg) | (out_valid_reg & out_sos_reg & !out_marker_reg);
 
   // The gate may close only when nothing is on its way out
   assign waiting = !p1_valid_reg & !p2_valid_reg & !p3_valid_reg & !out_valid_reg &

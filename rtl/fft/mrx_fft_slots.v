@@ -74,11 +74,14 @@ module mrx_fft_slots #(
   reg [        1:0] head_reg;
   reg [        1:0] tail_reg;
   reg               marker_queued;
+  reg               head_valid_reg;
 
   wire take = map_take && head_valid;
   wire take_frame = take && !head_marker;
 
-  assign head_valid  = entry_valid[head_reg] && entry_complete[head_reg];
+  // head_valid enters the gate enable of mrx_map, so it is kept in a flop
+  // loaded from the next queue state rather than decoded from the head entry
+  assign head_valid  = head_valid_reg;
   assign head_marker = entry_marker[head_reg];
   assign head_entry  = head_reg;
   assign head_slot   = entry_slot[head_reg];
@@ -120,24 +123,36 @@ module mrx_fft_slots #(
 
   assign frame_done = write_complete;
 
+  // Next queue state
+  reg  [ENTRIES-1:0] entry_valid_next;
+  reg  [ENTRIES-1:0] entry_complete_next;
+  wire [        1:0] head_next = take ? head_reg + 2'd1 : head_reg;
+
+  always @(*) begin
+    entry_valid_next = entry_valid;
+    if (take) entry_valid_next[head_reg] = 1'b0;
+    if (accept) entry_valid_next[tail_reg] = 1'b1;
+
+    entry_complete_next = entry_complete;
+    if (write_complete) entry_complete_next[write_entry] = 1'b1;
+    if (accept) entry_complete_next[tail_reg] = offer_marker;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      entry_valid   <= {ENTRIES{1'b0}};
-      head_reg      <= 2'd0;
-      tail_reg      <= 2'd0;
-      level         <= 3'd0;
-      marker_queued <= 1'b0;
-      claim_slot    <= 2'd0;
-      release_slot  <= 2'd0;
+      entry_valid    <= {ENTRIES{1'b0}};
+      head_valid_reg <= 1'b0;
+      head_reg       <= 2'd0;
+      tail_reg       <= 2'd0;
+      level          <= 3'd0;
+      marker_queued  <= 1'b0;
+      claim_slot     <= 2'd0;
+      release_slot   <= 2'd0;
     end else begin
-      if (take) begin
-        entry_valid[head_reg] <= 1'b0;
-        head_reg              <= head_reg + 2'd1;
-      end
-      if (accept) begin
-        entry_valid[tail_reg] <= 1'b1;
-        tail_reg              <= tail_reg + 2'd1;
-      end
+      entry_valid    <= entry_valid_next;
+      head_valid_reg <= entry_valid_next[head_next] && entry_complete_next[head_next];
+      head_reg       <= head_next;
+      if (accept) tail_reg <= tail_reg + 2'd1;
       if (accept && !take) level <= level + 3'd1;
       else if (take && !accept) level <= level - 3'd1;
 
@@ -168,10 +183,7 @@ module mrx_fft_slots #(
 
   always @(posedge clk) begin
     if (!rst_n) entry_complete <= {ENTRIES{1'b0}};
-    else begin
-      if (write_complete) entry_complete[write_entry] <= 1'b1;
-      if (accept) entry_complete[tail_reg] <= offer_marker;
-    end
+    else entry_complete <= entry_complete_next;
   end
 
   always @(posedge clk) begin

@@ -480,6 +480,7 @@ module mrx_top #(
   wire [32*NUM_ANT*NUM_LAYER-1:0] ffit_eq_h;
   wire [                    31:0] ffit_eq_noise;
   wire                            ffit_eq_erase;
+  wire                            ffit_dma_first;
 
   wire                            eq_llr_valid;
   wire                            llr_eq_ready;
@@ -661,6 +662,7 @@ module mrx_top #(
       .ffit_eq_cluster          (ffit_eq_cluster),
       .ffit_eq_soc              (ffit_eq_soc),
       .ffit_eq_erase            (ffit_eq_erase),
+      .ffit_dma_first           (ffit_dma_first),
       .ffit_eq_noise            (ffit_eq_noise),
       .ffit_eq_h                (ffit_eq_h),
       .eq_llr_valid             (eq_llr_valid),
@@ -1153,6 +1155,7 @@ module mrx_top #(
       .ffit_eq_h         (ffit_eq_h),
       .ffit_eq_noise     (ffit_eq_noise),
       .ffit_eq_erase     (ffit_eq_erase),
+      .ffit_dma_first    (ffit_dma_first),
       .ls_ffit_valid     (ls_ffit_valid),
       .ls_ffit_type      (ls_ffit_type),
       .ls_ffit_ant       (ls_ffit_ant),

@@ -371,10 +371,14 @@ module mrx_fft_slots_harness #(
     end
   end
 
+  // The registered head flag equals the decode of the head entry
+  wire       head_flag_ok = head_valid == (dut.entry_valid[dut.head_reg] &&
+                                           dut.entry_complete[dut.head_reg]);
+
   wire       state_ok = (claim_slot == next_claim) && (release_slot == next_release) &&
                         (claimed == fft_claim) && (map_owned == owned_reference) &&
                         (!head_valid || head_marker || head_slot == next_take) && queue_ok &&
-                        pipe_ok;
+                        pipe_ok && head_flag_ok;
 
 `ifdef CHECK_OWNERSHIP
   // The three properties of each slot are one target with the invariant that

@@ -146,7 +146,7 @@ class Bench:
             "ffit_eq_soc", "ffit_eq_erase", "ffit_eq_noise", "ffit_eq_h", "eq_llr_valid", "llr_eq_ready",
             "eq_llr_sos", "eq_llr_eos", "eq_llr_marker", "eq_llr_desc", "eq_llr_cluster", "eq_llr_soc",
             "eq_llr_eoc", "eq_llr_erase", "eq_llr_sinr", "m_axi_arready", "m_axi_rid", "m_axi_rdata",
-            "m_axi_rresp", "m_axi_rlast", "m_axi_rvalid", "eq_dma_sinr_pending")}
+            "m_axi_rresp", "m_axi_rlast", "m_axi_rvalid", "eq_dma_sinr_pending", "ffit_dma_first")}
         self.ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n, reset_active_level=False,
                           size=MEM_SIZE)
         self.ram.write(0, bytes([POISON]) * MEM_SIZE)
@@ -266,8 +266,18 @@ class Bench:
             names = {"sos": dut.eq_llr_sos, "eos": dut.eq_llr_eos, "marker": dut.eq_llr_marker,
                      "desc": dut.eq_llr_desc, "cluster": dut.eq_llr_cluster, "soc": dut.eq_llr_soc,
                      "eoc": dut.eq_llr_eoc, "erase": dut.eq_llr_erase, "sinr": dut.eq_llr_sinr}
-        # mrx_eq's report flag, raised here as late as its contract allows
-        wake = dut.eq_dma_sinr_pending if link == "eq" else None
+        # The wake flags of mrx_ffit and mrx_eq, raised here as late as their
+        # contracts allow, one cycle ahead of the first offer
+        if link == "eq":
+            wake = dut.eq_dma_sinr_pending
+
+            def wakes(beat):
+                return not beat["marker"] and (beat["desc"] >> (DESC_FIELDS["REPORT"][0] + 1)) & 1
+        else:
+            wake = dut.ffit_dma_first
+
+            def wakes(beat):
+                return not beat["marker"]
         index = 0
         since = spacing
         holding = False
@@ -276,8 +286,7 @@ class Bench:
             if self.in_reset:
                 valid.value = 0
                 ready.value = 0
-                if wake is not None:
-                    wake.value = 0
+                wake.value = 0
                 return index
             beat = beats[index]
             if not holding:
@@ -286,16 +295,21 @@ class Bench:
                     holding = False
                     valid.value = 0
                     ready.value = 0
-                    if wake is not None:
-                        wake.value = 0
+                    wake.value = 0
                     await ClockCycles(dut.clk, self.rng.randint(*idle_between))
                     await FallingEdge(dut.clk)
                     holding = True
+                if holding and beat["sos"] and wakes(beat) and not int(wake.value):
+                    valid.value = 0
+                    ready.value = 0
+                    wake.value = 1
+                    await FallingEdge(dut.clk)
+                    if self.in_reset:
+                        wake.value = 0
+                        return index
             for key, signal in names.items():
                 signal.value = beat.get(key, 0)
-            if wake is not None:
-                wake.value = int(holding and beat["sos"] and not beat["marker"] and
-                                 (beat["desc"] >> (DESC_FIELDS["REPORT"][0] + 1)) & 1)
+            wake.value = int(holding and beat["sos"] and wakes(beat))
             take_ready = since >= spacing and self.rng.random() < ready_rate
             valid.value = int(holding)
             ready.value = int(take_ready)
@@ -309,8 +323,7 @@ class Bench:
         await FallingEdge(dut.clk)
         valid.value = 0
         ready.value = 0
-        if wake is not None:
-            wake.value = 0
+        wake.value = 0
         return index
 
     async def send(self, symbols, gap=0.3, idle_between=(0, 0), ready_rate=0.8):

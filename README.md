@@ -140,11 +140,11 @@ Every item below is exercised by `make test` unless it says otherwise.
   one latch clock gate per unit and antenna lane, forced on during reset.
   Every unit's gate enable is formed from registered signals (its own
   flops, free-running flops and the registered valid or strobe of its
-  upstream link), with the two exceptions listed under known issues. Wake
-  terms that a stopped unit must see sit on the free-running clock
-  (mrx_ffit's wait on mrx_tfit, mrx_ls's history read, mrx_eq's SINR
-  report to the DMA), and each unit has a test that wakes it from each
-  source with the data checked against the model.
+  upstream link) through at most one gate. Wake terms that a stopped unit
+  must see sit on the free-running clock (mrx_ffit's wait on mrx_tfit,
+  mrx_ls's history read, the report DMA's wakes from mrx_ffit and mrx_eq),
+  and each unit has a test that wakes it from each source with the data
+  checked against the model.
   Multipliers of mrx_fe, mrx_sync, mrx_ls, mrx_tfit, mrx_ffit and mrx_eq
   hold their operands while idle, each with an assertion.
 - RAM wrappers that register address, enable and write data in front of
@@ -317,12 +317,7 @@ or a weakness found and not yet fixed. Main is not a release.
   change mrx_map, mrx_ls, mrx_llr, mrx_ctl and mrx_fft, so their rows are
   of the earlier RTL. mrx_tfit, mrx_ffit and mrx_eq keep older rows
   (8ecb1ee, a71cc2e), which predate their latest changes.
-- Clock-gate enables: two terms still break the rule that every enable
-  term is registered and passes at most one gate. mrx_map's enable takes
-  fft_map_valid, which mrx_fft forms as a select and an AND of its slot
-  flags, and the report DMA's enable ANDs four registered terms of the
-  mrx_ffit link before its final OR. mrx_fft's gate now stays open while a
-  finished frame waits for mrx_map.
+- mrx_fft's gate stays open while a finished frame waits for mrx_map.
 - Whole-block synthesis has not been run with the reset tree. The small
   build met 245.76 MHz before placement on 257a36c (+254.0 ps), and the
   large build's last run predates the memory changes (-734.3 ps, most of it
