@@ -126,11 +126,13 @@ one gate, so that no path runs from a neighbour's combinational ready or
 compare into a clock gate. A wake term that a unit must see while its own
 clock is stopped is held in a free-running flop or sent as a registered
 strobe by the sender, because a flop on the stopped clock cannot see a level
-change. Every enable is
-also forced on while the unit's or lane's own reset from the tree of section
-2.3 is low, including those of powered-down lanes, so every flop sees its
-synchronous reset. No enable depends on the rst_n port itself. The
-enabled-cycle counters count only cycles outside reset.
+change. mrx_fft, mrx_map, mrx_ls, mrx_tfit, mrx_ffit, mrx_llr and the
+report DMA form their enables in mrx_clock_gate_hold (section 11.3), which
+holds the busy decode of the unit a clock late in a free-running flop.
+Every enable is also forced on while the unit's or lane's own reset from
+the tree of section 2.3 is low, including those of powered-down lanes, so
+every flop sees its synchronous reset. No enable depends on the rst_n port
+itself. The enabled-cycle counters count only cycles outside reset.
 
 The table below lists the gate indices used by the counters.
 
@@ -564,7 +566,12 @@ ffit_eq_sc         12        subcarrier
 ffit_eq_h          32*A*L    H of antenna a, layer l at bits 32(aL+l)+31:32(aL+l)
 ffit_eq_noise      32        the cluster's noise power estimate
 ffit_eq_erase      1         the cluster is erased
+ffit_dma_first     1         wake of the report DMA (not part of the handshake)
 ================== ========= ==================================================
+
+ffit_dma_first goes to the report DMA only. It is high in the cycle before
+every cycle in which a first beat that is not a marker is offered, and may
+be high in other cycles, because the DMA registers it into its gate wake.
 
 5.10 Tables, registers, events and gates
 ----------------------------------------

@@ -461,6 +461,10 @@ GATE  Eight short SINR-report symbols held in    eq::sinr_reports_fill_queue    
       descriptor queue admits, with the flag high
       throughout and every beat equal to the
       model
+GATE  The enable and the gated edges of          common::gate_hold_enable                     runs
+      mrx_clock_gate_hold equal a model of the
+      held wake cycle by cycle, with random
+      resets
 GATE  Each first beat of a DMA record offered     dma::test_gate_wake                          runs
       after a long idle time with a slow ready,
       most of them at a closed gate, every
