@@ -326,14 +326,19 @@ or a weakness found and not yet fixed. Main is not a release.
   are flushed after time zero, and the unit checkers bound at the top rely
   on that hold-off rather than a reset-seen flag of their own.
 - Layout (doc/signoff.rst 4.2): one unit has been laid out to the end of
-  the flow, mrx_fe with the reduced set, and it misses sign-off only by a
-  BC hold of -38.4 ps on an output port (sts_index[28]), because the port
-  clock's fixed 450 ps latency exceeds the unit's own clock tree at BC.
-  The other units have no completed layout. mrx_cp's detailed router
-  needed about 15 GB in its first iteration, which this machine cannot
-  give beside other work, and the units above about 50,000 cells still
-  exceed one run even with the reduced set (mrx_ls, mrx_eq, mrx_tfit,
-  mrx_sync, mrx_ffit and mrx_llr).
+  the flow, mrx_fe with the reduced set, and it misses sign-off by a BC
+  hold of -38.4 ps on output ports (269 endpoints, the worst
+  sts_index[28]), because the port clock's fixed 450 ps latency exceeds the
+  unit's own clock tree at BC. The flow now references every port delay to
+  a flop of the unit's own tree after CTS (sign-off datasheet, section
+  2.2). Rerun on the placement of that layout, its CTS step inserted 1,034
+  hold buffers instead of 6,317, and an STA re-timing of the routed
+  database with the derived reference meets BC hold (+29.7 ps), but no
+  layout has been run with it. The other units have no completed layout.
+  mrx_cp's detailed router needed about 15 GB in its first iteration,
+  which this machine cannot give beside other work, and the units above
+  about 50,000 cells still exceed one run even with the reduced set
+  (mrx_ls, mrx_eq, mrx_tfit, mrx_sync, mrx_ffit and mrx_llr).
 - make gls (last run on the netlists named in doc/signoff.rst 4.3, on
   e7c240d unless the table says otherwise): the reset check passes for the
   full large netlists of mrx_cp, mrx_fe, mrx_sync, mrx_ls, mrx_map,
