@@ -623,6 +623,21 @@ output clips, and requires the clipped-bin count and the CLIP events to
 equal the count of the bit-true FFT on the same fe samples. Both check
 every LLR against the bit-true model.
 
+Two further short cases of top_waived reach event bins that need a set-up
+of their own. test_dc_clip receives a 128-point frame with DC removal off,
+with every LLR checked against the bit-true model, and then turns DC
+removal on with k = 2 and feeds a short stream in which antenna 0 steps
+from +30000 to -30000 in I. DC_CLIP must count exactly the samples that a
+model of the DC filter of the front-end section clips, and the DC status
+word of every lane must equal the model's value for its last sample.
+test_erased_frame receives two 128-point frames in both builds, and the
+bank of the second holds no valid FFIT_MASK entry for layer 0, so every
+cluster of its data symbols is erased. Every LLR of the first frame equals
+the bit-true model. The packets of the second frame equal the model's in
+symbol, cluster, layer and EOS, with the erase flag set and every LLR zero,
+and ERASE and the erased-cluster count of mrx_ffit each equal the allocated
+clusters times the data symbols.
+
 top_cover::test_guard_sweep receives four continued frames of one size, each
 with a two-symbol burst, at guards N/8, N/4, N/32 and N/16, and checks every
 LLR of every frame against the bit-true model. It runs at 128 points in the
@@ -670,7 +685,7 @@ test_throughput                        158 s        4096 points, 70 % ready sink
 test_latency_sink_ready[large-10]      155 s        1024 points, four guards
 ====================================== ============ ===============================
 
-Twenty-three cases are marked long and run only by make test-long, before a
+Twenty-seven cases are marked long and run only by make test-long, before a
 release, because each takes several minutes at 2048 or 4096 points or
 repeats a make test case. The table below names them with the make test
 cases that check the same behaviour.
@@ -697,6 +712,11 @@ sync_sweep::test_sync_sweep[large-10] and       sync_sweep::test_sync_sweep at 0
 top_power::test_power_sparse_allocation[512]    top_power::test_sparse_allocation_bittrue,
                                                 which runs the same frame and checks and
                                                 compares every LLR with the bit-true model
+top_cover::test_guard_sweep[large-9] and        top_cover::test_guard_sweep at 128 points
+[small-10]                                      (large) and 256 points (small)
+top_waived::test_size_guards[11] and [12]       test_size_decrease_traffic and
+                                                test_size_sequence_guard32 at 2048 points
+                                                (N/8) and 4096 points (N/8, N/32)
 =============================================== =================================================
 
 make ci runs lint, elab, test, every proof of dv/formal (make formal-ci)

@@ -240,15 +240,17 @@ SIZE is full (the build's own parameters) or reduced (the small build's
 antennas, layers and FFT size at the large build's clock), which the
 sign-off datasheet uses to lay out the units too large for one run.
 
-Twenty-five cases, most of several minutes, are marked long and run by make
-test-long, outside the per-landing checks, to keep make test near its time
-budget. At the top level they are latency with the sink always ready at
+Twenty-seven cases, most of several minutes, are marked long and run by
+make test-long, outside the per-landing checks, to keep make test near its
+time budget. At the top level they are latency with the sink always ready at
 2048 and 4096 points (large) and 2048 points (small), whole-symbol drops
 under backpressure at 2048 points (small), the 4096 to 128 point change
 and the 4096 to 2048 point change after a burst with LA = 6 (three
 cases), tracking at a half-subcarrier offset at 2048 (large) and 4096
 points, the LLR-sink patterns at 256 points (eight cases), the guard sweep
-at 512 and 1024 points, and the 512-point gate-duty case, whose frame and
+at 512 and 1024 points, one frame at each guard that make test leaves out
+at 2048 points (N/4, N/16, N/32) and 4096 points (N/4, N/16) with every LLR
+checked (two cases), and the 512-point gate-duty case, whose frame and
 checks test_sparse_allocation_bittrue repeats with the bit-true check.
 Below the top level they are the 10 dB acquisition sweeps of mrx_sync
 (two cases), the 128-point FFT rate case that test_fft[large] also runs,
