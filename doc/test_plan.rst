@@ -212,8 +212,9 @@ The system tests measure the targets as follows.
   the large build, 128, 512 and 2048 in the small) with four frames back to
   back at guards N/4, N/8, N/16 and N/32, every cluster allocated, LA = 1
   and the sink always ready. It measures the last LLR of symbol n against
-  the accept time of the last sample of symbol n + LA, clipped to the
-  burst, in symbol periods of the frame, against the requirements' 2.
+  the accept time of the last sample of symbol period n + LA, in symbol
+  periods of the frame, against the requirements' 2 (section 10 gives the
+  figure counted from a burst's last symbol).
 * test_channel_mse receives four users back to back at 30, 20, 10 and 0 dB,
   each through its own channel of one profile with Jakes fading, a
   frequency offset of 0.3 subcarrier and a timing offset of three samples,

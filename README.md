@@ -305,7 +305,15 @@ or a weakness found and not yet fixed. Main is not a release.
   (cp:test_late_drop_last_antenna). From the ports it cannot be forced,
   because mrx_fe stalls every lane while one withholds tvalid.
 - The bit-true chain has no model of cluster erasure by the present-stream
-  mask, so that erase path is not checked at the top level.
+  mask. The top-level case of an erased frame (test_erased_frame) checks
+  the erased packets against the interface datasheet (erase flag, zero
+  LLRs, event counts) rather than against a model.
+- Latency is measured, as the requirement words it, to the last sample of
+  symbol period n + LA. For the last LA symbols of a burst that period
+  lies past the burst. Counted from the burst's last symbol instead, the
+  last symbol of a burst takes up to 2.75 symbol periods, and at 2048 and
+  4096 points in the large build 2.015 to 2.215 (make test-long), so under
+  that stricter reading the target of 2 is missed.
 - Memories: the large build uses 220 macros (limit 250) in its last count,
   and the CP accumulation adds two register files (222). mrx_tfit's partial
   noise sums (41 kbit) are still a 1R1W array over 16 kbit (8 macros), its
