@@ -731,9 +731,9 @@ top_waived::test_size_guards[11] and [12]       test_size_decrease_traffic and
 
 make ci runs lint, elab, test, every proof of dv/formal (make formal-ci)
 and mutants side by side, and then the whole of make coverage, which reads
-the data that make test leaves. On a whole make test (436 passed, 3
-expected failures, from a clean clone) the cover points of 140 top-level
-runs hit 144 of 152 bins, and the other eight are listed in
+the data that make test leaves. On a whole make test (440 passed, 3
+expected failures, from a clean clone) the cover points of 143 top-level
+runs hit 146 of 152 bins, and the other six are listed in
 dv/cover_waivers.tsv with their reasons. lint.sh and
 elab.sh check each top and build as a job of its own, up to one job per
 core. make test hands the tests to the workers one at a time in the order
@@ -822,8 +822,12 @@ The whole of bash .ci/run was then timed with /usr/bin/time on a clean
 clone, on the quiet 8-core machine, with every proof and the whole of
 make coverage: 30 min 34 s of wall time and 241 processor-minutes (14,131 s
 user and 317 s system), with make test at 436 passed and 3 expected
-failures in 29 min 56 s. The estimate below, made part by part beforehand,
-is kept for the shares of the parts.
+failures in 29 min 56 s. On the next release candidate, with the top-level
+testbench changes and the -O2 top models above, it took 225
+processor-minutes (13,206 s user and 304 s system) and 47 min 46 s of wall
+time on a machine shared with two whole-block syntheses, with make test at
+440 passed and 3 expected failures. The estimate below, made part by part
+beforehand, is kept for the shares of the parts.
 
 make ci aims at half an hour on 8 cores, and a run must end within 120
 minutes on a machine of 2 cores as well. On 2 cores that allows at most 240

@@ -204,10 +204,10 @@ corner (doc/signoff.rst).
 | Macros, large build                             | 220 before CP accumulation (limit 250, doc/signoff.rst 4.5), 222 counted with its two register files | make synth |
 | Worst slack, unit synthesis at 491.52 MHz       | every unit row meets; mrx_sync +4.9 ps, the least (doc/signoff.rst 4.1, rows on e7c240d before the registered enables) | make synth |
 | Line and branch coverage of rtl/ (target 90 %)   | 98.8 % lines, 97.8 % branches; every unit at or above 90 %, the lowest mrx_fft at 91.9 % / 94.4 % (unit runs of make test) | make coverage code |
-| Cover points at the top level                   | 144 of 152 bins hit by 140 top-level runs of make test, the other 8 waived with reasons | make coverage points |
+| Cover points at the top level                   | 146 of 152 bins hit by 143 top-level runs of make test, the other 6 waived with reasons | make coverage points |
 | Mutants                                         | 25 killed, 5 waived or proved equivalent, 0 survivors | make mutants |
 | Proofs                                          | 12 of 12 pass, 839 processor-seconds at two jobs | make formal-ci |
-| bash .ci/run on a clean clone, 8 cores, quiet machine | 30 min 34 s wall (aim 30 min), 241 processor-minutes (goal about 150); make test 436 passed, 3 expected failures, in 29 min 56 s | .ci/run |
+| bash .ci/run on a clean clone, 8 cores, beside two whole-block syntheses | 47 min 46 s wall (aim 30 min), 225 processor-minutes (goal about 150); make test 440 passed, 3 expected failures, in 46 min 47 s | .ci/run |
 | Layout, mrx_fe large reduced set (e7c240d) | 44,690 cells, every net routed, 0 router violations, WNS +81.7 / +367.0 ps and WHS +80.2 / -38.4 ps at WC / BC, 171 min, 14.6 GB | make pnr |
 
 The 2048- and 4096-point latency figures were measured by make test-long
@@ -377,11 +377,12 @@ or a weakness found and not yet fixed. Main is not a release.
   of the schedule-table bench on a Yosys netlist. Neither Icarus nor
   Verilator shows the out-of-range read in RTL, and eqy finds the row not
   equivalent.
-- CI time: bash .ci/run on a clean clone took 30 min 34 s of wall time on
-  8 cores and 241 processor-minutes (measured with time on a quiet
-  machine), against a goal of about 150, so a two-core machine would need
-  about the whole limit of 120 minutes. The top-level cases take
-  about half of it (about 139 minutes for 134 cases, estimated case by
-  case), mostly in the testbench's Python code that runs on every clock
-  cycle, and the unit tests with their coverage builds about 56. Reaching
-  the goal needs a faster top-level testbench, not only shorter cases.
+- CI time: bash .ci/run on a clean clone took 225 processor-minutes on
+  the final commit (measured with time, beside two whole-block
+  syntheses, 47 min 46 s of wall time on 8 cores), and 241 on the commit
+  before on a quiet machine (30 min 34 s), against a goal of about 150, so
+  a two-core machine would need most of the limit of 120 minutes. The
+  top-level cases take about half of it. A profile of one case put 73 % of
+  its samples in the Verilator model of mrx_top and 22 % in Python, so the
+  testbench changes (monitors that wait for a valid edge, a loop that
+  sleeps through idle links) and the -O2 top models cut only part of it.
