@@ -1114,40 +1114,35 @@ onto leaf flops, and no whole-block synthesis has been run with it.
 4.5 Macros per unit
 -------------------
 
-The table below gives the macros of each unit in the large build. The
-first column is counted in the make synth TOP=mrx_top BUILD=large netlist
-of section 4.4 on 41cf44e, before the memory changes of this release. The
-second is the count of this release: for mrx_ctl, mrx_sync, mrx_map,
-mrx_ls, mrx_tfit and mrx_ffit it comes from their make synth runs of
-section 4.1, and for the other units, which did not change, from the
-netlist of section 4.4. The mrx_ls figure adds the single-port RAM of its
-ML CPE sums (one fakeram7_256x256), which came with the deeper CPE queues
-after its unit run and was counted by the tiling rule. The last column is
-the estimate of the Malambo-RX Architecture, section 5.
+The table below gives the macros of each unit in the large build, as
+counted in the make synth TOP=mrx_top BUILD=large netlists of section 4.4:
+on 41cf44e, before the memory changes of this release, and on 703c001,
+the current count. The last column is the estimate of the Malambo-RX
+Architecture, section 5.
 
-======== ========== ============ ============ ==========================================
-Unit     41cf44e    This release Architecture Arrays
-======== ========== ============ ============ ==========================================
-mrx_ctl  5          5            none listed  schedule RAM and DMA FIFO
-mrx_fe   0          0            none listed
-mrx_sync 8          8            8            CP delay lines, one single-port ring per
-                                              antenna
-mrx_cp   21         21           16           window FIFO 16 fakeram7_2048x39, window
-                                              queue
-mrx_fft  14         14           18           delay lines and three output slots
-mrx_map  72         72           72           data RE buffer 64, tables 4, history slot
-                                              counts 4
-mrx_ls   512        29           32           pilot history 28 fakeram7_2048x39 in two
-                                              banks of 256-bit words, ML CPE sums 1
-mrx_tfit 160        32           14           stream banks 8, symbol queue 1, cluster
-                                              words 2, weights 8, noise scales 2, partial
-                                              noise sums 8, weight cache 3
-mrx_ffit 69         37           32           ML RAM 32 fakeram7_2048x39, weights 1,
-                                              masks 4
-mrx_eq   0          0            none listed
-mrx_llr  2          2            none listed
-Total    863        220          about 190    limit 250
-======== ========== ============ ============ ==========================================
+======== ========== ========== ============ ==========================================
+Unit     41cf44e    703c001    Architecture Arrays
+======== ========== ========== ============ ==========================================
+mrx_ctl  5          5          none listed  schedule RAM and DMA FIFO
+mrx_fe   0          0          none listed
+mrx_sync 8          10         8            CP delay lines, one single-port ring per
+                                            antenna, CP accumulation 2
+mrx_cp   21         21         16           window FIFO 16 fakeram7_2048x39, window
+                                            queue
+mrx_fft  14         14         18           delay lines and three output slots
+mrx_map  72         72         72           data RE buffer 64, tables 4, history slot
+                                            counts 4
+mrx_ls   512        29         32           pilot history 28 fakeram7_2048x39 in two
+                                            banks of 256-bit words, ML CPE sums 1
+mrx_tfit 160        32         14           stream banks 8, symbol queue 1, cluster
+                                            words 2, weights 8, noise scales 2, partial
+                                            noise sums 8, weight cache 3
+mrx_ffit 69         37         32           ML RAM 32 fakeram7_2048x39, weights 1,
+                                            masks 4
+mrx_eq   0          0          none listed
+mrx_llr  2          2          none listed
+Total    863        222        about 190    limit 250
+======== ========== ========== ============ ==========================================
 
 The large build keeps within the limit of 250. Three arrays still depart
 from the rule of the Architecture, section 5, or from its estimate. The
@@ -1156,7 +1151,8 @@ partial noise sums of mrx_tfit (512 words of 81 bits, 41 kbit) stay on a
 a few cycles of the next cluster's read and a single-port form was not
 designed. Its weights take eight fakeram7_2048x39 with 24-bit words in
 39-bit tiles, where four terms per word would need five. The mrx_cp count
-exceeds the estimate by its window queue's five register-file macros.
+exceeds the estimate by its window queue's five register-file macros, and
+the mrx_sync count by the two register files of the CP accumulation.
 
 4.6 Proofs
 ----------
