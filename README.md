@@ -201,7 +201,8 @@ corner (doc/signoff.rst).
 | ML pass, 512 points, large / small (bound 1104 clocks) | 347 / 741 clocks                 | make test  |
 | ML pass, 128 points, G = N/32, large / small (bound 336 clocks) | 147 / 325 clocks        | make test  |
 | CP fraction misses of a quarter subcarrier or more, 128 points, G = 4, 12 dB, 100 trials, CP_SYMBOLS = 1 / 8 | 37 / 0 | make test |
-| Macros, large build                             | 220 before CP accumulation (limit 250, doc/signoff.rst 4.5), 222 counted with its two register files | make synth |
+| Macros, large build                             | 222 in the whole-block netlist of 703c001 (limit 250, doc/signoff.rst 4.5) | make synth TOP=mrx_top BUILD=large |
+| Worst setup slack, whole block at WC before placement, large (491.52 MHz) | +58.0 ps on 703c001, every path met (doc/signoff.rst 4.4) | make synth TOP=mrx_top BUILD=large |
 | Worst slack, unit synthesis at 491.52 MHz       | every unit row meets; mrx_sync +4.9 ps, the least (doc/signoff.rst 4.1, rows on e7c240d before the registered enables) | make synth |
 | Line and branch coverage of rtl/ (target 90 %)   | 98.8 % lines, 97.8 % branches; every unit at or above 90 %, the lowest mrx_fft at 91.9 % / 94.4 % (unit runs of make test) | make coverage code |
 | Cover points at the top level                   | 146 of 152 bins hit by 143 top-level runs of make test, the other 6 waived with reasons | make coverage points |
@@ -314,8 +315,8 @@ or a weakness found and not yet fixed. Main is not a release.
   last symbol of a burst takes up to 2.75 symbol periods, and at 2048 and
   4096 points in the large build 2.015 to 2.215 (make test-long), so under
   that stricter reading the target of 2 is missed.
-- Memories: the large build uses 220 macros (limit 250) in its last count,
-  and the CP accumulation adds two register files (222). mrx_tfit's partial
+- Memories: the large build uses 222 macros (limit 250) in its
+  whole-block netlist on 703c001. mrx_tfit's partial
   noise sums (41 kbit) are still a 1R1W array over 16 kbit (8 macros), its
   weights take 8 fakeram7_2048x39 where packing would need 5, and mrx_map's
   data RE buffer takes 64.
