@@ -297,8 +297,7 @@ TOP=<unit> BUILD=large, and the table below gives the figures it printed at
 the WC corner, with the commit each run was made on. Setup slack is the
 worst of every check other than latch borrowing, and internal slack is the
 worst register-to-register path. Flops counts every sequential cell, the
-clock-gate latches included. The runs behind the rows are described
-below the tables.
+clock-gate latches included. A negative slack is a miss.
 
 ======== ======= ======== ========= ====== ====== ======== ========= ========
 Unit     Commit  Cells    Cell area Flops  Macros Macro    Setup     Internal
@@ -310,17 +309,18 @@ mrx_fe   e7c240d 62457    8059      6467   0      0        381.7     555.3
 mrx_sync e7c240d 379058   48056     29648  10     27658    4.9       187.2
 mrx_cp   e7c240d 34041    4937      6626   21     55596    361.1     979.5
 mrx_fft  e7c240d 98557    13515     11744  14     40143    239.1     646.2
-mrx_map  e7c240d 41646    5459      5883   72     231438   299.9     534.6
+mrx_map  4bc5036 41439    5460      5880   72     231438   429.8     534.6
 mrx_ls   e7c240d 132635   17401     17373  29     97628    350.1     542.0
-mrx_tfit 8ecb1ee 358353   46357     39093  32     62799    363.1     390.0
-mrx_ffit 8ecb1ee 588925   72597     47442  37     113175   51.2      185.0
-mrx_eq   a71cc2e 241812   31944     19378  0      0        176.9     258.8
+mrx_tfit 703c001 358501   46361     39094  32     62799    390.0     390.0
+mrx_ffit 703c001 605460   74786     50107  37     113175   -6.8      296.5
+mrx_eq   703c001 241914   31955     19384  0      0        224.9     224.9
 mrx_llr  e7c240d 86282    11270     10115  2      562      202.8     532.2
 ======== ======= ======== ========= ====== ====== ======== ========= ========
 
 Every clock-gate latch reports zero slack, which means it borrows time
 within its limit. The table below names the worst path behind each slack
-figure where it is known.
+figure. Where the setup and internal slack are equal, the worst path is
+register to register and every port path has more slack.
 
 ======== ======== ==================================== ==========================================================
 Unit     Slack    Startpoint                           Endpoint
@@ -336,178 +336,163 @@ mrx_cp   internal g_lane[0].u_lane.open_entry[0]       g_lane[0].u_lane.commit_p
 mrx_fft  setup    rst_n (port)                         gate_en (port)
 mrx_fft  internal g_stage[6].g_twiddle.u_twiddle       g_stage[6].g_twiddle.u_twiddle.ir_high_reg[29]
                   .operand_im_reg[4]
-mrx_map  setup    rst_n (port)                         gate_en (port)
-mrx_map  internal u_front.front_desc[80]               u_output.u_context.storage[1][20]
+mrx_map  setup    rst_n (port)                         map_fft_ready (port)
+mrx_map  internal u_front.front_desc[80]               u_output.u_context.storage[0][20]
 mrx_ls   setup    rst_n (port)                         gate_en (port)
 mrx_ls   internal u_raw.derotated_q_reg[3]             u_raw.scaled_q_reg[30]
-mrx_tfit setup    rst_n (port)                         gate_en (port)
 mrx_tfit internal u_datapath.tag_reg[0][185]           u_datapath.u_lanes.lane_center_i_reg[2][16]
-mrx_ffit setup    tfit_ffit_done[11] (port)            u_ml.u_cpe.u_queue.read_ptr_reg[6]
-mrx_ffit internal u_emit/p1_position_reg[3]            u_emit/p2_slope_reg[331]
-mrx_eq   setup    rst_n (port)                         gate_en (port)
-mrx_eq   internal u_gram/phase_reg                     u_gram/g_slot[0].g_layer[0].product_ii_reg[30]
+mrx_ffit setup    tfit_ffit_done[10] (port)            u_ml.u_cpe.u_queue.read_ptr_reg[6]
+mrx_ffit internal u_ml.u_pass.u_filter                 u_ml.u_pass.u_filter.g_projection[7].product_q_reg[30]
+                  .g_projection[7].tap_reg[3]
+mrx_eq   internal u_gram.phase_reg                     u_gram.g_slot[0].g_layer[0].product_qq_reg[30]
 mrx_llr  setup    rst_n (port)                         gate_en (port)
 mrx_llr  internal side_tag_reg[0][94]                  u_demap.mult_grid_product_reg[0][62]
 ======== ======== ==================================== ==========================================================
 
-mrx_cp was rerun on commit e7c240d, with the registered RAM wrappers and
-the named ports. Its worst setup path runs from the rst_n port to
-gate_en[0] (+361.1 ps), every register-to-register path meets (+979.5 ps),
-and the run took 2 minutes. The run before, on a commit that was not
-recorded, gave 30,862 cells and 5,595 flops.
+The table below gives the wall-clock time and the peak resident memory of
+each make synth run of the first table. The runs on 703c001 and 4bc5036
+shared the machine with a whole-block synthesis and simulation jobs (a load
+average of about 20 on 8 cores), so their times are longer than on a quiet
+machine. Every run ended with exit status 0, so each passed the
+writable-array check of section 1.
 
-mrx_fe was rerun on commit e7c240d and took 7 minutes with a peak of
-0.6 GB. Its worst setup path runs from the rst_n port to gate_en[0]
-(+381.7 ps), and the worst register-to-register path is the DC
-accumulator of a lane (+555.3 ps). The run before, on a commit that was not
-recorded and without the registered RAM wrappers and the named ports, gave
-58,212 cells, and its worst setup path ran from cfg[32] to freq_reg[31]
-(+105.0 ps).
+======== ======= ====== ======
+Unit     Commit  Time   Peak
+                 (min)  memory
+                        (GB)
+======== ======= ====== ======
+mrx_ctl  e7c240d 6      0.6
+mrx_fe   e7c240d 7      0.6
+mrx_sync e7c240d 56     2.0
+mrx_cp   e7c240d 2      --
+mrx_fft  e7c240d 11     0.8
+mrx_map  4bc5036 3      0.5
+mrx_ls   e7c240d 12     0.9
+mrx_tfit 703c001 52     2.0
+mrx_ffit 703c001 91     3.1
+mrx_eq   703c001 41     1.4
+mrx_llr  e7c240d 10     0.7
+======== ======= ====== ======
 
-mrx_ctl was rerun on commit e7c240d, with the CP_SYMBOLS field and the
-DMA error counts, and took 6 minutes with a peak of 0.6 GB. Its worst
-setup path runs from the rst_n port to gate_en_dma (+279.2 ps), and in
-mrx_top that input is a leaf of the reset tree. The worst
-register-to-register path is in antenna selection (+694.8 ps). The run
-before, on 82bda7b and with the quiet resets of the reset tree masking its
-port outputs, gave 67,731 cells and +309.7 ps, and the run on 3f66dec
-before it 67,877 cells, +302.3 ps and +624.5 ps.
+The peak memory of the mrx_cp run was not recorded.
 
-mrx_tfit was rerun on commit 8ecb1ee, with its gate enable formed from
-registered signals. The combinational path from the queue tail to gate_en
-(+40.4 ps in the run before) is gone, and the worst setup path now runs from
-the rst_n port to gate_en (+363.1 ps).
+The RTL of mrx_cp and mrx_sync is the same on e7c240d and 4bc5036, so
+their rows stand for the current RTL. mrx_map was rerun on 4bc5036, which
+holds the common gate-hold module, the registered empty flag of mrx_fifo
+and the registered wakes of mrx_map and the report DMA. Its worst setup
+path runs from the rst_n port through one buffer and an AND2 to
+map_fft_ready (+429.8 ps), the ready that is held low while the unit is in
+reset. Its worst register-to-register path runs from a front descriptor
+register to the context store of the output stage (+534.6 ps), as on
+e7c240d, and the run gave 207 cells and 3 flops fewer.
 
-mrx_fft and mrx_eq were rerun on commit a71cc2e, after the FFT pipeline
-lost one register per butterfly stage and three per twiddle, and mrx_eq
-started its channel terms at the beat. Their worst setup paths run from the
-rst_n port to gate_en, and their internal paths meet with +646.2 ps
-(twiddle multiply) and +258.8 ps (mrx_eq_gram products).
-
-mrx_llr was rerun on commit e7c240d, which holds the demapper of eight
-stages instead of twelve, the registered RAM wrappers and the named ports,
-and took 11 minutes with a peak of 0.7 GB. Its worst setup path runs from
-the rst_n port to gate_en (+202.8 ps), and the worst register-to-register
-path runs from a side tag register into a product of the demapper's
-multiplier grid (+532.2 ps). The run before, flattened and on a commit that
-was not recorded, gave 87,241 cells, 12,299 flops, +274.8 ps and
-+701.1 ps.
-
-The mrx_ctl run on commit 3f66dec came after every unit took named field ports
-and the report DMA's write skid grew to eight beats. Its flops are in the
-report DMA (4,353, of which 1,171 in the write skid), the power manager
-(1,630, of which 1,127 in antenna selection), the event block (1,341), the
-schedule (755), the frame sets (426), the unit field register (240), the
-access engine (48) and the bridge. Before the fields were cut to the
-defined bits it had 109,088 cells and 19,839 flops.
-
-mrx_sync was rerun on commit e7c240d, which tests both bounds of the
-cross-correlator intake against fe_index side by side, with the window end
-formed from registers. The run passes the writable-array check and took 56
-minutes with a peak of 2.0 GB. Its worst setup path still runs from
-fe_index[0] to the x0 registers of the intake, now through one 32-bit
-subtraction (a ripple chain of 20 majority cells), the take term and the
-register enable, and meets with +4.9 ps. That margin is taken before
+The worst setup path of mrx_sync runs from
+fe_index[0] to the x0 registers of the cross-correlator intake through one
+32-bit subtraction (a ripple chain of 20 majority cells), the take term and
+the register enable, and meets with +4.9 ps. That margin is taken before
 placement with an ideal clock, so the layout can still lose it. The worst
 register-to-register path runs from the tracking active flag to the x2
-products of the cross-correlator (+187.2 ps). The run before, on c2a2af1,
-had 378,046 cells and missed by 85.1 ps on the same port path, with the
-start subtraction and the window compare in series. The run before that,
-with the cross-correlator's history still an array, had 389,268 cells, met
-internally with +115.2 ps and failed the writable-array check on that
-array (8,192 bits), which was fixed afterwards by one flop vector per
-antenna.
+products of the cross-correlator (+187.2 ps).
 
-mrx_fft was rerun on commit ad62c6d with the registered RAM wrappers, the
-named ports and the three-slot output buffer (14 macros). It meets with
-+184.3 ps on the combinational path from the rst_n port to gate_en, and
-internally with +601.4 ps, and took 15 minutes. The run before, made
-before scripts/synth.sh was complete and with the output buffer of the
-time, gave 83,000 cells, 31 macros and +142.4 ps on the path from
-cp_fft_desc[17] to fft_cp_ready.
+mrx_cp meets on every register-to-register path with +979.5 ps, and its
+worst setup path runs from the rst_n port to gate_en[0] (+361.1 ps).
 
-mrx_ls was rerun on commit e7c240d and took 12 minutes with a peak of
-0.9 GB. Its worst setup path runs from the rst_n port to gate_en
-(+350.1 ps), and the worst register-to-register path is the scaling of a
-raw pilot estimate in u_raw (+542.0 ps). The pilot history sits on two
-single-port banks of 256-bit words (28 fakeram7_2048x39) and is 49,691
-cells. The run before, on dbf5113, gave 127,999 cells, 28 macros,
-+292.4 ps and +515.8 ps, and most of the 51,729 cells of its history were
-the two four-word write queues, the word being assembled and the
-forwarding paths. Before the banks, the history had 512 register-file
-macros and missed by 5,703.4 ps on an address net of 128 macro pins.
+mrx_tfit, mrx_ffit and mrx_eq were rerun on 703c001, which holds the
+registered clock-gate enables and the 256-entry ML record and burst-end
+queues of mrx_ffit. On 4bc5036 all three changed again (the gate-hold
+module and the registered empty flag of mrx_fifo), and none of them has
+been synthesized on that commit.
 
-mrx_tfit was run with its stream buffer on one single-port bank of
-eight-value words per antenna and its 256-entry symbol queue in RAM. The
-ffit_tfit_rd_addr port now drives four wrapper input registers instead of
-128 macro pins, where it had missed by 675.8 ps. Its worst setup path was
-the combinational gate enable from the queue tail, which the rerun on
-8ecb1ee above no longer has.
+mrx_tfit meets with +390.0 ps. Its worst path is register to register: a
+tag register of the datapath selects the lane operands, which then pass a
+ripple adder of 15 majority cells into lane_center_i_reg. The combinational
+path from the queue tail to gate_en of an earlier run is gone.
 
-mrx_ffit was first run on commit 9a558d4. That run missed in
-three places, 332 endpoints in all (TNS -163,791 ps). The projection
-routing of the ML filter, a chain of ten terms from the p3 to the p4_sum
-registers, misses by 803.4 ps and was rebuilt afterwards as one AND-OR
-selection per lane and one add. The filter accumulator (restart selection,
-32-bit add and 8:1 selection) misses by 163 ps and one product register by
-4.7 ps, and the path from the tfit_ffit_done port through the issue logic
-to gate_en by 329 ps. The same run failed the writable-array check on a
-4,224-bit line of the pass, now one vector. The row above is the rerun on
-257a36c after both changes, with the registered RAM wrappers and the named
-ports: it passes the writable-array check, every register-to-register path
-meets (+254.3 ps), and only the combinational path from the tfit_ffit_done
-port through the issue logic to the gate enable misses (-258.0 ps). It took
-41 minutes and 3.0 GB. Commit 538cd7f moves that decision into registers
-on the free-running clock (sleep_reg) and adds the registered
-tfit_ffit_progress strobe, so the port now reaches only a register. The
-row above is the rerun on 8ecb1ee, which also holds the overlapped ML
-passes: the gate-enable path is gone, the worst setup path runs from the
-tfit_ffit_done port to a read pointer of the ML CPE queue (+51.2 ps), and
-every register-to-register path meets (+185.0 ps). It passes the
-writable-array check and took 80 minutes with a peak of 2.1 GB. The 256-entry
-ML record and burst-end queues added afterwards (commit 464a05d) were not
-synthesized.
+mrx_ffit misses by 6.8 ps. The failing path starts at the tfit_ffit_done[10]
+port, which arrives 610.2 ps into the cycle (section 2.2), and ends at
+read_ptr_reg[6] of the ML CPE queue. It selects the slot's count of
+tfit_ffit_done at the top (three cells and a buffer) and then passes the
+issue logic of mrx_ffit_emit (20 cells with one majority cell, then three
+fan-out buffers), the bank select of mrx_ffit_ml_bank (three cells), the
+pop of the CPE queue (four cells) and the pointer increment (five cells). On 8ecb1ee
+the same path met with +51.2 ps. Every register-to-register path meets, the
+worst from a tap register of the ML filter projection into its product
+register (+296.5 ps). The changes of mrx_ffit in 4bc5036 (the gate-hold
+module and the dma_first output of mrx_ffit_emit) are not on this path, but
+mrx_ffit has not been synthesized on that commit.
 
-mrx_map was rerun on commit e7c240d, with its data RE buffer and tables
-on the registered wrappers, and took 4 minutes with a peak of 0.5 GB. Its
-worst setup path runs from the rst_n port to gate_en (+299.9 ps), and the
-worst register-to-register path runs from a front descriptor register to
-the context store of the output stage (+534.6 ps). The run before, on a
-commit that was not recorded, gave 42,093 cells and +296.8 ps. The 64-load
-address net of 2.07 ns that the unit had before the registered wrappers
-is gone.
+mrx_eq meets with +224.9 ps on the path from the phase register of
+mrx_eq_gram, through its buffer tree, the operand multiplexer and a
+multiplier, into a product register of the first slot and layer.
 
-The mrx_eq run on commit cde2f2a was the first unit run with
-hierarchical synthesis, after its sums were split so that no stage adds
-more than two 32-bit operands. Its worst internal path started at the
-phase register of mrx_eq_gram, which spent 300 ps in its buffer tree
-before the operand multiplexer of a minor product. The rst_n to gate_en
-paths of several units are combinational from input to output, because
-each exported gate enable includes !rst_n.
+The rows of mrx_ctl, mrx_fe, mrx_fft, mrx_ls and mrx_llr were made on
+e7c240d. Their RTL changed afterwards with the registered clock-gate
+enables, and on 4bc5036 with the gate-hold module and the registered empty
+flag of mrx_fifo (mrx_fe through its input FIFOs only). Their worst setup
+paths run from the rst_n port to a gate_en output, which is combinational
+in those RTLs because each exported gate enable includes !rst_n. In
+mrx_top the unit's rst_n is a leaf of the reset tree (sections 2.4 and
+2.5).
 
-mrx_fft was rerun on commit e7c240d, with the replicated tile registers
-of the RAM wrappers (2f66aa8), and took 11 minutes with a peak of 0.8 GB.
-It gave 23 cells and 11 flops more than the run on a71cc2e and the same
-worst paths and slacks.
+mrx_ctl has its worst register-to-register path in antenna selection
+(+694.8 ps). mrx_fe has it in the DC accumulator of a lane (+555.3 ps),
+mrx_fft in the twiddle multiply (+646.2 ps), mrx_ls in the scaling of a raw
+pilot estimate (+542.0 ps), and mrx_llr from a side tag register into a
+product of the demapper's multiplier grid (+532.2 ps). The pilot history of
+mrx_ls sits on two single-port banks of 256-bit words (28
+fakeram7_2048x39) and is 49,691 cells.
 
-Three rows are not from e7c240d, and two of them predate RTL that changed
-after their runs. The mrx_tfit row predates the change that holds its gate
-enable low through reset (e7c240d), and the mrx_ffit row the 256-entry ML
-queues (464a05d). The modules of mrx_eq did not change from a71cc2e to
-e7c240d. These units were not rerun on e7c240d.
+The earlier runs below are kept for the changes they led to. Each is from
+make synth TOP=<unit> BUILD=large.
 
-The rows of mrx_map, mrx_ls, mrx_fft, mrx_llr and mrx_ctl were made on
-e7c240d, and those of mrx_tfit, mrx_ffit and mrx_eq before it, so all eight
-give the figures of the RTL before the registered clock-gate enables merged
-after e7c240d. Those changes hold the busy terms of mrx_map, mrx_ls,
-mrx_ffit, mrx_fft, mrx_llr and the report DMA a clock late through a
-register on the free-running clock. They also drive wake terms from flops
-(the record offer of mrx_tfit, the coefficient read enables of mrx_ffit,
-the history read request of mrx_ls and the output valid of mrx_eq), and
-wake the report DMA from the registered offer of mrx_ffit and a new
-SINR-report flag of mrx_eq, which mrx_ctl and mrx_top carry. None of these
-units has been synthesized since. The RTL of mrx_cp, mrx_fe and mrx_sync
-has not changed after e7c240d.
+* mrx_ffit on 9a558d4 missed in three places, 332 endpoints in all (TNS
+  -163,791 ps). The projection routing of the ML filter, a chain of ten
+  terms from the p3 to the p4_sum registers, missed by 803.4 ps and was
+  rebuilt as one AND-OR selection per lane and one add. The filter
+  accumulator missed by 163 ps, a product register by 4.7 ps, and the path
+  from the tfit_ffit_done port through the issue logic to gate_en by
+  329 ps. The run also failed the writable-array check on a 4,224-bit
+  line of the pass, now one vector.
+* mrx_ffit on 257a36c passed the writable-array check and met on every
+  register-to-register path (+254.3 ps), and only the path from the
+  tfit_ffit_done port through the issue logic to the gate enable missed
+  (-258.0 ps). Commit 538cd7f moved that decision into registers on the
+  free-running clock.
+* mrx_ffit on 8ecb1ee (588,925 cells) met with +51.2 ps on the path of the
+  current miss and +185.0 ps internally, in 80 minutes with a peak of
+  2.1 GB.
+* mrx_tfit on 8ecb1ee (358,353 cells) met with +363.1 ps on the rst_n to
+  gate_en path and +390.0 ps internally. The run before it met with only
+  +40.4 ps on a combinational gate enable from the queue tail, and a run
+  before that missed by 675.8 ps with the ffit_tfit_rd_addr port on 128
+  macro pins.
+* mrx_eq on a71cc2e (241,812 cells) met with +176.9 ps on the rst_n to
+  gate_en path and +258.8 ps internally. The run on cde2f2a was the first
+  unit run with hierarchical synthesis.
+* mrx_map on e7c240d (41,646 cells) met with +299.9 ps on the rst_n to
+  gate_en path and +534.6 ps internally. Before the registered RAM wrappers
+  it had a 64-load address net of 2.07 ns.
+* mrx_sync on c2a2af1 (378,046 cells) missed by 85.1 ps on the fe_index
+  path, with the start subtraction and the window compare in series. A run
+  before that, with the cross-correlator history still an array, failed the
+  writable-array check (8,192 bits).
+* mrx_ls on dbf5113 (127,999 cells) met with +292.4 ps and +515.8 ps.
+  Before the 256-bit banks the pilot history had 512 register-file macros
+  and missed by 5,703.4 ps on an address net of 128 macro pins.
+* mrx_fft on ad62c6d met with +184.3 ps and +601.4 ps, and on a71cc2e,
+  after the pipeline lost one register per butterfly stage and three per
+  twiddle, with the slacks of the e7c240d row. An earlier run, before
+  scripts/synth.sh was complete, had 83,000 cells and 31 macros and met
+  with +142.4 ps on the path from cp_fft_desc[17] to fft_cp_ready.
+* mrx_ctl on 82bda7b (67,731 cells) met with +309.7 ps, and on 3f66dec
+  (67,877 cells) with +302.3 ps and +624.5 ps. On 3f66dec its flops were
+  in the report DMA (4,353, of which 1,171 in the write skid), the power
+  manager (1,630), the event block (1,341), the schedule (755) and the
+  smaller blocks. Before its fields were cut to the defined bits it had
+  109,088 cells and 19,839 flops.
+* mrx_llr, flattened on a commit that was not recorded, had 87,241 cells,
+  12,299 flops, +274.8 ps and +701.1 ps. mrx_fe and mrx_cp were also run
+  on commits that were not recorded (58,212 and 30,862 cells).
 
 4.2 Layout
 ----------
@@ -524,7 +509,7 @@ Unit     Cells   Set           Reduced Reason
                                cells
 ======== ======= ============= ======= ============================================
 mrx_cp   34,041  large full            below 50,000 cells
-mrx_map  41,646  large full            below 50,000 cells; its 72 macros (231,438
+mrx_map  41,439  large full            below 50,000 cells; its 72 macros (231,438
                                        um2) make a die of about 820 um at 35 %
 mrx_fe   62,457  large reduced 39,623  NUM_ANT=2 halves the lanes
 mrx_ctl  68,015  large reduced         NUM_ANT=2 and NUM_LAYER=1; not synthesized
@@ -534,10 +519,10 @@ mrx_fft  98,557  large reduced         FFT_LOG2_MAX=11 drops one radix stage and
                                        halves the twiddle tables; not
                                        synthesized reduced yet
 mrx_ls   132,635 large reduced         still above one run
-mrx_eq   241,812 large reduced         still far above one run
-mrx_tfit 358,353 large reduced         still far above one run
+mrx_eq   241,914 large reduced         still far above one run
+mrx_tfit 358,501 large reduced         still far above one run
 mrx_sync 379,058 large reduced         still far above one run
-mrx_ffit 588,925 large reduced         still far above one run
+mrx_ffit 605,460 large reduced         still far above one run
 ======== ======= ============= ======= ============================================
 
 The reduced mrx_llr (103,228 cells, make synth SIZE=reduced on ad62c6d) has
@@ -785,20 +770,20 @@ mrx_ctl  large full    make synth, section 4.1             e7c240d 501   none
 mrx_fe   large full    make synth, section 4.1             e7c240d 42    sts_dc
 mrx_sync large full    make synth, section 4.1             e7c240d 40    11 (below)
 mrx_ls   large full    make synth, section 4.1             e7c240d 38    none
-mrx_map  large full    make synth, section 4.1             e7c240d 52    none
+mrx_map  large full    make synth, section 4.1             4bc5036 52    none
 mrx_fft  large full    make synth, section 4.1             e7c240d 35    none
-mrx_eq   large full    make synth, section 4.1             a71cc2e 37    none
+mrx_tfit large full    make synth, section 4.1             703c001 39    none
+mrx_ffit large full    make synth, section 4.1             703c001 41    none
+mrx_eq   large full    make synth, section 4.1             703c001 38    none
 mrx_llr  large full    make synth, section 4.1             e7c240d 36    none
 ======== ============= =================================== ======= ===== ======================
 
 Every row passes: every control output is known in the 64 clk cycles
-after reset. mrx_tfit and mrx_ffit were not checked, because no netlist
-of theirs from a run of this release was at hand when the checks ran.
-Each netlist is that of the make synth run of the commit named, and the
-mrx_ctl netlist already has the registered reset tree and the quiet
-outputs of the report DMA's AXI master. The rows of e7c240d come from make
-gls TOP=<unit> BUILD=large with GLS_TOP=0, so the top-level check was not
-run on those netlists.
+after reset. Each netlist is that of the make synth run of the commit
+named, and the mrx_ctl netlist already has the registered reset tree and
+the quiet outputs of the report DMA's AXI master. Every row comes from
+make gls TOP=<unit> BUILD=large with GLS_TOP=0, so the top-level check was
+not run on these netlists.
 
 Payload is left out of the check because its qualifier says when it is
 meaningful. With every output of the netlist checked instead, the payload
@@ -807,6 +792,21 @@ mrx_cp stay unknown after reset while fe_valid and cp_fft_valid are known
 and low. fe_running belongs to the valid-only link of the Malambo-RX
 Interface Datasheet, section 5.1, so the check treats it as payload of
 fe_valid like the other fields of that link.
+
+The name rule leaves out three outputs of mrx_tfit that have no valid of
+their own: tfit_ffit_done and tfit_ffit_final are levels and
+tfit_ffit_progress is a strobe (Malambo-RX Interface Datasheet, section
+10.7.6). They begin with the prefix of tfit_ffit_valid, so the check
+treats them as its payload. With every output of the 703c001 netlist of
+mrx_tfit reported at the end of the same bench, tfit_ffit_final and
+tfit_ffit_progress are known, but bits 1 and 11 of tfit_ffit_done (bit 1
+of each slot's count) stay unknown from the start. Traced back from the D
+input of the slot 0 flop, the netlist forms its next value during reset as
+q AND NOT q through two cells. That is zero in silicon but stays unknown in
+a zero-delay gate simulation that starts from an unknown state, so this
+unknown comes from the simulation and not from the design. The slot 1 flop
+was not traced. The check cannot be extended to tfit_ffit_done as it
+stands.
 
 Run with GLS_NO_RESET=1 on the mrx_cp synthesis netlist of e7c240d, the
 check failed with every control output unknown in all 64 cycles, so it can

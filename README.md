@@ -202,7 +202,7 @@ corner (doc/signoff.rst).
 | ML pass, 128 points, G = N/32, large / small (bound 336 clocks) | 147 / 325 clocks        | make test  |
 | CP fraction misses of a quarter subcarrier or more, 128 points, G = 4, 12 dB, 100 trials, CP_SYMBOLS = 1 / 8 | 37 / 0 | make test |
 | Macros, large build                             | 220 before CP accumulation (limit 250, doc/signoff.rst 4.5), 222 counted with its two register files | make synth |
-| Worst slack, unit synthesis at 491.52 MHz       | every unit row meets; mrx_sync +4.9 ps, the least (doc/signoff.rst 4.1, rows on e7c240d before the registered enables) | make synth |
+| Worst slack, unit synthesis at 491.52 MHz       | mrx_ffit misses by 6.8 ps (703c001, tfit_ffit_done port to the ML CPE queue); every other unit row meets, mrx_sync by +4.9 ps, the least (Sign-off Datasheet, section 4.1, rows on e7c240d, 703c001 and 4bc5036) | make synth |
 | Line and branch coverage of rtl/ (target 90 %)   | 98.8 % lines, 97.8 % branches; every unit at or above 90 %, the lowest mrx_fft at 91.9 % / 94.4 % (unit runs of make test) | make coverage code |
 | Cover points at the top level                   | 144 of 152 bins hit by 140 top-level runs of make test, the other 8 waived with reasons | make coverage points |
 | Mutants                                         | 25 killed, 5 waived or proved equivalent, 0 survivors | make mutants |
@@ -309,14 +309,17 @@ or a weakness found and not yet fixed. Main is not a release.
   noise sums (41 kbit) are still a 1R1W array over 16 kbit (8 macros), its
   weights take 8 fakeram7_2048x39 where packing would need 5, and mrx_map's
   data RE buffer takes 64.
-- Timing, unit synthesis at 491.52 MHz (make synth, large, doc/signoff.rst
-  4.1): mrx_cp, mrx_fe, mrx_sync, mrx_ls, mrx_map, mrx_llr, mrx_ctl and
-  mrx_fft meet on e7c240d, mrx_sync by only +4.9 ps before placement (from
-  fe_index through the window subtraction to its intake enable). Those
-  runs predate the registered gate enables merged after e7c240d, which
-  change mrx_map, mrx_ls, mrx_llr, mrx_ctl and mrx_fft, so their rows are
-  of the earlier RTL. mrx_tfit, mrx_ffit and mrx_eq keep older rows
-  (8ecb1ee, a71cc2e), which predate their latest changes.
+- Timing, unit synthesis at 491.52 MHz (make synth, large, Sign-off
+  Datasheet, section 4.1): mrx_ffit misses by 6.8 ps on 703c001, on the
+  path from the tfit_ffit_done port through the slot select, the issue
+  logic of mrx_ffit_emit and the ML bank select to the read pointer of the
+  ML CPE queue (+51.2 ps on 8ecb1ee). Every other unit meets, mrx_sync by
+  only +4.9 ps before placement (from fe_index through the window
+  subtraction to its intake enable). Only the rows of mrx_map (4bc5036) and
+  of mrx_cp and mrx_sync, whose RTL has not changed since e7c240d, are of
+  the current RTL. mrx_tfit, mrx_ffit and mrx_eq were run on 703c001, and
+  mrx_ctl, mrx_fe, mrx_fft, mrx_ls and mrx_llr on e7c240d, before the
+  gate-hold module and the registered FIFO empty flag.
 - Clock-gate enables: two terms still break the rule that every enable
   term is registered and passes at most one gate. mrx_map's enable takes
   fft_map_valid, which mrx_fft forms as a select and an AND of its slot
@@ -339,16 +342,17 @@ or a weakness found and not yet fixed. Main is not a release.
   give beside other work, and the units above about 50,000 cells still
   exceed one run even with the reduced set (mrx_ls, mrx_eq, mrx_tfit,
   mrx_sync, mrx_ffit and mrx_llr).
-- make gls (last run on the netlists named in doc/signoff.rst 4.3, on
-  e7c240d unless the table says otherwise): the reset check passes for the
-  full large netlists of mrx_cp, mrx_fe, mrx_sync, mrx_ls, mrx_map,
-  mrx_llr, mrx_ctl and mrx_fft, and for an older mrx_eq netlist. mrx_tfit
-  and mrx_ffit have no current netlist and were not checked. The one
-  top-level run of a unit netlist (end_to_end at 128 points) passed with an
-  older mrx_cp netlist and was not repeated on the new ones. Status words
-  without a reset stay unknown until their first event: sts_dc of mrx_fe
-  and eleven status words of mrx_sync (peaks, metrics, angles, start index,
-  tracking time and symbol).
+- make gls (Sign-off Datasheet, section 4.3, on the netlists of the unit
+  rows of section 4.1): the reset check passes for the full large netlists
+  of every unit. The one top-level run of a unit netlist (end_to_end at 128
+  points) passed with an older mrx_cp netlist and was not repeated on the
+  new ones. Status words without a reset stay unknown until their first
+  event: sts_dc of mrx_fe and eleven status words of mrx_sync (peaks,
+  metrics, angles, start index, tracking time and symbol). The check treats
+  tfit_ffit_done, tfit_ffit_final and tfit_ffit_progress of mrx_tfit as
+  payload of tfit_ffit_valid, although they have no valid. Two bits of
+  tfit_ffit_done stay unknown in the gate simulation, because the netlist
+  resets them through a term of the form q AND NOT q.
 - make formal: the window-FIFO exactly-once check of mrx_cp does not close
   without bound (an 8-step induction with the buffer-rate invariants did
   not finish), so it is bounded at depth 27 with one tracked bit and at 24
