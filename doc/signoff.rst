@@ -304,11 +304,11 @@ Unit     Commit  Cells    Cell area Flops  Macros Macro    Setup     Internal
                           (um2)                   area     slack     slack
                                                   (um2)    (ps)      (ps)
 ======== ======= ======== ========= ====== ====== ======== ========= ========
-mrx_ctl  e7c240d 68015    9153      9069   5      1545     279.2     694.8
-mrx_fe   e7c240d 62457    8059      6467   0      0        381.7     555.3
+mrx_ctl  4bc5036 67975    9151      9065   5      1545     340.4     694.8
+mrx_fe   4bc5036 62484    8074      6455   0      0        381.7     622.1
 mrx_sync e7c240d 379058   48056     29648  10     27658    4.9       187.2
 mrx_cp   e7c240d 34041    4937      6626   21     55596    361.1     979.5
-mrx_fft  e7c240d 98557    13515     11744  14     40143    239.1     646.2
+mrx_fft  4bc5036 98781    13533     11744  14     40143    221.4     581.4
 mrx_map  4bc5036 41439    5460      5880   72     231438   429.8     534.6
 mrx_ls   e7c240d 132635   17401     17373  29     97628    350.1     542.0
 mrx_tfit 703c001 358501   46361     39094  32     62799    390.0     390.0
@@ -328,14 +328,14 @@ Unit     Slack    Startpoint                           Endpoint
 mrx_ctl  setup    rst_n (port)                         gate_en_dma (port)
 mrx_ctl  internal u_power.u_antsel.op_y_reg[2]         u_power.u_antsel.pp_low_reg[31]
 mrx_fe   setup    rst_n (port)                         gate_en[0] (port)
-mrx_fe   internal g_lane[1].u_lane.dc_shift_reg[3]     g_lane[1].u_lane.dc_acc_i_reg[30]
+mrx_fe   internal g_lane[0].u_lane.dc_shift_reg[1]     g_lane[0].u_lane.dc_acc_q_reg[31]
 mrx_sync setup    fe_index[0] (port)                   u_xc.x0_sample_reg[0]
 mrx_sync internal u_track.active                       u_xc.x2_re_reg[131]
 mrx_cp   setup    rst_n (port)                         gate_en[0] (port)
 mrx_cp   internal g_lane[0].u_lane.open_entry[0]       g_lane[0].u_lane.commit_ptr_reg[10]
-mrx_fft  setup    rst_n (port)                         gate_en (port)
-mrx_fft  internal g_stage[6].g_twiddle.u_twiddle       g_stage[6].g_twiddle.u_twiddle.ir_high_reg[29]
-                  .operand_im_reg[4]
+mrx_fft  setup    rst_n (port)                         fft_cp_ready (port)
+mrx_fft  internal g_stage[2].g_twiddle.u_twiddle       g_stage[2].g_twiddle.u_twiddle.ir_high_reg[28]
+                  .operand_im_reg[6]
 mrx_map  setup    rst_n (port)                         map_fft_ready (port)
 mrx_map  internal u_front.front_desc[80]               u_output.u_context.storage[0][20]
 mrx_ls   setup    rst_n (port)                         gate_en (port)
@@ -361,11 +361,11 @@ Unit     Commit  Time   Peak
                  (min)  memory
                         (GB)
 ======== ======= ====== ======
-mrx_ctl  e7c240d 6      0.6
-mrx_fe   e7c240d 7      0.6
+mrx_ctl  4bc5036 5      0.6
+mrx_fe   4bc5036 5      0.6
 mrx_sync e7c240d 56     2.0
 mrx_cp   e7c240d 2      --
-mrx_fft  e7c240d 11     0.8
+mrx_fft  4bc5036 9      0.8
 mrx_map  4bc5036 3      0.5
 mrx_ls   e7c240d 12     0.9
 mrx_tfit 703c001 52     2.0
@@ -377,14 +377,30 @@ mrx_llr  e7c240d 10     0.7
 The peak memory of the mrx_cp run was not recorded.
 
 The RTL of mrx_cp and mrx_sync is the same on e7c240d and 4bc5036, so
-their rows stand for the current RTL. mrx_map was rerun on 4bc5036, which
-holds the common gate-hold module, the registered empty flag of mrx_fifo
-and the registered wakes of mrx_map and the report DMA. Its worst setup
-path runs from the rst_n port through one buffer and an AND2 to
-map_fft_ready (+429.8 ps), the ready that is held low while the unit is in
-reset. Its worst register-to-register path runs from a front descriptor
-register to the context store of the output stage (+534.6 ps), as on
-e7c240d, and the run gave 207 cells and 3 flops fewer.
+their rows stand for the current RTL. mrx_map, mrx_ctl, mrx_fe and mrx_fft
+were rerun on 4bc5036, which holds the common gate-hold module, the
+registered empty flag of mrx_fifo, the registered gate wakes of mrx_fft
+and the report DMA and the registered wake of mrx_map. The gate-hold
+module still forms the exported enable as !rst_n OR the wake terms OR the
+hold register, so a unit run can show a path from the rst_n port to
+gate_en. In mrx_top the unit's rst_n is a leaf of the reset tree
+(sections 2.4 and 2.5).
+
+The worst setup path of mrx_map runs from the rst_n port through one
+buffer and an AND2 to map_fft_ready (+429.8 ps), the ready that is held low
+while the unit is in reset. Its worst register-to-register path runs from a
+front descriptor register to the context store of the output stage
+(+534.6 ps), as on e7c240d, and the run gave 207 cells and 3 flops fewer.
+
+mrx_ctl meets with +340.4 ps on the path from the rst_n port through a
+buffer, an inverter and an OR3 of the report DMA to gate_en_dma, and its
+worst register-to-register path is in antenna selection (+694.8 ps), as on
+e7c240d. mrx_fe meets with +381.7 ps on the path from the rst_n port
+through an inverter, two OR5 cells and two buffers to gate_en[0], and
+internally with +622.1 ps in the DC accumulator of lane 0. mrx_fft meets
+with +221.4 ps on the path from the rst_n port through three buffers and an
+AND2 to fft_cp_ready, and internally with +581.4 ps in the twiddle multiply
+of stage 2. It has 224 cells more than on e7c240d and the same flops.
 
 The worst setup path of mrx_sync runs from
 fe_index[0] to the x0 registers of the cross-correlator intake through one
@@ -425,20 +441,13 @@ mrx_eq meets with +224.9 ps on the path from the phase register of
 mrx_eq_gram, through its buffer tree, the operand multiplexer and a
 multiplier, into a product register of the first slot and layer.
 
-The rows of mrx_ctl, mrx_fe, mrx_fft, mrx_ls and mrx_llr were made on
-e7c240d. Their RTL changed afterwards with the registered clock-gate
-enables, and on 4bc5036 with the gate-hold module and the registered empty
-flag of mrx_fifo (mrx_fe through its input FIFOs only). Their worst setup
-paths run from the rst_n port to a gate_en output, which is combinational
-in those RTLs because each exported gate enable includes !rst_n. In
-mrx_top the unit's rst_n is a leaf of the reset tree (sections 2.4 and
-2.5).
-
-mrx_ctl has its worst register-to-register path in antenna selection
-(+694.8 ps). mrx_fe has it in the DC accumulator of a lane (+555.3 ps),
-mrx_fft in the twiddle multiply (+646.2 ps), mrx_ls in the scaling of a raw
-pilot estimate (+542.0 ps), and mrx_llr from a side tag register into a
-product of the demapper's multiplier grid (+532.2 ps). The pilot history of
+The rows of mrx_ls and mrx_llr were made on e7c240d. Their RTL changed
+afterwards with the registered clock-gate enables and on 4bc5036 with the
+gate-hold module and the registered empty flag of mrx_fifo. Their worst
+setup paths run from the rst_n port to gate_en. mrx_ls has its worst
+register-to-register path in the scaling of a raw pilot estimate
+(+542.0 ps), and mrx_llr from a side tag register into a product of the
+demapper's multiplier grid (+532.2 ps). The pilot history of
 mrx_ls sits on two single-port banks of 256-bit words (28
 fakeram7_2048x39) and is 49,691 cells.
 
@@ -469,6 +478,11 @@ make synth TOP=<unit> BUILD=large.
 * mrx_eq on a71cc2e (241,812 cells) met with +176.9 ps on the rst_n to
   gate_en path and +258.8 ps internally. The run on cde2f2a was the first
   unit run with hierarchical synthesis.
+* mrx_ctl on e7c240d (68,015 cells) met with +279.2 ps on the rst_n to
+  gate_en_dma path and +694.8 ps internally. mrx_fe on e7c240d (62,457
+  cells) met with +381.7 ps on the rst_n to gate_en[0] path and +555.3 ps
+  internally. mrx_fft on e7c240d (98,557 cells) met with +239.1 ps on the
+  rst_n to gate_en path and +646.2 ps internally.
 * mrx_map on e7c240d (41,646 cells) met with +299.9 ps on the rst_n to
   gate_en path and +534.6 ps internally. Before the registered RAM wrappers
   it had a 64-load address net of 2.07 ns.
@@ -481,7 +495,7 @@ make synth TOP=<unit> BUILD=large.
   and missed by 5,703.4 ps on an address net of 128 macro pins.
 * mrx_fft on ad62c6d met with +184.3 ps and +601.4 ps, and on a71cc2e,
   after the pipeline lost one register per butterfly stage and three per
-  twiddle, with the slacks of the e7c240d row. An earlier run, before
+  twiddle, with the slacks of the e7c240d run. An earlier run, before
   scripts/synth.sh was complete, had 83,000 cells and 31 macros and met
   with +142.4 ps on the path from cp_fft_desc[17] to fft_cp_ready.
 * mrx_ctl on 82bda7b (67,731 cells) met with +309.7 ps, and on 3f66dec
@@ -511,11 +525,11 @@ Unit     Cells   Set           Reduced Reason
 mrx_cp   34,041  large full            below 50,000 cells
 mrx_map  41,439  large full            below 50,000 cells; its 72 macros (231,438
                                        um2) make a die of about 820 um at 35 %
-mrx_fe   62,457  large reduced 39,623  NUM_ANT=2 halves the lanes
-mrx_ctl  68,015  large reduced         NUM_ANT=2 and NUM_LAYER=1; not synthesized
+mrx_fe   62,484  large reduced 39,623  NUM_ANT=2 halves the lanes
+mrx_ctl  67,975  large reduced         NUM_ANT=2 and NUM_LAYER=1; not synthesized
                                        reduced yet
 mrx_llr  86,282  large reduced 103,228 NUM_LAYER=1 does not shrink it (below)
-mrx_fft  98,557  large reduced         FFT_LOG2_MAX=11 drops one radix stage and
+mrx_fft  98,781  large reduced         FFT_LOG2_MAX=11 drops one radix stage and
                                        halves the twiddle tables; not
                                        synthesized reduced yet
 mrx_ls   132,635 large reduced         still above one run
@@ -766,12 +780,12 @@ fail the check.
 Unit     Set           Netlist (synthesis, 1_2_yosys.v)    Commit  Bits  Unknown status words
 ======== ============= =================================== ======= ===== ======================
 mrx_cp   large full    make synth, section 4.1             e7c240d 48    none
-mrx_ctl  large full    make synth, section 4.1             e7c240d 501   none
-mrx_fe   large full    make synth, section 4.1             e7c240d 42    sts_dc
+mrx_ctl  large full    make synth, section 4.1             4bc5036 501   none
+mrx_fe   large full    make synth, section 4.1             4bc5036 42    sts_dc
 mrx_sync large full    make synth, section 4.1             e7c240d 40    11 (below)
 mrx_ls   large full    make synth, section 4.1             e7c240d 38    none
 mrx_map  large full    make synth, section 4.1             4bc5036 52    none
-mrx_fft  large full    make synth, section 4.1             e7c240d 35    none
+mrx_fft  large full    make synth, section 4.1             4bc5036 35    none
 mrx_tfit large full    make synth, section 4.1             703c001 39    none
 mrx_ffit large full    make synth, section 4.1             703c001 41    none
 mrx_eq   large full    make synth, section 4.1             703c001 38    none
