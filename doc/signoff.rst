@@ -310,11 +310,11 @@ mrx_sync e7c240d 379058   48056     29648  10     27658    4.9       187.2
 mrx_cp   e7c240d 34041    4937      6626   21     55596    361.1     979.5
 mrx_fft  4bc5036 98781    13533     11744  14     40143    221.4     581.4
 mrx_map  4bc5036 41439    5460      5880   72     231438   429.8     534.6
-mrx_ls   e7c240d 132635   17401     17373  29     97628    350.1     542.0
+mrx_ls   4bc5036 133270   17494     17365  29     97628    438.7     483.2
 mrx_tfit 703c001 358501   46361     39094  32     62799    390.0     390.0
 mrx_ffit 703c001 605460   74786     50107  37     113175   -6.8      296.5
 mrx_eq   703c001 241914   31955     19384  0      0        224.9     224.9
-mrx_llr  e7c240d 86282    11270     10115  2      562      202.8     532.2
+mrx_llr  4bc5036 85373    11187     10116  2      562      351.7     520.1
 ======== ======= ======== ========= ====== ====== ======== ========= ========
 
 Every clock-gate latch reports zero slack, which means it borrows time
@@ -339,14 +339,14 @@ mrx_fft  internal g_stage[2].g_twiddle.u_twiddle       g_stage[2].g_twiddle.u_tw
 mrx_map  setup    rst_n (port)                         map_fft_ready (port)
 mrx_map  internal u_front.front_desc[80]               u_output.u_context.storage[0][20]
 mrx_ls   setup    rst_n (port)                         gate_en (port)
-mrx_ls   internal u_raw.derotated_q_reg[3]             u_raw.scaled_q_reg[30]
+mrx_ls   internal u_cpe.n0_y_reg[0]                    u_cpe.n1_shift_reg[3]
 mrx_tfit internal u_datapath.tag_reg[0][185]           u_datapath.u_lanes.lane_center_i_reg[2][16]
 mrx_ffit setup    tfit_ffit_done[10] (port)            u_ml.u_cpe.u_queue.read_ptr_reg[6]
 mrx_ffit internal u_ml.u_pass.u_filter                 u_ml.u_pass.u_filter.g_projection[7].product_q_reg[30]
                   .g_projection[7].tap_reg[3]
 mrx_eq   internal u_gram.phase_reg                     u_gram.g_slot[0].g_layer[0].product_qq_reg[30]
-mrx_llr  setup    rst_n (port)                         gate_en (port)
-mrx_llr  internal side_tag_reg[0][94]                  u_demap.mult_grid_product_reg[0][62]
+mrx_llr  setup    rst_n (port)                         llr_eq_ready (port)
+mrx_llr  internal side_tag_reg[0][94]                  u_demap.mult_grid_product_reg[0][29]
 ======== ======== ==================================== ==========================================================
 
 The table below gives the wall-clock time and the peak resident memory of
@@ -367,24 +367,24 @@ mrx_sync e7c240d 56     2.0
 mrx_cp   e7c240d 2      --
 mrx_fft  4bc5036 9      0.8
 mrx_map  4bc5036 3      0.5
-mrx_ls   e7c240d 12     0.9
+mrx_ls   4bc5036 10     0.9
 mrx_tfit 703c001 52     2.0
 mrx_ffit 703c001 91     3.1
 mrx_eq   703c001 41     1.4
-mrx_llr  e7c240d 10     0.7
+mrx_llr  4bc5036 8      0.7
 ======== ======= ====== ======
 
 The peak memory of the mrx_cp run was not recorded.
 
-The RTL of mrx_cp and mrx_sync is the same on e7c240d and 4bc5036, so
-their rows stand for the current RTL. mrx_map, mrx_ctl, mrx_fe and mrx_fft
-were rerun on 4bc5036, which holds the common gate-hold module, the
-registered empty flag of mrx_fifo, the registered gate wakes of mrx_fft
-and the report DMA and the registered wake of mrx_map. The gate-hold
-module still forms the exported enable as !rst_n OR the wake terms OR the
-hold register, so a unit run can show a path from the rst_n port to
-gate_en. In mrx_top the unit's rst_n is a leaf of the reset tree
-(sections 2.4 and 2.5).
+The RTL of mrx_cp and mrx_sync is the same on e7c240d and 4bc5036, so their
+rows stand for the current RTL. mrx_map, mrx_ctl, mrx_fe, mrx_fft, mrx_ls
+and mrx_llr were rerun on 4bc5036, which holds the common gate-hold module,
+the registered empty flag of mrx_fifo, the registered gate wakes of mrx_fft
+and the report DMA and the registered wake of mrx_map. The gate-hold module
+still forms the exported enable as !rst_n OR the wake terms OR the hold
+register, so a unit run can show a path from the rst_n port to gate_en. In
+mrx_top the unit's rst_n is a leaf of the reset tree (sections 2.4 and
+2.5).
 
 The worst setup path of mrx_map runs from the rst_n port through one
 buffer and an AND2 to map_fft_ready (+429.8 ps), the ready that is held low
@@ -402,13 +402,22 @@ with +221.4 ps on the path from the rst_n port through three buffers and an
 AND2 to fft_cp_ready, and internally with +581.4 ps in the twiddle multiply
 of stage 2. It has 224 cells more than on e7c240d and the same flops.
 
-The worst setup path of mrx_sync runs from
-fe_index[0] to the x0 registers of the cross-correlator intake through one
-32-bit subtraction (a ripple chain of 20 majority cells), the take term and
-the register enable, and meets with +4.9 ps. That margin is taken before
-placement with an ideal clock, so the layout can still lose it. The worst
-register-to-register path runs from the tracking active flag to the x2
-products of the cross-correlator (+187.2 ps).
+mrx_ls meets with +438.7 ps on the path from the rst_n port through an
+inverter and an OR3 to gate_en, and internally with +483.2 ps in its CPE
+block (from n0_y_reg to n1_shift_reg). The pilot history sits on two
+single-port banks of 256-bit words (28 fakeram7_2048x39) and is 50,912
+cells. mrx_llr meets with +351.7 ps on the path from the rst_n port
+through four buffers and an OA21 to llr_eq_ready, and internally with
++520.1 ps from a side tag register into a product of the demapper's
+multiplier grid.
+
+The worst setup path of mrx_sync runs from fe_index[0] to the x0 registers
+of the cross-correlator intake through one 32-bit subtraction (a ripple
+chain of 20 majority cells), the take term and the register enable, and
+meets with +4.9 ps. That margin is taken before placement with an ideal
+clock, so the layout can still lose it. The worst register-to-register path
+runs from the tracking active flag to the x2 products of the
+cross-correlator (+187.2 ps).
 
 mrx_cp meets on every register-to-register path with +979.5 ps, and its
 worst setup path runs from the rst_n port to gate_en[0] (+361.1 ps).
@@ -424,32 +433,23 @@ tag register of the datapath selects the lane operands, which then pass a
 ripple adder of 15 majority cells into lane_center_i_reg. The combinational
 path from the queue tail to gate_en of an earlier run is gone.
 
-mrx_ffit misses by 6.8 ps. The failing path starts at the tfit_ffit_done[10]
-port, which arrives 610.2 ps into the cycle (section 2.2), and ends at
-read_ptr_reg[6] of the ML CPE queue. It selects the slot's count of
-tfit_ffit_done at the top (three cells and a buffer) and then passes the
-issue logic of mrx_ffit_emit (20 cells with one majority cell, then three
-fan-out buffers), the bank select of mrx_ffit_ml_bank (three cells), the
-pop of the CPE queue (four cells) and the pointer increment (five cells). On 8ecb1ee
-the same path met with +51.2 ps. Every register-to-register path meets, the
-worst from a tap register of the ML filter projection into its product
-register (+296.5 ps). The changes of mrx_ffit in 4bc5036 (the gate-hold
-module and the dma_first output of mrx_ffit_emit) are not on this path, but
-mrx_ffit has not been synthesized on that commit.
+mrx_ffit misses by 6.8 ps. The failing path starts at the
+tfit_ffit_done[10] port, which arrives 610.2 ps into the cycle (section
+2.2), and ends at read_ptr_reg[6] of the ML CPE queue. It selects the
+slot's count of tfit_ffit_done at the top (three cells and a buffer) and
+then passes the issue logic of mrx_ffit_emit (20 cells with one majority
+cell, then three fan-out buffers), the bank select of mrx_ffit_ml_bank
+(three cells), the pop of the CPE queue (four cells) and the pointer
+increment (five cells). On 8ecb1ee the same path met with +51.2 ps. Every
+register-to-register path meets, the worst from a tap register of the ML
+filter projection into its product register (+296.5 ps). The changes of
+mrx_ffit in 4bc5036 (the gate-hold module and the dma_first output of
+mrx_ffit_emit) are not on this path, but mrx_ffit has not been synthesized
+on that commit.
 
 mrx_eq meets with +224.9 ps on the path from the phase register of
 mrx_eq_gram, through its buffer tree, the operand multiplexer and a
 multiplier, into a product register of the first slot and layer.
-
-The rows of mrx_ls and mrx_llr were made on e7c240d. Their RTL changed
-afterwards with the registered clock-gate enables and on 4bc5036 with the
-gate-hold module and the registered empty flag of mrx_fifo. Their worst
-setup paths run from the rst_n port to gate_en. mrx_ls has its worst
-register-to-register path in the scaling of a raw pilot estimate
-(+542.0 ps), and mrx_llr from a side tag register into a product of the
-demapper's multiplier grid (+532.2 ps). The pilot history of
-mrx_ls sits on two single-port banks of 256-bit words (28
-fakeram7_2048x39) and is 49,691 cells.
 
 The earlier runs below are kept for the changes they led to. Each is from
 make synth TOP=<unit> BUILD=large.
@@ -490,6 +490,10 @@ make synth TOP=<unit> BUILD=large.
   path, with the start subtraction and the window compare in series. A run
   before that, with the cross-correlator history still an array, failed the
   writable-array check (8,192 bits).
+* mrx_ls on e7c240d (132,635 cells) met with +350.1 ps on the rst_n to
+  gate_en path and +542.0 ps internally, in the scaling of a raw pilot
+  estimate. mrx_llr on e7c240d (86,282 cells) met with +202.8 ps on the
+  rst_n to gate_en path and +532.2 ps internally.
 * mrx_ls on dbf5113 (127,999 cells) met with +292.4 ps and +515.8 ps.
   Before the 256-bit banks the pilot history had 512 register-file macros
   and missed by 5,703.4 ps on an address net of 128 macro pins.
@@ -515,7 +519,8 @@ Each unit is laid out on its own with the parameter set chosen in the table
 below: the full large build where the unit has fewer than about 50,000
 cells, else the reduced set of section 1, which is timed at the same
 491.52 MHz. The cell counts are those of section 4.1, except the reduced
-ones, which are from make synth SIZE=reduced on ad62c6d. A run should stay
+ones, which are from make synth SIZE=reduced on ad62c6d (mrx_fe and
+mrx_llr) and on 4bc5036 (mrx_ctl and mrx_fft). A run should stay
 within about two hours, at about 30,000 cells routed per hour.
 
 ======== ======= ============= ======= ============================================
@@ -526,13 +531,12 @@ mrx_cp   34,041  large full            below 50,000 cells
 mrx_map  41,439  large full            below 50,000 cells; its 72 macros (231,438
                                        um2) make a die of about 820 um at 35 %
 mrx_fe   62,484  large reduced 39,623  NUM_ANT=2 halves the lanes
-mrx_ctl  67,975  large reduced         NUM_ANT=2 and NUM_LAYER=1; not synthesized
-                                       reduced yet
-mrx_llr  86,282  large reduced 103,228 NUM_LAYER=1 does not shrink it (below)
+mrx_ctl  67,975  large reduced 59,458  NUM_ANT=2 and NUM_LAYER=1
+mrx_llr  85,373  large reduced 103,228 NUM_LAYER=1 does not shrink it (below)
 mrx_fft  98,781  large reduced         FFT_LOG2_MAX=11 drops one radix stage and
                                        halves the twiddle tables; not
                                        synthesized reduced yet
-mrx_ls   132,635 large reduced         still above one run
+mrx_ls   133,270 large reduced         still above one run
 mrx_eq   241,914 large reduced         still far above one run
 mrx_tfit 358,501 large reduced         still far above one run
 mrx_sync 379,058 large reduced         still far above one run
@@ -783,13 +787,13 @@ mrx_cp   large full    make synth, section 4.1             e7c240d 48    none
 mrx_ctl  large full    make synth, section 4.1             4bc5036 501   none
 mrx_fe   large full    make synth, section 4.1             4bc5036 42    sts_dc
 mrx_sync large full    make synth, section 4.1             e7c240d 40    11 (below)
-mrx_ls   large full    make synth, section 4.1             e7c240d 38    none
+mrx_ls   large full    make synth, section 4.1             4bc5036 38    none
 mrx_map  large full    make synth, section 4.1             4bc5036 52    none
 mrx_fft  large full    make synth, section 4.1             4bc5036 35    none
 mrx_tfit large full    make synth, section 4.1             703c001 39    none
 mrx_ffit large full    make synth, section 4.1             703c001 41    none
 mrx_eq   large full    make synth, section 4.1             703c001 38    none
-mrx_llr  large full    make synth, section 4.1             e7c240d 36    none
+mrx_llr  large full    make synth, section 4.1             4bc5036 36    none
 ======== ============= =================================== ======= ===== ======================
 
 Every row passes: every control output is known in the 64 clk cycles
