@@ -311,9 +311,9 @@ mrx_cp   e7c240d 34041    4937      6626   21     55596    361.1     979.5
 mrx_fft  4bc5036 98781    13533     11744  14     40143    221.4     581.4
 mrx_map  4bc5036 41439    5460      5880   72     231438   429.8     534.6
 mrx_ls   4bc5036 133270   17494     17365  29     97628    438.7     483.2
-mrx_tfit 703c001 358501   46361     39094  32     62799    390.0     390.0
+mrx_tfit 4bc5036 358364   46355     39088  32     62799    385.6     390.0
 mrx_ffit 703c001 605460   74786     50107  37     113175   -6.8      296.5
-mrx_eq   703c001 241914   31955     19384  0      0        224.9     224.9
+mrx_eq   4bc5036 241216   31934     19377  0      0        243.3     243.5
 mrx_llr  4bc5036 85373    11187     10116  2      562      351.7     520.1
 ======== ======= ======== ========= ====== ====== ======== ========= ========
 
@@ -340,20 +340,22 @@ mrx_map  setup    rst_n (port)                         map_fft_ready (port)
 mrx_map  internal u_front.front_desc[80]               u_output.u_context.storage[0][20]
 mrx_ls   setup    rst_n (port)                         gate_en (port)
 mrx_ls   internal u_cpe.n0_y_reg[0]                    u_cpe.n1_shift_reg[3]
+mrx_tfit setup    rst_n (port)                         gate_en (port)
 mrx_tfit internal u_datapath.tag_reg[0][185]           u_datapath.u_lanes.lane_center_i_reg[2][16]
 mrx_ffit setup    tfit_ffit_done[10] (port)            u_ml.u_cpe.u_queue.read_ptr_reg[6]
 mrx_ffit internal u_ml.u_pass.u_filter                 u_ml.u_pass.u_filter.g_projection[7].product_q_reg[30]
                   .g_projection[7].tap_reg[3]
-mrx_eq   internal u_gram.phase_reg                     u_gram.g_slot[0].g_layer[0].product_qq_reg[30]
+mrx_eq   setup    rst_n (port)                         gate_en (port)
+mrx_eq   internal u_gram.phase_reg                     u_gram.g_two_layers.g_cross[1].product_ii_reg[28]
 mrx_llr  setup    rst_n (port)                         llr_eq_ready (port)
 mrx_llr  internal side_tag_reg[0][94]                  u_demap.mult_grid_product_reg[0][29]
 ======== ======== ==================================== ==========================================================
 
 The table below gives the wall-clock time and the peak resident memory of
 each make synth run of the first table. The runs on 703c001 and 4bc5036
-shared the machine with a whole-block synthesis and simulation jobs (a load
-average of about 20 on 8 cores), so their times are longer than on a quiet
-machine. Every run ended with exit status 0, so each passed the
+shared the machine with a whole-block synthesis and simulation builds (a
+load average of 14 to 21 on 8 cores), so their times are longer than on a
+quiet machine. Every run ended with exit status 0, so each passed the
 writable-array check of section 1.
 
 ======== ======= ====== ======
@@ -368,17 +370,17 @@ mrx_cp   e7c240d 2      --
 mrx_fft  4bc5036 9      0.8
 mrx_map  4bc5036 3      0.5
 mrx_ls   4bc5036 10     0.9
-mrx_tfit 703c001 52     2.0
+mrx_tfit 4bc5036 28     2.0
 mrx_ffit 703c001 91     3.1
-mrx_eq   703c001 41     1.4
+mrx_eq   4bc5036 32     1.4
 mrx_llr  4bc5036 8      0.7
 ======== ======= ====== ======
 
 The peak memory of the mrx_cp run was not recorded.
 
 The RTL of mrx_cp and mrx_sync is the same on e7c240d and 4bc5036, so their
-rows stand for the current RTL. mrx_map, mrx_ctl, mrx_fe, mrx_fft, mrx_ls
-and mrx_llr were rerun on 4bc5036, which holds the common gate-hold module,
+rows stand for the current RTL. mrx_map, mrx_ctl, mrx_fe, mrx_fft, mrx_ls,
+mrx_llr, mrx_tfit and mrx_eq were rerun on 4bc5036, which holds the common gate-hold module,
 the registered empty flag of mrx_fifo, the registered gate wakes of mrx_fft
 and the report DMA and the registered wake of mrx_map. The gate-hold module
 still forms the exported enable as !rst_n OR the wake terms OR the hold
@@ -422,34 +424,30 @@ cross-correlator (+187.2 ps).
 mrx_cp meets on every register-to-register path with +979.5 ps, and its
 worst setup path runs from the rst_n port to gate_en[0] (+361.1 ps).
 
-mrx_tfit, mrx_ffit and mrx_eq were rerun on 703c001, which holds the
-registered clock-gate enables and the 256-entry ML record and burst-end
-queues of mrx_ffit. On 4bc5036 all three changed again (the gate-hold
-module and the registered empty flag of mrx_fifo), and none of them has
-been synthesized on that commit.
+mrx_tfit meets with +385.6 ps on the path from the rst_n port through an
+inverter and an OR3 to gate_en. Its worst register-to-register path
+(+390.0 ps) is the same as on 703c001 and 8ecb1ee: a tag register of the
+datapath selects the lane operands, which then pass a ripple adder of 15
+majority cells into lane_center_i_reg. mrx_eq meets with +243.3 ps on the
+path from the rst_n port through four cells to gate_en, and internally
+with +243.5 ps on the path from the phase register of mrx_eq_gram, through
+its buffer tree, the operand multiplexer and a multiplier, into a product
+register of the cross terms (g_cross[1].product_ii_reg[28]).
 
-mrx_tfit meets with +390.0 ps. Its worst path is register to register: a
-tag register of the datapath selects the lane operands, which then pass a
-ripple adder of 15 majority cells into lane_center_i_reg. The combinational
-path from the queue tail to gate_en of an earlier run is gone.
-
-mrx_ffit misses by 6.8 ps. The failing path starts at the
-tfit_ffit_done[10] port, which arrives 610.2 ps into the cycle (section
-2.2), and ends at read_ptr_reg[6] of the ML CPE queue. It selects the
-slot's count of tfit_ffit_done at the top (three cells and a buffer) and
-then passes the issue logic of mrx_ffit_emit (20 cells with one majority
-cell, then three fan-out buffers), the bank select of mrx_ffit_ml_bank
-(three cells), the pop of the CPE queue (four cells) and the pointer
-increment (five cells). On 8ecb1ee the same path met with +51.2 ps. Every
-register-to-register path meets, the worst from a tap register of the ML
-filter projection into its product register (+296.5 ps). The changes of
-mrx_ffit in 4bc5036 (the gate-hold module and the dma_first output of
-mrx_ffit_emit) are not on this path, but mrx_ffit has not been synthesized
-on that commit.
-
-mrx_eq meets with +224.9 ps on the path from the phase register of
-mrx_eq_gram, through its buffer tree, the operand multiplexer and a
-multiplier, into a product register of the first slot and layer.
+The mrx_ffit row is from 703c001, which holds the registered clock-gate
+enables and the 256-entry ML record and burst-end queues. It misses by 6.8
+ps. The failing path starts at the tfit_ffit_done[10] port, which arrives
+610.2 ps into the cycle (section 2.2), and ends at read_ptr_reg[6] of the
+ML CPE queue. It selects the slot's count of tfit_ffit_done at the top
+(three cells and a buffer) and then passes the issue logic of mrx_ffit_emit
+(20 cells with one majority cell, then three fan-out buffers), the bank
+select of mrx_ffit_ml_bank (three cells), the pop of the CPE queue (four
+cells) and the pointer increment (five cells). On 8ecb1ee the same path met
+with +51.2 ps. Every register-to-register path meets, the worst from a tap
+register of the ML filter projection into its product register (+296.5 ps).
+The CPE queue is an mrx_fifo, whose pop and pointer logic changed on
+4bc5036 with the registered empty flag. mrx_ffit was not synthesized on
+4bc5036, so whether the miss remains there is not known.
 
 The earlier runs below are kept for the changes they led to. Each is from
 make synth TOP=<unit> BUILD=large.
@@ -470,6 +468,11 @@ make synth TOP=<unit> BUILD=large.
 * mrx_ffit on 8ecb1ee (588,925 cells) met with +51.2 ps on the path of the
   current miss and +185.0 ps internally, in 80 minutes with a peak of
   2.1 GB.
+* mrx_tfit on 703c001 (358,501 cells) met with +390.0 ps on the same
+  register-to-register path, and every port path had more slack. mrx_eq on
+  703c001 (241,914 cells) met with +224.9 ps on the path from the phase
+  register of mrx_eq_gram into a product register of the first slot and
+  layer, and every port path had more slack.
 * mrx_tfit on 8ecb1ee (358,353 cells) met with +363.1 ps on the rst_n to
   gate_en path and +390.0 ps internally. The run before it met with only
   +40.4 ps on a combinational gate enable from the queue tail, and a run
@@ -537,8 +540,8 @@ mrx_fft  98,781  large reduced         FFT_LOG2_MAX=11 drops one radix stage and
                                        halves the twiddle tables; not
                                        synthesized reduced yet
 mrx_ls   133,270 large reduced         still above one run
-mrx_eq   241,914 large reduced         still far above one run
-mrx_tfit 358,501 large reduced         still far above one run
+mrx_eq   241,216 large reduced         still far above one run
+mrx_tfit 358,364 large reduced         still far above one run
 mrx_sync 379,058 large reduced         still far above one run
 mrx_ffit 605,460 large reduced         still far above one run
 ======== ======= ============= ======= ============================================
@@ -790,9 +793,9 @@ mrx_sync large full    make synth, section 4.1             e7c240d 40    11 (bel
 mrx_ls   large full    make synth, section 4.1             4bc5036 38    none
 mrx_map  large full    make synth, section 4.1             4bc5036 52    none
 mrx_fft  large full    make synth, section 4.1             4bc5036 35    none
-mrx_tfit large full    make synth, section 4.1             703c001 39    none
+mrx_tfit large full    make synth, section 4.1             4bc5036 39    none
 mrx_ffit large full    make synth, section 4.1             703c001 41    none
-mrx_eq   large full    make synth, section 4.1             703c001 38    none
+mrx_eq   large full    make synth, section 4.1             4bc5036 38    none
 mrx_llr  large full    make synth, section 4.1             4bc5036 36    none
 ======== ============= =================================== ======= ===== ======================
 

@@ -313,13 +313,11 @@ or a weakness found and not yet fixed. Main is not a release.
   Datasheet, section 4.1): mrx_ffit misses by 6.8 ps on 703c001, on the
   path from the tfit_ffit_done port through the slot select, the issue
   logic of mrx_ffit_emit and the ML bank select to the read pointer of the
-  ML CPE queue (+51.2 ps on 8ecb1ee). Every other unit meets, mrx_sync by
-  only +4.9 ps before placement (from fe_index through the window
-  subtraction to its intake enable). The rows of mrx_map, mrx_ctl, mrx_fe,
-  mrx_fft, mrx_ls and mrx_llr (4bc5036) and of mrx_cp and mrx_sync, whose
-  RTL has not changed since e7c240d, are of the current RTL. mrx_tfit,
-  mrx_ffit and mrx_eq were run on 703c001, before the gate-hold module and
-  the registered FIFO empty flag.
+  ML CPE queue (+51.2 ps on 8ecb1ee). mrx_ffit has not been synthesized on
+  4bc5036, where that queue's pointer logic changed. Every other unit meets
+  on 4bc5036 or, for mrx_cp and mrx_sync, whose RTL has not changed since,
+  on e7c240d. mrx_sync meets by only +4.9 ps before placement (from
+  fe_index through the window subtraction to its intake enable).
 - Clock-gate enables: two terms still break the rule that every enable
   term is registered and passes at most one gate. mrx_map's enable takes
   fft_map_valid, which mrx_fft forms as a select and an AND of its slot
