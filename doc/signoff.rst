@@ -817,21 +817,23 @@ fe_valid like the other fields of that link.
 The name rule leaves out three outputs of mrx_tfit that have no valid of
 their own: tfit_ffit_done and tfit_ffit_final are levels and
 tfit_ffit_progress is a strobe (Malambo-RX Interface Datasheet, section
-10.7.6). They begin with the prefix of tfit_ffit_valid, so the check
-treats them as its payload. With every output of the 703c001 netlist of
-mrx_tfit reported at the end of the same bench, tfit_ffit_final and
-tfit_ffit_progress are known, but bits 1 and 11 of tfit_ffit_done (bit 1
-of each slot's count) stay unknown from the start. Traced back from the D
-input of the slot 0 flop, the netlist forms its next value during reset as
-q AND NOT q through two cells. That is zero in silicon but stays unknown in
-a zero-delay gate simulation that starts from an unknown state, so this
-unknown comes from the simulation and not from the design. The slot 1 flop
-was not traced. The check cannot be extended to tfit_ffit_done as it
-stands.
+10.7.6). They begin with the prefix of tfit_ffit_valid, so the check treats
+them as its payload. In a probe outside make gls, which reports every
+output at the end of the same bench, all three are known on the 4bc5036
+netlist of mrx_tfit. On its 703c001 netlist bits 1 and 11 of tfit_ffit_done
+(bit 1 of each slot's count) stayed unknown from the start. Traced back
+from the D input of the slot 0 flop, that netlist formed its next value
+during reset as q AND NOT q through two cells. That is zero in silicon but
+stays unknown in a zero-delay gate simulation that starts from an unknown
+state, so the unknown came from the simulation and not from the design (the
+slot 1 flop was not traced). Whether it appears depends on how the logic is
+mapped, so the check cannot be extended to tfit_ffit_done without that
+risk.
 
 Run with GLS_NO_RESET=1 on the mrx_cp synthesis netlist of e7c240d, the
 check failed with every control output unknown in all 64 cycles, so it can
-fail. The old mrx_ctl bench (syn/mrx_ctl_gls_tb.v) is replaced by the
+fail. The same probe on the mrx_map synthesis netlist of 4bc5036 failed in
+all 64 cycles too. The old mrx_ctl bench (syn/mrx_ctl_gls_tb.v) is replaced by the
 generic one, which checks the same outputs of mrx_ctl except
 s_apb_pslverr, now APB payload beside s_apb_pready.
 

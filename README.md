@@ -348,9 +348,10 @@ or a weakness found and not yet fixed. Main is not a release.
   event: sts_dc of mrx_fe and eleven status words of mrx_sync (peaks,
   metrics, angles, start index, tracking time and symbol). The check treats
   tfit_ffit_done, tfit_ffit_final and tfit_ffit_progress of mrx_tfit as
-  payload of tfit_ffit_valid, although they have no valid. Two bits of
-  tfit_ffit_done stay unknown in the gate simulation, because the netlist
-  resets them through a term of the form q AND NOT q.
+  payload of tfit_ffit_valid, although they have no valid. On an earlier
+  netlist (703c001) two bits of tfit_ffit_done stayed unknown in the gate
+  simulation, because that netlist reset them through a term of the form
+  q AND NOT q. They are known on the 4bc5036 netlist.
 - make formal: the window-FIFO exactly-once check of mrx_cp does not close
   without bound (an 8-step induction with the buffer-rate invariants did
   not finish), so it is bounded at depth 27 with one tracked bit and at 24
