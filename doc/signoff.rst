@@ -536,9 +536,8 @@ mrx_map  41,439  large full            below 50,000 cells; its 72 macros (231,43
 mrx_fe   62,484  large reduced 39,623  NUM_ANT=2 halves the lanes
 mrx_ctl  67,975  large reduced 59,458  NUM_ANT=2 and NUM_LAYER=1
 mrx_llr  85,373  large reduced 103,228 NUM_LAYER=1 does not shrink it (below)
-mrx_fft  98,781  large reduced         FFT_LOG2_MAX=11 drops one radix stage and
-                                       halves the twiddle tables; not
-                                       synthesized reduced yet
+mrx_fft  98,781  large reduced 95,473  FFT_LOG2_MAX=11 drops one radix stage and
+                                       halves the twiddle tables
 mrx_ls   133,270 large reduced         still above one run
 mrx_eq   241,216 large reduced         still far above one run
 mrx_tfit 358,364 large reduced         still far above one run
