@@ -203,7 +203,7 @@ corner (doc/signoff.rst).
 | CP fraction misses of a quarter subcarrier or more, 128 points, G = 4, 12 dB, 100 trials, CP_SYMBOLS = 1 / 8 | 37 / 0 | make test |
 | Macros, large build                             | 222 in the whole-block netlist of 703c001 (limit 250, doc/signoff.rst 4.5) | make synth TOP=mrx_top BUILD=large |
 | Worst setup slack, whole block at WC before placement, large (491.52 MHz) | +58.0 ps on 703c001, every path met (doc/signoff.rst 4.4) | make synth TOP=mrx_top BUILD=large |
-| Worst slack, unit synthesis at 491.52 MHz       | every unit row meets; mrx_sync +4.9 ps, the least (doc/signoff.rst 4.1, rows on e7c240d before the registered enables) | make synth |
+| Worst slack, unit synthesis at 491.52 MHz       | mrx_ffit misses by 6.8 ps (703c001, tfit_ffit_done port to the ML CPE queue); every other unit row meets, mrx_sync by +4.9 ps, the least (doc/signoff.rst 4.1, rows on e7c240d, 703c001 and 4bc5036) | make synth |
 | Line and branch coverage of rtl/ (target 90 %)   | 98.8 % lines, 97.8 % branches; every unit at or above 90 %, the lowest mrx_fft at 91.9 % / 94.4 % (unit runs of make test) | make coverage code |
 | Cover points at the top level                   | 146 of 152 bins hit by 143 top-level runs of make test, the other 6 waived with reasons | make coverage points |
 | Mutants                                         | 25 killed, 5 waived or proved equivalent, 0 survivors | make mutants |
@@ -320,14 +320,15 @@ or a weakness found and not yet fixed. Main is not a release.
   noise sums (41 kbit) are still a 1R1W array over 16 kbit (8 macros), its
   weights take 8 fakeram7_2048x39 where packing would need 5, and mrx_map's
   data RE buffer takes 64.
-- Timing, unit synthesis at 491.52 MHz (make synth, large, doc/signoff.rst
-  4.1): mrx_cp, mrx_fe, mrx_sync, mrx_ls, mrx_map, mrx_llr, mrx_ctl and
-  mrx_fft meet on e7c240d, mrx_sync by only +4.9 ps before placement (from
-  fe_index through the window subtraction to its intake enable). Those
-  runs predate the registered gate enables merged after e7c240d, which
-  change mrx_map, mrx_ls, mrx_llr, mrx_ctl and mrx_fft, so their rows are
-  of the earlier RTL. mrx_tfit, mrx_ffit and mrx_eq keep older rows
-  (8ecb1ee, a71cc2e), which predate their latest changes.
+- Timing, unit synthesis at 491.52 MHz (make synth, large,
+  doc/signoff.rst 4.1): mrx_ffit misses by 6.8 ps on 703c001, on the
+  path from the tfit_ffit_done port through the slot select, the issue
+  logic of mrx_ffit_emit and the ML bank select to the read pointer of the
+  ML CPE queue (+51.2 ps on 8ecb1ee). mrx_ffit has not been synthesized on
+  4bc5036, where that queue's pointer logic changed. Every other unit meets
+  on 4bc5036 or, for mrx_cp and mrx_sync, whose RTL has not changed since,
+  on e7c240d. mrx_sync meets by only +4.9 ps before placement (from
+  fe_index through the window subtraction to its intake enable).
 - mrx_fft's gate stays open while a finished frame waits for mrx_map.
 - Whole-block synthesis has not been run with the reset tree. The small
   build met 245.76 MHz before placement on 257a36c (+254.0 ps), and the
@@ -337,6 +338,7 @@ or a weakness found and not yet fixed. Main is not a release.
   are flushed after time zero, and the unit checkers bound at the top rely
   on that hold-off rather than a reset-seen flag of their own.
 - Layout (doc/signoff.rst 4.2): one unit has been laid out to the end of
+<<<<<<< HEAD
   the flow, mrx_fe with the reduced set, and it misses sign-off by a BC
   hold of -38.4 ps on output ports (269 endpoints, the worst
   sts_index[28]), because the port clock's fixed 450 ps latency exceeds the
@@ -365,6 +367,28 @@ or a weakness found and not yet fixed. Main is not a release.
   without a reset stay unknown until their first event: sts_dc of mrx_fe
   and eleven status words of mrx_sync (peaks, metrics, angles, start index,
   tracking time and symbol).
+=======
+  the flow, mrx_fe with the reduced set, and it misses sign-off only by a
+  BC hold of -38.4 ps on an output port (sts_index[28]), because the port
+  clock's fixed 450 ps latency exceeds the unit's own clock tree at BC.
+  The other units have no completed layout. mrx_cp's detailed router
+  needed about 15 GB in its first iteration, which this machine cannot
+  give beside other work, and the units above about 50,000 cells still
+  exceed one run even with the reduced set (mrx_ls, mrx_eq, mrx_tfit,
+  mrx_sync, mrx_ffit and mrx_llr).
+- make gls (Sign-off Datasheet, section 4.3, on the netlists of the unit
+  rows of section 4.1): the reset check passes for the full large netlists
+  of every unit. The one top-level run of a unit netlist (end_to_end at 128
+  points) passed with an older mrx_cp netlist and was not repeated on the
+  new ones. Status words without a reset stay unknown until their first
+  event: sts_dc of mrx_fe and eleven status words of mrx_sync (peaks,
+  metrics, angles, start index, tracking time and symbol). The check treats
+  tfit_ffit_done, tfit_ffit_final and tfit_ffit_progress of mrx_tfit as
+  payload of tfit_ffit_valid, although they have no valid. On an earlier
+  netlist (703c001) two bits of tfit_ffit_done stayed unknown in the gate
+  simulation, because that netlist reset them through a term of the form
+  q AND NOT q. They are known on the 4bc5036 netlist.
+>>>>>>> w-usynth
 - make formal: the window-FIFO exactly-once check of mrx_cp does not close
   without bound (an 8-step induction with the buffer-rate invariants did
   not finish), so it is bounded at depth 27 with one tracked bit and at 24
