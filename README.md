@@ -338,7 +338,6 @@ or a weakness found and not yet fixed. Main is not a release.
   are flushed after time zero, and the unit checkers bound at the top rely
   on that hold-off rather than a reset-seen flag of their own.
 - Layout (doc/signoff.rst 4.2): one unit has been laid out to the end of
-<<<<<<< HEAD
   the flow, mrx_fe with the reduced set, and it misses sign-off by a BC
   hold of -38.4 ps on output ports (269 endpoints, the worst
   sts_index[28]), because the port clock's fixed 450 ps latency exceeds the
@@ -352,43 +351,23 @@ or a weakness found and not yet fixed. Main is not a release.
   which this machine cannot give beside other work, and the units above
   about 50,000 cells still exceed one run even with the reduced set
   (mrx_ls, mrx_eq, mrx_tfit, mrx_sync, mrx_ffit and mrx_llr).
-- make gls (last run on the netlists named in doc/signoff.rst 4.3, on
-  e7c240d unless the table says otherwise): the reset check passes for the
-  full large netlists of mrx_cp, mrx_fe, mrx_sync, mrx_ls, mrx_map,
-  mrx_llr, mrx_ctl and mrx_fft, and for an older mrx_eq netlist. mrx_tfit
-  and mrx_ffit have no current netlist and were not checked. The top-level
-  run (end_to_end at 128 points with the unit's netlist inside mrx_top of
-  703c001) passes with the final mrx_fe netlist of the layout (e7c240d,
-  small build) and with the mrx_cp synthesis netlist of 703c001 (large
-  build), and has not been run on the other units' netlists. It compares
-  the output of mrx_fe with the front-end model within the CORDIC's 2 LSB
-  rather than bit for bit, because the bit-true chain starts at the FFT
-  window and takes its input from the fe link. Status words
-  without a reset stay unknown until their first event: sts_dc of mrx_fe
-  and eleven status words of mrx_sync (peaks, metrics, angles, start index,
-  tracking time and symbol).
-=======
-  the flow, mrx_fe with the reduced set, and it misses sign-off only by a
-  BC hold of -38.4 ps on an output port (sts_index[28]), because the port
-  clock's fixed 450 ps latency exceeds the unit's own clock tree at BC.
-  The other units have no completed layout. mrx_cp's detailed router
-  needed about 15 GB in its first iteration, which this machine cannot
-  give beside other work, and the units above about 50,000 cells still
-  exceed one run even with the reduced set (mrx_ls, mrx_eq, mrx_tfit,
-  mrx_sync, mrx_ffit and mrx_llr).
-- make gls (Sign-off Datasheet, section 4.3, on the netlists of the unit
-  rows of section 4.1): the reset check passes for the full large netlists
-  of every unit. The one top-level run of a unit netlist (end_to_end at 128
-  points) passed with an older mrx_cp netlist and was not repeated on the
-  new ones. Status words without a reset stay unknown until their first
-  event: sts_dc of mrx_fe and eleven status words of mrx_sync (peaks,
-  metrics, angles, start index, tracking time and symbol). The check treats
+- make gls (doc/signoff.rst 4.3, on the netlists of the unit rows of
+  section 4.1): the reset check passes for the full large netlists of
+  every unit. The top-level run (end_to_end at 128 points with the unit's
+  netlist inside mrx_top of 703c001) passes with the final mrx_fe netlist
+  of the layout (e7c240d, small build) and with the mrx_cp synthesis
+  netlist of 703c001 (large build), and has not been run on the other
+  units' netlists. It compares the output of mrx_fe with the front-end
+  model within the CORDIC's 2 LSB rather than bit for bit, because the
+  bit-true chain starts at the FFT window and takes its input from the fe
+  link. Status words without a reset stay unknown until their first event:
+  sts_dc of mrx_fe and eleven status words of mrx_sync (peaks, metrics,
+  angles, start index, tracking time and symbol). The check treats
   tfit_ffit_done, tfit_ffit_final and tfit_ffit_progress of mrx_tfit as
   payload of tfit_ffit_valid, although they have no valid. On an earlier
   netlist (703c001) two bits of tfit_ffit_done stayed unknown in the gate
   simulation, because that netlist reset them through a term of the form
   q AND NOT q. They are known on the 4bc5036 netlist.
->>>>>>> w-usynth
 - make formal: the window-FIFO exactly-once check of mrx_cp does not close
   without bound (an 8-step induction with the buffer-rate invariants did
   not finish), so it is bounded at depth 27 with one tracked bit and at 24
