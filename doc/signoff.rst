@@ -601,9 +601,9 @@ mrx_ffit 605,460 large reduced         still far above one run
 ======== ======= ============= ======= ============================================
 
 The reduced mrx_llr (103,228 cells, make synth SIZE=reduced on ad62c6d) has
-more cells than the full row of section 4.1 (86,282 cells on e7c240d). The
+more cells than the full row of section 4.1 (85,373 cells on 4bc5036). The
 two runs also differ in their RTL, because the demapper had twelve stages on
-ad62c6d and has eight on e7c240d. With one layer the cluster RAM (64 entries
+ad62c6d and has eight since e7c240d. With one layer the cluster RAM (64 entries
 of 48 bits, 3,072 bits) falls under the 4,096-bit rule and becomes 16,477
 cells of flops instead of two macros. The reduced set therefore does not
 bring mrx_llr within one run.
@@ -1290,22 +1290,21 @@ The bounded checks leave the following uncovered.
 
 The items below were not run or did not pass.
 
-* mrx_top has no make pnr figure. The whole-block synthesis of the large build (section 4.4) ran
-  on the commit before the memory changes and before the reset tree of
-  section 2.5, and its slack is set by the unregistered core reset of that
-  commit.
-* The small build was synthesized as a whole block (section 4.4, +254.0 ps
-  before placement), and as a unit only for mrx_cp, as part of the layout
-  runs in section 4.2.
+* mrx_top has no make pnr figure. The whole-block synthesis (section 4.4)
+  ran on 703c001 (large) and 7c0e000 (small), before the common gate-hold
+  module, the registered fill flag of mrx_fifo and the registered wakes of
+  the final RTL (4bc5036).
+* The small build was synthesized as a whole block only, and as a unit
+  only for mrx_cp, as part of the layout runs in section 4.2.
 * mrx_sync meets 491.52 MHz in its unit run on e7c240d by only 4.9 ps, on
   the path from fe_index to the cross-correlator's intake registers
   (section 4.1). The margin is taken before placement with an ideal clock,
   and the layout, which has not been run for mrx_sync, can still lose it.
-* The unit rows of section 4.1 were made on e7c240d or before it, so the
-  registered clock-gate enables merged since, in mrx_map, mrx_ls, mrx_tfit,
-  mrx_ffit, mrx_fft, mrx_llr, mrx_eq and the report DMA of mrx_ctl, have
-  not been synthesized, and neither have the 256-entry ML queues of
-  mrx_ffit.
+* The mrx_ffit row of section 4.1 misses by 6.8 ps on 703c001, on the
+  path from the tfit_ffit_done port (30 % of the period as input delay)
+  to the read pointer of the ML CPE queue. The same path meets inside the
+  assembled block (section 4.4). mrx_ffit has not been synthesized on
+  4bc5036, whose mrx_fifo changes touch that queue's pointers.
 * make pnr has reached the end of the flow on one unit only, mrx_fe with
   the reduced set (section 4.2, run 10 on e7c240d), and no unit passes
   sign-off. Run 10 routed every net with no router violation and met setup
@@ -1319,12 +1318,11 @@ The items below were not run or did not pass.
 * Hold is not checked at synthesis, because clocks are ideal there.
 * The clk to pclk crossing is excluded from STA by the clock groups, and no
   CDC tool is run on it.
-* make gls ran its reset check on nine unit netlists, eight of them from
-  e7c240d and that of mrx_eq from a71cc2e, and its top-level test on the
-  synthesis netlist of mrx_cp only (section 4.3). The netlists of mrx_map,
-  mrx_ls, mrx_fft, mrx_llr, mrx_eq and mrx_ctl predate the registered
-  clock-gate enables, and neither the final netlist of run 10 (mrx_fe,
-  section 4.2) nor any netlist of mrx_tfit and mrx_ffit has been checked.
+* make gls ran its reset check on the synthesis netlist of every unit
+  (section 4.3, the commits of section 4.1), and its top-level test on the
+  final netlist of run 10 (mrx_fe, reduced) and the synthesis netlist of
+  mrx_cp on 703c001 only. The netlists of the other units have not been
+  run inside mrx_top, and no laid-out netlist of another unit exists.
 * Detailed routing needs more memory than one run can have beside other
   jobs. mrx_cp passed 14 GB within the first iteration, and mrx_fe reduced
   peaked at 15.0 GB (section 4.2).
