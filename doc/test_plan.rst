@@ -457,12 +457,12 @@ GATE  eq_dma_sinr_pending equals in every cycle   eq::sinr_report_wake          
       the flag counted from the port handshakes,
       with markers and plain symbols mixed in,
       every beat equal to the model
-GATE  Eight short SINR-report symbols held in    eq::sinr_reports_fill_queue                  runs
+GATE  Eight short SINR-report symbols held in     eq::sinr_reports_fill_queue                  runs
       mrx_eq by a stalled sink, the most that its
       descriptor queue admits, with the flag high
       throughout and every beat equal to the
       model
-GATE  The enable and the gated edges of          common::gate_hold_enable                     runs
+GATE  The enable and the gated edges of           common::gate_hold_enable                     runs
       mrx_clock_gate_hold equal a model of the
       held wake cycle by cycle, with random
       resets
