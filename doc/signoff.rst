@@ -1076,62 +1076,68 @@ large 41cf44e hierarchical, area script  103 min 12.5 GB netlist and STA report 
                                                          writable-array check failed
 small 257a36c hierarchical, area script  65 min  8.6 GB  netlist and STA report written,
                                                          writable-array check passed
+large 703c001 hierarchical, area script  152 min 11.7 GB netlist and STA report written,
+                                                         writable-array check passed
+small 7c0e000 hierarchical, area script  109 min 8.1 GB  netlist and STA report written,
+                                                         writable-array check passed
 ===== ======= ========================== ======= ======= =====================================
 
-The large run on 41cf44e predates the memory and port changes of this
-release (history, stream buffer and ML RAM on wide single-port macros,
-named unit ports), so its macro count is that of section 4.5's make synth
-column. Its STA peaked at 12.5 GB, which the earlier attempt had not been
-given. Its writable-array check failed on three flop arrays, which were
-changed afterwards: the cross-correlator's tap lines of mrx_sync (8,192
-bits, now one vector per antenna), the slot table of the pilot history
-(7,168 bits, now 128 entries) and a delay line of the ML pass (4,224 bits,
-now one vector). The table below gives its figures. The areas are the
-Liberty areas summed by the report script.
+The two last runs hold the reset tree of section 2.5 and every registered
+clock-gate enable but those of the final commit. The large run on 703c001
+predates the common gate-hold module, the registered fill flag of
+mrx_fifo and the registered wakes of mrx_map and the report DMA (commit
+4bc5036), and the small run on 7c0e000 predates the module and the two
+wakes. The table below gives their figures as printed by make synth. The
+areas are the Liberty areas summed by the report script.
 
-=========================== ==========================================
-Figure                      Large, 41cf44e
-=========================== ==========================================
-Standard cells              2,735,004
-Standard cell area (um2)    333,576
-Registers                   208,222 flops and latches
-Macros                      863
-Macro area (um2)            753,675
-Setup slack, WC (ps)        -734.3 (rst_n port to a read pointer of
-                            the ML CPE queue of mrx_ffit)
-Internal setup slack (ps)   -382.6 (ML filter of mrx_ffit, p3 to p4
-                            sums)
-Total negative slack (ps)   -4,630,768
-=========================== ==========================================
+=========================== ========================== ===========================
+Figure                      Large, 703c001, 491.52 MHz Small, 7c0e000, 245.76 MHz
+=========================== ========================== ===========================
+Standard cells              2,615,335                  1,863,704
+Standard cell area (um2)    322,542                    231,651
+Registers                   206,841 flops and latches  172,777 flops and latches
+Macros                      222                        94
+Macro area (um2)            630,544                    211,448
+Setup slack, WC (ps)        +58.0                      +1,032.9
+Internal setup slack (ps)   +58.0                      +2,172.8
+Latch setup slack (ps)      +275.3                     +672.1
+check_setup report lines    0                          0
+=========================== ========================== ===========================
 
-The small build ran on 257a36c, with every memory and port change of this
-release except the later fixes of mrx_tfit's scheduler and the common
-wrapper parameter. At 245.76 MHz it meets timing before placement: setup
-slack +254.0 ps (rst_n port to s_axis_ant_tready[0]), internal +2,135.2
-ps (from the tracking state of mrx_sync into the cross-correlator), latches
-0.0 ps (borrowing), with 1,869,901 standard cells (237,215 um2), 174,544
-flops and latches, and 92 macros (210,887 um2). Its macros per unit are
-mrx_tfit 24, mrx_map 17, mrx_ffit 13, mrx_cp 11, mrx_fft 9, mrx_ls 9,
-mrx_ctl 5 and mrx_sync 4.
+In the large build every path meets at WC before placement. The worst
+runs from the tracking state of mrx_sync (u_track/active) through its
+buffer tree and the take logic of the cross-correlator into a product
+register of its x2 stage (+58.0 ps), the internal path that the unit run
+of mrx_sync found at +187.2 ps with no wire load on the tracking flag's
+fan-out. The worst port path and the worst latch path are well inside the
+period (the latch check is that of the lane gate of mrx_fe, +275.3 ps).
+Inside the assembled block the unit links are register to register, so
+the port path of the mrx_ffit unit run that misses by 6.8 ps (section 4.1,
+tfit_ffit_done with 30 % of the period as input delay) meets here. The
+cells per unit were mrx_ffit 783,561, mrx_tfit 436,067, mrx_sync 393,781,
+mrx_eq 353,721, mrx_ls 156,322, mrx_fft 136,912, mrx_llr 104,401, mrx_ctl
+84,850, mrx_fe 80,867, mrx_map 46,825, mrx_cp 36,151 and the top and its
+reset wrappers 1,877.
 
-In the large run on 41cf44e the cells per unit were mrx_ffit 850,359, mrx_tfit 435,505, mrx_sync
-397,533, mrx_eq 370,394, mrx_ls 184,860, mrx_fft 140,526, mrx_llr
-101,700, mrx_ctl 89,380, mrx_fe 80,953, mrx_map 46,399 and mrx_cp 35,609.
-A second report on the same database listed the failing endpoints with
-their start points (a report_checks run by hand, not a make target),
-stopping at 3,000 endpoints per path group, so the list is not complete. Of
-the 3,014 failing endpoints it lists, 3,008 start at the rst_n port, which carries
-40 % of the period as input delay and reaches 405 loads through one
-unbuffered net before placement (633 ps), and then runs through the
-combinational ready and enable logic of mrx_eq and mrx_ffit into the ML
-bank and CPE queue of mrx_ffit, the report DMA and the mrx_cp lanes. The
-other six are clock-gate checks of mrx_ffit, mrx_llr, mrx_tfit, the report
-DMA, mrx_eq and mrx_ls (-27.8 to -2.5 ps). A third list, register to register
-only and complete, has only the ML filter of mrx_ffit (288 endpoints,
--382.6 ps), the path that was
-rebuilt afterwards (section 4.1). In that run the core reset entered every
-unit unregistered. The reset tree of section 2.5 has since moved these paths
-onto leaf flops, and no whole-block synthesis has been run with it.
+In the small build every path meets at 245.76 MHz before placement. The
+worst path runs from the rst_n port to s_axis_ant_tready[0] (+1,032.9 ps),
+the worst internal path is again the cross-correlator of mrx_sync
+(+2,172.8 ps), and the lane gate of mrx_fe sets the latch figure. Its
+macros per unit are mrx_tfit 24, mrx_map 17, mrx_ffit 13, mrx_cp 11,
+mrx_fft 9, mrx_ls 9, mrx_sync 6 and mrx_ctl 5, and its largest units are
+mrx_tfit (407,604 cells), mrx_ffit (401,853) and mrx_sync (355,260).
+
+The large run on 41cf44e was the last before the memory and port changes
+of this release and the reset tree. It had 2,735,004 standard cells
+(333,576 um2), 208,222 registers and 863 macros (753,675 um2), and missed
+with -734.3 ps (rst_n port to a read pointer of the ML CPE queue of
+mrx_ffit), -382.6 ps internally (the ML filter of mrx_ffit, since
+rebuilt) and a total negative slack of -4,630,768 ps. Of the 3,014 failing
+endpoints that a report_checks run by hand listed, 3,008 started at the
+rst_n port, which then reached 405 loads through one unbuffered net. Its
+writable-array check failed on three flop arrays, changed afterwards (the
+cross-correlator's tap lines, the slot table of the pilot history and a
+delay line of the ML pass).
 
 4.5 Macros per unit
 -------------------

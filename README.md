@@ -203,6 +203,7 @@ corner (doc/signoff.rst).
 | CP fraction misses of a quarter subcarrier or more, 128 points, G = 4, 12 dB, 100 trials, CP_SYMBOLS = 1 / 8 | 37 / 0 | make test |
 | Macros, large build                             | 222 in the whole-block netlist of 703c001 (limit 250, doc/signoff.rst 4.5) | make synth TOP=mrx_top BUILD=large |
 | Worst setup slack, whole block at WC before placement, large (491.52 MHz) | +58.0 ps on 703c001, every path met (doc/signoff.rst 4.4) | make synth TOP=mrx_top BUILD=large |
+| Worst setup slack, whole block at WC before placement, small (245.76 MHz) | +1,032.9 ps on 7c0e000, every path met (doc/signoff.rst 4.4) | make synth TOP=mrx_top BUILD=small |
 | Worst slack, unit synthesis at 491.52 MHz       | mrx_ffit misses by 6.8 ps (703c001, tfit_ffit_done port to the ML CPE queue); every other unit row meets, mrx_sync by +4.9 ps, the least (doc/signoff.rst 4.1, rows on e7c240d, 703c001 and 4bc5036) | make synth |
 | Line and branch coverage of rtl/ (target 90 %)   | 98.8 % lines, 97.8 % branches; every unit at or above 90 %, the lowest mrx_fft at 91.9 % / 94.4 % (unit runs of make test) | make coverage code |
 | Cover points at the top level                   | 146 of 152 bins hit by 143 top-level runs of make test, the other 6 waived with reasons | make coverage points |
@@ -330,10 +331,12 @@ or a weakness found and not yet fixed. Main is not a release.
   on e7c240d. mrx_sync meets by only +4.9 ps before placement (from
   fe_index through the window subtraction to its intake enable).
 - mrx_fft's gate stays open while a finished frame waits for mrx_map.
-- Whole-block synthesis has not been run with the reset tree. The small
-  build met 245.76 MHz before placement on 257a36c (+254.0 ps), and the
-  large build's last run predates the memory changes (-734.3 ps, most of it
-  from the then unregistered rst_n).
+- Whole-block synthesis (make synth TOP=mrx_top, doc/signoff.rst 4.4)
+  meets before placement in the large build on 703c001 (+58.0 ps at WC,
+  491.52 MHz) and in the small build on 7c0e000 (+1,032.9 ps at WC, 245.76 MHz). Both runs predate the final RTL (4bc5036:
+  the common gate-hold module, the registered fill flag of mrx_fifo and
+  the registered wakes of mrx_map and the report DMA), which has not been
+  synthesized as a whole block.
 - The top-level checker turns every assertion off until both reset trees
   are flushed after time zero, and the unit checkers bound at the top rely
   on that hold-off rather than a reset-seen flag of their own.
