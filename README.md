@@ -177,7 +177,7 @@ sw/gen_mrx_regs.py.
 
 The table below gives the figures measured so far and the target that
 measured each. Unit synthesis figures are before placement, at the slow
-corner (doc/signoff.rst).
+corner (sign-off datasheet).
 
 | Figure                                          | Value                                   | Target     |
 |-------------------------------------------------|-----------------------------------------|------------|
@@ -201,10 +201,10 @@ corner (doc/signoff.rst).
 | ML pass, 512 points, large / small (bound 1104 clocks) | 347 / 741 clocks                 | make test  |
 | ML pass, 128 points, G = N/32, large / small (bound 336 clocks) | 147 / 325 clocks        | make test  |
 | CP fraction misses of a quarter subcarrier or more, 128 points, G = 4, 12 dB, 100 trials, CP_SYMBOLS = 1 / 8 | 37 / 0 | make test |
-| Macros, large build                             | 222 in the whole-block netlist of 703c001 (limit 250, doc/signoff.rst 4.5) | make synth TOP=mrx_top BUILD=large |
-| Worst setup slack, whole block at WC before placement, large (491.52 MHz) | +58.0 ps on 703c001, every path met (doc/signoff.rst 4.4) | make synth TOP=mrx_top BUILD=large |
-| Worst setup slack, whole block at WC before placement, small (245.76 MHz) | +1,032.9 ps on 7c0e000, every path met (doc/signoff.rst 4.4) | make synth TOP=mrx_top BUILD=small |
-| Worst slack, unit synthesis at 491.52 MHz       | mrx_ffit misses by 6.8 ps (703c001, tfit_ffit_done port to the ML CPE queue); every other unit row meets, mrx_sync by +4.9 ps, the least (doc/signoff.rst 4.1, rows on e7c240d, 703c001 and 4bc5036) | make synth |
+| Macros, large build                             | 222 in the whole-block netlist of 703c001 (limit 250, sign-off datasheet, section 4.5) | make synth TOP=mrx_top BUILD=large |
+| Worst setup slack, whole block at WC before placement, large (491.52 MHz) | +58.0 ps on 703c001, every path met (sign-off datasheet, section 4.4) | make synth TOP=mrx_top BUILD=large |
+| Worst setup slack, whole block at WC before placement, small (245.76 MHz) | +1,032.9 ps on 7c0e000, every path met (sign-off datasheet, section 4.4) | make synth TOP=mrx_top BUILD=small |
+| Worst slack, unit synthesis at 491.52 MHz       | mrx_ffit misses by 6.8 ps (703c001, tfit_ffit_done port to the ML CPE queue); every other unit row meets, mrx_sync by +4.9 ps, the least (sign-off datasheet, section 4.1, rows on e7c240d, 703c001 and 4bc5036) | make synth |
 | Line and branch coverage of rtl/ (target 90 %)   | 98.8 % lines, 97.8 % branches; every unit at or above 90 %, the lowest mrx_fft at 91.9 % / 94.4 % (unit runs of make test) | make coverage code |
 | Cover points at the top level                   | 146 of 152 bins hit by 143 top-level runs of make test, the other 6 waived with reasons | make coverage points |
 | Mutants                                         | 25 killed, 5 waived or proved equivalent, 0 survivors | make mutants |
@@ -322,7 +322,7 @@ or a weakness found and not yet fixed. Main is not a release.
   weights take 8 fakeram7_2048x39 where packing would need 5, and mrx_map's
   data RE buffer takes 64.
 - Timing, unit synthesis at 491.52 MHz (make synth, large,
-  doc/signoff.rst 4.1): mrx_ffit misses by 6.8 ps on 703c001, on the
+  sign-off datasheet, section 4.1): mrx_ffit misses by 6.8 ps on 703c001, on the
   path from the tfit_ffit_done port through the slot select, the issue
   logic of mrx_ffit_emit and the ML bank select to the read pointer of the
   ML CPE queue (+51.2 ps on 8ecb1ee). mrx_ffit has not been synthesized on
@@ -331,7 +331,7 @@ or a weakness found and not yet fixed. Main is not a release.
   on e7c240d. mrx_sync meets by only +4.9 ps before placement (from
   fe_index through the window subtraction to its intake enable).
 - mrx_fft's gate stays open while a finished frame waits for mrx_map.
-- Whole-block synthesis (make synth TOP=mrx_top, doc/signoff.rst 4.4)
+- Whole-block synthesis (make synth TOP=mrx_top, sign-off datasheet, section 4.4)
   meets before placement in the large build on 703c001 (+58.0 ps at WC,
   491.52 MHz) and in the small build on 7c0e000 (+1,032.9 ps at WC, 245.76 MHz). Both runs predate the final RTL (4bc5036:
   the common gate-hold module, the registered fill flag of mrx_fifo and
@@ -340,7 +340,7 @@ or a weakness found and not yet fixed. Main is not a release.
 - The top-level checker turns every assertion off until both reset trees
   are flushed after time zero, and the unit checkers bound at the top rely
   on that hold-off rather than a reset-seen flag of their own.
-- Layout (doc/signoff.rst 4.2): one unit has been laid out to the end of
+- Layout (sign-off datasheet, section 4.2): one unit has been laid out to the end of
   the flow, mrx_fe with the reduced set, and it misses sign-off by a BC
   hold of -38.4 ps on output ports (269 endpoints, the worst
   sts_index[28]), because the port clock's fixed 450 ps latency exceeds the
@@ -354,7 +354,7 @@ or a weakness found and not yet fixed. Main is not a release.
   which this machine cannot give beside other work, and the units above
   about 50,000 cells still exceed one run even with the reduced set
   (mrx_ls, mrx_eq, mrx_tfit, mrx_sync, mrx_ffit and mrx_llr).
-- make gls (doc/signoff.rst 4.3, on the netlists of the unit rows of
+- make gls (sign-off datasheet, section 4.3, on the netlists of the unit rows of
   section 4.1): the reset check passes for the full large netlists of
   every unit. The top-level run (end_to_end at 128 points with the unit's
   netlist inside mrx_top of 703c001) passes with the final mrx_fe netlist
