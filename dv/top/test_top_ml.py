@@ -18,6 +18,7 @@ import cocotb  # noqa: E402
 from cocotb.triggers import ClockCycles, RisingEdge  # noqa: E402
 
 import test_top as top  # noqa: E402
+from top_env import signed16  # noqa: E402
 from model import float_ml  # noqa: E402
 from model.bittrue import ml as bitml  # noqa: E402
 from model.bittrue.chain import BitTrueChain  # noqa: E402
@@ -50,10 +51,6 @@ def record_figure(line):
     folder.mkdir(parents=True, exist_ok=True)
     with open(folder / "figures.txt", "a") as handle:
         handle.write(line + "\n")
-
-
-def signed16(word):
-    return (word & 0xFFFF) - ((word & 0x8000) << 1)
 
 
 class ChannelMonitor:

@@ -250,6 +250,11 @@ def to_signed(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
+def signed16(word):
+    """Low 16 bits of word as a signed value, for an int or a numpy array."""
+    return (word & 0xFFFF) - ((word & 0x8000) << 1)
+
+
 def complex_lanes(word, count):
     """count 32-bit lanes of 16-bit I (low) and Q (high) as complex values."""
     out = []
@@ -606,8 +611,8 @@ class TopEnv:
         _, first = np.unique((ant * self.fe_count + index)[::-1], return_index=True)
         keep = len(ant) - 1 - first
         ant, index, word = ant[keep], index[keep], word[keep]
-        real = (word & 0xFFFF) - ((word & 0x8000) << 1)
-        imag = (word >> 16 & 0xFFFF) - ((word >> 16 & 0x8000) << 1)
+        real = signed16(word)
+        imag = signed16(word >> 16)
         samples, seen = self.fe_arrays
         samples[ant, index] = real + 1j * imag
         seen[ant, index] = True
