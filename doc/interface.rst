@@ -118,8 +118,9 @@ first cycle after either reset ends is given in section 2.3.
 
 Each unit, and each antenna lane of mrx_fe and mrx_cp, runs on its own gated
 clock from one latch-based gate module (mrx_clock_gate). A unit computes its
-enable from its input valid, its own busy state and table requests that
-address it, so the first cycle of new work is always clocked. Every term of
+enable from its input valid, its own busy state and table requests
+(mrx_map, mrx_tfit and mrx_ffit wake on every table request), so the first
+cycle of new work is always clocked. Every term of
 an enable is a registered signal (a flop of the unit, a free-running flop, or
 the registered valid or strobe of the upstream link), joined through at most
 one gate, so that no path runs from a neighbour's combinational ready or

@@ -117,7 +117,7 @@ STEP_ACC     0 at a burst start, otherwise the previous value plus the step at
 SEG_START    set on a burst start, when a step was applied since the last
              captured symbol, when ANT_MASK differs from the last captured
              symbol, or on the first symbol after a dropped or lost symbol
-ANT_MASK     pm_ant_active AND fe_running on the symbol's first sample
+ANT_MASK     pm_ant_request AND fe_running on the symbol's first sample
 DROP         0 (1 on a marker)
 FRAME_LAST   set on the last symbol of the frame
 reserved     0

@@ -298,6 +298,8 @@ Bits   Field        Meaning
 15:13  REPORT       report requests
 ====== ============ ============================================================
 
+A skip symbol must not lie between two data or preamble symbols of one burst.
+
 mrx_cp reads an entry with sched_rd_en, and sched_rd_data is valid three
 cycles later. The request is registered in front of the RAM and the RAM
 output is registered, so a read is never held off. An APB access of either
@@ -658,8 +660,10 @@ ANT_ACTIVE or ANT_SEL changes the requested mask in the next cycle.
 
 The probe results of an antenna reach mrx_ctl only after its fits, which
 trail the symbol by LA symbols and the pipeline, so a probe should last at
-least LA + 3 symbols. A shorter probe still works, and an SNR that arrives
-after it acts from the next selection. A change of ANT_MASK ends the fit
+least LA + 3 symbols. A probed antenna gets an SNR only from a symbol whose
+window inside the probe holds three or more pilots of a stream (6.10.4), so
+a shorter probe leaves its SNR unchanged. An SNR that arrives after the
+probe acts from the next selection. A change of ANT_MASK ends the fit
 segment (SEG_START, section 4), so the windows of the probe symbols are
 clipped to the probe.
 

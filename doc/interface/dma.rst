@@ -117,7 +117,8 @@ as mrx_ffit sends it (before the NOISE_FLOOR maximum of the equalizer). H
 is 16-bit I in bits 15:0 and Q in bits 31:16, two's complement, taken from
 ffit_eq_h bits 32(aL+l)+31:32(aL+l) with a = ANT and l = LAYER, in the units
 of link 5.9. An antenna outside ANT_MASK carries zero as on the link. An
-ANT of NUM_ANT or more, or a LAYER of NUM_LAYER or more, gives zero entries.
+ANT of NUM_ANT or more, or a LAYER of NUM_LAYER or more, gives entries of
+value zero, with LENGTH and COUNT as for any snapshot.
 
 The mean SINR is formed without a divide. A SINR word {E[3:0], F[11:0]} of
 an RE (10.9.3 step 8) has the linear value v = F * 2^E in units of 2^-12.

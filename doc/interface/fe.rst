@@ -146,7 +146,10 @@ negating x and y and adding half a turn to the angle, and is then carried
 with 2 guard and 4 fraction bits through 16 stages of
 x' = x -/+ (y >>> i), y' = y +/- (x >>> i). The angle is carried with 4
 fraction bits, and its stage constants are atan(2^-i) rounded to that
-precision. The result is multiplied by the inverse growth K = 39797 * 2^-16
+precision. A micro-rotation turns counterclockwise when the residual angle
+is zero or positive (rotation) or y is negative (vectoring), and clockwise
+otherwise. The angle is rounded half up: 2^3 is added before its four
+fraction bits are dropped. The result is multiplied by the inverse growth K = 39797 * 2^-16
 (for 16 stages), rounded to nearest with ties away from zero and saturated
 to 16 bits. Each output part is within 2 LSB of the exact rotation of the
 input, when the exact result is inside the 16-bit range. Inputs with a

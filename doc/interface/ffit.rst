@@ -44,6 +44,8 @@ FFIT_WEIGHT   set*16 + 2s + 1   31:0   wB of stream s, signed, 24 fraction bits
 FFIT_MASK     layer*256 + mask  6:0    bit 6 valid, bits 5:0 set (0 to 63)
 ============= ================= ====== ========================================
 
+In the small build the layer-1 entries are kept and not used.
+
 The unit snoops bits 1:0 of PATTERN (0x11) index row*32 + position. The data
 positions of a symbol are the positions x below S whose type is data in the
 symbol's row.
@@ -102,7 +104,7 @@ Word  Bits   Content
 0     31:0   symbols sent to mrx_eq (wraps)
 1     31:0   clusters erased by a missing weight set (wraps)
 2     31:0   ML passes completed (wraps)
-3     31:0   ML preambles dropped for want of a bank (wraps)
+3     31:0   ML_DROP pulses (preambles without a usable bank) (wraps)
 4     1:0    ML banks owned (bit b for bank b)
 5     31:0   noise estimate of the last ML burst
 ===== ====== ==================================================================
@@ -171,7 +173,8 @@ their CPE and noise estimate come from the same bank (10.8.6.6).
 
 ML_TAPS (0x26) is double-banked like every table, and the BANK field of the
 burst's first symbol selects the set. Requests are answered three cycles
-after they are presented, and bits not listed read as zero. The table below
+after they are presented. Bits not listed read as zero, and a tap reads back
+sign-extended from bit 15. The table below
 lists the layout.
 
 ========== ======= ===========================================================

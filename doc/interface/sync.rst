@@ -210,8 +210,8 @@ In acquisition the search begins on the first used beat of the lowest used
 antenna after START, with index s0, and takes every period from s0 to its
 last period, so every period is summed whole. Its origin is q = s0 + N
 and K = CP_WINDOW. When the last period has been evaluated and the peak
-is accepted, C is increased by t * 2^(16 - log2 N), which is the fractional
-offset t / 2^16 subcarriers, and sync_nco_valid is pulsed.
+is accepted, C is increased by t * 2^(16 - log2 N) with t signed, which is
+the fractional offset t / 2^16 subcarriers, and sync_nco_valid is pulsed.
 
 **Accumulation over symbols.** An acquisition search sums the CP metric of
 each candidate over L symbol periods of the search set, with L = CP_SYMBOLS

@@ -73,8 +73,10 @@ contribute a residual.
 
 Every table is double-banked, and the descriptor's BANK selects the bank of a
 symbol. A read returns the stored bits (sign-extended for weights) and zero
-elsewhere. A write or read outside the listed indices is answered and
-ignored. Every request is answered four cycles after it is presented.
+elsewhere. Unlisted indices 0 to 127 of TFIT_SHAPE and 0 to 31 of
+TFIT_RECIP hold what is written and are never used. Every other unlisted
+index is answered and ignored. Every request is answered four cycles after
+it is presented.
 
 The table below lists the TFIT_WEIGHT (0x1C) layout.
 
@@ -161,9 +163,10 @@ i1) and the nearest after m (term i2). With both, the intercept weights are
 elsewhere. With only one of them, that term gets 2^18. The slope weights are
 zero, no residual is formed, and the noise estimate is NOISE_FLOOR.
 
-Symbols in FIT_MODE 2 are not fitted, because ML smoothing is not built yet.
-Their stream values are zero, their noise is NOISE_FLOOR and mrx_ffit erases
-their clusters.
+Data symbols in FIT_MODE 2 are not fitted. Their record carries no stream
+and the erase flag, and mrx_ffit sends them with the channel, noise and CPE
+of ML smoothing (10.8.6), or erases their clusters when the burst has no
+usable bank. They are counted in status word 0.
 
 10.7.5 Link to mrx_ls
 ~~~~~~~~~~~~~~~~~~~~~
@@ -285,8 +288,8 @@ every fitted antenna. Once per data symbol in FIT_MODE 0 and active antenna,
 after the antenna's last cluster has been fitted, tfit_snr_valid is high for
 one cycle. The signal is the sum over every stream of every allocated
 cluster of vI^2 + vQ^2, with v the stream value written to the stream buffer.
-The residual is the sum of min(R >> 6, 2^32 - 1) over the streams with
-n >= 3 (section 10.7.4), before SCALE is applied. Both are in squared LSBs of
+The residual is the sum of min(R >> 6, 2^32 - 1), where R >> 6 truncates,
+over the streams with n >= 3 (section 10.7.4), before SCALE is applied. Both are in squared LSBs of
 16-bit I/Q and saturate at 2^32 - 1. An antenna none of whose streams has a
 residual sends no report, and the consumer keeps its previous SNR. Reports
 follow the order of the fits. The link has no ready. The table below lists
