@@ -143,20 +143,20 @@ a constant.
 
 The CORDIC works as follows. The input is folded into [-90, 90) degrees by
 negating x and y and adding half a turn to the angle, and is then carried
-with 2 guard and 4 fraction bits through 16 stages of
-x' = x -/+ (y >>> i), y' = y +/- (x >>> i). The angle is carried with 4
-fraction bits, and its stage constants are atan(2^-i) rounded to that
-precision. A micro-rotation turns counterclockwise when the residual angle
-is zero or positive (rotation) or y is negative (vectoring), and clockwise
-otherwise. The angle is rounded half up: 2^3 is added before its four
-fraction bits are dropped. The result is multiplied by the inverse growth K = 39797 * 2^-16
-(for 16 stages), rounded to nearest with ties away from zero and saturated
-to 16 bits. Each output part is within 2 LSB of the exact rotation of the
-input, when the exact result is inside the 16-bit range. Inputs with a
-magnitude above 32767 saturate. In vectoring mode the magnitude is within
-2 LSB and the angle within 2 + 2 * 2^16 / (2*pi*abs(v)) LSB of 2^-16 turn for
-a vector of length abs(v). The CORDIC test checks these bounds over random
-vectors in every quadrant, near zero and at full scale.
+with 2 guard and 4 fraction bits through 16 stages of x' = x -/+ (y >>> i),
+y' = y +/- (x >>> i). The angle is carried with 4 fraction bits, and its
+stage constants are atan(2^-i) rounded to that precision. A micro-rotation
+turns counterclockwise when the residual angle is zero or positive
+(rotation) or y is negative (vectoring), and clockwise otherwise. The angle
+is rounded half up: 2^3 is added before its four fraction bits are dropped.
+The result is multiplied by the inverse growth K = 39797 * 2^-16 (for 16
+stages), rounded to nearest with ties away from zero and saturated to 16
+bits. Each output part is within 2 LSB of the exact rotation of the input,
+when the exact result is inside the 16-bit range. Inputs with a magnitude
+above 32767 saturate. In vectoring mode the magnitude is within 2 LSB and
+the angle within 2 + 2 * 2^16 / (2*pi*abs(v)) LSB of 2^-16 turn for a vector
+of length abs(v). The CORDIC test checks these bounds over random vectors in
+every quadrant, near zero and at full scale.
 
 10.1.6 Timing
 ~~~~~~~~~~~~~

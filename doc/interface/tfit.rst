@@ -287,13 +287,13 @@ For antenna selection the unit reports the signal and residual power of
 every fitted antenna. Once per data symbol in FIT_MODE 0 and active antenna,
 after the antenna's last cluster has been fitted, tfit_snr_valid is high for
 one cycle. The signal is the sum over every stream of every allocated
-cluster of vI^2 + vQ^2, with v the stream value written to the stream buffer.
-The residual is the sum of min(R >> 6, 2^32 - 1), where R >> 6 truncates,
-over the streams with n >= 3 (section 10.7.4), before SCALE is applied. Both are in squared LSBs of
-16-bit I/Q and saturate at 2^32 - 1. An antenna none of whose streams has a
-residual sends no report, and the consumer keeps its previous SNR. Reports
-follow the order of the fits. The link has no ready. The table below lists
-its signals.
+cluster of vI^2 + vQ^2, with v the stream value written to the stream
+buffer. The residual is the sum of min(R >> 6, 2^32 - 1), where R >> 6
+truncates, over the streams with n >= 3 (section 10.7.4), before SCALE is
+applied. Both are in squared LSBs of 16-bit I/Q and saturate at 2^32 - 1. An
+antenna none of whose streams has a residual sends no report, and the
+consumer keeps its previous SNR. Reports follow the order of the fits. The
+link has no ready. The table below lists its signals.
 
 ================= ===== ========================================================
 Signal            Width Meaning
