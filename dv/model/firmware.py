@@ -144,12 +144,19 @@ def cluster_words(layout):
 def pattern_words(layout):
     """One entry per row and position (index 32r + i). Rows at or above P
     repeat row r mod P so the layout check and the stream list see the same
-    streams, and positions at or above S are data."""
+    streams. Positions at or above S take the layout's unvisited types, or
+    data without them."""
+    size = layout.cluster_size
     words = {}
     for row in range(4):
         source = layout.pattern[row % layout.period]
         for position in range(32):
-            kind = int(source[position]) & 3 if position < layout.cluster_size else 0
+            if position < size:
+                kind = int(source[position]) & 3
+            elif layout.unvisited is not None:
+                kind = int(layout.unvisited[row, position - size]) & 3
+            else:
+                kind = 0
             words[32 * row + position] = kind
     return words
 

@@ -43,6 +43,9 @@ class Layout:
     pilot_seq: np.ndarray
     boost: tuple = (1.0, 1.0)
 
+    # PATTERN types of positions S to 31 in rows 0 to 3, which no unit visits
+    unvisited: np.ndarray = None
+
     def cluster_scs(self, cluster):
         start = self.first_sc + cluster * self.cluster_size
         return np.arange(start, start + self.cluster_size)
@@ -106,19 +109,23 @@ class Frame:
         return self.fft_size + self.guard_size
 
     def bursts(self):
-        """(first, last) symbol index of every burst, in order."""
+        """(first, last) symbol index of every burst, in order. A burst that
+        is still open at the frame end ends at its last data or preamble
+        symbol, so skip symbols after it lengthen no window."""
         spans = []
         start = None
+        last = None
         for index, symbol in enumerate(self.symbols):
             if symbol.kind == KIND_SKIP:
                 continue
             if symbol.burst_start or start is None:
                 start = index
+            last = index
             if symbol.burst_end:
                 spans.append((start, index))
                 start = None
         if start is not None:
-            spans.append((start, len(self.symbols) - 1))
+            spans.append((start, last))
         return spans
 
     def burst_symbol_index(self):

@@ -2,6 +2,8 @@
 # test_bittrue.py : bit-true unit models against independent references
 # ============================================================================
 
+from dataclasses import replace
+
 import numpy as np
 import pytest
 
@@ -306,3 +308,36 @@ def test_worked_layout_recovers_four_streams():
                 expected = clip(np.linalg.lstsq(design, samples, rcond=None)[0][1])
                 value = results[last].values[(ant, ordinal, number)]
                 assert abs(value[0] - expected.real) <= 1.0 and abs(value[1] - expected.imag) <= 1.0
+
+
+# ----------------------------------------------------------------------------
+# Frame end and unvisited pattern positions
+# ----------------------------------------------------------------------------
+def test_chain_open_burst_as_if_ended():
+    # a burst left open before the frame's closing skip symbol gives the
+    # results of the same burst with BURST_END on its last data symbol
+    frame = chain_frame(1, (1, 1), 5)
+    frame.lookback = 2
+    frame.lookahead = 3
+    frame.symbols[-1].burst_end = False
+    frame.symbols += skip_symbols(1)
+    link = run_link(frame, 2, ChannelConfig(profile="pedestrian", snr_db=25, static=True, seed=6), backoff_db=12)
+    open_results = BitTrueChain(frame, 2, fft_shift=4).run(link.received, link.window_start)
+    ended = replace(frame, symbols=[replace(symbol) for symbol in frame.symbols])
+    ended.symbols[-2].burst_end = True
+    ended_results = BitTrueChain(ended, 2, fft_shift=4).run(link.received, link.window_start)
+    assert sorted(open_results) == [1, 2, 3, 4, 5]
+    for index, result in open_results.items():
+        assert result.values == ended_results[index].values
+        assert result.packets == ended_results[index].packets
+
+
+def test_chain_ignores_unvisited_pattern_positions():
+    frame = chain_frame(2, (1, 1), 4)
+    link = run_link(frame, 4, ChannelConfig(profile="flat", snr_db=25, static=True, seed=7), backoff_db=12)
+    clear = BitTrueChain(frame, 4, fft_shift=4).run(link.received, link.window_start)
+    layout = frame.layout
+    layout.unvisited = np.random.default_rng(7).integers(0, 4, size=(4, 32 - layout.cluster_size))
+    filled = BitTrueChain(frame, 4, fft_shift=4).run(link.received, link.window_start)
+    for index, result in clear.items():
+        assert result.packets == filled[index].packets

@@ -121,3 +121,22 @@ def test_registers_follow_the_header():
     assert regs.get("FRAME_RBOOST", "RBOOST0", words[regs["FRAME_RBOOST"]]) == round(16384 * 3 / 4)
     addresses = [address for address, _ in setup.writes()]
     assert all(address >= 0x800000 for address in addresses[: -len(words)])
+
+
+def test_unvisited_pattern_positions_reach_only_pattern():
+    layout = two_layer_layout(256, 8)
+    frame = frame_of(layout, 2)
+    regs = RegisterMap()
+    clear = FrameSetup(frame, 0, regs).tables()
+    layout.unvisited = np.random.default_rng(9).integers(0, 4, size=(4, 32 - layout.cluster_size))
+    filled = FrameSetup(frame, 0, regs).tables()
+    for row in range(4):
+        for position in range(32):
+            word = filled["PATTERN"][32 * row + position]
+            if position < layout.cluster_size:
+                assert word == layout.pattern[row % layout.period, position]
+            else:
+                assert word == layout.unvisited[row, position - layout.cluster_size]
+    assert {name: words for name, words in filled.items() if name != "PATTERN"} == {
+        name: words for name, words in clear.items() if name != "PATTERN"
+    }

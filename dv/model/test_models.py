@@ -17,7 +17,7 @@ from model.float_rx import (
     ml_smooth,
     srrc_taps,
 )
-from model.frame import Frame, data_burst, skip_symbols, two_layer_layout, worked_layout
+from model.frame import Frame, data_burst, ml_burst, skip_symbols, two_layer_layout, worked_layout
 from model.link import run_link
 from model.tx import axis_level, modulate, qam_map, qam_points
 
@@ -320,3 +320,24 @@ def test_ml_smoothing_keeps_a_short_channel():
     smooth = ml_smooth(channel, positions, 8, srrc_taps(8, 0.5), 1.5, size)
     centre = slice(48, 144)
     assert channel_mse_db(smooth[centre], channel[centre]) < -28
+
+
+# ----------------------------------------------------------------------------
+# Bursts left open at the frame end
+# ----------------------------------------------------------------------------
+def test_open_burst_ends_at_its_last_symbol():
+    layout = worked_layout(128, 6)
+    burst = data_burst(5)
+    burst[-1].burst_end = False
+    frame = Frame(fft_log2=7, guard=1, layout=layout, symbols=skip_symbols(1) + burst + skip_symbols(2))
+    assert frame.bursts() == [(1, 5)]
+    assert frame.burst_symbol_index() == [-1, 0, 1, 2, 3, 4, -1, -1]
+
+
+def test_open_ml_burst_ends_at_its_last_symbol():
+    layout = two_layer_layout(128, 6)
+    burst = ml_burst(2, 1, 3)
+    burst[-1].burst_end = False
+    symbols = skip_symbols(1) + data_burst(2) + skip_symbols(1) + burst + skip_symbols(1)
+    frame = Frame(fft_log2=7, guard=1, layout=layout, symbols=symbols, num_layer=2, fit_mode=2)
+    assert frame.bursts() == [(1, 2), (4, 8)]
