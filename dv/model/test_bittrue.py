@@ -341,3 +341,15 @@ def test_chain_ignores_unvisited_pattern_positions():
     filled = BitTrueChain(frame, 4, fft_shift=4).run(link.received, link.window_start)
     for index, result in clear.items():
         assert result.packets == filled[index].packets
+
+
+def test_chain_rank_count_after_phasor():
+    # two layers on one antenna: every data RE is rank-deficient, and
+    # equalizing again with a CPE phasor counts each RE once
+    frame = chain_frame(2, (1, 1), 1)
+    link = run_link(frame, 1, ChannelConfig(profile="flat", snr_db=40, static=True, seed=4), backoff_db=12)
+    chain = BitTrueChain(frame, 1, fft_shift=4)
+    results = chain.run(link.received, link.window_start)
+    for result in results.values():
+        chain.equalize(result, (16384, 0))
+        assert result.rank == len(result.data_sc)

@@ -243,6 +243,7 @@ class BitTrueChain:
         llrs = {layer: [] for layer in range(layers)}
         result.packets = []
         result.sinr_words = []
+        result.rank = 0
         clusters = layout.allocated_clusters()
         for ordinal, cluster in enumerate(clusters):
             packet = {layer: [] for layer in range(layers)}
