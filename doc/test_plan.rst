@@ -40,6 +40,8 @@ dv/top/test_top_ml_sizes.py    ML mode at 512 points
 dv/top/test_top_size_change.py size decrease after a burst with LA = 6
 dv/top/test_top_edges.py       ML bursts cut by a frame end, one active antenna,
                                acquisition at 128 points with G = N/32
+dv/top/test_top_rules.py       RANK event and irq, PATTERN positions at or above
+                               S, frames ending in a skip symbol
 dv/ref/ref_rx.py               floating-point reference receiver (lstsq fits,
                                MMSE, max-log) written from the specification
 dv/ref/stages.py               bit-true chain against the reference, stage by
@@ -113,13 +115,15 @@ flat        0                                    0                            no
 =========================
 
 Status is one of: runs (the test runs and passes), xfail (the test runs and
-fails for the reason given in section 10) and none (no test yet). Test names
-are pytest entries, with top for dv/top/test_top.py, top_ml, top_dma,
+fails for the reason given in section 10), fails (a new test that runs
+unmarked and fails on the current RTL, as described below the table) and
+none (no test yet). Test names are pytest entries, with top for dv/top/test_top.py, top_ml, top_dma,
 top_power, top_stress, top_ml_sizes, top_size, top_edges, top_review,
-top_reset and top_cover for dv/top/test_top_ml.py, test_top_dma.py,
-test_top_power.py, test_top_stress.py, test_top_ml_sizes.py,
-test_top_size_change.py, test_top_edges.py, test_top_review.py,
-test_top_reset.py and test_top_cover.py,
+top_reset, top_cover and top_rules for dv/top/test_top_ml.py,
+test_top_dma.py, test_top_power.py, test_top_stress.py,
+test_top_ml_sizes.py, test_top_size_change.py, test_top_edges.py,
+test_top_review.py, test_top_reset.py, test_top_cover.py and
+test_top_rules.py,
 models for dv/model/test_models.py and bittrue for dv/model/test_bittrue.py.
 
 The table below lists the features of the requirements and the tests that
@@ -198,7 +202,37 @@ F25  Report DMA streams full bursts at one    dma::test_stream_rate             
 F26  Single-port pilot history, stream        ls_hist::test_ls_hist, tfit::test_tfit_hist,         runs
      buffer and ML RAM under concurrent       tfit::stream_reads_during_fit, tfit::queue_deep,
      reads and writes, 256-entry queues       ffit::ml_shared_port_pass, ml_shared_port_read
+F27  EVENT_COUNT[RANK] equal to the model's   top_rules::test_rank_event                           fails
+     rank-deficient REs, no counter growth
+     while idle, RANK cleared by a write of
+     one, irq from EVENT_STATUS AND
+     EVENT_MASK
+F28  PATTERN types at positions S to 31       top_rules::test_pattern_unvisited                    fails
+     change no LLR, packet record or event
+     (FIT_MODE 0 and 1)
+F29  A burst without BURST_END before the     top_rules::test_skip_tail                            fails
+     closing skip symbol of a frame: every
+     LLR within the latency target, INFLIGHT
+     back to zero (FIT_MODE 0)
+F30  The same after an ML burst (FIT_MODE 2)  top_rules::test_skip_tail_ml                         runs
 ==== ======================================== ==================================================== ========
+
+The cases of F27 to F30 run at 128 points in both builds and take their
+expected values from the bit-true chain. On the current RTL they fail as
+follows, and each is to pass unchanged once the RTL is mended.
+
+* test_rank_event: the LLRs equal the model, but EVENT_COUNT[RANK] reads
+  far more than the model's count of rank-deficient REs and is still
+  growing after the frame.
+* test_pattern_unvisited: the frame with types at positions S to 31 has
+  every cluster erased in the large build, and LLRs or CPE values that
+  differ from the model in the small build. The same frame with those
+  positions cleared matches the model.
+* test_skip_tail: the LLRs of the last LA data symbols never leave, and
+  the case ends at its cycle watchdog.
+
+test_skip_tail_ml passes, and is kept so that the mend of the time-fit
+case keeps the ML case working.
 
 The system tests measure the targets as follows.
 

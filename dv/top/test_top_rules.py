@@ -233,9 +233,31 @@ async def pattern_unvisited(dut):
     events = await env.events([top.EVT_CP_DROP, top.EVT_MAP_DROP, top.EVT_ERASE, top.EVT_RANK])
     assert events[top.EVT_ERASE] == 0 and events[top.EVT_CP_DROP] == 0 and events[top.EVT_MAP_DROP] == 0, events
 
-    # every LLR and the RANK count against the model
-    chains = await top.check_frames_against_bittrue(env, packets, stream)
-    rank = sum(result.rank for _, results in chains for result in results.values())
+    # every LLR and the RANK count against the model, frame by frame
+    samples = await top.front_end_samples(env, stream)
+    shift = await top.frame_start_shift(env, stream, stream.frames[0])
+    assert shift == 0, f"frame start found {shift} samples from the model's"
+    used = 0
+    rank = 0
+    kept_noise = {}
+    faults = []
+    for number, stream_frame in enumerate(stream.frames):
+        frame = stream_frame.frame
+        cpe = env.cpe[used:]
+        used += top.data_symbol_count(frame)
+        try:
+            _, results, expected = top.bittrue_packets(
+                env, samples, stream_frame, env.frame_shift(frame), env.llr_shift, env.noise_floor, cpe, kept_noise=kept_noise
+            )
+        except AssertionError as error:
+            faults.append(f"frame {number}: {error}")
+            continue
+        rank += sum(result.rank for result in results.values())
+        got = top.received_packets(packets, results, frame.num_layer, (first + number) & 0xFF)
+        wrong = sum(1 for seen, want in zip(got, expected) if seen != want) + abs(len(got) - len(expected))
+        if wrong:
+            faults.append(f"frame {number}: {wrong} of {len(expected)} packets differ from the model")
+    assert not faults, "; ".join(faults)
     assert events[top.EVT_RANK] == rank, f"EVENT_COUNT[RANK] {events[top.EVT_RANK]} for {rank} rank-deficient REs"
 
 
