@@ -140,33 +140,47 @@ async def rank_event(dut):
     assert rank > 0, "the model finds no rank-deficient RE in the case"
     assert top.received_packets(packets, results, frame.num_layer) == expected
 
+    # Every check runs and the faults are reported together, because one
+    # stuck event source can fail all of them.
+    faults = []
+
     # counts after the frame and after idle clocks
     before = await env.events(range(EVENT_COUNT))
     await ClockCycles(dut.clk, IDLE_CLOCKS)
     after = await env.events(range(EVENT_COUNT))
     grown = {index: (before[index], after[index]) for index in before if after[index] != before[index]}
-    assert before[top.EVT_RANK] == rank, f"EVENT_COUNT[RANK] {before[top.EVT_RANK]} for {rank} rank-deficient REs"
-    assert not grown, f"counters grown over {IDLE_CLOCKS} idle clocks (index: before, after) {grown}"
+    if before[top.EVT_RANK] != rank:
+        faults.append(f"EVENT_COUNT[RANK] {before[top.EVT_RANK]} for {rank} rank-deficient REs")
+    if grown:
+        faults.append(f"counters grown over {IDLE_CLOCKS} idle clocks (index: before, after) {grown}")
 
     # sticky bit and irq
     rank_bit = 1 << top.EVT_RANK
     status = await env.firmware.read(env.regs["EVENT_STATUS"])
-    assert status & rank_bit, f"EVENT_STATUS {status:#x} without RANK"
-    assert await irq_after(env) == 0, "irq high with EVENT_MASK zero"
+    if not status & rank_bit:
+        faults.append(f"EVENT_STATUS {status:#x} without RANK")
+    if await irq_after(env):
+        faults.append("irq high with EVENT_MASK zero")
     await env.firmware.write(env.regs["EVENT_MASK"], rank_bit)
-    assert await irq_after(env) == 1, "irq low with RANK set and unmasked"
+    if not await irq_after(env):
+        faults.append("irq low with RANK set and unmasked")
     await env.firmware.write(env.regs["EVENT_STATUS"], rank_bit)
     status = await env.firmware.read(env.regs["EVENT_STATUS"])
-    assert not status & rank_bit, f"EVENT_STATUS {status:#x}: RANK not cleared by its write of one"
-    assert await irq_after(env) == 0, "irq high after RANK was cleared"
+    if status & rank_bit:
+        faults.append(f"EVENT_STATUS {status:#x}: RANK not cleared by its write of one")
+    if await irq_after(env):
+        faults.append("irq high after RANK was cleared")
 
-    # every other sticky bit cleared while idle, each unmasked in turn
+    # every sticky bit cleared while idle, then all unmasked
     await env.firmware.write(env.regs["EVENT_STATUS"], EVENT_ALL)
     status = await env.firmware.read(env.regs["EVENT_STATUS"])
-    assert status == 0, f"EVENT_STATUS {status:#x} after a write of ones while idle"
+    if status:
+        faults.append(f"EVENT_STATUS {status:#x} after a write of ones while idle")
     await env.firmware.write(env.regs["EVENT_MASK"], EVENT_ALL)
-    assert await irq_after(env) == 0, "irq high with EVENT_STATUS clear"
+    if await irq_after(env):
+        faults.append("irq high with EVENT_STATUS clear")
     await env.firmware.write(env.regs["EVENT_MASK"], 0)
+    assert not faults, "; ".join(faults)
 
 
 # ----------------------------------------------------------------------------
