@@ -304,21 +304,23 @@ def skip_tail_frame(fft_log2, num_layer, lookahead):
     return open_tail(frame)
 
 
-async def receive_with_tail(env, frame):
-    """One frame with CONTINUE 0 and TAIL_PERIODS symbol periods of silence
-    after it. Returns the stream and the packets."""
-    stream, _ = top.make_stream(env, [frame], [ChannelConfig(profile="flat", snr_db=30, static=True, seed=SEED)])
-    silence = np.zeros((env.num_ant, TAIL_PERIODS * frame.symbol_length), dtype=stream.received.dtype)
+async def receive_with_tail(env, frames):
+    """Frames back to back, every one but the last with CONTINUE set, and
+    TAIL_PERIODS symbol periods of silence after them. Returns the stream
+    and the packets."""
+    stream, _ = top.make_stream(env, frames, [ChannelConfig(profile="flat", snr_db=30, static=True, seed=SEED)])
+    silence = np.zeros((env.num_ant, TAIL_PERIODS * frames[-1].symbol_length), dtype=stream.received.dtype)
     stream = replace(stream, received=np.concatenate([stream.received, silence], axis=1))
-    stream, packets = await top.run_frames(env, [frame], [], stream=stream, budget=top.stream_budget(stream, [frame]))
+    budget = top.stream_budget(stream, frames)
+    stream, packets = await top.run_frames(env, frames, [], preload=True, stream=stream, budget=budget)
     return stream, packets
 
 
 async def check_latency_and_inflight(env, packets, stream):
     figures = top.latency_figures(env, packets, stream)
-    text = " ".join(f"{symbol}:{periods:.3f}" for _, symbol, periods, _ in figures)
-    top.report_figure(env.dut, "latency of a frame ending in a skip symbol (symbol: periods)", text)
-    assert max(periods for _, _, periods, _ in figures) <= 2.0, text
+    text = " ".join(f"{number}.{symbol}:{periods:.3f}" for number, symbol, periods, _ in figures)
+    top.report_figure(env.dut, "latency of frames ending in a skip symbol (frame.symbol:periods)", text)
+    assert max(periods for _, _, periods, _ in figures) <= 2.0, f"latency above 2 symbol periods, {text}"
     await settle(env, 500)
     inflight = await env.firmware.read(env.regs["INFLIGHT"])
     assert inflight == 0, f"INFLIGHT {inflight:#x} after the frame"
@@ -334,10 +336,25 @@ async def skip_tail(dut):
     await env.reset()
     lookahead = int(os.environ.get("MRX_LA", "2"))
     frame = skip_tail_frame(frame_size(), env.num_layer, lookahead)
-    stream, packets = await receive_with_tail(env, frame)
+    stream, packets = await receive_with_tail(env, [frame])
     await top.check_against_bittrue(
         env, packets, stream, stream.frames[0], env.frame_shift(frame), env.llr_shift, env.noise_floor
     )
+    await check_latency_and_inflight(env, packets, stream)
+
+
+@top.top_test
+async def skip_tail_continued(dut):
+    """The frame of skip_tail followed by a continued frame of one burst of
+    three symbols. The LLRs of the first frame must not wait for the second
+    frame's fits, and every LLR of both frames equals the bit-true model."""
+    env = top.TopEnv(dut, memory=False)
+    await env.reset()
+    lookahead = int(os.environ.get("MRX_LA", "2"))
+    first = skip_tail_frame(frame_size(), env.num_layer, lookahead)
+    second = replace(first, symbols=skip_symbols(1) + data_burst(3, mod=(1, 1)) + skip_symbols(1))
+    stream, packets = await receive_with_tail(env, [first, second])
+    await top.check_frames_against_bittrue(env, packets, stream)
     await check_latency_and_inflight(env, packets, stream)
 
 
@@ -349,7 +366,7 @@ async def skip_tail_ml(dut):
     await env.reset()
     frame = open_tail(tml.ml_frame(frame_size(), env.num_layer, 1, bursts=1, data_length=4))
     assert frame.fit_mode == FIT_ML
-    stream, packets = await receive_with_tail(env, frame)
+    stream, packets = await receive_with_tail(env, [frame])
     samples = await top.front_end_samples(env, stream)
     stream_frame = stream.frames[0]
     await tml.check_llrs(env, packets, stream, stream_frame, samples=samples, window_start=stream_frame.window_start)
@@ -375,6 +392,11 @@ def test_pattern_unvisited(build, mode):
 @pytest.mark.parametrize("build,lookahead", [("large", "2"), ("small", "3"), ("large", "1")])
 def test_skip_tail(build, lookahead):
     top.run_top("skip_tail", build, 7, extra_env={"MRX_LA": lookahead}, module=MODULE)
+
+
+@pytest.mark.parametrize("build,lookahead", [("large", "2"), ("small", "3")])
+def test_skip_tail_continued(build, lookahead):
+    top.run_top("skip_tail_continued", build, 7, extra_env={"MRX_LA": lookahead}, module=MODULE)
 
 
 @pytest.mark.parametrize("build", top.BUILDS)
