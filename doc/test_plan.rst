@@ -210,8 +210,8 @@ F27  EVENT_COUNT[RANK] equal to the model's   top_rules::test_rank_event        
 F28  PATTERN types at positions S to 31       top_rules::test_pattern_unvisited                    fails
      change no LLR, packet record or event
      (FIT_MODE 0 and 1)
-F29  A burst without BURST_END before the     top_rules::test_skip_tail                            fails
-     closing skip symbol of a frame: every
+F29  A burst without BURST_END before the     top_rules::test_skip_tail,                           fails
+     closing skip symbol of a frame: every    top_rules::test_skip_tail_continued
      LLR within the latency target, INFLIGHT
      back to zero (FIT_MODE 0)
 F30  The same after an ML burst (FIT_MODE 2)  top_rules::test_skip_tail_ml                         runs
@@ -219,17 +219,19 @@ F30  The same after an ML burst (FIT_MODE 2)  top_rules::test_skip_tail_ml      
 
 The cases of F27 to F30 run at 128 points in both builds and take their
 expected values from the bit-true chain. On the current RTL they fail as
-follows, and each is to pass unchanged once the RTL is mended.
+follows. They are not marked as expected failures.
 
 * test_rank_event: the LLRs equal the model, but EVENT_COUNT[RANK] reads
   far more than the model's count of rank-deficient REs and is still
   growing after the frame.
 * test_pattern_unvisited: the frame with types at positions S to 31 has
   every cluster erased in the large build, and LLRs or CPE values that
-  differ from the model in the small build. The same frame with those
-  positions cleared matches the model.
+  differ from the model in the small build. Every fault seen is in that
+  frame, and none in the frame with those positions cleared.
 * test_skip_tail: the LLRs of the last LA data symbols never leave, and
-  the case ends at its cycle watchdog.
+  the case ends at its cycle watchdog. In test_skip_tail_continued they
+  leave only after the continued frame has started its fits, past the
+  latency target, and equal to the model.
 
 test_skip_tail_ml passes, and is kept so that the mend of the time-fit
 case keeps the ML case working.
