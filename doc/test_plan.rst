@@ -218,12 +218,13 @@ F30  The same after an ML burst (FIT_MODE 2)  top_rules::test_skip_tail_ml      
 ==== ======================================== ==================================================== ========
 
 The cases of F27 to F30 run at 128 points in both builds and take their
-expected values from the bit-true chain. On the current RTL they fail as
-follows. They are not marked as expected failures.
+expected values from the bit-true chain. On the current RTL the cases of
+F27 to F29 fail as follows, and they are not marked as expected failures.
 
 * test_rank_event: the LLRs equal the model, but EVENT_COUNT[RANK] reads
-  far more than the model's count of rank-deficient REs and is still
-  growing after the frame.
+  far more than the model's count of rank-deficient REs and keeps growing
+  after the frame, a write of one does not clear EVENT_STATUS.RANK, and
+  irq stays high once RANK is unmasked. No other counter grows while idle.
 * test_pattern_unvisited: the frame with types at positions S to 31 has
   every cluster erased in the large build, and LLRs or CPE values that
   differ from the model in the small build. Every fault seen is in that
