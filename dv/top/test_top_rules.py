@@ -24,6 +24,7 @@ from model.bittrue.chain import BitTrueChain  # noqa: E402
 from model.channel import ChannelConfig  # noqa: E402
 from model.frame import (  # noqa: E402
     FIT_ML,
+    KIND_SKIP,
     RE_DATA,
     RE_PILOT0,
     RE_PILOT1,
@@ -130,7 +131,13 @@ async def rank_event(dut):
     )
     results = chain.run(samples[antennas], stream_frame.window_start)
     expected = []
-    for (_, phasor), index in zip(env.cpe, sorted(results)):
+    for (angle, phasor), index in zip(env.cpe, sorted(results)):
+        x, y = results[index].cpe_sums
+        if x == 0 and y == 0:
+            assert (angle, phasor) == (0, (16384, 0)), f"symbol {index}: CPE {angle} {phasor} of zero sums"
+        else:
+            error = (angle - np.arctan2(y, x) * 65536 / (2 * np.pi) + 32768) % 65536 - 32768
+            assert abs(error) <= top.CPE_ANGLE_TOLERANCE, f"symbol {index}: CPE angle {angle} off by {error:.2f} LSB"
         chain.equalize(results[index], phasor)
         for cluster, layer, eos, llrs in results[index].packets:
             expected.append((index, cluster, layer, eos and frame.num_layer == env.num_layer, llrs))
@@ -281,7 +288,7 @@ async def pattern_unvisited(dut):
 def open_tail(frame):
     """Clear BURST_END of the last data symbol of a frame that ends in one
     skip symbol."""
-    assert frame.symbols[-1].kind == 0 and frame.symbols[-2].burst_end
+    assert frame.symbols[-1].kind == KIND_SKIP and frame.symbols[-2].burst_end
     frame.symbols[-2].burst_end = False
     return frame
 
