@@ -286,14 +286,15 @@ async def pattern_unvisited(dut):
 # Frame that ends in a skip symbol without BURST_END
 # ----------------------------------------------------------------------------
 def open_tail(frame):
-    """Clear BURST_END of the last data symbol of a frame that ends in one
-    skip symbol."""
-    assert frame.symbols[-1].kind == KIND_SKIP and frame.symbols[-2].burst_end
-    frame.symbols[-2].burst_end = False
+    """Clear BURST_END of the last data symbol of a frame that ends in skip
+    symbols."""
+    last = max(index for index, symbol in enumerate(frame.symbols) if symbol.kind != KIND_SKIP)
+    assert last < len(frame.symbols) - 1 and frame.symbols[last].burst_end
+    frame.symbols[last].burst_end = False
     return frame
 
 
-def skip_tail_frame(fft_log2, num_layer, lookahead):
+def skip_tail_frame(fft_log2, num_layer, lookahead, skips=1):
     size = 1 << fft_log2
     if num_layer == 2:
         layout = two_layer_layout(size, max(1, (size * 3 // 4) // 16))
@@ -303,7 +304,7 @@ def skip_tail_frame(fft_log2, num_layer, lookahead):
         fft_log2=fft_log2,
         guard=1,
         layout=layout,
-        symbols=skip_symbols(1) + data_burst(5, mod=(1, 1)) + skip_symbols(1),
+        symbols=skip_symbols(1) + data_burst(5, mod=(1, 1)) + skip_symbols(skips),
         num_layer=num_layer,
         lookback=2,
         lookahead=lookahead,
@@ -335,14 +336,15 @@ async def check_latency_and_inflight(env, packets, stream):
 
 @top.top_test
 async def skip_tail(dut):
-    """A burst with BURST_START and no BURST_END, followed by one skip
-    symbol that ends the frame. Every LLR leaves, equal to the bit-true
+    """A burst with BURST_START and no BURST_END, followed by the skip
+    symbols that end the frame. Every LLR leaves, equal to the bit-true
     model, within two symbol periods after the last sample of symbol
     period n + LA, and INFLIGHT returns to zero."""
     env = top.TopEnv(dut, memory=False)
     await env.reset()
     lookahead = int(os.environ.get("MRX_LA", "2"))
-    frame = skip_tail_frame(frame_size(), env.num_layer, lookahead)
+    skips = int(os.environ.get("MRX_TAIL_SKIPS", "1"))
+    frame = skip_tail_frame(frame_size(), env.num_layer, lookahead, skips)
     stream, packets = await receive_with_tail(env, [frame])
     await top.check_against_bittrue(
         env, packets, stream, stream.frames[0], env.frame_shift(frame), env.llr_shift, env.noise_floor
@@ -396,9 +398,9 @@ def test_pattern_unvisited(build, mode):
     top.run_top("pattern_unvisited", build, 7, extra_env={"MRX_FIT_MODE": mode}, module=MODULE)
 
 
-@pytest.mark.parametrize("build,lookahead", [("large", "2"), ("small", "3"), ("large", "1")])
-def test_skip_tail(build, lookahead):
-    top.run_top("skip_tail", build, 7, extra_env={"MRX_LA": lookahead}, module=MODULE)
+@pytest.mark.parametrize("build,lookahead,skips", [("large", "2", "1"), ("small", "3", "1"), ("large", "1", "1"), ("small", "2", "3")])
+def test_skip_tail(build, lookahead, skips):
+    top.run_top("skip_tail", build, 7, extra_env={"MRX_LA": lookahead, "MRX_TAIL_SKIPS": skips}, module=MODULE)
 
 
 @pytest.mark.parametrize("build,lookahead", [("large", "2"), ("small", "3")])
