@@ -2,9 +2,12 @@
 # test_top_reset.py : top-level tests of the reset tree and quiet ports
 # ============================================================================
 
+import os
+import random
 import sys
 from pathlib import Path
 
+import numpy as np
 import pytest
 
 HERE = Path(__file__).resolve().parent
@@ -16,7 +19,10 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer  # noqa:
 
 import test_top as top  # noqa: E402
 import test_top_dma as tdma  # noqa: E402
+import test_top_review as review  # noqa: E402
+import top_env  # noqa: E402
 from model.channel import ChannelConfig  # noqa: E402
+from model.firmware import UNIT_FE  # noqa: E402
 
 SEED = top.SEED
 
@@ -25,6 +31,37 @@ SEED = top.SEED
 RELEASE_CYCLES = 3
 EVT_APB_ERROR = 17
 UNMAPPED = 0x000FF0
+
+# Writes at a core reset
+CORE_HALF_PS = top_env.CORE_PERIOD_NS * 500
+WRITE_TRIALS = 192
+WRITE_LEAD_CYCLES = (5, 10)
+WRITE_RESET_CYCLES = (1, 2)
+READ_AFTER_CYCLES = 12
+
+# An acknowledge raised just before the clk edge that clears it still
+# crosses the two synchronizer flops and the response register of the
+# bridge, so a transfer performed before the reset can end without PSLVERR
+# up to three pclk cycles after that edge, half a clk period after rst_n falls.
+ACK_CROSSING_PCLK = 3
+
+# Unit status words that read zero after reset (interface datasheet,
+# sections 6.3 and 10.1.2 to 10.10.5), as (unit, first word, last word).
+# LANES of mrx_fe is checked apart, because its reset value is not zero.
+STATUS_WORDS = (
+    ("fe", 0, 14),
+    ("sync", 0, 15),
+    ("cp", 0, 5),
+    ("fft", 0, 15),
+    ("map", 0, 15),
+    ("ls", 0, 15),
+    ("tfit", 0, 15),
+    ("ffit", 0, 15),
+    ("eq", 0, 15),
+    ("llr", 0, 15),
+)
+FE_STATUS_LANES = 15
+LANE_RESET_CYCLES = (1, 2, 3, 4)
 
 
 def core_ports(dut):
@@ -78,6 +115,27 @@ async def raise_outputs(env):
     assert int(dut.rf_gain.value) == 0x5A, "RF_GAIN not on rf_gain"
     assert int(dut.rf_ant_en.value) == (1 << env.num_ant) - 1, "RF_ANT_EN not on rf_ant_en"
     assert int(dut.irq.value) == 1, "irq not raised by APB_ERROR"
+
+
+def lanes_after_reset(num_ant):
+    """LANES after rst_n: every present lane running and powered up."""
+    present = (1 << num_ant) - 1
+    return present | present << 8
+
+
+async def core_reset_pulse(dut, length):
+    """rst_n low for length clk cycles, from a falling edge."""
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, length)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+def noise_samples(num_ant, count, seed):
+    rng = np.random.default_rng(seed)
+    shape = (num_ant, count)
+    return np.round(rng.normal(0, 900, shape)) + 1j * np.round(rng.normal(0, 900, shape))
 
 
 # ----------------------------------------------------------------------------
@@ -264,6 +322,142 @@ async def apb_reset_then_model(dut):
 
 
 # ----------------------------------------------------------------------------
+# Writes that meet a core reset
+# ----------------------------------------------------------------------------
+@top.top_test
+async def apb_write_at_core_reset(dut):
+    """RF_GAIN writes posted 5 to 10 clk cycles before rst_n falls for one
+    or two clk cycles, at the pclk period of MRX_APB_PERIOD_NS. A write that
+    ends with PSLVERR must leave RF_GAIN at its reset value 0 after the
+    reset. A write that ends without PSLVERR after the reset must be
+    performed, unless it ended while an acknowledge from before the reset
+    could still be crossing, when either outcome is allowed."""
+    period = float(os.environ.get("MRX_APB_PERIOD_NS", top_env.APB_PERIOD_NS))
+
+    # The environment starts pclk from this module value
+    top_env.APB_PERIOD_NS = period
+    env = top.TopEnv(dut, memory=False)
+    await env.reset()
+    rng = random.Random(SEED * 1000 + round(period * 10))
+    address = env.regs["RF_GAIN"]
+    failures = []
+    outcomes = {"error": 0, "done before": 0, "done after": 0}
+
+    for trial in range(WRITE_TRIALS):
+        word = rng.randrange(1, 256)
+        lead = rng.randint(*WRITE_LEAD_CYCLES)
+        length = rng.choice(WRITE_RESET_CYCLES)
+        await ClockCycles(dut.pclk, 2)
+        await ClockCycles(dut.clk, rng.randrange(1, 9))
+
+        # posted at a clk edge and driven from the next pclk edge, as the
+        # firmware model's master does, so the setup phase is sampled one to
+        # two pclk cycles after the post
+        await FallingEdge(dut.clk)
+        posted = cocotb.utils.get_sim_time("ps")
+
+        ended_at = []
+
+        async def issue():
+            await RisingEdge(dut.pclk)
+            result = await review.apb_transfer(dut, address, write=True, data=word)
+            ended_at.append(cocotb.utils.get_sim_time("ps"))
+            return result
+
+        transfer = cocotb.start_soon(issue())
+        await ClockCycles(dut.clk, lead)
+        fall = cocotb.utils.get_sim_time("ps") + round(CORE_HALF_PS)
+        await core_reset_pulse(dut, length)
+        _, error, _ = await transfer
+        await ClockCycles(dut.clk, READ_AFTER_CYCLES)
+        gain = await env.firmware.read(address)
+
+        # apb_transfer returns half a pclk period after the completing edge
+        ended = ended_at[0] - round(period * 500) - fall
+        if error:
+            outcomes["error"] += 1
+            allowed = {0}
+        elif ended < 0:
+            outcomes["done before"] += 1
+            allowed = {0}
+        else:
+            outcomes["done after"] += 1
+            allowed = {0, word} if ended <= ACK_CROSSING_PCLK * period * 1000 + CORE_HALF_PS else {word}
+        if gain not in allowed:
+            failures.append(
+                (
+                    not error,
+                    f"trial {trial}: write {word:#x} posted {(fall - posted) / 1000:.1f} ns before rst_n of {length}, "
+                    f"PSLVERR {int(error)}, ended {ended / 1000:+.1f} ns from the fall, RF_GAIN {gain:#x}",
+                )
+            )
+
+    text = ", ".join(f"{name} {count}" for name, count in outcomes.items())
+    dut._log.info("pclk %.1f ns, %d writes: %s", period, WRITE_TRIALS, text)
+    assert outcomes["error"], "no write ended with PSLVERR, so the case was not reached"
+    failures.sort()
+    assert not failures, f"{len(failures)} of {WRITE_TRIALS} writes: " + "; ".join(text for _, text in failures[:6])
+
+
+# ----------------------------------------------------------------------------
+# Status words after reset
+# ----------------------------------------------------------------------------
+@top.top_test
+async def status_after_power_up(dut):
+    """Power-up from random initial state with both resets held, then every
+    unit status word read before any sample arrives: zero, except LANES,
+    which shows every present lane running and powered up."""
+    env = top.TopEnv(dut, memory=False)
+    await env.reset()
+    wrong = []
+    for name, first, last in STATUS_WORDS:
+        unit = top_env.UNIT_NAMES.index(name)
+        for index in range(first, last + 1):
+            value = await env.firmware.unit_status(unit, index)
+            if value:
+                wrong.append(f"{name} word {index} {value:#010x}")
+    lanes = await env.firmware.unit_status(UNIT_FE, FE_STATUS_LANES)
+    if lanes != lanes_after_reset(env.num_ant):
+        wrong.append(f"fe LANES {lanes:#x}, expected {lanes_after_reset(env.num_ant):#x}")
+    assert not wrong, "status words not at their reset value: " + ", ".join(wrong)
+
+
+@top.top_test
+async def lanes_after_short_reset(dut):
+    """Antenna 1 powered down through ANT_ACTIVE while samples flow on every
+    antenna, then rst_n for one to four clk cycles. Right after the reset,
+    LANES shows every present lane running and powered up, and ANT_STATUS
+    shows A ones in REQUEST, APPLIED and SELECTED."""
+    env = top.TopEnv(dut, memory=False)
+    await env.reset()
+    regs = env.regs
+    present = (1 << env.num_ant) - 1
+    allowed = present & ~0b10
+    wrong = []
+    for length in LANE_RESET_CYCLES:
+        env.feed(noise_samples(env.num_ant, 4000, SEED + length))
+        await env.firmware.write(regs["ANT_ACTIVE"], allowed)
+        for _ in range(50):
+            status = await env.firmware.read(regs["ANT_STATUS"])
+            if regs.get("ANT_STATUS", "APPLIED", status) == allowed:
+                break
+        else:
+            raise AssertionError(f"antenna 1 not powered down, ANT_STATUS {status:#x}")
+        await ClockCycles(dut.clk, 400)
+        assert not env.fed.is_set(), "samples ran out before the reset"
+
+        await core_reset_pulse(dut, length)
+        lanes = await env.firmware.unit_status(UNIT_FE, FE_STATUS_LANES)
+        status = await env.firmware.read(regs["ANT_STATUS"])
+        if lanes != lanes_after_reset(env.num_ant):
+            wrong.append(f"rst_n of {length}: LANES {lanes:#x}, expected {lanes_after_reset(env.num_ant):#x}")
+        masks = [regs.get("ANT_STATUS", field, status) for field in ("REQUEST", "APPLIED", "SELECTED")]
+        if masks != [present] * 3:
+            wrong.append(f"rst_n of {length}: ANT_STATUS {status:#x}")
+    assert not wrong, "; ".join(wrong)
+
+
+# ----------------------------------------------------------------------------
 # pytest entries
 # ----------------------------------------------------------------------------
 def run_reset(testcase, build, fft_log2=7):
@@ -293,3 +487,21 @@ def test_core_reset_then_model(build):
 @pytest.mark.parametrize("build", top.BUILDS)
 def test_apb_reset_then_model(build):
     run_reset("apb_reset_then_model", build)
+
+
+WRITE_CASES = [("large", period) for period in ("4.3", "7.7", "10.1")] + [("small", "10.1")]
+
+
+@pytest.mark.parametrize("build,period", WRITE_CASES)
+def test_apb_write_at_core_reset(build, period):
+    top.run_top("apb_write_at_core_reset", build, 7, extra_env={"MRX_APB_PERIOD_NS": period}, module=sys.modules[__name__])
+
+
+@pytest.mark.parametrize("build", top.BUILDS)
+def test_status_after_power_up(build):
+    run_reset("status_after_power_up", build)
+
+
+@pytest.mark.parametrize("build", top.BUILDS)
+def test_lanes_after_short_reset(build):
+    run_reset("lanes_after_short_reset", build)
