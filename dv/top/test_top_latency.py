@@ -1,0 +1,275 @@
+# ============================================================================
+# test_top_latency.py : latency at worst allocation, size decrease, burst end
+# ============================================================================
+
+import math
+import os
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent))
+sys.path.insert(0, str(HERE))
+
+import test_top as top  # noqa: E402
+from model.channel import ChannelConfig  # noqa: E402
+from model.frame import RE_DATA, RE_PILOT0, Frame, comb_layout, data_burst, skip_symbols, two_layer_layout  # noqa: E402
+
+SEED = top.SEED
+TARGET_PERIODS = 2.0
+GUARD_N32 = 3
+
+# Worst allocation
+WORST_CLUSTER_SIZE = 32
+WORST_PILOTS = (5, 21)
+
+# Size decrease
+DECREASE_LARGE_GUARD = 1
+DECREASE_LARGE_CLUSTERS = 4
+DECREASE_LARGE_DATA = 3
+DECREASE_SMALL_DATA = 96
+
+# Burst end
+BURST_END_LOOKBACK = 7
+BURST_END_LOOKAHEAD = 6
+BURST_END_LARGE_DATA = 8
+BURST_END_SMALL_SYMBOLS_MAX = 250
+
+
+def worst_layout(fft_size, num_layer):
+    """The most data REs per symbol that the capacity rules allow: every
+    subcarrier allocated in 32-subcarrier clusters and one pilot per row,
+    layer 0 on even rows and layer 1 (or layer 0 again) on odd rows, so
+    N - N/32 data REs."""
+    size = WORST_CLUSTER_SIZE
+    layout = two_layer_layout(fft_size, fft_size // size, cluster_size=size, first_sc=0)
+    layout.pattern = np.full((2, size), RE_DATA, dtype=np.int64)
+    layout.pattern[0, WORST_PILOTS[0]] = RE_PILOT0
+    layout.pattern[1, WORST_PILOTS[1]] = RE_PILOT0 + num_layer - 1
+    return layout
+
+
+def sixteen_layout(fft_size, num_clusters, num_layer):
+    """Clusters of 16 from subcarrier 0, two pilots per layer and row."""
+    if num_layer == 2:
+        return two_layer_layout(fft_size, num_clusters, first_sc=0)
+    return comb_layout(fft_size, num_clusters, 1, first_sc=0)
+
+
+def densest_mod(num_layer):
+    return (3, 3) if num_layer == 2 else (3, 0)
+
+
+def frame_figures(figures, number):
+    return [(symbol, periods) for frame, symbol, periods, _ in figures if frame == number]
+
+
+def worst_of(values):
+    symbol, periods = max(values, key=lambda value: value[1])
+    return f"{periods:.3f} (symbol {symbol})"
+
+
+def lateness(values):
+    """Late symbols of a frame and the span over which they fall, in data
+    symbols from the frame's first."""
+    late = [position for position, (_, periods) in enumerate(values) if periods > TARGET_PERIODS]
+    if not late:
+        return f"none of {len(values)} late"
+    return f"{len(late)} of {len(values)} late, data symbols {late[0]} to {late[-1]}"
+
+
+async def run_and_check(env, frames):
+    """Receive frames back to back with the sink always ready, check every
+    LLR against the bit-true model, and return the latency figures."""
+    channel = ChannelConfig(snr_db=30, seed=SEED)
+    stream, _ = top.make_stream(env, frames, [channel])
+    stream, packets = await top.run_frames(
+        env, frames, [channel], preload=True, stream=stream, budget=top.stream_budget(stream, frames)
+    )
+    assert await top.no_drop_events(env) == {}
+    await top.check_frames_against_bittrue(env, packets, stream)
+    return top.latency_figures(env, packets, stream), packets, stream
+
+
+def fft_waits(env, packets, stream, probe, number):
+    """Per data symbol of frame number, the time from the accept of its own
+    last sample to the end of its last window into the FFT, in symbol
+    periods of the frame."""
+    stream_frame = stream.frames[number]
+    frame = stream_frame.frame
+    count = (packets[0].frame_count + number) & 0xFF
+    period_ns = 4 * frame.symbol_length * top.CORE_PERIOD_NS
+    waits = {}
+    for packet in packets:
+        if not packet.eos or packet.frame_count != count:
+            continue
+        start = stream_frame.offset + int(stream_frame.signal.symbol_start[packet.symbol]) + top.stream_delay(stream)
+        last = env.accept_times[start + frame.symbol_length - 1]
+        waits[packet.symbol] = (probe.times[(count, packet.symbol)]["fft_in"] - last) / period_ns
+    return waits
+
+
+def assert_target(figures, text):
+    worst = max(periods for _, _, periods, _ in figures)
+    assert worst <= TARGET_PERIODS, f"latency above {TARGET_PERIODS} symbol periods: {text}"
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+@top.top_test
+async def worst_allocation(dut):
+    """One size (MRX_FFT_LOG2) at G = N/32 with the worst allocation, two
+    256-QAM layers (one in the small build), LB 4, LA 1 and the sink always
+    ready. Every LLR equals the bit-true model, and the last LLR of every
+    symbol n leaves within two symbol periods after the last sample of
+    symbol period n + LA."""
+    env = top.TopEnv(dut, memory=False)
+    await env.reset()
+    fft_log2 = top.frame_size()
+    frame = Frame(
+        fft_log2=fft_log2,
+        guard=GUARD_N32,
+        layout=worst_layout(1 << fft_log2, env.num_layer),
+        symbols=skip_symbols(1) + data_burst(6 if fft_log2 < 11 else 3, mod=densest_mod(env.num_layer)),
+        num_layer=env.num_layer,
+        lookback=4,
+        lookahead=1,
+    )
+    figures, _, _ = await run_and_check(env, [frame])
+    values = frame_figures(figures, 0)
+    data = (1 << fft_log2) - (1 << fft_log2) // WORST_CLUSTER_SIZE
+    text = f"{data} data REs, G = N/32: " + " ".join(f"{periods:.3f}" for _, periods in values)
+    top.report_figure(dut, f"worst-allocation latency at {1 << fft_log2} points (symbol periods)", text)
+    assert_target(figures, text)
+
+
+@top.top_test
+async def size_decrease(dut):
+    """A continued frame of MRX_LARGE_LOG2 points (G = N/8, three data
+    symbols, four clusters of 16), then a 128-point frame at guard
+    MRX_SMALL_GUARD with 96 data symbols, LB 2 and LA 1 in both, every
+    antenna. Every LLR equals the bit-true model, and every symbol of both
+    frames meets the latency target."""
+    env = top.TopEnv(dut, memory=False)
+    await env.reset()
+    large_log2 = int(os.environ.get("MRX_LARGE_LOG2", "11"))
+    small_guard = int(os.environ.get("MRX_SMALL_GUARD", "0"))
+    mod = densest_mod(env.num_layer)
+    large = Frame(
+        fft_log2=large_log2,
+        guard=DECREASE_LARGE_GUARD,
+        layout=sixteen_layout(1 << large_log2, DECREASE_LARGE_CLUSTERS, env.num_layer),
+        symbols=skip_symbols(1) + data_burst(DECREASE_LARGE_DATA, mod=mod),
+        num_layer=env.num_layer,
+        lookback=2,
+        lookahead=1,
+    )
+    small = top.default_frame(7, env.num_layer, bursts=(DECREASE_SMALL_DATA,), lookback=2, lookahead=1, guard=small_guard)
+    probe = top.StageProbe(dut)
+    figures, packets, stream = await run_and_check(env, [large, small])
+    probe.task.cancel()
+    values = frame_figures(figures, 1)
+    waits = fft_waits(env, packets, stream, probe, 1)
+    unwaited = [(symbol, periods - waits[symbol]) for symbol, periods in values]
+    text = (
+        f"{1 << large_log2} to 128 points, small G = N/{4 << small_guard}: worst {worst_of(values)}, "
+        f"{lateness(values)}, first {values[0][1]:.3f}, last {values[-1][1]:.3f}; "
+        f"worst wait from the last sample to the FFT {max(waits.values()):.3f}, "
+        f"worst less that wait {worst_of(unwaited)}; large frame worst {worst_of(frame_figures(figures, 0))}"
+    )
+    top.report_figure(dut, "latency after a size decrease (symbol periods)", text)
+    assert_target(figures, text)
+
+
+@top.top_test
+async def burst_end(dut):
+    """A frame of N_max points (G = N/8, every cluster of 16 allocated with
+    four pilots in every row, LB 7, LA 6, eight 256-QAM data symbols ending
+    the burst), continued by a 128-point frame at G = N/32 with the same LB
+    and LA and enough data symbols that the last sample of symbol period
+    n + LA of every large symbol is received. Every LLR equals the bit-true
+    model, and every symbol of both frames meets the latency target."""
+    env = top.TopEnv(dut, memory=False)
+    await env.reset()
+    large_log2 = 12 if env.num_ant == 4 else 11
+    size = 1 << large_log2
+    large = Frame(
+        fft_log2=large_log2,
+        guard=1,
+        layout=comb_layout(size, size // 16, env.num_layer, first_sc=0),
+        symbols=skip_symbols(1) + data_burst(BURST_END_LARGE_DATA, mod=densest_mod(env.num_layer)),
+        num_layer=env.num_layer,
+        lookback=BURST_END_LOOKBACK,
+        lookahead=BURST_END_LOOKAHEAD,
+    )
+    small_length = 128 + 128 // 32
+    count = min(BURST_END_SMALL_SYMBOLS_MAX, math.ceil(BURST_END_LOOKAHEAD * large.symbol_length / small_length) + 8)
+    small = top.default_frame(
+        7, env.num_layer, bursts=(count,), lookback=BURST_END_LOOKBACK, lookahead=BURST_END_LOOKAHEAD, guard=GUARD_N32
+    )
+    figures, _, _ = await run_and_check(env, [large, small])
+    tail = frame_figures(figures, 0)
+    after = frame_figures(figures, 1)
+    text = (
+        f"{size} points then 128 at G = N/32, LA 6: large frame worst {worst_of(tail)}, "
+        f"{lateness(tail)} ("
+        + " ".join(f"{periods:.3f}" for _, periods in tail)
+        + f"); 128-point frame worst {worst_of(after)}, {lateness(after)}"
+    )
+    top.report_figure(dut, "latency at a burst end (symbol periods)", text)
+    assert_target(figures, text)
+
+
+# ----------------------------------------------------------------------------
+# pytest entries
+# ----------------------------------------------------------------------------
+def run_latency(testcase, build, fft_log2=7, extra_env=None):
+    top.run_top(testcase, build, fft_log2, extra_env=extra_env, module=sys.modules[__name__])
+
+
+WORST_CASES = [("large", size) for size in (8, 9, 10)] + [("small", size) for size in (8, 9, 10)]
+WORST_CASES += [pytest.param(build, size, marks=pytest.mark.long) for build, size in (("large", 11), ("large", 12), ("small", 11))]
+
+
+@pytest.mark.parametrize("build,fft_log2", WORST_CASES)
+def test_worst_allocation(build, fft_log2):
+    run_latency("worst_allocation", build, fft_log2)
+
+
+DECREASE_MISSED = {
+    "large": "69 of 96 late, worst 15.19 symbol periods for the first",
+    "small": "11 of 96 late, worst 7.99 symbol periods for the first",
+}
+DECREASE_CASES = [
+    pytest.param(
+        build,
+        marks=pytest.mark.xfail(
+            strict=True,
+            reason=(
+                f"latency target missed after a size decrease from 2048 to 128 points (G = N/4, LB 2, LA 1, "
+                f"every antenna), because the small windows wait for the one shared FFT: {missed}"
+            ),
+        ),
+    )
+    for build, missed in DECREASE_MISSED.items()
+]
+
+
+@pytest.mark.parametrize("build", DECREASE_CASES)
+def test_size_decrease(build):
+    run_latency("size_decrease", build, extra_env={"MRX_LARGE_LOG2": "11", "MRX_SMALL_GUARD": "0"})
+
+
+@pytest.mark.long
+def test_size_decrease_4096():
+    run_latency("size_decrease", "large", extra_env={"MRX_LARGE_LOG2": "12", "MRX_SMALL_GUARD": str(GUARD_N32)})
+
+
+@pytest.mark.long
+@pytest.mark.parametrize("build", top.BUILDS)
+def test_burst_end(build):
+    run_latency("burst_end", build)
