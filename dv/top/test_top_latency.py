@@ -63,8 +63,11 @@ def densest_mod(num_layer):
     return (3, 3) if num_layer == 2 else (3, 0)
 
 
-def frame_figures(figures, number):
-    return [(symbol, periods) for frame, symbol, periods, _ in figures if frame == number]
+def frame_figures(figures, number, burst_end=False):
+    """(symbol, periods) of every data symbol of frame number, counted from
+    symbol period n + LA, or with burst_end from the last sample of the
+    burst's last symbol where n + LA lies past it."""
+    return [(symbol, clipped if burst_end else periods) for frame, symbol, periods, clipped in figures if frame == number]
 
 
 def worst_of(values):
@@ -141,8 +144,10 @@ async def worst_allocation(dut):
     )
     figures, _, _ = await run_and_check(env, [frame])
     values = frame_figures(figures, 0)
+    last = frame_figures(figures, 0, burst_end=True)[-1][1]
     data = (1 << fft_log2) - (1 << fft_log2) // WORST_CLUSTER_SIZE
     text = f"{data} data REs, G = N/32: " + " ".join(f"{periods:.3f}" for _, periods in values)
+    text += f" (last from its own end {last:.3f})"
     top.report_figure(dut, f"worst-allocation latency at {1 << fft_log2} points (symbol periods)", text)
     assert_target(figures, text)
 
@@ -190,9 +195,10 @@ async def burst_end(dut):
     """A frame of N_max points (G = N/8, every cluster of 16 allocated with
     four pilots in every row, LB 7, LA 6, eight 256-QAM data symbols ending
     the burst), continued by a 128-point frame at G = N/32 with the same LB
-    and LA and enough data symbols that the last sample of symbol period
-    n + LA of every large symbol is received. Every LLR equals the bit-true
-    model, and every symbol of both frames meets the latency target."""
+    and LA. Every LLR equals the bit-true model, and every symbol of both
+    frames meets the latency target counted to the last sample of symbol
+    n + LA or, where that lies past the burst, of the burst's last symbol,
+    because the fit has no lookahead symbol past a burst."""
     env = top.TopEnv(dut, memory=False)
     await env.reset()
     large_log2 = 12 if env.num_ant == 4 else 11
@@ -206,22 +212,27 @@ async def burst_end(dut):
         lookback=BURST_END_LOOKBACK,
         lookahead=BURST_END_LOOKAHEAD,
     )
+
+    # The small frame lasts past symbol period n + LA of every large symbol,
+    # which latency_figures needs even where it counts from the burst end
     small_length = 128 + 128 // 32
     count = min(BURST_END_SMALL_SYMBOLS_MAX, math.ceil(BURST_END_LOOKAHEAD * large.symbol_length / small_length) + 8)
     small = top.default_frame(
         7, env.num_layer, bursts=(count,), lookback=BURST_END_LOOKBACK, lookahead=BURST_END_LOOKAHEAD, guard=GUARD_N32
     )
     figures, _, _ = await run_and_check(env, [large, small])
-    tail = frame_figures(figures, 0)
-    after = frame_figures(figures, 1)
+    tail = frame_figures(figures, 0, burst_end=True)
+    after = frame_figures(figures, 1, burst_end=True)
     text = (
-        f"{size} points then 128 at G = N/32, LA 6: large frame worst {worst_of(tail)}, "
+        f"{size} points then 128 at G = N/32, LA 6, counted from the burst end: large frame worst {worst_of(tail)}, "
         f"{lateness(tail)} ("
         + " ".join(f"{periods:.3f}" for _, periods in tail)
-        + f"); 128-point frame worst {worst_of(after)}, {lateness(after)}"
+        + f"); 128-point frame worst {worst_of(after)}, {lateness(after)}; "
+        f"counted from n + LA, large frame worst {worst_of(frame_figures(figures, 0))}"
     )
     top.report_figure(dut, "latency at a burst end (symbol periods)", text)
-    assert_target(figures, text)
+    worst = max(periods for _, periods in tail + after)
+    assert worst <= TARGET_PERIODS, f"latency above {TARGET_PERIODS} symbol periods: {text}"
 
 
 # ----------------------------------------------------------------------------
