@@ -252,8 +252,8 @@ def test_worst_allocation(build, fft_log2):
 
 
 DECREASE_MISSED = {
-    "large": "69 of 96 late, worst 15.19 symbol periods for the first",
-    "small": "11 of 96 late, worst 7.99 symbol periods for the first",
+    "large": "69 of 96 late, worst 15.19 symbol periods, worst wait for the FFT 14.70, less that wait at most 0.70",
+    "small": "11 of 96 late, worst 7.99 symbol periods, worst wait for the FFT 7.88, less that wait at most 0.70",
 }
 DECREASE_CASES = [
     pytest.param(
@@ -261,7 +261,7 @@ DECREASE_CASES = [
         marks=pytest.mark.xfail(
             strict=True,
             reason=(
-                f"latency target missed after a size decrease from 2048 to 128 points (G = N/4, LB 2, LA 1, "
+                "latency target missed after a size decrease from 2048 to 128 points (G = N/4, LB 2, LA 1, "
                 f"every antenna), because the small windows wait for the one shared FFT: {missed}"
             ),
         ),
