@@ -38,6 +38,8 @@ dv/top/test_top.py             top-level tests and their pytest entries
 dv/top/test_top_stress.py      LLR-sink ready patterns against every reader
 dv/top/test_top_ml_sizes.py    ML mode at 512 points
 dv/top/test_top_size_change.py size decrease after a burst with LA = 6
+dv/top/test_top_latency.py     latency at the worst allocation, after a size
+                               decrease and at a burst end
 dv/top/test_top_edges.py       ML bursts cut by a frame end, one active antenna,
                                acquisition at 128 points with G = N/32
 dv/ref/ref_rx.py               floating-point reference receiver (lstsq fits,
@@ -113,13 +115,15 @@ flat        0                                    0                            no
 =========================
 
 Status is one of: runs (the test runs and passes), xfail (the test runs and
-fails for the reason given in section 10) and none (no test yet). Test names
+fails for the reason given in section 10), fails (the test runs and fails
+without a mark, section 8) and none (no test yet). Test names
 are pytest entries, with top for dv/top/test_top.py, top_ml, top_dma,
 top_power, top_stress, top_ml_sizes, top_size, top_edges, top_review,
-top_reset and top_cover for dv/top/test_top_ml.py, test_top_dma.py,
-test_top_power.py, test_top_stress.py, test_top_ml_sizes.py,
-test_top_size_change.py, test_top_edges.py, test_top_review.py,
-test_top_reset.py and test_top_cover.py,
+top_reset, top_cover and top_latency for dv/top/test_top_ml.py,
+test_top_dma.py, test_top_power.py, test_top_stress.py,
+test_top_ml_sizes.py, test_top_size_change.py, test_top_edges.py,
+test_top_review.py, test_top_reset.py, test_top_cover.py and
+test_top_latency.py,
 models for dv/model/test_models.py and bittrue for dv/model/test_bittrue.py.
 
 The table below lists the features of the requirements and the tests that
@@ -198,6 +202,14 @@ F25  Report DMA streams full bursts at one    dma::test_stream_rate             
 F26  Single-port pilot history, stream        ls_hist::test_ls_hist, tfit::test_tfit_hist,         runs
      buffer and ML RAM under concurrent       tfit::stream_reads_during_fit, tfit::queue_deep,
      reads and writes, 256-entry queues       ffit::ml_shared_port_pass, ml_shared_port_read
+F27  Latency at the worst allocation, 256 to  top_latency::test_worst_allocation                   runs
+     4096 points, G = N/32, both builds
+F28  Latency after an FFT-size decrease under top_latency::test_size_decrease,                     xfail
+     traffic (2048 and 4096 to 128 points)    top_latency::test_size_decrease_4096
+F29  Latency at a burst end, counted from the  top_latency::test_burst_end,                        xfail
+     burst's last symbol (an N_max burst with top_latency::test_worst_allocation_burst_end
+     LA 6 followed by a 128-point frame, and
+     256 points at the worst allocation)
 ==== ======================================== ==================================================== ========
 
 The system tests measure the targets as follows.
@@ -227,6 +239,26 @@ The system tests measure the targets as follows.
   model error does not mask.
 * test_noiseless_evm receives a noiseless static flat channel at 128 points
   and compares the equalized symbols on the mrx_eq link with the sent points.
+* test_worst_allocation receives one frame of one size at G = N/32 with the
+  most data REs per symbol that the capacity rules allow: every subcarrier
+  in 32-subcarrier clusters with one pilot per row (layer 0 on even rows,
+  layer 1 or layer 0 again on odd rows), so N - N/32 data REs, 256-QAM on
+  every layer, LB 4, LA 1 and the sink always ready. It also reports the
+  last symbol of the burst counted from its own last sample, which
+  test_worst_allocation_burst_end asserts at 256 points in the large build.
+  test_size_decrease follows a continued frame of 2048 points (G = N/8,
+  three data symbols, four clusters of 16) with a 128-point frame of 96
+  data symbols at G = N/4, LB 2 and LA 1, and test_size_decrease_4096 does
+  the same from 4096 points with the small frame at G = N/32. Both report,
+  from the mrx_cp to mrx_fft link, how long each small symbol's last window
+  waited for the FFT after its last sample. test_burst_end receives a
+  frame of N_max points (G = N/8, every cluster of 16 with four pilots per
+  row, LB 7, LA 6, eight 256-QAM data symbols ending the burst) continued
+  by a 128-point frame at G = N/32 with the same LB and LA. At a burst end
+  the fit has no lookahead symbol past the burst, so this case counts the
+  last LA symbols of each burst from the last sample of the burst's last
+  symbol. Every case checks every LLR against the bit-true model and
+  asserts two symbol periods for every symbol.
 
 The two reset cases of F16 that check LLRs run at 128 points in both
 builds. test_core_reset_then_model holds rst_n low for 20 cycles while the
@@ -490,7 +522,35 @@ GATE  Table requests, records, progress strobes   ffit::links_wake_idle_unit,   
       taken in its first cycle, ML passes hold    ml_pass_with_link_idle
       the gate open with every link idle, beats
       equal to the model
+RST   RF_GAIN writes posted 5 to 10 clk cycles    top_reset::test_apb_write_at_core_reset      fails
+      before an rst_n of one or two cycles, pclk
+      at 4.3, 7.7 and 10.1 ns
+RST   Every unit status word after power-up from  top_reset::test_status_after_power_up        fails
+      random initial state, both builds
+RST   LANES after rst_n of one to four cycles     top_reset::test_lanes_after_short_reset      fails
+      with antenna 1 powered down, both builds
 ===== =========================================== ============================================ ========
+
+The three RST cases fail on the present RTL and are not marked as
+expected failures. test_apb_write_at_core_reset posts 192 writes per run,
+each at a clk edge and driven from the next pclk edge, so the setup phase
+is sampled one to two pclk cycles after the post. RF_GAIN is read 12 clk
+cycles after the transfer and the reset have both ended. A write that ends
+with PSLVERR must leave RF_GAIN at 0. A write that ends without PSLVERR
+before rst_n falls must also read 0, because the reset clears it. One that
+ends without PSLVERR later must read the written value, except within three
+pclk cycles and half a clk cycle of the fall, where an acknowledge raised
+before the reset can still be crossing and either value is accepted. At
+least one write of the run must end with PSLVERR. At 7.7 and 10.1 ns 11 to
+106 of the 192 writes end with PSLVERR and read the written value, in both
+builds, while the 4.3 ns run passes. test_status_after_power_up reads words
+0 to 15 of every unit, words 0 to 5 of mrx_cp, and expects zero everywhere
+but LANES (0xF0F, or 0x303 in the small build). DC[a] of mrx_fe and nine
+result words of mrx_sync hold their power-up values. test_lanes_after_short_reset
+powers antenna 1 down through ANT_ACTIVE while noise samples flow on every
+antenna, waits for APPLIED to follow, and reads LANES and ANT_STATUS right
+after the reset. After the one-cycle reset LANES shows antenna 1 as joining
+(0xF2D, or 0x321 in the small build).
 
 In the map, tfit and ffit cases, every input that enables the gate must
 arrive at least once after a cycle with the gate closed, and the gate must
@@ -695,7 +755,7 @@ test_throughput                        158 s        4096 points, 70 % ready sink
 test_latency_sink_ready[large-10]      155 s        1024 points, four guards
 ====================================== ============ ===============================
 
-Twenty-seven cases are marked long and run only by make test-long, before a
+Thirty-three cases are marked long and run only by make test-long, before a
 release, because each takes several minutes at 2048 or 4096 points or
 repeats a make test case. The table below names them with the make test
 cases that check the same behaviour.
@@ -727,6 +787,13 @@ top_cover::test_guard_sweep[large-9] and        top_cover::test_guard_sweep at 1
 top_waived::test_size_guards[11] and [12]       test_size_decrease_traffic and
                                                 test_size_sequence_guard32 at 2048 points
                                                 (N/8) and 4096 points (N/8, N/32)
+top_latency::test_worst_allocation[large-11],   top_latency::test_worst_allocation at 256 to
+[large-12] and [small-11]                       1024 points
+top_latency::test_size_decrease_4096            top_latency::test_size_decrease (2048 to 128
+                                                points)
+top_latency::test_burst_end                     none at N_max. top_latency::test_worst_allocation
+                                                reports the last symbol of its burst from its
+                                                own end at 256 to 1024 points, with LA 1
 =============================================== =================================================
 
 make ci runs lint, elab, test, every proof of dv/formal (make formal-ci)
@@ -928,6 +995,22 @@ The items below stand as known issues until they are closed.
   periods. Counted from the burst's last symbol instead, the last symbol of
   a burst takes up to 2.75 symbol periods, and the test reports that figure
   beside the other.
+* After an FFT-size decrease the 128-point symbols miss the latency target
+  while their windows wait for the one FFT (datasheet section 10.4.6). From
+  2048 to 128 points at G = N/4 the first 69 of 96 symbols are late in the
+  large build (worst 15.19 symbol periods) and the first 11 in the small
+  build (7.99). From 4096 to 128 points at G = N/32 all 96 are late (worst
+  38.45, the 96th 35.86). Less the wait for the FFT every symbol leaves
+  within 0.83. top_latency::test_size_decrease and test_size_decrease_4096
+  are marked xfail for this.
+* Counted from the last sample of the burst's last symbol, the last LA
+  symbols of a burst miss the latency target. An N_max burst with LA 6 ends
+  with 6 of 8 symbols late in the large build (the last at 4.265 symbol
+  periods) and 4 of 8 in the small build (3.052), and at the worst
+  allocation with LA 1 the last symbol of a large-build burst takes 2.170
+  to 2.453. top_latency::test_burst_end and test_worst_allocation_burst_end
+  are marked xfail for this. test_worst_allocation asserts only the count to
+  symbol period n + LA and reports the other at the other sizes.
 * The small build never drops a symbol at 10 % sink ready, so drops under
   random ready are exercised in the large build only.
 * At G = 4 the model's fractional CP estimate misses by a quarter

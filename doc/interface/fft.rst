@@ -299,6 +299,30 @@ small window for about N_max cycles, and the small windows that follow wait
 for their slots until mrx_map has read the last large frames, so the window
 FIFO of mrx_cp holds the backlog (test_size_decrease_to_smallest).
 
+The symbols after a size decrease miss the latency target of two symbol
+periods (section 10.7.11) until that backlog has drained, because the one
+FFT takes the windows of every antenna at one sample per clock. The table
+below gives the latency of the 128-point symbols that follow a continued
+frame of three data symbols (G = N/8, four clusters of 16), with LB 2, LA 1,
+every antenna and the sink always ready. The wait is the time from the last
+sample of a symbol to the end of its last window into the FFT, and the
+latency less that wait stays below 0.83 symbol periods in every case.
+The 2048-point rows were measured by make test and the 4096-point row by
+make test-long (test_size_decrease and test_size_decrease_4096).
+
+====== ============ ========= ================ ============= =============
+Build  Change       Small G   Late symbols     Worst latency Worst wait
+====== ============ ========= ================ ============= =============
+Large  2048 to 128  N/4       first 69 of 96   15.19         14.70
+Small  2048 to 128  N/4       first 11 of 96   7.99          7.88
+Large  4096 to 128  N/32      all 96 of 96     38.45         37.63
+====== ============ ========= ================ ============= =============
+
+Latencies and waits are in symbol periods of the 128-point frame. The
+excess falls from the first symbol on, by about 0.2 symbol periods per
+symbol at 2048 points and G = N/4 in the large build and by about 0.027 at
+4096 points and G = N/32, where the 96th symbol still leaves after 35.86.
+
 10.4.7 Control and status words
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -457,6 +457,51 @@ small   512     1.024          1.241
 small   2048    0.964          1.169
 ======= ======= ============== ==============
 
+With the worst allocation, every subcarrier in 32-subcarrier clusters with
+one pilot per row (N - N/32 data REs), 256-QAM on every layer, LB 4, LA 1
+and G = N/32, the largest latency is 1.932, 1.809, 1.746, 1.714 and 1.698
+at 256 to 4096 points in the large build, and 1.438, 1.320, 1.259 and 1.228
+at 256 to 2048 points in the small build (test_worst_allocation, make test
+up to 1024 points and make test-long above).
+
+After a decrease of the FFT size the latency exceeds the target for as long
+as the windows of the smaller frame wait for the FFT (section 10.4.6). The
+first 128-point symbol after a 2048-point frame at G = N/4 is late by 13.19
+symbol periods in the large build and 5.99 in the small build, and after a
+4096-point frame at G = N/32 by 36.45.
+
+At the end of a burst the fit has no lookahead symbol past the burst, so the
+latency of the burst's last LA symbols is counted from the last sample of
+the burst's last symbol. Their fits run one after another once the burst
+end is known, so each of these symbols leaves later against that sample
+than the one before, and the last ones exceed the target. The table below
+gives the latency of the last symbol of a burst counted this way, and how
+many of the burst's symbols exceed the target. The LA 1 rows come from
+test_worst_allocation (make test up to 1024 points, make test-long above)
+and the LA 6 rows from test_burst_end (make test-long), in which an
+eight-symbol burst at G = N/8 with every cluster of 16 allocated and four
+pilots per row is followed by a 128-point frame.
+
+======= ======= === ================ ================ ==========
+Build   N       LA  Allocation       Late symbols     Last symbol
+======= ======= === ================ ================ ==========
+large   256     1   worst, N/32      last 1 of 6      2.453
+large   512     1   worst, N/32      last 1 of 6      2.305
+large   1024    1   worst, N/32      last 1 of 6      2.228
+large   2048    1   worst, N/32      last 1 of 3      2.189
+large   4096    1   worst, N/32      last 1 of 3      2.170
+large   4096    6   four pilots, N/8 last 6 of 8      4.265
+small   256     1   worst, N/32      none of 6        1.948
+small   512     1   worst, N/32      none of 6        1.809
+small   1024    1   worst, N/32      none of 6        1.738
+small   2048    1   worst, N/32      none of 3        1.701
+small   2048    6   four pilots, N/8 last 4 of 8      3.052
+======= ======= === ================ ================ ==========
+
+In the LA 6 bursts the last six symbols leave 2.016, 2.466, 2.916, 3.365,
+3.815 and 4.265 symbol periods after the last sample of the burst
+(large build), so each adds about 0.45, and in the small build about 0.34.
+
 10.7.12 Memories
 ~~~~~~~~~~~~~~~~
 

@@ -129,7 +129,9 @@ async def worst_allocation(dut):
     256-QAM layers (one in the small build), LB 4, LA 1 and the sink always
     ready. Every LLR equals the bit-true model, and the last LLR of every
     symbol n leaves within two symbol periods after the last sample of
-    symbol period n + LA."""
+    symbol period n + LA. With MRX_BURST_END set, the last symbol of the
+    burst must also leave within two symbol periods of its own last sample,
+    because the fit has no lookahead symbol past the burst."""
     env = top.TopEnv(dut, memory=False)
     await env.reset()
     fft_log2 = top.frame_size()
@@ -150,6 +152,8 @@ async def worst_allocation(dut):
     text += f" (last from its own end {last:.3f})"
     top.report_figure(dut, f"worst-allocation latency at {1 << fft_log2} points (symbol periods)", text)
     assert_target(figures, text)
+    if os.environ.get("MRX_BURST_END"):
+        assert last <= TARGET_PERIODS, f"last symbol of the burst above {TARGET_PERIODS} symbol periods: {text}"
 
 
 @top.top_test
@@ -251,6 +255,17 @@ def test_worst_allocation(build, fft_log2):
     run_latency("worst_allocation", build, fft_log2)
 
 
+@pytest.mark.xfail(
+    strict=True,
+    reason=(
+        "latency target missed by the last symbol of a burst, counted from its own last sample, at 256 points "
+        "with the worst allocation (G = N/32, LB 4, LA 1, every antenna): 2.453 symbol periods"
+    ),
+)
+def test_worst_allocation_burst_end():
+    run_latency("worst_allocation", "large", 8, extra_env={"MRX_BURST_END": "1"})
+
+
 DECREASE_MISSED = {
     "large": "69 of 96 late, worst 15.19 symbol periods, worst wait for the FFT 14.70, less that wait at most 0.70",
     "small": "11 of 96 late, worst 7.99 symbol periods, worst wait for the FFT 7.88, less that wait at most 0.70",
@@ -276,11 +291,42 @@ def test_size_decrease(build):
 
 
 @pytest.mark.long
+@pytest.mark.xfail(
+    strict=True,
+    reason=(
+        "latency target missed after a size decrease from 4096 to 128 points (G = N/32, LB 2, LA 1, every antenna), "
+        "because the small windows wait for the one shared FFT: all 96 late, worst 38.45 symbol periods for the "
+        "first, 35.86 for the 96th, worst wait for the FFT 37.63, less that wait at most 0.83"
+    ),
+)
 def test_size_decrease_4096():
     run_latency("size_decrease", "large", extra_env={"MRX_LARGE_LOG2": "12", "MRX_SMALL_GUARD": str(GUARD_N32)})
 
 
+BURST_END_MISSED = {
+    "large": "4096 points, 6 of 8 large symbols late, worst 4.27 for the last; the 128-point frame after it, "
+    "all 218 late, worst 141.27",
+    "small": "2048 points, 4 of 8 large symbols late, worst 3.05 for the last; the 128-point frame after it, "
+    "73 of 113 late, worst 45.62",
+}
+BURST_END_CASES = [
+    pytest.param(
+        build,
+        marks=pytest.mark.xfail(
+            strict=True,
+            reason=(
+                "latency target missed at the end of an N_max burst (G = N/8, LB 7, LA 6, every cluster of 16 with "
+                "four pilots per row) followed by a 128-point frame at G = N/32, counted from the burst's last "
+                f"symbol, because the fits of the burst's last LA symbols run one after another: {missed} "
+                "symbol periods, the 128-point frame also after the size decrease"
+            ),
+        ),
+    )
+    for build, missed in BURST_END_MISSED.items()
+]
+
+
 @pytest.mark.long
-@pytest.mark.parametrize("build", top.BUILDS)
+@pytest.mark.parametrize("build", BURST_END_CASES)
 def test_burst_end(build):
     run_latency("burst_end", build)
