@@ -86,7 +86,8 @@ def lateness(values):
 
 async def run_and_check(env, frames):
     """Receive frames back to back with the sink always ready, check every
-    LLR against the bit-true model, and return the latency figures."""
+    LLR against the bit-true model, and return the latency figures with the
+    packets and the stream."""
     channel = ChannelConfig(snr_db=30, seed=SEED)
     stream, _ = top.make_stream(env, frames, [channel])
     stream, packets = await top.run_frames(
