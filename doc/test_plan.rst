@@ -541,16 +541,19 @@ before rst_n falls must also read 0, because the reset clears it. One that
 ends without PSLVERR later must read the written value, except within three
 pclk cycles and half a clk cycle of the fall, where an acknowledge raised
 before the reset can still be crossing and either value is accepted. At
-least one write of the run must end with PSLVERR. At 7.7 and 10.1 ns 11 to
-106 of the 192 writes end with PSLVERR and read the written value, in both
-builds, while the 4.3 ns run passes. test_status_after_power_up reads words
-0 to 15 of every unit, words 0 to 5 of mrx_cp, and expects zero everywhere
-but LANES (0xF0F, or 0x303 in the small build). DC[a] of mrx_fe and nine
-result words of mrx_sync hold their power-up values. test_lanes_after_short_reset
-powers antenna 1 down through ANT_ACTIVE while noise samples flow on every
-antenna, waits for APPLIED to follow, and reads LANES and ANT_STATUS right
-after the reset. After the one-cycle reset LANES shows antenna 1 as joining
-(0xF2D, or 0x321 in the small build).
+least one write of the run must end with PSLVERR. In the large build 11 of
+the 192 writes at 7.7 ns and 104 at 10.1 ns end with PSLVERR and read the
+written value, and 106 at 10.1 ns in the small build, while the 4.3 ns run
+passes.
+
+test_status_after_power_up reads words 0 to 15 of every unit and words 0
+to 5 of mrx_cp, and expects zero everywhere but LANES (0xF0F, or 0x303 in
+the small build). The DC words of the present lanes of mrx_fe and nine
+result words of mrx_sync hold their power-up values.
+test_lanes_after_short_reset powers antenna 1 down through ANT_ACTIVE while
+noise samples flow on every antenna, waits for APPLIED to follow, and reads
+LANES and ANT_STATUS right after the reset. After the one-cycle reset LANES
+shows antenna 1 as joining (0xF2D, or 0x321 in the small build).
 
 In the map, tfit and ffit cases, every input that enables the gate must
 arrive at least once after a cycle with the gate closed, and the gate must
