@@ -548,8 +548,9 @@ passes.
 
 test_status_after_power_up reads words 0 to 15 of every unit and words 0
 to 5 of mrx_cp, and expects zero everywhere but LANES (0xF0F, or 0x303 in
-the small build). The DC words of the present lanes of mrx_fe and nine
-result words of mrx_sync hold their power-up values.
+the small build). DC words of mrx_fe (words 5 to 7 in the large build, 4
+and 5 in the small build) and words 1 to 6, 8, 9 and 12 of mrx_sync read
+their power-up values.
 test_lanes_after_short_reset powers antenna 1 down through ANT_ACTIVE while
 noise samples flow on every antenna, waits for APPLIED to follow, and reads
 LANES and ANT_STATUS right after the reset. After the one-cycle reset LANES
