@@ -206,10 +206,10 @@ F27  Latency at the worst allocation, 256 to  top_latency::test_worst_allocation
      4096 points, G = N/32, both builds
 F28  Latency after an FFT-size decrease under top_latency::test_size_decrease,                     xfail
      traffic (2048 and 4096 to 128 points)    top_latency::test_size_decrease_4096
-F29  Latency at a burst end, counted from the  top_latency::test_burst_end,                        xfail
-     burst's last symbol (an N_max burst with top_latency::test_worst_allocation_burst_end
-     LA 6 followed by a 128-point frame, and
-     256 points at the worst allocation)
+F29  Latency at a burst end, counted from     top_latency::test_burst_end,                         xfail
+     the burst's last symbol (an N_max burst  top_latency::test_worst_allocation_burst_end
+     with LA 6 followed by a 128-point frame,
+     and 256 points at the worst allocation)
 ==== ======================================== ==================================================== ========
 
 The system tests measure the targets as follows.
