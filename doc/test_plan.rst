@@ -462,6 +462,11 @@ GATE  Eight short SINR-report symbols held in     eq::sinr_reports_fill_queue   
       descriptor queue admits, with the flag high
       throughout and every beat equal to the
       model
+GATE  Rank-deficient REs taken by a ready mrx_llr eq::rank_event_bypass                      runs
+      as they leave the pipeline, each followed
+      by an idle gate, then 5,000 idle clocks.
+      RANK is high for one clock per rank-
+      deficient RE of the model
 GATE  The enable and the gated edges of           common::gate_hold_enable                     runs
       mrx_clock_gate_hold equal a model of the
       held wake cycle by cycle, with random

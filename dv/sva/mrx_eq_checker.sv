@@ -27,6 +27,9 @@ module mrx_eq_checker #(
     input logic [32*NUM_LAYER-1:0] eq_llr_symbol,
     input logic [16*NUM_LAYER-1:0] eq_llr_sinr,
     input logic                    solve_valid,
+    input logic                    solve_rank,
+    input logic                    solve_marker,
+    input logic                    rank_event,
     input logic                    fifo_s_ready,
     input logic                    desc_m_valid,
     input logic [             0:0] gate_en
@@ -67,6 +70,15 @@ module mrx_eq_checker #(
       eq_llr_desc
   ));
 
+  // RANK is high for exactly the clock after a rank-deficient RE leaves the
+  // solver. It is checked on the free clock, where a flop held by a closed
+  // gate shows up as a level.
+  rank_event_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rank_event == $past(
+      rst_n && solve_valid && solve_rank && !solve_marker
+  ));
+
   // Credits never overflow the output FIFO
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) solve_valid |-> fifo_s_ready);
 
@@ -103,6 +115,9 @@ bind mrx_eq mrx_eq_checker #(
     .eq_llr_symbol   (eq_llr_symbol),
     .eq_llr_sinr     (eq_llr_sinr),
     .solve_valid     (solve_valid),
+    .solve_rank      (solve_rank),
+    .solve_marker    (solve_tag[TAG_MARKER]),
+    .rank_event      (events[`MRX_EVT_RANK]),
     .fifo_s_ready    (fifo_s_ready),
     .desc_m_valid    (desc_m_valid),
     .gate_en         (gate_en)

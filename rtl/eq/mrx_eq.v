@@ -497,10 +497,11 @@ module mrx_eq #(
 
   assign eq_dma_sinr_pending = report_pending_reg;
 
+  // An RE that bypasses the FIFO leaves nothing else busy behind it, so the
+  // event flop keeps the clock for the cycle that clears it.
   assign busy = (inflight_reg != 6'd0) || out_valid || cooldown_reg || (|read_pending_reg)
-      || read_en_reg;
+      || read_en_reg || rank_event_reg;
 
-  // The RE that raised the pulse sits in the FIFO, so the clock runs on and clears it
   assign events = {{(31 - `MRX_EVT_RANK) {1'b0}}, rank_event_reg, {`MRX_EVT_RANK{1'b0}}};
 
   assign sts_res = re_count_reg;

@@ -442,6 +442,57 @@ async def rank_deficient(dut):
 
 
 @cocotb.test()
+async def rank_event_bypass(dut):
+    """Rank-deficient REs spaced out so that each leaves the pipeline straight
+    into a ready mrx_llr and the unit goes idle behind it. RANK pulses once per
+    rank-deficient RE of the model, for one clock each, and stays low over the
+    idle clocks that follow."""
+    bench = Bench(dut, seed_of("rank_event_bypass"))
+    await bench.start(40000)
+    stream = Stream(bench.ants, bench.layers)
+    rng = bench.rng
+    stream.add_symbol(rng, clusters=2, res_per_cluster=6, scale=0.0, noise=0, floor=0)
+    stream.add_symbol(rng, clusters=1, res_per_cluster=8, scale=2.0**11, noise=0, floor=16)
+    if bench.layers == 2:
+        stream.add_symbol(rng, clusters=1, res_per_cluster=8, scale=2.0**11, noise=0, floor=0, rank_one=True)
+    bench.load(stream)
+
+    high_cycles = 0
+    pulses = 0
+    bypassed = 0
+
+    async def watch():
+        nonlocal high_cycles, pulses, bypassed
+        previous = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            level = (int(dut.events.value) >> EVT_RANK) & 1
+            high_cycles += level
+            pulses += int(level and not previous)
+            previous = level
+            if (int(dut.eq_llr_valid.value) and int(dut.llr_eq_ready.value) and not int(dut.eq_llr_marker.value)
+                    and not int(dut.u_out_fifo.m_valid.value)):
+                bypassed += 1
+
+    cocotb.start_soon(watch())
+    cocotb.start_soon(bench.drive_ready(1.0))
+    cocotb.start_soon(bench.drive_cpe(stream.phasors))
+    await bench.drive_ffit(stream.beats, valid_prob=0.02)
+    await bench.wait_for(len(stream.beats))
+    for _ in range(5000):
+        await RisingEdge(dut.clk)
+
+    _, _, rank, _ = bench.check(stream)
+    expected = int(rank.sum())
+    dut._log.info("%d rank-deficient REs, %d bypassed the FIFO, RANK high %d clocks in %d pulses",
+                  expected, bypassed, high_cycles, pulses)
+    assert expected >= 12 and bypassed == len(stream.res)
+    assert pulses == expected, f"{pulses} RANK pulses for {expected} rank-deficient REs"
+    assert high_cycles == expected, f"RANK high for {high_cycles} clocks for {expected} rank-deficient REs"
+
+
+@cocotb.test()
 async def absent_layer(dut):
     """A layer with a zero channel leaves the other to the one-layer terms,
     as for a one-layer frame in the two-layer build."""
