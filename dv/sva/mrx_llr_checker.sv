@@ -122,7 +122,8 @@ module mrx_llr_gate_checker #(
     input logic [4:0] write_index_reg,
     input logic       demap_valid,
     input logic       out_take,
-    input logic       retire_valid
+    input logic       retire_valid,
+    input logic       saturated_event
 );
 
   localparam logic TWO_LAYERS = (NUM_LAYER > 1);
@@ -143,10 +144,11 @@ module mrx_llr_gate_checker #(
   gate_covers_reader_behind :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) behind |-> gate_enable);
 
-  // Every event that changes the unit's state is clocked
+  // Every event that changes the unit's state is clocked, and so is the
+  // clock that clears each single-cycle output
   gate_covers_state_change :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      take || issue || demap_valid || out_take || retire_valid |-> gate_enable);
+      take || issue || demap_valid || out_take || retire_valid || saturated_event |-> gate_enable);
 
 endmodule
 
@@ -166,5 +168,6 @@ bind mrx_llr mrx_llr_gate_checker #(
     .write_index_reg(write_index_reg),
     .demap_valid    (demap_valid),
     .out_take       (out_take),
-    .retire_valid   (retire_valid)
+    .retire_valid   (retire_valid),
+    .saturated_event(saturated_event_reg)
 );
