@@ -160,6 +160,10 @@ F12  Throughput at 4096 points, guard 1/8,    top::test_throughput              
      two 256-QAM layers, sink ready on 70%
 F13  Latency within two symbol periods after  top::test_latency_sink_ready, top::test_throughput   runs
      the last sample of symbol n + LA
+F13  Latency at 128 points with 112, 120 and  top::test_latency_sink_ready[large-7-pilots2],       xfail
+     128 data REs, large build                [large-7-pilots1], [large-7-pilots0]
+F13  Latency at 128 points with 112, 120 and  top::test_latency_sink_ready[small-7-pilots2],       runs
+     128 data REs, small build                [small-7-pilots1], [small-7-pilots0]
 F14  Power with 10% of clusters allocated     top_power::test_power_sparse_allocation              runs
      (512 and 4096 points)
 F15  Powered-down antennas get no enabled     top_power::test_antenna_powered_down,                runs
@@ -214,7 +218,11 @@ The system tests measure the targets as follows.
   and the sink always ready. It measures the last LLR of symbol n against
   the accept time of the last sample of symbol period n + LA, in symbol
   periods of the frame, against the requirements' 2 (section 10 gives the
-  figure counted from a burst's last symbol).
+  figure counted from a burst's last symbol). The entries ending in pilots1
+  and pilots2 run 128 points with one or two pilots per 16-subcarrier
+  cluster and row (PERIOD 2, layers on alternate rows), which leaves 120 or
+  112 data REs per symbol. The entries ending in pilots0 put the pilots on
+  the even rows only, so the odd symbols carry 128 data REs.
 * test_channel_mse receives four users back to back at 30, 20, 10 and 0 dB,
   each through its own channel of one profile with Jakes fading, a
   frequency offset of 0.3 subcarrier and a timing offset of three samples,
@@ -462,11 +470,11 @@ GATE  Eight short SINR-report symbols held in     eq::sinr_reports_fill_queue   
       descriptor queue admits, with the flag high
       throughout and every beat equal to the
       model
-GATE  Rank-deficient REs taken by a ready mrx_llr eq::rank_event_bypass                      runs
-      as they leave the pipeline, each followed
-      by an idle gate, then 5,000 idle clocks.
-      RANK is high for one clock per rank-
-      deficient RE of the model
+GATE  Rank-deficient REs taken by a ready         eq::rank_event_bypass                        runs
+      mrx_llr as they leave the pipeline, each
+      followed by an idle gate, then 5,000 idle
+      clocks. RANK is high for one clock per
+      rank-deficient RE of the model
 GATE  The enable and the gated edges of           common::gate_hold_enable                     runs
       mrx_clock_gate_hold equal a model of the
       held wake cycle by cycle, with random

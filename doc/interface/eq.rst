@@ -287,6 +287,13 @@ The pipeline delay of the unit is given in 10.9.2, and that of mrx_eq and
 mrx_llr together in 10.10. Section 10.7.11 breaks down the latency of the
 receiver from the last sample of a symbol to its last LLR.
 
+A symbol of D data REs takes 2D clocks to pass the unit once its first H
+beat is offered, because the unit takes one beat every second clock. With
+two 256-QAM layers the LLR output port carries two beats per data RE at one
+beat per clock, so it is busy for the same 2D clocks. A faster pass would
+therefore move the last LLR of such a symbol earlier only by the second-layer
+packet of its last cluster (10.10).
+
 10.9.7 Control and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -396,30 +396,36 @@ mrx_ffit has it, which needs the symbol's first cluster fitted for every
 antenna, and once the symbol's CPE is known. The table below gives where the
 clocks go between the last sample of symbol n + LA and the last LLR of
 symbol n, for the worst symbol at 128 points and G = N/32 (T = 528, target
-2T = 1056) with four antennas, 16-subcarrier clusters with four pilots
-each, 96 data REs, LA = 1 and the sink always ready. Every row is reported
-by test_latency_sink_ready[large-7] (make test) from the unit handshakes at
-the top level. The last column gives the interval of the timeline of the
-Malambo-RX Architecture, section 5, which leaves out pipeline delays.
+2T = 1056) with four antennas, every 16-subcarrier cluster allocated, two
+256-QAM layers, LA = 1 and the sink always ready. The pattern has PERIOD 2
+and four, two or one pilots per cluster and row, which leaves 96, 112 or
+120 data REs per symbol. With four pilots both layers have two on every
+row, and with one or two, layer 0 takes the even rows and layer 1 the odd
+rows. The three clock columns are headed by the data RE count. Every row
+is reported by test_latency_sink_ready[large-7],
+[large-7-pilots2] and [large-7-pilots1] (make test) from the unit
+handshakes at the top level. The last column gives the interval of the
+timeline of the Malambo-RX Architecture, section 5, which leaves out
+pipeline delays.
 
-================================================ ======= =================
-Event                                            Clock   Timeline
-================================================ ======= =================
-mrx_map takes the FFT frame of antenna 0, n + LA 321
-mrx_map starts antenna 0 of n + LA               328     256
-mrx_map starts antenna 3 of n + LA               724     640
-first pilot of antenna 3 of n + LA in history    735
-history read of the last window term, cluster 0  748
-last tfit_ls beat of antenna 2 for n             755
-first cluster of n fitted for every antenna      793
-CPE of n offered to mrx_eq                       805     about 640
-first H beat of n offered and taken by mrx_eq    813     from 640
-mrx_map ends antenna 3 of n + LA                 853     768
-every cluster of n fitted                        907
-last RE of n enters mrx_eq                       1003
-last RE of n leaves mrx_eq                       1027
-last LLR of n leaves mrx_llr                     1053    1056 at most
-================================================ ======= =================
+================================================ ===== ===== ===== ===========
+Event                                            96    112   120   Timeline
+================================================ ===== ===== ===== ===========
+mrx_map takes the FFT frame of antenna 0, n + LA 321   321   321
+mrx_map starts antenna 0 of n + LA               328   328   328   256
+mrx_map starts antenna 3 of n + LA               724   724   724   640
+first pilot of antenna 3 of n + LA in history    735   737   741
+history read of the last window term, cluster 0  748   762   758
+last tfit_ls beat of antenna 2 for n             755   753   741
+first cluster of n fitted for every antenna      793   803   793
+CPE of n offered to mrx_eq                       805   803   791   about 640
+first H beat of n offered and taken by mrx_eq    813   819   807   from 640
+mrx_map ends antenna 3 of n + LA                 853   853   853   768
+every cluster of n fitted                        907   905   893
+last RE of n enters mrx_eq                       1003  1041  1045
+last RE of n leaves mrx_eq                       1027  1065  1069
+last LLR of n leaves mrx_llr                     1053  1093  1098  1056 at most
+================================================ ===== ===== ===== ===========
 
 The first window of symbol n + LA enters the FFT about 42 clocks after its
 last sample, and the FFT presents it to mrx_map 152 clocks after its last
@@ -427,21 +433,34 @@ window sample. mrx_map then reads its frames back to back, at 130 clocks
 per frame against the FFT's 129, so the last antenna's map pass starts 84
 clocks after 5N. The fit of cluster 0 reads its last window term once the
 cluster's pilots are in the history, and the cluster counts as fitted for
-every antenna 45 clocks after that read. The count waits for the cluster
-word, which carries the noise estimate of 10.7.4. mrx_ffit offers its first
-H beat 20 clocks later. The CPE is known 8 clocks before that beat, so the
-fit and mrx_ffit, not the CPE, set the start of the equalizer. The
-equalizer pass of 2 clocks per data RE (190 clocks) then sets the end,
-followed by 24 clocks in mrx_eq and 26 in mrx_llr, which sends the twelve
-beats of the last cluster's second layer after that cluster's last RE.
+every antenna 35 to 45 clocks after that read. The count waits for the
+cluster word, which carries the noise estimate of 10.7.4. mrx_ffit offers
+its first H beat 14 to 20 clocks later. The CPE is known 8 to 16 clocks
+before that beat, so the fit and mrx_ffit, not the CPE, set the start of the
+equalizer. From there the equalizer pass of 2 clocks per data RE sets the
+end, followed by 24 clocks in mrx_eq and 26 to 29 in mrx_llr, which sends
+the beats of the last cluster's second layer (12 to 15) after that
+cluster's last RE.
+
+The target is met with 96 data REs and missed with 112 and 120. With two
+256-QAM layers the LLR port carries two beats per data RE, so it is busy for
+as long as the equalizer pass (10.9.6). The last LLR therefore leaves at
+least 2D + 37 clocks after the first H beat (24 clocks in mrx_eq, 14 in
+mrx_llr to its first beat, then 2D beats), whatever the rate of the pass.
+With the first H beats above that is 1080 clocks at 112 data REs and 1084
+at 120, so the target at these allocations needs the first H beat at least
+24 and 28 clocks earlier. A symbol of a row without pilots (128 data REs,
+first H beat at 807) needs it 44 clocks earlier.
 
 The table below gives the largest latency of any symbol, in symbol periods
 after the last sample of symbol n + LA, measured by test_latency_sink_ready
-with four frames at G = N/4 to N/32 and the sink always ready. The target is
-2 at every size and guard. At 128 points in the large build the four guards
-give 1.645, 1.830, 1.934 and 1.994, so the margin at G = N/32 is 3 clocks.
-The 2048- and 4096-point entries run in make test-long and the others in
-make test.
+with four frames at G = N/4 to N/32 and the sink always ready. The layouts
+are those of the table above with four pilots per cluster and row in the
+large build, and 14-subcarrier clusters with two pilots per row in the small
+build. The target is 2 at every size and guard. At 128 points in the large
+build the four guards give 1.645, 1.830, 1.934 and 1.994, so the margin at
+G = N/32 is 3 clocks. The 2048- and 4096-point entries run in make test-long
+and the others in make test.
 
 ======= ======= ============== ==============
 Build   N       G = N/4        G = N/32
@@ -456,6 +475,25 @@ small   128     1.272          1.545
 small   512     1.024          1.241
 small   2048    0.964          1.169
 ======= ======= ============== ==============
+
+The table below gives the same figures at 128 points for the layouts with
+two and one pilots per cluster and row, and for one whose even rows carry
+one pilot of each layer (two of layer 0 in the small build) and whose odd
+rows carry none, so that its odd symbols have 128 data REs. They are
+measured by test_latency_sink_ready[large-7-pilots2], [large-7-pilots1],
+[large-7-pilots0] and the same entries of the small build (make test). The
+large build misses the target at G = N/16 and N/32 with all three.
+
+======= ======== ======== ======== ========
+Build   Data REs G = N/4  G = N/16 G = N/32
+======= ======== ======== ======== ========
+large   112      1.708    2.007    2.070
+large   120      1.716    2.017    2.080
+large   128      1.739    2.048    2.112
+small   112      1.294    1.520    1.572
+small   120      1.302    1.529    1.581
+small   128      1.330    1.561    1.610
+======= ======== ======== ======== ========
 
 10.7.12 Memories
 ~~~~~~~~~~~~~~~~

@@ -65,6 +65,7 @@ from model.frame import (  # noqa: E402
     KIND_PREAMBLE,
     MOD_BITS,
     RE_DATA,
+    RE_PILOT0,
     Frame,
     comb_layout,
     data_burst,
@@ -100,6 +101,26 @@ def full_layout(fft_log2, num_layer):
     if num_layer == 2:
         return two_layer_layout(size, size // 16, first_sc=0)
     return worked_layout(size, size // 14, first_sc=size - 14 * (size // 14))
+
+
+def dense_layout(fft_log2, num_layer, pilots):
+    """Every 16-subcarrier cluster allocated with PERIOD 2. With one or two
+    pilots per row a 128-point symbol carries 120 or 112 data REs, and with
+    two layers layer 0 takes the even rows and layer 1 the odd rows. With
+    none, the even rows carry one pilot of each layer (or two of layer 0)
+    and the odd rows none, so odd symbols carry 128 data REs."""
+    size = 1 << fft_log2
+    layout = two_layer_layout(size, size // 16, first_sc=0)
+    pattern = np.full((2, 16), RE_DATA, dtype=np.int64)
+    if pilots:
+        positions = ([1], [9]) if pilots == 1 else ([1, 9], [5, 13])
+        for row in range(2):
+            pattern[row, positions[row]] = RE_PILOT0 + row % num_layer
+    else:
+        pattern[0, 1] = RE_PILOT0
+        pattern[0, 9] = RE_PILOT0 + num_layer - 1
+    layout.pattern = pattern
+    return layout
 
 
 async def no_drop_events(env):
@@ -1049,12 +1070,17 @@ async def latency_sink_ready(dut):
     await env.reset()
     fft_log2 = frame_size()
     mod = (3, 3) if env.num_layer == 2 else (3, 0)
+    pilots = os.environ.get("MRX_ROW_PILOTS")
     frames = []
     for guard in range(4):
+        if pilots is None:
+            layout = full_layout(fft_log2, env.num_layer)
+        else:
+            layout = dense_layout(fft_log2, env.num_layer, int(pilots))
         frame = Frame(
             fft_log2=fft_log2,
             guard=guard,
-            layout=full_layout(fft_log2, env.num_layer),
+            layout=layout,
             symbols=skip_symbols(1) + data_burst(4 if fft_log2 < 11 else 3, mod=mod),
             num_layer=env.num_layer,
             lookback=4,
@@ -1069,6 +1095,9 @@ async def latency_sink_ready(dut):
         env, frames, [channel], preload=True, capture=False, stream=stream, budget=stream_budget(stream, frames)
     )
     figures = latency_figures(env, packets, stream)
+    case = f"{1 << fft_log2} points"
+    if pilots is not None:
+        case += f" with {pilots} pilots per cluster and row"
 
     # where the worst symbol spent its time, in clocks from its reference sample
     if probe is not None:
@@ -1084,20 +1113,20 @@ async def latency_sink_ready(dut):
         later = probe.times.get((reference, symbol + frame.lookahead), {})
         if "map_end" in later:
             steps.insert(0, f"map_end of symbol n + LA {(later['map_end'] - start) / 2:.0f}")
-        report_figure(dut, f"worst latency at {1 << fft_log2} points, clocks after the reference sample", ", ".join(steps))
+        report_figure(dut, f"worst latency at {case}, clocks after the reference sample", ", ".join(steps))
         path.task.cancel()
         path.resolve()
         for name, key in (("n + LA", (reference, symbol + frame.lookahead)), ("n", (reference, symbol))):
             events = sorted(path.times.get(key, {}).items(), key=lambda item: item[1])
             text = ", ".join(f"{event} {(time - start) / 2:.0f}" for event, time in events)
-            report_figure(dut, f"path of symbol {name} at {1 << fft_log2} points, clocks after the reference sample", text)
+            report_figure(dut, f"path of symbol {name} at {case}, clocks after the reference sample", text)
     names = ("N/4", "N/8", "N/16", "N/32")
     lines = []
     for number, name in enumerate(names):
         values = [(periods, clipped) for frame, _, periods, clipped in figures if frame == number]
         lines.append(f"{name}: " + " ".join(f"{value:.3f}" for value, _ in values) + f" (last from its own end {values[-1][1]:.3f})")
     text = "; ".join(lines)
-    report_figure(dut, f"latency at {1 << fft_log2} points (symbol periods)", text)
+    report_figure(dut, f"latency at {case} (symbol periods)", text)
     assert await no_drop_events(env) == {}
     assert max(periods for _, _, periods, _ in figures) <= 2.0, text
 
@@ -1189,13 +1218,30 @@ def test_ml_burst_with_drop():
     run_top("ml_burst_with_drop", "large")
 
 
-LATENCY_CASES = [("large", size) for size in (7, 8, 9, 10)] + [("small", size) for size in (7, 9)]
-LATENCY_CASES += [pytest.param(build, size, marks=pytest.mark.long) for build, size in (("large", 11), ("large", 12), ("small", 11))]
+LATENCY_CASES = [pytest.param(build, size, None, id=f"{build}-{size}") for build, size in
+                 (("large", 7), ("large", 8), ("large", 9), ("large", 10), ("small", 7), ("small", 9))]
+LATENCY_CASES += [pytest.param(build, size, None, id=f"{build}-{size}", marks=pytest.mark.long)
+                  for build, size in (("large", 11), ("large", 12), ("small", 11))]
+# Every cluster allocated at 128 points with one or two pilots per row, or
+# with pilot-free odd rows. In the large build the LLR port needs two beats per
+# data RE, so the last LLR cannot leave before the first RE plus 2 D clocks,
+# and the first H beat of the worst symbol comes too late for that
+# (Malambo-RX Interface Datasheet, section 10.7.11).
+DENSE_MISS = {
+    0: "missed latency target: 2.112 symbol periods at G = N/32 with 128 data REs (1,115 clocks, target 1,056)",
+    1: "missed latency target: 2.080 symbol periods at G = N/32 with 120 data REs (1,098 clocks, target 1,056)",
+    2: "missed latency target: 2.070 symbol periods at G = N/32 with 112 data REs (1,093 clocks, target 1,056)",
+}
+LATENCY_CASES += [pytest.param("large", 7, pilots, id=f"large-7-pilots{pilots}",
+                               marks=pytest.mark.xfail(strict=True, reason=DENSE_MISS[pilots]))
+                  for pilots in (0, 1, 2)]
+LATENCY_CASES += [pytest.param("small", 7, pilots, id=f"small-7-pilots{pilots}") for pilots in (0, 1, 2)]
 
 
-@pytest.mark.parametrize("build,fft_log2", LATENCY_CASES)
-def test_latency_sink_ready(build, fft_log2):
-    run_top("latency_sink_ready", build, fft_log2)
+@pytest.mark.parametrize("build,fft_log2,pilots", LATENCY_CASES)
+def test_latency_sink_ready(build, fft_log2, pilots):
+    extra_env = {} if pilots is None else {"MRX_ROW_PILOTS": str(pilots)}
+    run_top("latency_sink_ready", build, fft_log2, extra_env=extra_env)
 
 
 def test_throughput():
