@@ -5,12 +5,17 @@
 import numpy as np
 
 # ----------------------------------------------------------------------------
-# Orthogonal filter
+# Filter
 # ----------------------------------------------------------------------------
 # The filter is the square-root raised cosine of "Interpolation-Based Maximum
 # Likelihood Channel Estimation Using OFDM Pilot Symbols", Section 4 (eq. 13),
-# sampled at k/Q and scaled by 1/sqrt(Q) so that its shifts by multiples of Q
-# are orthonormal while Q > 1 + roll-off.
+# sampled at k/Q and scaled by 1/sqrt(Q). Its shifts by multiples of Q are
+# orthonormal only while it is untruncated, and cut to 4Q + 1 taps it leaves
+# an error of -18 dB on a flat channel at roll-off 0.25, so the taps are
+# corrected as the datasheet gives.
+
+
+MOMENTS = 3
 
 
 def srrc(k, q, rolloff):
@@ -31,9 +36,25 @@ def srrc(k, q, rolloff):
     return out / np.sqrt(q)
 
 
-def filter_taps(q, rolloff):
-    """Taps W(-2Q) to W(2Q), 4Q + 1 values."""
-    return srrc(np.arange(-2 * q, 2 * q + 1), q, rolloff)
+def filter_taps(q, rolloff, half=None):
+    """Taps w(-K) to w(K) of the datasheet's ML_TAPS design, K = 2Q unless
+    given. The sampled filter is corrected, branch by branch of the
+    subcarriers d = r mod Q, by the smallest change in least squares that
+    gives the branch a sum of 1/sqrt(Q) and first and second moments of
+    zero. A channel at the centre of the span then comes back exactly, and
+    one within a few percent of N/Q of it with a small error."""
+    half = 2 * q if half is None else half
+    offsets = np.arange(-half, half + 1)
+    sampled = srrc(offsets, q, rolloff)
+    taps = sampled.copy()
+    for branch in range(q):
+        members = np.flatnonzero(offsets % q == branch)
+        moments = np.vander(offsets[members].astype(float), MOMENTS, increasing=True).T
+        target = np.zeros(MOMENTS)
+        target[0] = 1 / np.sqrt(q)
+        excess = moments @ sampled[members] - target
+        taps[members] = sampled[members] - moments.T @ np.linalg.solve(moments @ moments.T, excess)
+    return taps
 
 
 # ----------------------------------------------------------------------------
@@ -110,8 +131,8 @@ def filter_energy(k, q, taps, origin=0):
 def smoothing_gain(k, q, taps, origin=0):
     """Sum over j of g(k, j)^2 with g(k, j) = sum over n of w(k - Qn) w(j - Qn),
     the noise gain of projection and re-expansion for a full band. It equals
-    filter_energy for exactly orthogonal taps, and also holds for taps
-    truncated to 4Q + 1 values."""
+    filter_energy for exactly orthogonal taps, and also holds for the
+    corrected taps, which are not."""
     half = (len(taps) - 1) // 2
     out = []
     for position in np.atleast_1d(k):

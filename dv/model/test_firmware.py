@@ -5,10 +5,10 @@
 import numpy as np
 import pytest
 
-from model.bittrue import tfit
+from model.bittrue import ml, tfit
 from model.bittrue.chain import stream_list
 from model.firmware import FrameSetup, RegisterMap, ffit_tables, pattern_words, pilot_seq_words, tfit_tables
-from model.frame import Frame, data_burst, skip_symbols, two_layer_layout, worked_layout
+from model.frame import FIT_ML, Frame, data_burst, ml_burst, skip_symbols, two_layer_layout, worked_layout
 
 
 def signed(word, width):
@@ -121,3 +121,85 @@ def test_registers_follow_the_header():
     assert regs.get("FRAME_RBOOST", "RBOOST0", words[regs["FRAME_RBOOST"]]) == round(16384 * 3 / 4)
     addresses = [address for address, _ in setup.writes()]
     assert all(address >= 0x800000 for address in addresses[: -len(words)])
+
+
+# ----------------------------------------------------------------------------
+# ML_TAPS
+# ----------------------------------------------------------------------------
+# Every set that rule R8 accepts, with the roll-off on a grid of 1/16
+ML_SETS = [
+    (q, rolloff)
+    for q in range(2, 17)
+    for rolloff in list(range(0, 257, 16)) + [255]
+    if not ml.taps_refused(q, 2 * q, rolloff)
+]
+
+
+def ml_taps(q, rolloff):
+    """Tap words of ML_TAPS as the firmware model loads them."""
+    frame = Frame(
+        fft_log2=9,
+        guard=1,
+        layout=worked_layout(512, 8),
+        symbols=skip_symbols(1) + ml_burst(1, 1, 1),
+        num_layer=1,
+        fit_mode=FIT_ML,
+        ml_q=q,
+        ml_rolloff=rolloff / 256,
+    )
+    frame.extra["ml_rolloff_word"] = rolloff
+    words = FrameSetup(frame, 0, RegisterMap()).tables()["ML_TAPS"]
+    assert words[0] == q | (2 * q) << 8 | rolloff << 16
+    return np.array([signed(words[16 + t], 16) for t in range(4 * q + 1)])
+
+
+def smoothing_operator(taps, q, size):
+    """Projection and re-expansion of 10.8.6.3 over a full band, without rounding."""
+    half = (len(taps) - 1) // 2
+    rows = []
+    for n in range(-(half // q), (size - 1 + half) // q + 1):
+        row = np.zeros(size)
+        for t, tap in enumerate(taps):
+            k = q * n - half + t
+            if 0 <= k < size:
+                row[k] = tap
+        rows.append(row)
+    matrix = np.array(rows) / 32768
+    return matrix.T @ matrix
+
+
+@pytest.mark.parametrize("q", [2, 3, 4, 8, 16])
+def test_ml_taps_meet_the_branch_rules(q):
+    """Each branch d = r mod Q sums to 1/sqrt(Q) and has zero first and second
+    moments, within the rounding of its words."""
+    for _, rolloff in [s for s in ML_SETS if s[0] == q]:
+        taps = ml_taps(q, rolloff)
+        offsets = np.arange(-2 * q, 2 * q + 1)
+        assert np.array_equal(taps, taps[::-1]), f"Q {q} roll-off {rolloff}: taps not symmetric"
+        for branch in range(q):
+            members = offsets % q == branch
+            d = offsets[members]
+            words = taps[members]
+            rounding = 0.5 * len(d)
+            assert abs(words.sum() - 32768 / np.sqrt(q)) <= rounding, f"Q {q} roll-off {rolloff} branch {branch}"
+            assert abs(np.sum(d * words)) <= rounding * 2 * q
+            assert abs(np.sum(d**2 * words)) <= rounding * 4 * q * q
+
+
+@pytest.mark.parametrize("q", [2, 3, 4, 8, 16])
+def test_ml_taps_reproduce_a_channel_in_the_span(q):
+    """A path at the centre of the span comes back below -75 dB in centre
+    subcarriers, one within N/(20Q) of it below -55 dB, and one N/(10Q)
+    from it below -37 dB."""
+    size = 512
+    k = np.arange(size)
+    centre = slice(8 * q + 2, size - 8 * q - 2)
+    for _, rolloff in [s for s in ML_SETS if s[0] == q]:
+        operator = smoothing_operator(ml_taps(q, rolloff), q, size)
+        cases = [(0.0, -75.0)] + [(f * size / (20 * q), -55.0) for f in (-1.0, -0.5, 0.5, 1.0)]
+        cases += [(f * size / (10 * q), -37.0) for f in (-1.0, 1.0)]
+        for delay, bound in cases:
+            channel = np.exp(-2j * np.pi * k * delay / size)
+            error = np.mean(np.abs(operator @ channel - channel)[centre] ** 2)
+            level = 10 * np.log10(max(error, 1e-30))
+            assert level <= bound, f"Q {q} roll-off {rolloff} delay {delay:.2f}: {level:.1f} dB"

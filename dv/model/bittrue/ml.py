@@ -5,6 +5,7 @@
 import numpy as np
 
 from ..frame import KIND_DATA, KIND_PREAMBLE, MOD_BITS, RE_DATA, RE_PILOT0
+from .. import float_ml
 from . import ls
 from .map import ramp_phasor
 
@@ -23,30 +24,11 @@ def half_length(frame):
     return int(frame.extra.get("ml_half_length", 2 * frame.ml_q))
 
 
-def filter_value(d, q, beta):
-    """w(d) of the datasheet: the reference filter over the square root of Q."""
-    x = d / q
-    if d == 0:
-        return (1 - beta + 4 * beta / np.pi) / np.sqrt(q)
-    if beta > 0 and np.isclose(abs(4 * beta * x), 1.0):
-        return (
-            beta
-            / np.sqrt(2)
-            * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * beta)) + (1 - 2 / np.pi) * np.cos(np.pi / (4 * beta)))
-            / np.sqrt(q)
-        )
-    numerator = np.sin(np.pi * (1 - beta) * x) + 4 * beta * x * np.cos(np.pi * (1 + beta) * x)
-    return numerator / (np.sqrt(q) * np.pi * x * (1 - (4 * beta * x) ** 2))
-
-
 def tap_words(q, rolloff, k):
-    """W[t] for t = 0 to 2K, signed with 15 fraction bits, rounded half away."""
-    beta = rolloff / 256
-    out = []
-    for t in range(2 * k + 1):
-        value = TAP_ONE * filter_value(t - k, q, beta)
-        out.append(int(np.sign(value) * np.floor(abs(value) + 0.5)))
-    return out
+    """W[t] for t = 0 to 2K of the datasheet's design, signed with 15
+    fraction bits, rounded half away."""
+    values = TAP_ONE * float_ml.filter_taps(q, rolloff / 256, k)
+    return [int(np.sign(value) * np.floor(abs(value) + 0.5)) for value in values]
 
 
 def frame_taps(frame):
@@ -102,7 +84,7 @@ def table_words(frame, num_ant, num_layer):
 
 def taps_refused(q, k, rolloff):
     """Rule R8 of the frame-start check."""
-    return q == 1 or q > 16 or (q >= 2 and k > 2 * q) or rolloff > 256 or (q >= 2 and 256 * q <= 256 + rolloff)
+    return q == 1 or q > 16 or (q >= 2 and k != 2 * q) or rolloff > 256 or (q >= 2 and 256 * q <= 256 + rolloff)
 
 
 # ----------------------------------------------------------------------------

@@ -47,9 +47,25 @@ def srrc(d, q, beta):
     return numerator / (math.sqrt(q) * math.pi * x * (1.0 - (4.0 * beta * x) ** 2))
 
 
-def make_taps(q, half, rolloff):
+def design_taps(q, half, rolloff):
+    """The sampled filter, corrected per branch d = r mod Q by the least-squares
+    change that sets the branch sum to 1/sqrt(Q) and its moments d and d^2 to
+    zero (datasheet 10.8.6.1)."""
     beta = rolloff / 256.0
-    return [int(np.clip(round(32768 * srrc(t - half, q, beta)), -32768, 32767)) for t in range(2 * half + 1)]
+    offsets = np.arange(-half, half + 1)
+    sampled = np.array([srrc(int(d), q, beta) for d in offsets])
+    taps = sampled.copy()
+    for branch in range(q):
+        members = offsets % q == branch
+        powers = np.array([offsets[members].astype(float) ** p for p in range(3)])
+        target = np.array([1.0 / math.sqrt(q), 0.0, 0.0])
+        correction = powers.T @ np.linalg.solve(powers @ powers.T, powers @ sampled[members] - target)
+        taps[members] = sampled[members] - correction
+    return taps
+
+
+def make_taps(q, half, rolloff):
+    return [int(np.clip(round(32768 * value), -32768, 32767)) for value in design_taps(q, half, rolloff)]
 
 
 def taps_table(q, half, rolloff, taps, ramp=0, noise_scale=0, noise_shift=0):
@@ -67,7 +83,7 @@ def rule_r8(q, half, rolloff):
         return True
     if q == 1 or q > 16:
         return False
-    return half <= 2 * q and rolloff <= 256 and 256 * q > 256 + rolloff
+    return half == 2 * q and rolloff <= 256 and 256 * q > 256 + rolloff
 
 
 def ramp_word(span, precursor, n):

@@ -23,6 +23,7 @@ from test_ffit import FfitHarness, env_params  # noqa: E402
 EVENT_ML_DROP = 6
 BEAT_PILOT, BEAT_START, BEAT_END, BEAT_MARKER = 0, 1, 2, 3
 FRAME_GAP = 6
+ERROR_SNR_DB = (0, 10, 20, 30)
 
 
 def ml_pattern(size=16):
@@ -371,7 +372,7 @@ async def ml_rule_r8(dut):
     harness = MlHarness(dut)
     await harness.start()
     cases = [(0, 0, 0), (2, 4, 255), (2, 4, 256), (1, 0, 0), (16, 32, 256), (17, 8, 0), (4, 9, 64),
-             (4, 8, 257), (3, 6, 256)]
+             (4, 8, 257), (3, 6, 256), (4, 7, 64), (16, 31, 0)]
     for q, half, rolloff in cases:
         for bank in (0, 1):
             await harness.table_write_many(ml.TBL_ML_TAPS, {0: q | half << 8 | rolloff << 16}, bank)
@@ -517,55 +518,64 @@ async def ml_lost_preamble(dut):
 
 @cocotb.test()
 async def ml_error_variance(dut):
-    """Error variance in centre subcarriers against the filter-energy prediction and the float model.
+    """Error variance in centre subcarriers against the true channel, at raw-estimate SNRs of 0 to 30 dB.
 
-    Channels are smoothed from M = 1 and M = 4 preambles per layer. The error is taken against the
-    noiseless smoothing of the true channel, so the truncation bias of the filter, which the
-    prediction does not cover, is left out. The measured variance must be within 0.5 dB of the
-    prediction of the loaded taps, M = 4 must divide it by four within 0.3 dB, and the bit-true
-    result must stay within 0.3 dB of the floating-point model.
+    Channels of three paths within a span of three samples, centred by the ramp, are smoothed from
+    M = 1 and M = 4 preambles per layer. At every SNR the measured variance must be within 0.5 dB of
+    the filter-energy prediction of the loaded taps, M = 4 must divide it by four within 0.3 dB, and
+    the bit-true result must stay within 0.3 dB of the floating-point model.
     """
     num_ant, num_layer, _ = env_params()
     rng = np.random.default_rng(61)
-    fft_log2, q, half, rolloff, sigma = 9, 4, 8, 128, 60.0
+    fft_log2, q, half, rolloff, amplitude = 9, 4, 8, 128, 4000.0
     n = 1 << fft_log2
     runs = {1: 4, 4: 2} if num_ant > 2 else {1: 8, 4: 4}
     bursts = []
-    for m, count in runs.items():
-        for k in range(count):
-            bursts.append(Burst(rng, num_ant, num_layer, fft_log2=fft_log2, size=16, first_sc=0,
-                                allocation=[1] * (n // 16), m=m, q=q, half=half, rolloff=rolloff,
-                                ramp=ml.ramp_word(3.0, 0.0, n), data_symbols=1, noise=sigma,
-                                start_symbol=20 * len(bursts)))
+    for snr_db in ERROR_SNR_DB:
+        sigma = amplitude * 10 ** (-snr_db / 20)
+        for m, count in runs.items():
+            for _ in range(count):
+                burst = Burst(rng, num_ant, num_layer, fft_log2=fft_log2, size=16, first_sc=0,
+                              allocation=[1] * (n // 16), m=m, q=q, half=half, rolloff=rolloff,
+                              ramp=ml.ramp_word(3.0, 0.0, n), data_symbols=1, amplitude=amplitude, noise=sigma,
+                              start_symbol=20 * len(bursts))
+                burst.snr_db = snr_db
+                bursts.append(burst)
     harness, _ = await run_bursts(dut, bursts, ready=0.8)
-    await harness.wait_idle(bound=3_000_000)
+    await harness.wait_idle(bound=3_000_000 * len(ERROR_SNR_DB))
     symbols = [s for s in symbol_beats(harness.beats) if not s[0]["marker"]]
     assert len(symbols) == len(bursts), f"{len(symbols)} data symbols"
     centre = [sc for sc in range(n) if 2 * half <= sc < n - 2 * half]
-    prediction = ml.predicted_variance(n, q, half, bursts[0].taps, sigma ** 2, 1)
-    hardware = {1: [], 4: []}
-    floating = {1: [], 4: []}
+    gain = float(np.mean(ml.predicted_variance(n, q, half, bursts[0].taps, 1.0, 1)[centre]))
+    hardware = {}
+    floating = {}
     for burst, symbol in zip(bursts, symbols):
         by_sc = {beat["sc"]: beat["h"] for beat in symbol}
+        key = (burst.snr_db, burst.m)
         for (a, layer), truth in burst.channel.items():
             average = burst.float_sums[(a, layer)] / burst.m
             smooth = ml.float_smooth(average, burst.alloc, q, half, burst.taps, burst.ramp / 65536.0)
-            target = ml.float_smooth(truth, burst.alloc, q, half, burst.taps, burst.ramp / 65536.0)
             for sc in centre:
                 if sc not in by_sc:
                     continue
                 h = by_sc[sc][a * num_layer + layer]
-                hardware[burst.m].append(abs(h - target[sc]) ** 2)
-                floating[burst.m].append(abs(smooth[sc] - target[sc]) ** 2)
-    predicted = float(np.mean(prediction[centre]))
-    measured = {m: float(np.mean(v)) for m, v in hardware.items()}
-    reference = {m: float(np.mean(v)) for m, v in floating.items()}
-    db = lambda x: 10 * np.log10(x)  # noqa: E731
-    dut._log.info(f"prediction {predicted:.1f}, measured {measured}, float {reference}")
-    assert abs(db(measured[1]) - db(predicted)) <= 0.5, f"M = 1: {measured[1]:.1f} vs {predicted:.1f}"
-    assert abs(db(measured[1] / measured[4]) - db(4)) <= 0.3, f"M = 4 ratio {measured[1] / measured[4]:.2f}"
-    for m in (1, 4):
-        assert abs(db(measured[m]) - db(reference[m])) <= 0.3, f"M = {m}: {measured[m]:.1f} vs float {reference[m]:.1f}"
+                hardware.setdefault(key, []).append(abs(h - truth[sc]) ** 2)
+                floating.setdefault(key, []).append(abs(smooth[sc] - truth[sc]) ** 2)
+
+    def db(x):
+        return 10 * np.log10(x)
+
+    for snr_db in ERROR_SNR_DB:
+        predicted = gain * (amplitude * 10 ** (-snr_db / 20)) ** 2
+        measured = {m: float(np.mean(hardware[(snr_db, m)])) for m in runs}
+        reference = {m: float(np.mean(floating[(snr_db, m)])) for m in runs}
+        dut._log.info(f"{snr_db} dB: prediction {predicted:.2f}, measured {measured}, float {reference}")
+        assert abs(db(measured[1] / predicted)) <= 0.5, f"{snr_db} dB, M = 1: {measured[1]:.2f} vs {predicted:.2f}"
+        ratio = measured[1] / measured[4]
+        assert abs(db(ratio / 4)) <= 0.3, f"{snr_db} dB: M = 4 ratio {ratio:.2f}"
+        for m in runs:
+            assert abs(db(measured[m] / reference[m])) <= 0.3, \
+                f"{snr_db} dB, M = {m}: {measured[m]:.2f} vs float {reference[m]:.2f}"
 
 
 async def pass_time_case(dut, fft_log2):
