@@ -120,7 +120,8 @@ top_reset and top_cover for dv/top/test_top_ml.py, test_top_dma.py,
 test_top_power.py, test_top_stress.py, test_top_ml_sizes.py,
 test_top_size_change.py, test_top_edges.py, test_top_review.py,
 test_top_reset.py and test_top_cover.py,
-models for dv/model/test_models.py and bittrue for dv/model/test_bittrue.py.
+models for dv/model/test_models.py, bittrue for dv/model/test_bittrue.py and
+firmware for dv/model/test_firmware.py.
 
 The table below lists the features of the requirements and the tests that
 cover them.
@@ -146,13 +147,19 @@ F7   Same, measured on the RTL                top::test_channel_mse             
 F8   Noiseless equalizer EVM at or below -40  models::test_noiseless_flat_recovers_bits_and_evm,   runs
      dB                                       bittrue::test_chain_noiseless_evm,
                                               top::test_noiseless_evm
-F9   ML smoothing error within 0.5 dB of the  models::test_ml_error_variance_matches_filter_energy runs
-     filter-energy prediction, M-symbol
-     average divides it by M within 0.3 dB
-     (float model)
-F10  ML smoothing in the RTL: error           top_ml::test_ml_error_variance,                      runs
-     variance against the prediction and      top_ml::test_ml_bittrue (128 and 512 points),
-     1/M, LLRs equal to the bit-true model    top_ml_sizes::test_ml_size (512 points, M = 4)
+F9   ML smoothing error against the true      models::test_ml_error_variance_matches_filter_energy runs
+     channel within 0.5 dB of the filter-     firmware::test_ml_acceptance_bit_true (Q 2 to 16,
+     energy prediction, M-symbol average      roll-off 0.25 to 1),
+     divides it by M within 0.3 dB, 0 to 30   firmware::test_ml_taps_meet_the_branch_rules,
+     dB (float and bit-true models)           firmware::test_ml_taps_reproduce_a_channel_in_the_span
+F10  ML smoothing in the RTL: error           top_ml::test_ml_error_variance (0, 10, 20, 30 dB),   runs
+     variance against the true channel and    top_ml::test_ml_averaging (0 and 30 dB),
+     the prediction, 0 to 30 dB, and 1/M,     ffit::ml_error_variance (0, 10, 20, 30 dB),
+     LLRs equal to the bit-true model         top_ml::test_ml_bittrue (128 and 512 points),
+                                              top_ml_sizes::test_ml_size (512 points, M = 4)
+F10a Noiseless equalizer EVM at or below -40  top_ml::test_ml_noiseless_evm                        runs
+     dB in ML mode, centre subcarriers
+F10b Same, over every data RE                 top_ml::test_ml_noiseless_evm_every_re               xfail
 F11  Worked layout of the first reference     top::test_worked_layout,                             runs
      document, 10-symbol window, four streams bittrue::test_worked_layout_recovers_four_streams
      recovered
@@ -918,9 +925,19 @@ The items below stand as known issues until they are closed.
 * The CPE angle and phasor of section 10.6.4 are specified to within 4 LSB,
   not bit for bit. The bit-true chain is equalized with the design's phasor
   after checking it against the model's reference within that tolerance.
-* With at most 4Q+1 taps, a roll-off of 0.25 leaves cross terms of about 0.09
-  between neighbouring filter shifts, and the float model then reconstructs
-  a short channel only to about -19 dB. The tests use a roll-off of 0.5.
+* The ML taps of the datasheet (section 10.8.6.1) reproduce a channel only
+  within N/(20Q) samples of the centre of the delay span to -55 dB, far
+  less than the (1 - roll-off)N/Q samples of the untruncated filter, and
+  the ML tests use flat channels or spans of a few samples. The reference
+  receiver of dv/model/float_rx.py still smooths with the uncorrected
+  filter of 4Q + 1 taps, which at roll-off 0.25 leaves cross terms of
+  about 0.09 between neighbouring shifts and reconstructs a short channel
+  only to about -19 dB, so its tests use a roll-off of 0.5.
+* In ML mode the noiseless EVM over every data RE is -23.8 and -26.4 dB per
+  layer at Q 4 and roll-off 0.5, against -60.2 dB in centre subcarriers,
+  because the smoothing loses the channel within 2K subcarriers of the
+  allocation edges. top_ml::test_ml_noiseless_evm_every_re is marked xfail
+  for this.
 * Latency (F13, DR-13) is measured, as the requirement words it, to the
   last sample of symbol period n + LA, whatever that symbol's kind. For the
   last LA symbols of a burst that period lies past the burst, because the

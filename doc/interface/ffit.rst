@@ -186,17 +186,33 @@ Index      Bits    Content
 16 + t     15:0    tap W[t] for t = 0 to 2K, signed, 15 fraction bits
 ========== ======= ===========================================================
 
-Tap W[t] is the filter value at subcarrier distance d = t - K. The taps
-must be symmetric for the smoothing to be a projection, but the unit uses
-them as loaded. With the sampled filter of the reference document
-(equation 13, scaled so that the sum of its squares is one) the taps are::
+Tap W[t] is the filter value at subcarrier distance d = t - K, and the
+unit uses the taps as loaded. The filter is the sampled square-root raised
+cosine of the reference document (equation 13, scaled so that the sum of
+its squares is one),
 
-  W[t] = round(32768 * w(t - K)),
   w(d) = (sin(pi*(1-b)*d/Q) + 4*b*(d/Q)*cos(pi*(1+b)*d/Q)) /
          (sqrt(Q) * pi*(d/Q) * (1 - (4*b*d/Q)^2)),
 
 with b = ROLLOFF/256, w(0) = (1 - b + 4*b/pi)/sqrt(Q), and the limit of the
-expression where its denominator vanishes.
+expression where its denominator vanishes. Cut to 4Q + 1 taps it is no
+longer orthogonal, and its smoothing returns a flat channel with an error
+of -14 to -49 dB of the channel power (-18 dB at roll-off 0.25). Firmware
+therefore corrects the samples branch by branch. For r from 0 to Q - 1 the
+branch B_r holds the distances d with abs(d) <= K and d mod Q = r, and its
+taps x are the values nearest to w in least squares for which the sums
+over B_r of x(d), d*x(d) and d^2*x(d) are 1/sqrt(Q), 0 and 0::
+
+  x = w - V^T (V V^T)^-1 (V w - e),   W[t] = round(32768 * x(t - K)),
+
+where the rows of V are 1, d and d^2 over B_r, e = (1/sqrt(Q), 0, 0), and
+round is to nearest with ties away from zero. With these taps and every
+set that rule R8 accepts, a channel at the centre of the delay span (after
+the ramp of 10.8.6.2) comes back with an error below -75 dB of its power in
+centre subcarriers, and every path within N/(20Q) samples of the centre
+below -55 dB. A path N/(10Q) samples from the centre has an error of up to
+-37 dB, so the accurate span is far shorter than the (1 - b)*N/Q samples of
+the untruncated filter.
 
 The set is checked for the frame-start check of section 9 (rule R8). A
 frame whose ML_TAPS set has Q = 0 always passes the check, and an ML burst
@@ -206,7 +222,8 @@ start rejected (event REJECT), when a condition in the table below holds.
 ==== ==========================================================================
 Rule Condition that refuses a set with Q other than 0
 ==== ==========================================================================
-R8   Q = 1 or Q > 16, or K > 2Q, or ROLLOFF > 256, or 256 * Q <= 256 + ROLLOFF
+R8   Q = 1 or Q > 16, or K other than 2Q, or ROLLOFF > 256, or
+     256 * Q <= 256 + ROLLOFF
      (the reference document's Q > 1 + roll-off)
 ==== ==========================================================================
 
@@ -305,36 +322,46 @@ The 1/M scaling of the averaging is applied in step 1 rather than last,
 because the 16-bit averaged input keeps every product of the pass within
 16 x 18 bits. The order changes the result only by rounding.
 
-The error variance that the acceptance check compares against is the
-filter-energy prediction computed from the loaded taps alone. With
-w[d] = W[d + K]/32768 for abs(d) <= K and zero elsewhere, and every
-subcarrier allocated, the estimate at sc is the sum over k of
+The acceptance check compares the error of h against the true channel
+with the filter-energy prediction, which is computed from the loaded taps
+alone. With w[d] = W[d + K]/32768 for abs(d) <= K and zero elsewhere, and
+every subcarrier allocated, the estimate at sc is the sum over k of
 g(sc, k) * (the average of the M ramped raw estimates at k), with
 
   g(sc, k) = sum over n of w[sc - Q*n] * w[k - Q*n].
 
-Its noise variance is therefore s^2/M * sum over k of g(sc, k)^2, where s^2 is
-the noise variance of one raw estimate (the FFT output noise divided by the
-squared boost). For exactly orthogonal taps this equals s^2/M * (sum over n of
-w[sc - Q*n]^2), equation 19 of the reference document, which averages 1/Q
-over sc. The prediction applies in centre subcarriers, at least 2K
-subcarriers from the band edges and from any gap. The ramp does not change
-it, because the noise is circular. It covers the noise only. A filter
-truncated to 4Q + 1 taps also leaves a bias on the channel itself (about
--19 dB of the channel power at Q = 4 with roll-off 0.25, and -40 dB with
-roll-off 0.5), so a measurement of the prediction takes the error against
-the noiseless smoothing of the true channel.
+Its noise variance is therefore s^2/M * sum over k of g(sc, k)^2, where s^2
+is the noise variance of one raw estimate (the FFT output noise divided by
+the squared boost). For exactly orthogonal taps this equals s^2/M * (sum
+over n of w[sc - Q*n]^2), equation 19 of the reference document. The taps
+of 10.8.6.1 are close to orthogonal but not exactly, so the two differ
+slightly, most at small roll-offs, and the check uses the first. The
+prediction applies in centre subcarriers, at least 2K subcarriers from the
+band edges and from any gap. The ramp does not change it, because the
+noise is circular. Nearer to an edge the estimate loses part of the
+channel, because the filter sees no values beyond it.
 
-The table below gives the error variance that the ml_error_variance test
-(make test) measured at N = 512, Q = 4, K = 8, roll-off 0.5 and a raw
-estimate noise variance of 3600, against the prediction of 898.6.
+The table below gives the error variance against the true channel that
+the ml_error_variance and ml_averaging tests (make test) measured in the
+large build at N = 512, Q = 4, K = 8 and roll-off 0.5, for a flat channel,
+in dB against the prediction. Each M uses one noise realization, scaled to
+the SNR, so the figures of one M change with the SNR only by what the
+SNR itself changes.
 
-===== ========== ========== =================================
-Build M = 1      M = 4      Bit-true against floating point
-===== ========== ========== =================================
-Large 941.4      235.4      within 0.01 dB
-Small 959.5      241.4      within 0.01 dB
-===== ========== ========== =================================
+========= === ====== ====== =============================
+SNR (dB)  M   RTL    Float  M x variance against M = 1
+========= === ====== ====== =============================
+0 to 20   1   +0.24  +0.21
+30        1   +0.25  +0.21
+0, 30     2   +0.17  +0.14  -0.07 (0 dB), -0.08 (30 dB)
+0         4   +0.07  +0.03  -0.17
+30        4   +0.08  +0.04  -0.16
+========= === ====== ====== =============================
+
+The test_ml_acceptance_bit_true test (make test) checks the same limits on
+the bit-true pass for Q of 2, 4, 8 and 16 with roll-offs of 0.25, 0.5 and 1
+(255/256 at Q = 2), M of 1 and 4 and SNRs of 0 to 30 dB, with channels of
+three paths within N/(20Q) samples of the centre of the span.
 
 10.8.6.4 Banks and bursts
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -463,9 +490,10 @@ m = floor(R / 2^e), the estimate is
 
   noise = min(floor(m * NOISE_SCALE * 2^e / 2^NOISE_SHIFT), 2^32 - 1).
 
-Each residual has the expected value s^2/M times (1 - g(sc, sc)), about
-s^2/M * (1 - 1/Q), and the equalizer expects the noise of y, which is s^2
-times the squared boost b^2. Firmware therefore loads
+Each residual has the expected value s^2/M times (1 - 2*g(sc, sc) + sum
+over k of g(sc, k)^2), about s^2/M * (1 - 1/Q), and the equalizer expects
+the noise of y, which is s^2 times the squared boost b^2. Firmware
+therefore loads
 
   NOISE_SCALE * 2^-NOISE_SHIFT = M * b^2 / (n * J * (1 - 1/Q)),
 

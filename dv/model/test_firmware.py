@@ -5,6 +5,7 @@
 import numpy as np
 import pytest
 
+from model import float_ml
 from model.bittrue import ml, tfit
 from model.bittrue.chain import stream_list
 from model.firmware import FrameSetup, RegisterMap, ffit_tables, pattern_words, pilot_seq_words, tfit_tables
@@ -203,3 +204,48 @@ def test_ml_taps_reproduce_a_channel_in_the_span(q):
             error = np.mean(np.abs(operator @ channel - channel)[centre] ** 2)
             level = 10 * np.log10(max(error, 1e-30))
             assert level <= bound, f"Q {q} roll-off {rolloff} delay {delay:.2f}: {level:.1f} dB"
+
+
+def bit_true_error(q, rolloff, snr_db, ml_m, rng, size=512, amplitude=8000.0):
+    """Error of the bit-true pass against the true channel in centre
+    subcarriers, per unit of the filter-energy prediction, for channels of
+    three paths within N/(20Q) samples of the centre of the span."""
+    taps = ml.tap_words(q, rolloff, 2 * q)
+    k = np.arange(size)
+    allocated = np.ones(size, dtype=bool)
+    cosine, sine = ml.ramp_table(size, 0)
+    centre = np.arange(8 * q + 2, size - 8 * q - 2)
+    sigma = amplitude * 10 ** (-snr_db / 20)
+    errors = []
+    for _ in range(16 * q):
+        delays = rng.uniform(-1.0, 1.0, 3) * size / (20 * q)
+        gains = rng.normal(size=3) + 1j * rng.normal(size=3)
+        channel = amplitude * (gains @ np.exp(-2j * np.pi * np.outer(delays, k) / size)) / np.linalg.norm(gains)
+        sum_i = np.zeros(size, dtype=np.int64)
+        sum_q = np.zeros(size, dtype=np.int64)
+        for _ in range(ml_m):
+            raw = channel + sigma * (rng.normal(size=size) + 1j * rng.normal(size=size)) / np.sqrt(2)
+            sum_i += np.clip(np.round(raw.real), -32768, 32767).astype(np.int64)
+            sum_q += np.clip(np.round(raw.imag), -32768, 32767).astype(np.int64)
+        h_i, h_q, _ = ml.smoothing_pass(sum_i, sum_q, allocated, taps, q, ml_m, cosine, sine)
+        errors.append(np.mean(np.abs(h_i + 1j * h_q - channel)[centre] ** 2))
+    predicted = float_ml.predicted_variance(sigma**2, centre, q, np.array(taps) / 32768, ml_m)
+    return float(np.mean(errors)) / predicted
+
+
+@pytest.mark.parametrize("q", [2, 4, 8, 16])
+@pytest.mark.parametrize("rolloff", [64, 128, 256])
+def test_ml_acceptance_bit_true(q, rolloff):
+    """The bit-true pass with the firmware taps, at raw-estimate SNRs of 0 to
+    30 dB: the error against the true channel is within 0.5 dB of the
+    filter-energy prediction for M = 1 and 4, and M = 4 divides it by four
+    within 0.3 dB. Q = 2 takes roll-off 255/256, the largest that R8 accepts."""
+    rolloff = min(rolloff, 255) if q == 2 else rolloff
+    rng = np.random.default_rng(1000 * q + rolloff)
+    for snr_db in (0, 10, 20, 30):
+        single = bit_true_error(q, rolloff, snr_db, 1, rng)
+        averaged = bit_true_error(q, rolloff, snr_db, 4, rng)
+        case = f"Q {q} roll-off {rolloff} at {snr_db} dB"
+        assert abs(10 * np.log10(single)) <= 0.5, f"{case}, M = 1: {10 * np.log10(single):+.2f} dB"
+        assert abs(10 * np.log10(averaged)) <= 0.5, f"{case}, M = 4: {10 * np.log10(averaged):+.2f} dB"
+        assert abs(10 * np.log10(averaged / single)) <= 0.3, f"{case}: M = 4 ratio {10 * np.log10(averaged / single):+.2f} dB"

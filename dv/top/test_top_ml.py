@@ -28,6 +28,7 @@ from model.frame import (  # noqa: E402
     FIT_ML,
     KIND_DATA,
     KIND_PREAMBLE,
+    MOD_BITS,
     RE_DATA,
     Frame,
     ml_burst,
@@ -321,7 +322,8 @@ def matched(estimate, reference):
 def error_variance(monitor, stream, stream_frame, symbol, centre):
     """Mean |H - H_true|^2 of one data symbol over the centre subcarriers,
     every antenna and layer, in FFT output units, after one complex gain per
-    layer (matched)."""
+    layer (matched). H_true is the response of the last channel of the
+    stream, which carries the frame's symbols."""
     frame = stream_frame.frame
     key = next(k for k in monitor.symbols if k[1] == symbol)
     beats = [b for b in monitor.symbols[key] if b[1] in centre]
@@ -329,7 +331,7 @@ def error_variance(monitor, stream, stream_frame, symbol, centre):
     estimate = np.array([b[2] for b in beats])
     useful = int(stream_frame.offset + stream_frame.signal.symbol_start[symbol] + frame.guard_size)
     window = int(stream_frame.window_start[symbol])
-    truth = stream.channels[0].response(useful, window) * stream.gain * rtl_scale(frame)
+    truth = stream.channels[-1].response(useful, window) * stream.gain * rtl_scale(frame)
     reference = np.array([truth[:, : frame.num_layer, b[1]] for b in beats])
     errors = []
     for layer in range(frame.num_layer):
@@ -340,7 +342,7 @@ def error_variance(monitor, stream, stream_frame, symbol, centre):
 
 def raw_noise_variance(stream, frame, layer=0):
     """Variance of a raw pilot estimate in FFT output units."""
-    return stream.channels[0].noise_variance() * stream.gain**2 * rtl_scale(frame) ** 2 / frame.layout.boost[layer] ** 2
+    return stream.channels[-1].noise_variance() * stream.gain**2 * rtl_scale(frame) ** 2 / frame.layout.boost[layer] ** 2
 
 
 def float_error_variance(samples, stream, stream_frame, burst, centre):
@@ -357,7 +359,7 @@ def float_error_variance(samples, stream, stream_frame, burst, centre):
     rows = frame.burst_symbol_index()
     data = [i for i in range(first, last + 1) if frame.symbols[i].kind == KIND_DATA][0]
     useful = int(stream_frame.offset + stream_frame.signal.symbol_start[data] + frame.guard_size)
-    truth = stream.channels[0].response(useful, int(stream_frame.window_start[data])) * stream.gain * rtl_scale(frame)
+    truth = stream.channels[-1].response(useful, int(stream_frame.window_start[data])) * stream.gain * rtl_scale(frame)
     estimate = []
     reference = []
     for layer in range(frame.num_layer):
@@ -394,19 +396,31 @@ def frame_size():
     return int(os.environ.get("MRX_FFT_LOG2", "8"))
 
 
-@top.top_test
-async def ml_error_variance(dut):
-    """Error variance of the ML channel in the centre subcarriers against the
-    filter-energy prediction and the float model, for M = 1, 2 and 4."""
-    measured = {}
+def snr_setting():
+    return float(os.environ.get("MRX_ML_SNR", "10"))
+
+
+async def variance_runs(dut, snr_db, averages):
+    """Error variance of the ML channel against the true channel in the
+    centre subcarriers, in dB against the filter-energy prediction, for the
+    RTL and the float model, one frame of four bursts per M. Also returns
+    the RTL variance per unit raw-estimate variance."""
+    figures = {}
     env = top.TopEnv(dut)
-    for ml_m in (1, 2, 4):
+    for ml_m in averages:
         await env.reset()
         env.packets = []
         monitor = ChannelMonitor(dut, env.num_ant, env.num_layer)
         frame = ml_frame(frame_size(), env.num_layer, ml_m, bursts=4, data_length=1)
-        config = ChannelConfig(profile="flat", static=True, snr_db=10, seed=SEED + ml_m)
-        stream, packets = await top.run_frames(env, [frame], [config])
+        # The acquisition beacon in the lead-in goes through a channel of its
+        # own at 30 dB, because acquisition at 0 dB fails for some seeds.
+        # Every symbol of the frame goes through the last channel.
+        configs = [
+            ChannelConfig(profile="flat", static=True, snr_db=30, seed=SEED),
+            ChannelConfig(profile="flat", static=True, snr_db=snr_db, seed=SEED + ml_m),
+        ]
+        users = {user: 1 for user in range(4)}
+        stream, packets = await top.run_frames(env, [frame], configs, user_channel=users)
         stream_frame = stream.frames[0]
         samples = await top.front_end_samples(env, stream)
         monitor.stop()
@@ -429,22 +443,94 @@ async def ml_error_variance(dut):
             == RE_DATA
         ]
         origin = bitml.grid_origin(frame)
-        predicted = float_ml.predicted_variance(
-            raw_noise_variance(stream, frame), np.array(data_centre), frame.ml_q, taps, ml_m, origin
-        )
+        raw = raw_noise_variance(stream, frame)
+        predicted = float_ml.predicted_variance(raw, np.array(data_centre), frame.ml_q, taps, ml_m, origin)
         rtl_db = 10 * np.log10(np.mean(rtl) / predicted)
         model_db = 10 * np.log10(np.mean(model) / predicted)
-        dut._log.info("M = %d: RTL %+.2f dB, float %+.2f dB against the prediction", ml_m, rtl_db, model_db)
-        record_figure(f"ml_error_variance M={ml_m}: RTL {rtl_db:+.2f} dB, float {model_db:+.2f} dB against the prediction")
-        measured[ml_m] = np.mean(rtl) / raw_noise_variance(stream, frame)
-        assert abs(rtl_db) <= 0.5, f"M = {ml_m}: RTL error variance {rtl_db:+.2f} dB from the prediction"
-        assert abs(model_db) <= 0.5, f"M = {ml_m}: float error variance {model_db:+.2f} dB from the prediction"
-        assert abs(rtl_db - model_db) <= 0.3, f"M = {ml_m}: RTL {rtl_db:+.2f} dB against float {model_db:+.2f} dB"
+        dut._log.info("%g dB, M = %d: RTL %+.2f dB, float %+.2f dB against the prediction", snr_db, ml_m, rtl_db, model_db)
+        record_figure(
+            f"ml_error_variance {snr_db:g} dB M={ml_m}: RTL {rtl_db:+.2f} dB, float {model_db:+.2f} dB against the prediction"
+        )
+        figures[ml_m] = (rtl_db, model_db, np.mean(rtl) / raw)
+    return figures
+
+
+def check_prediction(snr_db, ml_m, rtl_db, model_db):
+    assert abs(rtl_db) <= 0.5, f"{snr_db:g} dB, M = {ml_m}: RTL error variance {rtl_db:+.2f} dB from the prediction"
+    assert abs(model_db) <= 0.5, f"{snr_db:g} dB, M = {ml_m}: float error variance {model_db:+.2f} dB from the prediction"
+    assert abs(rtl_db - model_db) <= 0.3, f"{snr_db:g} dB, M = {ml_m}: RTL {rtl_db:+.2f} dB against float {model_db:+.2f} dB"
+
+
+@top.top_test
+async def ml_error_variance(dut):
+    """Error variance of the ML channel against the true channel in the
+    centre subcarriers, M = 1, within 0.5 dB of the filter-energy
+    prediction, and the RTL within 0.3 dB of the float model."""
+    snr_db = snr_setting()
+    figures = await variance_runs(dut, snr_db, (1,))
+    check_prediction(snr_db, 1, *figures[1][:2])
+
+
+@top.top_test
+async def ml_averaging(dut):
+    """M = 1, 2 and 4 at one SNR: each error variance within 0.5 dB of its
+    prediction, and M times the variance of M preambles within 0.3 dB of
+    the variance of one."""
+    snr_db = snr_setting()
+    figures = await variance_runs(dut, snr_db, (1, 2, 4))
     for ml_m in (2, 4):
-        ratio_db = 10 * np.log10(measured[ml_m] * ml_m / measured[1])
-        dut._log.info("M = %d: average divides the variance by M within %+.2f dB", ml_m, ratio_db)
-        record_figure(f"ml_error_variance M={ml_m}: M times the variance against M = 1 {ratio_db:+.2f} dB")
-        assert abs(ratio_db) <= 0.3, f"M = {ml_m}: variance ratio {ratio_db:+.2f} dB from 1/M"
+        ratio_db = 10 * np.log10(figures[ml_m][2] * ml_m / figures[1][2])
+        dut._log.info("%g dB, M = %d: average divides the variance by M within %+.2f dB", snr_db, ml_m, ratio_db)
+        record_figure(f"ml_averaging {snr_db:g} dB M={ml_m}: M times the variance against M = 1 {ratio_db:+.2f} dB")
+    for ml_m in (1, 2, 4):
+        check_prediction(snr_db, ml_m, *figures[ml_m][:2])
+    for ml_m in (2, 4):
+        ratio_db = 10 * np.log10(figures[ml_m][2] * ml_m / figures[1][2])
+        assert abs(ratio_db) <= 0.3, f"{snr_db:g} dB, M = {ml_m}: variance ratio {ratio_db:+.2f} dB from 1/M"
+
+
+@top.top_test
+async def ml_noiseless_evm(dut):
+    """A noiseless static flat channel in FIT_MODE 2 with 256-QAM: EVM of the
+    equalized symbols on the mrx_eq to mrx_llr link against the sent points
+    is at most -40 dB, over the data REs at least 4Q + 1 subcarriers from
+    the allocation edges (MRX_ML_EVM_SPAN centre) or over every data RE
+    (every). Both figures are logged."""
+    span = os.environ.get("MRX_ML_EVM_SPAN", "centre")
+    env = top.TopEnv(dut, memory=False)
+    await env.reset()
+    frame = ml_frame(frame_size(), env.num_layer, 1, bursts=2, data_length=2, mod=(3, 3))
+    monitor = top.SymbolMonitor(dut, env.num_layer)
+    channel = ChannelConfig(profile="flat", static=True, seed=SEED)
+    stream, packets = await top.run_frames(env, [frame], [channel], capture=False)
+    monitor.task.cancel()
+    signal = stream.frames[0].signal
+    count = packets[0].frame_count
+    layout = frame.layout
+    positions = np.concatenate([layout.cluster_scs(c) for c in layout.allocated_clusters()])
+    centre = set(float_ml.centre_positions(positions, frame.ml_q, bitml.tap_values(frame)).tolist())
+    rows = frame.burst_symbol_index()
+    figures = {"every": [], "centre": []}
+    for layer in range(env.num_layer):
+        totals = {name: [0.0, 0.0] for name in figures}
+        for index, bits in signal.bits.items():
+            if frame.symbols[index].kind != KIND_DATA:
+                continue
+            row = rows[index] % layout.period
+            data_sc = [sc for sc in positions if layout.pattern[row][(sc - layout.first_sc) % layout.cluster_size] == RE_DATA]
+            sent = top.qam_map(bits[layer], MOD_BITS[frame.symbols[index].mod[layer]])
+            got = np.array([symbols[layer] for symbols, _, _ in monitor.records[(count, index)]])
+            assert len(got) == len(sent) == len(data_sc), f"symbol {index}: {len(got)} REs on the link for {len(sent)}"
+            inner = np.isin(data_sc, sorted(centre))
+            for name, keep in (("every", np.ones(len(sent), dtype=bool)), ("centre", inner)):
+                totals[name][0] += float(np.sum(np.abs(got[keep] - sent[keep]) ** 2))
+                totals[name][1] += float(np.sum(np.abs(sent[keep]) ** 2))
+        for name in figures:
+            figures[name].append(10 * np.log10(totals[name][0] / totals[name][1]))
+    text = "; ".join(f"{name} {', '.join(f'{value:.1f}' for value in values)}" for name, values in figures.items())
+    dut._log.info("ML noiseless EVM per layer (dB): %s", text)
+    record_figure(f"ml_noiseless_evm per layer (dB): {text}")
+    assert max(figures[span]) <= -40.0, f"EVM {text} dB"
 
 
 @top.top_test
@@ -920,9 +1006,28 @@ def run_ml(testcase, build, fft_log2=8, extra_env=None):
     )
 
 
-@pytest.mark.parametrize("build", ["large"])
-def test_ml_error_variance(build):
-    run_ml("ml_error_variance", build, 9)
+@pytest.mark.parametrize("snr_db", [0, 10, 20, 30])
+def test_ml_error_variance(snr_db):
+    run_ml("ml_error_variance", "large", 9, {"MRX_ML_SNR": str(snr_db)})
+
+
+@pytest.mark.parametrize("snr_db", [0, 30])
+def test_ml_averaging(snr_db):
+    run_ml("ml_averaging", "large", 9, {"MRX_ML_SNR": str(snr_db)})
+
+
+@pytest.mark.parametrize("build", top.BUILDS)
+def test_ml_noiseless_evm(build):
+    run_ml("ml_noiseless_evm", build, 9, {"MRX_ML_EVM_SPAN": "centre"})
+
+
+@pytest.mark.xfail(
+    strict=True,
+    reason="the smoothing loses the channel near the allocation edges (every data RE -23.8 and -26.4 dB per layer, "
+    "centre -60.2 dB, Q 4, roll-off 0.5, 512 points)",
+)
+def test_ml_noiseless_evm_every_re():
+    run_ml("ml_noiseless_evm", "large", 9, {"MRX_ML_EVM_SPAN": "every"})
 
 
 @pytest.mark.parametrize("build", top.BUILDS)

@@ -157,10 +157,8 @@ def smoothing_pass(sum_i, sum_q, allocated, taps, q, ml_m, c, s):
     for sc in range(size):
         total_i = 0
         total_q = 0
-        for n in range(first, last + 1):
+        for n in range(max(first, -((k - sc) // q)), min(last, (sc + k) // q) + 1):
             d = sc - q * n
-            if abs(d) > k:
-                continue
             total_i += rnd(int(taps[d + k]) * coeff[n][0], 7)
             total_q += rnd(int(taps[d + k]) * coeff[n][1], 7)
         ei[sc] = sat(rnd(total_i, 8), 16)
