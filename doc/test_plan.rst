@@ -934,10 +934,10 @@ The items below stand as known issues until they are closed.
   about 0.09 between neighbouring shifts and reconstructs a short channel
   only to about -19 dB, so its tests use a roll-off of 0.5.
 * In ML mode the noiseless EVM over every data RE is -23.8 and -26.4 dB per
-  layer at Q 4 and roll-off 0.5, against -60.2 dB in centre subcarriers,
-  because the smoothing loses the channel within 2K subcarriers of the
-  allocation edges. top_ml::test_ml_noiseless_evm_every_re is marked xfail
-  for this.
+  layer at Q 4 and roll-off 0.5 in the large build (-30.3 dB in the small
+  build), against -60.2 dB (-62.7 dB) in centre subcarriers, because the
+  smoothing loses the channel within 2K subcarriers of the allocation
+  edges. top_ml::test_ml_noiseless_evm_every_re is marked xfail for this.
 * Latency (F13, DR-13) is measured, as the requirement words it, to the
   last sample of symbol period n + LA, whatever that symbol's kind. For the
   last LA symbols of a burst that period lies past the burst, because the
