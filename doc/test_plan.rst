@@ -151,7 +151,7 @@ F9   ML smoothing error against the true      models::test_ml_error_variance_mat
      channel within 0.5 dB of the filter-     firmware::test_ml_acceptance_bit_true (Q 2 to 16,
      energy prediction, M-symbol average      roll-off 0.25 to 1),
      divides it by M within 0.3 dB, 0 to 30   firmware::test_ml_taps_meet_the_branch_rules,
-     dB (float and bit-true models)           firmware::test_ml_taps_reproduce_a_channel_in_the_span
+     dB (float and bit-true models)           firmware::test_ml_taps_reproduce_the_span
 F10  ML smoothing in the RTL: error           top_ml::test_ml_error_variance (0, 10, 20, 30 dB),   runs
      variance against the true channel and    top_ml::test_ml_averaging (0 and 30 dB),
      the prediction, 0 to 30 dB, and 1/M,     ffit::ml_error_variance (0, 10, 20, 30 dB),

@@ -189,7 +189,7 @@ Index      Bits    Content
 Tap W[t] is the filter value at subcarrier distance d = t - K, and the
 unit uses the taps as loaded. The filter is the sampled square-root raised
 cosine of the reference document (equation 13, scaled so that the sum of
-its squares is one),
+its squares is one)::
 
   w(d) = (sin(pi*(1-b)*d/Q) + 4*b*(d/Q)*cos(pi*(1+b)*d/Q)) /
          (sqrt(Q) * pi*(d/Q) * (1 - (4*b*d/Q)^2)),
@@ -212,7 +212,8 @@ the ramp of 10.8.6.2) comes back with an error below -75 dB of its power in
 centre subcarriers, and every path within N/(20Q) samples of the centre
 below -55 dB. A path N/(10Q) samples from the centre has an error of up to
 -37 dB, so the accurate span is far shorter than the (1 - b)*N/Q samples of
-the untruncated filter.
+the untruncated filter. The test_ml_taps_reproduce_the_span test
+(make test) checks these bounds for Q of 2 to 16 on a grid of roll-offs.
 
 The set is checked for the frame-start check of section 9 (rule R8). A
 frame whose ML_TAPS set has Q = 0 always passes the check, and an ML burst

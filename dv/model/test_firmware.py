@@ -188,7 +188,7 @@ def test_ml_taps_meet_the_branch_rules(q):
 
 
 @pytest.mark.parametrize("q", [2, 3, 4, 8, 16])
-def test_ml_taps_reproduce_a_channel_in_the_span(q):
+def test_ml_taps_reproduce_the_span(q):
     """A path at the centre of the span comes back below -75 dB in centre
     subcarriers, one within N/(20Q) of it below -55 dB, and one N/(10Q)
     from it below -37 dB."""
