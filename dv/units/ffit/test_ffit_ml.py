@@ -529,7 +529,9 @@ async def ml_error_variance(dut):
     rng = np.random.default_rng(61)
     fft_log2, q, half, rolloff, amplitude = 9, 4, 8, 128, 4000.0
     n = 1 << fft_log2
-    runs = {1: 4, 4: 2} if num_ant > 2 else {1: 8, 4: 4}
+    # Enough bursts for about 3,000 independent errors per figure, so the
+    # spread of the M = 4 ratio stays near a quarter of its 0.3 dB limit
+    runs = {1: 4, 4: 4} if num_ant > 2 else {1: 14, 4: 14}
     bursts = []
     for snr_db in ERROR_SNR_DB:
         sigma = amplitude * 10 ** (-snr_db / 20)
