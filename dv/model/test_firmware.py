@@ -5,10 +5,11 @@
 import numpy as np
 import pytest
 
-from model.bittrue import tfit
+from model import float_ml
+from model.bittrue import ml, tfit
 from model.bittrue.chain import stream_list
 from model.firmware import FrameSetup, RegisterMap, ffit_tables, pattern_words, pilot_seq_words, tfit_tables
-from model.frame import Frame, data_burst, skip_symbols, two_layer_layout, worked_layout
+from model.frame import FIT_ML, Frame, data_burst, ml_burst, skip_symbols, two_layer_layout, worked_layout
 
 
 def signed(word, width):
@@ -140,3 +141,130 @@ def test_unvisited_pattern_positions_reach_only_pattern():
     assert {name: words for name, words in filled.items() if name != "PATTERN"} == {
         name: words for name, words in clear.items() if name != "PATTERN"
     }
+
+
+# ----------------------------------------------------------------------------
+# ML_TAPS
+# ----------------------------------------------------------------------------
+# Every set that rule R8 accepts, with the roll-off on a grid of 1/16
+ML_SETS = [
+    (q, rolloff)
+    for q in range(2, 17)
+    for rolloff in list(range(0, 257, 16)) + [255]
+    if not ml.taps_refused(q, 2 * q, rolloff)
+]
+
+
+def ml_taps(q, rolloff):
+    """Tap words of ML_TAPS as the firmware model loads them."""
+    frame = Frame(
+        fft_log2=9,
+        guard=1,
+        layout=worked_layout(512, 8),
+        symbols=skip_symbols(1) + ml_burst(1, 1, 1),
+        num_layer=1,
+        fit_mode=FIT_ML,
+        ml_q=q,
+        ml_rolloff=rolloff / 256,
+    )
+    frame.extra["ml_rolloff_word"] = rolloff
+    words = FrameSetup(frame, 0, RegisterMap()).tables()["ML_TAPS"]
+    assert words[0] == q | (2 * q) << 8 | rolloff << 16
+    return np.array([signed(words[16 + t], 16) for t in range(4 * q + 1)])
+
+
+def smoothing_operator(taps, q, size):
+    """Projection and re-expansion of 10.8.6.3 over a full band, without rounding."""
+    half = (len(taps) - 1) // 2
+    rows = []
+    for n in range(-(half // q), (size - 1 + half) // q + 1):
+        row = np.zeros(size)
+        for t, tap in enumerate(taps):
+            k = q * n - half + t
+            if 0 <= k < size:
+                row[k] = tap
+        rows.append(row)
+    matrix = np.array(rows) / 32768
+    return matrix.T @ matrix
+
+
+@pytest.mark.parametrize("q", [2, 3, 4, 8, 16])
+def test_ml_taps_meet_the_branch_rules(q):
+    """Each branch d = r mod Q sums to 1/sqrt(Q) and has zero first and second
+    moments, within the rounding of its words."""
+    for _, rolloff in [s for s in ML_SETS if s[0] == q]:
+        taps = ml_taps(q, rolloff)
+        offsets = np.arange(-2 * q, 2 * q + 1)
+        assert np.array_equal(taps, taps[::-1]), f"Q {q} roll-off {rolloff}: taps not symmetric"
+        for branch in range(q):
+            members = offsets % q == branch
+            d = offsets[members]
+            words = taps[members]
+            rounding = 0.5 * len(d)
+            assert abs(words.sum() - 32768 / np.sqrt(q)) <= rounding, f"Q {q} roll-off {rolloff} branch {branch}"
+            assert abs(np.sum(d * words)) <= rounding * 2 * q
+            assert abs(np.sum(d**2 * words)) <= rounding * 4 * q * q
+
+
+@pytest.mark.parametrize("q", [2, 3, 4, 8, 16])
+def test_ml_taps_reproduce_the_span(q):
+    """A path at the centre of the span comes back below -75 dB in centre
+    subcarriers, one within N/(20Q) of it below -55 dB, and one N/(10Q)
+    from it below -37 dB."""
+    size = 512
+    k = np.arange(size)
+    centre = slice(8 * q + 2, size - 8 * q - 2)
+    for _, rolloff in [s for s in ML_SETS if s[0] == q]:
+        operator = smoothing_operator(ml_taps(q, rolloff), q, size)
+        cases = [(0.0, -75.0)] + [(f * size / (20 * q), -55.0) for f in (-1.0, -0.5, 0.5, 1.0)]
+        cases += [(f * size / (10 * q), -37.0) for f in (-1.0, 1.0)]
+        for delay, bound in cases:
+            channel = np.exp(-2j * np.pi * k * delay / size)
+            error = np.mean(np.abs(operator @ channel - channel)[centre] ** 2)
+            level = 10 * np.log10(max(error, 1e-30))
+            assert level <= bound, f"Q {q} roll-off {rolloff} delay {delay:.2f}: {level:.1f} dB"
+
+
+def bit_true_error(q, rolloff, snr_db, ml_m, rng, size=512, amplitude=8000.0):
+    """Error of the bit-true pass against the true channel in centre
+    subcarriers, per unit of the filter-energy prediction, for channels of
+    three paths within N/(20Q) samples of the centre of the span."""
+    taps = ml.tap_words(q, rolloff, 2 * q)
+    k = np.arange(size)
+    allocated = np.ones(size, dtype=bool)
+    cosine, sine = ml.ramp_table(size, 0)
+    centre = np.arange(8 * q + 2, size - 8 * q - 2)
+    sigma = amplitude * 10 ** (-snr_db / 20)
+    errors = []
+    for _ in range(16 * q):
+        delays = rng.uniform(-1.0, 1.0, 3) * size / (20 * q)
+        gains = rng.normal(size=3) + 1j * rng.normal(size=3)
+        channel = amplitude * (gains @ np.exp(-2j * np.pi * np.outer(delays, k) / size)) / np.linalg.norm(gains)
+        sum_i = np.zeros(size, dtype=np.int64)
+        sum_q = np.zeros(size, dtype=np.int64)
+        for _ in range(ml_m):
+            raw = channel + sigma * (rng.normal(size=size) + 1j * rng.normal(size=size)) / np.sqrt(2)
+            sum_i += np.clip(np.round(raw.real), -32768, 32767).astype(np.int64)
+            sum_q += np.clip(np.round(raw.imag), -32768, 32767).astype(np.int64)
+        h_i, h_q, _ = ml.smoothing_pass(sum_i, sum_q, allocated, taps, q, ml_m, cosine, sine)
+        errors.append(np.mean(np.abs(h_i + 1j * h_q - channel)[centre] ** 2))
+    predicted = float_ml.predicted_variance(sigma**2, centre, q, np.array(taps) / 32768, ml_m)
+    return float(np.mean(errors)) / predicted
+
+
+@pytest.mark.parametrize("q", [2, 4, 8, 16])
+@pytest.mark.parametrize("rolloff", [64, 128, 256])
+def test_ml_acceptance_bit_true(q, rolloff):
+    """The bit-true pass with the firmware taps, at raw-estimate SNRs of 0 to
+    30 dB: the error against the true channel is within 0.5 dB of the
+    filter-energy prediction for M = 1 and 4, and M = 4 divides it by four
+    within 0.3 dB. Q = 2 takes roll-off 255/256, the largest that R8 accepts."""
+    rolloff = min(rolloff, 255) if q == 2 else rolloff
+    rng = np.random.default_rng(1000 * q + rolloff)
+    for snr_db in (0, 10, 20, 30):
+        single = bit_true_error(q, rolloff, snr_db, 1, rng)
+        averaged = bit_true_error(q, rolloff, snr_db, 4, rng)
+        case = f"Q {q} roll-off {rolloff} at {snr_db} dB"
+        assert abs(10 * np.log10(single)) <= 0.5, f"{case}, M = 1: {10 * np.log10(single):+.2f} dB"
+        assert abs(10 * np.log10(averaged)) <= 0.5, f"{case}, M = 4: {10 * np.log10(averaged):+.2f} dB"
+        assert abs(10 * np.log10(averaged / single)) <= 0.3, f"{case}: M = 4 ratio {10 * np.log10(averaged / single):+.2f} dB"
