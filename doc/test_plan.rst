@@ -490,6 +490,12 @@ GATE  Table requests, records, progress strobes   ffit::links_wake_idle_unit,   
       taken in its first cycle, ML passes hold    ml_pass_with_link_idle
       the gate open with every link idle, beats
       equal to the model
+FIT   PATTERN positions at or above S hold random tfit::pattern_above_cluster,                 runs
+      types in every row, pilots included, and    ffit::pattern_above_cluster
+      the streams, values, noise, beats and
+      channel follow the positions below S (S =
+      16 in FIT_MODE 0 and 1, S = 8 on the same
+      bank, S = 14 in mrx_ffit)
 ===== =========================================== ============================================ ========
 
 In the map, tfit and ffit cases, every input that enables the gate must

@@ -46,7 +46,10 @@ FFIT_MASK     layer*256 + mask  6:0    bit 6 valid, bits 5:0 set (0 to 63)
 
 The unit snoops bits 1:0 of PATTERN (0x11) index row*32 + position. The data
 positions of a symbol are the positions x below S whose type is data in the
-symbol's row.
+symbol's row, and the pilot positions of an ML data frame (10.8.6.2) are
+also taken below S only. Positions at or above S are never used, and the
+streams of a symbol come with its record from mrx_tfit, which counts only
+positions below S (section 10.7.1).
 
 10.8.3 Arithmetic
 ~~~~~~~~~~~~~~~~~

@@ -15,15 +15,19 @@ and never holds up mrx_map. It runs on the TFIT gate.
 10.7.1 Streams and windows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A stream is a distinct (position, layer) pair that holds a pilot in at least
+A stream is a distinct (position, layer) pair, at a position below the
+CLUSTER_SIZE S of the symbol's descriptor, that holds a pilot in at least
 one of the four rows of the PATTERN table of the symbol's bank. Streams are
 numbered from 0 in ascending order of position, with layer 0 before layer 1
 at one position, and the capacity rules allow at most eight (NS). The
 history returns the pilots of one row in ascending position order, so pilot
 k of row r belongs to the k-th stream of that row. Rows at and past P take
-part in the stream list, so they must hold no pilot position that rows 0 to
-P - 1 lack. The unit keeps its own copy of PATTERN from the table writes and
-derives the stream list again within 70 cycles of a write.
+part in the stream list, so they must hold no pilot position below S that
+rows 0 to P - 1 lack. Positions at or above S may hold any type, as in the
+layout check of section 10.5.3. The unit keeps its own copy of PATTERN from
+the table writes and derives the stream list of every position again within
+70 cycles of a write. Each symbol then takes the streams and row pilots
+below its own S, so one bank serves frames of different S.
 
 Symbols are grouped into fit segments. A data symbol in FIT_MODE 0 or 1 starts
 a segment when SEG_START is set or when the symbol before it ended a segment.
@@ -111,7 +115,8 @@ RECIP    32+k-1         19:0   1/k for k = 1 to 32, unsigned, 18 fraction bits
 ======== ============== ====== =================================================
 
 The unit also snoops writes of two tables of mrx_map. From PATTERN (0x11) it
-takes bits 1:0 of index row*32 + position. From CLUSTER (0x10) it takes bit 0
+takes bits 1:0 of index row*32 + position, of which a symbol uses the
+positions below its S (10.7.1). From CLUSTER (0x10) it takes bit 0
 of index c as the allocation flag of cluster c, and cluster ordinals count
 the allocated clusters from 0 to NUM_CLUSTERS - 1.
 

@@ -131,6 +131,7 @@ module mrx_tfit #(
   // Pattern, allocation and tables
   // --------------------------------------------------------------------------
   wire                 pattern_bank;
+  wire [          5:0] pattern_size;
   wire [          3:0] stream_count;
   wire [          7:0] stream_layer1;
   wire [     STREAMS*ROWS-1:0] stream_rows;
@@ -152,6 +153,7 @@ module mrx_tfit #(
       .tbl_req_addr (tbl_req_addr),
       .tbl_req_wdata(tbl_req_wdata[1:0]),
       .bank         (pattern_bank),
+      .cluster_size (pattern_size),
       .stream_count (stream_count),
       .stream_layer1(stream_layer1),
       .stream_rows  (stream_rows),
@@ -331,6 +333,7 @@ module mrx_tfit #(
       .job_window_row     (job_window_row),
       .job_desc           (job_desc),
       .pattern_bank       (pattern_bank),
+      .pattern_size       (pattern_size),
       .stream_count       (stream_count),
       .stream_layer1      (stream_layer1),
       .stream_rows        (stream_rows),

@@ -34,6 +34,7 @@ module mrx_tfit_engine #(
     input  wire [ `MRX_DESC_W-1:0] job_desc,
     // stream list
     output wire                    pattern_bank,
+    output wire [             5:0] pattern_size,
     input  wire [             3:0] stream_count,
     input  wire [             7:0] stream_layer1,
     input  wire [STREAMS*ROWS-1:0] stream_rows,
@@ -124,6 +125,7 @@ module mrx_tfit_engine #(
   reg  [14*SLOT_W-1:0] window_slot_reg;
   reg  [TERMS*ROW_W-1:0] window_row_reg;
   reg         bank_reg;
+  reg  [ 5:0] size_reg;
   reg  [ 1:0] mode_reg;
   reg  [ 1:0] period_reg;
   reg  [ 9:0] num_clusters_reg;
@@ -149,6 +151,7 @@ module mrx_tfit_engine #(
       window_slot_reg  <= {(14 * SLOT_W) {1'b0}};
       window_row_reg   <= {(TERMS * ROW_W) {1'b0}};
       bank_reg         <= 1'b0;
+      size_reg         <= 6'd0;
       mode_reg         <= 2'd0;
       period_reg       <= 2'd0;
       num_clusters_reg <= 10'd0;
@@ -174,6 +177,7 @@ module mrx_tfit_engine #(
             window_slot_reg  <= job_window_slot;
             window_row_reg   <= job_window_row;
             bank_reg         <= job_desc[`MRX_DESC_BANK];
+            size_reg         <= job_desc[`MRX_DESC_CLUSTER_SIZE];
             mode_reg         <= job_desc[`MRX_DESC_FIT_MODE];
             period_reg       <= job_desc[`MRX_DESC_PERIOD];
             num_clusters_reg <= job_desc[`MRX_DESC_NUM_CLUSTERS];
@@ -215,7 +219,11 @@ module mrx_tfit_engine #(
   // --------------------------------------------------------------------------
   // Window presence per stream
   // --------------------------------------------------------------------------
-  assign pattern_bank     = bank_reg;
+  // The stream list is registered in mrx_tfit_pattern, so it is selected
+  // with the waiting job's fields while idle and is ready with the job
+  wire job_idle = (job_state_reg == JOB_IDLE);
+  assign pattern_bank = job_idle ? job_desc[`MRX_DESC_BANK] : bank_reg;
+  assign pattern_size = job_idle ? job_desc[`MRX_DESC_CLUSTER_SIZE] : size_reg;
 
   wire [1:0] row_m = window_row_reg[lb_reg*2+:2];
 
@@ -610,8 +618,8 @@ module mrx_tfit_engine #(
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the fit fields of the descriptor are used here
-  wire unused_desc = ^{job_desc[175:167], job_desc[142:107], job_desc[94:58], job_desc[55:17],
-                       job_desc[15:0]};
+  wire unused_desc = ^{job_desc[175:167], job_desc[142:107], job_desc[94:83], job_desc[76:58],
+                       job_desc[55:17], job_desc[15:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -15,13 +15,14 @@ module mrx_tfit_pattern #(
     input  wire [             5:0] tbl_req_id,
     input  wire [            13:0] tbl_req_addr,
     input  wire [             1:0] tbl_req_wdata,
-    // derived stream list of one bank
+    // stream list of one bank, positions below the cluster size only
     input  wire                    bank,
-    output wire [             3:0] stream_count,
-    output wire [             7:0] stream_layer1,
-    output wire [            31:0] stream_rows,
-    output wire [            11:0] row_count,
-    output wire [            47:0] row_stream,
+    input  wire [             5:0] cluster_size,
+    output reg  [             3:0] stream_count,
+    output reg  [             7:0] stream_layer1,
+    output reg  [            31:0] stream_rows,
+    output reg  [            11:0] row_count,
+    output reg  [            47:0] row_stream,
     // allocation flag of one cluster
     input  wire                    alloc_bank,
     input  wire [FFT_LOG2_MAX-4:0] alloc_index,
@@ -72,12 +73,16 @@ module mrx_tfit_pattern #(
   reg     [31:0] scan_rows_reg;
   reg     [11:0] scan_row_count_reg;
   reg     [47:0] scan_row_stream_reg;
+  reg     [39:0] scan_position_reg;
+  reg     [79:0] scan_row_position_reg;
 
-  reg     [ 3:0] derived_count_reg     [0:1];
-  reg     [ 7:0] derived_layer1_reg    [0:1];
-  reg     [31:0] derived_rows_reg      [0:1];
-  reg     [11:0] derived_row_count_reg [0:1];
-  reg     [47:0] derived_row_stream_reg[0:1];
+  reg     [ 3:0] derived_count_reg       [0:1];
+  reg     [ 7:0] derived_layer1_reg      [0:1];
+  reg     [31:0] derived_rows_reg        [0:1];
+  reg     [11:0] derived_row_count_reg   [0:1];
+  reg     [47:0] derived_row_stream_reg  [0:1];
+  reg     [39:0] derived_position_reg    [0:1];
+  reg     [79:0] derived_row_position_reg[0:1];
 
   // Row types at the scanned position
   reg     [ 3:0] rows_layer0;
@@ -101,22 +106,31 @@ module mrx_tfit_pattern #(
   reg [31:0] rows_next;
   reg [11:0] row_count_next;
   reg [47:0] row_stream_next;
+  reg [39:0] position_next;
+  reg [79:0] row_position_next;
   integer    pilot_row;
   always @(*) begin
-    layer1_next     = scan_layer1_reg;
-    rows_next       = scan_rows_reg;
-    row_count_next  = scan_row_count_reg;
-    row_stream_next = scan_row_stream_reg;
-    if ((|rows_layer0) && !index_layer0[3]) rows_next[{index_layer0[2:0], 2'b00}+:4] = rows_layer0;
+    layer1_next       = scan_layer1_reg;
+    rows_next         = scan_rows_reg;
+    row_count_next    = scan_row_count_reg;
+    row_stream_next   = scan_row_stream_reg;
+    position_next     = scan_position_reg;
+    row_position_next = scan_row_position_reg;
+    if ((|rows_layer0) && !index_layer0[3]) begin
+      rows_next[{index_layer0[2:0], 2'b00}+:4] = rows_layer0;
+      position_next[index_layer0[2:0]*5+:5] = scan_pos_reg;
+    end
     if ((|rows_layer1) && !index_layer1[3]) begin
       rows_next[{index_layer1[2:0], 2'b00}+:4] = rows_layer1;
       layer1_next[index_layer1[2:0]] = 1'b1;
+      position_next[index_layer1[2:0]*5+:5] = scan_pos_reg;
     end
     for (pilot_row = 0; pilot_row < 4; pilot_row = pilot_row + 1) begin
       if ((rows_layer0[pilot_row] | rows_layer1[pilot_row]) &&
           (scan_row_count_reg[pilot_row*3+:3] < 3'd4)) begin
         row_stream_next[pilot_row*12+scan_row_count_reg[pilot_row*3+:2]*3+:3] =
             rows_layer0[pilot_row] ? index_layer0[2:0] : index_layer1[2:0];
+        row_position_next[pilot_row*20+scan_row_count_reg[pilot_row*3+:2]*5+:5] = scan_pos_reg;
         row_count_next[pilot_row*3+:3] = scan_row_count_reg[pilot_row*3+:3] + 3'd1;
       end
     end
@@ -151,47 +165,111 @@ module mrx_tfit_pattern #(
 
   always @(posedge clk) begin
     if (scan_state_reg == SCAN_IDLE) begin
-      scan_count_reg      <= 4'd0;
-      scan_layer1_reg     <= 8'd0;
-      scan_rows_reg       <= 32'd0;
-      scan_row_count_reg  <= 12'd0;
-      scan_row_stream_reg <= 48'd0;
+      scan_count_reg        <= 4'd0;
+      scan_layer1_reg       <= 8'd0;
+      scan_rows_reg         <= 32'd0;
+      scan_row_count_reg    <= 12'd0;
+      scan_row_stream_reg   <= 48'd0;
+      scan_position_reg     <= 40'd0;
+      scan_row_position_reg <= 80'd0;
     end else if (scan_state_reg == SCAN_RUN) begin
-      scan_count_reg      <= (count_next > 4'd8) ? 4'd8 : count_next;
-      scan_layer1_reg     <= layer1_next;
-      scan_rows_reg       <= rows_next;
-      scan_row_count_reg  <= row_count_next;
-      scan_row_stream_reg <= row_stream_next;
+      scan_count_reg        <= (count_next > 4'd8) ? 4'd8 : count_next;
+      scan_layer1_reg       <= layer1_next;
+      scan_rows_reg         <= rows_next;
+      scan_row_count_reg    <= row_count_next;
+      scan_row_stream_reg   <= row_stream_next;
+      scan_position_reg     <= position_next;
+      scan_row_position_reg <= row_position_next;
     end
   end
 
   // Commit
   always @(posedge clk) begin
     if (!rst_n) begin
-      derived_count_reg[0]      <= 4'd0;
-      derived_count_reg[1]      <= 4'd0;
-      derived_layer1_reg[0]     <= 8'd0;
-      derived_layer1_reg[1]     <= 8'd0;
-      derived_rows_reg[0]       <= 32'd0;
-      derived_rows_reg[1]       <= 32'd0;
-      derived_row_count_reg[0]  <= 12'd0;
-      derived_row_count_reg[1]  <= 12'd0;
-      derived_row_stream_reg[0] <= 48'd0;
-      derived_row_stream_reg[1] <= 48'd0;
+      derived_count_reg[0]        <= 4'd0;
+      derived_count_reg[1]        <= 4'd0;
+      derived_layer1_reg[0]       <= 8'd0;
+      derived_layer1_reg[1]       <= 8'd0;
+      derived_rows_reg[0]         <= 32'd0;
+      derived_rows_reg[1]         <= 32'd0;
+      derived_row_count_reg[0]    <= 12'd0;
+      derived_row_count_reg[1]    <= 12'd0;
+      derived_row_stream_reg[0]   <= 48'd0;
+      derived_row_stream_reg[1]   <= 48'd0;
+      derived_position_reg[0]     <= 40'd0;
+      derived_position_reg[1]     <= 40'd0;
+      derived_row_position_reg[0] <= 80'd0;
+      derived_row_position_reg[1] <= 80'd0;
     end else if (scan_state_reg == SCAN_COMMIT) begin
-      derived_count_reg[scan_bank_reg]      <= scan_count_reg;
-      derived_layer1_reg[scan_bank_reg]     <= scan_layer1_reg;
-      derived_rows_reg[scan_bank_reg]       <= scan_rows_reg;
-      derived_row_count_reg[scan_bank_reg]  <= scan_row_count_reg;
-      derived_row_stream_reg[scan_bank_reg] <= scan_row_stream_reg;
+      derived_count_reg[scan_bank_reg]        <= scan_count_reg;
+      derived_layer1_reg[scan_bank_reg]       <= scan_layer1_reg;
+      derived_rows_reg[scan_bank_reg]         <= scan_rows_reg;
+      derived_row_count_reg[scan_bank_reg]    <= scan_row_count_reg;
+      derived_row_stream_reg[scan_bank_reg]   <= scan_row_stream_reg;
+      derived_position_reg[scan_bank_reg]     <= scan_position_reg;
+      derived_row_position_reg[scan_bank_reg] <= scan_row_position_reg;
     end
   end
 
-  assign stream_count  = derived_count_reg[bank];
-  assign stream_layer1 = derived_layer1_reg[bank];
-  assign stream_rows   = derived_rows_reg[bank];
-  assign row_count     = derived_row_count_reg[bank];
-  assign row_stream    = derived_row_stream_reg[bank];
-  assign busy          = (scan_state_reg != SCAN_IDLE) | (dirty_reg != 2'b00);
+  // --------------------------------------------------------------------------
+  // Selection by cluster size
+  // --------------------------------------------------------------------------
+  // The scan covers all 32 positions, and positions at or above S can hold
+  // anything. Streams and row pilots are numbered in ascending position, so
+  // those below S are a prefix of each list and are kept by comparing their
+  // recorded positions with S.
+  wire [ 3:0] bank_count = derived_count_reg[bank];
+  wire [ 7:0] bank_layer1 = derived_layer1_reg[bank];
+  wire [31:0] bank_rows = derived_rows_reg[bank];
+  wire [11:0] bank_row_count = derived_row_count_reg[bank];
+  wire [47:0] bank_row_stream = derived_row_stream_reg[bank];
+  wire [39:0] bank_position = derived_position_reg[bank];
+  wire [79:0] bank_row_position = derived_row_position_reg[bank];
+
+  reg [ 7:0] stream_below;
+  reg [15:0] pilot_below;
+  reg [ 3:0] count_below;
+  reg [11:0] row_count_below;
+  integer    stream;
+  integer    lane;
+  always @(*) begin
+    count_below = 4'd0;
+    for (stream = 0; stream < 8; stream = stream + 1) begin
+      stream_below[stream] = (stream < bank_count) &&
+          ({1'b0, bank_position[stream*5+:5]} < cluster_size);
+      count_below = count_below + {3'd0, stream_below[stream]};
+    end
+    for (pilot_row = 0; pilot_row < 4; pilot_row = pilot_row + 1) begin
+      row_count_below[pilot_row*3+:3] = 3'd0;
+      for (lane = 0; lane < 4; lane = lane + 1) begin
+        pilot_below[pilot_row*4+lane] = (lane < bank_row_count[pilot_row*3+:3]) &&
+            ({1'b0, bank_row_position[pilot_row*20+lane*5+:5]} < cluster_size);
+        row_count_below[pilot_row*3+:3] = row_count_below[pilot_row*3+:3] +
+            {2'd0, pilot_below[pilot_row*4+lane]};
+      end
+    end
+  end
+
+  integer field;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stream_count  <= 4'd0;
+      stream_layer1 <= 8'd0;
+      stream_rows   <= 32'd0;
+      row_count     <= 12'd0;
+      row_stream    <= 48'd0;
+    end else begin
+      stream_count <= count_below;
+      row_count    <= row_count_below;
+      for (field = 0; field < 8; field = field + 1) begin
+        stream_layer1[field]    <= bank_layer1[field] & stream_below[field];
+        stream_rows[field*4+:4] <= stream_below[field] ? bank_rows[field*4+:4] : 4'd0;
+      end
+      for (field = 0; field < 16; field = field + 1)
+      row_stream[field*3+:3] <= pilot_below[field] ? bank_row_stream[field*3+:3] : 3'd0;
+    end
+  end
+
+  assign busy = (scan_state_reg != SCAN_IDLE) | (dirty_reg != 2'b00);
 
 endmodule

@@ -374,7 +374,7 @@ class FfitHarness:
 # ----------------------------------------------------------------------------
 def make_record(rng, pattern, symbol_number, row, present, alloc, num_ant, ant_mask=None,
                 erase=0, marker=0, cluster_size=14, first_sc=10, amplitude=4096.0, bank=0):
-    streams, _, _ = derive_streams(pattern)
+    streams, _, _ = derive_streams(pattern, cluster_size)
     layer1 = sum(1 << s for s, (_, layer) in enumerate(streams) if layer)
     ant_mask = (1 << num_ant) - 1 if ant_mask is None else ant_mask
     desc = pack_desc(KIND=1, SYMBOL=symbol_number, BURST_SYM=row, PERIOD=1, ANT_MASK=ant_mask,
@@ -400,7 +400,7 @@ def make_record(rng, pattern, symbol_number, row, present, alloc, num_ant, ant_m
 
 
 def expected_beats(record, pattern, model, num_ant, num_layer):
-    streams, _, _ = derive_streams(pattern)
+    streams, _, _ = derive_streams(pattern, record["cluster_size"])
     if record["marker"]:
         return [dict(marker=1)]
     data_positions = [x for x in range(record["cluster_size"]) if pattern[record["row"]][x] == 0]
@@ -493,10 +493,10 @@ async def run_records(harness, records, pattern, model, bound=100000):
         harness.beats = beats
 
 
-async def setup(dut, pattern, masks_by_layer, missing=()):
+async def setup(dut, pattern, masks_by_layer, missing=(), size=32):
     harness = FfitHarness(dut)
     await harness.start()
-    streams, _, _ = derive_streams(pattern)
+    streams, _, _ = derive_streams(pattern, size)
     positions = [p for p, _ in streams]
     tables = make_freq_tables(positions, masks_by_layer, missing)
     await harness.table_write_many(TBL_PATTERN, pattern_table(pattern))
@@ -526,6 +526,26 @@ async def worked_layout(dut):
     records = [make_record(rng, pattern, k, k % 2, 0b1111, alloc, num_ant) for k in range(4)]
     records.append(make_record(rng, pattern, 4, 0, 0b0110, alloc, num_ant))
     records.append(make_record(rng, pattern, 5, 1, 0b1001, alloc, num_ant, ant_mask=0b1))
+    await run_records(harness, records, pattern, model)
+
+
+@cocotb.test()
+async def pattern_above_cluster(dut):
+    """PATTERN positions 14 to 31 of every row hold random types, data and
+    pilots of both layers included, with S = 14. The data positions and the
+    streams follow the positions below S alone, so every beat equals the
+    model of the worked layout."""
+    num_ant, num_layer, _ = env_params()
+    pattern = worked_pattern()
+    rng = np.random.default_rng(9)
+    for row in range(4):
+        for position in range(14, 32):
+            pattern[row][position] = int(rng.integers(0, 4))
+    assert len(derive_streams(pattern)[0]) > 8 and len(derive_streams(pattern, 14)[0]) == 4
+    harness, model = await setup(dut, pattern, layer_masks(num_layer, [0b1111, 0b0110]), size=14)
+    alloc = [1, 0, 1, 1, 0, 1]
+    records = [make_record(rng, pattern, k, k % 2, 0b1111, alloc, num_ant) for k in range(4)]
+    records.append(make_record(rng, pattern, 4, 0, 0b0110, alloc, num_ant))
     await run_records(harness, records, pattern, model)
 
 
@@ -929,6 +949,7 @@ TESTS = [
     "full_range_lstsq",
     "size_decrease",
     "largest_cluster_count",
+    "pattern_above_cluster",
 ]
 
 

@@ -102,14 +102,15 @@ def unpack_iq(word):
 # ----------------------------------------------------------------------------
 # Streams of a pattern
 # ----------------------------------------------------------------------------
-def derive_streams(pattern):
-    """pattern[row][position] holds the RE type. Returns the stream list.
+def derive_streams(pattern, size=32):
+    """pattern[row][position] holds the RE type. Returns the stream list of
+    the positions below the cluster size.
 
     streams: list of (position, layer), rows: list of 4-bit row masks,
     row_stream[row]: stream index of each pilot of the row, in position order.
     """
     streams, rows = [], []
-    for position in range(32):
+    for position in range(size):
         for layer, kind in ((0, RE_PILOT0), (1, RE_PILOT1)):
             mask = 0
             for row in range(4):
@@ -121,7 +122,7 @@ def derive_streams(pattern):
     row_stream = []
     for row in range(4):
         entries = []
-        for position in range(32):
+        for position in range(size):
             kind = pattern[row][position]
             if kind in (RE_PILOT0, RE_PILOT1):
                 entries.append(streams.index((position, kind - RE_PILOT0)))
@@ -159,12 +160,12 @@ def line_weights(times):
     return list(pseudo[0]), list(pseudo[1])
 
 
-def make_time_tables(pattern, period, lb_max, la_max):
+def make_time_tables(pattern, period, lb_max, la_max, size=32):
     """Shape, weight, scale and reciprocal tables for one bank.
 
     Returns dict table_id -> {index: word} and the shape key map.
     """
-    streams, rows, _ = derive_streams(pattern)
+    streams, rows, _ = derive_streams(pattern, size)
     classes = []
     for row_m in range(period):
         for stream, (position, layer) in enumerate(streams):
@@ -350,12 +351,12 @@ class TimeFitModel:
     pilots[(symbol index, antenna)]: array [ordinal][row pilot k] of complex ints.
     """
 
-    def __init__(self, pattern, tables, num_ant, clusters):
+    def __init__(self, pattern, tables, num_ant, clusters, size=32):
         self.pattern = pattern
         self.tables = tables
         self.num_ant = num_ant
         self.clusters = clusters
-        self.streams, self.rows, self.row_stream = derive_streams(pattern)
+        self.streams, self.rows, self.row_stream = derive_streams(pattern, size)
 
     def weight(self, shape, term, select):
         word = self.tables[TBL_TFIT_WEIGHT].get(shape * 32 + 2 * term + select, 0)

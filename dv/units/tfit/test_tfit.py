@@ -87,16 +87,17 @@ async def run_scenario(
         bank = symbols[group[0]].get("BANK", 0)
         bank_pattern, bank_tables, bank_alloc = banks[bank]
         subset = [symbols[k] for k in group]
+        size = subset[0].get("CLUSTER_SIZE", 32)
         ordinals = int(sum(bank_alloc))
-        group_pilots = make_pilots(rng, subset, bank_pattern, num_ant, ordinals, snr_db)
-        model = TimeFitModel(bank_pattern, bank_tables, num_ant, ordinals)
+        group_pilots = make_pilots(rng, subset, bank_pattern, num_ant, ordinals, snr_db, size=size)
+        model = TimeFitModel(bank_pattern, bank_tables, num_ant, ordinals, size)
         cluster_of = [c for c, flag in enumerate(bank_alloc) if flag]
         for local, result in model.expect(subset, group_pilots, harness.last_noise, cluster_of).items():
             expected[group[local]] = result
         for (local, ant), value in group_pilots.items():
             pilots[(group[local], ant)] = value
         for k in group:
-            patterns[k] = bank_pattern
+            patterns[k] = (bank_pattern, size)
             allocs[k] = bank_alloc
 
     harness.hold_cycles = hold_cycles
@@ -140,7 +141,7 @@ def check(harness, symbols, allocs, expected, records, beats, patterns, num_ant)
     assert len(records) == len(symbols), "one record per symbol"
     beat_position = 0
     for index, (symbol, record) in enumerate(zip(symbols, records)):
-        streams, _, _ = derive_streams(patterns[index])
+        streams, _, _ = derive_streams(*patterns[index])
         cluster_index = [c for c, flag in enumerate(allocs[index]) if flag]
         if not is_fitted(symbol):
             if not record["marker"]:
@@ -476,6 +477,42 @@ def eight_pattern():
     return pattern
 
 
+def above_cluster_pattern(layer1):
+    """16-subcarrier clusters, period 2: layer-0 pilots at 2 on even rows and
+    6 on odd rows, and pilots at 10 and 13 (layer 1 when the build has it).
+    Positions 16 to 31 of every row hold random types, pilots included."""
+    rng = np.random.default_rng(77)
+    pattern = [[0] * 32 for _ in range(4)]
+    second = 3 if layer1 else 2
+    for row in range(4):
+        pattern[row][2 if row % 2 == 0 else 6] = 2
+        pattern[row][10 if row % 2 == 0 else 13] = second
+        for position in range(16, 32):
+            pattern[row][position] = int(rng.integers(0, 4))
+    return pattern
+
+
+@cocotb.test()
+async def pattern_above_cluster(dut):
+    """PATTERN types at positions at or above S take no part in the stream
+    list. One bank is fitted with S = 16 in FIT_MODE 0 and 1 and with S = 8,
+    and every record, value, noise estimate and beat must equal the model,
+    which derives the streams from the positions below S alone."""
+    num_ant, fft_log2_max = env_params()
+    pattern = above_cluster_pattern(layer1=num_ant == 4)
+    tables = make_time_tables(pattern, 2, 5, 4, size=16)
+    full_streams, _, _ = derive_streams(pattern)
+    assert len(derive_streams(pattern, 16)[0]) == 4 and len(full_streams) > 8, "pattern not as intended"
+    harness = TfitHarness(dut, num_ant, fft_log2_max)
+    await harness.start()
+    await harness.load_tables(pattern, tables, default_alloc())
+    banks = {0: (pattern, tables, default_alloc())}
+    for number, (mode, size) in enumerate(((0, 16), (FIT_LINEAR, 16), (0, 8))):
+        symbols = make_symbols([5], lb=5, la=4, ant_mask=all_ants(), clusters=6, mode=mode,
+                               frame=number, size=size)
+        await run_scenario(dut, symbols, None, banks=banks, harness=harness, seed=60 + number)
+
+
 @cocotb.test()
 async def fit_rate(dut):
     """Full allocation, 14-symbol window: fit time of one symbol per symbol period.
@@ -757,6 +794,7 @@ TESTS = [
     "marker_banks",
     "stream_reads_during_fit",
     "queue_deep",
+    "pattern_above_cluster",
 ]
 
 
@@ -801,7 +839,15 @@ def test_tfit_large(testcase):
 
 @pytest.mark.parametrize(
     "testcase",
-    ["worked_layout", "open_frame_release", "short_bursts", "reset_under_traffic", "stream_reads_during_fit", "queue_deep"],
+    [
+        "worked_layout",
+        "open_frame_release",
+        "short_bursts",
+        "reset_under_traffic",
+        "stream_reads_during_fit",
+        "queue_deep",
+        "pattern_above_cluster",
+    ],
 )
 def test_tfit_small(testcase):
     import mrx_runner

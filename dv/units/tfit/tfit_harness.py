@@ -60,7 +60,7 @@ def worked_pattern():
 # ----------------------------------------------------------------------------
 # Stimulus
 # ----------------------------------------------------------------------------
-def make_symbols(bursts, lb, la, ant_mask, clusters, period=2, mode=0, floor=1000, frame=0):
+def make_symbols(bursts, lb, la, ant_mask, clusters, period=2, mode=0, floor=1000, frame=0, size=16):
     """bursts: list of lengths, or ("drop",), ("pre",), ("gap", n). Returns symbol dicts."""
     symbols = []
     number = 0
@@ -69,12 +69,12 @@ def make_symbols(bursts, lb, la, ant_mask, clusters, period=2, mode=0, floor=100
             if burst[0] == "drop":
                 symbols.append(dict(KIND=KIND_DATA, DROP=1, SYMBOL=number, FRAME=frame, BURST_SYM=0,
                                     PERIOD=period - 1, LB=lb, LA=la, ANT_MASK=ant_mask,
-                                    NUM_CLUSTERS=clusters, NOISE_FLOOR=floor))
+                                    NUM_CLUSTERS=clusters, NOISE_FLOOR=floor, CLUSTER_SIZE=size))
                 number += 1
             elif burst[0] == "pre":
                 symbols.append(dict(KIND=2, SYMBOL=number, FRAME=frame, BURST_SYM=0, PERIOD=period - 1,
                                     LB=lb, LA=la, ANT_MASK=ant_mask, NUM_CLUSTERS=clusters,
-                                    NOISE_FLOOR=floor))
+                                    NOISE_FLOOR=floor, CLUSTER_SIZE=size))
                 number += 1
             elif burst[0] == "gap":
                 number += burst[1]
@@ -89,14 +89,14 @@ def make_symbols(bursts, lb, la, ant_mask, clusters, period=2, mode=0, floor=100
                 KIND=KIND_DATA, SYMBOL=number, FRAME=frame, BURST_SYM=k, PERIOD=period - 1,
                 BURST_START=int(k == 0), BURST_END=int(k == burst - 1), SEG_START=int(k == 0),
                 LB=lb, LA=la, ANT_MASK=ant_mask, NUM_CLUSTERS=clusters, FIT_MODE=mode,
-                NOISE_FLOOR=floor))
+                NOISE_FLOOR=floor, CLUSTER_SIZE=size))
             number += 1
     return symbols
 
 
-def make_pilots(rng, symbols, pattern, num_ant, ordinals, snr_db, amplitude=4096.0):
+def make_pilots(rng, symbols, pattern, num_ant, ordinals, snr_db, amplitude=4096.0, size=32):
     """Raw pilots per (symbol, antenna): a line in time plus a bend and AWGN."""
-    streams, _, row_stream = derive_streams(pattern)
+    streams, _, row_stream = derive_streams(pattern, size)
     n_streams = len(streams)
     start = rng.normal(size=(num_ant, ordinals, n_streams, 2)) @ np.array([1, 1j])
     slope = rng.normal(size=(num_ant, ordinals, n_streams, 2)) @ np.array([1, 1j])
