@@ -371,7 +371,12 @@ SEG_START is set on a burst start, on a timing step, on a change of ANT_MASK
 and on the first symbol after a dropped symbol. Skip symbols have no
 descriptor downstream of mrx_cp. A dropped symbol continues as a marker
 (DROP set) through every later unit in order, so segment ends, slot releases
-and bank retirement happen in order whatever was dropped. STEP_ACC changes
+and bank retirement happen in order whatever was dropped. The only marker
+with KIND 0 is the burst-end marker that mrx_cp sends at the first skip
+symbol after a burst left open, for example a frame that ends in skip
+symbols after a data symbol without BURST_END (section 10.3.3). It is no
+dropped symbol, and it ends the burst and the fit segment of the symbol
+before it. STEP_ACC changes
 no RE, because a timing step moves the window with the signal and so leaves
 the channel seen through it unchanged (section 10.5.5).
 

@@ -128,6 +128,34 @@ they carry over from one frame to the next. SEG_START after a drop is set on
 the FFT link when the next symbol is issued, because the drop can be found
 after that symbol has been captured.
 
+A skip symbol has no descriptor downstream, so a burst whose last data or
+preamble symbol carries neither BURST_END nor FRAME_LAST would never end in
+the later units. The framer therefore keeps the burst open from a captured
+symbol without either flag until a symbol with one of them is captured, and
+the first skip symbol that starts while the burst is open closes it. That
+skip is captured with an empty mask (desc_capture_valid is pulsed) and leaves
+on the FFT link as one marker beat, right after the windows of the symbol
+before it. Its descriptor is the skip's own with the changes in the table
+below. The skips after it send nothing. Section 6.5 allows a skip symbol
+inside a burst only at the end of a frame, so the marker follows the frame's
+last data or preamble symbol. A skip that finds the window queue full sends
+no marker and leaves the burst open for the next skip symbol.
+
+============ ==================================================================
+Field        Value in the burst-end marker
+============ ==================================================================
+KIND         0 (skip), which no other descriptor downstream of mrx_cp carries
+BURST_START  0
+BURST_END    1
+REPORT       0
+DROP         1, set by the interleaver as on every marker
+============ ==================================================================
+
+The marker raises no CP_DROP and is not counted in STS2 or STS3, and STS5
+counts it. Later units handle it as any DROP marker, so it ends the fit
+segment in mrx_tfit (section 10.7.1) and the ML burst in mrx_ffit (section
+10.8.6.4), and it retires on its bank in mrx_llr like every marker.
+
 10.3.4 Window FIFO
 ~~~~~~~~~~~~~~~~~~
 
@@ -216,8 +244,9 @@ The interleaver issues symbols in capture order. A complete symbol is sent
 as one window per antenna of ANT_MASK in ascending order, each starting with
 a sof beat that waits for fft_cp_ready and followed by N - 1 samples on
 consecutive clocks. The next window can start on the clock after an eof. A
-dropped symbol, and a symbol whose ANT_MASK is empty, is sent as one marker
-beat with DROP set, and the empty mask raises no CP_DROP.
+dropped symbol, a symbol whose ANT_MASK is empty and the burst-end marker of
+10.3.3 are sent as one marker beat with DROP set, and the last two raise no
+CP_DROP.
 
 10.3.7 Control and status words
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

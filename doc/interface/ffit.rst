@@ -402,7 +402,11 @@ simulation, like the write rule.
 A DROP marker from mrx_tfit carries the descriptor of the first marker of
 its run (10.7.10), so the unit never takes a burst end from it. Burst ends
 come from the ML link of mrx_ls, which carries every symbol of an ML burst
-with its own descriptor. The unit counts the ML symbols that were not
+with its own descriptor. A burst ends at its symbol with BURST_END or
+FRAME_LAST set. When its last data or preamble symbol carries neither and
+skip symbols follow, the burst-end marker of mrx_cp (section 10.3.3) comes
+next on the ML link with BURST_END set, and the burst ends there as it does
+at a lost last data symbol. The unit counts the ML symbols that were not
 dropped, both as they arrive on that link and as they leave towards mrx_eq,
 and each burst end is queued with the count at its last symbol. A burst is
 released when the count of symbols that have left equals that value, and an

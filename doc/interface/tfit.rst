@@ -33,7 +33,12 @@ Symbols are grouped into fit segments. A data symbol in FIT_MODE 0 or 1 starts
 a segment when SEG_START is set or when the symbol before it ended a segment.
 A segment ends at a data symbol with BURST_END or FRAME_LAST set, before a
 data symbol with SEG_START set, and before any DROP marker, preamble or
-symbol in FIT_MODE 2. The window of data symbol m is [m - LB, m + LA]
+symbol in FIT_MODE 2. The last data symbol of a frame ends its segment
+whatever the kind of the frame's later symbols. When it carries neither flag
+and skip symbols follow it, mrx_cp sends the burst-end marker of section
+10.3.3 right after it, and no skip symbol adds a term to any window. The
+notice of that marker arrives after the symbol's last antenna frame, and la
+of the segment's last LA symbols is clipped from then on. The window of data symbol m is [m - LB, m + LA]
 clipped to its segment. In this section lb and la are the clipped lookback
 and lookahead, W = lb + la + 1 is the window length, window term i (0 to
 W - 1) is symbol m - lb + i and its time is t = i - lb. The pattern row of a

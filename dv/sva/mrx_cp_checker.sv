@@ -255,6 +255,19 @@ module mrx_cp_checker #(
   tracked_sample_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) passed && t_dropped_reg);
 
+  // A skip symbol leaves only as a burst-end marker
+  wire link_skip = cp_fft_valid & cp_fft_sof & (cp_fft_desc[35:34] == 2'd0);
+
+  skip_only_as_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) link_skip |-> cp_fft_marker);
+
+  burst_end_marker_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_skip |-> cp_fft_desc[38] && !cp_fft_desc[37] && cp_fft_desc[71:69] == 3'd0);
+
+  burst_end_marker_sent :
+  cover property (@(posedge clk) disable iff (!rst_n) link_skip && fft_cp_ready);
+
   // --------------------------------------------------------------------------
   // Frame and fe links
   // --------------------------------------------------------------------------

@@ -153,6 +153,7 @@ module mrx_cp_framer #(
   reg [3:0] step_acc_reg, step_acc_next;
   reg [NUM_ANT-1:0] prev_mask_reg, prev_mask_next;
   reg lost_prev_reg, lost_prev_next;
+  reg burst_open_reg, burst_open_next;
 
   reg frame_req_reg, frame_req_next;
   reg frame_end_reg, frame_end_next;
@@ -196,6 +197,7 @@ module mrx_cp_framer #(
   reg [NUM_ANT-1:0] mask;
   reg [3:0] mask4;
   reg take;
+  reg close_burst;
   reg [3:0] step_sum;
   reg window_start;
   reg [Q-1:0] window_entry;
@@ -237,6 +239,7 @@ module mrx_cp_framer #(
     step_acc_next = step_acc_reg;
     prev_mask_next = prev_mask_reg;
     lost_prev_next = lost_prev_reg;
+    burst_open_next = burst_open_reg;
     frame_req_next = 1'b0;
     frame_end_next = 1'b0;
     capture_next = 1'b0;
@@ -260,6 +263,7 @@ module mrx_cp_framer #(
     mask = pm_ant_request & s1_running_reg;
     mask4 = 4'd0;
     take = 1'b0;
+    close_burst = 1'b0;
     step_sum = 4'd0;
     window_start = 1'b0;
     window_entry = sym_entry_reg;
@@ -415,6 +419,7 @@ module mrx_cp_framer #(
       sym_index_next = sym_j;
       sched_ready_next = 1'b0;
       take = (kind != `MRX_KIND_SKIP) && !queue_full;
+      close_burst = (kind == `MRX_KIND_SKIP) && burst_open_reg && !queue_full;
       if (step_prev != 2'b00) step_seen_next = 1'b1;
 
       // Counters that run over every symbol of a burst
@@ -458,6 +463,19 @@ module mrx_cp_framer #(
         prev_mask_next = mask;
         lost_prev_next = 1'b0;
         step_seen_next = 1'b0;
+        burst_open_next = ~(sched_entry_reg[4] | desc[`MRX_DESC_FRAME_LAST]);
+      end else if (close_burst) begin
+        // A skip after a symbol that left its burst open ends the burst. Skip
+        // symbols have no descriptor downstream, so the end travels as a
+        // marker with no windows, which every later unit passes in order.
+        capture_next = 1'b1;
+        capture_bank_next = act_tmpl[`MRX_DESC_BANK];
+        cap_desc_next = desc;
+        cap_desc_next[`MRX_DESC_BURST_START] = 1'b0;
+        cap_desc_next[`MRX_DESC_BURST_END] = 1'b1;
+        cap_desc_next[`MRX_DESC_REPORT] = 3'd0;
+        cap_mask_next = {NUM_ANT{1'b0}};
+        burst_open_next = 1'b0;
       end else if (kind != `MRX_KIND_SKIP) begin
         lost_next = 1'b1;
         lost_prev_next = 1'b1;
@@ -530,6 +548,7 @@ module mrx_cp_framer #(
       step_acc_reg <= 4'd0;
       prev_mask_reg <= {NUM_ANT{1'b0}};
       lost_prev_reg <= 1'b0;
+      burst_open_reg <= 1'b0;
       frame_req_reg <= 1'b0;
       frame_end_reg <= 1'b0;
       capture_reg <= 1'b0;
@@ -578,6 +597,7 @@ module mrx_cp_framer #(
       step_acc_reg <= step_acc_next;
       prev_mask_reg <= prev_mask_next;
       lost_prev_reg <= lost_prev_next;
+      burst_open_reg <= burst_open_next;
       frame_req_reg <= frame_req_next;
       frame_end_reg <= frame_end_next;
       capture_reg <= capture_next;

@@ -148,6 +148,7 @@ class DescModel:
         self.step_acc = 0
         self.prev_mask = 0
         self.step_seen = False
+        self.burst_open = False
 
     def capture(self, frames, sym, step_prev, running):
         f = frames[sym.frame]
@@ -186,6 +187,20 @@ class DescModel:
             self.step_seen = False
         return d
 
+    def burst_close(self, d):
+        """Descriptor of the marker that a skip symbol sends when the symbol
+        before it left its burst open (interface datasheet, section 10.3.3),
+        or None. The marker leaves with DROP set and no windows."""
+        if get_field(d, "KIND") != KIND_SKIP:
+            self.burst_open = not (get_field(d, "BURST_END") or get_field(d, "FRAME_LAST"))
+            return None
+        if not self.burst_open:
+            return None
+        self.burst_open = False
+        d = set_field(d, "BURST_START", 0)
+        d = set_field(d, "BURST_END", 1)
+        return set_field(d, "REPORT", 0)
+
 
 def expected_items(frames, symbols, running, model=None, fresh=True):
     """Expected FFT link items, in order: (desc, [(ant, samples, peak), ...])."""
@@ -199,6 +214,9 @@ def expected_items(frames, symbols, running, model=None, fresh=True):
             step_prev = 0
         d = model.capture(frames, sym, step_prev, running)
         sym.desc = d
+        close = model.burst_close(d)
+        if close is not None:
+            items.append((close, []))
         if get_field(d, "KIND") == KIND_SKIP:
             continue
         windows = []

@@ -64,6 +64,8 @@ class Bench:
         self.jitter = 0.0
         self.actions = {}
         self.items = []
+        self.item_cycles = []
+        self.sym_start_cycles = []
         self.current = None
         self.events = 0
         self.captures = []
@@ -226,6 +228,7 @@ class Bench:
                 self.frame_end_events += 1
             if int(d.cp_sym_start.value):
                 self.sym_starts += 1
+                self.sym_start_cycles.append(self.cycle)
 
             # mrx_ctl registers the request OR the hold, and mrx_fe stops or
             # restarts a lane one cycle after that, at a sample boundary
@@ -278,6 +281,7 @@ class Bench:
             assert eof == (len(data) == n), "eof must mark sample N-1"
             if eof:
                 self.items.append(("window", desc, ant, data, self.current_peak))
+                self.item_cycles.append(self.cycle)
                 self.current = None
                 if n > self.last_size:
                     self.last_large_end = self.cycle
@@ -292,6 +296,7 @@ class Bench:
         if int(d.cp_fft_marker.value):
             assert int(d.cp_fft_eof.value)
             self.items.append(("marker", desc, None, None, None))
+            self.item_cycles.append(self.cycle)
             return
         n = 1 << get_field(desc, "FFT_LOG2")
         self.current = (desc, int(d.cp_fft_ant.value), [int(d.cp_fft_data.value)], n)
@@ -375,6 +380,9 @@ def make_frame(rng, log2n, guard, offset, sched, cont=False, bank=0, frame=0, st
 
 
 def data_sched(count, burst_at=(0,), skips=(), pre=()):
+    """Bursts start at burst_at and after every skip, and end before them, so
+    no skip lies inside a burst."""
+    starts = set(burst_at) | {j + 1 for j in skips}
     out = []
     for j in range(count):
         if j in skips:
@@ -385,8 +393,8 @@ def data_sched(count, burst_at=(0,), skips=(), pre=()):
             sched_entry(
                 kind,
                 pre_layer=j & 1,
-                burst_start=int(j in burst_at),
-                burst_end=int(j + 1 in burst_at or j == count - 1),
+                burst_start=int(j in starts),
+                burst_end=int(j + 1 in starts or j + 1 in skips or j == count - 1),
                 user=(j * 3) & 15,
                 mod0=j & 3,
                 mod1=(j >> 1) & 3,
@@ -703,6 +711,46 @@ async def test_answer_needs_ack(dut):
         )
 
 
+@cocotb.test()
+async def test_open_burst_end(dut):
+    """Frames whose last data symbol leaves its burst open and whose last
+    symbols are skips. The first skip sends one marker with BURST_END set,
+    BURST_START and REPORT clear, no windows and no CP_DROP, so the segment
+    and burst end reach the later units. The marker leaves within one symbol
+    period of the skip's start, right after the last data symbol's windows.
+    A skip after a closed burst, and the later skips, send nothing."""
+    b = Bench(dut, 31)
+    await b.start()
+
+    def open_sched(data, skips):
+        out = [sched_entry(KIND_DATA, burst_start=int(j == 0), user=j, mod0=j & 3) for j in range(data)]
+        return out + [sched_entry(KIND_SKIP, burst_start=1, user=5, report=7) for _ in range(skips)]
+
+    closed = data_sched(4, skips=(3,))
+    frames = [
+        make_frame(b.rng, 7, 1, 4, open_sched(5, 1), cont=True, bank=0, frame=0),
+        make_frame(b.rng, 7, 3, 0, open_sched(3, 3), cont=True, bank=1, frame=1),
+        make_frame(b.rng, 7, 2, 2, closed, cont=False, bank=0, frame=2),
+    ]
+    exp, _, symbols = await run_chain(b, frames)
+    check_items(b, exp)
+    ends = [k for k, item in enumerate(b.items) if get_field(item[1], "KIND") == KIND_SKIP]
+    assert len(ends) == 2, f"{len(ends)} burst-end markers for two open bursts"
+    assert b.events == 0, "a burst-end marker raises no CP_DROP"
+    assert int(dut.sts_dropped.value) == 0 and int(dut.sts_lost.value) == 0
+    first_skips = [k for k, sym in enumerate(symbols)
+                   if sym.entry & 3 == KIND_SKIP and symbols[k - 1].entry & 3 != KIND_SKIP and k > 0]
+    for k, item in zip(first_skips[:2], ends):
+        desc = b.items[item][1]
+        assert get_field(desc, "BURST_END") and not get_field(desc, "BURST_START")
+        assert get_field(desc, "SYMBOL") == symbols[k].index
+        period = 4 * (symbols[k].n + symbols[k].g)
+        delay = b.item_cycles[item] - b.sym_start_cycles[k]
+        dut._log.info("burst-end marker of symbol %d leaves %d clocks after its start (T = %d)",
+                      symbols[k].index, delay, period)
+        assert 0 < delay < period, f"marker {delay} clocks after the skip start, T = {period}"
+
+
 def prev_symbol(by_symbol, sym):
     """The non-skip symbol before sym in the frame."""
     earlier = [s for s in by_symbol if s < sym]
@@ -943,7 +991,7 @@ async def test_power_change_no_drop(dut):
 # name short, and test_size_drop_large skips itself there.
 SMALL_TESTS = None
 LARGE_TESTS = ["test_basic_frame", "test_timing_steps", "test_size_drop_large", "test_lane_stops",
-               "test_late_drop_last_antenna", "test_power_change_no_drop"]
+               "test_late_drop_last_antenna", "test_power_change_no_drop", "test_open_burst_end"]
 
 
 def _sources():

@@ -550,6 +550,58 @@ async def pattern_above_cluster(dut):
 
 
 @cocotb.test()
+async def ml_burst_end_marker(dut):
+    """Three ML bursts of one preamble per layer and one data symbol. The data
+    symbol of the first carries no BURST_END and is followed, on the ML link
+    and as a marker record, by the burst-end marker that mrx_cp sends when a
+    frame ends in skip symbols (KIND 0 with DROP and BURST_END). The marker
+    ends the first burst and releases its bank, so the third burst, sent once
+    the first two have drained, claims that bank: no ML_DROP, and every
+    channel and CPE sum equals the model."""
+    from test_ffit_ml import BEAT_MARKER, Burst, compare, run_bursts, symbol_beats
+
+    num_ant, num_layer, _ = env_params()
+    rng = np.random.default_rng(41)
+    bursts = [Burst(rng, num_ant, num_layer, m=1, data_symbols=1, start_symbol=10 * k) for k in range(3)]
+    harness, built = await run_bursts(dut, bursts, hold_records=True)
+
+    # The first burst's data symbol loses BURST_END and the marker follows it
+    frames0, records0 = built[0]
+    last = records0[-1]["desc"]
+    opened = last & ~(1 << 38)
+    marker = (opened & ~(3 << 34)) | (1 << 76) | (1 << 38)
+    held = [frame for frame in harness.frames if frame in built[2][0]]
+    harness.frames = [frame for frame in harness.frames if frame not in built[2][0]]
+    end = harness.frames.index(frames0[-1])
+    harness.frames = [[(t, a, f, lay, opened if d == last else d, raw) for t, a, f, lay, d, raw in frame]
+                      for frame in harness.frames]
+    harness.frames.insert(end + 1, [(BEAT_MARKER, bursts[0].active()[0], 1, 0, marker, 0j)])
+    records0[-1]["desc"] = opened
+    records0.append(bursts[0].record(marker, marker=1))
+    harness.queue.extend(records0 + built[1][1])
+    await harness.wait_idle()
+    owned = int(dut.sts_ml_owned.value)
+    assert owned == 0, f"banks {owned:#x} still owned after the first two bursts drained"
+    harness.frames.extend(held)
+    harness.queue.extend(built[2][1])
+    await harness.wait_idle()
+
+    assert harness.drops == 0, f"{harness.drops} ML_DROP events, the first burst kept its bank"
+    for burst in bursts:
+        burst.model()
+    symbols = symbol_beats(harness.beats)
+    per = bursts[0].m * num_layer + 1
+    errors = compare(bursts[0], symbols[:per + 1], label="first")
+    errors += compare(bursts[1], symbols[per + 1:2 * per + 1], label="second")
+    errors += compare(bursts[2], symbols[2 * per + 1:], label="third")
+    errors += harness.errors
+    wanted = bursts[0].cpe + bursts[1].cpe + bursts[2].cpe
+    if harness.cpe != wanted:
+        errors.append(f"CPE sums {harness.cpe} != {wanted}")
+    assert not errors, f"{len(errors)} mismatches, first: {errors[:5]}"
+
+
+@cocotb.test()
 async def absent_streams_and_erase(dut):
     """Masks of present streams choose the sets, a mask with no set erases."""
     num_ant, num_layer, _ = env_params()
@@ -950,6 +1002,7 @@ TESTS = [
     "size_decrease",
     "largest_cluster_count",
     "pattern_above_cluster",
+    "ml_burst_end_marker",
 ]
 
 
@@ -988,7 +1041,8 @@ def test_ffit_large(testcase):
 
 
 @pytest.mark.parametrize("testcase", ["worked_layout", "backpressure", "markers_and_empty",
-                                      "idle_before_fit", "size_decrease", "largest_cluster_count"])
+                                      "idle_before_fit", "size_decrease", "largest_cluster_count",
+                                      "pattern_above_cluster", "ml_burst_end_marker"])
 def test_ffit_small(testcase):
     import mrx_runner
 

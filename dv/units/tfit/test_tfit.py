@@ -316,6 +316,34 @@ async def segment_release(dut):
 
 
 @cocotb.test()
+async def burst_end_marker(dut):
+    """Bursts whose last data symbol carries no BURST_END, each followed by
+    the burst-end marker that mrx_cp sends when the frame ends in skip
+    symbols (KIND 0 with DROP and BURST_END). LB = 2 and LA = 1 and 3. The
+    windows are clipped at the marker as at BURST_END, and every fit of the
+    burst is done before the next frame arrives 4000 cycles later."""
+    num_ant, fft_log2_max = env_params()
+    pattern = worked_pattern()
+    harness = TfitHarness(dut, num_ant, fft_log2_max)
+    await harness.start()
+    await harness.load_tables(pattern, make_time_tables(pattern, 2, 2, 3), default_alloc())
+    for number, la in enumerate((1, 3)):
+        burst = make_symbols([5], lb=2, la=la, ant_mask=all_ants(), clusters=6, frame=2 * number)
+        burst[-1]["BURST_END"] = 0
+        marker = dict(burst[-1], KIND=0, DROP=1, BURST_END=1, SYMBOL=5, BURST_SYM=5)
+        later = make_symbols([3], lb=2, la=la, ant_mask=all_ants(), clusters=6, frame=2 * number + 1)
+        later[0]["PAUSE"] = 4000
+        symbols = burst + [marker] + later
+        base = len(harness.records)
+        arrivals = len(harness.arrivals)
+        _, expected, _ = await run_scenario(dut, symbols, default_alloc(), lb_max=2, la_max=3,
+                                            harness=harness, seed=70 + number)
+        assert [expected[k]["la"] for k in range(5)] == [min(la, 4 - k) for k in range(5)]
+        taken = [harness.records[base + k]["done_cycle"] for k in range(5)]
+        assert max(taken) < harness.arrivals[arrivals + 6], f"LA = {la}: the burst waited for the next frame"
+
+
+@cocotb.test()
 async def stream_slot_held(dut):
     """The consumer holds each stream slot, so fits wait and never overwrite."""
     symbols = make_symbols([8], lb=5, la=4, ant_mask=all_ants(), clusters=6)
@@ -795,6 +823,7 @@ TESTS = [
     "stream_reads_during_fit",
     "queue_deep",
     "pattern_above_cluster",
+    "burst_end_marker",
 ]
 
 
@@ -847,6 +876,7 @@ def test_tfit_large(testcase):
         "stream_reads_during_fit",
         "queue_deep",
         "pattern_above_cluster",
+        "burst_end_marker",
     ],
 )
 def test_tfit_small(testcase):
