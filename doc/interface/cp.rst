@@ -323,7 +323,11 @@ inside windows and prefixes, with a model of mrx_ctl and mrx_fe that powers
 a lane down only when neither the request nor cp_ant_hold holds it, and
 checks that no symbol is dropped and that ANT_MASK changes only at symbol
 starts. The frame cases count one FRAME_END per accepted frame, also for an
-accepted start whose index passes before the answer.
+accepted start whose index passes before the answer. A further case ends
+two continued frames in one and three skip symbols after a burst left open
+and checks the burst-end marker of 10.3.3: one per open burst, with its
+descriptor, within one symbol period of the skip's start, and with no
+CP_DROP.
 
 The bound checker runs in every unit test. Besides stream stability,
 contiguity and the lane pointer bookkeeping, it holds the exactly-once
