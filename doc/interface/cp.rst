@@ -136,10 +136,12 @@ the first skip symbol that starts while the burst is open closes it. That
 skip is captured with an empty mask (desc_capture_valid is pulsed) and leaves
 on the FFT link as one marker beat, right after the windows of the symbol
 before it. Its descriptor is the skip's own with the changes in the table
-below. The skips after it send nothing. Section 6.5 allows a skip symbol
-inside a burst only at the end of a frame, so the marker follows the frame's
-last data or preamble symbol. A skip that finds the window queue full sends
-no marker and leaves the burst open for the next skip symbol.
+below. The skips after it send nothing. Section 6.5 forbids a skip symbol
+between two data or preamble symbols of one burst, so the marker follows
+the frame's last data or preamble symbol. Framing stops only at a frame end (10.3.2),
+so the end of framing needs no marker of its own. A skip that finds the
+window queue full sends no marker and leaves the burst open for the next
+skip symbol.
 
 ============ ==================================================================
 Field        Value in the burst-end marker
