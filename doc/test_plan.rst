@@ -496,11 +496,13 @@ FIT   PATTERN positions at or above S hold random tfit::pattern_above_cluster,  
       channel follow the positions below S (S =
       16 in FIT_MODE 0 and 1, S = 8 on the same
       bank, S = 14 in mrx_ffit)
-FIT   Frames whose last data symbol has no        cp::test_open_burst_end                      runs
-      BURST_END and whose last symbols are skips:
+FIT   Frames whose last data symbol has no        cp::test_open_burst_end,                     runs
+      BURST_END and whose last symbols are skips: test_open_burst_end_queue_full
       the first skip sends one burst-end marker
-      within a symbol period, with no CP_DROP,
-      and a skip after a closed burst sends none
+      within a symbol period, with no CP_DROP, a
+      skip after a closed burst sends none, and a
+      skip that finds the window queue full sends
+      it once two entries are free
 FIT   The burst-end marker clips the windows of   tfit::burst_end_marker                       runs
       a burst without BURST_END (LB = 2, LA = 1
       and 3), and its fits end before the next

@@ -139,9 +139,13 @@ before it. Its descriptor is the skip's own with the changes in the table
 below. The skips after it send nothing. Section 6.5 forbids a skip symbol
 between two data or preamble symbols of one burst, so the marker follows
 the frame's last data or preamble symbol. Framing stops only at a frame end (10.3.2),
-so the end of framing needs no marker of its own. A skip that finds the
-window queue full sends no marker and leaves the burst open for the next
-skip symbol.
+so the end of framing needs no marker of its own. When the skip finds the
+window queue full, the marker is held and captured in the first later cycle
+in which the queue has two free entries, also after framing has stopped,
+because a symbol that starts in the next cycle would not yet see it. The
+next symbol start drops a held marker, and a skip symbol then sends it
+again, so it is lost only when the queue stays full until the next data or
+preamble symbol starts.
 
 ============ ==================================================================
 Field        Value in the burst-end marker
@@ -150,6 +154,7 @@ KIND         0 (skip), which no other descriptor downstream of mrx_cp carries
 BURST_START  0
 BURST_END    1
 REPORT       0
+ANT_MASK     0
 DROP         1, set by the interleaver as on every marker
 ============ ==================================================================
 

@@ -263,7 +263,8 @@ module mrx_cp_checker #(
 
   burst_end_marker_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      link_skip |-> cp_fft_desc[38] && !cp_fft_desc[37] && cp_fft_desc[71:69] == 3'd0);
+      link_skip |-> cp_fft_desc[38] && !cp_fft_desc[37] && cp_fft_desc[71:69] == 3'd0 &&
+      cp_fft_desc[68:65] == 4'd0);
 
   burst_end_marker_sent :
   cover property (@(posedge clk) disable iff (!rst_n) link_skip && fft_cp_ready);

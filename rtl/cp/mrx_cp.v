@@ -97,6 +97,7 @@ module mrx_cp #(
   // Framer
   // --------------------------------------------------------------------------
   wire                   queue_full;
+  wire                   queue_spare;
   wire [          Q-1:0] queue_tail;
   wire [            Q:0] queue_level;
   wire                   cap_valid;
@@ -151,6 +152,7 @@ module mrx_cp #(
       .cp_ant_hold       (cp_ant_hold),
       .cp_sym_start      (cp_sym_start),
       .queue_full        (queue_full),
+      .queue_spare       (queue_spare),
       .queue_tail        (queue_tail),
       .cap_valid         (cap_valid),
       .cap_desc          (cap_desc),
@@ -286,6 +288,8 @@ module mrx_cp #(
       .marker_issued (marker_issued),
       .busy          (issue_busy)
   );
+
+  assign queue_spare = (queue_level < ((1 << Q) - 1));
 
   // --------------------------------------------------------------------------
   // Status counters

@@ -48,6 +48,7 @@ module mrx_cp_framer #(
 
     // window queue
     input  wire                   queue_full,
+    input  wire                   queue_spare,
     input  wire [ QUEUE_LOG2-1:0] queue_tail,
     output wire                   cap_valid,
     output wire [`MRX_DESC_W-1:0] cap_desc,
@@ -154,6 +155,7 @@ module mrx_cp_framer #(
   reg [NUM_ANT-1:0] prev_mask_reg, prev_mask_next;
   reg lost_prev_reg, lost_prev_next;
   reg burst_open_reg, burst_open_next;
+  reg end_pending_reg, end_pending_next;
 
   reg frame_req_reg, frame_req_next;
   reg frame_end_reg, frame_end_next;
@@ -240,6 +242,7 @@ module mrx_cp_framer #(
     prev_mask_next = prev_mask_reg;
     lost_prev_next = lost_prev_reg;
     burst_open_next = burst_open_reg;
+    end_pending_next = end_pending_reg;
     frame_req_next = 1'b0;
     frame_end_next = 1'b0;
     capture_next = 1'b0;
@@ -419,7 +422,8 @@ module mrx_cp_framer #(
       sym_index_next = sym_j;
       sched_ready_next = 1'b0;
       take = (kind != `MRX_KIND_SKIP) && !queue_full;
-      close_burst = (kind == `MRX_KIND_SKIP) && burst_open_reg && !queue_full;
+      close_burst = (kind == `MRX_KIND_SKIP) && burst_open_reg;
+      end_pending_next = 1'b0;
       if (step_prev != 2'b00) step_seen_next = 1'b1;
 
       // Counters that run over every symbol of a burst
@@ -468,14 +472,17 @@ module mrx_cp_framer #(
         // A skip after a symbol that left its burst open ends the burst. Skip
         // symbols have no descriptor downstream, so the end travels as a
         // marker with no windows, which every later unit passes in order.
-        capture_next = 1'b1;
+        // With the window queue full the marker waits in cap_desc_reg.
+        capture_next = !queue_full;
         capture_bank_next = act_tmpl[`MRX_DESC_BANK];
         cap_desc_next = desc;
         cap_desc_next[`MRX_DESC_BURST_START] = 1'b0;
         cap_desc_next[`MRX_DESC_BURST_END] = 1'b1;
         cap_desc_next[`MRX_DESC_REPORT] = 3'd0;
+        cap_desc_next[`MRX_DESC_ANT_MASK] = 4'd0;
         cap_mask_next = {NUM_ANT{1'b0}};
-        burst_open_next = 1'b0;
+        burst_open_next = queue_full;
+        end_pending_next = queue_full;
       end else if (kind != `MRX_KIND_SKIP) begin
         lost_next = 1'b1;
         lost_prev_next = 1'b1;
@@ -495,6 +502,15 @@ module mrx_cp_framer #(
       end else begin
         cont_next = CONT_STOP;
       end
+    end
+
+    // Held burst-end marker. It needs two free entries, because a symbol
+    // that starts in the next cycle still sees the queue without it.
+    if (end_pending_reg && !do_symbol && queue_spare && !capture_reg) begin
+      capture_next = 1'b1;
+      capture_bank_next = cap_desc_reg[`MRX_DESC_BANK];
+      burst_open_next = 1'b0;
+      end_pending_next = 1'b0;
     end
 
     // Window of the symbol, opened on its window position
@@ -549,6 +565,7 @@ module mrx_cp_framer #(
       prev_mask_reg <= {NUM_ANT{1'b0}};
       lost_prev_reg <= 1'b0;
       burst_open_reg <= 1'b0;
+      end_pending_reg <= 1'b0;
       frame_req_reg <= 1'b0;
       frame_end_reg <= 1'b0;
       capture_reg <= 1'b0;
@@ -598,6 +615,7 @@ module mrx_cp_framer #(
       prev_mask_reg <= prev_mask_next;
       lost_prev_reg <= lost_prev_next;
       burst_open_reg <= burst_open_next;
+      end_pending_reg <= end_pending_next;
       frame_req_reg <= frame_req_next;
       frame_end_reg <= frame_end_next;
       capture_reg <= capture_next;
@@ -686,7 +704,7 @@ module mrx_cp_framer #(
   assign lost_symbol = lost_reg;
   assign busy = (state_reg != ST_IDLE) | s1_valid_reg | marker_busy | frame_req_reg |
       frame_end_reg | capture_reg | late_reg | armed_drop_reg | lost_reg | sched_en_reg |
-      sched_pend1_reg | sched_pend2_reg | sched_pend3_reg | sym_start_reg;
+      sched_pend1_reg | sched_pend2_reg | sched_pend3_reg | sym_start_reg | end_pending_reg;
 
   // The current symbol's antennas and the open window stay powered
   assign cp_ant_hold = ((state_reg == ST_RUN) ? sym_mask_reg : {NUM_ANT{1'b0}}) |

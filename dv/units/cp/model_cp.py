@@ -199,6 +199,7 @@ class DescModel:
         self.burst_open = False
         d = set_field(d, "BURST_START", 0)
         d = set_field(d, "BURST_END", 1)
+        d = set_field(d, "ANT_MASK", 0)
         return set_field(d, "REPORT", 0)
 
 

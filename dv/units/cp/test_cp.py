@@ -33,6 +33,7 @@ CP_DROP = 4
 FRAME_END = 16
 WATCHDOG_CYCLES = 3_000_000
 SCHED_LATENCY = 3
+DRAIN_CYCLES = 64
 
 # ----------------------------------------------------------------------------
 # Bench
@@ -169,6 +170,7 @@ class Bench:
 
     async def run(self, limit):
         d = self.dut
+        idle = 0
         for _ in range(limit):
             await FallingEdge(d.clk)
             self.cycle += 1
@@ -262,8 +264,14 @@ class Bench:
             else:
                 d.fe_valid.value = 0
             d.pm_ant_request.value = self.pm
+            # The interleaver holds up to two fetched entries outside the
+            # queue level, so the link must stay idle for a while
             if not self.beats and self.current is None and self.drained():
-                return
+                idle += 1
+                if idle >= DRAIN_CYCLES:
+                    return
+            else:
+                idle = 0
         raise AssertionError("watchdog: cycle bound reached")
 
     def drained(self):
@@ -751,6 +759,40 @@ async def test_open_burst_end(dut):
         assert 0 < delay < period, f"marker {delay} clocks after the skip start, T = {period}"
 
 
+@cocotb.test()
+async def test_open_burst_end_queue_full(dut):
+    """A burst of 68 data symbols without BURST_END and one skip that ends the
+    frame, with the FFT stalled until 40 clocks after the skip's start, so
+    the skip finds the window queue full. The burst-end marker waits for two
+    free entries and then leaves after every other symbol, once, with no
+    CP_DROP of its own, also after framing has stopped."""
+    b = Bench(dut, 33)
+    await b.start()
+    count = 69
+    sched = [sched_entry(KIND_DATA, burst_start=int(j == 0), user=j & 15) for j in range(count - 1)]
+    sched.append(sched_entry(KIND_SKIP))
+    f = make_frame(b.rng, 7, 3, 2, sched)
+    b.ready_rule = lambda: len(b.sym_start_cycles) > count - 1 and b.cycle >= b.sym_start_cycles[count - 1] + 40
+    await run_chain(b, [f], limit=300000)
+
+    kinds = [(kind, get_field(desc, "KIND"), get_field(desc, "SYMBOL")) for kind, desc, _, _, _ in b.items]
+    ends = [k for k, (kind, desc_kind, _) in enumerate(kinds) if desc_kind == KIND_SKIP]
+    lost = int(dut.sts_lost.value)
+    drops = sum(1 for kind, desc_kind, _ in kinds if kind == "marker" and desc_kind != KIND_SKIP)
+    symbols = {symbol for _, _, symbol in kinds}
+    dut._log.info("%d symbols on the link, %d dropped, %d lost", len(symbols), drops, lost)
+    assert lost >= 1, "the skip must find the window queue full"
+    assert ends == [len(kinds) - 1], f"burst-end markers at {ends} of {len(kinds)} items"
+    assert kinds[-1][0] == "marker" and kinds[-1][2] == count - 1
+    desc = b.items[-1][1]
+    assert get_field(desc, "BURST_END") and not get_field(desc, "BURST_START") and get_field(desc, "DROP")
+    assert get_field(desc, "FRAME_LAST") and get_field(desc, "REPORT") == 0 and get_field(desc, "ANT_MASK") == 0
+    assert len(b.captures) == len(symbols), "every capture reaches the link once"
+    assert int(dut.sts_dropped.value) == drops, "STS2 counts the overflow drops only"
+    assert b.events == drops + lost, "no CP_DROP for the burst-end marker"
+    assert int(dut.cp_framing.value) == 0
+
+
 def prev_symbol(by_symbol, sym):
     """The non-skip symbol before sym in the frame."""
     earlier = [s for s in by_symbol if s < sym]
@@ -991,7 +1033,8 @@ async def test_power_change_no_drop(dut):
 # name short, and test_size_drop_large skips itself there.
 SMALL_TESTS = None
 LARGE_TESTS = ["test_basic_frame", "test_timing_steps", "test_size_drop_large", "test_lane_stops",
-               "test_late_drop_last_antenna", "test_power_change_no_drop", "test_open_burst_end"]
+               "test_late_drop_last_antenna", "test_power_change_no_drop", "test_open_burst_end",
+               "test_open_burst_end_queue_full"]
 
 
 def _sources():

@@ -569,7 +569,7 @@ async def ml_burst_end_marker(dut):
     frames0, records0 = built[0]
     last = records0[-1]["desc"]
     opened = last & ~(1 << 38)
-    marker = (opened & ~(3 << 34)) | (1 << 76) | (1 << 38)
+    marker = (opened & ~(3 << 34) & ~(15 << 65)) | (1 << 76) | (1 << 38)
     held = [frame for frame in harness.frames if frame in built[2][0]]
     harness.frames = [frame for frame in harness.frames if frame not in built[2][0]]
     end = harness.frames.index(frames0[-1])

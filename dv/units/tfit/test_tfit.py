@@ -330,7 +330,7 @@ async def burst_end_marker(dut):
     for number, la in enumerate((1, 3)):
         burst = make_symbols([5], lb=2, la=la, ant_mask=all_ants(), clusters=6, frame=2 * number)
         burst[-1]["BURST_END"] = 0
-        marker = dict(burst[-1], KIND=0, DROP=1, BURST_END=1, SYMBOL=5, BURST_SYM=5)
+        marker = dict(burst[-1], KIND=0, DROP=1, BURST_END=1, SYMBOL=5, BURST_SYM=5, ANT_MASK=0)
         later = make_symbols([3], lb=2, la=la, ant_mask=all_ants(), clusters=6, frame=2 * number + 1)
         later[0]["PAUSE"] = 4000
         symbols = burst + [marker] + later
