@@ -128,6 +128,41 @@ they carry over from one frame to the next. SEG_START after a drop is set on
 the FFT link when the next symbol is issued, because the drop can be found
 after that symbol has been captured.
 
+A skip symbol has no descriptor downstream, so a burst whose last data or
+preamble symbol carries neither BURST_END nor FRAME_LAST would never end in
+the later units. The framer therefore keeps the burst open from a captured
+symbol without either flag until a symbol with one of them is captured, and
+the first skip symbol that starts while the burst is open closes it. That
+skip is captured with an empty mask (desc_capture_valid is pulsed) and leaves
+on the FFT link as one marker beat, right after the windows of the symbol
+before it. Its descriptor is the skip's own with the changes in the table
+below. The skips after it send nothing. Section 6.5 forbids a skip symbol
+between two data or preamble symbols of one burst, so the marker follows
+the frame's last data or preamble symbol. Framing stops only at a frame end (10.3.2),
+so the end of framing needs no marker of its own. When the skip finds the
+window queue full, the marker is held and captured in the first later cycle
+in which the queue has two free entries, also after framing has stopped,
+because a symbol that starts in the next cycle would not yet see it. The
+next symbol start drops a held marker, and a skip symbol then sends it
+again, so it is lost only when the queue stays full until the next data or
+preamble symbol starts.
+
+============ ==================================================================
+Field        Value in the burst-end marker
+============ ==================================================================
+KIND         0 (skip), which no other descriptor downstream of mrx_cp carries
+BURST_START  0
+BURST_END    1
+REPORT       0
+ANT_MASK     0
+DROP         1, set by the interleaver as on every marker
+============ ==================================================================
+
+The marker raises no CP_DROP and is not counted in STS2 or STS3, and STS5
+counts it. Later units handle it as any DROP marker, so it ends the fit
+segment in mrx_tfit (section 10.7.1) and the ML burst in mrx_ffit (section
+10.8.6.4), and it retires on its bank in mrx_llr like every marker.
+
 10.3.4 Window FIFO
 ~~~~~~~~~~~~~~~~~~
 
@@ -216,8 +251,9 @@ The interleaver issues symbols in capture order. A complete symbol is sent
 as one window per antenna of ANT_MASK in ascending order, each starting with
 a sof beat that waits for fft_cp_ready and followed by N - 1 samples on
 consecutive clocks. The next window can start on the clock after an eof. A
-dropped symbol, and a symbol whose ANT_MASK is empty, is sent as one marker
-beat with DROP set, and the empty mask raises no CP_DROP.
+dropped symbol, a symbol whose ANT_MASK is empty and the burst-end marker of
+10.3.3 are sent as one marker beat with DROP set, and the last two raise no
+CP_DROP.
 
 10.3.7 Control and status words
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -294,7 +330,11 @@ inside windows and prefixes, with a model of mrx_ctl and mrx_fe that powers
 a lane down only when neither the request nor cp_ant_hold holds it, and
 checks that no symbol is dropped and that ANT_MASK changes only at symbol
 starts. The frame cases count one FRAME_END per accepted frame, also for an
-accepted start whose index passes before the answer.
+accepted start whose index passes before the answer. A further case ends
+two continued frames in one and three skip symbols after a burst left open
+and checks the burst-end marker of 10.3.3: one per open burst, with its
+descriptor, within one symbol period of the skip's start, and with no
+CP_DROP.
 
 The bound checker runs in every unit test. Besides stream stability,
 contiguity and the lane pointer bookkeeping, it holds the exactly-once

@@ -48,6 +48,7 @@ module mrx_cp_framer #(
 
     // window queue
     input  wire                   queue_full,
+    input  wire                   queue_spare,
     input  wire [ QUEUE_LOG2-1:0] queue_tail,
     output wire                   cap_valid,
     output wire [`MRX_DESC_W-1:0] cap_desc,
@@ -153,6 +154,8 @@ module mrx_cp_framer #(
   reg [3:0] step_acc_reg, step_acc_next;
   reg [NUM_ANT-1:0] prev_mask_reg, prev_mask_next;
   reg lost_prev_reg, lost_prev_next;
+  reg burst_open_reg, burst_open_next;
+  reg end_pending_reg, end_pending_next;
 
   reg frame_req_reg, frame_req_next;
   reg frame_end_reg, frame_end_next;
@@ -196,6 +199,7 @@ module mrx_cp_framer #(
   reg [NUM_ANT-1:0] mask;
   reg [3:0] mask4;
   reg take;
+  reg close_burst;
   reg [3:0] step_sum;
   reg window_start;
   reg [Q-1:0] window_entry;
@@ -237,6 +241,8 @@ module mrx_cp_framer #(
     step_acc_next = step_acc_reg;
     prev_mask_next = prev_mask_reg;
     lost_prev_next = lost_prev_reg;
+    burst_open_next = burst_open_reg;
+    end_pending_next = end_pending_reg;
     frame_req_next = 1'b0;
     frame_end_next = 1'b0;
     capture_next = 1'b0;
@@ -260,6 +266,7 @@ module mrx_cp_framer #(
     mask = pm_ant_request & s1_running_reg;
     mask4 = 4'd0;
     take = 1'b0;
+    close_burst = 1'b0;
     step_sum = 4'd0;
     window_start = 1'b0;
     window_entry = sym_entry_reg;
@@ -415,6 +422,8 @@ module mrx_cp_framer #(
       sym_index_next = sym_j;
       sched_ready_next = 1'b0;
       take = (kind != `MRX_KIND_SKIP) && !queue_full;
+      close_burst = (kind == `MRX_KIND_SKIP) && burst_open_reg;
+      end_pending_next = 1'b0;
       if (step_prev != 2'b00) step_seen_next = 1'b1;
 
       // Counters that run over every symbol of a burst
@@ -458,6 +467,22 @@ module mrx_cp_framer #(
         prev_mask_next = mask;
         lost_prev_next = 1'b0;
         step_seen_next = 1'b0;
+        burst_open_next = ~(sched_entry_reg[4] | desc[`MRX_DESC_FRAME_LAST]);
+      end else if (close_burst) begin
+        // A skip after a symbol that left its burst open ends the burst. Skip
+        // symbols have no descriptor downstream, so the end travels as a
+        // marker with no windows, which every later unit passes in order.
+        // With the window queue full the marker waits in cap_desc_reg.
+        capture_next = !queue_full;
+        capture_bank_next = act_tmpl[`MRX_DESC_BANK];
+        cap_desc_next = desc;
+        cap_desc_next[`MRX_DESC_BURST_START] = 1'b0;
+        cap_desc_next[`MRX_DESC_BURST_END] = 1'b1;
+        cap_desc_next[`MRX_DESC_REPORT] = 3'd0;
+        cap_desc_next[`MRX_DESC_ANT_MASK] = 4'd0;
+        cap_mask_next = {NUM_ANT{1'b0}};
+        burst_open_next = queue_full;
+        end_pending_next = queue_full;
       end else if (kind != `MRX_KIND_SKIP) begin
         lost_next = 1'b1;
         lost_prev_next = 1'b1;
@@ -477,6 +502,15 @@ module mrx_cp_framer #(
       end else begin
         cont_next = CONT_STOP;
       end
+    end
+
+    // Held burst-end marker. It needs two free entries, because a symbol
+    // that starts in the next cycle still sees the queue without it.
+    if (end_pending_reg && !do_symbol && queue_spare && !capture_reg) begin
+      capture_next = 1'b1;
+      capture_bank_next = cap_desc_reg[`MRX_DESC_BANK];
+      burst_open_next = 1'b0;
+      end_pending_next = 1'b0;
     end
 
     // Window of the symbol, opened on its window position
@@ -530,6 +564,8 @@ module mrx_cp_framer #(
       step_acc_reg <= 4'd0;
       prev_mask_reg <= {NUM_ANT{1'b0}};
       lost_prev_reg <= 1'b0;
+      burst_open_reg <= 1'b0;
+      end_pending_reg <= 1'b0;
       frame_req_reg <= 1'b0;
       frame_end_reg <= 1'b0;
       capture_reg <= 1'b0;
@@ -578,6 +614,8 @@ module mrx_cp_framer #(
       step_acc_reg <= step_acc_next;
       prev_mask_reg <= prev_mask_next;
       lost_prev_reg <= lost_prev_next;
+      burst_open_reg <= burst_open_next;
+      end_pending_reg <= end_pending_next;
       frame_req_reg <= frame_req_next;
       frame_end_reg <= frame_end_next;
       capture_reg <= capture_next;
@@ -666,7 +704,7 @@ module mrx_cp_framer #(
   assign lost_symbol = lost_reg;
   assign busy = (state_reg != ST_IDLE) | s1_valid_reg | marker_busy | frame_req_reg |
       frame_end_reg | capture_reg | late_reg | armed_drop_reg | lost_reg | sched_en_reg |
-      sched_pend1_reg | sched_pend2_reg | sched_pend3_reg | sym_start_reg;
+      sched_pend1_reg | sched_pend2_reg | sched_pend3_reg | sym_start_reg | end_pending_reg;
 
   // The current symbol's antennas and the open window stay powered
   assign cp_ant_hold = ((state_reg == ST_RUN) ? sym_mask_reg : {NUM_ANT{1'b0}}) |

@@ -374,7 +374,7 @@ class FfitHarness:
 # ----------------------------------------------------------------------------
 def make_record(rng, pattern, symbol_number, row, present, alloc, num_ant, ant_mask=None,
                 erase=0, marker=0, cluster_size=14, first_sc=10, amplitude=4096.0, bank=0):
-    streams, _, _ = derive_streams(pattern)
+    streams, _, _ = derive_streams(pattern, cluster_size)
     layer1 = sum(1 << s for s, (_, layer) in enumerate(streams) if layer)
     ant_mask = (1 << num_ant) - 1 if ant_mask is None else ant_mask
     desc = pack_desc(KIND=1, SYMBOL=symbol_number, BURST_SYM=row, PERIOD=1, ANT_MASK=ant_mask,
@@ -400,7 +400,7 @@ def make_record(rng, pattern, symbol_number, row, present, alloc, num_ant, ant_m
 
 
 def expected_beats(record, pattern, model, num_ant, num_layer):
-    streams, _, _ = derive_streams(pattern)
+    streams, _, _ = derive_streams(pattern, record["cluster_size"])
     if record["marker"]:
         return [dict(marker=1)]
     data_positions = [x for x in range(record["cluster_size"]) if pattern[record["row"]][x] == 0]
@@ -493,10 +493,10 @@ async def run_records(harness, records, pattern, model, bound=100000):
         harness.beats = beats
 
 
-async def setup(dut, pattern, masks_by_layer, missing=()):
+async def setup(dut, pattern, masks_by_layer, missing=(), size=32):
     harness = FfitHarness(dut)
     await harness.start()
-    streams, _, _ = derive_streams(pattern)
+    streams, _, _ = derive_streams(pattern, size)
     positions = [p for p, _ in streams]
     tables = make_freq_tables(positions, masks_by_layer, missing)
     await harness.table_write_many(TBL_PATTERN, pattern_table(pattern))
@@ -527,6 +527,78 @@ async def worked_layout(dut):
     records.append(make_record(rng, pattern, 4, 0, 0b0110, alloc, num_ant))
     records.append(make_record(rng, pattern, 5, 1, 0b1001, alloc, num_ant, ant_mask=0b1))
     await run_records(harness, records, pattern, model)
+
+
+@cocotb.test()
+async def pattern_above_cluster(dut):
+    """PATTERN positions 14 to 31 of every row hold random types, data and
+    pilots of both layers included, with S = 14. The data positions and the
+    streams follow the positions below S alone, so every beat equals the
+    model of the worked layout."""
+    num_ant, num_layer, _ = env_params()
+    pattern = worked_pattern()
+    rng = np.random.default_rng(9)
+    for row in range(4):
+        for position in range(14, 32):
+            pattern[row][position] = int(rng.integers(0, 4))
+    assert len(derive_streams(pattern)[0]) > 8 and len(derive_streams(pattern, 14)[0]) == 4
+    harness, model = await setup(dut, pattern, layer_masks(num_layer, [0b1111, 0b0110]), size=14)
+    alloc = [1, 0, 1, 1, 0, 1]
+    records = [make_record(rng, pattern, k, k % 2, 0b1111, alloc, num_ant) for k in range(4)]
+    records.append(make_record(rng, pattern, 4, 0, 0b0110, alloc, num_ant))
+    await run_records(harness, records, pattern, model)
+
+
+@cocotb.test()
+async def ml_burst_end_marker(dut):
+    """Three ML bursts of one preamble per layer and one data symbol. The data
+    symbol of the first carries no BURST_END and is followed, on the ML link
+    and as a marker record, by the burst-end marker that mrx_cp sends when a
+    frame ends in skip symbols (KIND 0 with DROP and BURST_END). The marker
+    ends the first burst and releases its bank, so the third burst, sent once
+    the first two have drained, claims that bank: no ML_DROP, and every
+    channel and CPE sum equals the model."""
+    from test_ffit_ml import BEAT_MARKER, Burst, compare, run_bursts, symbol_beats
+
+    num_ant, num_layer, _ = env_params()
+    rng = np.random.default_rng(41)
+    bursts = [Burst(rng, num_ant, num_layer, m=1, data_symbols=1, start_symbol=10 * k) for k in range(3)]
+    harness, built = await run_bursts(dut, bursts, hold_records=True)
+
+    # The first burst's data symbol loses BURST_END and the marker follows it
+    frames0, records0 = built[0]
+    last = records0[-1]["desc"]
+    opened = last & ~(1 << 38)
+    marker = (opened & ~(3 << 34) & ~(15 << 65)) | (1 << 76) | (1 << 38)
+    held = [frame for frame in harness.frames if frame in built[2][0]]
+    harness.frames = [frame for frame in harness.frames if frame not in built[2][0]]
+    end = harness.frames.index(frames0[-1])
+    harness.frames = [[(t, a, f, lay, opened if d == last else d, raw) for t, a, f, lay, d, raw in frame]
+                      for frame in harness.frames]
+    harness.frames.insert(end + 1, [(BEAT_MARKER, bursts[0].active()[0], 1, 0, marker, 0j)])
+    records0[-1]["desc"] = opened
+    records0.append(bursts[0].record(marker, marker=1))
+    harness.queue.extend(records0 + built[1][1])
+    await harness.wait_idle()
+    owned = int(dut.sts_ml_owned.value)
+    assert owned == 0, f"banks {owned:#x} still owned after the first two bursts drained"
+    harness.frames.extend(held)
+    harness.queue.extend(built[2][1])
+    await harness.wait_idle()
+
+    assert harness.drops == 0, f"{harness.drops} ML_DROP events, the first burst kept its bank"
+    for burst in bursts:
+        burst.model()
+    symbols = symbol_beats(harness.beats)
+    per = bursts[0].m * num_layer + 1
+    errors = compare(bursts[0], symbols[:per + 1], label="first")
+    errors += compare(bursts[1], symbols[per + 1:2 * per + 1], label="second")
+    errors += compare(bursts[2], symbols[2 * per + 1:], label="third")
+    errors += harness.errors
+    wanted = bursts[0].cpe + bursts[1].cpe + bursts[2].cpe
+    if harness.cpe != wanted:
+        errors.append(f"CPE sums {harness.cpe} != {wanted}")
+    assert not errors, f"{len(errors)} mismatches, first: {errors[:5]}"
 
 
 @cocotb.test()
@@ -929,6 +1001,8 @@ TESTS = [
     "full_range_lstsq",
     "size_decrease",
     "largest_cluster_count",
+    "pattern_above_cluster",
+    "ml_burst_end_marker",
 ]
 
 
@@ -967,7 +1041,8 @@ def test_ffit_large(testcase):
 
 
 @pytest.mark.parametrize("testcase", ["worked_layout", "backpressure", "markers_and_empty",
-                                      "idle_before_fit", "size_decrease", "largest_cluster_count"])
+                                      "idle_before_fit", "size_decrease", "largest_cluster_count",
+                                      "pattern_above_cluster", "ml_burst_end_marker"])
 def test_ffit_small(testcase):
     import mrx_runner
 
