@@ -83,7 +83,7 @@ endmodule
 bind mrx_ls mrx_ls_checker u_ls_checker (
     .clk           (clk),
     .rst_n         (rst_n),
-    .note_push     (in_notice),
+    .note_push     (in_notice && !note_direct),
     .note_ready    (note_ready),
     .note_pop      (raw_note),
     .note_valid    (note_valid),

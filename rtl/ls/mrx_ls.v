@@ -189,13 +189,20 @@ module mrx_ls #(
   wire [      1:0] tag_ant = (in_start | in_marker) ? in_ant_reg : frame_ant_reg;
 
   wire raw_busy;
+  wire note_valid;
+
+  // A notice of a fitted frame that finds no pilot ahead of it leaves at
+  // once instead of sending its token through u_raw. This saves the token's
+  // five cycles of an open gate at every START and END of a sparse frame.
+  // ML notices always take the token, because their beats carry it to mrx_ffit.
+  wire note_direct = in_notice & !ml_beat & !raw_busy & !note_valid;
 
   mrx_ls_raw #(
       .TAG_W(TAG_W)
   ) u_raw (
       .clk      (gated_clk),
       .rst_n    (rst_n),
-      .in_valid (in_pilot | in_notice),
+      .in_valid (in_pilot | (in_notice & !note_direct)),
       .in_data  (in_data_reg),
       .in_seq   (in_seq_reg),
       .in_rboost(pilot_rboost),
@@ -215,7 +222,6 @@ module mrx_ls #(
   // --------------------------------------------------------------------------
   // Frame notices
   // --------------------------------------------------------------------------
-  wire              note_valid;
   // Ready and level are observed by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire              note_ready;
@@ -233,7 +239,7 @@ module mrx_ls #(
   ) u_notes (
       .clk    (gated_clk),
       .rst_n  (rst_n),
-      .s_valid(in_notice),
+      .s_valid(in_notice & !note_direct),
       .s_ready(note_ready),
       .s_data ({in_start, in_desc_reg, in_ant_reg, note_slot}),
       .m_valid(note_valid),
@@ -250,14 +256,18 @@ module mrx_ls #(
       ls_tfit_open  <= 1'b0;
       ls_tfit_pilot <= 1'b0;
     end else begin
-      ls_tfit_valid <= raw_note & !note_open;
-      ls_tfit_open  <= raw_note & note_open;
+      ls_tfit_valid <= (raw_note & !note_open) | (note_direct & !in_start);
+      ls_tfit_open  <= (raw_note & note_open) | (note_direct & in_start);
       ls_tfit_pilot <= raw_write;
     end
   end
 
   always @(posedge gated_clk) begin
-    if (raw_note) begin
+    if (note_direct) begin
+      ls_tfit_desc <= in_desc_reg;
+      ls_tfit_ant  <= in_ant_reg;
+      ls_tfit_slot <= note_slot;
+    end else if (raw_note) begin
       ls_tfit_desc <= note_data[NOTE_W-2-:`MRX_DESC_W];
       ls_tfit_ant  <= note_data[SLOT_W+:2];
       ls_tfit_slot <= note_data[SLOT_W-1:0];
@@ -333,7 +343,7 @@ module mrx_ls #(
       .wr_ant       (raw_ant),
       .wr_addr      (raw_addr),
       .wr_data      (raw_data),
-      .wr_close     (raw_note),
+      .wr_close     (raw_note | note_direct),
       .rd_ready     (ls_hist_rd_ready),
       .rd_en        (tfit_hist_rd_en),
       .rd_ant       (tfit_hist_rd_ant),
