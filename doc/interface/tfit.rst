@@ -331,7 +331,10 @@ previous start or after the previous antenna's last held read (10.7.1), so
 that an antenna's partial noise sum of a cluster is written before the next
 antenna reads it. A symbol's first antenna waits
 until the previous symbol has drained completely, which with the antenna
-changes adds about 47 cycles per symbol.
+changes adds about 47 cycles per symbol. The cluster walk of a job starts
+as soon as the job is taken, so the walk of a symbol's first antenna runs
+during its weight setup, and its entries wait in the walk queue behind
+the previous job's end.
 
 The table below gives the fit time of one fully allocated symbol with a
 14-symbol window (LB = 9, LA = 4) and four antennas, measured as the spacing

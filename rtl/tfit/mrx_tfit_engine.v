@@ -525,6 +525,19 @@ module mrx_tfit_engine #(
       (row_count[2:0] <= 3'd2) && (row_count[5:3] <= 3'd2) && (row_count[8:6] <= 3'd2) &&
       (row_count[11:9] <= 3'd2);
 
+  // A job's walk starts once its bank is held, so the walk of a first antenna
+  // runs under the setup. The walk queue keeps it behind the previous job's
+  // end entry, which the reader takes before the next run_start.
+  reg  walk_started_reg;
+  wire walk_go = !walk_started_reg & !record_only_reg &
+      ((job_state_reg == JOB_SETUP) | (job_state_reg == JOB_RECORD) | (job_state_reg == JOB_RUN));
+
+  always @(posedge clk) begin
+    if (!rst_n) walk_started_reg <= 1'b0;
+    else if ((job_state_reg == JOB_IDLE) & job_valid) walk_started_reg <= 1'b0;
+    else if (walk_go & (walk_state_reg == WALK_IDLE)) walk_started_reg <= 1'b1;
+  end
+
   // In pair mode the walk holds one allocated cluster until it finds the next
   wire walk_take = (walk_state_reg == WALK_SCAN) & alloc_flag;
   wire walk_hold = walk_take & walk_pair_reg & !walk_held_reg;
@@ -549,7 +562,7 @@ module mrx_tfit_engine #(
       case (walk_state_reg)
         WALK_IDLE: begin
           walk_index_reg <= 10'd0;
-          if (run_start) begin
+          if (walk_go) begin
             walk_state_reg    <= (num_clusters_reg == 10'd0) ? WALK_END : WALK_SCAN;
             walk_clusters_reg <= num_clusters_reg;
             walk_bank_reg     <= bank_reg;
