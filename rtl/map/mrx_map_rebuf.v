@@ -64,6 +64,10 @@ module mrx_map_rebuf #(
   wire [STAGE_W-1:0] stage_data;
   wire               stage_pop = stage_valid & ~rd_en;
 
+  // A word that finds the queue empty and the port free goes to the wrappers
+  // at once, which saves the queue's cycle of an open gate after every frame
+  wire               write_direct = wr_valid & ~stage_valid & ~rd_en;
+
   mrx_fifo #(
       .DATA_W (STAGE_W),
       .DEPTH  (STAGE_DEPTH),
@@ -71,7 +75,7 @@ module mrx_map_rebuf #(
   ) u_stage (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(wr_valid),
+      .s_valid(wr_valid & ~write_direct),
       .s_ready(wr_ready),
       .s_data ({wr_ant, wr_addr, wr_data}),
       .m_valid(stage_valid),
@@ -84,12 +88,17 @@ module mrx_map_rebuf #(
   wire [WORD_ADDR_W-1:0] stage_addr = stage_data[64+:WORD_ADDR_W];
   wire [           63:0] stage_word = stage_data[63:0];
 
-  // The wrappers write one cycle after the pop, so the gate stays open for it
+  wire                   write_any = stage_pop | write_direct;
+  wire [            1:0] write_ant = write_direct ? wr_ant : stage_ant;
+  wire [WORD_ADDR_W-1:0] write_addr = write_direct ? wr_addr : stage_addr;
+  wire [           63:0] write_word = write_direct ? wr_data : stage_word;
+
+  // The wrappers write one cycle after the pop or direct write, so the gate stays open for it
   reg                    write_reg;
 
   always @(posedge clk) begin
     if (!rst_n) write_reg <= 1'b0;
-    else write_reg <= stage_pop;
+    else write_reg <= write_any;
   end
 
   // --------------------------------------------------------------------------
@@ -99,7 +108,7 @@ module mrx_map_rebuf #(
   generate
     for (ant = 0; ant < NUM_ANT; ant = ant + 1) begin : g_ant
       wire [63:0] ram_rdata;
-      wire        write_here = stage_pop & (stage_ant == ant);
+      wire        write_here = write_any & (write_ant == ant);
 
       mrx_ram_sp #(
           .DATA_W(64),
@@ -109,8 +118,8 @@ module mrx_map_rebuf #(
           .clk   (clk),
           .enable(rd_en | write_here),
           .write (~rd_en),
-          .addr  (rd_en ? rd_addr[RE_ADDR_W-1:1] : stage_addr),
-          .wdata (stage_word),
+          .addr  (rd_en ? rd_addr[RE_ADDR_W-1:1] : write_addr),
+          .wdata (write_word),
           .rdata (ram_rdata)
       );
 
