@@ -162,6 +162,8 @@ F13  Latency within two symbol periods after  top::test_latency_sink_ready, top:
      the last sample of symbol n + LA
 F14  Power with 10% of clusters allocated     top_power::test_power_sparse_allocation              runs
      (512 and 4096 points)
+F14a Power of continued sparse frames at 128, top_power::test_power_duty_continued               xfail
+     256 and 512 points, both builds
 F15  Powered-down antennas get no enabled     top_power::test_antenna_powered_down,                runs
      cycle, one active antenna at full rate   top_power::test_antenna_selection,
                                               top_edges::test_one_antenna_active
@@ -935,6 +937,15 @@ The items below stand as known issues until they are closed.
   test_guard_four_fraction, xfail), a limit of the four-product CP sum of
   the specified algorithm. The G = 4 tests check the delay line, timing and
   the integer rounding, not the total correction against the truth.
+* The power target (F14a) is missed in steady operation of continued
+  sparse frames at 512 points and below, because the enabled cycles of mrx_ls
+  and mrx_tfit per symbol period are nearly all a fixed cost per antenna
+  frame and per symbol. top_power::test_power_duty_continued is marked
+  xfail in four of its six cases: the large build at 128 points (MAP
+  24.5 %, LS 33.8 %, TFIT 47.7 %, FFIT 15.9 %), 256 points (LS 16.4 %,
+  TFIT 23.4 %) and 512 points (TFIT 15.9 %), and the small build at 128
+  points (MAP 15.3 %, LS 19.0 %, TFIT 24.6 %). The interface datasheet
+  gives the figures of every case in sections 10.5.11, 10.6.7 and 10.7.9.
 
 11 Mutants
 ==========

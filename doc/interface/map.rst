@@ -151,11 +151,12 @@ A read on eq_rebuf_rd_en goes to every antenna RAM in its own cycle, and
 map_rebuf_rd_data is valid three cycles after the request and held until the
 next read returns. Reads must be at least two cycles apart. A read has
 priority over a write in its cycle, and the write waits in a staging queue
-of eight words. The mapper pushes at most one word every two cycles, so with
-reads at most every other cycle the queue never fills (the bound checker
-asserts it) and the mapper never waits for it. The last word of a frame is
-in the RAM within 20 cycles after the END beat of that frame, and mrx_eq must
-not read an RE earlier than that.
+of eight words. A word that finds the queue empty and no read in its cycle
+goes to the RAM directly. The mapper pushes at most one word every two
+cycles, so with reads at most every other cycle the queue never fills (the
+bound checker asserts it) and the mapper never waits for it. The last word
+of a frame is in the RAM within 20 cycles after the END beat of that frame,
+and mrx_eq must not read an RE earlier than that.
 
 10.5.7 Admission and drop rules
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -322,3 +323,29 @@ Build       Enabled cycles
 Large       11.0 %
 Small       5.5 %
 =========== ==================
+
+The power_duty_continued test (make test) measures every gate of mrx_map
+through mrx_llr in steady operation. It sends three continued frames, each
+of one skip symbol and ten data symbols, with LB = 2, LA = 1, one pilot per
+layer, cluster and symbol (P = 2, the layers swapping positions from row to
+row), every antenna active and the sink always ready. The enabled-cycle
+counters are read at the cycle in which mrx_map takes the middle frame's
+first data symbol and again ten symbol periods later. The table below gives
+the layouts and the MAP gate's figures. The figures of the other units in
+the same runs are given in sections 10.6.7 and 10.7.9, and the requirements
+set 15 % for every one of them.
+
+===== ===== ============================= ========= =========
+N     G     Allocated clusters            Large     Small
+===== ===== ============================= ========= =========
+128   N/32  1 of 10, 12 subcarriers       24.5 %    15.3 %
+256   N/8   1 of 16, 16 subcarriers       13.5 %    8.4 %
+512   N/8   3 of 32, 16 subcarriers       14.9 %    9.6 %
+===== ===== ============================= ========= =========
+
+With one allocated cluster the MAP gate is open for 129 cycles per symbol
+period at 128 points and 156 at 256 points in the large build, nearly all
+of it a fixed cost. Each antenna frame adds about 15 cycles of admission,
+read latency and write-back to its reads, and the data RE reads of mrx_eq
+keep the gate open for two cycles per data RE. The 128-point figures of
+both builds miss the target.

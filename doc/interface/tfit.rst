@@ -355,6 +355,28 @@ Map passes, 8-subcarrier clusters               512      1024     2048
 Every measured value is below T at every listed guard and within 64 cycles
 of the map passes, the limits that fit_rate checks.
 
+The table below gives the enabled fraction of the TFIT gate in the runs of
+the power_duty_continued test described in section 10.5.11.
+
+===== ===== ========= =========
+N     G     Large     Small
+===== ===== ========= =========
+128   N/32  47.7 %    24.6 %
+256   N/8   23.4 %    11.8 %
+512   N/8   15.9 %    7.4 %
+===== ===== ========= =========
+
+With one allocated cluster the gate is open for 252 cycles per symbol
+period at 128 points and 270 at 256 points in the large build (130 and 136
+in the small build), nearly all of it a fixed cost. At 256 points each
+antenna's job keeps the gate open for about 62 cycles: about 21 from its
+START notice to the end of its map pass, while the cluster walk runs, 8
+read slots of a cluster pair, 8 cycles for the read tags, and about 25
+for the finisher, the residual pipeline and the held cycle. The first
+antenna adds the weight setup of about 43 cycles. Every figure of the
+large build misses the target of 15 %, and so does the 128-point figure of
+the small build.
+
 10.7.10 Symbol queue
 ~~~~~~~~~~~~~~~~~~~~
 

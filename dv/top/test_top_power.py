@@ -21,7 +21,18 @@ import test_top as top  # noqa: E402
 import test_top_ml as tml  # noqa: E402
 from model.firmware import FrameSetup, SyncSetup  # noqa: E402
 from model.channel import ChannelConfig  # noqa: E402
-from model.frame import MOD_BITS, Frame, data_burst, skip_symbols, two_layer_layout, worked_layout  # noqa: E402
+from model.frame import (  # noqa: E402
+    MOD_BITS,
+    RE_DATA,
+    RE_PILOT0,
+    RE_PILOT1,
+    Frame,
+    Layout,
+    data_burst,
+    skip_symbols,
+    two_layer_layout,
+    worked_layout,
+)
 
 SEED = top.SEED
 FFT_STATUS_CLIPPED = 1
@@ -149,6 +160,124 @@ async def power_sparse_allocation(dut):
         await tml.check_llrs(env, packets, stream, stream.frames[0], monitor=monitor, equalizer=equalizer)
     assert not over, f"gates enabled above 15% of cycles: {over}"
     assert_whole(packets, frame)
+
+
+# ----------------------------------------------------------------------------
+# Steady-state duty of sparse continued frames
+# ----------------------------------------------------------------------------
+DUTY_FRAMES = 3
+DUTY_SYMBOLS = 10
+
+
+def duty_layout(fft_size, num_layer, cluster_size, num_clusters, allocated):
+    """One pilot per layer, cluster and symbol over a period of two rows,
+    the layers swapping positions from row to row, and the allocated
+    clusters spread over the band."""
+    pattern = np.full((2, cluster_size), RE_DATA, dtype=np.int64)
+    first, second = 1, 1 + cluster_size // 2
+    pattern[0, first] = RE_PILOT0
+    pattern[1, second] = RE_PILOT0
+    if num_layer == 2:
+        pattern[0, second] = RE_PILOT1
+        pattern[1, first] = RE_PILOT1
+    mask = np.zeros(num_clusters, dtype=bool)
+    spacing = num_clusters / allocated
+    mask[[int(spacing * k + spacing / 2) for k in range(allocated)]] = True
+    rng = np.random.default_rng(SEED)
+    return Layout(
+        cluster_size=cluster_size,
+        first_sc=(fft_size - num_clusters * cluster_size) // 2,
+        num_clusters=num_clusters,
+        allocated=mask,
+        period=2,
+        pattern=pattern,
+        pilot_seq=rng.integers(0, 8, size=(4, 2, fft_size)),
+        boost=(np.sqrt(2.0), np.sqrt(2.0)),
+    )
+
+
+def duty_frames(fft_log2, num_layer, guard, cluster_size, num_clusters, allocated):
+    """Identical frames of one skip symbol and a burst of DUTY_SYMBOLS data
+    symbols with LB = 2 and LA = 1."""
+    frames = []
+    for _ in range(DUTY_FRAMES):
+        layout = duty_layout(1 << fft_log2, num_layer, cluster_size, num_clusters, allocated)
+        frames.append(
+            Frame(
+                fft_log2=fft_log2,
+                guard=guard,
+                layout=layout,
+                symbols=skip_symbols(1) + data_burst(DUTY_SYMBOLS, mod=(3, 2)),
+                num_layer=num_layer,
+                lookback=2,
+                lookahead=1,
+            )
+        )
+    return frames
+
+
+async def first_map_take(dut, frame_count, symbol):
+    """Waits for the cycle in which mrx_map takes the first antenna frame of
+    a symbol."""
+    while True:
+        await RisingEdge(dut.clk)
+        if int(dut.fft_map_valid.value) and int(dut.map_fft_ready.value) and not int(dut.fft_map_marker.value):
+            desc = int(dut.fft_map_desc.value)
+            if desc & 0xFF == frame_count and (desc >> 8) & 0xFF == symbol:
+                return
+
+
+async def measure_duty(env, period, spans):
+    """Growth of every data-path GATE_COUNT over spans symbol periods, from
+    the map take of the middle frame's first data symbol, so the span holds
+    the map passes of exactly its data symbols. Each counter's cycles run
+    from its first read to its second, so the reads in between cost nothing."""
+    middle = DUTY_FRAMES // 2 + 1
+    while (await env.firmware.event_count(top.EVT_FRAME_START)) < middle:
+        await ClockCycles(env.dut.clk, 50)
+    await first_map_take(env.dut, middle, 1)
+    first = {}
+    for index in sorted(DATA_PATH_GATES):
+        first[index] = (await env.firmware.gate_count(index), get_sim_time("ns"))
+    begin = first[min(DATA_PATH_GATES)][1]
+    await ClockCycles(env.dut.clk, spans * period - int((get_sim_time("ns") - begin) / top.CORE_PERIOD_NS))
+    figures = {}
+    for index, name in DATA_PATH_GATES.items():
+        count, time = await env.firmware.gate_count(index), get_sim_time("ns")
+        cycles = (time - first[index][1]) / top.CORE_PERIOD_NS
+        figures[name] = ((count - first[index][0]) & 0xFFFFFFFF) / cycles
+    return figures
+
+
+@top.top_test
+async def power_duty_continued(dut):
+    """Three continued frames of sparse allocation with the sink always
+    ready: over the data symbol periods of the middle frame, with the
+    pipeline full on both sides, the gates of mrx_map to mrx_llr are
+    enabled on at most 15% of the cycles. The tables of every frame are
+    written before the acquisition, so no table request falls in the
+    measured span, and every symbol arrives whole with its hard decisions
+    equal to the sent bits."""
+    env = top.TopEnv(dut, memory=False)
+    await env.reset()
+    case = [int(x) for x in os.environ["MRX_DUTY_CASE"].split(",")]
+    guard, cluster_size, num_clusters, allocated = case
+    frames = duty_frames(frame_size(), env.num_layer, guard, cluster_size, num_clusters, allocated)
+    period = 4 * frames[0].symbol_length
+    config = ChannelConfig(profile="flat", snr_db=40, seed=SEED)
+    measure = cocotb.start_soon(measure_duty(env, period, DUTY_SYMBOLS))
+    stream, packets = await top.run_frames(env, frames, [config], preload=True, capture=False)
+    assert measure.done(), "the measured span did not end before the last frame"
+    figures = measure.result()
+    text = ", ".join(f"{name} {100 * value:.1f}%" for name, value in figures.items())
+    share = 100 * allocated / num_clusters
+    dut._log.info("N = %d, T = %d, %d of %d clusters: %s", frames[0].fft_size, period, allocated, num_clusters, text)
+    tml.record_figure(f"power_duty_continued N={frames[0].fft_size} G={frames[0].guard_size} {share:.1f}%: {text}")
+    for number, stream_frame in enumerate(stream.frames):
+        seen = top.check_hard_decisions(packets, stream_frame, lambda p, n=number: p.frame_count == n + 1)
+        assert seen == set(stream_frame.signal.bits), f"frame {number} incomplete"
+    over = {name: round(100 * value, 1) for name, value in figures.items() if value > POWER_TARGET}
+    assert not over, f"gates enabled above 15% of cycles: {over}"
 
 
 async def count_windows(dut, counts):
@@ -774,6 +903,45 @@ async def antenna_selection(dut):
 )
 def test_power_sparse_allocation(fft_log2, symbols):
     top.run_top("power_sparse_allocation", "large", fft_log2, {"MRX_SYMBOLS": symbols}, module=sys.modules[__name__])
+
+
+# Guard, cluster size, clusters and allocated clusters of each size. The
+# 512- and 256-point layouts are the worst cases found at those sizes, and
+# 128 points, the shortest symbol period, takes one of ten clusters of 12,
+# the allocation nearest 10% that the layout rules allow there.
+DUTY_CASES = {
+    7: "3,12,10,1",
+    8: "1,16,16,1",
+    9: "1,16,32,3",
+}
+
+
+# Measured misses of the 15% target, kept as expected failures. The enabled
+# cycles of mrx_ls and mrx_tfit per symbol period are nearly all a fixed
+# cost per antenna frame and per symbol, so their share passes 15% as the
+# symbol period shrinks.
+DUTY_MISSES = {
+    ("large", 7): "MAP 24.5%, LS 33.8%, TFIT 47.7% and FFIT 15.9% at 128 points, G = N/32",
+    ("large", 8): "LS 16.4% and TFIT 23.4% at 256 points with one of 16 clusters",
+    ("large", 9): "TFIT 15.9% at 512 points with three of 32 clusters",
+    ("small", 7): "MAP 15.3%, LS 19.0% and TFIT 24.6% at 128 points, G = N/32",
+}
+
+
+def duty_params():
+    params = []
+    for build in top.BUILDS:
+        for fft_log2 in sorted(DUTY_CASES):
+            reason = DUTY_MISSES.get((build, fft_log2))
+            marks = [pytest.mark.xfail(strict=True, reason=reason)] if reason else []
+            params.append(pytest.param(build, fft_log2, marks=marks, id=f"{build}-{1 << fft_log2}"))
+    return params
+
+
+@pytest.mark.parametrize("build,fft_log2", duty_params())
+def test_power_duty_continued(build, fft_log2):
+    extra = {"MRX_DUTY_CASE": DUTY_CASES[fft_log2]}
+    top.run_top("power_duty_continued", build, fft_log2, extra, module=sys.modules[__name__])
 
 
 def test_sparse_allocation_bittrue():
