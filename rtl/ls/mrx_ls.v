@@ -188,14 +188,14 @@ module mrx_ls #(
   wire [      4:0] ml_tag = {ml_beat, in_start, in_marker, in_first_reg, in_layer_reg & (NUM_LAYER > 1)};
   wire [      1:0] tag_ant = (in_start | in_marker) ? in_ant_reg : frame_ant_reg;
 
-  wire raw_busy;
-  wire note_valid;
+  wire             raw_busy;
+  wire             note_valid;
 
   // A notice of a fitted frame that finds no pilot ahead of it leaves at
   // once instead of sending its token through u_raw. This saves the token's
   // five cycles of an open gate at every START and END of a sparse frame.
   // ML notices always take the token, because their beats carry it to mrx_ffit.
-  wire note_direct = in_notice & !ml_beat & !raw_busy & !note_valid;
+  wire             note_direct = in_notice & !ml_beat & !raw_busy & !note_valid;
 
   mrx_ls_raw #(
       .TAG_W(TAG_W)

@@ -528,7 +528,7 @@ module mrx_tfit_engine #(
   // A job's walk starts once its bank is held, so the walk of a first antenna
   // runs under the setup. The walk queue keeps it behind the previous job's
   // end entry, which the reader takes before the next run_start.
-  reg  walk_started_reg;
+  reg walk_started_reg;
   wire walk_go = !walk_started_reg & !record_only_reg &
       ((job_state_reg == JOB_SETUP) | (job_state_reg == JOB_RECORD) | (job_state_reg == JOB_RUN));
 
