@@ -162,7 +162,7 @@ F13  Latency within two symbol periods after  top::test_latency_sink_ready, top:
      the last sample of symbol n + LA
 F14  Power with 10% of clusters allocated     top_power::test_power_sparse_allocation              runs
      (512 and 4096 points)
-F14a Power of continued sparse frames at 128, top_power::test_power_duty_continued               xfail
+F14a Power of continued sparse frames at 128, top_power::test_power_duty_continued                 xfail
      256 and 512 points, both builds
 F15  Powered-down antennas get no enabled     top_power::test_antenna_powered_down,                runs
      cycle, one active antenna at full rate   top_power::test_antenna_selection,
