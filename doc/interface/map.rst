@@ -320,7 +320,7 @@ through mrx_llr.
 =========== ==================
 Build       Enabled cycles
 =========== ==================
-Large       11.0 %
+Large       10.9 %
 Small       5.5 %
 =========== ==================
 
