@@ -6,6 +6,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from .float_ml import filter_taps
 from .frame import FIT_LINEAR, FIT_ML, FIT_TIME, KIND_DATA, KIND_PREAMBLE, MOD_BITS, RE_DATA, RE_PILOT0
 from .tx import bin_of, qam_points
 
@@ -250,7 +251,7 @@ class FloatReceiver:
         frame = self.frame
         layout = frame.layout
         positions = np.concatenate([layout.cluster_scs(c) for c in layout.allocated_clusters()])
-        taps = srrc_taps(frame.ml_q, frame.ml_rolloff)
+        taps = filter_taps(frame.ml_q, frame.ml_rolloff)
         channel = np.zeros((self.num_ant, frame.num_layer, self.size), dtype=complex)
         squared = {c: [] for c in layout.allocated_clusters()}
         for layer in range(frame.num_layer):

@@ -405,17 +405,31 @@ async def ml_burst_with_drop(dut):
         env, packets, stream, stream_frame, dropped=dropped, no_bank=lost, samples=samples, window_start=stream_frame.window_start
     )
 
-    # hard decisions where the float receiver is sure of them
-    floating = FloatReceiver(frame, env.num_ant).run(samples, stream_frame.window_start)
+    check_sure_decisions(dut, packets, stream_frame, samples, env.num_ant, lambda p: True)
+
+
+def check_sure_decisions(dut, packets, stream_frame, samples, num_ant, frame_count_of):
+    """Hard decisions of an ML frame where the floating-point receiver on the
+    same samples decides with at least EDGE_LLR nats must equal the sent bits,
+    and at most EDGE_FRACTION of the bits may fall below. ML smoothing
+    attenuates the estimate at the last subcarriers of the allocation, so a
+    bit there can sit on the decision boundary. Returns the data symbols
+    seen."""
+    frame = stream_frame.frame
+    floating = FloatReceiver(frame, num_ant).run(samples, stream_frame.window_start)
     layout = frame.layout
+    rows = frame.burst_symbol_index()
     excluded = 0
     total = 0
     places = set()
+    seen = set()
     for packet in packets:
-        if packet.symbol not in floating or packet.layer >= frame.num_layer or packet.erase:
+        if packet.symbol not in floating or not frame_count_of(packet):
+            continue
+        if packet.layer >= frame.num_layer or packet.erase:
             continue
         ordinal = layout.allocated_clusters().index(packet.cluster)
-        row = frame.burst_symbol_index()[packet.symbol] % layout.period
+        row = rows[packet.symbol] % layout.period
         per_cluster = int(np.sum(layout.pattern[row, : layout.cluster_size] == RE_DATA))
         res = slice(ordinal * per_cluster, (ordinal + 1) * per_cluster)
         sent = stream_frame.signal.bits[packet.symbol][packet.layer][res].reshape(-1)
@@ -425,12 +439,14 @@ async def ml_burst_with_drop(dut):
         assert not wrong.size, f"symbol {packet.symbol} cluster {packet.cluster} layer {packet.layer}: bits {wrong}"
         excluded += int(np.sum(~sure))
         total += sure.size
+        seen.add(packet.symbol)
         if not sure.all():
             width = MOD_BITS[frame.symbols[packet.symbol].mod[packet.layer]]
             places.update((packet.cluster, int(bit) // width) for bit in np.flatnonzero(~sure))
     report_figure(dut, f"ML burst bits below {EDGE_LLR} nats in the float receiver", f"{excluded} of {total}")
     dut._log.info("(cluster, RE in cluster) of those bits: %s", sorted(places))
     assert total and excluded <= EDGE_FRACTION * total, f"{excluded} of {total} bits below {EDGE_LLR} nats"
+    return seen
 
 
 @top_test

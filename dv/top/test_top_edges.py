@@ -119,7 +119,9 @@ async def ml_cut_by_frame_end(dut):
     assert not erased, f"erased symbols {erased}"
     cpe = iter(env.cpe)
     for number, stream_frame in enumerate(stream.frames):
-        seen = top.check_hard_decisions(packets, stream_frame, lambda p, n=number: p.frame_count == n + 1)
+        seen = top.check_sure_decisions(
+            dut, packets, stream_frame, samples, env.num_ant, lambda p, n=number: p.frame_count == n + 1
+        )
         assert seen == tml.data_indices(stream_frame), f"frame {number}: symbols {sorted(seen)}"
         await tml.check_llrs(
             env,
