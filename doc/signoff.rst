@@ -109,18 +109,21 @@ The table below lists the clocks. ASAP7 times are in picoseconds.
 Clock  Port   Large build            Small build            Domain
 ====== ====== ====================== ====================== ===================
 clk    clk    2034 ps (491.52 MHz)   4069 ps (245.76 MHz)   core
-pclk   pclk   10000 ps (100 MHz)     10000 ps (100 MHz)     APB side of bridge
+pclk   pclk   1017 ps (983 MHz)      2034.5 ps (491.52 MHz) APB side of bridge
 ====== ====== ====================== ====================== ===================
 
 The clk periods are the specified frequencies rounded down to a whole
-picosecond. pclk is declared only on tops that have the port (mrx_ctl and
+picosecond. pclk is timed at half the clk period, the fastest pclk that the
+Malambo-RX Interface Datasheet (section 2.3) allows, so every slower pclk is
+covered. pclk is declared only on tops that have the port (mrx_ctl and
 mrx_top).
 
 2.2 Port budgets
 ----------------
 
 Every port other than a clock has a maximum and a minimum delay. The APB
-ports (s_apb_*) and presetn belong to pclk. Every other port is timed
+ports (s_apb_*), presetn and presetn_quiet_n belong to pclk. Every other
+port is timed
 against clk_port, a virtual copy of clk whose source latency of 450 ps
 stands for the clock-tree insertion delay of the neighbouring units that
 drive and receive these ports. Referenced to the ideal edge of clk, every
@@ -128,24 +131,48 @@ input flop needed hundreds of picoseconds of hold buffers that the assembled
 block does not need. One latency value serves launch and capture, because
 an early and a late value on the same clock add their difference as skew to
 every feed-through and output hold check. The table below gives the budgets
-as a share of the clock period.
+as a share of the clock period that lies outside the top.
 
 =================== ============= ============= ==============================
 Port group          Max delay     Min delay     Note
 =================== ============= ============= ==============================
-Data inputs         30 %          5 %
-Data outputs        30 %          0 %           the receiving input's budget
-                                                holds its own hold share
-rst_n, presetn      40 %          5 %           timed as data
+Data inputs         30 %          0 %           70 % of the period inside
+Data outputs        75 %          0 %           25 % of the period inside
+Resets              5 %           0 %           rst_n, presetn and the quiet
+                                                resets (\*_quiet_n), timed
+                                                as data
 =================== ============= ============= ==============================
 
 Every input is driven by BUFx2_ASAP7_75t_R, and every output carries 3.9 fF
-(about four buffer inputs). Because unit budgets are applied to every port
-of a unit top, a unit run also times its links to neighbouring units, which
-are flop-to-flop paths once the block is assembled. While clk is ideal
-(synthesis and placement) it carries the same 450 ps as network latency, so
-the port paths are timed as they will be once the tree is built, and
-clock-tree synthesis replaces that value with the propagated tree.
+(about four buffer inputs). The units are laid out one by one, so these
+budgets are the only timing contract of a unit link, which joins one
+output to one input. The output may take 25 % of the period and the input
+70 %, so a link between two units that each meet their budgets meets in the
+assembled block if the wire and any top-level logic between the two ports
+take at most the remaining 5 % (101.7 ps in the large build) and the
+reference flops of the two units (see below) are clocked at the same time.
+The top-level logic on a link is the OR of the units' events and table
+responses. The minimum delays are zero on both sides, so an output
+promises exactly the hold time that an input assumes, and each unit meets
+hold on its own ports against the clock edge. Neither side keeps a margin
+for skew between the trees of two units, for setup or for hold, so that
+skew is left to the clock tree of the assembled block. The larger outside
+share goes to the outputs, which suits outputs that leave from registers,
+while an input may still pass through logic before its first register.
+
+A combinational path from a data input to a data output of the same unit
+is left less than nothing (30 % plus 75 % of the period), so any such
+feed-through fails its unit run, as it should, because it would stretch a
+link across three units. The resets are the exception. The rst_n of a
+unit is a leaf flop of the reset tree (section 2.5), and a quiet reset is
+the reset port through one AND gate of mrx_reset, so little of the period
+lies outside, and their paths to gate enables and masked outputs keep 20 %
+of it. The pclk ports take the same shares of the pclk period.
+
+While clk is ideal (synthesis and placement) it carries the same 450 ps as
+network latency, so the port paths are timed as they will be once the tree
+is built, and clock-tree synthesis replaces that value with the propagated
+tree.
 
 From clock-tree synthesis on, the port clock follows the unit's own tree.
 The 450 ps suits a unit whose tree is about that deep, such as mrx_cp, but
@@ -191,21 +218,40 @@ delays. The same setting serves every unit.
 2.3 Timing exceptions
 ---------------------
 
-The constraint file contains one exception, listed in the table below.
+The only paths between clk and pclk are those of the APB bridge, and the
+constraint file bounds them with the exceptions in the table below. The
+clocks are not declared asynchronous, because a clock group would make
+every crossing path false and leave the bounds unchecked.
 
-=========================================== ===================================
-Exception                                   Reason
-=========================================== ===================================
-set_clock_groups -asynchronous clk and pclk the APB bridge crosses each control
-                                            bit through mrx_sync2, and its
-                                            address and data words are held
-                                            stable for the whole four-phase
-                                            handshake
-=========================================== ===================================
+============================================ ==================================
+Exception                                    Reason
+============================================ ==================================
+set_max_delay -ignore_clock_latency of one   the request payload (address,
+clk period from pclk to clk and clk_port     write data, write flag and strobe
+                                             check) is launched no later than
+                                             the request and captured two clk
+                                             edges after the request can first
+                                             be seen by mrx_sync2
+set_max_delay -ignore_clock_latency of one   the response data and error flag
+pclk period from clk and clk_port to pclk    are launched with the acknowledge
+                                             and captured two pclk edges after
+                                             the acknowledge can first be seen
+                                             by mrx_sync2
+set_false_path -hold between the two clocks  the clocks have no edge relation,
+in both directions                           so a hold check across them has
+                                             no meaning
+============================================ ==================================
 
-Note that STA does not check the crossing itself. Its safety rests on the
-handshake described in the Malambo-RX Interface Datasheet, section 2.1
-(APB bridge).
+Each bound is one period of the capturing clock measured from the launching
+clock pin, so the payload is settled one period before it is captured. The
+inputs of the synchronizers (the request, the acknowledge and the two reset
+indications) fall under the same bounds, which also limits the skew between
+a request or acknowledge and the data that goes with it. A bound on a
+synchronizer input only shortens its latency and takes nothing from the
+synchronizer's resolution time, which is the full clk or pclk period from
+its first to its second flop. Note that STA does not check the handshake
+itself. Its safety rests on the protocol described in the Malambo-RX
+Interface Datasheet, section 2.1 (APB bridge).
 
 2.4 Clock gates
 ---------------
@@ -1322,8 +1368,8 @@ The items below were not run or did not pass.
   and global routing, detailed routing and the final STA have not run with
   it.
 * Hold is not checked at synthesis, because clocks are ideal there.
-* The clk to pclk crossing is excluded from STA by the clock groups, and no
-  CDC tool is run on it.
+* STA bounds the data paths of the clk to pclk crossing (section 2.3), but
+  no CDC tool is run on it.
 * make gls ran its reset check on the synthesis netlist of every unit
   (section 4.3, the commits of section 4.1), and its top-level test on the
   final netlist of run 10 (mrx_fe, reduced) and the synthesis netlist of

@@ -7,19 +7,31 @@ current_design $::env(DESIGN_NAME)
 # ----------------------------------------------------------------------------
 # Budgets (ps, or share of the clock period)
 # ----------------------------------------------------------------------------
-set clk_period       $::env(MRX_CLK_PERIOD)
-set pclk_period      10000
-set data_max_share   0.30
-set data_min_share   0.05
-set output_min_share 0.00
-set reset_max_share  0.40
-set reset_min_share  0.05
-set driving_cell     BUFx2_ASAP7_75t_R
-set output_load      3.9
+set clk_period        $::env(MRX_CLK_PERIOD)
+set pclk_period       [expr { $clk_period / 2.0 }]
+set input_max_share   0.30
+set output_max_share  0.75
+set reset_max_share   0.05
+set hold_share        0.00
+set driving_cell      BUFx2_ASAP7_75t_R
+set output_load       3.9
+
+# A unit link is one output and one input. The output keeps 25 % of the
+# period and the input 70 %, so two units that meet their own budgets leave
+# 5 % for the wire between their ports. An output promises to hold its value
+# for exactly the time that every input assumes, and that time is zero, so
+# each unit meets hold on its own ports against the clock edge.
+
+# The rst_n of a unit is a leaf flop of the reset tree, so only its clock to
+# output delay lies outside. Its share is small to leave the feed-through
+# from rst_n to the unit's gated outputs 20 % of the period.
+
+# pclk is timed at the fastest rate that the Malambo-RX Interface Datasheet
+# (section 2.3) allows, twice the rate of clk
 
 # Clock-tree insertion delay of the neighbouring units that drive and
 # receive the data ports
-set insertion_delay  450
+set insertion_delay   450
 
 # ----------------------------------------------------------------------------
 # Clocks
@@ -48,18 +60,34 @@ set pclk_port [get_ports -quiet pclk]
 if { [llength $pclk_port] > 0 } {
   create_clock -name pclk -period $pclk_period $pclk_port
 
-  # The APB bridge crosses every control bit through mrx_sync2, and its
-  # address and data words are held stable for the whole four-phase
-  # handshake, so no path between clk and pclk is timed.
-  set_clock_groups -asynchronous -group [get_clocks {clk clk_port}] -group [get_clocks pclk]
+  # Crossing between clk and pclk. The request payload is launched no later
+  # than the request and captured two clk edges after the first edge at which
+  # the request synchronizer can see the request, and the response is
+  # captured two pclk edges after the acknowledge can be seen. Each path is
+  # therefore bounded by one period of the capturing clock, without clock
+  # latency. The synchronizer inputs take the same bound, which also limits
+  # the skew between a request and its payload. The clocks have no edge
+  # relation, so hold is not checked across them.
+  set_max_delay -ignore_clock_latency $clk_period \
+    -from [get_clocks pclk] -to [get_clocks {clk clk_port}] \
+    -comment "APB request payload and synchronizer inputs into the core"
+  set_max_delay -ignore_clock_latency $pclk_period \
+    -from [get_clocks {clk clk_port}] -to [get_clocks pclk] \
+    -comment "core response and synchronizer inputs into the APB side"
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks {clk clk_port}]
+  set_false_path -hold -from [get_clocks {clk clk_port}] -to [get_clocks pclk]
 }
 
 # ----------------------------------------------------------------------------
 # Port groups
 # ----------------------------------------------------------------------------
 set clock_ports  [get_ports -quiet {clk pclk}]
-set reset_ports  [get_ports -quiet {rst_n presetn}]
-set apb_ports    [get_ports -quiet {s_apb_* presetn}]
+# A quiet reset (*_quiet_n) of a unit top is the reset port through one AND
+# gate of mrx_reset, so it is budgeted as a reset of its domain
+set clk_resets   [get_ports -quiet {rst_n rst_quiet_n rf_*_quiet_n}]
+set pclk_resets  [get_ports -quiet {presetn presetn_quiet_n}]
+set reset_ports  [concat $clk_resets $pclk_resets]
+set apb_ports    [concat [get_ports -quiet s_apb_*] $pclk_resets]
 
 proc port_names { ports } {
   set names {}
@@ -107,8 +135,6 @@ proc budget_inputs { ports clock period max_share min_share } {
   set_input_delay -min [expr { $period * $min_share }] -clock $clock $ports
 }
 
-# The receiving unit's input budget already holds its own hold share, so an
-# output's minimum delay is zero and is not counted twice.
 proc budget_outputs { ports clock period max_share min_share } {
   if { [llength $ports] == 0 } {
     return
@@ -117,14 +143,14 @@ proc budget_outputs { ports clock period max_share min_share } {
   set_output_delay -min [expr { -$period * $min_share }] -clock $clock $ports
 }
 
-budget_inputs  $clk_data_inputs  clk_port $clk_period  $data_max_share  $data_min_share
-budget_outputs $clk_outputs      clk_port $clk_period  $data_max_share  $output_min_share
-budget_inputs  $pclk_data_inputs pclk $pclk_period $data_max_share  $data_min_share
-budget_outputs $pclk_outputs     pclk $pclk_period $data_max_share  $output_min_share
+budget_inputs  $clk_data_inputs  clk_port $clk_period  $input_max_share  $hold_share
+budget_outputs $clk_outputs      clk_port $clk_period  $output_max_share $hold_share
+budget_inputs  $pclk_data_inputs pclk     $pclk_period $input_max_share  $hold_share
+budget_outputs $pclk_outputs     pclk     $pclk_period $output_max_share $hold_share
 
-# Resets are synchronous, so they are timed as data with a larger outside share
-budget_inputs  [get_ports -quiet rst_n]   clk_port $clk_period  $reset_max_share $reset_min_share
-budget_inputs  [get_ports -quiet presetn] pclk $pclk_period $reset_max_share $reset_min_share
+# Resets are synchronous, so they are timed as data
+budget_inputs  $clk_resets       clk_port $clk_period  $reset_max_share  $hold_share
+budget_inputs  $pclk_resets      pclk     $pclk_period $reset_max_share  $hold_share
 
 # ----------------------------------------------------------------------------
 # Drive and load

@@ -148,8 +148,20 @@ foreach corner $corners {
       error "no constrained $kind path at corner $corner"
     }
 
+    # Failing ends are counted up to the path limit of the search above
+    set failing 0
+    foreach end $ends {
+      if { [$end slack] < 0.0 && ![$end is_latch_check] } {
+        incr failing
+      }
+    }
+    if { $failing >= 1000 } {
+      set failing "1000 or more"
+    }
+
     # Path ends are freed by the next timing report, so read them all first
     set lines [concat $lines [path_lines $worst "$corner $kind"]]
+    lappend lines [format "%-28s %s" "$corner failing $kind ends" $failing]
     set endpoints [list [end_pin $worst]]
     if { $worst_latch != "" } {
       set lines [concat $lines [path_lines $worst_latch "$corner latch $kind"]]
@@ -164,6 +176,30 @@ foreach corner $corners {
       set internal_end [lindex $internal 0]
       set lines [concat $lines [path_lines $internal_end "$corner internal $kind"]]
       lappend endpoints [end_pin $internal_end]
+    }
+
+    # Worst input and output port paths, and the clock crossing where pclk
+    # exists, since the port budgets and the crossing bound are contracts of
+    # their own
+    set groups [list \
+      "input" [list -from [all_inputs -no_clocks]] \
+      "output" [list -to [all_outputs]]]
+    if { [llength [get_clocks -quiet pclk]] > 0 } {
+      lappend groups \
+        "pclk-clk" [list -from [get_clocks pclk] -to [get_clocks {clk clk_port}]] \
+        "clk-pclk" [list -from [get_clocks {clk clk_port}] -to [get_clocks pclk]] \
+        "pclk" [list -from [get_clocks pclk] -to [get_clocks pclk]]
+    }
+    foreach {label selection} $groups {
+      set group_ends [find_timing_paths -path_delay $check -scenes $corner {*}$selection \
+        -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+      if { [llength $group_ends] == 0 } {
+        lappend lines [format "%-28s %s" "$corner $label $kind" "no path"]
+        continue
+      }
+      set group_end [lindex $group_ends 0]
+      set lines [concat $lines [path_lines $group_end "$corner $label $kind"]]
+      lappend endpoints [end_pin $group_end]
     }
 
     set path_file $::env(REPORTS_DIR)/mrx_${stage}_${corner}_${kind}.rpt
