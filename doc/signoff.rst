@@ -141,6 +141,8 @@ Data outputs        75 %          0 %           25 % of the period inside
 Resets              5 %           0 %           rst_n, presetn and the quiet
                                                 resets (\*_quiet_n), timed
                                                 as data
+Gate enable outputs 15 %          0 %           gate_en\* of a unit
+Gate enable input   90 %          0 %           gate_en of mrx_ctl
 =================== ============= ============= ==============================
 
 Every input is driven by BUFx2_ASAP7_75t_R, and every output carries 3.9 fF
@@ -168,6 +170,15 @@ unit is a leaf flop of the reset tree (section 2.5), and a quiet reset is
 the reset port through one AND gate of mrx_reset, so little of the period
 lies outside, and their paths to gate enables and masked outputs keep 20 %
 of it. The pclk ports take the same shares of the pclk period.
+
+The gate enables are the other exception. A unit forms its exported
+gate_en from registered signals, its input valids among them, through one
+wide OR of a few cells (section 2.4), and
+mrx_ctl registers it behind one AND gate for the enabled-cycle counters, so
+the path spans three units. mrx_ctl keeps 10 % of the period for its
+gate_en input, and a unit's gate_en must leave by 85 % of the period, which
+holds the 30 % of its input valids and leaves 5 % for each of the two
+wires.
 
 While clk is ideal (synthesis and placement) it carries the same 450 ps as
 network latency, so the port paths are timed as they will be once the tree

@@ -12,6 +12,8 @@ set pclk_period       [expr { $clk_period / 2.0 }]
 set input_max_share   0.30
 set output_max_share  0.75
 set reset_max_share   0.05
+set gate_output_share 0.15
+set gate_input_share  0.90
 set hold_share        0.00
 set driving_cell      BUFx2_ASAP7_75t_R
 set output_load       3.9
@@ -21,6 +23,11 @@ set output_load       3.9
 # 5 % for the wire between their ports. An output promises to hold its value
 # for exactly the time that every input assumes, and that time is zero, so
 # each unit meets hold on its own ports against the clock edge.
+
+# A unit's gate_en is formed from its input valids through a few gates and
+# is registered at the gate_en input of mrx_ctl, so that link spans three
+# units. mrx_ctl keeps 10 % of the period, and the unit's gate_en must leave
+# by 85 %, which still leaves 5 % on each of the two wires.
 
 # The rst_n of a unit is a leaf flop of the reset tree, so only its clock to
 # output delay lies outside. Its share is small to leave the feed-through
@@ -97,8 +104,22 @@ proc port_names { ports } {
   return $names
 }
 
-set skip_names [port_names [concat $clock_ports $reset_ports]]
+proc gate_ports { ports } {
+  set gates {}
+  foreach port $ports {
+    if { [string match gate_en* [get_full_name $port]] } {
+      lappend gates $port
+    }
+  }
+  return $gates
+}
+
+set gate_inputs  [gate_ports [all_inputs]]
+set gate_outputs [gate_ports [all_outputs]]
+
+set skip_names [port_names [concat $clock_ports $reset_ports $gate_inputs]]
 set apb_names  [port_names $apb_ports]
+set gate_names [port_names $gate_outputs]
 
 set clk_data_inputs  {}
 set pclk_data_inputs {}
@@ -117,7 +138,11 @@ foreach port [all_inputs] {
 set clk_outputs  {}
 set pclk_outputs {}
 foreach port [all_outputs] {
-  if { [lsearch -exact $apb_names [get_full_name $port]] >= 0 } {
+  set name [get_full_name $port]
+  if { [lsearch -exact $gate_names $name] >= 0 } {
+    continue
+  }
+  if { [lsearch -exact $apb_names $name] >= 0 } {
     lappend pclk_outputs $port
   } else {
     lappend clk_outputs $port
@@ -148,6 +173,9 @@ budget_outputs $clk_outputs      clk_port $clk_period  $output_max_share $hold_s
 budget_inputs  $pclk_data_inputs pclk     $pclk_period $input_max_share  $hold_share
 budget_outputs $pclk_outputs     pclk     $pclk_period $output_max_share $hold_share
 
+budget_inputs  $gate_inputs      clk_port $clk_period  $gate_input_share  $hold_share
+budget_outputs $gate_outputs     clk_port $clk_period  $gate_output_share $hold_share
+
 # Resets are synchronous, so they are timed as data
 budget_inputs  $clk_resets       clk_port $clk_period  $reset_max_share  $hold_share
 budget_inputs  $pclk_resets      pclk     $pclk_period $reset_max_share  $hold_share
@@ -155,5 +183,6 @@ budget_inputs  $pclk_resets      pclk     $pclk_period $reset_max_share  $hold_s
 # ----------------------------------------------------------------------------
 # Drive and load
 # ----------------------------------------------------------------------------
-set_driving_cell -lib_cell $driving_cell [concat $clk_data_inputs $pclk_data_inputs $reset_ports]
+set_driving_cell -lib_cell $driving_cell [concat $clk_data_inputs $pclk_data_inputs $reset_ports \
+  $gate_inputs]
 set_load $output_load [all_outputs]
