@@ -499,10 +499,16 @@ FIT   PATTERN positions at or above S hold random tfit::pattern_above_cluster,  
 FIT   Frames whose last data symbol has no        cp::test_open_burst_end,                     runs
       BURST_END and whose last symbols are skips: test_open_burst_end_queue_full
       the first skip sends one burst-end marker
-      within a symbol period, with no CP_DROP, a
-      skip after a closed burst sends none, and a
-      skip that finds the window queue full sends
-      it once two entries are free
+      within a symbol period, with no CP_DROP,
+      and a skip after a closed burst sends none
+FIT   An open burst of 68 data symbols meets a    cp::test_open_burst_end_queue_63_one_skip,   runs
+      queue held at 63 or 64 entries with one or  test_open_burst_end_queue_64_one_skip,
+      two closing skips, and a FIT_MODE 2 frame   test_open_burst_end_queue_63_two_skips,
+      with one skip is followed by a FIT_MODE 0   test_open_burst_end_queue_64_two_skips,
+      frame that starts with a skip: one marker   test_open_burst_end_fit_mode_change
+      with its own frame's descriptor leaves
+      between the burst and the next one, and the
+      queue is never full while a burst is open
 FIT   The burst-end marker clips the windows of   tfit::burst_end_marker                       runs
       a burst without BURST_END (LB = 2, LA = 1
       and 3), and its fits end before the next

@@ -139,13 +139,10 @@ before it. Its descriptor is the skip's own with the changes in the table
 below. The skips after it send nothing. Section 6.5 forbids a skip symbol
 between two data or preamble symbols of one burst, so the marker follows
 the frame's last data or preamble symbol. Framing stops only at a frame end (10.3.2),
-so the end of framing needs no marker of its own. When the skip finds the
-window queue full, the marker is held and captured in the first later cycle
-in which the queue has two free entries, also after framing has stopped,
-because a symbol that starts in the next cycle would not yet see it. The
-next symbol start drops a held marker, and a skip symbol then sends it
-again, so it is lost only when the queue stays full until the next data or
-preamble symbol starts.
+so the end of framing needs no marker of its own. The marker is captured
+in the cycle after the skip starts and never waits for a queue entry,
+because a symbol that leaves its burst open is captured only if it leaves
+one entry free (10.3.6).
 
 ============ ==================================================================
 Field        Value in the burst-end marker
@@ -230,22 +227,26 @@ that at least one antenna runs while a frame is framed. If every lane stops,
 the open window waits until samples resume.
 
 Event CP_DROP is pulsed once for every dropped symbol and once for every
-symbol lost to a full window queue (10.3.6). Up to three drops and one loss
-can be found in the same cycle, and they are queued so that each leaves as its
-own pulse on consecutive cycles.
+symbol lost for want of a window queue entry (10.3.6). Up to three drops and
+one loss can be found in the same cycle, and they are queued so that each
+leaves as its own pulse on consecutive cycles.
 
 10.3.6 Window queue and interleaver
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The window queue holds 64 symbols. Each entry keeps the descriptor, the
-peak of every window (the largest abs(I) or abs(Q) in it) and the drop
-state, and it holds up to 64 windows per antenna. An entry is reserved when
-the descriptor is captured. A non-skip symbol that finds the queue full is
-lost. It is neither captured nor sent as a marker, CP_DROP is pulsed and
-STS3 counts it. desc_capture_valid is pulsed only for a symbol that has taken
-an entry, and every such symbol reaches the FFT link exactly once, as its
-windows or as a marker. mrx_ctl therefore never counts a lost symbol as in
-flight on its bank.
+The window queue holds 64 symbols. Each entry keeps the descriptor, the peak
+of every window (the largest abs(I) or abs(Q) in it) and the drop state, and
+it holds up to 64 windows per antenna. An entry is reserved when the
+descriptor is captured. A non-skip symbol that leaves its burst open
+(BURST_END and FRAME_LAST clear) is captured only while at least two entries
+are free, and any other non-skip symbol while one is free. The queue
+therefore holds at most 63 entries while a burst is open, and the burst-end
+marker of 10.3.3 always finds the last one. A symbol that finds too few free
+entries is lost. It is neither captured nor sent as a marker, CP_DROP is
+pulsed and STS3 counts it. desc_capture_valid is pulsed only for a symbol
+that has taken an entry, and every such symbol reaches the FFT link exactly
+once, as its windows or as a marker. mrx_ctl therefore never counts a lost
+symbol as in flight on its bank.
 
 The interleaver issues symbols in capture order. A complete symbol is sent
 as one window per antenna of ANT_MASK in ascending order, each starting with
@@ -269,7 +270,7 @@ STS0   1       a window is being written
 STS0   15:8    queue entries reserved and not yet read by the interleaver
 STS1   15:0    frame starts dropped because their index had passed
 STS2   15:0    symbols dropped for window FIFO overflow or a missed sample
-STS3   15:0    symbols lost for a full window queue
+STS3   15:0    symbols lost for want of a window queue entry
 STS4   31:0    windows sent to the FFT
 STS5   15:0    markers sent to the FFT
 ====== ======= =================================================================
@@ -302,7 +303,7 @@ inside a symbol takes effect at the first symbol start at which fe_running
 holds the antenna.
 
 cp_sym_start is pulsed for one cycle in the cycle after every symbol start
-of the framer, skip symbols and symbols lost to a full queue included.
+of the framer, skip symbols and lost symbols included.
 mrx_ctl runs antenna selection on it.
 
 10.3.10 Verification
@@ -334,7 +335,16 @@ accepted start whose index passes before the answer. A further case ends
 two continued frames in one and three skip symbols after a burst left open
 and checks the burst-end marker of 10.3.3: one per open burst, with its
 descriptor, within one symbol period of the skip's start, and with no
-CP_DROP.
+CP_DROP. Five cases hold the FFT so that the queue fills while a burst of
+68 data symbols is open and would hold 63 or 64 entries when the first
+closing skip starts, with one or two closing skips. An entry is freed
+during the skips, and the continued frame starts with the next burst. In
+the fifth, the open burst's frame is in FIT_MODE 2 and the continued frame
+in FIT_MODE 0 starts with a skip, during which two entries are freed.
+Each case checks that exactly one burst-end marker leaves, with the
+descriptor of its own skip, after every item of the burst and before the
+next burst, that every burst on the link ends before the next one starts,
+and that the counts of captures, drops, losses and CP_DROP pulses agree.
 
 The bound checker runs in every unit test. Besides stream stability,
 contiguity and the lane pointer bookkeeping, it holds the exactly-once
@@ -344,7 +354,11 @@ link without an outstanding capture. A free-running LFSR picks a marked
 beat whenever no sample is being followed. The checker then asserts that
 the sample appears on the link at most once, at its antenna and position in
 the window and with its data, and that by the time the next symbol starts it
-has appeared or its symbol has left as a marker.
+has appeared or its symbol has left as a marker. It also keeps the burst
+state of the captured symbols and asserts that the queue is never full
+while a burst is open, that every symbol starting while a burst is open is
+captured or lost, and that a burst-end marker is captured only for an open
+burst.
 
 The proofs are run by ``make formal``, and by ``make ci`` through
 ``make formal-ci``. The proof of mrx_fifo (dv/formal/fifo) follows one

@@ -18,6 +18,9 @@ module mrx_cp_checker #(
     input wire [   NUM_ANT-1:0] lane_busy,
     input wire [   NUM_ANT-1:0] lane_enable,
     input wire [QUEUE_LOG2-1:0] queue_tail,
+    input wire                  queue_full,
+    input wire [  QUEUE_LOG2:0] queue_level,
+    input wire                  lost_symbol,
     input wire                  beat_valid,
     input wire [           1:0] beat_ant,
     input wire [          31:0] beat_data,
@@ -268,6 +271,32 @@ module mrx_cp_checker #(
 
   burst_end_marker_sent :
   cover property (@(posedge clk) disable iff (!rst_n) link_skip && fft_cp_ready);
+
+  // Burst state of the captured symbols
+  wire cap_skip = cap_valid & (cap_desc[35:34] == 2'd0);
+  wire cap_closes = cap_desc[38] | cap_desc[174];
+  reg  open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) open_reg <= 1'b0;
+    else if (cap_valid) open_reg <= ~cap_skip & ~cap_closes;
+  end
+
+  // Every symbol start with a burst open is captured or lost, so a skip
+  // sends its marker at once and exactly one marker ends each open burst.
+  open_burst_symbol_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cp_sym_start && open_reg |-> cap_valid || lost_symbol);
+
+  marker_only_for_open_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_skip |-> open_reg);
+
+  open_burst_leaves_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) open_reg |-> !queue_full);
+
+  marker_takes_last_entry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cap_skip && queue_level == {1'b0, {QUEUE_LOG2{1'b1}}});
 
   // --------------------------------------------------------------------------
   // Frame and fe links

@@ -155,7 +155,6 @@ module mrx_cp_framer #(
   reg [NUM_ANT-1:0] prev_mask_reg, prev_mask_next;
   reg lost_prev_reg, lost_prev_next;
   reg burst_open_reg, burst_open_next;
-  reg end_pending_reg, end_pending_next;
 
   reg frame_req_reg, frame_req_next;
   reg frame_end_reg, frame_end_next;
@@ -199,6 +198,7 @@ module mrx_cp_framer #(
   reg [NUM_ANT-1:0] mask;
   reg [3:0] mask4;
   reg take;
+  reg leave_open;
   reg close_burst;
   reg [3:0] step_sum;
   reg window_start;
@@ -242,7 +242,6 @@ module mrx_cp_framer #(
     prev_mask_next = prev_mask_reg;
     lost_prev_next = lost_prev_reg;
     burst_open_next = burst_open_reg;
-    end_pending_next = end_pending_reg;
     frame_req_next = 1'b0;
     frame_end_next = 1'b0;
     capture_next = 1'b0;
@@ -266,6 +265,7 @@ module mrx_cp_framer #(
     mask = pm_ant_request & s1_running_reg;
     mask4 = 4'd0;
     take = 1'b0;
+    leave_open = 1'b0;
     close_burst = 1'b0;
     step_sum = 4'd0;
     window_start = 1'b0;
@@ -421,9 +421,6 @@ module mrx_cp_framer #(
       sym_last_next = f_len_m2 + 1'b1;
       sym_index_next = sym_j;
       sched_ready_next = 1'b0;
-      take = (kind != `MRX_KIND_SKIP) && !queue_full;
-      close_burst = (kind == `MRX_KIND_SKIP) && burst_open_reg;
-      end_pending_next = 1'b0;
       if (step_prev != 2'b00) step_seen_next = 1'b1;
 
       // Counters that run over every symbol of a burst
@@ -459,6 +456,12 @@ module mrx_cp_framer #(
       desc[`MRX_DESC_FRAME_LAST] = (sym_j + 1'b1 == frame_num);
       desc[`MRX_DESC_RSVD] = 1'b0;
 
+      // A symbol that leaves its burst open takes an entry only if one stays
+      // free, so that a skip after it always finds one for the burst-end marker.
+      leave_open = !(desc[`MRX_DESC_BURST_END] | desc[`MRX_DESC_FRAME_LAST]);
+      take = (kind != `MRX_KIND_SKIP) && (leave_open ? queue_spare : !queue_full);
+      close_burst = (kind == `MRX_KIND_SKIP) && burst_open_reg;
+
       if (take) begin
         capture_next = 1'b1;
         capture_bank_next = act_tmpl[`MRX_DESC_BANK];
@@ -467,13 +470,12 @@ module mrx_cp_framer #(
         prev_mask_next = mask;
         lost_prev_next = 1'b0;
         step_seen_next = 1'b0;
-        burst_open_next = ~(sched_entry_reg[4] | desc[`MRX_DESC_FRAME_LAST]);
+        burst_open_next = leave_open;
       end else if (close_burst) begin
         // A skip after a symbol that left its burst open ends the burst. Skip
         // symbols have no descriptor downstream, so the end travels as a
         // marker with no windows, which every later unit passes in order.
-        // With the window queue full the marker waits in cap_desc_reg.
-        capture_next = !queue_full;
+        capture_next = 1'b1;
         capture_bank_next = act_tmpl[`MRX_DESC_BANK];
         cap_desc_next = desc;
         cap_desc_next[`MRX_DESC_BURST_START] = 1'b0;
@@ -481,8 +483,7 @@ module mrx_cp_framer #(
         cap_desc_next[`MRX_DESC_REPORT] = 3'd0;
         cap_desc_next[`MRX_DESC_ANT_MASK] = 4'd0;
         cap_mask_next = {NUM_ANT{1'b0}};
-        burst_open_next = queue_full;
-        end_pending_next = queue_full;
+        burst_open_next = 1'b0;
       end else if (kind != `MRX_KIND_SKIP) begin
         lost_next = 1'b1;
         lost_prev_next = 1'b1;
@@ -502,15 +503,6 @@ module mrx_cp_framer #(
       end else begin
         cont_next = CONT_STOP;
       end
-    end
-
-    // Held burst-end marker. It needs two free entries, because a symbol
-    // that starts in the next cycle still sees the queue without it.
-    if (end_pending_reg && !do_symbol && queue_spare && !capture_reg) begin
-      capture_next = 1'b1;
-      capture_bank_next = cap_desc_reg[`MRX_DESC_BANK];
-      burst_open_next = 1'b0;
-      end_pending_next = 1'b0;
     end
 
     // Window of the symbol, opened on its window position
@@ -565,7 +557,6 @@ module mrx_cp_framer #(
       prev_mask_reg <= {NUM_ANT{1'b0}};
       lost_prev_reg <= 1'b0;
       burst_open_reg <= 1'b0;
-      end_pending_reg <= 1'b0;
       frame_req_reg <= 1'b0;
       frame_end_reg <= 1'b0;
       capture_reg <= 1'b0;
@@ -615,7 +606,6 @@ module mrx_cp_framer #(
       prev_mask_reg <= prev_mask_next;
       lost_prev_reg <= lost_prev_next;
       burst_open_reg <= burst_open_next;
-      end_pending_reg <= end_pending_next;
       frame_req_reg <= frame_req_next;
       frame_end_reg <= frame_end_next;
       capture_reg <= capture_next;
@@ -704,7 +694,7 @@ module mrx_cp_framer #(
   assign lost_symbol = lost_reg;
   assign busy = (state_reg != ST_IDLE) | s1_valid_reg | marker_busy | frame_req_reg |
       frame_end_reg | capture_reg | late_reg | armed_drop_reg | lost_reg | sched_en_reg |
-      sched_pend1_reg | sched_pend2_reg | sched_pend3_reg | sym_start_reg | end_pending_reg;
+      sched_pend1_reg | sched_pend2_reg | sched_pend3_reg | sym_start_reg;
 
   // The current symbol's antennas and the open window stay powered
   assign cp_ant_hold = ((state_reg == ST_RUN) ? sym_mask_reg : {NUM_ANT{1'b0}}) |

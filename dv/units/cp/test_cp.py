@@ -762,10 +762,10 @@ async def test_open_burst_end(dut):
 @cocotb.test()
 async def test_open_burst_end_queue_full(dut):
     """A burst of 68 data symbols without BURST_END and one skip that ends the
-    frame, with the FFT stalled until 40 clocks after the skip's start, so
-    the skip finds the window queue full. The burst-end marker waits for two
-    free entries and then leaves after every other symbol, once, with no
-    CP_DROP of its own, also after framing has stopped."""
+    frame, with the FFT stalled until 40 clocks after the skip's start. The
+    open burst stops short of the last queue entry, so the skip's burst-end
+    marker takes it and leaves after every other symbol, once, with no
+    CP_DROP of its own."""
     b = Bench(dut, 33)
     await b.start()
     count = 69
@@ -791,6 +791,142 @@ async def test_open_burst_end_queue_full(dut):
     assert int(dut.sts_dropped.value) == drops, "STS2 counts the overflow drops only"
     assert b.events == drops + lost, "no CP_DROP for the burst-end marker"
     assert int(dut.cp_framing.value) == 0
+
+
+OPEN_DATA = 68
+FIT_ML = 2
+FIT_LS = 0
+
+
+async def open_burst_at_queue_bound(dut, seed, target, skips, fit_change):
+    """Frame A holds OPEN_DATA data symbols of one burst without BURST_END and
+    ends in skip symbols. The continued frame B holds a burst of three data
+    symbols, after one skip of its own when fit_change is set, in which case
+    A runs in FIT_MODE 2 and B in FIT_MODE 0. The FFT is held so that the
+    queue fills while A's burst is open and holds target entries when A's
+    first skip starts, as far as the design lets it. One entry is then freed
+    during A's skips, or, with fit_change, two during B's skip, and the FFT
+    runs again 40 clocks after the first symbol of B's burst."""
+    b = Bench(dut, seed)
+    await b.start()
+    skip_b = OPEN_DATA + skips
+    burst_b = skip_b + int(fit_change)
+    level_at_skip = []
+
+    def floor():
+        if not fit_change:
+            return target - 1
+        return target - 2 if len(b.sym_start_cycles) > skip_b else target
+
+    def rule():
+        starts = b.sym_start_cycles
+        level = int(dut.sts_queue_level.value)
+        if len(starts) < OPEN_DATA:
+            return False
+        if len(starts) == OPEN_DATA:
+            if int(dut.cp_sym_start.value):
+                level_at_skip.append(level)
+            return b.cycle >= starts[-1] + 40 and level > target
+        if len(starts) <= burst_b or b.cycle < starts[burst_b] + 40:
+            return b.cycle >= starts[-1] + 40 and level > floor()
+        return True
+
+    sched_a = [sched_entry(KIND_DATA, burst_start=int(j == 0), user=j & 15) for j in range(OPEN_DATA)]
+    sched_a += [sched_entry(KIND_SKIP, burst_start=1, report=5) for _ in range(skips)]
+    sched_b = [sched_entry(KIND_SKIP)] if fit_change else []
+    sched_b += [sched_entry(KIND_DATA, burst_start=int(j == 0), burst_end=int(j == 2), user=j) for j in range(3)]
+    frame_a = make_frame(b.rng, 7, 0, 2, sched_a, cont=True, bank=0, frame=4)
+    frame_b = make_frame(b.rng, 7, 0, 2, sched_b, cont=False, bank=1, frame=5)
+    frame_a.tmpl = set_field(frame_a.tmpl, "FIT_MODE", FIT_ML if fit_change else FIT_LS)
+    frame_b.tmpl = set_field(frame_b.tmpl, "FIT_MODE", FIT_LS)
+    b.ready_rule = rule
+    exp, _, _ = await run_chain(b, [frame_a, frame_b], limit=400000)
+
+    lost = int(dut.sts_lost.value)
+    dut._log.info("queue level %s at the first skip, %d symbols lost", level_at_skip, lost)
+    assert level_at_skip and level_at_skip[0] >= 63, "the queue must be at its bound when the skip starts"
+
+    # Items against the model, skipping the symbols that a full queue lost
+    ignore = (1 << 176) - 1 ^ (1 << 47)
+    expected = {(get_field(d, "FRAME"), get_field(d, "SYMBOL"), get_field(d, "KIND")): (d, w) for d, w in exp}
+    want_markers = [d for d, _ in exp if get_field(d, "KIND") == KIND_SKIP]
+    markers = []
+    drops = 0
+    windows = {}
+    for k, (kind, desc, ant, data, _) in enumerate(b.items):
+        key = (get_field(desc, "FRAME"), get_field(desc, "SYMBOL"), get_field(desc, "KIND"))
+        assert key in expected, f"item {k} belongs to no symbol: {key}"
+        want, want_windows = expected[key]
+        assert desc & ignore == set_field(want, "DROP", int(kind == "marker")) & ignore, f"descriptor of {key}"
+        if key[2] == KIND_SKIP:
+            markers.append((k, desc))
+        elif kind == "marker":
+            drops += 1
+        else:
+            match = [w for w in want_windows if w[0] == ant]
+            assert match and match[0][1] == data, f"window of {key} antenna {ant}"
+            windows.setdefault(key, []).append(k)
+
+    # One burst-end marker, after A's data symbols and before B's burst
+    assert len(markers) == len(want_markers) == 1, f"{len(markers)} burst-end markers for one open burst"
+    at, desc = markers[0]
+    assert get_field(desc, "FIT_MODE") == (FIT_ML if fit_change else FIT_LS), "marker takes its own frame's FIT_MODE"
+    assert get_field(desc, "FRAME") == 4 and get_field(desc, "BANK") == 0, "marker takes its own frame's descriptor"
+    before = [k for k, item in enumerate(b.items) if get_field(item[1], "FRAME") == 4 and k != at]
+    after = [k for k, item in enumerate(b.items) if get_field(item[1], "FRAME") == 5]
+    assert before and max(before) < at, "the marker follows every item of the burst it ends"
+    assert after and min(after) > at, "the marker precedes the next burst"
+
+    # Every burst seen on the link is ended before the next one starts
+    open_burst = False
+    last = None
+    for kind, desc, _, _, _ in b.items:
+        key = (get_field(desc, "FRAME"), get_field(desc, "SYMBOL"))
+        if key == last:
+            continue
+        last = key
+        if get_field(desc, "BURST_START"):
+            assert not open_burst, f"symbol {key} starts a burst while one is open"
+        closes = get_field(desc, "BURST_END") or get_field(desc, "FRAME_LAST")
+        open_burst = not closes and get_field(desc, "KIND") != KIND_SKIP
+    assert not open_burst, "a burst is left open at the end"
+
+    symbols = {(get_field(d, "FRAME"), get_field(d, "SYMBOL")) for _, d, _, _, _ in b.items}
+    assert len(b.captures) == len(symbols), "every capture reaches the link once"
+    assert int(dut.sts_dropped.value) == drops, "STS2 counts the overflow drops only"
+    assert b.events == drops + lost, "CP_DROP counts drops and lost symbols, not the marker"
+    assert int(dut.cp_framing.value) == 0 and int(dut.sts_queue_level.value) == 0
+
+
+@cocotb.test()
+async def test_open_burst_end_queue_63_one_skip(dut):
+    """Open burst at a queue of 63 entries, one closing skip."""
+    await open_burst_at_queue_bound(dut, 41, 63, 1, False)
+
+
+@cocotb.test()
+async def test_open_burst_end_queue_64_one_skip(dut):
+    """Open burst at a full queue, one closing skip."""
+    await open_burst_at_queue_bound(dut, 42, 64, 1, False)
+
+
+@cocotb.test()
+async def test_open_burst_end_queue_63_two_skips(dut):
+    """Open burst at a queue of 63 entries, two closing skips."""
+    await open_burst_at_queue_bound(dut, 43, 63, 2, False)
+
+
+@cocotb.test()
+async def test_open_burst_end_queue_64_two_skips(dut):
+    """Open burst at a full queue, two closing skips."""
+    await open_burst_at_queue_bound(dut, 44, 64, 2, False)
+
+
+@cocotb.test()
+async def test_open_burst_end_fit_mode_change(dut):
+    """ML burst of frame A open at a full queue with one skip, and frame B in
+    FIT_MODE 0 starting with a skip, during which two entries are freed."""
+    await open_burst_at_queue_bound(dut, 45, 64, 1, True)
 
 
 def prev_symbol(by_symbol, sym):
@@ -1034,7 +1170,8 @@ async def test_power_change_no_drop(dut):
 SMALL_TESTS = None
 LARGE_TESTS = ["test_basic_frame", "test_timing_steps", "test_size_drop_large", "test_lane_stops",
                "test_late_drop_last_antenna", "test_power_change_no_drop", "test_open_burst_end",
-               "test_open_burst_end_queue_full"]
+               "test_open_burst_end_queue_full", "test_open_burst_end_queue_64_one_skip",
+               "test_open_burst_end_fit_mode_change"]
 
 
 def _sources():
