@@ -182,13 +182,16 @@ module mrx_cp_framer #(
   wire start_ahead = ~start_distance[31] & (start_distance != 32'd0);
   wire step_legal = (sync_step == STEP_LATE) | (sync_step == STEP_EARLY);
 
+  // Last symbol of a frame, decided from registers ahead of the symbol start
+  wire first_is_last = (nxt_num_reg == 9'd1);
+  wire next_is_last = (sym_index_reg + 9'd2 == cur_num_reg);
+
   // --------------------------------------------------------------------------
   // Next-state logic
   // --------------------------------------------------------------------------
   reg do_symbol;
   reg frame_switch;
   reg [8:0] sym_j;
-  reg [8:0] frame_num;
   reg [1:0] step_prev;
   reg [POS_W-1:0] f_len_m2;
   reg [POS_W-1:0] f_win_pos;
@@ -255,7 +258,6 @@ module mrx_cp_framer #(
     do_symbol = 1'b0;
     frame_switch = 1'b0;
     sym_j = 9'd0;
-    frame_num = cur_num_reg;
     step_prev = 2'b00;
     f_len_m2 = cur_len_m2_reg;
     f_win_pos = cur_win_pos_reg;
@@ -410,7 +412,6 @@ module mrx_cp_framer #(
       cur_n_m1_next = nxt_n_m1_reg;
       cur_num_next = nxt_num_reg;
       cur_continue_next = nxt_continue_reg;
-      frame_num = nxt_num_reg;
       f_len_m2 = nxt_len_m2_reg;
       f_win_pos = nxt_win_pos_reg;
       f_n_m1 = nxt_n_m1_reg;
@@ -453,7 +454,7 @@ module mrx_cp_framer #(
       mask4[NUM_ANT-1:0] = mask;
       desc[`MRX_DESC_ANT_MASK] = mask4;
       desc[`MRX_DESC_DROP] = 1'b0;
-      desc[`MRX_DESC_FRAME_LAST] = (sym_j + 1'b1 == frame_num);
+      desc[`MRX_DESC_FRAME_LAST] = frame_switch ? first_is_last : next_is_last;
       desc[`MRX_DESC_RSVD] = 1'b0;
 
       // A symbol that leaves its burst open takes an entry only if one stays
@@ -493,7 +494,7 @@ module mrx_cp_framer #(
       sym_mask_next   = mask;
 
       // Prefetch the next entry, or ask for the next frame
-      if (sym_j + 1'b1 != frame_num) begin
+      if (!desc[`MRX_DESC_FRAME_LAST]) begin
         sched_en_next   = 1'b1;
         sched_bank_next = act_tmpl[`MRX_DESC_BANK];
         sched_addr_next = sym_j[7:0] + 1'b1;
