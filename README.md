@@ -185,15 +185,25 @@ corner (sign-off datasheet).
 | Noiseless EVM at the top level, large / small   | -41.1 dB (worst layer) / -42.3 dB       | make test  |
 | Channel-estimate MSE against float, 0 to 30 dB  | within 0.01 dB, both profiles and builds| make test  |
 | Fitted values against lstsq                     | within 1 LSB                            | make test  |
-| ML error variance against filter-energy prediction, M = 1 / 2 / 4 | +0.27 / +0.22 / +0.16 dB | make test |
-| ML M-symbol averaging against 1/M, M = 2 / 4    | -0.05 / -0.11 dB                        | make test  |
+| ML error variance against the true channel over the filter-energy prediction, centre subcarriers, flat, 0 to 30 dB, M = 1 / 2 / 4 (large, 512 points, Q 4, roll-off 0.5) | +0.24 to +0.25 / +0.17 / +0.07 to +0.08 dB (limit 0.5) | make test |
+| ML M-symbol averaging against 1/M, M = 2 / 4, 0 and 30 dB | -0.07 to -0.08 / -0.16 to -0.17 dB (limit 0.3) | make test |
+| ML noiseless EVM, centre subcarriers / every data RE, large (worst layer); small | -60.2 / -23.8 dB; -62.7 / -30.3 dB (target -40) | make test |
 | Throughput case latency (4096 points, N/8, 70% sink) | 1.60 symbol periods                | make test  |
-| Latency, large build, 128 points, G = N/4 to N/32 | 1.645 / 1.830 / 1.934 / 1.994 symbol periods (target 2) | make test |
+| Latency, large build, 128 points, G = N/4 to N/32, 96 data REs | 1.645 / 1.830 / 1.934 / 1.994 symbol periods (target 2) | make test |
+| Latency, 128 points, G = N/32, 112 / 120 / 128 data REs, large; small | 2.070 / 2.080 / 2.112 (missed); 1.572 / 1.581 / 1.610 symbol periods | make test |
+| Latency at the worst allocation (N - N/32 data REs, G = N/32), 256 / 512 / 1024 points, large; small | 1.932 / 1.809 / 1.746; 1.438 / 1.320 / 1.259 symbol periods | make test |
+| Latency at the worst allocation, 2048 / 4096 points large, 2048 small | 1.714 / 1.698, 1.228 symbol periods | make test-long |
+| Latency after a size decrease, 2048 to 128 points (G = N/4), large / small | worst 15.19 / 7.99 symbol periods, first 69 / 11 of 96 symbols late (missed) | make test |
+| Latency after a size decrease, 4096 to 128 points (G = N/32), large | worst 38.45 symbol periods, all 96 symbols late (missed) | make test-long |
+| Latency of a burst's last symbols from the burst's last sample, N_max, LA 6, large / small | 4.265 / 3.052 symbol periods, 6 / 4 of 8 late (missed) | make test-long |
+| Latency of the last symbol of a burst, worst allocation, LA 1, 256 to 4096 points, large | 2.453 to 2.170 symbol periods (missed); small 1.948 at most | make test, make test-long |
 | Latency, large build, 256 points, G = N/4 / N/32 | 1.473 / 1.786 symbol periods            | make test  |
 | Latency, large build, 512 and 1024 points, worst | 1.682 symbol periods                    | make test  |
 | Latency, small build, 128 and 512 points, worst  | 1.545 symbol periods                    | make test  |
 | Latency, 2048 and 4096 points, worst (large / small) | 1.604 / 1.169 symbol periods        | make test-long |
-| Gate duty at 10% allocation, 512 points, MAP / LS / TFIT / FFIT / EQ / LLR | 9.9 / 12.1 / 11.9 / 4.1 / 2.9 / 2.9 % with the registered enables (target 15) | make test-long (test_power_sparse_allocation[512]) |
+| Gate duty at 10% allocation, 512 points, MAP / LS / TFIT | 9.9 / 11.4 / 11.7 % (target 15) | make test (test_sparse_allocation_bittrue) |
+| Gate duty of continued sparse frames, MAP / LS / TFIT, large: 512 points (3 of 32 clusters), 256 (1 of 16), 128 at G = N/32 (1 of 10) | 14.9 / 14.6 / 15.9 %, 13.5 / 16.4 / 23.4 %, 24.5 / 33.8 / 47.7 % (FFIT 15.9 %) (missed, target 15) | make test (test_power_duty_continued) |
+| Gate duty of continued sparse frames, MAP / LS / TFIT, small: 512, 256, 128 points | 9.6 / 6.4 / 7.4 %, 8.4 / 8.8 / 11.8 %, 15.3 / 19.0 / 24.6 % (128 missed) | make test (test_power_duty_continued) |
 | Gate duty at 10% allocation, 4096 points, same gates | 5.6 / 4.7 / 2.9 / 1.6 / 1.6 / 1.6 %, before the registered enables; the case asserts the target | make test  |
 | FFT rate at 128 points                          | 129.0 clocks per window (budget 132)    | make test  |
 | mrx_map rate at 128 points, G = N/32            | 130 clocks per frame (budget 132)       | make test  |
@@ -210,7 +220,7 @@ corner (sign-off datasheet).
 | Mutants                                         | 25 killed, 5 waived or proved equivalent, 0 survivors | make mutants |
 | Proofs                                          | 12 of 12 pass, 839 processor-seconds at two jobs | make formal-ci |
 | bash .ci/run on a clean clone, 8 cores, beside two whole-block syntheses | 47 min 46 s wall (aim 30 min), 225 processor-minutes (goal about 150); make test 440 passed, 3 expected failures, in 46 min 47 s | .ci/run |
-| Layout, mrx_fe large reduced set (e7c240d) | 44,690 cells, every net routed, 0 router violations, WNS +81.7 / +367.0 ps and WHS +80.2 / -38.4 ps at WC / BC, 171 min, 14.6 GB | make pnr |
+| Layout, mrx_fe large reduced set (707ab43, port budgets before the composed split) | 39,386 cells, every net routed, 0 router violations, WNS +350.4 / +494.1 ps and WHS +47.6 / +9.0 ps at WC / BC, meets sign-off, 79 min, 12.9 GB | make pnr |
 
 The 2048- and 4096-point latency figures were measured by make test-long
 on the shortened FFT, map and equalizer pipelines. The cases of
@@ -265,10 +275,62 @@ or in the named cases in make test.
 Each item is a missed target, a failing test kept as an expected failure,
 or a weakness found and not yet fixed. Main is not a release.
 
-- Latency at 128 points in the large build meets the target with 3 clocks
-  to spare at G = N/32 (1.994 symbol periods). mrx_tfit counts a cluster as
-  fitted 45 clocks after its last window read, because the count waits for
-  the cluster word with the noise estimate, and mrx_ffit adds 20 more.
+- Latency at 128 points in the large build misses the target of 2 symbol
+  periods when a symbol carries more than 96 data REs: at G = N/32 2.070
+  with 112, 2.080 with 120 and 2.112 with 128 data REs, and 2.007 to 2.048
+  at G = N/16 (test_latency_sink_ready[large-7-pilots2], [large-7-pilots1]
+  and [large-7-pilots0], expected failures). With 96 data REs it meets the
+  target by 3 clocks (1.994). With two 256-QAM layers the LLR port carries
+  two beats per data RE, so the last LLR leaves at least 2D + 37 clocks
+  after the first H beat, which comes 807 to 819 clocks after the reference
+  sample: mrx_map starts the last antenna 84 clocks after 5N, mrx_tfit
+  counts a cluster as fitted 35 to 45 clocks after its last window read,
+  and mrx_ffit adds 14 to 20. A faster equalizer pass alone cannot meet the
+  target. The small build meets it (1.610 at most).
+- Latency after an FFT-size decrease misses the target, because the windows
+  of the smaller frame wait for the one FFT shared across the antennas,
+  which drains the backlog only by the guard samples of each symbol. From
+  2048 to 128 points (G = N/4, LB 2, LA 1) the first 69 of 96 symbols are
+  late in the large build (worst 15.19 symbol periods) and the first 11 in
+  the small build (7.99), in test_size_decrease (make test, expected
+  failure). From 4096 to 128 points at G = N/32 all 96 measured symbols are
+  late (38.45 for the first, 35.86 for the 96th, in
+  test_size_decrease_4096, make test-long, expected failure), and by the
+  measured drain about 1,400 symbols would be. Less the wait for the FFT,
+  every symbol leaves within 0.83 symbol periods (interface datasheet,
+  section 10.4.6).
+- At the end of a burst the fit has no lookahead past the burst, so the
+  latency of the burst's last LA symbols is counted from the last sample
+  of the burst's last symbol, and it misses the target. An N_max burst with
+  LA 6 (G = N/8, four pilots per cluster of 16) followed by a 128-point
+  frame ends with 6 of 8 symbols late in the large build (4.265 symbol
+  periods for the last) and 4 of 8 in the small build (3.052), in
+  test_burst_end (make test-long, expected failure). At the worst
+  allocation with LA 1 the last symbol of a large-build burst takes 2.453
+  symbol periods at 256 points down to 2.170 at 4096 points
+  (test_worst_allocation_burst_end, make test, expected failure). The tail
+  fits run one after another once the burst end is known (interface
+  datasheet, section 10.7.11).
+- The power target is missed in steady operation of continued sparse
+  frames at 512 points and below: test_power_duty_continued is an expected
+  failure in the large build at 128 points, G = N/32 (MAP 24.5, LS 33.8,
+  TFIT 47.7, FFIT 15.9 %), 256 points (LS 16.4, TFIT 23.4 %) and 512 points
+  (TFIT 15.9 %), and in the small build at 128 points (MAP 15.3, LS 19.0,
+  TFIT 24.6 %). The enabled cycles of mrx_ls and mrx_tfit per symbol period
+  are nearly all a fixed cost per antenna frame and per symbol (TFIT about
+  62 cycles per antenna job and 43 of weight setup, LS about 55 of CPE and
+  8 per pilot, interface datasheet, sections 10.6.7 and 10.7.9).
+- ML smoothing (FIT_MODE 2): the noiseless EVM over every data RE is -23.8
+  and -26.4 dB per layer in the large build and -30.3 dB in the small
+  build (Q 4, roll-off 0.5, 512 points) against -40 dB, because the
+  smoothing loses the channel near the allocation edges
+  (test_ml_noiseless_evm_every_re, expected failure). In centre
+  subcarriers it is -60.2 and -62.7 dB. The corrected taps reproduce a
+  channel to -55 dB only within N/(20Q) samples of the delay span's centre
+  (-37 dB at N/(10Q)), far short of (1 - roll-off) N/Q, and rule R8
+  accepts only K = 2Q. Hard decisions of the ML frame tests are checked
+  where the floating-point receiver decides with at least 4 nats, because
+  a bit of the last allocated RE can sit on the decision boundary.
 - The ML burst-end counts of mrx_ffit hold for up to 132 symbols in flight,
   a bound that depends on the four-entry record queue of mrx_tfit. It is
   asserted, not proved. The held-sink case that reaches map drops of ML
@@ -310,12 +372,6 @@ or a weakness found and not yet fixed. Main is not a release.
   mask. The top-level case of an erased frame (test_erased_frame) checks
   the erased packets against the interface datasheet (erase flag, zero
   LLRs, event counts) rather than against a model.
-- Latency is measured, as the requirement words it, to the last sample of
-  symbol period n + LA. For the last LA symbols of a burst that period
-  lies past the burst. Counted from the burst's last symbol instead, the
-  last symbol of a burst takes up to 2.75 symbol periods, and at 2048 and
-  4096 points in the large build 2.015 to 2.215 (make test-long), so under
-  that stricter reading the target of 2 is missed.
 - Memories: the large build uses 222 macros (limit 250) in its
   whole-block netlist on 703c001. mrx_tfit's partial
   noise sums (41 kbit) are still a 1R1W array over 16 kbit (8 macros), its
