@@ -13,9 +13,13 @@ module mrx_ctl_bridge_checker (
     input logic can_raise,
     input logic ack_pclk,
     input logic core_reset_pclk,
+    input logic core_echo_reg,
     input logic pready_reg,
     input logic req_core,
     input logic apb_reset_core,
+    input logic core_echo_core,
+    input logic core_reset_reg,
+    input logic reset_pending_reg,
     input logic armed_reg,
     input logic busy_reg,
     input logic discard_reg,
@@ -46,6 +50,16 @@ module mrx_ctl_bridge_checker (
       ack_pclk || core_reset_pclk || !presetn
   ));
 
+  a_echo_without_request :
+  assert property (@(posedge pclk) disable iff (!presetn || !apb_started) core_echo_reg |-> !req_reg);
+
+  a_echo_after_indication :
+  assert property (@(posedge pclk) disable iff (!presetn || !apb_started) $rose(
+      core_echo_reg
+  ) |-> $past(
+      core_reset_pclk && !req_reg
+  ));
+
   a_pready_one_cycle :
   assert property (@(posedge pclk) disable iff (!presetn || !apb_started) pready_reg |=> !pready_reg);
 
@@ -73,9 +87,36 @@ module mrx_ctl_bridge_checker (
       !req_core || apb_reset_core || !rst_n || !rst_quiet_n
   ));
 
+  a_indication_cleared_on_echo :
+  assert property (@(posedge clk) disable iff (!core_started) $fell(
+      core_reset_reg
+  ) |-> $past(
+      core_echo_core && !req_core && rst_n && rst_quiet_n
+  ));
+
+  a_indication_in_reset :
+  assert property (@(posedge clk) disable iff (!core_started) !rst_n |=> reset_pending_reg);
+
   a_ack_holds_while_request :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_quiet_n || !core_started)
       ack_reg && req_core && !apb_reset_core |=> ack_reg);
+
+  // --------------------------------------------------------------------------
+  // Outcome of a transfer that meets a core reset
+  // --------------------------------------------------------------------------
+  // performed: the request now high in the core was accepted after the last
+  // reset of the register block. A transfer that the APB side ends with
+  // PSLVERR for a core reset must not be one of these, unless the register
+  // block's reset is still to come (quiet reset low).
+  logic performed = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n || !req_core) performed <= 1'b0;
+    else if (accept) performed <= 1'b1;
+  end
+
+  a_reset_error_not_performed :
+  assert property (@(posedge pclk) disable iff (!presetn || !apb_started || !core_started)
+      req_reg && !ack_pclk && core_reset_pclk |-> !(performed && rst_quiet_n));
 
 endmodule
 

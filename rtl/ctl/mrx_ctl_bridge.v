@@ -51,6 +51,7 @@ module mrx_ctl_bridge (
   reg                     pslverr_reg;
   reg  [            31:0] prdata_reg;
   reg                     apb_reset_reg;
+  reg                     core_echo_reg;
   reg  [             3:0] reset_wait_reg;
 
   wire                    ack_pclk;
@@ -59,8 +60,11 @@ module mrx_ctl_bridge (
 
   wire                    req_core;
   wire                    apb_reset_core;
+  wire                    core_echo_core;
 
   reg                     core_reset_reg;
+  reg                     reset_pending_reg;
+  reg                     echo_wait_reg;
   reg                     armed_reg;
   reg                     busy_reg;
   reg                     discard_reg;
@@ -74,7 +78,8 @@ module mrx_ctl_bridge (
   reg                     core_rsp_error_reg;
 
   wire                    access_phase = s_apb_psel & s_apb_penable & ~pready_reg;
-  wire                    can_raise = ~apb_reset_reg & ~echo_pclk & ~ack_pclk & ~core_reset_pclk;
+  wire                    core_ready_pclk = ~core_reset_pclk & ~core_echo_reg;
+  wire                    can_raise = ~apb_reset_reg & ~echo_pclk & ~ack_pclk & core_ready_pclk;
 
   // Acknowledge synchronizer resets high, so only a real low releases a request
   mrx_sync2 #(
@@ -113,6 +118,17 @@ module mrx_ctl_bridge (
       apb_reset_reg <= 1'b1;
     end else if (echo_pclk) begin
       apb_reset_reg <= 1'b0;
+    end
+  end
+
+  // Core reset echo, raised only once no request is left high
+  always @(posedge pclk) begin
+    if (!presetn) begin
+      core_echo_reg <= 1'b0;
+    end else if (!core_reset_pclk) begin
+      core_echo_reg <= 1'b0;
+    end else if (!req_reg) begin
+      core_echo_reg <= 1'b1;
     end
   end
 
@@ -192,7 +208,9 @@ module mrx_ctl_bridge (
   // --------------------------------------------------------------------------
   // Core side
   // --------------------------------------------------------------------------
-  wire accept = req_core & armed_reg & ~apb_reset_core & ~busy_reg;
+  wire core_in_reset = ~rst_n | ~rst_quiet_n;
+  wire reset_handed = core_reset_reg & core_echo_core & ~req_core & ~core_in_reset;
+  wire accept = req_core & armed_reg & ~reset_pending_reg & ~apb_reset_core & ~busy_reg;
   wire respond = core_rsp_valid & ~discard_reg & ~apb_reset_core;
 
   // Request synchronizer resets high, so a request already pending at the
@@ -217,13 +235,47 @@ module mrx_ctl_bridge (
       .data_out(apb_reset_core)
   );
 
-  // Core reset indication, set from the quiet reset so that it does not wait
-  // for the tree, and held until the request has been seen low
+  // The echo synchronizer has no core reset. A core reset must never show an
+  // echo that the APB side has not lowered yet, and never hide one either.
+  mrx_sync2 #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_sync_core_echo (
+      .clk     (clk),
+      .rst_n   (1'b1),
+      .data_in (core_echo_reg),
+      .data_out(core_echo_core)
+  );
+
+  // Core reset indication, a four-phase exchange with the APB side. It is
+  // raised from the quiet reset so that it does not wait for the tree, and
+  // cleared only once the tree has released and the APB side has echoed it
+  // with its request low. Both synchronizers sample on the same clk edge, so
+  // the request seen beside the echo is the one after the APB side's drop.
   always @(posedge clk) begin
-    if (!rst_n || !rst_quiet_n) begin
-      core_reset_reg <= 1'b1;
-    end else if (!req_core) begin
+    if (core_in_reset) begin
+      reset_pending_reg <= 1'b1;
+    end else if (reset_handed) begin
+      reset_pending_reg <= 1'b0;
+    end
+  end
+
+  // A new indication waits until the echo of the last one has been seen low,
+  // because an echo still high from it would end the exchange at once. This
+  // flop is not cleared by the core reset, since it describes the APB side.
+  always @(posedge clk) begin
+    if (reset_handed) begin
+      echo_wait_reg <= 1'b1;
+    end else if (!core_echo_core) begin
+      echo_wait_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reset_handed) begin
       core_reset_reg <= 1'b0;
+    end else if ((core_in_reset || reset_pending_reg) && !echo_wait_reg) begin
+      core_reset_reg <= 1'b1;
     end
   end
 
@@ -239,7 +291,7 @@ module mrx_ctl_bridge (
       apb_error_reg <= respond & core_rsp_error;
 
       if (accept) armed_reg <= 1'b0;
-      else if (!req_core) armed_reg <= 1'b1;
+      else if (!req_core && !reset_pending_reg) armed_reg <= 1'b1;
 
       if (accept) busy_reg <= 1'b1;
       else if (core_rsp_valid) busy_reg <= 1'b0;

@@ -10,7 +10,7 @@ from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -1140,6 +1140,71 @@ async def test_rst_n_one_cycle_pulse(dut):
         await traffic(env, 3)
 
 
+async def apb_write_raw(dut, addr, data):
+    """One APB write driven without the master, returning PSLVERR.
+
+    The master raises on an unexpected response, and here either response
+    can be right, so the bench drives the bus itself.
+    """
+    await FallingEdge(dut.pclk)
+    dut.s_apb_paddr.value = addr
+    dut.s_apb_pwrite.value = 1
+    dut.s_apb_pwdata.value = data
+    dut.s_apb_pstrb.value = 0xF
+    dut.s_apb_penable.value = 0
+    dut.s_apb_psel.value = 1
+    await FallingEdge(dut.pclk)
+    dut.s_apb_penable.value = 1
+    while True:
+        await FallingEdge(dut.pclk)
+        if dut.s_apb_pready.value:
+            error = int(dut.s_apb_pslverr.value)
+            break
+    await RisingEdge(dut.pclk)
+    await FallingEdge(dut.pclk)
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    return error
+
+
+@cocotb.test()
+async def test_write_meets_short_core_reset(dut):
+    """A write that meets a core reset of one or two cycles either completes
+    normally or ends with PSLVERR, and only the first may leave its value."""
+    env = Env(dut)
+    await env.start()
+    outcomes = {"error": 0, "written": 0, "cleared": 0}
+    for trial in range(96):
+        value = 1 + trial
+        lead = trial % 12
+        length = 1 + (trial // 12) % 2
+        await ClockCycles(dut.clk, env.rng.randint(1, 7))
+
+        # Write posted lead cycles before rst_n falls
+        await FallingEdge(dut.clk)
+        write = cocotb.start_soon(apb_write_raw(dut, 0x030, value))
+        await ClockCycles(dut.clk, lead)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, length)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        env.reset_model()
+        error = await write
+
+        await ClockCycles(dut.clk, 12)
+        gain = await env.read(0x030)
+        assert gain in (0, value), f"trial {trial}: RF_GAIN 0x{gain:02x} after writing 0x{value:02x}"
+        if error:
+            assert gain == 0, f"trial {trial}: write ended with PSLVERR but left 0x{gain:02x}"
+            outcomes["error"] += 1
+        else:
+            outcomes["written" if gain == value else "cleared"] += 1
+        await env.write(0x030, 0)
+    dut._log.info(f"short core reset outcomes: {outcomes}")
+    assert outcomes["error"] and outcomes["written"], f"outcomes not all reached: {outcomes}"
+
+
 # ----------------------------------------------------------------------------
 # Schedule table across a core reset
 # ----------------------------------------------------------------------------
@@ -1570,3 +1635,9 @@ def test_ctl_fast_pclk():
     """presetn alone with pclk faster than clk, so a new request can follow a
     discarded one while the core is still busy with it."""
     _run("ctl_large", mrx_runner.LARGE, testcase="test_presetn_alone", pclk_ps=1130)
+
+
+@pytest.mark.parametrize("pclk_ps", [1130, 5300, 7700, 20000])
+def test_ctl_short_reset_pclk(pclk_ps):
+    """Writes that meet a short core reset, at other pclk periods."""
+    _run("ctl_large", mrx_runner.LARGE, testcase="test_write_meets_short_core_reset", pclk_ps=pclk_ps)
