@@ -69,6 +69,10 @@ Word   Name         Meaning
 15     LANES        bits 3:0 running, 7:4 joining, 11:8 powered up
 ====== ============ ===========================================================
 
+Every status word reads zero from the first cycle after reset, except the
+running and powered-up bits of LANES, which then equal pm_ant_active
+(section 10.1.4).
+
 10.1.3 Input lanes
 ~~~~~~~~~~~~~~~~~~
 
@@ -102,7 +106,11 @@ sample for it. The samples of a period leave on consecutive clocks in
 ascending antenna order, and the next period can follow on the next clock,
 so four running lanes carry one sample per clock without a bubble. The index
 of a period is the count of periods since reset. After reset every antenna
-with pm_ant_active high is running and its first sample is index 0.
+whose pm_ant_active bit is high in the first cycle after the reset is
+running and its first sample is index 0, whatever the bit was before the
+reset and for a reset of any length. mrx_fe takes the bits from the port in
+that cycle, because the applied mask takes its own reset value on the same
+edge as mrx_fe.
 
 pm_ant_active is the applied mask of the power manager (section 6.10), which
 falls only after mrx_cp has received the last sample of every window that
@@ -199,7 +207,16 @@ assumptions and asserts the receiving side:
 * a lane never presents a sample it has not accepted,
 * one accepted sample per run, picked by an LFSR, stays in its lane and
   leaves it once, in order, and with its data when DC removal was off as it
-  was accepted.
+  was accepted,
+* in the first cycle after reset every status word reads zero except LANES,
+  whose running and powered-up bits equal pm_ant_active.
+
+The case short_reset_power_state resets the unit for one to four cycles
+with DC removal running and one antenna powered down, while pm_ant_active
+takes the applied mask's reset value (all ones) on the first reset edge. It
+checks the status words in the first cycle after each reset and that the
+first samples after it leave as index 0 of every antenna, equal to the
+model.
 
 The same properties are proved by ``make formal`` and ``make ci``
 (dv/formal/fe) on mrx_fe with two antennas, with the source rules as

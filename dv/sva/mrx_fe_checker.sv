@@ -12,7 +12,7 @@ module mrx_fe_checker #(
     input wire [NUM_ANT-1:0] s_axis_ant_tvalid,
     input wire [NUM_ANT-1:0] s_axis_ant_tready,
     input wire [NUM_ANT-1:0] pm_ant_active,
-    input wire [NUM_ANT-1:0] active_reg,
+    input wire [NUM_ANT-1:0] active_mask,
     input wire [NUM_ANT-1:0] lane_pop,
     input wire [NUM_ANT-1:0] lane_head_valid,
     input wire [32*NUM_ANT-1:0] lane_head_data,
@@ -28,7 +28,15 @@ module mrx_fe_checker #(
     input wire               fe_valid,
     input wire [        1:0] fe_ant,
     input wire [       31:0] fe_index,
-    input wire [NUM_ANT-1:0] fe_running
+    input wire [NUM_ANT-1:0] fe_running,
+    input wire [32*NUM_ANT-1:0] sts_power,
+    input wire [32*NUM_ANT-1:0] sts_dc,
+    input wire [32*NUM_ANT-1:0] sts_accepted,
+    input wire [       31:0] sts_index,
+    input wire [       31:0] sts_phase,
+    input wire [NUM_ANT-1:0] sts_running,
+    input wire [NUM_ANT-1:0] sts_joining,
+    input wire [NUM_ANT-1:0] sts_powered
 );
 
   reg        seen_reg;
@@ -53,6 +61,17 @@ module mrx_fe_checker #(
   // Reset behaviour
   assert property (@(posedge clk) !rst_n || !rst_quiet_n |-> s_axis_ant_tready == '0);
   assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |=> !fe_valid);
+
+  // Status in the first cycle after reset: the counters and results read
+  // zero, and every lane powered now runs
+  status_reset :
+  assert property (@(posedge clk) disable iff (!reset_seen) $rose(rst_n) |->
+      sts_power == '0 && sts_dc == '0 && sts_accepted == '0 && sts_index == '0 &&
+      sts_phase == '0 && sts_joining == '0);
+
+  lanes_after_reset :
+  assert property (@(posedge clk) disable iff (!reset_seen) $rose(rst_n) |->
+      sts_running == pm_ant_active && sts_powered == pm_ant_active);
 
   // Lane FIFOs and barrier
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (lane_pop & ~lane_head_valid) == '0);
@@ -98,11 +117,11 @@ module mrx_fe_checker #(
       // tready is low exactly while the lane is full or the core in reset
       ready_unless_full :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_quiet_n || !reset_seen)
-          s_axis_ant_tready[lane] == (!active_reg[lane] || held_reg[lane] < LANE_DEPTH));
+          s_axis_ant_tready[lane] == (!active_mask[lane] || held_reg[lane] < LANE_DEPTH));
 
       lane_never_invents :
       assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-          active_reg[lane] && lane_head_valid[lane] |-> held_reg[lane] != {HELD_W{1'b0}});
+          active_mask[lane] && lane_head_valid[lane] |-> held_reg[lane] != {HELD_W{1'b0}});
     end
   endgenerate
 
@@ -156,17 +175,17 @@ module mrx_fe_checker #(
   generate
     for (lane = 0; lane < NUM_ANT; lane = lane + 1) begin : g_lane
       assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-          !pm_ant_active[lane] && !active_reg[lane] |-> !gate_en[lane+1]);
+          !pm_ant_active[lane] && !active_mask[lane] |-> !gate_en[lane+1]);
 
       // Every clock that moves a sample of a powered lane, and every flush,
       // is enabled at the lane gate, and a pop at the shared gate too
       assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-          lane_flush[lane] || active_reg[lane] &&
+          lane_flush[lane] || active_mask[lane] &&
           (lane_push[lane] || lane_pop[lane] || lane_busy[lane]) |-> gate_en[lane+1]);
       assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           lane_pop[lane] |-> gate_en[0]);
       assert property (@(posedge clk) disable iff (!rst_n || !rst_quiet_n || !reset_seen)
-          !active_reg[lane] |-> s_axis_ant_tready[lane]);
+          !active_mask[lane] |-> s_axis_ant_tready[lane]);
       assert property (@(posedge clk) disable iff (!rst_n || !rst_quiet_n || !reset_seen) $past(
           rst_n && rst_quiet_n
       ) |-> events[lane] == $past(

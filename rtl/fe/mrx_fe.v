@@ -57,7 +57,8 @@ module mrx_fe #(
   // Always-on lane control
   // --------------------------------------------------------------------------
   reg  [   NUM_ANT-1:0] active_reg;
-  reg  [   INDEX_W-1:0] accepted_reg                             [0:NUM_ANT-1];
+  reg                   after_reset_reg;
+  reg  [   INDEX_W-1:0] accepted_reg                              [0:NUM_ANT-1];
   reg  [   NUM_ANT-1:0] stall_reg;
   reg                   dc_clip_reg;
 
@@ -73,21 +74,28 @@ module mrx_fe #(
   wire [   NUM_ANT-1:0] lane_gated_clk;
   wire [   NUM_ANT-1:0] lane_enable;
   wire [   NUM_ANT-1:0] lane_ready;
+  wire [   NUM_ANT-1:0] active_mask;
   wire [   NUM_ANT-1:0] accept = s_axis_ant_tvalid & lane_ready;
-  wire [   NUM_ANT-1:0] lane_flush = pm_ant_active & ~active_reg;
-  wire [   NUM_ANT-1:0] lane_push = accept & active_reg;
+  wire [   NUM_ANT-1:0] lane_flush = pm_ant_active & ~active_mask;
+  wire [   NUM_ANT-1:0] lane_push = accept & active_mask;
 
   // A powered-down antenna keeps tready high so its samples are discarded.
   // The port copy is masked by the quiet reset, which falls before the lanes
   // see their reset, and the lanes take beats only by their own ready.
-  assign lane_ready = lane_rst_n & (~active_reg | lane_can_accept);
+  assign lane_ready = lane_rst_n & (~active_mask | lane_can_accept);
   assign s_axis_ant_tready = {NUM_ANT{rst_quiet_n}} & lane_ready;
 
-  // Reset loads the power state as well, so lanes powered at reset start
-  // running with sample 0 and no flush
+  // Power state
   always @(posedge clk) begin
-    active_reg <= pm_ant_active;
+    active_reg      <= pm_ant_active;
+    after_reset_reg <= ~rst_n;
   end
+
+  // The power manager's applied mask takes its own reset value on the same
+  // edge, so after a one-cycle reset active_reg still holds the mask from
+  // before it. The port is used directly in reset and in the cycle after,
+  // so the lanes powered after the reset run from sample 0 without a flush.
+  assign active_mask = (~rst_n | after_reset_reg) ? pm_ant_active : active_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -95,7 +103,7 @@ module mrx_fe #(
       dc_clip_reg <= 1'b0;
     end else begin
       stall_reg   <= s_axis_ant_tvalid & ~lane_ready;
-      dc_clip_reg <= |(lane_dc_clip & active_reg);
+      dc_clip_reg <= |(lane_dc_clip & active_mask);
     end
   end
 
@@ -108,7 +116,7 @@ module mrx_fe #(
       end
 
       assign lane_enable[lane] = ~lane_rst_n[lane] | lane_flush[lane] |
-          (active_reg[lane] & (s_axis_ant_tvalid[lane] | lane_busy[lane] | lane_head_valid[lane]));
+          (active_mask[lane] & (s_axis_ant_tvalid[lane] | lane_busy[lane] | lane_head_valid[lane]));
 
       mrx_clock_gate u_gate (
           .clk        (clk),
@@ -150,8 +158,8 @@ module mrx_fe #(
   wire fe_gated_clk;
 
   wire fe_enable = ~rst_n | stage_valid_reg | (inflight_reg != {INFLIGHT_W{1'b0}}) |
-                   (|pending_reg) | (|joining_reg) | (|(pm_ant_active ^ active_reg)) |
-                   (|((running_reg | joining_reg) & ~active_reg)) | (|(lane_head_valid & active_reg));
+                   (|pending_reg) | (|joining_reg) | (|(pm_ant_active ^ active_mask)) |
+                   (|((running_reg | joining_reg) & ~active_mask)) | (|(lane_head_valid & active_mask));
 
   mrx_clock_gate u_fe_gate (
       .clk        (clk),
@@ -176,21 +184,21 @@ module mrx_fe #(
   reg [NUM_ANT-1:0] equal_reg;
   reg [NUM_ANT-1:0] fresh_reg;
 
-  wire [NUM_ANT-1:0] run_mask = running_reg & active_reg;
-  wire [NUM_ANT-1:0] pop_candidates = pending_reg & active_reg;
+  wire [NUM_ANT-1:0] run_mask = running_reg & active_mask;
+  wire [NUM_ANT-1:0] pop_candidates = pending_reg & active_mask;
   wire [NUM_ANT-1:0] pop_lane = pop_candidates & ~(pop_candidates - 1'b1);
   wire last_pop = ((pending_reg & (pending_reg - 1'b1)) == {NUM_ANT{1'b0}});
   wire [NUM_ANT-1:0] available = pending_reg & lane_head_second | ~pending_reg & lane_head_valid;
-  wire [NUM_ANT-1:0] join_now = joining_reg & active_reg & fresh_reg & equal_reg & lane_head_valid;
-  wire [NUM_ANT-1:0] discard = joining_reg & active_reg & fresh_reg & behind_reg & lane_head_valid;
-  wire [   NUM_ANT-1:0] ahead = joining_reg & active_reg & fresh_reg & ~behind_reg & ~equal_reg &
+  wire [NUM_ANT-1:0] join_now = joining_reg & active_mask & fresh_reg & equal_reg & lane_head_valid;
+  wire [NUM_ANT-1:0] discard = joining_reg & active_mask & fresh_reg & behind_reg & lane_head_valid;
+  wire [   NUM_ANT-1:0] ahead = joining_reg & active_mask & fresh_reg & ~behind_reg & ~equal_reg &
                           lane_head_valid;
   wire [NUM_ANT-1:0] jump_lane = ahead & ~(ahead - 1'b1);
   wire [NUM_ANT-1:0] known_ahead = fresh_reg & ~behind_reg & ~equal_reg;
 
   // A returning lane that lags the others holds the barrier until its sample
   // for the next period is in, so the running lanes absorb the lag
-  wire hold = ((joining_reg & active_reg & ~known_ahead & ~join_now) != {NUM_ANT{1'b0}});
+  wire hold = ((joining_reg & active_mask & ~known_ahead & ~join_now) != {NUM_ANT{1'b0}});
   wire fire = last_pop & ~hold & ((run_mask | join_now) != {NUM_ANT{1'b0}}) &
               ((run_mask & ~available) == {NUM_ANT{1'b0}});
   wire idle = (run_mask == {NUM_ANT{1'b0}}) & (pending_reg == {NUM_ANT{1'b0}});
@@ -209,8 +217,9 @@ module mrx_fe #(
   assign lane_pop = pop_lane | discard;
 
   always @(posedge fe_gated_clk) begin
+    // Every lane runs after reset, as far as active_mask allows
     if (!rst_n) begin
-      running_reg    <= pm_ant_active;
+      running_reg    <= {NUM_ANT{1'b1}};
       joining_reg    <= {NUM_ANT{1'b0}};
       pending_reg    <= {NUM_ANT{1'b0}};
       next_index_reg <= {INDEX_W{1'b0}};
@@ -218,8 +227,8 @@ module mrx_fe #(
       fresh_reg      <= {NUM_ANT{1'b0}};
     end else begin
       running_reg <= (run_mask | (fire ? join_now : {NUM_ANT{1'b0}}));
-      joining_reg <= (joining_reg & active_reg & ~(fire ? join_now : {NUM_ANT{1'b0}})) | lane_flush;
-      pending_reg <= fire ? (run_mask | join_now) : (pending_reg & active_reg & ~pop_lane);
+      joining_reg <= (joining_reg & active_mask & ~(fire ? join_now : {NUM_ANT{1'b0}})) | lane_flush;
+      pending_reg <= fire ? (run_mask | join_now) : (pending_reg & active_mask & ~pop_lane);
       fresh_reg <= ~lane_flush & ~discard & {NUM_ANT{~fire & ~jump}};
       if (fire) begin
         next_index_reg <= next_index_reg + 1'b1;
@@ -368,7 +377,7 @@ module mrx_fe #(
   assign sts_phase   = phase_reg;
   assign sts_running = run_mask;
   assign sts_joining = joining_reg;
-  assign sts_powered = active_reg;
+  assign sts_powered = active_mask;
 
   // Stall bits are padded to four antennas, the upper pad bits are unused
   /* verilator lint_off UNUSEDSIGNAL */

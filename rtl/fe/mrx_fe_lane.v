@@ -131,8 +131,17 @@ module mrx_fe_lane (
       else if (difference_q < SAMPLE_MIN) dc_out_q_reg <= SAMPLE_MIN[SAMPLE_W-1:0];
       else dc_out_q_reg <= difference_q[SAMPLE_W-1:0];
       dc_clip_reg <= clip_i | clip_q;
-      dc_i_reg    <= dc_i;
-      dc_q_reg    <= dc_q;
+    end
+  end
+
+  // DC estimate of the status word
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dc_i_reg <= {SAMPLE_W{1'b0}};
+      dc_q_reg <= {SAMPLE_W{1'b0}};
+    end else if (input_valid_reg) begin
+      dc_i_reg <= dc_i;
+      dc_q_reg <= dc_q;
     end
   end
 

@@ -89,7 +89,7 @@ module mrx_fe_axis_props #(
     input wire [       32*NUM_ANT-1:0] s_axis_ant_tdata,
     input wire [          NUM_ANT-1:0] s_axis_ant_tvalid,
     input wire [          NUM_ANT-1:0] s_axis_ant_tready,
-    input wire [          NUM_ANT-1:0] active_reg,
+    input wire [          NUM_ANT-1:0] active_mask,
     input wire [          NUM_ANT-1:0] lane_push,
     input wire [          NUM_ANT-1:0] lane_pop,
     input wire [          NUM_ANT-1:0] lane_flush,
@@ -194,10 +194,10 @@ module mrx_fe_axis_props #(
         if (reset_seen_reg) begin
           // tready is low exactly while the lane is full or the core in reset
           if (!rst_n) assert (!s_axis_ant_tready[a]);
-          else assert (s_axis_ant_tready[a] == (!active_reg[a] || held_reg[a] < LANE_DEPTH));
+          else assert (s_axis_ant_tready[a] == (!active_mask[a] || held_reg[a] < LANE_DEPTH));
 
           // A lane never shows a sample it has not accepted
-          if (rst_n && active_reg[a] && lane_head_valid[a]) assert (held_reg[a] != 5'd0);
+          if (rst_n && active_mask[a] && lane_head_valid[a]) assert (held_reg[a] != 5'd0);
           if (rst_n) assert (held_reg[a] <= LANE_DEPTH);
         end
       end
@@ -217,7 +217,7 @@ module mrx_fe_axis_props #(
     for (a = 0; a < NUM_ANT; a = a + 1) begin : g_gate
       always @(posedge clk) begin
         if (reset_seen_reg && (!rst_n || lane_flush[a] ||
-                               active_reg[a] && (lane_push[a] || lane_pop[a] ||
+                               active_mask[a] && (lane_push[a] || lane_pop[a] ||
                                mrx_fe.g_lane[a].u_lane.input_valid_reg ||
                                mrx_fe.g_lane[a].u_lane.dc_valid_reg)))
           assert (lane_enable[a]);
@@ -258,7 +258,7 @@ module mrx_fe_axis_props #(
         if (reset_seen_reg && rst_n) begin
           assert ({1'b0, held_reg[a]} == occupancy);
           assert (level <= LANE_DEPTH);
-          if (pending_reg[a] && active_reg[a]) assert (level != 5'd0);
+          if (pending_reg[a] && active_mask[a]) assert (level != 5'd0);
           for (position = 0; position < POSITIONS; position = position + 1) begin
             if (track_ant == a && position < occupancy)
               assert (payload_at[position] == (tracked_reg && position == ahead_reg));
@@ -276,7 +276,7 @@ module mrx_fe_axis_props #(
       if (done_reg) assert (!tracked_reg);
 
       // A full lane and the tracked sample leaving it are both reachable
-      cover (active_reg[track_ant] && !s_axis_ant_tready[track_ant]);
+      cover (active_mask[track_ant] && !s_axis_ant_tready[track_ant]);
       cover (tracked_pop && held == LANE_DEPTH);
     end
   end

@@ -453,6 +453,90 @@ async def reset_under_traffic(dut):
     assert len(harness.beats) == 100 * num_ant
 
 
+@cocotb.test()
+async def short_reset_power_state(dut):
+    """Resets of one to four cycles with an antenna powered down and DC
+    removal running. pm_ant_active takes the power manager's reset value (all
+    ones) on the first reset edge, as the applied mask does. In the first
+    cycle after the reset every status word that reset clears reads zero and
+    every antenna runs, and the first samples then leave as index 0 of every
+    antenna."""
+    seed = int(os.environ.get("MRX_SEED", "1")) + 9
+    freq = 0x0200_0000
+    dc_shift = 4
+    harness = await start(dut, seed, 60000, dc_enable=1, dc_shift=dc_shift, freq=freq)
+    num_ant = harness.num_ant
+    all_mask = (1 << num_ant) - 1
+    target = 1
+    first_cycle = []
+
+    async def watch():
+        was_low = True
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            low = int(dut.rst_n.value) == 0
+            if was_low and not low:
+                first_cycle.append({name: int(getattr(dut, name).value) for name in (
+                    "sts_dc", "sts_power", "sts_accepted", "sts_index", "sts_phase",
+                    "sts_running", "sts_joining", "sts_powered", "s_axis_ant_tready")})
+            was_low = low
+
+    cocotb.start_soon(watch())
+    dc = [(3000, -1200)] * num_ant
+    for length in (1, 2, 3, 4):
+        harness.lockstep(120, period=4, jitter=2, first=harness.cycle + 2, dc=dc)
+        await ClockCycles(dut.clk, 150)
+        dut.pm_ant_active.value = all_mask & ~(1 << target)
+        await ClockCycles(dut.clk, 100)
+        assert word(dut.sts_dc, 0) != 0, "no DC estimate before the reset"
+
+        # Reset edges at cycles c+1 to c+length, the mask at its reset value
+        # from c+1, and a new stream from the first cycle after the reset. No
+        # beat is accepted at a reset edge, so the queues are swapped there.
+        after = {}
+
+        def mask_reset():
+            dut.pm_ant_active.value = all_mask
+            if length == 1:
+                restart()
+
+        def restart():
+            for ant in range(num_ant):
+                harness.queues[ant].clear()
+                harness.accepted[ant].clear()
+            after.update(harness.lockstep(60, period=4, jitter=1, first=harness.cycle))
+
+        start_cycle = harness.cycle + 1
+        harness.at_cycle[start_cycle] = lambda: setattr(dut.rst_n, "value", 0)
+        harness.at_cycle[start_cycle + 1] = mask_reset
+        if length > 1:
+            harness.at_cycle[start_cycle + length] = restart
+        harness.release_cycle = start_cycle + length
+        await ClockCycles(dut.clk, length + 3)
+        harness.beats.clear()
+
+        seen = first_cycle[-1]
+        assert seen["sts_running"] == all_mask and seen["sts_powered"] == all_mask, (
+            f"reset of {length}: running 0x{seen['sts_running']:x}, powered 0x{seen['sts_powered']:x}")
+        for name in ("sts_dc", "sts_power", "sts_accepted", "sts_index", "sts_phase", "sts_joining"):
+            assert seen[name] == 0, f"reset of {length}: {name} 0x{seen[name]:x} in the first cycle"
+        assert seen["s_axis_ant_tready"] == all_mask, f"reset of {length}: tready 0x{seen['s_axis_ant_tready']:x}"
+
+        streams = after
+        await harness.drain()
+        assert int(dut.sts_joining.value) == 0
+        reference = {}
+        for ant in range(num_ant):
+            assert harness.accepted[ant] == streams[ant]
+            reference[ant] = model_fe.dc_remove(streams[ant], True, dc_shift)[0]
+        check_order(harness.beats, all_mask)
+        assert harness.beats[0][0] == 0, f"reset of {length}: first index {harness.beats[0][0]}"
+        assert len(harness.beats) == 60 * num_ant
+        check_data(harness.beats, reference, freq)
+    assert len(first_cycle) >= 5
+
+
 # ----------------------------------------------------------------------------
 # pytest entry points
 # ----------------------------------------------------------------------------
