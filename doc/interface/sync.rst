@@ -106,7 +106,8 @@ Word   Name            Meaning
                        XC searches
 ====== =============== ========================================================
 
-Signed fields are two's complement. Counters wrap.
+Signed fields are two's complement. Counters wrap. Every status word reads
+zero from the first cycle after reset until the unit writes a result.
 
 10.2.3 SYNC_SEQ table
 ~~~~~~~~~~~~~~~~~~~~~
@@ -510,6 +511,10 @@ size_change_between_frames       continued frames change from 256 to 128
 xc_window_too_early              continued frames that keep the acquisition
                                  FRAME_OFFSET are not searched, with no
                                  SYNC_LOST and CP tracking going on
+status_cleared_by_reset          every status word reads zero in the first
+                                 cycle after the power-up reset (random flop
+                                 contents) and after a one-cycle reset that
+                                 follows an acquisition and tracked frames
 ================================ =============================================
 
 The CP delay lines are checked by test_sync_line.py, which compares every

@@ -14,13 +14,38 @@ module mrx_sync_checker (
     input wire [ 1:0] sync_step,
     input wire [31:0] events,
     input wire [ 3:0] state_reg,
-    input wire        track_active
+    input wire        track_active,
+    input wire [ 3:0] sts_state,
+    input wire [15:0] sts_attempts,
+    input wire [31:0] sts_cp_peak,
+    input wire [15:0] sts_cp_magnitude,
+    input wire [15:0] sts_cp_angle,
+    input wire [31:0] sts_xc_peak,
+    input wire [31:0] sts_xc_metric,
+    input wire [17:0] sts_xc_energy,
+    input wire [15:0] sts_coarse_angle,
+    input wire [15:0] sts_integer_offset,
+    input wire [31:0] sts_correction,
+    input wire [31:0] sts_start,
+    input wire [31:0] sts_track_time,
+    input wire [25:0] sts_track_count,
+    input wire [31:0] sts_track_freq,
+    input wire [31:0] sts_track_symbol,
+    input wire [31:0] sts_track_xc
 );
 
   reg reset_seen = 1'b0;
 
   // Nothing is checked before the first reset
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  // Every status word reads zero in the first cycle after reset
+  status_reset :
+  assert property (@(posedge clk) disable iff (!reset_seen) $rose(rst_n) |->
+      {sts_state, sts_attempts, sts_cp_peak, sts_cp_magnitude, sts_cp_angle, sts_xc_peak,
+       sts_xc_metric, sts_xc_energy, sts_coarse_angle, sts_integer_offset, sts_correction,
+       sts_start, sts_track_time, sts_track_count, sts_track_freq, sts_track_symbol,
+       sts_track_xc} == '0);
 
   // Table answers once, two cycles after a request for its id
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

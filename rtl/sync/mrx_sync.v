@@ -203,17 +203,20 @@ module mrx_sync #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg        <= STATE_IDLE;
-      correction_reg   <= 32'd0;
-      sync_nco_valid   <= 1'b0;
-      sync_nco_delta   <= 32'd0;
-      sync_start_valid <= 1'b0;
-      found_event_reg  <= 1'b0;
-      cp_arm_reg       <= 1'b0;
-      xc_arm_reg       <= 1'b0;
-      freq_start_reg   <= 1'b0;
-      attempts_reg     <= 16'd0;
-      timeout_reg      <= 1'b0;
+      state_reg          <= STATE_IDLE;
+      correction_reg     <= 32'd0;
+      sync_nco_valid     <= 1'b0;
+      sync_nco_delta     <= 32'd0;
+      sync_start_valid   <= 1'b0;
+      found_event_reg    <= 1'b0;
+      cp_arm_reg         <= 1'b0;
+      xc_arm_reg         <= 1'b0;
+      freq_start_reg     <= 1'b0;
+      attempts_reg       <= 16'd0;
+      timeout_reg        <= 1'b0;
+      coarse_angle_reg   <= 16'd0;
+      integer_offset_reg <= 16'd0;
+      sync_start_index   <= 32'd0;
     end else begin
       sync_nco_valid   <= 1'b0;
       sync_start_valid <= 1'b0;
@@ -285,14 +288,19 @@ module mrx_sync #(
     end
   end
 
-  // Search set held for one attempt
+  // Search set held for one attempt. SEQ_LEN resets to SEQ_TAPS, so that
+  // XC_PEAK reads zero beside the reset peak index.
+  always @(posedge clk) begin
+    if (!rst_n) seq_len_reg <= SEQ_TAPS[8:0];
+    else if (state_reg == STATE_START) seq_len_reg <= srch_seq_len;
+  end
+
   always @(posedge clk) begin
     if (state_reg == STATE_START) begin
       fft_log2_reg     <= srch_fft_log2;
       guard_reg        <= srch_guard;
       bank_reg         <= srch_bank;
       frame_offset_reg <= srch_frame_offset;
-      seq_len_reg      <= srch_seq_len;
     end
   end
 

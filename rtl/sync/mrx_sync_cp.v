@@ -783,12 +783,20 @@ module mrx_sync_cp #(
     end
   end
 
+  // Peak, reset because status words read it
   always @(posedge clk) begin
-    if (limit_valid_reg && better) begin
+    if (!rst_n) begin
+      peak_index     <= 32'd0;
+      peak_magnitude <= 16'd0;
+      peak_angle     <= 16'd0;
+    end else if (limit_valid_reg && better) begin
       peak_index     <= limit_index_reg;
       peak_magnitude <= limit_magnitude_reg;
       peak_angle     <= limit_angle_reg;
     end
+  end
+
+  always @(posedge clk) begin
     if (limit_valid_reg && limit_last_reg && limit_current) done_index <= limit_index_reg;
   end
 

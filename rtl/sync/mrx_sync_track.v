@@ -232,10 +232,15 @@ module mrx_sync_track (
     else r2_valid_reg <= r1_valid_reg;
   end
 
+  // The error is reset because TRACK_TIME reads it
+  always @(posedge clk) begin
+    if (!rst_n) r2_error_reg <= 16'sd0;
+    else if (r1_valid_reg) r2_error_reg <= peak_distance[15:0];
+  end
+
   always @(posedge clk) begin
     if (r1_valid_reg) begin
       r2_found_reg    <= r1_found_reg;
-      r2_error_reg    <= peak_distance[15:0];
       r2_residual_reg <= {{16{r1_angle_reg[15]}}, r1_angle_reg} << residual_shift;
     end
   end
@@ -339,6 +344,7 @@ module mrx_sync_track (
     if (!rst_n) begin
       active_reg      <= 1'b0;
       entered_reg     <= 1'b0;
+      cur_start_reg   <= 32'd0;
       cur_symbol_reg  <= 16'd0;
       cur_pos_reg     <= 9'd0;
       cur_num_reg     <= 9'd0;

@@ -575,11 +575,21 @@ module mrx_sync_xc #(
     end
   end
 
+  // Peak result, reset because status words read it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      peak_index  <= 32'd0;
+      peak_metric <= 32'd0;
+      peak_energy <= 18'd0;
+    end else if (period_valid_reg && better) begin
+      peak_index  <= period_index_reg;
+      peak_metric <= period_metric_reg;
+      peak_energy <= period_energy_reg;
+    end
+  end
+
   always @(posedge clk) begin
     if (period_valid_reg && better) begin
-      peak_index     <= period_index_reg;
-      peak_metric    <= period_metric_reg;
-      peak_energy    <= period_energy_reg;
       peak_lanes_reg <= period_lanes_reg;
       for (copy = 0; copy < NUM_ANT; copy = copy + 1) begin
         peak_segments_reg[copy] <= period_segments_reg[copy];

@@ -10,7 +10,7 @@ import numpy as np
 import pytest
 
 import cocotb
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "lib"))
@@ -677,6 +677,52 @@ async def xc_window_too_early(dut):
     assert len(harness.searches) >= tracked, f"{len(harness.searches)} CP searches for {tracked} symbols"
     status = base.status_words(dut)
     assert status & 0xF == STATE_FRAMING and status >> (10 * 32 + 25) & 1, "tracking stopped"
+
+
+async def watch_first_cycles(dut, log):
+    """Status words of every first cycle after a reset, as the cycle ends."""
+    sampled_low = False
+    status = None
+    while True:
+        await RisingEdge(dut.clk)
+        low = int(dut.rst_n.value) == 0
+        if sampled_low and not low and status is not None:
+            log.append(status)
+        sampled_low = low
+        await ReadOnly()
+        status = base.status_words(dut)
+
+
+@cocotb.test()
+async def status_cleared_by_reset(dut):
+    """Every status word reads zero in the first cycle after reset, at power-up
+    from random flop contents and after an acquisition and tracked frames
+    followed by a reset of one cycle."""
+    seed = int(os.environ.get("MRX_SEED", "1")) + 90
+    frames = 4
+    first_cycles = []
+    cocotb.start_soon(watch_first_cycles(dut, first_cycles))
+    await base.bench(dut, 300000)
+    deltas = [0] * (frames * FRAME_SYMBOLS)
+    harness, streams, _, _, _, _ = await acquire_and_track(dut, seed, frames, deltas, 0.2, 0.0, 0, range(frames))
+    await harness.drive(streams)
+    await ClockCycles(dut.clk, 100)
+    harness.monitor_task.cancel()
+    assert harness.starts and harness.searches, "no acquisition and tracking before the reset"
+    before = base.status_words(dut)
+    for word in (1, 2, 4, 5, 8, 12):
+        assert before >> (32 * word) & 0xFFFFFFFF, f"status word {word} zero before the reset"
+
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await ClockCycles(dut.clk, 2)
+    assert len(first_cycles) >= 2, f"{len(first_cycles)} resets seen"
+    for number, status in enumerate(first_cycles):
+        words = {word: status >> (32 * word) & 0xFFFFFFFF for word in range(16)}
+        left = {word: f"0x{value:08x}" for word, value in words.items() if value}
+        assert not left, f"reset {number}: status words not zero in the first cycle: {left}"
 
 
 # ----------------------------------------------------------------------------
