@@ -103,15 +103,38 @@ holds its handshake flops cleared while it sees it. The core acts only on a
 request that it has seen low since its own reset ended, and the bridge raises
 a request only while the acknowledge is low.
 
-The core-in-reset indication is held by a core flop that is set in the cycle
-rst_n is asserted and cleared only once the reset tree has released and the
-core has seen the request low. The acknowledge is cleared in the same cycle
-and stays low until then. A core reset of any length, even one clk cycle
-between two pclk edges, is therefore seen by the bridge, which ends a pending
-transfer with PSLVERR and drops its request. When presetn alone is asserted,
-the bridge returns to idle, and a request that had already crossed completes
-in the core with its response discarded. The outcome of an access in the
-first cycle after either reset ends is given in section 2.3.
+The core-in-reset indication is itself a four-phase exchange. A core flop
+raises it in the cycle rst_n is asserted, and the acknowledge is cleared in
+the same cycle. The bridge answers with an echo once it sees the indication
+with no request high, and it raises no request while it sees the indication
+or the echo. The core clears the indication only after the reset tree has
+released and it has seen the echo high and the request low, and it accepts
+no request before then. A new indication waits until the echo of the last
+one has been seen low. A core reset of any length, even one clk cycle
+between two pclk edges, is therefore seen by the bridge before the core
+takes another request. The table below gives the outcome of a transfer that
+meets a core reset.
+
+============================================ ==================================
+Transfer                                     Outcome
+============================================ ==================================
+pending, the bridge sees the acknowledge     completes normally, performed
+first                                        before the reset
+pending, the bridge sees the indication      PSLVERR, performed if at all
+first                                        before the register block enters
+                                             reset, so no register keeps it
+started while the bridge sees the            wait states, then served after the
+indication                                   reset, or PSLVERR without being
+                                             performed (section 6.2)
+============================================ ==================================
+
+A transfer that ends with PSLVERR at a core reset therefore leaves no
+register changed after the reset, and every transfer that the core performs
+after the reset completes without PSLVERR. A table write that ends with
+PSLVERR may or may not have reached its table. When presetn alone is
+asserted, the bridge returns to idle, and a request that had already crossed
+completes in the core with its response discarded. The outcome of an access
+in the first cycle after either reset ends is given in section 2.3.
 
 2.2 Clock gates
 ---------------

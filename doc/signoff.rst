@@ -970,13 +970,13 @@ all 64 cycles too. The old mrx_ctl bench (syn/mrx_ctl_gls_tb.v) is replaced by t
 generic one, which checks the same outputs of mrx_ctl except
 s_apb_pslverr, now APB payload beside s_apb_pready.
 
-Two units leave status words without a reset, so software reading them
-before their first event gets an unknown value in simulation and an
-arbitrary one in silicon: sts_dc of mrx_fe (dc_i_reg and dc_q_reg of
-mrx_fe_lane, loaded only with an accepted sample) and eleven status words
-of mrx_sync (the CP and cross-correlation peaks, metrics and angles, the
-start index, the tracking time and symbol). Both are listed in the
-README's known issues.
+On the netlists of the table, sts_dc of mrx_fe and eleven status words of
+mrx_sync (the CP and cross-correlation peaks, metrics and angles, the start
+index, the tracking time and symbol) stay unknown until their first event,
+because their registers had no reset. The RTL now resets them, and the
+unit tests and bound checkers require every status word of both units to
+read zero in the first cycle after reset, but make gls has not been run on
+netlists made since, so the last column still shows the old netlists.
 
 The top-level check (section 3) was run on the two netlists in the table
 below, each in place of its unit's RTL inside mrx_top of 703c001, with make

@@ -414,9 +414,10 @@ counters, and every LLR of both sizes against the bit-true model.
 ===============================
 
 The table below lists the tests for the review of the reset tree, the
-gate-enable rule and the closure changes, and for the report DMA and
-acquisition cases that go with them. The GATE rows are unit cases of the
-registered gate enables.
+gate-enable rule and the closure changes, and for the report DMA,
+acquisition and short-reset cases that go with them. The GATE rows are unit
+cases of the registered gate enables, and the RST rows unit cases of short
+core resets.
 
 ===== =========================================== ============================================ ========
 ID    Case                                        Test                                         Status
@@ -490,6 +491,20 @@ GATE  Table requests, records, progress strobes   ffit::links_wake_idle_unit,   
       taken in its first cycle, ML passes hold    ml_pass_with_link_idle
       the gate open with every link idle, beats
       equal to the model
+RST   A write posted 0 to 11 clk cycles before a  ctl::test_write_meets_short_core_reset,      runs
+      core reset of one or two cycles ends with   test_ctl_short_reset_pclk
+      PSLVERR only if RF_GAIN keeps its reset
+      value, at pclk 10.07, 1.13, 5.3, 7.7 and
+      20 ns
+RST   Resets of one to four cycles with DC        fe::short_reset_power_state                  runs
+      removal running and an antenna powered
+      down: fe status words zero and every
+      antenna running in the first cycle after,
+      first samples at index 0 equal to the model
+RST   Every sync status word zero in the first    sync_track::status_cleared_by_reset          runs
+      cycle after the power-up reset and after a
+      one-cycle reset that follows an
+      acquisition and tracked frames
 ===== =========================================== ============================================ ========
 
 In the map, tfit and ffit cases, every input that enables the gate must

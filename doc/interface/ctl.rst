@@ -84,17 +84,13 @@ Writes to read-only registers complete without error and change nothing.
 PPROT is ignored.
 
 A transfer that starts while the bridge sees the core-in-reset indication
-waits up to 16 pclk cycles for the indication to clear and then completes
-with PSLVERR. The indication trails the end of a core reset by the reset
-tree and the synchronizers (section 2.3), so an access in the first cycle
-after rst_n is released is served normally, after wait states, as long as
-the pclk period is at least half the clk period. A transfer that is pending
-in the core when rst_n is asserted completes with PSLVERR, because the core
-clears its acknowledge in that cycle and raises none until the reset tree
-has released, even though the register block
-itself is reset three cycles later. A request that reaches the register
-block in those three cycles can still be performed there before the reset
-clears it, and it also completes with PSLVERR.
+waits up to 16 pclk cycles for the indication to clear, and otherwise
+completes with PSLVERR without being performed. The indication trails the
+end of a core reset by the reset tree, the synchronizers and the echo
+(sections 2.1 and 2.3), so an access in the first cycle after rst_n is
+released is served normally, after wait states, as long as the pclk period
+is at least half the clk period. Section 2.1 gives the outcome of a
+transfer that meets a core reset.
 
 The APB reset indication is held by a pclk flop that is set by presetn and
 cleared only once the core has echoed it back through a second synchronizer.
