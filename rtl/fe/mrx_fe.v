@@ -95,6 +95,8 @@ module mrx_fe #(
   // edge, so after a one-cycle reset active_reg still holds the mask from
   // before it. The port is used directly in reset and in the cycle after,
   // so the lanes powered after the reset run from sample 0 without a flush.
+  // Terms of pending and joining lanes keep active_reg, because no lane is
+  // pending or joining in those cycles.
   assign active_mask = (~rst_n | after_reset_reg) ? pm_ant_active : active_reg;
 
   always @(posedge clk) begin
@@ -185,20 +187,20 @@ module mrx_fe #(
   reg [NUM_ANT-1:0] fresh_reg;
 
   wire [NUM_ANT-1:0] run_mask = running_reg & active_mask;
-  wire [NUM_ANT-1:0] pop_candidates = pending_reg & active_mask;
+  wire [NUM_ANT-1:0] pop_candidates = pending_reg & active_reg;
   wire [NUM_ANT-1:0] pop_lane = pop_candidates & ~(pop_candidates - 1'b1);
   wire last_pop = ((pending_reg & (pending_reg - 1'b1)) == {NUM_ANT{1'b0}});
   wire [NUM_ANT-1:0] available = pending_reg & lane_head_second | ~pending_reg & lane_head_valid;
-  wire [NUM_ANT-1:0] join_now = joining_reg & active_mask & fresh_reg & equal_reg & lane_head_valid;
-  wire [NUM_ANT-1:0] discard = joining_reg & active_mask & fresh_reg & behind_reg & lane_head_valid;
-  wire [   NUM_ANT-1:0] ahead = joining_reg & active_mask & fresh_reg & ~behind_reg & ~equal_reg &
+  wire [NUM_ANT-1:0] join_now = joining_reg & active_reg & fresh_reg & equal_reg & lane_head_valid;
+  wire [NUM_ANT-1:0] discard = joining_reg & active_reg & fresh_reg & behind_reg & lane_head_valid;
+  wire [   NUM_ANT-1:0] ahead = joining_reg & active_reg & fresh_reg & ~behind_reg & ~equal_reg &
                           lane_head_valid;
   wire [NUM_ANT-1:0] jump_lane = ahead & ~(ahead - 1'b1);
   wire [NUM_ANT-1:0] known_ahead = fresh_reg & ~behind_reg & ~equal_reg;
 
   // A returning lane that lags the others holds the barrier until its sample
   // for the next period is in, so the running lanes absorb the lag
-  wire hold = ((joining_reg & active_mask & ~known_ahead & ~join_now) != {NUM_ANT{1'b0}});
+  wire hold = ((joining_reg & active_reg & ~known_ahead & ~join_now) != {NUM_ANT{1'b0}});
   wire fire = last_pop & ~hold & ((run_mask | join_now) != {NUM_ANT{1'b0}}) &
               ((run_mask & ~available) == {NUM_ANT{1'b0}});
   wire idle = (run_mask == {NUM_ANT{1'b0}}) & (pending_reg == {NUM_ANT{1'b0}});
@@ -227,8 +229,8 @@ module mrx_fe #(
       fresh_reg      <= {NUM_ANT{1'b0}};
     end else begin
       running_reg <= (run_mask | (fire ? join_now : {NUM_ANT{1'b0}}));
-      joining_reg <= (joining_reg & active_mask & ~(fire ? join_now : {NUM_ANT{1'b0}})) | lane_flush;
-      pending_reg <= fire ? (run_mask | join_now) : (pending_reg & active_mask & ~pop_lane);
+      joining_reg <= (joining_reg & active_reg & ~(fire ? join_now : {NUM_ANT{1'b0}})) | lane_flush;
+      pending_reg <= fire ? (run_mask | join_now) : (pending_reg & active_reg & ~pop_lane);
       fresh_reg <= ~lane_flush & ~discard & {NUM_ANT{~fire & ~jump}};
       if (fire) begin
         next_index_reg <= next_index_reg + 1'b1;
