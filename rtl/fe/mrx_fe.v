@@ -93,11 +93,11 @@ module mrx_fe #(
 
   // The power manager's applied mask takes its own reset value on the same
   // edge, so after a one-cycle reset active_reg still holds the mask from
-  // before it. The port is used directly in reset and in the cycle after,
-  // so the lanes powered after the reset run from sample 0 without a flush.
-  // Terms of pending and joining lanes keep active_reg, because no lane is
-  // pending or joining in those cycles.
-  assign active_mask = (~rst_n | after_reset_reg) ? pm_ant_active : active_reg;
+  // before it. The port is used directly in the first cycle after reset, so
+  // the lanes powered then run from sample 0 without a flush. Terms of
+  // pending and joining lanes and the shared gate's wake terms keep
+  // active_reg, because no lane is pending, joining or holding a sample then.
+  assign active_mask = after_reset_reg ? pm_ant_active : active_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -160,8 +160,8 @@ module mrx_fe #(
   wire fe_gated_clk;
 
   wire fe_enable = ~rst_n | stage_valid_reg | (inflight_reg != {INFLIGHT_W{1'b0}}) |
-                   (|pending_reg) | (|joining_reg) | (|(pm_ant_active ^ active_mask)) |
-                   (|((running_reg | joining_reg) & ~active_mask)) | (|(lane_head_valid & active_mask));
+                   (|pending_reg) | (|joining_reg) | (|(pm_ant_active ^ active_reg)) |
+                   (|((running_reg | joining_reg) & ~active_reg)) | (|(lane_head_valid & active_reg));
 
   mrx_clock_gate u_fe_gate (
       .clk        (clk),
