@@ -975,15 +975,22 @@ mrx_sync (the CP and cross-correlation peaks, metrics and angles, the start
 index, the tracking time and symbol) stay unknown until their first event,
 because their registers had no reset. The RTL now resets them, and the
 unit tests and bound checkers require every status word of both units to
-read zero in the first cycle after reset, but make gls has not been run on
-netlists made since, so the last column still shows the old netlists.
+read zero in the first cycle after reset. make synth TOP=mrx_fe BUILD=large
+and make gls TOP=mrx_fe BUILD=large with GLS_TOP=0 on 49905d7 pass with all
+42 control bits known, and sts_dc is known. They report bits 28 to 30 of
+ACCEPTED[2] (sts_accepted) unknown, because that netlist forms their next
+value during reset as NOR(NOT q, q), which is zero in silicon (traced from
+the D input of the bit 28 flop), as with tfit_ffit_done above. The previous
+netlist of 40e5d15 showed the same on bits 27 to 30 and had sts_dc known
+too. mrx_sync has not been synthesized or checked at gate level since.
 
 The top-level check (section 3) was run on the two netlists in the table
 below, each in place of its unit's RTL inside mrx_top of 703c001, with make
 gls TOP=mrx_fe BUILD=large SIZE=reduced STAGE=final and make gls TOP=mrx_cp
 BUILD=large STAGE=synth, WORK naming the flow directory that holds the
 netlist. The mrx_fe netlist is the final one of the layout in section 4.2,
-made on e7c240d, and neither rtl/fe nor rtl/common has changed since. The
+made on e7c240d. rtl/fe has changed since (the resets of the status words
+and the power state after reset), and rtl/common has not. The
 mrx_cp netlist comes from make synth TOP=mrx_cp BUILD=large on 703c001.
 Build is the Verilator build of the model and run the wall-clock time of
 end_to_end, both on the shared eight-core machine at a load average of 15
