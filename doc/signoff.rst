@@ -982,7 +982,10 @@ ACCEPTED[2] (sts_accepted) unknown, because that netlist forms their next
 value during reset as NOR(NOT q, q), which is zero in silicon (traced from
 the D input of the bit 28 flop), as with tfit_ffit_done above. The previous
 netlist of 40e5d15 showed the same on bits 27 to 30 and had sts_dc known
-too. mrx_sync has not been synthesized or checked at gate level since.
+too. The same two targets with TOP=mrx_ctl on 3d01b95 pass with all 501
+control bits known, with the bridge's four-phase core-in-reset exchange,
+whose echo synchronizer has no core reset. mrx_sync has not been
+synthesized or checked at gate level since.
 
 The top-level check (section 3) was run on the two netlists in the table
 below, each in place of its unit's RTL inside mrx_top of 703c001, with make
