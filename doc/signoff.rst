@@ -984,8 +984,8 @@ the D input of the bit 28 flop), as with tfit_ffit_done above. The previous
 netlist of 40e5d15 showed the same on bits 27 to 30 and had sts_dc known
 too. The same two targets with TOP=mrx_ctl on 3d01b95 pass with all 501
 control bits known, with the bridge's four-phase core-in-reset exchange,
-whose echo synchronizer has no core reset. mrx_sync has not been
-synthesized or checked at gate level since.
+whose echo synchronizer has no core reset. With TOP=mrx_sync on 9b8d7a8
+they pass with all 40 control bits known and no status word unknown.
 
 The top-level check (section 3) was run on the two netlists in the table
 below, each in place of its unit's RTL inside mrx_top of 703c001, with make
