@@ -1027,20 +1027,30 @@ all 64 cycles too. The old mrx_ctl bench (syn/mrx_ctl_gls_tb.v) is replaced by t
 generic one, which checks the same outputs of mrx_ctl except
 s_apb_pslverr, now APB payload beside s_apb_pready.
 
-Two units leave status words without a reset, so software reading them
-before their first event gets an unknown value in simulation and an
-arbitrary one in silicon: sts_dc of mrx_fe (dc_i_reg and dc_q_reg of
-mrx_fe_lane, loaded only with an accepted sample) and eleven status words
-of mrx_sync (the CP and cross-correlation peaks, metrics and angles, the
-start index, the tracking time and symbol). Both are listed in the
-README's known issues.
+On the netlists of the table, sts_dc of mrx_fe and eleven status words of
+mrx_sync (the CP and cross-correlation peaks, metrics and angles, the start
+index, the tracking time and symbol) stay unknown until their first event,
+because their registers had no reset. The RTL now resets them, and the
+unit tests and bound checkers require every status word of both units to
+read zero in the first cycle after reset. make synth TOP=mrx_fe BUILD=large
+and make gls TOP=mrx_fe BUILD=large with GLS_TOP=0 on 49905d7 pass with all
+42 control bits known, and sts_dc is known. They report bits 28 to 30 of
+ACCEPTED[2] (sts_accepted) unknown, because that netlist forms their next
+value during reset as NOR(NOT q, q), which is zero in silicon (traced from
+the D input of the bit 28 flop), as with tfit_ffit_done above. The previous
+netlist of 40e5d15 showed the same on bits 27 to 30 and had sts_dc known
+too. The same two targets with TOP=mrx_ctl on 3d01b95 pass with all 501
+control bits known, with the bridge's four-phase core-in-reset exchange,
+whose echo synchronizer has no core reset. With TOP=mrx_sync on 9b8d7a8
+they pass with all 40 control bits known and no status word unknown.
 
 The top-level check (section 3) was run on the two netlists in the table
 below, each in place of its unit's RTL inside mrx_top of 703c001, with make
 gls TOP=mrx_fe BUILD=large SIZE=reduced STAGE=final and make gls TOP=mrx_cp
 BUILD=large STAGE=synth, WORK naming the flow directory that holds the
 netlist. The mrx_fe netlist is the final one of the layout in section 4.2,
-made on e7c240d, and neither rtl/fe nor rtl/common has changed since. The
+made on e7c240d. rtl/fe has changed since (the resets of the status words
+and the power state after reset), and rtl/common has not. The
 mrx_cp netlist comes from make synth TOP=mrx_cp BUILD=large on 703c001.
 Build is the Verilator build of the model and run the wall-clock time of
 end_to_end, both on the shared eight-core machine at a load average of 15
