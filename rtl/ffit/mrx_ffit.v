@@ -251,7 +251,8 @@ module mrx_ffit #(
   wire marker_taken;
   wire free_now;
 
-  assign ffit_tfit_ready = rst_n & (sym_state_reg == SYM_IDLE) & tfit_ffit_valid;
+  // Ready does not wait for valid, so the port is driven from flops alone
+  assign ffit_tfit_ready = rst_n & (sym_state_reg == SYM_IDLE);
 
   always @(posedge gated_clk) begin
     if (!rst_n) begin

@@ -196,6 +196,13 @@ module mrx_sync #(
   wire [31:0] sequence_end = xc_peak_index - SEQ_TAPS + {23'd0, seq_len_reg};
   wire [31:0] start_distance = fe_index - sync_start_index;
 
+  // XC_PEAK is registered, because the add would otherwise end at the port
+  reg [31:0] xc_peak_status_reg;
+  always @(posedge clk) begin
+    if (!rst_n) xc_peak_status_reg <= 32'd0;
+    else xc_peak_status_reg <= sequence_end;
+  end
+
   // Armed only in WAIT, because the APPLY cycle still compares against the
   // start index of the previous attempt
   wire wait_timeout = (state_reg == STATE_WAIT) & fe_valid & ~start_distance[31] &
@@ -537,7 +544,7 @@ module mrx_sync #(
   assign sts_cp_peak        = cp_peak_index;
   assign sts_cp_magnitude   = cp_peak_magnitude;
   assign sts_cp_angle       = cp_peak_angle;
-  assign sts_xc_peak        = sequence_end;
+  assign sts_xc_peak        = xc_peak_status_reg;
   assign sts_xc_metric      = xc_peak_metric;
   assign sts_xc_energy      = xc_peak_energy;
   assign sts_coarse_angle   = coarse_angle_reg;
