@@ -409,22 +409,27 @@ TOP=<unit> BUILD=large, and the table below gives the figures it printed at
 the WC corner, with the commit each run was made on. Setup slack is the
 worst of every check other than latch borrowing, and internal slack is the
 worst register-to-register path. Flops counts every sequential cell, the
-clock-gate latches included. A negative slack is a miss.
+clock-gate latches included. A negative slack is a miss. The rows of
+mrx_ctl, mrx_sync and mrx_ffit are timed with the port budgets of section
+2.2. The other rows predate them (30 % of the period outside every data
+port, 40 % on rst_n and no bound on the pclk crossing) and have not been
+rerun, so it is not known whether their outputs meet the 25 % of the
+period that an output now keeps.
 
 ======== ======= ======== ========= ====== ====== ======== ========= ========
 Unit     Commit  Cells    Cell area Flops  Macros Macro    Setup     Internal
                           (um2)                   area     slack     slack
                                                   (um2)    (ps)      (ps)
 ======== ======= ======== ========= ====== ====== ======== ========= ========
-mrx_ctl  4bc5036 67975    9151      9065   5      1545     340.4     694.8
+mrx_ctl  5dae461 67975    9151      9065   5      1545     -5.9      694.8
 mrx_fe   4bc5036 62484    8074      6455   0      0        381.7     622.1
-mrx_sync e7c240d 379058   48056     29648  10     27658    4.9       187.2
+mrx_sync 5dae461 379058   48056     29648  10     27658    -205.5    187.2
 mrx_cp   e7c240d 34041    4937      6626   21     55596    361.1     979.5
 mrx_fft  4bc5036 98781    13533     11744  14     40143    221.4     581.4
 mrx_map  4bc5036 41439    5460      5880   72     231438   429.8     534.6
 mrx_ls   4bc5036 133270   17494     17365  29     97628    438.7     483.2
 mrx_tfit 4bc5036 358364   46355     39088  32     62799    385.6     390.0
-mrx_ffit 703c001 605460   74786     50107  37     113175   -6.8      296.5
+mrx_ffit cea1262 606112   74919     50077  37     113175   -300.3    85.6
 mrx_eq   4bc5036 241216   31934     19377  0      0        243.3     243.5
 mrx_llr  4bc5036 85373    11187     10116  2      562      351.7     520.1
 ======== ======= ======== ========= ====== ====== ======== ========= ========
@@ -437,11 +442,11 @@ register to register and every port path has more slack.
 ======== ======== ==================================== ==========================================================
 Unit     Slack    Startpoint                           Endpoint
 ======== ======== ==================================== ==========================================================
-mrx_ctl  setup    rst_n (port)                         gate_en_dma (port)
+mrx_ctl  setup    u_frame.cand_committed_reg           chk_cluster_size[0] (port)
 mrx_ctl  internal u_power.u_antsel.op_y_reg[2]         u_power.u_antsel.pp_low_reg[31]
 mrx_fe   setup    rst_n (port)                         gate_en[0] (port)
 mrx_fe   internal g_lane[0].u_lane.dc_shift_reg[1]     g_lane[0].u_lane.dc_acc_q_reg[31]
-mrx_sync setup    fe_index[0] (port)                   u_xc.x0_sample_reg[0]
+mrx_sync setup    u_xc.peak_index[0]                   sts_xc_peak[31] (port)
 mrx_sync internal u_track.active                       u_xc.x2_re_reg[131]
 mrx_cp   setup    rst_n (port)                         gate_en[0] (port)
 mrx_cp   internal g_lane[0].u_lane.open_entry[0]       g_lane[0].u_lane.commit_ptr_reg[10]
@@ -454,9 +459,8 @@ mrx_ls   setup    rst_n (port)                         gate_en (port)
 mrx_ls   internal u_cpe.n0_y_reg[0]                    u_cpe.n1_shift_reg[3]
 mrx_tfit setup    rst_n (port)                         gate_en (port)
 mrx_tfit internal u_datapath.tag_reg[0][185]           u_datapath.u_lanes.lane_center_i_reg[2][16]
-mrx_ffit setup    tfit_ffit_done[10] (port)            u_ml.u_cpe.u_queue.read_ptr_reg[6]
-mrx_ffit internal u_ml.u_pass.u_filter                 u_ml.u_pass.u_filter.g_projection[7].product_q_reg[30]
-                  .g_projection[7].tap_reg[3]
+mrx_ffit setup    tfit_ffit_valid (port)               ffit_tfit_ready (port)
+mrx_ffit internal u_emit.emit_position_reg[1]          u_ml.u_cpe.u_queue.m_valid
 mrx_eq   setup    rst_n (port)                         gate_en (port)
 mrx_eq   internal u_gram.phase_reg                     u_gram.g_two_layers.g_cross[1].product_ii_reg[28]
 mrx_llr  setup    rst_n (port)                         llr_eq_ready (port)
@@ -464,10 +468,10 @@ mrx_llr  internal side_tag_reg[0][94]                  u_demap.mult_grid_product
 ======== ======== ==================================== ==========================================================
 
 The table below gives the wall-clock time and the peak resident memory of
-each make synth run of the first table. The runs on 703c001 and 4bc5036
-shared the machine with a whole-block synthesis and simulation builds (a
-load average of 14 to 21 on 8 cores), so their times are longer than on a
-quiet machine. Every run ended with exit status 0, so each passed the
+each make synth run of the first table. The runs on 703c001, 4bc5036,
+cea1262 and 5dae461 shared the machine with other synthesis, layout and
+simulation jobs (a load average of 14 to 24 on 8 cores), so their times
+are longer than on a quiet machine. Every run ended with exit status 0, so each passed the
 writable-array check of section 1.
 
 ======== ======= ====== ======
@@ -475,23 +479,23 @@ Unit     Commit  Time   Peak
                  (min)  memory
                         (GB)
 ======== ======= ====== ======
-mrx_ctl  4bc5036 5      0.6
+mrx_ctl  5dae461 3      0.4
 mrx_fe   4bc5036 5      0.6
-mrx_sync e7c240d 56     2.0
+mrx_sync 5dae461 30     1.8
 mrx_cp   e7c240d 2      --
 mrx_fft  4bc5036 9      0.8
 mrx_map  4bc5036 3      0.5
 mrx_ls   4bc5036 10     0.9
 mrx_tfit 4bc5036 28     2.0
-mrx_ffit 703c001 91     3.1
+mrx_ffit cea1262 31     2.1
 mrx_eq   4bc5036 32     1.4
 mrx_llr  4bc5036 8      0.7
 ======== ======= ====== ======
 
 The peak memory of the mrx_cp run was not recorded.
 
-The RTL of mrx_cp and mrx_sync is the same on e7c240d and 4bc5036, so their
-rows stand for the current RTL. mrx_map, mrx_ctl, mrx_fe, mrx_fft, mrx_ls,
+The RTL of mrx_cp is the same on e7c240d and 4bc5036, so its row stands
+for the current RTL. mrx_map, mrx_ctl, mrx_fe, mrx_fft, mrx_ls,
 mrx_llr, mrx_tfit and mrx_eq were rerun on 4bc5036, which holds the common gate-hold module,
 the registered empty flag of mrx_fifo, the registered gate wakes of mrx_fft
 and the report DMA and the registered wake of mrx_map. The gate-hold module
@@ -506,10 +510,19 @@ while the unit is in reset. Its worst register-to-register path runs from a
 front descriptor register to the context store of the output stage
 (+534.6 ps), as on e7c240d, and the run gave 207 cells and 3 flops fewer.
 
-mrx_ctl meets with +340.4 ps on the path from the rst_n port through a
-buffer, an inverter and an OR3 of the report DMA to gate_en_dma, and its
-worst register-to-register path is in antenna selection (+694.8 ps), as on
-e7c240d. mrx_fe meets with +381.7 ps on the path from the rst_n port
+mrx_ctl misses by 5.9 ps at its only failing end, the output
+chk_cluster_size[0]. The path runs from cand_committed_reg of
+mrx_ctl_frame, which selects the shadow or the active set for the
+frame-start checks, through seven buffers of its fan-out and the AO21 of
+the selection to the port, 514.4 ps against the 508.5 ps that an output
+keeps. The fix is a registered chk_* word in the RTL. The worst input path
+runs from rst_n to m_axi_bready (+156.5 ps), and the worst
+register-to-register path is in antenna selection (+694.8 ps), as on
+4bc5036. With pclk at 1017 ps the pclk domain meets with +106.4 ps (from
+pready_reg to s_apb_pready), and the bounded crossing meets with
++1,829.9 ps from pclk to clk (a request address bit into its capture
+register) and +802.0 ps from clk to pclk (the response error flag into
+pslverr_reg). mrx_fe meets with +381.7 ps on the path from the rst_n port
 through an inverter, two OR5 cells and two buffers to gate_en[0], and
 internally with +622.1 ps in the DC accumulator of lane 0. mrx_fft meets
 with +221.4 ps on the path from the rst_n port through three buffers and an
@@ -525,10 +538,15 @@ through four buffers and an OA21 to llr_eq_ready, and internally with
 +520.1 ps from a side tag register into a product of the demapper's
 multiplier grid.
 
-The worst setup path of mrx_sync runs from fe_index[0] to the x0 registers
-of the cross-correlator intake through one 32-bit subtraction (a ripple
-chain of 20 majority cells), the take term and the register enable, and
-meets with +4.9 ps. That margin is taken before placement with an ideal
+mrx_sync misses by 205.5 ps on 20 bits of the output sts_xc_peak (the
+worst at bit 31). The word is formed at the port as xc_peak_index -
+SEQ_TAPS + seq_len_reg, a 32-bit add behind the peak_index register of the
+cross-correlator, which an output's 25 % cannot hold, so it needs a
+register of its own in the RTL. The gate enables meet with +1,186.1 ps.
+The worst input path is the same as on e7c240d. It runs from fe_index[0]
+to the x0 registers of the cross-correlator intake through one 32-bit
+subtraction (a ripple chain of 20 majority cells), the take term and the
+register enable, and meets with +4.9 ps. That margin is taken before placement with an ideal
 clock, so the layout can still lose it. The worst register-to-register path
 runs from the tracking active flag to the x2 products of the
 cross-correlator (+187.2 ps).
@@ -546,20 +564,20 @@ with +243.5 ps on the path from the phase register of mrx_eq_gram, through
 its buffer tree, the operand multiplexer and a multiplier, into a product
 register of the cross terms (g_cross[1].product_ii_reg[28]).
 
-The mrx_ffit row is from 703c001, which holds the registered clock-gate
-enables and the 256-entry ML record and burst-end queues. It misses by 6.8
-ps. The failing path starts at the tfit_ffit_done[10] port, which arrives
-610.2 ps into the cycle (section 2.2), and ends at read_ptr_reg[6] of the
-ML CPE queue. It selects the slot's count of tfit_ffit_done at the top
-(three cells and a buffer) and then passes the issue logic of mrx_ffit_emit
-(20 cells with one majority cell, then three fan-out buffers), the bank
-select of mrx_ffit_ml_bank (three cells), the pop of the CPE queue (four
-cells) and the pointer increment (five cells). On 8ecb1ee the same path met
-with +51.2 ps. Every register-to-register path meets, the worst from a tap
-register of the ML filter projection into its product register (+296.5 ps).
-The CPE queue is an mrx_fifo, whose pop and pointer logic changed on
-4bc5036 with the registered empty flag. mrx_ffit was not synthesized on
-4bc5036, so whether the miss remains there is not known.
+The mrx_ffit row comes from make synth on cea1262, timed again by
+syn/report.tcl with the constraints of 5dae461, which differ only in the
+gate enable budgets. The netlist does not depend on the port budgets, and
+the RTL is the same on both commits. Four ends fail. ffit_tfit_ready
+misses by 300.3 ps because it is rst_n AND the idle state AND
+tfit_ffit_valid, a feed-through from an input to an output that section
+2.2 leaves no time for. The path from the tfit_ffit_done[10] port through
+the issue logic of mrx_ffit_emit, the bank select of mrx_ffit_ml_bank and
+the pop of the ML CPE queue, which missed by 6.8 ps on 703c001 with the
+same 30 % input budget, now also passes the pointer compare that loads the
+queue's registered valid flag (m_valid) and misses there by 173.3 ps, and
+by 19.8 ps and 15.9 ps at read_ptr_reg[6] and [5]. The worst
+register-to-register path, from emit_position_reg of mrx_ffit_emit to the
+same m_valid, meets with +85.6 ps. Both misses need an RTL fix.
 
 The earlier runs below are kept for the changes they led to. Each is from
 make synth TOP=<unit> BUILD=large.
@@ -1359,15 +1377,22 @@ The items below were not run or did not pass.
   the final RTL (4bc5036).
 * The small build was synthesized as a whole block only, and as a unit
   only for mrx_cp, as part of the layout runs in section 4.2.
-* mrx_sync meets 491.52 MHz in its unit run on e7c240d by only 4.9 ps, on
-  the path from fe_index to the cross-correlator's intake registers
-  (section 4.1). The margin is taken before placement with an ideal clock,
-  and the layout, which has not been run for mrx_sync, can still lose it.
-* The mrx_ffit row of section 4.1 misses by 6.8 ps on 703c001, on the
-  path from the tfit_ffit_done port (30 % of the period as input delay)
-  to the read pointer of the ML CPE queue. The same path meets inside the
-  assembled block (section 4.4). mrx_ffit has not been synthesized on
-  4bc5036, whose mrx_fifo changes touch that queue's pointers.
+* With the port budgets of section 2.2, three unit runs miss at 491.52 MHz
+  (section 4.1). mrx_ffit misses by 300.3 ps at ffit_tfit_ready, which is
+  formed from tfit_ffit_valid, and by 173.3 ps from the tfit_ffit_done
+  port to the valid flag of the ML CPE queue. mrx_sync misses by 205.5 ps
+  at sts_xc_peak, an add at the output, and mrx_ctl by 5.9 ps at
+  chk_cluster_size[0]. Each needs an RTL fix.
+* mrx_sync meets by only 4.9 ps on the path from fe_index to the
+  cross-correlator's intake registers (section 4.1). The margin is taken
+  before placement with an ideal clock, and the layout, which has not been
+  run for mrx_sync, can still lose it.
+* The other unit rows of section 4.1, the whole-block runs of section 4.4
+  and every layout run of section 4.2 predate the port budgets of section
+  2.2 and the pclk of section 2.1, and have not been rerun with them.
+* The port budgets leave no margin for skew between the clock trees of two
+  units, for setup or for hold (section 2.2), and the assembled block's
+  tree has not been built.
 * make pnr has reached the end of the flow on one unit only, mrx_fe with
   the reduced set (section 4.2, run 10 on e7c240d), and no unit passes
   sign-off. Run 10 routed every net with no router violation and met setup
