@@ -230,12 +230,11 @@ below, because the logic behind the ports is still in reset.
   16 pclk cycles (section 6.2), which holds whenever the pclk period is at
   least half the clk period, and otherwise ends with PSLVERR.
 
-pclk is asynchronous to clk and may run at any period of at least half the
-clk period. Every pclk in this range is timed, because the sign-off
-constraints clock pclk at its fastest end and bound the bridge's paths
-between the two clocks (Malambo-RX Sign-off Datasheet, section 2.3). A
-faster pclk is not supported. The table below gives the fastest pclk of
-each build.
+pclk may run at any period of at least half the clk period. Every pclk in
+this range is timed, because the sign-off constraints clock pclk at its
+fastest end and bound the bridge's paths between the two clocks
+(Malambo-RX Sign-off Datasheet, section 2.3). A faster pclk is not
+supported. The table below gives the fastest pclk of each build.
 
 ====== ============ ==================== ==============
 Build  clk period   Shortest pclk period Fastest pclk

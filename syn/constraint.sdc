@@ -24,14 +24,14 @@ set output_load       3.9
 # for exactly the time that every input assumes, and that time is zero, so
 # each unit meets hold on its own ports against the clock edge.
 
-# A unit's gate_en is formed from its input valids through a few gates and
+# A unit's gate_en is formed from its input valids through one wide OR and
 # is registered at the gate_en input of mrx_ctl, so that link spans three
 # units. mrx_ctl keeps 10 % of the period, and the unit's gate_en must leave
 # by 85 %, which still leaves 5 % on each of the two wires.
 
-# The rst_n of a unit is a leaf flop of the reset tree, so only its clock to
-# output delay lies outside. Its share is small to leave the feed-through
-# from rst_n to the unit's gated outputs 20 % of the period.
+# The rst_n of a unit is a leaf flop of the reset tree and a quiet reset is
+# the reset port through one AND gate, so little of the period lies outside.
+# Their feed-through to gate enables and masked outputs keeps 20 % of it.
 
 # pclk is timed at the fastest rate that the Malambo-RX Interface Datasheet
 # (section 2.3) allows, twice the rate of clk
@@ -168,17 +168,18 @@ proc budget_outputs { ports clock period max_share min_share } {
   set_output_delay -min [expr { -$period * $min_share }] -clock $clock $ports
 }
 
-budget_inputs  $clk_data_inputs  clk_port $clk_period  $input_max_share  $hold_share
-budget_outputs $clk_outputs      clk_port $clk_period  $output_max_share $hold_share
-budget_inputs  $pclk_data_inputs pclk     $pclk_period $input_max_share  $hold_share
-budget_outputs $pclk_outputs     pclk     $pclk_period $output_max_share $hold_share
+budget_inputs  $clk_data_inputs  clk_port $clk_period  $input_max_share   $hold_share
+budget_outputs $clk_outputs      clk_port $clk_period  $output_max_share  $hold_share
+budget_inputs  $pclk_data_inputs pclk     $pclk_period $input_max_share   $hold_share
+budget_outputs $pclk_outputs     pclk     $pclk_period $output_max_share  $hold_share
 
+# Gate enable link to mrx_ctl
 budget_inputs  $gate_inputs      clk_port $clk_period  $gate_input_share  $hold_share
 budget_outputs $gate_outputs     clk_port $clk_period  $gate_output_share $hold_share
 
 # Resets are synchronous, so they are timed as data
-budget_inputs  $clk_resets       clk_port $clk_period  $reset_max_share  $hold_share
-budget_inputs  $pclk_resets      pclk     $pclk_period $reset_max_share  $hold_share
+budget_inputs  $clk_resets       clk_port $clk_period  $reset_max_share   $hold_share
+budget_inputs  $pclk_resets      pclk     $pclk_period $reset_max_share   $hold_share
 
 # ----------------------------------------------------------------------------
 # Drive and load
