@@ -522,7 +522,10 @@ register-to-register path is in antenna selection (+694.8 ps), as on
 pready_reg to s_apb_pready), and the bounded crossing meets with
 +1,829.9 ps from pclk to clk (a request address bit into its capture
 register) and +802.0 ps from clk to pclk (the response error flag into
-pslverr_reg). mrx_fe meets with +381.7 ps on the path from the rst_n port
+pslverr_reg). make synth TOP=mrx_ctl BUILD=small on 5dae461 (59,458 cells)
+meets on every path with +360.0 ps, from gate_en[0] to its capture
+register, and with pclk at 2034.5 ps its pclk domain meets with +360.8 ps
+and the crossing with +3,864.9 ps and +1,819.5 ps. mrx_fe meets with +381.7 ps on the path from the rst_n port
 through an inverter, two OR5 cells and two buffers to gate_en[0], and
 internally with +622.1 ps in the DC accumulator of lane 0. mrx_fft meets
 with +221.4 ps on the path from the rst_n port through three buffers and an
@@ -1375,8 +1378,9 @@ The items below were not run or did not pass.
   ran on 703c001 (large) and 7c0e000 (small), before the common gate-hold
   module, the registered fill flag of mrx_fifo and the registered wakes of
   the final RTL (4bc5036).
-* The small build was synthesized as a whole block only, and as a unit
-  only for mrx_cp, as part of the layout runs in section 4.2.
+* The small build was synthesized as a whole block, and as a unit only
+  for mrx_cp, as part of the layout runs in section 4.2, and for mrx_ctl
+  (section 4.1).
 * With the port budgets of section 2.2, three unit runs miss at 491.52 MHz
   (section 4.1). mrx_ffit misses by 300.3 ps at ffit_tfit_ready, which is
   formed from tfit_ffit_valid, and by 173.3 ps from the tfit_ffit_done
