@@ -318,8 +318,10 @@ Target     Script               Result
 ========== ==================== ==============================================
 make synth scripts/synth.sh     synthesis and STA of the netlist at WC, with
                                 cells, area, registers, macros, the cells
-                                and macros of each instance under the top
-                                and the worst setup path
+                                and macros of each instance under the top,
+                                the worst setup path, the worst input,
+                                output, crossing and pclk paths and the
+                                count of failing ends
 make pnr   scripts/pnr.sh       the whole flow to the final layout, then STA
                                 with OpenRCX parasitics at WC and BC, routed
                                 nets and router DRC count, and the row of the
