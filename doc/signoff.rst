@@ -123,15 +123,15 @@ mrx_top).
 
 Every port other than a clock has a maximum and a minimum delay. The APB
 ports (s_apb_*), presetn and presetn_quiet_n belong to pclk. Every other
-port is timed
-against clk_port, a virtual copy of clk whose source latency of 450 ps
-stands for the clock-tree insertion delay of the neighbouring units that
-drive and receive these ports. Referenced to the ideal edge of clk, every
-input flop needed hundreds of picoseconds of hold buffers that the assembled
-block does not need. One latency value serves launch and capture, because
-an early and a late value on the same clock add their difference as skew to
-every feed-through and output hold check. The table below gives the budgets
-as a share of the clock period that lies outside the top.
+port is timed against clk_port, a virtual copy of clk whose source latency
+of 450 ps stands for the clock-tree insertion delay of the neighbouring
+units that drive and receive these ports. Referenced to the ideal edge of
+clk, every input flop needed hundreds of picoseconds of hold buffers that
+the assembled block does not need. One latency value serves launch and
+capture, because an early and a late value on the same clock add their
+difference as skew to every feed-through and output hold check. The table
+below gives the budgets as a share of the clock period that lies outside
+the top.
 
 =================== ============= ============= ==============================
 Port group          Max delay     Min delay     Note
@@ -171,14 +171,13 @@ the reset port through one AND gate of mrx_reset, so little of the period
 lies outside, and their paths to gate enables and masked outputs keep 20 %
 of it. The pclk ports take the same shares of the pclk period.
 
-The gate enables are the other exception. A unit forms its exported
-gate_en from registered signals, its input valids among them, through one
-wide OR of a few cells (section 2.4), and
-mrx_ctl registers it behind one AND gate for the enabled-cycle counters, so
-the path spans three units. mrx_ctl keeps 10 % of the period for its
-gate_en input, and a unit's gate_en must leave by 85 % of the period, which
-holds the 30 % of its input valids and leaves 5 % for each of the two
-wires.
+The gate enables are the other exception. A unit forms its exported gate_en
+from registered signals, its input valids among them, through one wide OR
+of a few cells (section 2.4), and mrx_ctl registers it behind one AND gate
+for the enabled-cycle counters, so the path spans three units. mrx_ctl
+keeps 10 % of the period for its gate_en input, and a unit's gate_en must
+leave by 85 % of the period, which holds the 30 % of its input valids and
+leaves 5 % for each of the two wires.
 
 While clk is ideal (synthesis and placement) it carries the same 450 ps as
 network latency, so the port paths are timed as they will be once the tree
@@ -472,9 +471,9 @@ mrx_llr  internal side_tag_reg[0][94]                  u_demap.mult_grid_product
 The table below gives the wall-clock time and the peak resident memory of
 each make synth run of the first table. The runs on 703c001, 4bc5036,
 cea1262 and 5dae461 shared the machine with other synthesis, layout and
-simulation jobs (a load average of 14 to 24 on 8 cores), so their times
-are longer than on a quiet machine. Every run ended with exit status 0, so each passed the
-writable-array check of section 1.
+simulation jobs (a load average of 4 to 24 on 8 cores), so their times are
+longer than on a quiet machine. Every run ended with exit status 0, so each
+passed the writable-array check of section 1.
 
 ======== ======= ====== ======
 Unit     Commit  Time   Peak
