@@ -430,7 +430,7 @@ mrx_fft  4bc5036 98781    13533     11744  14     40143    221.4     581.4
 mrx_map  4bc5036 41439    5460      5880   72     231438   429.8     534.6
 mrx_ls   4bc5036 133270   17494     17365  29     97628    438.7     483.2
 mrx_tfit 4bc5036 358364   46355     39088  32     62799    385.6     390.0
-mrx_ffit cea1262 606112   74919     50077  37     113175   -300.3    85.6
+mrx_ffit 87a1a06 606112   74919     50077  37     113175   -300.3    85.6
 mrx_eq   4bc5036 241216   31934     19377  0      0        243.3     243.5
 mrx_llr  4bc5036 85373    11187     10116  2      562      351.7     520.1
 ======== ======= ======== ========= ====== ====== ======== ========= ========
@@ -470,7 +470,7 @@ mrx_llr  internal side_tag_reg[0][94]                  u_demap.mult_grid_product
 
 The table below gives the wall-clock time and the peak resident memory of
 each make synth run of the first table. The runs on 703c001, 4bc5036,
-cea1262 and 5dae461 shared the machine with other synthesis, layout and
+5dae461 and 87a1a06 shared the machine with other synthesis, layout and
 simulation jobs (a load average of 4 to 24 on 8 cores), so their times are
 longer than on a quiet machine. Every run ended with exit status 0, so each
 passed the writable-array check of section 1.
@@ -488,7 +488,7 @@ mrx_fft  4bc5036 9      0.8
 mrx_map  4bc5036 3      0.5
 mrx_ls   4bc5036 10     0.9
 mrx_tfit 4bc5036 28     2.0
-mrx_ffit cea1262 31     2.1
+mrx_ffit 87a1a06 29     2.1
 mrx_eq   4bc5036 32     1.4
 mrx_llr  4bc5036 8      0.7
 ======== ======= ====== ======
@@ -568,12 +568,10 @@ with +243.5 ps on the path from the phase register of mrx_eq_gram, through
 its buffer tree, the operand multiplexer and a multiplier, into a product
 register of the cross terms (g_cross[1].product_ii_reg[28]).
 
-The mrx_ffit row comes from make synth on cea1262, timed again by
-syn/report.tcl with the constraints of 5dae461, which differ only in the
-gate enable budgets. The netlist does not depend on the port budgets, and
-the RTL is the same on both commits. Four ends fail. ffit_tfit_ready
-misses by 300.3 ps because it is rst_n AND the idle state AND
-tfit_ffit_valid, a feed-through from an input to an output that section
+The mrx_ffit row comes from make synth on 87a1a06, whose constraints are
+those of 5dae461 with their comments tidied. Four ends fail.
+ffit_tfit_ready misses by 300.3 ps because it is rst_n AND the idle state
+AND tfit_ffit_valid, a feed-through from an input to an output that section
 2.2 leaves no time for. The path from the tfit_ffit_done[10] port through
 the issue logic of mrx_ffit_emit, the bank select of mrx_ffit_ml_bank and
 the pop of the ML CPE queue, which missed by 6.8 ps on 703c001 with the
