@@ -695,16 +695,25 @@ printed by scripts/pnr_report.py: the unit, the parameter set, standard
 cells, macros, utilization (%), routed nets, nets left open, router DRC
 count, the worst setup (WNS) and hold (WHS) slack in ps at WC and at BC
 after extraction (latch borrowing excepted, section 2.4), time (the sum of
-the step times), peak memory (the largest step's) and the commit. One run
-has reached the end of the flow.
+the step times), peak memory (the largest step's) and the commit. Two runs
+have reached the end of the flow, both of mrx_fe.
 
 ======== ============= ====== ====== ===== ======= ==== ==== ======= ======= ======= ======= ======= ======= =======
 Unit     Set           Cells  Macros Util  Routed  Open DRC  WC WNS  WC WHS  BC WNS  BC WHS  Time    Memory  Commit
 ======== ============= ====== ====== ===== ======= ==== ==== ======= ======= ======= ======= ======= ======= =======
 mrx_fe   large reduced 44690  0      38.7  44641   0    0    81.7    80.2    367.0   -38.4   171 min 14.6 GB e7c240d
+mrx_fe   large reduced 39386  0      36.1  39328   0    0    350.4   47.6    494.1   9.0     79 min  12.9 GB 707ab43
 ======== ============= ====== ====== ===== ======= ==== ==== ======= ======= ======= ======= ======= ======= =======
 
-The mrx_fe run meets every check but one: every net is routed, the router
+The mrx_fe run on 707ab43 meets sign-off: every net is routed, the router
+leaves no violation, setup and hold hold at WC and BC, and check_setup
+reports nothing. It is the first run with the port clock referenced to a
+flop of the unit's own tree after CTS (section 2.2, WC median 372.4 ps, BC
+226.0 ps), and it used the port budgets that 707ab43 carried, before the
+composed split of section 2.2. Its worst BC hold path runs from the
+sts_powered[1] register to period_index_reg[20] (+9.0 ps).
+
+The mrx_fe run on e7c240d meets every check but one: every net is routed, the router
 leaves no violation, setup holds at both corners and hold at WC, and
 check_setup reports nothing, but hold misses at BC by 38.4 ps on the path
 from the sts_index[28] register to its output port. That register's clock
@@ -716,7 +725,8 @@ for run 9 below, so the unit does not pass sign-off.
 Earlier runs of mrx_cp, and the runs of this release that did not finish,
 are listed below. Runs 1 to 6 are of mrx_cp in the small build and predate
 this release; the first two also predate the port clock of section 2.2.
-Runs 7 and 8 are of mrx_cp in the large build, run 9 of mrx_fe.
+Runs 7 and 8 are of mrx_cp in the large build, run 9 of mrx_fe, and run 11
+of mrx_cp with the reduced set (run 10 is the mrx_fe row of e7c240d above).
 
 ===== ============================== ============== =============================================
 Run   Settings                       Stopped in     Cause
@@ -746,6 +756,12 @@ Run   Settings                       Stopped in     Cause
       617e6fb, from its make synth                  (0 violations, 7.9 GB and growing), after
       SIZE=reduced netlist                          CTS (6,193 hold buffers at status outputs)
                                                     and global routing (setup and hold met)
+11    mrx_cp, large reduced,         detailed route stopped by hand at 40 % of the first
+      15a69f9, composed port                        iteration (1,936 violations, 18.0 GB) to
+      budgets, derived port clock                   keep memory for the test runs beside it,
+                                                    after CTS (1,127 hold buffers, 49,470
+                                                    cells) and global routing (setup -3.2 ps,
+                                                    hold -2.8 ps before repair)
 ===== ============================== ============== =============================================
 
 Clock tree. Run 7 (the settings of run 6 on the large build) showed where
