@@ -214,7 +214,8 @@ corner (sign-off datasheet).
 | Macros, large build                             | 222 in the whole-block netlist of 703c001 (limit 250, sign-off datasheet, section 4.5) | make synth TOP=mrx_top BUILD=large |
 | Worst setup slack, whole block at WC before placement, large (491.52 MHz) | +58.0 ps on 703c001, every path met (sign-off datasheet, section 4.4) | make synth TOP=mrx_top BUILD=large |
 | Worst setup slack, whole block at WC before placement, small (245.76 MHz) | +1,032.9 ps on 7c0e000, every path met (sign-off datasheet, section 4.4) | make synth TOP=mrx_top BUILD=small |
-| Worst slack, unit synthesis at 491.52 MHz       | mrx_ffit misses by 6.8 ps (703c001, tfit_ffit_done port to the ML CPE queue); every other unit row meets, mrx_sync by +4.9 ps, the least (sign-off datasheet, section 4.1, rows on e7c240d, 703c001 and 4bc5036) | make synth |
+| Worst slack, unit synthesis at 491.52 MHz under the composed port budgets (sign-off datasheet, section 2.2) | mrx_ffit misses by 300.3 ps (87a1a06, ffit_tfit_ready) and 173.3 ps (tfit_ffit_done to the ML CPE queue), mrx_sync by 205.5 ps (5dae461, sts_xc_peak), mrx_ctl by 5.9 ps (5dae461, chk_cluster_size[0]); the other unit rows predate these budgets (sign-off datasheet, section 4.1) | make synth |
+| pclk at half the clk period, mrx_ctl | large: pclk domain +106.4 ps, crossing +1,829.9 / +802.0 ps; small: +360.8 ps, +3,864.9 / +1,819.5 ps (5dae461, sign-off datasheet, section 4.1) | make synth TOP=mrx_ctl |
 | Line and branch coverage of rtl/ (target 90 %)   | 98.8 % lines, 97.8 % branches; every unit at or above 90 %, the lowest mrx_fft at 91.9 % / 94.4 % (unit runs of make test) | make coverage code |
 | Cover points at the top level                   | 146 of 152 bins hit by 143 top-level runs of make test, the other 6 waived with reasons | make coverage points |
 | Mutants                                         | 25 killed, 5 waived or proved equivalent, 0 survivors | make mutants |
@@ -377,15 +378,21 @@ or a weakness found and not yet fixed. Main is not a release.
   noise sums (41 kbit) are still a 1R1W array over 16 kbit (8 macros), its
   weights take 8 fakeram7_2048x39 where packing would need 5, and mrx_map's
   data RE buffer takes 64.
-- Timing, unit synthesis at 491.52 MHz (make synth, large,
-  sign-off datasheet, section 4.1): mrx_ffit misses by 6.8 ps on 703c001, on the
-  path from the tfit_ffit_done port through the slot select, the issue
-  logic of mrx_ffit_emit and the ML bank select to the read pointer of the
-  ML CPE queue (+51.2 ps on 8ecb1ee). mrx_ffit has not been synthesized on
-  4bc5036, where that queue's pointer logic changed. Every other unit meets
-  on 4bc5036 or, for mrx_cp and mrx_sync, whose RTL has not changed since,
-  on e7c240d. mrx_sync meets by only +4.9 ps before placement (from
-  fe_index through the window subtraction to its intake enable).
+- Timing, unit synthesis at 491.52 MHz (make synth, large, sign-off
+  datasheet, sections 2.2 and 4.1). The port budgets now compose across a
+  unit link (an output keeps 25 % of the period, an input 70 %, no hold
+  credit), and under them mrx_ffit misses by 300.3 ps at ffit_tfit_ready
+  (87a1a06), mrx_sync by 205.5 ps at sts_xc_peak and mrx_ctl by 5.9 ps at
+  chk_cluster_size[0] (5dae461). ffit_tfit_ready is now driven from flops
+  alone and XC_PEAK is registered (64b2662), but neither unit has been
+  synthesized again. mrx_ffit also misses by 173.3 ps from the
+  tfit_ffit_done port through the issue logic of mrx_ffit_emit to the ML
+  CPE queue's valid flag, and mrx_ctl's chk_cluster_size output is not
+  mended. mrx_sync's input path from fe_index meets by only +4.9 ps. The
+  other units (mrx_fe, mrx_cp, mrx_fft, mrx_map, mrx_ls, mrx_tfit, mrx_eq,
+  mrx_llr) have not been synthesized under these budgets, so their outputs
+  may miss the 25 % share. No CDC tool has been run on the clk to pclk
+  crossing, which is bounded by one period of the capturing clock.
 - mrx_fft's gate stays open while a finished frame waits for mrx_map.
 - Whole-block synthesis (make synth TOP=mrx_top, sign-off datasheet, section 4.4)
   meets before placement in the large build on 703c001 (+58.0 ps at WC,
@@ -419,9 +426,11 @@ or a weakness found and not yet fixed. Main is not a release.
   units' netlists. It compares the output of mrx_fe with the front-end
   model within the CORDIC's 2 LSB rather than bit for bit, because the
   bit-true chain starts at the FFT window and takes its input from the fe
-  link. Status words without a reset stay unknown until their first event:
-  sts_dc of mrx_fe and eleven status words of mrx_sync (peaks, metrics,
-  angles, start index, tracking time and symbol). The check treats
+  link. The status words of mrx_fe and mrx_sync are now reset, and on
+  their new netlists (make gls TOP=mrx_fe on 49905d7, TOP=mrx_sync on
+  9b8d7a8) none stays unknown except three bits of sts_accepted of that
+  mrx_fe netlist, which it resets through a NOR(NOT q, q) term that is zero
+  in silicon. The check treats
   tfit_ffit_done, tfit_ffit_final and tfit_ffit_progress of mrx_tfit as
   payload of tfit_ffit_valid, although they have no valid. On an earlier
   netlist (703c001) two bits of tfit_ffit_done stayed unknown in the gate
