@@ -403,20 +403,17 @@ or a weakness found and not yet fixed. Main is not a release.
 - The top-level checker turns every assertion off until both reset trees
   are flushed after time zero, and the unit checkers bound at the top rely
   on that hold-off rather than a reset-seen flag of their own.
-- Layout (sign-off datasheet, section 4.2): one unit has been laid out to the end of
-  the flow, mrx_fe with the reduced set, and it misses sign-off by a BC
-  hold of -38.4 ps on output ports (269 endpoints, the worst
-  sts_index[28]), because the port clock's fixed 450 ps latency exceeds the
-  unit's own clock tree at BC. The flow now references every port delay to
-  a flop of the unit's own tree after CTS (sign-off datasheet, section
-  2.2). Rerun on the placement of that layout, its CTS step inserted 1,034
-  hold buffers instead of 6,317, and an STA re-timing of the routed
-  database with the derived reference meets BC hold (+29.7 ps), but no
-  layout has been run with it. The other units have no completed layout.
-  mrx_cp's detailed router needed about 15 GB in its first iteration,
-  which this machine cannot give beside other work, and the units above
+- Layout (sign-off datasheet, section 4.2): one unit meets sign-off, mrx_fe
+  with the reduced set on 707ab43 (every net routed, no router violation,
+  WNS +350.4 / +494.1 ps and WHS +47.6 / +9.0 ps at WC / BC), with the port
+  clock referenced to a flop of the unit's own tree after CTS but with the
+  port budgets from before the composed split. The other units have no
+  completed layout. A run of mrx_cp with the reduced set on 15a69f9 was
+  stopped at 40 % of the first detailed-route iteration, where the router
+  held 18.0 GB, to keep memory for the test runs, and the units above
   about 50,000 cells still exceed one run even with the reduced set
-  (mrx_ls, mrx_eq, mrx_tfit, mrx_sync, mrx_ffit and mrx_llr).
+  (mrx_ls, mrx_eq, mrx_tfit, mrx_sync, mrx_ffit and mrx_llr). make pnr has
+  therefore not run on the release's units as the requirements ask.
 - make gls (sign-off datasheet, section 4.3, on the netlists of the unit rows of
   section 4.1): the reset check passes for the full large netlists of
   every unit. The top-level run (end_to_end at 128 points with the unit's
