@@ -67,7 +67,8 @@ units of the FFT output per unit transmitted amplitude.
 
 All logic runs on clk except the APB side of the bridge, which runs on pclk.
 The two clocks are asynchronous. Every register is reset synchronously by the
-active-low reset of its own domain (rst_n for clk, presetn for pclk). Each
+active-low reset of its own domain (rst_n for clk, presetn for pclk), except
+the core's synchronizer of the APB bridge's echo (section 2.1). Each
 reset port feeds a registered reset tree (section 2.3), so the logic of a
 domain enters and leaves reset three cycles after its port. The port-facing
 outputs in the table below do not wait for the tree. They take their reset
@@ -103,38 +104,57 @@ holds its handshake flops cleared while it sees it. The core acts only on a
 request that it has seen low since its own reset ended, and the bridge raises
 a request only while the acknowledge is low.
 
-The core-in-reset indication is itself a four-phase exchange. A core flop
-raises it in the cycle rst_n is asserted, and the acknowledge is cleared in
-the same cycle. The bridge answers with an echo once it sees the indication
-with no request high, and it raises no request while it sees the indication
-or the echo. The core clears the indication only after the reset tree has
-released and it has seen the echo high and the request low, and it accepts
-no request before then. A new indication waits until the echo of the last
-one has been seen low. A core reset of any length, even one clk cycle
-between two pclk edges, is therefore seen by the bridge before the core
-takes another request. The table below gives the outcome of a transfer that
-meets a core reset.
+The core-in-reset indication is itself a four-phase exchange, in which an
+echo from the bridge is the acknowledge. The core records an owed reset in
+the cycle rst_n is asserted, and its acknowledge is cleared in the same
+cycle. While a reset is owed or the indication is high, the acknowledge
+stays low and the core accepts no request. The indication rises once a
+reset is owed and the core sees the echo low, which is in the cycle rst_n
+is asserted unless the bridge has not yet dropped the echo of an earlier
+reset. The bridge raises the echo once it sees the indication with no
+request high, and it raises no request while it sees the indication or the
+echo. The core clears the indication and the owed reset only after the
+reset tree has released and it has seen the echo high and the request low.
+
+The core's synchronizer of the echo is not reset by rst_n, because a reset
+value would either show an echo that the bridge has not raised or hide one
+that it has not dropped. It follows the bridge's echo flop, which presetn
+clears, so it is known two clk cycles after the APB side has entered reset
+with clk running. A core reset of any length, even one clk cycle between two pclk
+edges, is therefore seen by the bridge before the core takes another
+request, and a request that the core sees beside the echo is never one
+raised after the bridge saw the indication.
+
+A request that meets the indication before its acknowledge is withdrawn and
+issued again once the bridge sees the indication low and has dropped its
+echo. The transfer is held in wait states meanwhile. It ends with PSLVERR only if the
+bridge sees the indication for 16 consecutive pclk cycles while it waits
+(section 6.2). The table below gives the outcome of a transfer that meets a
+core reset.
 
 ============================================ ==================================
 Transfer                                     Outcome
 ============================================ ==================================
 pending, the bridge sees the acknowledge     completes normally, performed
 first                                        before the reset
-pending, the bridge sees the indication      PSLVERR, performed if at all
-first                                        before the register block enters
-                                             reset, so no register keeps it
+pending, the bridge sees the indication      withdrawn, then as the row below
+first
 started while the bridge sees the            wait states, then served after the
-indication                                   reset, or PSLVERR without being
-                                             performed (section 6.2)
+indication or the echo                       reset, or PSLVERR without being
+                                             performed after the reset
 ============================================ ==================================
 
-A transfer that ends with PSLVERR at a core reset therefore leaves no
-register changed after the reset, and every transfer that the core performs
-after the reset completes without PSLVERR. A table write that ends with
-PSLVERR may or may not have reached its table. When presetn alone is
-asserted, the bridge returns to idle, and a request that had already crossed
-completes in the core with its response discarded. The outcome of an access
-in the first cycle after either reset ends is given in section 2.3.
+A withdrawn request that the core accepted before the owed reset was
+recorded was performed before the register block entered reset, so the
+reset clears it. A table keeps such a write, and the request issued again
+writes the same value. A transfer that ends with PSLVERR at a core reset
+therefore leaves no register changed after the reset, and every transfer
+that completes without PSLVERR after the bridge has seen the indication is
+performed after the reset. A table write that ends with PSLVERR may or may
+not have reached its table. When presetn alone is asserted, the bridge
+returns to idle, and a request that had already crossed completes in the
+core with its response discarded. The outcome of an access in the first
+cycle after either reset ends is given in section 2.3.
 
 2.2 Clock gates
 ---------------
@@ -246,12 +266,16 @@ below, because the logic behind the ports is still in reset.
   bridge has left reset and exchanged its reset indication with the core,
   and it then completes normally.
 * APB after rst_n alone: the transfer is held in wait states while the
-  bridge sees the core-in-reset indication. The indication trails the end of
-  rst_n by the three cycles of the tree, two clk cycles of the request
-  synchronizer and two pclk cycles of its own synchronizer. The transfer
-  completes normally if the indication clears within the bridge's limit of
-  16 pclk cycles (section 6.2), which holds whenever the pclk period is at
-  least half the clk period, and otherwise ends with PSLVERR.
+  bridge sees the core-in-reset indication or its own echo, and a request
+  raised before the bridge sees the indication is withdrawn and issued again
+  (section 2.1). The indication clears once the tree has released and the
+  echo has crossed to the core, and the bridge sees it clear two to three
+  pclk cycles later. The transfer completes normally, performed after the
+  reset, unless the bridge sees the indication for 16 consecutive pclk
+  cycles (section 6.2). For a reset of one or two clk cycles, including one
+  whose indication waits for the echo of an earlier reset, this holds
+  whenever the pclk period is at least half the clk period. Otherwise the
+  transfer ends with PSLVERR without being performed after the reset.
 
 3 Ports of mrx_top
 ==================

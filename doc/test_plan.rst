@@ -356,8 +356,8 @@ SR4  Timing step after the preamble of an ML      top_ml::test_ml_timing_step   
 SR5  Integer offset is the cross-correlator's     top::test_frequency_offset_half_subcarrier runs
      estimate rounded directly
 SR6  One-cycle core reset during a pending APB    top::test_one_cycle_core_reset_during_apb  runs
-     access ends it with PSLVERR, next access
-     works
+     access withdraws it, it is served after the
+     reset without PSLVERR, next access works
 ==== ============================================ ========================================== ========
 
 7 Amended FFT output buffer review
@@ -492,10 +492,23 @@ GATE  Table requests, records, progress strobes   ffit::links_wake_idle_unit,   
       the gate open with every link idle, beats
       equal to the model
 RST   A write posted 0 to 11 clk cycles before a  ctl::test_write_meets_short_core_reset,      runs
-      core reset of one or two cycles ends with   test_ctl_short_reset_pclk
-      PSLVERR only if RF_GAIN keeps its reset
-      value, at pclk 10.07, 1.13, 5.3, 7.7 and
-      20 ns
+      core reset of one or two cycles completes   test_ctl_short_reset_pclk
+      without PSLVERR, and some are performed
+      after the reset, at pclk 10.07, 1.13, 5.3,
+      7.7 and 20 ns
+RST   Two one-cycle core resets, the second at    ctl::test_second_reset_during_echo,          runs
+      every clk offset from the clear of the      test_ctl_reset_exchange_pclk
+      first indication until the core sees the
+      echo low (one and two cycles), with a
+      RF_GAIN write posted at the clear: PSLVERR
+      leaves RF_GAIN at its reset value, a write
+      without it is performed, no PSLVERR at pclk
+      20, 10.07, 5.3 and 1 ns
+RST   A RF_GAIN write with its setup phase at     ctl::test_first_access_after_short_reset,    runs
+      every clk offset of the first three pclk    test_ctl_reset_exchange_pclk
+      cycles after a core reset of one or two
+      cycles is performed without PSLVERR, at
+      pclk 20, 10.07, 5.3 and 1 ns
 RST   Resets of one to four cycles with DC        fe::short_reset_power_state                  runs
       removal running and an antenna powered
       down: fe status words zero and every

@@ -83,14 +83,14 @@ discarded after presetn.
 Writes to read-only registers complete without error and change nothing.
 PPROT is ignored.
 
-A transfer that starts while the bridge sees the core-in-reset indication
-waits up to 16 pclk cycles for the indication to clear, and otherwise
-completes with PSLVERR without being performed. The indication trails the
-end of a core reset by the reset tree, the synchronizers and the echo
-(sections 2.1 and 2.3), so an access in the first cycle after rst_n is
-released is served normally, after wait states, as long as the pclk period
-is at least half the clk period. Section 2.1 gives the outcome of a
-transfer that meets a core reset.
+A transfer waits while the bridge sees the core-in-reset indication, and a
+request that meets the indication before its acknowledge is withdrawn and
+issued again once the indication has cleared. If the bridge sees the
+indication for 16 consecutive pclk cycles while the transfer waits, the
+transfer completes with PSLVERR without being performed after the reset.
+Section 2.1 gives the outcome of a transfer that meets a core reset, and
+section 2.3 the cases in which an access after a short core reset is
+always served normally.
 
 The APB reset indication is held by a pclk flop that is set by presetn and
 cleared only once the core has echoed it back through a second synchronizer.

@@ -60,6 +60,15 @@ module mrx_ctl_bridge_checker (
       core_reset_pclk && !req_reg
   ));
 
+  // A request that meets the indication without an acknowledge is withdrawn,
+  // and the transfer goes on waiting
+  a_withdraw_keeps_transfer :
+  assert property (@(posedge pclk) disable iff (!presetn || !apb_started) $fell(
+      req_reg
+  ) && !$past(
+      ack_pclk
+  ) |-> !pready_reg);
+
   a_pready_one_cycle :
   assert property (@(posedge pclk) disable iff (!presetn || !apb_started) pready_reg |=> !pready_reg);
 
@@ -97,6 +106,23 @@ module mrx_ctl_bridge_checker (
   a_indication_in_reset :
   assert property (@(posedge clk) disable iff (!core_started) !rst_n |=> reset_pending_reg);
 
+  a_indication_owed :
+  assert property (@(posedge clk) disable iff (!core_started) core_reset_reg |-> reset_pending_reg);
+
+  a_indication_rise_on_echo_low :
+  assert property (@(posedge clk) disable iff (!core_started) $rose(
+      core_reset_reg
+  ) |-> $past(
+      !core_echo_core && (reset_pending_reg || !rst_n || !rst_quiet_n)
+  ));
+
+  a_no_accept_while_owed :
+  assert property (@(posedge clk) disable iff (!core_started)
+      accept |-> !reset_pending_reg && !core_reset_reg);
+
+  a_ack_low_while_owed :
+  assert property (@(posedge clk) disable iff (!core_started) reset_pending_reg |-> !ack_reg);
+
   a_ack_holds_while_request :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_quiet_n || !core_started)
       ack_reg && req_core && !apb_reset_core |=> ack_reg);
@@ -105,16 +131,16 @@ module mrx_ctl_bridge_checker (
   // Outcome of a transfer that meets a core reset
   // --------------------------------------------------------------------------
   // performed: the request now high in the core was accepted after the last
-  // reset of the register block. A transfer that the APB side ends with
-  // PSLVERR for a core reset must not be one of these, unless the register
-  // block's reset is still to come (quiet reset low).
+  // reset of the register block. A request that the APB side withdraws for a
+  // core reset must not be one of these, unless the register block's reset
+  // is still to come (quiet reset low), because it is issued again.
   logic performed = 1'b0;
   always @(posedge clk) begin
     if (!rst_n || !req_core) performed <= 1'b0;
     else if (accept) performed <= 1'b1;
   end
 
-  a_reset_error_not_performed :
+  a_withdrawn_not_performed :
   assert property (@(posedge pclk) disable iff (!presetn || !apb_started || !core_started)
       req_reg && !ack_pclk && core_reset_pclk |-> !(performed && rst_quiet_n));
 

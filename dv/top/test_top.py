@@ -276,8 +276,8 @@ async def apb_reset_mid_traffic(dut):
 
 @top_test
 async def one_cycle_core_reset_during_apb(dut):
-    """A one-cycle rst_n pulse during a pending APB access ends it with
-    PSLVERR, and the next access works."""
+    """A one-cycle rst_n pulse during a pending APB access: the access is
+    withdrawn and served after the reset, and the next access works."""
     env = TopEnv(dut, memory=False)
     await env.reset()
     # The core-in-reset indication trails rst_n by the reset tree's release
@@ -285,7 +285,7 @@ async def one_cycle_core_reset_during_apb(dut):
     await apb_ok_first_cycle(env, dut.pclk)
     sample_reset("core_one_cycle")
     for _ in range(4):
-        access = cocotb.start_soon(env.firmware.read(env.regs["ID"], error_expected=True))
+        access = cocotb.start_soon(env.firmware.read(env.regs["ID"], error_expected=APB_PERIOD_NS < CORE_PERIOD_NS / 2))
         # The request is raised on the pclk edge that samples the access
         # phase, and the pulse must come after it for the access to be pending.
         await RisingEdge(dut.s_apb_penable)

@@ -64,7 +64,6 @@ module mrx_ctl_bridge (
 
   reg                     core_reset_reg;
   reg                     reset_pending_reg;
-  reg                     echo_wait_reg;
   reg                     armed_reg;
   reg                     busy_reg;
   reg                     discard_reg;
@@ -146,9 +145,9 @@ module mrx_ctl_bridge (
       reset_wait_reg <= 4'd0;
 
       case (apb_state_reg)
-        // A new transfer that finds the core in reset waits a few cycles,
-        // because the indication trails the end of a reset by its
-        // synchronizers. It ends with PSLVERR if the reset lasts.
+        // A transfer waits while the core is in reset, including one whose
+        // request was withdrawn, because the indication trails the end of a
+        // short reset. It ends with PSLVERR if the reset lasts.
         APB_IDLE: begin
           if (access_phase) begin
             if (core_reset_pclk) begin
@@ -171,9 +170,10 @@ module mrx_ctl_bridge (
             pslverr_reg   <= core_rsp_error_reg;
             apb_state_reg <= APB_IDLE;
           end else if (core_reset_pclk) begin
+            // Withdrawn and issued again after the exchange. The core
+            // accepts nothing while a reset is pending, and the reset clears
+            // whatever it performed before.
             req_reg       <= 1'b0;
-            pready_reg    <= 1'b1;
-            pslverr_reg   <= 1'b1;
             apb_state_reg <= APB_IDLE;
           end
         end
@@ -235,8 +235,9 @@ module mrx_ctl_bridge (
       .data_out(apb_reset_core)
   );
 
-  // The echo synchronizer has no core reset. A core reset must never show an
-  // echo that the APB side has not lowered yet, and never hide one either.
+  // The echo synchronizer is kept out of the core reset. A reset value would
+  // show an echo that the APB side has not lowered yet, or hide a real one.
+  // It follows core_echo_reg, which presetn clears.
   mrx_sync2 #(
       .WIDTH      (1),
       .RESET_VALUE(1'b0)
@@ -247,11 +248,13 @@ module mrx_ctl_bridge (
       .data_out(core_echo_core)
   );
 
-  // Core reset indication, a four-phase exchange with the APB side. It is
-  // raised from the quiet reset so that it does not wait for the tree, and
-  // cleared only once the tree has released and the APB side has echoed it
-  // with its request low. Both synchronizers sample on the same clk edge, so
-  // the request seen beside the echo is the one after the APB side's drop.
+  // Core reset indication, a four-phase exchange with the APB side. A reset
+  // is recorded as pending from the quiet reset, so that it does not wait for
+  // the tree. The indication rises once a reset is pending and the echo of
+  // the last exchange is seen low, and it clears once the tree has released
+  // and the APB side has echoed it with its request low. Both synchronizers
+  // sample on the same clk edge, so the request seen beside the echo is the
+  // one after the APB side's drop.
   always @(posedge clk) begin
     if (core_in_reset) begin
       reset_pending_reg <= 1'b1;
@@ -260,21 +263,11 @@ module mrx_ctl_bridge (
     end
   end
 
-  // A new indication waits until the echo of the last one has been seen low,
-  // because an echo still high from it would end the exchange at once. This
-  // flop is not cleared by the core reset, since it describes the APB side.
-  always @(posedge clk) begin
-    if (reset_handed) begin
-      echo_wait_reg <= 1'b1;
-    end else if (!core_echo_core) begin
-      echo_wait_reg <= 1'b0;
-    end
-  end
-
+  // An echo still high from the last exchange would end a new one at once
   always @(posedge clk) begin
     if (reset_handed) begin
       core_reset_reg <= 1'b0;
-    end else if ((core_in_reset || reset_pending_reg) && !echo_wait_reg) begin
+    end else if ((core_in_reset || reset_pending_reg) && !core_echo_core) begin
       core_reset_reg <= 1'b1;
     end
   end
@@ -299,7 +292,7 @@ module mrx_ctl_bridge (
       if (accept) discard_reg <= 1'b0;
       else if (busy_reg && apb_reset_core) discard_reg <= 1'b1;
 
-      if (!req_core || apb_reset_core || !rst_quiet_n) ack_reg <= 1'b0;
+      if (!req_core || apb_reset_core || !rst_quiet_n || reset_pending_reg) ack_reg <= 1'b0;
       else if (respond) ack_reg <= 1'b1;
     end
   end

@@ -1075,16 +1075,15 @@ async def first_access_after_presetn(env, index):
     await env.check_read(probe)
 
 
-async def pending_table_read(env):
+async def pending_table_read(env, error):
     """Start a table read that its owner answers after 8 cycles.
 
     Returns once the core has issued the request, so a core reset in the
-    next few cycles lands while the transfer waits in the core. The read
-    ends with PSLVERR only if the reset is seen.
+    next few cycles lands while the transfer waits in the core.
     """
     dut = env.dut
     env.responder_delay = 8
-    task = cocotb.start_soon(env.read(table_addr(0, 0x10, 1), error=True))
+    task = cocotb.start_soon(env.read(table_addr(0, 0x10, 1), error=error))
     while True:
         await FallingEdge(dut.clk)
         if dut.tbl_req_valid.value:
@@ -1099,7 +1098,7 @@ async def test_rst_n_alone(dut):
         await traffic(env, count)
 
         # Core reset while a transfer waits in the core: it ends with PSLVERR
-        task = await pending_table_read(env)
+        task = await pending_table_read(env, error=True)
         await ClockCycles(dut.clk, count)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
@@ -1121,12 +1120,14 @@ async def test_rst_n_alone(dut):
 
 @cocotb.test()
 async def test_rst_n_one_cycle_pulse(dut):
-    """A one-cycle core reset while an access is pending ends it with PSLVERR."""
+    """A one-cycle core reset while an access is pending withdraws it, and it
+    is served again after the reset."""
     env = Env(dut)
     await env.start()
     for count in (1, 2, 3, 4):
         await traffic(env, count)
-        task = await pending_table_read(env)
+        env.table_mem[(0, 0x10, 1)] = 0x7AB1E000 | count
+        task = await pending_table_read(env, error=False)
         await ClockCycles(dut.clk, count)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
@@ -1135,7 +1136,7 @@ async def test_rst_n_one_cycle_pulse(dut):
         await ClockCycles(dut.clk, 10)
         env.responder_delay = None
         env.reset_model()
-        await task
+        assert await task == 0x7AB1E000 | count, "table read issued again after the reset"
         await env.check_read(0x004)
         await traffic(env, 3)
 
@@ -1169,11 +1170,12 @@ async def apb_write_raw(dut, addr, data):
 
 @cocotb.test()
 async def test_write_meets_short_core_reset(dut):
-    """A write that meets a core reset of one or two cycles either completes
-    normally or ends with PSLVERR, and only the first may leave its value."""
+    """A write that meets a core reset of one or two cycles completes
+    normally, performed before the reset and then cleared, or withdrawn and
+    performed after it."""
     env = Env(dut)
     await env.start()
-    outcomes = {"error": 0, "written": 0, "cleared": 0}
+    outcomes = {"written": 0, "cleared": 0}
     for trial in range(96):
         value = 1 + trial
         lead = trial % 12
@@ -1196,13 +1198,118 @@ async def test_write_meets_short_core_reset(dut):
         gain = await env.read(0x030)
         assert gain in (0, value), f"trial {trial}: RF_GAIN 0x{gain:02x} after writing 0x{value:02x}"
         if error:
-            assert gain == 0, f"trial {trial}: write ended with PSLVERR but left 0x{gain:02x}"
-            outcomes["error"] += 1
+            check_reset_write(dut, f"trial {trial}", value, error, gain)
         else:
             outcomes["written" if gain == value else "cleared"] += 1
         await env.write(0x030, 0)
     dut._log.info(f"short core reset outcomes: {outcomes}")
-    assert outcomes["error"] and outcomes["written"], f"outcomes not all reached: {outcomes}"
+    assert outcomes["written"], f"no write performed after the reset: {outcomes}"
+
+
+async def core_reset_pulse(dut, length):
+    """Hold rst_n low for length clk cycles from the next falling edge."""
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, length)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+async def indication_cleared(dut):
+    """Wait for the falling edge of clk after the core clears its
+    core-in-reset indication."""
+    bridge = dut.u_bridge
+    while not bridge.core_reset_reg.value:
+        await FallingEdge(dut.clk)
+    while bridge.core_reset_reg.value:
+        await FallingEdge(dut.clk)
+
+
+async def echo_low_cycle(dut):
+    """clk cycles from now until the core sees the echo low."""
+    cycles = 0
+    while dut.u_bridge.core_echo_core.value:
+        await FallingEdge(dut.clk)
+        cycles += 1
+    return cycles
+
+
+def check_reset_write(dut, label, value, error, gain):
+    """A write that ends with PSLVERR leaves RF_GAIN at its reset value, and
+    one that ends without it is performed. The datasheet allows PSLVERR for a
+    short reset only when the pclk period is below half the clk period."""
+    if error:
+        assert gain == 0, f"{label}: write of 0x{value:02x} ended with PSLVERR but left 0x{gain:02x}"
+        assert 2 * PCLK_PS < CLK_PS, f"{label}: PSLVERR after a short reset at pclk {PCLK_PS} ps"
+    else:
+        assert gain == value, f"{label}: write of 0x{value:02x} completed but RF_GAIN reads 0x{gain:02x}"
+
+
+@cocotb.test()
+async def test_second_reset_during_echo(dut):
+    """Two short core resets, the second placed at every clk offset from the
+    clear of the first one's indication until the core sees the echo low,
+    with a write of RF_GAIN posted at the clear so that its request follows
+    the echo's drop."""
+    env = Env(dut)
+    await env.start()
+
+    # Span from the clear to echo low at this pclk, over a few phases
+    span = 0
+    for trial in range(4):
+        await ClockCycles(dut.clk, 20 + trial)
+        cleared = cocotb.start_soon(indication_cleared(dut))
+        await core_reset_pulse(dut, 1)
+        await cleared
+        span = max(span, await echo_low_cycle(dut))
+    env.reset_model()
+
+    placed = set()
+    trial = 0
+    for offset in range(span + 1):
+        for length in (1, 2):
+            trial += 1
+            value = 1 + trial % 255
+            await ClockCycles(dut.clk, 20 + trial % 7)
+            cleared = cocotb.start_soon(indication_cleared(dut))
+            await core_reset_pulse(dut, 1)
+            await cleared
+            echo_low = cocotb.start_soon(echo_low_cycle(dut))
+            write = cocotb.start_soon(apb_write_raw(dut, 0x030, value))
+            await ClockCycles(dut.clk, offset)
+            if not echo_low.done():
+                placed.add(offset)
+            await core_reset_pulse(dut, length)
+            error = await write
+            await ClockCycles(dut.clk, 12)
+            gain = await env.read(0x030)
+            check_reset_write(dut, f"offset {offset}, reset of {length}", value, error, gain)
+            await env.write(0x030, 0)
+    env.reset_model()
+    dut._log.info(f"span {span} clk, second reset placed before echo low at offsets {sorted(placed)}")
+    assert placed >= set(range(span - 2)), f"offsets before echo low: {sorted(placed)} of span {span}"
+
+
+@cocotb.test()
+async def test_first_access_after_short_reset(dut):
+    """A write whose setup phase falls at every clk offset in the first three
+    pclk cycles after a core reset of one or two cycles is performed."""
+    env = Env(dut)
+    await env.start()
+    trial = 0
+    for length in (1, 2):
+        for offset in range(3 * PCLK_PS // CLK_PS + 2):
+            trial += 1
+            value = 1 + trial % 255
+            await ClockCycles(dut.clk, 40 + trial % 5)
+            await core_reset_pulse(dut, length)
+            env.reset_model()
+            await ClockCycles(dut.clk, offset)
+            error = await apb_write_raw(dut, 0x030, value)
+            await ClockCycles(dut.clk, 12)
+            gain = await env.read(0x030)
+            check_reset_write(dut, f"offset {offset}, reset of {length}", value, error, gain)
+            await env.write(0x030, 0)
 
 
 # ----------------------------------------------------------------------------
@@ -1641,3 +1748,11 @@ def test_ctl_fast_pclk():
 def test_ctl_short_reset_pclk(pclk_ps):
     """Writes that meet a short core reset, at other pclk periods."""
     _run("ctl_large", mrx_runner.LARGE, testcase="test_write_meets_short_core_reset", pclk_ps=pclk_ps)
+
+
+@pytest.mark.parametrize("pclk_ps", [1000, 5300, 20000])
+@pytest.mark.parametrize("testcase", ["test_second_reset_during_echo", "test_first_access_after_short_reset"])
+def test_ctl_reset_exchange_pclk(testcase, pclk_ps):
+    """Short core resets against the indication's exchange, at other pclk
+    periods (1 ns is half the clk period, the fastest allowed)."""
+    _run("ctl_large", mrx_runner.LARGE, testcase=testcase, pclk_ps=pclk_ps)
