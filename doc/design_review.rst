@@ -146,6 +146,37 @@ CR-04  The CPE applied at the equalizer output  lesser       Not taken. The cloc
        of the 35 missing clocks
 ====== ======================================== ============ ======================================== ========================================
 
+The table below lists the cases of the review of two amendments made after
+faults found in verification: the burst-end marker of mrx_cp (VF-30) and
+the core-in-reset exchange of the APB bridge (VF-31). The reviewer read the
+requirements, the plan and the amended datasheet sections only.
+
+====== ======================================== ============ ======================================== ========================================
+ID     Failing case                             Severity     Fix                                      Covered by
+====== ======================================== ============ ======================================== ========================================
+MR-01  A second short core reset during the     data         The core's echo synchronizer stays out   see section 2
+       echo of the first. With the core's echo  corruption   of the core reset, so only a real echo
+       synchronizer reset to zero, the new                   low releases a new indication. A reset
+       indication rises at once and is cleared               is owed from the cycle rst_n falls, and
+       by the old echo within two cycles, the                while it is owed or the indication is
+       core performs a write raised after the                high the core accepts no request and
+       reset, and the bridge, acting late on                 holds the acknowledge low
+       the short indication, ends it with
+       PSLVERR
+MR-02  The first access after a one-cycle       missed       A request that meets the indication      see section 2
+       rst_n: the bridge raises its request     requirement  before its acknowledge is withdrawn and
+       before its synchronizer shows the                     raised again after the exchange. The
+       indication, so the transfer ends with                 transfer ends with PSLVERR only after
+       PSLVERR against the promised wait                     16 pclk cycles of the indication
+       states and normal completion
+MR-03  A burst-end marker held by a full        lesser       While a burst is open, a non-skip        see section 2
+       window queue is dropped at the next                   symbol is captured only if it leaves a
+       symbol start, or sent again with the                  queue entry free, so the marker always
+       next frame's descriptor. In FIT_MODE 2                finds one and is captured with its own
+       the ML burst then never ends and its                  frame's descriptor. The hold path is
+       bank leaks                                            gone
+====== ======================================== ============ ======================================== ========================================
+
 2 Covering tests
 ================
 
@@ -168,7 +199,7 @@ DR-09  tfit:stream_slot_held; top:backpressure_drop
 DR-10  cp:test_size_drop_large; top:size_sequence_guard32 (4096, 128, 4096 at guard N/32)
 DR-11  top_ml:ml_first_data_symbol (128 points, G = N/32, both builds)
 DR-12  tfit:noise_versus_snr
-DR-13  eq_llr:latency; tfit:open_frame_release; top:latency_sink_ready (passes at every size and guard run by make test, 1.994 at 128 points and G = N/32 in the large build), throughput; breakdown in the interface datasheet, section 10.7.11
+DR-13  eq_llr:latency; tfit:open_frame_release; top:latency_sink_ready (1.994 at 128 points and G = N/32 in the large build with 96 data REs; 112 to 128 data REs miss, expected failures), throughput; top_latency:worst_allocation; breakdown in the interface datasheet, section 10.7.11
 DR-14  eq:rank_deficient; eq_llr:rank_deficient_llrs; top:rank_deficient_channel
 DR-15  tfit:short_bursts, noise_kept; top:short_bursts_noise
 DR-16  ctl:test_frame_rules (R6); tfit:segment_release; top:lookahead_decrease
@@ -189,6 +220,9 @@ CR-02  ffit:idle_before_fit (both builds); checker assertions a_wake_clocked, a_
 CR-03  cp:test_late_drop_last_antenna (the last antenna misses its last, second-to-last or fourth-to-last window sample with the FFT always ready, every dropped symbol leaves as one marker and none of its windows is offered); top_review:window_end_withheld (the last antenna withheld 0, 1 or 3 samples before a window ends; the drop itself cannot be forced from the ports, because mrx_fe stalls every lane while one withholds tvalid)
 CR-04  top:latency_sink_ready at 128 points in the large build, breakdown in the interface datasheet, section 10.7.11
 CR-05  ffit:ml_pass_time and ml_pass_time_128 in both builds (325 of 336 clocks in the small build at 128 points), ml_pass_other_bank; top_ml:ml_first_data_symbol (128 points, G = N/32, M = 1, both builds)
+MR-01  ctl:test_second_reset_during_echo (a second reset of one or two cycles at every clk offset from the clear of the first indication until the echo is seen low, pclk 20, 10.07, 5.3 and 1 ns); checker assertions a_indication_owed, a_indication_rise_on_echo_low, a_no_accept_while_owed, a_ack_low_while_owed and a_withdrawn_not_performed
+MR-02  ctl:test_first_access_after_short_reset (setup phase at every clk offset of the first three pclk cycles after a reset of one or two cycles, same pclk periods); top_review:first_access_after_reset; top_reset:apb_write_at_core_reset
+MR-03  cp:test_open_burst_end_queue_63_one_skip, _64_one_skip, _63_two_skips, _64_two_skips and test_open_burst_end_fit_mode_change; checker assertions open_burst_leaves_entry, open_burst_symbol_taken and marker_only_for_open_burst
 ====== ========================================================================
 
 3 Faults found in verification
@@ -307,4 +341,33 @@ VF-27  With 127 symbols admitted and the LLR    data         The record and burs
        mrx_ffit, and the 16-entry queues                     mrx_tfit, one in the output) and 135     top_ml:ml_burst_drops_held
        overflowed before mrx_map dropped                     bursts, and the count window is
        anything                                              asserted at that bound
+VF-28  A rank-deficient RE that went straight   data         The RANK event flop is a busy term of    eq:rank_event_bypass; checker
+       to mrx_llr left the RANK event high when corruption   mrx_eq's gate, so the gate gives it the  rank_event_pulse; top_rules:rank_event
+       mrx_eq's gate closed, so                              clock that clears it
+       EVENT_COUNT[RANK] grew every clock and
+       irq could not be cleared
+VF-29  PATTERN types at positions at or above S data         The stream list of mrx_tfit keeps only   tfit:pattern_above_cluster;
+       entered mrx_tfit's stream list, which    corruption   positions below the S of the symbol's    ffit:pattern_above_cluster;
+       shifted the stream numbering and erased               descriptor, through a registered compare top_rules:pattern_unvisited
+       every cluster
+VF-30  A frame whose last data symbol had no    hang         The first skip after an open burst sends cp:test_open_burst_end and the MR-03
+       BURST_END and whose last symbols were                 one burst-end marker (KIND 0, DROP,      cases; tfit:burst_end_marker;
+       skips never delivered its last LA data                BURST_END), which ends the fit segment   ffit:ml_burst_end_marker;
+       symbols, because skips leave no                       and the ML burst downstream (reviewed,   top_rules:skip_tail,
+       descriptor and nothing ended the segment              MR-03)                                   skip_tail_continued, skip_tail_ml
+VF-31  A write that met a short core reset      data         The core-in-reset indication is a four-  ctl:test_write_meets_short_core_reset
+       ended with PSLVERR and was performed     corruption   phase exchange with an echo, and a       and the MR-01 and MR-02 cases;
+       after the reset, because the core                     request that meets it is withdrawn and   top_reset:apb_write_at_core_reset
+       cleared its indication before the APB                 raised again (reviewed, MR-01 and MR-02)
+       side had seen it
+VF-32  DC[a] of mrx_fe and the result words of  lesser       Those registers are reset, and mrx_fe    fe:short_reset_power_state;
+       mrx_sync were not reset, and LANES                    takes pm_ant_active from the port in     sync_track:status_cleared_by_reset;
+       showed a powered-down lane as joining                 reset and in the first cycle after it    top_reset:status_after_power_up,
+       after a one-cycle core reset                                                                   lanes_after_short_reset
+VF-33  The sampled SRRC taps, cut at plus and   missed       Firmware corrects the taps per branch of firmware:test_ml_taps_meet_the_branch_ru
+       minus 2Q, are not orthogonal, so ML      requirement  Q (sum, first and second moments), and   les, test_ml_acceptance_bit_true;
+       smoothing left an error floor near -18                R8 accepts K = 2Q only. The EVM over     top_ml:ml_error_variance, ml_averaging,
+       dB, and the acceptance was measured                   every data RE still misses -40 dB at the ml_noiseless_evm,
+       against the noiseless smoothing, which                allocation edges (known issue)           ml_noiseless_evm_every_re (expected
+       hid it                                                                                         failure)
 ====== ======================================== ============ ======================================== ========================================
