@@ -117,9 +117,7 @@ flat        0                                    0                            no
 =========================
 
 Status is one of: runs (the test runs and passes), xfail (the test runs and
-fails for the reason given in section 10), fails (a new test that runs
-unmarked and fails on the current RTL, as described below the table) and
-none (no test yet). Test names are pytest entries, with top for
+fails for the reason given in section 10) and none (no test yet). Test names are pytest entries, with top for
 dv/top/test_top.py, top_ml, top_dma, top_power, top_stress, top_ml_sizes,
 top_size, top_edges, top_review, top_reset, top_cover, top_rules and
 top_latency for dv/top/test_top_ml.py, test_top_dma.py, test_top_power.py,
@@ -217,15 +215,15 @@ F25  Report DMA streams full bursts at one    dma::test_stream_rate             
 F26  Single-port pilot history, stream        ls_hist::test_ls_hist, tfit::test_tfit_hist,         runs
      buffer and ML RAM under concurrent       tfit::stream_reads_during_fit, tfit::queue_deep,
      reads and writes, 256-entry queues       ffit::ml_shared_port_pass, ml_shared_port_read
-F27  EVENT_COUNT[RANK] equal to the model's   top_rules::test_rank_event                           fails
+F27  EVENT_COUNT[RANK] equal to the model's   top_rules::test_rank_event                           runs
      rank-deficient REs, no counter growth
      while idle, RANK cleared by a write of
      one, irq from EVENT_STATUS AND
      EVENT_MASK
-F28  PATTERN types at positions S to 31       top_rules::test_pattern_unvisited                    fails
+F28  PATTERN types at positions S to 31       top_rules::test_pattern_unvisited                    runs
      change no LLR, packet record or event
      (FIT_MODE 0 and 1)
-F29  A burst without BURST_END before the     top_rules::test_skip_tail,                           fails
+F29  A burst without BURST_END before the     top_rules::test_skip_tail,                           runs
      closing skip symbol of a frame: every    top_rules::test_skip_tail_continued
      LLR within the latency target, INFLIGHT
      back to zero (FIT_MODE 0)
@@ -241,24 +239,7 @@ F33  Latency at a burst end, counted from     top_latency::test_burst_end,      
 ==== ======================================== ==================================================== ========
 
 The cases of F27 to F30 run at 128 points in both builds and take their
-expected values from the bit-true chain. On the current RTL the cases of
-F27 to F29 fail as follows, and they are not marked as expected failures.
-
-* test_rank_event: the LLRs equal the model, but EVENT_COUNT[RANK] reads
-  far more than the model's count of rank-deficient REs and keeps growing
-  after the frame, a write of one does not clear EVENT_STATUS.RANK, and
-  irq stays high once RANK is unmasked. No other counter grows while idle.
-* test_pattern_unvisited: the frame with types at positions S to 31 has
-  every cluster erased in the large build, and LLRs or CPE values that
-  differ from the model in the small build. Every fault seen is in that
-  frame, and none in the frame with those positions cleared.
-* test_skip_tail: the LLRs of the last LA data symbols never leave, and
-  the case ends at its cycle watchdog. In test_skip_tail_continued they
-  leave only after the continued frame has started its fits, past the
-  latency target, and equal to the model.
-
-test_skip_tail_ml passes, and is kept so that the mend of the time-fit
-case keeps the ML case working.
+expected values from the bit-true chain.
 
 The system tests measure the targets as follows.
 
@@ -273,8 +254,7 @@ The system tests measure the targets as follows.
   back at guards N/4, N/8, N/16 and N/32, every cluster allocated, LA = 1
   and the sink always ready. It measures the last LLR of symbol n against
   the accept time of the last sample of symbol period n + LA, in symbol
-  periods of the frame, against the requirements' 2 (section 10 gives the
-  figure counted from a burst's last symbol). The entries ending in pilots1
+  periods of the frame, against the requirements' 2. The entries ending in pilots1
   and pilots2 run 128 points with one or two pilots per 16-subcarrier
   cluster and row (PERIOD 2, layers on alternate rows), which leaves 120 or
   112 data REs per symbol. The entries ending in pilots0 put the pilots on
@@ -580,12 +560,12 @@ GATE  Table requests, records, progress strobes   ffit::links_wake_idle_unit,   
       taken in its first cycle, ML passes hold    ml_pass_with_link_idle
       the gate open with every link idle, beats
       equal to the model
-RST   RF_GAIN writes posted 5 to 10 clk cycles    top_reset::test_apb_write_at_core_reset      fails
+RST   RF_GAIN writes posted 5 to 10 clk cycles    top_reset::test_apb_write_at_core_reset      runs
       before an rst_n of one or two cycles, pclk
       at 4.3, 7.7 and 10.1 ns
-RST   Every unit status word after power-up from  top_reset::test_status_after_power_up        fails
+RST   Every unit status word after power-up from  top_reset::test_status_after_power_up        runs
       random initial state, both builds
-RST   LANES after rst_n of one to four cycles     top_reset::test_lanes_after_short_reset      fails
+RST   LANES after rst_n of one to four cycles     top_reset::test_lanes_after_short_reset      runs
       with antenna 1 powered down, both builds
 RST   A write posted 0 to 11 clk cycles before a  ctl::test_write_meets_short_core_reset,      runs
       core reset of one or two cycles completes   test_ctl_short_reset_pclk
