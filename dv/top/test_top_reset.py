@@ -327,11 +327,12 @@ async def apb_reset_then_model(dut):
 @top.top_test
 async def apb_write_at_core_reset(dut):
     """RF_GAIN writes posted 5 to 10 clk cycles before rst_n falls for one
-    or two clk cycles, at the pclk period of MRX_APB_PERIOD_NS. A write that
-    ends with PSLVERR must leave RF_GAIN at its reset value 0 after the
-    reset. A write that ends without PSLVERR after the reset must be
-    performed, unless it ended while an acknowledge from before the reset
-    could still be crossing, when either outcome is allowed."""
+    or two clk cycles, at the pclk period of MRX_APB_PERIOD_NS. No write ends
+    with PSLVERR, because a request that meets the reset is withdrawn and
+    issued again. A write that ends after rst_n falls must be performed,
+    unless it ended while an acknowledge from before the reset could still be
+    crossing, when the reset may have cleared it. A write that would end with
+    PSLVERR must leave RF_GAIN at its reset value 0 after the reset."""
     period = float(os.environ.get("MRX_APB_PERIOD_NS", top_env.APB_PERIOD_NS))
 
     # The environment starts pclk from this module value
@@ -394,7 +395,11 @@ async def apb_write_at_core_reset(dut):
 
     text = ", ".join(f"{name} {count}" for name, count in outcomes.items())
     dut._log.info("pclk %.1f ns, %d writes: %s", period, WRITE_TRIALS, text)
-    assert outcomes["error"], "no write ended with PSLVERR, so the case was not reached"
+    assert outcomes["done after"], "no write ended after rst_n fell, so the case was not reached"
+    # A request that meets the indication is withdrawn and issued again, and
+    # PSLVERR needs 16 pclk cycles of the indication, far longer than a reset
+    # of one or two clk cycles keeps it high
+    assert not outcomes["error"], f"{outcomes['error']} writes ended with PSLVERR at a reset of {WRITE_RESET_CYCLES} clk cycles"
     failures.sort()
     assert not failures, f"{len(failures)} of {WRITE_TRIALS} writes: " + "; ".join(text for _, text in failures[:6])
 
