@@ -43,6 +43,7 @@ from top_env import (  # noqa: E402
     latency_figures,
     make_stream,
     modulation_lookup,
+    packet_data_res,
     report_figure,
     run_frames,
     run_top,
@@ -428,10 +429,7 @@ def check_sure_decisions(dut, packets, stream_frame, samples, num_ant, frame_cou
             continue
         if packet.layer >= frame.num_layer or packet.erase:
             continue
-        ordinal = layout.allocated_clusters().index(packet.cluster)
-        row = rows[packet.symbol] % layout.period
-        per_cluster = int(np.sum(layout.pattern[row, : layout.cluster_size] == RE_DATA))
-        res = slice(ordinal * per_cluster, (ordinal + 1) * per_cluster)
+        res = packet_data_res(layout, rows[packet.symbol] % layout.period, packet.cluster)
         sent = stream_frame.signal.bits[packet.symbol][packet.layer][res].reshape(-1)
         sure = np.abs(floating[packet.symbol].llr[packet.layer][res].reshape(-1)) >= EDGE_LLR
         hard = (np.array(packet.llrs) < 0).astype(int)

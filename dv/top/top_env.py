@@ -30,6 +30,7 @@ from model.frame import (  # noqa: E402
     FIT_ML,
     KIND_DATA,
     MOD_BITS,
+    RE_DATA,
     Frame,
     data_burst,
     ml_burst,
@@ -874,6 +875,14 @@ async def frame_start_shift(env, stream, stream_frame):
     return shift
 
 
+def packet_data_res(layout, row, cluster):
+    """Slice of a symbol's data REs that the packet of one cluster carries,
+    for the pattern row of that symbol."""
+    ordinal = layout.allocated_clusters().index(cluster)
+    per_cluster = int(np.sum(layout.pattern[row, : layout.cluster_size] == RE_DATA))
+    return slice(ordinal * per_cluster, (ordinal + 1) * per_cluster)
+
+
 def check_hard_decisions(packets, stream_frame, frame_count_of):
     """Every packet of every data symbol of this frame carries hard decisions
     equal to the transmitted bits, and no symbol is missing."""
@@ -889,12 +898,10 @@ def check_hard_decisions(packets, stream_frame, frame_count_of):
             assert not any(packet.llrs), f"symbol {packet.symbol} cluster {packet.cluster}: LLRs on an unused layer"
             continue
         index = packet.symbol
-        ordinal = layout.allocated_clusters().index(packet.cluster)
-        row = rows[index] % layout.period
-        per_cluster = int(np.sum(layout.pattern[row, : layout.cluster_size] == 0))
+        res = packet_data_res(layout, rows[index] % layout.period, packet.cluster)
         width = MOD_BITS[frame.symbols[index].mod[packet.layer]]
-        bits = stream_frame.signal.bits[index][packet.layer][ordinal * per_cluster : (ordinal + 1) * per_cluster]
-        assert len(packet.llrs) == per_cluster * width, f"symbol {index} cluster {packet.cluster}: packet length"
+        bits = stream_frame.signal.bits[index][packet.layer][res]
+        assert len(packet.llrs) == (res.stop - res.start) * width, f"symbol {index} cluster {packet.cluster}: packet length"
         hard = (np.array(packet.llrs) < 0).astype(int)
         assert np.array_equal(hard, bits.reshape(-1)), f"symbol {index} cluster {packet.cluster} layer {packet.layer}"
         seen.add(index)
