@@ -323,6 +323,20 @@ excess falls from the first symbol on, by about 0.2 symbol periods per
 symbol at 2048 points and G = N/4 in the large build and by about 0.027 at
 4096 points and G = N/32, where the 96th symbol still leaves after 35.86.
 
+No order of the windows through an FFT of one sample per clock meets the
+target after such a change, because the work that falls due exceeds the
+cycles available. When the last large symbol ends, the FFT still has its
+four windows to transform (4N_old samples), and that symbol must leave
+within 2T_old after the first small symbol has been received. In the
+2048 to 128 case at G = N/4 (T_old = 9,216, T' = 640) that leaves the FFT
+about 16,000 cycles for the large windows (8,192 samples) and for every
+small window that falls due meanwhile (512 samples for each of about 23
+symbols), about 19,950 samples in all. Only an FFT that transforms the
+windows while they are received would remove the backlog. With the four
+antennas interleaved sample by sample, such an FFT needs delay lines four
+times as long as those of 10.4.8, which this release does
+not have.
+
 10.4.7 Control and status words
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

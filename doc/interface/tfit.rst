@@ -578,6 +578,24 @@ In the LA 6 bursts the last six symbols leave 2.016, 2.466, 2.916, 3.365,
 3.815 and 4.265 symbol periods after the last sample of the burst
 (large build), so each adds about 0.45, and in the small build about 0.34.
 
+No schedule of the fits and equalizer passes can meet the target for the
+tail of such a burst in the large build, because the LLR port and the
+burst's last symbol bound it. The fit of each of the last LA symbols needs
+the pilots of the burst's last symbol on every antenna, and the FFT takes
+the four windows of that symbol one after another once it has ended, so no
+tail symbol can be equalized earlier than about 4N clocks after the burst's
+last sample. With two 256-QAM layers every data RE takes two beats of the
+LLR port, so the k-th tail symbol cannot leave earlier than
+4N + 2kD clocks after that sample, while its target is kT' + 2T, where T'
+is the symbol period of the symbols received after the burst. In the
+test_burst_end case (N = 4,096, D = 3,072, T = 18,432, T' = 528) the bound
+exceeds the target from k = 4 on, so at least the last three of the eight
+symbols must be late whatever the design does inside the requirements'
+port widths. The small build carries one beat per RE, so there the bound
+is set by the equalizer's two clocks per RE (2N + 2kD against
+kT' + 2T, late from k = 6 on). An equalizer of one RE per clock would
+remove the small build's bound but not the large build's.
+
 
 10.7.12 Memories
 ~~~~~~~~~~~~~~~~
