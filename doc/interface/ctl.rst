@@ -252,9 +252,11 @@ Firmware writes the shadow set and then writes COMMIT. From then until a
 frame start takes it, the shadow set refuses writes with PSLVERR and keeps
 its contents. On cp_frame_req the candidate is chosen: the shadow set if it
 is committed in that cycle, otherwise the active set. mrx_ctl answers four
-cycles after the request cycle with ctl_frame_ack. It drives chk_bank and
-chk_cluster_size from the candidate from the cycle after the request and
-samples map_chk_ok two cycles later.
+cycles after the request cycle with ctl_frame_ack. chk_bank and
+chk_cluster_size are flop outputs, loaded with the candidate's fields in the
+request cycle, so they are valid from the cycle after the request and hold
+until the next request. map_chk_ok is sampled two cycles after they become
+valid.
 
 The frame is accepted when FRAME_EN is set, map_chk_ok is high, and the
 candidate keeps rules R1, R2, R5, R6 and the NUM_SYMBOLS part of R7 of

@@ -14,7 +14,11 @@ module mrx_ctl_frame_checker (
     input logic       cp_frame_req,
     input logic       eval_pending,
     input logic       committed,
-    input logic       ctl_frame_ok
+    input logic       ctl_frame_ok,
+    input logic       chk_bank,
+    input logic [5:0] chk_cluster_size,
+    input logic       cand_bank,
+    input logic [5:0] cand_cluster_size
 );
 
   // Checks start at the first reset, because the simulator starts from random state
@@ -32,6 +36,12 @@ module mrx_ctl_frame_checker (
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || !core_started)
       desc_capture_valid |-> (desc_capture_bank ? inflight1 : inflight0) != 10'h3FF);
+
+  // The chk_* flops are loaded once per request, which holds only if the
+  // candidate set stays put until the decision
+  a_chk_is_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n || !core_started)
+      eval_pending |-> chk_bank == cand_bank && chk_cluster_size == cand_cluster_size);
 
   a_no_request_while_checking :
   assert property (@(posedge clk) disable iff (!rst_n || !core_started) cp_frame_req |-> !eval_pending);

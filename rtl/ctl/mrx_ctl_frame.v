@@ -154,9 +154,30 @@ module mrx_ctl_frame #(
   wire [ 2:0] cand_la = cand_word[W_FIT][10:8];
   wire [ 2:0] prev_la = active_word[W_FIT][10:8];
   wire        search_bank = committed_reg ? shadow_word[W_CTRL][0] : active_word[W_CTRL][0];
+  wire        take_request = cp_frame_req & ~eval_pending;
 
-  assign chk_bank         = cand_bank;
-  assign chk_cluster_size = cand_cluster_size;
+  // The chk_* ports are loaded at the request from the selection that also
+  // loads cand_committed_reg, so they leave a flop rather than the set
+  // multiplexer. Loading once is enough because the candidate set cannot
+  // change while it is checked.
+  wire [ 5:0] search_cluster_size;
+  reg         chk_bank_reg;
+  reg  [ 5:0] chk_cluster_size_reg;
+
+  assign search_cluster_size = committed_reg ? shadow_word[W_CLUSTER][5:0] : active_word[W_CLUSTER][5:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_bank_reg         <= 1'b0;
+      chk_cluster_size_reg <= 6'd0;
+    end else if (take_request) begin
+      chk_bank_reg         <= search_bank;
+      chk_cluster_size_reg <= search_cluster_size;
+    end
+  end
+
+  assign chk_bank         = chk_bank_reg;
+  assign chk_cluster_size = chk_cluster_size_reg;
 
   // --------------------------------------------------------------------------
   // Frame-start checks
@@ -231,12 +252,12 @@ module mrx_ctl_frame #(
       evt_frame_start    <= 1'b0;
       evt_reject         <= 1'b0;
     end else begin
-      stage_reg       <= {stage_reg[1:0], cp_frame_req & ~eval_pending};
+      stage_reg       <= {stage_reg[1:0], take_request};
       ctl_frame_ack   <= stage_reg[2];
       ctl_frame_ok    <= accept;
       evt_frame_start <= accept;
       evt_reject      <= stage_reg[2] & ~accept;
-      if (cp_frame_req && !eval_pending) cand_committed_reg <= committed_reg;
+      if (take_request) cand_committed_reg <= committed_reg;
     end
   end
 

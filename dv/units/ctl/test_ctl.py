@@ -645,6 +645,78 @@ async def test_frame_rules(dut):
 
 
 @cocotb.test()
+async def test_layout_check_link(dut):
+    """map_chk_ok from a check that registers chk_* twice decides each frame."""
+    env = Env(dut)
+    await env.start()
+    model = env.model
+    await env.write(0x010, 1)
+    model.write(0x010, 1)
+
+    # The check passes only the (bank, size) pair in link["pass"], seen two
+    # cycles before the cycle in which map_chk_ok is sampled
+    link = {"pass": None, "seen": []}
+
+    async def layout_check():
+        while True:
+            await FallingEdge(dut.clk)
+            seen = link["seen"]
+            seen.append((int(dut.chk_bank.value), int(dut.chk_cluster_size.value)))
+            dut.map_chk_ok.value = int(len(seen) > 2 and seen[-3] == link["pass"])
+
+    checker = cocotb.start_soon(layout_check())
+
+    def key(fields):
+        return fields["BANK"], fields["CLUSTER_SIZE"]
+
+    set_a = dict(VALID_SET, BANK=0, CLUSTER_SIZE=16)
+    set_b = dict(VALID_SET, BANK=1, CLUSTER_SIZE=8)
+    set_c = dict(VALID_SET, BANK=0, CLUSTER_SIZE=12)
+
+    # Each step differs from the pair on chk_* before it, so a check that
+    # settles or is sampled one cycle off flips the outcome. None reuses the
+    # active set.
+    steps = [(set_a, True), (set_b, False), (set_c, True), (set_b, True), (set_a, False),
+             (None, True)]
+    active = None
+    for fields, passes in steps:
+        candidate = active if fields is None else fields
+        assert not frame_rules(candidate, VALID_SET["LA"], lead_skips(env.sched[candidate["BANK"]]),
+                               env.fft_log2_max)
+        before = (int(dut.chk_bank.value), int(dut.chk_cluster_size.value))
+        assert before != key(candidate)
+        if fields is not None:
+            await env.write_set(fields)
+            await env.write(0x240, 1)
+            model.write(0x240, 1)
+        link["pass"] = key(candidate) if passes else before
+
+        await FallingEdge(dut.clk)
+        dut.cp_frame_req.value = 1
+        await FallingEdge(dut.clk)
+        dut.cp_frame_req.value = 0
+        held = []
+        for _ in range(8):
+            held.append((int(dut.chk_bank.value), int(dut.chk_cluster_size.value)))
+            if dut.ctl_frame_ack.value:
+                break
+            await FallingEdge(dut.clk)
+        else:
+            raise AssertionError("no ctl_frame_ack within 8 cycles")
+        assert all(pair == key(candidate) for pair in held), f"chk_* from the request to the ack {held}"
+        assert int(dut.ctl_frame_ok.value) == int(passes), f"{key(candidate)} after {before}"
+
+        if passes:
+            active = candidate
+            model.committed = False
+            model.set_active(set_to_words(candidate))
+        elif fields is not None:
+            await env.write(0x240, 2)
+            model.write(0x240, 2)
+    checker.cancel()
+
+
+@cocotb.test()
 async def test_commit_against_frame_start(dut):
     """Frame starts land between firmware writes, with and without a commit."""
     env = Env(dut)
