@@ -411,46 +411,46 @@ the WC corner, with the commit each run was made on. Setup slack is the
 worst of every check other than latch borrowing, and internal slack is the
 worst register-to-register path. Flops counts every sequential cell, the
 clock-gate latches included. A negative slack is a miss. The rows of
-mrx_ctl, mrx_sync and mrx_ffit are timed with the port budgets of section
-2.2. The other rows predate them (30 % of the period outside every data
-port, 40 % on rst_n and no bound on the pclk crossing) and have not been
-rerun, so it is not known whether their outputs meet the 25 % of the
-period that an output now keeps.
+mrx_ctl, mrx_fe, mrx_sync, mrx_cp, mrx_fft, mrx_eq, mrx_llr and mrx_ffit
+are timed with the port budgets of section 2.2. The rows of mrx_map,
+mrx_ls and mrx_tfit predate them (30 % of the period outside every data
+port, 40 % on rst_n and no bound on the pclk crossing) and were not rerun
+under the new budgets, so it is not known whether their outputs meet the
+25 % of the period that an output now keeps.
 
 ======== ======= ======== ========= ====== ====== ======== ========= ========
 Unit     Commit  Cells    Cell area Flops  Macros Macro    Setup     Internal
                           (um2)                   area     slack     slack
                                                   (um2)    (ps)      (ps)
 ======== ======= ======== ========= ====== ====== ======== ========= ========
-mrx_ctl  5dae461 67975    9151      9065   5      1545     -5.9      694.8
-mrx_fe   4bc5036 62484    8074      6455   0      0        381.7     622.1
-mrx_sync 5dae461 379058   48056     29648  10     27658    -205.5    187.2
-mrx_cp   e7c240d 34041    4937      6626   21     55596    361.1     979.5
-mrx_fft  4bc5036 98781    13533     11744  14     40143    221.4     581.4
+mrx_ctl  ab963b8 68026    9166      9076   5      1545     109.9     663.1
+mrx_fe   ae5339b 62459    8049      6456   0      0        -338.7    465.7
+mrx_sync ae5339b 382030   48467     29679  10     27658    57.0      190.5
+mrx_cp   ae5339b 34498    4968      6631   21     55596    9.8       978.4
+mrx_fft  ae5339b 98781    13533     11744  14     40143    18.0      581.4
 mrx_map  4bc5036 41439    5460      5880   72     231438   429.8     534.6
 mrx_ls   4bc5036 133270   17494     17365  29     97628    438.7     483.2
 mrx_tfit 4bc5036 358364   46355     39088  32     62799    385.6     390.0
 mrx_ffit 87a1a06 606112   74919     50077  37     113175   -300.3    85.6
-mrx_eq   4bc5036 241216   31934     19377  0      0        243.3     243.5
-mrx_llr  4bc5036 85373    11187     10116  2      562      351.7     520.1
+mrx_eq   ae5339b 241097   31915     19377  0      0        -315.8    243.5
+mrx_llr  ae5339b 85373    11187     10116  2      562      -231.0    520.1
 ======== ======= ======== ========= ====== ====== ======== ========= ========
 
 Every clock-gate latch reports zero slack, which means it borrows time
 within its limit. The table below names the worst path behind each slack
-figure. Where the setup and internal slack are equal, the worst path is
-register to register and every port path has more slack.
+figure.
 
 ======== ======== ==================================== ==========================================================
 Unit     Slack    Startpoint                           Endpoint
 ======== ======== ==================================== ==========================================================
-mrx_ctl  setup    u_frame.cand_committed_reg           chk_cluster_size[0] (port)
-mrx_ctl  internal u_power.u_antsel.op_y_reg[2]         u_power.u_antsel.pp_low_reg[31]
-mrx_fe   setup    rst_n (port)                         gate_en[0] (port)
-mrx_fe   internal g_lane[0].u_lane.dc_shift_reg[1]     g_lane[0].u_lane.dc_acc_q_reg[31]
-mrx_sync setup    u_xc.peak_index[0]                   sts_xc_peak[31] (port)
-mrx_sync internal u_track.active                       u_xc.x2_re_reg[131]
-mrx_cp   setup    rst_n (port)                         gate_en[0] (port)
-mrx_cp   internal g_lane[0].u_lane.open_entry[0]       g_lane[0].u_lane.commit_ptr_reg[10]
+mrx_ctl  setup    u_bridge.pready_reg                  s_apb_pready (port)
+mrx_ctl  internal u_power.u_antsel.op_x_reg[2]         u_power.u_antsel.pp_low_reg[31]
+mrx_fe   setup    pm_ant_active[2] (port)              s_axis_ant_tready[2] (port)
+mrx_fe   internal g_lane[3].u_lane.dc_shift_reg[3]     g_lane[3].u_lane.dc_acc_q_reg[29]
+mrx_sync setup    fe_index[0] (port)                   u_xc.x0_index_reg[29]
+mrx_sync internal u_track.active                       u_xc.x2_re_reg[65]
+mrx_cp   setup    u_interleave.tail_reg[1]             sts_queue_level[6] (port)
+mrx_cp   internal g_lane[1].u_lane.open_entry[0]       g_lane[1].u_lane.commit_ptr_reg[10]
 mrx_fft  setup    rst_n (port)                         fft_cp_ready (port)
 mrx_fft  internal g_stage[2].g_twiddle.u_twiddle       g_stage[2].g_twiddle.u_twiddle.ir_high_reg[28]
                   .operand_im_reg[6]
@@ -462,111 +462,115 @@ mrx_tfit setup    rst_n (port)                         gate_en (port)
 mrx_tfit internal u_datapath.tag_reg[0][185]           u_datapath.u_lanes.lane_center_i_reg[2][16]
 mrx_ffit setup    tfit_ffit_valid (port)               ffit_tfit_ready (port)
 mrx_ffit internal u_emit.emit_position_reg[1]          u_ml.u_cpe.u_queue.m_valid
-mrx_eq   setup    rst_n (port)                         gate_en (port)
+mrx_eq   setup    ffit_eq_sos (port)                   eq_ffit_ready (port)
 mrx_eq   internal u_gram.phase_reg                     u_gram.g_two_layers.g_cross[1].product_ii_reg[28]
-mrx_llr  setup    rst_n (port)                         llr_eq_ready (port)
+mrx_llr  setup    eq_llr_marker (port)                 llr_eq_ready (port)
 mrx_llr  internal side_tag_reg[0][94]                  u_demap.mult_grid_product_reg[0][29]
 ======== ======== ==================================== ==========================================================
 
 The table below gives the wall-clock time and the peak resident memory of
-each make synth run of the first table. The runs on 703c001, 4bc5036,
-5dae461 and 87a1a06 shared the machine with other synthesis, layout and
-simulation jobs (a load average of 4 to 24 on 8 cores), so their times are
-longer than on a quiet machine. Every run ended with exit status 0, so each
-passed the writable-array check of section 1.
+each make synth run of the first table. The runs on ae5339b and ab963b8
+ran two at a time and shared the machine with other simulation and layout
+jobs (a load average of 12 to 34 on 8 cores), as did the runs on 4bc5036
+and 87a1a06 (a load average of 4 to 24), so their times are longer than on
+a quiet machine. Every run ended with exit status 0, so each passed the
+writable-array check of section 1.
 
 ======== ======= ====== ======
 Unit     Commit  Time   Peak
                  (min)  memory
                         (GB)
 ======== ======= ====== ======
-mrx_ctl  5dae461 3      0.4
-mrx_fe   4bc5036 5      0.6
-mrx_sync 5dae461 30     1.8
-mrx_cp   e7c240d 2      --
-mrx_fft  4bc5036 9      0.8
+mrx_ctl  ab963b8 7      0.6
+mrx_fe   ae5339b 6      0.6
+mrx_sync ae5339b 53     2.0
+mrx_cp   ae5339b 2      0.5
+mrx_fft  ae5339b 10     0.8
 mrx_map  4bc5036 3      0.5
 mrx_ls   4bc5036 10     0.9
 mrx_tfit 4bc5036 28     2.0
 mrx_ffit 87a1a06 29     2.1
-mrx_eq   4bc5036 32     1.4
-mrx_llr  4bc5036 8      0.7
+mrx_eq   ae5339b 35     1.4
+mrx_llr  ae5339b 9      0.7
 ======== ======= ====== ======
 
-The peak memory of the mrx_cp run was not recorded.
+Four units miss under the port budgets of section 2.2. The failing ends
+named below beyond the worst one were listed with report_checks on the
+netlist that make synth wrote. Each miss needs a change to the unit's RTL.
 
-The RTL of mrx_cp is the same on e7c240d and 4bc5036, so its row stands
-for the current RTL. mrx_map, mrx_ctl, mrx_fe, mrx_fft, mrx_ls,
-mrx_llr, mrx_tfit and mrx_eq were rerun on 4bc5036, which holds the common gate-hold module,
-the registered empty flag of mrx_fifo, the registered gate wakes of mrx_fft
-and the report DMA and the registered wake of mrx_map. The gate-hold module
-still forms the exported enable as !rst_n OR the wake terms OR the hold
-register, so a unit run can show a path from the rst_n port to gate_en. In
-mrx_top the unit's rst_n is a leaf of the reset tree (sections 2.4 and
-2.5).
+* mrx_fe misses by 338.7 ps at 12 ends, s_axis_ant_tready, sts_running and
+  sts_powered of every antenna, each from the pm_ant_active bit of its
+  own antenna. The antenna mask (active_mask) selects pm_ant_active
+  itself rather than its register after reset, so these are feed-throughs.
+  The worst path runs from pm_ant_active[2] through six cells to
+  s_axis_ant_tready[2], and sts_powered misses by 210.4 ps to 220.3 ps.
+* mrx_eq misses by 315.8 ps at eq_ffit_ready, a feed-through from
+  ffit_eq_sos through five cells. Its other 111 failing ends are every bit
+  of eq_llr_symbol, eq_llr_sinr and eq_llr_cluster and the flags sos, eos,
+  soc, eoc, marker and erase. They leave the read multiplexer of the
+  output FIFO behind its read pointer (u_out_fifo.read_ptr_reg) and miss
+  by 46.5 ps to 49.8 ps.
+* mrx_llr misses by 231.0 ps at its only failing end, llr_eq_ready, a
+  feed-through from eq_llr_marker through three cells.
+* mrx_ffit (87a1a06) misses by 300.3 ps at ffit_tfit_ready and by 173.3 ps
+  from the tfit_ffit_done port to the ML CPE queue's valid flag, as
+  described below. Its RTL has changed since and has not been synthesized
+  again.
 
-The worst setup path of mrx_map runs from the rst_n port through one
-buffer and an AND2 to map_fft_ready (+429.8 ps), the ready that is held low
-while the unit is in reset. Its worst register-to-register path runs from a
+mrx_ctl meets on every path. Its chk_bank and chk_cluster_size outputs
+leave flops of mrx_ctl_frame that are loaded at the frame request, and are
+no longer the worst output. The worst setup path is in the pclk domain,
+from pready_reg to s_apb_pready (+109.9 ps with pclk at 1017 ps), and the
+worst input path runs from gate_en[0] to its capture register in the event
+block (+156.5 ps). The bounded crossing meets with +1,830.1 ps from pclk
+to clk (a request write flag into its capture register) and +831.9 ps from
+clk to pclk (the response error flag into pslverr_reg). The worst
+register-to-register path is in antenna selection (+663.1 ps). make synth
+TOP=mrx_ctl BUILD=small on 5dae461 (59,458 cells) met on every path with
++360.0 ps, from gate_en[0] to its capture register, and with pclk at
+2034.5 ps its pclk domain met with +360.8 ps and the crossing with
++3,864.9 ps and +1,819.5 ps. The small build was not rerun with the
+registered chk_* outputs.
+
+mrx_sync meets with +57.0 ps on the path from fe_index[0] to the x0
+registers of the cross-correlator intake (x0_index_reg), through one
+32-bit subtraction (a ripple chain of 20 majority cells), the take term and
+the register enable. That margin is taken before placement with an ideal
+clock, so the layout can still lose it. The sts_xc_peak output now leaves
+a register, and the worst output path, from the register sts_start[4] to
+sync_start_index[4], meets with +344.6 ps. The worst register-to-register
+path runs from the tracking active flag to the x2 products of the
+cross-correlator (+190.5 ps).
+
+mrx_cp meets with +9.8 ps on the path from the tail pointer of its
+interleaver (u_interleave.tail_reg[1]) to the output sts_queue_level[6].
+The margin is taken before placement with an ideal clock, so the layout can
+still lose it. Its worst register-to-register path meets with +978.4 ps.
+mrx_fft meets with +18.0 ps on the path from the rst_n port to
+fft_cp_ready, the ready that is held low while the unit is in reset, and
+internally with +581.4 ps in the twiddle multiply of stage 2. mrx_fe,
+mrx_eq and mrx_llr meet internally with +465.7 ps in the DC accumulator of
+lane 3, +243.5 ps from the phase register of mrx_eq_gram into a product
+register of the cross terms, and +520.1 ps from a side tag register into a
+product of the demapper's multiplier grid.
+
+The rows of mrx_map, mrx_ls and mrx_tfit were made on 4bc5036 under the
+earlier budgets. The gate-hold module of that commit forms the exported
+enable as !rst_n OR the wake terms OR the hold register, so a unit run can
+show a path from the rst_n port to gate_en. In mrx_top the unit's rst_n is
+a leaf of the reset tree (sections 2.4 and 2.5). The worst setup path of
+mrx_map runs from the rst_n port through one buffer and an AND2 to
+map_fft_ready (+429.8 ps), and its worst register-to-register path from a
 front descriptor register to the context store of the output stage
-(+534.6 ps), as on e7c240d, and the run gave 207 cells and 3 flops fewer.
-
-mrx_ctl misses by 5.9 ps at its only failing end, the output
-chk_cluster_size[0]. The path runs from cand_committed_reg of
-mrx_ctl_frame, which selects the shadow or the active set for the
-frame-start checks, through seven buffers of its fan-out and the AO21 of
-the selection to the port, 514.4 ps against the 508.5 ps that an output
-keeps. The fix is a registered chk_* word in the RTL. The worst input path
-runs from rst_n to m_axi_bready (+156.5 ps), and the worst
-register-to-register path is in antenna selection (+694.8 ps), as on
-4bc5036. With pclk at 1017 ps the pclk domain meets with +106.4 ps (from
-pready_reg to s_apb_pready), and the bounded crossing meets with
-+1,829.9 ps from pclk to clk (a request address bit into its capture
-register) and +802.0 ps from clk to pclk (the response error flag into
-pslverr_reg). make synth TOP=mrx_ctl BUILD=small on 5dae461 (59,458 cells)
-meets on every path with +360.0 ps, from gate_en[0] to its capture
-register, and with pclk at 2034.5 ps its pclk domain meets with +360.8 ps
-and the crossing with +3,864.9 ps and +1,819.5 ps. mrx_fe meets with +381.7 ps on the path from the rst_n port
-through an inverter, two OR5 cells and two buffers to gate_en[0], and
-internally with +622.1 ps in the DC accumulator of lane 0. mrx_fft meets
-with +221.4 ps on the path from the rst_n port through three buffers and an
-AND2 to fft_cp_ready, and internally with +581.4 ps in the twiddle multiply
-of stage 2. It has 224 cells more than on e7c240d and the same flops.
-
-mrx_ls meets with +438.7 ps on the path from the rst_n port through an
-inverter and an OR3 to gate_en, and internally with +483.2 ps in its CPE
-block (from n0_y_reg to n1_shift_reg). The pilot history sits on two
-single-port banks of 256-bit words (28 fakeram7_2048x39) and is 50,912
-cells. mrx_llr meets with +351.7 ps on the path from the rst_n port
-through four buffers and an OA21 to llr_eq_ready, and internally with
-+520.1 ps from a side tag register into a product of the demapper's
-multiplier grid.
-
-mrx_sync misses by 205.5 ps on 20 bits of the output sts_xc_peak (the
-worst at bit 31). The word is formed at the port as xc_peak_index -
-SEQ_TAPS + seq_len_reg, a 32-bit add behind the peak_index register of the
-cross-correlator, which an output's 25 % cannot hold, so it needs a
-register of its own in the RTL. The gate enables meet with +1,186.1 ps.
-The worst input path is the same as on e7c240d. It runs from fe_index[0]
-to the x0 registers of the cross-correlator intake through one 32-bit
-subtraction (a ripple chain of 20 majority cells), the take term and the
-register enable, and meets with +4.9 ps. That margin is taken before placement with an ideal
-clock, so the layout can still lose it. The worst register-to-register path
-runs from the tracking active flag to the x2 products of the
-cross-correlator (+187.2 ps).
-
-mrx_cp meets on every register-to-register path with +979.5 ps, and its
-worst setup path runs from the rst_n port to gate_en[0] (+361.1 ps).
-
-mrx_tfit meets with +385.6 ps on the path from the rst_n port through an
-inverter and an OR3 to gate_en. Its worst register-to-register path
-(+390.0 ps) is the same as on 703c001 and 8ecb1ee: a tag register of the
-datapath selects the lane operands, which then pass a ripple adder of 15
-majority cells into lane_center_i_reg. mrx_eq meets with +243.3 ps on the
-path from the rst_n port through four cells to gate_en, and internally
-with +243.5 ps on the path from the phase register of mrx_eq_gram, through
-its buffer tree, the operand multiplexer and a multiplier, into a product
-register of the cross terms (g_cross[1].product_ii_reg[28]).
+(+534.6 ps). mrx_ls meets with +438.7 ps on the path from the rst_n port
+through an inverter and an OR3 to gate_en, and internally with +483.2 ps in
+its CPE block (from n0_y_reg to n1_shift_reg). The pilot history sits on
+two single-port banks of 256-bit words (28 fakeram7_2048x39) and is 50,912
+cells. mrx_tfit meets with +385.6 ps on the path from the rst_n port
+through an inverter and an OR3 to gate_en. Its worst register-to-register
+path (+390.0 ps) is the same as on 703c001 and 8ecb1ee: a tag register of
+the datapath selects the lane operands, which then pass a ripple adder of
+15 majority cells into lane_center_i_reg.
 
 The mrx_ffit row comes from make synth on 87a1a06, whose constraints are
 those of 5dae461 with their comments tidied. Four ends fail.
@@ -584,6 +588,18 @@ same m_valid, meets with +85.6 ps. Both misses need an RTL fix.
 The earlier runs below are kept for the changes they led to. Each is from
 make synth TOP=<unit> BUILD=large.
 
+* mrx_ctl on 5dae461 (67,975 cells), the first run under the budgets of
+  section 2.2, missed by 5.9 ps at chk_cluster_size[0]. The path ran from
+  cand_committed_reg of mrx_ctl_frame, which selects the shadow or the
+  active set for the frame-start checks, through seven buffers of its
+  fan-out and the AO21 of the selection to the port, 514.4 ps against the
+  508.5 ps that an output keeps. The chk_* outputs are now loaded into
+  flops at the frame request.
+* mrx_sync on 5dae461 (379,058 cells) missed by 205.5 ps on 20 bits of
+  sts_xc_peak, which was formed at the port as xc_peak_index - SEQ_TAPS +
+  seq_len_reg, a 32-bit add behind the peak_index register of the
+  cross-correlator. The word now leaves a register of its own. The
+  fe_index path met with +4.9 ps on that run.
 * mrx_ffit on 9a558d4 missed in three places, 332 endpoints in all (TNS
   -163,791 ps). The projection routing of the ML filter, a chain of ten
   terms from the p3 to the p4_sum registers, missed by 803.4 ps and was
@@ -1406,19 +1422,21 @@ The items below were not run or did not pass.
 * The small build was synthesized as a whole block, and as a unit only
   for mrx_cp, as part of the layout runs in section 4.2, and for mrx_ctl
   (section 4.1).
-* With the port budgets of section 2.2, three unit runs miss at 491.52 MHz
-  (section 4.1). mrx_ffit misses by 300.3 ps at ffit_tfit_ready, which is
-  formed from tfit_ffit_valid, and by 173.3 ps from the tfit_ffit_done
-  port to the valid flag of the ML CPE queue. mrx_sync misses by 205.5 ps
-  at sts_xc_peak, an add at the output, and mrx_ctl by 5.9 ps at
-  chk_cluster_size[0]. Each needs an RTL fix.
-* mrx_sync meets by only 4.9 ps on the path from fe_index to the
-  cross-correlator's intake registers (section 4.1). The margin is taken
-  before placement with an ideal clock, and the layout, which has not been
-  run for mrx_sync, can still lose it.
-* The other unit rows of section 4.1, the whole-block runs of section 4.4
-  and every layout run of section 4.2 predate the port budgets of section
-  2.2 and the pclk of section 2.1, and have not been rerun with them.
+* With the port budgets of section 2.2, four unit runs miss at 491.52 MHz
+  (section 4.1). mrx_fe, mrx_eq and mrx_llr miss on feed-throughs from an
+  input to an output, by 338.7 ps, 315.8 ps and 231.0 ps, and mrx_eq also
+  by up to 49.8 ps on its eq_llr outputs behind the read pointer of its
+  output FIFO. mrx_ffit misses by 300.3 ps at ffit_tfit_ready and by
+  173.3 ps from the tfit_ffit_done port to the valid flag of the ML CPE
+  queue, and its RTL has changed since without a new run. Each needs an
+  RTL fix.
+* mrx_cp meets by only 9.8 ps, mrx_fft by 18.0 ps and mrx_sync by 57.0 ps
+  (section 4.1). The margins are taken before placement with an ideal
+  clock, and the layout can still lose them.
+* The rows of mrx_map, mrx_ls and mrx_tfit in section 4.1, the whole-block
+  runs of section 4.4 and every layout run of section 4.2 predate the port
+  budgets of section 2.2 and the pclk of section 2.1, and have not been
+  rerun with them.
 * The port budgets leave no margin for skew between the clock trees of two
   units, for setup or for hold (section 2.2), and the assembled block's
   tree has not been built.

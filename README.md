@@ -214,8 +214,8 @@ corner (sign-off datasheet).
 | Macros, large build                             | 222 in the whole-block netlist of 703c001 (limit 250, sign-off datasheet, section 4.5) | make synth TOP=mrx_top BUILD=large |
 | Worst setup slack, whole block at WC before placement, large (491.52 MHz) | +58.0 ps on 703c001, every path met (sign-off datasheet, section 4.4) | make synth TOP=mrx_top BUILD=large |
 | Worst setup slack, whole block at WC before placement, small (245.76 MHz) | +1,032.9 ps on 7c0e000, every path met (sign-off datasheet, section 4.4) | make synth TOP=mrx_top BUILD=small |
-| Worst slack, unit synthesis at 491.52 MHz under the composed port budgets (sign-off datasheet, section 2.2) | mrx_ffit misses by 300.3 ps (87a1a06, ffit_tfit_ready) and 173.3 ps (tfit_ffit_done to the ML CPE queue), mrx_sync by 205.5 ps (5dae461, sts_xc_peak), mrx_ctl by 5.9 ps (5dae461, chk_cluster_size[0]); the other unit rows predate these budgets (sign-off datasheet, section 4.1) | make synth |
-| pclk at half the clk period, mrx_ctl | large: pclk domain +106.4 ps, crossing +1,829.9 / +802.0 ps; small: +360.8 ps, +3,864.9 / +1,819.5 ps (5dae461, sign-off datasheet, section 4.1) | make synth TOP=mrx_ctl |
+| Worst slack, unit synthesis at 491.52 MHz under the composed port budgets (sign-off datasheet, section 2.2) | mrx_fe misses by 338.7 ps (pm_ant_active[2] to s_axis_ant_tready[2]), mrx_eq by 315.8 ps (ffit_eq_sos to eq_ffit_ready), mrx_llr by 231.0 ps (eq_llr_marker to llr_eq_ready), all on ae5339b, and mrx_ffit by 300.3 ps (87a1a06, ffit_tfit_ready); mrx_ctl meets with +109.9 ps (ab963b8), mrx_cp +9.8 ps, mrx_fft +18.0 ps and mrx_sync +57.0 ps (ae5339b); the rows of mrx_map, mrx_ls and mrx_tfit predate these budgets (sign-off datasheet, section 4.1) | make synth |
+| pclk at half the clk period, mrx_ctl | large: pclk domain +109.9 ps, crossing +1,830.1 / +831.9 ps (ab963b8); small: +360.8 ps, +3,864.9 / +1,819.5 ps (5dae461) (sign-off datasheet, section 4.1) | make synth TOP=mrx_ctl |
 | Line and branch coverage of rtl/ (target 90 %)   | 98.8 % lines, 97.8 % branches; every unit at or above 90 %, the lowest mrx_fft at 91.9 % / 94.4 % (unit runs of make test) | make coverage code |
 | Cover points at the top level                   | 146 of 152 bins hit by 143 top-level runs of make test, the other 6 waived with reasons | make coverage points |
 | Mutants                                         | 25 killed, 5 waived or proved equivalent, 0 survivors | make mutants |
@@ -379,20 +379,24 @@ or a weakness found and not yet fixed. Main is not a release.
   weights take 8 fakeram7_2048x39 where packing would need 5, and mrx_map's
   data RE buffer takes 64.
 - Timing, unit synthesis at 491.52 MHz (make synth, large, sign-off
-  datasheet, sections 2.2 and 4.1). The port budgets now compose across a
-  unit link (an output keeps 25 % of the period, an input 70 %, no hold
-  credit), and under them mrx_ffit misses by 300.3 ps at ffit_tfit_ready
-  (87a1a06), mrx_sync by 205.5 ps at sts_xc_peak and mrx_ctl by 5.9 ps at
-  chk_cluster_size[0] (5dae461). ffit_tfit_ready is now driven from flops
-  alone and XC_PEAK is registered (64b2662), but neither unit has been
-  synthesized again. mrx_ffit also misses by 173.3 ps from the
-  tfit_ffit_done port through the issue logic of mrx_ffit_emit to the ML
-  CPE queue's valid flag, and mrx_ctl's chk_cluster_size output is not
-  mended. mrx_sync's input path from fe_index meets by only +4.9 ps. The
-  other units (mrx_fe, mrx_cp, mrx_fft, mrx_map, mrx_ls, mrx_tfit, mrx_eq,
-  mrx_llr) have not been synthesized under these budgets, so their outputs
-  may miss the 25 % share. No CDC tool has been run on the clk to pclk
-  crossing, which is bounded by one period of the capturing clock.
+  datasheet, sections 2.2 and 4.1). The port budgets compose across a unit
+  link (an output keeps 25 % of the period, an input 70 %, no hold credit).
+  Under them mrx_fe, mrx_eq and mrx_llr miss on ae5339b, each on
+  feed-throughs from an input to an output. mrx_fe misses by 338.7 ps from
+  pm_ant_active[2] to s_axis_ant_tready[2] (12 ends, with sts_running and
+  sts_powered), mrx_eq by 315.8 ps from ffit_eq_sos to eq_ffit_ready and by
+  up to 49.8 ps on the 111 eq_llr data and flag bits behind its output
+  FIFO's read pointer, and mrx_llr by 231.0 ps from eq_llr_marker to
+  llr_eq_ready. mrx_ffit misses by 300.3 ps at ffit_tfit_ready and by
+  173.3 ps from tfit_ffit_done to the ML CPE queue's valid flag (87a1a06),
+  and its RTL has changed since without a new run. mrx_ctl (ab963b8, with
+  registered chk_* outputs), mrx_sync, mrx_cp and mrx_fft (ae5339b) meet.
+  mrx_cp meets by only +9.8 ps at sts_queue_level[6], mrx_fft by +18.0 ps
+  at fft_cp_ready and mrx_sync by +57.0 ps from fe_index, all before
+  placement with an ideal clock. mrx_map, mrx_ls and mrx_tfit were not
+  rerun under these budgets, so their outputs may miss the 25 % share. No
+  CDC tool has been run on the clk to pclk crossing, which is bounded by
+  one period of the capturing clock.
 - mrx_fft's gate stays open while a finished frame waits for mrx_map.
 - Whole-block synthesis (make synth TOP=mrx_top, sign-off datasheet, section 4.4)
   meets before placement in the large build on 703c001 (+58.0 ps at WC,
