@@ -526,11 +526,11 @@ block (+156.5 ps). The bounded crossing meets with +1,830.1 ps from pclk
 to clk (a request write flag into its capture register) and +831.9 ps from
 clk to pclk (the response error flag into pslverr_reg). The worst
 register-to-register path is in antenna selection (+663.1 ps). make synth
-TOP=mrx_ctl BUILD=small on 5dae461 (59,458 cells) met on every path with
-+360.0 ps, from gate_en[0] to its capture register, and with pclk at
-2034.5 ps its pclk domain met with +360.8 ps and the crossing with
-+3,864.9 ps and +1,819.5 ps. The small build was not rerun with the
-registered chk_* outputs.
+TOP=mrx_ctl BUILD=small on ab963b8 (58,957 cells, 8,349 flops, 5 min,
+0.6 GB) meets on every path with +360.0 ps, from gate_en[0] to its capture
+register. With pclk at 2034.5 ps its pclk domain meets with +363.5 ps
+(from presetn_quiet_n to s_apb_pready) and the crossing with +3,865.1 ps
+and +1,849.4 ps.
 
 mrx_sync meets with +57.0 ps on the path from fe_index[0] to the x0
 registers of the cross-correlator intake (x0_index_reg), through one

@@ -215,7 +215,7 @@ corner (sign-off datasheet).
 | Worst setup slack, whole block at WC before placement, large (491.52 MHz) | +58.0 ps on 703c001, every path met (sign-off datasheet, section 4.4) | make synth TOP=mrx_top BUILD=large |
 | Worst setup slack, whole block at WC before placement, small (245.76 MHz) | +1,032.9 ps on 7c0e000, every path met (sign-off datasheet, section 4.4) | make synth TOP=mrx_top BUILD=small |
 | Worst slack, unit synthesis at 491.52 MHz under the composed port budgets (sign-off datasheet, section 2.2) | mrx_fe misses by 338.7 ps (pm_ant_active[2] to s_axis_ant_tready[2]), mrx_eq by 315.8 ps (ffit_eq_sos to eq_ffit_ready), mrx_llr by 231.0 ps (eq_llr_marker to llr_eq_ready), all on ae5339b, and mrx_ffit by 300.3 ps (87a1a06, ffit_tfit_ready); mrx_ctl meets with +109.9 ps (ab963b8), mrx_cp +9.8 ps, mrx_fft +18.0 ps and mrx_sync +57.0 ps (ae5339b); the rows of mrx_map, mrx_ls and mrx_tfit predate these budgets (sign-off datasheet, section 4.1) | make synth |
-| pclk at half the clk period, mrx_ctl | large: pclk domain +109.9 ps, crossing +1,830.1 / +831.9 ps (ab963b8); small: +360.8 ps, +3,864.9 / +1,819.5 ps (5dae461) (sign-off datasheet, section 4.1) | make synth TOP=mrx_ctl |
+| pclk at half the clk period, mrx_ctl | large: pclk domain +109.9 ps, crossing +1,830.1 / +831.9 ps (ab963b8); small: +363.5 ps, +3,865.1 / +1,849.4 ps (ab963b8) (sign-off datasheet, section 4.1) | make synth TOP=mrx_ctl |
 | Line and branch coverage of rtl/ (target 90 %)   | 98.8 % lines, 97.8 % branches; every unit at or above 90 %, the lowest mrx_fft at 91.9 % / 94.4 % (unit runs of make test) | make coverage code |
 | Cover points at the top level                   | 146 of 152 bins hit by 143 top-level runs of make test, the other 6 waived with reasons | make coverage points |
 | Mutants                                         | 25 killed, 5 waived or proved equivalent, 0 survivors | make mutants |
