@@ -106,11 +106,11 @@ sample for it. The samples of a period leave on consecutive clocks in
 ascending antenna order, and the next period can follow on the next clock,
 so four running lanes carry one sample per clock without a bubble. The index
 of a period is the count of periods since reset. After reset every antenna
-whose pm_ant_active bit is high in the first cycle after the reset is
-running and its first sample is index 0, whatever the bit was before the
-reset and for a reset of any length. mrx_fe takes the bits from the port in
-that cycle, because the applied mask takes its own reset value on the same
-edge as mrx_fe.
+is running and its first sample is index 0, whatever the mask was before
+the reset and for a reset of any length. mrx_fe takes the applied mask's
+reset value (every antenna) in reset instead of sampling the port, because
+the applied mask takes that value on the same edge as mrx_fe, and the port
+is sampled again from the first cycle after reset.
 
 pm_ant_active is the applied mask of the power manager (section 6.10), which
 falls only after mrx_cp has received the last sample of every window that
@@ -212,7 +212,7 @@ assumptions and asserts the receiving side:
   leaves it once, in order, and with its data when DC removal was off as it
   was accepted,
 * in the first cycle after reset every status word reads zero except LANES,
-  whose running and powered-up bits equal pm_ant_active.
+  whose running and powered-up bits are all set.
 
 The case short_reset_power_state resets the unit for one to four cycles
 with DC removal running and one antenna powered down, while pm_ant_active

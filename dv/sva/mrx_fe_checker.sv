@@ -63,7 +63,7 @@ module mrx_fe_checker #(
   assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |=> !fe_valid);
 
   // Status in the first cycle after reset: the counters and results read
-  // zero, and every lane powered now runs
+  // zero, and every lane runs, as the applied mask's reset value has it
   status_reset :
   assert property (@(posedge clk) disable iff (!reset_seen) $rose(rst_n) |->
       sts_power == '0 && sts_dc == '0 && sts_accepted == '0 && sts_index == '0 &&
@@ -71,7 +71,7 @@ module mrx_fe_checker #(
 
   lanes_after_reset :
   assert property (@(posedge clk) disable iff (!reset_seen) $rose(rst_n) |->
-      sts_running == pm_ant_active && sts_powered == pm_ant_active);
+      sts_running == '1 && sts_powered == '1);
 
   // Lane FIFOs and barrier
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (lane_pop & ~lane_head_valid) == '0);

@@ -57,7 +57,6 @@ module mrx_fe #(
   // Always-on lane control
   // --------------------------------------------------------------------------
   reg  [   NUM_ANT-1:0] active_reg;
-  reg                   after_reset_reg;
   reg  [   INDEX_W-1:0] accepted_reg                              [0:NUM_ANT-1];
   reg  [   NUM_ANT-1:0] stall_reg;
   reg                   dc_clip_reg;
@@ -86,18 +85,17 @@ module mrx_fe #(
   assign s_axis_ant_tready = {NUM_ANT{rst_quiet_n}} & lane_ready;
 
   // Power state
+  // The power manager's applied mask takes its reset value (every antenna)
+  // on the same edge as this unit, so active_reg takes that value in reset
+  // rather than the mask from before it. The lanes powered after reset then
+  // run from sample 0 without a flush, and no port output depends on the
+  // pm_ant_active input within the cycle.
   always @(posedge clk) begin
-    active_reg      <= pm_ant_active;
-    after_reset_reg <= ~rst_n;
+    if (!rst_n) active_reg <= {NUM_ANT{1'b1}};
+    else active_reg <= pm_ant_active;
   end
 
-  // The power manager's applied mask takes its own reset value on the same
-  // edge, so after a one-cycle reset active_reg still holds the mask from
-  // before it. The port is used directly in the first cycle after reset, so
-  // the lanes powered then run from sample 0 without a flush. Terms of
-  // pending and joining lanes and the shared gate's wake terms keep
-  // active_reg, because no lane is pending, joining or holding a sample then.
-  assign active_mask = after_reset_reg ? pm_ant_active : active_reg;
+  assign active_mask = active_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

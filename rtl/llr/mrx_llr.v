@@ -101,7 +101,9 @@ module mrx_llr #(
   wire [3:0] shift = eq_llr_sos ? eq_llr_desc[`MRX_DESC_LLR_SHIFT] : shift_reg;
   wire bank = eq_llr_sos ? eq_llr_desc[`MRX_DESC_BANK] : bank_reg;
 
-  wire ready = rst_n && (eq_llr_marker ? !marker_pending_reg : !half_full_reg[write_half_reg]);
+  // The ready is formed from flops alone, so a marker also waits for a free
+  // write half, to keep the input link off the output's timing budget
+  wire ready = rst_n && !marker_pending_reg && !half_full_reg[write_half_reg];
   wire take = eq_llr_valid && ready;
   wire take_re = take && !eq_llr_marker;
   wire cluster_done = take_re && eq_llr_eoc;
