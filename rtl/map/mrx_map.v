@@ -162,6 +162,7 @@ module mrx_map #(
   wire                   front_marker;
   wire [            1:0] front_row;
   wire [           63:0] front_pattern;
+  wire                   front_starting;
   wire                   count_valid;
   wire [            M:0] count_reads;
   wire                   ctx_push;
@@ -209,6 +210,7 @@ module mrx_map #(
       .front_marker    (front_marker),
       .front_row       (front_row),
       .front_pattern   (front_pattern),
+      .front_starting  (front_starting),
       .count_valid     (count_valid),
       .count_reads     (count_reads),
       .ctx_push        (ctx_push),
@@ -262,6 +264,7 @@ module mrx_map #(
       .front_marker   (front_marker),
       .front_row      (front_row),
       .front_pattern  (front_pattern),
+      .front_starting (front_starting),
       .count_valid    (count_valid),
       .count_reads    (count_reads),
       .load_run       (load_run),

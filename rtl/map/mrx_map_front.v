@@ -32,6 +32,7 @@ module mrx_map_front #(
     output reg                     front_marker,
     output reg  [             1:0] front_row,
     output reg  [            63:0] front_pattern,
+    output wire                    front_starting,
     output wire                    count_valid,
     output wire [  FFT_LOG2_MAX:0] count_reads,
     // context of a decided frame
@@ -359,6 +360,7 @@ module mrx_map_front #(
     if (emit_marker) ctx_desc[`MRX_DESC_DROP] = 1'b1;
   end
 
+  assign front_starting = start_frame;
   assign ctx_push = start_frame | emit_marker;
   assign ctx_ant = ant_reg;
   assign ctx_first = first_reg;

@@ -26,6 +26,7 @@ module mrx_map_run #(
     input  wire                    front_marker,
     input  wire [             1:0] front_row,
     input  wire [            63:0] front_pattern,
+    input  wire                    front_starting,
     input  wire                    count_valid,
     input  wire [  FFT_LOG2_MAX:0] count_reads,
     output wire                    load_run,
@@ -54,7 +55,6 @@ module mrx_map_run #(
 );
 
   localparam integer M = FFT_LOG2_MAX;
-  localparam [2:0] START_LEVEL = 3'd4;
 
   localparam [1:0] TOKEN_START = 2'd1;
   localparam [1:0] TOKEN_END = 2'd2;
@@ -92,7 +92,8 @@ module mrx_map_run #(
   wire        finder_scan_tag;
   wire        finder_idle;
   wire        run_needs_scan = (run_state_reg != R_IDLE) & run_map_reg & ~run_scan_reg;
-  wire        front_needs_scan = front_valid & front_decided & front_map & ~front_scan_reg;
+  // The scan of a frame starts in the cycle of its start decision
+  wire        front_needs_scan = front_valid & ~front_scan_reg & ((front_decided & front_map) | front_starting);
   wire        scan_run = finder_idle & run_needs_scan;
   wire        scan_front = finder_idle & ~run_needs_scan & front_needs_scan;
   wire        finder_start = scan_run | scan_front;
@@ -127,9 +128,20 @@ module mrx_map_run #(
   // --------------------------------------------------------------------------
   // Run stage
   // --------------------------------------------------------------------------
-  // A frame's reads start only when four of its clusters wait or its scan has
-  // ended. The queue then stays ahead of the reads, so a frame is read without
-  // a gap and map_fft_left is exact.
+  // A frame's reads start once its queued clusters hold at least 32 reads or
+  // its scan has ended. The longest search, 15 empty words, then ends before
+  // the queue runs dry, so a frame is read without a gap and map_fft_left is
+  // exact.
+  function [2:0] start_level;
+    input [5:0] size;
+    begin
+      if (size >= 6'd32) start_level = 3'd1;
+      else if (size >= 6'd16) start_level = 3'd2;
+      else if (size >= 6'd11) start_level = 3'd3;
+      else start_level = 3'd4;
+    end
+  endfunction
+
   reg  [ 3:0] run_log2;
   reg         run_preamble;
   reg         run_pre_layer;
@@ -146,9 +158,11 @@ module mrx_map_run #(
   wire        in_read = (run_state_reg == R_READ);
   wire        in_end = (run_state_reg == R_END);
   wire        run_scan_ended = run_scan_reg & ~(finder_scanning & (finder_scan_tag == run_tag_reg));
-  wire        clusters_ready = run_scan_ended | (finder_level >= START_LEVEL);
-  wire        read_go = in_wait & run_count_valid_reg & run_scan_reg & clusters_ready;
-  wire        no_reads = (run_reads_reg == {(M + 1) {1'b0}});
+  wire        clusters_ready = run_scan_ended | (finder_level >= start_level(run_size_reg));
+  wire        count_known = run_count_valid_reg | run_count_take;
+  wire [ M:0] reads_known = run_count_valid_reg ? run_reads_reg : count_reads;
+  wire        read_go = in_wait & count_known & run_scan_reg & clusters_ready;
+  wire        no_reads = (reads_known == {(M + 1) {1'b0}});
 
   // A mapped frame is also taken in the END cycle of the frame before, and
   // its START token then enters one cycle later, so frames are two cycles
@@ -203,7 +217,7 @@ module mrx_map_run #(
       run_tag_reg <= ~finder_scan_tag;
     end
     if (load_run | run_count_take) run_reads_reg <= count_reads;
-    if (read_go) left_reg <= run_reads_reg;
+    if (read_go) left_reg <= reads_known;
     else if (in_read) left_reg <= left_reg - {{M{1'b0}}, 1'b1};
   end
 
