@@ -316,7 +316,12 @@ module mrx_ffit_coef #(
     end
   end
 
-  wire [11:0] cluster_sc = first_sc + cluster_word_reg[40:32] * {6'd0, cluster_size};
+  // The word is read with the first stream, so the start is ready long before the sums
+  reg [11:0] cluster_sc_reg;
+  always @(posedge clk) begin
+    if (read_tag_reg[VALUE_STAGE+1][6] && read_tag_reg[VALUE_STAGE+1][5])
+      cluster_sc_reg <= first_sc + cluster_word_reg[40:32] * {6'd0, cluster_size};
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -349,18 +354,23 @@ module mrx_ffit_coef #(
       buffer_cluster_reg[buffer_write_reg] <= cluster_word_reg[40:32];
       buffer_noise_reg[buffer_write_reg]   <= cluster_word_reg[31:0];
       buffer_ordinal_reg[buffer_write_reg] <= coef_ordinal_reg[CLUSTER_W-1:0];
-      buffer_sc_reg[buffer_write_reg]      <= cluster_sc;
+      buffer_sc_reg[buffer_write_reg]      <= cluster_sc_reg;
     end
   end
 
   assign buffer_space  = !buffer_valid_reg[buffer_write_reg];
 
-  assign entry_valid   = buffer_valid_reg[buffer_read_reg];
-  assign entry_coef    = buffer_coef_reg[buffer_read_reg];
-  assign entry_cluster = buffer_cluster_reg[buffer_read_reg];
-  assign entry_noise   = buffer_noise_reg[buffer_read_reg];
-  assign entry_ordinal = buffer_ordinal_reg[buffer_read_reg];
-  assign entry_sc      = buffer_sc_reg[buffer_read_reg];
+  // An empty buffer offers the cluster in the cycle its sums complete. A pop
+  // in that cycle clears the entry being written, because the read and write
+  // places are the same when the buffer is empty.
+  wire entry_direct = !buffer_valid_reg[buffer_read_reg] & coef_write;
+
+  assign entry_valid   = buffer_valid_reg[buffer_read_reg] | coef_write;
+  assign entry_coef    = entry_direct ? coef_now : buffer_coef_reg[buffer_read_reg];
+  assign entry_cluster = entry_direct ? cluster_word_reg[40:32] : buffer_cluster_reg[buffer_read_reg];
+  assign entry_noise   = entry_direct ? cluster_word_reg[31:0] : buffer_noise_reg[buffer_read_reg];
+  assign entry_ordinal = entry_direct ? coef_ordinal_reg[CLUSTER_W-1:0] : buffer_ordinal_reg[buffer_read_reg];
+  assign entry_sc      = entry_direct ? cluster_sc_reg : buffer_sc_reg[buffer_read_reg];
 
   // Nothing can move until mrx_tfit writes a cluster or the entries drain
   reg     reads_in_flight;
