@@ -90,10 +90,11 @@ has read and ignores the progress of that slot. This holds for any sequence of
 FFT sizes and cluster counts, including a small symbol after a large one.
 
 The latency from the cycle a cluster's word is written for the last antenna
-to its first RE beat is 16 cycles with four streams and the equalizer ready
+to its first RE beat is 15 cycles with four streams and the equalizer ready
 (make test, trailing_latency). It includes one read cycle per stream, the
 three-cycle read of the stream buffer and the operand register in front of
-the weight multipliers.
+the weight multipliers. When the coefficient buffer is empty, the first RE
+of a cluster is issued in the cycle its sums complete.
 
 10.8.5 Control and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -260,12 +260,17 @@ Word  Content
 
 mrx_map works on two frames at once. A front stage takes the next frame,
 decides its admission, counts its allocated REs (one cycle per 32 clusters
-below NUM_CLUSTERS) and starts its cluster scan, while
-the run stage still reads the frame before. The run stage starts a frame's
-reads only when four of its clusters wait in the cluster queue or its scan
-has ended. The scan then stays ahead of the reads, so every frame is read on
-consecutive cycles, one RE per clock, and map_fft_left counts down from the
-frame's RE count to one on its last read. Between the last read of one
+below NUM_CLUSTERS) and starts its cluster scan in the cycle of the
+decision, while the run stage still reads the frame before. The run stage
+starts a frame's reads once its RE count is known and the cluster queue
+holds at least 32 reads (one cluster for S = 32, two for S of 16 or more,
+three for S of 11 or more and four below) or its scan has ended. The
+longest search between two allocated clusters, 15 empty words, ends before
+those reads do, so every frame is read on consecutive cycles, one RE per
+clock, and map_fft_left counts down from the frame's RE count to one on
+its last read. When the mapper is idle and the clusters fit in one word,
+the first read request of a frame comes seven cycles after its take
+(test_map_take_to_read, make test). Between the last read of one
 frame and the first read of the next, two cycles pass. A mapped frame that
 waits is taken in the cycle of the END beat, and its START beat and start
 decision follow in the next cycle. A frame therefore takes its number of

@@ -358,7 +358,7 @@ module mrx_ffit_coef #(
     end
   end
 
-  assign buffer_space  = !buffer_valid_reg[buffer_write_reg];
+  assign buffer_space = !buffer_valid_reg[buffer_write_reg];
 
   // An empty buffer offers the cluster in the cycle its sums complete. A pop
   // in that cycle clears the entry being written, because the read and write

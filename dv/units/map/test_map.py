@@ -68,6 +68,9 @@ class MapBench:
         self.left_errors = []
         self.frames_done = 0
         self.done_cycles = []
+        self.agent_cycles = 0
+        self.take_cycles = []
+        self.read_cycles = []
         self.gate_cycles = 0
         self.cycles = 0
         self.rd_ptr = 0
@@ -133,10 +136,15 @@ class MapBench:
         ready_before = 0
         while True:
             await FallingEdge(dut.clk)
+            self.agent_cycles += 1
             # ready has no path from valid, so its value at the previous falling
             # edge is the one sampled with the entry at the last rising edge
             taken = current is not None and ready_before
             ready_before = int(dut.map_fft_ready.value)
+            if taken:
+                self.take_cycles.append(self.agent_cycles)
+            if int(dut.map_fft_rd_en.value) and len(self.read_cycles) < len(self.take_cycles):
+                self.read_cycles.append(self.agent_cycles)
             data = pipe.pop(0)
             if data is not None:
                 dut.fft_map_rd_data.value = data
