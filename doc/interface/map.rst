@@ -325,8 +325,8 @@ through mrx_llr.
 =========== ==================
 Build       Enabled cycles
 =========== ==================
-Large       10.9 %
-Small       5.5 %
+Large       10.5 %
+Small       5.3 %
 =========== ==================
 
 The power_duty_continued test (make test) measures every gate of mrx_map
@@ -343,14 +343,14 @@ set 15 % for every one of them.
 ===== ===== ============================= ========= =========
 N     G     Allocated clusters            Large     Small
 ===== ===== ============================= ========= =========
-128   N/32  1 of 10, 12 subcarriers       24.5 %    15.3 %
-256   N/8   1 of 16, 16 subcarriers       13.5 %    8.4 %
-512   N/8   3 of 32, 16 subcarriers       14.9 %    9.6 %
+128   N/32  1 of 10, 12 subcarriers       23.7 %    14.9 %
+256   N/8   1 of 16, 16 subcarriers       13.2 %    8.2 %
+512   N/8   3 of 32, 16 subcarriers       14.6 %    9.5 %
 ===== ===== ============================= ========= =========
 
-With one allocated cluster the MAP gate is open for 129 cycles per symbol
-period at 128 points and 156 at 256 points in the large build, nearly all
-of it a fixed cost. Each antenna frame adds about 15 cycles of admission,
-read latency and write-back to its reads, and the data RE reads of mrx_eq
-keep the gate open for two cycles per data RE. The 128-point figures of
-both builds miss the target.
+With one allocated cluster the MAP gate is open for 125 cycles per symbol
+period at 128 points and 152 at 256 points in the large build, nearly all
+of it a fixed cost. Each antenna frame adds its admission and RE count, the
+read latency of the FFT slot and the write-back to its reads, and the data
+RE reads of mrx_eq keep the gate open for two cycles per data RE. The
+128-point figure of the large build misses the target.
