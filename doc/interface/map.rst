@@ -260,12 +260,17 @@ Word  Content
 
 mrx_map works on two frames at once. A front stage takes the next frame,
 decides its admission, counts its allocated REs (one cycle per 32 clusters
-below NUM_CLUSTERS) and starts its cluster scan, while
-the run stage still reads the frame before. The run stage starts a frame's
-reads only when four of its clusters wait in the cluster queue or its scan
-has ended. The scan then stays ahead of the reads, so every frame is read on
-consecutive cycles, one RE per clock, and map_fft_left counts down from the
-frame's RE count to one on its last read. Between the last read of one
+below NUM_CLUSTERS) and starts its cluster scan in the cycle of the
+decision, while the run stage still reads the frame before. The run stage
+starts a frame's reads once its RE count is known and the cluster queue
+holds at least 32 reads (one cluster for S = 32, two for S of 16 or more,
+three for S of 11 or more and four below) or its scan has ended. The
+longest search between two allocated clusters, 15 empty words, ends before
+those reads do, so every frame is read on consecutive cycles, one RE per
+clock, and map_fft_left counts down from the frame's RE count to one on
+its last read. When the mapper is idle and the clusters fit in one word,
+the first read request of a frame comes seven cycles after its take
+(test_map_take_to_read, make test). Between the last read of one
 frame and the first read of the next, two cycles pass. A mapped frame that
 waits is taken in the cycle of the END beat, and its START beat and start
 decision follow in the next cycle. A frame therefore takes its number of
@@ -320,8 +325,8 @@ through mrx_llr.
 =========== ==================
 Build       Enabled cycles
 =========== ==================
-Large       10.9 %
-Small       5.5 %
+Large       10.5 %
+Small       5.3 %
 =========== ==================
 
 The power_duty_continued test (make test) measures every gate of mrx_map
@@ -338,14 +343,14 @@ set 15 % for every one of them.
 ===== ===== ============================= ========= =========
 N     G     Allocated clusters            Large     Small
 ===== ===== ============================= ========= =========
-128   N/32  1 of 10, 12 subcarriers       24.5 %    15.3 %
-256   N/8   1 of 16, 16 subcarriers       13.5 %    8.4 %
-512   N/8   3 of 32, 16 subcarriers       14.9 %    9.6 %
+128   N/32  1 of 10, 12 subcarriers       23.7 %    14.9 %
+256   N/8   1 of 16, 16 subcarriers       13.2 %    8.2 %
+512   N/8   3 of 32, 16 subcarriers       14.6 %    9.5 %
 ===== ===== ============================= ========= =========
 
-With one allocated cluster the MAP gate is open for 129 cycles per symbol
-period at 128 points and 156 at 256 points in the large build, nearly all
-of it a fixed cost. Each antenna frame adds about 15 cycles of admission,
-read latency and write-back to its reads, and the data RE reads of mrx_eq
-keep the gate open for two cycles per data RE. The 128-point figures of
-both builds miss the target.
+With one allocated cluster the MAP gate is open for 125 cycles per symbol
+period at 128 points and 152 at 256 points in the large build, nearly all
+of it a fixed cost. Each antenna frame adds its admission and RE count, the
+read latency of the FFT slot and the write-back to its reads, and the data
+RE reads of mrx_eq keep the gate open for two cycles per data RE. The
+128-point figure of the large build misses the target.
