@@ -486,6 +486,8 @@ module mrx_tfit_gate_checker (
     input logic        rst_n,
     input logic        gate_busy,
     input logic        gate_enable,
+    input logic        reader_quiet,
+    input logic        reader_parked,
     input logic [19:0] tfit_ffit_done,
     input logic [ 1:0] tfit_ffit_final,
     input logic        tfit_ffit_progress
@@ -505,6 +507,11 @@ module mrx_tfit_gate_checker (
 
   a_busy_clocked :
   assert property (@(posedge clk) disable iff (!rst_n) gate_busy |-> gate_enable);
+
+  // A closed gate finds the reader done, or holding its last term for
+  // pilots with no term, stream or word in flight
+  a_closed_reader_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !gate_enable |-> reader_quiet || reader_parked);
   a_progress_strobe :
   assert property (@(posedge clk) disable iff (!rst_n || !$past(rst_n))
       tfit_ffit_progress == (step0 || step1 || rise));
@@ -516,6 +523,8 @@ bind mrx_tfit mrx_tfit_gate_checker u_gate_checker (
     .rst_n             (rst_n),
     .gate_busy         (gate_busy),
     .gate_enable       (gate_enable),
+    .reader_quiet      (u_datapath.tail_idle),
+    .reader_parked     (u_datapath.parked),
     .tfit_ffit_done    (tfit_ffit_done),
     .tfit_ffit_final   (tfit_ffit_final),
     .tfit_ffit_progress(tfit_ffit_progress)

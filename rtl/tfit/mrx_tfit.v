@@ -138,8 +138,8 @@ module mrx_tfit #(
   wire [     ROWS*COUNT_W-1:0] row_count;
   wire [ROWS*LANES*STREAM_W-1:0] row_stream;
   wire                 alloc_bank;
-  wire [CLUSTER_W-1:0] alloc_index;
-  wire                 alloc_flag;
+  wire [CLUSTER_W-4:0] alloc_group;
+  wire [          7:0] alloc_flags;
 
   mrx_tfit_pattern #(
       .FFT_LOG2_MAX(FFT_LOG2_MAX)
@@ -160,8 +160,8 @@ module mrx_tfit #(
       .row_count    (row_count),
       .row_stream   (row_stream),
       .alloc_bank   (alloc_bank),
-      .alloc_index  (alloc_index),
-      .alloc_flag   (alloc_flag),
+      .alloc_group  (alloc_group),
+      .alloc_flags  (alloc_flags),
       .busy         (busy_pattern)
   );
 
@@ -277,6 +277,12 @@ module mrx_tfit #(
   // --------------------------------------------------------------------------
   // Job control and setup
   // --------------------------------------------------------------------------
+  // Weights and streams of a cached window go stale on these writes
+  wire cache_flush = busy_pattern | (tbl_req_valid & tbl_req_write &
+      ((tbl_req_id == `MRX_TBL_PATTERN) | (tbl_req_id == `MRX_TBL_TFIT_WEIGHT) |
+       (tbl_req_id == `MRX_TBL_TFIT_SHAPE) | (tbl_req_id == `MRX_TBL_TFIT_SCALE) |
+       (tbl_req_id == `MRX_TBL_TFIT_RECIP)));
+
   wire         record_valid;
   wire         record_ready;
   wire [ 24:0] record_info;
@@ -340,8 +346,8 @@ module mrx_tfit #(
       .row_count          (row_count),
       .row_stream         (row_stream),
       .alloc_bank         (alloc_bank),
-      .alloc_index        (alloc_index),
-      .alloc_flag         (alloc_flag),
+      .alloc_group        (alloc_group),
+      .alloc_flags        (alloc_flags),
       .weight_rd_en       (weight_rd_en),
       .weight_rd_addr     (weight_rd_addr),
       .weight_rd_grant    (weight_rd_grant),
@@ -387,6 +393,7 @@ module mrx_tfit #(
       .run_pair           (run_pair),
       .run_ready          (run_ready),
       .symbol_complete    (symbol_complete),
+      .cache_flush        (cache_flush),
       .cache_rd_en        (cache_rd_en),
       .cache_rd_addr      (cache_rd_addr),
       .cache_rd_data      (cache_rd_data),

@@ -627,7 +627,12 @@ module mrx_tfit_datapath #(
     end
   end
 
-  assign busy = !tail_idle | tail_pending_reg | symbol_complete;
+  // A reader that holds the last term for pilots, with nothing else in
+  // flight, changes no state until a pilot count or an END notice arrives,
+  // and both open the gate. The gate is therefore let close while it waits.
+  wire parked = fill_hold & !tags_active & !finish_busy & (start_gap_reg == 4'd0) & !symbol_complete;
+
+  assign busy = (!tail_idle | tail_pending_reg | symbol_complete) & !parked;
 
   `undef TAG_END
   `undef TAG_ANT

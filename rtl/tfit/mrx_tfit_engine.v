@@ -41,8 +41,8 @@ module mrx_tfit_engine #(
     input  wire [ROWS*COUNT_W-1:0] row_count,
     input  wire [ROWS*LANES*STREAM_W-1:0] row_stream,
     output wire                    alloc_bank,
-    output wire [FFT_LOG2_MAX-4:0] alloc_index,
-    input  wire                    alloc_flag,
+    output wire [FFT_LOG2_MAX-7:0] alloc_group,
+    input  wire [             7:0] alloc_flags,
     // table reads
     output reg                     weight_rd_en,
     output reg  [            12:0] weight_rd_addr,
@@ -92,6 +92,7 @@ module mrx_tfit_engine #(
     output wire                    run_pair,
     input  wire                    run_ready,
     input  wire                    symbol_complete,
+    input  wire                    cache_flush,
     // weight cache read by the datapath
     input  wire                    cache_rd_en,
     input  wire [             4:0] cache_rd_addr,
@@ -139,6 +140,61 @@ module mrx_tfit_engine #(
   wire        oldest_slot = slot_busy_reg[next_slot_reg] ? next_slot_reg : ~next_slot_reg;
   wire [ 3:0] terms = (mode_reg == `MRX_FIT_ML) ? 4'd0 : (lb_reg + {1'b0, la_reg} + 4'd1);
 
+  // --------------------------------------------------------------------------
+  // Weight cache banks
+  // --------------------------------------------------------------------------
+  // Each bank remembers the window it was loaded for. A symbol whose window
+  // matches a bank uses it as it is and skips the table reads, and any other
+  // symbol loads the bank that the previous symbol is not reading. A table
+  // write or a stream list scan while a bank loads or waits drops its key.
+  localparam integer KEY_W = 2 + 1 + 6 + 3 + 4 + 2 + TERMS * ROW_W;
+
+  reg  [KEY_W-1:0] cache_key_reg  [0:1];
+  reg  [      1:0] cache_known_reg;
+  reg              setup_flushed_reg;
+
+  reg  [TERMS*ROW_W-1:0] window_rows_used;
+  integer                key_term;
+  always @(*) begin
+    for (key_term = 0; key_term < TERMS; key_term = key_term + 1)
+    window_rows_used[key_term*ROW_W+:ROW_W] = (key_term < terms) ?
+        window_row_reg[key_term*ROW_W+:ROW_W] : {ROW_W{1'b0}};
+  end
+
+  wire [KEY_W-1:0] cache_key = {
+    mode_reg, bank_reg, size_reg, la_reg, lb_reg, period_reg, window_rows_used
+  };
+  wire cache_windowed = (mode_reg != `MRX_FIT_ML);
+  wire [1:0] cache_match = {
+    cache_known_reg[1] & (cache_key_reg[1] == cache_key),
+    cache_known_reg[0] & (cache_key_reg[0] == cache_key)
+  };
+  wire cache_hit = cache_windowed & (cache_match != 2'b00);
+  wire cache_use_bank = cache_hit ? cache_match[1] : ~cache_bank_reg;
+  wire cache_take = (job_state_reg == JOB_SLOT) & !slot_busy_reg[next_slot_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cache_key_reg[0]  <= {KEY_W{1'b0}};
+      cache_key_reg[1]  <= {KEY_W{1'b0}};
+      cache_known_reg   <= 2'b00;
+      setup_flushed_reg <= 1'b0;
+    end else begin
+      if (cache_take & !cache_hit) begin
+        cache_key_reg[cache_use_bank]   <= cache_key;
+        cache_known_reg[cache_use_bank] <= 1'b0;
+        setup_flushed_reg               <= 1'b0;
+      end else if ((job_state_reg == JOB_SETUP) & setup_done & cache_windowed & !setup_flushed_reg) begin
+        cache_known_reg[cache_bank_reg] <= 1'b1;
+      end
+      if (cache_flush) begin
+        cache_known_reg   <= 2'b00;
+        setup_flushed_reg <= 1'b1;
+      end
+    end
+  end
+
+
   always @(posedge clk) begin
     if (!rst_n) begin
       job_state_reg    <= JOB_IDLE;
@@ -183,10 +239,8 @@ module mrx_tfit_engine #(
             num_clusters_reg <= job_desc[`MRX_DESC_NUM_CLUSTERS];
             noise_floor_reg  <= job_desc[`MRX_DESC_NOISE_FLOOR];
             if (job_record_only) job_state_reg <= JOB_RECORD;
-            else if (job_first) begin
-              job_state_reg  <= JOB_SLOT;
-              cache_bank_reg <= ~cache_bank_reg;
-            end else job_state_reg <= JOB_RUN;
+            else if (job_first) job_state_reg <= JOB_SLOT;
+            else job_state_reg <= JOB_RUN;
           end
         end
         JOB_SLOT: begin
@@ -195,6 +249,7 @@ module mrx_tfit_engine #(
             slot_reg                     <= next_slot_reg;
             next_slot_reg                <= ~next_slot_reg;
             job_state_reg                <= JOB_SETUP;
+            cache_bank_reg               <= cache_use_bank;
           end else begin
             slot_wait_count <= slot_wait_count + 32'd1;
           end
@@ -302,7 +357,7 @@ module mrx_tfit_engine #(
   reg [5:0] return_tag_reg[0:2];
   reg [7:0] base_reg;
   reg [7:0] shape_reg[0:7];
-  reg [SCALE_W-1:0] scale_reg[0:STREAMS-1];
+  reg [SCALE_W-1:0] scale_reg[0:2*STREAMS-1];
   reg [19:0] factor_reg[0:7];
   // Weight pairs of the first three lanes, written with the fourth
   reg [(LANES-1)*2*WEIGHT_W-1:0] hold_reg;
@@ -420,9 +475,9 @@ module mrx_tfit_engine #(
       setup_done       <= 1'b0;
       for (index = 0; index < 8; index = index + 1) begin
         shape_reg[index]  <= 8'd0;
-        scale_reg[index]  <= 18'd0;
         factor_reg[index] <= 20'd0;
       end
+      for (index = 0; index < 2 * STREAMS; index = index + 1) scale_reg[index] <= 18'd0;
       return_tag_reg[0] <= 6'd0;
       return_tag_reg[1] <= 6'd0;
       return_tag_reg[2] <= 6'd0;
@@ -434,7 +489,8 @@ module mrx_tfit_engine #(
       return_tag_reg[2] <= return_tag_reg[1];
       setup_done        <= 1'b0;
       if (!in_setup) begin
-        setup_phase_reg  <= mode_fit ? SETUP_BASE : mode_linear ? SETUP_FACTOR : SETUP_END;
+        setup_phase_reg  <= cache_hit ? SETUP_END : mode_fit ? SETUP_BASE :
+            mode_linear ? SETUP_FACTOR : SETUP_END;
         issue_count_reg  <= 6'd0;
         return_count_reg <= 6'd0;
       end else begin
@@ -444,7 +500,7 @@ module mrx_tfit_engine #(
           case (setup_phase_reg)
             SETUP_BASE:  base_reg <= shape_data;
             SETUP_CLASS: shape_reg[return_tag[2:0]] <= base_reg + shape_data;
-            SETUP_SCALE: scale_reg[return_tag[2:0]] <= scale_data;
+            SETUP_SCALE: scale_reg[{cache_bank_reg, return_tag[2:0]}] <= scale_data;
             default: begin
               if (return_lane != 2'd3)
                 hold_reg[return_lane*48+:48] <= return_lane_used ? {weight_b, weight_a} : 48'd0;
@@ -546,10 +602,30 @@ module mrx_tfit_engine #(
     else if (walk_go & (walk_state_reg == WALK_IDLE)) walk_started_reg <= 1'b1;
   end
 
+  // The walk looks at eight allocation flags per cycle and takes the lowest
+  // allocated cluster at or past its index, so an empty group costs one cycle
+  wire [6:0] walk_group = walk_index_reg[9:3];
+  wire [9:0] walk_final = walk_clusters_reg - 10'd1;
+  wire [7:0] walk_from = 8'hff << walk_index_reg[2:0];
+  wire [7:0] walk_upto = (walk_group < walk_final[9:3]) ? 8'hff :
+      (walk_group == walk_final[9:3]) ? (8'hff >> (3'd7 - walk_final[2:0])) : 8'h00;
+  wire [7:0] walk_flags = alloc_flags & walk_from & walk_upto;
+
+  reg  [2:0] walk_first;
+  integer    flag;
+  always @(*) begin
+    walk_first = 3'd0;
+    for (flag = 7; flag >= 0; flag = flag - 1) if (walk_flags[flag]) walk_first = flag[2:0];
+  end
+
+  wire       walk_hit = walk_flags != 8'h00;
+  wire [9:0] walk_found = {walk_group, walk_first};
+  wire       walk_group_last = (walk_group == walk_final[9:3]);
+
   // In pair mode the walk holds one allocated cluster until it finds the next
-  wire walk_take = (walk_state_reg == WALK_SCAN) & alloc_flag;
-  wire walk_hold = walk_take & walk_pair_reg & !walk_held_reg;
-  wire walk_push = (walk_take & !walk_hold) | (walk_state_reg == WALK_END);
+  wire       walk_take = (walk_state_reg == WALK_SCAN) & walk_hit;
+  wire       walk_hold = walk_take & walk_pair_reg & !walk_held_reg;
+  wire       walk_push = (walk_take & !walk_hold) | (walk_state_reg == WALK_END);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -563,7 +639,7 @@ module mrx_tfit_engine #(
     end else begin
       if (walk_hold) begin
         walk_held_reg         <= 1'b1;
-        walk_held_cluster_reg <= walk_index_reg[8:0];
+        walk_held_cluster_reg <= walk_found[8:0];
       end else if (walk_push & walk_ready) begin
         walk_held_reg <= 1'b0;
       end
@@ -578,9 +654,12 @@ module mrx_tfit_engine #(
           end
         end
         WALK_SCAN: begin
-          if (walk_ready | !alloc_flag | walk_hold) begin
-            walk_index_reg <= walk_index_reg + 10'd1;
-            if (walk_index_reg == walk_clusters_reg - 10'd1) walk_state_reg <= WALK_END;
+          if (!walk_hit) begin
+            walk_index_reg <= {walk_group + 7'd1, 3'd0};
+            if (walk_group_last) walk_state_reg <= WALK_END;
+          end else if (walk_ready | walk_hold) begin
+            walk_index_reg <= walk_found + 10'd1;
+            if (walk_found == walk_final) walk_state_reg <= WALK_END;
           end
         end
         WALK_END: if (walk_ready & !walk_held_reg) walk_state_reg <= WALK_IDLE;
@@ -590,12 +669,12 @@ module mrx_tfit_engine #(
   end
 
   assign alloc_bank      = walk_bank_reg;
-  assign alloc_index     = walk_index_reg[FFT_LOG2_MAX-4:0];
+  assign alloc_group     = walk_group[FFT_LOG2_MAX-7:0];
   assign walk_valid      = walk_push;
   assign walk_end        = (walk_state_reg == WALK_END) & !walk_held_reg;
-  assign walk_cluster    = walk_held_reg ? walk_held_cluster_reg : walk_index_reg[8:0];
+  assign walk_cluster    = walk_held_reg ? walk_held_cluster_reg : walk_found[8:0];
   assign walk_has_second = walk_held_reg & (walk_state_reg == WALK_SCAN);
-  assign walk_second     = walk_index_reg[8:0];
+  assign walk_second     = walk_found[8:0];
 
   // --------------------------------------------------------------------------
   // Run parameters
@@ -603,7 +682,7 @@ module mrx_tfit_engine #(
   genvar g;
   generate
     for (g = 0; g < 8; g = g + 1) begin : g_run
-      assign run_scale[g*SCALE_W+:SCALE_W] = scale_reg[g];
+      assign run_scale[g*SCALE_W+:SCALE_W] = scale_reg[{cache_bank_reg, g[2:0]}];
     end
   endgenerate
 

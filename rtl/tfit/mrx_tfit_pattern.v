@@ -23,10 +23,10 @@ module mrx_tfit_pattern #(
     output reg  [            31:0] stream_rows,
     output reg  [            11:0] row_count,
     output reg  [            47:0] row_stream,
-    // allocation flag of one cluster
+    // allocation flags of one group of eight clusters
     input  wire                    alloc_bank,
-    input  wire [FFT_LOG2_MAX-4:0] alloc_index,
-    output wire                    alloc_flag,
+    input  wire [FFT_LOG2_MAX-7:0] alloc_group,
+    output wire [             7:0] alloc_flags,
     output wire                    busy
 );
 
@@ -58,7 +58,7 @@ module mrx_tfit_pattern #(
     end
   end
 
-  assign alloc_flag = alloc_reg[alloc_bank][alloc_index];
+  assign alloc_flags = alloc_reg[alloc_bank][{alloc_group, 3'b000}+:8];
 
   // --------------------------------------------------------------------------
   // Stream scan

@@ -425,7 +425,9 @@ module mrx_tfit_residual #(
 
   assign recip_count_index = 6'd32 + n0_count_reg - 6'd1;
 
-  // Reciprocal lookup
+  // Reciprocal lookup, for the last antenna only. An earlier antenna's
+  // cluster ends with its partial write at n0.
+  wire n0_final = n0_valid_reg & n0_last_ant_reg;
   reg n1_valid_reg;
   reg n1_last_ant_reg;
   reg [19:0] n1_recip_reg;
@@ -437,8 +439,8 @@ module mrx_tfit_residual #(
 
   always @(posedge clk) begin
     if (!rst_n) n1_valid_reg <= 1'b0;
-    else n1_valid_reg <= n0_valid_reg;
-    if (n0_valid_reg) begin
+    else n1_valid_reg <= n0_final;
+    if (n0_final) begin
       n1_last_ant_reg <= n0_last_ant_reg;
       n1_recip_reg    <= recip_count;
       n1_sum_reg      <= n0_sum_reg;

@@ -589,6 +589,43 @@ async def fit_rate(dut):
 
 
 @cocotb.test()
+async def sparse_walk(dut):
+    """Seven of forty clusters allocated, spread over five groups of eight,
+    in pair mode (8-subcarrier clusters, two pilots per row) and with the
+    worked layout. Every record, value, noise estimate and beat must equal
+    the model."""
+    sparse = [int(c in (0, 9, 10, 23, 31, 32, 39)) for c in range(40)]
+    harness = None
+    layouts = [(eight_pattern(), 8), (worked_pattern(), 16)]
+    for frame, (pattern, size) in enumerate(layouts):
+        symbols = make_symbols([6], lb=2, la=1, ant_mask=all_ants(), clusters=40, size=size, frame=frame)
+        banks = {0: (pattern, make_time_tables(pattern, 2, 2, 1), sparse)}
+        if harness is not None:
+            await harness.load_tables(*banks[0])
+        harness, _, _ = await run_scenario(dut, symbols, None, banks=banks, harness=harness, seed=50 + frame)
+
+
+@cocotb.test()
+async def pattern_rewritten(dut):
+    """Two frames of twelve symbols on one bank with the same cluster size
+    and LB = 0, the bank's PATTERN and fit tables rewritten between them, so
+    the second frame has pilots at 4 and 8 on every row, two per window. The
+    windows repeat every second symbol, and the second frame opens with a
+    window that the first frame fitted, yet must be fitted with the new
+    streams and weights, as the model computes them."""
+    first_pattern = worked_pattern()
+    first = make_symbols([12], lb=0, la=1, ant_mask=all_ants(), clusters=6)
+    banks = {0: (first_pattern, make_time_tables(first_pattern, 2, 2, 1), default_alloc())}
+    harness, _, _ = await run_scenario(dut, first, None, banks=banks, seed=60)
+    second_pattern = [[2 if position in (4, 8) else int(position >= 14) for position in range(32)]
+                      for _ in range(4)]
+    banks = {0: (second_pattern, make_time_tables(second_pattern, 2, 2, 1), default_alloc())}
+    await harness.load_tables(*banks[0])
+    later = make_symbols([12], lb=0, la=1, ant_mask=all_ants(), clusters=6, frame=1)
+    await run_scenario(dut, later, None, banks=banks, harness=harness, seed=61)
+
+
+@cocotb.test()
 async def short_antenna_jobs(dut):
     """One allocated cluster and a three-symbol window: antenna jobs shorter than their spacing."""
     num_ant, fft_log2_max = env_params()
@@ -817,6 +854,8 @@ TESTS = [
     "long_run",
     "window_extremes",
     "short_antenna_jobs",
+    "sparse_walk",
+    "pattern_rewritten",
     "marker_margin",
     "marker_flood",
     "marker_banks",
