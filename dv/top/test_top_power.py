@@ -921,10 +921,9 @@ DUTY_CASES = {
 # cost per antenna frame and per symbol, so their share passes 15% as the
 # symbol period shrinks.
 DUTY_MISSES = {
-    ("large", 7): "MAP 24.5%, LS 33.8%, TFIT 47.7% and FFIT 15.9% at 128 points, G = N/32",
-    ("large", 8): "LS 16.4% and TFIT 23.4% at 256 points with one of 16 clusters",
-    ("large", 9): "TFIT 15.9% at 512 points with three of 32 clusters",
-    ("small", 7): "MAP 15.3%, LS 19.0% and TFIT 24.6% at 128 points, G = N/32",
+    ("large", 7): "MAP 24.5%, LS 33.1%, TFIT 42.9% and FFIT 15.9% at 128 points, G = N/32",
+    ("large", 8): "LS 15.5% and TFIT 20.2% at 256 points with one of 16 clusters",
+    ("small", 7): "MAP 15.3%, LS 18.2% and TFIT 20.5% at 128 points, G = N/32",
 }
 
 
