@@ -277,9 +277,16 @@ internal busy term enters through a register on the free-running clock that
 holds the previous cycle's enable condition, so the gate stays open one
 cycle after the last work. This is exact: a busy term can only rise after a
 clocked cycle, and a clocked cycle with every term low leaves the unit idle.
+
+A fit whose read of the last window term is held for pilots of the open
+frame (10.7.1) raises no busy term once no term, stream or cluster word of
+the fit is in flight. Only a pilot count or the END notice can end the
+hold, and both open the gate, so the gate is closed while the fit waits.
+
 The bound checker asserts on the free-running clock that every cycle with a
-busy term has the gate open and that tfit_ffit_progress marks exactly the
-cycles in which a count steps or a final flag rises.
+busy term has the gate open, that a closed gate finds the reader either done
+or held in this way, and that tfit_ffit_progress marks exactly the cycles in
+which a count steps or a final flag rises.
 
 The reads_wake_idle_unit test (make test) sends three symbols as notices
 alone and three more as frames opened and written pilot by pilot, with 20
@@ -333,21 +340,36 @@ Word  Bits   Content
 ~~~~~~~~~~~~~~~~~
 
 One history read is issued per clock. The operands of every multiplier
-hold in the cycles that carry no window term or stream through its stage. A cluster, or a pair of clusters in
-pair mode, takes max(W, k*NS, 1) read cycles per antenna, where k is the
-number of clusters read together. The cluster walk hands over both clusters
-of a pair at once. The weights of a symbol are loaded
-while the previous symbol's last antenna is fitted, into the second bank of
-the weight cache. The reads of an antenna start as soon as the previous
-antenna's reads have been issued, but never less than 12 cycles after the
-previous start or after the previous antenna's last held read (10.7.1), so
-that an antenna's partial noise sum of a cluster is written before the next
-antenna reads it. A symbol's first antenna waits
-until the previous symbol has drained completely, which with the antenna
-changes adds about 47 cycles per symbol. The cluster walk of a job starts
-as soon as the job is taken, so the walk of a symbol's first antenna runs
-during its weight setup, and its entries wait in the walk queue behind
-the previous job's end.
+hold in the cycles that carry no window term or stream through its stage. A
+cluster, or a pair of clusters in pair mode, takes max(W, k*NS, 1) read
+cycles per antenna, where k is the number of clusters read together. The
+cluster walk looks at the allocation flags of eight clusters per cycle, so a
+group of eight without an allocated cluster costs one cycle, and it hands
+over both clusters of a pair at once. The walk of a job starts as soon as
+the job is taken, so the walk of a symbol's first antenna runs during its
+weight setup, and its entries wait in the walk queue behind the previous
+job's end.
+
+Each of the two banks of the weight cache keeps the window it was loaded
+for, given by FIT_MODE, BANK, CLUSTER_SIZE, la, lb, PERIOD and the pattern
+rows of the window terms. A symbol whose window equals that of a bank fits
+with that bank and reads no table. Any other symbol loads its weights into
+the bank that the previous symbol does not use, while the previous symbol's
+last antenna is fitted. A write to PATTERN or to any table of 10.7.3, in
+either bank, and the stream list derivation that follows a PATTERN write
+make both banks load again. With P of 1 or 2 the windows of a burst repeat
+every P symbols, so only the symbols with clipped windows and the first
+full windows load weights.
+
+The reads of an antenna start as soon as the previous antenna's reads have
+been issued, but never less than 12 cycles after the previous start or
+after the previous antenna's last held read (10.7.1), so that an antenna's
+partial noise sum of a cluster is written before the next antenna reads it.
+A symbol's first antenna waits until the previous symbol has drained
+completely, which with the antenna changes adds about 47 cycles per symbol.
+The reciprocal and noise stages of 10.7.4 run only for the clusters of a
+symbol's last antenna, because a cluster of an earlier antenna ends with
+the write of its partial noise sum.
 
 The table below gives the fit time of one fully allocated symbol with a
 14-symbol window (LB = 9, LA = 4) and four antennas, measured as the spacing
@@ -369,26 +391,27 @@ Every measured value is below T at every listed guard and within 64 cycles
 of the map passes, the limits that fit_rate checks.
 
 The table below gives the enabled fraction of the TFIT gate in the runs of
-the power_duty_continued test described in section 10.5.11.
+the power_duty_continued test (make test) described in section 10.5.11.
 
 ===== ===== ========= =========
 N     G     Large     Small
 ===== ===== ========= =========
-128   N/32  47.7 %    24.6 %
-256   N/8   23.4 %    11.8 %
-512   N/8   15.9 %    7.4 %
+128   N/32  42.9 %    20.5 %
+256   N/8   20.2 %    9.6 %
+512   N/8   13.7 %    6.6 %
 ===== ===== ========= =========
 
-With one allocated cluster the gate is open for 252 cycles per symbol
-period at 128 points and 270 at 256 points in the large build (130 and 136
-in the small build), nearly all of it a fixed cost. At 256 points each
-antenna's job keeps the gate open for about 62 cycles: about 21 from its
-START notice to the end of its map pass, while the cluster walk runs, 8
-read slots of a cluster pair, 8 cycles for the read tags, and about 25
-for the finisher, the residual pipeline and the held cycle. The first
-antenna adds the weight setup of about 43 cycles. Every figure of the
-large build misses the target of 15 %, and so does the 128-point figure of
-the small build.
+With one allocated cluster the gate is open for about 227 cycles per symbol
+period at 128 points and 233 at 256 points in the large build (108 and 111
+in the small build), nearly all of it a fixed cost per antenna job. While a
+job waits for the pilots of its cluster the gate opens only for the pilot
+counts and the END notice. The reads, the read tags and the residual
+pipeline then keep it open for about 45 cycles per antenna, of which about
+20 follow the last read (the finisher, the residual stages up to the write
+of the partial noise sum, and the held cycle). Symbols whose window is not
+in the weight cache add the weight setup of about 43 cycles. The large
+build misses the target of 15 % at 128 and 256 points, and the small build
+at 128 points.
 
 10.7.10 Symbol queue
 ~~~~~~~~~~~~~~~~~~~~
