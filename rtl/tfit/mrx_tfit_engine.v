@@ -146,7 +146,8 @@ module mrx_tfit_engine #(
   // Each bank remembers the window it was loaded for. A symbol whose window
   // matches a bank uses it as it is and skips the table reads, and any other
   // symbol loads the bank that the previous symbol is not reading. A table
-  // write or a stream list scan while a bank loads or waits drops its key.
+  // write or a stream list scan drops both keys, also in the cycle that
+  // would take a bank as it is.
   localparam integer KEY_W = 2 + 1 + 6 + 3 + 4 + 2 + TERMS * ROW_W;
 
   reg  [KEY_W-1:0] cache_key_reg  [0:1];
@@ -169,7 +170,7 @@ module mrx_tfit_engine #(
     cache_known_reg[1] & (cache_key_reg[1] == cache_key),
     cache_known_reg[0] & (cache_key_reg[0] == cache_key)
   };
-  wire cache_hit = cache_windowed & (cache_match != 2'b00);
+  wire cache_hit = cache_windowed & (cache_match != 2'b00) & !cache_flush;
   wire cache_use_bank = cache_hit ? cache_match[1] : ~cache_bank_reg;
   wire cache_take = (job_state_reg == JOB_SLOT) & !slot_busy_reg[next_slot_reg];
 
@@ -193,7 +194,6 @@ module mrx_tfit_engine #(
       end
     end
   end
-
 
   always @(posedge clk) begin
     if (!rst_n) begin
