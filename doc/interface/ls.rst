@@ -185,25 +185,41 @@ The CPE of data symbol m is formed from the tfit_ls beats of m. mrx_ls expects
 the beats of every data symbol that mrx_map admitted, in symbol order, in
 every FIT_MODE, with the antennas of ANT_MASK in ascending order. A beat that
 arrives while no admitted data symbol waits for its CPE is ignored, and the
-bound checker flags it as an error. Up to 256 admitted data symbols can wait. The summed
-antennas are those of ANT_MASK except the highest, or the only one when one
-is active. For every beat of a summed antenna that is not empty the terms
-below are added, with fit f and raw estimate r.
+bound checker flags it as an error. Up to 256 admitted data symbols can wait.
+
+The summed beats are every beat of the antennas of ANT_MASK below the
+highest and the first beat of the highest antenna. When one antenna is
+active, every beat of it is summed. For every summed beat that is not empty
+the terms below are added, with fit f and raw estimate r. The shift is
+arithmetic, so each term is rounded to nearest.
 
 ::
 
-    X += floor((rI*fI + rQ*fQ) / 256)
-    Y += floor((rQ*fI - rI*fQ) / 256)
+    X += (rI*fI + rQ*fQ + 128) >> 8
+    Y += (rQ*fI - rI*fQ + 128) >> 8
 
-X and Y are 36 bits wide and cannot overflow. When FIT_MODE is 1, or X and Y
-are both zero, the angle is 0 and the phasor is exactly 16384 + j0.
-Otherwise X and Y are shifted arithmetically by the same amount, right or
-left, so that the bit length of abs(X) OR abs(Y) becomes 14, and the vectoring
-CORDIC gives the angle atan2(Y, X) of the shifted pair. The phasor is the
-rotating CORDIC applied to (16384, 0) with the negated angle. The CPE leaves
-when the last beat of the highest summed antenna has arrived, without waiting
-for the beats of the last antenna, and the symbol is retired at the last beat
-of the highest active antenna. The output queue holds eight CPEs.
+X and Y are 36 bits wide and cannot overflow. The CPE is formed when the
+first beat of the highest antenna arrives, after the last beat of every
+lower antenna. An empty first beat adds nothing and still forms the CPE.
+With one active antenna the CPE is formed at its last beat. The symbol is
+retired at the last beat of the highest active antenna. The highest
+antenna's first beat comes with its first fitted cluster, which mrx_ffit
+needs anyway before the equalizer can start, so the highest antenna always
+contributes even when the lower antennas are faded.
+
+When FIT_MODE is 1, or X and Y are both zero, the angle is 0 and the phasor
+is exactly 16384 + j0. Otherwise the pair is negated when X is negative,
+which turns it by half a turn, and both values are then shifted
+arithmetically by the same amount, right or left, so that the bit length of
+abs(X) OR abs(Y) becomes 14. One vectoring CORDIC pass of 16
+micro-rotations turns the shifted pair onto the x axis and gives the angle
+atan2(Y, X). Every micro-rotation also turns a second vector in the same
+direction. It starts at (16384/K, 0), where K is the gain of the 16
+micro-rotations and the start is rounded to 1/16, or at its negative after
+the half turn. It therefore ends at the phasor exp(-j*angle) in 2.14, and
+no second pass is needed. The CPE is offered to mrx_eq 23 cycles after the
+beat that forms it when no earlier CPE waits, and the ls_cpe_delay test
+(make test) checks this. The output queue holds eight CPEs.
 
 For a data symbol in FIT_MODE 2 the beats of mrx_tfit are empty, and X and
 Y are instead the sums that mrx_ffit sends for that symbol on the
@@ -215,7 +231,10 @@ formed sums can wait for a pair.
 The angle must be within 4 LSB of atan2(Y, X) * 2^16 / (2*pi), and each
 phasor component within 8 LSB of 16384 * cos(atan2(Y, X)) and
 -16384 * sin(atan2(Y, X)). The ls_cpe_float test (make test) checks both
-bounds on 60 random symbols per build.
+bounds on 60 random symbols per build, at angles in all four quadrants.
+ls_cpe_faded_lower, ls_cpe_rounding, ls_cpe_one_antenna and
+ls_cpe_empty_first_beat (make test) check the summed beats, the rounding
+and the beat that forms the CPE against the unit model.
 
 10.6.5 Control and status words
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

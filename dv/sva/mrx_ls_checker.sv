@@ -104,7 +104,7 @@ bind mrx_ls mrx_ls_checker u_ls_checker (
     .cpe_take      (ls_eq_cpe_valid && eq_ls_cpe_ready),
     .ml_start_push (ml_start),
     .ml_start_ready(start_desc_ready),
-    .ml_emit_push  (u_cpe.t_emit_reg),
+    .ml_emit_push  (u_cpe.emit_push),
     .ml_emit_ready (u_cpe.emit_ready),
     .ml_sums_push  (ffit_ls_cpe_valid),
     .ml_sums_ready (u_cpe.ml_ready)

@@ -36,10 +36,9 @@ module mrx_ls_cpe (
   localparam integer TERM_W = 25;
   localparam integer TERM_SHIFT = 8;
   localparam [5:0] NORM_W = 6'd14;
-  localparam integer CORDIC_STAGES = 16;
+  localparam integer STAGES = 16;
   localparam integer SYMBOL_DEPTH = 256;
   localparam integer OUT_DEPTH = 8;
-  localparam signed [15:0] UNIT = 16'sd16384;
 
   // --------------------------------------------------------------------------
   // Symbol queue
@@ -92,7 +91,6 @@ module mrx_ls_cpe (
   wire [ 1:0] last_ant = highest(head_mask);
   wire [ 3:0] rest_mask = head_mask & ~(4'd1 << last_ant);
   wire        single = (rest_mask == 4'd0);
-  wire [ 1:0] emit_ant = single ? last_ant : highest(rest_mask);
 
   // --------------------------------------------------------------------------
   // Beat decode
@@ -119,11 +117,23 @@ module mrx_ls_cpe (
     end
   end
 
+  // The highest antenna adds only its first beat, and that beat emits the
+  // sums unless the antenna is the only one
+  reg  highest_open_reg;
+
   wire b0_known = b0_valid_reg & head_valid;
-  wire b0_summed = b0_known & ~b0_empty_reg & (single | (b0_ant_reg != last_ant));
-  wire b0_emit = b0_known & b0_last_reg & (b0_ant_reg == emit_ant);
-  assign retire = b0_known & b0_last_reg & (b0_ant_reg == last_ant);
+  wire b0_highest = b0_known & (b0_ant_reg == last_ant);
+  wire b0_first = b0_highest & ~highest_open_reg;
+  wire b0_summed = b0_known & ~b0_empty_reg & (single | (b0_ant_reg != last_ant) | ~highest_open_reg);
+  wire b0_emit = single ? b0_highest & b0_last_reg : b0_first;
+  assign retire = b0_highest & b0_last_reg;
   assign orphan_beat = b0_valid_reg & ~head_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) highest_open_reg <= 1'b0;
+    else if (retire) highest_open_reg <= 1'b0;
+    else if (b0_highest) highest_open_reg <= 1'b1;
+  end
 
   // --------------------------------------------------------------------------
   // Products and terms
@@ -167,8 +177,10 @@ module mrx_ls_cpe (
   reg t_ml_reg;
   reg signed [TERM_W-1:0] term_x_reg;
   reg signed [TERM_W-1:0] term_y_reg;
+  reg round_x_reg;
+  reg round_y_reg;
 
-  // The eight fraction bits are dropped, which floors the term
+  // Bit 7 rounds the term, the fraction bits below it are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [32:0] full_x = {product_ii_reg[31], product_ii_reg} + {product_qq_reg[31], product_qq_reg};
   wire signed [32:0] full_y = {product_qi_reg[31], product_qi_reg} - {product_iq_reg[31], product_iq_reg};
@@ -187,6 +199,8 @@ module mrx_ls_cpe (
   always @(posedge clk) begin
     term_x_reg   <= full_x[32:TERM_SHIFT];
     term_y_reg   <= full_y[32:TERM_SHIFT];
+    round_x_reg  <= full_x[TERM_SHIFT-1];
+    round_y_reg  <= full_y[TERM_SHIFT-1];
     t_linear_reg <= p_linear_reg;
     t_ml_reg     <= p_ml_reg;
   end
@@ -202,8 +216,14 @@ module mrx_ls_cpe (
   wire signed [ACC_W-1:0] acc_y_base = clear_reg ? {ACC_W{1'b0}} : acc_y_reg;
   wire signed [ACC_W-1:0] term_x_wide = {{(ACC_W - TERM_W) {term_x_reg[TERM_W-1]}}, term_x_reg};
   wire signed [ACC_W-1:0] term_y_wide = {{(ACC_W - TERM_W) {term_y_reg[TERM_W-1]}}, term_y_reg};
-  wire signed [ACC_W-1:0] acc_x_next = acc_x_base + (t_sum_reg ? term_x_wide : {ACC_W{1'b0}});
-  wire signed [ACC_W-1:0] acc_y_next = acc_y_base + (t_sum_reg ? term_y_wide : {ACC_W{1'b0}});
+  wire signed [ACC_W-1:0] add_x = t_sum_reg ? term_x_wide : {ACC_W{1'b0}};
+  wire signed [ACC_W-1:0] add_y = t_sum_reg ? term_y_wide : {ACC_W{1'b0}};
+  wire        [ACC_W-1:0] carry_x = {{(ACC_W - 1) {1'b0}}, t_sum_reg & round_x_reg};
+  wire        [ACC_W-1:0] carry_y = {{(ACC_W - 1) {1'b0}}, t_sum_reg & round_y_reg};
+
+  // (v + 128) >> 8 is (v >> 8) plus bit 7 of v, which enters as the carry-in
+  wire signed [ACC_W-1:0] acc_x_next = acc_x_base + add_x + carry_x;
+  wire signed [ACC_W-1:0] acc_y_next = acc_y_base + add_y + carry_y;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -227,7 +247,12 @@ module mrx_ls_cpe (
   // --------------------------------------------------------------------------
   localparam integer EMIT_W = 2 + 2 * ACC_W;
 
+  // Sums of a fitted symbol that find the queue empty go straight to the
+  // normalization, which saves the queue's cycle on the path to mrx_eq
   wire               emit_valid;
+  wire               emit_direct = t_emit_reg & ~t_ml_reg & ~emit_valid;
+  wire               emit_push = t_emit_reg & ~emit_direct;
+
   wire [ EMIT_W-1:0] emit_head;
   wire               emit_pop;
   wire               ml_head_valid;
@@ -246,7 +271,7 @@ module mrx_ls_cpe (
   ) u_emits (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(t_emit_reg),
+      .s_valid(emit_push),
       .s_ready(emit_ready),
       .s_data ({t_ml_reg, t_linear_reg, acc_x_next, acc_y_next}),
       .m_valid(emit_valid),
@@ -297,21 +322,29 @@ module mrx_ls_cpe (
 
   always @(posedge clk) begin
     if (!rst_n) n0_valid_reg <= 1'b0;
-    else n0_valid_reg <= emit_pop;
+    else n0_valid_reg <= emit_pop | emit_direct;
   end
 
   always @(posedge clk) begin
-    if (emit_pop) begin
+    if (emit_direct) begin
+      n0_x_reg    <= acc_x_next;
+      n0_y_reg    <= acc_y_next;
+      n0_zero_reg <= t_linear_reg;
+    end else if (emit_pop) begin
       n0_x_reg    <= emit_sums[2*ACC_W-1:ACC_W];
       n0_y_reg    <= emit_sums[ACC_W-1:0];
-      n0_zero_reg <= (!emit_ml & emit_head[EMIT_W-2]) | (emit_sums == {2 * ACC_W{1'b0}});
+      n0_zero_reg <= !emit_ml & emit_head[EMIT_W-2];
     end
   end
 
-  wire [ACC_W-1:0] magnitude_x = n0_x_reg[ACC_W-1] ? -n0_x_reg : n0_x_reg;
-  wire [ACC_W-1:0] magnitude_y = n0_y_reg[ACC_W-1] ? -n0_y_reg : n0_y_reg;
-  wire [      5:0] leading_zeros;
-  wire             magnitude_zero;
+  // A negative X turns the pair by half a turn, so the CORDIC starts with X >= 0
+  wire                    fold = n0_x_reg[ACC_W-1];
+  wire signed [ACC_W-1:0] negated_x = -n0_x_reg;
+  wire signed [ACC_W-1:0] negated_y = -n0_y_reg;
+  wire        [ACC_W-1:0] magnitude_x = fold ? negated_x : n0_x_reg;
+  wire        [ACC_W-1:0] magnitude_y = n0_y_reg[ACC_W-1] ? negated_y : n0_y_reg;
+  wire        [      5:0] leading_zeros;
+  wire                    magnitude_zero;
 
   mrx_lzc #(
       .WIDTH  (ACC_W),
@@ -324,6 +357,7 @@ module mrx_ls_cpe (
 
   reg                    n1_valid_reg;
   reg                    n1_zero_reg;
+  reg                    n1_fold_reg;
   reg                    n1_left_reg;
   reg        [      5:0] n1_shift_reg;
   reg signed [ACC_W-1:0] n1_x_reg;
@@ -339,23 +373,111 @@ module mrx_ls_cpe (
   always @(posedge clk) begin
     if (n0_valid_reg) begin
       n1_zero_reg  <= n0_zero_reg | magnitude_zero;
+      n1_fold_reg  <= fold;
       n1_left_reg  <= (bit_length < NORM_W);
       n1_shift_reg <= (bit_length > NORM_W) ? bit_length - NORM_W : NORM_W - bit_length;
-      n1_x_reg     <= n0_x_reg;
-      n1_y_reg     <= n0_y_reg;
+      n1_x_reg     <= magnitude_x;
+      n1_y_reg     <= fold ? negated_y : n0_y_reg;
     end
   end
 
-  // Small sums are scaled up as well, so the CORDIC always sees 14 significant bits
+  // --------------------------------------------------------------------------
+  // CORDIC constants
+  // --------------------------------------------------------------------------
+  localparam integer WIDTH = 16;
+  localparam integer FRAC_W = 4;
+  localparam integer DATA_W = WIDTH + 2 + FRAC_W;
+  localparam integer ANGLE_W = 16;
+  localparam integer Z_W = ANGLE_W + FRAC_W;
+  localparam integer GAIN_W = 14 + FRAC_W;
+  localparam integer SERIES_FRAC = 96;
+  localparam integer GROWTH_FRAC = 60;
+
+  // Arctangent series in fixed point, exact at elaboration without reals
+  function automatic [127:0] atan_series(input [127:0] inverse);
+    reg     [127:0] power;
+    reg     [127:0] sum;
+    integer         n;
+    begin
+      power = ({{127{1'b0}}, 1'b1} << SERIES_FRAC) / inverse;
+      sum   = 128'd0;
+      for (n = 0; n < 40; n = n + 1) begin
+        if (n % 2 == 0) sum = sum + power / (2 * n + 1);
+        else sum = sum - power / (2 * n + 1);
+        power = power / (inverse * inverse);
+      end
+      atan_series = sum;
+    end
+  endfunction
+
+  // atan(2^-i) in units of 2^-Z_W turn
+  function automatic [Z_W-1:0] atan_turn(input integer i);
+    reg [127:0] quarter_pi;
+    reg [127:0] angle;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the low Z_W bits of the quotient are kept, the rest are zero
+    reg [127:0] scaled;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      quarter_pi = 4 * atan_series(128'd5) - atan_series(128'd239);
+      angle      = (i == 0) ? quarter_pi : atan_series({{127{1'b0}}, 1'b1} << i);
+      scaled     = ((angle << (Z_W - 3)) + (quarter_pi >> 1)) / quarter_pi;
+      atan_turn  = scaled[Z_W-1:0];
+    end
+  endfunction
+
+  // 2^GAIN_W over the growth of the micro-rotations, rounded
+  function automatic [GAIN_W-1:0] inverse_gain(input integer stages);
+    reg     [127:0] growth;
+    reg     [127:0] candidate;
+    reg     [127:0] result;
+    integer         i;
+    integer         b;
+    begin
+      growth = {{127{1'b0}}, 1'b1} << GROWTH_FRAC;
+      for (i = 0; i < stages; i = i + 1) growth = growth + (growth >> (2 * i));
+      result = 128'd0;
+      for (b = GAIN_W; b >= 0; b = b - 1) begin
+        candidate = result | ({{127{1'b0}}, 1'b1} << b);
+        if (candidate * candidate * growth <= ({{127{1'b0}}, 1'b1} << (2 * GAIN_W + GROWTH_FRAC))) result = candidate;
+      end
+      if ((2 * result + 1) * (2 * result + 1) * growth <= ({{127{1'b0}}, 1'b1} << (2 * GAIN_W + 2 + GROWTH_FRAC)))
+        result = result + 1;
+      inverse_gain = result[GAIN_W-1:0];
+    end
+  endfunction
+
+  // The phasor starts at 16384/K, so the growth of the pass brings it to 16384
+  localparam [GAIN_W-1:0] GAIN = inverse_gain(STAGES);
+  localparam signed [DATA_W-1:0] START_PLUS = {{(DATA_W - GAIN_W) {1'b0}}, GAIN};
+  localparam signed [DATA_W-1:0] START_MINUS = -START_PLUS;
+  localparam [Z_W-1:0] HALF_TURN = {1'b1, {(Z_W - 1) {1'b0}}};
+
+  // --------------------------------------------------------------------------
+  // Angle and phasor
+  // --------------------------------------------------------------------------
+  // One vectoring pass turns (x, y) onto the x axis, and every micro-rotation
+  // turns the phasor (u, v) the same way, which leaves it at 16384*exp(-j*angle)
   /* verilator lint_off UNUSEDSIGNAL */
+  // Only the low bits of a normalized sum are significant
   wire signed [ACC_W-1:0] shifted_x = n1_left_reg ? n1_x_reg <<< n1_shift_reg : n1_x_reg >>> n1_shift_reg;
   wire signed [ACC_W-1:0] shifted_y = n1_left_reg ? n1_y_reg <<< n1_shift_reg : n1_y_reg >>> n1_shift_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  wire [STAGES:0] valid_bus;
+  wire [STAGES:0] zero_bus;
+  wire [(STAGES+1)*DATA_W-1:0] x_bus;
+  wire [(STAGES+1)*DATA_W-1:0] y_bus;
+  wire [(STAGES+1)*DATA_W-1:0] u_bus;
+  wire [(STAGES+1)*DATA_W-1:0] v_bus;
+  wire [(STAGES+1)*Z_W-1:0] z_bus;
+
   reg n2_valid_reg;
   reg n2_zero_reg;
-  reg [15:0] n2_x_reg;
-  reg [15:0] n2_y_reg;
+  reg [DATA_W-1:0] n2_x_reg;
+  reg [DATA_W-1:0] n2_y_reg;
+  reg [DATA_W-1:0] n2_u_reg;
+  reg [Z_W-1:0] n2_z_reg;
 
   always @(posedge clk) begin
     if (!rst_n) n2_valid_reg <= 1'b0;
@@ -365,74 +487,94 @@ module mrx_ls_cpe (
   always @(posedge clk) begin
     if (n1_valid_reg) begin
       n2_zero_reg <= n1_zero_reg;
-      n2_x_reg    <= shifted_x[15:0];
-      n2_y_reg    <= shifted_y[15:0];
+      n2_x_reg    <= {{(DATA_W - WIDTH - FRAC_W) {shifted_x[WIDTH-1]}}, shifted_x[WIDTH-1:0], {FRAC_W{1'b0}}};
+      n2_y_reg    <= {{(DATA_W - WIDTH - FRAC_W) {shifted_y[WIDTH-1]}}, shifted_y[WIDTH-1:0], {FRAC_W{1'b0}}};
+      n2_u_reg    <= n1_fold_reg ? START_MINUS : START_PLUS;
+      n2_z_reg    <= n1_fold_reg ? HALF_TURN : {Z_W{1'b0}};
     end
   end
 
-  // --------------------------------------------------------------------------
-  // Angle and phasor
-  // --------------------------------------------------------------------------
-  // The magnitude of the vectoring pass and the residual angle of the rotation are not used
+  assign valid_bus[0]      = n2_valid_reg;
+  assign zero_bus[0]       = n2_zero_reg;
+  assign x_bus[DATA_W-1:0] = n2_x_reg;
+  assign y_bus[DATA_W-1:0] = n2_y_reg;
+  assign u_bus[DATA_W-1:0] = n2_u_reg;
+  assign v_bus[DATA_W-1:0] = {DATA_W{1'b0}};
+  assign z_bus[Z_W-1:0]    = n2_z_reg;
+
+  genvar stage;
+  generate
+    for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
+      localparam [Z_W-1:0] ATAN = atan_turn(stage);
+
+      wire signed [DATA_W-1:0] x_now = x_bus[stage*DATA_W+:DATA_W];
+      wire signed [DATA_W-1:0] y_now = y_bus[stage*DATA_W+:DATA_W];
+      wire signed [DATA_W-1:0] u_now = u_bus[stage*DATA_W+:DATA_W];
+      wire signed [DATA_W-1:0] v_now = v_bus[stage*DATA_W+:DATA_W];
+      wire [Z_W-1:0] z_now = z_bus[stage*Z_W+:Z_W];
+      wire counter_clockwise = y_now[DATA_W-1];
+
+      reg valid_reg;
+      reg zero_reg;
+      reg [DATA_W-1:0] x_reg;
+      reg [DATA_W-1:0] y_reg;
+      reg [DATA_W-1:0] u_reg;
+      reg [DATA_W-1:0] v_reg;
+      reg [Z_W-1:0] z_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) valid_reg <= 1'b0;
+        else valid_reg <= valid_bus[stage];
+      end
+
+      always @(posedge clk) begin
+        if (valid_bus[stage]) begin
+          zero_reg <= zero_bus[stage];
+          if (counter_clockwise) begin
+            x_reg <= x_now - (y_now >>> stage);
+            y_reg <= y_now + (x_now >>> stage);
+            u_reg <= u_now - (v_now >>> stage);
+            v_reg <= v_now + (u_now >>> stage);
+            z_reg <= z_now - ATAN;
+          end else begin
+            x_reg <= x_now + (y_now >>> stage);
+            y_reg <= y_now - (x_now >>> stage);
+            u_reg <= u_now + (v_now >>> stage);
+            v_reg <= v_now - (u_now >>> stage);
+            z_reg <= z_now + ATAN;
+          end
+        end
+      end
+
+      assign valid_bus[stage+1]              = valid_reg;
+      assign zero_bus[stage+1]               = zero_reg;
+      assign x_bus[(stage+1)*DATA_W+:DATA_W] = x_reg;
+      assign y_bus[(stage+1)*DATA_W+:DATA_W] = y_reg;
+      assign u_bus[(stage+1)*DATA_W+:DATA_W] = u_reg;
+      assign v_bus[(stage+1)*DATA_W+:DATA_W] = v_reg;
+      assign z_bus[(stage+1)*Z_W+:Z_W]       = z_reg;
+    end
+  endgenerate
+
+  // Rounding
+  localparam [DATA_W-1:0] DATA_HALF = {{(DATA_W - FRAC_W) {1'b0}}, 1'b1, {(FRAC_W - 1) {1'b0}}};
+  localparam [Z_W-1:0] Z_HALF = {{(Z_W - FRAC_W) {1'b0}}, 1'b1, {(FRAC_W - 1) {1'b0}}};
+
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [15:0] vector_x;
-  wire [15:0] vector_y;
-  wire [15:0] residual_angle;
+  // The vector's length is not needed, and the phasor stays within 16 bits
+  wire [DATA_W-1:0] last_x = x_bus[STAGES*DATA_W+:DATA_W];
+  wire [DATA_W-1:0] last_y = y_bus[STAGES*DATA_W+:DATA_W];
+  wire [DATA_W-1:0] rounded_u = u_bus[STAGES*DATA_W+:DATA_W] + DATA_HALF;
+  wire [DATA_W-1:0] rounded_v = v_bus[STAGES*DATA_W+:DATA_W] + DATA_HALF;
+  wire [Z_W-1:0] rounded_z = z_bus[STAGES*Z_W+:Z_W] + Z_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire        vector_valid;
-  wire [15:0] vector_angle;
-  wire        vector_zero;
 
-  mrx_cordic #(
-      .WIDTH  (16),
-      .ANGLE_W(16),
-      .STAGES (CORDIC_STAGES),
-      .TAG_W  (1)
-  ) u_vectoring (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (n2_valid_reg),
-      .in_vectoring(1'b1),
-      .in_x        (n2_x_reg),
-      .in_y        (n2_y_reg),
-      .in_angle    (16'd0),
-      .in_tag      (n2_zero_reg),
-      .out_valid   (vector_valid),
-      .out_x       (vector_x),
-      .out_y       (vector_y),
-      .out_angle   (vector_angle),
-      .out_tag     (vector_zero)
-  );
-
-  wire [15:0] cpe_angle_value = vector_zero ? 16'd0 : vector_angle;
-  wire        phasor_valid;
-  wire [15:0] phasor_x;
-  wire [15:0] phasor_y;
-  wire [16:0] phasor_tag;
-
-  mrx_cordic #(
-      .WIDTH  (16),
-      .ANGLE_W(16),
-      .STAGES (CORDIC_STAGES),
-      .TAG_W  (17)
-  ) u_rotation (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (vector_valid),
-      .in_vectoring(1'b0),
-      .in_x        (UNIT),
-      .in_y        (16'd0),
-      .in_angle    (-cpe_angle_value),
-      .in_tag      ({vector_zero, cpe_angle_value}),
-      .out_valid   (phasor_valid),
-      .out_x       (phasor_x),
-      .out_y       (phasor_y),
-      .out_angle   (residual_angle),
-      .out_tag     (phasor_tag)
-  );
-
-  // An exact zero bypasses the rotation error of the CORDIC
-  wire [31:0] phasor_value = phasor_tag[16] ? {16'd0, UNIT} : {phasor_y, phasor_x};
+  // An exact zero bypasses the rotation error
+  wire phasor_valid = valid_bus[STAGES];
+  wire phasor_zero = zero_bus[STAGES];
+  wire [15:0] angle_value = phasor_zero ? 16'd0 : rounded_z[Z_W-1:FRAC_W];
+  wire [31:0] phasor_value = phasor_zero ? 32'd16384 :
+      {rounded_v[FRAC_W+WIDTH-1:FRAC_W], rounded_u[FRAC_W+WIDTH-1:FRAC_W]};
 
   // --------------------------------------------------------------------------
   // Output queue
@@ -452,7 +594,7 @@ module mrx_ls_cpe (
       .rst_n  (rst_n),
       .s_valid(phasor_valid),
       .s_ready(out_ready),
-      .s_data ({phasor_value, phasor_tag[15:0]}),
+      .s_data ({phasor_value, angle_value}),
       .m_valid(cpe_valid),
       .m_ready(cpe_ready),
       .m_data ({cpe_phasor, cpe_angle}),
@@ -462,17 +604,7 @@ module mrx_ls_cpe (
   // --------------------------------------------------------------------------
   // Activity
   // --------------------------------------------------------------------------
-  reg  [5:0] in_flight_reg;
-  wire       cordic_enter = n2_valid_reg;
-  wire       cordic_leave = phasor_valid;
-
-  always @(posedge clk) begin
-    if (!rst_n) in_flight_reg <= 6'd0;
-    else in_flight_reg <= in_flight_reg + {5'd0, cordic_enter} - {5'd0, cordic_leave};
-  end
-
-  assign busy = b0_valid_reg | p_sum_reg | p_emit_reg | t_sum_reg | t_emit_reg | n0_valid_reg | emit_valid |
-      ml_head_valid |
-      n1_valid_reg | n2_valid_reg | (in_flight_reg != 6'd0) | symbol_busy | sums_busy;
+  assign busy = b0_valid_reg | p_sum_reg | p_emit_reg | t_sum_reg | t_emit_reg | emit_valid | ml_head_valid |
+      n0_valid_reg | n1_valid_reg | (|valid_bus) | symbol_busy | sums_busy;
 
 endmodule

@@ -77,23 +77,27 @@ class History:
 # ----------------------------------------------------------------------------
 # Common phase error
 # ----------------------------------------------------------------------------
-def summed_antennas(mask):
+def summed_beats(beats, mask):
+    """Beats of the CPE sums: every beat of the antennas below the highest of
+    the mask and the first beat of the highest, or every beat of the only one."""
     active = [a for a in range(4) if mask >> a & 1]
-    return active if len(active) == 1 else active[:-1]
+    if len(active) == 1:
+        return [beat for beat in beats if beat[0] == active[0]]
+    lower = [beat for beat in beats if beat[0] in active[:-1]]
+    highest = [beat for beat in beats if beat[0] == active[-1]]
+    return lower + highest[:1]
 
 
 def cpe_sums(beats, mask):
-    """Exact X and Y of the bit-true accumulation, beats as (ant, fit, raw)."""
-    summed = summed_antennas(mask)
+    """Exact X and Y of the bit-true accumulation, beats as (ant, fit, raw)
+    in arrival order, an empty antenna without any."""
     x = 0
     y = 0
-    for ant, fit, raw in beats:
-        if ant not in summed:
-            continue
+    for _, fit, raw in summed_beats(beats, mask):
         ri, rq = unpack_iq(raw)
         fi, fq = unpack_iq(fit)
-        x += (ri * fi + rq * fq) >> 8
-        y += (rq * fi - ri * fq) >> 8
+        x += (ri * fi + rq * fq + 128) >> 8
+        y += (rq * fi - ri * fq + 128) >> 8
     return x, y
 
 

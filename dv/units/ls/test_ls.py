@@ -12,7 +12,7 @@ from pathlib import Path
 import cocotb
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
@@ -36,6 +36,7 @@ SEED = int(os.environ.get("MRX_SEED", "1"))
 BEAT_PILOT, BEAT_START, BEAT_END, BEAT_MARKER = 0, 1, 2, 3
 ANGLE_BOUND = 4
 PHASOR_BOUND = 8
+CPE_DELAY = 23
 
 
 # ----------------------------------------------------------------------------
@@ -374,18 +375,19 @@ def lanes_match(lanes, want):
 
 
 async def send_symbol_beats(bench, mask, beats_by_ant, rng, hold_last_until=None):
-    """tfit beats of one symbol, antennas ascending; the last antenna may wait for a CPE."""
+    """tfit beats of one symbol, antennas ascending. The beats of the last
+    antenna after its first may wait for a CPE."""
     active = antennas(mask)
     bench.tfit.append(lambda: not bench.link)
     for ant in active:
-        if hold_last_until is not None and ant == active[-1] and len(active) > 1:
-            bench.tfit.append(hold_last_until)
         beats = beats_by_ant[ant]
         if not beats:
             bench.tfit.append((ant, 0, 0, True, True))
             continue
         for index, (fit, raw) in enumerate(beats):
             bench.tfit.append((ant, fit, raw, index == len(beats) - 1, False))
+            if hold_last_until is not None and ant == active[-1] and len(active) > 1 and index == 0:
+                bench.tfit.append(hold_last_until)
 
 
 def admit_symbols(bench, rng, descs):
@@ -449,6 +451,8 @@ async def ls_cpe_float(dut):
     for observed, (sums, linear) in zip(bench.cpes, expected):
         worst = max(worst, check_cpe(observed, sums, linear))
     dut._log.info(f"largest CPE angle error {worst:.2f} LSB of 2^16 per turn")
+    quadrants = {(x >= 0, y >= 0) for (x, y), linear in expected if not linear and (x, y) != (0, 0)}
+    assert len(quadrants) == 4, f"CPE sums in quadrants {sorted(quadrants)} only"
 
 
 @cocotb.test()
@@ -473,10 +477,10 @@ async def ls_cpe_bursts_dr02(dut):
             beats_by_ant = {}
             for ant in active:
                 beats = []
-                for h in channel[ant]:
+                for index, h in enumerate(channel[ant]):
                     noise = complex(rng.gauss(0, 30), rng.gauss(0, 30))
-                    # the last antenna sees a wrong phase, which must not enter the CPE
-                    offset = 2.0 if (ant == active[-1] and len(active) > 1) else 0.0
+                    # later beats of the last antenna see a wrong phase, which must not enter the CPE
+                    offset = 2.0 if (ant == active[-1] and len(active) > 1 and index > 0) else 0.0
                     raw = h * cmath.exp(1j * (phase + offset)) + noise
                     beats.append((pack_iq(round(h.real), round(h.imag)), pack_iq(round(raw.real), round(raw.imag))))
                 beats_by_ant[ant] = beats
@@ -484,13 +488,177 @@ async def ls_cpe_bursts_dr02(dut):
             await send_symbol_beats(bench, full_mask, beats_by_ant, rng,
                                     hold_last_until=lambda n=count_before: len(bench.cpes) >= n)
             await bench.settle()
-            assert len(bench.cpes) == symbol + 1, f"no CPE for symbol {symbol} before its last antenna"
+            assert len(bench.cpes) == symbol + 1, f"no CPE for symbol {symbol} before the last antenna's second beat"
             angle = bench.cpes[-1][0]
             flat = [(ant, fit, raw) for ant in active for fit, raw in beats_by_ant[ant]]
             check_cpe(bench.cpes[-1], cpe_sums(flat, full_mask), False)
             measured = (angle if angle < 32768 else angle - 65536) * 2 * math.pi / 65536
             assert abs(measured - phase) < 0.05, f"burst {burst} symbol {position}: {measured:.3f} vs {phase:.3f}"
             symbol += 1
+
+
+def signed_angle(angle):
+    """Angle word in radians, in (-pi, pi]."""
+    return (angle if angle < 32768 else angle - 65536) * 2 * math.pi / 65536
+
+
+@cocotb.test()
+async def ls_cpe_faded_lower(dut):
+    """Every antenna below the highest is 40 dB down and carries only noise,
+    so the CPE must come from the first beat of the highest antenna. The
+    highest antenna's later beats carry a wrong phase and wait until the
+    CPE has left."""
+    bench = LsBench(dut, 400000)
+    rng = random.Random(SEED + 7)
+    await bench.reset()
+    bench.start_agents()
+    full_mask = (1 << bench.num_ant) - 1
+    active = antennas(full_mask)
+    for symbol in range(8):
+        phase = rng.uniform(-math.pi, math.pi)
+        admit_symbols(bench, rng, [symbol_desc(rng, symbol, full_mask)])
+        beats_by_ant = {}
+        for ant in active:
+            beats = []
+            for index in range(12):
+                h = cmath.rect(rng.uniform(6000, 9000), rng.uniform(-math.pi, math.pi))
+                if ant != active[-1]:
+                    fit = h / 100
+                    raw = complex(rng.gauss(0, 60), rng.gauss(0, 60))
+                else:
+                    fit = h
+                    raw = h * cmath.exp(1j * (phase + (0.0 if index == 0 else 2.5)))
+                beats.append((pack_iq(round(fit.real), round(fit.imag)), pack_iq(round(raw.real), round(raw.imag))))
+            beats_by_ant[ant] = beats
+        count_before = len(bench.cpes) + 1
+        await send_symbol_beats(bench, full_mask, beats_by_ant, rng,
+                                hold_last_until=lambda n=count_before: len(bench.cpes) >= n)
+        await bench.settle()
+        assert len(bench.cpes) == symbol + 1, f"no CPE for symbol {symbol} after the highest antenna's first beat"
+        flat = [(ant, fit, raw) for ant in active for fit, raw in beats_by_ant[ant]]
+        check_cpe(bench.cpes[-1], cpe_sums(flat, full_mask), False)
+        error = abs(cmath.phase(cmath.exp(1j * (signed_angle(bench.cpes[-1][0]) - phase))))
+        assert error < 0.05, f"symbol {symbol}: CPE {signed_angle(bench.cpes[-1][0]):.3f} vs {phase:.3f}"
+
+
+@cocotb.test()
+async def ls_cpe_rounding(dut):
+    """Terms whose fraction decides the angle: each product sum is 150 or
+    -150, or exactly 128 or -128, so every term rounds away from its floor."""
+    bench = LsBench(dut, 200000)
+    rng = random.Random(SEED + 8)
+    await bench.reset()
+    bench.start_agents()
+    cases = [
+        # (fit, raw): X and Y terms of 150 and 150, 150 and -150, 128 and -128
+        [(pack_iq(150, 0), pack_iq(1, 1))] * 6,
+        [(pack_iq(150, 0), pack_iq(1, -1))] * 6,
+        [(pack_iq(128, 0), pack_iq(1, -1))] * 5,
+        [(pack_iq(0, 150), pack_iq(-1, 1))] * 3 + [(pack_iq(75, 0), pack_iq(2, 2))] * 2,
+    ]
+    expected = []
+    for symbol, beats in enumerate(cases):
+        mask = 1 << (bench.num_ant - 1)
+        admit_symbols(bench, rng, [symbol_desc(rng, symbol, mask)])
+        await send_symbol_beats(bench, mask, {bench.num_ant - 1: beats}, rng)
+        expected.append(cpe_sums([(bench.num_ant - 1, fit, raw) for fit, raw in beats], mask))
+    await bench.settle()
+    assert expected[0] == (6, 6) and expected[1] == (6, -6) and expected[2] == (5, 0), expected
+    assert len(bench.cpes) == len(expected), f"{len(bench.cpes)} CPEs for {len(expected)} symbols"
+    for observed, sums in zip(bench.cpes, expected):
+        check_cpe(observed, sums, False)
+
+
+@cocotb.test()
+async def ls_cpe_one_antenna(dut):
+    """One active antenna, each in turn: every beat is summed and the CPE
+    leaves at its last beat. The terms are small, so each one counts."""
+    bench = LsBench(dut, 200000)
+    rng = random.Random(SEED + 9)
+    await bench.reset()
+    bench.start_agents()
+    expected = []
+    for symbol, ant in enumerate(range(bench.num_ant)):
+        mask = 1 << ant
+        beats = [(pack_iq(rng.randint(100, 200), rng.randint(-200, 200)), pack_iq(rng.randint(-2, 2), rng.randint(-2, 2)))
+                 for _ in range(rng.randint(10, 30))]
+        admit_symbols(bench, rng, [symbol_desc(rng, symbol, mask)])
+        count_before = len(bench.cpes)
+        bench.tfit.append(lambda: not bench.link)
+        for fit, raw in beats[:-1]:
+            bench.tfit.append((ant, fit, raw, False, False))
+        await bench.settle()
+        assert len(bench.cpes) == count_before, f"CPE of antenna {ant} left before its last beat"
+        last_fit, last_raw = beats[-1]
+        bench.tfit.append((ant, last_fit, last_raw, True, False))
+        await bench.settle()
+        assert len(bench.cpes) == count_before + 1, f"no CPE after the last beat of antenna {ant}"
+        expected.append(cpe_sums([(ant, fit, raw) for fit, raw in beats], mask))
+    for observed, sums in zip(bench.cpes, expected):
+        check_cpe(observed, sums, False)
+
+
+@cocotb.test()
+async def ls_cpe_empty_first_beat(dut):
+    """An empty highest antenna emits the CPE of the lower antennas, and an
+    empty lower antenna leaves the CPE to the highest antenna's first beat."""
+    bench = LsBench(dut, 200000)
+    rng = random.Random(SEED + 10)
+    await bench.reset()
+    bench.start_agents()
+    full_mask = (1 << bench.num_ant) - 1
+    active = antennas(full_mask)
+    strong = [(pack_iq(8000, 1000), pack_iq(3000, 7000)), (pack_iq(5000, -4000), pack_iq(-6000, 2000))]
+    symbols = [
+        {ant: ([] if ant == active[-1] else strong) for ant in active},
+        {ant: ([] if ant != active[-1] else strong) for ant in active},
+        {ant: ([] if ant == active[0] else strong) for ant in active},
+    ]
+    expected = []
+    for symbol, beats_by_ant in enumerate(symbols):
+        admit_symbols(bench, rng, [symbol_desc(rng, symbol, full_mask)])
+        count_before = len(bench.cpes) + 1
+        await send_symbol_beats(bench, full_mask, beats_by_ant, rng,
+                                hold_last_until=lambda n=count_before: len(bench.cpes) >= n)
+        await bench.settle()
+        assert len(bench.cpes) == symbol + 1, f"no CPE for symbol {symbol}"
+        flat = [(ant, fit, raw) for ant in active for fit, raw in beats_by_ant[ant]]
+        expected.append(cpe_sums(flat, full_mask))
+    assert expected[1] != (0, 0), "the highest antenna's first beat must carry the CPE"
+    for observed, sums in zip(bench.cpes, expected):
+        check_cpe(observed, sums, False)
+
+
+@cocotb.test()
+async def ls_cpe_delay(dut):
+    """The CPE is offered within CPE_DELAY cycles of the highest antenna's
+    first beat, the cycle in which that beat is presented counted as zero."""
+    bench = LsBench(dut, 100000)
+    rng = random.Random(SEED + 11)
+    await bench.reset()
+    bench.start_agents()
+    full_mask = (1 << bench.num_ant) - 1
+    active = antennas(full_mask)
+    beats_by_ant = {ant: [(pack_iq(5000, 100 * ant), pack_iq(4000, 3000))] * 3 for ant in active}
+    admit_symbols(bench, rng, [symbol_desc(rng, 0, full_mask)])
+    await send_symbol_beats(bench, full_mask, beats_by_ant, rng, hold_last_until=lambda: len(bench.cpes) >= 1)
+    beat_cycle = None
+    cycle = 0
+    while cycle < 2000:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        cycle += 1
+        if beat_cycle is None and int(dut.tfit_ls_valid.value) and int(dut.tfit_ls_ant.value) == active[-1]:
+            beat_cycle = cycle - 1
+        if int(dut.ls_eq_cpe_valid.value):
+            break
+    assert beat_cycle is not None and int(dut.ls_eq_cpe_valid.value), "no CPE after the highest antenna's first beat"
+    delay = cycle - beat_cycle
+    dut._log.info(f"CPE offered {delay} cycles after the highest antenna's first beat")
+    assert delay <= CPE_DELAY, f"CPE offered {delay} cycles after the beat, {CPE_DELAY} at most"
+    await bench.settle()
+    flat = [(ant, fit, raw) for ant in active for fit, raw in beats_by_ant[ant]]
+    check_cpe(bench.cpes[0], cpe_sums(flat, full_mask), False)
 
 
 @cocotb.test()
