@@ -532,21 +532,31 @@ mrx_map leaves their REs unrotated (10.5.5).
 
 For every data symbol of an ML burst that mrx_map admitted, the unit also
 forms the sums of the common phase error and sends them to mrx_ls (10.6.6).
-For every pilot of an antenna of ANT_MASK other than the highest (or of the
-only one) it adds, with the raw estimate r and the stored h of the pilot's
-antenna and layer at its subcarrier,
+The summed pilots are every pilot of the antennas of ANT_MASK below the
+highest and the first pilot of the highest antenna, in the order in which
+the pilots arrive from mrx_ls. When one antenna is active, every pilot of it
+is summed. For every summed pilot the unit adds, with the raw estimate r
+and the stored h of the pilot's antenna and layer at its subcarrier,
 
-  X += floor((rI*hI + rQ*hQ) / 256)
-  Y += floor((rQ*hI - rI*hQ) / 256)
+  X += (rI*hI + rQ*hQ + 128) >> 8
+  Y += (rQ*hI - rI*hQ + 128) >> 8
 
-into 36-bit sums. A pilot is used only once the pass of its sub-bank has
-ended, so pilots that arrive earlier wait in a queue of 64 pilots, which
+into 36-bit sums, where the shift is arithmetic, so each term is rounded to
+nearest. The intake marks the pilots of the antennas below the highest as
+used, and mrx_ffit_ml_cpe also reads the first unused pilot that follows a
+used one. This pilot is the highest antenna's first, because every antenna
+frame of a symbol carries the same pilots.
+
+A pilot is read only once the pass of its sub-bank has ended, so pilots that arrive earlier wait in a queue of 64 pilots, which
 also holds one entry per symbol end. Because the FFT delivers antenna frames
 at least N cycles apart, the queue covers the wait at every size. An
 overflow is an error flagged by the bound checker. A pass is pending from
 the end of its last preamble frame, so a pilot of the next frame never
 reads its sub-bank before the pass. A symbol of an erased burst sends
-X = Y = 0. The sums of a symbol leave after its last pilot has been read.
+X = Y = 0. The sums of a symbol leave after its last summed pilot has been
+read, once the END of the highest antenna's frame has reached the queue.
+The ml_cpe_faded_lower and ml_cpe_one_antenna tests (make test) compare the
+sums with the unit model.
 
 10.8.6.7 Timing and isolation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -71,21 +71,43 @@ module mrx_ffit_ml_cpe #(
   // --------------------------------------------------------------------------
   // Reads once the pilot's sub-bank has passed
   // --------------------------------------------------------------------------
-  reg  [3:0] in_flight_reg;
-  wire       ready_sub = !pending[{head_bank, head_sub[SUB_W-1:0]}];
-  wire       want_read = head_valid & !head_token & head_use & ready_sub;
-  wire       token_go = head_valid & head_token & (in_flight_reg == 4'd0);
-  reg        emit_reg;
+  // The intake marks every pilot of the highest antenna unused, and every
+  // antenna frame of a symbol carries the same pilots. The first unused pilot
+  // after a used one is therefore the highest antenna's first pilot, which is
+  // summed as well. An erased symbol has no used pilot and still sums nothing.
+  reg         summing_reg;
+  reg         extra_done_reg;
+  wire        head_extra = !head_use & summing_reg & !extra_done_reg;
+  wire        head_read = head_use | head_extra;
+
+  reg  [ 3:0] in_flight_reg;
+  wire        ready_sub = !pending[{head_bank, head_sub[SUB_W-1:0]}];
+  wire        want_read = head_valid & !head_token & head_read & ready_sub;
+  wire        token_go = head_valid & head_token & (in_flight_reg == 4'd0);
+  reg         emit_reg;
 
   assign ram_req_valid = want_read;
-  assign ram_req_bank  = head_bank;
-  assign ram_req_sub   = head_sub[SUB_W-1:0];
-  assign ram_req_addr  = head_sc[ADDR_W+1:2];
+  assign ram_req_bank = head_bank;
+  assign ram_req_sub = head_sub[SUB_W-1:0];
+  assign ram_req_addr = head_sc[ADDR_W+1:2];
 
-  assign head_pop = head_valid & (head_token ? (token_go & !emit_reg) :
-      (!head_use | (want_read & ram_req_grant)));
+  assign head_pop = head_valid & (head_token ? (token_go & !emit_reg) : (!head_read | (want_read & ram_req_grant)));
 
   wire issued = want_read & ram_req_grant;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      summing_reg    <= 1'b0;
+      extra_done_reg <= 1'b0;
+    end else if (head_pop & head_token) begin
+      summing_reg    <= 1'b0;
+      extra_done_reg <= 1'b0;
+    end else if (issued) begin
+      summing_reg    <= 1'b1;
+      extra_done_reg <= extra_done_reg | head_extra;
+    end
+  end
+
   reg [2:0] read_valid_reg;
   reg [33:0] read_tag_reg[0:2];
   integer stage;
@@ -101,7 +123,7 @@ module mrx_ffit_ml_cpe #(
   end
 
   // --------------------------------------------------------------------------
-  // Terms: raw times the conjugate of the smoothed value, floored by 256
+  // Terms: raw times the conjugate of the smoothed value, rounded by 256
   // --------------------------------------------------------------------------
   wire [VALUE_W-1:0] field = ram_rd_data[read_tag_reg[2][33:32]*VALUE_W+:VALUE_W];
   reg operand_valid_reg;
@@ -146,7 +168,7 @@ module mrx_ffit_ml_cpe #(
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The eight fraction bits are dropped, which floors the term
+  // Bit 7 rounds the term, the fraction bits below it are dropped
   wire signed [32:0] full_x = {product_ii_reg[31], product_ii_reg} + {product_qq_reg[31], product_qq_reg};
   wire signed [32:0] full_y = {product_qi_reg[31], product_qi_reg} - {product_iq_reg[31], product_iq_reg};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -154,6 +176,8 @@ module mrx_ffit_ml_cpe #(
   reg term_valid_reg;
   reg signed [24:0] term_x_reg;
   reg signed [24:0] term_y_reg;
+  reg term_round_x_reg;
+  reg term_round_y_reg;
 
   always @(posedge clk) begin
     if (!rst_n) term_valid_reg <= 1'b0;
@@ -162,16 +186,22 @@ module mrx_ffit_ml_cpe #(
 
   always @(posedge clk) begin
     if (product_valid_reg) begin
-      term_x_reg <= full_x[32:8];
-      term_y_reg <= full_y[32:8];
+      term_x_reg       <= full_x[32:8];
+      term_y_reg       <= full_y[32:8];
+      term_round_x_reg <= full_x[7];
+      term_round_y_reg <= full_y[7];
     end
   end
 
   // --------------------------------------------------------------------------
   // Sums per symbol
   // --------------------------------------------------------------------------
-  reg signed [35:0] sum_x_reg;
-  reg signed [35:0] sum_y_reg;
+  reg signed  [35:0] sum_x_reg;
+  reg signed  [35:0] sum_y_reg;
+
+  // (v + 128) >> 8 is (v >> 8) plus bit 7 of v, which enters as the carry-in
+  wire signed [35:0] sum_x_next = sum_x_reg + {{11{term_x_reg[24]}}, term_x_reg} + {35'd0, term_round_x_reg};
+  wire signed [35:0] sum_y_next = sum_y_reg + {{11{term_y_reg[24]}}, term_y_reg} + {35'd0, term_round_y_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -187,8 +217,8 @@ module mrx_ffit_ml_cpe #(
       sums_valid    <= 1'b0;
       emit_reg      <= 1'b0;
       if (term_valid_reg) begin
-        sum_x_reg <= sum_x_reg + {{11{term_x_reg[24]}}, term_x_reg};
-        sum_y_reg <= sum_y_reg + {{11{term_y_reg[24]}}, term_y_reg};
+        sum_x_reg <= sum_x_next;
+        sum_y_reg <= sum_y_next;
       end
       if (token_go && !emit_reg) emit_reg <= 1'b1;
       if (emit_reg) begin

@@ -182,13 +182,23 @@ def noise_estimate(residual, scale, shift):
     return min(value, (1 << 32) - 1)
 
 
+def summed_pilots(pilots, active):
+    """pilots: (ant, ...) tuples in the order the unit uses them. Every pilot
+    of the antennas below the highest active one and the first pilot of the
+    highest, or every pilot of the only one."""
+    last = max(active)
+    if len(active) == 1:
+        return [p for p in pilots if p[0] == last]
+    return [p for p in pilots if p[0] != last] + [p for p in pilots if p[0] == last][:1]
+
+
 def cpe_sums(pilots):
-    """pilots: (raw, h) pairs of the summed antennas."""
+    """pilots: (raw, h) pairs of the summed pilots, each term rounded."""
     x = y = 0
     for r, h in pilots:
         ri, rq, hi, hq = int(r.real), int(r.imag), int(h.real), int(h.imag)
-        x += (ri * hi + rq * hq) >> 8
-        y += (rq * hi - ri * hq) >> 8
+        x += (ri * hi + rq * hq + 128) >> 8
+        y += (rq * hi - ri * hq + 128) >> 8
     return x, y
 
 

@@ -235,12 +235,10 @@ class Burst:
             residual += r
         self.residual = residual
         self.noise_value = ml.noise_estimate(residual, self.noise_scale, self.noise_shift)
-        last = max(self.active())
-        summed = [a for a in self.active() if a != last] or [last]
         self.cpe = []
         for pilots in self.data_pilots:
-            self.cpe.append(ml.cpe_sums([(raw, self.h[(a, layer)][sc]) for a, layer, sc, raw in pilots
-                                         if a in summed]))
+            summed = ml.summed_pilots(pilots, self.active())
+            self.cpe.append(ml.cpe_sums([(raw, self.h[(a, layer)][sc]) for a, layer, sc, raw in summed]))
 
     def expected(self, record, erased=False):
         row = record["row"]
@@ -404,6 +402,47 @@ async def ml_back_to_back(dut):
     if harness.cpe != first.cpe + second.cpe:
         errors.append(f"CPE sums {harness.cpe} != {first.cpe + second.cpe}")
     assert not errors, f"{len(errors)} mismatches, first: {errors[:5]}"
+
+
+@cocotb.test()
+async def ml_cpe_faded_lower(dut):
+    """Every antenna below the highest is 40 dB down, so its pilots are
+    mostly noise and the CPE sums must carry the highest antenna's first
+    pilot. The sums are bit-true, and their angle is the phase that the
+    data pilots carry."""
+    num_ant, num_layer, _ = env_params()
+    rng = np.random.default_rng(41)
+    burst = Burst(rng, num_ant, num_layer, data_symbols=3, amplitude=8000.0)
+    for a, layer in burst.channel:
+        if a != max(burst.active()):
+            burst.channel[(a, layer)] = burst.channel[(a, layer)] / 100
+    harness, _ = await run_bursts(dut, [burst])
+    await harness.wait_idle()
+    burst.model()
+    errors = compare(burst, symbol_beats(harness.beats), label="burst") + harness.errors
+    if harness.cpe != burst.cpe:
+        errors.append(f"CPE sums {harness.cpe} != {burst.cpe}")
+    assert not errors, f"{len(errors)} mismatches, first: {errors[:5]}"
+    for x, y in harness.cpe:
+        angle = float(np.angle(complex(x, y)))
+        assert abs(angle - 0.3) < 0.1, f"CPE angle {angle:.3f} of sums {(x, y)}, 0.3 sent"
+
+
+@cocotb.test()
+async def ml_cpe_one_antenna(dut):
+    """One active antenna, each in turn: every pilot enters the CPE sums."""
+    num_ant, num_layer, _ = env_params()
+    rng = np.random.default_rng(43)
+    bursts = [Burst(rng, num_ant, num_layer, m=1, data_symbols=1, ant_mask=1 << a, start_symbol=10 * a,
+                    table_bank=a % 2, amplitude=300.0, noise=4.0)
+              for a in range(num_ant)]
+    harness, _ = await run_bursts(dut, bursts)
+    await harness.wait_idle()
+    want = []
+    for burst in bursts:
+        burst.model()
+        want += burst.cpe
+    assert harness.cpe == want, f"CPE sums {harness.cpe} != {want}"
 
 
 @cocotb.test()
@@ -779,6 +818,7 @@ async def ml_read_backpressure(dut):
 # pytest entry
 # ----------------------------------------------------------------------------
 TESTS = ["ml_pass_bit_true", "ml_read_backpressure", "ml_limit_smallest_q", "ml_limit_largest_q", "ml_rule_r8", "ml_back_to_back",
+         "ml_cpe_faded_lower", "ml_cpe_one_antenna",
          "ml_no_free_bank", "ml_no_free_bank_held_sink", "ml_held_sink_many_bursts", "ml_lost_preamble", "ml_pass_time", "ml_pass_time_128",
          "ml_shared_port_pass",
          "ml_shared_port_read", "ml_pass_other_bank",
