@@ -552,7 +552,10 @@ also holds one entry per symbol end. Because the FFT delivers antenna frames
 at least N cycles apart, the queue covers the wait at every size. An
 overflow is an error flagged by the bound checker. A pass is pending from
 the end of its last preamble frame, so a pilot of the next frame never
-reads its sub-bank before the pass. A symbol of an erased burst sends
+reads its sub-bank before the pass. The highest antenna's first pilot
+waits for the last pass of its burst, so it is held in a register of its
+own and the unused pilots behind it leave the queue meanwhile. A symbol of
+an erased burst sends
 X = Y = 0. The sums of a symbol leave after its last summed pilot has been
 read, once the END of the highest antenna's frame has reached the queue.
 The ml_cpe_faded_lower and ml_cpe_one_antenna tests (make test) compare the

@@ -77,23 +77,39 @@ module mrx_ffit_ml_cpe #(
   // summed as well. An erased symbol has no used pilot and still sums nothing.
   reg         summing_reg;
   reg         extra_done_reg;
-  wire        head_extra = !head_use & summing_reg & !extra_done_reg;
-  wire        head_read = head_use | head_extra;
+  wire        head_extra = head_valid & !head_token & !head_use & summing_reg & !extra_done_reg;
+
+  // The extra pilot waits for the last pass of the symbol, so it is held
+  // aside and the unused pilots behind it keep draining the queue
+  reg         held_valid_reg;
+  reg         held_bank_reg;
+  reg  [ 2:0] held_sub_reg;
+  reg  [11:0] held_sc_reg;
+  reg  [31:0] held_raw_reg;
+  wire        held_capture = head_extra & !held_valid_reg;
 
   reg  [ 3:0] in_flight_reg;
-  wire        ready_sub = !pending[{head_bank, head_sub[SUB_W-1:0]}];
-  wire        want_read = head_valid & !head_token & head_read & ready_sub;
-  wire        token_go = head_valid & head_token & (in_flight_reg == 4'd0);
+  wire        held_go = held_valid_reg & !pending[{held_bank_reg, held_sub_reg[SUB_W-1:0]}];
+  wire        head_go = head_valid & !head_token & head_use & !pending[{head_bank, head_sub[SUB_W-1:0]}];
+  wire        want_read = held_go | head_go;
+  wire        token_go = head_valid & head_token & (in_flight_reg == 4'd0) & !held_valid_reg;
   reg         emit_reg;
 
-  assign ram_req_valid = want_read;
-  assign ram_req_bank = head_bank;
-  assign ram_req_sub = head_sub[SUB_W-1:0];
-  assign ram_req_addr = head_sc[ADDR_W+1:2];
+  wire        read_bank = held_go ? held_bank_reg : head_bank;
+  wire [ 2:0] read_sub = held_go ? held_sub_reg : head_sub;
+  wire [11:0] read_sc = held_go ? held_sc_reg : head_sc;
+  wire [31:0] read_raw = held_go ? held_raw_reg : head_raw;
 
-  assign head_pop = head_valid & (head_token ? (token_go & !emit_reg) : (!head_read | (want_read & ram_req_grant)));
+  assign ram_req_valid = want_read;
+  assign ram_req_bank  = read_bank;
+  assign ram_req_sub   = read_sub[SUB_W-1:0];
+  assign ram_req_addr  = read_sc[ADDR_W+1:2];
 
   wire issued = want_read & ram_req_grant;
+  wire head_issued = issued & !held_go;
+
+  assign head_pop = head_valid & (head_token ? (token_go & !emit_reg) :
+      (head_use ? head_issued : (!head_extra | held_capture)));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -102,9 +118,24 @@ module mrx_ffit_ml_cpe #(
     end else if (head_pop & head_token) begin
       summing_reg    <= 1'b0;
       extra_done_reg <= 1'b0;
-    end else if (issued) begin
-      summing_reg    <= 1'b1;
-      extra_done_reg <= extra_done_reg | head_extra;
+    end else begin
+      if (head_issued) summing_reg <= 1'b1;
+      if (held_capture) extra_done_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) held_valid_reg <= 1'b0;
+    else if (held_capture) held_valid_reg <= 1'b1;
+    else if (issued & held_go) held_valid_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (held_capture) begin
+      held_bank_reg <= head_bank;
+      held_sub_reg  <= head_sub;
+      held_sc_reg   <= head_sc;
+      held_raw_reg  <= head_raw;
     end
   end
 
@@ -118,7 +149,7 @@ module mrx_ffit_ml_cpe #(
   end
 
   always @(posedge clk) begin
-    read_tag_reg[0] <= {head_sc[1:0], head_raw};
+    read_tag_reg[0] <= {read_sc[1:0], read_raw};
     for (stage = 1; stage < 3; stage = stage + 1) read_tag_reg[stage] <= read_tag_reg[stage-1];
   end
 
@@ -231,11 +262,11 @@ module mrx_ffit_ml_cpe #(
     end
   end
 
-  assign busy = head_valid | (in_flight_reg != 4'd0) | emit_reg | sums_valid;
+  assign busy = head_valid | held_valid_reg | (in_flight_reg != 4'd0) | emit_reg | sums_valid;
   assign overflow = pilot_valid & !queue_ready;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused = ^{field[VALUE_W-1:PART_W+16], field[PART_W-1:16], head_sub, head_sc[11]};
+  wire unused = ^{field[VALUE_W-1:PART_W+16], field[PART_W-1:16], read_sub, read_sc[11]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
