@@ -207,6 +207,15 @@ antenna's first beat comes with its first fitted cluster, which mrx_ffit
 needs anyway before the equalizer can start, so the highest antenna always
 contributes even when the lower antennas are faded.
 
+A symbol whose row carries no pilot is the exception. Every antenna then
+sends its one empty beat only after its whole fit, so the CPE waits for the
+fit of the highest antenna. At 128 points with pilot-free odd rows and
+G = N/32 the first H beat of such a symbol is offered 895 clocks after the
+reference sample in the large build and 631 in the small build, and the
+worst latency is 2.278 and 1.777 symbol periods
+(test_latency_sink_ready[large-7-pilots0] and [small-7-pilots0], make
+test).
+
 When FIT_MODE is 1, or X and Y are both zero, the angle is 0 and the phasor
 is exactly 16384 + j0. Otherwise the pair is negated when X is negative,
 which turns it by half a turn, and both values are then shifted
