@@ -303,19 +303,18 @@ the power_duty_continued test described in section 10.5.11.
 ===== ===== ========= =========
 N     G     Large     Small
 ===== ===== ========= =========
-128   N/32  33.8 %    19.0 %
-256   N/8   16.4 %    8.8 %
-512   N/8   14.6 %    6.4 %
+128   N/32  29.0 %    14.5 %
+256   N/8   14.2 %    6.8 %
+512   N/8   13.1 %    4.8 %
 ===== ===== ========= =========
 
-With one allocated cluster the gate is open for 178 cycles per symbol
-period at 128 points and 189 at 256 points in the large build, nearly all
+With one allocated cluster the gate is open for 153 cycles per symbol
+period at 128 points and 164 at 256 points in the large build, nearly all
 of it a fixed cost. Each antenna frame costs about 4 cycles for its START
 notice, 8 per pilot (the raw estimate pipeline and the held cycle), 2 for
 its END notice and about 8 for the history reads of its fit, and each
-symbol about 55 cycles for its CPE (sums, normalization and the two
-CORDIC passes). The 128-point figures and the 256-point figure of the large
-build miss the target of 15 %.
+symbol about 30 cycles for its CPE (sums, normalization and the CORDIC
+pass). The 128-point figure of the large build misses the target of 15 %.
 
 The ls_links_wake_idle_unit test (make test) lets each input link reach the
 unit after the gate has been closed for 30 cycles: frames of mrx_map for a
