@@ -304,10 +304,17 @@ class FloatReceiver:
         positions = np.flatnonzero(pattern == RE_DATA)
         return positions, self.frame.layout.cluster_scs(cluster)[positions]
 
-    def cpe_antennas(self):
+    def cpe_angle(self, terms):
+        """Angle of the summed raw * conj(estimate) terms. terms holds each
+        antenna's terms in pilot order. The lower antennas are summed whole
+        and the highest gives its first term only, as the design does, unless
+        last_antenna_cpe asks for every term of every antenna."""
         if self.num_ant == 1 or self.last_antenna_cpe:
-            return list(range(self.num_ant))
-        return list(range(self.num_ant - 1))
+            summed = [term for ant in terms for term in ant]
+        else:
+            summed = [term for ant in terms[:-1] for term in ant] + terms[-1][:1]
+        total = complex(sum(summed))
+        return float(np.angle(total)) if total != 0 else 0.0
 
     def equalize_fit(self, segment, index, kept_noise):
         frame = self.frame
@@ -329,7 +336,7 @@ class FloatReceiver:
         # common phase error against the symbol's own fitted lines
         cpe = 0.0
         if frame.fit_mode == FIT_TIME:
-            total = 0j
+            terms = [[] for _ in range(self.num_ant)]
             row = self.row(index)
             for cluster in layout.allocated_clusters():
                 scs = layout.cluster_scs(cluster)
@@ -338,12 +345,12 @@ class FloatReceiver:
                     if kind < RE_PILOT0:
                         continue
                     layer = kind - RE_PILOT0
-                    for ant in self.cpe_antennas():
+                    for ant in range(self.num_ant):
                         key = (ant, layer, cluster, position)
                         if key in values:
                             raw = self.raw_pilot(index, ant, layer, scs[position])
-                            total += raw * np.conj(values[key])
-            cpe = float(np.angle(total)) if total != 0 else 0.0
+                            terms[ant].append(raw * np.conj(values[key]))
+            cpe = self.cpe_angle(terms)
 
         channel = {}
         erased = set()
@@ -364,7 +371,7 @@ class FloatReceiver:
         frame = self.frame
         layout = frame.layout
         row = self.row(index)
-        total = 0j
+        terms = [[] for _ in range(self.num_ant)]
         for cluster in layout.allocated_clusters():
             scs = layout.cluster_scs(cluster)
             for position in range(layout.cluster_size):
@@ -372,10 +379,10 @@ class FloatReceiver:
                 if kind < RE_PILOT0 or kind - RE_PILOT0 >= frame.num_layer:
                     continue
                 layer = kind - RE_PILOT0
-                for ant in self.cpe_antennas():
+                for ant in range(self.num_ant):
                     raw = self.raw_pilot(index, ant, layer, scs[position])
-                    total += raw * np.conj(ml_channel[ant, layer, scs[position]])
-        cpe = float(np.angle(total)) if total != 0 else 0.0
+                    terms[ant].append(raw * np.conj(ml_channel[ant, layer, scs[position]]))
+        cpe = self.cpe_angle(terms)
         channel = {}
         for cluster in layout.allocated_clusters():
             _, scs = self.data_positions(index, cluster)

@@ -2,7 +2,9 @@
 # test_bittrue.py : bit-true unit models against independent references
 # ============================================================================
 
+import math
 from dataclasses import replace
+from fractions import Fraction
 
 import numpy as np
 import pytest
@@ -10,10 +12,11 @@ import pytest
 from model.bittrue import eq, ffit, fft, llr, ls, map as mapper, tfit
 from model.bittrue.chain import BitTrueChain
 from model.channel import ChannelConfig
+from model.firmware import frame_fft_shift
 from model.float_rx import FloatReceiver, evm_db, maxlog_llr
-from model.frame import Frame, data_burst, skip_symbols, two_layer_layout, worked_layout
+from model.frame import RE_DATA, RE_PILOT0, Frame, Layout, data_burst, skip_symbols, two_layer_layout, worked_layout
 from model.link import run_link
-from model.tx import qam_map
+from model.tx import FULL_SCALE, qam_map, quantize
 
 
 def clip(value):
@@ -191,6 +194,152 @@ def test_chain_channel_mse_within_0p3_db(snr):
         error_fixed.append(np.mean(np.abs(fixed[index].channel / scale - reference) ** 2))
     gap = 10 * np.log10(np.mean(error_fixed) / np.mean(error_float))
     assert abs(gap) <= 0.3
+
+
+# ----------------------------------------------------------------------------
+# CPE sums
+# ----------------------------------------------------------------------------
+def nearest(numerator):
+    """numerator / 256 rounded to nearest, ties upwards, in exact integers."""
+    return math.floor(Fraction(numerator, 256) + Fraction(1, 2))
+
+
+def test_cpe_terms_round_to_nearest():
+    rng = np.random.default_rng(12)
+    edges = [(-32768, -32768), (-32768, 32767), (32767, 32767), (0, 0), (1, 128), (-1, 128), (1, 127), (-1, 129)]
+    pairs = []
+    for ri, fi in edges:
+        pairs.append(((ri, 0), (fi, 0)))
+        pairs.append(((0, ri), (fi, 0)))
+    for _ in range(500):
+        raw = tuple(int(v) for v in rng.integers(-32768, 32768, 2))
+        fit = tuple(int(v) for v in rng.integers(-32768, 32768, 2))
+        pairs.append((raw, fit))
+    floored = 0
+    for (ri, rq), (fi, fq) in pairs:
+        x, y = ls.cpe_sums([((ri, rq), (fi, fq))])
+        assert x == nearest(ri * fi + rq * fq), f"X of {(ri, rq)} and {(fi, fq)}"
+        assert y == nearest(rq * fi - ri * fq), f"Y of {(ri, rq)} and {(fi, fq)}"
+        floored += x != (ri * fi + rq * fq) // 256
+    assert floored > len(pairs) // 4
+    assert ls.cpe_sums([((1, 0), (128, 0))]) == (1, 0)
+    assert ls.cpe_sums([((-1, 0), (128, 0))]) == (0, 0)
+    assert ls.cpe_sums([((0, 1), (-129, 0))]) == (0, -1)
+    x, y = ls.cpe_sums(pairs)
+    assert (x, y) == (sum(ls.cpe_sums([pair])[0] for pair in pairs), sum(ls.cpe_sums([pair])[1] for pair in pairs))
+
+
+def test_cpe_antenna_set():
+    # pair (a, k) of antenna a and beat k gives X = 1000 a + k + 1 and Y = 0
+    def beats(counts):
+        return [[((1000 * a + k + 1, 0), (256, 0)) for k in range(count)] for a, count in enumerate(counts)]
+
+    assert ls.cpe_sums(ls.summed_pairs(beats([3, 2, 4, 5]))) == (1 + 2 + 3 + 1001 + 1002 + 2001 + 2002 + 2003 + 2004 + 3001, 0)
+    assert ls.cpe_sums(ls.summed_pairs(beats([3, 4]))) == (1 + 2 + 3 + 1001, 0)
+    assert ls.cpe_sums(ls.summed_pairs(beats([4]))) == (1 + 2 + 3 + 4, 0)
+    assert ls.cpe_sums(ls.summed_pairs(beats([2, 0]))) == (1 + 2, 0)
+    assert ls.cpe_sums(ls.summed_pairs(beats([0, 0, 3]))) == (2001, 0)
+
+
+def single_pilot_frame(fft_log2, length, pilot_position=8, clusters=6):
+    """Clusters of 16 with one layer-0 pilot in every symbol (P = 1), one
+    QPSK layer, LB 2 and LA 1."""
+    size = 1 << fft_log2
+    pattern = np.full((1, 16), RE_DATA, dtype=np.int64)
+    pattern[0, pilot_position] = RE_PILOT0
+    layout = Layout(
+        cluster_size=16,
+        first_sc=(size - 16 * clusters) // 2,
+        num_clusters=clusters,
+        allocated=np.ones(clusters, dtype=bool),
+        period=1,
+        pattern=pattern,
+        pilot_seq=np.random.default_rng(fft_log2).integers(0, 8, size=(4, 2, size)),
+        boost=(4.0 / 3.0, 4.0 / 3.0),
+    )
+    return Frame(
+        fft_log2=fft_log2,
+        guard=1,
+        layout=layout,
+        symbols=skip_symbols(1) + data_burst(length, mod=(0, 0)) + skip_symbols(1),
+        num_layer=1,
+        lookback=2,
+        lookahead=1,
+    )
+
+
+def faded_link(frame, antennas, snr_db=40, fade_db=40, seed=2):
+    """The highest antenna at snr_db, every lower one fade_db weaker with the
+    same noise, quantized 12 dB below full scale on the highest antenna."""
+    link = run_link(frame, antennas, ChannelConfig(profile="flat", static=True, seed=seed))
+    rng = np.random.default_rng(seed)
+    gains = np.full(antennas, 10 ** (-fade_db / 20))
+    gains[-1] = 1.0
+    sigma = np.sqrt(10 ** (-snr_db / 10) / 2)
+    noisy = link.received * gains[:, None]
+    noisy = noisy + sigma * (rng.standard_normal(noisy.shape) + 1j * rng.standard_normal(noisy.shape))
+    gain = FULL_SCALE * 10 ** (-12 / 20) / np.sqrt(np.mean(np.abs(noisy[-1]) ** 2))
+    received, _ = quantize(noisy, None, gain=gain)
+    return link, received
+
+
+@pytest.mark.parametrize("antennas", [2, 4])
+def test_cpe_with_faded_lower_antennas(antennas):
+    # The lower antennas hold the signal near the noise, so the CPE must rest
+    # on the highest antenna's first beat.
+    frame = single_pilot_frame(7, 11)
+    link, received = faded_link(frame, antennas)
+    chain = BitTrueChain(frame, antennas, fft_shift=frame_fft_shift(frame))
+    results = chain.run(received, link.window_start)
+    floating = FloatReceiver(frame, antennas).run(received, link.window_start)
+    assert len(results) == 11
+    for index, result in results.items():
+        angle, _ = ls.cpe_reference(*result.cpe_sums)
+        assert min(angle, 65536 - angle) <= 3 * 65536 // 360, f"symbol {index}: CPE angle {angle}"
+        assert abs(floating[index].cpe) <= np.radians(3), f"symbol {index}: float CPE {floating[index].cpe}"
+        hard = (result.llr[0] < 0).astype(int)
+        assert np.array_equal(hard, link.signal.bits[index][0]), f"symbol {index}"
+
+
+def test_cpe_one_antenna_sums_every_beat():
+    frame = single_pilot_frame(7, 4)
+    link = run_link(frame, 1, ChannelConfig(profile="flat", snr_db=30, static=True, seed=9), backoff_db=12)
+    chain = BitTrueChain(frame, 1, fft_shift=frame_fft_shift(frame))
+    results = chain.run(link.received, link.window_start)
+    for index, result in results.items():
+        pairs = []
+        for ordinal, cluster in enumerate(frame.layout.allocated_clusters()):
+            sc = frame.layout.cluster_scs(cluster)[8]
+            pairs.append((chain.history[(index, 0)][sc], result.values[(0, ordinal, 0)]))
+        x = sum(nearest(ri * fi + rq * fq) for (ri, rq), (fi, fq) in pairs)
+        y = sum(nearest(rq * fi - ri * fq) for (ri, rq), (fi, fq) in pairs)
+        assert result.cpe_sums == (x, y)
+        assert len(pairs) == 6
+
+
+def test_cpe_highest_antenna_first_beat():
+    # the first beat is the first allocated cluster's lowest pilot position
+    frame = chain_frame(2, (1, 1), 3)
+    link = run_link(frame, 4, ChannelConfig(profile="flat", snr_db=30, static=True, seed=10), backoff_db=12)
+    chain = BitTrueChain(frame, 4, fft_shift=4)
+    results = chain.run(link.received, link.window_start)
+    layout = frame.layout
+    rows = frame.burst_symbol_index()
+    for index, result in results.items():
+        row = rows[index] % layout.period
+        terms = []
+        for ant in range(4):
+            for ordinal, cluster in enumerate(layout.allocated_clusters()):
+                scs = layout.cluster_scs(cluster)
+                for number, (position, layer) in enumerate(chain.streams):
+                    if layout.pattern[row, position] != RE_PILOT0 + layer:
+                        continue
+                    if ant == 3 and (ordinal, position) != (0, min(np.flatnonzero(layout.pattern[row] >= RE_PILOT0))):
+                        continue
+                    (ri, rq), (fi, fq) = chain.history[(index, ant)][scs[position]], result.values[(ant, ordinal, number)]
+                    terms.append((nearest(ri * fi + rq * fq), nearest(rq * fi - ri * fq)))
+        assert len(terms) == 3 * 4 * len(layout.allocated_clusters()) + 1
+        assert result.cpe_sums == (sum(t[0] for t in terms), sum(t[1] for t in terms))
 
 
 # ----------------------------------------------------------------------------

@@ -146,16 +146,17 @@ class BitTrueChain:
         frame = self.frame
         layout = frame.layout
         row = frame.burst_symbol_index()[index] % layout.period
-        summed = range(self.num_ant - 1) if self.num_ant > 1 else range(1)
-        pairs = []
-        for ant in summed:
+        beats = []
+        for ant in range(self.num_ant):
+            pairs = []
             for ordinal, cluster in enumerate(layout.allocated_clusters()):
                 scs = layout.cluster_scs(cluster)
                 for number, (position, layer) in enumerate(self.streams):
                     if layout.pattern[row, position] != 2 + layer:
                         continue
                     pairs.append((self.history[(index, ant)][scs[position]], values[(ant, ordinal, number)]))
-        return ls.cpe_sums(pairs)
+            beats.append(pairs)
+        return ls.cpe_sums(ls.summed_pairs(beats))
 
     def frequency(self, index, values, present):
         frame = self.frame

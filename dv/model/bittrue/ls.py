@@ -25,13 +25,25 @@ def raw_estimate(yi, yq, seq, rboost):
     return ri, rq
 
 
+def summed_pairs(antennas):
+    """(raw, fit) pairs that enter the CPE sums. antennas holds the pairs of
+    every active antenna in ascending antenna order, each in beat order.
+    Every pair of the lower antennas is summed, and only the first pair of
+    the highest, unless it is the only antenna."""
+    antennas = [list(pairs) for pairs in antennas]
+    if len(antennas) == 1:
+        return antennas[0]
+    return [pair for pairs in antennas[:-1] for pair in pairs] + antennas[-1][:1]
+
+
 def cpe_sums(pairs):
-    """X and Y of the CPE from (raw, fit) pairs of the summed antennas."""
+    """X and Y of the CPE from the summed (raw, fit) pairs, each term
+    rounded to nearest."""
     x = 0
     y = 0
     for (ri, rq), (fi, fq) in pairs:
-        x += (ri * fi + rq * fq) >> 8
-        y += (rq * fi - ri * fq) >> 8
+        x += (ri * fi + rq * fq + 128) >> 8
+        y += (rq * fi - ri * fq + 128) >> 8
     return x, y
 
 

@@ -253,10 +253,9 @@ def cpe_sums(chain, index, burst, antennas):
     if burst.erased:
         return 0, 0
     row = frame.burst_symbol_index()[index] % layout.period
-    summed = antennas[:-1] if len(antennas) > 1 else antennas
-    pairs = []
-    for ant in summed:
-        number = antennas.index(ant)
+    pilots = []
+    for number, ant in enumerate(antennas):
+        pairs = []
         for cluster in layout.allocated_clusters():
             for position, sc in enumerate(layout.cluster_scs(cluster)):
                 kind = layout.pattern[row, position]
@@ -264,7 +263,8 @@ def cpe_sums(chain, index, burst, antennas):
                     continue
                 h = burst.channel[number, kind - RE_PILOT0, sc]
                 pairs.append((chain.history[(index, ant)][sc], (int(h.real), int(h.imag))))
-    return ls.cpe_sums(pairs)
+        pilots.append(pairs)
+    return ls.cpe_sums(ls.summed_pairs(pilots))
 
 
 def run_frame(chain, dropped=(), build_layers=None, antennas=None):
