@@ -18,7 +18,6 @@ from cocotb.triggers import ClockCycles  # noqa: E402
 import test_top as top  # noqa: E402
 import test_top_edges as edges  # noqa: E402
 import test_top_ml as tml  # noqa: E402
-from model.bittrue import ls  # noqa: E402
 from model.bittrue.chain import BitTrueChain  # noqa: E402
 from model.channel import ChannelConfig  # noqa: E402
 from model.frame import KIND_DATA, RE_DATA, RE_PILOT0, Frame, Layout, data_burst, skip_symbols  # noqa: E402
@@ -143,10 +142,11 @@ def compare(chain, results, cpe, num_layer, packets, frame):
     got = [(p.symbol, p.cluster, p.layer, p.eos, p.llrs) for p in packets if p.symbol in results and p.layer < frame.num_layer]
     mismatch = None
     for want, seen in zip(expected, got):
-        if want != seen:
-            where = next((k for k, (a, b) in enumerate(zip(want[4], seen[4])) if a != b), None)
-            mismatch = (want[:3], where, want[4][where] if where is not None else None, seen[4][where] if where is not None else None)
-            break
+        if want == seen:
+            continue
+        where = next((k for k, (a, b) in enumerate(zip(want[4], seen[4])) if a != b), 0)
+        mismatch = (want[:4], seen[:4], where, want[4][where : where + 1], seen[4][where : where + 1])
+        break
     if mismatch is None and len(got) != len(expected):
         mismatch = (f"{len(got)} packets against {len(expected)} expected", None, None, None)
     return angles, mismatch
@@ -158,7 +158,7 @@ def report(dut, name, errors, count, angles, mismatch, turns):
     if angles:
         dut._log.info("%s: CPE angles off the model (symbol, angle, model X and Y, LSB off): %s", name, angles[:6])
     if mismatch:
-        dut._log.info("%s: first LLR mismatch (symbol, cluster, layer), LLR, model, design: %s", name, mismatch)
+        dut._log.info("%s: first packet mismatch (model and design header, LLR index, model, design): %s", name, mismatch)
     top.report_figure(dut, f"{name} bit errors", f"{errors} of {count}")
 
 
@@ -255,7 +255,12 @@ async def faded_probe(dut):
             window = env.fe_seen[antennas, start : start + frame.fft_size]
             assert np.all(window), f"symbol {symbol}: fe link missed samples of antennas {antennas}"
         chain = BitTrueChain(
-            frame, len(antennas), env.frame_shift(frame), noise_floor=env.noise_floor, llr_shift=env.llr_shift, kept_noise=kept_noise
+            frame,
+            len(antennas),
+            env.frame_shift(frame),
+            noise_floor=env.noise_floor,
+            llr_shift=env.llr_shift,
+            kept_noise=kept_noise,
         )
         chain.segment_spans = [(first, last)]
         results = chain.run(samples[antennas], stream_frame.window_start)
