@@ -183,9 +183,11 @@ a timed model, and reads back every pilot of the live slots.
 
 The CPE of data symbol m is formed from the tfit_ls beats of m. mrx_ls expects
 the beats of every data symbol that mrx_map admitted, in symbol order, in
-every FIT_MODE, with the antennas of ANT_MASK in ascending order. A beat that
-arrives while no admitted data symbol waits for its CPE is ignored, and the
-bound checker flags it as an error. Up to 256 admitted data symbols can wait.
+every FIT_MODE, with the antennas of ANT_MASK in ascending order. Every beat
+belongs to the oldest admitted data symbol that is not yet retired, also
+after that symbol's CPE has been formed. A beat that arrives while no
+admitted data symbol is unretired is ignored, and the bound checker flags
+it as an error. Up to 256 admitted data symbols can wait.
 
 The summed beats are every beat of the antennas of ANT_MASK below the
 highest and the first beat of the highest antenna. When one antenna is
