@@ -201,25 +201,45 @@ its squares is one)::
          (sqrt(Q) * pi*(d/Q) * (1 - (4*b*d/Q)^2)),
 
 with b = ROLLOFF/256, w(0) = (1 - b + 4*b/pi)/sqrt(Q), and the limit of the
-expression where its denominator vanishes. Cut to 4Q + 1 taps it is no
-longer orthogonal, and its smoothing returns a flat channel with an error
-of -14 to -49 dB of the channel power (-18 dB at roll-off 0.25). Firmware
-therefore corrects the samples branch by branch. For r from 0 to Q - 1 the
-branch B_r holds the distances d with abs(d) <= K and d mod Q = r, and its
-taps x are the values nearest to w in least squares for which the sums
-over B_r of x(d), d*x(d) and d^2*x(d) are 1/sqrt(Q), 0 and 0::
+expression where its denominator vanishes. Cut to 2K + 1 taps it is no
+longer orthogonal, and at K = 2Q its smoothing returns a flat channel with
+an error of -14 to -49 dB of the channel power (-18 dB at roll-off 0.25).
+Firmware therefore corrects the samples branch by branch. For r
+from 0 to Q - 1 the branch B_r holds the distances d with abs(d) <= K and
+d mod Q = r, and its taps x are the values nearest to w in least squares
+for which the sums over B_r of d^p*x(d) are 1/sqrt(Q) for p = 0 and zero
+for p = 1 to P - 1::
 
   x = w - V^T (V V^T)^-1 (V w - e),   W[t] = round(32768 * x(t - K)),
 
-where the rows of V are 1, d and d^2 over B_r, e = (1/sqrt(Q), 0, 0), and
-round is to nearest with ties away from zero. With these taps and every
-set that rule R8 accepts, a channel at the centre of the delay span (after
-the ramp of 10.8.6.2) comes back with an error below -75 dB of its power in
-centre subcarriers, and every path within N/(20Q) samples of the centre
-below -55 dB. A path N/(10Q) samples from the centre has an error of up to
--37 dB, so the accurate span is far shorter than the (1 - b)*N/Q samples of
-the untruncated filter. The test_ml_taps_reproduce_the_span test
-(make test) checks these bounds for Q of 2 to 16 on a grid of roll-offs.
+where the rows of V are d^p over B_r for p = 0 to P - 1, e = (1/sqrt(Q),
+0, ..., 0), and round is to nearest with ties away from zero. P is 3 for
+K = 2Q and 5 for the longer sets. A branch of the longer sets holds five
+to seven taps, so the correction fixes most of it and the taps depend
+only a little on the roll-off.
+
+A set serves a delay span of L samples when, with the span centred by
+RAMP (10.8.6.2), every path within L/2 samples of the centre comes back
+with an error below -40 dB of its power in centre subcarriers. The table
+below gives the span that each set accepted by rule R8 serves, at every
+roll-off. The worst-case delay span L_s for which RAMP is loaded must not
+exceed it. A channel at the centre of the span comes back below -75 dB
+(K = 2Q) or -70 dB (the longer sets).
+
+============================== === ==================
+K                              P   Served span L
+============================== === ==================
+2Q                             3   N/(6Q)
+5Q <= 2K + 1 and K <= 3Q       5   2N/(7Q)
+============================== === ==================
+
+Firmware loads K = min(3Q, 32) for Q up to 13. For Q of 14 to 16 the
+table's 65 taps cannot give every branch five, so it loads K = 2Q. The
+longer sets serve about 1.7 times the span of K = 2Q, and both stay well
+short of the (1 - b)*N/Q samples of the untruncated filter. The
+test_ml_taps_reproduce_the_span test (make test) checks the served spans
+and the centre for every Q of 2 to 16 and every K that R8 accepts, on a
+grid of roll-offs.
 
 The set is checked for the frame-start check of section 9 (rule R8). A
 frame whose ML_TAPS set has Q = 0 always passes the check, and an ML burst
@@ -229,8 +249,8 @@ start rejected (event REJECT), when a condition in the table below holds.
 ==== ==========================================================================
 Rule Condition that refuses a set with Q other than 0
 ==== ==========================================================================
-R8   Q = 1 or Q > 16, or K other than 2Q, or ROLLOFF > 256, or
-     256 * Q <= 256 + ROLLOFF
+R8   Q = 1 or Q > 16, or K < 2Q, or 2Q < K and 2K + 1 < 5Q, or K > 3Q,
+     or K > 32, or ROLLOFF > 256, or 256 * Q <= 256 + ROLLOFF
      (the reference document's Q > 1 + roll-off)
 ==== ==========================================================================
 

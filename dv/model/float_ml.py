@@ -15,7 +15,20 @@ import numpy as np
 # corrected as the datasheet gives.
 
 
-MOMENTS = 3
+LONGEST_HALF = 32
+
+
+def branch_moments(q, half):
+    """Moments held by the branch correction: five once every branch has at
+    least five taps, three otherwise."""
+    return 5 if 2 * half + 1 >= 5 * q else 3
+
+
+def firmware_half(q):
+    """K that firmware loads for Q. Past Q = 13 the longest K leaves some
+    branch with four taps, which cannot hold five moments."""
+    longest = min(3 * q, LONGEST_HALF)
+    return longest if branch_moments(q, longest) == 5 else 2 * q
 
 
 def srrc(k, q, rolloff):
@@ -37,20 +50,21 @@ def srrc(k, q, rolloff):
 
 
 def filter_taps(q, rolloff, half=None):
-    """Taps w(-K) to w(K) of the datasheet's ML_TAPS design, K = 2Q unless
-    given. The sampled filter is corrected, branch by branch of the
-    subcarriers d = r mod Q, by the smallest change in least squares that
-    gives the branch a sum of 1/sqrt(Q) and first and second moments of
-    zero. A channel at the centre of the span then comes back exactly, and
-    one within a few percent of N/Q of it with a small error."""
-    half = 2 * q if half is None else half
+    """Taps w(-K) to w(K) of the datasheet's ML_TAPS design, with the
+    firmware's K unless given. The sampled filter is corrected, branch by
+    branch of the subcarriers d = r mod Q, by the smallest change in least
+    squares that gives the branch a sum of 1/sqrt(Q) and zero moments of
+    orders 1 to P - 1. A channel at the centre of the span then comes back
+    exactly, and one within the served span with a small error."""
+    half = firmware_half(q) if half is None else half
+    count = branch_moments(q, half)
     offsets = np.arange(-half, half + 1)
     sampled = srrc(offsets, q, rolloff)
     taps = sampled.copy()
     for branch in range(q):
         members = np.flatnonzero(offsets % q == branch)
-        moments = np.vander(offsets[members].astype(float), MOMENTS, increasing=True).T
-        target = np.zeros(MOMENTS)
+        moments = np.vander(offsets[members].astype(float), count, increasing=True).T
+        target = np.zeros(count)
         target[0] = 1 / np.sqrt(q)
         excess = moments @ sampled[members] - target
         taps[members] = sampled[members] - moments.T @ np.linalg.solve(moments @ moments.T, excess)

@@ -148,14 +148,15 @@ def test_unvisited_pattern_positions_reach_only_pattern():
 # ----------------------------------------------------------------------------
 # Every set that rule R8 accepts, with the roll-off on a grid of 1/16
 ML_SETS = [
-    (q, rolloff)
+    (q, half, rolloff)
     for q in range(2, 17)
+    for half in range(2 * q, 3 * q + 1)
     for rolloff in list(range(0, 257, 16)) + [255]
-    if not ml.taps_refused(q, 2 * q, rolloff)
+    if not ml.taps_refused(q, half, rolloff)
 ]
 
 
-def ml_taps(q, rolloff):
+def ml_taps(q, rolloff, half=None):
     """Tap words of ML_TAPS as the firmware model loads them."""
     frame = Frame(
         fft_log2=9,
@@ -168,9 +169,12 @@ def ml_taps(q, rolloff):
         ml_rolloff=rolloff / 256,
     )
     frame.extra["ml_rolloff_word"] = rolloff
+    if half is not None:
+        frame.extra["ml_half_length"] = half
+    half = float_ml.firmware_half(q) if half is None else half
     words = FrameSetup(frame, 0, RegisterMap()).tables()["ML_TAPS"]
-    assert words[0] == q | (2 * q) << 8 | rolloff << 16
-    return np.array([signed(words[16 + t], 16) for t in range(4 * q + 1)])
+    assert words[0] == q | half << 8 | rolloff << 16
+    return np.array([signed(words[16 + t], 16) for t in range(2 * half + 1)])
 
 
 def smoothing_operator(taps, q, size):
@@ -188,48 +192,74 @@ def smoothing_operator(taps, q, size):
     return matrix.T @ matrix
 
 
-@pytest.mark.parametrize("q", [2, 3, 4, 8, 16])
+def test_ml_firmware_half_lengths():
+    """Firmware loads K = min(3Q, 32) up to Q = 13 and K = 2Q above, and R8
+    accepts every set it loads."""
+    for q in range(2, 17):
+        half = min(3 * q, 32) if q <= 13 else 2 * q
+        assert float_ml.firmware_half(q) == half, f"Q {q}"
+        assert not ml.taps_refused(q, half, 128), f"Q {q} K {half}"
+
+
+def test_ml_r8_half_lengths():
+    """R8 accepts K = 2Q and K with 5Q <= 2K + 1 up to min(3Q, 32), and no
+    other K of the 6-bit field."""
+    for q in range(2, 17):
+        accepted = [k for k in range(64) if not ml.taps_refused(q, k, 0)]
+        expected = [2 * q] + [k for k in range(2 * q + 1, min(3 * q, 32) + 1) if 2 * k + 1 >= 5 * q]
+        assert accepted == expected, f"Q {q}: {accepted}"
+
+
+@pytest.mark.parametrize("q", [2, 3, 4, 8, 13, 16])
 def test_ml_taps_meet_the_branch_rules(q):
-    """Each branch d = r mod Q sums to 1/sqrt(Q) and has zero first and second
-    moments, within the rounding of its words."""
-    for _, rolloff in [s for s in ML_SETS if s[0] == q]:
-        taps = ml_taps(q, rolloff)
-        offsets = np.arange(-2 * q, 2 * q + 1)
-        assert np.array_equal(taps, taps[::-1]), f"Q {q} roll-off {rolloff}: taps not symmetric"
+    """Each branch d = r mod Q sums to 1/sqrt(Q) and has zero moments of
+    orders 1 to P - 1, within the rounding of its words."""
+    for _, half, rolloff in [s for s in ML_SETS if s[0] == q]:
+        taps = ml_taps(q, rolloff, half)
+        offsets = np.arange(-half, half + 1)
+        count = 3 if half == 2 * q else 5
+        assert np.array_equal(taps, taps[::-1]), f"Q {q} K {half} roll-off {rolloff}: taps not symmetric"
         for branch in range(q):
             members = offsets % q == branch
             d = offsets[members]
             words = taps[members]
             rounding = 0.5 * len(d)
-            assert abs(words.sum() - 32768 / np.sqrt(q)) <= rounding, f"Q {q} roll-off {rolloff} branch {branch}"
-            assert abs(np.sum(d * words)) <= rounding * 2 * q
-            assert abs(np.sum(d**2 * words)) <= rounding * 4 * q * q
+            assert abs(words.sum() - 32768 / np.sqrt(q)) <= rounding, f"Q {q} K {half} roll-off {rolloff} branch {branch}"
+            for order in range(1, count):
+                assert abs(np.sum(d**order * words)) <= rounding * half**order, f"Q {q} K {half} branch {branch} order {order}"
 
 
-@pytest.mark.parametrize("q", [2, 3, 4, 8, 16])
+# Served span of 10.8.6.1 in units of N/Q
+SERVED_SPAN = {3: 1 / 6, 5: 2 / 7}
+
+
+@pytest.mark.parametrize("q", range(2, 17))
 def test_ml_taps_reproduce_the_span(q):
-    """A path at the centre of the span comes back below -75 dB in centre
-    subcarriers, one within N/(20Q) of it below -55 dB, and one N/(10Q)
-    from it below -37 dB."""
+    """For every set that R8 accepts, a path at the centre of the span comes
+    back below -75 dB in centre subcarriers (-70 dB for the sets longer than
+    K = 2Q), and every path within half the served span of the centre below
+    -40 dB."""
     size = 512
     k = np.arange(size)
-    centre = slice(8 * q + 2, size - 8 * q - 2)
-    for _, rolloff in [s for s in ML_SETS if s[0] == q]:
-        operator = smoothing_operator(ml_taps(q, rolloff), q, size)
-        cases = [(0.0, -75.0)] + [(f * size / (20 * q), -55.0) for f in (-1.0, -0.5, 0.5, 1.0)]
-        cases += [(f * size / (10 * q), -37.0) for f in (-1.0, 1.0)]
+    for _, half, rolloff in [s for s in ML_SETS if s[0] == q]:
+        centre = slice(2 * half + 2, size - 2 * half - 2)
+        count = 3 if half == 2 * q else 5
+        reach = SERVED_SPAN[count] * size / q / 2
+        operator = smoothing_operator(ml_taps(q, rolloff, half), q, size)
+        cases = [(0.0, -75.0 if count == 3 else -70.0)]
+        cases += [(f * reach, -40.0) for f in np.linspace(-1.0, 1.0, 17) if f != 0.0]
         for delay, bound in cases:
             channel = np.exp(-2j * np.pi * k * delay / size)
             error = np.mean(np.abs(operator @ channel - channel)[centre] ** 2)
             level = 10 * np.log10(max(error, 1e-30))
-            assert level <= bound, f"Q {q} roll-off {rolloff} delay {delay:.2f}: {level:.1f} dB"
+            assert level <= bound, f"Q {q} K {half} roll-off {rolloff} delay {delay:.2f}: {level:.1f} dB"
 
 
 def bit_true_error(q, rolloff, snr_db, ml_m, rng, size=512, amplitude=8000.0):
     """Error of the bit-true pass against the true channel in centre
     subcarriers, per unit of the filter-energy prediction, for channels of
     three paths within N/(20Q) samples of the centre of the span."""
-    taps = ml.tap_words(q, rolloff, 2 * q)
+    taps = ml.tap_words(q, rolloff, float_ml.firmware_half(q))
     k = np.arange(size)
     allocated = np.ones(size, dtype=bool)
     cosine, sine = ml.ramp_table(size, 0)

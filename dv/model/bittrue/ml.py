@@ -21,7 +21,7 @@ def rolloff_word(frame):
 
 
 def half_length(frame):
-    return int(frame.extra.get("ml_half_length", 2 * frame.ml_q))
+    return int(frame.extra.get("ml_half_length", float_ml.firmware_half(frame.ml_q)))
 
 
 def tap_words(q, rolloff, k):
@@ -82,9 +82,16 @@ def table_words(frame, num_ant, num_layer):
     return words
 
 
+def half_refused(q, k):
+    """K outside the sets that R8 accepts for a Q of 2 to 16."""
+    return k < 2 * q or (k > 2 * q and 2 * k + 1 < 5 * q) or k > 3 * q or k > float_ml.LONGEST_HALF
+
+
 def taps_refused(q, k, rolloff):
     """Rule R8 of the frame-start check."""
-    return q == 1 or q > 16 or (q >= 2 and k != 2 * q) or rolloff > 256 or (q >= 2 and 256 * q <= 256 + rolloff)
+    if q == 0:
+        return False
+    return q == 1 or q > 16 or half_refused(q, k) or rolloff > 256 or 256 * q <= 256 + rolloff
 
 
 # ----------------------------------------------------------------------------

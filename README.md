@@ -327,9 +327,10 @@ or a weakness found and not yet fixed. Main is not a release.
   smoothing loses the channel near the allocation edges
   (test_ml_noiseless_evm_every_re, expected failure). In centre
   subcarriers it is -60.2 and -62.7 dB. The corrected taps reproduce a
-  channel to -55 dB only within N/(20Q) samples of the delay span's centre
-  (-37 dB at N/(10Q)), far short of (1 - roll-off) N/Q, and rule R8
-  accepts only K = 2Q. Hard decisions of the ML frame tests are checked
+  channel to -40 dB over a centred delay span of N/(6Q) samples at K = 2Q
+  and 2N/(7Q) for the longer sets that firmware loads for Q up to 13
+  (interface datasheet, section 10.8.6.1), far short of the
+  (1 - roll-off) N/Q of the untruncated filter. Hard decisions of the ML frame tests are checked
   where the floating-point receiver decides with at least 4 nats, because
   a bit of the last allocated RE can sit on the decision boundary.
 - The ML burst-end counts of mrx_ffit hold for up to 132 symbols in flight,
