@@ -177,19 +177,16 @@ def ml_taps(q, rolloff, half=None):
     return np.array([signed(words[16 + t], 16) for t in range(2 * half + 1)])
 
 
-def smoothing_operator(taps, q, size):
-    """Projection and re-expansion of 10.8.6.3 over a full band, without rounding."""
+def projection_rows(taps, q, size):
+    """Projection of 10.8.6.3 over a full band, without rounding. Its
+    transpose is the re-expansion."""
     half = (len(taps) - 1) // 2
-    rows = []
-    for n in range(-(half // q), (size - 1 + half) // q + 1):
-        row = np.zeros(size)
-        for t, tap in enumerate(taps):
-            k = q * n - half + t
-            if 0 <= k < size:
-                row[k] = tap
-        rows.append(row)
-    matrix = np.array(rows) / 32768
-    return matrix.T @ matrix
+    grid = np.arange(-(half // q), (size - 1 + half) // q + 1)
+    offsets = np.arange(size)[None, :] - q * grid[:, None]
+    inside = np.abs(offsets) <= half
+    rows = np.zeros((len(grid), size))
+    rows[inside] = np.asarray(taps, dtype=float)[offsets[inside] + half]
+    return rows / 32768
 
 
 def test_ml_firmware_half_lengths():
@@ -245,13 +242,13 @@ def test_ml_taps_reproduce_the_span(q):
         centre = slice(2 * half + 2, size - 2 * half - 2)
         count = 3 if half == 2 * q else 5
         reach = SERVED_SPAN[count] * size / q / 2
-        operator = smoothing_operator(ml_taps(q, rolloff, half), q, size)
-        cases = [(0.0, -75.0 if count == 3 else -70.0)]
-        cases += [(f * reach, -40.0) for f in np.linspace(-1.0, 1.0, 17) if f != 0.0]
-        for delay, bound in cases:
-            channel = np.exp(-2j * np.pi * k * delay / size)
-            error = np.mean(np.abs(operator @ channel - channel)[centre] ** 2)
-            level = 10 * np.log10(max(error, 1e-30))
+        rows = projection_rows(ml_taps(q, rolloff, half), q, size)
+        delays = np.array([0.0] + [f * reach for f in np.linspace(-1.0, 1.0, 17) if f != 0.0])
+        bounds = np.array([-75.0 if count == 3 else -70.0] + [-40.0] * (len(delays) - 1))
+        channels = np.exp(-2j * np.pi * np.outer(k, delays) / size)
+        errors = np.mean(np.abs(rows.T @ (rows @ channels) - channels)[centre] ** 2, axis=0)
+        levels = 10 * np.log10(np.maximum(errors, 1e-30))
+        for delay, bound, level in zip(delays, bounds, levels):
             assert level <= bound, f"Q {q} K {half} roll-off {rolloff} delay {delay:.2f}: {level:.1f} dB"
 
 
