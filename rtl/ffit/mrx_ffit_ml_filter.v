@@ -4,12 +4,13 @@
 
 module mrx_ffit_ml_filter #(
     parameter integer LANES    = 2,
-    parameter integer NUM_TAPS = 65
+    parameter integer NUM_TAPS = 65,
+    parameter integer SLOTS    = 7
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire [              6:0] half2,
-    input  wire [             34:0] q_multiple,
+    input  wire [      7*SLOTS-1:0] q_multiple,
     input  wire [16*NUM_TAPS-1:0] taps,
     // averaged values and their cursor: phase (sc + K) mod Q, newest grid point
     input  wire                   v_valid,
@@ -26,7 +27,6 @@ module mrx_ffit_ml_filter #(
     output reg  [     32*LANES-1:0] e8_value
 );
 
-  localparam integer SLOTS = 5;
   localparam integer ENTRIES = 8;
   localparam integer RING = 64;
   localparam integer ITEMS = LANES * SLOTS;
@@ -167,7 +167,8 @@ module mrx_ffit_ml_filter #(
   reg [            5:0] route_grid     [0:ENTRIES-1];
   integer entry;
 
-  // The five slots of a lane lie on five consecutive grid points, so a lane
+  // The slots of a lane lie on consecutive grid points, and the lanes of a
+  // cycle span fewer grid points than there are accumulators, so a lane
   // reaches every accumulator at most once. Each lane's term is picked by an
   // AND-OR of its slots, and only the lanes are added.
   reg signed [24:0] lane_i;
@@ -296,7 +297,7 @@ module mrx_ffit_ml_filter #(
   end
 
   // --------------------------------------------------------------------------
-  // Re-expansion: every lane sums up to five coefficients
+  // Re-expansion: every lane sums up to SLOTS coefficients
   // --------------------------------------------------------------------------
   reg        e1_valid_reg;
   reg [ 1:0] e_valid_reg;
@@ -388,15 +389,15 @@ module mrx_ffit_ml_filter #(
     end
   endgenerate
 
-  // Three-level sum of the five terms of a lane
+  // Three-level sum of the seven terms of a lane
   function automatic [29:0] widen(input signed [26:0] term);
     begin
       widen = {{3{term[26]}}, term};
     end
   endfunction
 
-  reg signed [29:0] e5_pair_i_reg[0:LANES*3-1];
-  reg signed [29:0] e5_pair_q_reg[0:LANES*3-1];
+  reg signed [29:0] e5_pair_i_reg[0:LANES*4-1];
+  reg signed [29:0] e5_pair_q_reg[0:LANES*4-1];
   reg signed [29:0] e6_pair_i_reg[0:LANES*2-1];
   reg signed [29:0] e6_pair_q_reg[0:LANES*2-1];
   reg signed [29:0] e7_sum_i_reg [0:LANES-1];
@@ -404,16 +405,18 @@ module mrx_ffit_ml_filter #(
 
   always @(posedge clk) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      e5_pair_i_reg[lane*3]   <= widen(e4_term_i_reg[lane*SLOTS]) + widen(e4_term_i_reg[lane*SLOTS+1]);
-      e5_pair_q_reg[lane*3]   <= widen(e4_term_q_reg[lane*SLOTS]) + widen(e4_term_q_reg[lane*SLOTS+1]);
-      e5_pair_i_reg[lane*3+1] <= widen(e4_term_i_reg[lane*SLOTS+2]) + widen(e4_term_i_reg[lane*SLOTS+3]);
-      e5_pair_q_reg[lane*3+1] <= widen(e4_term_q_reg[lane*SLOTS+2]) + widen(e4_term_q_reg[lane*SLOTS+3]);
-      e5_pair_i_reg[lane*3+2] <= widen(e4_term_i_reg[lane*SLOTS+4]);
-      e5_pair_q_reg[lane*3+2] <= widen(e4_term_q_reg[lane*SLOTS+4]);
-      e6_pair_i_reg[lane*2]   <= e5_pair_i_reg[lane*3] + e5_pair_i_reg[lane*3+1];
-      e6_pair_q_reg[lane*2]   <= e5_pair_q_reg[lane*3] + e5_pair_q_reg[lane*3+1];
-      e6_pair_i_reg[lane*2+1] <= e5_pair_i_reg[lane*3+2];
-      e6_pair_q_reg[lane*2+1] <= e5_pair_q_reg[lane*3+2];
+      e5_pair_i_reg[lane*4]   <= widen(e4_term_i_reg[lane*SLOTS]) + widen(e4_term_i_reg[lane*SLOTS+1]);
+      e5_pair_q_reg[lane*4]   <= widen(e4_term_q_reg[lane*SLOTS]) + widen(e4_term_q_reg[lane*SLOTS+1]);
+      e5_pair_i_reg[lane*4+1] <= widen(e4_term_i_reg[lane*SLOTS+2]) + widen(e4_term_i_reg[lane*SLOTS+3]);
+      e5_pair_q_reg[lane*4+1] <= widen(e4_term_q_reg[lane*SLOTS+2]) + widen(e4_term_q_reg[lane*SLOTS+3]);
+      e5_pair_i_reg[lane*4+2] <= widen(e4_term_i_reg[lane*SLOTS+4]) + widen(e4_term_i_reg[lane*SLOTS+5]);
+      e5_pair_q_reg[lane*4+2] <= widen(e4_term_q_reg[lane*SLOTS+4]) + widen(e4_term_q_reg[lane*SLOTS+5]);
+      e5_pair_i_reg[lane*4+3] <= widen(e4_term_i_reg[lane*SLOTS+6]);
+      e5_pair_q_reg[lane*4+3] <= widen(e4_term_q_reg[lane*SLOTS+6]);
+      e6_pair_i_reg[lane*2]   <= e5_pair_i_reg[lane*4] + e5_pair_i_reg[lane*4+1];
+      e6_pair_q_reg[lane*2]   <= e5_pair_q_reg[lane*4] + e5_pair_q_reg[lane*4+1];
+      e6_pair_i_reg[lane*2+1] <= e5_pair_i_reg[lane*4+2] + e5_pair_i_reg[lane*4+3];
+      e6_pair_q_reg[lane*2+1] <= e5_pair_q_reg[lane*4+2] + e5_pair_q_reg[lane*4+3];
       e7_sum_i_reg[lane]      <= e6_pair_i_reg[lane*2] + e6_pair_i_reg[lane*2+1];
       e7_sum_q_reg[lane]      <= e6_pair_q_reg[lane*2] + e6_pair_q_reg[lane*2+1];
     end

@@ -51,6 +51,7 @@ module mrx_ffit_ml_pass #(
   localparam integer WRITE_DEPTH = 16;
   localparam integer VALUE_W = WORD_W / 4;
   localparam integer PART_W = VALUE_W / 2;
+  localparam integer SLOTS = 7;
 
   // --------------------------------------------------------------------------
   // Job registers
@@ -60,7 +61,7 @@ module mrx_ffit_ml_pass #(
   reg [       9:0] num_clusters_reg;
   reg [       4:0] q_reg;
   reg [       6:0] half2_reg;
-  reg [       6:0] q_multiple_reg    [0:4];
+  reg [       6:0] q_multiple_reg    [0:SLOTS-1];
   reg [      15:0] recip_reg;
   reg [      15:0] ramp_reg;
   reg [SC_W-1:0] num_values_reg;
@@ -69,14 +70,18 @@ module mrx_ffit_ml_pass #(
   reg [      10:0] grid_init_reg;
   integer          slot;
 
-  // K <= 2Q, so floor(K/Q) is 0, 1 or 2
-  wire [5:0] q_wide = {1'b0, q};
+  // K <= 3Q, so floor(K/Q) is 0 to 3
+  wire [6:0] q_wide = {2'd0, q};
+  wire [6:0] q_double = {1'b0, q, 1'b0};
+  wire [6:0] q_triple = q_wide + q_double;
+  wire [6:0] half_wide = {1'b0, half};
   /* verilator lint_off UNUSEDSIGNAL */
-  // The remainder is below Q, so its top bit is zero
-  wire [5:0] phase_init = (half >= {q_wide[4:0], 1'b0}) ? half - {q_wide[4:0], 1'b0} :
-      (half >= q_wide) ? half - q_wide : half;
+  // The remainder is below Q, so its top bits are zero
+  wire [6:0] phase_init = (half_wide >= q_triple) ? half_wide - q_triple :
+      (half_wide >= q_double) ? half_wide - q_double : (half_wide >= q_wide) ? half_wide - q_wide : half_wide;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [10:0] grid_init = (half >= {q_wide[4:0], 1'b0}) ? 11'd2 : (half >= q_wide) ? 11'd1 : 11'd0;
+  wire [10:0] grid_init = (half_wide >= q_triple) ? 11'd3 : (half_wide >= q_double) ? 11'd2 :
+      (half_wide >= q_wide) ? 11'd1 : 11'd0;
 
   always @(posedge clk) begin
     if (start) begin
@@ -85,7 +90,7 @@ module mrx_ffit_ml_pass #(
       num_clusters_reg <= num_clusters;
       q_reg            <= q;
       half2_reg        <= {half, 1'b0};
-      for (slot = 0; slot < 5; slot = slot + 1) q_multiple_reg[slot] <= q * slot[2:0];
+      for (slot = 0; slot < SLOTS; slot = slot + 1) q_multiple_reg[slot] <= q * slot[2:0];
       recip_reg        <= recip_m;
       ramp_reg         <= ramp;
       num_values_reg   <= {{(SC_W - ADDR_W - 3) {1'b0}}, num_words, 2'b00};
@@ -459,14 +464,24 @@ module mrx_ffit_ml_pass #(
     end
   endgenerate
 
+  wire [7*SLOTS-1:0] q_multiple_flat;
+
+  genvar g_multiple;
+  generate
+    for (g_multiple = 0; g_multiple < SLOTS; g_multiple = g_multiple + 1) begin : g_multiples
+      assign q_multiple_flat[g_multiple*7+:7] = q_multiple_reg[g_multiple];
+    end
+  endgenerate
+
   mrx_ffit_ml_filter #(
       .LANES   (LANES),
-      .NUM_TAPS(NUM_TAPS)
+      .NUM_TAPS(NUM_TAPS),
+      .SLOTS   (SLOTS)
   ) u_filter (
       .clk       (clk),
       .rst_n     (rst_n),
       .half2     (half2_reg),
-      .q_multiple({q_multiple_reg[4], q_multiple_reg[3], q_multiple_reg[2], q_multiple_reg[1], q_multiple_reg[0]}),
+      .q_multiple(q_multiple_flat),
       .taps      (taps),
       .v_valid   (v_valid_reg),
       .v_first   (v_first_reg),

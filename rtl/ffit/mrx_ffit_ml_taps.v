@@ -125,14 +125,22 @@ module mrx_ffit_ml_taps #(
   assign busy = own | (respond_reg != 2'd0) | tbl_rsp_valid;
 
   // --------------------------------------------------------------------------
-  // Rule R8: Q of 2 to 16, K = 2Q and Q > 1 + roll-off, or no filter (Q = 0)
+  // Rule R8: Q of 2 to 16, K = 2Q or 5Q <= 2K + 1 with K <= min(3Q, 32),
+  // and Q > 1 + roll-off, or no filter (Q = 0)
   // --------------------------------------------------------------------------
   reg  chk_bank_reg;
   wire [4:0] chk_q = q_reg[chk_bank_reg];
   wire [5:0] chk_half = half_reg[chk_bank_reg];
   wire [8:0] chk_rolloff = rolloff_reg[chk_bank_reg];
   wire chk_q_range = (chk_q >= 5'd2) && (chk_q <= 5'd16);
-  wire chk_half_ok = {1'b0, chk_half} == {1'b0, chk_q, 1'b0};
+  wire [7:0] chk_q_double = {2'd0, chk_q, 1'b0};
+  wire [7:0] chk_q_triple = {3'd0, chk_q} + chk_q_double;
+  wire [7:0] chk_q_five = {1'b0, chk_q, 2'b00} + {3'd0, chk_q};
+  wire [7:0] chk_half_wide = {2'd0, chk_half};
+  wire [7:0] chk_length = {1'b0, chk_half, 1'b1};
+  wire chk_half_short = chk_half_wide == chk_q_double;
+  wire chk_half_long = (chk_length >= chk_q_five) && (chk_half_wide <= chk_q_triple) && (chk_half <= 6'd32);
+  wire chk_half_ok = chk_half_short | chk_half_long;
   wire chk_rolloff_ok = (chk_rolloff <= 9'd256) && ({chk_q, 8'd0} > (13'd256 + {4'd0, chk_rolloff}));
 
   always @(posedge check_clk) begin

@@ -49,16 +49,19 @@ def srrc(d, q, beta):
 
 def design_taps(q, half, rolloff):
     """The sampled filter, corrected per branch d = r mod Q by the least-squares
-    change that sets the branch sum to 1/sqrt(Q) and its moments d and d^2 to
-    zero (datasheet 10.8.6.1)."""
+    change that sets the branch sum to 1/sqrt(Q) and its moments of orders 1
+    to P - 1 to zero, with P = 3 for K = 2Q and 5 for the longer sets
+    (datasheet 10.8.6.1)."""
     beta = rolloff / 256.0
     offsets = np.arange(-half, half + 1)
     sampled = np.array([srrc(int(d), q, beta) for d in offsets])
     taps = sampled.copy()
+    count = 5 if 2 * half + 1 >= 5 * q else 3
     for branch in range(q):
         members = offsets % q == branch
-        powers = np.array([offsets[members].astype(float) ** p for p in range(3)])
-        target = np.array([1.0 / math.sqrt(q), 0.0, 0.0])
+        powers = np.array([offsets[members].astype(float) ** p for p in range(count)])
+        target = np.zeros(count)
+        target[0] = 1.0 / math.sqrt(q)
         correction = powers.T @ np.linalg.solve(powers @ powers.T, powers @ sampled[members] - target)
         taps[members] = sampled[members] - correction
     return taps
@@ -83,7 +86,8 @@ def rule_r8(q, half, rolloff):
         return True
     if q == 1 or q > 16:
         return False
-    return half == 2 * q and rolloff <= 256 and 256 * q > 256 + rolloff
+    long_set = 2 * half + 1 >= 5 * q and half <= 3 * q and half <= 32
+    return (half == 2 * q or long_set) and rolloff <= 256 and 256 * q > 256 + rolloff
 
 
 def ramp_word(span, precursor, n):

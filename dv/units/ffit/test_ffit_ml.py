@@ -386,6 +386,47 @@ async def ml_rule_r8(dut):
 
 
 @cocotb.test()
+async def ml_rule_r8_long_sets(dut):
+    """ffit_chk_ok accepts the sets longer than K = 2Q that R8 allows (5Q <=
+    2K + 1, K <= min(3Q, 32)) and refuses the K around them."""
+    harness = MlHarness(dut)
+    await harness.start()
+    accepted = [(2, 5, 128), (2, 6, 255), (3, 7, 128), (4, 10, 64), (4, 12, 256), (8, 20, 128), (8, 24, 128),
+                (11, 32, 0), (13, 32, 256)]
+    refused = [(4, 9, 64), (4, 13, 64), (8, 19, 128), (8, 25, 128), (11, 33, 0), (13, 33, 0), (14, 32, 0),
+               (16, 48, 0), (2, 7, 0), (3, 10, 0)]
+    for q, half, rolloff in accepted + refused:
+        expected = (q, half, rolloff) in accepted
+        assert ml.rule_r8(q, half, rolloff) == expected, f"model R8 for Q {q} K {half}"
+        for bank in (0, 1):
+            await harness.table_write_many(ml.TBL_ML_TAPS, {0: q | half << 8 | rolloff << 16}, bank)
+            dut.chk_bank.value = bank
+            for _ in range(3):
+                await FallingEdge(dut.clk)
+            got = int(dut.ffit_chk_ok.value)
+            assert got == int(expected), f"Q {q} K {half} roll-off {rolloff}: {got}"
+
+
+@cocotb.test()
+async def ml_long_filter_smallest_q(dut):
+    """Q = 2 with K = 3Q (13 taps): the pass is bit-true."""
+    await limit_case(dut, 2, 6, 128)
+
+
+@cocotb.test()
+async def ml_long_filter(dut):
+    """Q = 8 with K = 3Q (49 taps), the set firmware loads for Q = 8, across a
+    gap in the allocation: the pass is bit-true."""
+    await limit_case(dut, 8, 24, 128)
+
+
+@cocotb.test()
+async def ml_long_filter_odd_q(dut):
+    """Q = 5 with the shortest long set, K = 12 (25 taps, five per branch)."""
+    await limit_case(dut, 5, 12, 200)
+
+
+@cocotb.test()
 async def ml_back_to_back(dut):
     """Two ML bursts with different channels and table banks, sink ready on 70% of cycles."""
     num_ant, num_layer, _ = env_params()
@@ -782,7 +823,8 @@ TESTS = ["ml_pass_bit_true", "ml_read_backpressure", "ml_limit_smallest_q", "ml_
          "ml_no_free_bank", "ml_no_free_bank_held_sink", "ml_held_sink_many_bursts", "ml_lost_preamble", "ml_pass_time", "ml_pass_time_128",
          "ml_shared_port_pass",
          "ml_shared_port_read", "ml_pass_other_bank",
-         "ml_error_variance"]
+         "ml_error_variance",
+         "ml_rule_r8_long_sets", "ml_long_filter_smallest_q", "ml_long_filter", "ml_long_filter_odd_q"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
