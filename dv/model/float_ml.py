@@ -170,7 +170,7 @@ def predicted_variance(raw_variance, k, q, taps, averaged=1, origin=0):
 
 
 def centre_positions(positions, q, taps):
-    """Positions at least 4Q + 1 subcarriers from every gap or band edge, so
+    """Positions at least 2K + 1 subcarriers from every gap or band edge, so
     every coefficient that reaches them saw a full band."""
     positions = np.asarray(sorted(positions))
     reach = len(taps)
