@@ -321,12 +321,13 @@ or a weakness found and not yet fixed. Main is not a release.
   are nearly all a fixed cost per antenna frame and per symbol (TFIT about
   62 cycles per antenna job and 43 of weight setup, LS about 55 of CPE and
   8 per pilot, interface datasheet, sections 10.6.7 and 10.7.9).
-- ML smoothing (FIT_MODE 2): the noiseless EVM over every data RE is -23.8
-  and -26.4 dB per layer in the large build and -30.3 dB in the small
-  build (Q 4, roll-off 0.5, 512 points) against -40 dB, because the
+- ML smoothing (FIT_MODE 2): the noiseless EVM over every data RE is -24.4
+  and -26.8 dB per layer in the large build and -30.3 dB in the small
+  build (Q 4, K 12, roll-off 0.5, 512 points) against -40 dB, because the
   smoothing loses the channel near the allocation edges
   (test_ml_noiseless_evm_every_re, expected failure). In centre
-  subcarriers it is -60.2 and -62.7 dB. The corrected taps reproduce a
+  subcarriers it is -60.5 and -60.3 dB in the large build and -62.9 dB in
+  the small build (test_ml_noiseless_evm, make test). The corrected taps reproduce a
   channel to -40 dB over a centred delay span of N/(6Q) samples at K = 2Q
   and 2N/(7Q) for the longer sets that firmware loads for Q up to 13
   (interface datasheet, section 10.8.6.1), far short of the
