@@ -30,6 +30,7 @@ SEED = top.SEED
 ML_Q = 8
 ML_ROLLOFF = 0.5
 SNR_DB = 60
+LATER_PATH_DB = -3.0
 DATA_SYMBOLS = 2
 CLUSTER_SIZE = 16
 RING_SIZE = 64 * 1024
@@ -48,12 +49,17 @@ def path_delays(fft_size, paths):
 
 
 def span_profile(fft_size, delays):
-    """Name of a static profile of equal-power paths at the delays, added to
-    the channel model's profiles at the model's sample rate for the size."""
+    """Name of a static profile of paths at the delays, added to the channel
+    model's profiles at the model's sample rate for the size.
+
+    The later path is made 3 dB weaker so that acquisition finds the frame
+    start on the first path, which is where RAMP places the span. With equal
+    paths it can take the later one, which moves the span off the filter's
+    centre by the path spacing."""
     name = f"span_{fft_size}_" + "_".join(str(d) for d in delays)
     rate = fft_size * REFERENCE_SPACING_HZ
     PROFILES[name] = {
-        "power_db": tuple(0.0 for _ in delays),
+        "power_db": (0.0,) + tuple(LATER_PATH_DB for _ in delays[1:]),
         "delay_us": tuple(1e6 * d / rate for d in delays),
         "doppler_hz": 0.0,
     }
@@ -200,6 +206,8 @@ async def ml_span(dut):
     positions = np.concatenate([layout.cluster_scs(c) for c in layout.allocated_clusters()])
     centre = set(float_ml.centre_positions(positions, q, taps).tolist())
     assert centre, "no centre subcarrier"
+    shift = await top.frame_start_shift(env, stream, stream_frame)
+    assert shift == 0, f"frame start found {shift} samples from the first path, so RAMP does not centre the span"
     per_layer = link_errors(links[0], stream, stream_frame, frame_count, centre)
     snapshots = await snapshot_errors(env, links[0], stream, stream_frame, frame_count, ant, layer, centre)
     case = f"M={ml_m} paths={paths} delays={delays} K={half}"
@@ -209,7 +217,6 @@ async def ml_span(dut):
         + " dB"
     )
     top.report_figure(dut, "ML smoothing error against the true channel, centre subcarriers", text)
-    ml_top.record_figure(f"ml_span {text}")
 
     # bit-true comparison
     await ml_top.check_llrs(
