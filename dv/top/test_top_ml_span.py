@@ -136,7 +136,7 @@ async def snapshot_errors(env, monitor, stream, stream_frame, frame_count, ant, 
     for index in indices:
         record, payload = snapshots[index]
         assert not record.dropped, f"symbol {index}: snapshot cut"
-        assert (record.ant, record.layer) == (ant, layer), f"symbol {index}: snapshot of ANT {record.ant} LAYER {record.layer}"
+        assert (record.ant, record.layer) == (ant, layer), f"symbol {index}: ANT {record.ant} LAYER {record.layer}"
         values = snapshot_entries(record, payload)
         subcarriers = data_subcarriers(frame, index)
         assert len(values) == len(subcarriers), f"symbol {index}: {len(values)} entries for {len(subcarriers)} data REs"
