@@ -177,8 +177,11 @@ class ReferenceReceiver:
                 kept[cluster] = float(np.mean(found))
             noise[cluster] = kept.get(cluster, self.noise_floor)
 
-        # common phase error against the symbol's own fitted lines
+        # common phase error against the symbol's own fitted lines, with the
+        # first pilot of the highest antenna beside the summed ones
         total = 0j
+        highest = self.num_ant - 1
+        first_pending = highest not in self.summed_antennas
         for cluster in layout.allocated_clusters():
             scs = layout.cluster_scs(cluster)
             for position in range(layout.cluster_size):
@@ -188,6 +191,9 @@ class ReferenceReceiver:
                 fitted = values[(cluster, position, kind - RE_PILOT0)]
                 raw = self.raw[index][scs[position]]
                 total += np.sum(raw[self.summed_antennas] * np.conj(fitted[self.summed_antennas]))
+                if first_pending:
+                    total += raw[highest] * np.conj(fitted[highest])
+                    first_pending = False
         cpe = float(np.angle(total)) if total != 0 else 0.0
 
         # channel, MMSE and max-log

@@ -493,7 +493,7 @@ async def ml_averaging(dut):
 async def ml_noiseless_evm(dut):
     """A noiseless static flat channel in FIT_MODE 2 with 256-QAM: EVM of the
     equalized symbols on the mrx_eq to mrx_llr link against the sent points
-    is at most -40 dB, over the data REs at least 4Q + 1 subcarriers from
+    is at most -40 dB, over the data REs at least 2K + 1 subcarriers from
     the allocation edges (MRX_ML_EVM_SPAN centre) or over every data RE
     (every). Both figures are logged."""
     span = os.environ.get("MRX_ML_EVM_SPAN", "centre")
@@ -1023,8 +1023,8 @@ def test_ml_noiseless_evm(build):
 
 @pytest.mark.xfail(
     strict=True,
-    reason="the smoothing loses the channel near the allocation edges (every data RE -23.8 and -26.4 dB per layer, "
-    "centre -60.2 dB, Q 4, roll-off 0.5, 512 points)",
+    reason="the smoothing loses the channel near the allocation edges (every data RE -24.4 and -26.8 dB per layer, "
+    "centre -60.5 and -60.3 dB, Q 4, K 12, roll-off 0.5, 512 points)",
 )
 def test_ml_noiseless_evm_every_re():
     run_ml("ml_noiseless_evm", "large", 9, {"MRX_ML_EVM_SPAN": "every"})
