@@ -21,6 +21,7 @@ from xml.etree import ElementTree
 REPO = Path(__file__).resolve().parents[1]
 RTL = REPO / "rtl"
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
+LEFT = REPO / "dv" / "mutants" / "left.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 SEED = "malambo-rx mutants"
 
@@ -124,6 +125,23 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def read_left():
+    """Rows that left the table, as (file, old text), with the reason of each."""
+    left = []
+    if LEFT.exists():
+        for line in LEFT.read_text().splitlines():
+            if line and not line.startswith("#"):
+                fields = line.split("\t")
+                left.append((fields[1], fields[2]))
+    return left
+
+
+def left_ids():
+    if not LEFT.exists():
+        return []
+    return [line.split("\t")[0] for line in LEFT.read_text().splitlines() if line and not line.startswith("#")]
+
+
 def draw(args):
     rows = read_table()
     # Rows are matched by where their text is now, as lines move between draws
@@ -132,10 +150,14 @@ def draw(args):
         path, index = find(RTL, row)
         if path is not None:
             taken.add((str(path.relative_to(REPO)), str(index + 1)))
-    pool = [c for c in candidates(args.units) if (c[1], str(c[2])) not in taken]
+
+    # A line whose row left the table because its fault does not build is not drawn again
+    left = read_left()
+    pool = [c for c in candidates(args.units) if (c[1], str(c[2])) not in taken
+            and (c[1], (REPO / c[1]).read_text().splitlines()[c[2] - 1].strip()) not in left]
     control = [c for c in pool if c[3] == "control"]
     data = [c for c in pool if c[3] == "data"]
-    salt = str(len(rows))
+    salt = str(len(rows) + len(left))
     if args.fill:
         # Refill to a number of live rows, half of them in control logic
         live = [row for row in rows if find(RTL, row)[0] is not None]
@@ -156,7 +178,7 @@ def draw(args):
             continue
         rows.append(
             {
-                "id": f"M{max([int(r['id'][1:]) for r in rows] + [0]) + 1:02d}",
+                "id": f"M{max([int(r['id'][1:]) for r in rows] + [int(i[1:]) for i in left_ids()] + [0]) + 1:02d}",
                 "unit": unit,
                 "file": path,
                 "line": str(number),
