@@ -29,8 +29,9 @@ set output_load       3.9
 # units. mrx_ctl keeps 10 % of the period, and the unit's gate_en must leave
 # by 85 %, which still leaves 5 % on each of the two wires.
 
-# The rst_n of a unit is a leaf flop of the reset tree and a quiet reset is
-# the reset port through one AND gate, so little of the period lies outside.
+# The rst_n of a unit and the lane_rst_n of mrx_fe and mrx_cp are leaf
+# flops of the reset tree, and a quiet reset is the reset port through one
+# AND gate, so little of the period lies outside.
 # Their feed-through to gate enables and masked outputs keeps 20 % of it.
 
 # pclk is timed at the fastest rate that the Malambo-RX Interface Datasheet
@@ -91,7 +92,7 @@ if { [llength $pclk_port] > 0 } {
 set clock_ports  [get_ports -quiet {clk pclk}]
 # A quiet reset (*_quiet_n) of a unit top is the reset port through one AND
 # gate of mrx_reset, so it is budgeted as a reset of its domain
-set clk_resets   [get_ports -quiet {rst_n rst_quiet_n rf_*_quiet_n}]
+set clk_resets   [get_ports -quiet {rst_n lane_rst_n* rst_quiet_n rf_*_quiet_n}]
 set pclk_resets  [get_ports -quiet {presetn presetn_quiet_n}]
 set reset_ports  [concat $clk_resets $pclk_resets]
 set apb_ports    [concat [get_ports -quiet s_apb_*] $pclk_resets]
