@@ -177,6 +177,46 @@ MR-03  A burst-end marker held by a full        lesser       While a burst is op
        bank leaks                                            gone
 ====== ======================================== ============ ======================================== ========================================
 
+The table below lists the cases of the review of the CPE amendment (VF-34).
+The reviewer read the requirements, the plan and the amended datasheet
+sections only, and worked the cases by floating-point computation.
+
+====== ======================================== ============ ======================================== ========================================
+ID     Failing case                             Severity     Fix                                      Covered by
+====== ======================================== ============ ======================================== ========================================
+MR-04  The lower antennas faded and the first   data         None in this release. A CPE that waits   see section 2
+       pilot of the highest antenna in a        corruption   for every beat of the highest antenna
+       frequency-selective fade (4 pilots per                when the lower antennas carry too little
+       row at 128 points, 256-QAM at 30 dB).                 fit power would mend it, at a latency
+       The CPE rests on that one pilot, 2.7                  cost in those cases (known issue)
+       degrees rms with a 10 dB fade and 5.8
+       with 20 dB, so whole symbols turn past
+       the 256-QAM decision angle with
+       confident LLRs
+MR-05  The lower antennas faded at 4,096 points data         None in this release, as for MR-04       see section 2
+       with 20 dB on the highest antenna. Each  corruption   (known issue)
+       of the 3,072 faded terms carries a real
+       bias from the symbol's own pilot in its
+       fit, which scales the CPE angle by 0.37
+       (0.85 at 30 dB)
+MR-06  ML mode with the lower antennas faded.   missed       None in this release, as for MR-04       see section 2
+       The first pilot of the highest antenna   requirement  (known issue)
+       sits at the allocation edge, where the
+       smoothed channel has a phase error, so
+       the noiseless EVM is -32 to -38 dB
+       against -40 dB
+MR-07  The text left the beats of the highest   data         A beat belongs to the oldest admitted    see section 2
+       antenna that arrive after its first beat corruption   data symbol that is not yet retired,
+       without a symbol, so they were ignored                also after its CPE has left, as the RTL
+       and flagged, or summed into the next                  already did
+       symbol
+MR-08  One vectoring CORDIC pass that also      lesser       The fold for a negative X is applied to  see section 2
+       turns (16384/K, 0) gives a phasor 80                  both vectors
+       degrees or more off for angles beyond
+       about 100 degrees unless the half-turn
+       fold is applied to the phasor too
+====== ======================================== ============ ======================================== ========================================
+
 2 Covering tests
 ================
 
@@ -223,6 +263,11 @@ CR-05  ffit:ml_pass_time and ml_pass_time_128 in both builds (325 of 336 clocks 
 MR-01  ctl:test_second_reset_during_echo (a second reset of one or two cycles at every clk offset from the clear of the first indication until the echo is seen low, pclk 20, 10.07, 5.3 and 1 ns); checker assertions a_indication_owed, a_indication_rise_on_echo_low, a_no_accept_while_owed, a_ack_low_while_owed and a_withdrawn_not_performed
 MR-02  ctl:test_first_access_after_short_reset (setup phase at every clk offset of the first three pclk cycles after a reset of one or two cycles, same pclk periods); top_review:first_access_after_reset; top_reset:apb_write_at_core_reset
 MR-03  cp:test_open_burst_end_queue_63_one_skip, _64_one_skip, _63_two_skips, _64_two_skips and test_open_burst_end_fit_mode_change; checker assertions open_burst_leaves_entry, open_burst_symbol_taken and marker_only_for_open_burst
+MR-04  not tested (open)
+MR-05  not tested (open)
+MR-06  not tested (open)
+MR-07  ls:ls_cpe_faded_lower, ls_cpe_bursts_dr02; top_cpe:faded_lower_antennas
+MR-08  ls:ls_cpe_float (sums in all four quadrants)
 ====== ========================================================================
 
 3 Faults found in verification
@@ -370,4 +415,34 @@ VF-33  The sampled SRRC taps, cut at plus and   missed       Firmware corrects t
        dB, and the acceptance was measured                   every data RE still misses -40 dB at the ml_noiseless_evm,
        against the noiseless smoothing, which                allocation edges (known issue)           ml_noiseless_evm_every_re (expected
        hid it                                                                                         failure)
+VF-34  The CPE summed only the antennas below   data         Terms are rounded, and the first beat of ls:ls_cpe_faded_lower, ls_cpe_rounding,
+       the highest, each term floored. With     corruption   the highest antenna (the first pilot in  ls_cpe_one_antenna,
+       those antennas 40 dB down the CPE was                 ML mode) joins the sums. The CPE takes   ls_cpe_empty_first_beat;
+       the angle of noise and of the floor                   one CORDIC pass (reviewed, MR-04 to      ffit:ml_cpe_faded_lower;
+       bias, and whole symbols decoded wrong at              MR-08, of which MR-04 to MR-06 stand     top_cpe:faded_lower_antennas,
+       full confidence, also for a weak probe                open)                                    faded_probe, faded_lower_antennas_ml
+       beside a strong antenna
+VF-35  ML sets with K = 2Q reproduced two paths missed       R8 accepts K up to 3Q with five branch   ffit:ml_rule_r8_long_sets,
+       N/(4Q) apart only to -34.8 dB            requirement  moments, firmware loads them for Q up to ml_long_filter; firmware:test_ml_taps_re
+                                                             13, and 10.8.6.1 gives the served span   produce_the_span; top_ml_span:ml_span
+                                                             of each set. Q of 14 to 16 still serve
+                                                             N/(6Q) (known issue)
+VF-36  Latency at 128 points with more than 96  missed       mrx_map starts its reads 3 clocks        top:latency_sink_ready;
+       data REs, after a size decrease and at   requirement  earlier and mrx_ffit offers a cluster 1  map:take_to_read;
+       the tail of a burst                                   clock earlier. The size decrease and the top_latency:size_decrease, burst_end
+                                                             burst tail are bounded by the FFT rate   (expected failures)
+                                                             and the LLR port (interface datasheet
+                                                             10.4.6 and 10.7.11), so they stand as
+                                                             known issues
+VF-37  Gate duty above 15 % with 10 % of the    missed       mrx_tfit skips the weight setup of a     tfit:sparse_walk, pattern_rewritten;
+       clusters at 512 points and below         requirement  cached window, walks eight clusters per  top_power:power_duty_continued
+                                                             cycle and closes its gate while a fit
+                                                             waits for pilots, and the CPE takes
+                                                             about 30 cycles instead of 55. 512
+                                                             points meets, 128 and 256 points still
+                                                             miss (known issue)
+VF-38  Port feed-throughs under the composed    missed       The chk_* words and the readies of       ctl:test_layout_check_link;
+       budgets: chk_cluster_size of mrx_ctl,    requirement  mrx_fe and mrx_llr come from flops.      fe:short_reset_power_state; make synth
+       the readies of mrx_fe and mrx_llr, and                eq_ffit_ready still follows ffit_eq_sos
+       eq_ffit_ready of mrx_eq                               (known issue)
 ====== ======================================== ============ ======================================== ========================================

@@ -44,6 +44,10 @@ dv/top/test_top_edges.py       ML bursts cut by a frame end, one active antenna,
                                acquisition at 128 points with G = N/32
 dv/top/test_top_rules.py       RANK event and irq, PATTERN positions at or above
                                S, frames ending in a skip symbol
+dv/top/test_top_cpe.py         CPE with the lower antennas faded, in the fitted
+                               and ML modes and under antenna selection
+dv/top/test_top_ml_span.py     ML smoothing of a two-path channel across the
+                               delay span of the loaded filter set
 dv/ref/ref_rx.py               floating-point reference receiver (lstsq fits,
                                MMSE, max-log) written from the specification
 dv/ref/stages.py               bit-true chain against the reference, stage by
@@ -236,6 +240,15 @@ F33  Latency at a burst end, counted from     top_latency::test_burst_end,      
      the burst's last symbol (an N_max burst  top_latency::test_worst_allocation_burst_end
      with LA 6 followed by a 128-point frame,
      and 256 points at the worst allocation)
+F34  CPE with every antenna below the         top_cpe::test_faded_lower_antennas,                  runs
+     highest 40 dB down: CPE angle equal to   top_cpe::test_faded_probe,
+     the model's, no bit error, equalized     top_cpe::test_faded_lower_antennas_ml
+     symbols within 3 degrees of the sent
+     points (fitted, probe and ML symbols)
+F35  ML smoothing of two paths N/(4Q) apart,  top_ml_span::test_ml_span                            runs
+     centred by RAMP, within -40 dB of the
+     true channel in centre subcarriers, on
+     the snapshot and on the ffit_eq link
 ==== ======================================== ==================================================== ========
 
 The cases of F27 to F30 run at 128 points in both builds and take their
@@ -1080,17 +1093,27 @@ The items below stand as known issues until they are closed.
 * The CPE angle and phasor of section 10.6.4 are specified to within 4 LSB,
   not bit for bit. The bit-true chain is equalized with the design's phasor
   after checking it against the model's reference within that tolerance.
-* The ML taps of the datasheet (section 10.8.6.1) reproduce a channel only
-  within N/(20Q) samples of the centre of the delay span to -55 dB, far
-  less than the (1 - roll-off)N/Q samples of the untruncated filter, and
-  the ML tests use flat channels or spans of a few samples. The reference
+* At 40 dB every LLR of the top_cpe cases saturates, so an LLR comparison
+  alone would not see a wrong CPE there. Those cases rely on the CPE angle
+  check and on the turn of the equalized symbols (3 degrees at most, a
+  bound chosen by reasoning). The probe and ML cases run in the small build
+  only, because two ML layers cannot be carried by the one strong antenna.
+  No test covers the cases of review MR-04 to MR-06, which stand open.
+* The ML sets of the datasheet (section 10.8.6.1) reproduce a channel to
+  -40 dB within a served span of N/(6Q) samples for K = 2Q and 2N/(7Q) for
+  the longer sets, less than the (1 - roll-off)N/Q samples of the
+  untruncated filter. top_ml_span::test_ml_span checks two paths N/(4Q)
+  apart, with the later path 3 dB weaker so that acquisition takes the
+  first path as the frame start, and it bounds a single centred path only
+  by the same -40 dB. The reference
   receiver of dv/model/float_rx.py still smooths with the uncorrected
   filter of 4Q + 1 taps, which at roll-off 0.25 leaves cross terms of
   about 0.09 between neighbouring shifts and reconstructs a short channel
   only to about -19 dB, so its tests use a roll-off of 0.5.
-* In ML mode the noiseless EVM over every data RE is -23.8 and -26.4 dB per
-  layer at Q 4 and roll-off 0.5 in the large build (-30.3 dB in the small
-  build), against -60.2 dB (-62.7 dB) in centre subcarriers, because the
+* In ML mode the noiseless EVM over every data RE is -24.4 and -26.8 dB per
+  layer at Q 4, K 12 and roll-off 0.5 in the large build (-30.3 dB in the
+  small build), against -60.5 and -60.3 dB (-62.9 dB) in centre
+  subcarriers, because the
   smoothing loses the channel within 2K subcarriers of the allocation
   edges. top_ml::test_ml_noiseless_evm_every_re is marked xfail for this.
 * Latency (F13, DR-13) is measured, as the requirement words it, to the
