@@ -1188,6 +1188,14 @@ of a seeded order from the fixed list of the script that applies to it. A
 new row names its unit's test folder, and its single killing test is
 entered by hand before it runs, as make mutants refuses a row without one.
 
+A row that leaves the table because it does not build is kept in
+dv/mutants/left.tsv with its reason, and draw leaves its line out of later
+draws and counts it in the seed. M40 and M41 left this way. Both turned
+the step of a for loop of mrx_ctl_sched into a count down from zero, which
+Yosys cannot unroll (one run was stopped after 448 s) and which makes the
+Verilator model spend about 2^31 iterations in every clock edge. M08 left
+because the CPE rule replaced its line of mrx_ls_cpe.
+
 M36 widens the priority loop of mrx_ctl_sched past its 16 groups. The reads
 of the two added indices are out of range, so simulation reads X and skips
 them, and the RTL behaves as before. Yosys's synthesis resolves the same
