@@ -321,6 +321,23 @@ or a weakness found and not yet fixed. Main is not a release.
   are nearly all a fixed cost per antenna frame and per symbol (TFIT about
   62 cycles per antenna job and 43 of weight setup, LS about 55 of CPE and
   8 per pilot, interface datasheet, sections 10.6.7 and 10.7.9).
+- The CPE of a data symbol sums the antennas below the highest and only the
+  first beat of the highest antenna (interface datasheet, section 10.6.4).
+  A review of that rule found three cases it does not serve, none of them
+  tested: with the lower antennas faded, the CPE rests on one pilot, which
+  can itself sit in a frequency-selective fade (2.7 degrees rms with a
+  10 dB fade at 30 dB SNR, enough to turn 256-QAM symbols at full
+  confidence); at 4096 points the faded antennas' terms bias the angle
+  toward zero (scaled by 0.37 at 20 dB); and in ML mode that one pilot sits
+  at the allocation edge (noiseless EVM -32 to -38 dB). A symbol whose row
+  carries no pilot waits for the highest antenna's whole fit, which raises
+  the 128-data-RE latency case to 2.278 symbol periods in the large build
+  and to 1.777 in the small build (test_latency_sink_ready[large-7-pilots0]
+  and [small-7-pilots0], make test). ML data symbols now wait for the
+  highest antenna's first pilot and its pass; their latency is not
+  measured. The ML sums find that pilot as the first unused pilot after a
+  used one, which holds while every antenna frame of a symbol carries the
+  same pilots.
 - ML smoothing (FIT_MODE 2): the noiseless EVM over every data RE is -24.4
   and -26.8 dB per layer in the large build and -30.3 dB in the small
   build (Q 4, K 12, roll-off 0.5, 512 points) against -40 dB, because the
@@ -331,7 +348,11 @@ or a weakness found and not yet fixed. Main is not a release.
   channel to -40 dB over a centred delay span of N/(6Q) samples at K = 2Q
   and 2N/(7Q) for the longer sets that firmware loads for Q up to 13
   (interface datasheet, section 10.8.6.1), far short of the
-  (1 - roll-off) N/Q of the untruncated filter. Hard decisions of the ML frame tests are checked
+  (1 - roll-off) N/Q of the untruncated filter. Q of 14 to 16 keep K = 2Q,
+  because 65 taps cannot give every branch five moments. At 2K + 1 = 5Q the
+  five moments fix every tap, so those taps do not depend on the roll-off.
+  The longer filter adds 16 multipliers to mrx_ffit, which has not been
+  synthesized since. Hard decisions of the ML frame tests are checked
   where the floating-point receiver decides with at least 4 nats, because
   a bit of the last allocated RE can sit on the decision boundary.
 - The ML burst-end counts of mrx_ffit hold for up to 132 symbols in flight,
