@@ -424,7 +424,7 @@ Unit     Commit  Cells    Cell area Flops  Macros Macro    Setup     Internal
                                                   (um2)    (ps)      (ps)
 ======== ======= ======== ========= ====== ====== ======== ========= ========
 mrx_ctl  ab963b8 68026    9166      9076   5      1545     109.9     663.1
-mrx_fe   ae5339b 62459    8049      6456   0      0        -338.7    465.7
+mrx_fe   591567e 62388    8044      6455   0      0        -60.6     465.6
 mrx_sync ae5339b 382030   48467     29679  10     27658    57.0      190.5
 mrx_cp   ae5339b 34498    4968      6631   21     55596    9.8       978.4
 mrx_fft  ae5339b 98781    13533     11744  14     40143    18.0      581.4
@@ -433,7 +433,7 @@ mrx_ls   4bc5036 133270   17494     17365  29     97628    438.7     483.2
 mrx_tfit 4bc5036 358364   46355     39088  32     62799    385.6     390.0
 mrx_ffit 87a1a06 606112   74919     50077  37     113175   -300.3    85.6
 mrx_eq   ae5339b 241097   31915     19377  0      0        -315.8    243.5
-mrx_llr  ae5339b 85373    11187     10116  2      562      -231.0    520.1
+mrx_llr  f50ae65 85373    11187     10116  2      562      16.6      520.1
 ======== ======= ======== ========= ====== ====== ======== ========= ========
 
 Every clock-gate latch reports zero slack, which means it borrows time
@@ -445,7 +445,8 @@ Unit     Slack    Startpoint                           Endpoint
 ======== ======== ==================================== ==========================================================
 mrx_ctl  setup    u_bridge.pready_reg                  s_apb_pready (port)
 mrx_ctl  internal u_power.u_antsel.op_x_reg[2]         u_power.u_antsel.pp_low_reg[31]
-mrx_fe   setup    pm_ant_active[2] (port)              s_axis_ant_tready[2] (port)
+mrx_fe   setup    g_lane[2].u_lane.u_fifo              s_axis_ant_tready[2] (port)
+                  .write_ptr_reg[0]
 mrx_fe   internal g_lane[3].u_lane.dc_shift_reg[3]     g_lane[3].u_lane.dc_acc_q_reg[29]
 mrx_sync setup    fe_index[0] (port)                   u_xc.x0_index_reg[29]
 mrx_sync internal u_track.active                       u_xc.x2_re_reg[65]
@@ -464,7 +465,7 @@ mrx_ffit setup    tfit_ffit_valid (port)               ffit_tfit_ready (port)
 mrx_ffit internal u_emit.emit_position_reg[1]          u_ml.u_cpe.u_queue.m_valid
 mrx_eq   setup    ffit_eq_sos (port)                   eq_ffit_ready (port)
 mrx_eq   internal u_gram.phase_reg                     u_gram.g_two_layers.g_cross[1].product_ii_reg[28]
-mrx_llr  setup    eq_llr_marker (port)                 llr_eq_ready (port)
+mrx_llr  setup    u_out_fifo.read_ptr_reg[1]           m_axis_llr_tuser[30] (port)
 mrx_llr  internal side_tag_reg[0][94]                  u_demap.mult_grid_product_reg[0][29]
 ======== ======== ==================================== ==========================================================
 
@@ -482,7 +483,7 @@ Unit     Commit  Time   Peak
                         (GB)
 ======== ======= ====== ======
 mrx_ctl  ab963b8 7      0.6
-mrx_fe   ae5339b 6      0.6
+mrx_fe   591567e 9      0.6
 mrx_sync ae5339b 53     2.0
 mrx_cp   ae5339b 2      0.5
 mrx_fft  ae5339b 10     0.8
@@ -491,27 +492,29 @@ mrx_ls   4bc5036 10     0.9
 mrx_tfit 4bc5036 28     2.0
 mrx_ffit 87a1a06 29     2.1
 mrx_eq   ae5339b 35     1.4
-mrx_llr  ae5339b 9      0.7
+mrx_llr  f50ae65 7      0.7
 ======== ======= ====== ======
 
-Four units miss under the port budgets of section 2.2. The failing ends
+Three units miss under the port budgets of section 2.2. The failing ends
 named below beyond the worst one were listed with report_checks on the
 netlist that make synth wrote. Each miss needs a change to the unit's RTL.
 
-* mrx_fe misses by 338.7 ps at 12 ends, s_axis_ant_tready, sts_running and
-  sts_powered of every antenna, each from the pm_ant_active bit of its
-  own antenna. The antenna mask (active_mask) selects pm_ant_active
-  itself rather than its register after reset, so these are feed-throughs.
-  The worst path runs from pm_ant_active[2] through six cells to
-  s_axis_ant_tready[2], and sts_powered misses by 210.4 ps to 220.3 ps.
+* mrx_fe misses by 60.6 ps at 3 ends on 591567e, from the write pointer of
+  a lane FIFO through the level and depth compare of the lane (can_accept)
+  to s_axis_ant_tready. On ae5339b it missed by 338.7 ps at 12 ends,
+  because the antenna mask took pm_ant_active itself in the first cycle
+  after reset and lane_rst_n was budgeted as a data input. The mask now
+  comes from active_reg alone and lane_rst_n is budgeted as a reset.
 * mrx_eq misses by 315.8 ps at eq_ffit_ready, a feed-through from
   ffit_eq_sos through five cells. Its other 111 failing ends are every bit
   of eq_llr_symbol, eq_llr_sinr and eq_llr_cluster and the flags sos, eos,
   soc, eoc, marker and erase. They leave the read multiplexer of the
   output FIFO behind its read pointer (u_out_fifo.read_ptr_reg) and miss
   by 46.5 ps to 49.8 ps.
-* mrx_llr misses by 231.0 ps at its only failing end, llr_eq_ready, a
-  feed-through from eq_llr_marker through three cells.
+* mrx_llr missed by 231.0 ps on ae5339b at llr_eq_ready, a feed-through
+  from eq_llr_marker. The ready now comes from flops alone, and on f50ae65
+  the unit meets with +16.6 ps, from the read pointer of its output FIFO
+  to m_axis_llr_tuser[30].
 * mrx_ffit (87a1a06) misses by 300.3 ps at ffit_tfit_ready and by 173.3 ps
   from the tfit_ffit_done port to the ML CPE queue's valid flag, as
   described below. Its RTL has changed since and has not been synthesized
@@ -1422,11 +1425,11 @@ The items below were not run or did not pass.
 * The small build was synthesized as a whole block, and as a unit only
   for mrx_cp, as part of the layout runs in section 4.2, and for mrx_ctl
   (section 4.1).
-* With the port budgets of section 2.2, four unit runs miss at 491.52 MHz
-  (section 4.1). mrx_fe, mrx_eq and mrx_llr miss on feed-throughs from an
-  input to an output, by 338.7 ps, 315.8 ps and 231.0 ps, and mrx_eq also
-  by up to 49.8 ps on its eq_llr outputs behind the read pointer of its
-  output FIFO. mrx_ffit misses by 300.3 ps at ffit_tfit_ready and by
+* With the port budgets of section 2.2, three unit runs miss at
+  491.52 MHz (section 4.1). mrx_fe misses by 60.6 ps from a lane FIFO's
+  write pointer to s_axis_ant_tready, mrx_eq by 315.8 ps on a feed-through
+  from ffit_eq_sos to eq_ffit_ready and by up to 49.8 ps on its eq_llr
+  outputs behind the read pointer of its output FIFO. mrx_ffit misses by 300.3 ps at ffit_tfit_ready and by
   173.3 ps from the tfit_ffit_done port to the valid flag of the ML CPE
   queue, and its RTL has changed since without a new run. Each needs an
   RTL fix.

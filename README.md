@@ -214,7 +214,7 @@ corner (sign-off datasheet).
 | Macros, large build                             | 222 in the whole-block netlist of 703c001 (limit 250, sign-off datasheet, section 4.5) | make synth TOP=mrx_top BUILD=large |
 | Worst setup slack, whole block at WC before placement, large (491.52 MHz) | +58.0 ps on 703c001, every path met (sign-off datasheet, section 4.4) | make synth TOP=mrx_top BUILD=large |
 | Worst setup slack, whole block at WC before placement, small (245.76 MHz) | +1,032.9 ps on 7c0e000, every path met (sign-off datasheet, section 4.4) | make synth TOP=mrx_top BUILD=small |
-| Worst slack, unit synthesis at 491.52 MHz under the composed port budgets (sign-off datasheet, section 2.2) | mrx_fe misses by 338.7 ps (pm_ant_active[2] to s_axis_ant_tready[2]), mrx_eq by 315.8 ps (ffit_eq_sos to eq_ffit_ready), mrx_llr by 231.0 ps (eq_llr_marker to llr_eq_ready), all on ae5339b, and mrx_ffit by 300.3 ps (87a1a06, ffit_tfit_ready); mrx_ctl meets with +109.9 ps (ab963b8), mrx_cp +9.8 ps, mrx_fft +18.0 ps and mrx_sync +57.0 ps (ae5339b); the rows of mrx_map, mrx_ls and mrx_tfit predate these budgets (sign-off datasheet, section 4.1) | make synth |
+| Worst slack, unit synthesis at 491.52 MHz under the composed port budgets (sign-off datasheet, section 2.2) | mrx_fe misses by 60.6 ps (591567e, lane FIFO write pointer to s_axis_ant_tready[2]), mrx_eq by 315.8 ps (ae5339b, ffit_eq_sos to eq_ffit_ready) and mrx_ffit by 300.3 ps (87a1a06, ffit_tfit_ready); mrx_llr meets with +16.6 ps (f50ae65), mrx_ctl with +109.9 ps (ab963b8), mrx_cp +9.8 ps, mrx_fft +18.0 ps and mrx_sync +57.0 ps (ae5339b); the rows of mrx_map, mrx_ls and mrx_tfit predate these budgets (sign-off datasheet, section 4.1) | make synth |
 | pclk at half the clk period, mrx_ctl | large: pclk domain +109.9 ps, crossing +1,830.1 / +831.9 ps (ab963b8); small: +363.5 ps, +3,865.1 / +1,849.4 ps (ab963b8) (sign-off datasheet, section 4.1) | make synth TOP=mrx_ctl |
 | Line and branch coverage of rtl/ (target 90 %)   | 98.8 % lines, 97.8 % branches; every unit at or above 90 %, the lowest mrx_fft at 91.9 % / 94.4 % (unit runs of make test) | make coverage code |
 | Cover points at the top level                   | 146 of 152 bins hit by 143 top-level runs of make test, the other 6 waived with reasons | make coverage points |
@@ -404,20 +404,21 @@ or a weakness found and not yet fixed. Main is not a release.
 - Timing, unit synthesis at 491.52 MHz (make synth, large, sign-off
   datasheet, sections 2.2 and 4.1). The port budgets compose across a unit
   link (an output keeps 25 % of the period, an input 70 %, no hold credit).
-  Under them mrx_fe, mrx_eq and mrx_llr miss on ae5339b, each on
-  feed-throughs from an input to an output. mrx_fe misses by 338.7 ps from
-  pm_ant_active[2] to s_axis_ant_tready[2] (12 ends, with sts_running and
-  sts_powered), mrx_eq by 315.8 ps from ffit_eq_sos to eq_ffit_ready and by
-  up to 49.8 ps on the 111 eq_llr data and flag bits behind its output
-  FIFO's read pointer, and mrx_llr by 231.0 ps from eq_llr_marker to
-  llr_eq_ready. mrx_ffit misses by 300.3 ps at ffit_tfit_ready and by
+  Under them mrx_eq misses on ae5339b by 315.8 ps from ffit_eq_sos to
+  eq_ffit_ready and by up to 49.8 ps on the 111 eq_llr data and flag bits
+  behind its output FIFO's read pointer, and mrx_fe misses on 591567e by
+  60.6 ps from a lane FIFO's write pointer to s_axis_ant_tready (3 ends).
+  The feed-throughs that made mrx_fe miss by 338.7 ps and mrx_llr by
+  231.0 ps on ae5339b are mended, and mrx_llr meets with +16.6 ps on
+  f50ae65. mrx_ffit misses by 300.3 ps at ffit_tfit_ready and by
   173.3 ps from tfit_ffit_done to the ML CPE queue's valid flag (87a1a06),
   and its RTL has changed since without a new run. mrx_ctl (ab963b8, with
   registered chk_* outputs), mrx_sync, mrx_cp and mrx_fft (ae5339b) meet.
   mrx_cp meets by only +9.8 ps at sts_queue_level[6], mrx_fft by +18.0 ps
   at fft_cp_ready and mrx_sync by +57.0 ps from fe_index, all before
   placement with an ideal clock. mrx_map, mrx_ls and mrx_tfit were not
-  rerun under these budgets, so their outputs may miss the 25 % share. No
+  rerun under these budgets, so their outputs may miss the 25 % share, and
+  neither was mrx_ffit with its longer ML filter. No
   CDC tool has been run on the clk to pclk crossing, which is bounded by
   one period of the capturing clock.
 - mrx_fft's gate stays open while a finished frame waits for mrx_map.
