@@ -744,8 +744,9 @@ for run 9 below, so the unit does not pass sign-off.
 Earlier runs of mrx_cp, and the runs of this release that did not finish,
 are listed below. Runs 1 to 6 are of mrx_cp in the small build and predate
 this release; the first two also predate the port clock of section 2.2.
-Runs 7 and 8 are of mrx_cp in the large build, run 9 of mrx_fe, and run 11
-of mrx_cp with the reduced set (run 10 is the mrx_fe row of e7c240d above).
+Runs 7 and 8 are of mrx_cp in the large build, run 9 of mrx_fe, run 11 of
+mrx_cp with the reduced set and run 12 of mrx_map with the full set (run 10
+is the mrx_fe row of e7c240d above).
 
 ===== ============================== ============== =============================================
 Run   Settings                       Stopped in     Cause
@@ -781,6 +782,14 @@ Run   Settings                       Stopped in     Cause
                                                     after CTS (1,127 hold buffers, 49,470
                                                     cells) and global routing (setup -3.2 ps,
                                                     hold -2.8 ps before repair)
+12    mrx_map, large full, ae5339b,  detailed route stopped by hand at 10 % of the first
+      composed port budgets, derived                iteration (991 violations, 20.0 GB) when the
+      port clock                                    machine ran out of memory beside the test
+                                                    runs, after CTS (1,993 hold buffers) and
+                                                    global routing, where setup missed by 661.4
+                                                    ps at 237 ends (worst
+                                                    u_check.layer0_counts_reg) and hold met after
+                                                    675 more hold buffers
 ===== ============================== ============== =============================================
 
 Clock tree. Run 7 (the settings of run 6 on the large build) showed where

@@ -436,7 +436,11 @@ or a weakness found and not yet fixed. Main is not a release.
   WNS +350.4 / +494.1 ps and WHS +47.6 / +9.0 ps at WC / BC), with the port
   clock referenced to a flop of the unit's own tree after CTS but with the
   port budgets from before the composed split. The other units have no
-  completed layout. A run of mrx_cp with the reduced set on 15a69f9 was
+  completed layout. A run of mrx_map with the full large set on ae5339b
+  was stopped at 10 % of the first detailed-route iteration, where the
+  router held 20.0 GB beside the test runs, and its global routing had
+  left setup 661.4 ps short at the check counters of mrx_map_check (run 12
+  of section 4.2). A run of mrx_cp with the reduced set on 15a69f9 was
   stopped at 40 % of the first detailed-route iteration, where the router
   held 18.0 GB, to keep memory for the test runs, and the units above
   about 50,000 cells still exceed one run even with the reduced set
