@@ -215,7 +215,7 @@ fit of the highest antenna. At 128 points with pilot-free odd rows and
 G = N/32 mrx_ffit offers the first H beat of such a symbol 807 clocks after
 the reference sample in the large build and 543 in the small build, but
 mrx_eq takes it at 895 and 631, once the CPE is known. The worst latency is
-then 2.278 and 1.777 symbol periods
+then 2.273 and 1.771 symbol periods
 (test_latency_sink_ready[large-7-pilots0] and [small-7-pilots0], make
 test).
 

@@ -503,7 +503,12 @@ end, followed by 24 clocks in mrx_eq and 26 to 29 in mrx_llr, which sends
 the beats of the last cluster's second layer (12 to 15) after that
 cluster's last RE.
 
-The target is met with 96 data REs and missed with 112 and 120. With two
+The table was measured before mrx_map started its reads 3 clocks earlier,
+mrx_ffit offered a cluster 1 clock earlier and the CPE took its current
+form (10.6.4). On the current design the last LLR leaves 1049, 1089 and
+1094 clocks after the reference sample with 96, 112 and 120 data REs
+(1.987, 2.062 and 2.072 symbol periods, test_latency_sink_ready, make
+test). The target is met with 96 data REs and missed with 112 and 120. With two
 256-QAM layers the LLR port carries two beats per data RE, so it is busy for
 as long as the equalizer pass (10.9.6). The last LLR therefore leaves at
 least 2D + 37 clocks after the first H beat (24 clocks in mrx_eq, 14 in
@@ -526,13 +531,13 @@ and the others in make test.
 ======= ======= ============== ==============
 Build   N       G = N/4        G = N/32
 ======= ======= ============== ==============
-large   128     1.645          1.994
+large   128     1.639          1.987
 large   256     1.473          1.786
 large   512     1.388          1.682
 large   1024    1.344          1.630
 large   2048    1.323          1.604
 large   4096    1.312          1.590
-small   128     1.272          1.545
+small   128     1.267          1.540
 small   512     1.024          1.241
 small   2048    0.964          1.169
 ======= ======= ============== ==============
@@ -543,17 +548,19 @@ one pilot of each layer (two of layer 0 in the small build) and whose odd
 rows carry none, so that its odd symbols have 128 data REs. They are
 measured by test_latency_sink_ready[large-7-pilots2], [large-7-pilots1],
 [large-7-pilots0] and the same entries of the small build (make test). The
-large build misses the target at G = N/16 and N/32 with all three.
+large build misses the target at G = N/32 with all three and at G = N/16
+with 120 and 128 data REs. The 128-data-RE rows are those of the pilot-free
+odd symbols, whose CPE waits for the fit of the highest antenna (10.6.4).
 
 ======= ======== ======== ======== ========
 Build   Data REs G = N/4  G = N/16 G = N/32
 ======= ======== ======== ======== ========
-large   112      1.708    2.007    2.070
-large   120      1.716    2.017    2.080
-large   128      1.739    2.048    2.112
-small   112      1.294    1.520    1.572
-small   120      1.302    1.529    1.581
-small   128      1.330    1.561    1.610
+large   112      1.702    2.000    2.062
+large   120      1.709    2.009    2.072
+large   128      1.872    2.204    2.273
+small   112      1.288    1.515    1.564
+small   120      1.295    1.524    1.574
+small   128      1.462    1.717    1.771
 ======= ======== ======== ======== ========
 
 With the worst allocation, every subcarrier in 32-subcarrier clusters with

@@ -1242,7 +1242,7 @@ LATENCY_CASES += [pytest.param(build, size, None, id=f"{build}-{size}", marks=py
 # and the first H beat of the worst symbol comes too late for that
 # (Malambo-RX Interface Datasheet, section 10.7.11).
 DENSE_MISS = {
-    0: "missed latency target: 2.104 symbol periods at G = N/32 with 128 data REs (1,111 clocks, target 1,056)",
+    0: "missed latency target: 2.273 symbol periods at G = N/32 with 128 data REs (1,200 clocks, target 1,056)",
     1: "missed latency target: 2.072 symbol periods at G = N/32 with 120 data REs (1,094 clocks, target 1,056)",
     2: "missed latency target: 2.062 symbol periods at G = N/32 with 112 data REs (1,089 clocks, target 1,056)",
 }

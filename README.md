@@ -277,17 +277,17 @@ Each item is a missed target, a failing test kept as an expected failure,
 or a weakness found and not yet fixed. Main is not a release.
 
 - Latency at 128 points in the large build misses the target of 2 symbol
-  periods when a symbol carries more than 96 data REs: at G = N/32 2.070
-  with 112, 2.080 with 120 and 2.112 with 128 data REs, and 2.007 to 2.048
-  at G = N/16 (test_latency_sink_ready[large-7-pilots2], [large-7-pilots1]
-  and [large-7-pilots0], expected failures). With 96 data REs it meets the
-  target by 3 clocks (1.994). With two 256-QAM layers the LLR port carries
+  periods when a symbol carries more than 96 data REs: at G = N/32 2.062
+  with 112 and 2.072 with 120 data REs, and 2.273 with 128 data REs on
+  pilot-free rows, whose CPE waits for the highest antenna's whole fit
+  (test_latency_sink_ready[large-7-pilots2], [large-7-pilots1] and
+  [large-7-pilots0], make test, expected failures). With 96 data REs it
+  meets the target (1.987). With two 256-QAM layers the LLR port carries
   two beats per data RE, so the last LLR leaves at least 2D + 37 clocks
-  after the first H beat, which comes 807 to 819 clocks after the reference
-  sample: mrx_map starts the last antenna 84 clocks after 5N, mrx_tfit
-  counts a cluster as fitted 35 to 45 clocks after its last window read,
-  and mrx_ffit adds 14 to 20. A faster equalizer pass alone cannot meet the
-  target. The small build meets it (1.610 at most).
+  after the first H beat, which comes about 803 to 815 clocks after the
+  reference sample; mrx_tfit counts a cluster as fitted 35 to 45 clocks
+  after its last window read, which was not shortened. The small build
+  meets it (1.771 at most).
 - Latency after an FFT-size decrease misses the target, because the windows
   of the smaller frame wait for the one FFT shared across the antennas,
   which drains the backlog only by the guard samples of each symbol. From
@@ -313,14 +313,15 @@ or a weakness found and not yet fixed. Main is not a release.
   fits run one after another once the burst end is known (interface
   datasheet, section 10.7.11).
 - The power target is missed in steady operation of continued sparse
-  frames at 512 points and below: test_power_duty_continued is an expected
-  failure in the large build at 128 points, G = N/32 (MAP 24.5, LS 33.8,
-  TFIT 47.7, FFIT 15.9 %), 256 points (LS 16.4, TFIT 23.4 %) and 512 points
-  (TFIT 15.9 %), and in the small build at 128 points (MAP 15.3, LS 19.0,
-  TFIT 24.6 %). The enabled cycles of mrx_ls and mrx_tfit per symbol period
-  are nearly all a fixed cost per antenna frame and per symbol (TFIT about
-  62 cycles per antenna job and 43 of weight setup, LS about 55 of CPE and
-  8 per pilot, interface datasheet, sections 10.6.7 and 10.7.9).
+  frames at 256 points and below: test_power_duty_continued (make test) is
+  an expected failure in the large build at 128 points, G = N/32 (MAP 23.8,
+  LS 28.2, TFIT 42.3, FFIT 15.6 %) and 256 points (TFIT 20.0 %), and in
+  the small build at 128 points (TFIT 20.3 %). 512 points now meets in
+  both builds (large MAP 14.6, LS 12.8, TFIT 13.4 %). The enabled cycles
+  left are nearly all a fixed cost per antenna job and per symbol, mainly
+  the finisher and residual drain of mrx_tfit (about 20 cycles per antenna
+  job) and the pipelines of mrx_map and mrx_ls (interface datasheet,
+  sections 10.5.11, 10.6.7 and 10.7.9).
 - The CPE of a data symbol sums the antennas below the highest and only the
   first beat of the highest antenna (interface datasheet, section 10.6.4).
   A review of that rule found three cases it does not serve, none of them
@@ -331,8 +332,8 @@ or a weakness found and not yet fixed. Main is not a release.
   toward zero (scaled by 0.37 at 20 dB); and in ML mode that one pilot sits
   at the allocation edge (noiseless EVM -32 to -38 dB). A symbol whose row
   carries no pilot waits for the highest antenna's whole fit, which raises
-  the 128-data-RE latency case to 2.278 symbol periods in the large build
-  and to 1.777 in the small build (test_latency_sink_ready[large-7-pilots0]
+  the 128-data-RE latency case to 2.273 symbol periods in the large build
+  and to 1.771 in the small build (test_latency_sink_ready[large-7-pilots0]
   and [small-7-pilots0], make test). ML data symbols now wait for the
   highest antenna's first pilot and its pass; their latency is not
   measured. The ML sums find that pilot as the first unused pilot after a
