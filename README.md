@@ -220,7 +220,7 @@ corner (sign-off datasheet).
 | Cover points at the top level                   | 146 of 152 bins hit by 143 top-level runs of make test, the other 6 waived with reasons | make coverage points |
 | Mutants                                         | 25 killed, 5 waived or proved equivalent, 0 survivors | make mutants |
 | Proofs                                          | 12 of 12 pass, 839 processor-seconds at two jobs | make formal-ci |
-| bash .ci/run on a clean clone, 8 cores, beside two whole-block syntheses, on 0d9afcc (before the changes of the last merge, whose make test ran without coverage and with the RTL of the bridge, XC_PEAK and mrx_ffit ready still changing: 517 passed, 14 expected failures, 4 failed cases of one test since mended) | 47 min 46 s wall (aim 30 min), 225 processor-minutes (goal about 150); make test 440 passed, 3 expected failures, in 46 min 47 s | .ci/run |
+| bash .ci/run on a clean clone, 8 cores, beside a layout run and two unit syntheses, on 591567e (the later commits change only documents and expected-failure reasons) | 49 min 44 s wall (aim 30 min), 263 processor-minutes (goal about 150); make test 576 passed, 13 expected failures; formal 12 passed; mutants 25 killed, 5 waived or proved equivalent; coverage 98.4 % of lines and 97.7 % of branches | .ci/run |
 | Layout, mrx_fe large reduced set (707ab43, port budgets before the composed split) | 39,386 cells, every net routed, 0 router violations, WNS +350.4 / +494.1 ps and WHS +47.6 / +9.0 ps at WC / BC, meets sign-off, 79 min, 12.9 GB | make pnr |
 
 The 2048- and 4096-point latency figures were measured by make test-long
@@ -479,10 +479,10 @@ or a weakness found and not yet fixed. Main is not a release.
   of the schedule-table bench on a Yosys netlist. Neither Icarus nor
   Verilator shows the out-of-range read in RTL, and eqy finds the row not
   equivalent.
-- CI time: bash .ci/run on a clean clone took 225 processor-minutes on
-  the final commit (measured with time, beside two whole-block
-  syntheses, 47 min 46 s of wall time on 8 cores), and 241 on the commit
-  before on a quiet machine (30 min 34 s), against a goal of about 150, so
+- CI time: bash .ci/run on a clean clone took 263 processor-minutes on
+  591567e (measured with time, beside a layout run and two unit
+  syntheses, 49 min 44 s of wall time on 8 cores), against a goal of about
+  150, so
   a two-core machine would need most of the limit of 120 minutes. The
   top-level cases take about half of it. A profile of one case put 73 % of
   its samples in the Verilator model of mrx_top and 22 % in Python, so the
