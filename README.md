@@ -482,8 +482,8 @@ or a weakness found and not yet fixed. Main is not a release.
 - CI time: bash .ci/run on a clean clone took 263 processor-minutes on
   591567e (measured with time, beside a layout run and two unit
   syntheses, 49 min 44 s of wall time on 8 cores), against a goal of about
-  150, so
-  a two-core machine would need most of the limit of 120 minutes. The
+  150. A two-core machine would need about 130 minutes, past the limit of
+  120, so the run has to be cut before such a machine is used. The
   top-level cases take about half of it. A profile of one case put 73 % of
   its samples in the Verilator model of mrx_top and 22 % in Python, so the
   testbench changes (monitors that wait for a valid edge, a loop that
