@@ -1243,9 +1243,9 @@ constant tables (mrx_map_sine_rom, mrx_fft_twiddle_rom and mrx_recip_seed)
 are not counted. Any other exclusion is a row of
 dv/coverage_exclusions.tsv with its reason. A row whose pattern matches the
 first line of a function covers the function through its endfunction. The
-one row leaves out the constant functions of mrx_cordic, which compute its
-angle table and gain at elaboration and which no model executes at run
-time. Pragmas in the RTL are not used for this.
+one row leaves out the constant functions of mrx_cordic_constants.vh,
+which mrx_cordic and mrx_ls_cpe include to compute their angle tables and
+gains at elaboration and which no model executes at run time. Pragmas in the RTL are not used for this.
 
 make coverage fails when the lines or the branches of the whole RTL or of
 any unit are under 90 %, when no data file exists, when a file cannot be
