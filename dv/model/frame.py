@@ -265,3 +265,30 @@ def ml_burst(num_layer, ml_m, data_length, mod=(1, 1), user=0):
 
 def skip_symbols(count):
     return [Symbol(kind=KIND_SKIP) for _ in range(count)]
+
+
+def single_pilot_frame(fft_log2, length, seed, clusters=6, pilot_position=8):
+    """Clusters of 16 with one layer-0 pilot in every symbol (P = 1), one
+    QPSK layer, FIT_MODE 0, LB 2 and LA 1, between two skip symbols."""
+    size = 1 << fft_log2
+    pattern = np.full((1, 16), RE_DATA, dtype=np.int64)
+    pattern[0, pilot_position] = RE_PILOT0
+    layout = Layout(
+        cluster_size=16,
+        first_sc=(size - 16 * clusters) // 2,
+        num_clusters=clusters,
+        allocated=np.ones(clusters, dtype=bool),
+        period=1,
+        pattern=pattern,
+        pilot_seq=np.random.default_rng(seed).integers(0, 8, size=(4, 2, size)),
+        boost=(4.0 / 3.0, 4.0 / 3.0),
+    )
+    return Frame(
+        fft_log2=fft_log2,
+        guard=1,
+        layout=layout,
+        symbols=skip_symbols(1) + data_burst(length, mod=(0, 0)) + skip_symbols(1),
+        num_layer=1,
+        lookback=2,
+        lookahead=1,
+    )

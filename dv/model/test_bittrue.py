@@ -14,7 +14,7 @@ from model.bittrue.chain import BitTrueChain
 from model.channel import ChannelConfig
 from model.firmware import frame_fft_shift
 from model.float_rx import FloatReceiver, evm_db, maxlog_llr
-from model.frame import RE_DATA, RE_PILOT0, Frame, Layout, data_burst, skip_symbols, two_layer_layout, worked_layout
+from model.frame import RE_PILOT0, Frame, data_burst, single_pilot_frame, skip_symbols, two_layer_layout, worked_layout
 from model.link import run_link
 from model.tx import FULL_SCALE, qam_map, quantize
 
@@ -241,33 +241,6 @@ def test_cpe_antenna_set():
     assert ls.cpe_sums(ls.summed_pairs(beats([0, 0, 3]))) == (2001, 0)
 
 
-def single_pilot_frame(fft_log2, length, pilot_position=8, clusters=6):
-    """Clusters of 16 with one layer-0 pilot in every symbol (P = 1), one
-    QPSK layer, LB 2 and LA 1."""
-    size = 1 << fft_log2
-    pattern = np.full((1, 16), RE_DATA, dtype=np.int64)
-    pattern[0, pilot_position] = RE_PILOT0
-    layout = Layout(
-        cluster_size=16,
-        first_sc=(size - 16 * clusters) // 2,
-        num_clusters=clusters,
-        allocated=np.ones(clusters, dtype=bool),
-        period=1,
-        pattern=pattern,
-        pilot_seq=np.random.default_rng(fft_log2).integers(0, 8, size=(4, 2, size)),
-        boost=(4.0 / 3.0, 4.0 / 3.0),
-    )
-    return Frame(
-        fft_log2=fft_log2,
-        guard=1,
-        layout=layout,
-        symbols=skip_symbols(1) + data_burst(length, mod=(0, 0)) + skip_symbols(1),
-        num_layer=1,
-        lookback=2,
-        lookahead=1,
-    )
-
-
 def faded_link(frame, antennas, snr_db=40, fade_db=40, seed=2):
     """The highest antenna at snr_db, every lower one fade_db weaker with the
     same noise, quantized 12 dB below full scale on the highest antenna."""
@@ -287,7 +260,7 @@ def faded_link(frame, antennas, snr_db=40, fade_db=40, seed=2):
 def test_cpe_with_faded_lower_antennas(antennas):
     # The lower antennas hold the signal near the noise, so the CPE must rest
     # on the highest antenna's first beat.
-    frame = single_pilot_frame(7, 11)
+    frame = single_pilot_frame(7, 11, seed=7)
     link, received = faded_link(frame, antennas)
     chain = BitTrueChain(frame, antennas, fft_shift=frame_fft_shift(frame))
     results = chain.run(received, link.window_start)
@@ -302,7 +275,7 @@ def test_cpe_with_faded_lower_antennas(antennas):
 
 
 def test_cpe_one_antenna_sums_every_beat():
-    frame = single_pilot_frame(7, 4)
+    frame = single_pilot_frame(7, 4, seed=7)
     link = run_link(frame, 1, ChannelConfig(profile="flat", snr_db=30, static=True, seed=9), backoff_db=12)
     chain = BitTrueChain(frame, 1, fft_shift=frame_fft_shift(frame))
     results = chain.run(link.received, link.window_start)

@@ -20,7 +20,7 @@ import test_top_edges as edges  # noqa: E402
 import test_top_ml as tml  # noqa: E402
 from model.bittrue.chain import BitTrueChain  # noqa: E402
 from model.channel import ChannelConfig  # noqa: E402
-from model.frame import KIND_DATA, RE_DATA, RE_PILOT0, Frame, Layout, data_burst, skip_symbols  # noqa: E402
+from model.frame import KIND_DATA, RE_DATA, single_pilot_frame  # noqa: E402
 from model.tx import qam_map  # noqa: E402
 
 SEED = top.SEED
@@ -38,33 +38,6 @@ ROTATION_LIMIT_DEG = 3.0
 # ----------------------------------------------------------------------------
 # Frames and stream
 # ----------------------------------------------------------------------------
-def single_pilot_frame(length, clusters=6, pilot_position=8):
-    """Clusters of 16 with one layer-0 pilot in every symbol (P = 1), one
-    QPSK layer, FIT_MODE 0, LB 2 and LA 1."""
-    size = 1 << FFT_LOG2
-    pattern = np.full((1, 16), RE_DATA, dtype=np.int64)
-    pattern[0, pilot_position] = RE_PILOT0
-    layout = Layout(
-        cluster_size=16,
-        first_sc=(size - 16 * clusters) // 2,
-        num_clusters=clusters,
-        allocated=np.ones(clusters, dtype=bool),
-        period=1,
-        pattern=pattern,
-        pilot_seq=np.random.default_rng(SEED).integers(0, 8, size=(4, 2, size)),
-        boost=(4.0 / 3.0, 4.0 / 3.0),
-    )
-    return Frame(
-        fft_log2=FFT_LOG2,
-        guard=1,
-        layout=layout,
-        symbols=skip_symbols(1) + data_burst(length, mod=(0, 0)) + skip_symbols(1),
-        num_layer=1,
-        lookback=2,
-        lookahead=1,
-    )
-
-
 def faded_stream(env, frames):
     """A noiseless static flat stream, then the highest antenna at
     STRONG_SNR_DB and every lower antenna FADE_DB weaker. The noise has the
@@ -180,7 +153,7 @@ async def faded_lower_antennas(dut):
     equal the sent bits."""
     env = top.TopEnv(dut, memory=False)
     await env.reset()
-    frame = single_pilot_frame(11)
+    frame = single_pilot_frame(FFT_LOG2, 11, seed=SEED)
     equalizer = tml.EqualizerMonitor(dut, env.num_layer)
     stream, _ = faded_stream(env, [frame])
     stream, packets = await top.run_frames(env, [frame], None, stream=stream)
@@ -220,7 +193,7 @@ async def faded_probe(dut):
     await env.reset()
     everyone = (1 << env.num_ant) - 1
     strong = 1 << (env.num_ant - 1)
-    frame = single_pilot_frame(16)
+    frame = single_pilot_frame(FFT_LOG2, 16, seed=SEED)
     stream, sync = faded_stream(env, [frame])
     stream_frame = stream.frames[0]
     masks = edges.MaskMonitor(dut)
