@@ -29,6 +29,19 @@ SEED = int(os.environ.get("MRX_SEED", "1"))
 TAKE_TO_READ = 7
 
 
+async def load_full_layout(bench, rng, log2n, bank):
+    """Every 16-subcarrier cluster of an N-point frame allocated, with a
+    random one-row pattern, loaded into bank."""
+    n = 1 << log2n
+    layout = random_layout(rng, bench.tables, bank, log2n, bench.num_layer, size=16, period=1)
+    layout["num_clusters"] = n // 16
+    layout["first_sc"] = 0
+    bench.tables.cluster[bank] = 0
+    bench.tables.cluster[bank, : n // 16] = 1
+    await bench.load_tables(bank)
+    return layout
+
+
 @cocotb.test()
 async def map_frame_rate(dut):
     """Back-to-back frames at 128 points, every subcarrier allocated, against the symbol period."""
@@ -39,12 +52,7 @@ async def map_frame_rate(dut):
     log2n = 7
     n = 1 << log2n
     bank = 0
-    layout = random_layout(rng, bench.tables, bank, log2n, bench.num_layer, size=16, period=1)
-    layout["num_clusters"] = n // 16
-    layout["first_sc"] = 0
-    bench.tables.cluster[bank] = 0
-    bench.tables.cluster[bank, : n // 16] = 1
-    await bench.load_tables(bank)
+    layout = await load_full_layout(bench, rng, log2n, bank)
     mask = (1 << bench.num_ant) - 1
     symbols = 8
     bench.rd_ptr = 0
@@ -75,12 +83,7 @@ async def map_take_to_read(dut):
     log2n = 7
     n = 1 << log2n
     bank = 0
-    layout = random_layout(rng, bench.tables, bank, log2n, bench.num_layer, size=16, period=1)
-    layout["num_clusters"] = n // 16
-    layout["first_sc"] = 0
-    bench.tables.cluster[bank] = 0
-    bench.tables.cluster[bank, : n // 16] = 1
-    await bench.load_tables(bank)
+    layout = await load_full_layout(bench, rng, log2n, bank)
     mask = (1 << bench.num_ant) - 1
     bench.rd_ptr = 0
     symbols = 2
