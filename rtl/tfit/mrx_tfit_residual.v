@@ -429,7 +429,6 @@ module mrx_tfit_residual #(
   // cluster ends with its partial write at n0.
   wire n0_final = n0_valid_reg & n0_last_ant_reg;
   reg n1_valid_reg;
-  reg n1_last_ant_reg;
   reg [19:0] n1_recip_reg;
   reg [42:0] n1_sum_reg;
   reg [5:0] n1_count_reg;
@@ -441,7 +440,6 @@ module mrx_tfit_residual #(
     if (!rst_n) n1_valid_reg <= 1'b0;
     else n1_valid_reg <= n0_final;
     if (n0_final) begin
-      n1_last_ant_reg <= n0_last_ant_reg;
       n1_recip_reg    <= recip_count;
       n1_sum_reg      <= n0_sum_reg;
       n1_count_reg    <= n0_count_reg;
@@ -478,9 +476,6 @@ module mrx_tfit_residual #(
 
   reg n2_valid_reg;
   reg n3_valid_reg;
-  reg n2_last_ant_reg;
-  reg n3_last_ant_reg;
-  reg n4_last_ant_reg;
   reg [5:0] n2_count_reg;
   reg [5:0] n3_count_reg;
   reg [31:0] n2_last_reg;
@@ -523,9 +518,6 @@ module mrx_tfit_residual #(
       n3_valid_reg <= n2_valid_reg;
       n4_valid_reg <= n3_valid_reg;
     end
-    n2_last_ant_reg <= n1_last_ant_reg;
-    n3_last_ant_reg <= n2_last_ant_reg;
-    n4_last_ant_reg <= n3_last_ant_reg;
     n2_count_reg    <= n1_count_reg;
     n3_count_reg    <= n2_count_reg;
     n2_last_reg     <= n1_last_reg;
@@ -541,10 +533,10 @@ module mrx_tfit_residual #(
     n4_ordinal_reg  <= n3_ordinal_reg;
   end
 
-  // Writes: partial for earlier antennas, estimate for the last one. The two
-  // never coincide, because every cluster of an earlier antenna is ahead of
-  // the last antenna's clusters in the pipeline.
-  wire final_write = n4_valid_reg & n4_last_ant_reg;
+  // Writes: partial for earlier antennas, estimate for the last one, which
+  // alone enters n1. The two never coincide, because every cluster of an
+  // earlier antenna is ahead of the last antenna's clusters in the pipeline.
+  wire final_write = n4_valid_reg;
   wire partial_write = n0_valid_reg & !n0_last_ant_reg;
 
   always @(posedge clk) begin
