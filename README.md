@@ -220,7 +220,7 @@ corner (sign-off datasheet).
 | Cover points at the top level                   | 146 of 152 bins hit by 143 top-level runs of make test, the other 6 waived with reasons | make coverage points |
 | Mutants                                         | 25 killed, 5 waived or proved equivalent, 0 survivors | make mutants |
 | Proofs                                          | 12 of 12 pass, 839 processor-seconds at two jobs | make formal-ci |
-| bash .ci/run on a clean clone, 8 cores, beside a layout run and two unit syntheses, on 591567e (the later commits change only documents and expected-failure reasons) | 49 min 44 s wall (aim 30 min), 263 processor-minutes (goal about 150); make test 576 passed, 13 expected failures; formal 12 passed; mutants 25 killed, 5 waived or proved equivalent; coverage 98.4 % of lines and 97.7 % of branches | .ci/run |
+| bash .ci/run on a clean clone, 8 cores, beside a layout run and two unit syntheses, on 591567e (later commits change documents and expected-failure reasons, share the CORDIC constant functions and two test helpers, and drop an always-set flag of the tfit residual stages, after which lint, elab, the cordic, ls, fe, tfit, map-rate and model tests, the top-level CPE tests and test_end_to_end at 128 points were run, not .ci/run) | 49 min 44 s wall (aim 30 min), 263 processor-minutes (goal about 150); make test 576 passed, 13 expected failures; formal 12 passed; mutants 25 killed, 5 waived or proved equivalent; coverage 98.4 % of lines and 97.7 % of branches | .ci/run |
 | Layout, mrx_fe large reduced set (707ab43, port budgets before the composed split) | 39,386 cells, every net routed, 0 router violations, WNS +350.4 / +494.1 ps and WHS +47.6 / +9.0 ps at WC / BC, meets sign-off, 79 min, 12.9 GB | make pnr |
 
 The 2048- and 4096-point latency figures were measured by make test-long
