@@ -18,6 +18,7 @@ setundef -undriven -anyseq
 ../../../rtl/common/mrx_defs.vh
 mrx_clock_gate_open.v
 ../../../rtl/common/mrx_fifo.v
+../../../rtl/common/mrx_cordic_constants.vh
 ../../../rtl/common/mrx_cordic.v
 ../../../rtl/fe/mrx_fe_lane.v
 ../../../rtl/fe/mrx_fe.v
