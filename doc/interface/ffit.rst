@@ -553,10 +553,8 @@ mrx_map leaves their REs unrotated (10.5.5).
 
 For every data symbol of an ML burst that mrx_map admitted, the unit also
 forms the sums of the common phase error and sends them to mrx_ls (10.6.6).
-The summed pilots are every pilot of the antennas of ANT_MASK below the
-highest and the first pilot of the highest antenna, in the order in which
-the pilots arrive from mrx_ls. When one antenna is active, every pilot of it
-is summed. For every summed pilot the unit adds, with the raw estimate r
+The summed pilots are every pilot of every antenna of ANT_MASK, in the
+order in which the pilots arrive from mrx_ls. For every summed pilot the unit adds, with the raw estimate r
 and the stored h of the pilot's antenna and layer at its subcarrier,
 
   X += (rI*hI + rQ*hQ + 128) >> 8

@@ -189,35 +189,61 @@ after that symbol's CPE has been formed. A beat that arrives while no
 admitted data symbol is unretired is ignored, and the bound checker flags
 it as an error. Up to 256 admitted data symbols can wait.
 
-The summed beats are every beat of the antennas of ANT_MASK below the
-highest and the first beat of the highest antenna. When one antenna is
-active, every beat of it is summed. For every summed beat that is not empty
-the terms below are added, with fit f and raw estimate r. The shift is
-arithmetic, so each term is rounded to nearest.
+The lower antennas of a symbol are those of ANT_MASK below the highest.
+For every beat that is not empty, with fit f, raw estimate r and d = r - f,
+the unit forms the terms below. Every shift is arithmetic, so each term is
+rounded to nearest.
 
 ::
 
-    X += (rI*fI + rQ*fQ + 128) >> 8
-    Y += (rQ*fI - rI*fQ + 128) >> 8
+    x = (rI*fI + rQ*fQ + 128) >> 8
+    y = (rQ*fI - rI*fQ + 128) >> 8
+    p = (fI*fI + fQ*fQ + 128) >> 8
+    e = (dI*dI + dQ*dQ + 128) >> 8
 
-X and Y are 36 bits wide and cannot overflow. The CPE is formed when the
-first beat of the highest antenna arrives, after the last beat of every
-lower antenna. An empty first beat adds nothing and still forms the CPE.
-With one active antenna the CPE is formed at its last beat. The symbol is
-retired at the last beat of the highest active antenna. The highest
-antenna's first beat comes with its first fitted cluster, which mrx_ffit
-needs anyway before the equalizer can start, so the highest antenna always
-contributes even when the lower antennas are faded.
+Over the beats of the lower antennas it sums x and y into X and Y, p into
+P_L and e into E_L, and counts the beats that are not empty in n_L. Over
+the beats of the highest antenna it sums p into P_H. X, Y, P_L, E_L and P_H
+are wide enough that they cannot overflow.
 
-A symbol whose row carries no pilot is the exception. Every antenna then
-sends its one empty beat only after its whole fit, so the CPE waits for the
-fit of the highest antenna. At 128 points with pilot-free odd rows and
-G = N/32 mrx_ffit offers the first H beat of such a symbol 807 clocks after
-the reference sample in the large build and 543 in the small build, but
-mrx_eq takes it at 895 and 631, once the CPE is known. The worst latency is
-then 2.273 and 1.771 symbol periods
-(test_latency_sink_ready[large-7-pilots0] and [small-7-pilots0], make
-test).
+When one antenna is active, X and Y sum every beat of it and the CPE is
+formed at its last beat. Otherwise, when the first beat of the highest
+antenna arrives, after the last beat of every lower antenna, the unit
+decides between an early and a late CPE. It is early when
+
+::
+
+    n_L * P_L >= 4096 * E_L          (the lower antennas carry enough fit power)
+ or S and 2 * P_L' >= P_H'           (they carried enough in the previous symbol)
+
+where S holds when the previous data symbol that mrx_ls admitted belongs to
+the same burst (no symbol with BURST_START has reached mrx_ls since it,
+this symbol included), has the same ANT_MASK and FIT_MODE 0, and P_L' and
+P_H' are that symbol's sums. The first test bounds the angle noise of the
+lower antennas' sum: with a noise variance of E_L / n_L per beat, the angle
+of a sum of fit power P_L has a standard deviation near
+sqrt(E_L / (2 * n_L * P_L)), at most 0.011 rad when it holds. The second
+keeps a CPE early at low SNR while the lower antennas hold at least a third
+of the fit power, so that it is at most 4.8 dB noisier than a CPE of every
+antenna.
+
+An early CPE adds the first beat of the highest antenna to X and Y and is
+formed at that beat. A late CPE adds every beat of the highest antenna and
+is formed at its last beat. The symbol is retired at the last beat of the
+highest active antenna in both cases. An empty beat adds nothing and still
+forms the CPE when it is the forming beat. A symbol whose row carries no
+pilot has only empty beats, so n_L = P_L = E_L = 0, the first test holds
+and the CPE is early; every antenna then sends its one empty beat only after
+its whole fit, so that CPE waits for the fit of the highest antenna anyway.
+
+A CPE that waits for the highest antenna's whole fit delays the equalizer
+(10.7.11). At 128 points with pilot-free odd rows and G = N/32 mrx_ffit
+offers the first H beat of such a symbol 807 clocks after the reference
+sample in the large build and 543 in the small build, but mrx_eq takes it
+at 895 and 631, once the CPE is known. The worst latency is then 2.273 and
+1.771 symbol periods (test_latency_sink_ready[large-7-pilots0] and
+[small-7-pilots0], make test). A late CPE of a symbol with pilots waits
+about as long.
 
 When FIT_MODE is 1, or X and Y are both zero, the angle is 0 and the phasor
 is exactly 16384 + j0. Otherwise the pair is negated when X is negative,
