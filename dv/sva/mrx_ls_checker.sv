@@ -145,10 +145,66 @@ bind mrx_ls_raw mrx_ls_operand_checker #(
 );
 
 bind mrx_ls_cpe mrx_ls_operand_checker #(
-    .WIDTH(64)
+    .WIDTH(98)
 ) u_cpe_operands (
     .clk(clk),
     .rst_n(rst_n),
     .load(beat_valid),
-    .operands({b0_raw_reg, b0_fit_reg})
+    .operands({b0_raw_reg, b0_fit_reg, b0_diff_i_reg, b0_diff_q_reg})
+);
+
+bind mrx_ls_cpe mrx_ls_operand_checker #(
+    .WIDTH(47)
+) u_decide_operands (
+    .clk(clk),
+    .rst_n(rst_n),
+    .load(t_trigger),
+    .operands({decide_count_reg, decide_power_reg})
+);
+
+// Early or late decision and the beats that wait for it
+module mrx_ls_cpe_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       wait_push,
+    input logic       wait_ready,
+    input logic [2:0] wait_level,
+    input logic       beat_waits,
+    input logic       decision_set,
+    input logic       decision_valid,
+    input logic       decision_take
+);
+
+  logic [2:0] wait_run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) wait_run <= 3'd0;
+    else if (!beat_waits) wait_run <= 3'd0;
+    else if (wait_run != 3'd7) wait_run <= wait_run + 3'd1;
+  end
+
+  // A beat waits at most three cycles, so at most three beats queue behind it
+  a_wait_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_push |-> wait_ready);
+  a_wait_level :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_level <= 3'd3);
+  a_wait_short :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_run <= 3'd3);
+
+  // A decision is taken by its symbol before the next one is known
+  a_decision_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) decision_set |-> !decision_valid || decision_take);
+
+endmodule
+
+bind mrx_ls_cpe mrx_ls_cpe_checker u_cpe_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .wait_push     (wait_push),
+    .wait_ready    (wait_ready),
+    .wait_level    (wait_level),
+    .beat_waits    (a_wait),
+    .decision_set  (decide3_valid_reg),
+    .decision_valid(decision_valid_reg),
+    .decision_take (decision_take)
 );

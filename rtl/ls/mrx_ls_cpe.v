@@ -10,6 +10,7 @@ module mrx_ls_cpe (
     input  wire [ 3:0] symbol_mask,
     input  wire        symbol_linear,
     input  wire        symbol_ml,
+    input  wire        symbol_steady,
     output wire [ 8:0] symbol_level,
     // fitted lines from mrx_tfit
     input  wire        beat_valid,
@@ -32,7 +33,8 @@ module mrx_ls_cpe (
     output wire        queue_overflow
 );
 
-  localparam integer ACC_W = 36;
+  localparam integer ML_W = 36;
+  localparam integer ACC_W = 37;
   localparam integer TERM_W = 25;
   localparam integer TERM_SHIFT = 8;
   localparam [5:0] NORM_W = 6'd14;
@@ -40,10 +42,34 @@ module mrx_ls_cpe (
   localparam integer SYMBOL_DEPTH = 256;
   localparam integer OUT_DEPTH = 8;
 
+  // Fit power and residual sums
+  localparam integer POWER_TERM_W = 24;
+  localparam integer ERROR_TERM_W = 25;
+  localparam integer LOWER_POWER_W = 35;
+  localparam integer HIGH_POWER_W = 34;
+  localparam integer ERROR_W = 37;
+  localparam integer COUNT_W = 12;
+  localparam integer POWER_SPLIT = 18;
+  localparam integer TEST_SHIFT = 12;
+  localparam integer SCALED_W = LOWER_POWER_W;
+
+  // Beat flags
+  localparam integer FLAG_NONEMPTY = 0;
+  localparam integer FLAG_LOWER = 1;
+  localparam integer FLAG_FIRST = 2;
+  localparam integer FLAG_LAST = 3;
+  localparam integer FLAG_SINGLE = 4;
+  localparam integer FLAG_DECIDE = 5;
+  localparam integer FLAG_TRIGGER = 6;
+  localparam integer FLAG_LINEAR = 7;
+  localparam integer FLAG_ML = 8;
+  localparam integer FLAG_STEADY = 9;
+  localparam integer FLAGS_W = 10;
+
   // --------------------------------------------------------------------------
   // Symbol queue
   // --------------------------------------------------------------------------
-  localparam integer ENTRY_W = 6;
+  localparam integer ENTRY_W = 7;
   localparam integer INDEX_W = 8;
 
   wire head_valid;
@@ -62,7 +88,7 @@ module mrx_ls_cpe (
       .rst_n  (rst_n),
       .s_valid(symbol_valid),
       .s_ready(symbol_ready),
-      .s_data ({symbol_ml, symbol_linear, symbol_mask}),
+      .s_data ({symbol_steady, symbol_ml, symbol_linear, symbol_mask}),
       .m_valid(head_valid),
       .m_ready(retire),
       .m_data (head_data),
@@ -85,22 +111,32 @@ module mrx_ls_cpe (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [ 3:0] head_mask = head_data[3:0];
-  wire        head_linear = head_data[4];
-  wire        head_ml = head_data[5];
-  wire [ 1:0] last_ant = highest(head_mask);
-  wire [ 3:0] rest_mask = head_mask & ~(4'd1 << last_ant);
-  wire        single = (rest_mask == 4'd0);
+  wire        [ 3:0] head_mask = head_data[3:0];
+  wire               head_linear = head_data[4];
+  wire               head_ml = head_data[5];
+  wire               head_steady = head_data[6];
+  wire        [ 1:0] last_ant = highest(head_mask);
+  wire        [ 3:0] rest_mask = head_mask & ~(4'd1 << last_ant);
+  wire        [ 1:0] lower_top = highest(rest_mask);
+  wire               single = (rest_mask == 4'd0);
+  wire               decide = ~single & ~head_linear & ~head_ml;
 
   // --------------------------------------------------------------------------
   // Beat decode
   // --------------------------------------------------------------------------
-  reg         b0_valid_reg;
-  reg  [ 1:0] b0_ant_reg;
-  reg  [31:0] b0_fit_reg;
-  reg  [31:0] b0_raw_reg;
-  reg         b0_last_reg;
-  reg         b0_empty_reg;
+  reg                b0_valid_reg;
+  reg         [ 1:0] b0_ant_reg;
+  reg         [31:0] b0_fit_reg;
+  reg         [31:0] b0_raw_reg;
+  reg signed  [16:0] b0_diff_i_reg;
+  reg signed  [16:0] b0_diff_q_reg;
+  reg                b0_last_reg;
+  reg                b0_empty_reg;
+
+  wire signed [16:0] port_raw_i = {beat_raw[15], beat_raw[15:0]};
+  wire signed [16:0] port_raw_q = {beat_raw[31], beat_raw[31:16]};
+  wire signed [16:0] port_fit_i = {beat_fit[15], beat_fit[15:0]};
+  wire signed [16:0] port_fit_q = {beat_fit[31], beat_fit[31:16]};
 
   always @(posedge clk) begin
     if (!rst_n) b0_valid_reg <= 1'b0;
@@ -109,25 +145,38 @@ module mrx_ls_cpe (
 
   always @(posedge clk) begin
     if (beat_valid) begin
-      b0_ant_reg   <= beat_ant;
-      b0_fit_reg   <= beat_fit;
-      b0_raw_reg   <= beat_raw;
-      b0_last_reg  <= beat_last | beat_empty;
-      b0_empty_reg <= beat_empty;
+      b0_ant_reg    <= beat_ant;
+      b0_fit_reg    <= beat_fit;
+      b0_raw_reg    <= beat_raw;
+      b0_diff_i_reg <= port_raw_i - port_fit_i;
+      b0_diff_q_reg <= port_raw_q - port_fit_q;
+      b0_last_reg   <= beat_last | beat_empty;
+      b0_empty_reg  <= beat_empty;
     end
   end
 
-  // The highest antenna adds only its first beat, and that beat emits the
-  // sums unless the antenna is the only one
-  reg  highest_open_reg;
+  reg                highest_open_reg;
 
-  wire b0_known = b0_valid_reg & head_valid;
-  wire b0_highest = b0_known & (b0_ant_reg == last_ant);
-  wire b0_first = b0_highest & ~highest_open_reg;
-  wire b0_summed = b0_known & ~b0_empty_reg & (single | (b0_ant_reg != last_ant) | ~highest_open_reg);
-  wire b0_emit = single ? b0_highest & b0_last_reg : b0_first;
+  wire               b0_known = b0_valid_reg & head_valid;
+  wire               b0_highest = b0_known & (b0_ant_reg == last_ant);
+  wire               b0_lower = ~single & ~b0_highest;
+  wire               b0_first = ~single & b0_highest & ~highest_open_reg;
+  wire               b0_trigger = decide & b0_lower & b0_last_reg & (b0_ant_reg == lower_top);
+  wire [FLAGS_W-1:0] b0_flags;
+
   assign retire = b0_highest & b0_last_reg;
   assign orphan_beat = b0_valid_reg & ~head_valid;
+
+  assign b0_flags[FLAG_NONEMPTY] = ~b0_empty_reg;
+  assign b0_flags[FLAG_LOWER] = b0_lower;
+  assign b0_flags[FLAG_FIRST] = b0_first;
+  assign b0_flags[FLAG_LAST] = retire;
+  assign b0_flags[FLAG_SINGLE] = single;
+  assign b0_flags[FLAG_DECIDE] = decide;
+  assign b0_flags[FLAG_TRIGGER] = b0_trigger;
+  assign b0_flags[FLAG_LINEAR] = head_linear;
+  assign b0_flags[FLAG_ML] = head_ml;
+  assign b0_flags[FLAG_STEADY] = head_steady;
 
   always @(posedge clk) begin
     if (!rst_n) highest_open_reg <= 1'b0;
@@ -136,29 +185,37 @@ module mrx_ls_cpe (
   end
 
   // --------------------------------------------------------------------------
-  // Products and terms
+  // Products
   // --------------------------------------------------------------------------
-  wire signed [15:0] raw_i = b0_raw_reg[15:0];
-  wire signed [15:0] raw_q = b0_raw_reg[31:16];
-  wire signed [15:0] fit_i = b0_fit_reg[15:0];
-  wire signed [15:0] fit_q = b0_fit_reg[31:16];
+  wire signed [       15:0] raw_i = b0_raw_reg[15:0];
+  wire signed [       15:0] raw_q = b0_raw_reg[31:16];
+  wire signed [       15:0] fit_i = b0_fit_reg[15:0];
+  wire signed [       15:0] fit_q = b0_fit_reg[31:16];
 
-  reg                p_sum_reg;
-  reg                p_emit_reg;
-  reg                p_linear_reg;
-  reg                p_ml_reg;
-  reg signed  [31:0] product_ii_reg;
-  reg signed  [31:0] product_qq_reg;
-  reg signed  [31:0] product_qi_reg;
-  reg signed  [31:0] product_iq_reg;
+  // A square of a 17-bit difference is below 2^32
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [       33:0] square_di = b0_diff_i_reg * b0_diff_i_reg;
+  wire signed [       33:0] square_dq = b0_diff_q_reg * b0_diff_q_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg                       p_valid_reg;
+  reg         [FLAGS_W-1:0] p_flags_reg;
+  reg signed  [       31:0] product_ii_reg;
+  reg signed  [       31:0] product_qq_reg;
+  reg signed  [       31:0] product_qi_reg;
+  reg signed  [       31:0] product_iq_reg;
+  reg signed  [       31:0] square_fi_reg;
+  reg signed  [       31:0] square_fq_reg;
+  reg         [       31:0] square_di_reg;
+  reg         [       31:0] square_dq_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      p_sum_reg  <= 1'b0;
-      p_emit_reg <= 1'b0;
+      p_valid_reg <= 1'b0;
+      p_flags_reg <= {FLAGS_W{1'b0}};
     end else begin
-      p_sum_reg  <= b0_summed;
-      p_emit_reg <= b0_emit;
+      p_valid_reg <= b0_known;
+      p_flags_reg <= b0_known ? b0_flags : {FLAGS_W{1'b0}};
     end
   end
 
@@ -167,59 +224,299 @@ module mrx_ls_cpe (
     product_qq_reg <= raw_q * fit_q;
     product_qi_reg <= raw_q * fit_i;
     product_iq_reg <= raw_i * fit_q;
-    p_linear_reg   <= head_linear;
-    p_ml_reg       <= head_ml;
+    square_fi_reg  <= fit_i * fit_i;
+    square_fq_reg  <= fit_q * fit_q;
+    square_di_reg  <= square_di[31:0];
+    square_dq_reg  <= square_dq[31:0];
   end
 
-  reg t_sum_reg;
-  reg t_emit_reg;
-  reg t_linear_reg;
-  reg t_ml_reg;
+  // --------------------------------------------------------------------------
+  // Terms
+  // --------------------------------------------------------------------------
+  reg t_valid_reg;
+  reg [FLAGS_W-1:0] t_flags_reg;
   reg signed [TERM_W-1:0] term_x_reg;
   reg signed [TERM_W-1:0] term_y_reg;
+  reg [POWER_TERM_W-1:0] term_p_reg;
+  reg [ERROR_TERM_W-1:0] term_e_reg;
   reg round_x_reg;
   reg round_y_reg;
+  reg round_p_reg;
+  reg round_e_reg;
 
   // Bit 7 rounds the term, the fraction bits below it are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [32:0] full_x = {product_ii_reg[31], product_ii_reg} + {product_qq_reg[31], product_qq_reg};
   wire signed [32:0] full_y = {product_qi_reg[31], product_qi_reg} - {product_iq_reg[31], product_iq_reg};
+  wire [31:0] full_p = square_fi_reg + square_fq_reg;
+  wire [32:0] full_e = {1'b0, square_di_reg} + {1'b0, square_dq_reg};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      t_sum_reg  <= 1'b0;
-      t_emit_reg <= 1'b0;
+      t_valid_reg <= 1'b0;
+      t_flags_reg <= {FLAGS_W{1'b0}};
     end else begin
-      t_sum_reg  <= p_sum_reg;
-      t_emit_reg <= p_emit_reg;
+      t_valid_reg <= p_valid_reg;
+      t_flags_reg <= p_flags_reg;
     end
   end
 
   always @(posedge clk) begin
-    term_x_reg   <= full_x[32:TERM_SHIFT];
-    term_y_reg   <= full_y[32:TERM_SHIFT];
-    round_x_reg  <= full_x[TERM_SHIFT-1];
-    round_y_reg  <= full_y[TERM_SHIFT-1];
-    t_linear_reg <= p_linear_reg;
-    t_ml_reg     <= p_ml_reg;
+    term_x_reg  <= full_x[32:TERM_SHIFT];
+    term_y_reg  <= full_y[32:TERM_SHIFT];
+    term_p_reg  <= full_p[31:TERM_SHIFT];
+    term_e_reg  <= full_e[32:TERM_SHIFT];
+    round_x_reg <= full_x[TERM_SHIFT-1];
+    round_y_reg <= full_y[TERM_SHIFT-1];
+    round_p_reg <= full_p[TERM_SHIFT-1];
+    round_e_reg <= full_e[TERM_SHIFT-1];
   end
+
+  // --------------------------------------------------------------------------
+  // Fit power, residual and count
+  // --------------------------------------------------------------------------
+  reg stats_clear_reg;
+  reg [LOWER_POWER_W-1:0] lower_power_reg;
+  reg [ERROR_W-1:0] lower_error_reg;
+  reg [COUNT_W-1:0] lower_count_reg;
+  reg [HIGH_POWER_W-1:0] high_power_reg;
+
+  wire t_term = t_valid_reg & t_flags_reg[FLAG_NONEMPTY];
+  wire lower_add = t_term & t_flags_reg[FLAG_LOWER];
+  wire high_add = t_term & ~t_flags_reg[FLAG_LOWER];
+
+  wire [LOWER_POWER_W-1:0] lower_power_base = stats_clear_reg ? {LOWER_POWER_W{1'b0}} : lower_power_reg;
+  wire [ERROR_W-1:0] lower_error_base = stats_clear_reg ? {ERROR_W{1'b0}} : lower_error_reg;
+  wire [COUNT_W-1:0] lower_count_base = stats_clear_reg ? {COUNT_W{1'b0}} : lower_count_reg;
+  wire [HIGH_POWER_W-1:0] high_power_base = stats_clear_reg ? {HIGH_POWER_W{1'b0}} : high_power_reg;
+
+  wire [LOWER_POWER_W-1:0] lower_power_add = lower_add ? {{(LOWER_POWER_W - POWER_TERM_W) {1'b0}}, term_p_reg} :
+      {LOWER_POWER_W{1'b0}};
+  wire [ERROR_W-1:0] lower_error_add = lower_add ? {{(ERROR_W - ERROR_TERM_W) {1'b0}}, term_e_reg} : {ERROR_W{1'b0}};
+  wire [HIGH_POWER_W-1:0] high_power_add = high_add ? {{(HIGH_POWER_W - POWER_TERM_W) {1'b0}}, term_p_reg} :
+      {HIGH_POWER_W{1'b0}};
+
+  wire [LOWER_POWER_W-1:0] lower_power_next = lower_power_base + lower_power_add +
+      {{(LOWER_POWER_W - 1) {1'b0}}, lower_add & round_p_reg};
+  wire [ERROR_W-1:0] lower_error_next = lower_error_base + lower_error_add +
+      {{(ERROR_W - 1) {1'b0}}, lower_add & round_e_reg};
+  wire [COUNT_W-1:0] lower_count_next = lower_count_base + {{(COUNT_W - 1) {1'b0}}, lower_add};
+  wire [HIGH_POWER_W-1:0] high_power_next = high_power_base + high_power_add +
+      {{(HIGH_POWER_W - 1) {1'b0}}, high_add & round_p_reg};
+
+  // The sums of a retired symbol stay in place until the next symbol's first beat
+  always @(posedge clk) begin
+    if (!rst_n) stats_clear_reg <= 1'b1;
+    else if (t_valid_reg) stats_clear_reg <= t_flags_reg[FLAG_LAST];
+  end
+
+  always @(posedge clk) begin
+    if (t_valid_reg) begin
+      lower_power_reg <= lower_power_next;
+      lower_error_reg <= lower_error_next;
+      lower_count_reg <= lower_count_next;
+      high_power_reg  <= high_power_next;
+    end
+  end
+
+  // The previous symbol's lower antennas held at least a third of its fit power
+  reg retired_reg;
+  reg prev_strong_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retired_reg     <= 1'b0;
+      prev_strong_reg <= 1'b0;
+    end else begin
+      retired_reg <= t_valid_reg & t_flags_reg[FLAG_LAST];
+      if (retired_reg) prev_strong_reg <= ({lower_power_reg, 1'b0} >= {2'b00, high_power_reg});
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Early or late decision
+  // --------------------------------------------------------------------------
+  // n_L * P_L >= 4096 * E_L is tested as floor(n_L * P_L / 4096) >= E_L, with
+  // P_L split in two so each multiplier stays within 12 x 18 bits
+  reg decide1_valid_reg;
+  reg decide1_steady_reg;
+  reg [COUNT_W-1:0] decide_count_reg;
+  reg [LOWER_POWER_W-1:0] decide_power_reg;
+  reg [ERROR_W-1:0] decide_error_reg;
+
+  wire t_trigger = t_valid_reg & t_flags_reg[FLAG_TRIGGER];
+
+  always @(posedge clk) begin
+    if (!rst_n) decide1_valid_reg <= 1'b0;
+    else decide1_valid_reg <= t_trigger;
+  end
+
+  always @(posedge clk) begin
+    if (t_trigger) begin
+      decide1_steady_reg <= t_flags_reg[FLAG_STEADY];
+      decide_count_reg   <= lower_count_next;
+      decide_power_reg   <= lower_power_next;
+      decide_error_reg   <= lower_error_next;
+    end
+  end
+
+  localparam integer LOW_PRODUCT_W = COUNT_W + POWER_SPLIT;
+  localparam integer HIGH_PRODUCT_W = COUNT_W + LOWER_POWER_W - POWER_SPLIT;
+  localparam integer LOW_KEPT_W = LOW_PRODUCT_W - TEST_SHIFT;
+
+  // Bits 11:0 of the low product cannot change the outcome of the test
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LOW_PRODUCT_W-1:0] low_product = decide_count_reg * decide_power_reg[POWER_SPLIT-1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [HIGH_PRODUCT_W-1:0] high_product = decide_count_reg * decide_power_reg[LOWER_POWER_W-1:POWER_SPLIT];
+
+  reg decide2_valid_reg;
+  reg decide2_steady_reg;
+  reg [LOW_KEPT_W-1:0] low_product_reg;
+  reg [HIGH_PRODUCT_W-1:0] high_product_reg;
+  reg [ERROR_W-1:0] decide2_error_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) decide2_valid_reg <= 1'b0;
+    else decide2_valid_reg <= decide1_valid_reg;
+  end
+
+  // The previous symbol's result is read here, before this symbol can retire
+  always @(posedge clk) begin
+    if (decide1_valid_reg) begin
+      decide2_steady_reg <= decide1_steady_reg & prev_strong_reg;
+      low_product_reg    <= low_product[LOW_PRODUCT_W-1:TEST_SHIFT];
+      high_product_reg   <= high_product;
+      decide2_error_reg  <= decide_error_reg;
+    end
+  end
+
+  reg decide3_valid_reg;
+  reg decide3_steady_reg;
+  reg [SCALED_W-1:0] scaled_power_reg;
+  reg [ERROR_W-1:0] decide3_error_reg;
+
+  wire [SCALED_W-1:0] scaled_power = {high_product_reg, {(POWER_SPLIT - TEST_SHIFT) {1'b0}}} +
+      {{(SCALED_W - LOW_KEPT_W) {1'b0}}, low_product_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) decide3_valid_reg <= 1'b0;
+    else decide3_valid_reg <= decide2_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (decide2_valid_reg) begin
+      decide3_steady_reg <= decide2_steady_reg;
+      scaled_power_reg   <= scaled_power;
+      decide3_error_reg  <= decide2_error_reg;
+    end
+  end
+
+  reg  decision_valid_reg;
+  reg  decision_early_reg;
+  wire decision_take;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      decision_valid_reg <= 1'b0;
+      decision_early_reg <= 1'b0;
+    end else if (decide3_valid_reg) begin
+      decision_valid_reg <= 1'b1;
+      decision_early_reg <= decide3_steady_reg |
+          ({{(ERROR_W - SCALED_W) {1'b0}}, scaled_power_reg} >= decide3_error_reg);
+    end else if (decision_take) begin
+      decision_valid_reg <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Beats waiting for the decision
+  // --------------------------------------------------------------------------
+  // The decision is known four cycles after the last lower beat leaves the
+  // terms stage. A first beat of the highest antenna that comes sooner waits
+  // here, and every beat behind it waits as long, at most three cycles.
+  localparam integer WAIT_W = FLAGS_W + 2 * TERM_W + 2;
+  localparam integer WAIT_DEPTH = 4;
+
+  wire [WAIT_W-1:0] t_entry = {t_flags_reg, term_x_reg, term_y_reg, round_x_reg, round_y_reg};
+  wire              wait_valid;
+  wire [WAIT_W-1:0] wait_head;
+  wire              wait_push;
+  wire              wait_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker only
+  wire              wait_ready;
+  wire [       2:0] wait_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mrx_fifo #(
+      .DATA_W (WAIT_W),
+      .DEPTH  (WAIT_DEPTH),
+      .LEVEL_W(3)
+  ) u_wait (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(wait_push),
+      .s_ready(wait_ready),
+      .s_data (t_entry),
+      .m_valid(wait_valid),
+      .m_ready(wait_pop),
+      .m_data (wait_head),
+      .level  (wait_level)
+  );
+
+  wire a_valid = wait_valid | t_valid_reg;
+  wire [WAIT_W-1:0] a_entry = wait_valid ? wait_head : t_entry;
+  wire [FLAGS_W-1:0] a_flags = a_entry[WAIT_W-1-:FLAGS_W];
+  wire signed [TERM_W-1:0] a_term_x = a_entry[2*TERM_W+1:TERM_W+2];
+  wire signed [TERM_W-1:0] a_term_y = a_entry[TERM_W+1:2];
+  wire a_round_x = a_entry[1];
+  wire a_round_y = a_entry[0];
+
+  wire a_decided = a_flags[FLAG_FIRST] & a_flags[FLAG_DECIDE];
+  wire a_wait = a_valid & a_decided & ~decision_valid_reg;
+  wire a_take = a_valid & ~a_wait;
+
+  assign wait_push = t_valid_reg & (wait_valid | a_wait);
+  assign wait_pop = wait_valid & a_take;
+  assign decision_take = a_take & a_decided;
 
   // --------------------------------------------------------------------------
   // Accumulation
   // --------------------------------------------------------------------------
+  // Lower beats and the first beat of the highest antenna are always summed,
+  // later beats of the highest antenna only for a late CPE
+  reg late_reg;
+
+  wire a_late = a_flags[FLAG_FIRST] ? a_decided & ~decision_early_reg : late_reg;
+  wire a_summed = a_flags[FLAG_NONEMPTY] &
+      (a_flags[FLAG_SINGLE] | a_flags[FLAG_LOWER] | a_flags[FLAG_FIRST] | late_reg);
+  wire a_sum = a_take & a_summed;
+  wire a_emit = a_take & (a_flags[FLAG_SINGLE] ? a_flags[FLAG_LAST] :
+      (a_flags[FLAG_FIRST] & ~a_late) | (a_flags[FLAG_LAST] & a_late));
+  wire a_linear = a_flags[FLAG_LINEAR];
+  wire a_ml = a_flags[FLAG_ML];
+
+  always @(posedge clk) begin
+    if (!rst_n) late_reg <= 1'b0;
+    else if (a_take & a_flags[FLAG_LAST]) late_reg <= 1'b0;
+    else if (a_take & a_flags[FLAG_FIRST]) late_reg <= a_late;
+  end
+
   reg                     clear_reg;
   reg signed  [ACC_W-1:0] acc_x_reg;
   reg signed  [ACC_W-1:0] acc_y_reg;
 
   wire signed [ACC_W-1:0] acc_x_base = clear_reg ? {ACC_W{1'b0}} : acc_x_reg;
   wire signed [ACC_W-1:0] acc_y_base = clear_reg ? {ACC_W{1'b0}} : acc_y_reg;
-  wire signed [ACC_W-1:0] term_x_wide = {{(ACC_W - TERM_W) {term_x_reg[TERM_W-1]}}, term_x_reg};
-  wire signed [ACC_W-1:0] term_y_wide = {{(ACC_W - TERM_W) {term_y_reg[TERM_W-1]}}, term_y_reg};
-  wire signed [ACC_W-1:0] add_x = t_sum_reg ? term_x_wide : {ACC_W{1'b0}};
-  wire signed [ACC_W-1:0] add_y = t_sum_reg ? term_y_wide : {ACC_W{1'b0}};
-  wire        [ACC_W-1:0] carry_x = {{(ACC_W - 1) {1'b0}}, t_sum_reg & round_x_reg};
-  wire        [ACC_W-1:0] carry_y = {{(ACC_W - 1) {1'b0}}, t_sum_reg & round_y_reg};
+  wire signed [ACC_W-1:0] term_x_wide = {{(ACC_W - TERM_W) {a_term_x[TERM_W-1]}}, a_term_x};
+  wire signed [ACC_W-1:0] term_y_wide = {{(ACC_W - TERM_W) {a_term_y[TERM_W-1]}}, a_term_y};
+  // The operands do not depend on the wait, which only enables the registers
+  wire signed [ACC_W-1:0] add_x = a_summed ? term_x_wide : {ACC_W{1'b0}};
+  wire signed [ACC_W-1:0] add_y = a_summed ? term_y_wide : {ACC_W{1'b0}};
+  wire        [ACC_W-1:0] carry_x = {{(ACC_W - 1) {1'b0}}, a_summed & a_round_x};
+  wire        [ACC_W-1:0] carry_y = {{(ACC_W - 1) {1'b0}}, a_summed & a_round_y};
 
   // (v + 128) >> 8 is (v >> 8) plus bit 7 of v, which enters as the carry-in
   wire signed [ACC_W-1:0] acc_x_next = acc_x_base + add_x + carry_x;
@@ -228,15 +525,15 @@ module mrx_ls_cpe (
   always @(posedge clk) begin
     if (!rst_n) begin
       clear_reg <= 1'b1;
-    end else if (t_emit_reg) begin
+    end else if (a_emit) begin
       clear_reg <= 1'b1;
-    end else if (t_sum_reg) begin
+    end else if (a_sum) begin
       clear_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (t_sum_reg | t_emit_reg) begin
+    if (a_sum | a_emit) begin
       acc_x_reg <= acc_x_next;
       acc_y_reg <= acc_y_next;
     end
@@ -249,19 +546,19 @@ module mrx_ls_cpe (
 
   // Sums of a fitted symbol that find the queue empty go straight to the
   // normalization, which saves the queue's cycle on the path to mrx_eq
-  wire               emit_valid;
-  wire               emit_direct = t_emit_reg & ~t_ml_reg & ~emit_valid;
-  wire               emit_push = t_emit_reg & ~emit_direct;
+  wire              emit_valid;
+  wire              emit_direct = a_emit & ~a_ml & ~emit_valid;
+  wire              emit_push = a_emit & ~emit_direct;
 
-  wire [ EMIT_W-1:0] emit_head;
-  wire               emit_pop;
-  wire               ml_head_valid;
-  wire [2*ACC_W-1:0] ml_head;
+  wire [EMIT_W-1:0] emit_head;
+  wire              emit_pop;
+  wire              ml_head_valid;
+  wire [2*ML_W-1:0] ml_head;
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker only
-  wire               emit_ready;
-  wire               ml_ready;
-  wire [        3:0] emit_level;
+  wire              emit_ready;
+  wire              ml_ready;
+  wire [       3:0] emit_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mrx_fifo #(
@@ -273,7 +570,7 @@ module mrx_ls_cpe (
       .rst_n  (rst_n),
       .s_valid(emit_push),
       .s_ready(emit_ready),
-      .s_data ({t_ml_reg, t_linear_reg, acc_x_next, acc_y_next}),
+      .s_data ({a_ml, a_linear, acc_x_next, acc_y_next}),
       .m_valid(emit_valid),
       .m_ready(emit_pop),
       .m_data (emit_head),
@@ -290,7 +587,7 @@ module mrx_ls_cpe (
   wire sums_busy;
 
   mrx_ls_queue #(
-      .DATA_W     (2 * ACC_W),
+      .DATA_W     (2 * ML_W),
       .DEPTH      (SYMBOL_DEPTH),
       .ADDR_W     (INDEX_W),
       .SINGLE_PORT(1)
@@ -308,7 +605,9 @@ module mrx_ls_cpe (
   );
 
   wire               emit_ml = emit_head[EMIT_W-1];
-  wire [2*ACC_W-1:0] emit_sums = emit_ml ? ml_head : emit_head[2*ACC_W-1:0];
+  wire [  ACC_W-1:0] ml_head_x = {{(ACC_W - ML_W) {ml_head[2*ML_W-1]}}, ml_head[2*ML_W-1:ML_W]};
+  wire [  ACC_W-1:0] ml_head_y = {{(ACC_W - ML_W) {ml_head[ML_W-1]}}, ml_head[ML_W-1:0]};
+  wire [2*ACC_W-1:0] emit_sums = emit_ml ? {ml_head_x, ml_head_y} : emit_head[2*ACC_W-1:0];
 
   assign emit_pop = emit_valid & (!emit_ml | ml_head_valid);
 
@@ -329,7 +628,7 @@ module mrx_ls_cpe (
     if (emit_direct) begin
       n0_x_reg    <= acc_x_next;
       n0_y_reg    <= acc_y_next;
-      n0_zero_reg <= t_linear_reg;
+      n0_zero_reg <= a_linear;
     end else if (emit_pop) begin
       n0_x_reg    <= emit_sums[2*ACC_W-1:ACC_W];
       n0_y_reg    <= emit_sums[ACC_W-1:0];
@@ -363,7 +662,7 @@ module mrx_ls_cpe (
   reg signed [ACC_W-1:0] n1_x_reg;
   reg signed [ACC_W-1:0] n1_y_reg;
 
-  wire       [      5:0] bit_length = 6'd36 - leading_zeros;
+  wire       [      5:0] bit_length = ACC_W[5:0] - leading_zeros;
 
   always @(posedge clk) begin
     if (!rst_n) n1_valid_reg <= 1'b0;
@@ -549,7 +848,8 @@ module mrx_ls_cpe (
   // --------------------------------------------------------------------------
   // Activity
   // --------------------------------------------------------------------------
-  assign busy = b0_valid_reg | p_sum_reg | p_emit_reg | t_sum_reg | t_emit_reg | emit_valid | ml_head_valid |
-      n0_valid_reg | n1_valid_reg | (|valid_bus) | symbol_busy | sums_busy;
+  assign busy = b0_valid_reg | p_valid_reg | t_valid_reg | wait_valid | retired_reg | decide1_valid_reg |
+      decide2_valid_reg | decide3_valid_reg | emit_valid | ml_head_valid | n0_valid_reg | n1_valid_reg | (|valid_bus) |
+      symbol_busy | sums_busy;
 
 endmodule
