@@ -77,28 +77,70 @@ class History:
 # ----------------------------------------------------------------------------
 # Common phase error
 # ----------------------------------------------------------------------------
-def summed_beats(beats, mask):
-    """Beats of the CPE sums: every beat of the antennas below the highest of
-    the mask and the first beat of the highest, or every beat of the only one."""
-    active = [a for a in range(4) if mask >> a & 1]
-    if len(active) == 1:
-        return [beat for beat in beats if beat[0] == active[0]]
-    lower = [beat for beat in beats if beat[0] in active[:-1]]
-    highest = [beat for beat in beats if beat[0] == active[-1]]
-    return lower + highest[:1]
+FIT_TIME, FIT_LINEAR = 0, 1
+EARLY_SHIFT = 12
 
 
-def cpe_sums(beats, mask):
-    """Exact X and Y of the bit-true accumulation, beats as (ant, fit, raw)
-    in arrival order, an empty antenna without any."""
-    x = 0
-    y = 0
-    for _, fit, raw in summed_beats(beats, mask):
-        ri, rq = unpack_iq(raw)
-        fi, fq = unpack_iq(fit)
-        x += (ri * fi + rq * fq + 128) >> 8
-        y += (rq * fi - ri * fq + 128) >> 8
-    return x, y
+def beat_terms(fit, raw):
+    """x, y, p and e of one beat that is not empty."""
+    ri, rq = unpack_iq(raw)
+    fi, fq = unpack_iq(fit)
+    di, dq = ri - fi, rq - fq
+    return ((ri * fi + rq * fq + 128) >> 8, (rq * fi - ri * fq + 128) >> 8,
+            (fi * fi + fq * fq + 128) >> 8, (di * di + dq * dq + 128) >> 8)
+
+
+class CpeRule:
+    """Early or late CPE of the admitted data symbols of one run, in admission
+    order. Beats are (ant, fit, raw) in arrival order, and an antenna whose
+    only beat is empty has none."""
+
+    def __init__(self):
+        self.previous = None
+        self.burst_since = False
+
+    def arrival(self, burst_start):
+        """A symbol that is not admitted (preamble or marker) reached the unit."""
+        if burst_start:
+            self.burst_since = True
+
+    def steady(self, mask, burst_start):
+        if self.previous is None or self.burst_since or burst_start:
+            return False
+        prev_mask, prev_mode, _, _ = self.previous
+        return prev_mask == mask and prev_mode == FIT_TIME
+
+    def symbol(self, beats, mask, fit_mode=FIT_TIME, burst_start=False):
+        """Sums (X, Y), whether the CPE is late, and the outcome of the first
+        test and of S."""
+        active = [a for a in range(4) if mask >> a & 1]
+        lower = [beat_terms(f, r) for a, f, r in beats if a in active[:-1]]
+        high = [beat_terms(f, r) for a, f, r in beats if a == active[-1]]
+        lower_power = sum(t[2] for t in lower)
+        lower_error = sum(t[3] for t in lower)
+        high_power = sum(t[2] for t in high)
+        count = len(lower)
+        steady = self.steady(mask, burst_start)
+        strong = self.previous is not None and 2 * self.previous[2] >= self.previous[3]
+        if len(active) == 1:
+            late = False
+            summed = high
+        elif fit_mode != FIT_TIME:
+            late = False
+            summed = lower + high[:1]
+        else:
+            early = count * lower_power >= (lower_error << EARLY_SHIFT) or (steady and strong)
+            late = not early
+            summed = lower + (high if late else high[:1])
+        self.previous = (mask, fit_mode, lower_power, high_power)
+        self.burst_since = False
+        sums = (sum(t[0] for t in summed), sum(t[1] for t in summed))
+        return sums, late, {"first_test": count * lower_power >= (lower_error << EARLY_SHIFT), "steady": steady}
+
+
+def cpe_sums(beats, mask, fit_mode=FIT_TIME):
+    """X and Y of a symbol with no steady predecessor."""
+    return CpeRule().symbol(beats, mask, fit_mode)[0]
 
 
 def cpe_reference(x, y, linear):

@@ -22,6 +22,8 @@ sys.path.insert(0, str(HERE.parents[1] / "lib"))
 import mrx_bench  # noqa: E402
 import mrx_runner  # noqa: E402
 from model_ls import (  # noqa: E402
+    FIT_LINEAR,
+    CpeRule,
     History,
     angle_error,
     cpe_reference,
@@ -37,6 +39,7 @@ BEAT_PILOT, BEAT_START, BEAT_END, BEAT_MARKER = 0, 1, 2, 3
 ANGLE_BOUND = 4
 PHASOR_BOUND = 8
 CPE_DELAY = 23
+DECISION_DELAY = 4
 
 
 # ----------------------------------------------------------------------------
@@ -66,6 +69,7 @@ class LsBench:
         self.ml_sums = []
         self.watchdog_cycles = watchdog_cycles
         self.clock_started = False
+        self.rule = CpeRule()
 
     def idle_inputs(self):
         dut = self.dut
@@ -256,10 +260,11 @@ class LsBench:
         return (with_drop(desc), ant, 0)
 
 
-def symbol_desc(rng, symbol, mask, kind=KIND_DATA, fit_mode=0):
+def symbol_desc(rng, symbol, mask, kind=KIND_DATA, fit_mode=0, burst_start=False):
     # odd boosts make ties in the second rounding step as well
     return pack_desc(FRAME=3, SYMBOL=symbol, KIND=kind, ANT_MASK=mask, FIT_MODE=fit_mode, FFT_LOG2=8,
-                     RBOOST0=rng.randrange(1 << 16) | 1, RBOOST1=rng.randrange(1 << 16) | 1, CLUSTER_SIZE=16)
+                     RBOOST0=rng.randrange(1 << 16) | 1, RBOOST1=rng.randrange(1 << 16) | 1, CLUSTER_SIZE=16,
+                     BURST_START=int(burst_start))
 
 
 def random_pilot(rng, num_layer, scale=32767):
@@ -397,6 +402,13 @@ def admit_symbols(bench, rng, descs):
             bench.frame(desc, ant, index == 0, 0, 0, 0, [])
 
 
+def expect_symbol(bench, desc, beats_by_ant):
+    """Sums and early or late CPE of an admitted data symbol by the unit model."""
+    mask = desc_field(desc, "ANT_MASK")
+    flat = [(ant, fit, raw) for ant in antennas(mask) for fit, raw in beats_by_ant.get(ant, [])]
+    return bench.rule.symbol(flat, mask, desc_field(desc, "FIT_MODE"), desc_field(desc, "BURST_START"))
+
+
 def check_cpe(observed, sums, linear):
     angle, phasor = observed
     ref_angle, (ref_i, ref_q) = cpe_reference(sums[0], sums[1], linear)
@@ -435,8 +447,7 @@ async def ls_cpe_float(dut):
             beats_by_ant[ant] = [(pack_iq(rng.randint(-scale, scale), rng.randint(-scale, scale)),
                                   pack_iq(rng.randint(-scale, scale), rng.randint(-scale, scale)))
                                  for _ in range(count)]
-        flat = [(ant, fit, raw) for ant in antennas(mask) for fit, raw in beats_by_ant[ant]]
-        expected.append((cpe_sums(flat, mask), linear))
+        expected.append((expect_symbol(bench, desc, beats_by_ant)[0], linear))
         admit_symbols(bench, rng, [desc])
         await send_symbol_beats(bench, mask, beats_by_ant, rng)
         # mrx_map admits at most 15 symbols ahead of the fits
@@ -455,9 +466,103 @@ async def ls_cpe_float(dut):
     assert len(quadrants) == 4, f"CPE sums in quadrants {sorted(quadrants)} only"
 
 
+def signed_angle(angle):
+    """Angle word in radians, in (-pi, pi]."""
+    return (angle if angle < 32768 else angle - 65536) * 2 * math.pi / 65536
+
+
+def wait_for_cpe(bench, number, faults, limit=300):
+    """A tfit entry that holds the beats behind it until CPE number has been
+    taken, and notes a fault when it has not come within the limit."""
+    left = [limit]
+
+    def done():
+        if len(bench.cpes) >= number:
+            return True
+        left[0] -= 1
+        if left[0] <= 0:
+            faults.append(f"CPE {number} did not leave while later beats of the highest antenna waited")
+            return True
+        return False
+    return done
+
+
+def hold_without_cpe(bench, number, faults, cycles=100):
+    """A tfit entry that holds the beats behind it for some cycles and notes a
+    fault when CPE number is taken meanwhile."""
+    left = [cycles]
+
+    def done():
+        left[0] -= 1
+        if left[0] > 0:
+            return False
+        if len(bench.cpes) >= number:
+            faults.append(f"CPE {number} left before the last beat of the highest antenna")
+        return True
+    return done
+
+
+def send_checked_beats(bench, mask, beats_by_ant, late, number, faults):
+    """tfit beats of one symbol that show where its CPE is formed. For an early
+    CPE the beats of the highest antenna after its first wait until CPE number
+    has left, and for a late CPE its last beat waits 100 cycles, in which the
+    CPE must not leave."""
+    active = antennas(mask)
+    bench.tfit.append(lambda: not bench.link)
+    for ant in active:
+        beats = beats_by_ant.get(ant, [])
+        if not beats:
+            if late and ant == active[-1] and len(active) > 1:
+                bench.tfit.append(hold_without_cpe(bench, number, faults))
+            bench.tfit.append((ant, 0, 0, True, True))
+            continue
+        for index, (fit, raw) in enumerate(beats):
+            last = index == len(beats) - 1
+            if late and last and ant == active[-1] and len(active) > 1:
+                bench.tfit.append(hold_without_cpe(bench, number, faults))
+            bench.tfit.append((ant, fit, raw, last, False))
+            if not late and index == 0 and not last and ant == active[-1] and len(active) > 1:
+                bench.tfit.append(wait_for_cpe(bench, number, faults))
+
+
+def channel_beats(rng, count, gain, phase, noise, offset_after_first=0.0):
+    """Fitted line h and raw estimate h*exp(j*phase) plus noise for each pilot.
+    The beats after the first can carry an extra phase offset."""
+    beats = []
+    for index in range(count):
+        h = cmath.rect(rng.uniform(0.7, 1.0) * gain, rng.uniform(-math.pi, math.pi))
+        offset = offset_after_first if index else 0.0
+        raw = h * cmath.exp(1j * (phase + offset)) + complex(rng.gauss(0, noise), rng.gauss(0, noise))
+        beats.append((pack_iq(round(h.real), round(h.imag)),
+                      pack_iq(max(-32768, min(32767, round(raw.real))), max(-32768, min(32767, round(raw.imag))))))
+    return beats
+
+
+async def run_checked_symbols(bench, rng, plan):
+    """Admit and fit each (desc, beats_by_ant) of the plan in turn, with the
+    beats held to show the forming beat that the model gives. Returns the
+    model's late flags, its sums and the faults seen."""
+    faults = []
+    results = []
+    for desc, beats_by_ant in plan:
+        mask = desc_field(desc, "ANT_MASK")
+        sums, late, terms = expect_symbol(bench, desc, beats_by_ant)
+        admit_symbols(bench, rng, [desc])
+        number = len(bench.cpes) + 1
+        send_checked_beats(bench, mask, beats_by_ant, late, number, faults)
+        await bench.settle()
+        if len(bench.cpes) != number:
+            faults.append(f"{len(bench.cpes)} CPEs where {number} were due")
+        results.append((sums, late, terms))
+    return results, faults
+
+
 @cocotb.test()
 async def ls_cpe_bursts_dr02(dut):
-    """Back-to-back bursts of two users with their own channels and a per-symbol phase error."""
+    """Back-to-back bursts of two users with their own channels and a
+    per-symbol phase error. The first symbol of each burst is early only when
+    its own lower antennas pass the first test, the others are early through
+    the previous symbol, and every CPE follows the symbol's phase."""
     bench = LsBench(dut, 800000)
     rng = random.Random(SEED + 3)
     await bench.reset()
@@ -468,77 +573,215 @@ async def ls_cpe_bursts_dr02(dut):
     for burst in range(2):
         # skip symbols before the burst leave the unit idle
         await ClockCycles(dut.clk, 300)
-        channel = {a: [cmath.rect(rng.uniform(2000, 9000), rng.uniform(-math.pi, math.pi)) for _ in range(24)]
-                   for a in active}
+        gains = {ant: rng.uniform(2000, 9000) for ant in active}
         for position in range(4):
             phase = rng.uniform(-0.6, 0.6)
-            desc = symbol_desc(rng, symbol, full_mask)
-            admit_symbols(bench, rng, [desc])
-            beats_by_ant = {}
-            for ant in active:
-                beats = []
-                for index, h in enumerate(channel[ant]):
-                    noise = complex(rng.gauss(0, 30), rng.gauss(0, 30))
-                    # later beats of the last antenna see a wrong phase, which must not enter the CPE
-                    offset = 2.0 if (ant == active[-1] and len(active) > 1 and index > 0) else 0.0
-                    raw = h * cmath.exp(1j * (phase + offset)) + noise
-                    beats.append((pack_iq(round(h.real), round(h.imag)), pack_iq(round(raw.real), round(raw.imag))))
-                beats_by_ant[ant] = beats
-            count_before = len(bench.cpes) + 1
-            await send_symbol_beats(bench, full_mask, beats_by_ant, rng,
-                                    hold_last_until=lambda n=count_before: len(bench.cpes) >= n)
-            await bench.settle()
-            assert len(bench.cpes) == symbol + 1, f"no CPE for symbol {symbol} before the last antenna's second beat"
-            angle = bench.cpes[-1][0]
-            flat = [(ant, fit, raw) for ant in active for fit, raw in beats_by_ant[ant]]
-            check_cpe(bench.cpes[-1], cpe_sums(flat, full_mask), False)
-            measured = (angle if angle < 32768 else angle - 65536) * 2 * math.pi / 65536
+            desc = symbol_desc(rng, symbol, full_mask, burst_start=position == 0)
+            beats_by_ant = {ant: channel_beats(rng, 24, gains[ant], phase, 30) for ant in active}
+            results, faults = await run_checked_symbols(bench, rng, [(desc, beats_by_ant)])
+            assert not faults, faults
+            (sums, _, _), = results
+            check_cpe(bench.cpes[-1], sums, False)
+            measured = signed_angle(bench.cpes[-1][0])
             assert abs(measured - phase) < 0.05, f"burst {burst} symbol {position}: {measured:.3f} vs {phase:.3f}"
             symbol += 1
 
 
-def signed_angle(angle):
-    """Angle word in radians, in (-pi, pi]."""
-    return (angle if angle < 32768 else angle - 65536) * 2 * math.pi / 65536
+@cocotb.test()
+async def ls_cpe_early_healthy(dut):
+    """Healthy lower antennas at the start of each burst: the first test holds,
+    so the CPE leaves from the lower antennas and the first beat of the
+    highest antenna while its later beats, which carry a wrong phase, wait."""
+    bench = LsBench(dut, 400000)
+    rng = random.Random(SEED + 12)
+    await bench.reset()
+    bench.start_agents()
+    full_mask = (1 << bench.num_ant) - 1
+    active = antennas(full_mask)
+    plan = []
+    phases = []
+    for symbol in range(6):
+        phase = rng.uniform(-0.03, 0.03)
+        desc = symbol_desc(rng, symbol, full_mask, burst_start=True)
+        beats_by_ant = {ant: channel_beats(rng, 16, 6000, phase, 5, 2.5 if ant == active[-1] else 0.0)
+                        for ant in active}
+        plan.append((desc, beats_by_ant))
+        phases.append(phase)
+    results, faults = await run_checked_symbols(bench, rng, plan)
+    assert not faults, faults
+    assert all(terms["first_test"] for _, _, terms in results), "the model made a healthy symbol fail the first test"
+    for observed, (sums, _, _), phase in zip(bench.cpes, results, phases):
+        check_cpe(observed, sums, False)
+        assert abs(signed_angle(observed[0]) - phase) < 0.01, f"CPE {signed_angle(observed[0]):.4f} vs {phase:.4f}"
 
 
 @cocotb.test()
 async def ls_cpe_faded_lower(dut):
     """Every antenna below the highest is 40 dB down and carries only noise,
-    so the CPE must come from the first beat of the highest antenna. The
-    highest antenna's later beats carry a wrong phase and wait until the
-    CPE has left."""
+    so the CPE is late: it waits for the last beat of the highest antenna and
+    sums every beat of every antenna, in every symbol of the burst."""
     bench = LsBench(dut, 400000)
     rng = random.Random(SEED + 7)
     await bench.reset()
     bench.start_agents()
     full_mask = (1 << bench.num_ant) - 1
     active = antennas(full_mask)
+    plan = []
+    phases = []
     for symbol in range(8):
         phase = rng.uniform(-math.pi, math.pi)
-        admit_symbols(bench, rng, [symbol_desc(rng, symbol, full_mask)])
         beats_by_ant = {}
         for ant in active:
-            beats = []
-            for index in range(12):
-                h = cmath.rect(rng.uniform(6000, 9000), rng.uniform(-math.pi, math.pi))
-                if ant != active[-1]:
-                    fit = h / 100
-                    raw = complex(rng.gauss(0, 60), rng.gauss(0, 60))
-                else:
-                    fit = h
-                    raw = h * cmath.exp(1j * (phase + (0.0 if index == 0 else 2.5)))
-                beats.append((pack_iq(round(fit.real), round(fit.imag)), pack_iq(round(raw.real), round(raw.imag))))
-            beats_by_ant[ant] = beats
-        count_before = len(bench.cpes) + 1
-        await send_symbol_beats(bench, full_mask, beats_by_ant, rng,
-                                hold_last_until=lambda n=count_before: len(bench.cpes) >= n)
+            if ant == active[-1]:
+                beats_by_ant[ant] = channel_beats(rng, 12, 9000, phase, 30)
+            else:
+                beats_by_ant[ant] = [(pack_iq(round(rng.gauss(0, 60)), round(rng.gauss(0, 60))),
+                                      pack_iq(round(rng.gauss(0, 60)), round(rng.gauss(0, 60))))
+                                     for _ in range(12)]
+        plan.append((symbol_desc(rng, symbol, full_mask, burst_start=symbol == 0), beats_by_ant))
+        phases.append(phase)
+    results, faults = await run_checked_symbols(bench, rng, plan)
+    assert not faults, faults
+    assert all(late for _, late, _ in results), "the model kept a faded symbol early"
+    for (desc, beats_by_ant), observed, (sums, _, _), phase in zip(plan, bench.cpes, results, phases):
+        early_sums = cpe_sums([(a, f, r) for a in active for f, r in beats_by_ant[a]], full_mask, FIT_LINEAR)
+        assert sums != early_sums, "the late sums must differ from the early ones"
+        check_cpe(observed, sums, False)
+        error = abs(cmath.phase(cmath.exp(1j * (signed_angle(observed[0]) - phase))))
+        assert error < 0.05, f"CPE {signed_angle(observed[0]):.3f} vs {phase:.3f}"
+
+
+def noisy_symbol(rng, active, noise):
+    """Balanced antennas whose noise fails the first test."""
+    phase = rng.uniform(-0.3, 0.3)
+    return phase, {ant: channel_beats(rng, 12, 3000, phase, noise) for ant in active}
+
+
+@cocotb.test()
+async def ls_cpe_steady_burst(dut):
+    """Low SNR with balanced antennas over a burst: the first symbol is late,
+    and every later one is early because the previous symbol's lower antennas
+    held at least a third of its fit power."""
+    bench = LsBench(dut, 400000)
+    rng = random.Random(SEED + 13)
+    await bench.reset()
+    bench.start_agents()
+    full_mask = (1 << bench.num_ant) - 1
+    active = antennas(full_mask)
+    plan = []
+    for symbol in range(6):
+        _, beats_by_ant = noisy_symbol(rng, active, 600)
+        plan.append((symbol_desc(rng, symbol, full_mask, burst_start=symbol == 0), beats_by_ant))
+    results, faults = await run_checked_symbols(bench, rng, plan)
+    assert not faults, faults
+    assert [late for _, late, _ in results] == [True] + [False] * 5, [late for _, late, _ in results]
+    assert not any(terms["first_test"] for _, _, terms in results), "a noisy symbol passed the first test"
+    assert all(terms["steady"] for _, _, terms in results[1:]), "S must hold after the first symbol"
+    for observed, (sums, _, _) in zip(bench.cpes, results):
+        check_cpe(observed, sums, False)
+
+
+@cocotb.test()
+async def ls_cpe_steady_broken(dut):
+    """The previous symbol stops counting after a BURST_START on a preamble, a
+    marker or the symbol itself, after a change of ANT_MASK (through a symbol
+    of one antenna) and after a symbol in FIT_MODE 1. Each low-SNR symbol after
+    such a break is late, and the one after it early again."""
+    bench = LsBench(dut, 600000)
+    rng = random.Random(SEED + 14)
+    await bench.reset()
+    bench.start_agents()
+    full_mask = (1 << bench.num_ant) - 1
+    active = antennas(full_mask)
+    expected_late = []
+    faults = []
+    results = []
+    number = 0
+
+    async def fitted(mask, burst_start=False, fit_mode=0, late=None):
+        nonlocal number
+        desc = symbol_desc(rng, number, mask, fit_mode=fit_mode, burst_start=burst_start)
+        _, beats_by_ant = noisy_symbol(rng, antennas(mask), 600)
+        sums, model_late, _ = expect_symbol(bench, desc, beats_by_ant)
+        admit_symbols(bench, rng, [desc])
+        number += 1
+        send_checked_beats(bench, mask, beats_by_ant, model_late, number, faults)
         await bench.settle()
-        assert len(bench.cpes) == symbol + 1, f"no CPE for symbol {symbol} after the highest antenna's first beat"
-        flat = [(ant, fit, raw) for ant in active for fit, raw in beats_by_ant[ant]]
-        check_cpe(bench.cpes[-1], cpe_sums(flat, full_mask), False)
-        error = abs(cmath.phase(cmath.exp(1j * (signed_angle(bench.cpes[-1][0]) - phase))))
-        assert error < 0.05, f"symbol {symbol}: CPE {signed_angle(bench.cpes[-1][0]):.3f} vs {phase:.3f}"
+        results.append((sums, fit_mode == 1))
+        expected_late.append((late, model_late))
+
+    await fitted(full_mask, burst_start=True, late=True)
+    await fitted(full_mask, late=False)
+    # a preamble that starts a burst
+    bench.rule.arrival(True)
+    admit_symbols(bench, rng, [symbol_desc(rng, 50, full_mask, kind=KIND_PREAMBLE, burst_start=True)])
+    await fitted(full_mask, late=True)
+    await fitted(full_mask, late=False)
+    # a dropped symbol that starts a burst
+    bench.rule.arrival(True)
+    bench.marker(symbol_desc(rng, 51, full_mask, burst_start=True), 0)
+    await fitted(full_mask, late=True)
+    await fitted(full_mask, late=False)
+    # the symbol itself starts a burst
+    await fitted(full_mask, burst_start=True, late=True)
+    await fitted(full_mask, late=False)
+    # one antenna, then all again
+    await fitted(1, late=False)
+    await fitted(full_mask, late=True)
+    await fitted(full_mask, late=False)
+    # FIT_MODE 1
+    await fitted(full_mask, fit_mode=1, late=False)
+    await fitted(full_mask, late=True)
+    await fitted(full_mask, late=False)
+    assert not faults, faults
+    assert len(bench.cpes) == len(results), f"{len(bench.cpes)} CPEs for {len(results)} symbols"
+    assert all(want == got for want, got in expected_late), expected_late
+    for observed, (sums, linear) in zip(bench.cpes, results):
+        check_cpe(observed, sums, linear)
+
+
+@cocotb.test()
+async def ls_cpe_pilot_free(dut):
+    """Symbols whose row carries no pilot have one empty beat per antenna, so
+    the first test holds with zeros and the CPE, an exact zero, leaves at the
+    highest antenna's beat. They sit between symbols with a phase, in and at
+    the start of a burst, and a low-SNR symbol after one stays early through it."""
+    bench = LsBench(dut, 400000)
+    rng = random.Random(SEED + 15)
+    await bench.reset()
+    bench.start_agents()
+    full_mask = (1 << bench.num_ant) - 1
+    active = antennas(full_mask)
+    plan = []
+    for symbol in range(6):
+        if symbol in (1, 3):
+            beats_by_ant = {}
+        elif symbol == 4:
+            _, beats_by_ant = noisy_symbol(rng, active, 600)
+        else:
+            beats_by_ant = {ant: channel_beats(rng, 16, 6000, 0.05, 5) for ant in active}
+        plan.append((symbol_desc(rng, symbol, full_mask, burst_start=symbol in (0, 3)), beats_by_ant))
+    # hold the highest antenna's empty beat: the CPE must not leave before it
+    faults = []
+    results = []
+    for number, (desc, beats_by_ant) in enumerate(plan, 1):
+        sums, late, _ = expect_symbol(bench, desc, beats_by_ant)
+        admit_symbols(bench, rng, [desc])
+        if not beats_by_ant:
+            bench.tfit.append(lambda: not bench.link)
+            for ant in active[:-1]:
+                bench.tfit.append((ant, 0, 0, True, True))
+            bench.tfit.append(hold_without_cpe(bench, number, faults))
+            bench.tfit.append((active[-1], 0, 0, True, True))
+        else:
+            send_checked_beats(bench, full_mask, beats_by_ant, late, number, faults)
+        await bench.settle()
+        results.append((sums, late))
+    assert not faults, faults
+    assert [late for _, late in results] == [False] * 6, [late for _, late in results]
+    assert results[1][0] == (0, 0) and results[3][0] == (0, 0)
+    for observed, (sums, _) in zip(bench.cpes, results):
+        check_cpe(observed, sums, False)
 
 
 @cocotb.test()
@@ -600,8 +843,8 @@ async def ls_cpe_one_antenna(dut):
 
 @cocotb.test()
 async def ls_cpe_empty_first_beat(dut):
-    """An empty highest antenna emits the CPE of the lower antennas, and an
-    empty lower antenna leaves the CPE to the highest antenna's first beat."""
+    """An empty highest antenna forms the CPE of the lower antennas, and an
+    empty lower antenna leaves the highest antenna's beats to the rule."""
     bench = LsBench(dut, 200000)
     rng = random.Random(SEED + 10)
     await bench.reset()
@@ -609,56 +852,92 @@ async def ls_cpe_empty_first_beat(dut):
     full_mask = (1 << bench.num_ant) - 1
     active = antennas(full_mask)
     strong = [(pack_iq(8000, 1000), pack_iq(3000, 7000)), (pack_iq(5000, -4000), pack_iq(-6000, 2000))]
-    symbols = [
-        {ant: ([] if ant == active[-1] else strong) for ant in active},
-        {ant: ([] if ant != active[-1] else strong) for ant in active},
-        {ant: ([] if ant == active[0] else strong) for ant in active},
+    plan = [
+        (symbol_desc(rng, 0, full_mask), {ant: ([] if ant == active[-1] else strong) for ant in active}),
+        (symbol_desc(rng, 1, full_mask), {ant: ([] if ant != active[-1] else strong) for ant in active}),
+        (symbol_desc(rng, 2, full_mask), {ant: ([] if ant == active[0] else strong) for ant in active}),
     ]
-    expected = []
-    for symbol, beats_by_ant in enumerate(symbols):
-        admit_symbols(bench, rng, [symbol_desc(rng, symbol, full_mask)])
-        count_before = len(bench.cpes) + 1
-        await send_symbol_beats(bench, full_mask, beats_by_ant, rng,
-                                hold_last_until=lambda n=count_before: len(bench.cpes) >= n)
-        await bench.settle()
-        assert len(bench.cpes) == symbol + 1, f"no CPE for symbol {symbol}"
-        flat = [(ant, fit, raw) for ant in active for fit, raw in beats_by_ant[ant]]
-        expected.append(cpe_sums(flat, full_mask))
-    assert expected[1] != (0, 0), "the highest antenna's first beat must carry the CPE"
-    for observed, sums in zip(bench.cpes, expected):
+    results, faults = await run_checked_symbols(bench, rng, plan)
+    assert not faults, faults
+    assert results[1][0] != (0, 0) and not results[1][1], "the highest antenna's first beat must carry the CPE"
+    for observed, (sums, _, _) in zip(bench.cpes, results):
         check_cpe(observed, sums, False)
+
+
+async def beat_and_cpe_cycles(dut, events, limit):
+    """Cycle of every tfit beat (antenna, last) and of every rise of
+    ls_eq_cpe_valid, a beat counted in the cycle in which it is presented."""
+    cycle = 0
+    previous = 0
+    for _ in range(limit):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        cycle += 1
+        if int(dut.tfit_ls_valid.value):
+            events.append(("beat", cycle - 1, int(dut.tfit_ls_ant.value), int(dut.tfit_ls_last.value)))
+        valid = int(dut.ls_eq_cpe_valid.value)
+        if valid and not previous:
+            events.append(("cpe", cycle))
+        previous = valid
 
 
 @cocotb.test()
 async def ls_cpe_delay(dut):
-    """The CPE is offered within CPE_DELAY cycles of the highest antenna's
-    first beat, the cycle in which that beat is presented counted as zero."""
+    """The cycle in which the CPE is offered, counted from the beat that forms
+    it: an early CPE whose first highest beat comes well after the lower
+    antennas, an early one whose beat follows the last lower beat at once and
+    waits for the decision, a late one, and one antenna."""
     bench = LsBench(dut, 100000)
     rng = random.Random(SEED + 11)
     await bench.reset()
     bench.start_agents()
     full_mask = (1 << bench.num_ant) - 1
     active = antennas(full_mask)
-    beats_by_ant = {ant: [(pack_iq(5000, 100 * ant), pack_iq(4000, 3000))] * 3 for ant in active}
-    admit_symbols(bench, rng, [symbol_desc(rng, 0, full_mask)])
-    await send_symbol_beats(bench, full_mask, beats_by_ant, rng, hold_last_until=lambda: len(bench.cpes) >= 1)
-    beat_cycle = None
-    cycle = 0
-    while cycle < 2000:
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        cycle += 1
-        if beat_cycle is None and int(dut.tfit_ls_valid.value) and int(dut.tfit_ls_ant.value) == active[-1]:
-            beat_cycle = cycle - 1
-        if int(dut.ls_eq_cpe_valid.value):
-            break
-    assert beat_cycle is not None and int(dut.ls_eq_cpe_valid.value), "no CPE after the highest antenna's first beat"
-    delay = cycle - beat_cycle
-    dut._log.info(f"CPE offered {delay} cycles after the highest antenna's first beat")
-    assert delay <= CPE_DELAY, f"CPE offered {delay} cycles after the beat, {CPE_DELAY} at most"
-    await bench.settle()
-    flat = [(ant, fit, raw) for ant in active for fit, raw in beats_by_ant[ant]]
-    check_cpe(bench.cpes[0], cpe_sums(flat, full_mask), False)
+    events = []
+    cocotb.start_soon(beat_and_cpe_cycles(dut, events, 20000))
+    cases = []
+
+    def beats_of(beats_by_ant, mask, gap):
+        entries = []
+        for ant in antennas(mask):
+            if ant == antennas(mask)[-1] and gap:
+                left = [gap]
+
+                def done(left=left):
+                    left[0] -= 1
+                    return left[0] <= 0
+                entries.append(done)
+            beats = beats_by_ant[ant]
+            entries += [(ant, fit, raw, index == len(beats) - 1, False) for index, (fit, raw) in enumerate(beats)]
+        return entries
+
+    for name, mask, noise, gap in [("early after a gap", full_mask, 5, 20), ("early at once", full_mask, 5, 0),
+                                   ("late", full_mask, 600, 20), ("one antenna", 1, 600, 0)]:
+        desc = symbol_desc(rng, len(cases), mask, burst_start=True)
+        beats_by_ant = {ant: channel_beats(rng, 6, 3000, 0.02, noise) for ant in antennas(mask)}
+        sums, late, _ = expect_symbol(bench, desc, beats_by_ant)
+        admit_symbols(bench, rng, [desc])
+        await bench.settle()
+        first = len(events)
+        bench.tfit += beats_of(beats_by_ant, mask, gap)
+        await bench.settle()
+        cases.append((name, mask, late, events[first:]))
+        check_cpe(bench.cpes[-1], sums, False)
+
+    for name, mask, late, seen in cases:
+        beats = [event for event in seen if event[0] == "beat"]
+        rises = [event[1] for event in seen if event[0] == "cpe"]
+        assert len(rises) == 1, f"{name}: {len(rises)} CPEs offered"
+        top = antennas(mask)[-1]
+        high = [event[1] for event in beats if event[2] == top]
+        lower = [event[1] for event in beats if event[2] != top]
+        forming = high[-1] if (late or len(antennas(mask)) == 1) else high[0]
+        ready = forming + CPE_DELAY
+        if lower and not late:
+            ready = max(ready, lower[-1] + CPE_DELAY + DECISION_DELAY)
+        dut._log.info(f"{name}: CPE offered {rises[0] - forming} cycles after its forming beat")
+        assert rises[0] == ready, f"{name}: CPE offered at {rises[0] - forming} cycles, {ready - forming} expected"
+    assert [late for _, _, late, _ in cases] == [False, False, True, False]
 
 
 @cocotb.test()
@@ -752,6 +1031,7 @@ async def ls_ml_cpe(dut):
                                                                       for _ in range(8)])
         if ml_mode:
             await send_symbol_beats(bench, full_mask, {a: [] for a in antennas(full_mask)}, rng)
+            expect_symbol(bench, desc, {})
             sums = (rng.randint(-(1 << 34), 1 << 34), rng.randint(-(1 << 34), 1 << 34)) if symbol else (0, 0)
             expected.append(sums)
             # the sums of the first symbols come after the next symbol's tfit beats
@@ -762,7 +1042,7 @@ async def ls_ml_cpe(dut):
                           pack_iq(rng.randint(-4000, 4000), rng.randint(-4000, 4000))) for _ in range(3)]
                      for a in antennas(full_mask)}
             await send_symbol_beats(bench, full_mask, beats, rng)
-            expected.append(cpe_sums([(a, f, r) for a in beats for f, r in beats[a]], full_mask))
+            expected.append(expect_symbol(bench, desc, beats)[0])
     await bench.settle()
     assert len(bench.cpes) == len(expected), f"{len(bench.cpes)} CPEs, {len(expected)} expected"
     for observed, sums in zip(bench.cpes, expected):
@@ -774,7 +1054,7 @@ async def ls_ml_cpe(dut):
 # ----------------------------------------------------------------------------
 QUEUE_DEPTH = 256
 CPE_IDLE = {
-    "symbol_valid": 0, "symbol_mask": 0, "symbol_linear": 0, "symbol_ml": 0, "beat_valid": 0, "beat_ant": 0,
+    "symbol_valid": 0, "symbol_mask": 0, "symbol_linear": 0, "symbol_ml": 0, "symbol_steady": 0, "beat_valid": 0, "beat_ant": 0,
     "beat_fit": 0, "beat_raw": 0, "beat_last": 0, "beat_empty": 0, "ml_valid": 0, "ml_x": 0, "ml_y": 0,
     "cpe_ready": 1,
 }
