@@ -203,8 +203,24 @@ rounded to nearest.
 
 Over the beats of the lower antennas it sums x and y into X and Y, p into
 P_L and e into E_L, and counts the beats that are not empty in n_L. Over
-the beats of the highest antenna it sums p into P_H. X, Y, P_L, E_L and P_H
-are wide enough that they cannot overflow.
+the beats of the highest antenna it sums p into P_H. The table below gives
+the widths of the sums. At N_max = 4096 with the densest pilots every
+antenna sends at most 1024 beats that are not empty, so the lower antennas
+send at most 3072. Each x and y lies within +-2^23, each p is at most 2^23
+and each e is below 2^25. X and Y over the 4096 beats of four antennas
+therefore stay within +-2^35, P_L stays below 3 * 2^33, P_H is at most
+2^33 and E_L stays below 3 * 2^35, so none of them can overflow. The ML
+sums of mrx_ffit (36 bits) are sign-extended to the width of X and Y.
+
+======= ======== =================================
+Sum     Width    Kind
+======= ======== =================================
+X, Y    37       signed
+P_L     35       unsigned
+P_H     34       unsigned
+E_L     37       unsigned
+n_L     12       unsigned
+======= ======== =================================
 
 When one antenna is active, X and Y sum every beat of it and the CPE is
 formed at its last beat. Otherwise, when the first beat of the highest
@@ -226,6 +242,27 @@ sqrt(E_L / (2 * n_L * P_L)), at most 0.011 rad when it holds. The second
 keeps a CPE early at low SNR while the lower antennas hold at least a third
 of the fit power, so that it is at most 4.8 dB noisier than a CPE of every
 antenna.
+
+The unit evaluates the first test as floor(n_L * P_L / 4096) >= E_L, which
+is the same test for integer sums. It forms n_L * P_L from two products of
+at most 12 x 18 bits, so the test takes three pipeline stages once the last
+lower beat has been summed. The decision is therefore known for a first
+beat of the highest antenna that arrives 4 or more cycles after the last
+beat of the lower antennas. A first beat that arrives sooner waits for the
+decision, at most 3 cycles, and the beats behind it wait as long in a queue
+of four entries that empties at the next gap between beats. The beats of
+mrx_tfit are never refused. The bound checker asserts that a beat waits at
+most 3 cycles, that the queue never holds more than three beats and that
+every decision is taken before the next one is known.
+
+The comparison 2 * P_L' >= P_H' is registered two cycles after the previous
+symbol's last beat, before any decision that reads it. S is computed when
+the symbol is admitted and stored with it in the symbol queue. A symbol
+reaches mrx_ls with the START beat of its first antenna frame or with a
+MARKER beat, so the START beats of its other antennas, which carry the same
+BURST_START, do not break S for the symbol after it. In FIT_MODE 1 and 2
+every beat is empty, so the first test holds, and the CPE is formed at the
+first beat of the highest antenna without waiting for the decision.
 
 An early CPE adds the first beat of the highest antenna to X and Y and is
 formed at that beat. A late CPE adds every beat of the highest antenna and
@@ -255,9 +292,11 @@ atan2(Y, X). Every micro-rotation also turns a second vector in the same
 direction. It starts at (16384/K, 0), where K is the gain of the 16
 micro-rotations and the start is rounded to 1/16, or at its negative after
 the half turn. It therefore ends at the phasor exp(-j*angle) in 2.14, and
-no second pass is needed. The CPE is offered to mrx_eq 23 cycles after the
-beat that forms it when no earlier CPE waits, and the ls_cpe_delay test
-(make test) checks this. The output queue holds eight CPEs.
+no second pass is needed. When no earlier CPE waits, the CPE is offered to
+mrx_eq 23 cycles after the beat that forms it, or for an early CPE 27 cycles
+after the last beat of the lower antennas if that is later. The ls_cpe_delay
+test (make test) checks both cases of an early CPE, a late CPE and one
+antenna. The output queue holds eight CPEs.
 
 For a data symbol in FIT_MODE 2 the beats of mrx_tfit are empty, and X and
 Y are instead the sums that mrx_ffit sends for that symbol on the
@@ -270,9 +309,28 @@ The angle must be within 4 LSB of atan2(Y, X) * 2^16 / (2*pi), and each
 phasor component within 8 LSB of 16384 * cos(atan2(Y, X)) and
 -16384 * sin(atan2(Y, X)). The ls_cpe_float test (make test) checks both
 bounds on 60 random symbols per build, at angles in all four quadrants.
-ls_cpe_faded_lower, ls_cpe_rounding, ls_cpe_one_antenna and
-ls_cpe_empty_first_beat (make test) check the summed beats, the rounding
-and the beat that forms the CPE against the unit model.
+The tests below (make test) check the sums, the decision and the beat that
+forms the CPE against the unit model. Every test in the table but
+ls_cpe_one_antenna and ls_cpe_rounding holds the beats of the highest
+antenna, so that an early CPE must leave before its later beats and a late
+one must not leave before its last beat.
+
+=========================== ==================================================
+Test                        Case
+=========================== ==================================================
+ls_cpe_early_healthy        healthy lower antennas at burst starts, early
+ls_cpe_faded_lower          lower antennas 40 dB down, late in every symbol
+ls_cpe_steady_burst         low SNR with balanced antennas, the first symbol
+                            late and the later ones early through S
+ls_cpe_steady_broken        S broken by BURST_START on a preamble, a marker
+                            and the symbol itself, by an ANT_MASK change and
+                            by FIT_MODE 1
+ls_cpe_pilot_free           symbols without pilots, early with a zero CPE
+ls_cpe_empty_first_beat     empty lower or highest antennas
+ls_cpe_bursts_dr02          two bursts with a phase error per symbol
+ls_cpe_one_antenna          one antenna, formed at its last beat
+ls_cpe_rounding             terms whose fraction decides the angle
+=========================== ==================================================
 
 10.6.5 Control and status words
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

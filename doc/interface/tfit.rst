@@ -508,7 +508,8 @@ mrx_ffit offered a cluster 1 clock earlier and the CPE took its current
 form (10.6.4). On the current design the last LLR leaves 1049, 1089 and
 1094 clocks after the reference sample with 96, 112 and 120 data REs
 (1.987, 2.062 and 2.072 symbol periods, test_latency_sink_ready, make
-test). The target is met with 96 data REs and missed with 112 and 120. With two
+test). Every figure of that test at 128 points, in both builds, is the same
+as with a CPE formed at the first beat of the highest antenna. The target is met with 96 data REs and missed with 112 and 120. With two
 256-QAM layers the LLR port carries two beats per data RE, so it is busy for
 as long as the equalizer pass (10.9.6). The last LLR therefore leaves at
 least 2D + 37 clocks after the first H beat (24 clocks in mrx_eq, 14 in
