@@ -245,19 +245,21 @@ antenna.
 
 The unit evaluates the first test as floor(n_L * P_L / 4096) >= E_L, which
 is the same test for integer sums. It forms n_L * P_L from two products of
-at most 12 x 18 bits, so the test takes three pipeline stages once the last
-lower beat has been summed. The decision is therefore known for a first
-beat of the highest antenna that arrives 4 or more cycles after the last
-beat of the lower antennas. A first beat that arrives sooner waits for the
-decision, at most 3 cycles, and the beats behind it wait as long in a queue
-of four entries that empties at the next gap between beats. The beats of
-mrx_tfit are never refused. The bound checker asserts that a beat waits at
-most 3 cycles, that the queue never holds more than three beats and that
-every decision is taken before the next one is known.
+at most 12 x 18 bits in the cycle in which the first beat of the highest
+antenna is presented, and registers the decision three cycles later, when
+that beat is summed. The sums of the lower antennas are complete 4 cycles
+after their last beat is presented, so the multiply waits for them when the
+first beat of the highest antenna arrives sooner. That beat then waits for
+the decision, at most 3 cycles, and the beats behind it wait as long in a
+queue of four entries that empties at the next gap between beats. The
+beats of mrx_tfit are never refused. The bound checker asserts that a beat
+waits at most 3 cycles, that the queue never holds more than three beats
+and that every decision is taken before the next one is known.
 
-The comparison 2 * P_L' >= P_H' is registered two cycles after the previous
-symbol's last beat, before any decision that reads it. S is computed when
-the symbol is admitted and stored with it in the symbol queue. A symbol
+P_L and P_H of every symbol are registered at its last beat, and the
+comparison 2 * P_L' >= P_H' is made in the cycle of the next symbol's
+multiply. S is computed when the symbol is admitted and stored with it in
+the symbol queue. A symbol
 reaches mrx_ls with the START beat of its first antenna frame or with a
 MARKER beat, so the START beats of its other antennas, which carry the same
 BURST_START, do not break S for the symbol after it. In FIT_MODE 1 and 2

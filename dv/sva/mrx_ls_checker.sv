@@ -172,7 +172,11 @@ module mrx_ls_cpe_checker (
     input logic       beat_waits,
     input logic       decision_set,
     input logic       decision_valid,
-    input logic       decision_take
+    input logic       decision_take,
+    input logic       lower_ready,
+    input logic       lower_done,
+    input logic       decide_start,
+    input logic [1:0] firsts_seen
 );
 
   logic [2:0] wait_run;
@@ -195,6 +199,12 @@ module mrx_ls_cpe_checker (
   a_decision_kept :
   assert property (@(posedge clk) disable iff (!rst_n) decision_set |-> !decision_valid || decision_take);
 
+  // The lower sums of one symbol wait at a time, and at most two first beats
+  a_lower_sums_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) lower_done && lower_ready |-> decide_start);
+  a_firsts_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) firsts_seen <= 2'd2);
+
 endmodule
 
 bind mrx_ls_cpe mrx_ls_cpe_checker u_cpe_checker (
@@ -206,5 +216,9 @@ bind mrx_ls_cpe mrx_ls_cpe_checker u_cpe_checker (
     .beat_waits    (a_wait),
     .decision_set  (decide3_valid_reg),
     .decision_valid(decision_valid_reg),
-    .decision_take (decision_take)
+    .decision_take (decision_take),
+    .lower_ready   (lower_ready_reg),
+    .lower_done    (t_trigger),
+    .decide_start  (decide_start),
+    .firsts_seen   (firsts_seen_reg)
 );

@@ -320,17 +320,14 @@ module mrx_ls_cpe (
     end
   end
 
-  // The previous symbol's lower antennas held at least a third of its fit power
-  reg retired_reg;
-  reg prev_strong_reg;
+  // The previous symbol's sums, for the second test of the next symbol
+  reg [LOWER_POWER_W-1:0] prev_lower_power_reg;
+  reg [ HIGH_POWER_W-1:0] prev_high_power_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      retired_reg     <= 1'b0;
-      prev_strong_reg <= 1'b0;
-    end else begin
-      retired_reg <= t_valid_reg & t_flags_reg[FLAG_LAST];
-      if (retired_reg) prev_strong_reg <= ({lower_power_reg, 1'b0} >= {2'b00, high_power_reg});
+    if (t_valid_reg & t_flags_reg[FLAG_LAST]) begin
+      prev_lower_power_reg <= lower_power_next;
+      prev_high_power_reg  <= high_power_next;
     end
   end
 
@@ -339,25 +336,40 @@ module mrx_ls_cpe (
   // --------------------------------------------------------------------------
   // n_L * P_L >= 4096 * E_L is tested as floor(n_L * P_L / 4096) >= E_L, with
   // P_L split in two so each multiplier stays within 12 x 18 bits
-  reg decide1_valid_reg;
-  reg decide1_steady_reg;
+  reg lower_ready_reg;
+  reg [1:0] firsts_seen_reg;
+  reg decide_steady_reg;
   reg [COUNT_W-1:0] decide_count_reg;
   reg [LOWER_POWER_W-1:0] decide_power_reg;
   reg [ERROR_W-1:0] decide_error_reg;
 
   wire t_trigger = t_valid_reg & t_flags_reg[FLAG_TRIGGER];
 
+  // The multiply runs in the cycle in which the first beat of the highest
+  // antenna is presented, so the decision is ready when that beat reaches
+  // the accumulator, and the gate opens for it no longer than for the beat.
+  // When beats come back to back, the first beats of two symbols can arrive
+  // before the lower sums of the older one are ready, so they are counted.
+  wire port_first = beat_valid & head_valid & decide & (beat_ant == last_ant) & ~highest_open_reg & ~b0_highest;
+  wire decide_start = lower_ready_reg & (port_first | (firsts_seen_reg != 2'd0));
+
   always @(posedge clk) begin
-    if (!rst_n) decide1_valid_reg <= 1'b0;
-    else decide1_valid_reg <= t_trigger;
+    if (!rst_n) begin
+      lower_ready_reg <= 1'b0;
+      firsts_seen_reg <= 2'd0;
+    end else begin
+      if (t_trigger) lower_ready_reg <= 1'b1;
+      else if (decide_start) lower_ready_reg <= 1'b0;
+      firsts_seen_reg <= firsts_seen_reg + {1'b0, port_first} - {1'b0, decide_start};
+    end
   end
 
   always @(posedge clk) begin
     if (t_trigger) begin
-      decide1_steady_reg <= t_flags_reg[FLAG_STEADY];
-      decide_count_reg   <= lower_count_next;
-      decide_power_reg   <= lower_power_next;
-      decide_error_reg   <= lower_error_next;
+      decide_steady_reg <= t_flags_reg[FLAG_STEADY];
+      decide_count_reg  <= lower_count_next;
+      decide_power_reg  <= lower_power_next;
+      decide_error_reg  <= lower_error_next;
     end
   end
 
@@ -370,6 +382,7 @@ module mrx_ls_cpe (
   wire [LOW_PRODUCT_W-1:0] low_product = decide_count_reg * decide_power_reg[POWER_SPLIT-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [HIGH_PRODUCT_W-1:0] high_product = decide_count_reg * decide_power_reg[LOWER_POWER_W-1:POWER_SPLIT];
+  wire prev_strong = ({prev_lower_power_reg, 1'b0} >= {2'b00, prev_high_power_reg});
 
   reg decide2_valid_reg;
   reg decide2_steady_reg;
@@ -379,13 +392,13 @@ module mrx_ls_cpe (
 
   always @(posedge clk) begin
     if (!rst_n) decide2_valid_reg <= 1'b0;
-    else decide2_valid_reg <= decide1_valid_reg;
+    else decide2_valid_reg <= decide_start;
   end
 
-  // The previous symbol's result is read here, before this symbol can retire
+  // The start comes before this symbol's own sums can reach the previous ones
   always @(posedge clk) begin
-    if (decide1_valid_reg) begin
-      decide2_steady_reg <= decide1_steady_reg & prev_strong_reg;
+    if (decide_start) begin
+      decide2_steady_reg <= decide_steady_reg & prev_strong;
       low_product_reg    <= low_product[LOW_PRODUCT_W-1:TEST_SHIFT];
       high_product_reg   <= high_product;
       decide2_error_reg  <= decide_error_reg;
@@ -848,8 +861,8 @@ module mrx_ls_cpe (
   // --------------------------------------------------------------------------
   // Activity
   // --------------------------------------------------------------------------
-  assign busy = b0_valid_reg | p_valid_reg | t_valid_reg | wait_valid | retired_reg | decide1_valid_reg |
-      decide2_valid_reg | decide3_valid_reg | emit_valid | ml_head_valid | n0_valid_reg | n1_valid_reg | (|valid_bus) |
+  assign busy = b0_valid_reg | p_valid_reg | t_valid_reg | wait_valid | decide2_valid_reg | decide3_valid_reg |
+      emit_valid | ml_head_valid | n0_valid_reg | n1_valid_reg | (|valid_bus) |
       symbol_busy | sums_busy;
 
 endmodule
