@@ -392,9 +392,9 @@ the power_duty_continued test described in section 10.5.11.
 ===== ===== ========= =========
 N     G     Large     Small
 ===== ===== ========= =========
-128   N/32  29.0 %    14.5 %
-256   N/8   14.2 %    6.8 %
-512   N/8   13.1 %    4.8 %
+128   N/32  28.2 %    13.6 %
+256   N/8   13.3 %    6.5 %
+512   N/8   12.8 %    5.0 %
 ===== ===== ========= =========
 
 With one allocated cluster the gate is open for 153 cycles per symbol
