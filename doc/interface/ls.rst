@@ -56,8 +56,8 @@ ls_ffit_layer         out    1       layer of the pilot
 ls_ffit_desc          out    176     descriptor (START, END and MARKER)
 ls_ffit_raw           out    32      raw estimate (PILOT)
 ffit_ls_cpe_valid     in     1       CPE sums of an ML data symbol
-ffit_ls_cpe_x         in     36      sum X
-ffit_ls_cpe_y         in     36      sum Y
+ffit_ls_cpe_x         in     37      sum X
+ffit_ls_cpe_y         in     37      sum Y
 ===================== ====== ======= ==========================================
 
 10.6.2 Raw estimate
@@ -210,7 +210,7 @@ send at most 3072. Each x and y lies within +-2^23, each p is at most 2^23
 and each e is below 2^25. X and Y over the 4096 beats of four antennas
 therefore stay within +-2^35, P_L stays below 3 * 2^33, P_H is at most
 2^33 and E_L stays below 3 * 2^35, so none of them can overflow. The ML
-sums of mrx_ffit (36 bits) are sign-extended to the width of X and Y.
+sums of mrx_ffit have the width of X and Y.
 
 ======= ======== =================================
 Sum     Width    Kind

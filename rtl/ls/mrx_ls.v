@@ -64,8 +64,8 @@ module mrx_ls #(
     output reg  [ `MRX_DESC_W-1:0] ls_ffit_desc,
     output reg  [            31:0] ls_ffit_raw,
     input  wire                    ffit_ls_cpe_valid,
-    input  wire [            35:0] ffit_ls_cpe_x,
-    input  wire [            35:0] ffit_ls_cpe_y,
+    input  wire [            36:0] ffit_ls_cpe_x,
+    input  wire [            36:0] ffit_ls_cpe_y,
     // history read flow control to mrx_tfit
     output wire                    ls_hist_rd_ready
 );

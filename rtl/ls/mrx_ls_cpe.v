@@ -21,8 +21,8 @@ module mrx_ls_cpe (
     input  wire        beat_empty,
     // sums of ML data symbols from mrx_ffit
     input  wire        ml_valid,
-    input  wire [35:0] ml_x,
-    input  wire [35:0] ml_y,
+    input  wire [36:0] ml_x,
+    input  wire [36:0] ml_y,
     // CPE to mrx_eq
     output wire        cpe_valid,
     input  wire        cpe_ready,
@@ -33,7 +33,6 @@ module mrx_ls_cpe (
     output wire        queue_overflow
 );
 
-  localparam integer ML_W = 36;
   localparam integer ACC_W = 37;
   localparam integer TERM_W = 25;
   localparam integer TERM_SHIFT = 8;
@@ -559,19 +558,19 @@ module mrx_ls_cpe (
 
   // Sums of a fitted symbol that find the queue empty go straight to the
   // normalization, which saves the queue's cycle on the path to mrx_eq
-  wire              emit_valid;
-  wire              emit_direct = a_emit & ~a_ml & ~emit_valid;
-  wire              emit_push = a_emit & ~emit_direct;
+  wire               emit_valid;
+  wire               emit_direct = a_emit & ~a_ml & ~emit_valid;
+  wire               emit_push = a_emit & ~emit_direct;
 
-  wire [EMIT_W-1:0] emit_head;
-  wire              emit_pop;
-  wire              ml_head_valid;
-  wire [2*ML_W-1:0] ml_head;
+  wire [ EMIT_W-1:0] emit_head;
+  wire               emit_pop;
+  wire               ml_head_valid;
+  wire [2*ACC_W-1:0] ml_head;
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker only
-  wire              emit_ready;
-  wire              ml_ready;
-  wire [       3:0] emit_level;
+  wire               emit_ready;
+  wire               ml_ready;
+  wire [        3:0] emit_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mrx_fifo #(
@@ -600,7 +599,7 @@ module mrx_ls_cpe (
   wire sums_busy;
 
   mrx_ls_queue #(
-      .DATA_W     (2 * ML_W),
+      .DATA_W     (2 * ACC_W),
       .DEPTH      (SYMBOL_DEPTH),
       .ADDR_W     (INDEX_W),
       .SINGLE_PORT(1)
@@ -618,9 +617,7 @@ module mrx_ls_cpe (
   );
 
   wire               emit_ml = emit_head[EMIT_W-1];
-  wire [  ACC_W-1:0] ml_head_x = {{(ACC_W - ML_W) {ml_head[2*ML_W-1]}}, ml_head[2*ML_W-1:ML_W]};
-  wire [  ACC_W-1:0] ml_head_y = {{(ACC_W - ML_W) {ml_head[ML_W-1]}}, ml_head[ML_W-1:0]};
-  wire [2*ACC_W-1:0] emit_sums = emit_ml ? {ml_head_x, ml_head_y} : emit_head[2*ACC_W-1:0];
+  wire [2*ACC_W-1:0] emit_sums = emit_ml ? ml_head : emit_head[2*ACC_W-1:0];
 
   assign emit_pop = emit_valid & (!emit_ml | ml_head_valid);
 

@@ -191,8 +191,8 @@ class LsBench:
             elif self.ml_sums:
                 x, y = self.ml_sums.pop(0)
                 dut.ffit_ls_cpe_valid.value = 1
-                dut.ffit_ls_cpe_x.value = x & ((1 << 36) - 1)
-                dut.ffit_ls_cpe_y.value = y & ((1 << 36) - 1)
+                dut.ffit_ls_cpe_x.value = x & ((1 << 37) - 1)
+                dut.ffit_ls_cpe_y.value = y & ((1 << 37) - 1)
             else:
                 dut.ffit_ls_cpe_valid.value = 0
             # The ready driven here meets the valid of this cycle at the next edge
@@ -1033,6 +1033,9 @@ async def ls_ml_cpe(dut):
             await send_symbol_beats(bench, full_mask, {a: [] for a in antennas(full_mask)}, rng)
             expect_symbol(bench, desc, {})
             sums = (rng.randint(-(1 << 34), 1 << 34), rng.randint(-(1 << 34), 1 << 34)) if symbol else (0, 0)
+            if symbol == 4:
+                # X of every pilot of four antennas at full scale, beyond 36 bits
+                sums = (1 << 35, -(1 << 35) + rng.randint(0, 1 << 30))
             expected.append(sums)
             # the sums of the first symbols come after the next symbol's tfit beats
             bench.ml_sums.append(lambda: not bench.tfit)
@@ -1085,8 +1088,8 @@ async def push_sums(dut, sums):
     """One pair of ML sums, returning the ready seen with the push."""
     await FallingEdge(dut.clk)
     dut.ml_valid.value = 1
-    dut.ml_x.value = sums[0] & ((1 << 36) - 1)
-    dut.ml_y.value = sums[1] & ((1 << 36) - 1)
+    dut.ml_x.value = sums[0] & ((1 << 37) - 1)
+    dut.ml_y.value = sums[1] & ((1 << 37) - 1)
     await Timer(1, "ps")
     ready = int(dut.ml_ready.value)
     await FallingEdge(dut.clk)
