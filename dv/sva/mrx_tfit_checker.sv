@@ -19,6 +19,8 @@ module mrx_tfit_checker (
     input logic         finish_last,
     input logic         queue_store,
     input logic [  8:0] queue_level,
+    input logic [  8:0] queue_head,
+    input logic [  8:0] queue_tail,
     input logic         hist_rd_en,
     input logic         tfit_hist_free,
     input logic         ls_tfit_valid,
@@ -78,6 +80,13 @@ module mrx_tfit_checker (
   endproperty
   a_queue_bound :
   assert property (p_queue_bound);
+
+  // The level is counted and must match the pointers
+  property p_queue_level_count;
+    @(posedge clk) disable iff (!rst_n) queue_level == queue_tail - queue_head;
+  endproperty
+  a_queue_level_count :
+  assert property (p_queue_level_count);
 
   property p_free_needs_entry;
     @(posedge clk) disable iff (!rst_n) tfit_hist_free |-> $past(
@@ -143,6 +152,8 @@ bind mrx_tfit mrx_tfit_checker u_tfit_checker (
     .finish_last      (u_datapath.u_finish.finish_last),
     .queue_store      (u_sched.arrival_store),
     .queue_level      (queue_level),
+    .queue_head       (u_sched.head_reg),
+    .queue_tail       (u_sched.tail_reg),
     .hist_rd_en       (tfit_hist_rd_en),
     .tfit_hist_free   (tfit_hist_free),
     .ls_tfit_valid    (ls_tfit_valid),

@@ -82,8 +82,11 @@ module mrx_tfit_sched #(
   reg [1:0] open_ant_reg;
   reg [15:0] last_id_reg;
   reg any_arrival_reg;
+  // Entries held (tail_reg - head_reg), counted so that sts_queue_level
+  // leaves a flop
+  reg [SEQ_W-1:0] level_reg;
 
-  wire [SEQ_W-1:0] level = tail_reg - head_reg;
+  wire [SEQ_W-1:0] level = level_reg;
   wire [SEQ_W-1:0] job_offset = job_reg - head_reg;
   wire [SEQ_W-1:0] pending_count = tail_reg - job_reg;
   wire job_present = (job_reg != tail_reg);
@@ -535,6 +538,7 @@ module mrx_tfit_sched #(
     if (!rst_n) begin
       head_reg         <= {SEQ_W{1'b0}};
       tail_reg         <= {SEQ_W{1'b0}};
+      level_reg        <= {SEQ_W{1'b0}};
       job_reg          <= {SEQ_W{1'b0}};
       job_ant_reg      <= 2'd0;
       arrival_seq_reg  <= {SEQ_W{1'b0}};
@@ -595,6 +599,9 @@ module mrx_tfit_sched #(
         head_reg       <= head_next;
         tfit_hist_free <= head_has_slot;
       end
+
+      if (arrival_store & !retire) level_reg <= level_reg + {{(SEQ_W - 1) {1'b0}}, 1'b1};
+      else if (retire & !arrival_store) level_reg <= level_reg - {{(SEQ_W - 1) {1'b0}}, 1'b1};
     end
   end
 
