@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .float_ml import filter_taps
-from .frame import FIT_LINEAR, FIT_ML, FIT_TIME, KIND_DATA, KIND_PREAMBLE, MOD_BITS, RE_DATA, RE_PILOT0
+from .frame import FIT_LINEAR, FIT_ML, FIT_TIME, KIND_DATA, KIND_PREAMBLE, KIND_SKIP, MOD_BITS, RE_DATA, RE_PILOT0
 from .tx import bin_of, qam_points
 
 # ----------------------------------------------------------------------------
@@ -130,6 +130,8 @@ class SymbolResult:
     sinr: np.ndarray
     llr: dict = field(default_factory=dict)
     erased: set = field(default_factory=set)
+    cpe_early: bool = False
+    cpe_power: tuple = None
 
 
 class FloatReceiver:
@@ -141,6 +143,7 @@ class FloatReceiver:
         self.spectra = {}
         self.raw = {}
         self.kept_noise = {}
+        self.previous = None
 
     # ------------------------------------------------------------------------
     # Front of the chain
@@ -296,6 +299,7 @@ class FloatReceiver:
                     else:
                         result = self.equalize_fit(segment, index, self.kept_noise)
                     results[index] = result
+                    self.previous = (index, frame.fit_mode, result.cpe_power)
         return results
 
     def data_positions(self, index, cluster):
@@ -307,14 +311,44 @@ class FloatReceiver:
     def cpe_angle(self, terms):
         """Angle of the summed raw * conj(estimate) terms. terms holds each
         antenna's terms in pilot order. The lower antennas are summed whole
-        and the highest gives its first term only, as the design does, unless
-        last_antenna_cpe asks for every term of every antenna."""
+        and the highest gives its first term only, unless last_antenna_cpe
+        asks for every term of every antenna."""
         if self.num_ant == 1 or self.last_antenna_cpe:
             summed = [term for ant in terms for term in ant]
         else:
             summed = [term for ant in terms[:-1] for term in ant] + terms[-1][:1]
         total = complex(sum(summed))
         return float(np.angle(total)) if total != 0 else 0.0
+
+    def same_burst(self, index):
+        """S of the early and late CPE rule, on one ANT_MASK per receiver."""
+        if self.previous is None or self.previous[1] != FIT_TIME:
+            return False
+        between = self.frame.symbols[self.previous[0] + 1 : index + 1]
+        return not any(symbol.burst_start for symbol in between if symbol.kind != KIND_SKIP)
+
+    def fit_cpe(self, index, pairs):
+        """Angle, early flag and (P_L, P_H) of a time-fit symbol from each
+        antenna's (raw, fit) pairs in pilot order, by the early and late rule
+        in real arithmetic. last_antenna_cpe sums every pair instead."""
+        highest = pairs[-1]
+        highest_power = float(sum(abs(fit) ** 2 for _, fit in highest))
+        if self.num_ant == 1 or self.last_antenna_cpe:
+            summed = [pair for ant in pairs for pair in ant]
+            power = (0.0, highest_power)
+            early = False
+        else:
+            lower = [pair for ant in pairs[:-1] for pair in ant]
+            lower_power = float(sum(abs(fit) ** 2 for _, fit in lower))
+            lower_error = float(sum(abs(raw - fit) ** 2 for raw, fit in lower))
+            early = len(lower) * lower_power >= 4096 * lower_error
+            if self.same_burst(index):
+                early = early or 2 * self.previous[2][0] >= self.previous[2][1]
+            summed = lower + (highest[:1] if early else highest)
+            power = (lower_power, highest_power)
+        total = complex(sum(raw * np.conj(fit) for raw, fit in summed))
+        angle = float(np.angle(total)) if total != 0 else 0.0
+        return angle, early, power
 
     def equalize_fit(self, segment, index, kept_noise):
         frame = self.frame
@@ -335,8 +369,10 @@ class FloatReceiver:
 
         # common phase error against the symbol's own fitted lines
         cpe = 0.0
+        early = False
+        power = None
         if frame.fit_mode == FIT_TIME:
-            terms = [[] for _ in range(self.num_ant)]
+            pairs = [[] for _ in range(self.num_ant)]
             row = self.row(index)
             for cluster in layout.allocated_clusters():
                 scs = layout.cluster_scs(cluster)
@@ -349,8 +385,8 @@ class FloatReceiver:
                         key = (ant, layer, cluster, position)
                         if key in values:
                             raw = self.raw_pilot(index, ant, layer, scs[position])
-                            terms[ant].append(raw * np.conj(values[key]))
-            cpe = self.cpe_angle(terms)
+                            pairs[ant].append((raw, values[key]))
+            cpe, early, power = self.fit_cpe(index, pairs)
 
         channel = {}
         erased = set()
@@ -365,7 +401,10 @@ class FloatReceiver:
                     else:
                         matrix[ant, layer] = fitted
             channel[cluster] = matrix
-        return self.equalize(index, channel, noise, cpe, erased)
+        result = self.equalize(index, channel, noise, cpe, erased)
+        result.cpe_early = early
+        result.cpe_power = power
+        return result
 
     def equalize_ml(self, index, ml_channel, ml_noise):
         frame = self.frame

@@ -14,7 +14,19 @@ from model.bittrue.chain import BitTrueChain
 from model.channel import ChannelConfig
 from model.firmware import frame_fft_shift
 from model.float_rx import FloatReceiver, evm_db, maxlog_llr
-from model.frame import RE_PILOT0, Frame, data_burst, single_pilot_frame, skip_symbols, two_layer_layout, worked_layout
+from model.frame import (
+    FIT_LINEAR,
+    KIND_PREAMBLE,
+    RE_PILOT0,
+    Frame,
+    Symbol,
+    comb_layout,
+    data_burst,
+    single_pilot_frame,
+    skip_symbols,
+    two_layer_layout,
+    worked_layout,
+)
 from model.link import run_link
 from model.tx import FULL_SCALE, qam_map, quantize
 
@@ -239,6 +251,217 @@ def test_cpe_antenna_set():
     assert ls.cpe_sums(ls.summed_pairs(beats([4]))) == (1 + 2 + 3 + 4, 0)
     assert ls.cpe_sums(ls.summed_pairs(beats([2, 0]))) == (1 + 2, 0)
     assert ls.cpe_sums(ls.summed_pairs(beats([0, 0, 3]))) == (2001, 0)
+
+
+def test_cpe_power_terms_round_to_nearest():
+    rng = np.random.default_rng(13)
+    for _ in range(500):
+        raw = tuple(int(v) for v in rng.integers(-32768, 32768, 2))
+        fit = tuple(int(v) for v in rng.integers(-32768, 32768, 2))
+        _, _, p, e = ls.cpe_terms(raw, fit)
+        assert p == nearest(fit[0] ** 2 + fit[1] ** 2)
+        assert e == nearest((raw[0] - fit[0]) ** 2 + (raw[1] - fit[1]) ** 2)
+    assert ls.cpe_terms((0, 0), (11, 0))[2:] == (0, 0)
+    assert ls.cpe_terms((0, 0), (12, 0))[2:] == (1, 1)
+
+
+def rule_beats(lower_error, lower_count=3, highest_count=4, antennas=4):
+    """Beats whose fit is (2048, 0) on every antenna, the lower antennas'
+    raw (2048 + lower_error, 0) and the highest antenna's raw (2048, k + 1)
+    at beat k, so each highest beat has its own Y."""
+    lower = [[((2048 + lower_error, 0), (2048, 0))] * lower_count for _ in range(antennas - 1)]
+    highest = [((2048, k + 1), (2048, 0)) for k in range(highest_count)]
+    return lower + [highest]
+
+
+def rule_y(count):
+    """Y of the first count beats of rule_beats' highest antenna."""
+    return sum(nearest(2048 * (k + 1)) for k in range(count))
+
+
+def test_cpe_rule_threshold():
+    # p = 16384 per beat; e = 4 for an error of 30 to 33 and 5 from 34
+    for error, early in ((0, True), (30, True), (33, True), (34, False), (200, False)):
+        decision = ls.cpe_decision(rule_beats(error, lower_count=1, antennas=2))
+        e = nearest(error**2)
+        assert (decision.lower_power, decision.lower_error, decision.lower_count) == (16384, e, 1)
+        assert decision.early == (16384 >= 4096 * e), error
+        assert decision.early == early, error
+        summed = 1 if early else 4
+        assert decision.y == rule_y(summed), error
+        assert decision.x == nearest(2048 * (2048 + error)) + summed * nearest(2048 * 2048), error
+        assert decision.highest_power == 4 * 16384
+
+
+def test_cpe_rule_counts_every_lower_beat():
+    # three lower antennas of three beats: n_L = 9, P_L = 9 * 16384, so E_L
+    # may reach 9 * 9 * 16384 / 4096 = 324, or e = 36 per beat, for an early CPE
+    for error, early in ((96, True), (97, False)):
+        decision = ls.cpe_decision(rule_beats(error))
+        assert decision.lower_count == 9 and decision.lower_power == 9 * 16384
+        assert decision.lower_error == 9 * nearest(error**2)
+        assert decision.early == (9 * decision.lower_power >= 4096 * decision.lower_error) == early, error
+        assert decision.y == rule_y(1 if early else 4)
+
+
+def test_cpe_rule_previous_symbol():
+    beats = rule_beats(200)
+    assert not ls.cpe_decision(beats).early
+    assert ls.cpe_decision(beats, previous=(5, 10)).early
+    assert ls.cpe_decision(beats, previous=(5, 11)).early is False
+    assert ls.cpe_decision(beats, previous=(0, 0)).early
+    assert ls.cpe_decision(beats, previous=(5, 10)).y == rule_y(1)
+    assert ls.cpe_decision(beats, previous=(5, 11)).y == rule_y(4)
+
+
+def test_cpe_rule_one_antenna_and_empty_beats():
+    one = ls.cpe_decision(rule_beats(200, antennas=1))
+    assert one.y == rule_y(4) and one.x == 4 * nearest(2048 * 2048) and not one.early
+    assert one.highest_power == 4 * 16384
+    empty = ls.cpe_decision([[], [], []])
+    assert (empty.x, empty.y, empty.early) == (0, 0, True)
+    # an empty first beat of the highest antenna adds nothing to an early CPE
+    first_empty = ls.cpe_decision(rule_beats(0)[:-1] + [[]])
+    assert first_empty.early and first_empty.y == 0
+    assert first_empty.x == 9 * nearest(2048 * 2048)
+    # lower antennas without pilots in the row pass the first test
+    no_lower = ls.cpe_decision([[], [], rule_beats(0)[-1]])
+    assert no_lower.early and no_lower.lower_count == 0 and no_lower.y == rule_y(1)
+
+
+def burst_frame(symbols):
+    layout = comb_layout(128, 6, 1)
+    return Frame(fft_log2=7, guard=1, layout=layout, symbols=symbols, num_layer=1, lookback=4, lookahead=4)
+
+
+def test_chain_previous_symbol_of_same_burst():
+    frame = burst_frame(skip_symbols(1) + data_burst(3) + data_burst(3) + skip_symbols(1))
+    chain = BitTrueChain(frame, 4, fft_shift=4)
+    assert not chain.same_burst(1)
+    chain.admit(1)
+    assert chain.same_burst(2) and chain.same_burst(3)
+    chain.admit(3)
+    assert not chain.same_burst(4)
+    chain.admit(4)
+    assert chain.same_burst(5)
+
+    # another ANT_MASK, or a previous symbol outside FIT_MODE 0
+    masked = BitTrueChain(frame, 4, fft_shift=4, ant_mask=0xB, cpe_state=chain.cpe_state)
+    assert not masked.same_burst(5)
+    chain.cpe_state["fit_mode"] = FIT_LINEAR
+    assert not chain.same_burst(5)
+
+    # a preamble or a DROP marker with BURST_START reaches mrx_ls, a skip symbol does not
+    preamble = burst_frame(data_burst(2) + [Symbol(kind=KIND_PREAMBLE, burst_start=True)] + [Symbol(), Symbol()])
+    chain = BitTrueChain(preamble, 4, fft_shift=4)
+    chain.admit(1)
+    assert not chain.same_burst(3)
+    skipped = burst_frame(data_burst(2) + [Symbol(kind=0, burst_start=True)] + [Symbol()])
+    chain = BitTrueChain(skipped, 4, fft_shift=4)
+    chain.admit(1)
+    assert chain.same_burst(3)
+
+    # the state carries into the next frame, whose BURST_START breaks S
+    following = burst_frame(data_burst(2))
+    carried = BitTrueChain(following, 4, fft_shift=4, cpe_state=chain.cpe_state)
+    assert not carried.same_burst(0)
+    following.symbols[0].burst_start = False
+    assert carried.same_burst(0)
+
+
+def low_snr_link(bursts, snr_db=8, antennas=4, seed=4):
+    symbols = skip_symbols(1)
+    for length in bursts:
+        symbols += data_burst(length, mod=(0, 0))
+    frame = burst_frame(symbols + skip_symbols(1))
+    link = run_link(frame, antennas, ChannelConfig(profile="flat", snr_db=snr_db, static=True, seed=seed), backoff_db=12)
+    return frame, link
+
+
+def independent_sums(chain, frame, index, result, early):
+    """X and Y from the history and fits by exact fractions, with every beat
+    of the lower antennas and the first or every beat of the highest."""
+    layout = frame.layout
+    row = frame.burst_symbol_index()[index] % layout.period
+    x = 0
+    y = 0
+    for ant in range(chain.num_ant):
+        count = 0
+        for ordinal, cluster in enumerate(layout.allocated_clusters()):
+            scs = layout.cluster_scs(cluster)
+            for number, (position, layer) in enumerate(chain.streams):
+                if layout.pattern[row, position] != RE_PILOT0 + layer:
+                    continue
+                if ant == chain.num_ant - 1 and early and count:
+                    continue
+                (ri, rq), (fi, fq) = chain.history[(index, ant)][scs[position]], result.values[(ant, ordinal, number)]
+                x += nearest(ri * fi + rq * fq)
+                y += nearest(rq * fi - ri * fq)
+                count += 1
+    return x, y
+
+
+@pytest.mark.parametrize("bursts", [(6,), (5, 5)])
+def test_chain_low_snr_goes_late_then_early(bursts):
+    # balanced antennas at 8 dB: the lower antennas fail the first test, so
+    # the first CPE of a burst is late and S keeps the others early
+    frame, link = low_snr_link(bursts)
+    chain = BitTrueChain(frame, 4, fft_shift=frame_fft_shift(frame))
+    results = chain.run(link.received, link.window_start)
+    expected = []
+    for length in bursts:
+        expected += [False] + [True] * (length - 1)
+    assert [r.cpe_decision.early for _, r in sorted(results.items())] == expected
+    previous = None
+    for index, result in sorted(results.items()):
+        decision = result.cpe_decision
+        assert decision.lower_count * decision.lower_power < 4096 * decision.lower_error
+        if previous is not None and not frame.symbols[index].burst_start:
+            assert 2 * previous.lower_power >= previous.highest_power
+        assert result.cpe_sums == independent_sums(chain, frame, index, result, decision.early)
+        assert result.cpe_sums != independent_sums(chain, frame, index, result, not decision.early)
+        previous = decision
+    floating = FloatReceiver(frame, 4).run(link.received, link.window_start)
+    assert [floating[i].cpe_early for i in sorted(results)] == expected
+
+
+def test_chain_pilot_free_rows_stay_early():
+    # odd rows without pilots: their CPE is early with zero sums, and their
+    # zero P_L and P_H make the next symbol early through S, although its
+    # lower antennas fail the first test at 2 dB
+    frame, _ = low_snr_link((7,))
+    frame.layout.period = 2
+    frame.layout.pattern = np.vstack([frame.layout.pattern, np.zeros((1, 16), dtype=np.int64)])
+    link = run_link(frame, 4, ChannelConfig(profile="flat", snr_db=2, static=True, seed=4), backoff_db=12)
+    chain = BitTrueChain(frame, 4, fft_shift=frame_fft_shift(frame))
+    results = chain.run(link.received, link.window_start)
+    rows = frame.burst_symbol_index()
+    for index, result in sorted(results.items()):
+        decision = result.cpe_decision
+        if rows[index] % 2:
+            assert (decision.x, decision.y, decision.lower_count, decision.highest_power) == (0, 0, 0, 0)
+            assert decision.early, f"symbol {index}"
+        elif rows[index] > 0:
+            assert decision.lower_count * decision.lower_power < 4096 * decision.lower_error, f"symbol {index}"
+            assert decision.early, f"symbol {index}"
+
+
+def test_chain_faded_lower_antennas_go_late():
+    frame = single_pilot_frame(7, 6, seed=7)
+    link, received = faded_link(frame, 4)
+    chain = BitTrueChain(frame, 4, fft_shift=frame_fft_shift(frame))
+    results = chain.run(received, link.window_start)
+    floating = FloatReceiver(frame, 4).run(received, link.window_start)
+    # The first symbol's fit window holds two pilots, so its fit meets every
+    # raw pilot, E_L is zero, the CPE is early and its angle is zero anyway.
+    for index, result in results.items():
+        decision = result.cpe_decision
+        late = decision.lower_error > 0
+        assert late == (index > 1), f"symbol {index}"
+        assert decision.early != late and floating[index].cpe_early != late, f"symbol {index}"
+        assert result.cpe_sums == independent_sums(chain, frame, index, result, not late)
+        if not late:
+            assert decision.y == 0
 
 
 def faded_link(frame, antennas, snr_db=40, fade_db=40, seed=2):

@@ -6,7 +6,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from model.frame import FIT_TIME, KIND_DATA, RE_DATA, RE_PILOT0
+from model.frame import FIT_TIME, KIND_DATA, KIND_SKIP, RE_DATA, RE_PILOT0
 from model.tx import qam_points
 
 
@@ -24,6 +24,8 @@ class RefSymbol:
     symbols: np.ndarray
     sinr: np.ndarray
     llr: dict = field(default_factory=dict)
+    cpe_early: bool = False
+    cpe_power: tuple = None
 
 
 def lstsq_line(times, values, at):
@@ -61,7 +63,7 @@ class ReferenceReceiver:
     2^scale_log2), so each stage compares with the bit-true chain directly.
     Fit modes other than the time fit are not modelled."""
 
-    def __init__(self, frame, num_ant, scale_log2, noise_floor=1.0, summed_antennas=None):
+    def __init__(self, frame, num_ant, scale_log2, noise_floor=1.0):
         if frame.fit_mode != FIT_TIME:
             raise ValueError("only the time fit is modelled")
         self.frame = frame
@@ -69,12 +71,10 @@ class ReferenceReceiver:
         self.num_ant = num_ant
         self.scale = 2.0**-scale_log2
         self.noise_floor = noise_floor
-        if summed_antennas is None:
-            summed_antennas = range(num_ant - 1) if num_ant > 1 else range(1)
-        self.summed_antennas = list(summed_antennas)
         self.rows = frame.burst_symbol_index()
         self.spectrum = {}
         self.raw = {}
+        self.previous = None
 
     def row(self, index):
         return self.rows[index] % self.layout.period
@@ -134,6 +134,47 @@ class ReferenceReceiver:
                 values[(cluster, position, layer)] = fitted
         return values, terms
 
+    # Common phase error
+    def fit_cpe(self, index, values):
+        """Angle, early flag and (P_L, P_H) of the CPE against the symbol's
+        own fitted lines, by the early and late rule in real arithmetic."""
+        layout = self.layout
+        row = self.row(index)
+        raw = []
+        fitted = []
+        for cluster in layout.allocated_clusters():
+            scs = layout.cluster_scs(cluster)
+            for position in range(layout.cluster_size):
+                kind = layout.pattern[row, position]
+                if kind >= RE_PILOT0:
+                    raw.append(self.raw[index][scs[position]])
+                    fitted.append(values[(cluster, position, kind - RE_PILOT0)])
+        raw = np.array(raw, dtype=complex).reshape(-1, self.num_ant)
+        fitted = np.array(fitted, dtype=complex).reshape(-1, self.num_ant)
+        terms = raw * np.conj(fitted)
+        highest_power = float(np.sum(np.abs(fitted[:, -1]) ** 2))
+        if self.num_ant == 1:
+            total = np.sum(terms)
+            early = False
+            power = (0.0, highest_power)
+        else:
+            lower_power = float(np.sum(np.abs(fitted[:, :-1]) ** 2))
+            lower_error = float(np.sum(np.abs(raw[:, :-1] - fitted[:, :-1]) ** 2))
+            early = raw[:, :-1].size * lower_power >= 4096 * lower_error
+            if self.same_burst(index):
+                early = early or 2 * self.previous[1][0] >= self.previous[1][1]
+            highest = terms[:1, -1] if early else terms[:, -1]
+            total = np.sum(terms[:, :-1]) + np.sum(highest)
+            power = (lower_power, highest_power)
+        cpe = float(np.angle(total)) if total != 0 else 0.0
+        return cpe, early, power
+
+    def same_burst(self, index):
+        if self.previous is None:
+            return False
+        between = self.frame.symbols[self.previous[0] + 1 : index + 1]
+        return not any(symbol.burst_start for symbol in between if symbol.kind != KIND_SKIP)
+
     # Frequency fit
     def fit_frequency(self, values, cluster, positions):
         """H (REs x antennas x layers) at the data positions of a cluster, or
@@ -161,6 +202,7 @@ class ReferenceReceiver:
                 if frame.symbols[index].kind != KIND_DATA:
                     continue
                 results[index] = self.symbol(segment, index, kept)
+                self.previous = (index, results[index].cpe_power)
         return results
 
     def symbol(self, segment, index, kept):
@@ -177,24 +219,7 @@ class ReferenceReceiver:
                 kept[cluster] = float(np.mean(found))
             noise[cluster] = kept.get(cluster, self.noise_floor)
 
-        # common phase error against the symbol's own fitted lines, with the
-        # first pilot of the highest antenna beside the summed ones
-        total = 0j
-        highest = self.num_ant - 1
-        first_pending = highest not in self.summed_antennas
-        for cluster in layout.allocated_clusters():
-            scs = layout.cluster_scs(cluster)
-            for position in range(layout.cluster_size):
-                kind = layout.pattern[row, position]
-                if kind < RE_PILOT0:
-                    continue
-                fitted = values[(cluster, position, kind - RE_PILOT0)]
-                raw = self.raw[index][scs[position]]
-                total += np.sum(raw[self.summed_antennas] * np.conj(fitted[self.summed_antennas]))
-                if first_pending:
-                    total += raw[highest] * np.conj(fitted[highest])
-                    first_pending = False
-        cpe = float(np.angle(total)) if total != 0 else 0.0
+        cpe, early, power = self.fit_cpe(index, values)
 
         # channel, MMSE and max-log
         positions = np.flatnonzero(layout.pattern[row] == RE_DATA)
@@ -230,6 +255,8 @@ class ReferenceReceiver:
             cpe=cpe,
             symbols=np.array(symbols),
             sinr=np.array(sinr),
+            cpe_early=early,
+            cpe_power=power,
         )
         for layer in range(layers):
             bits = 2 * (frame.symbols[index].mod[layer] + 1)

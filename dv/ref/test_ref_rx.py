@@ -5,8 +5,10 @@
 import numpy as np
 import pytest
 
+from model.bittrue.chain import BitTrueChain
 from model.channel import ChannelConfig
-from model.frame import Frame, data_burst, skip_symbols, two_layer_layout
+from model.firmware import frame_fft_shift
+from model.frame import Frame, comb_layout, data_burst, skip_symbols, two_layer_layout
 from model.link import run_link
 from model.tx import qam_map
 
@@ -99,3 +101,32 @@ def test_stages_noise_and_sinr():
     assert abs(figures["reference_noise_db"] - figures["true_noise_db"]) < 1.0
     assert abs(figures["reference_sinr_db"] - figures["true_sinr_db"]) < 1.0
     assert figures["sign_differs"] <= 0.001 * figures["bits"]
+
+
+def balanced_link(snr_db):
+    layout = comb_layout(128, 6, 1)
+    symbols = skip_symbols(1) + data_burst(5, mod=(0, 0)) + data_burst(5, mod=(0, 0)) + skip_symbols(1)
+    frame = Frame(fft_log2=7, guard=1, layout=layout, symbols=symbols, num_layer=1, lookback=4, lookahead=4)
+    link = run_link(frame, 4, ChannelConfig(profile="flat", snr_db=snr_db, static=True, seed=4), backoff_db=12)
+    return frame, link
+
+
+@pytest.mark.parametrize("snr_db", [8, 30])
+def test_reference_cpe_follows_chain(snr_db):
+    """Two bursts of balanced antennas: at 8 dB the first CPE of each burst
+    is late and S keeps the others early, at 30 dB every one is early. The
+    reference makes the bit-true chain's choice, and its angle is within
+    0.05 degrees of atan2(Y, X)."""
+    frame, link = balanced_link(snr_db)
+    shift = frame_fft_shift(frame)
+    chain = BitTrueChain(frame, 4, shift).run(link.received, link.window_start)
+    reference = ReferenceReceiver(frame, 4, shift).run(link.received, link.window_start)
+    choices = [chain[i].cpe_decision.early for i in sorted(chain)]
+    if snr_db == 8:
+        assert choices == ([False] + [True] * 4) * 2
+    else:
+        assert all(choices)
+    for index, result in chain.items():
+        assert reference[index].cpe_early == result.cpe_decision.early, f"symbol {index}"
+        x, y = result.cpe_sums
+        assert abs(np.degrees(reference[index].cpe - np.arctan2(y, x))) < 0.05, f"symbol {index}"

@@ -6,7 +6,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from ..frame import FIT_LINEAR, FIT_ML, FIT_TIME, KIND_DATA, RE_DATA
+from ..frame import FIT_LINEAR, FIT_ML, FIT_TIME, KIND_DATA, KIND_SKIP, RE_DATA
 from . import eq, ffit, fft, llr, ls, map as mapper, tfit
 
 
@@ -36,6 +36,7 @@ class ChainSymbol:
     channel: np.ndarray
     noise: dict
     cpe_sums: tuple
+    cpe_decision: ls.CpeDecision = None
     values: dict = field(default_factory=dict)
     data: dict = field(default_factory=dict)
     symbols: np.ndarray = None
@@ -46,7 +47,9 @@ class ChainSymbol:
 
 
 class BitTrueChain:
-    def __init__(self, frame, num_ant, fft_shift, noise_floor=1, llr_shift=4, kept_noise=None):
+    def __init__(
+        self, frame, num_ant, fft_shift, noise_floor=1, llr_shift=4, kept_noise=None, ant_mask=None, cpe_state=None
+    ):
         self.noise_floor = noise_floor
         self.llr_shift = llr_shift
         self.frame = frame
@@ -59,6 +62,8 @@ class BitTrueChain:
         self.data = {}
         self.exponent = {}
         self.kept_noise = {} if kept_noise is None else kept_noise
+        self.ant_mask = (1 << num_ant) - 1 if ant_mask is None else ant_mask
+        self.cpe_state = {} if cpe_state is None else cpe_state
         self.dropped = set()
         self.build_layers = None
         self.segment_spans = None
@@ -156,7 +161,29 @@ class BitTrueChain:
                         continue
                     pairs.append((self.history[(index, ant)][scs[position]], values[(ant, ordinal, number)]))
             beats.append(pairs)
-        return ls.cpe_sums(ls.summed_pairs(beats))
+        previous = self.cpe_state.get("sums") if self.same_burst(index) else None
+        return ls.cpe_decision(beats, previous)
+
+    # ------------------------------------------------------------------------
+    # Previous admitted data symbol
+    # ------------------------------------------------------------------------
+    def same_burst(self, index):
+        """S of data symbol index: the previous admitted data symbol has this
+        chain's ANT_MASK and FIT_MODE 0, and no symbol with BURST_START has
+        reached mrx_ls since it, this one included. Skip symbols never reach
+        mrx_ls, while preambles and DROP markers do."""
+        state = self.cpe_state
+        if not state or state["mask"] != self.ant_mask or state["fit_mode"] != FIT_TIME:
+            return False
+        if state["frame"] is self.frame:
+            between = self.frame.symbols[state["index"] + 1 : index + 1]
+        else:
+            between = state["frame"].symbols[state["index"] + 1 :] + self.frame.symbols[: index + 1]
+        return not any(symbol.burst_start for symbol in between if symbol.kind != KIND_SKIP)
+
+    def admit(self, index, decision=None):
+        sums = None if decision is None else (decision.lower_power, decision.highest_power)
+        self.cpe_state.update(frame=self.frame, index=index, mask=self.ant_mask, fit_mode=self.frame.fit_mode, sums=sums)
 
     def frequency(self, index, values, present):
         frame = self.frame
@@ -202,7 +229,10 @@ class BitTrueChain:
         if frame.fit_mode == FIT_ML:
             from . import ml
 
-            return ml.run_frame(self, self.dropped, self.build_layers)
+            results = ml.run_frame(self, self.dropped, self.build_layers)
+            if results:
+                self.admit(max(results))
+            return results
 
         results = {}
         spans = self.segment_spans if self.segment_spans is not None else self.segments(set(dropped))
@@ -213,12 +243,15 @@ class BitTrueChain:
                 values, present, noise = self.fit_symbol((first, last), index, self.kept_noise)
                 matrix = self.frequency(index, values, present)
                 data = {ant: self.data[(index, ant)] for ant in range(self.num_ant)}
+                decision = self.cpe(index, values)
+                self.admit(index, decision)
                 results[index] = ChainSymbol(
                     index=index,
                     data_sc=[sc for sc, _, _ in data[0]],
                     channel=matrix,
                     noise=noise,
-                    cpe_sums=self.cpe(index, values),
+                    cpe_sums=(decision.x, decision.y),
+                    cpe_decision=decision,
                     values=values,
                     data=data,
                 )

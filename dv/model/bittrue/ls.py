@@ -2,6 +2,8 @@
 # ls.py : bit-true raw pilot estimate and CPE sums
 # ============================================================================
 
+from dataclasses import dataclass
+
 import numpy as np
 
 from .arith import round_away, saturate
@@ -36,15 +38,81 @@ def summed_pairs(antennas):
     return [pair for pairs in antennas[:-1] for pair in pairs] + antennas[-1][:1]
 
 
+def cpe_terms(raw, fit):
+    """x, y, p and e of one beat, each rounded to nearest."""
+    (ri, rq), (fi, fq) = raw, fit
+    di = ri - fi
+    dq = rq - fq
+    x = (ri * fi + rq * fq + 128) >> 8
+    y = (rq * fi - ri * fq + 128) >> 8
+    p = (fi * fi + fq * fq + 128) >> 8
+    e = (di * di + dq * dq + 128) >> 8
+    return x, y, p, e
+
+
 def cpe_sums(pairs):
     """X and Y of the CPE from the summed (raw, fit) pairs, each term
     rounded to nearest."""
     x = 0
     y = 0
-    for (ri, rq), (fi, fq) in pairs:
-        x += (ri * fi + rq * fq + 128) >> 8
-        y += (rq * fi - ri * fq + 128) >> 8
+    for raw, fit in pairs:
+        terms = cpe_terms(raw, fit)
+        x += terms[0]
+        y += terms[1]
     return x, y
+
+
+def power_sums(pairs):
+    """Summed p and e and the count of the (raw, fit) pairs."""
+    power = 0
+    error = 0
+    for raw, fit in pairs:
+        terms = cpe_terms(raw, fit)
+        power += terms[2]
+        error += terms[3]
+    return power, error, len(pairs)
+
+
+# ----------------------------------------------------------------------------
+# Early and late CPE
+# ----------------------------------------------------------------------------
+EARLY_ERROR_SCALE = 4096
+
+
+@dataclass
+class CpeDecision:
+    x: int
+    y: int
+    lower_power: int
+    lower_error: int
+    lower_count: int
+    highest_power: int
+    early: bool
+    early_sums: tuple = None
+    late_sums: tuple = None
+
+
+def cpe_decision(antennas, previous=None):
+    """CPE sums of one data symbol in FIT_MODE 0. antennas holds the (raw,
+    fit) pairs of every active antenna in ascending order, an antenna
+    without a pilot in the row holding none. previous is (P_L, P_H) of the
+    previous admitted data symbol when S holds, else None. One antenna sums
+    every pair and reports early as False, since it has no decision."""
+    antennas = [list(pairs) for pairs in antennas]
+    highest = antennas[-1]
+    highest_power = power_sums(highest)[0]
+    if len(antennas) == 1:
+        sums = cpe_sums(highest)
+        return CpeDecision(*sums, 0, 0, 0, highest_power, False, sums, sums)
+    lower = [pair for pairs in antennas[:-1] for pair in pairs]
+    lower_power, lower_error, lower_count = power_sums(lower)
+    early = lower_count * lower_power >= EARLY_ERROR_SCALE * lower_error
+    if previous is not None:
+        early = early or 2 * previous[0] >= previous[1]
+    early_sums = cpe_sums(lower + highest[:1])
+    late_sums = cpe_sums(lower + highest)
+    chosen = early_sums if early else late_sums
+    return CpeDecision(*chosen, lower_power, lower_error, lower_count, highest_power, early, early_sums, late_sums)
 
 
 def cpe_reference(x, y):
