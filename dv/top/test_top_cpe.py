@@ -1,5 +1,5 @@
 # ============================================================================
-# test_top_cpe.py : top-level tests of the CPE with faded antennas
+# test_top_cpe.py : top-level tests of the early and late CPE
 # ============================================================================
 
 import sys
@@ -20,8 +20,20 @@ import test_top_edges as edges  # noqa: E402
 import test_top_ml as tml  # noqa: E402
 from model.bittrue.chain import BitTrueChain  # noqa: E402
 from model.channel import ChannelConfig  # noqa: E402
-from model.frame import KIND_DATA, RE_DATA, single_pilot_frame  # noqa: E402
-from model.tx import qam_map  # noqa: E402
+from model.float_rx import FloatReceiver  # noqa: E402
+from model.frame import (  # noqa: E402
+    KIND_DATA,
+    MOD_BITS,
+    RE_DATA,
+    RE_PILOT0,
+    Frame,
+    comb_layout,
+    data_burst,
+    single_pilot_frame,
+    skip_symbols,
+)
+from model.tx import bin_of, qam_map  # noqa: E402
+from ref.ref_rx import ReferenceReceiver  # noqa: E402
 
 SEED = top.SEED
 FFT_LOG2 = 7
@@ -33,6 +45,29 @@ PROBE_PERIOD = 4
 # The channel is static and the NCO takes up the offset, so a symbol on
 # the eq_llr link turned by more than this from the sent points has a bad CPE.
 ROTATION_LIMIT_DEG = 3.0
+
+# A whole 256-QAM symbol turned by more than the angle at which its corner
+# points cross a decision boundary is decoded wrong with confident LLRs.
+DECISION_ANGLE_256_DEG = float(np.degrees(np.arctan(1 / 15)))
+
+# Two-tap channel of the highest antenna: the second tap and its delay in
+# samples. The notch lies 20 dB below the first tap alone.
+NOTCH_TAP = 0.9
+NOTCH_DELAY = 1
+
+# Known common phase per data symbol of the 4,096-point case, in degrees
+SYMBOL_TURNS_DEG = (3.0, -4.0, 5.0, -2.5, 4.0)
+
+# The turn of a symbol after the design's CPE may differ from that of the
+# float receiver's by the angle noise of a late CPE at 20 dB, far below this.
+TURN_AGREEMENT_DEG = 0.5
+TURN_LIMIT_DEG = 1.0
+
+# At this SNR the lower antennas' fit power fails the first test of the
+# early rule in every symbol, also at a burst start, where the fit window
+# is cut to LA + 1 symbols and its residual is smaller.
+LOW_SNR_DB = 8
+LOW_SNR_LOOKAHEAD = 4
 
 
 # ----------------------------------------------------------------------------
@@ -53,6 +88,76 @@ def faded_stream(env, frames):
     imag = np.clip(np.round(noisy.imag), -32768, 32767)
     stream.received = real + 1j * imag
     return stream, sync
+
+
+def shaped_stream(env, frames, snr_db, gains, notch_sc=None, turns=None, seed=SEED):
+    """A static flat stream with every antenna's gain set to gains, noise at
+    snr_db below the strongest of them on every antenna, and optionally a two-tap
+    channel on the highest antenna whose notch lies on subcarrier notch_sc,
+    and a common phase turn in degrees per data symbol of the first frame."""
+    stream, sync = top.make_stream(env, frames, [ChannelConfig(profile="flat", static=True, seed=seed)])
+    flat = stream.channels[0].gains[:, 0, 0, 0]
+    received = stream.received * (np.asarray(gains) / np.abs(flat))[:, None]
+
+    # phase turns, prefix included
+    if turns is not None:
+        stream_frame = stream.frames[0]
+        frame = stream_frame.frame
+        data = [i for i, s in enumerate(frame.symbols) if s.kind == KIND_DATA]
+        for index, degrees in zip(data, turns):
+            start = stream_frame.offset + int(stream_frame.signal.symbol_start[index])
+            received[:, start : start + frame.symbol_length] *= np.exp(1j * np.radians(degrees))
+
+    # notch on the highest antenna
+    if notch_sc is not None:
+        size = frames[0].fft_size
+        phase = np.pi + 2 * np.pi * int(bin_of(notch_sc, size)) * NOTCH_DELAY / size
+        highest = received[-1]
+        delayed = np.concatenate([np.zeros(NOTCH_DELAY, dtype=complex), highest[:-NOTCH_DELAY]])
+        received[-1] = highest + NOTCH_TAP * np.exp(1j * phase) * delayed
+
+    rng = np.random.default_rng(seed)
+    sigma = stream.gain * np.max(np.abs(gains)) * np.sqrt(10 ** (-snr_db / 10) / 2)
+    shape = received.shape
+    noisy = received + sigma * (rng.standard_normal(shape) + 1j * rng.standard_normal(shape))
+    stream.received = np.clip(np.round(noisy.real), -32768, 32767) + 1j * np.clip(np.round(noisy.imag), -32768, 32767)
+    return stream, sync
+
+
+def faded_gains(env, level=0.5):
+    gains = np.full(env.num_ant, level * 10 ** (-FADE_DB / 20))
+    gains[-1] = level
+    return gains
+
+
+def comb_frame(fft_log2, bursts, mod, lookback=4, lookahead=2):
+    """One layer with four pilots in every row of 16-subcarrier clusters
+    over three quarters of the band, bursts back to back."""
+    size = 1 << fft_log2
+    symbols = skip_symbols(1)
+    for length in bursts:
+        symbols += data_burst(length, mod=(mod, 0))
+    symbols += skip_symbols(1)
+    return Frame(
+        fft_log2=fft_log2,
+        guard=1,
+        layout=comb_layout(size, (size * 3 // 4) // 16, 1),
+        symbols=symbols,
+        num_layer=1,
+        lookback=lookback,
+        lookahead=lookahead,
+    )
+
+
+async def receive(env, frame, stream):
+    """Run one frame through the design and return its packets, fe samples
+    and stream frame, with the frame start where the model puts it."""
+    stream, packets = await top.run_frames(env, [frame], None, stream=stream)
+    stream_frame = stream.frames[0]
+    samples = await top.front_end_samples(env, stream)
+    shift = await top.frame_start_shift(env, stream, stream_frame)
+    assert shift == 0, f"frame start found {shift} samples from the model's"
+    return packets, samples, stream_frame
 
 
 # ----------------------------------------------------------------------------
@@ -92,6 +197,90 @@ def rotations(equalizer, packets, stream_frame, symbols):
         assert len(design) == len(sent), f"symbol {index}: {len(design)} equalizer beats for {len(sent)} REs"
         turns[index] = float(np.degrees(np.angle(np.vdot(sent, design))))
     return turns
+
+
+def turns(equalizer, packets, stream_frame, symbols):
+    """Mean turn in degrees of the equalized layer-0 symbols on the eq_llr
+    link against the sent points of any modulation, per data symbol."""
+    frame = stream_frame.frame
+    count = packets[0].frame_count
+    found = {}
+    for index in sorted(symbols):
+        beats = equalizer.symbols.get((count, index), [])
+        design = np.array([complex(*layers[0][0]) / 4096 for _, layers, _ in beats])
+        sent = qam_map(stream_frame.signal.bits[index][0], MOD_BITS[frame.symbols[index].mod[0]])
+        assert len(design) == len(sent), f"symbol {index}: {len(design)} equalizer beats for {len(sent)} REs"
+        found[index] = float(np.degrees(np.angle(np.vdot(sent, design))))
+    return found
+
+
+def float_turns(floating, stream_frame, symbols):
+    frame = stream_frame.frame
+    found = {}
+    for index in sorted(symbols):
+        sent = qam_map(stream_frame.signal.bits[index][0], MOD_BITS[frame.symbols[index].mod[0]])
+        found[index] = float(np.degrees(np.angle(np.vdot(sent, floating[index].symbols[:, 0]))))
+    return found
+
+
+def float_checked_errors(packets, stream_frame, floating):
+    """Hard decisions against the sent bits where the float receiver on the
+    same samples decides right with at least top.EDGE_LLR. Returns the bits
+    wrong there, the float receiver's own wrong bits, the bits it decides
+    right with less than top.EDGE_LLR, and the bits compared."""
+    frame = stream_frame.frame
+    rows = frame.burst_symbol_index()
+    wrong = 0
+    float_wrong = 0
+    unsure = 0
+    total = 0
+    for packet in packets:
+        if packet.symbol not in floating or packet.layer >= frame.num_layer:
+            continue
+        res = top.packet_data_res(frame.layout, rows[packet.symbol] % frame.layout.period, packet.cluster)
+        sent = stream_frame.signal.bits[packet.symbol][packet.layer][res].reshape(-1)
+        soft = floating[packet.symbol].llr[packet.layer][res].reshape(-1)
+        right = (soft < 0).astype(int) == sent
+        sure = right & (np.abs(soft) >= top.EDGE_LLR)
+        hard = (np.array(packet.llrs) < 0).astype(int)
+        wrong += int(np.sum((hard != sent) & sure))
+        float_wrong += int(np.sum(~right))
+        unsure += int(np.sum(right & ~sure))
+        total += sent.size
+    return wrong, float_wrong, unsure, total
+
+
+def decisions(results):
+    return {index: result.cpe_decision.early for index, result in sorted(results.items())}
+
+
+def undecided(results):
+    """Symbols that the comparison with the model cannot check for their
+    choice: a late CPE whose early and late sums give angles within twice
+    the CPE tolerance of each other, or the first symbol of a run of early
+    CPEs after a late one when every symbol of the run is so close."""
+    close = set()
+    for index, result in results.items():
+        early = np.arctan2(*result.cpe_decision.early_sums[::-1])
+        late = np.arctan2(*result.cpe_decision.late_sums[::-1])
+        error = (early - late) * 65536 / (2 * np.pi)
+        if abs((error + 32768) % 65536 - 32768) <= 2 * top.CPE_ANGLE_TOLERANCE:
+            close.add(index)
+    found = []
+    run = None
+    for index, result in sorted(results.items()):
+        if result.cpe_decision.early:
+            if run is not None:
+                run.append(index)
+            continue
+        if run and all(symbol in close for symbol in run):
+            found.append(run[0])
+        if index in close:
+            found.append(index)
+        run = []
+    if run and all(symbol in close for symbol in run):
+        found.append(run[0])
+    return found
 
 
 def compare(chain, results, cpe, num_layer, packets, frame):
@@ -274,6 +463,226 @@ async def faded_lower_antennas_ml(dut):
     verdict(errors, angles, mismatch, turns)
 
 
+@top.top_test
+async def notched_highest_antenna(dut):
+    """The lower antennas 40 dB down and the highest antenna in a two-tap
+    channel whose notch, 20 dB below its first tap, lies on the first pilot
+    of every row (four pilots per row, 256-QAM at 30 dB). Every CPE is late,
+    every LLR equals the bit-true model, the hard decisions equal the sent
+    bits wherever the float receiver decides them right, and no symbol is
+    turned past the 256-QAM decision angle."""
+    env = top.TopEnv(dut, memory=False)
+    await env.reset()
+    frame = comb_frame(FFT_LOG2, (6,), 3)
+    layout = frame.layout
+    first_pilot = int(layout.cluster_scs(layout.allocated_clusters()[0])[np.flatnonzero(layout.pattern[0] >= RE_PILOT0)[0]])
+    equalizer = tml.EqualizerMonitor(dut, env.num_layer)
+    stream, _ = shaped_stream(env, [frame], 30, faded_gains(env), notch_sc=first_pilot)
+    packets, samples, stream_frame = await receive(env, frame, stream)
+
+    chain = BitTrueChain(frame, env.num_ant, env.frame_shift(frame), noise_floor=env.noise_floor, llr_shift=env.llr_shift)
+    results = chain.run(samples, stream_frame.window_start)
+    floating = FloatReceiver(frame, env.num_ant).run(samples, stream_frame.window_start)
+    assert len(results) == 6, f"{len(results)} symbols"
+    assert not any(decisions(results).values()), f"model CPE decisions (True is early) {decisions(results)}"
+    assert not any(result.cpe_early for result in floating.values()), "the float receiver chose an early CPE"
+    angles, mismatch = compare(chain, results, iter(env.cpe), env.num_layer, packets, frame)
+    wrong, float_wrong, unsure, total = float_checked_errors(packets, stream_frame, floating)
+    design_turns = turns(equalizer, packets, stream_frame, results)
+    errors, count = bit_errors(packets, stream_frame)
+    report(dut, "notched highest antenna", errors, count, angles, mismatch, design_turns)
+    top.report_figure(dut, "notched highest antenna float receiver bit errors", f"{float_wrong} of {total}")
+    top.report_figure(dut, "notched highest antenna bits wrong where the float receiver is right", f"{wrong} of {total}")
+    dut._log.info("notched highest antenna: float receiver right with less than %d nats on %d bits", top.EDGE_LLR, unsure)
+    turned = {k: round(v, 2) for k, v in design_turns.items() if abs(v) > DECISION_ANGLE_256_DEG}
+    assert not angles and mismatch is None and not wrong and not turned, (
+        f"{len(angles)} CPE angles off the model (first {angles[:1]}), first LLR mismatch {mismatch}, {wrong} bits "
+        f"wrong where the float receiver is right, symbols turned past {DECISION_ANGLE_256_DEG:.2f} degrees {turned}"
+    )
+
+
+@top.top_test
+async def faded_turns_4096(dut):
+    """4,096 points with the lower antennas 40 dB down, 20 dB on the highest
+    and a known common phase turn of a few degrees per data symbol. The CPE
+    is late inside the burst. At its first and last symbol the fit window is
+    cut, its residual is small and the CPE stays early. Every LLR equals the
+    bit-true model, the float receiver makes the same choices, every
+    equalized symbol keeps the float receiver's turn, and the symbols with a
+    late CPE are turned back onto the sent points."""
+    env = top.TopEnv(dut, memory=False)
+    await env.reset()
+    frame = comb_frame(12, (len(SYMBOL_TURNS_DEG),), 1, lookback=2, lookahead=1)
+    equalizer = tml.EqualizerMonitor(dut, env.num_layer)
+    stream, sync = shaped_stream(env, [frame], 20, faded_gains(env), turns=SYMBOL_TURNS_DEG)
+    budget = top.stream_budget(stream, [frame])
+    stream, packets = await top.run_frames(env, [frame], None, stream=stream, budget=budget)
+    stream_frame = stream.frames[0]
+    samples = await top.front_end_samples(env, stream)
+    shift = await top.frame_start_shift(env, stream, stream_frame)
+    assert shift == 0, f"frame start found {shift} samples from the model's"
+
+    chain = BitTrueChain(frame, env.num_ant, env.frame_shift(frame), noise_floor=env.noise_floor, llr_shift=env.llr_shift)
+    results = chain.run(samples, stream_frame.window_start)
+    floating = FloatReceiver(frame, env.num_ant).run(samples, stream_frame.window_start)
+    assert len(results) == len(SYMBOL_TURNS_DEG), f"{len(results)} symbols"
+    model = decisions(results)
+    dut._log.info("faded turns 4096: CPE decisions (True is early) %s", model)
+    late = [index for index, early in model.items() if not early]
+    assert late == sorted(results)[1:-1], f"model CPE decisions {model}, the case needs late ones inside the burst"
+    assert [floating[i].cpe_early for i in sorted(results)] == list(model.values()), "the float receiver decides otherwise"
+    angles, mismatch = compare(chain, results, iter(env.cpe), env.num_layer, packets, frame)
+    design_turns = turns(equalizer, packets, stream_frame, results)
+    reference_turns = float_turns(floating, stream_frame, results)
+    errors, count = bit_errors(packets, stream_frame)
+    report(dut, "faded turns 4096", errors, count, angles, mismatch, design_turns)
+    dut._log.info("faded turns 4096: float receiver turns (degrees) %s", {k: round(v, 2) for k, v in reference_turns.items()})
+    dut._log.info("faded turns 4096: float receiver CPE (degrees) %s", {k: round(float(np.degrees(r.cpe)), 2) for k, r in floating.items()})
+    apart = {k: round(design_turns[k] - v, 2) for k, v in reference_turns.items() if abs(design_turns[k] - v) > TURN_AGREEMENT_DEG}
+    widest = max(abs(design_turns[k] - v) for k, v in reference_turns.items())
+    top.report_figure(dut, "faded turns 4096 largest turn off the float receiver", f"{widest:.2f} degrees")
+    assert all(abs(reference_turns[i]) <= TURN_LIMIT_DEG for i in late), f"float receiver turns {reference_turns}"
+    assert not angles and mismatch is None and not apart, (
+        f"{len(angles)} CPE angles off the model (first {angles[:1]}), first LLR mismatch {mismatch}, symbols turned "
+        f"more than {TURN_AGREEMENT_DEG} degrees from the float receiver {apart}"
+    )
+
+
+async def low_snr_burst(dut, bursts, expected):
+    """Every antenna at the same gain and LOW_SNR_DB, QPSK over the bursts
+    given, back to back. The model's CPE decisions are those of expected
+    (True for early), the float and reference receivers decide alike, every
+    LLR equals the model and every bit the float receiver decides right
+    with confidence is right."""
+    env = top.TopEnv(dut, memory=False)
+    await env.reset()
+    frame = comb_frame(FFT_LOG2, bursts, 0, lookahead=LOW_SNR_LOOKAHEAD)
+    stream, _ = shaped_stream(env, [frame], LOW_SNR_DB, np.full(env.num_ant, 0.5))
+    packets, samples, stream_frame = await receive(env, frame, stream)
+
+    chain = BitTrueChain(frame, env.num_ant, env.frame_shift(frame), noise_floor=env.noise_floor, llr_shift=env.llr_shift)
+    results = chain.run(samples, stream_frame.window_start)
+    floating = FloatReceiver(frame, env.num_ant).run(samples, stream_frame.window_start)
+    reference = ReferenceReceiver(frame, env.num_ant, env.frame_shift(frame)).run(samples, stream_frame.window_start)
+    data = sorted(results)
+    model = decisions(results)
+    dut._log.info("CPE decisions (True is early): model %s", model)
+    assert list(model.values()) == expected, f"model CPE decisions {model}, the case needs {expected}"
+    assert [floating[i].cpe_early for i in data] == expected, "the float receiver decides otherwise"
+    assert [reference[i].cpe_early for i in data] == expected, "the reference receiver decides otherwise"
+    assert not undecided(results), f"early and late CPE within the angle tolerance at symbols {undecided(results)}"
+
+    angles, mismatch = compare(chain, results, iter(env.cpe), env.num_layer, packets, frame)
+    wrong, float_wrong, unsure, total = float_checked_errors(packets, stream_frame, floating)
+    errors, count = bit_errors(packets, stream_frame)
+    name = f"low SNR bursts {bursts}"
+    top.report_figure(dut, f"{name} bit errors", f"{errors} of {count}")
+    dut._log.info("%s: float receiver %d wrong and %d below %d nats of %d", name, float_wrong, unsure, top.EDGE_LLR, total)
+    if angles:
+        dut._log.info("%s: CPE angles off the model (symbol, angle, model X and Y, LSB off): %s", name, angles[:6])
+    if mismatch:
+        dut._log.info("%s: first packet mismatch (model and design header, LLR index, model, design): %s", name, mismatch)
+    assert not angles and mismatch is None and not wrong, (
+        f"{len(angles)} CPE angles off the model (first {angles[:1]}), first LLR mismatch {mismatch}, {wrong} bits "
+        "wrong where the float receiver is right"
+    )
+
+
+@top.top_test
+async def low_snr_one_burst(dut):
+    """One burst of six symbols: the first CPE is late, and S keeps the
+    others early."""
+    await low_snr_burst(dut, (6,), [False] + [True] * 5)
+
+
+@top.top_test
+async def low_snr_new_burst(dut):
+    """Two bursts of five symbols back to back: BURST_START breaks S, so the
+    first CPE of each burst is late."""
+    await low_snr_burst(dut, (5, 5), [False] + [True] * 4 + [False] + [True] * 4)
+
+
+@top.top_test
+async def low_snr_mask_change(dut):
+    """One burst of eight symbols on balanced antennas at LOW_SNR_DB, with
+    the highest antenna powered down in the middle of symbol 4. The first
+    symbol of each ANT_MASK has no S, so its CPE is late, and the others are
+    early. The model runs per run of equal masks on exactly their antennas
+    and carries its S state across them. Every LLR equals it, and the float
+    receiver decides alike."""
+    env = top.TopEnv(dut, memory=False)
+    await env.reset()
+    everyone = (1 << env.num_ant) - 1
+    fewer = everyone >> 1
+    frame = comb_frame(FFT_LOG2, (8,), 0, lookahead=LOW_SNR_LOOKAHEAD)
+    stream, sync = shaped_stream(env, [frame], LOW_SNR_DB, np.full(env.num_ant, 0.5))
+    stream_frame = stream.frames[0]
+    masks = edges.MaskMonitor(dut)
+    await top.start_acquisition(env, stream, sync)
+    env.stream = stream
+    env.feed(stream.received)
+    cocotb.start_soon(edges.write_at_symbol(env, stream, stream_frame, 4, fewer))
+    watchdog = cocotb.start_soon(env.watchdog(4 * stream.received.shape[1] * 3 + 200000))
+    packets = await env.collect(top.data_symbol_count(frame), top.modulation_lookup([frame]))
+    watchdog.cancel()
+    await env.feeding_done()
+    await ClockCycles(dut.clk, 200)
+
+    count = packets[0].frame_count
+    data = [i for i, s in enumerate(frame.symbols) if s.kind == KIND_DATA]
+    mask_of = {symbol: masks.fields[(count, symbol)][0] for symbol in data}
+    dut._log.info("ANT_MASK per symbol %s", {s: hex(m) for s, m in mask_of.items()})
+    segments = edges.mask_segments(mask_of, data[0], data[-1])
+    assert [mask for _, _, mask in segments] == [everyone, fewer], f"masks {mask_of}"
+    assert all(last > first for first, last, _ in segments), f"a mask held for one symbol only {segments}"
+
+    samples = env.fe_samples
+    cpe = iter(env.cpe)
+    kept_noise = {}
+    cpe_state = {}
+    angles = []
+    mismatch = None
+    for first, last, mask in segments:
+        antennas = [a for a in range(env.num_ant) if mask >> a & 1]
+        for symbol in range(first, last + 1):
+            start = stream_frame.window_start[symbol]
+            window = env.fe_seen[antennas, start : start + frame.fft_size]
+            assert np.all(window), f"symbol {symbol}: fe link missed samples of antennas {antennas}"
+        chain = BitTrueChain(
+            frame,
+            len(antennas),
+            env.frame_shift(frame),
+            noise_floor=env.noise_floor,
+            llr_shift=env.llr_shift,
+            kept_noise=kept_noise,
+            ant_mask=mask,
+            cpe_state=cpe_state,
+        )
+        chain.segment_spans = [(first, last)]
+        results = chain.run(samples[antennas], stream_frame.window_start)
+        floating = FloatReceiver(frame, len(antennas)).run(samples[antennas], stream_frame.window_start, [(first, last)])
+        model = decisions(results)
+        dut._log.info("CPE decisions (True is early) for mask %#x: model %s", mask, model)
+        expected = [False] + [True] * (last - first)
+        assert list(model.values()) == expected, f"model CPE decisions {model}, the case needs {expected}"
+        assert [floating[i].cpe_early for i in sorted(results)] == expected, "the float receiver decides otherwise"
+        assert not undecided(results), f"early and late CPE within the angle tolerance at symbols {undecided(results)}"
+        seen = [p for p in packets if first <= p.symbol <= last]
+        segment_angles, segment_mismatch = compare(chain, results, cpe, env.num_layer, seen, frame)
+        angles += segment_angles
+        mismatch = mismatch or segment_mismatch
+
+    errors, bits = bit_errors(packets, stream_frame)
+    top.report_figure(dut, "low SNR mask change bit errors", f"{errors} of {bits}")
+    if angles:
+        dut._log.info("CPE angles off the model (symbol, angle, model X and Y, LSB off): %s", angles[:6])
+    if mismatch:
+        dut._log.info("first packet mismatch (model and design header, LLR index, model, design): %s", mismatch)
+    assert not angles and mismatch is None, (
+        f"{len(angles)} CPE angles off the model (first {angles[:1]}), first LLR mismatch {mismatch}"
+    )
+
+
 # ----------------------------------------------------------------------------
 # pytest entries
 # ----------------------------------------------------------------------------
@@ -288,3 +697,24 @@ def test_faded_probe():
 
 def test_faded_lower_antennas_ml():
     top.run_top("faded_lower_antennas_ml", "small", FFT_LOG2, module=sys.modules[__name__])
+
+
+@pytest.mark.parametrize("build", top.BUILDS)
+def test_notched_highest_antenna(build):
+    top.run_top("notched_highest_antenna", build, FFT_LOG2, module=sys.modules[__name__])
+
+
+def test_faded_turns_4096():
+    top.run_top("faded_turns_4096", "large", 12, module=sys.modules[__name__])
+
+
+def test_low_snr_one_burst():
+    top.run_top("low_snr_one_burst", "large", FFT_LOG2, module=sys.modules[__name__])
+
+
+def test_low_snr_new_burst():
+    top.run_top("low_snr_new_burst", "large", FFT_LOG2, module=sys.modules[__name__])
+
+
+def test_low_snr_mask_change():
+    top.run_top("low_snr_mask_change", "large", FFT_LOG2, module=sys.modules[__name__])
