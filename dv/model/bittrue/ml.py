@@ -6,7 +6,6 @@ import numpy as np
 
 from ..frame import KIND_DATA, KIND_PREAMBLE, MOD_BITS, RE_DATA, RE_PILOT0
 from .. import float_ml
-from . import ls
 from .map import ramp_phasor
 
 TAP_ONE = 32768
@@ -254,24 +253,28 @@ def smooth_burst(chain, first, last, build_layers, antennas, dropped=()):
 
 
 def cpe_sums(chain, index, burst, antennas):
-    """X and Y of a data symbol from its raw pilots against the bank."""
+    """X and Y of a data symbol from every pilot of every active antenna
+    against the bank, each term rounded to nearest."""
     frame = chain.frame
     layout = frame.layout
     if burst.erased:
         return 0, 0
     row = frame.burst_symbol_index()[index] % layout.period
-    pilots = []
+    x = 0
+    y = 0
     for number, ant in enumerate(antennas):
-        pairs = []
+        raw = chain.history[(index, ant)]
         for cluster in layout.allocated_clusters():
             for position, sc in enumerate(layout.cluster_scs(cluster)):
                 kind = layout.pattern[row, position]
                 if kind < RE_PILOT0 or kind - RE_PILOT0 >= frame.num_layer:
                     continue
                 h = burst.channel[number, kind - RE_PILOT0, sc]
-                pairs.append((chain.history[(index, ant)][sc], (int(h.real), int(h.imag))))
-        pilots.append(pairs)
-    return ls.cpe_sums(ls.summed_pairs(pilots))
+                ri, rq = raw[sc]
+                hi, hq = int(h.real), int(h.imag)
+                x += (ri * hi + rq * hq + 128) >> 8
+                y += (rq * hi - ri * hq + 128) >> 8
+    return x, y
 
 
 def run_frame(chain, dropped=(), build_layers=None, antennas=None):
