@@ -279,6 +279,26 @@ async def ml_cpe_rotation(dut):
     )
 
 
+@top.top_test
+async def ml_cpe_faded_sums(dut):
+    """The noiseless burst of ml_cpe_faded_edge with the layers of the
+    build: every CPE and LLR equals the bit-true model. With two layers the
+    faded lower antennas leave the channel rank-deficient, so no EVM or bit
+    error is checked."""
+    env = top.TopEnv(dut, memory=False)
+    await env.reset()
+    frame = edge_frame(env.num_layer, EDGE_DATA_SYMBOLS, EDGE_MOD)
+    _, packets, _, chain, results = await run_faded(env, frame)
+    angles, mismatch = cpe.compare(chain, results, iter(env.cpe), env.num_layer, packets, frame)
+    if angles:
+        dut._log.info("CPE angles off the model (symbol, angle, model X and Y, LSB off): %s", angles[:6])
+    if mismatch:
+        dut._log.info("first packet mismatch (model and design header, LLR index, model, design): %s", mismatch)
+    assert not angles and mismatch is None, (
+        f"{len(angles)} CPE angles off the model (first {angles[:1]}), first LLR mismatch {mismatch}"
+    )
+
+
 # ----------------------------------------------------------------------------
 # Model against the float receiver
 # ----------------------------------------------------------------------------
@@ -317,11 +337,15 @@ def test_ml_cpe_model_against_float(num_ant, num_layer, snr_db, faded):
 # pytest entries
 # ----------------------------------------------------------------------------
 # An ML burst carries preambles and data of every layer of the build, and two
-# layers on one unfaded antenna are rank-deficient, so these cases run in the
-# small build only.
+# layers on one unfaded antenna are rank-deficient, so the EVM and bit error
+# cases run in the small build only.
 def test_ml_cpe_faded_edge():
     top.run_top("ml_cpe_faded_edge", "small", FFT_LOG2, module=sys.modules[__name__])
 
 
 def test_ml_cpe_rotation():
     top.run_top("ml_cpe_rotation", "small", FFT_LOG2, module=sys.modules[__name__])
+
+
+def test_ml_cpe_faded_sums_large():
+    top.run_top("ml_cpe_faded_sums", "large", FFT_LOG2, module=sys.modules[__name__])
