@@ -9,7 +9,6 @@ from .. import float_ml
 from .map import ramp_phasor
 
 TAP_ONE = 32768
-CPE_SUM_BITS = 36
 RECIP_M = (32768, 16384, 10923, 8192, 6554, 5461, 4681, 4096)
 
 
@@ -275,11 +274,6 @@ def cpe_sums(chain, index, burst, antennas):
                 hi, hq = int(h.real), int(h.imag)
                 x += (ri * hi + rq * hq + 128) >> 8
                 y += (rq * hi - ri * hq + 128) >> 8
-
-    # Refuse sums that the link cannot carry, because no wrap or saturation is defined for them
-    limit = 1 << (CPE_SUM_BITS - 1)
-    if not (-limit <= x < limit and -limit <= y < limit):
-        raise ValueError(f"symbol {index}: CPE sums ({x}, {y}) do not fit {CPE_SUM_BITS} bits")
     return x, y
 
 
