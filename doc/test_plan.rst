@@ -160,9 +160,9 @@ F9   ML smoothing error against the true      models::test_ml_error_variance_mat
      energy prediction, M-symbol average      roll-off 0.25 to 1),
      divides it by M within 0.3 dB, 0 to 30   firmware::test_ml_taps_meet_the_branch_rules,
      dB (float and bit-true models)           firmware::test_ml_taps_reproduce_the_span
-F10  ML smoothing in the RTL: error           top_ml::test_ml_error_variance (0, 10, 20, 30 dB),   runs
-     variance against the true channel and    top_ml::test_ml_averaging (0 and 30 dB),
-     the prediction, 0 to 30 dB, and 1/M,     ffit::ml_error_variance (0, 10, 20, 30 dB),
+F10  ML smoothing in the RTL: error           top_ml::test_ml_error_variance (10 and 20 dB),       runs
+     variance against the true channel and    top_ml::test_ml_averaging (0 and 30 dB, M = 1 as
+     the prediction, 0 to 30 dB, and 1/M,     well), ffit::ml_error_variance (0, 10, 20, 30 dB),
      LLRs equal to the bit-true model         top_ml::test_ml_bittrue (128 and 512 points),
                                               top_ml_sizes::test_ml_size (512 points, M = 4)
 F10a Noiseless equalizer EVM at or below -40  top_ml::test_ml_noiseless_evm                        runs

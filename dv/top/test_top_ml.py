@@ -1006,7 +1006,9 @@ def run_ml(testcase, build, fft_log2=8, extra_env=None):
     )
 
 
-@pytest.mark.parametrize("snr_db", [0, 10, 20, 30])
+# At 0 and 30 dB the M = 1 run and its checks are the first part of
+# test_ml_averaging, with the same frame, channel and seed, so they run there.
+@pytest.mark.parametrize("snr_db", [10, 20])
 def test_ml_error_variance(snr_db):
     run_ml("ml_error_variance", "large", 9, {"MRX_ML_SNR": str(snr_db)})
 
