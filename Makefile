@@ -19,19 +19,21 @@ TOPS  ?= mrx_top mrx_ctl mrx_fe mrx_sync mrx_cp mrx_fft mrx_map mrx_ls mrx_tfit 
 # ----------------------------------------------------------------------------
 .PHONY: ci lint elab test test-long coverage mutants durations formal formal-ci synth pnr gls clean
 
-# Every proof of dv/formal, so that make ci runs the same set as make formal
-FORMAL_CI := mrx_fifo_once mrx_fe_axis mrx_fe_axis_cover \
-             mrx_cp_window_once mrx_cp_window_bmc mrx_cp_window_cover \
-             mrx_fft_slots_ownership mrx_fft_slots_order mrx_fft_slots_bound mrx_fft_slots_cover \
-             mrx_ffit_ml_banks_bmc mrx_ffit_ml_banks_cover
+# Every proof of dv/formal, so that make ci runs the same set as make formal.
+# The longest proofs are listed first, so that they start first.
+FORMAL_CI := mrx_cp_window_once mrx_cp_window_bmc mrx_ffit_ml_banks_bmc \
+             mrx_fe_axis_cover mrx_ffit_ml_banks_cover mrx_fe_axis mrx_cp_window_cover \
+             mrx_fft_slots_ownership mrx_fifo_once mrx_fft_slots_cover \
+             mrx_fft_slots_order mrx_fft_slots_bound
 
 # Lint, elab, test, proofs and mutants run side by side, and the coverage
-# check reads the data that test leaves. Proofs and mutants run at a lower
-# priority than the tests, so they take the cores that the tests leave idle.
+# check reads the data that test leaves. Proofs and mutants run at the nice
+# of the test workers, because at a lower priority they would wait for the
+# tests, and on two cores the longest proof would then run alone at the end.
 ci:
 	$(MAKE) --no-print-directory -j5 --output-sync=target lint elab test formal-ci mutants \
-	  MUTANT_NICE="nice -n 10" MUTANT_JOBS=$$(( ($(JOBS) + 1) / 2 )) \
-	  FORMAL_NICE="nice -n 10" FORMAL_JOBS=$$(( ($(JOBS) + 3) / 4 ))
+	  MUTANT_NICE="nice -n 5" MUTANT_JOBS=$$(( ($(JOBS) + 1) / 2 )) \
+	  FORMAL_NICE="nice -n 5" FORMAL_JOBS=$$(( ($(JOBS) + 3) / 4 ))
 	$(MAKE) --no-print-directory coverage
 
 lint:
