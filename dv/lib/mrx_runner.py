@@ -29,11 +29,26 @@ if shutil.which("ccache"):
 # Models whose C++ is compiled at -O2 instead of Verilator's -Os. The mrx_top
 # models run for most of the test time, which repays their longer compile.
 # The set is keyed on the build name, so every caller of a name builds and
-# shares the same model.
+# shares the same model. The evaluation code and the Verilator runtime are
+# raised, and the construction code, which runs once, stays at -O0.
 OPTIMIZED_BUILDS = ("top_large", "top_small")
 
 LARGE = {"NUM_ANT": 4, "NUM_LAYER": 2, "FFT_LOG2_MAX": 12}
 SMALL = {"NUM_ANT": 2, "NUM_LAYER": 1, "FFT_LOG2_MAX": 11}
+
+
+class VerilatorRunner(cocotb_runner.Verilator):
+    """cocotb's Verilator runner with variables of the model's makefile on
+    its make command."""
+
+    def __init__(self, make_options=None):
+        super().__init__()
+        self.make_options = make_options or {}
+
+    def _build_command(self):
+        verilate, make = super()._build_command()
+        make = make + [f"{name}={value}" for name, value in sorted(self.make_options.items())]
+        return [verilate, make]
 
 
 def build_jobs():
@@ -135,10 +150,10 @@ def build(toplevel, sources, build_name, parameters=None, checkers=(), extra_arg
         "-O2",
     ]
     args += list(extra_args)
-    if build_name in OPTIMIZED_BUILDS:
-        args += ["-CFLAGS", "-O2"]
     if coverage_enabled(toplevel, srcs):
         args += ["--coverage-line"]
+    if build_name in OPTIMIZED_BUILDS:
+        make_options = dict(make_options or {}, OPT_FAST="-O2", OPT_GLOBAL="-O2")
     jobs = os.environ.get("MRX_BUILD_JOBS", str(build_jobs()))
     build_dir.mkdir(parents=True, exist_ok=True)
     digest = hashlib.sha256()
@@ -156,28 +171,17 @@ def build(toplevel, sources, build_name, parameters=None, checkers=(), extra_arg
             stamp.unlink(missing_ok=True)
             began = time.monotonic()
             cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(jobs)
-            # The runner's make command takes no variables, so they travel in MAKEFLAGS
-            saved = os.environ.get("MAKEFLAGS")
-            if make_options:
-                os.environ["MAKEFLAGS"] = " ".join(f"{name}={value}" for name, value in make_options.items())
-            try:
-                get_runner("verilator").build(
-                    sources=srcs,
-                    includes=[RTL / "common"],
-                    hdl_toplevel=toplevel,
-                    parameters=parameters or {},
-                    defines=defines or {},
-                    build_args=args + ["-j", jobs],
-                    build_dir=build_dir,
-                    always=True,
-                    timescale=("1ns", "1ps"),
-                )
-            finally:
-                if make_options:
-                    if saved is None:
-                        os.environ.pop("MAKEFLAGS")
-                    else:
-                        os.environ["MAKEFLAGS"] = saved
+            VerilatorRunner(make_options).build(
+                sources=srcs,
+                includes=[RTL / "common"],
+                hdl_toplevel=toplevel,
+                parameters=parameters or {},
+                defines=defines or {},
+                build_args=args + ["-j", jobs],
+                build_dir=build_dir,
+                always=True,
+                timescale=("1ns", "1ps"),
+            )
             stamp.write_text(digest.hexdigest())
             # Every build is logged, so a model built twice in one run shows up
             with open(BUILD / "sim" / "builds.log", "a") as log:
