@@ -184,24 +184,24 @@ sections only, and worked the cases by floating-point computation.
 ====== ======================================== ============ ======================================== ========================================
 ID     Failing case                             Severity     Fix                                      Covered by
 ====== ======================================== ============ ======================================== ========================================
-MR-04  The lower antennas faded and the first   data         None in this release. A CPE that waits   see section 2
-       pilot of the highest antenna in a        corruption   for every beat of the highest antenna
-       frequency-selective fade (4 pilots per                when the lower antennas carry too little
-       row at 128 points, 256-QAM at 30 dB).                 fit power would mend it, at a latency
-       The CPE rests on that one pilot, 2.7                  cost in those cases (known issue)
-       degrees rms with a 10 dB fade and 5.8
+MR-04  The lower antennas faded and the first   data         The CPE stays early only while the       see section 2
+       pilot of the highest antenna in a        corruption   lower antennas' sum has an angle noise
+       frequency-selective fade (4 pilots per                below 0.011 rad or held a third of the
+       row at 128 points, 256-QAM at 30 dB).                 fit power in the previous symbol of the
+       The CPE rests on that one pilot, 2.7                  burst. Otherwise it waits for every beat
+       degrees rms with a 10 dB fade and 5.8                 of the highest antenna (10.6.4)
        with 20 dB, so whole symbols turn past
        the 256-QAM decision angle with
        confident LLRs
-MR-05  The lower antennas faded at 4,096 points data         None in this release, as for MR-04       see section 2
-       with 20 dB on the highest antenna. Each  corruption   (known issue)
-       of the 3,072 faded terms carries a real
+MR-05  The lower antennas faded at 4,096 points data         As for MR-04. Symbols at the edges of a  see section 2
+       with 20 dB on the highest antenna. Each  corruption   burst still stay early (VF-39, known
+       of the 3,072 faded terms carries a real               issue)
        bias from the symbol's own pilot in its
        fit, which scales the CPE angle by 0.37
        (0.85 at 30 dB)
-MR-06  ML mode with the lower antennas faded.   missed       None in this release, as for MR-04       see section 2
-       The first pilot of the highest antenna   requirement  (known issue)
-       sits at the allocation edge, where the
+MR-06  ML mode with the lower antennas faded.   missed       The ML sums take every pilot of every    see section 2
+       The first pilot of the highest antenna   requirement  antenna (10.8.6.6) and leave after the
+       sits at the allocation edge, where the                highest antenna's frame ends, as before
        smoothed channel has a phase error, so
        the noiseless EVM is -32 to -38 dB
        against -40 dB
@@ -263,9 +263,9 @@ CR-05  ffit:ml_pass_time and ml_pass_time_128 in both builds (325 of 336 clocks 
 MR-01  ctl:test_second_reset_during_echo (a second reset of one or two cycles at every clk offset from the clear of the first indication until the echo is seen low, pclk 20, 10.07, 5.3 and 1 ns); checker assertions a_indication_owed, a_indication_rise_on_echo_low, a_no_accept_while_owed, a_ack_low_while_owed and a_withdrawn_not_performed
 MR-02  ctl:test_first_access_after_short_reset (setup phase at every clk offset of the first three pclk cycles after a reset of one or two cycles, same pclk periods); top_review:first_access_after_reset; top_reset:apb_write_at_core_reset
 MR-03  cp:test_open_burst_end_queue_63_one_skip, _64_one_skip, _63_two_skips, _64_two_skips and test_open_burst_end_fit_mode_change; checker assertions open_burst_leaves_entry, open_burst_symbol_taken and marker_only_for_open_burst
-MR-04  not tested (open)
-MR-05  not tested (open)
-MR-06  not tested (open)
+MR-04  top_cpe:notched_highest_antenna (both builds, bit errors equal to the float receiver's); ls:ls_cpe_faded_lower
+MR-05  top_cpe:faded_turns_4096 (late symbols turned back within 1 degree), faded_turns_4096_edges (edge symbols, expected failure)
+MR-06  top_cpe_ml:ml_cpe_faded_edge (centre EVM at or below -40 dB), ml_cpe_rotation, ml_cpe_faded_sums_large; ffit:ml_cpe_faded_lower
 MR-07  ls:ls_cpe_faded_lower, ls_cpe_bursts_dr02; top_cpe:faded_lower_antennas
 MR-08  ls:ls_cpe_float (sums in all four quadrants)
 ====== ========================================================================
@@ -415,13 +415,14 @@ VF-33  The sampled SRRC taps, cut at plus and   missed       Firmware corrects t
        dB, and the acceptance was measured                   every data RE still misses -40 dB at the ml_noiseless_evm,
        against the noiseless smoothing, which                allocation edges (known issue)           ml_noiseless_evm_every_re (expected
        hid it                                                                                         failure)
-VF-34  The CPE summed only the antennas below   data         Terms are rounded, and the first beat of ls:ls_cpe_faded_lower, ls_cpe_rounding,
-       the highest, each term floored. With     corruption   the highest antenna (the first pilot in  ls_cpe_one_antenna,
-       those antennas 40 dB down the CPE was                 ML mode) joins the sums. The CPE takes   ls_cpe_empty_first_beat;
-       the angle of noise and of the floor                   one CORDIC pass (reviewed, MR-04 to      ffit:ml_cpe_faded_lower;
-       bias, and whole symbols decoded wrong at              MR-08, of which MR-04 to MR-06 stand     top_cpe:faded_lower_antennas,
-       full confidence, also for a weak probe                open)                                    faded_probe, faded_lower_antennas_ml
-       beside a strong antenna
+VF-34  The CPE summed only the antennas below   data         Terms are rounded. The CPE is early      ls:ls_cpe_faded_lower,
+       the highest, each term floored. With     corruption   (lower antennas and the highest          ls_cpe_steady_burst,
+       those antennas 40 dB down the CPE was                 antenna's first beat) only when the      ls_cpe_steady_broken, ls_cpe_delay;
+       the angle of noise and of the floor                   lower antennas carry enough fit power,   top_cpe:faded_lower_antennas,
+       bias, and whole symbols decoded wrong at              and late (every beat of every antenna)   faded_probe, faded_lower_antennas_ml,
+       full confidence, also for a weak probe                otherwise. ML sums take every pilot of   low_snr_one_burst, low_snr_new_burst,
+       beside a strong antenna                               every antenna. One CORDIC pass           low_snr_mask_change
+                                                             (reviewed, MR-04 to MR-08)
 VF-35  ML sets with K = 2Q reproduced two paths missed       R8 accepts K up to 3Q with five branch   ffit:ml_rule_r8_long_sets,
        N/(4Q) apart only to -34.8 dB            requirement  moments, firmware loads them for Q up to ml_long_filter; firmware:test_ml_taps_re
                                                              13, and 10.8.6.1 gives the served span   produce_the_span; top_ml_span:ml_span
@@ -445,4 +446,27 @@ VF-38  Port feed-throughs under the composed    missed       The chk_* words and
        budgets: chk_cluster_size of mrx_ctl,    requirement  mrx_fe and mrx_llr come from flops.      fe:short_reset_power_state; make synth
        the readies of mrx_fe and mrx_llr, and                eq_ffit_ready still follows ffit_eq_sos
        eq_ffit_ready of mrx_eq                               (known issue)
+VF-39  A cut fit window at a burst's edge makes data         None in this release (known issue). The  top_cpe:faded_turns_4096_edges (expected
+       the lower antennas' residual E_L near    corruption   residual needs the fit's own-pilot       failure)
+       zero (exactly zero with two window                    weight, which the tfit_ls beats do not
+       terms), so the first CPE test passes on               carry
+       faded antennas and the edge symbols stay
+       early. At 4,096 points the last symbol
+       of a burst keeps 1.97 of its 4 degrees
+       of turn
+VF-40  A previous symbol without pilots has     data         None in this release (known issue, found dv/model
+       P_L' = P_H' = 0 and satisfies the second corruption   by reading the model)                    test_chain_pilot_free_rows_stay_early
+       CPE test, so the symbol after a                                                                (records the rule as written); no
+       pilot-free row stays early even with the                                                       top-level test
+       lower antennas faded
+VF-41  The residual d = r - f carries the       lesser       None (known issue). A late CPE costs     not tested at the top level
+       symbol's own CPE and any fit error, so                about as much latency as a pilot-free
+       the first CPE test fails at moderate SNR              row (10.6.4); not measured at the top
+       or with a CPE of 4 to 6 degrees, and the              level
+       first symbol of a burst then waits for
+       the whole fit of the highest antenna
+VF-42  With every antenna in the ML sums, four  data         The ML sums and the ffit_ls_cpe link are found by reasoning; ffit and ls unit
+       antennas of 1,024 pilots at full scale   corruption   37 bits wide, as are X and Y of mrx_ls   models use the 37-bit width
+       give X = 2^35, one past a 36-bit signed
+       sum
 ====== ======================================== ============ ======================================== ========================================

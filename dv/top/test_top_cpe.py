@@ -501,15 +501,9 @@ async def notched_highest_antenna(dut):
     )
 
 
-@top.top_test
-async def faded_turns_4096(dut):
-    """4,096 points with the lower antennas 40 dB down, 20 dB on the highest
-    and a known common phase turn of a few degrees per data symbol. The CPE
-    is late inside the burst. At its first and last symbol the fit window is
-    cut, its residual is small and the CPE stays early. Every LLR equals the
-    bit-true model, the float receiver makes the same choices, every
-    equalized symbol keeps the float receiver's turn, and the symbols with a
-    late CPE are turned back onto the sent points."""
+async def run_faded_turns(dut):
+    """Run the 4,096-point burst of faded_turns_4096 and return the model's
+    late symbols and the turns left in the design's equalized symbols."""
     env = top.TopEnv(dut, memory=False)
     await env.reset()
     frame = comb_frame(12, (len(SYMBOL_TURNS_DEG),), 1, lookback=2, lookahead=1)
@@ -546,6 +540,29 @@ async def faded_turns_4096(dut):
         f"{len(angles)} CPE angles off the model (first {angles[:1]}), first LLR mismatch {mismatch}, symbols turned "
         f"more than {TURN_AGREEMENT_DEG} degrees from the float receiver {apart}"
     )
+    return late, design_turns
+
+
+@top.top_test
+async def faded_turns_4096(dut):
+    """4,096 points with the lower antennas 40 dB down, 20 dB on the highest
+    and a known common phase turn of a few degrees per data symbol. The CPE
+    is late inside the burst. At its first and last symbol the fit window is
+    cut, its residual is small and the CPE stays early. Every LLR equals the
+    bit-true model, the float receiver makes the same choices, every
+    equalized symbol keeps the float receiver's turn, and the symbols with a
+    late CPE are turned back onto the sent points."""
+    await run_faded_turns(dut)
+
+
+@top.top_test
+async def faded_turns_4096_edges(dut):
+    """The same burst, checking that the first and last data symbols, whose
+    cut fit windows leave the CPE early on faded antennas, are turned back
+    onto the sent points as well."""
+    late, design_turns = await run_faded_turns(dut)
+    edges_left = {k: round(v, 2) for k, v in design_turns.items() if k not in late and abs(v) > TURN_LIMIT_DEG}
+    assert not edges_left, f"early symbols left turned (degrees) {edges_left}"
 
 
 async def low_snr_burst(dut, bursts, expected):
@@ -706,6 +723,15 @@ def test_notched_highest_antenna(build):
 
 def test_faded_turns_4096():
     top.run_top("faded_turns_4096", "large", 12, module=sys.modules[__name__])
+
+
+@pytest.mark.xfail(
+    strict=True,
+    reason="known issue: a cut fit window leaves the residual of the lower antennas near zero, so the "
+    "burst's edge symbols pass the first CPE test on faded antennas and keep part of their turn",
+)
+def test_faded_turns_4096_edges():
+    top.run_top("faded_turns_4096_edges", "large", 12, module=sys.modules[__name__])
 
 
 def test_low_snr_one_burst():

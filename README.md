@@ -111,6 +111,11 @@ Every item below is exercised by `make test` unless it says otherwise.
   noise estimate in the same pass, noise kept per cluster when a window has no
   residual, release of tail fits at segment ends, absent streams and linear
   fallback; frequency line fit by present-stream mask.
+- Common phase error per data symbol from the raw and fitted pilots, early
+  from the lower antennas and the highest antenna's first beat when they
+  carry enough fit power and late from every antenna otherwise, in one
+  vectoring CORDIC pass that also gives the phasor; in ML mode from every
+  pilot of every antenna.
 - MMSE 4x2 and 2x1 with a table-seeded reciprocal and one Newton step,
   SINR per RE, absent layers, and zero SINR on a rank-deficient channel.
 - Max-log demapping of QPSK to 256-QAM, packets per layer and cluster with
@@ -322,23 +327,26 @@ or a weakness found and not yet fixed. Main is not a release.
   the finisher and residual drain of mrx_tfit (about 20 cycles per antenna
   job) and the pipelines of mrx_map and mrx_ls (interface datasheet,
   sections 10.5.11, 10.6.7 and 10.7.9).
-- The CPE of a data symbol sums the antennas below the highest and only the
-  first beat of the highest antenna (interface datasheet, section 10.6.4).
-  A review of that rule found three cases it does not serve, none of them
-  tested: with the lower antennas faded, the CPE rests on one pilot, which
-  can itself sit in a frequency-selective fade (2.7 degrees rms with a
-  10 dB fade at 30 dB SNR, enough to turn 256-QAM symbols at full
-  confidence); at 4096 points the faded antennas' terms bias the angle
-  toward zero (scaled by 0.37 at 20 dB); and in ML mode that one pilot sits
-  at the allocation edge (noiseless EVM -32 to -38 dB). A symbol whose row
-  carries no pilot waits for the highest antenna's whole fit, which raises
-  the 128-data-RE latency case to 2.273 symbol periods in the large build
-  and to 1.771 in the small build (test_latency_sink_ready[large-7-pilots0]
-  and [small-7-pilots0], make test). ML data symbols now wait for the
-  highest antenna's first pilot and its pass; their latency is not
-  measured. The ML sums find that pilot as the first unused pilot after a
-  used one, which holds while every antenna frame of a symbol carries the
-  same pilots.
+- The CPE of a data symbol is formed early, from the antennas below the
+  highest and the highest antenna's first beat, only when the lower
+  antennas' sum passes one of two tests of fit power, and otherwise late,
+  from every beat of every antenna (interface datasheet, section 10.6.4).
+  The first test compares the fit power with the residual r - f, which has
+  three weaknesses. At a burst's edges the fit window is cut, the residual
+  is near zero and the edge symbols stay early on faded antennas: at 4096
+  points the last symbol keeps 1.97 of its 4 degrees of turn
+  (test_faded_turns_4096_edges, make test, expected failure). A previous
+  symbol without pilots passes the second test, so the symbol after a
+  pilot-free row stays early even with the lower antennas faded (no
+  top-level test). The residual also carries the symbol's own CPE and the
+  fit error, so at moderate SNR or with a CPE of 4 to 6 degrees the first
+  symbol of a burst goes late, which costs about as much latency as a
+  pilot-free row (not measured at the top level). A symbol whose row
+  carries no pilot waits for the highest antenna's whole fit, which gives
+  the 128-data-RE latency case 2.273 symbol periods in the large build and
+  1.771 in the small build (test_latency_sink_ready[large-7-pilots0] and
+  [small-7-pilots0], make test). ML sums take every pilot of every antenna
+  and leave after the highest antenna's frame has ended.
 - ML smoothing (FIT_MODE 2): the noiseless EVM over every data RE is -24.4
   and -26.8 dB per layer in the large build and -30.3 dB in the small
   build (Q 4, K 12, roll-off 0.5, 512 points) against -40 dB, because the
