@@ -78,9 +78,13 @@ running and powered-up bits of LANES, which then equal pm_ant_active
 
 A lane holds at most 16 accepted samples, counting the FIFO and the two
 stages in front of it. tready is low while the lane holds 16 samples or
-rst_n is asserted, and never otherwise. Every clock with tvalid high and
-tready low outside reset pulses STALLa. A powered-down antenna keeps tready
-high and its accepted beats are discarded.
+rst_n is asserted, and never otherwise. The lane forms that count for the
+next clock from its own registers, the pop of its head and the beat taken
+in this clock, and registers the compare, so tready leaves a flop behind
+the reset masks and a lane can still take a beat on every clock. Every
+clock with tvalid high and tready low outside reset pulses STALLa. A
+powered-down antenna keeps tready high and its accepted beats are
+discarded.
 
 The DC filter of a lane keeps a 32-bit signed accumulator acc, which holds
 the DC estimate scaled by 2^k and is zero after reset. For each sample x

@@ -173,8 +173,22 @@ module mrx_fe_lane (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Samples in the two stages ahead of the FIFO count against its depth
-  assign can_accept  = (held < FIFO_DEPTH[LEVEL_W-1:0]);
+  // Samples in the two stages ahead of the FIFO count against its depth.
+  // The count of the next clock is this one's, less a pop, plus a new sample,
+  // and the compare is registered so can_accept leaves a flop. Both results
+  // are formed ahead of the in_valid select to keep the port path short.
+  wire               popped = pop & head_valid;
+  wire [LEVEL_W-1:0] held_after_pop = held - {{(LEVEL_W - 1) {1'b0}}, popped};
+  wire               room_for_two = (held_after_pop < FIFO_DEPTH[LEVEL_W-1:0] - 1'b1);
+  wire               room_for_one = (held_after_pop < FIFO_DEPTH[LEVEL_W-1:0]);
+  reg                can_accept_reg;
+
+  always @(posedge clk) begin
+    if (!lane_rst_n) can_accept_reg <= 1'b1;
+    else can_accept_reg <= in_valid ? room_for_two : room_for_one;
+  end
+
+  assign can_accept  = can_accept_reg;
   assign head_second = (level > {{(LEVEL_W - 2) {1'b0}}, 2'd1});
 
   // --------------------------------------------------------------------------
