@@ -30,7 +30,9 @@ module mrx_eq_checker #(
     input logic                    solve_rank,
     input logic                    solve_marker,
     input logic                    rank_event,
+    input logic                    accept,
     input logic                    fifo_s_ready,
+    input logic                    desc_pop,
     input logic                    desc_m_valid,
     input logic [             0:0] gate_en
 );
@@ -44,6 +46,13 @@ module mrx_eq_checker #(
 
   // Ports closed in reset
   assert property (@(posedge clk) !rst_n |-> !eq_ffit_ready && !eq_ls_cpe_ready && !eq_llr_valid);
+
+  // A taken beat closes the link for the next clock, and the pipeline takes
+  // a beat at most every second clock, as its half-antenna products need
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ffit_eq_valid && eq_ffit_ready |=> !eq_ffit_ready);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) accept |=> !accept);
 
   // One RE read per two clocks
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) eq_rebuf_rd_en |=> !eq_rebuf_rd_en);
@@ -82,8 +91,8 @@ module mrx_eq_checker #(
   // Credits never overflow the output FIFO
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) solve_valid |-> fifo_s_ready);
 
-  // Every symbol at the output has its descriptor queued
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) eq_llr_valid && eq_llr_sos |-> desc_m_valid);
+  // Every symbol reaching the output register has its descriptor queued
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) desc_pop |-> desc_m_valid);
 
   // The gate is open whenever work is offered
   assert property (@(posedge clk) (ffit_eq_valid || ls_eq_cpe_valid || !rst_n) |-> gate_en[0]);
@@ -118,7 +127,9 @@ bind mrx_eq mrx_eq_checker #(
     .solve_rank      (solve_rank),
     .solve_marker    (solve_tag[TAG_MARKER]),
     .rank_event      (events[`MRX_EVT_RANK]),
+    .accept          (accept),
     .fifo_s_ready    (fifo_s_ready),
+    .desc_pop        (desc_pop),
     .desc_m_valid    (desc_m_valid),
     .gate_en         (gate_en)
 );
@@ -140,7 +151,9 @@ module mrx_eq_wake_checker #(
     input logic [           175:0] eq_llr_desc,
     input logic                    eq_dma_sinr_pending,
     input logic [DESC_LEVEL_W-1:0] report_count,
-    input logic [DESC_LEVEL_W-1:0] desc_level
+    input logic [DESC_LEVEL_W-1:0] desc_level,
+    input logic                    intake_sos,
+    input logic                    output_sos
 );
 
   localparam integer REPORT_SINR_BIT = 70;
@@ -158,13 +171,17 @@ module mrx_eq_wake_checker #(
       |-> eq_dma_sinr_pending);
 
   // Pending SINR reports are bounded by the descriptor queue. Every counted
-  // symbol still has its descriptor queued, so the count never passes the
-  // queue's level, and the counter cannot wrap.
+  // symbol has its descriptor in the intake register, the queue or the output
+  // register, so the count never passes their sum, and the counter cannot wrap.
+  logic [DESC_LEVEL_W:0] descriptors_inside;
+
+  assign descriptors_inside = desc_level + intake_sos + output_sos;
+
   report_count_within_queue :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) report_count <= desc_level);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) report_count <= descriptors_inside);
 
   report_count_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) report_count <= DESC_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) report_count <= DESC_DEPTH + 2);
 
   report_count_full :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) report_count == DESC_DEPTH);
@@ -192,7 +209,9 @@ bind mrx_eq mrx_eq_wake_checker #(
     .eq_llr_desc        (eq_llr_desc),
     .eq_dma_sinr_pending(eq_dma_sinr_pending),
     .report_count       (report_count_reg),
-    .desc_level         (desc_level)
+    .desc_level         (desc_level),
+    .intake_sos         (intake_valid_reg && intake_sos_reg),
+    .output_sos         (out_valid_reg && out_data_reg[TAG_SOS])
 );
 
 // ============================================================================

@@ -97,48 +97,96 @@ module mrx_eq #(
   assign gate_en = gate_enable;
 
   // --------------------------------------------------------------------------
-  // Input acceptance
+  // Intake register
+  // --------------------------------------------------------------------------
+  // One beat waits here, so eq_ffit_ready leaves a flop. A beat taken in one
+  // clock moves on in the next at the earliest, and the link is free again in
+  // the clock after, which is the rate of one beat every two clocks.
+  reg                    intake_valid_reg;
+  reg                    intake_sos_reg;
+  reg                    intake_eos_reg;
+  reg                    intake_marker_reg;
+  reg  [`MRX_DESC_W-1:0] intake_desc_reg;
+  reg  [            8:0] intake_cluster_reg;
+  reg                    intake_soc_reg;
+  reg                    intake_eoc_reg;
+  reg  [     32*A*L-1:0] intake_h_reg;
+  reg  [           31:0] intake_noise_reg;
+  reg                    intake_erase_reg;
+  wire                   accept;
+
+  wire                   take_beat = ffit_eq_valid && eq_ffit_ready;
+
+  always @(posedge gated_clk) begin
+    if (!rst_n) intake_valid_reg <= 1'b0;
+    else if (take_beat) intake_valid_reg <= 1'b1;
+    else if (accept) intake_valid_reg <= 1'b0;
+  end
+
+  always @(posedge gated_clk) begin
+    if (take_beat) begin
+      intake_sos_reg     <= ffit_eq_sos;
+      intake_eos_reg     <= ffit_eq_eos;
+      intake_marker_reg  <= ffit_eq_marker;
+      intake_desc_reg    <= ffit_eq_desc;
+      intake_cluster_reg <= ffit_eq_cluster;
+      intake_soc_reg     <= ffit_eq_soc;
+      intake_eoc_reg     <= ffit_eq_eoc;
+      intake_h_reg       <= ffit_eq_h;
+      intake_noise_reg   <= ffit_eq_noise;
+      intake_erase_reg   <= ffit_eq_erase;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Pipeline entry
   // --------------------------------------------------------------------------
   reg cpe_full_reg;
+  reg cpe_ready_reg;
   reg [31:0] cpe_phasor_reg;
   reg [31:0] symbol_phasor_reg;
   reg [23:0] noise_floor_reg;
   reg [A-1:0] ant_mask_reg;
-  reg cooldown_reg;
   reg [5:0] inflight_reg;
   wire [LEVEL_W-1:0] fifo_level;
   wire desc_s_ready;
 
-  wire is_re = !ffit_eq_marker;
-  wire needs_cpe = ffit_eq_sos && !ffit_eq_desc[`MRX_DESC_DROP]
-      && (ffit_eq_desc[`MRX_DESC_KIND] == `MRX_KIND_DATA);
+  wire is_re = !intake_marker_reg;
+  wire needs_cpe = intake_sos_reg && !intake_desc_reg[`MRX_DESC_DROP]
+      && (intake_desc_reg[`MRX_DESC_KIND] == `MRX_KIND_DATA);
   wire cpe_ok = !needs_cpe || cpe_full_reg;
-  wire spacing_ok = !cooldown_reg;
   wire [6:0] credit_used = {1'b0, inflight_reg} + {1'b0, fifo_level};
   wire credit_ok = credit_used < FIFO_DEPTH[6:0];
-  wire desc_ok = !ffit_eq_sos || desc_s_ready;
-  wire ready = rst_n && cpe_ok && spacing_ok && credit_ok && desc_ok;
-  wire accept = ffit_eq_valid && ready;
+  wire desc_ok = !intake_sos_reg || desc_s_ready;
   wire take_cpe = ls_eq_cpe_valid && eq_ls_cpe_ready;
 
-  assign eq_ffit_ready   = ready;
-  assign eq_ls_cpe_ready = rst_n && !cpe_full_reg;
+  assign accept          = rst_n && intake_valid_reg && cpe_ok && credit_ok && desc_ok;
+  assign eq_ffit_ready   = rst_n && !intake_valid_reg;
+  assign eq_ls_cpe_ready = rst_n && cpe_ready_reg;
 
-  wire [ 23:0] noise_floor = ffit_eq_sos ? ffit_eq_desc[`MRX_DESC_NOISE_FLOOR] : noise_floor_reg;
-  wire [  3:0] desc_ant_mask = ffit_eq_desc[`MRX_DESC_ANT_MASK];
-  wire [A-1:0] ant_mask = ffit_eq_sos ? desc_ant_mask[A-1:0] : ant_mask_reg;
-  wire [ 31:0] phasor = needs_cpe ? cpe_phasor_reg : symbol_phasor_reg;
-  wire [ 31:0] noise_floor_wide = {8'd0, noise_floor};
-  wire [ 31:0] noise_power = (ffit_eq_noise > noise_floor_wide) ? ffit_eq_noise : noise_floor_wide;
+  wire [ 23:0] noise_floor = intake_sos_reg ? intake_desc_reg[`MRX_DESC_NOISE_FLOOR] : noise_floor_reg;
+  wire [3:0] desc_ant_mask = intake_desc_reg[`MRX_DESC_ANT_MASK];
+  wire [A-1:0] ant_mask = intake_sos_reg ? desc_ant_mask[A-1:0] : ant_mask_reg;
+  wire [31:0] phasor = needs_cpe ? cpe_phasor_reg : symbol_phasor_reg;
+  wire [31:0] noise_floor_wide = {8'd0, noise_floor};
+  wire [ 31:0] noise_power = (intake_noise_reg > noise_floor_wide) ? intake_noise_reg : noise_floor_wide;
 
   // CPE holding register
+  reg cpe_full_next;
+
+  always @(*) begin
+    cpe_full_next = cpe_full_reg;
+    if (take_cpe) cpe_full_next = 1'b1;
+    else if (accept && needs_cpe) cpe_full_next = 1'b0;
+  end
+
   always @(posedge gated_clk) begin
     if (!rst_n) begin
-      cpe_full_reg <= 1'b0;
-    end else if (take_cpe) begin
-      cpe_full_reg <= 1'b1;
-    end else if (accept && needs_cpe) begin
-      cpe_full_reg <= 1'b0;
+      cpe_full_reg  <= 1'b0;
+      cpe_ready_reg <= 1'b1;
+    end else begin
+      cpe_full_reg  <= cpe_full_next;
+      cpe_ready_reg <= !cpe_full_next;
     end
   end
 
@@ -157,13 +205,11 @@ module mrx_eq #(
   // Per-symbol state
   always @(posedge gated_clk) begin
     if (!rst_n) begin
-      cooldown_reg      <= 1'b0;
       noise_floor_reg   <= 24'd0;
       ant_mask_reg      <= {A{1'b0}};
       symbol_phasor_reg <= 32'd0;
     end else begin
-      cooldown_reg <= accept;
-      if (accept && ffit_eq_sos) begin
+      if (accept && intake_sos_reg) begin
         noise_floor_reg <= noise_floor;
         ant_mask_reg    <= ant_mask;
       end
@@ -207,15 +253,15 @@ module mrx_eq #(
   reg [31:0] beat_phasor_reg[0:READ_DELAY];
   reg [A-1:0] beat_mask_reg[0:READ_DELAY];
 
-  wire [A-1:0] beat_mask = ffit_eq_marker ? {A{1'b0}} : ant_mask;
+  wire [A-1:0] beat_mask = intake_marker_reg ? {A{1'b0}} : ant_mask;
   wire [TAG_W-1:0] beat_tag = {
-    ffit_eq_marker,
-    ffit_eq_sos,
-    ffit_eq_eos,
-    ffit_eq_soc,
-    ffit_eq_eoc,
-    ffit_eq_erase,
-    ffit_eq_cluster
+    intake_marker_reg,
+    intake_sos_reg,
+    intake_eos_reg,
+    intake_soc_reg,
+    intake_eoc_reg,
+    intake_erase_reg,
+    intake_cluster_reg
   };
 
   always @(posedge gated_clk) begin
@@ -226,7 +272,7 @@ module mrx_eq #(
   always @(posedge gated_clk) begin : p_beat_delay
     integer step;
 
-    beat_h_reg[0] <= ffit_eq_h;
+    beat_h_reg[0] <= intake_h_reg;
     beat_phasor_reg[0] <= phasor;
     beat_mask_reg[0] <= beat_mask;
     for (step = 1; step <= READ_DELAY; step = step + 1) begin
@@ -245,7 +291,7 @@ module mrx_eq #(
   generate
     for (ant = 0; ant < A; ant = ant + 1) begin : g_mask
       assign masked_h[32*L*ant+:32*L] = beat_mask[ant] ?
-          ffit_eq_h[32*L*ant+:32*L] : {(32 * L) {1'b0}};
+          intake_h_reg[32*L*ant+:32*L] : {(32 * L) {1'b0}};
       assign masked_y_h[32*L*ant+:32*L] = beat_mask_reg[READ_DELAY][ant] ?
           beat_h_reg[READ_DELAY][32*L*ant+:32*L] : {(32 * L) {1'b0}};
       assign masked_y[32*ant+:32] = beat_mask_reg[READ_DELAY][ant] ?
@@ -382,15 +428,19 @@ module mrx_eq #(
   wire                    fifo_valid;
   wire [       OUT_W-1:0] fifo_data;
   wire [       OUT_W-1:0] solve_data = {solve_sinr, solve_symbol, solve_tag};
-  wire                    out_take = eq_llr_valid && llr_eq_ready;
+  wire [ `MRX_DESC_W-1:0] desc_data;
+  reg                     out_valid_reg;
+  reg  [       OUT_W-1:0] out_data_reg;
+  reg  [ `MRX_DESC_W-1:0] out_desc_reg;
 
-  // An RE that finds the FIFO empty is presented in the cycle it leaves the
-  // pipeline, and enters the FIFO only if mrx_llr does not take it there.
-  // eq_llr_valid wakes the clock gate of mrx_llr, so its FIFO term is the
-  // FIFO's own m_valid, which leaves from a flop.
-  wire                    out_valid = fifo_valid || solve_valid;
-  wire [       OUT_W-1:0] out_data = fifo_valid ? fifo_data : solve_data;
-  wire                    fifo_push = solve_valid && (fifo_valid || !llr_eq_ready);
+  // An RE that finds the FIFO empty goes straight into the output register,
+  // and enters the FIFO only when that register is held.
+  wire                    out_free = !out_valid_reg || llr_eq_ready;
+  wire                    out_load = out_free && (fifo_valid || solve_valid);
+  wire [       OUT_W-1:0] next_data = fifo_valid ? fifo_data : solve_data;
+  wire                    fifo_push = solve_valid && (fifo_valid || !out_free);
+  wire                    desc_pop = out_load && next_data[TAG_SOS];
+  wire                    out_take = eq_llr_valid && llr_eq_ready;
 
   // Credits keep the FIFO from filling, so its ready is not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -410,7 +460,7 @@ module mrx_eq #(
       .s_ready(fifo_s_ready),
       .s_data (solve_data),
       .m_valid(fifo_valid),
-      .m_ready(llr_eq_ready),
+      .m_ready(out_free),
       .m_data (fifo_data),
       .level  (fifo_level)
   );
@@ -422,25 +472,37 @@ module mrx_eq #(
   ) u_desc_fifo (
       .clk    (gated_clk),
       .rst_n  (rst_n),
-      .s_valid(accept && ffit_eq_sos),
+      .s_valid(accept && intake_sos_reg),
       .s_ready(desc_s_ready),
-      .s_data (ffit_eq_desc),
+      .s_data (intake_desc_reg),
       .m_valid(desc_m_valid),
-      .m_ready(out_take && eq_llr_sos),
-      .m_data (eq_llr_desc),
+      .m_ready(desc_pop),
+      .m_data (desc_data),
       .level  (desc_level)
   );
 
-  assign eq_llr_valid   = rst_n && out_valid;
-  assign eq_llr_marker  = out_data[TAG_MARKER];
-  assign eq_llr_sos     = out_data[TAG_SOS];
-  assign eq_llr_eos     = out_data[TAG_EOS];
-  assign eq_llr_soc     = out_data[TAG_SOC];
-  assign eq_llr_eoc     = out_data[TAG_EOC];
-  assign eq_llr_erase   = out_data[TAG_ERASE];
-  assign eq_llr_cluster = out_data[8:0];
-  assign eq_llr_symbol  = out_data[TAG_W+:32*L];
-  assign eq_llr_sinr    = out_data[TAG_W+32*L+:16*L];
+  // Output register
+  always @(posedge gated_clk) begin
+    if (!rst_n) out_valid_reg <= 1'b0;
+    else if (out_free) out_valid_reg <= fifo_valid || solve_valid;
+  end
+
+  always @(posedge gated_clk) begin
+    if (out_load) out_data_reg <= next_data;
+    if (desc_pop) out_desc_reg <= desc_data;
+  end
+
+  assign eq_llr_valid   = rst_n && out_valid_reg;
+  assign eq_llr_marker  = out_data_reg[TAG_MARKER];
+  assign eq_llr_sos     = out_data_reg[TAG_SOS];
+  assign eq_llr_eos     = out_data_reg[TAG_EOS];
+  assign eq_llr_soc     = out_data_reg[TAG_SOC];
+  assign eq_llr_eoc     = out_data_reg[TAG_EOC];
+  assign eq_llr_erase   = out_data_reg[TAG_ERASE];
+  assign eq_llr_cluster = out_data_reg[8:0];
+  assign eq_llr_symbol  = out_data_reg[TAG_W+:32*L];
+  assign eq_llr_sinr    = out_data_reg[TAG_W+32*L+:16*L];
+  assign eq_llr_desc    = out_desc_reg;
 
   // --------------------------------------------------------------------------
   // Credits, status and events
@@ -466,14 +528,15 @@ module mrx_eq #(
   // The report DMA opens a SINR record on the take of a symbol's first RE by
   // mrx_llr, whose ready is not registered. The flag is high from a register
   // while such an RE is inside the unit, so the DMA gate is open when it leaves.
-  // The descriptor queue bounds the count at DESC_DEPTH symbols.
+  // The descriptor queue and the intake and output registers bound the count
+  // at DESC_DEPTH + 2 symbols.
   localparam integer REPORT_SINR = 1;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2:0] in_report = ffit_eq_desc[`MRX_DESC_REPORT];
   wire [2:0] out_report = eq_llr_desc[`MRX_DESC_REPORT];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire report_enter = accept && ffit_eq_sos && is_re && in_report[REPORT_SINR];
+  wire report_enter = take_beat && ffit_eq_sos && !ffit_eq_marker && in_report[REPORT_SINR];
   wire report_leave = out_take && eq_llr_sos && !eq_llr_marker && out_report[REPORT_SINR];
   reg [DESC_LEVEL_W-1:0] report_count_reg;
   reg [DESC_LEVEL_W-1:0] report_count_next;
@@ -497,10 +560,8 @@ module mrx_eq #(
 
   assign eq_dma_sinr_pending = report_pending_reg;
 
-  // An RE that bypasses the FIFO leaves nothing else busy behind it, so the
-  // event flop keeps the clock for the cycle that clears it.
-  assign busy = (inflight_reg != 6'd0) || out_valid || cooldown_reg || (|read_pending_reg)
-      || read_en_reg || rank_event_reg;
+  assign busy = intake_valid_reg || (inflight_reg != 6'd0) || out_valid_reg || fifo_valid
+      || (|read_pending_reg) || read_en_reg || rank_event_reg;
 
   assign events = {{(31 - `MRX_EVT_RANK) {1'b0}}, rank_event_reg, {`MRX_EVT_RANK{1'b0}}};
 

@@ -594,8 +594,8 @@ async def full_rate(dut):
     await bench.drive_ffit(stream.beats)
     await bench.wait_for(len(stream.beats))
     bench.check(stream)
-    # The RE count is registered, so it shows an RE that bypassed the output
-    # FIFO one clock after the RE has left
+    # The RE count is taken as the RE leaves the pipeline, a clock before the
+    # output register presents it, so it is complete one clock after the take
     await RisingEdge(dut.clk)
     assert int(dut.sts_res.value) == len(stream.res), "status word 0 is not the RE count"
     span = bench.read_cycles[-1] - bench.read_cycles[0]
@@ -740,8 +740,9 @@ async def sinr_report_wake(dut):
     async def watch():
         nonlocal high_cycles, offers
         inside = 0
+        # Sampled from the current cycle on, so a beat taken in the first
+        # cycle is counted
         while True:
-            await RisingEdge(dut.clk)
             await ReadOnly()
             pending = int(dut.eq_dma_sinr_pending.value)
             if pending != int(inside > 0):
@@ -755,6 +756,7 @@ async def sinr_report_wake(dut):
                 offers += 1
                 if int(dut.llr_eq_ready.value):
                     inside -= 1
+            await RisingEdge(dut.clk)
 
     cocotb.start_soon(watch())
     cocotb.start_soon(bench.drive_ready_bursts())
@@ -797,7 +799,6 @@ async def sinr_reports_fill_queue(dut):
         nonlocal peak
         inside = 0
         while True:
-            await RisingEdge(dut.clk)
             await ReadOnly()
             if int(dut.eq_dma_sinr_pending.value) != int(inside > 0):
                 mismatches.append((bench.cycle, inside))
@@ -808,6 +809,7 @@ async def sinr_reports_fill_queue(dut):
                     and int(dut.eq_llr_desc.value) & sinr_bit):
                 inside -= 1
             peak = max(peak, inside)
+            await RisingEdge(dut.clk)
 
     cocotb.start_soon(watch())
     cocotb.start_soon(bench.drive_cpe(stream.phasors))
