@@ -55,8 +55,8 @@ REs.
 
 A data symbol (KIND data) whose descriptor has DROP clear consumes exactly
 one CPE phasor from mrx_ls. Its first beat is held in the intake register
-until the phasor has arrived, and this applies also when the symbol arrives as a single marker
-beat because all its clusters were erased. Dropped symbols and preambles
+until the phasor has arrived, and this applies also when the symbol arrives
+as a single marker beat because all its clusters were erased. Dropped symbols and preambles
 consume no phasor. The phasor rotates z of every RE of the symbol.
 
 Antennas whose ANT_MASK bit is clear are treated as absent, so their H and y

@@ -80,8 +80,8 @@ A lane holds at most 16 accepted samples, counting the FIFO and the two
 stages in front of it. tready is low while the lane holds 16 samples or
 rst_n is asserted, and never otherwise. The lane forms that count for the
 next clock from its own registers, the pop of its head and the beat taken
-in this clock, and registers the compare, so tready leaves a flop behind
-the reset masks and a lane can still take a beat on every clock. Every
+in this clock, and registers the compare, so tready is formed from flops
+and the reset masks alone, and a lane can still take a beat on every clock. Every
 clock with tvalid high and tready low outside reset pulses STALLa. A
 powered-down antenna keeps tready high and its accepted beats are
 discarded.
