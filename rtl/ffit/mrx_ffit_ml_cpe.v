@@ -61,83 +61,59 @@ module mrx_ffit_ml_cpe #(
       .level  (queue_level)
   );
 
-  wire        head_token = head[49];
-  wire        head_use = head[48];
-  wire        head_bank = head[47];
-  wire [ 2:0] head_sub = head[46:44];
-  wire [11:0] head_sc = head[43:32];
-  wire [31:0] head_raw = head[31:0];
+  // --------------------------------------------------------------------------
+  // Front of the queue
+  // --------------------------------------------------------------------------
+  // The queue pops on the count of the front entries alone, so the grant of
+  // the RAM port, which follows the equalizer's issue, never reaches the
+  // queue pointers
+  reg  [ 1:0] front_count_reg;
+  reg  [49:0] front_first_reg;
+  reg  [49:0] front_second_reg;
+  wire        front_done;
+
+  wire        front_valid = (front_count_reg != 2'd0);
+  wire        front_token = front_first_reg[49];
+  wire        front_use = front_first_reg[48];
+  wire        front_bank = front_first_reg[47];
+  wire [ 2:0] front_sub = front_first_reg[46:44];
+  wire [11:0] front_sc = front_first_reg[43:32];
+  wire [31:0] front_raw = front_first_reg[31:0];
+
+  assign head_pop = head_valid & (front_count_reg != 2'd2);
+
+  wire front_load_first = head_pop & ((front_count_reg == 2'd0) | ((front_count_reg == 2'd1) & front_done));
+  wire front_load_second = head_pop & (front_count_reg == 2'd1) & !front_done;
+  wire front_shift = front_done & (front_count_reg == 2'd2);
+
+  always @(posedge clk) begin
+    if (!rst_n) front_count_reg <= 2'd0;
+    else front_count_reg <= front_count_reg + {1'b0, head_pop} - {1'b0, front_done};
+  end
+
+  always @(posedge clk) begin
+    if (front_shift) front_first_reg <= front_second_reg;
+    else if (front_load_first) front_first_reg <= head;
+    if (front_load_second) front_second_reg <= head;
+  end
 
   // --------------------------------------------------------------------------
   // Reads once the pilot's sub-bank has passed
   // --------------------------------------------------------------------------
-  // The intake marks every pilot of the highest antenna unused, and every
-  // antenna frame of a symbol carries the same pilots. The first unused pilot
-  // after a used one is therefore the highest antenna's first pilot, which is
-  // summed as well. An erased symbol has no used pilot and still sums nothing.
-  reg         summing_reg;
-  reg         extra_done_reg;
-  wire        head_extra = head_valid & !head_token & !head_use & summing_reg & !extra_done_reg;
+  reg [3:0] in_flight_reg;
+  reg emit_reg;
 
-  // The extra pilot waits for the last pass of the symbol, so it is held
-  // aside and the unused pilots behind it keep draining the queue
-  reg         held_valid_reg;
-  reg         held_bank_reg;
-  reg  [ 2:0] held_sub_reg;
-  reg  [11:0] held_sc_reg;
-  reg  [31:0] held_raw_reg;
-  wire        held_capture = head_extra & !held_valid_reg;
-
-  reg  [ 3:0] in_flight_reg;
-  wire        held_go = held_valid_reg & !pending[{held_bank_reg, held_sub_reg[SUB_W-1:0]}];
-  wire        head_go = head_valid & !head_token & head_use & !pending[{head_bank, head_sub[SUB_W-1:0]}];
-  wire        want_read = held_go | head_go;
-  wire        token_go = head_valid & head_token & (in_flight_reg == 4'd0) & !held_valid_reg;
-  reg         emit_reg;
-
-  wire        read_bank = held_go ? held_bank_reg : head_bank;
-  wire [ 2:0] read_sub = held_go ? held_sub_reg : head_sub;
-  wire [11:0] read_sc = held_go ? held_sc_reg : head_sc;
-  wire [31:0] read_raw = held_go ? held_raw_reg : head_raw;
+  wire want_read = front_valid & !front_token & front_use & !pending[{front_bank, front_sub[SUB_W-1:0]}];
+  wire token_go = front_valid & front_token & (in_flight_reg == 4'd0) & !emit_reg;
+  wire issued = want_read & ram_req_grant;
 
   assign ram_req_valid = want_read;
-  assign ram_req_bank  = read_bank;
-  assign ram_req_sub   = read_sub[SUB_W-1:0];
-  assign ram_req_addr  = read_sc[ADDR_W+1:2];
+  assign ram_req_bank = front_bank;
+  assign ram_req_sub = front_sub[SUB_W-1:0];
+  assign ram_req_addr = front_sc[ADDR_W+1:2];
 
-  wire issued = want_read & ram_req_grant;
-  wire head_issued = issued & !held_go;
-
-  assign head_pop = head_valid & (head_token ? (token_go & !emit_reg) :
-      (head_use ? head_issued : (!head_extra | held_capture)));
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      summing_reg    <= 1'b0;
-      extra_done_reg <= 1'b0;
-    end else if (head_pop & head_token) begin
-      summing_reg    <= 1'b0;
-      extra_done_reg <= 1'b0;
-    end else begin
-      if (head_issued) summing_reg <= 1'b1;
-      if (held_capture) extra_done_reg <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) held_valid_reg <= 1'b0;
-    else if (held_capture) held_valid_reg <= 1'b1;
-    else if (issued & held_go) held_valid_reg <= 1'b0;
-  end
-
-  always @(posedge clk) begin
-    if (held_capture) begin
-      held_bank_reg <= head_bank;
-      held_sub_reg  <= head_sub;
-      held_sc_reg   <= head_sc;
-      held_raw_reg  <= head_raw;
-    end
-  end
+  // An erased symbol marks its pilots unused, and they leave without a read
+  assign front_done = front_valid & (front_token ? token_go : (!front_use | issued));
 
   reg [2:0] read_valid_reg;
   reg [33:0] read_tag_reg[0:2];
@@ -149,7 +125,7 @@ module mrx_ffit_ml_cpe #(
   end
 
   always @(posedge clk) begin
-    read_tag_reg[0] <= {read_sc[1:0], read_raw};
+    read_tag_reg[0] <= {front_sc[1:0], front_raw};
     for (stage = 1; stage < 3; stage = stage + 1) read_tag_reg[stage] <= read_tag_reg[stage-1];
   end
 
@@ -251,7 +227,7 @@ module mrx_ffit_ml_cpe #(
         sum_x_reg <= sum_x_next;
         sum_y_reg <= sum_y_next;
       end
-      if (token_go && !emit_reg) emit_reg <= 1'b1;
+      if (token_go) emit_reg <= 1'b1;
       if (emit_reg) begin
         sums_valid <= 1'b1;
         sums_x     <= sum_x_reg;
@@ -262,11 +238,11 @@ module mrx_ffit_ml_cpe #(
     end
   end
 
-  assign busy = head_valid | held_valid_reg | (in_flight_reg != 4'd0) | emit_reg | sums_valid;
+  assign busy = head_valid | front_valid | (in_flight_reg != 4'd0) | emit_reg | sums_valid;
   assign overflow = pilot_valid & !queue_ready;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused = ^{field[VALUE_W-1:PART_W+16], field[PART_W-1:16], read_sub, read_sc[11]};
+  wire unused = ^{field[VALUE_W-1:PART_W+16], field[PART_W-1:16], front_sub, front_sc[11]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -108,12 +108,12 @@ module mrx_ffit_ml_intake #(
     2'b00
   };
 
-  wire               queue_ready;
-  wire               head_valid;
+  wire queue_ready;
+  wire head_valid;
   wire [ENTRY_W-1:0] head;
-  wire               head_pop;
+  wire head_pop;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [        5:0] queue_level;
+  wire [5:0] queue_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mrx_fifo #(
@@ -121,11 +121,11 @@ module mrx_ffit_ml_intake #(
       .DEPTH  (32),
       .LEVEL_W(6)
   ) u_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .s_valid(ls_ffit_valid),
       .s_ready(queue_ready),
-      .s_data ({
+      .s_data({
         ls_ffit_type,
         ls_ffit_ant,
         ls_ffit_first,
@@ -134,8 +134,8 @@ module mrx_ffit_ml_intake #(
       }),
       .m_valid(head_valid),
       .m_ready(head_pop),
-      .m_data (head),
-      .level  (queue_level)
+      .m_data(head),
+      .level(queue_level)
   );
 
   wire [ 1:0] head_type = head[ENTRY_W-1-:2];
@@ -160,30 +160,30 @@ module mrx_ffit_ml_intake #(
   // --------------------------------------------------------------------------
   // Burst state
   // --------------------------------------------------------------------------
-  reg        in_burst_reg;
-  reg        has_bank_reg;
-  reg        bank_reg;
-  reg        last_claim_reg;
-  reg        erased_reg;
-  reg        loaded_reg;
-  reg [3:0]  count_reg       [0:1];
-  reg [3:0]  preambles_reg;
-  reg        record_sent_reg;
-  reg [15:0] ramp_reg;
+  reg         in_burst_reg;
+  reg         has_bank_reg;
+  reg         bank_reg;
+  reg         last_claim_reg;
+  reg         erased_reg;
+  reg         loaded_reg;
+  reg  [ 3:0] count_reg                                             [0:1];
+  reg  [ 3:0] preambles_reg;
+  reg         record_sent_reg;
+  reg  [15:0] ramp_reg;
 
   // Symbol and frame state
-  reg [ 1:0] symbol_role_reg;
-  reg        symbol_first_reg;
-  reg        symbol_last_reg;
-  reg        symbol_layer_reg;
-  reg [ 3:0] symbol_mask_reg;
-  reg        symbol_erased_reg;
-  reg [ 1:0] frame_role_reg;
-  reg [ 1:0] frame_ant_reg;
-  reg [ 5:0] frame_size_reg;
-  reg        frame_preamble_reg;
-  reg        frame_bank_reg;
-  reg [ 1:0] frame_row_reg;
+  reg  [ 1:0] symbol_role_reg;
+  reg         symbol_first_reg;
+  reg         symbol_last_reg;
+  reg         symbol_layer_reg;
+  reg  [ 3:0] symbol_mask_reg;
+  reg         symbol_erased_reg;
+  reg  [ 1:0] frame_role_reg;
+  reg  [ 1:0] frame_ant_reg;
+  reg  [ 5:0] frame_size_reg;
+  reg         frame_preamble_reg;
+  reg         frame_bank_reg;
+  reg  [ 1:0] frame_row_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Bit 0 of the mask only selects the default
@@ -198,31 +198,31 @@ module mrx_ffit_ml_intake #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Claim and per-symbol decisions, evaluated on the symbol's first beat
-  wire       symbol_beat = head_valid & ((head_type == BEAT_MARKER) | ((head_type == BEAT_START) & head_first));
-  wire       burst_begin = symbol_beat & (h_burst_start | !in_burst_reg);
-  wire       claim_bank_next = !last_claim_reg;
-  wire       claim_ok = !owned[claim_bank_next];
-  wire       now_has_bank = burst_begin ? claim_ok : has_bank_reg;
-  wire       now_bank = burst_begin ? claim_bank_next : bank_reg;
-  wire       now_loaded = burst_begin ? loaded_both[h_bank] : loaded_reg;
-  wire       now_erased = burst_begin ? 1'b0 : erased_reg;
+  wire symbol_beat = head_valid & ((head_type == BEAT_MARKER) | ((head_type == BEAT_START) & head_first));
+  wire burst_begin = symbol_beat & (h_burst_start | !in_burst_reg);
+  wire claim_bank_next = !last_claim_reg;
+  wire claim_ok = !owned[claim_bank_next];
+  wire now_has_bank = burst_begin ? claim_ok : has_bank_reg;
+  wire now_bank = burst_begin ? claim_bank_next : bank_reg;
+  wire now_loaded = burst_begin ? loaded_both[h_bank] : loaded_reg;
+  wire now_erased = burst_begin ? 1'b0 : erased_reg;
   wire [3:0] now_count0 = burst_begin ? 4'd0 : count_reg[0];
   wire [3:0] now_count1 = burst_begin ? 4'd0 : count_reg[1];
   wire [3:0] now_target = burst_begin ? {1'b0, h_ml_m} + 4'd1 : preambles_reg;
   wire [3:0] now_index = h_pre_layer ? now_count1 : now_count0;
-  wire       now_record_sent = burst_begin ? 1'b0 : record_sent_reg;
-  wire       is_preamble = (h_kind == `MRX_KIND_PREAMBLE);
-  wire       is_data = (h_kind == `MRX_KIND_DATA);
-  wire       missing = (now_count0 < now_target) | ((NUM_LAYER > 1) & (now_count1 < now_target));
-  wire       usable = now_has_bank & now_loaded;
+  wire now_record_sent = burst_begin ? 1'b0 : record_sent_reg;
+  wire is_preamble = (h_kind == `MRX_KIND_PREAMBLE);
+  wire is_data = (h_kind == `MRX_KIND_DATA);
+  wire missing = (now_count0 < now_target) | ((NUM_LAYER > 1) & (now_count1 < now_target));
+  wire usable = now_has_bank & now_loaded;
   // A burst without a bank needs a record only for a data symbol that reaches
   // the equalizer, so a run of dropped bursts queues nothing
-  wire       needs_record = now_has_bank | (is_data & !h_drop);
-  wire       send_record = symbol_beat & !now_record_sent & (!is_preamble | h_burst_end) & needs_record;
-  wire       send_end = symbol_beat & h_burst_end & (now_record_sent | send_record);
+  wire needs_record = now_has_bank | (is_data & !h_drop);
+  wire send_record = symbol_beat & !now_record_sent & (!is_preamble | h_burst_end) & needs_record;
+  wire send_end = symbol_beat & h_burst_end & (now_record_sent | send_record);
   // A preamble after the burst's record (after a data symbol, or ending the
   // burst) is not accumulated, because the bank may already be read or released
-  wire       late = now_record_sent | h_burst_end;
+  wire late = now_record_sent | h_burst_end;
   wire       accumulate = is_preamble & !h_drop & (head_type == BEAT_START) & usable & !now_erased & !late &
       (now_index < now_target);
   wire [1:0] role_decided = accumulate ? ROLE_ACC :
@@ -230,31 +230,31 @@ module mrx_ffit_ml_intake #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_burst_reg    <= 1'b0;
-      has_bank_reg    <= 1'b0;
-      bank_reg        <= 1'b0;
-      last_claim_reg  <= 1'b1;
-      erased_reg      <= 1'b0;
-      loaded_reg      <= 1'b0;
-      count_reg[0]    <= 4'd0;
-      count_reg[1]    <= 4'd0;
-      preambles_reg   <= 4'd1;
-      record_sent_reg <= 1'b0;
-      ramp_reg        <= 16'd0;
-      claim_valid     <= 1'b0;
-      claim_bank      <= 1'b0;
-      claim_params    <= 36'd0;
-      record_valid    <= 1'b0;
-      record_data     <= 3'd0;
-      end_valid       <= 1'b0;
-      end_count       <= 8'd0;
-      seen_count      <= 8'd0;
-      ml_drop         <= 1'b0;
-      symbol_role_reg <= ROLE_NONE;
-      symbol_first_reg <= 1'b0;
-      symbol_last_reg <= 1'b0;
-      symbol_layer_reg <= 1'b0;
-      symbol_mask_reg <= 4'd0;
+      in_burst_reg      <= 1'b0;
+      has_bank_reg      <= 1'b0;
+      bank_reg          <= 1'b0;
+      last_claim_reg    <= 1'b1;
+      erased_reg        <= 1'b0;
+      loaded_reg        <= 1'b0;
+      count_reg[0]      <= 4'd0;
+      count_reg[1]      <= 4'd0;
+      preambles_reg     <= 4'd1;
+      record_sent_reg   <= 1'b0;
+      ramp_reg          <= 16'd0;
+      claim_valid       <= 1'b0;
+      claim_bank        <= 1'b0;
+      claim_params      <= 36'd0;
+      record_valid      <= 1'b0;
+      record_data       <= 3'd0;
+      end_valid         <= 1'b0;
+      end_count         <= 8'd0;
+      seen_count        <= 8'd0;
+      ml_drop           <= 1'b0;
+      symbol_role_reg   <= ROLE_NONE;
+      symbol_first_reg  <= 1'b0;
+      symbol_last_reg   <= 1'b0;
+      symbol_layer_reg  <= 1'b0;
+      symbol_mask_reg   <= 4'd0;
       symbol_erased_reg <= 1'b0;
     end else begin
       claim_valid  <= 1'b0;
@@ -263,20 +263,20 @@ module mrx_ffit_ml_intake #(
       ml_drop      <= 1'b0;
       if (symbol_beat && head_pop) begin
         if (!h_drop) seen_count <= seen_count + 8'd1;
-        end_valid <= send_end;
-        end_count <= seen_count + {7'd0, !h_drop};
-        in_burst_reg    <= !h_burst_end;
-        has_bank_reg    <= now_has_bank;
-        bank_reg        <= now_bank;
-        loaded_reg      <= now_loaded;
-        preambles_reg   <= now_target;
-        count_reg[0]    <= now_count0;
-        count_reg[1]    <= now_count1;
-        erased_reg      <= now_erased;
-        record_sent_reg <= now_record_sent | send_record;
-        symbol_mask_reg <= h_ant_mask;
+        end_valid        <= send_end;
+        end_count        <= seen_count + {7'd0, !h_drop};
+        in_burst_reg     <= !h_burst_end;
+        has_bank_reg     <= now_has_bank;
+        bank_reg         <= now_bank;
+        loaded_reg       <= now_loaded;
+        preambles_reg    <= now_target;
+        count_reg[0]     <= now_count0;
+        count_reg[1]     <= now_count1;
+        erased_reg       <= now_erased;
+        record_sent_reg  <= now_record_sent | send_record;
+        symbol_mask_reg  <= h_ant_mask;
         symbol_layer_reg <= h_pre_layer;
-        symbol_role_reg <= role_decided;
+        symbol_role_reg  <= role_decided;
         if (burst_begin) begin
           ramp_reg <= h_bank ? ramp_both[31:16] : ramp_both[15:0];
           if (claim_ok) begin
@@ -312,22 +312,22 @@ module mrx_ffit_ml_intake #(
   // --------------------------------------------------------------------------
   // Subcarrier of every pilot
   // --------------------------------------------------------------------------
-  wire        walk_restart = head_valid & (head_type == BEAT_START) & head_pop;
-  wire        walk_valid;
-  wire [11:0] walk_base;
-  reg         cluster_valid_reg;
-  reg  [11:0] cluster_base_reg;
-  reg  [ 5:0] pointer_reg;
-  wire        is_pilot = head_valid & (head_type == BEAT_PILOT);
-  wire        pilot_active = (frame_role_reg != ROLE_NONE);
-  wire        need_cluster = !cluster_valid_reg;
-  wire [11:0] base_now = need_cluster ? walk_base : cluster_base_reg;
+  wire           walk_restart = head_valid & (head_type == BEAT_START) & head_pop;
+  wire           walk_valid;
+  wire    [11:0] walk_base;
+  reg            cluster_valid_reg;
+  reg     [11:0] cluster_base_reg;
+  reg     [ 5:0] pointer_reg;
+  wire           is_pilot = head_valid & (head_type == BEAT_PILOT);
+  wire           pilot_active = (frame_role_reg != ROLE_NONE);
+  wire           need_cluster = !cluster_valid_reg;
+  wire    [11:0] base_now = need_cluster ? walk_base : cluster_base_reg;
 
   // Pilot positions of the frame's row at or above the pointer
-  reg  [31:0] remaining;
-  reg  [ 5:0] pilot_position;
-  reg         more_after;
-  integer     position;
+  reg     [31:0] remaining;
+  reg     [ 5:0] pilot_position;
+  reg            more_after;
+  integer        position;
 
   always @(*) begin
     for (position = 0; position < 32; position = position + 1) begin
@@ -336,10 +336,10 @@ module mrx_ffit_ml_intake #(
     end
     pilot_position = 6'd0;
     for (position = 31; position >= 0; position = position - 1)
-      if (remaining[position]) pilot_position = position[5:0];
+    if (remaining[position]) pilot_position = position[5:0];
     more_after = 1'b0;
     for (position = 0; position < 32; position = position + 1)
-      if (remaining[position] && (position > pilot_position)) more_after = 1'b1;
+    if (remaining[position] && (position > pilot_position)) more_after = 1'b1;
   end
 
   wire [5:0] position_now = frame_preamble_reg ? pointer_reg : pilot_position;
@@ -398,7 +398,6 @@ module mrx_ffit_ml_intake #(
   wire [11:0] pilot_sc = base_now + {6'd0, position_now};
   wire [ 2:0] pilot_sub = (NUM_LAYER > 1) ? {frame_ant_reg, head_layer} : {1'b0, frame_ant_reg};
   wire [ 1:0] last_ant = highest(symbol_mask_reg);
-  wire        summed = (frame_ant_reg != last_ant) | (symbol_mask_reg == (4'd1 << last_ant));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -407,14 +406,7 @@ module mrx_ffit_ml_intake #(
     end else begin
       cpe_valid <= (pilot_use & (frame_role_reg == ROLE_CPE)) |
           (frame_end & (frame_role_reg == ROLE_CPE) & (frame_ant_reg == last_ant));
-      cpe_data <= {
-        frame_end,
-        summed & has_bank_reg & !symbol_erased_reg,
-        bank_reg,
-        pilot_sub,
-        pilot_sc,
-        head_raw
-      };
+      cpe_data <= {frame_end, has_bank_reg & !symbol_erased_reg, bank_reg, pilot_sub, pilot_sc, head_raw};
     end
   end
 
@@ -464,15 +456,15 @@ module mrx_ffit_ml_intake #(
   end
 
   // Ramp angle (sc * RAMP) mod 2^16
-  reg        s2_valid_reg;
-  reg        s2_flush_reg;
-  reg        s2_trigger_reg;
-  reg [11:0] s2_sc_reg;
-  reg [31:0] s2_raw_reg;
-  reg [ 2:0] s2_sub_reg;
-  reg [11:0] s2_angle_reg;
-  reg        s2_first_reg;
-  reg        s2_bank_reg;
+  reg         s2_valid_reg;
+  reg         s2_flush_reg;
+  reg         s2_trigger_reg;
+  reg  [11:0] s2_sc_reg;
+  reg  [31:0] s2_raw_reg;
+  reg  [ 2:0] s2_sub_reg;
+  reg  [11:0] s2_angle_reg;
+  reg         s2_first_reg;
+  reg         s2_bank_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [27:0] angle_full = s1_sc_reg * ramp_reg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -495,10 +487,10 @@ module mrx_ffit_ml_intake #(
     end
   end
 
-  wire [31:0] ramped;
-  reg  [ 3:0] rotate_valid_reg;
-  reg  [ 6:0] rotate_side_reg [0:3];
-  integer     stage;
+  wire    [31:0] ramped;
+  reg     [ 3:0] rotate_valid_reg;
+  reg     [ 6:0] rotate_side_reg  [0:3];
+  integer        stage;
 
   mrx_ffit_ml_rotate u_rotate (
       .clk        (clk),
@@ -536,8 +528,8 @@ module mrx_ffit_ml_intake #(
   // --------------------------------------------------------------------------
   // Accumulation into the bank
   // --------------------------------------------------------------------------
-  wire accumulate_busy;
-  wire accumulate_overflow;
+  wire        accumulate_busy;
+  wire        accumulate_overflow;
 
   mrx_ffit_ml_accumulate #(
       .SUB_W (SUB_W),

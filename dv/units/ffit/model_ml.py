@@ -188,12 +188,8 @@ def noise_estimate(residual, scale, shift):
 
 def summed_pilots(pilots, active):
     """pilots: (ant, ...) tuples in the order the unit uses them. Every pilot
-    of the antennas below the highest active one and the first pilot of the
-    highest, or every pilot of the only one."""
-    last = max(active)
-    if len(active) == 1:
-        return [p for p in pilots if p[0] == last]
-    return [p for p in pilots if p[0] != last] + [p for p in pilots if p[0] == last][:1]
+    of every active antenna is summed."""
+    return [p for p in pilots if p[0] in active]
 
 
 def cpe_sums(pilots):

@@ -49,6 +49,8 @@ class MlHarness(FfitHarness):
         super().__init__(dut)
         self.frames = []
         self.cpe = []
+        self.cpe_cycles = []
+        self.end_cycles = []
         self.drops = 0
         self.pass_done = []
         self.link_idle_cycle = 0
@@ -77,6 +79,8 @@ class MlHarness(FfitHarness):
                 self.symbol_start = self.cycle
             started = self.cycle
             for beat_type, ant, first, layer, desc, raw in frame:
+                if beat_type == BEAT_END:
+                    self.end_cycles.append((ant, desc, self.cycle))
                 dut.ls_ffit_valid.value = 1
                 dut.ls_ffit_type.value = beat_type
                 dut.ls_ffit_ant.value = ant
@@ -98,6 +102,7 @@ class MlHarness(FfitHarness):
                 x = int(dut.ffit_ls_cpe_x.value)
                 y = int(dut.ffit_ls_cpe_y.value)
                 self.cpe.append((x - (1 << 36) if x >> 35 else x, y - (1 << 36) if y >> 35 else y))
+                self.cpe_cycles.append(self.cycle)
             if int(dut.events.value) >> EVENT_ML_DROP & 1:
                 self.drops += 1
             if int(dut.u_ml.pass_done.value):
@@ -445,12 +450,24 @@ async def ml_back_to_back(dut):
     assert not errors, f"{len(errors)} mismatches, first: {errors[:5]}"
 
 
+def log_cpe_timing(dut, harness, top):
+    """Logs, per data symbol, the cycles from the END of the highest
+    antenna's frame on the ML link to the sums and from the sums to the
+    symbol's first H beat."""
+    data = [s for s in symbol_beats(harness.beats) if not s[0]["marker"]]
+    ends = [cycle for ant, desc, cycle in harness.end_cycles
+            if ant == top and (desc >> 34) & 3 == 1]
+    for k, (end, sums, symbol) in enumerate(zip(ends, harness.cpe_cycles, data)):
+        dut._log.info(f"symbol {k}: sums {sums - end} cycles after the highest antenna's END, "
+                      f"first H beat {symbol[0]['cycle'] - sums} cycles after the sums")
+
+
 @cocotb.test()
 async def ml_cpe_faded_lower(dut):
     """Every antenna below the highest is 40 dB down, so its pilots are
-    mostly noise and the CPE sums must carry the highest antenna's first
-    pilot. The sums are bit-true, and their angle is the phase that the
-    data pilots carry."""
+    mostly noise and the highest antenna's pilots carry the CPE sums. The
+    sums are bit-true, and their angle is the phase that the data pilots
+    carry."""
     num_ant, num_layer, _ = env_params()
     rng = np.random.default_rng(41)
     burst = Burst(rng, num_ant, num_layer, data_symbols=3, amplitude=8000.0)
@@ -460,6 +477,7 @@ async def ml_cpe_faded_lower(dut):
     harness, _ = await run_bursts(dut, [burst])
     await harness.wait_idle()
     burst.model()
+    log_cpe_timing(dut, harness, max(burst.active()))
     errors = compare(burst, symbol_beats(harness.beats), label="burst") + harness.errors
     if harness.cpe != burst.cpe:
         errors.append(f"CPE sums {harness.cpe} != {burst.cpe}")
@@ -467,6 +485,37 @@ async def ml_cpe_faded_lower(dut):
     for x, y in harness.cpe:
         angle = float(np.angle(complex(x, y)))
         assert abs(angle - 0.3) < 0.1, f"CPE angle {angle:.3f} of sums {(x, y)}, 0.3 sent"
+
+
+@cocotb.test()
+async def ml_cpe_faded_first_pilot(dut):
+    """The antennas below the highest are 60 dB down, and the highest
+    antenna's layer-0 channel has a two-path notch on the subcarrier of the
+    first pilot of each data symbol, so only the highest antenna's later
+    pilots carry the phase. The sums are bit-true, and their angle is within
+    0.05 rad of the phase that the data pilots carry."""
+    num_ant, num_layer, _ = env_params()
+    rng = np.random.default_rng(47)
+    burst = Burst(rng, num_ant, num_layer, data_symbols=1, amplitude=8000.0)
+    top = max(burst.active())
+    for a, layer in burst.channel:
+        if a != top:
+            burst.channel[(a, layer)] = burst.channel[(a, layer)] / 1000
+    frames, _ = burst.build()
+    first_pilot = next(sc for _, _, sc, _ in burst.data_pilots[0])
+    sc = np.arange(burst.n)
+    burst.channel[(top, 0)] = 4000.0 * (1 - np.exp(-2j * np.pi * (sc - first_pilot) * 1.5 / burst.n))
+    harness, _ = await run_bursts(dut, [burst])
+    await harness.wait_idle()
+    burst.model()
+    log_cpe_timing(dut, harness, top)
+    errors = compare(burst, symbol_beats(harness.beats), label="burst") + harness.errors
+    if harness.cpe != burst.cpe:
+        errors.append(f"CPE sums {harness.cpe} != {burst.cpe}")
+    assert not errors, f"{len(errors)} mismatches, first: {errors[:5]}"
+    x, y = harness.cpe[0]
+    angle = float(np.angle(complex(x, y)))
+    assert abs(angle - 0.3) < 0.05, f"CPE angle {angle:.3f} of sums {(x, y)}, 0.3 sent"
 
 
 @cocotb.test()
@@ -859,7 +908,7 @@ async def ml_read_backpressure(dut):
 # pytest entry
 # ----------------------------------------------------------------------------
 TESTS = ["ml_pass_bit_true", "ml_read_backpressure", "ml_limit_smallest_q", "ml_limit_largest_q", "ml_rule_r8", "ml_back_to_back",
-         "ml_cpe_faded_lower", "ml_cpe_one_antenna",
+         "ml_cpe_faded_lower", "ml_cpe_faded_first_pilot", "ml_cpe_one_antenna",
          "ml_no_free_bank", "ml_no_free_bank_held_sink", "ml_held_sink_many_bursts", "ml_lost_preamble", "ml_pass_time", "ml_pass_time_128",
          "ml_shared_port_pass",
          "ml_shared_port_read", "ml_pass_other_bank",
