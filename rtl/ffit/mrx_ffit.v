@@ -182,8 +182,10 @@ module mrx_ffit #(
   wire                   desc_bank = desc_reg[`MRX_DESC_BANK];
   wire [            5:0] cluster_size = desc_reg[`MRX_DESC_CLUSTER_SIZE];
   wire [    NUM_ANT-1:0] ant_mask = desc_reg[65+NUM_ANT-1:65];
-  wire [            9:0] link_done = info_slot ? tfit_ffit_done[19:10] : tfit_ffit_done[9:0];
-  wire                   link_final = tfit_ffit_final[info_slot];
+  reg  [           19:0] link_done_reg;
+  reg  [            1:0] link_final_reg;
+  wire [            9:0] link_done = info_slot ? link_done_reg[19:10] : link_done_reg[9:0];
+  wire                   link_final = link_final_reg[info_slot];
   wire                   slot_released;
   wire [            9:0] released_count;
   wire [            9:0] slot_done;
@@ -193,6 +195,20 @@ module mrx_ffit #(
   // while the last clusters are still sent. The count held at the free is used instead.
   assign slot_done  = slot_released ? released_count : link_done;
   assign slot_final = slot_released | link_final;
+
+  // Progress levels of mrx_tfit
+  // The levels are registered on the free-running clock, because they carry
+  // no valid and a slot can be cleared while the gate is closed. The register
+  // keeps the issue logic of the RE beats off the input ports.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_done_reg  <= 20'd0;
+      link_final_reg <= 2'b00;
+    end else begin
+      link_done_reg  <= tfit_ffit_done;
+      link_final_reg <= tfit_ffit_final;
+    end
+  end
 
   // Data positions of the symbol's row inside the cluster
   reg     [31:0] data_mask_now;
@@ -468,7 +484,7 @@ module mrx_ffit #(
   // --------------------------------------------------------------------------
   wire [FFT_LOG2_MAX-3:0] ml_issue_addr;
   wire                    ml_issue;
-  wire [ 152*PAIRS-1:0]   ml_rd_data;
+  wire [   152*PAIRS-1:0] ml_rd_data;
   wire                    ml_free;
   wire                    emit_waiting;
   wire                    ml_reading;
@@ -534,15 +550,15 @@ module mrx_ffit #(
   // --------------------------------------------------------------------------
   // ML smoothing
   // --------------------------------------------------------------------------
-  wire [   1:0] ml_owned;
-  wire          ml_drop;
-  wire [  31:0] ml_passes;
-  wire [  31:0] ml_drops;
-  wire [  31:0] ml_last_noise;
-  wire          ml_busy;
+  wire [        1:0] ml_owned;
+  wire               ml_drop;
+  wire [       31:0] ml_passes;
+  wire [       31:0] ml_drops;
+  wire [       31:0] ml_last_noise;
+  wire               ml_busy;
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker
-  wire [   4:0] ml_errors;
+  wire [        4:0] ml_errors;
   wire [2*PAIRS-1:0] ml_ram_write;
   wire [2*PAIRS-1:0] ml_ram_read;
   wire [        1:0] ml_write_request;
