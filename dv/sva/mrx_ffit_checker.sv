@@ -405,3 +405,64 @@ bind mrx_ffit_ml mrx_ffit_ml_pass_checker u_pass_checker (
     .both_in_flight(&flight_reg),
     .same_bank(flight_job_reg[0][SUB_W] == flight_job_reg[1][SUB_W])
 );
+
+// ============================================================================
+// Output skid and CPE front buffer
+// ============================================================================
+module mrx_ffit_skid_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic out_valid,
+    input logic out_ready,
+    input logic spare_valid,
+    input logic advance
+);
+
+  // A spare beat always has a beat ahead of it on the link
+  a_spare_behind_out :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> out_valid);
+
+  a_spare_stalls :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> !advance);
+
+  // The spare fills only behind a held output beat
+  a_spare_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(spare_valid) |-> $past(out_valid && !out_ready));
+
+endmodule
+
+bind mrx_ffit_emit mrx_ffit_skid_checker u_skid_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .out_valid(out_valid_reg),
+    .out_ready(eq_ffit_ready),
+    .spare_valid(spare_valid_reg),
+    .advance(advance)
+);
+
+module mrx_ffit_cpe_front_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] front_count,
+    input logic       head_pop,
+    input logic       front_done
+);
+
+  a_front_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) front_count <= 2'd2);
+
+  a_front_done_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) front_done |-> front_count != 2'd0);
+
+  a_front_pop_room :
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> front_count != 2'd2);
+
+endmodule
+
+bind mrx_ffit_ml_cpe mrx_ffit_cpe_front_checker u_front_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .front_count(front_count_reg),
+    .head_pop(head_pop),
+    .front_done(front_done)
+);
