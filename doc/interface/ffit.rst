@@ -90,11 +90,17 @@ has read and ignores the progress of that slot. This holds for any sequence of
 FFT sizes and cluster counts, including a small symbol after a large one.
 
 The latency from the cycle a cluster's word is written for the last antenna
-to its first RE beat is 15 cycles with four streams and the equalizer ready
-(make test, trailing_latency). It includes one read cycle per stream, the
+to its first RE beat is 16 cycles with four streams and the equalizer ready
+(make test, trailing_latency). It includes the input register of
+tfit_ffit_done and tfit_ffit_final, one read cycle per stream, the
 three-cycle read of the stream buffer and the operand register in front of
 the weight multipliers. When the coefficient buffer is empty, the first RE
 of a cluster is issued in the cycle its sums complete.
+
+No output of the unit depends combinationally on a data input, except
+gate_en (10.8.5). The RE pipeline stalls on the spare register of a two-beat
+output skid buffer, so eq_ffit_ready reaches only the output and spare
+registers. A beat that finds the output held waits in the spare register.
 
 10.8.5 Control and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -129,14 +135,16 @@ noise), an ML read in flight and the release of an ML burst record.
 
 A symbol waits for mrx_tfit while the next cluster is not yet written and
 nothing is in flight, or while an empty symbol waits for tfit_ffit_final.
-tfit_ffit_done and tfit_ffit_final are levels without a valid, so the wait
-is judged on the free-running clock by the same register, and the gate
-closes a cycle after the wait begins. The gate opens again on
-tfit_ffit_progress, in the cycle the new level arrives, so the latency above
-holds. A beat held for mrx_eq keeps the gate open, because eq_ffit_ready is
-not registered. ffit_tfit_rd_en and ffit_tfit_crd_en leave from flops that
-are set from the next state of the coefficient reader, so they can enter the
-enable of mrx_tfit and keep the timing of the reads. The bound checker
+tfit_ffit_done and tfit_ffit_final are levels without a valid, so they are
+registered on the free-running clock, the wait is judged on the same clock
+by the hold register, and the gate closes a cycle after the wait begins. The
+gate opens on tfit_ffit_progress, in the cycle the new level arrives, and
+the hold register keeps it open in the next cycle, when the registered level
+is used, so the latency above holds. A beat held for mrx_eq keeps the gate
+open, because eq_ffit_ready is not registered. ffit_tfit_rd_en and
+ffit_tfit_crd_en leave from flops that are set from the next state of the
+coefficient reader, so they can enter the enable of mrx_tfit and keep the
+timing of the reads. The bound checker
 asserts on the free-running clock that every busy cycle has the gate open
 and that both read enables equal the decode of the reader's state.
 
@@ -553,32 +561,42 @@ mrx_map leaves their REs unrotated (10.5.5).
 
 For every data symbol of an ML burst that mrx_map admitted, the unit also
 forms the sums of the common phase error and sends them to mrx_ls (10.6.6).
-The summed pilots are every pilot of every antenna of ANT_MASK, in the
-order in which the pilots arrive from mrx_ls. For every summed pilot the unit adds, with the raw estimate r
-and the stored h of the pilot's antenna and layer at its subcarrier,
+The summed pilots are every pilot of every antenna of ANT_MASK, in the order
+in which the pilots arrive from mrx_ls. For every summed pilot the unit adds,
+with the raw estimate r and the stored h of the pilot's antenna and layer at
+its subcarrier,
 
   X += (rI*hI + rQ*hQ + 128) >> 8
   Y += (rQ*hI - rI*hQ + 128) >> 8
 
 into 36-bit sums, where the shift is arithmetic, so each term is rounded to
-nearest. The intake marks the pilots of the antennas below the highest as
-used, and mrx_ffit_ml_cpe also reads the first unused pilot that follows a
-used one. This pilot is the highest antenna's first, because every antenna
-frame of a symbol carries the same pilots.
+nearest. A symbol of an erased burst sends X = Y = 0.
 
-A pilot is read only once the pass of its sub-bank has ended, so pilots that arrive earlier wait in a queue of 64 pilots, which
-also holds one entry per symbol end. Because the FFT delivers antenna frames
-at least N cycles apart, the queue covers the wait at every size. An
-overflow is an error flagged by the bound checker. A pass is pending from
-the end of its last preamble frame, so a pilot of the next frame never
-reads its sub-bank before the pass. The highest antenna's first pilot
-waits for the last pass of its burst, so it is held in a register of its
-own and the unused pilots behind it leave the queue meanwhile. A symbol of
-an erased burst sends
-X = Y = 0. The sums of a symbol leave after its last summed pilot has been
-read, once the END of the highest antenna's frame has reached the queue.
-The ml_cpe_faded_lower and ml_cpe_one_antenna tests (make test) compare the
-sums with the unit model.
+A pilot is read only once the pass of its sub-bank has ended, so pilots that
+arrive earlier wait in a queue of 64 pilots, which also holds one entry per
+symbol end. Because the FFT delivers antenna frames at least N cycles apart,
+the queue covers the wait at every size. An overflow is an error flagged by
+the bound checker. A pass is pending from the end of its last preamble
+frame, so a pilot of the next frame never reads its sub-bank before the
+pass. The queue feeds a front buffer of two pilots that pops on its own
+count, so the grant of the RAM port (priority 4 in 10.8.6.4) stops at the
+front buffer.
+
+The sums of a symbol leave after its last pilot has been read, once the END
+of the highest antenna's frame has reached the queue. The ml_cpe_faded_lower
+test (make test) logs the cycles from the END beat of the highest antenna's
+frame on the ML link to the sums, with mrx_eq ready in every cycle. They are
+15 cycles in the large build. In the small build they are 168 cycles for the
+first data symbol, whose highest antenna's pilots wait for the last pass of
+the burst, 85 cycles for the second, whose CPE reads yield to the RE reads of
+the data symbols being sent (priority 3 in 10.8.6.4), and 15 cycles for the
+third. The data symbol itself also waits for every pass of its burst.
+
+The ml_cpe_faded_lower, ml_cpe_faded_first_pilot and ml_cpe_one_antenna
+tests compare the sums with the unit model. ml_cpe_faded_first_pilot fades
+the lower antennas by 60 dB and places a notch of the highest antenna's
+channel on the first pilot of the symbol, and the angle of its sums must lie
+within 0.05 rad of the phase that the pilots carry.
 
 10.8.6.7 Timing and isolation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
