@@ -569,8 +569,10 @@ its subcarrier,
   X += (rI*hI + rQ*hQ + 128) >> 8
   Y += (rQ*hI - rI*hQ + 128) >> 8
 
-into 36-bit sums, where the shift is arithmetic, so each term is rounded to
-nearest. A symbol of an erased burst sends X = Y = 0.
+into 37-bit sums, where the shift is arithmetic, so each term is rounded to
+nearest. A term lies within 2^23 in magnitude, so four antennas of 1,024
+pilots cannot overflow the sums, which leave on the 37-bit ffit_ls_cpe_x and
+ffit_ls_cpe_y. A symbol of an erased burst sends X = Y = 0.
 
 A pilot is read only once the pass of its sub-bank has ended, so pilots that
 arrive earlier wait in a queue of 64 pilots, which also holds one entry per

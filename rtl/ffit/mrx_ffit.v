@@ -70,8 +70,8 @@ module mrx_ffit #(
     input  wire [         `MRX_DESC_W-1:0] ls_ffit_desc,
     input  wire [                    31:0] ls_ffit_raw,
     output wire                            ffit_ls_cpe_valid,
-    output wire [                    35:0] ffit_ls_cpe_x,
-    output wire [                    35:0] ffit_ls_cpe_y,
+    output wire [                    36:0] ffit_ls_cpe_x,
+    output wire [                    36:0] ffit_ls_cpe_y,
     // frame-start check of ML_TAPS
     input  wire                            chk_bank,
     output wire                            ffit_chk_ok

@@ -36,8 +36,8 @@ module mrx_ffit_ml #(
     input  wire [                       31:0] ls_ffit_raw,
     // CPE sums to mrx_ls
     output wire                               ffit_ls_cpe_valid,
-    output wire [                       35:0] ffit_ls_cpe_x,
-    output wire [                       35:0] ffit_ls_cpe_y,
+    output wire [                       36:0] ffit_ls_cpe_x,
+    output wire [                       36:0] ffit_ls_cpe_y,
     // burst records and reads of the equalizer side
     output wire                               record_valid,
     output wire [                        2:0] record_data,

@@ -24,8 +24,8 @@ module mrx_ffit_ml_cpe #(
     input  wire [ WORD_W-1:0] ram_rd_data,
     // sums to mrx_ls
     output reg                sums_valid,
-    output reg  [       35:0] sums_x,
-    output reg  [       35:0] sums_y,
+    output reg  [       36:0] sums_x,
+    output reg  [       36:0] sums_y,
     output wire               busy,
     output wire               overflow
 );
@@ -203,21 +203,21 @@ module mrx_ffit_ml_cpe #(
   // --------------------------------------------------------------------------
   // Sums per symbol
   // --------------------------------------------------------------------------
-  reg signed  [35:0] sum_x_reg;
-  reg signed  [35:0] sum_y_reg;
+  reg signed  [36:0] sum_x_reg;
+  reg signed  [36:0] sum_y_reg;
 
   // (v + 128) >> 8 is (v >> 8) plus bit 7 of v, which enters as the carry-in
-  wire signed [35:0] sum_x_next = sum_x_reg + {{11{term_x_reg[24]}}, term_x_reg} + {35'd0, term_round_x_reg};
-  wire signed [35:0] sum_y_next = sum_y_reg + {{11{term_y_reg[24]}}, term_y_reg} + {35'd0, term_round_y_reg};
+  wire signed [36:0] sum_x_next = sum_x_reg + {{12{term_x_reg[24]}}, term_x_reg} + {36'd0, term_round_x_reg};
+  wire signed [36:0] sum_y_next = sum_y_reg + {{12{term_y_reg[24]}}, term_y_reg} + {36'd0, term_round_y_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       in_flight_reg <= 4'd0;
-      sum_x_reg     <= 36'sd0;
-      sum_y_reg     <= 36'sd0;
+      sum_x_reg     <= 37'sd0;
+      sum_y_reg     <= 37'sd0;
       sums_valid    <= 1'b0;
-      sums_x        <= 36'd0;
-      sums_y        <= 36'd0;
+      sums_x        <= 37'd0;
+      sums_y        <= 37'd0;
       emit_reg      <= 1'b0;
     end else begin
       in_flight_reg <= in_flight_reg + {3'd0, issued} - {3'd0, term_valid_reg};
@@ -232,8 +232,8 @@ module mrx_ffit_ml_cpe #(
         sums_valid <= 1'b1;
         sums_x     <= sum_x_reg;
         sums_y     <= sum_y_reg;
-        sum_x_reg  <= 36'sd0;
-        sum_y_reg  <= 36'sd0;
+        sum_x_reg  <= 37'sd0;
+        sum_y_reg  <= 37'sd0;
       end
     end
   end

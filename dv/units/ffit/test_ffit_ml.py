@@ -101,7 +101,7 @@ class MlHarness(FfitHarness):
             if int(dut.ffit_ls_cpe_valid.value):
                 x = int(dut.ffit_ls_cpe_x.value)
                 y = int(dut.ffit_ls_cpe_y.value)
-                self.cpe.append((x - (1 << 36) if x >> 35 else x, y - (1 << 36) if y >> 35 else y))
+                self.cpe.append((x - (1 << 37) if x >> 36 else x, y - (1 << 37) if y >> 36 else y))
                 self.cpe_cycles.append(self.cycle)
             if int(dut.events.value) >> EVENT_ML_DROP & 1:
                 self.drops += 1
