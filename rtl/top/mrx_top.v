@@ -370,8 +370,8 @@ module mrx_top #(
   wire [              DESC_W-1:0] ls_ffit_desc;
   wire [                    31:0] ls_ffit_raw;
   wire                            ffit_ls_cpe_valid;
-  wire [                    35:0] ffit_ls_cpe_x;
-  wire [                    35:0] ffit_ls_cpe_y;
+  wire [                    36:0] ffit_ls_cpe_x;
+  wire [                    36:0] ffit_ls_cpe_y;
   wire                            ffit_chk_ok;
   wire                            layout_chk_ok = map_chk_ok & ffit_chk_ok;
 
