@@ -410,13 +410,12 @@ TOP=<unit> BUILD=large, and the table below gives the figures it printed at
 the WC corner, with the commit each run was made on. Setup slack is the
 worst of every check other than latch borrowing, and internal slack is the
 worst register-to-register path. Flops counts every sequential cell, the
-clock-gate latches included. A negative slack is a miss. The rows of
-mrx_ctl, mrx_fe, mrx_sync, mrx_cp, mrx_fft, mrx_eq, mrx_llr and mrx_ffit
-are timed with the port budgets of section 2.2. The rows of mrx_map,
-mrx_ls and mrx_tfit predate them (30 % of the period outside every data
-port, 40 % on rst_n and no bound on the pclk crossing) and were not rerun
-under the new budgets, so it is not known whether their outputs meet the
-25 % of the period that an output now keeps.
+clock-gate latches included. A negative slack is a miss. Every row except
+that of mrx_ls is timed with the port budgets of section 2.2. The mrx_ls
+row predates them (30 % of the period outside every data port, 40 % on
+rst_n and no bound on the pclk crossing) and its CPE block has changed
+since, so it is not known whether its outputs meet the 25 % of the period
+that an output now keeps.
 
 ======== ======= ======== ========= ====== ====== ======== ========= ========
 Unit     Commit  Cells    Cell area Flops  Macros Macro    Setup     Internal
@@ -424,15 +423,15 @@ Unit     Commit  Cells    Cell area Flops  Macros Macro    Setup     Internal
                                                   (um2)    (ps)      (ps)
 ======== ======= ======== ========= ====== ====== ======== ========= ========
 mrx_ctl  ab963b8 68026    9166      9076   5      1545     109.9     663.1
-mrx_fe   591567e 62388    8044      6455   0      0        -60.6     465.6
+mrx_fe   57c2c7f 62824    8096      6459   0      0        239.9     587.2
 mrx_sync ae5339b 382030   48467     29679  10     27658    57.0      190.5
 mrx_cp   ae5339b 34498    4968      6631   21     55596    9.8       978.4
 mrx_fft  ae5339b 98781    13533     11744  14     40143    18.0      581.4
-mrx_map  4bc5036 41439    5460      5880   72     231438   429.8     534.6
+mrx_map  498f8d3 42173    5535      5985   72     231438   206.5     599.0
 mrx_ls   4bc5036 133270   17494     17365  29     97628    438.7     483.2
-mrx_tfit 4bc5036 358364   46355     39088  32     62799    385.6     390.0
-mrx_ffit 87a1a06 606112   74919     50077  37     113175   -300.3    85.6
-mrx_eq   ae5339b 241097   31915     19377  0      0        -315.8    243.5
+mrx_tfit 5ac4af7 361305   46818     39804  32     62799    -173.5    411.0
+mrx_ffit 1b90fc9 665628   81754     52683  37     113175   8.9       78.2
+mrx_eq   57c2c7f 244326   32424     20146  0      0        171.9     233.8
 mrx_llr  f50ae65 85373    11187     10116  2      562      16.6      520.1
 ======== ======= ======== ========= ====== ====== ======== ========= ========
 
@@ -445,9 +444,8 @@ Unit     Slack    Startpoint                           Endpoint
 ======== ======== ==================================== ==========================================================
 mrx_ctl  setup    u_bridge.pready_reg                  s_apb_pready (port)
 mrx_ctl  internal u_power.u_antsel.op_x_reg[2]         u_power.u_antsel.pp_low_reg[31]
-mrx_fe   setup    g_lane[2].u_lane.u_fifo              s_axis_ant_tready[2] (port)
-                  .write_ptr_reg[0]
-mrx_fe   internal g_lane[3].u_lane.dc_shift_reg[3]     g_lane[3].u_lane.dc_acc_q_reg[29]
+mrx_fe   setup    active_reg[3]                        s_axis_ant_tready[3] (port)
+mrx_fe   internal g_lane[0].u_lane.dc_out_q_reg[2]     g_lane[0].u_lane.square_q_reg[31]
 mrx_sync setup    fe_index[0] (port)                   u_xc.x0_index_reg[29]
 mrx_sync internal u_track.active                       u_xc.x2_re_reg[65]
 mrx_cp   setup    u_interleave.tail_reg[1]             sts_queue_level[6] (port)
@@ -456,15 +454,16 @@ mrx_fft  setup    rst_n (port)                         fft_cp_ready (port)
 mrx_fft  internal g_stage[2].g_twiddle.u_twiddle       g_stage[2].g_twiddle.u_twiddle.ir_high_reg[28]
                   .operand_im_reg[6]
 mrx_map  setup    rst_n (port)                         map_fft_ready (port)
-mrx_map  internal u_front.front_desc[80]               u_output.u_context.storage[0][20]
+mrx_map  internal u_front.front_desc[82]               u_output.u_context.storage[0][20]
 mrx_ls   setup    rst_n (port)                         gate_en (port)
 mrx_ls   internal u_cpe.n0_y_reg[0]                    u_cpe.n1_shift_reg[3]
-mrx_tfit setup    rst_n (port)                         gate_en (port)
-mrx_tfit internal u_datapath.tag_reg[0][185]           u_datapath.u_lanes.lane_center_i_reg[2][16]
-mrx_ffit setup    tfit_ffit_valid (port)               ffit_tfit_ready (port)
-mrx_ffit internal u_emit.emit_position_reg[1]          u_ml.u_cpe.u_queue.m_valid
-mrx_eq   setup    ffit_eq_sos (port)                   eq_ffit_ready (port)
-mrx_eq   internal u_gram.phase_reg                     u_gram.g_two_layers.g_cross[1].product_ii_reg[28]
+mrx_tfit setup    ls_hist_rd_ready (port)              tfit_hist_rd_en (port)
+mrx_tfit internal u_datapath.u_lanes                   u_datapath.u_lanes.square_q_reg[2][33]
+                  .lane_center_q_reg[2][3]
+mrx_ffit setup    rst_n (port)                         ffit_tfit_ready (port)
+mrx_ffit internal u_emit.p1_position_reg[1]            u_emit.p2_slope_reg[184]
+mrx_eq   setup    rst_n (port)                         eq_llr_valid (port)
+mrx_eq   internal u_gram.phase_reg                     u_gram.g_minor[1].product_q_qi_reg[30]
 mrx_llr  setup    u_out_fifo.read_ptr_reg[1]           m_axis_llr_tuser[30] (port)
 mrx_llr  internal side_tag_reg[0][94]                  u_demap.mult_grid_product_reg[0][29]
 ======== ======== ==================================== ==========================================================
@@ -473,8 +472,9 @@ The table below gives the wall-clock time and the peak resident memory of
 each make synth run of the first table. The runs on ae5339b and ab963b8
 ran two at a time and shared the machine with other simulation and layout
 jobs (a load average of 12 to 34 on 8 cores), as did the runs on 4bc5036
-and 87a1a06 (a load average of 4 to 24), so their times are longer than on
-a quiet machine. Every run ended with exit status 0, so each passed the
+(a load average of 4 to 24) and those on 57c2c7f, 498f8d3, 5ac4af7 and
+1b90fc9 (13 to 38, the mrx_ffit run with two cores), so their times are
+longer than on a quiet machine. Every run ended with exit status 0, so each passed the
 writable-array check of section 1.
 
 ======== ======= ====== ======
@@ -483,42 +483,53 @@ Unit     Commit  Time   Peak
                         (GB)
 ======== ======= ====== ======
 mrx_ctl  ab963b8 7      0.6
-mrx_fe   591567e 9      0.6
+mrx_fe   57c2c7f 6      0.6
 mrx_sync ae5339b 53     2.0
 mrx_cp   ae5339b 2      0.5
 mrx_fft  ae5339b 10     0.8
-mrx_map  4bc5036 3      0.5
+mrx_map  498f8d3 2      0.5
 mrx_ls   4bc5036 10     0.9
-mrx_tfit 4bc5036 28     2.0
-mrx_ffit 87a1a06 29     2.1
-mrx_eq   ae5339b 35     1.4
+mrx_tfit 5ac4af7 43     2.0
+mrx_ffit 1b90fc9 83     3.3
+mrx_eq   57c2c7f 38     1.4
 mrx_llr  f50ae65 7      0.7
 ======== ======= ====== ======
 
-Three units miss under the port budgets of section 2.2. The failing ends
-named below beyond the worst one were listed with report_checks on the
-netlist that make synth wrote. Each miss needs a change to the unit's RTL.
+One unit misses under the port budgets of section 2.2. Its failing end was
+listed with report_checks on the netlist that make synth wrote.
 
-* mrx_fe misses by 60.6 ps at 3 ends on 591567e, from the write pointer of
-  a lane FIFO through the level and depth compare of the lane (can_accept)
-  to s_axis_ant_tready. On ae5339b it missed by 338.7 ps at 12 ends,
-  because the antenna mask took pm_ant_active itself in the first cycle
-  after reset and lane_rst_n was budgeted as a data input. The mask now
-  comes from active_reg alone and lane_rst_n is budgeted as a reset.
-* mrx_eq misses by 315.8 ps at eq_ffit_ready, a feed-through from
-  ffit_eq_sos through five cells. Its other 111 failing ends are every bit
-  of eq_llr_symbol, eq_llr_sinr and eq_llr_cluster and the flags sos, eos,
-  soc, eoc, marker and erase. They leave the read multiplexer of the
-  output FIFO behind its read pointer (u_out_fifo.read_ptr_reg) and miss
-  by 46.5 ps to 49.8 ps.
+* mrx_tfit misses by 173.5 ps on 5ac4af7 at tfit_hist_rd_en, a
+  feed-through from ls_hist_rd_ready. The pilot-history read rule of mrx_ls
+  (interface datasheet, section 10.6.3) forbids a request in a cycle where
+  that ready is low, so a registered request needs mrx_ls to announce its
+  ready one cycle ahead, a change of the link that has not been made. Its
+  sts_queue_level outputs, which missed by up to 80.2 ps from the tail
+  pointer through a subtraction on bc48144, now leave a counter register
+  and meet with +393.7 ps.
+
+The misses of earlier runs were mended as follows.
+
+* mrx_fe missed by 60.6 ps at 3 ends on 591567e, from the write pointer of
+  a lane FIFO through the level and depth compare of the lane to
+  s_axis_ant_tready. Each lane now forms its sample count of the next
+  clock and registers the compare, and on 57c2c7f the unit meets with
+  +239.9 ps, from active_reg[3] to s_axis_ant_tready[3].
+* mrx_eq missed by 315.8 ps at eq_ffit_ready, a feed-through from
+  ffit_eq_sos, and by 46.5 ps to 49.8 ps at 111 eq_llr bits behind the
+  read multiplexer of its output FIFO. Beats from mrx_ffit now land in an
+  intake register whose empty flag is the ready, and every eq_llr output
+  leaves an output register, which adds two clocks to the unit. On
+  57c2c7f it meets with +171.9 ps, from rst_n to eq_llr_valid.
 * mrx_llr missed by 231.0 ps on ae5339b at llr_eq_ready, a feed-through
   from eq_llr_marker. The ready now comes from flops alone, and on f50ae65
   the unit meets with +16.6 ps, from the read pointer of its output FIFO
   to m_axis_llr_tuser[30].
-* mrx_ffit (87a1a06) misses by 300.3 ps at ffit_tfit_ready and by 173.3 ps
-  from the tfit_ffit_done port to the ML CPE queue's valid flag, as
-  described below. Its RTL has changed since and has not been synthesized
-  again.
+* mrx_ffit missed by 92.7 ps on bc48144 from the tfit_ffit_done[10] port
+  through the issue logic of mrx_ffit_emit to the valid flag of the ML CPE
+  queue. tfit_ffit_done and tfit_ffit_final are now registered, the CPE
+  queue feeds a two-entry front buffer that pops on its own count, and the
+  equalizer link has an output skid buffer. On 1b90fc9 the unit meets with
+  +8.9 ps, from rst_n to ffit_tfit_ready.
 
 mrx_ctl meets on every path. Its chk_bank and chk_cluster_size outputs
 leave flops of mrx_ctl_frame that are loaded at the frame request, and are
@@ -552,41 +563,31 @@ still lose it. Its worst register-to-register path meets with +978.4 ps.
 mrx_fft meets with +18.0 ps on the path from the rst_n port to
 fft_cp_ready, the ready that is held low while the unit is in reset, and
 internally with +581.4 ps in the twiddle multiply of stage 2. mrx_fe,
-mrx_eq and mrx_llr meet internally with +465.7 ps in the DC accumulator of
-lane 3, +243.5 ps from the phase register of mrx_eq_gram into a product
-register of the cross terms, and +520.1 ps from a side tag register into a
+mrx_eq and mrx_llr meet internally with +587.2 ps in a squaring register of
+lane 0, +233.8 ps from the phase register of mrx_eq_gram into a product
+register of the minor terms, and +520.1 ps from a side tag register into a
 product of the demapper's multiplier grid.
 
-The rows of mrx_map, mrx_ls and mrx_tfit were made on 4bc5036 under the
-earlier budgets. The gate-hold module of that commit forms the exported
-enable as !rst_n OR the wake terms OR the hold register, so a unit run can
-show a path from the rst_n port to gate_en. In mrx_top the unit's rst_n is
-a leaf of the reset tree (sections 2.4 and 2.5). The worst setup path of
-mrx_map runs from the rst_n port through one buffer and an AND2 to
-map_fft_ready (+429.8 ps), and its worst register-to-register path from a
-front descriptor register to the context store of the output stage
-(+534.6 ps). mrx_ls meets with +438.7 ps on the path from the rst_n port
-through an inverter and an OR3 to gate_en, and internally with +483.2 ps in
-its CPE block (from n0_y_reg to n1_shift_reg). The pilot history sits on
-two single-port banks of 256-bit words (28 fakeram7_2048x39) and is 50,912
-cells. mrx_tfit meets with +385.6 ps on the path from the rst_n port
-through an inverter and an OR3 to gate_en. Its worst register-to-register
-path (+390.0 ps) is the same as on 703c001 and 8ecb1ee: a tag register of
-the datapath selects the lane operands, which then pass a ripple adder of
-15 majority cells into lane_center_i_reg.
+The mrx_ls row was made on 4bc5036 under the earlier budgets. The
+gate-hold module of that commit forms the exported enable as !rst_n OR the
+wake terms OR the hold register, so a unit run can show a path from the
+rst_n port to gate_en. In mrx_top the unit's rst_n is a leaf of the reset
+tree (sections 2.4 and 2.5). mrx_ls meets with +438.7 ps on the path from
+the rst_n port through an inverter and an OR3 to gate_en, and internally
+with +483.2 ps in its CPE block. The pilot history sits on two single-port
+banks of 256-bit words (28 fakeram7_2048x39) and is 50,912 cells. mrx_map
+meets on 498f8d3 with +206.5 ps from the rst_n port to map_fft_ready, and
+its layout check now runs on the gated clock and registers the masked
+pilot masks ahead of its counts (+1,059.9 ps into the check flops). The
+worst register-to-register path of mrx_map runs from a front descriptor
+register to the context store of the output stage (+599.0 ps), and that of
+mrx_tfit from a lane centre register to a square register (+411.0 ps).
 
-The mrx_ffit row comes from make synth on 87a1a06, whose constraints are
-those of 5dae461 with their comments tidied. Four ends fail.
-ffit_tfit_ready misses by 300.3 ps because it is rst_n AND the idle state
-AND tfit_ffit_valid, a feed-through from an input to an output that section
-2.2 leaves no time for. The path from the tfit_ffit_done[10] port through
-the issue logic of mrx_ffit_emit, the bank select of mrx_ffit_ml_bank and
-the pop of the ML CPE queue, which missed by 6.8 ps on 703c001 with the
-same 30 % input budget, now also passes the pointer compare that loads the
-queue's registered valid flag (m_valid) and misses there by 173.3 ps, and
-by 19.8 ps and 15.9 ps at read_ptr_reg[6] and [5]. The worst
-register-to-register path, from emit_position_reg of mrx_ffit_emit to the
-same m_valid, meets with +85.6 ps. Both misses need an RTL fix.
+The mrx_ffit row comes from make synth on 1b90fc9. Its worst setup path is
+ffit_tfit_ready, which is rst_n AND a flop (+8.9 ps), and its worst
+register-to-register path runs between two pipeline stages of the slope
+computation of mrx_ffit_emit (+78.2 ps). The later commit 1c7d537 widens
+the ML CPE sums by one bit and was not synthesized.
 
 The earlier runs below are kept for the changes they led to. Each is from
 make synth TOP=<unit> BUILD=large.

@@ -18,7 +18,7 @@ With two 256-QAM layers and one RE every two clocks the port carries one
 beat per clock. make test (dv/units/llr/test_llr.py, full_rate) measured
 0.979 beats per clock over 1024 REs of 32-RE clusters with the sink always
 ready, pipeline fill included. With the sink always ready, the last LLR beat
-of a symbol of 32-RE clusters left mrx_llr 70 clocks (large build) and 69
+of a symbol of 32-RE clusters left mrx_llr 72 clocks (large build) and 71
 clocks (small build) after mrx_eq took the symbol's last H beat, as measured
 by make test (dv/units/eq/test_eq_llr.py, latency).
 
