@@ -413,23 +413,20 @@ or a weakness found and not yet fixed. Main is not a release.
 - Timing, unit synthesis at 491.52 MHz (make synth, large, sign-off
   datasheet, sections 2.2 and 4.1). The port budgets compose across a unit
   link (an output keeps 25 % of the period, an input 70 %, no hold credit).
-  Under them mrx_eq misses on ae5339b by 315.8 ps from ffit_eq_sos to
-  eq_ffit_ready and by up to 49.8 ps on the 111 eq_llr data and flag bits
-  behind its output FIFO's read pointer, and mrx_fe misses on 591567e by
-  60.6 ps from a lane FIFO's write pointer to s_axis_ant_tready (3 ends).
-  The feed-throughs that made mrx_fe miss by 338.7 ps and mrx_llr by
-  231.0 ps on ae5339b are mended, and mrx_llr meets with +16.6 ps on
-  f50ae65. mrx_ffit misses by 300.3 ps at ffit_tfit_ready and by
-  173.3 ps from tfit_ffit_done to the ML CPE queue's valid flag (87a1a06),
-  and its RTL has changed since without a new run. mrx_ctl (ab963b8, with
-  registered chk_* outputs), mrx_sync, mrx_cp and mrx_fft (ae5339b) meet.
-  mrx_cp meets by only +9.8 ps at sts_queue_level[6], mrx_fft by +18.0 ps
-  at fft_cp_ready and mrx_sync by +57.0 ps from fe_index, all before
-  placement with an ideal clock. mrx_map, mrx_ls and mrx_tfit were not
-  rerun under these budgets, so their outputs may miss the 25 % share, and
-  neither was mrx_ffit with its longer ML filter. No
-  CDC tool has been run on the clk to pclk crossing, which is bounded by
-  one period of the capturing clock.
+  Under them mrx_tfit misses on 5ac4af7 by 173.5 ps at tfit_hist_rd_en, a
+  feed-through from ls_hist_rd_ready that the pilot-history read rule of
+  mrx_ls (interface datasheet, section 10.6.3) requires; a registered
+  request needs mrx_ls to announce its ready a cycle ahead. mrx_fe
+  (+239.9 ps) and mrx_eq (+171.9 ps) on 57c2c7f, mrx_map (+206.5 ps) on
+  498f8d3, mrx_ffit (+8.9 ps) on 1b90fc9, mrx_llr (+16.6 ps) on f50ae65,
+  mrx_ctl on ab963b8, and mrx_sync (+57.0 ps), mrx_cp (+9.8 ps) and
+  mrx_fft (+18.0 ps) on ae5339b meet, all before placement with an ideal
+  clock. The registers that mrx_eq gained for this add two clocks to its
+  latency. mrx_ls was not rerun under these budgets, and its CPE block has
+  changed since its run on 4bc5036, so its outputs may miss the 25 % share.
+  The one-bit wider ML CPE sums of mrx_ffit (1c7d537) were not
+  synthesized. No CDC tool has been run on the clk to pclk crossing, which
+  is bounded by one period of the capturing clock.
 - mrx_fft's gate stays open while a finished frame waits for mrx_map.
 - Whole-block synthesis (make synth TOP=mrx_top, sign-off datasheet, section 4.4)
   meets before placement in the large build on 703c001 (+58.0 ps at WC,
