@@ -446,7 +446,11 @@ or a weakness found and not yet fixed. Main is not a release.
   was stopped at 10 % of the first detailed-route iteration, where the
   router held 20.0 GB beside the test runs, and its global routing had
   left setup 661.4 ps short at the check counters of mrx_map_check (run 12
-  of section 4.2). A run of mrx_cp with the reduced set on 15a69f9 was
+  of section 4.2). Its log puts those flops on the free-running branch of
+  the clock, 3 buffers deep against 24 to 25 on the gated branch, so they
+  were clocked about 1.7 ns before the port clock. The check now runs on
+  the gated clock (498f8d3), which no layout has tried, and the other wake
+  inputs of the gate still sit on the free-running branch. A run of mrx_cp with the reduced set on 15a69f9 was
   stopped at 40 % of the first detailed-route iteration, where the router
   held 18.0 GB, to keep memory for the test runs, and the units above
   about 50,000 cells still exceed one run even with the reduced set
