@@ -45,7 +45,10 @@ dv/top/test_top_edges.py       ML bursts cut by a frame end, one active antenna,
 dv/top/test_top_rules.py       RANK event and irq, PATTERN positions at or above
                                S, frames ending in a skip symbol
 dv/top/test_top_cpe.py         CPE with the lower antennas faded, in the fitted
-                               and ML modes and under antenna selection
+                               and ML modes and under antenna selection, and
+                               the early and late CPE of the fitted mode
+dv/top/test_top_cpe_ml.py      ML CPE of every antenna with the lower antennas
+                               faded
 dv/top/test_top_ml_span.py     ML smoothing of a two-path channel across the
                                delay span of the loaded filter set
 dv/ref/ref_rx.py               floating-point reference receiver (lstsq fits,
@@ -245,6 +248,21 @@ F34  CPE with every antenna below the         top_cpe::test_faded_lower_antennas
      the model's, no bit error, equalized     top_cpe::test_faded_lower_antennas_ml
      symbols within 3 degrees of the sent
      points (fitted, probe and ML symbols)
+F36  Early and late CPE (10.6.4): a notch on  top_cpe::test_notched_highest_antenna,               runs
+     the highest antenna's first pilot, a     top_cpe::test_faded_turns_4096,
+     per-symbol turn at 4096 points, low SNR  top_cpe::test_low_snr_one_burst,
+     over a burst, a new burst and an         top_cpe::test_low_snr_new_burst,
+     ANT_MASK change; LLRs equal to the       top_cpe::test_low_snr_mask_change
+     model, errors and turns against the
+     float receiver
+F37  Early CPE at the edges of a burst on     top_cpe::test_faded_turns_4096_edges                 xfail
+     faded antennas, turned back within 1
+     degree
+F38  ML CPE of every antenna with the lower   top_cpe_ml::test_ml_cpe_faded_edge,                  runs
+     antennas faded: centre EVM at or below   top_cpe_ml::test_ml_cpe_rotation,
+     -40 dB with the first pilot at the       top_cpe_ml::test_ml_cpe_faded_sums_large,
+     allocation edge, no bit error where the  top_cpe_ml::test_ml_cpe_model_against_float
+     float receiver is sure
 F35  ML smoothing of two paths N/(4Q) apart,  top_ml_span::test_ml_span                            runs
      centred by RAMP, within -40 dB of the
      true channel in centre subcarriers, on
@@ -1098,7 +1116,11 @@ The items below stand as known issues until they are closed.
   check and on the turn of the equalized symbols (3 degrees at most, a
   bound chosen by reasoning). The probe and ML cases run in the small build
   only, because two ML layers cannot be carried by the one strong antenna.
-  No test covers the cases of review MR-04 to MR-06, which stand open.
+* The ML CPE cases of top_cpe_ml run at 256 points, because at 128 points
+  the stream's back-off is computed over a lead-in that is mostly silence,
+  a sample of the frame clips and even the model reaches only about -33 dB
+  with the lower antenna faded. Other 128-point top cases may carry the
+  same clip.
 * The ML sets of the datasheet (section 10.8.6.1) reproduce a channel to
   -40 dB within a served span of N/(6Q) samples for K = 2Q and 2N/(7Q) for
   the longer sets, less than the (1 - roll-off)N/Q samples of the
