@@ -248,6 +248,10 @@ F34  CPE with every antenna below the         top_cpe::test_faded_lower_antennas
      the model's, no bit error, equalized     top_cpe::test_faded_lower_antennas_ml
      symbols within 3 degrees of the sent
      points (fitted, probe and ML symbols)
+F35  ML smoothing of two paths N/(4Q) apart,  top_ml_span::test_ml_span                            runs
+     centred by RAMP, within -40 dB of the
+     true channel in centre subcarriers, on
+     the snapshot and on the ffit_eq link
 F36  Early and late CPE (10.6.4): a notch on  top_cpe::test_notched_highest_antenna,               runs
      the highest antenna's first pilot, a     top_cpe::test_faded_turns_4096,
      per-symbol turn at 4096 points, low SNR  top_cpe::test_low_snr_one_burst,
@@ -263,10 +267,6 @@ F38  ML CPE of every antenna with the lower   top_cpe_ml::test_ml_cpe_faded_edge
      -40 dB with the first pilot at the       top_cpe_ml::test_ml_cpe_faded_sums_large,
      allocation edge, no bit error where the  top_cpe_ml::test_ml_cpe_model_against_float
      float receiver is sure
-F35  ML smoothing of two paths N/(4Q) apart,  top_ml_span::test_ml_span                            runs
-     centred by RAMP, within -40 dB of the
-     true channel in centre subcarriers, on
-     the snapshot and on the ffit_eq link
 ==== ======================================== ==================================================== ========
 
 The cases of F27 to F30 run at 128 points in both builds and take their
