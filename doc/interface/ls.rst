@@ -277,10 +277,10 @@ its whole fit, so that CPE waits for the fit of the highest antenna anyway.
 
 A CPE that waits for the highest antenna's whole fit delays the equalizer
 (10.7.11). At 128 points with pilot-free odd rows and G = N/32 mrx_ffit
-offers the first H beat of such a symbol 807 clocks after the reference
-sample in the large build and 543 in the small build, but mrx_eq takes it
-at 895 and 631, once the CPE is known. The worst latency is then 2.273 and
-1.771 symbol periods (test_latency_sink_ready[large-7-pilots0] and
+offers the first H beat of such a symbol 804 clocks after the reference
+sample in the large build and 540 in the small build, but mrx_eq takes it
+only once the CPE is known. The worst latency is then 2.275 and
+1.773 symbol periods (test_latency_sink_ready[large-7-pilots0] and
 [small-7-pilots0], make test). A late CPE of a symbol with pilots waits
 about as long.
 

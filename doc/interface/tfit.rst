@@ -499,25 +499,25 @@ cluster word, which carries the noise estimate of 10.7.4. mrx_ffit offers
 its first H beat 14 to 20 clocks later. The CPE is known 8 to 16 clocks
 before that beat, so the fit and mrx_ffit, not the CPE, set the start of the
 equalizer. From there the equalizer pass of 2 clocks per data RE sets the
-end, followed by 24 clocks in mrx_eq and 26 to 29 in mrx_llr, which sends
+end, followed by 24 clocks in mrx_eq and 26 to 29 in mrx_llr (measured
+before mrx_eq gained its intake and output registers, which add 2), which sends
 the beats of the last cluster's second layer (12 to 15) after that
 cluster's last RE.
 
 The table was measured before mrx_map started its reads 3 clocks earlier,
-mrx_ffit offered a cluster 1 clock earlier and the CPE took its current
-form (10.6.4). On the current design the last LLR leaves 1049, 1089 and
-1094 clocks after the reference sample with 96, 112 and 120 data REs
-(1.987, 2.062 and 2.072 symbol periods, test_latency_sink_ready, make
-test). Every figure of that test at 128 points, in both builds, is the same
-as with a CPE formed at the first beat of the highest antenna. The target is met with 96 data REs and missed with 112 and 120. With two
+mrx_ffit offered a cluster 1 clock earlier, mrx_eq registered its link
+ports and the CPE took its current form (10.6.4). On the current design the last LLR leaves 1052, 1092 and
+1097 clocks after the reference sample with 96, 112 and 120 data REs
+(1.992, 2.068 and 2.078 symbol periods, test_latency_sink_ready, make
+test). The target is met with 96 data REs and missed with 112 and 120. With two
 256-QAM layers the LLR port carries two beats per data RE, so it is busy for
 as long as the equalizer pass (10.9.6). The last LLR therefore leaves at
-least 2D + 37 clocks after the first H beat (24 clocks in mrx_eq, 14 in
+least 2D + 39 clocks after the first H beat (26 clocks in mrx_eq, 14 in
 mrx_llr to its first beat, then 2D beats), whatever the rate of the pass.
-With the first H beats above that is 1080 clocks at 112 data REs and 1084
+With the first H beats above that is 1082 clocks at 112 data REs and 1086
 at 120, so the target at these allocations needs the first H beat at least
-24 and 28 clocks earlier. A symbol of a row without pilots (128 data REs,
-first H beat at 807) needs it 44 clocks earlier.
+26 and 30 clocks earlier. A symbol of a row without pilots (128 data REs,
+first H beat at 807) needs it 46 clocks earlier.
 
 The table below gives the largest latency of any symbol, in symbol periods
 after the last sample of symbol n + LA, measured by test_latency_sink_ready
@@ -525,20 +525,20 @@ with four frames at G = N/4 to N/32 and the sink always ready. The layouts
 are those of the table above with four pilots per cluster and row in the
 large build, and 14-subcarrier clusters with two pilots per row in the small
 build. The target is 2 at every size and guard. At 128 points in the large
-build the four guards give 1.645, 1.830, 1.934 and 1.994, so the margin at
-G = N/32 is 3 clocks. The 2048- and 4096-point entries run in make test-long
+build the four guards give 1.644, 1.828, 1.932 and 1.992, so the margin at
+G = N/32 is 4 clocks. The 2048- and 4096-point entries run in make test-long
 and the others in make test.
 
 ======= ======= ============== ==============
 Build   N       G = N/4        G = N/32
 ======= ======= ============== ==============
-large   128     1.639          1.987
+large   128     1.644          1.992
 large   256     1.473          1.786
 large   512     1.388          1.682
 large   1024    1.344          1.630
 large   2048    1.323          1.604
 large   4096    1.312          1.590
-small   128     1.267          1.540
+small   128     1.272          1.545
 small   512     1.024          1.241
 small   2048    0.964          1.169
 ======= ======= ============== ==============
@@ -556,12 +556,12 @@ odd symbols, whose CPE waits for the fit of the highest antenna (10.6.4).
 ======= ======== ======== ======== ========
 Build   Data REs G = N/4  G = N/16 G = N/32
 ======= ======== ======== ======== ========
-large   112      1.702    2.000    2.062
-large   120      1.709    2.009    2.072
-large   128      1.872    2.204    2.273
-small   112      1.288    1.515    1.564
-small   120      1.295    1.524    1.574
-small   128      1.462    1.717    1.771
+large   112      1.706    2.006    2.068
+large   120      1.714    2.015    2.078
+large   128      1.873    2.206    2.275
+small   112      1.292    1.520    1.570
+small   120      1.300    1.529    1.580
+small   128      1.464    1.719    1.773
 ======= ======== ======== ======== ========
 
 With the worst allocation, every subcarrier in 32-subcarrier clusters with

@@ -309,14 +309,10 @@ class FloatReceiver:
         return positions, self.frame.layout.cluster_scs(cluster)[positions]
 
     def cpe_angle(self, terms):
-        """Angle of the summed raw * conj(estimate) terms. terms holds each
-        antenna's terms in pilot order. The lower antennas are summed whole
-        and the highest gives its first term only, unless last_antenna_cpe
-        asks for every term of every antenna."""
-        if self.num_ant == 1 or self.last_antenna_cpe:
-            summed = [term for ant in terms for term in ant]
-        else:
-            summed = [term for ant in terms[:-1] for term in ant] + terms[-1][:1]
+        """Angle of the summed raw * conj(estimate) terms of an ML symbol.
+        terms holds each antenna's terms in pilot order, and every term of
+        every antenna is summed."""
+        summed = [term for ant in terms for term in ant]
         total = complex(sum(summed))
         return float(np.angle(total)) if total != 0 else 0.0
 

@@ -282,17 +282,17 @@ Each item is a missed target, a failing test kept as an expected failure,
 or a weakness found and not yet fixed. Main is not a release.
 
 - Latency at 128 points in the large build misses the target of 2 symbol
-  periods when a symbol carries more than 96 data REs: at G = N/32 2.062
-  with 112 and 2.072 with 120 data REs, and 2.273 with 128 data REs on
+  periods when a symbol carries more than 96 data REs: at G = N/32 2.068
+  with 112 and 2.078 with 120 data REs, and 2.275 with 128 data REs on
   pilot-free rows, whose CPE waits for the highest antenna's whole fit
   (test_latency_sink_ready[large-7-pilots2], [large-7-pilots1] and
   [large-7-pilots0], make test, expected failures). With 96 data REs it
-  meets the target (1.987). With two 256-QAM layers the LLR port carries
+  meets the target (1.992). With two 256-QAM layers the LLR port carries
   two beats per data RE, so the last LLR leaves at least 2D + 37 clocks
   after the first H beat, which comes about 803 to 815 clocks after the
   reference sample; mrx_tfit counts a cluster as fitted 35 to 45 clocks
   after its last window read, which was not shortened. The small build
-  meets it (1.771 at most).
+  meets it (1.773 at most).
 - Latency after an FFT-size decrease misses the target, because the windows
   of the smaller frame wait for the one FFT shared across the antennas,
   which drains the backlog only by the guard samples of each symbol. From
@@ -343,8 +343,8 @@ or a weakness found and not yet fixed. Main is not a release.
   symbol of a burst goes late, which costs about as much latency as a
   pilot-free row (not measured at the top level). A symbol whose row
   carries no pilot waits for the highest antenna's whole fit, which gives
-  the 128-data-RE latency case 2.273 symbol periods in the large build and
-  1.771 in the small build (test_latency_sink_ready[large-7-pilots0] and
+  the 128-data-RE latency case 2.275 symbol periods in the large build and
+  1.773 in the small build (test_latency_sink_ready[large-7-pilots0] and
   [small-7-pilots0], make test). ML sums take every pilot of every antenna
   and leave after the highest antenna's frame has ended.
 - ML smoothing (FIT_MODE 2): the noiseless EVM over every data RE is -24.4
