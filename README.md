@@ -288,7 +288,7 @@ or a weakness found and not yet fixed. Main is not a release.
   (test_latency_sink_ready[large-7-pilots2], [large-7-pilots1] and
   [large-7-pilots0], make test, expected failures). With 96 data REs it
   meets the target (1.992). With two 256-QAM layers the LLR port carries
-  two beats per data RE, so the last LLR leaves at least 2D + 37 clocks
+  two beats per data RE, so the last LLR leaves at least 2D + 39 clocks
   after the first H beat, which comes about 803 to 815 clocks after the
   reference sample; mrx_tfit counts a cluster as fitted 35 to 45 clocks
   after its last window read, which was not shortened. The small build
