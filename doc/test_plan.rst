@@ -948,11 +948,12 @@ of the run, and then builds top_large and top_small in the background, side
 by side, with four compiler jobs each. The workers run at nice 5, so these
 two builds, which every top-level case waits for, take precedence, and each
 worker compiles its own models with one job, which bounds the number of
-compilers and their memory. The mutant campaign runs at nice 10 with half as
-many jobs as cores, and the proofs at nice 10 with a quarter as many jobs
-as cores, so they take mostly the cores that the tests leave idle. Their
-processor-time limits (section 10, and 7,200 s for each process of a proof)
-keep the low priority from turning into a time-out. build/sim/builds.log lists every build. The
+compilers and their memory. The mutant campaign runs at the workers' nice 5
+with half as many jobs as cores, and the proofs at nice 5 with a quarter as
+many jobs as cores, longest proof first, so that on a machine with few
+cores they share it with the tests from the start instead of running alone
+at the end. Their processor-time limits (section 10, and 7,200 s for each
+process of a proof) bound each of them. build/sim/builds.log lists every build. The
 top-level environment runs pclk at 4.3 ns, near half the clk rate, because
 APB table loads take most of the simulated time of a small frame.
 
