@@ -87,11 +87,9 @@ as zero.
 ~~~~~~~~~~~~~~~~~~~
 
 mrx_ctl presents chk_bank and chk_cluster_size, and map_chk_ok is valid two
-cycles after they are held and three cycles after a table request that
-writes the bank's PATTERN. The check runs on the unit's gated clock, which
-it opens itself when the unit is idle (section 10.5.11). It covers all four
-PATTERN rows of the bank, whatever the period, so rows beyond P - 1 must
-also obey the rules (firmware can fill them with nulls). Only positions
+cycles after they are held. The check runs on the ungated clock and covers
+all four PATTERN rows of the bank, whatever the period, so rows beyond P - 1
+must also obey the rules (firmware can fill them with nulls). Only positions
 below S count. The layout is refused when any of the conditions in the table
 below holds.
 
@@ -300,19 +298,15 @@ Small 130              320         288         272         264
 ~~~~~~~~~~~~~~~~~~~~
 
 The gate of mrx_map (index 13) is enabled in every cycle of fft_map_valid,
-tbl_req_valid, eq_rebuf_rd_en, ls_map_hist_free and map_fft_done, and in
-every cycle in which chk_bank or chk_cluster_size differs from the value
-taken at the last enabled edge. Every table request enables it, whatever its
-table, so that no decode of tbl_req_id reaches the enable. The unit's own
-busy terms (a frame held or in flight, a table response, a data RE buffer
-write, a pending slot release and the cycle after a table request) enter
-through a register on the free-running clock that holds the previous
+tbl_req_valid, eq_rebuf_rd_en, ls_map_hist_free and map_fft_done. Every
+table request enables it, whatever its table, so that no decode of
+tbl_req_id reaches the enable. The unit's own busy terms (a frame held or in
+flight, a table response, a data RE buffer write and a pending slot release)
+enter through a register on the free-running clock that holds the previous
 cycle's enable condition, so the gate stays open for one cycle after the
 last work. A busy term can only rise after a clocked cycle, so the held
 enable covers every busy cycle, and the bound checker asserts this on the
-free-running clock. The layout check therefore gets an edge in the cycle its
-inputs change and in the next, and in the two cycles after every table
-request, which the bound checker also asserts.
+free-running clock. The layout check runs on the ungated clock.
 
 The map_tables_while_idle test (make test) writes and reads table entries
 one at a time with the gate closed and checks that a request for another

@@ -35,8 +35,6 @@ module mrx_map_checker #(
     input logic [FFT_LOG2_MAX+3:0] rebuf_rd_ptr,
     input logic                    hist_free,
     input logic                    tbl_req_valid,
-    input logic                    chk_bank,
-    input logic [             5:0] chk_cluster_size,
     input logic                    gate_busy,
     input logic                    gate_en
 );
@@ -125,29 +123,6 @@ module mrx_map_checker #(
   a_busy_clocked :
   assert property (@(posedge clk) disable iff (!rst_n) gate_busy |-> gate_en);
 
-  // The layout check is clocked in the cycle its inputs change and the next,
-  // and in the two cycles after a table request
-  logic       chk_bank_last;
-  logic [5:0] chk_size_last;
-  logic       table_last;
-
-  always_ff @(posedge clk) begin
-    chk_bank_last <= chk_bank;
-    chk_size_last <= chk_cluster_size;
-    table_last    <= tbl_req_valid;
-  end
-
-  wire check_change = (chk_bank != chk_bank_last) || (chk_cluster_size != chk_size_last);
-
-  a_check_wake :
-  assert property (@(posedge clk) disable iff (!rst_n) check_change |-> gate_en);
-  a_check_second :
-  assert property (@(posedge clk) disable iff (!rst_n) check_change |=> gate_en);
-  a_check_table :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_req_valid |=> gate_en);
-  a_check_table_second :
-  assert property (@(posedge clk) disable iff (!rst_n) table_last |=> gate_en);
-
 endmodule
 
 bind mrx_map mrx_map_checker #(
@@ -183,8 +158,6 @@ bind mrx_map mrx_map_checker #(
     .rebuf_rd_ptr    (eq_rebuf_rd_ptr),
     .hist_free       (ls_map_hist_free),
     .tbl_req_valid   (tbl_req_valid),
-    .chk_bank        (chk_bank),
-    .chk_cluster_size(chk_cluster_size),
     .gate_busy       (gate_busy),
     .gate_en         (gate_en[0])
 );

@@ -136,20 +136,15 @@ module mrx_map #(
       .seq_rd_data  (seq_rd_data)
   );
 
-  wire check_wake;
-  wire check_busy;
-
+  // The check runs on clk because mrx_ctl asks while the unit may be idle
   mrx_map_check #(
       .NUM_LAYER(NUM_LAYER)
   ) u_check (
-      .clk             (gated_clk),
+      .clk             (clk),
       .rst_n           (rst_n),
       .pattern_both    (pattern_both),
       .chk_bank        (chk_bank),
       .chk_cluster_size(chk_cluster_size),
-      .table_request   (tbl_req_valid),
-      .wake            (check_wake),
-      .busy            (check_busy),
       .chk_ok          (map_chk_ok)
   );
 
@@ -393,9 +388,8 @@ module mrx_map #(
 
   // Every table request wakes the gate, because decoding its id would put a
   // compare in front of it
-  assign gate_wake = fft_map_valid | tbl_req_valid | eq_rebuf_rd_en | ls_map_hist_free | map_fft_done |
-      check_wake;
-  assign gate_busy = front_busy | run_busy | output_busy | tables_busy | rebuf_busy | check_busy;
+  assign gate_wake = fft_map_valid | tbl_req_valid | eq_rebuf_rd_en | ls_map_hist_free | map_fft_done;
+  assign gate_busy = front_busy | run_busy | output_busy | tables_busy | rebuf_busy;
 
   assign events = {{(31 - `MRX_EVT_MAP_DROP) {1'b0}}, drop_event, {`MRX_EVT_MAP_DROP{1'b0}}};
 

@@ -10,9 +10,6 @@ module mrx_map_check #(
     input  wire [511:0] pattern_both,
     input  wire         chk_bank,
     input  wire [  5:0] chk_cluster_size,
-    input  wire         table_request,
-    output wire         wake,
-    output reg          busy,
     output reg          chk_ok
 );
 
@@ -21,33 +18,7 @@ module mrx_map_check #(
   localparam [1:0] TYPE_PILOT0 = 2'd2;
   localparam [1:0] TYPE_PILOT1 = 2'd3;
 
-  // --------------------------------------------------------------------------
-  // Gate requests
-  // --------------------------------------------------------------------------
-  // The check runs on the gated clock, as the table flops do, so its paths
-  // from the tables and the chk_* ports see no skew between the gated and the
-  // free-running tree. A change of chk_* wakes the gate, and the held enable
-  // clocks the second stage. A table request can change the pattern at its
-  // own edge, so busy keeps the gate open for the two edges after it.
-  reg       seen_valid_reg;
-  reg       seen_bank_reg;
-  reg [5:0] seen_size_reg;
-
-  assign wake = !seen_valid_reg | (chk_bank != seen_bank_reg) | (chk_cluster_size != seen_size_reg);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      seen_valid_reg <= 1'b0;
-      seen_bank_reg  <= 1'b0;
-      seen_size_reg  <= 6'd0;
-      busy           <= 1'b0;
-    end else begin
-      seen_valid_reg <= 1'b1;
-      seen_bank_reg  <= chk_bank;
-      seen_size_reg  <= chk_cluster_size;
-      busy           <= table_request;
-    end
-  end
+  wire [255:0] pattern = chk_bank ? pattern_both[511:256] : pattern_both[255:0];
 
   // --------------------------------------------------------------------------
   // Stage 1: pilot masks below S
@@ -55,8 +26,6 @@ module mrx_map_check #(
   // Only the masks are registered here. Each flop takes a few table bits and
   // can sit near them, while the counts, which gather every position, start
   // in stage 2 from flops that can be placed together.
-  wire [255:0] pattern = chk_bank ? pattern_both[511:256] : pattern_both[255:0];
-
   reg [ROWS*POSITIONS-1:0] row_pilots;
   reg [POSITIONS-1:0] layer0_union;
   reg [POSITIONS-1:0] layer1_union;

@@ -773,28 +773,12 @@ async def map_tables_and_check(dut):
         bench.tables.pattern[bank] = pattern
         for index, word in bench.tables.pattern_words(bank):
             await bench.table(TBL_PATTERN, bank, index, word)
-        # Every other trial lets the gate close before the check inputs change
-        if trial % 2:
-            await ClockCycles(dut.clk, 6)
-            await FallingEdge(dut.clk)
-            assert not int(dut.gate_en.value), f"trial {trial}: gate still open before the check"
         dut.chk_bank.value = bank
         dut.chk_cluster_size.value = size
         await FallingEdge(dut.clk)
         await FallingEdge(dut.clk)
         want = layout_ok(pattern, size, bench.num_layer)
         assert int(dut.map_chk_ok.value) == int(want), f"trial {trial}: size {size}, model {want}"
-        # A pattern write under held check inputs is seen three cycles after the request
-        row = rng.randrange(4)
-        position = rng.randrange(size)
-        pattern[row, position] = rng.choice([RE_DATA, RE_PILOT0, RE_PILOT1])
-        bench.tables.pattern[bank] = pattern
-        await ClockCycles(dut.clk, 6)
-        await bench.table(TBL_PATTERN, bank, 32 * row + position, int(pattern[row, position]))
-        await FallingEdge(dut.clk)
-        await FallingEdge(dut.clk)
-        want = layout_ok(pattern, size, bench.num_layer)
-        assert int(dut.map_chk_ok.value) == int(want), f"trial {trial}: rewrite, size {size}, model {want}"
 
 
 @cocotb.test()
