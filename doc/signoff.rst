@@ -427,7 +427,7 @@ mrx_fe   57c2c7f 62824    8096      6459   0      0        239.9     587.2
 mrx_sync ae5339b 382030   48467     29679  10     27658    57.0      190.5
 mrx_cp   ae5339b 34498    4968      6631   21     55596    9.8       978.4
 mrx_fft  ae5339b 98781    13533     11744  14     40143    18.0      581.4
-mrx_map  498f8d3 42173    5535      5985   72     231438   206.5     599.0
+mrx_map  1fb1ac1 41836    5502      5976   72     231438   222.6     693.4
 mrx_ls   4bc5036 133270   17494     17365  29     97628    438.7     483.2
 mrx_tfit 5ac4af7 361305   46818     39804  32     62799    -173.5    411.0
 mrx_ffit 1b90fc9 665628   81754     52683  37     113175   8.9       78.2
@@ -472,7 +472,7 @@ The table below gives the wall-clock time and the peak resident memory of
 each make synth run of the first table. The runs on ae5339b and ab963b8
 ran two at a time and shared the machine with other simulation and layout
 jobs (a load average of 12 to 34 on 8 cores), as did the runs on 4bc5036
-(a load average of 4 to 24) and those on 57c2c7f, 498f8d3, 5ac4af7 and
+(a load average of 4 to 24) and those on 57c2c7f, 1fb1ac1, 5ac4af7 and
 1b90fc9 (13 to 38, the mrx_ffit run with two cores), so their times are
 longer than on a quiet machine. Every run ended with exit status 0, so each passed the
 writable-array check of section 1.
@@ -487,7 +487,7 @@ mrx_fe   57c2c7f 6      0.6
 mrx_sync ae5339b 53     2.0
 mrx_cp   ae5339b 2      0.5
 mrx_fft  ae5339b 10     0.8
-mrx_map  498f8d3 2      0.5
+mrx_map  1fb1ac1 3      0.5
 mrx_ls   4bc5036 10     0.9
 mrx_tfit 5ac4af7 43     2.0
 mrx_ffit 1b90fc9 83     3.3
@@ -576,11 +576,11 @@ tree (sections 2.4 and 2.5). mrx_ls meets with +438.7 ps on the path from
 the rst_n port through an inverter and an OR3 to gate_en, and internally
 with +483.2 ps in its CPE block. The pilot history sits on two single-port
 banks of 256-bit words (28 fakeram7_2048x39) and is 50,912 cells. mrx_map
-meets on 498f8d3 with +206.5 ps from the rst_n port to map_fft_ready, and
-its layout check now runs on the gated clock and registers the masked
-pilot masks ahead of its counts (+1,059.9 ps into the check flops). The
-worst register-to-register path of mrx_map runs from a front descriptor
-register to the context store of the output stage (+599.0 ps), and that of
+meets on 1fb1ac1 with +222.6 ps from the rst_n port to map_fft_ready, and
+its layout check now registers the masked pilot masks ahead of its counts
+(+1,074.0 ps into the first stage). The worst register-to-register path of
+mrx_map runs from a front descriptor register to the context store of the
+output stage (+693.4 ps), and that of
 mrx_tfit from a lane centre register to a square register (+411.0 ps).
 
 The mrx_ffit row comes from make synth on 1b90fc9. Its worst setup path is

@@ -417,8 +417,8 @@ or a weakness found and not yet fixed. Main is not a release.
   feed-through from ls_hist_rd_ready that the pilot-history read rule of
   mrx_ls (interface datasheet, section 10.6.3) requires; a registered
   request needs mrx_ls to announce its ready a cycle ahead. mrx_fe
-  (+239.9 ps) and mrx_eq (+171.9 ps) on 57c2c7f, mrx_map (+206.5 ps) on
-  498f8d3, mrx_ffit (+8.9 ps) on 1b90fc9, mrx_llr (+16.6 ps) on f50ae65,
+  (+239.9 ps) and mrx_eq (+171.9 ps) on 57c2c7f, mrx_map (+222.6 ps) on
+  1fb1ac1, mrx_ffit (+8.9 ps) on 1b90fc9, mrx_llr (+16.6 ps) on f50ae65,
   mrx_ctl on ab963b8, and mrx_sync (+57.0 ps), mrx_cp (+9.8 ps) and
   mrx_fft (+18.0 ps) on ae5339b meet, all before placement with an ideal
   clock. The registers that mrx_eq gained for this add two clocks to its
@@ -448,9 +448,11 @@ or a weakness found and not yet fixed. Main is not a release.
   left setup 661.4 ps short at the check counters of mrx_map_check (run 12
   of section 4.2). Its log puts those flops on the free-running branch of
   the clock, 3 buffers deep against 24 to 25 on the gated branch, so they
-  were clocked about 1.7 ns before the port clock. The check now runs on
-  the gated clock (498f8d3), which no layout has tried, and the other wake
-  inputs of the gate still sit on the free-running branch. A run of mrx_cp with the reduced set on 15a69f9 was
+  were clocked about 1.7 ns before the port clock. Moving the check to the
+  gated clock woke the gate after every reset (GATE_COUNT of MAP read 2
+  with no traffic), so the check stays on the free-running branch, and the
+  skew needs a clock-tree setting that balances the two branches, not yet
+  tried. A run of mrx_cp with the reduced set on 15a69f9 was
   stopped at 40 % of the first detailed-route iteration, where the router
   held 18.0 GB, to keep memory for the test runs, and the units above
   about 50,000 cells still exceed one run even with the reduced set
