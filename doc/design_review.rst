@@ -442,10 +442,13 @@ VF-37  Gate duty above 15 % with 10 % of the    missed       mrx_tfit skips the 
                                                              about 30 cycles instead of 55. 512
                                                              points meets, 128 and 256 points still
                                                              miss (known issue)
-VF-38  Port feed-throughs under the composed    missed       The chk_* words and the readies of       ctl:test_layout_check_link;
-       budgets: chk_cluster_size of mrx_ctl,    requirement  mrx_fe and mrx_llr come from flops.      fe:short_reset_power_state; make synth
-       the readies of mrx_fe and mrx_llr, and                eq_ffit_ready still follows ffit_eq_sos
-       eq_ffit_ready of mrx_eq                               (known issue)
+VF-38  Port feed-throughs under the composed    missed       The chk_* words, the readies of mrx_fe,  ctl:test_layout_check_link;
+       budgets: chk_cluster_size of mrx_ctl,    requirement  mrx_llr and mrx_ffit, and the link ports fe:short_reset_power_state; eq and ffit
+       the readies of mrx_fe, mrx_llr and                    of mrx_eq come from flops.               unit tests; make synth
+       mrx_ffit, eq_ffit_ready and the output                tfit_hist_rd_en still follows
+       FIFO of mrx_eq, and tfit_hist_rd_en of                ls_hist_rd_ready, as the pilot-history
+       mrx_tfit                                              read rule of mrx_ls requires (known
+                                                             issue)
 VF-39  A cut fit window at a burst's edge makes data         None in this release (known issue). The  top_cpe:faded_turns_4096_edges (expected
        the lower antennas' residual E_L near    corruption   residual needs the fit's own-pilot       failure)
        zero (exactly zero with two window                    weight, which the tfit_ls beats do not
