@@ -225,7 +225,7 @@ corner (sign-off datasheet).
 | Cover points at the top level                   | 146 of 152 bins hit by 143 top-level runs of make test, the other 6 waived with reasons | make coverage points |
 | Mutants                                         | 25 killed, 5 waived or proved equivalent, 0 survivors | make mutants |
 | Proofs                                          | 12 of 12 pass, 839 processor-seconds at two jobs | make formal-ci |
-| bash .ci/run on a clean clone, 8 cores, beside a layout run and two unit syntheses, on 591567e (later commits change documents and expected-failure reasons, share the CORDIC constant functions and two test helpers, and drop an always-set flag of the tfit residual stages, after which lint, elab, the cordic, ls, fe, tfit, map-rate and model tests, the top-level CPE tests and test_end_to_end at 128 points were run, not .ci/run) | 49 min 44 s wall (aim 30 min), 263 processor-minutes (goal about 150); make test 576 passed, 13 expected failures; formal 12 passed; mutants 25 killed, 5 waived or proved equivalent; coverage 98.4 % of lines and 97.7 % of branches | .ci/run |
+| bash .ci/run on a clean clone, 8 cores, with no other job, on 56ed938 (later commits change documents only) | 36 min 38 s wall (aim 30 min), 271 processor-minutes (goal about 150); make test 601 passed, 14 expected failures; formal 12 passed; mutants 25 killed, 5 waived or proved equivalent; coverage 98.9 % of lines and 97.9 % of branches | .ci/run |
 | Layout, mrx_fe large reduced set (707ab43, port budgets before the composed split) | 39,386 cells, every net routed, 0 router violations, WNS +350.4 / +494.1 ps and WHS +47.6 / +9.0 ps at WC / BC, meets sign-off, 79 min, 12.9 GB | make pnr |
 
 The 2048- and 4096-point latency figures were measured by make test-long
@@ -490,12 +490,14 @@ or a weakness found and not yet fixed. Main is not a release.
   of the schedule-table bench on a Yosys netlist. Neither Icarus nor
   Verilator shows the out-of-range read in RTL, and eqy finds the row not
   equivalent.
-- CI time: bash .ci/run on a clean clone took 263 processor-minutes on
-  591567e (measured with time, beside a layout run and two unit
-  syntheses, 49 min 44 s of wall time on 8 cores), against a goal of about
-  150. A two-core machine would need about 130 minutes, past the limit of
-  120, so the run has to be cut before such a machine is used. The
-  top-level cases take about half of it. A profile of one case put 73 % of
-  its samples in the Verilator model of mrx_top and 22 % in Python, so the
-  testbench changes (monitors that wait for a valid edge, a loop that
-  sleeps through idle links) and the -O2 top models cut only part of it.
+- CI time: bash .ci/run on a clean clone took 271 processor-minutes on
+  56ed938 (36 min 38 s of wall time on 8 cores, with no other job), against a
+  goal of about 150. A two-core machine would need about 135 minutes,
+  past the limit of 120, so the run has to be cut before such a machine is
+  used. The 0 and 30 dB ML error-variance checks now run inside
+  test_ml_averaging, proofs and mutants run at the tests' priority with the
+  longest proofs first, and the top models compile their construction code
+  without optimization. In a trial, a Verilator access file that left only
+  the top-level inputs writable cut top-level simulations by 63 to 77 %,
+  but three top-level tests then failed with SINR mismatches on the eq to
+  llr link whose cause was not found, so it is not used.
