@@ -135,11 +135,10 @@ class SymbolResult:
 
 
 class FloatReceiver:
-    def __init__(self, frame, num_ant, last_antenna_cpe=False):
+    def __init__(self, frame, num_ant):
         self.frame = frame
         self.num_ant = num_ant
         self.size = frame.fft_size
-        self.last_antenna_cpe = last_antenna_cpe
         self.spectra = {}
         self.raw = {}
         self.kept_noise = {}
@@ -326,10 +325,10 @@ class FloatReceiver:
     def fit_cpe(self, index, pairs):
         """Angle, early flag and (P_L, P_H) of a time-fit symbol from each
         antenna's (raw, fit) pairs in pilot order, by the early and late rule
-        in real arithmetic. last_antenna_cpe sums every pair instead."""
+        in real arithmetic."""
         highest = pairs[-1]
         highest_power = float(sum(abs(fit) ** 2 for _, fit in highest))
-        if self.num_ant == 1 or self.last_antenna_cpe:
+        if self.num_ant == 1:
             summed = [pair for ant in pairs for pair in ant]
             power = (0.0, highest_power)
             early = False

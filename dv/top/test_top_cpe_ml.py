@@ -247,7 +247,7 @@ async def ml_cpe_rotation(dut):
     frame = edge_frame(env.num_layer, ROTATION_DATA_SYMBOLS, EDGE_MOD)
     stream_frame, packets, samples, chain, results = await run_faded(env, frame, NOISY_SNR_DB, rotate=True)
 
-    floating = FloatReceiver(frame, env.num_ant, last_antenna_cpe=True).run(samples, stream_frame.window_start)
+    floating = FloatReceiver(frame, env.num_ant).run(samples, stream_frame.window_start)
     turns = rotations(frame)
     design = {index: angle * 360 / 65536 for index, (angle, _) in zip(sorted(results), env.cpe)}
     table = {
@@ -324,7 +324,7 @@ def test_ml_cpe_model_against_float(num_ant, num_layer, snr_db, faded):
     chain = BitTrueChain(frame, num_ant, frame_fft_shift(frame), noise_floor=1, llr_shift=4)
     chain.build_layers = num_layer
     results = chain.run(received, window)
-    floating = FloatReceiver(frame, num_ant, last_antenna_cpe=True).run(received, window)
+    floating = FloatReceiver(frame, num_ant).run(received, window)
     assert sorted(results) == sorted(floating) and len(results) == 4
     for index, result in results.items():
         x, y = result.cpe_sums
