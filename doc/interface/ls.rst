@@ -229,37 +229,62 @@ decides between an early and a late CPE. It is early when
 
 ::
 
-    n_L * P_L >= 4096 * E_L          (the lower antennas carry enough fit power)
- or S and 2 * P_L' >= P_H'           (they carried enough in the previous symbol)
+    n_L * P_L >= 4096 * E_L  and  P_L >= 64 * E_L
+                                     (the lower antennas carry enough fit power)
+ or S and C and 2 * P_L' >= P_H'     (they carried enough in an earlier symbol)
 
-where S holds when the previous data symbol that mrx_ls admitted belongs to
-the same burst (no symbol with BURST_START has reached mrx_ls since it,
-this symbol included), has the same ANT_MASK and FIT_MODE 0, and P_L' and
-P_H' are that symbol's sums. The first test bounds the angle noise of the
-lower antennas' sum: with a noise variance of E_L / n_L per beat, the angle
-of a sum of fit power P_L has a standard deviation near
-sqrt(E_L / (2 * n_L * P_L)), at most 0.011 rad when it holds. The second
-keeps a CPE early at low SNR while the lower antennas hold at least a third
-of the fit power, so that it is at most 4.8 dB noisier than a CPE of every
-antenna.
+The first test bounds the angle noise of the lower antennas' sum: with a
+noise variance of E_L / n_L per beat, the angle of a sum of fit power P_L
+has a standard deviation near sqrt(E_L / (2 * n_L * P_L)), at most 0.011
+rad when it holds.
 
-The unit evaluates the first test as floor(n_L * P_L / 4096) >= E_L, which
-is the same test for integer sums. It forms n_L * P_L from two products of
-at most 12 x 18 bits in the cycle in which the first beat of the highest
-antenna is presented, and registers the decision three cycles later, when
-that beat is summed. The sums of the lower antennas are complete 4 cycles
-after their last beat is presented, so the multiply waits for them when the
-first beat of the highest antenna arrives sooner. That beat then waits for
-the decision, at most 3 cycles, and the beats behind it wait as long in a
-queue of four entries that empties at the next gap between beats. The
-beats of mrx_tfit are never refused. The bound checker asserts that a beat
-waits at most 3 cycles, that the queue never holds more than three beats
-and that every decision is taken before the next one is known.
+The bound P_L >= 64 * E_L keeps lower antennas without signal from passing
+the first test through fits that follow their own pilots. Where the fit of
+a beat gives the symbol's own pilot the weight w (its intercept weight at
+t = 0, 10.7.3), a beat of pure noise of variance s2 has p near w * s2 and e
+near (1 - w) * s2. Such beats pass only where w >= 64/65. There the fit of
+every antenna already follows the symbol's own pilot, and the CPE still has
+to remove at most 1 - w = 1/65 of the symbol's phase turn against the rest
+of the window. The sum of pure noise through such fits points near angle
+0, so it misses at most that share. A window cut to three equally spaced
+terms at a burst's edge gives w = 5/6 at its ends, and there the residual
+of faded lower antennas alone leaves n_L * P_L >= 4096 * E_L true at 4,096
+points. Where every fit passes through its own pilot (w = 1, two window
+terms or one pilot), E_L is 0, both bounds hold, and the CPE of every
+antenna is 0 up to noise, early or late.
 
-P_L and P_H of every symbol are registered at its last beat, and the
-comparison 2 * P_L' >= P_H' is made in the cycle of the next symbol's
-multiply. S is computed when the symbol is admitted and stored with it in
-the symbol queue. A symbol
+S holds when the previous data symbol that mrx_ls admitted belongs to the
+same burst (no symbol with BURST_START has reached mrx_ls since it, this
+symbol included) and has the same ANT_MASK and FIT_MODE 0. P_L' and P_H'
+are the sums of the latest earlier data symbol with n_L > 0. C holds when
+the chain of symbols from that one to this one is unbroken: the unit sets
+C at the last beat of every symbol with n_L > 0, and at the last beat of a
+symbol with n_L = 0 (no pilot in its row, FIT_MODE 1 or 2, or one antenna)
+it keeps C only if that symbol was admitted with S, and clears it
+otherwise. C is clear after reset. So a symbol that follows a pilot-free
+row compares the sums of the row before that, and a pilot-free row never
+passes the second test on zero sums. The second test keeps a CPE early at
+low SNR while the lower antennas hold at least a third of the fit power, so
+that it is at most 4.8 dB noisier than a CPE of every antenna.
+
+The unit evaluates the first test as floor(n_L * P_L / 4096) >= E_L and
+floor(P_L / 64) >= E_L, which are the same tests for integer sums. It forms
+n_L * P_L from two products of at most 12 x 18 bits in the cycle in which
+the first beat of the highest antenna is presented, and registers the
+decision three cycles later, when that beat is summed. The sums of the lower
+antennas are complete 4 cycles after their last beat is presented, so the
+multiply waits for them when the first beat of the highest antenna arrives
+sooner. That beat then waits for the decision, at most 3 cycles, and the
+beats behind it wait as long in a queue of four entries that empties at the
+next gap between beats. The beats of mrx_tfit are never refused. The bound
+checker asserts that a beat waits at most 3 cycles, that the queue never
+holds more than three beats and that every decision is taken before the next
+one is known.
+
+P_L and P_H of a symbol with n_L > 0 are registered at its last beat, C is
+updated at the last beat of every symbol, and the comparison 2 * P_L' >=
+P_H' is made in the cycle of the next symbol's multiply. S is computed when
+the symbol is admitted and stored with it in the symbol queue. A symbol
 reaches mrx_ls with the START beat of its first antenna frame or with a
 MARKER beat, so the START beats of its other antennas, which carry the same
 BURST_START, do not break S for the symbol after it. In FIT_MODE 1 and 2
@@ -271,9 +296,10 @@ formed at that beat. A late CPE adds every beat of the highest antenna and
 is formed at its last beat. The symbol is retired at the last beat of the
 highest active antenna in both cases. An empty beat adds nothing and still
 forms the CPE when it is the forming beat. A symbol whose row carries no
-pilot has only empty beats, so n_L = P_L = E_L = 0, the first test holds
-and the CPE is early; every antenna then sends its one empty beat only after
-its whole fit, so that CPE waits for the fit of the highest antenna anyway.
+pilot has only empty beats, so n_L = P_L = E_L = 0, the first test holds and
+the CPE is early (with X = Y = 0, so its angle is 0); every antenna then
+sends its one empty beat only after its whole fit, so that CPE waits for the
+fit of the highest antenna anyway.
 
 A CPE that waits for the highest antenna's whole fit delays the equalizer
 (10.7.11). At 128 points with pilot-free odd rows and G = N/32 mrx_ffit
