@@ -353,7 +353,15 @@ ls_cpe_steady_burst         low SNR with balanced antennas, the first symbol
 ls_cpe_steady_broken        S broken by BURST_START on a preamble, a marker
                             and the symbol itself, by an ANT_MASK change and
                             by FIT_MODE 1
-ls_cpe_pilot_free           symbols without pilots, early with a zero CPE
+ls_cpe_pilot_free           symbols without pilots, early with a zero CPE,
+                            and a low-SNR symbol after one that starts a
+                            burst, late
+ls_cpe_pilot_free_chain     S and C across pilot-free rows, late after faded
+                            lower antennas, early at low SNR with balanced
+                            antennas and late after a row without S
+ls_cpe_cut_window           lower antennas of noise through fits with an own
+                            weight of 5/6 (25/26 in the small build) at the
+                            densest pilots, late
 ls_cpe_empty_first_beat     empty lower or highest antennas
 ls_cpe_bursts_dr02          two bursts with a phase error per symbol
 ls_cpe_one_antenna          one antenna, formed at its last beat

@@ -50,6 +50,7 @@ module mrx_ls_cpe (
   localparam integer COUNT_W = 12;
   localparam integer POWER_SPLIT = 18;
   localparam integer TEST_SHIFT = 12;
+  localparam integer BOUND_SHIFT = 6;
   localparam integer SCALED_W = LOWER_POWER_W;
 
   // Beat flags
@@ -319,22 +320,34 @@ module mrx_ls_cpe (
     end
   end
 
-  // The previous symbol's sums, for the second test of the next symbol
-  reg [LOWER_POWER_W-1:0] prev_lower_power_reg;
-  reg [ HIGH_POWER_W-1:0] prev_high_power_reg;
+  // Sums of the latest symbol with lower beats and the chain flag C, for the
+  // second test of a later symbol. A symbol without lower beats keeps C only
+  // when it was admitted with S, so a pilot-free row never compares zeros.
+  reg  [LOWER_POWER_W-1:0] prev_lower_power_reg;
+  reg  [ HIGH_POWER_W-1:0] prev_high_power_reg;
+  reg                      chain_reg;
+
+  wire                     t_retire = t_valid_reg & t_flags_reg[FLAG_LAST];
+  wire                     t_counted = (lower_count_next != {COUNT_W{1'b0}});
 
   always @(posedge clk) begin
-    if (t_valid_reg & t_flags_reg[FLAG_LAST]) begin
+    if (t_retire & t_counted) begin
       prev_lower_power_reg <= lower_power_next;
       prev_high_power_reg  <= high_power_next;
     end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) chain_reg <= 1'b0;
+    else if (t_retire) chain_reg <= t_counted | (chain_reg & t_flags_reg[FLAG_STEADY]);
   end
 
   // --------------------------------------------------------------------------
   // Early or late decision
   // --------------------------------------------------------------------------
   // n_L * P_L >= 4096 * E_L is tested as floor(n_L * P_L / 4096) >= E_L, with
-  // P_L split in two so each multiplier stays within 12 x 18 bits
+  // P_L split in two so each multiplier stays within 12 x 18 bits.
+  // P_L >= 64 * E_L is tested as floor(P_L / 64) >= E_L beside the multiply.
   reg lower_ready_reg;
   reg [1:0] firsts_seen_reg;
   reg decide_steady_reg;
@@ -382,9 +395,12 @@ module mrx_ls_cpe (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [HIGH_PRODUCT_W-1:0] high_product = decide_count_reg * decide_power_reg[LOWER_POWER_W-1:POWER_SPLIT];
   wire prev_strong = ({prev_lower_power_reg, 1'b0} >= {2'b00, prev_high_power_reg});
+  wire power_bound = ({{(ERROR_W - LOWER_POWER_W + BOUND_SHIFT) {1'b0}}, decide_power_reg[LOWER_POWER_W-1:BOUND_SHIFT]} >=
+      decide_error_reg);
 
   reg decide2_valid_reg;
   reg decide2_steady_reg;
+  reg decide2_bound_reg;
   reg [LOW_KEPT_W-1:0] low_product_reg;
   reg [HIGH_PRODUCT_W-1:0] high_product_reg;
   reg [ERROR_W-1:0] decide2_error_reg;
@@ -397,7 +413,8 @@ module mrx_ls_cpe (
   // The start comes before this symbol's own sums can reach the previous ones
   always @(posedge clk) begin
     if (decide_start) begin
-      decide2_steady_reg <= decide_steady_reg & prev_strong;
+      decide2_steady_reg <= decide_steady_reg & chain_reg & prev_strong;
+      decide2_bound_reg  <= power_bound;
       low_product_reg    <= low_product[LOW_PRODUCT_W-1:TEST_SHIFT];
       high_product_reg   <= high_product;
       decide2_error_reg  <= decide_error_reg;
@@ -406,6 +423,7 @@ module mrx_ls_cpe (
 
   reg decide3_valid_reg;
   reg decide3_steady_reg;
+  reg decide3_bound_reg;
   reg [SCALED_W-1:0] scaled_power_reg;
   reg [ERROR_W-1:0] decide3_error_reg;
 
@@ -420,6 +438,7 @@ module mrx_ls_cpe (
   always @(posedge clk) begin
     if (decide2_valid_reg) begin
       decide3_steady_reg <= decide2_steady_reg;
+      decide3_bound_reg  <= decide2_bound_reg;
       scaled_power_reg   <= scaled_power;
       decide3_error_reg  <= decide2_error_reg;
     end
@@ -436,7 +455,7 @@ module mrx_ls_cpe (
     end else if (decide3_valid_reg) begin
       decision_valid_reg <= 1'b1;
       decision_early_reg <= decide3_steady_reg |
-          ({{(ERROR_W - SCALED_W) {1'b0}}, scaled_power_reg} >= decide3_error_reg);
+          (decide3_bound_reg & ({{(ERROR_W - SCALED_W) {1'b0}}, scaled_power_reg} >= decide3_error_reg));
     end else if (decision_take) begin
       decision_valid_reg <= 1'b0;
     end

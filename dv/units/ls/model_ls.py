@@ -79,6 +79,7 @@ class History:
 # ----------------------------------------------------------------------------
 FIT_TIME, FIT_LINEAR = 0, 1
 EARLY_SHIFT = 12
+BOUND_SHIFT = 6
 
 
 def beat_terms(fit, raw):
@@ -98,6 +99,9 @@ class CpeRule:
     def __init__(self):
         self.previous = None
         self.burst_since = False
+        # P_L' and P_H' of the latest symbol with lower beats, and the chain flag C
+        self.previous_sums = None
+        self.chain = False
 
     def arrival(self, burst_start):
         """A symbol that is not admitted (preamble or marker) reached the unit."""
@@ -107,12 +111,12 @@ class CpeRule:
     def steady(self, mask, burst_start):
         if self.previous is None or self.burst_since or burst_start:
             return False
-        prev_mask, prev_mode, _, _ = self.previous
+        prev_mask, prev_mode = self.previous
         return prev_mask == mask and prev_mode == FIT_TIME
 
     def symbol(self, beats, mask, fit_mode=FIT_TIME, burst_start=False):
-        """Sums (X, Y), whether the CPE is late, and the outcome of the first
-        test and of S."""
+        """Sums (X, Y), whether the CPE is late, and the outcomes of the two
+        bounds of the first test, of S and of C."""
         active = [a for a in range(4) if mask >> a & 1]
         lower = [beat_terms(f, r) for a, f, r in beats if a in active[:-1]]
         high = [beat_terms(f, r) for a, f, r in beats if a == active[-1]]
@@ -121,7 +125,11 @@ class CpeRule:
         high_power = sum(t[2] for t in high)
         count = len(lower)
         steady = self.steady(mask, burst_start)
-        strong = self.previous is not None and 2 * self.previous[2] >= self.previous[3]
+        noise_test = count * lower_power >= (lower_error << EARLY_SHIFT)
+        bound_test = lower_power >= (lower_error << BOUND_SHIFT)
+        first_test = noise_test and bound_test
+        chain = self.chain
+        strong = chain and 2 * self.previous_sums[0] >= self.previous_sums[1]
         if len(active) == 1:
             late = False
             summed = high
@@ -129,13 +137,18 @@ class CpeRule:
             late = False
             summed = lower + high[:1]
         else:
-            early = count * lower_power >= (lower_error << EARLY_SHIFT) or (steady and strong)
-            late = not early
+            late = not (first_test or (steady and strong))
             summed = lower + (high if late else high[:1])
-        self.previous = (mask, fit_mode, lower_power, high_power)
+        self.previous = (mask, fit_mode)
         self.burst_since = False
+        if count:
+            self.previous_sums = (lower_power, high_power)
+            self.chain = True
+        else:
+            self.chain = chain and steady
         sums = (sum(t[0] for t in summed), sum(t[1] for t in summed))
-        return sums, late, {"first_test": count * lower_power >= (lower_error << EARLY_SHIFT), "steady": steady}
+        return sums, late, {"first_test": first_test, "noise_test": noise_test, "bound_test": bound_test,
+                            "steady": steady, "chain": chain}
 
 
 def cpe_sums(beats, mask, fit_mode=FIT_TIME):

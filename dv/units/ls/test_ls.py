@@ -10,6 +10,7 @@ import sys
 from pathlib import Path
 
 import cocotb
+import numpy as np
 import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
@@ -615,6 +616,18 @@ async def ls_cpe_early_healthy(dut):
         assert abs(signed_angle(observed[0]) - phase) < 0.01, f"CPE {signed_angle(observed[0]):.4f} vs {phase:.4f}"
 
 
+def faded_symbol(rng, active, count=12):
+    """Noise on every antenna below the highest, fitted apart from its raw
+    estimates, and a strong highest antenna. Returns its phase and beats."""
+    phase = rng.uniform(-math.pi, math.pi)
+    beats_by_ant = {}
+    for ant in active[:-1]:
+        beats_by_ant[ant] = [(pack_iq(round(rng.gauss(0, 60)), round(rng.gauss(0, 60))),
+                              pack_iq(round(rng.gauss(0, 60)), round(rng.gauss(0, 60)))) for _ in range(count)]
+    beats_by_ant[active[-1]] = channel_beats(rng, count, 9000, phase, 30)
+    return phase, beats_by_ant
+
+
 @cocotb.test()
 async def ls_cpe_faded_lower(dut):
     """Every antenna below the highest is 40 dB down and carries only noise,
@@ -629,15 +642,7 @@ async def ls_cpe_faded_lower(dut):
     plan = []
     phases = []
     for symbol in range(8):
-        phase = rng.uniform(-math.pi, math.pi)
-        beats_by_ant = {}
-        for ant in active:
-            if ant == active[-1]:
-                beats_by_ant[ant] = channel_beats(rng, 12, 9000, phase, 30)
-            else:
-                beats_by_ant[ant] = [(pack_iq(round(rng.gauss(0, 60)), round(rng.gauss(0, 60))),
-                                      pack_iq(round(rng.gauss(0, 60)), round(rng.gauss(0, 60))))
-                                     for _ in range(12)]
+        phase, beats_by_ant = faded_symbol(rng, active)
         plan.append((symbol_desc(rng, symbol, full_mask, burst_start=symbol == 0), beats_by_ant))
         phases.append(phase)
     results, faults = await run_checked_symbols(bench, rng, plan)
@@ -745,7 +750,8 @@ async def ls_cpe_pilot_free(dut):
     """Symbols whose row carries no pilot have one empty beat per antenna, so
     the first test holds with zeros and the CPE, an exact zero, leaves at the
     highest antenna's beat. They sit between symbols with a phase, in and at
-    the start of a burst, and a low-SNR symbol after one stays early through it."""
+    the start of a burst. The low-SNR symbol after the row that starts a burst
+    is late, because that row clears C."""
     bench = LsBench(dut, 400000)
     rng = random.Random(SEED + 15)
     await bench.reset()
@@ -778,10 +784,119 @@ async def ls_cpe_pilot_free(dut):
         await bench.settle()
         results.append((sums, late))
     assert not faults, faults
-    assert [late for _, late in results] == [False] * 6, [late for _, late in results]
+    assert [late for _, late in results] == [False] * 4 + [True, False], [late for _, late in results]
     assert results[1][0] == (0, 0) and results[3][0] == (0, 0)
     for observed, (sums, _) in zip(bench.cpes, results):
         check_cpe(observed, sums, False)
+
+
+def line_fit_weights(times):
+    """Intercept weights at t = 0 of a line fit through the given times."""
+    design = np.array([[1.0, t] for t in times])
+    return (np.linalg.inv(design.T @ design) @ design.T)[0]
+
+
+def window_noise_beats(rng, count, noise, weights):
+    """Pure-noise beats whose fit is a line through the own pilot and the
+    other window terms, each term an independent noise sample."""
+    beats = []
+    for _ in range(count):
+        terms = [complex(rng.gauss(0, noise), rng.gauss(0, noise)) for _ in weights]
+        fit = sum(w * term for w, term in zip(weights, terms))
+        beats.append((pack_iq(round(fit.real), round(fit.imag)), pack_iq(round(terms[0].real), round(terms[0].imag))))
+    return beats
+
+
+def phase_error(angle, phase):
+    return abs(cmath.phase(cmath.exp(1j * (signed_angle(angle) - phase))))
+
+
+@cocotb.test()
+async def ls_cpe_cut_window(dut):
+    """Lower antennas of pure noise through fits that give the own pilot the
+    weight w, with a strong highest antenna and the densest pilots of the
+    build's largest symbol. Their residual is only (1 - w) of the noise, so
+    n_L * P_L >= 4096 * E_L holds, but P_L < 64 * E_L keeps both symbols of
+    the burst late. The large build uses three equally spaced window terms
+    (w = 5/6) at 1024 beats per antenna. The small build has one lower
+    antenna of at most 512 beats, which that window cannot bring past the
+    first bound, so it uses terms at t = 0, 3 and 4 (w = 25/26). A third
+    symbol whose fits pass through their own pilots (w = 1) has E_L = 0 and
+    is early."""
+    bench = LsBench(dut, 600000)
+    rng = random.Random(SEED + 16)
+    await bench.reset()
+    bench.start_agents()
+    full_mask = (1 << bench.num_ant) - 1
+    active = antennas(full_mask)
+    count = 1 << (bench.log2_max - 2)
+    times = (0, 1, 2) if bench.num_ant == 4 else (0, 3, 4)
+    weights = line_fit_weights(times)
+    plan = []
+    phases = []
+    for symbol in range(3):
+        phase = rng.uniform(-math.pi, math.pi)
+        beats_by_ant = {ant: window_noise_beats(rng, count, 200, weights if symbol < 2 else [1.0])
+                        for ant in active[:-1]}
+        beats_by_ant[active[-1]] = channel_beats(rng, count, 9000, phase, 30)
+        plan.append((symbol_desc(rng, symbol, full_mask, burst_start=symbol == 0), beats_by_ant))
+        phases.append(phase)
+    results, faults = await run_checked_symbols(bench, rng, plan)
+    assert not faults, faults
+    assert [late for _, late, _ in results] == [True, True, False], [late for _, late, _ in results]
+    for _, _, terms in results[:2]:
+        assert terms["noise_test"] and not terms["bound_test"], f"the window does not isolate the bound: {terms}"
+    assert results[2][2]["first_test"]
+    assert len(bench.cpes) == len(results)
+    for observed, (sums, _, _) in zip(bench.cpes, results):
+        check_cpe(observed, sums, False)
+    for observed, phase in zip(bench.cpes[:2], phases):
+        error = phase_error(observed[0], phase)
+        assert error < 0.05, f"CPE {signed_angle(observed[0]):.3f} vs {phase:.3f}"
+
+
+@cocotb.test()
+async def ls_cpe_pilot_free_chain(dut):
+    """Pilot-free rows inside bursts, where S and C carry the sums of the last
+    symbol with pilots across them. With faded lower antennas the symbol after
+    the row is late. With balanced low-SNR antennas it is early through C,
+    also after two such rows. A pilot-free row that starts a burst is admitted
+    without S and clears C, so the symbol after it is late."""
+    bench = LsBench(dut, 600000)
+    rng = random.Random(SEED + 17)
+    await bench.reset()
+    bench.start_agents()
+    full_mask = (1 << bench.num_ant) - 1
+    active = antennas(full_mask)
+    plan = []
+    phases = {}
+    # (kind, BURST_START, late)
+    script = [
+        ("faded", True, True), ("free", False, False), ("faded", False, True),
+        ("noisy", True, True), ("free", False, False), ("free", False, False), ("noisy", False, False),
+        ("noisy", True, True), ("noisy", False, False), ("free", True, False), ("noisy", False, True),
+        ("noisy", False, False),
+    ]
+    for symbol, (kind, burst_start, _) in enumerate(script):
+        if kind == "faded":
+            phases[symbol], beats_by_ant = faded_symbol(rng, active)
+        elif kind == "noisy":
+            _, beats_by_ant = noisy_symbol(rng, active, 600)
+        else:
+            beats_by_ant = {}
+        plan.append((symbol_desc(rng, symbol, full_mask, burst_start=burst_start), beats_by_ant))
+    results, faults = await run_checked_symbols(bench, rng, plan)
+    assert not faults, faults
+    assert [late for _, late, _ in results] == [late for _, _, late in script], [late for _, late, _ in results]
+    chains = [terms["steady"] and terms["chain"] for _, _, terms in results]
+    assert chains[2] and chains[6] and not chains[10], chains
+    assert not any(terms["first_test"] for (kind, _, _), (_, _, terms) in zip(script, results) if kind != "free")
+    assert len(bench.cpes) == len(results)
+    for observed, (sums, _, _) in zip(bench.cpes, results):
+        check_cpe(observed, sums, False)
+    for symbol, phase in phases.items():
+        error = phase_error(bench.cpes[symbol][0], phase)
+        assert error < 0.05, f"symbol {symbol}: CPE {signed_angle(bench.cpes[symbol][0]):.3f} vs {phase:.3f}"
 
 
 @cocotb.test()
