@@ -276,34 +276,16 @@ module mrx_ls_cpe (
   // --------------------------------------------------------------------------
   // Fit power, residual and count
   // --------------------------------------------------------------------------
-  reg stats_clear_reg;
-  reg [LOWER_POWER_W-1:0] lower_power_reg;
-  reg [ERROR_W-1:0] lower_error_reg;
-  reg [COUNT_W-1:0] lower_count_reg;
-  reg [HIGH_POWER_W-1:0] high_power_reg;
+  reg                      stats_clear_reg;
 
-  wire t_term = t_valid_reg & t_flags_reg[FLAG_NONEMPTY];
-  wire lower_add = t_term & t_flags_reg[FLAG_LOWER];
-  wire high_add = t_term & ~t_flags_reg[FLAG_LOWER];
+  wire                     t_term = t_valid_reg & t_flags_reg[FLAG_NONEMPTY];
+  wire                     lower_add = t_term & t_flags_reg[FLAG_LOWER];
+  wire                     high_add = t_term & ~t_flags_reg[FLAG_LOWER];
 
-  wire [LOWER_POWER_W-1:0] lower_power_base = stats_clear_reg ? {LOWER_POWER_W{1'b0}} : lower_power_reg;
-  wire [ERROR_W-1:0] lower_error_base = stats_clear_reg ? {ERROR_W{1'b0}} : lower_error_reg;
-  wire [COUNT_W-1:0] lower_count_base = stats_clear_reg ? {COUNT_W{1'b0}} : lower_count_reg;
-  wire [HIGH_POWER_W-1:0] high_power_base = stats_clear_reg ? {HIGH_POWER_W{1'b0}} : high_power_reg;
-
-  wire [LOWER_POWER_W-1:0] lower_power_add = lower_add ? {{(LOWER_POWER_W - POWER_TERM_W) {1'b0}}, term_p_reg} :
-      {LOWER_POWER_W{1'b0}};
-  wire [ERROR_W-1:0] lower_error_add = lower_add ? {{(ERROR_W - ERROR_TERM_W) {1'b0}}, term_e_reg} : {ERROR_W{1'b0}};
-  wire [HIGH_POWER_W-1:0] high_power_add = high_add ? {{(HIGH_POWER_W - POWER_TERM_W) {1'b0}}, term_p_reg} :
-      {HIGH_POWER_W{1'b0}};
-
-  wire [LOWER_POWER_W-1:0] lower_power_next = lower_power_base + lower_power_add +
-      {{(LOWER_POWER_W - 1) {1'b0}}, lower_add & round_p_reg};
-  wire [ERROR_W-1:0] lower_error_next = lower_error_base + lower_error_add +
-      {{(ERROR_W - 1) {1'b0}}, lower_add & round_e_reg};
-  wire [COUNT_W-1:0] lower_count_next = lower_count_base + {{(COUNT_W - 1) {1'b0}}, lower_add};
-  wire [HIGH_POWER_W-1:0] high_power_next = high_power_base + high_power_add +
-      {{(HIGH_POWER_W - 1) {1'b0}}, high_add & round_p_reg};
+  wire [LOWER_POWER_W-1:0] lower_power_next;
+  wire [      ERROR_W-1:0] lower_error_next;
+  wire [      COUNT_W-1:0] lower_count_next;
+  wire [ HIGH_POWER_W-1:0] high_power_next;
 
   // The sums of a retired symbol stay in place until the next symbol's first beat
   always @(posedge clk) begin
@@ -311,14 +293,57 @@ module mrx_ls_cpe (
     else if (t_valid_reg) stats_clear_reg <= t_flags_reg[FLAG_LAST];
   end
 
-  always @(posedge clk) begin
-    if (t_valid_reg) begin
-      lower_power_reg <= lower_power_next;
-      lower_error_reg <= lower_error_next;
-      lower_count_reg <= lower_count_next;
-      high_power_reg  <= high_power_next;
-    end
-  end
+  mrx_ls_acc #(
+      .WIDTH (LOWER_POWER_W),
+      .TERM_W(POWER_TERM_W)
+  ) u_lower_power (
+      .clk     (clk),
+      .load    (t_valid_reg),
+      .clear   (stats_clear_reg),
+      .add     (lower_add),
+      .term    (term_p_reg),
+      .carry   (round_p_reg),
+      .sum_next(lower_power_next)
+  );
+
+  mrx_ls_acc #(
+      .WIDTH (ERROR_W),
+      .TERM_W(ERROR_TERM_W)
+  ) u_lower_error (
+      .clk     (clk),
+      .load    (t_valid_reg),
+      .clear   (stats_clear_reg),
+      .add     (lower_add),
+      .term    (term_e_reg),
+      .carry   (round_e_reg),
+      .sum_next(lower_error_next)
+  );
+
+  mrx_ls_acc #(
+      .WIDTH (COUNT_W),
+      .TERM_W(1)
+  ) u_lower_count (
+      .clk     (clk),
+      .load    (t_valid_reg),
+      .clear   (stats_clear_reg),
+      .add     (lower_add),
+      .term    (1'b1),
+      .carry   (1'b0),
+      .sum_next(lower_count_next)
+  );
+
+  mrx_ls_acc #(
+      .WIDTH (HIGH_POWER_W),
+      .TERM_W(POWER_TERM_W)
+  ) u_high_power (
+      .clk     (clk),
+      .load    (t_valid_reg),
+      .clear   (stats_clear_reg),
+      .add     (high_add),
+      .term    (term_p_reg),
+      .carry   (round_p_reg),
+      .sum_next(high_power_next)
+  );
 
   // Sums of the latest symbol with lower beats and the chain flag C, for the
   // second test of a later symbol. A symbol without lower beats keeps C only
@@ -535,23 +560,9 @@ module mrx_ls_cpe (
     else if (a_take & a_flags[FLAG_FIRST]) late_reg <= a_late;
   end
 
-  reg                     clear_reg;
-  reg signed  [ACC_W-1:0] acc_x_reg;
-  reg signed  [ACC_W-1:0] acc_y_reg;
-
-  wire signed [ACC_W-1:0] acc_x_base = clear_reg ? {ACC_W{1'b0}} : acc_x_reg;
-  wire signed [ACC_W-1:0] acc_y_base = clear_reg ? {ACC_W{1'b0}} : acc_y_reg;
-  wire signed [ACC_W-1:0] term_x_wide = {{(ACC_W - TERM_W) {a_term_x[TERM_W-1]}}, a_term_x};
-  wire signed [ACC_W-1:0] term_y_wide = {{(ACC_W - TERM_W) {a_term_y[TERM_W-1]}}, a_term_y};
-  // The operands do not depend on the wait, which only enables the registers
-  wire signed [ACC_W-1:0] add_x = a_summed ? term_x_wide : {ACC_W{1'b0}};
-  wire signed [ACC_W-1:0] add_y = a_summed ? term_y_wide : {ACC_W{1'b0}};
-  wire        [ACC_W-1:0] carry_x = {{(ACC_W - 1) {1'b0}}, a_summed & a_round_x};
-  wire        [ACC_W-1:0] carry_y = {{(ACC_W - 1) {1'b0}}, a_summed & a_round_y};
-
-  // (v + 128) >> 8 is (v >> 8) plus bit 7 of v, which enters as the carry-in
-  wire signed [ACC_W-1:0] acc_x_next = acc_x_base + add_x + carry_x;
-  wire signed [ACC_W-1:0] acc_y_next = acc_y_base + add_y + carry_y;
+  reg              clear_reg;
+  wire [ACC_W-1:0] acc_x_next;
+  wire [ACC_W-1:0] acc_y_next;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -563,12 +574,34 @@ module mrx_ls_cpe (
     end
   end
 
-  always @(posedge clk) begin
-    if (a_sum | a_emit) begin
-      acc_x_reg <= acc_x_next;
-      acc_y_reg <= acc_y_next;
-    end
-  end
+  // The operands do not depend on the wait, which only enables the registers
+  mrx_ls_acc #(
+      .WIDTH (ACC_W),
+      .TERM_W(TERM_W),
+      .SIGNED(1)
+  ) u_acc_x (
+      .clk     (clk),
+      .load    (a_sum | a_emit),
+      .clear   (clear_reg),
+      .add     (a_summed),
+      .term    (a_term_x),
+      .carry   (a_round_x),
+      .sum_next(acc_x_next)
+  );
+
+  mrx_ls_acc #(
+      .WIDTH (ACC_W),
+      .TERM_W(TERM_W),
+      .SIGNED(1)
+  ) u_acc_y (
+      .clk     (clk),
+      .load    (a_sum | a_emit),
+      .clear   (clear_reg),
+      .add     (a_summed),
+      .term    (a_term_y),
+      .carry   (a_round_y),
+      .sum_next(acc_y_next)
+  );
 
   // --------------------------------------------------------------------------
   // Formed sums wait here, an ML symbol for its sums from mrx_ffit
