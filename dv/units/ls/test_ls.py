@@ -52,6 +52,8 @@ class LsBench:
         self.num_ant = int(dut.NUM_ANT.value)
         self.num_layer = int(dut.NUM_LAYER.value)
         self.log2_max = int(dut.FFT_LOG2_MAX.value)
+        self.full_mask = (1 << self.num_ant) - 1
+        self.active = antennas(self.full_mask)
         self.history = History(self.num_ant, self.log2_max)
         self.link = []
         self.notes = []
@@ -261,6 +263,14 @@ class LsBench:
         return (with_drop(desc), ant, 0)
 
 
+async def open_bench(dut, watchdog_cycles, seed_offset):
+    """A bench out of reset with its agents running, and the test's own random stream."""
+    bench = LsBench(dut, watchdog_cycles)
+    await bench.reset()
+    bench.start_agents()
+    return bench, random.Random(SEED + seed_offset)
+
+
 def symbol_desc(rng, symbol, mask, kind=KIND_DATA, fit_mode=0, burst_start=False):
     # odd boosts make ties in the second rounding step as well
     return pack_desc(FRAME=3, SYMBOL=symbol, KIND=kind, ANT_MASK=mask, FIT_MODE=fit_mode, FFT_LOG2=8,
@@ -283,11 +293,8 @@ def antennas(mask):
 @cocotb.test()
 async def ls_raw_and_history(dut):
     """Raw estimates and cluster read-back over data and preamble slots."""
-    bench = LsBench(dut, 500000)
-    rng = random.Random(SEED)
-    await bench.reset()
-    bench.start_agents()
-    full_mask = (1 << bench.num_ant) - 1
+    bench, rng = await open_bench(dut, 500000, 0)
+    full_mask = bench.full_mask
     expected_notes = []
     base = 0
     layout = {}
@@ -338,10 +345,7 @@ async def ls_slot_ring_wrap(dut):
     """Slot numbers handed out in turn past the wrap of 2^SLOT_W, at most 15
     of them live as mrx_map allows, and pilot addresses that wrap around the
     store."""
-    bench = LsBench(dut, 800000)
-    rng = random.Random(SEED + 1)
-    await bench.reset()
-    bench.start_agents()
+    bench, rng = await open_bench(dut, 800000, 1)
     capacity = bench.history.capacity
     base = capacity - 37
     expected_notes = []
@@ -427,12 +431,9 @@ def check_cpe(observed, sums, linear):
 @cocotb.test()
 async def ls_cpe_float(dut):
     """CPE of random symbols against the float reference, with forced zeros."""
-    bench = LsBench(dut, 800000)
-    rng = random.Random(SEED + 2)
-    await bench.reset()
-    bench.start_agents()
+    bench, rng = await open_bench(dut, 800000, 2)
     bench.ready_rate = 0.5
-    full_mask = (1 << bench.num_ant) - 1
+    full_mask = bench.full_mask
     descs = []
     expected = []
     worst = 0.0
@@ -564,12 +565,8 @@ async def ls_cpe_bursts_dr02(dut):
     per-symbol phase error. The first symbol of each burst is early only when
     its own lower antennas pass the first test, the others are early through
     the previous symbol, and every CPE follows the symbol's phase."""
-    bench = LsBench(dut, 800000)
-    rng = random.Random(SEED + 3)
-    await bench.reset()
-    bench.start_agents()
-    full_mask = (1 << bench.num_ant) - 1
-    active = antennas(full_mask)
+    bench, rng = await open_bench(dut, 800000, 3)
+    full_mask, active = bench.full_mask, bench.active
     symbol = 0
     for burst in range(2):
         # skip symbols before the burst leave the unit idle
@@ -593,12 +590,8 @@ async def ls_cpe_early_healthy(dut):
     """Healthy lower antennas at the start of each burst: the first test holds,
     so the CPE leaves from the lower antennas and the first beat of the
     highest antenna while its later beats, which carry a wrong phase, wait."""
-    bench = LsBench(dut, 400000)
-    rng = random.Random(SEED + 12)
-    await bench.reset()
-    bench.start_agents()
-    full_mask = (1 << bench.num_ant) - 1
-    active = antennas(full_mask)
+    bench, rng = await open_bench(dut, 400000, 12)
+    full_mask, active = bench.full_mask, bench.active
     plan = []
     phases = []
     for symbol in range(6):
@@ -633,12 +626,8 @@ async def ls_cpe_faded_lower(dut):
     """Every antenna below the highest is 40 dB down and carries only noise,
     so the CPE is late: it waits for the last beat of the highest antenna and
     sums every beat of every antenna, in every symbol of the burst."""
-    bench = LsBench(dut, 400000)
-    rng = random.Random(SEED + 7)
-    await bench.reset()
-    bench.start_agents()
-    full_mask = (1 << bench.num_ant) - 1
-    active = antennas(full_mask)
+    bench, rng = await open_bench(dut, 400000, 7)
+    full_mask, active = bench.full_mask, bench.active
     plan = []
     phases = []
     for symbol in range(8):
@@ -667,12 +656,8 @@ async def ls_cpe_steady_burst(dut):
     """Low SNR with balanced antennas over a burst: the first symbol is late,
     and every later one is early because the previous symbol's lower antennas
     held at least a third of its fit power."""
-    bench = LsBench(dut, 400000)
-    rng = random.Random(SEED + 13)
-    await bench.reset()
-    bench.start_agents()
-    full_mask = (1 << bench.num_ant) - 1
-    active = antennas(full_mask)
+    bench, rng = await open_bench(dut, 400000, 13)
+    full_mask, active = bench.full_mask, bench.active
     plan = []
     for symbol in range(6):
         _, beats_by_ant = noisy_symbol(rng, active, 600)
@@ -692,12 +677,8 @@ async def ls_cpe_steady_broken(dut):
     marker or the symbol itself, after a change of ANT_MASK (through a symbol
     of one antenna) and after a symbol in FIT_MODE 1. Each low-SNR symbol after
     such a break is late, and the one after it early again."""
-    bench = LsBench(dut, 600000)
-    rng = random.Random(SEED + 14)
-    await bench.reset()
-    bench.start_agents()
-    full_mask = (1 << bench.num_ant) - 1
-    active = antennas(full_mask)
+    bench, rng = await open_bench(dut, 600000, 14)
+    full_mask, active = bench.full_mask, bench.active
     expected_late = []
     faults = []
     results = []
@@ -752,12 +733,8 @@ async def ls_cpe_pilot_free(dut):
     highest antenna's beat. They sit between symbols with a phase, in and at
     the start of a burst. The low-SNR symbol after the row that starts a burst
     is late, because that row clears C."""
-    bench = LsBench(dut, 400000)
-    rng = random.Random(SEED + 15)
-    await bench.reset()
-    bench.start_agents()
-    full_mask = (1 << bench.num_ant) - 1
-    active = antennas(full_mask)
+    bench, rng = await open_bench(dut, 400000, 15)
+    full_mask, active = bench.full_mask, bench.active
     plan = []
     for symbol in range(6):
         if symbol in (1, 3):
@@ -823,12 +800,8 @@ async def ls_cpe_cut_window(dut):
     first bound, so it uses terms at t = 0, 3 and 4 (w = 25/26). A third
     symbol whose fits pass through their own pilots (w = 1) has E_L = 0 and
     is early."""
-    bench = LsBench(dut, 600000)
-    rng = random.Random(SEED + 16)
-    await bench.reset()
-    bench.start_agents()
-    full_mask = (1 << bench.num_ant) - 1
-    active = antennas(full_mask)
+    bench, rng = await open_bench(dut, 600000, 16)
+    full_mask, active = bench.full_mask, bench.active
     count = 1 << (bench.log2_max - 2)
     times = (0, 1, 2) if bench.num_ant == 4 else (0, 3, 4)
     weights = line_fit_weights(times)
@@ -862,12 +835,8 @@ async def ls_cpe_pilot_free_chain(dut):
     the row is late. With balanced low-SNR antennas it is early through C,
     also after two such rows. A pilot-free row that starts a burst is admitted
     without S and clears C, so the symbol after it is late."""
-    bench = LsBench(dut, 600000)
-    rng = random.Random(SEED + 17)
-    await bench.reset()
-    bench.start_agents()
-    full_mask = (1 << bench.num_ant) - 1
-    active = antennas(full_mask)
+    bench, rng = await open_bench(dut, 600000, 17)
+    full_mask, active = bench.full_mask, bench.active
     plan = []
     phases = {}
     # (kind, BURST_START, late)
@@ -903,10 +872,7 @@ async def ls_cpe_pilot_free_chain(dut):
 async def ls_cpe_rounding(dut):
     """Terms whose fraction decides the angle: each product sum is 150 or
     -150, or exactly 128 or -128, so every term rounds away from its floor."""
-    bench = LsBench(dut, 200000)
-    rng = random.Random(SEED + 8)
-    await bench.reset()
-    bench.start_agents()
+    bench, rng = await open_bench(dut, 200000, 8)
     cases = [
         # (fit, raw): X and Y terms of 150 and 150, 150 and -150, 128 and -128
         [(pack_iq(150, 0), pack_iq(1, 1))] * 6,
@@ -931,10 +897,7 @@ async def ls_cpe_rounding(dut):
 async def ls_cpe_one_antenna(dut):
     """One active antenna, each in turn: every beat is summed and the CPE
     leaves at its last beat. The terms are small, so each one counts."""
-    bench = LsBench(dut, 200000)
-    rng = random.Random(SEED + 9)
-    await bench.reset()
-    bench.start_agents()
+    bench, rng = await open_bench(dut, 200000, 9)
     expected = []
     for symbol, ant in enumerate(range(bench.num_ant)):
         mask = 1 << ant
@@ -960,12 +923,8 @@ async def ls_cpe_one_antenna(dut):
 async def ls_cpe_empty_first_beat(dut):
     """An empty highest antenna forms the CPE of the lower antennas, and an
     empty lower antenna leaves the highest antenna's beats to the rule."""
-    bench = LsBench(dut, 200000)
-    rng = random.Random(SEED + 10)
-    await bench.reset()
-    bench.start_agents()
-    full_mask = (1 << bench.num_ant) - 1
-    active = antennas(full_mask)
+    bench, rng = await open_bench(dut, 200000, 10)
+    full_mask, active = bench.full_mask, bench.active
     strong = [(pack_iq(8000, 1000), pack_iq(3000, 7000)), (pack_iq(5000, -4000), pack_iq(-6000, 2000))]
     plan = [
         (symbol_desc(rng, 0, full_mask), {ant: ([] if ant == active[-1] else strong) for ant in active}),
@@ -1002,12 +961,8 @@ async def ls_cpe_delay(dut):
     it: an early CPE whose first highest beat comes well after the lower
     antennas, an early one whose beat follows the last lower beat at once and
     waits for the decision, a late one, and one antenna."""
-    bench = LsBench(dut, 100000)
-    rng = random.Random(SEED + 11)
-    await bench.reset()
-    bench.start_agents()
-    full_mask = (1 << bench.num_ant) - 1
-    active = antennas(full_mask)
+    bench, rng = await open_bench(dut, 100000, 11)
+    full_mask, active = bench.full_mask, bench.active
     events = []
     cocotb.start_soon(beat_and_cpe_cycles(dut, events, 20000))
     cases = []
@@ -1058,10 +1013,7 @@ async def ls_cpe_delay(dut):
 @cocotb.test()
 async def ls_reset_under_traffic(dut):
     """Reset in mid-frame and mid-CPE, then traffic from the first cycle after reset."""
-    bench = LsBench(dut, 500000)
-    rng = random.Random(SEED + 4)
-    await bench.reset()
-    bench.start_agents()
+    bench, rng = await open_bench(dut, 500000, 4)
     desc = symbol_desc(rng, 0, 1)
     bench.frame(desc, 0, True, 0, 0, 4, [random_pilot(rng, bench.num_layer) for _ in range(200)])
     await send_symbol_beats(bench, 1, {0: [(pack_iq(100, 0), pack_iq(0, 100))] * 50}, rng)
@@ -1102,11 +1054,8 @@ def ml_frame_beats(bench, desc, ant, first, pilots):
 @cocotb.test()
 async def ls_ml_link(dut):
     """FIT_MODE 2 frames and markers reach mrx_ffit with their raw estimates, other modes do not."""
-    bench = LsBench(dut, 500000)
-    rng = random.Random(SEED + 7)
-    await bench.reset()
-    bench.start_agents()
-    full_mask = (1 << bench.num_ant) - 1
+    bench, rng = await open_bench(dut, 500000, 7)
+    full_mask = bench.full_mask
     expected = []
     base = 0
     for symbol, (kind, fit_mode, count) in enumerate([(KIND_PREAMBLE, 2, 48), (KIND_DATA, 0, 8), (KIND_DATA, 2, 12),
@@ -1132,11 +1081,8 @@ async def ls_ml_link(dut):
 @cocotb.test()
 async def ls_ml_cpe(dut):
     """ML data symbols take their CPE from the sums of mrx_ffit, in symbol order with fitted symbols."""
-    bench = LsBench(dut, 500000)
-    rng = random.Random(SEED + 8)
-    await bench.reset()
-    bench.start_agents()
-    full_mask = (1 << bench.num_ant) - 1
+    bench, rng = await open_bench(dut, 500000, 8)
+    full_mask = bench.full_mask
     expected = []
     for symbol in range(6):
         ml_mode = symbol % 3 != 2
