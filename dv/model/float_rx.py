@@ -143,6 +143,8 @@ class FloatReceiver:
         self.raw = {}
         self.kept_noise = {}
         self.previous = None
+        self.chain_power = None
+        self.chained = False
 
     # ------------------------------------------------------------------------
     # Front of the chain
@@ -298,7 +300,7 @@ class FloatReceiver:
                     else:
                         result = self.equalize_fit(segment, index, self.kept_noise)
                     results[index] = result
-                    self.previous = (index, frame.fit_mode, result.cpe_power)
+                    self.retire(index, result)
         return results
 
     def data_positions(self, index, cluster):
@@ -322,25 +324,36 @@ class FloatReceiver:
         between = self.frame.symbols[self.previous[0] + 1 : index + 1]
         return not any(symbol.burst_start for symbol in between if symbol.kind != KIND_SKIP)
 
+    def retire(self, index, result):
+        """Previous-symbol state after data symbol index: (P_L, P_H) of the
+        latest symbol with lower-antenna pilots and the chain flag C, which
+        a symbol without them keeps only when it has S."""
+        if result.cpe_power is not None and result.cpe_power[2] > 0:
+            self.chain_power = result.cpe_power
+            self.chained = True
+        else:
+            self.chained = self.chained and self.same_burst(index)
+        self.previous = (index, self.frame.fit_mode)
+
     def fit_cpe(self, index, pairs):
-        """Angle, early flag and (P_L, P_H) of a time-fit symbol from each
-        antenna's (raw, fit) pairs in pilot order, by the early and late rule
-        in real arithmetic."""
+        """Angle, early flag and (P_L, P_H, n_L) of a time-fit symbol from
+        each antenna's (raw, fit) pairs in pilot order, by the early and late
+        rule in real arithmetic."""
         highest = pairs[-1]
         highest_power = float(sum(abs(fit) ** 2 for _, fit in highest))
         if self.num_ant == 1:
             summed = [pair for ant in pairs for pair in ant]
-            power = (0.0, highest_power)
+            power = (0.0, highest_power, 0)
             early = False
         else:
             lower = [pair for ant in pairs[:-1] for pair in ant]
             lower_power = float(sum(abs(fit) ** 2 for _, fit in lower))
             lower_error = float(sum(abs(raw - fit) ** 2 for raw, fit in lower))
-            early = len(lower) * lower_power >= 4096 * lower_error
-            if self.same_burst(index):
-                early = early or 2 * self.previous[2][0] >= self.previous[2][1]
+            early = len(lower) * lower_power >= 4096 * lower_error and lower_power >= 64 * lower_error
+            if self.same_burst(index) and self.chained:
+                early = early or 2 * self.chain_power[0] >= self.chain_power[1]
             summed = lower + (highest[:1] if early else highest)
-            power = (lower_power, highest_power)
+            power = (lower_power, highest_power, len(lower))
         total = complex(sum(raw * np.conj(fit) for raw, fit in summed))
         angle = float(np.angle(total)) if total != 0 else 0.0
         return angle, early, power

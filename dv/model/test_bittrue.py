@@ -16,7 +16,9 @@ from model.firmware import frame_fft_shift
 from model.float_rx import FloatReceiver, evm_db, maxlog_llr
 from model.frame import (
     FIT_LINEAR,
+    KIND_DATA,
     KIND_PREAMBLE,
+    RE_DATA,
     RE_PILOT0,
     Frame,
     Symbol,
@@ -314,6 +316,59 @@ def test_cpe_rule_previous_symbol():
     assert ls.cpe_decision(beats, previous=(5, 11)).y == rule_y(4)
 
 
+def test_cpe_rule_bias_bound():
+    # three lower antennas of 100 beats: n_L * P_L >= 4096 * E_L holds up to
+    # e = 1200 per beat, P_L >= 64 * E_L only up to e = 256
+    for error, early in ((256, True), (257, False), (500, False)):
+        decision = ls.cpe_decision(rule_beats(error, lower_count=100))
+        e = nearest(error**2)
+        assert (decision.lower_count, decision.lower_power, decision.lower_error) == (300, 300 * 16384, 300 * e)
+        assert decision.lower_count * decision.lower_power >= 4096 * decision.lower_error, error
+        assert decision.power_test == decision.early == early, error
+        assert decision.y == rule_y(1 if early else 4), error
+    # the second test still applies when the bound fails
+    assert ls.cpe_decision(rule_beats(257, lower_count=100), previous=(5, 10)).early
+
+
+def test_cpe_rule_floor_form():
+    # the unit's floor(n_L * P_L / 4096) >= E_L and floor(P_L / 64) >= E_L
+    # against the products, on random sums and at the edges of both bounds
+    rng = np.random.default_rng(21)
+    cases = [(1, 4096, 1), (1, 4095, 1), (4096, 64, 1), (4096, 63, 1), (0, 0, 0), (12, 0, 1)]
+    for _ in range(2000):
+        count = int(rng.integers(0, 3073))
+        power = int(rng.integers(0, 3 * 2**33))
+        cases.append((count, power, int(rng.integers(0, max(1, power // 32)))))
+    for count, power, error in cases:
+        expected = count * power >= 4096 * error and power >= 64 * error
+        assert ls.power_test(count, power, error) == expected, (count, power, error)
+
+
+def test_cpe_chain_flag():
+    state = {}
+    assert ls.previous_sums(state, True) is None
+    ls.retire(state, 0, 0, 0, True)
+    assert ls.previous_sums(state, True) is None
+
+    # a symbol with lower-antenna pilots loads the sums and sets C
+    ls.retire(state, 12, 100, 300, False)
+    assert ls.previous_sums(state, True) == (100, 300)
+    assert ls.previous_sums(state, False) is None
+
+    # a pilot-free symbol admitted with S keeps C and the sums
+    ls.retire(state, 0, 0, 0, True)
+    ls.retire(state, 0, 0, 0, True)
+    assert ls.previous_sums(state, True) == (100, 300)
+
+    # one admitted without S clears C until the next symbol with pilots
+    ls.retire(state, 0, 0, 0, False)
+    assert ls.previous_sums(state, True) is None
+    ls.retire(state, 0, 0, 0, True)
+    assert ls.previous_sums(state, True) is None
+    ls.retire(state, 6, 40, 50, True)
+    assert ls.previous_sums(state, True) == (40, 50)
+
+
 def test_cpe_rule_one_antenna_and_empty_beats():
     one = ls.cpe_decision(rule_beats(200, antennas=1))
     assert one.y == rule_y(4) and one.x == 4 * nearest(2048 * 2048) and not one.early
@@ -425,16 +480,46 @@ def test_chain_low_snr_goes_late_then_early(bursts):
     assert [floating[i].cpe_early for i in sorted(results)] == expected
 
 
-def test_chain_pilot_free_rows_stay_early():
-    # odd rows without pilots: their CPE is early with zero sums, and their
-    # zero P_L and P_H make the next symbol early through S, although its
-    # lower antennas fail the first test at 2 dB
-    frame, _ = low_snr_link((7,))
+def pilot_free_link(pattern_rows, bursts, snr_db, fade_db=None, turns=None, seed=4):
+    """low_snr_link's frame with PERIOD 2: pattern_rows holds True for the
+    row that keeps the pilots. With fade_db the lower antennas are faded
+    as in faded_link, and turns gives a common phase turn in degrees per
+    data symbol."""
+    frame, _ = low_snr_link(bursts)
+    pilots = frame.layout.pattern[0]
+    empty = np.full_like(pilots, RE_DATA)
     frame.layout.period = 2
-    frame.layout.pattern = np.vstack([frame.layout.pattern, np.zeros((1, 16), dtype=np.int64)])
-    link = run_link(frame, 4, ChannelConfig(profile="flat", snr_db=2, static=True, seed=4), backoff_db=12)
+    frame.layout.pattern = np.vstack([pilots if row else empty for row in pattern_rows])
+    if fade_db is None:
+        link = run_link(frame, 4, ChannelConfig(profile="flat", snr_db=snr_db, static=True, seed=seed), backoff_db=12)
+        return frame, link, link.received
+    link = run_link(frame, 4, ChannelConfig(profile="flat", static=True, seed=seed))
+    clean = link.received
+    if turns is not None:
+        data = [i for i, symbol in enumerate(frame.symbols) if symbol.kind == KIND_DATA]
+        clean = clean.copy()
+        for index, degrees in zip(data, turns):
+            start = int(link.signal.symbol_start[index])
+            clean[:, start : start + frame.symbol_length] *= np.exp(1j * np.radians(degrees))
+    rng = np.random.default_rng(seed)
+    gains = np.full(4, 10 ** (-fade_db / 20))
+    gains[-1] = 1.0
+    noisy = clean * gains[:, None]
+    sigma = np.sqrt(np.mean(np.abs(noisy[-1]) ** 2) * 10 ** (-snr_db / 10) / 2)
+    noisy = noisy + sigma * (rng.standard_normal(noisy.shape) + 1j * rng.standard_normal(noisy.shape))
+    gain = FULL_SCALE * 10 ** (-12 / 20) / np.sqrt(np.mean(np.abs(noisy[-1]) ** 2))
+    received, _ = quantize(noisy, None, gain=gain)
+    return frame, link, received
+
+
+def test_chain_pilot_free_rows_chain_previous_sums():
+    # odd rows without pilots: their CPE is early with zero sums, and they
+    # keep C, so the next symbol compares the sums of the row before them
+    # and stays early through S and C at 2 dB on balanced antennas
+    frame, link, received = pilot_free_link((True, False), (7,), 2)
     chain = BitTrueChain(frame, 4, fft_shift=frame_fft_shift(frame))
-    results = chain.run(link.received, link.window_start)
+    results = chain.run(received, link.window_start)
+    floating = FloatReceiver(frame, 4).run(received, link.window_start)
     rows = frame.burst_symbol_index()
     for index, result in sorted(results.items()):
         decision = result.cpe_decision
@@ -442,8 +527,84 @@ def test_chain_pilot_free_rows_stay_early():
             assert (decision.x, decision.y, decision.lower_count, decision.highest_power) == (0, 0, 0, 0)
             assert decision.early, f"symbol {index}"
         elif rows[index] > 0:
-            assert decision.lower_count * decision.lower_power < 4096 * decision.lower_error, f"symbol {index}"
+            before = results[index - 2].cpe_decision
+            assert not decision.power_test, f"symbol {index}"
+            assert 2 * before.lower_power >= before.highest_power, f"symbol {index}"
             assert decision.early, f"symbol {index}"
+        assert floating[index].cpe_early == decision.early, f"symbol {index}"
+
+
+def test_chain_pilot_free_burst_start_clears_chain():
+    # row 0 without pilots: the first symbol of each burst has no S, so it
+    # clears C, and the symbol after it, which fails the first test at 2 dB
+    # with three window pilots, has no earlier sums to compare and is late;
+    # the old zero sums would have made it early. Later pilot-free rows keep
+    # C.
+    bursts = (7, 7)
+    frame, link, received = pilot_free_link((False, True), bursts, 2)
+    chain = BitTrueChain(frame, 4, fft_shift=frame_fft_shift(frame))
+    results = chain.run(received, link.window_start)
+    floating = FloatReceiver(frame, 4).run(received, link.window_start)
+    expected = []
+    for length in bursts:
+        expected += [True, False] + [True] * (length - 2)
+    assert [results[i].cpe_decision.early for i in sorted(results)] == expected
+    assert [floating[i].cpe_early for i in sorted(results)] == expected
+    rows = frame.burst_symbol_index()
+    for index, result in sorted(results.items()):
+        decision = result.cpe_decision
+        if rows[index] % 2:
+            assert not decision.power_test, f"symbol {index}"
+            assert result.cpe_sums == independent_sums(chain, frame, index, result, decision.early)
+            if rows[index] == 1:
+                beats = pilot_beats(chain, frame, index, result)
+                assert ls.cpe_decision(beats, previous=(0, 0)).early, f"symbol {index}"
+
+
+def pilot_beats(chain, frame, index, result):
+    """(raw, fit) pairs of every antenna of one symbol, from the history
+    and the fitted stream values."""
+    layout = frame.layout
+    row = frame.burst_symbol_index()[index] % layout.period
+    beats = []
+    for ant in range(chain.num_ant):
+        pairs = []
+        for ordinal, cluster in enumerate(layout.allocated_clusters()):
+            scs = layout.cluster_scs(cluster)
+            for number, (position, layer) in enumerate(chain.streams):
+                if layout.pattern[row, position] == RE_PILOT0 + layer:
+                    pairs.append((chain.history[(index, ant)][scs[position]], result.values[(ant, ordinal, number)]))
+        beats.append(pairs)
+    return beats
+
+
+def test_chain_pilot_free_rows_faded_go_late():
+    # odd rows without pilots, the lower antennas 40 dB down and 30 dB on
+    # the highest, with a common phase turn per symbol. Every symbol after a
+    # pilot-free row fails the first test and, through C, compares the sums
+    # of the row before the pilot-free one, so its CPE is late; the old zero
+    # sums would have made it early. The float receiver makes the same
+    # choices, and the symbols after a pilot-free row are turned back within
+    # a degree of the sent points.
+    turns = (3.0, -4.0, 5.0, -2.5, 4.0, -3.0, 2.0)
+    frame, link, received = pilot_free_link((True, False), (7,), 30, fade_db=40, turns=turns, seed=5)
+    chain = BitTrueChain(frame, 4, fft_shift=frame_fft_shift(frame))
+    results = chain.run(received, link.window_start)
+    floating = FloatReceiver(frame, 4).run(received, link.window_start)
+    rows = frame.burst_symbol_index()
+    after = [index for index in sorted(results) if rows[index] % 2 == 0 and rows[index] > 0]
+    assert len(after) == 3
+    for index in sorted(results):
+        assert floating[index].cpe_early == results[index].cpe_decision.early, f"symbol {index}"
+    for index in after:
+        result = results[index]
+        decision = result.cpe_decision
+        assert not decision.power_test and not decision.early, f"symbol {index}"
+        assert ls.cpe_decision(pilot_beats(chain, frame, index, result), previous=(0, 0)).early, f"symbol {index}"
+        assert result.cpe_sums == independent_sums(chain, frame, index, result, False)
+        sent = qam_map(link.signal.bits[index][0], 2)
+        turn = np.degrees(np.angle(np.vdot(sent, result.symbols[:, 0])))
+        assert abs(turn) <= 1.0, f"symbol {index} turned by {turn:.2f} degrees"
 
 
 def test_chain_faded_lower_antennas_go_late():

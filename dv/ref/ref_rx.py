@@ -75,6 +75,8 @@ class ReferenceReceiver:
         self.spectrum = {}
         self.raw = {}
         self.previous = None
+        self.chain_power = None
+        self.chained = False
 
     def row(self, index):
         return self.rows[index] % self.layout.period
@@ -136,8 +138,9 @@ class ReferenceReceiver:
 
     # Common phase error
     def fit_cpe(self, index, values):
-        """Angle, early flag and (P_L, P_H) of the CPE against the symbol's
-        own fitted lines, by the early and late rule in real arithmetic."""
+        """Angle, early flag and (P_L, P_H, n_L) of the CPE against the
+        symbol's own fitted lines, by the early and late rule in real
+        arithmetic."""
         layout = self.layout
         row = self.row(index)
         raw = []
@@ -156,18 +159,29 @@ class ReferenceReceiver:
         if self.num_ant == 1:
             total = np.sum(terms)
             early = False
-            power = (0.0, highest_power)
+            power = (0.0, highest_power, 0)
         else:
+            count = raw[:, :-1].size
             lower_power = float(np.sum(np.abs(fitted[:, :-1]) ** 2))
             lower_error = float(np.sum(np.abs(raw[:, :-1] - fitted[:, :-1]) ** 2))
-            early = raw[:, :-1].size * lower_power >= 4096 * lower_error
-            if self.same_burst(index):
-                early = early or 2 * self.previous[1][0] >= self.previous[1][1]
+            early = count * lower_power >= 4096 * lower_error and lower_power >= 64 * lower_error
+            if self.same_burst(index) and self.chained:
+                early = early or 2 * self.chain_power[0] >= self.chain_power[1]
             highest = terms[:1, -1] if early else terms[:, -1]
             total = np.sum(terms[:, :-1]) + np.sum(highest)
-            power = (lower_power, highest_power)
+            power = (lower_power, highest_power, count)
         cpe = float(np.angle(total)) if total != 0 else 0.0
         return cpe, early, power
+
+    def retire(self, index, power):
+        """(P_L, P_H) of the latest symbol with lower-antenna pilots and the
+        chain flag C, which a symbol without them keeps only with S."""
+        if power[2] > 0:
+            self.chain_power = power
+            self.chained = True
+        else:
+            self.chained = self.chained and self.same_burst(index)
+        self.previous = (index,)
 
     def same_burst(self, index):
         if self.previous is None:
@@ -202,7 +216,7 @@ class ReferenceReceiver:
                 if frame.symbols[index].kind != KIND_DATA:
                     continue
                 results[index] = self.symbol(segment, index, kept)
-                self.previous = (index, results[index].cpe_power)
+                self.retire(index, results[index].cpe_power)
         return results
 
     def symbol(self, segment, index, kept):

@@ -130,3 +130,29 @@ def test_reference_cpe_follows_chain(snr_db):
         assert reference[index].cpe_early == result.cpe_decision.early, f"symbol {index}"
         x, y = result.cpe_sums
         assert abs(np.degrees(reference[index].cpe - np.arctan2(y, x))) < 0.05, f"symbol {index}"
+
+
+@pytest.mark.parametrize("pilot_row", [0, 1])
+def test_reference_cpe_pilot_free_rows(pilot_row):
+    """Two bursts of seven symbols at 2 dB whose rows alternate with rows
+    free of pilots. Every symbol with pilots fails the first test. The first
+    one of a burst has no S and is late. A pilot-free row admitted with S
+    keeps C, so the symbol after it is early through the sums of the row
+    before. One that starts a burst clears C, so the symbol after it is
+    late. The reference makes the bit-true chain's choice in every symbol."""
+    layout = comb_layout(128, 6, 1)
+    pilots = layout.pattern[0].copy()
+    layout.period = 2
+    layout.pattern = np.vstack([pilots if row == pilot_row else np.zeros_like(pilots) for row in range(2)])
+    symbols = skip_symbols(1) + data_burst(7, mod=(0, 0)) + data_burst(7, mod=(0, 0)) + skip_symbols(1)
+    frame = Frame(fft_log2=7, guard=1, layout=layout, symbols=symbols, num_layer=1, lookback=4, lookahead=4)
+    link = run_link(frame, 4, ChannelConfig(profile="flat", snr_db=2, static=True, seed=4), backoff_db=12)
+    shift = frame_fft_shift(frame)
+    chain = BitTrueChain(frame, 4, shift).run(link.received, link.window_start)
+    reference = ReferenceReceiver(frame, 4, shift).run(link.received, link.window_start)
+    choices = [chain[i].cpe_decision.early for i in sorted(chain)]
+    burst = [False] + [True] * 6 if pilot_row == 0 else [True, False] + [True] * 5
+    assert choices == burst * 2
+    assert not any(result.cpe_decision.power_test for result in chain.values() if result.cpe_decision.lower_count)
+    for index, result in chain.items():
+        assert reference[index].cpe_early == result.cpe_decision.early, f"symbol {index}"

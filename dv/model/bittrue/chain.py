@@ -148,21 +148,23 @@ class BitTrueChain:
         return int(self.noise_floor)
 
     def cpe(self, index, values):
+        """CPE decision of data symbol index and its S. In FIT_MODE 1 every
+        beat is empty, so the sums are zero and n_L is 0."""
         frame = self.frame
         layout = frame.layout
         row = frame.burst_symbol_index()[index] % layout.period
-        beats = []
-        for ant in range(self.num_ant):
-            pairs = []
+        beats = [[] for _ in range(self.num_ant)]
+        for ant, pairs in enumerate(beats):
+            if frame.fit_mode != FIT_TIME:
+                continue
             for ordinal, cluster in enumerate(layout.allocated_clusters()):
                 scs = layout.cluster_scs(cluster)
                 for number, (position, layer) in enumerate(self.streams):
                     if layout.pattern[row, position] != 2 + layer:
                         continue
                     pairs.append((self.history[(index, ant)][scs[position]], values[(ant, ordinal, number)]))
-            beats.append(pairs)
-        previous = self.cpe_state.get("sums") if self.same_burst(index) else None
-        return ls.cpe_decision(beats, previous)
+        same = self.same_burst(index)
+        return ls.cpe_decision(beats, ls.previous_sums(self.cpe_state, same)), same
 
     # ------------------------------------------------------------------------
     # Previous admitted data symbol
@@ -181,9 +183,16 @@ class BitTrueChain:
             between = state["frame"].symbols[state["index"] + 1 :] + self.frame.symbols[: index + 1]
         return not any(symbol.burst_start for symbol in between if symbol.kind != KIND_SKIP)
 
-    def admit(self, index, decision=None):
-        sums = None if decision is None else (decision.lower_power, decision.highest_power)
-        self.cpe_state.update(frame=self.frame, index=index, mask=self.ant_mask, fit_mode=self.frame.fit_mode, sums=sums)
+    def admit(self, index, decision=None, same=False):
+        """Retire data symbol index: its mask and fit mode for the S of the
+        next one, and P_L', P_H' and C as its last beat leaves them. A
+        symbol without a decision (FIT_MODE 2) has n_L = 0."""
+        state = self.cpe_state
+        if decision is None:
+            ls.retire(state, 0, 0, 0, same)
+        else:
+            ls.retire(state, decision.lower_count, decision.lower_power, decision.highest_power, same)
+        state.update(frame=self.frame, index=index, mask=self.ant_mask, fit_mode=self.frame.fit_mode)
 
     def frequency(self, index, values, present):
         frame = self.frame
@@ -230,8 +239,8 @@ class BitTrueChain:
             from . import ml
 
             results = ml.run_frame(self, self.dropped, self.build_layers)
-            if results:
-                self.admit(max(results))
+            for index in sorted(results):
+                self.admit(index, same=self.same_burst(index))
             return results
 
         results = {}
@@ -243,8 +252,8 @@ class BitTrueChain:
                 values, present, noise = self.fit_symbol((first, last), index, self.kept_noise)
                 matrix = self.frequency(index, values, present)
                 data = {ant: self.data[(index, ant)] for ant in range(self.num_ant)}
-                decision = self.cpe(index, values)
-                self.admit(index, decision)
+                decision, same = self.cpe(index, values)
+                self.admit(index, decision, same)
                 results[index] = ChainSymbol(
                     index=index,
                     data_sc=[sc for sc, _, _ in data[0]],

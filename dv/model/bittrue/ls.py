@@ -77,6 +77,7 @@ def power_sums(pairs):
 # Early and late CPE
 # ----------------------------------------------------------------------------
 EARLY_ERROR_SCALE = 4096
+EARLY_BIAS_SCALE = 64
 
 
 @dataclass
@@ -90,14 +91,24 @@ class CpeDecision:
     early: bool
     early_sums: tuple = None
     late_sums: tuple = None
+    power_test: bool = False
+
+
+def power_test(lower_count, lower_power, lower_error):
+    """First test of the early rule, in the unit's form
+    floor(n_L * P_L / 4096) >= E_L and floor(P_L / 64) >= E_L."""
+    noise_bound = lower_count * lower_power // EARLY_ERROR_SCALE >= lower_error
+    bias_bound = lower_power // EARLY_BIAS_SCALE >= lower_error
+    return noise_bound and bias_bound
 
 
 def cpe_decision(antennas, previous=None):
     """CPE sums of one data symbol in FIT_MODE 0. antennas holds the (raw,
     fit) pairs of every active antenna in ascending order, an antenna
-    without a pilot in the row holding none. previous is (P_L, P_H) of the
-    previous admitted data symbol when S holds, else None. One antenna sums
-    every pair and reports early as False, since it has no decision."""
+    without a pilot in the row holding none. previous is (P_L', P_H') of
+    the latest earlier symbol with n_L > 0 when S and C hold, else None.
+    One antenna sums every pair and reports early as False, since it has no
+    decision."""
     antennas = [list(pairs) for pairs in antennas]
     highest = antennas[-1]
     highest_power = power_sums(highest)[0]
@@ -106,13 +117,37 @@ def cpe_decision(antennas, previous=None):
         return CpeDecision(*sums, 0, 0, 0, highest_power, False, sums, sums)
     lower = [pair for pairs in antennas[:-1] for pair in pairs]
     lower_power, lower_error, lower_count = power_sums(lower)
-    early = lower_count * lower_power >= EARLY_ERROR_SCALE * lower_error
+    passed = power_test(lower_count, lower_power, lower_error)
+    early = passed
     if previous is not None:
         early = early or 2 * previous[0] >= previous[1]
     early_sums = cpe_sums(lower + highest[:1])
     late_sums = cpe_sums(lower + highest)
     chosen = early_sums if early else late_sums
-    return CpeDecision(*chosen, lower_power, lower_error, lower_count, highest_power, early, early_sums, late_sums)
+    return CpeDecision(
+        *chosen, lower_power, lower_error, lower_count, highest_power, early, early_sums, late_sums, passed
+    )
+
+
+# ----------------------------------------------------------------------------
+# Previous-symbol registers
+# ----------------------------------------------------------------------------
+def retire(state, lower_count, lower_power, highest_power, same_burst):
+    """P_L', P_H' and C after the last beat of a symbol, in the dict state
+    (keys sums and chained). A symbol with n_L > 0 loads the sums and sets
+    C, and any other keeps C only when it was admitted with S."""
+    if lower_count > 0:
+        state["sums"] = (lower_power, highest_power)
+        state["chained"] = True
+    else:
+        state["chained"] = bool(state.get("chained")) and same_burst
+
+
+def previous_sums(state, same_burst):
+    """(P_L', P_H') for the second test, or None when S or C fails."""
+    if same_burst and state.get("chained"):
+        return state["sums"]
+    return None
 
 
 def cpe_reference(x, y):
