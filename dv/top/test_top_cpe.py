@@ -69,6 +69,20 @@ TURN_LIMIT_DEG = 1.0
 LOW_SNR_DB = 8
 LOW_SNR_LOOKAHEAD = 4
 
+# Pilot-free odd rows between pilot rows: the faded case at 30 dB on the
+# highest antenna, with a known common phase turn per data symbol
+PILOT_FREE_SNR_DB = 30
+PILOT_FREE_MOD = 3
+PILOT_FREE_TURNS_DEG = (3.0, -4.0, 5.0, -2.5, 4.0, -3.0, 2.0, -5.0)
+
+# Balanced antennas at this SNR fail the first test at a burst's first
+# symbol with LA 4, so that CPE is late. The frame runs at G = N/32.
+LATE_FIRST_SNR_DB = 10
+LATE_FIRST_LOOKAHEAD = 4
+LATE_FIRST_GUARD = 3
+LATE_FIRST_SYMBOLS = 6
+LATENCY_TARGET_PERIODS = 2.0
+
 
 # ----------------------------------------------------------------------------
 # Frames and stream
@@ -149,6 +163,16 @@ def comb_frame(fft_log2, bursts, mod, lookback=4, lookahead=2):
     )
 
 
+def pilot_free_frame(length, mod):
+    """comb_frame of one burst with pattern row 1 free of pilots (P = 2),
+    so every odd burst symbol carries data only."""
+    frame = comb_frame(FFT_LOG2, (length,), mod)
+    layout = frame.layout
+    layout.period = 2
+    layout.pattern = np.vstack([layout.pattern, np.full((1, layout.cluster_size), RE_DATA, dtype=np.int64)])
+    return frame
+
+
 async def receive(env, frame, stream):
     """Run one frame through the design and return its packets, fe samples
     and stream frame, with the frame start where the model puts it."""
@@ -220,6 +244,21 @@ def float_turns(floating, stream_frame, symbols):
     for index in sorted(symbols):
         sent = qam_map(stream_frame.signal.bits[index][0], MOD_BITS[frame.symbols[index].mod[0]])
         found[index] = float(np.degrees(np.angle(np.vdot(sent, floating[index].symbols[:, 0]))))
+    return found
+
+
+def evm_db(equalizer, packets, stream_frame, symbols):
+    """EVM in dB of the equalized layer-0 symbols on the eq_llr link against
+    the sent points, per data symbol."""
+    frame = stream_frame.frame
+    count = packets[0].frame_count
+    found = {}
+    for index in sorted(symbols):
+        beats = equalizer.symbols.get((count, index), [])
+        design = np.array([complex(*layers[0][0]) / 4096 for _, layers, _ in beats])
+        sent = qam_map(stream_frame.signal.bits[index][0], MOD_BITS[frame.symbols[index].mod[0]])
+        assert len(design) == len(sent), f"symbol {index}: {len(design)} equalizer beats for {len(sent)} REs"
+        found[index] = float(10 * np.log10(np.mean(np.abs(design - sent) ** 2)))
     return found
 
 
@@ -523,7 +562,7 @@ async def run_faded_turns(dut):
     model = decisions(results)
     dut._log.info("faded turns 4096: CPE decisions (True is early) %s", model)
     late = [index for index, early in model.items() if not early]
-    assert late == sorted(results)[1:-1], f"model CPE decisions {model}, the case needs late ones inside the burst"
+    assert late == sorted(results)[1:], f"model CPE decisions {model}, the case needs every symbol late but the first"
     assert [floating[i].cpe_early for i in sorted(results)] == list(model.values()), "the float receiver decides otherwise"
     angles, mismatch = compare(chain, results, iter(env.cpe), env.num_layer, packets, frame)
     design_turns = turns(equalizer, packets, stream_frame, results)
@@ -546,9 +585,10 @@ async def run_faded_turns(dut):
 @top.top_test
 async def faded_turns_4096(dut):
     """4,096 points with the lower antennas 40 dB down, 20 dB on the highest
-    and a known common phase turn of a few degrees per data symbol. The CPE
-    is late inside the burst. At its first and last symbol the fit window is
-    cut, its residual is small and the CPE stays early. Every LLR equals the
+    and a known common phase turn of a few degrees per data symbol. The
+    first symbol's window holds two terms, so its fits pass through its own
+    pilots and its CPE is early. Every other CPE is late, the last one
+    through the bound P_L >= 64 * E_L of its cut window. Every LLR equals the
     bit-true model, the float receiver makes the same choices, every
     equalized symbol keeps the float receiver's turn, and the symbols with a
     late CPE are turned back onto the sent points."""
@@ -558,11 +598,11 @@ async def faded_turns_4096(dut):
 @top.top_test
 async def faded_turns_4096_edges(dut):
     """The same burst, checking that the first and last data symbols, whose
-    cut fit windows leave the CPE early on faded antennas, are turned back
-    onto the sent points as well."""
-    late, design_turns = await run_faded_turns(dut)
-    edges_left = {k: round(v, 2) for k, v in design_turns.items() if k not in late and abs(v) > TURN_LIMIT_DEG}
-    assert not edges_left, f"early symbols left turned (degrees) {edges_left}"
+    fit windows are cut, are turned back onto the sent points as well."""
+    _, design_turns = await run_faded_turns(dut)
+    data = sorted(design_turns)
+    edges_left = {k: round(design_turns[k], 2) for k in (data[0], data[-1]) if abs(design_turns[k]) > TURN_LIMIT_DEG}
+    assert not edges_left, f"edge symbols left turned (degrees) {edges_left}"
 
 
 async def low_snr_burst(dut, bursts, expected):
@@ -700,6 +740,112 @@ async def low_snr_mask_change(dut):
     )
 
 
+@top.top_test
+async def pilot_free_rows_faded(dut):
+    """One burst of eight 256-QAM symbols whose odd rows carry no pilot, the
+    lower antennas 40 dB down, 30 dB on the highest and a known common phase
+    turn per data symbol. Every symbol after a pilot-free row fails the
+    first test, so its CPE must be late through P_L' and P_H' of the row
+    before the pilot-free one. Every LLR equals the bit-true model and the
+    float receiver makes the same choices. Independently of the model, every
+    symbol after a pilot-free row is turned back within TURN_LIMIT_DEG of the
+    sent points and within TURN_AGREEMENT_DEG of the float receiver, and has
+    no bit wrong where the float receiver decides it right with confidence."""
+    env = top.TopEnv(dut, memory=False)
+    await env.reset()
+    frame = pilot_free_frame(len(PILOT_FREE_TURNS_DEG), PILOT_FREE_MOD)
+    equalizer = tml.EqualizerMonitor(dut, env.num_layer)
+    stream, _ = shaped_stream(env, [frame], PILOT_FREE_SNR_DB, faded_gains(env), turns=PILOT_FREE_TURNS_DEG)
+    packets, samples, stream_frame = await receive(env, frame, stream)
+
+    chain = BitTrueChain(frame, env.num_ant, env.frame_shift(frame), noise_floor=env.noise_floor, llr_shift=env.llr_shift)
+    results = chain.run(samples, stream_frame.window_start)
+    floating = FloatReceiver(frame, env.num_ant).run(samples, stream_frame.window_start)
+    assert len(results) == len(PILOT_FREE_TURNS_DEG), f"{len(results)} symbols"
+    rows = frame.burst_symbol_index()
+    data = sorted(results)
+    after = [index for index in data if rows[index] % 2 == 0 and rows[index] > 0]
+    pilot_free = [index for index in data if rows[index] % 2]
+    model = decisions(results)
+    dut._log.info("pilot-free rows: CPE decisions (True is early) %s", model)
+    for index in after:
+        decision = results[index].cpe_decision
+        assert decision.lower_count and not decision.power_test and not decision.early, (
+            f"symbol {index} after a pilot-free row: the case needs a late CPE that fails the first test, "
+            f"model decisions {model}"
+        )
+    assert all(model[index] and results[index].cpe_sums == (0, 0) for index in pilot_free), f"model decisions {model}"
+    assert [floating[i].cpe_early for i in data] == list(model.values()), "the float receiver decides otherwise"
+
+    angles, mismatch = compare(chain, results, iter(env.cpe), env.num_layer, packets, frame)
+    design_turns = turns(equalizer, packets, stream_frame, results)
+    reference_turns = float_turns(floating, stream_frame, results)
+    design_evm = evm_db(equalizer, packets, stream_frame, after)
+    wrong, float_wrong, unsure, total = float_checked_errors(packets, stream_frame, {i: floating[i] for i in after})
+    errors, count = bit_errors(packets, stream_frame, set(after))
+    name = "pilot-free rows faded"
+    report(dut, name, errors, count, angles, mismatch, design_turns)
+    dut._log.info("%s: float receiver turns (degrees) %s", name, {k: round(v, 2) for k, v in reference_turns.items()})
+    top.report_figure(
+        dut,
+        f"{name} symbols after a pilot-free row, EVM (dB)",
+        " ".join(f"{index}:{value:.1f}" for index, value in design_evm.items()),
+    )
+    top.report_figure(dut, f"{name} bits wrong where the float receiver is right", f"{wrong} of {total}")
+    top.report_figure(
+        dut,
+        f"{name} turn left on the pilot-free rows (degrees)",
+        " ".join(f"{index}:{design_turns[index]:.2f}" for index in pilot_free),
+    )
+    dut._log.info("%s: float receiver %d wrong and %d below %d nats of %d", name, float_wrong, unsure, top.EDGE_LLR, total)
+    turned = {k: round(design_turns[k], 2) for k in after if abs(design_turns[k]) > TURN_LIMIT_DEG}
+    apart = {k: round(design_turns[k] - reference_turns[k], 2) for k in after if abs(design_turns[k] - reference_turns[k]) > TURN_AGREEMENT_DEG}
+    assert not turned and not apart and not wrong, (
+        f"symbols after a pilot-free row turned more than {TURN_LIMIT_DEG} degrees {turned}, more than "
+        f"{TURN_AGREEMENT_DEG} degrees from the float receiver {apart}, {wrong} bits wrong where the float receiver "
+        "is right"
+    )
+    assert not angles and mismatch is None, (
+        f"{len(angles)} CPE angles off the model (first {angles[:1]}), first LLR mismatch {mismatch}"
+    )
+
+
+@top.top_test
+async def late_first_symbol_latency(dut):
+    """One burst of 256-QAM symbols on balanced antennas at LATE_FIRST_SNR_DB,
+    G = N/32 and LA 4. The first symbol's CPE fails the first test and has
+    no S, so it is late and waits for the highest antenna's whole fit, and
+    S keeps the others early. Every LLR equals the bit-true model, and the
+    last LLR of every symbol n leaves within two symbol periods after the
+    last sample of symbol period n + LA, as test_top_latency counts it."""
+    env = top.TopEnv(dut, memory=False)
+    await env.reset()
+    frame = comb_frame(FFT_LOG2, (LATE_FIRST_SYMBOLS,), 3, lookahead=LATE_FIRST_LOOKAHEAD)
+    frame.guard = LATE_FIRST_GUARD
+    frame.symbols += skip_symbols(LATE_FIRST_LOOKAHEAD)
+    stream, _ = shaped_stream(env, [frame], LATE_FIRST_SNR_DB, np.full(env.num_ant, 0.5))
+    stream, packets = await top.run_frames(env, [frame], None, stream=stream, budget=top.stream_budget(stream, [frame]))
+    assert await top.no_drop_events(env) == {}
+    chains = await top.check_frames_against_bittrue(env, packets, stream)
+    results = chains[0][1]
+    model = decisions(results)
+    dut._log.info("late first symbol: CPE decisions (True is early) %s", model)
+    expected = [False] + [True] * (LATE_FIRST_SYMBOLS - 1)
+    assert list(model.values()) == expected, f"model CPE decisions {model}, the case needs {expected}"
+
+    figures = top.latency_figures(env, packets, stream)
+    period = 4 * frame.symbol_length
+    values = [(symbol, periods) for _, symbol, periods, _ in figures]
+    first = values[0]
+    text = (
+        f"first symbol (late CPE) {first[1]:.3f} symbol periods ({first[1] * period:.0f} clocks of {period}), "
+        "every symbol " + " ".join(f"{periods:.3f}" for _, periods in values)
+    )
+    top.report_figure(dut, "latency of a late first CPE at 128 points, G = N/32, LA 4", text)
+    worst = max(periods for _, periods in values)
+    assert worst <= LATENCY_TARGET_PERIODS, f"latency above {LATENCY_TARGET_PERIODS} symbol periods: {text}"
+
+
 # ----------------------------------------------------------------------------
 # pytest entries
 # ----------------------------------------------------------------------------
@@ -744,3 +890,12 @@ def test_low_snr_new_burst():
 
 def test_low_snr_mask_change():
     top.run_top("low_snr_mask_change", "large", FFT_LOG2, module=sys.modules[__name__])
+
+
+@pytest.mark.parametrize("build", top.BUILDS)
+def test_pilot_free_rows_faded(build):
+    top.run_top("pilot_free_rows_faded", build, FFT_LOG2, module=sys.modules[__name__])
+
+
+def test_late_first_symbol_latency():
+    top.run_top("late_first_symbol_latency", "large", FFT_LOG2, module=sys.modules[__name__])
