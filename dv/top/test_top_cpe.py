@@ -799,7 +799,8 @@ async def pilot_free_rows_faded(dut):
     )
     dut._log.info("%s: float receiver %d wrong and %d below %d nats of %d", name, float_wrong, unsure, top.EDGE_LLR, total)
     turned = {k: round(design_turns[k], 2) for k in after if abs(design_turns[k]) > TURN_LIMIT_DEG}
-    apart = {k: round(design_turns[k] - reference_turns[k], 2) for k in after if abs(design_turns[k] - reference_turns[k]) > TURN_AGREEMENT_DEG}
+    offsets = {k: design_turns[k] - reference_turns[k] for k in after}
+    apart = {k: round(v, 2) for k, v in offsets.items() if abs(v) > TURN_AGREEMENT_DEG}
     assert not turned and not apart and not wrong, (
         f"symbols after a pilot-free row turned more than {TURN_LIMIT_DEG} degrees {turned}, more than "
         f"{TURN_AGREEMENT_DEG} degrees from the float receiver {apart}, {wrong} bits wrong where the float receiver "
@@ -871,11 +872,6 @@ def test_faded_turns_4096():
     top.run_top("faded_turns_4096", "large", 12, module=sys.modules[__name__])
 
 
-@pytest.mark.xfail(
-    strict=True,
-    reason="known issue: a cut fit window leaves the residual of the lower antennas near zero, so the "
-    "burst's edge symbols pass the first CPE test on faded antennas and keep part of their turn",
-)
 def test_faded_turns_4096_edges():
     top.run_top("faded_turns_4096_edges", "large", 12, module=sys.modules[__name__])
 
