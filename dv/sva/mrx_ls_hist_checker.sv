@@ -10,6 +10,7 @@ module mrx_ls_hist_checker #(
     parameter integer AGE_W   = 4
 ) (
     input logic               clk,
+    input logic               free_clk,
     input logic               rst_n,
     input logic               wr_valid,
     input logic               wr_close,
@@ -33,7 +34,7 @@ module mrx_ls_hist_checker #(
 
   // A read finds the table entry of its own slot, not of a later slot with
   // the same low bits
-  logic [SLOT_W-1:0] entry_slot [2**TABLE_W];
+  logic [SLOT_W-1:0] entry_slot[2**TABLE_W];
   logic [2**TABLE_W-1:0] entry_valid;
 
   always_ff @(posedge clk) begin
@@ -75,9 +76,22 @@ module mrx_ls_hist_checker #(
   a_odd_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(bank_write[1] && read_need[1]));
 
-  // Reads only while ready
-  a_read_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> rd_ready);
+  // Ready grants the next cycle and shows the block of the current queues.
+  // Both run on the free clock, because a request can meet a closed gate.
+  logic ready_last;
+
+  always_ff @(posedge free_clk) begin
+    if (!rst_n) ready_last <= 1'b1;
+    else ready_last <= rd_ready;
+  end
+
+  wire block_even = (level_even >= 2) || (level_even != 0 && age_even == age_limit);
+  wire block_odd = (level_odd >= 2) || (level_odd != 0 && age_odd == age_limit);
+
+  a_read_after_ready :
+  assert property (@(posedge free_clk) disable iff (!rst_n) rd_en |-> ready_last);
+  a_ready_is_block :
+  assert property (@(posedge free_clk) disable iff (!rst_n) rd_ready == !(block_even || block_odd));
 
   // Cases the testbench must reach
   c_forward_even :
@@ -99,6 +113,7 @@ bind mrx_ls_hist mrx_ls_hist_checker #(
     .AGE_W  (AGE_W)
 ) u_hist_checker (
     .clk           (clk),
+    .free_clk      (free_clk),
     .rst_n         (rst_n),
     .wr_valid      (wr_valid),
     .wr_close      (wr_close),

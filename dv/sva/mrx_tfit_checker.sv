@@ -489,9 +489,10 @@ bind mrx_tfit mrx_tfit_read_checker u_read_checker (
 );
 
 // The registered enable covers every cycle in which a busy term asks for a
-// clock, and the progress strobe marks exactly the cycles in which a count
-// steps or a final flag rises. They run on the free clock, so closed-gate
-// cycles are checked too.
+// clock, the progress strobe marks exactly the cycles in which a count
+// steps or a final flag rises, and history reads keep the grant of the
+// cycle before. They run on the free clock, so closed-gate cycles are
+// checked too.
 module mrx_tfit_gate_checker (
     input logic        clk,
     input logic        rst_n,
@@ -501,7 +502,9 @@ module mrx_tfit_gate_checker (
     input logic        reader_parked,
     input logic [19:0] tfit_ffit_done,
     input logic [ 1:0] tfit_ffit_final,
-    input logic        tfit_ffit_progress
+    input logic        tfit_ffit_progress,
+    input logic        hist_rd_en,
+    input logic        hist_rd_ready
 );
 
   logic [19:0] done_last;
@@ -527,6 +530,17 @@ module mrx_tfit_gate_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !$past(rst_n))
       tfit_ffit_progress == (step0 || step1 || rise));
 
+  // A history read only in a cycle granted by the ready of the cycle before
+  logic hist_ready_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) hist_ready_last <= 1'b1;
+    else hist_ready_last <= hist_rd_ready;
+  end
+
+  a_hist_read_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) hist_rd_en |-> hist_ready_last);
+
 endmodule
 
 bind mrx_tfit mrx_tfit_gate_checker u_gate_checker (
@@ -538,5 +552,7 @@ bind mrx_tfit mrx_tfit_gate_checker u_gate_checker (
     .reader_parked     (u_datapath.parked),
     .tfit_ffit_done    (tfit_ffit_done),
     .tfit_ffit_final   (tfit_ffit_final),
-    .tfit_ffit_progress(tfit_ffit_progress)
+    .tfit_ffit_progress(tfit_ffit_progress),
+    .hist_rd_en        (tfit_hist_rd_en),
+    .hist_rd_ready     (ls_hist_rd_ready)
 );

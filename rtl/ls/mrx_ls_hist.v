@@ -203,14 +203,15 @@ module mrx_ls_hist #(
   // --------------------------------------------------------------------------
   // A queued word is written in any cycle in which the read at the port does
   // not need its bank. One that has waited AGE_LIMIT cycles, or a second word
-  // in the queue, blocks new reads, so a free port cycle reaches the bank
-  // two cycles later and the queue never holds more than three words.
-  wire [       1:0] queue_block;
+  // in the queue, lowers rd_ready in the same cycle. The request of the next
+  // cycle is then withheld, so a free port cycle reaches the bank two cycles
+  // later and the queue never holds more than three words.
+  wire [       1:0] queue_block_next;
   wire [       1:0] queue_pending;
   wire [       1:0] bank_write;
   wire [       1:0] forward_hit;
-  wire [WORD_W-1:0] forward_data  [0:1];
-  wire [WORD_W-1:0] bank_rdata    [0:1];
+  wire [WORD_W-1:0] forward_data     [0:1];
+  wire [WORD_W-1:0] bank_rdata       [0:1];
 
   genvar bank;
   generate
@@ -226,6 +227,17 @@ module mrx_ls_hist #(
       wire                   queue_pop = bank_write[bank];
       wire                   queue_valid = (queue_level_reg != {LEVEL_W{1'b0}});
 
+      // Next level and age
+      wire [    LEVEL_W-1:0] queue_level_next;
+      wire [      AGE_W-1:0] queue_age_next;
+      wire                   queue_valid_next;
+
+      assign queue_level_next = queue_level_reg + {{(LEVEL_W - 1) {1'b0}}, queue_push} -
+          {{(LEVEL_W - 1) {1'b0}}, queue_pop};
+      assign queue_age_next = (queue_pop || !queue_valid) ? {AGE_W{1'b0}} :
+          (queue_age_reg != AGE_LIMIT) ? queue_age_reg + {{(AGE_W - 1) {1'b0}}, 1'b1} : queue_age_reg;
+      assign queue_valid_next = (queue_level_next != {LEVEL_W{1'b0}});
+
       always @(posedge clk) begin
         if (!rst_n) begin
           queue_head_reg  <= {QUEUE_PTR_W{1'b0}};
@@ -235,11 +247,8 @@ module mrx_ls_hist #(
         end else begin
           if (queue_push) queue_tail_reg <= queue_tail_reg + {{(QUEUE_PTR_W - 1) {1'b0}}, 1'b1};
           if (queue_pop) queue_head_reg <= queue_head_reg + {{(QUEUE_PTR_W - 1) {1'b0}}, 1'b1};
-          queue_level_reg <= queue_level_reg + {{(LEVEL_W - 1) {1'b0}}, queue_push} -
-              {{(LEVEL_W - 1) {1'b0}}, queue_pop};
-          if (queue_pop || !queue_valid) queue_age_reg <= {AGE_W{1'b0}};
-          else if (queue_age_reg != AGE_LIMIT)
-            queue_age_reg <= queue_age_reg + {{(AGE_W - 1) {1'b0}}, 1'b1};
+          queue_level_reg <= queue_level_next;
+          queue_age_reg   <= queue_age_next;
         end
       end
 
@@ -251,7 +260,8 @@ module mrx_ls_hist #(
       end
 
       assign queue_pending[bank] = queue_valid;
-      assign queue_block[bank] = (queue_level_reg >= 3'd2) | (queue_valid & (queue_age_reg == AGE_LIMIT));
+      assign queue_block_next[bank] = (queue_level_next >= 3'd2) |
+          (queue_valid_next & (queue_age_next == AGE_LIMIT));
       assign bank_write[bank] = queue_valid & !read_need[bank];
 
       // Port
@@ -363,25 +373,27 @@ module mrx_ls_hist #(
   end
 
   // --------------------------------------------------------------------------
-  // Read block and clock demand
+  // Read ready and clock demand
   // --------------------------------------------------------------------------
-  reg block_reg;
+  // rd_ready is formed from the next queue state, so it shows the block of the
+  // queues as they stand in its own cycle and grants the request of the next.
+  reg ready_reg;
   reg write_d1_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      block_reg    <= 1'b0;
+      ready_reg    <= 1'b1;
       write_d1_reg <= 1'b0;
     end else begin
-      block_reg    <= |queue_block;
+      ready_reg    <= !(|queue_block_next);
       write_d1_reg <= |bank_write;
     end
   end
 
-  assign rd_ready = !block_reg;
+  assign rd_ready = ready_reg;
   assign request = request_reg;
 
   // The wrappers write a cycle after the queue pops, which holds the gate open
-  assign busy = snap_reg | (|stage_valid_reg) | write_d1_reg | block_reg | (|queue_pending);
+  assign busy = snap_reg | (|stage_valid_reg) | write_d1_reg | (|queue_pending);
 
 endmodule

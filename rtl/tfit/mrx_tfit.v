@@ -497,6 +497,7 @@ module mrx_tfit #(
       .tail_slot           (tail_slot),
       .tail_bank           (tail_bank),
       .fill_count          (fill_count),
+      .fill_pilot          (ls_tfit_pilot),
       .fill_end            (ls_tfit_valid),
       .walk_valid          (walk_out_valid),
       .walk_ready          (walk_out_ready),

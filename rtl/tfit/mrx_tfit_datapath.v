@@ -52,6 +52,7 @@ module mrx_tfit_datapath #(
     output wire                           tail_bank,
     // progress of the open history frame
     input  wire [             FILL_W-1:0] fill_count,
+    input  wire                           fill_pilot,
     input  wire                           fill_end,
     // cluster walk
     input  wire                           walk_valid,
@@ -110,7 +111,8 @@ module mrx_tfit_datapath #(
   localparam integer SQ_W = 37;
   localparam integer TP_W = 26;
   localparam integer P_W = 21;
-  localparam integer HIST_DELAY = 4;
+  // The request register and the four cycles of mrx_ls
+  localparam integer HIST_DELAY = 5;
   localparam integer ACC_DELAY = HIST_DELAY + 4;
   localparam [3:0] START_GAP = 4'd11;
 
@@ -205,18 +207,21 @@ module mrx_tfit_datapath #(
   reg [BASE_W-1:0] read_base_reg;
 
   // Open frame of the window's last symbol
-  reg                job_wait_reg;
-  reg  [FILL_W-1:0]  job_stride_reg;
-  reg  [FILL_W-1:0]  read_pilot_reg;
-  wire [3:0]         end_term = (run_terms != 4'd0) ? run_terms - 4'd1 : 4'd0;
-  wire [ROW_W-1:0]   end_row = run_window_row[end_term*ROW_W+:ROW_W];
+  reg job_wait_reg;
+  reg [FILL_W-1:0] job_stride_reg;
+  reg [FILL_W-1:0] read_pilot_reg;
+  wire [3:0] end_term = (run_terms != 4'd0) ? run_terms - 4'd1 : 4'd0;
+  wire [ROW_W-1:0] end_row = run_window_row[end_term*ROW_W+:ROW_W];
   wire [COUNT_W-1:0] end_stride = run_row_count[end_row*COUNT_W+:COUNT_W];
   wire [FILL_W-1:0]  group_end = read_pilot_reg + (read_has_second_reg ? {job_stride_reg[FILL_W-2:0], 1'b0} :
       job_stride_reg);
   // Only the read of the last window term waits, the older terms are complete.
-  // The history also holds reads while it writes back queued words.
-  wire               fill_hold = job_wait_reg & (read_state_reg == READ_CLUSTER) &
-      (read_term_reg == job_terms_reg - 4'd1) & (fill_count < group_end);
+  // The history also holds reads while it writes back queued words. A pilot
+  // count or END notice releases the read in its own cycle, because the
+  // request register already puts the read in the cycle after the notice.
+  wire [FILL_W-1:0] fill_now = fill_count + {{(FILL_W - 1) {1'b0}}, fill_pilot};
+  wire               fill_hold = job_wait_reg & !fill_end & (read_state_reg == READ_CLUSTER) &
+      (read_term_reg == job_terms_reg - 4'd1) & (fill_now < group_end);
   wire               read_hold = fill_hold | ((read_state_reg == READ_CLUSTER) &
       (read_term_reg < job_terms_reg) & !ls_hist_rd_ready);
 
@@ -315,10 +320,35 @@ module mrx_tfit_datapath #(
   assign run_ready = (read_state_reg == READ_DONE) & (start_gap_reg >= START_GAP) &
       !(run_first_ant & tail_pending_reg);
 
-  assign tfit_hist_rd_en = term_read;
-  assign tfit_hist_rd_ant = job_ant_reg;
-  assign tfit_hist_rd_slot = job_window_slot_reg[read_term_reg*SLOT_W+:SLOT_W];
-  assign tfit_hist_rd_cluster = {{(9 - CLUSTER_W) {1'b0}}, read_ordinal_reg};
+  // History request
+  // ls_hist_rd_ready grants the cycle after it, so the read decided now
+  // leaves from these registers in the next cycle.
+  reg              request_reg;
+  reg [       1:0] request_ant_reg;
+  reg [SLOT_W-1:0] request_slot_reg;
+  reg [       8:0] request_cluster_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) request_reg <= 1'b0;
+    else request_reg <= term_read;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      request_ant_reg     <= 2'd0;
+      request_slot_reg    <= {SLOT_W{1'b0}};
+      request_cluster_reg <= 9'd0;
+    end else if (term_read) begin
+      request_ant_reg     <= job_ant_reg;
+      request_slot_reg    <= job_window_slot_reg[read_term_reg*SLOT_W+:SLOT_W];
+      request_cluster_reg <= {{(9 - CLUSTER_W) {1'b0}}, read_ordinal_reg};
+    end
+  end
+
+  assign tfit_hist_rd_en = request_reg;
+  assign tfit_hist_rd_ant = request_ant_reg;
+  assign tfit_hist_rd_slot = request_slot_reg;
+  assign tfit_hist_rd_cluster = request_cluster_reg;
 
   // --------------------------------------------------------------------------
   // Term tags, aligned with the history data
@@ -371,7 +401,7 @@ module mrx_tfit_datapath #(
   `define TAG_ORDINAL(t) t[CLUSTER_W+BASE_W-1-:CLUSTER_W]
   `define TAG_BASE(t) t[BASE_W-1:0]
 
-  // The history answers in four cycles and the weight cache in three, so the cache is read a stage later
+  // The weight cache answers in three cycles, so it is read three stages before the history data
   assign cache_rd_en   = `TAG_TERM_VALID(tag_reg[HIST_DELAY-3]);
   assign cache_rd_addr = {job_cache_bank_reg, `TAG_TERM(tag_reg[HIST_DELAY-3])};
 
@@ -390,7 +420,7 @@ module mrx_tfit_datapath #(
   // --------------------------------------------------------------------------
   // Lanes
   // --------------------------------------------------------------------------
-  wire [TAG_W-1:0] tag_data = tag_reg[HIST_DELAY];
+  wire [          TAG_W-1:0] tag_data = tag_reg[HIST_DELAY];
   wire [          LANES-1:0] lane_valid_bus;
   wire [ LANES*STREAM_W-1:0] lane_stream_bus;
   wire [LANES*PRODUCT_W-1:0] lane_prod_a_i_bus;
@@ -453,22 +483,22 @@ module mrx_tfit_datapath #(
 
 
   // Sums of the cluster, held for the finisher from its last term
-  wire    [    TAG_W-1:0] tag_acc = tag_reg[ACC_DELAY];
-  wire                    snapshot = `TAG_SLOT(tag_acc) & `TAG_LAST(tag_acc);
-  wire    [          2:0] fs;
-  wire    [        ACC_W-1:0] finish_a_i;
-  wire    [        ACC_W-1:0] finish_a_q;
-  wire    [        ACC_W-1:0] finish_b_i;
-  wire    [        ACC_W-1:0] finish_b_q;
-  wire    [       WSUM_W-1:0] finish_wa;
-  wire    [       WSUM_W-1:0] finish_wb;
-  wire    [         SQ_W-1:0] finish_sq;
-  wire    [         TP_W-1:0] finish_tp_i;
-  wire    [         TP_W-1:0] finish_tp_q;
-  wire    [          P_W-1:0] finish_p_i;
-  wire    [          P_W-1:0] finish_p_q;
-  wire    [      PILOT_W-1:0] finish_reference;
-  wire    [LANES*PILOT_W-1:0] snap_raw_bus;
+  wire [        TAG_W-1:0] tag_acc = tag_reg[ACC_DELAY];
+  wire                     snapshot = `TAG_SLOT(tag_acc) & `TAG_LAST(tag_acc);
+  wire [              2:0] fs;
+  wire [        ACC_W-1:0] finish_a_i;
+  wire [        ACC_W-1:0] finish_a_q;
+  wire [        ACC_W-1:0] finish_b_i;
+  wire [        ACC_W-1:0] finish_b_q;
+  wire [       WSUM_W-1:0] finish_wa;
+  wire [       WSUM_W-1:0] finish_wb;
+  wire [         SQ_W-1:0] finish_sq;
+  wire [         TP_W-1:0] finish_tp_i;
+  wire [         TP_W-1:0] finish_tp_q;
+  wire [          P_W-1:0] finish_p_i;
+  wire [          P_W-1:0] finish_p_q;
+  wire [      PILOT_W-1:0] finish_reference;
+  wire [LANES*PILOT_W-1:0] snap_raw_bus;
 
   mrx_tfit_sums #(
       .LANES    (LANES),

@@ -79,6 +79,7 @@ class HistBench:
         self.checked_lanes = 0
         self.recent_reads = 0
         self.blocked_cycles = 0
+        self.ready_last = 0
         self.reads_done = 0
         self.errors = []
         self.open = None
@@ -174,7 +175,10 @@ class HistBench:
         dut = self.dut
         dut.rd_en.value = 0
         self.pending.append(None)
-        if not int(dut.rd_ready.value):
+        # rd_ready grants the request of the cycle after it
+        granted = self.ready_last
+        self.ready_last = int(dut.rd_ready.value)
+        if not granted:
             self.blocked_cycles += 1
             return
         if self.rng.random() >= self.read_rate:

@@ -34,18 +34,21 @@ async def history_ready(self):
     dut = self.dut
     rng = random.Random(int(os.environ.get("MRX_SEED", "1")))
     hold = 0
+    granted = True
     while True:
         # Driven after the edge like a register, so the responder's sample
         # at the falling edge sees the settled request
         await RisingEdge(dut.clk)
+        granted = bool(int(dut.ls_hist_rd_ready.value))
         if hold:
             hold -= 1
         elif rng.random() > READY_RATE:
             hold = rng.randrange(1, 5)
         dut.ls_hist_rd_ready.value = int(hold == 0)
         await FallingEdge(dut.clk)
-        if int(dut.tfit_hist_rd_en.value) and not int(dut.ls_hist_rd_ready.value):
-            self.errors.append("history read while ls_hist_rd_ready is low")
+        # The ready of the cycle before grants the request of this one
+        if int(dut.tfit_hist_rd_en.value) and not granted:
+            self.errors.append("history read in a cycle after ls_hist_rd_ready was low")
 
 
 async def history_responder(self):
