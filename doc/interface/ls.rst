@@ -119,10 +119,12 @@ the following clusters, so a slot with a stride of one or two returns two
 or four clusters in one read. Past the last pilot of a slot the lanes hold
 whatever the store contains. A preamble slot is read in groups of four
 pilots, and the 9-bit cluster field reaches its first 2048 pilots only.
-A request may be made in every cycle in which ls_hist_rd_ready is high, and
-tfit_hist_rd_en must stay low while it is low. Read data always arrives at
-the fixed delay, in request order. A pilot may be read from the cycle after
-its ls_tfit_pilot pulse.
+ls_hist_rd_ready is a register that grants the next cycle. A request may be
+made in cycle k + 1 when ls_hist_rd_ready is high in cycle k, and
+tfit_hist_rd_en must be low in every cycle that follows a cycle in which
+ls_hist_rd_ready is low. A requester can therefore register its request.
+Read data always arrives at the fixed delay, in request order. A pilot may
+be read from the cycle after its ls_tfit_pilot pulse.
 
 Pilots are assembled into words, because the macros have no write mask. A
 word leaves for the write queue of its bank when its lane 7 is written or
@@ -136,10 +138,13 @@ first word are lost.
 
 Each bank's port serves one read or one write per cycle, and a read has
 priority. A queued word is written in any cycle in which the read at the
-port does not need its bank. The queue holds four words. When a word has
-waited eight cycles, or a second word is queued, ls_hist_rd_ready falls for
-a cycle, so a cycle without a read reaches the port in the next cycle. Two
-flushes into one bank are at least two cycles apart, and three are at
+port does not need its bank. The queue holds four words. ls_hist_rd_ready
+is low in every cycle in which a queue holds two words or more, or a word
+that has waited eight cycles. It is formed from the next state of the
+queues, so it shows them as they stand in its own cycle. A read that
+reaches the port takes it in the cycle after its request, so when a queue
+reaches that state in cycle k, the port is free of reads in cycle k + 2.
+Two flushes into one bank are at least two cycles apart, and three are at
 least five cycles apart, so a queue never holds more than three words and
 no pilot is lost. mrx_map is never held up. A read sees the newest copy of
 each word, whether it is in the bank, in a queue or still being assembled.
@@ -173,8 +178,10 @@ pulses never fall in one cycle.
 The bound checker asserts that every read finds the table entry of its own
 slot, that a queue holds at most three words, that a word that has waited
 eight cycles is written within two more, that a bank's port never has a
-read and a write in one cycle, and that no read is requested while
-ls_hist_rd_ready is low. The ls_hist test (make test) drives
+read and a write in one cycle, that ls_hist_rd_ready is low exactly while
+a queue holds two words or a word that has waited eight cycles, and that
+no read is requested in the cycle after ls_hist_rd_ready is low. The last
+two run on the free-running clock. The ls_hist test (make test) drives
 random frames of zero to 300 pilots with reads at the write frontier against
 a timed model, and reads back every pilot of the live slots.
 
@@ -389,11 +396,12 @@ cycles after them. Symbols in other fit modes send nothing on the link.
 
 The gate of mrx_ls (index 14) is enabled in every cycle of map_ls_valid,
 tfit_hist_free, tfit_ls_valid, ffit_ls_cpe_valid and ls_map_hist_free, all
-of them flops of their senders. tfit_hist_rd_en is decoded by mrx_tfit, so
-it does not reach the enable. The request registers of the history (slot
+of them flops of their senders. tfit_hist_rd_en is also a flop of mrx_tfit
+but does not enter the enable. The request registers of the history (slot
 table lookup, antenna and cluster) run on the free-running clock, and the
 registered request enables the gate in the next cycle, which is the first
-cycle that uses it, so the read delay of 10.6.3 is unchanged. The unit's own
+cycle that uses it. The gate therefore stays closed in the request cycle,
+and the read delay of 10.6.3 is unchanged. The unit's own
 busy terms (beats in every stage of the raw estimate pipeline, notices,
 history reads and write queues, CPE work and a CPE waiting for mrx_eq) enter through a
 register on the free-running clock that holds the previous cycle's enable

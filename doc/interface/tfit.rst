@@ -190,6 +190,17 @@ lanes past the stride of each window symbol, so one read carries four window
 terms also for two-pilot rows. The last cluster of an odd count is read
 alone. Lanes past the pilots of the clusters being fitted are ignored.
 
+The read request leaves from registers (tfit_hist_rd_en, tfit_hist_rd_ant,
+tfit_hist_rd_slot and tfit_hist_rd_cluster). The reader decides a read in a
+cycle in which ls_hist_rd_ready is high, and the read leaves in the next
+cycle, which that ready grants (10.6.3). Reads therefore stay back to back
+while ls_hist_rd_ready stays high, and the history data reaches the lanes
+five cycles after the decision, one more than the delay of mrx_ls. A read
+of the last window term that waits for pilots (10.7.1) is released in the
+cycle of the ls_tfit_pilot pulse or END notice that completes its count,
+so it leaves in the next cycle, the first that 10.6.3 allows, and the
+register adds no cycle to it.
+
 For each data symbol in FIT_MODE 0 and each active antenna, the unit sends
 one tfit_ls beat per pilot of the symbol's own row, in cluster order and then
 pilot order, with the stream value v as tfit_ls_fit and the raw pilot at t = 0
