@@ -537,8 +537,11 @@ are those of the table above with four pilots per cluster and row in the
 large build, and 14-subcarrier clusters with two pilots per row in the small
 build. The target is 2 at every size and guard. At 128 points in the large
 build the four guards give 1.644, 1.828, 1.932 and 1.992, so the margin at
-G = N/32 is 4 clocks. The 2048- and 4096-point entries run in make test-long
-and the others in make test.
+G = N/32 is 4 clocks. The registered history request of 10.7.5 adds no
+clock to these figures, because the read of the last window term, which
+starts the fit of the worst symbol's first cluster, leaves in the cycle
+after its pilot count. The 2048- and 4096-point entries run in make
+test-long and the others in make test.
 
 ======= ======= ============== ==============
 Build   N       G = N/4        G = N/32
@@ -678,11 +681,12 @@ The partial noise sums (41 kbit) are still a 1R1W array, against the rule
 of the Malambo-RX Architecture, section 5, because each cluster reads and
 writes its word within a few cycles of the next cluster's read.
 
-make synth TOP=mrx_tfit BUILD=large gives 357,008 standard cells of
-46,266 um2, 39,046 registers and the 32 macros above (62,799 um2). The
-worst setup slack at the WC corner is +40.4 ps, on the combinational path
-from the queue's tail pointer to the gate_en output, and the worst internal
-path has +407.1 ps, so the paths from the ffit_tfit_rd_addr port, which
-now reaches four wrapper input registers, have at least +40.4 ps. That run
-predates the registered gate enable of 10.7.6, which puts the tail pointer
-path in front of gate_hold_reg, and the unit was not synthesized again.
+make synth TOP=mrx_tfit BUILD=large gives 361,557 standard cells of
+46,872 um2, 39,876 registers and the 32 macros above (62,799 um2). The
+worst setup slack at the WC corner is +57.6 ps, on the path from a read
+position register of the stream buffer to the tfit_ffit_rd_data output,
+and no endpoint fails. The worst internal path has +411.0 ps, from a lane
+centre register to a square register, and the worst input path +143.0 ps,
+from ls_tfit_open to the gate latch. The history request outputs
+(tfit_hist_rd_en and its fields of 10.7.5) leave from registers with at
+least +399.2 ps, and the paths from ls_hist_rd_ready have +826.9 ps.
