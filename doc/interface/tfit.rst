@@ -350,7 +350,9 @@ Word  Bits   Content
 10.7.9 Throughput
 ~~~~~~~~~~~~~~~~~
 
-One history read is issued per clock. The operands of every multiplier
+One history read is issued per clock in every cycle that ls_hist_rd_ready
+grants, so the registered request of 10.7.5 keeps a run of reads back to
+back. The operands of every multiplier
 hold in the cycles that carry no window term or stream through its stage. A
 cluster, or a pair of clusters in pair mode, takes max(W, k*NS, 1) read
 cycles per antenna, where k is the number of clusters read together. The
@@ -391,9 +393,9 @@ and 2560 clocks at G = N/4 and 528, 1056 and 2112 clocks at G = N/32.
 =============================================== ======== ======== ========
 Layout                                          N = 128  N = 256  N = 512
 =============================================== ======== ======== ========
-16-subcarrier clusters, two pilots per row      281      505      953
-16-subcarrier clusters, four pilots per row     497      945      1841
-8-subcarrier clusters, two pilots per row       505      953      1849
+16-subcarrier clusters, two pilots per row      275      499      947
+16-subcarrier clusters, four pilots per row     495      943      1839
+8-subcarrier clusters, two pilots per row       499      947      1843
 Map passes, 16-subcarrier clusters              512      1024     2048
 Map passes, 8-subcarrier clusters               512      1024     2048
 =============================================== ======== ======== ========
