@@ -190,6 +190,17 @@ lanes past the stride of each window symbol, so one read carries four window
 terms also for two-pilot rows. The last cluster of an odd count is read
 alone. Lanes past the pilots of the clusters being fitted are ignored.
 
+The read request leaves from registers (tfit_hist_rd_en, tfit_hist_rd_ant,
+tfit_hist_rd_slot and tfit_hist_rd_cluster). The reader decides a read in a
+cycle in which ls_hist_rd_ready is high, and the read leaves in the next
+cycle, which that ready grants (10.6.3). Reads therefore stay back to back
+while ls_hist_rd_ready stays high, and the history data reaches the lanes
+five cycles after the decision, one more than the delay of mrx_ls. A read
+of the last window term that waits for pilots (10.7.1) is released in the
+cycle of the ls_tfit_pilot pulse or END notice that completes its count,
+so it leaves in the next cycle, the first that 10.6.3 allows, and the
+register adds no cycle to it.
+
 For each data symbol in FIT_MODE 0 and each active antenna, the unit sends
 one tfit_ls beat per pilot of the symbol's own row, in cluster order and then
 pilot order, with the stream value v as tfit_ls_fit and the raw pilot at t = 0
@@ -339,7 +350,9 @@ Word  Bits   Content
 10.7.9 Throughput
 ~~~~~~~~~~~~~~~~~
 
-One history read is issued per clock. The operands of every multiplier
+One history read is issued per clock in every cycle that ls_hist_rd_ready
+grants, so the registered request of 10.7.5 keeps a run of reads back to
+back. The operands of every multiplier
 hold in the cycles that carry no window term or stream through its stage. A
 cluster, or a pair of clusters in pair mode, takes max(W, k*NS, 1) read
 cycles per antenna, where k is the number of clusters read together. The
@@ -380,9 +393,9 @@ and 2560 clocks at G = N/4 and 528, 1056 and 2112 clocks at G = N/32.
 =============================================== ======== ======== ========
 Layout                                          N = 128  N = 256  N = 512
 =============================================== ======== ======== ========
-16-subcarrier clusters, two pilots per row      281      505      953
-16-subcarrier clusters, four pilots per row     497      945      1841
-8-subcarrier clusters, two pilots per row       505      953      1849
+16-subcarrier clusters, two pilots per row      275      499      947
+16-subcarrier clusters, four pilots per row     495      943      1839
+8-subcarrier clusters, two pilots per row       499      947      1843
 Map passes, 16-subcarrier clusters              512      1024     2048
 Map passes, 8-subcarrier clusters               512      1024     2048
 =============================================== ======== ======== ========
@@ -526,8 +539,11 @@ are those of the table above with four pilots per cluster and row in the
 large build, and 14-subcarrier clusters with two pilots per row in the small
 build. The target is 2 at every size and guard. At 128 points in the large
 build the four guards give 1.644, 1.828, 1.932 and 1.992, so the margin at
-G = N/32 is 4 clocks. The 2048- and 4096-point entries run in make test-long
-and the others in make test.
+G = N/32 is 4 clocks. The registered history request of 10.7.5 adds no
+clock to these figures, because the read of the last window term, which
+starts the fit of the worst symbol's first cluster, leaves in the cycle
+after its pilot count. The 2048- and 4096-point entries run in make
+test-long and the others in make test.
 
 ======= ======= ============== ==============
 Build   N       G = N/4        G = N/32
@@ -667,11 +683,12 @@ The partial noise sums (41 kbit) are still a 1R1W array, against the rule
 of the Malambo-RX Architecture, section 5, because each cluster reads and
 writes its word within a few cycles of the next cluster's read.
 
-make synth TOP=mrx_tfit BUILD=large gives 357,008 standard cells of
-46,266 um2, 39,046 registers and the 32 macros above (62,799 um2). The
-worst setup slack at the WC corner is +40.4 ps, on the combinational path
-from the queue's tail pointer to the gate_en output, and the worst internal
-path has +407.1 ps, so the paths from the ffit_tfit_rd_addr port, which
-now reaches four wrapper input registers, have at least +40.4 ps. That run
-predates the registered gate enable of 10.7.6, which puts the tail pointer
-path in front of gate_hold_reg, and the unit was not synthesized again.
+make synth TOP=mrx_tfit BUILD=large gives 361,557 standard cells of
+46,872 um2, 39,876 registers and the 32 macros above (62,799 um2). The
+worst setup slack at the WC corner is +57.6 ps, on the path from a read
+position register of the stream buffer to the tfit_ffit_rd_data output,
+and no endpoint fails. The worst internal path has +411.0 ps, from a lane
+centre register to a square register, and the worst input path +143.0 ps,
+from ls_tfit_open to the gate latch. The history request outputs
+(tfit_hist_rd_en and its fields of 10.7.5) leave from registers with at
+least +399.2 ps, and the paths from ls_hist_rd_ready have +826.9 ps.
