@@ -33,22 +33,84 @@ if shutil.which("ccache"):
 # raised, and the construction code, which runs once, stays at -O0.
 OPTIMIZED_BUILDS = ("top_large", "top_small")
 
+# Every signal is readable through VPI, and only the inputs of the toplevel
+# are writable. cocotb's own build marks every signal writable, which makes
+# each evaluation recompute all combinational logic of the model in case a
+# signal was written from outside.
+PUBLIC_READ = "public_flat_rd -module \"*\" -var \"*\"\n"
+
 LARGE = {"NUM_ANT": 4, "NUM_LAYER": 2, "FFT_LOG2_MAX": 12}
 SMALL = {"NUM_ANT": 2, "NUM_LAYER": 1, "FFT_LOG2_MAX": 11}
 
 
 class VerilatorRunner(cocotb_runner.Verilator):
     """cocotb's Verilator runner with variables of the model's makefile on
-    its make command."""
+    its make command, and without its --public-flat-rw where a control file
+    sets the access of the signals instead."""
 
-    def __init__(self, make_options=None):
+    def __init__(self, make_options=None, access=None):
         super().__init__()
         self.make_options = make_options or {}
+        self.access = access
 
     def _build_command(self):
         verilate, make = super()._build_command()
+        if self.access is not None:
+            verilate = [arg for arg in verilate if arg != "--public-flat-rw"]
         make = make + [f"{name}={value}" for name, value in sorted(self.make_options.items())]
         return [verilate, make]
+
+
+def input_ports(toplevel, sources):
+    """Names of the input and inout ports of toplevel, from the declarations
+    in its module, ANSI or not. None if no source holds the module."""
+    for path in sources:
+        if path.suffix not in (".v", ".sv"):
+            continue
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", path.read_text(), flags=re.S)
+        match = re.search(rf"^\s*module\s+{toplevel}\b(.*?)^\s*endmodule", text, re.M | re.S)
+        if not match:
+            continue
+        names = []
+        for line in match.group(1).splitlines():
+            declaration = re.match(r"\s*(?:input|inout)\b(.*)", line)
+            if not declaration:
+                continue
+            rest = re.sub(r"\[[^\]]*\]|\b(?:wire|reg|logic|var|tri|signed|unsigned)\b", " ", declaration.group(1))
+            for piece in re.split(r"[,;)]", rest):
+                name = re.match(r"\s*([A-Za-z_]\w*)", piece)
+                if name:
+                    names.append(name.group(1))
+        return names
+    return None
+
+
+def access_file(toplevel, sources, build_dir):
+    """Verilator control file that makes every signal readable and the inputs
+    of toplevel writable. None if the inputs cannot be read from the sources."""
+    names = input_ports(toplevel, sources)
+    if not names:
+        return None
+    path = build_dir / "mrx_access.vlt"
+    lines = ["`verilator_config\n", PUBLIC_READ]
+    lines += [f"public_flat_rw -module \"{toplevel}\" -var \"{name}\"\n" for name in names]
+    text = "".join(lines)
+    if not path.exists() or path.read_text() != text:
+        path.write_text(text)
+    return path
+
+
+def check_inputs_writable(build_dir, access):
+    """Fail the build when an input of the model is missing from its control
+    file, because a VPI write to it would be dropped without an error."""
+    if access is None:
+        return
+    header = (build_dir / "Vtop.h").read_text()
+    inputs = set(re.findall(r"VL_IN(?:OUT)?\w*\(&(\w+),", header))
+    writable = set(re.findall(r"-var \"(\w+)\"", access.read_text()))
+    missing = sorted(inputs - writable)
+    if missing:
+        raise RuntimeError(f"inputs left read-only in {build_dir}: {', '.join(missing)}")
 
 
 def build_jobs():
@@ -156,6 +218,9 @@ def build(toplevel, sources, build_name, parameters=None, checkers=(), extra_arg
         make_options = dict(make_options or {}, OPT_FAST="-O2", OPT_GLOBAL="-O2")
     jobs = os.environ.get("MRX_BUILD_JOBS", str(build_jobs()))
     build_dir.mkdir(parents=True, exist_ok=True)
+    access = access_file(toplevel, srcs, build_dir)
+    if access is not None:
+        srcs.append(access)
     digest = hashlib.sha256()
     for path in srcs + sorted((RTL / "common").glob("*.vh")):
         digest.update(str(path).encode())
@@ -171,7 +236,7 @@ def build(toplevel, sources, build_name, parameters=None, checkers=(), extra_arg
             stamp.unlink(missing_ok=True)
             began = time.monotonic()
             cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(jobs)
-            VerilatorRunner(make_options).build(
+            VerilatorRunner(make_options, access).build(
                 sources=srcs,
                 includes=[RTL / "common"],
                 hdl_toplevel=toplevel,
@@ -182,6 +247,7 @@ def build(toplevel, sources, build_name, parameters=None, checkers=(), extra_arg
                 always=True,
                 timescale=("1ns", "1ps"),
             )
+            check_inputs_writable(build_dir, access)
             stamp.write_text(digest.hexdigest())
             # Every build is logged, so a model built twice in one run shows up
             with open(BUILD / "sim" / "builds.log", "a") as log:
