@@ -193,9 +193,9 @@ MR-04  The lower antennas faded and the first   data         The CPE stays early
        with 20 dB, so whole symbols turn past
        the 256-QAM decision angle with
        confident LLRs
-MR-05  The lower antennas faded at 4,096 points data         As for MR-04. Symbols at the edges of a  see section 2
-       with 20 dB on the highest antenna. Each  corruption   burst still stay early (VF-39, known
-       of the 3,072 faded terms carries a real               issue)
+MR-05  The lower antennas faded at 4,096 points data         As for MR-04, and the first test also    see section 2
+       with 20 dB on the highest antenna. Each  corruption   needs P_L >= 64 * E_L, so the symbols at
+       of the 3,072 faded terms carries a real               a burst's edges go late too (VF-39)
        bias from the symbol's own pilot in its
        fit, which scales the CPE angle by 0.37
        (0.85 at 30 dB)
@@ -264,7 +264,7 @@ MR-01  ctl:test_second_reset_during_echo (a second reset of one or two cycles at
 MR-02  ctl:test_first_access_after_short_reset (setup phase at every clk offset of the first three pclk cycles after a reset of one or two cycles, same pclk periods); top_review:first_access_after_reset; top_reset:apb_write_at_core_reset
 MR-03  cp:test_open_burst_end_queue_63_one_skip, _64_one_skip, _63_two_skips, _64_two_skips and test_open_burst_end_fit_mode_change; checker assertions open_burst_leaves_entry, open_burst_symbol_taken and marker_only_for_open_burst
 MR-04  top_cpe:notched_highest_antenna (both builds, bit errors equal to the float receiver's); ls:ls_cpe_faded_lower
-MR-05  top_cpe:faded_turns_4096 (late symbols turned back within 1 degree), faded_turns_4096_edges (edge symbols, expected failure)
+MR-05  top_cpe:faded_turns_4096 (late symbols turned back within 1 degree), faded_turns_4096_edges (first and last symbols of the burst); ls:ls_cpe_cut_window
 MR-06  top_cpe_ml:ml_cpe_faded_edge (centre EVM at or below -40 dB), ml_cpe_rotation, ml_cpe_faded_sums_large; ffit:ml_cpe_faded_lower
 MR-07  ls:ls_cpe_faded_lower, ls_cpe_bursts_dr02; top_cpe:faded_lower_antennas
 MR-08  ls:ls_cpe_float (sums in all four quadrants)
@@ -443,31 +443,32 @@ VF-37  Gate duty above 15 % with 10 % of the    missed       mrx_tfit skips the 
                                                              points meets, 128 and 256 points still
                                                              miss (known issue)
 VF-38  Port feed-throughs under the composed    missed       The chk_* words, the readies of mrx_fe,  ctl:test_layout_check_link;
-       budgets: chk_cluster_size of mrx_ctl,    requirement  mrx_llr and mrx_ffit, and the link ports fe:short_reset_power_state; eq and ffit
-       the readies of mrx_fe, mrx_llr and                    of mrx_eq come from flops.               unit tests; make synth
-       mrx_ffit, eq_ffit_ready and the output                tfit_hist_rd_en still follows
-       FIFO of mrx_eq, and tfit_hist_rd_en of                ls_hist_rd_ready, as the pilot-history
-       mrx_tfit                                              read rule of mrx_ls requires (known
-                                                             issue)
-VF-39  A cut fit window at a burst's edge makes data         None in this release (known issue). The  top_cpe:faded_turns_4096_edges (expected
-       the lower antennas' residual E_L near    corruption   residual needs the fit's own-pilot       failure)
-       zero (exactly zero with two window                    weight, which the tfit_ls beats do not
-       terms), so the first CPE test passes on               carry
-       faded antennas and the edge symbols stay
-       early. At 4,096 points the last symbol
-       of a burst keeps 1.97 of its 4 degrees
-       of turn
-VF-40  A previous symbol without pilots has     data         None in this release (known issue, found dv/model
-       P_L' = P_H' = 0 and satisfies the second corruption   by reading the model)                    test_chain_pilot_free_rows_stay_early
-       CPE test, so the symbol after a                                                                (records the rule as written); no
-       pilot-free row stays early even with the                                                       top-level test
-       lower antennas faded
-VF-41  The residual d = r - f carries the       lesser       None (known issue). A late CPE costs     not tested at the top level
-       symbol's own CPE and any fit error, so                about as much latency as a pilot-free
-       the first CPE test fails at moderate SNR              row (10.6.4); not measured at the top
-       or with a CPE of 4 to 6 degrees, and the              level
-       first symbol of a burst then waits for
-       the whole fit of the highest antenna
+       budgets: chk_cluster_size of mrx_ctl,    requirement  mrx_llr and mrx_ffit, the link ports of  fe:short_reset_power_state; eq, ffit,
+       the readies of mrx_fe, mrx_llr and                    mrx_eq and the history read request of   tfit and ls_hist unit tests; make synth
+       mrx_ffit, eq_ffit_ready and the output                mrx_tfit come from flops. mrx_ls grants
+       FIFO of mrx_eq, and tfit_hist_rd_en of                the request of the next cycle with a
+       mrx_tfit                                              registered ls_hist_rd_ready (10.6.3)
+VF-39  A cut fit window at a burst's edge makes data         The first test also needs P_L >= 64 *    top_cpe:faded_turns_4096_edges,
+       the lower antennas' residual E_L small   corruption   E_L, which beats of pure noise pass only faded_turns_4096; ls:cpe_cut_window
+       (a sixth of their noise with three                    where the fit gives the own pilot a
+       window terms), so the first CPE test                  weight of at least 64/65 (10.6.4)
+       passed on faded antennas and the edge
+       symbols stayed early. At 4,096 points
+       the last symbol of a burst kept 1.97 of
+       its 4 degrees of turn
+VF-40  A previous symbol without pilots has     data         P_L' and P_H' are those of the latest    top_cpe:pilot_free_rows_faded [both];
+       P_L' = P_H' = 0 and satisfied the second corruption   symbol with lower beats, and a chain     ls:cpe_pilot_free_chain; dv/model
+       CPE test, so the symbol after a                       flag C carries the test across           test_chain_pilot_free_rows_chain_previous_sums
+       pilot-free row stayed early even with                 pilot-free rows only while S holds
+       the lower antennas faded                              (10.6.4)
+VF-41  The residual d = r - f carries the       lesser       None (known issue). At 128 points, LA 4  top_cpe:late_first_symbol_latency (128
+       symbol's own CPE and any fit error, and               and 10 dB such a symbol leaves after     points only)
+       with the bound of VF-39 healthy lower                 1.996 symbol periods; larger sizes were
+       antennas pass the first test only from                not measured at the top level
+       about 17 dB pilot SNR at 4,096 points,
+       so at moderate SNR the first symbol of a
+       burst waits for the whole fit of the
+       highest antenna
 VF-42  With every antenna in the ML sums, four  data         The ML sums and the ffit_ls_cpe link are found by reasoning; ffit and ls unit
        antennas of 1,024 pilots at full scale   corruption   37 bits wide, as are X and Y of mrx_ls   models use the 37-bit width
        give X = 2^35, one past a 36-bit signed

@@ -259,14 +259,20 @@ F36  Early and late CPE (10.6.4): a notch on  top_cpe::test_notched_highest_ante
      ANT_MASK change; LLRs equal to the       top_cpe::test_low_snr_mask_change
      model, errors and turns against the
      float receiver
-F37  Early CPE at the edges of a burst on     top_cpe::test_faded_turns_4096_edges                 xfail
-     faded antennas, turned back within 1
-     degree
+F37  CPE at the edges of a burst on faded     top_cpe::test_faded_turns_4096_edges                 runs
+     antennas, turned back within 1 degree
 F38  ML CPE of every antenna with the lower   top_cpe_ml::test_ml_cpe_faded_edge,                  runs
      antennas faded: centre EVM at or below   top_cpe_ml::test_ml_cpe_rotation,
      -40 dB with the first pilot at the       top_cpe_ml::test_ml_cpe_faded_sums_large,
      allocation edge, no bit error where the  top_cpe_ml::test_ml_cpe_model_against_float
      float receiver is sure
+F39  CPE after pilot-free rows with the       top_cpe::test_pilot_free_rows_faded                  runs
+     lower antennas faded: LLRs equal to the
+     model, turns against the float receiver
+     (both builds)
+F40  Latency of a burst's first symbol whose  top_cpe::test_late_first_symbol_latency              runs
+     CPE goes late at 10 dB (128 points, LA
+     4, large build)
 ==== ======================================== ==================================================== ========
 
 The cases of F27 to F30 run at 128 points in both builds and take their

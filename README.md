@@ -331,22 +331,25 @@ or a weakness found and not yet fixed. Main is not a release.
   highest and the highest antenna's first beat, only when the lower
   antennas' sum passes one of two tests of fit power, and otherwise late,
   from every beat of every antenna (interface datasheet, section 10.6.4).
-  The first test compares the fit power with the residual r - f, which has
-  three weaknesses. At a burst's edges the fit window is cut, the residual
-  is near zero and the edge symbols stay early on faded antennas: at 4096
-  points the last symbol keeps 1.97 of its 4 degrees of turn
-  (test_faded_turns_4096_edges, make test, expected failure). A previous
-  symbol without pilots passes the second test, so the symbol after a
-  pilot-free row stays early even with the lower antennas faded (no
-  top-level test). The residual also carries the symbol's own CPE and the
-  fit error, so at moderate SNR or with a CPE of 4 to 6 degrees the first
-  symbol of a burst goes late, which costs about as much latency as a
-  pilot-free row (not measured at the top level). A symbol whose row
-  carries no pilot waits for the highest antenna's whole fit, which gives
-  the 128-data-RE latency case 2.275 symbol periods in the large build and
-  1.773 in the small build (test_latency_sink_ready[large-7-pilots0] and
-  [small-7-pilots0], make test). ML sums take every pilot of every antenna
-  and leave after the highest antenna's frame has ended.
+  The first test compares the fit power with the residual r - f, which
+  carries the symbol's own CPE and any fit error, and its bound
+  P_L >= 64 * E_L needs a pilot SNR of about 17 dB on healthy lower
+  antennas at 4096 points (estimated with the unit model, not measured at
+  the top level). Below that, the first symbol of a burst goes late and
+  waits for the highest antenna's whole fit. At 128 points, LA 4 and
+  10 dB it still meets the latency target with 1.996 symbol periods
+  (test_late_first_symbol_latency, make test); larger sizes were not
+  measured. A symbol whose row carries no pilot waits for the highest
+  antenna's whole fit too, which gives the 128-data-RE latency case
+  2.275 symbol periods in the large build and 1.773 in the small build
+  (test_latency_sink_ready[large-7-pilots0] and [small-7-pilots0], make
+  test). Its CPE angle is 0, so a pilot-free row keeps whatever phase turn
+  the time fit does not follow (5.7 to 8.0 degrees in
+  test_pilot_free_rows_faded, whose checks leave those rows out). Beats of
+  pure noise through fits that give the own pilot a weight of at least
+  64/65 still pass the first test, by design, and leave up to 1/65 of the
+  symbol's phase turn. ML sums take every pilot of every antenna and leave
+  after the highest antenna's frame has ended.
 - ML smoothing (FIT_MODE 2): the noiseless EVM over every data RE is -24.4
   and -26.8 dB per layer in the large build and -30.3 dB in the small
   build (Q 4, K 12, roll-off 0.5, 512 points) against -40 dB, because the
