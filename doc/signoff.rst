@@ -816,6 +816,35 @@ none, with a modelled macro clock insertion     44     1,123     -310.2   182, 0
 delay of 100 ps (Liberty clock-tree path)
 =============================================== ====== ========= ======== ========= ========
 
+The skew of run 12 was studied on a new placement of mrx_map (make synth
+and the flow's place target on 8ae329c), with CTS run on it and stopped
+before its repair, except in the last row. The table below gives the WC
+clock arrival of the 201 flops on the free-running branch (the check
+counters) and of the gated flops, minimum, median and maximum in ps, and
+the worst setup slack before repair.
+
+=========================================== ====================== ====================== ==========
+Setting                                     Free-running branch    Gated branch           Setup (ps)
+=========================================== ====================== ====================== ==========
+Arguments of section 1                      672 / 701 / 778        1,695 / 1,744 / 2,180  -1,615.5
+Arguments of section 1 and -balance_levels  672 / 701 / 778        1,695 / 1,744 / 2,180  -1,615.5
+Without -no_insertion_delay                 1,785 / 1,794 / 1,825  1,773 / 1,828 / 2,248  -2,156.9
+Section 1 and a post-CTS branch balance     1,742 / 1,771 / 1,869  1,705 / 1,754 / 2,190  -1,161.7
+=========================================== ====================== ====================== ==========
+
+This OpenROAD build reports -balance_levels as obsolete, and it changes
+nothing. Without -no_insertion_delay the tool delays each clock
+gate's latch about 1 ns behind its AND gate, which breaks the gate. The
+branch balance, a step that inserts a buffer chain ahead of every branch
+more than 15 ps early, brings the two branches together, but after the
+CTS repair (2,339 hold buffers) setup still missed by 381.5 ps at the
+gating check of a clone of the MAP gate's AND that placement had made,
+and hold by 568.7 ps at the same cell at BC, where the moved clock pin sat
+on one long wire. The gated tree is 18 to 19 buffers deep (median 1.75 ns
+against a period of 2.034 ns), so every enable path into a gate latch
+loses that delay. The step is not part of the flow on main, and global
+routing was not run on this placement.
+
 The adopted settings (section 1) remove the delay-buffer chains and the
 deep input-port violations they caused, and cut the worst hold violation
 before repair from -293.4 to -192.1 ps and the hold buffers by a quarter. They do
@@ -1032,34 +1061,43 @@ margin than these rows show, and it has not been made.
 4.3 Gate-level check
 --------------------
 
-The table below gives the reset check of make gls (section 3) on every unit
-netlist that this release's runs left, with the netlist and the commit it
-was made from. The bit counts are of the control outputs checked. Status
-words still unknown at the end are listed in the last column; they do not
-fail the check.
+The table below gives both checks of make gls (section 3) on the newest
+netlist of each unit, with the commit it was made from. Reset is the reset
+check, with the number of control outputs checked, and Top is the
+top-level run of end_to_end at 128 points with the netlist in place of the
+unit's RTL (every LLR equal to the bit-true model). Time is the wall time
+of the whole make gls run and Memory its largest process, both on a
+machine shared with other jobs (a load of 13 to 30 on 8 cores).
 
-======== ============= =================================== ======= ===== ======================
-Unit     Set           Netlist (synthesis, 1_2_yosys.v)    Commit  Bits  Unknown status words
-======== ============= =================================== ======= ===== ======================
-mrx_cp   large full    make synth, section 4.1             e7c240d 48    none
-mrx_ctl  large full    make synth, section 4.1             4bc5036 501   none
-mrx_fe   large full    make synth, section 4.1             4bc5036 42    sts_dc
-mrx_sync large full    make synth, section 4.1             e7c240d 40    11 (below)
-mrx_ls   large full    make synth, section 4.1             4bc5036 38    none
-mrx_map  large full    make synth, section 4.1             4bc5036 52    none
-mrx_fft  large full    make synth, section 4.1             4bc5036 35    none
-mrx_tfit large full    make synth, section 4.1             4bc5036 39    none
-mrx_ffit large full    make synth, section 4.1             703c001 41    none
-mrx_eq   large full    make synth, section 4.1             4bc5036 38    none
-mrx_llr  large full    make synth, section 4.1             4bc5036 36    none
-======== ============= =================================== ======= ===== ======================
+======== ============= ======= ======= ========== ============== ======= ======
+Unit     Set           Commit  Cells   Reset      Top            Time    Memory
+                                                                 (min)   (GB)
+======== ============= ======= ======= ========== ============== ======= ======
+mrx_map  large full    8ae329c 41,836  pass, 52   pass           4       1.0
+mrx_cp   large full    8ae329c 34,498  pass, 48   pass           6       0.8
+mrx_fe   large full    57c2c7f 62,824  pass, 42   pass           11      1.4
+mrx_ctl  large full    8ae329c 68,026  pass, 501  pass           25      1.5
+mrx_llr  large full    8ae329c 85,373  pass, 36   pass           19      1.8
+mrx_fft  large full    8ae329c 98,781  pass, 35   pass           15      2.1
+mrx_ls   large full    8ae329c 129,505 pass, 38   pass           10      2.6
+mrx_eq   large full    57c2c7f 244,326 pass, 38   not completed  41      2.6
+mrx_tfit large full    5ac4af7 361,305 pass, 39   not run        3       3.7
+mrx_sync large full    8ae329c 382,030 pass, 40   not run        1       3.9
+mrx_ffit large full    703c001         pass, 41   not run
+======== ============= ======= ======= ========== ============== ======= ======
 
-Every row passes: every control output is known in the 64 clk cycles
-after reset. Each netlist is that of the make synth run of the commit
-named, and the mrx_ctl netlist already has the registered reset tree and
-the quiet outputs of the report DMA's AXI master. Every row comes from
-make gls TOP=<unit> BUILD=large with GLS_TOP=0, so the top-level check was
-not run on these netlists.
+Every reset check passes with no status word left unknown, and every
+top-level run that finished passed. The netlists of 57c2c7f and 5ac4af7
+were made from the same unit and common RTL as 8ae329c. The mrx_ffit row
+is the reset check of the earlier release table, on a netlist that
+predates the current RTL of the unit, and its top-level check has not
+been run. The top-level run of mrx_eq was stopped after 37 minutes, still
+in Verilator's parse of the netlist, when the machine ran short of memory,
+so it counts as not completed. Those of mrx_tfit and mrx_sync were not
+started. A top-level run of a netlist above about 130,000 cells has not
+finished on this machine. mrx_ls and mrx_tfit have changed since these
+netlists (the CPE decision of section 10.6.4 of the interface datasheet
+and the registered history request), and were not checked again.
 
 Payload is left out of the check because its qualifier says when it is
 meaningful. With every output of the netlist checked instead, the payload
@@ -1092,8 +1130,8 @@ all 64 cycles too. The old mrx_ctl bench (syn/mrx_ctl_gls_tb.v) is replaced by t
 generic one, which checks the same outputs of mrx_ctl except
 s_apb_pslverr, now APB payload beside s_apb_pready.
 
-On the netlists of the table, sts_dc of mrx_fe and eleven status words of
-mrx_sync (the CP and cross-correlation peaks, metrics and angles, the start
+On the earlier netlists of 4bc5036 and e7c240d, sts_dc of mrx_fe and
+eleven status words of mrx_sync (the CP and cross-correlation peaks, metrics and angles, the start
 index, the tracking time and symbol) stay unknown until their first event,
 because their registers had no reset. The RTL now resets them, and the
 unit tests and bound checkers require every status word of both units to

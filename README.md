@@ -453,33 +453,37 @@ or a weakness found and not yet fixed. Main is not a release.
   the clock, 3 buffers deep against 24 to 25 on the gated branch, so they
   were clocked about 1.7 ns before the port clock. Moving the check to the
   gated clock woke the gate after every reset (GATE_COUNT of MAP read 2
-  with no traffic), so the check stays on the free-running branch, and the
-  skew needs a clock-tree setting that balances the two branches, not yet
-  tried. A run of mrx_cp with the reduced set on 15a69f9 was
+  with no traffic), so the check stays on the free-running branch. On a
+  placement of 8ae329c, -balance_levels changed nothing, dropping
+  -no_insertion_delay broke the clock gates, and a post-CTS step that
+  delayed the free-running branch to the gated one (not on main) still
+  left setup 381.5 ps and hold 568.7 ps short after the CTS repair, at
+  the enable paths of the clock gates behind a gated tree of 1.75 ns and a
+  gate that placement had cloned (sign-off datasheet, section 4.2). A run of mrx_cp with the reduced set on 15a69f9 was
   stopped at 40 % of the first detailed-route iteration, where the router
   held 18.0 GB, to keep memory for the test runs, and the units above
   about 50,000 cells still exceed one run even with the reduced set
   (mrx_ls, mrx_eq, mrx_tfit, mrx_sync, mrx_ffit and mrx_llr). make pnr has
   therefore not run on the release's units as the requirements ask.
-- make gls (sign-off datasheet, section 4.3, on the netlists of the unit rows of
-  section 4.1): the reset check passes for the full large netlists of
-  every unit. The top-level run (end_to_end at 128 points with the unit's
-  netlist inside mrx_top of 703c001) passes with the final mrx_fe netlist
-  of the layout (e7c240d, small build) and with the mrx_cp synthesis
-  netlist of 703c001 (large build), and has not been run on the other
-  units' netlists. It compares the output of mrx_fe with the front-end
-  model within the CORDIC's 2 LSB rather than bit for bit, because the
-  bit-true chain starts at the FFT window and takes its input from the fe
-  link. The status words of mrx_fe and mrx_sync are now reset, and on
-  their new netlists (make gls TOP=mrx_fe on 49905d7, TOP=mrx_sync on
-  9b8d7a8) none stays unknown except three bits of sts_accepted of that
-  mrx_fe netlist, which it resets through a NOR(NOT q, q) term that is zero
-  in silicon. The check treats
+- make gls (sign-off datasheet, section 4.3): the reset check passes on
+  the netlists of every unit, and the top-level check (end_to_end at 128
+  points with the unit's netlist in mrx_top, every LLR against the
+  bit-true model) passes with the netlists of mrx_map, mrx_cp, mrx_fe,
+  mrx_ctl, mrx_llr, mrx_fft and mrx_ls. It has not completed for mrx_eq
+  (stopped in Verilator's parse of the 244,326-cell netlist after 37
+  minutes, short of memory) and has not been run for mrx_tfit, mrx_sync
+  and mrx_ffit, so a top-level check of netlists above about 130,000 cells
+  is still missing. The mrx_ffit reset check is on a netlist of 703c001
+  that predates its current RTL, and the mrx_ls and mrx_tfit netlists
+  predate the CPE decision and the registered history request. The check
+  compares the output of mrx_fe with the front-end model within the
+  CORDIC's 2 LSB rather than bit for bit, because the bit-true chain starts
+  at the FFT window and takes its input from the fe link. It treats
   tfit_ffit_done, tfit_ffit_final and tfit_ffit_progress of mrx_tfit as
   payload of tfit_ffit_valid, although they have no valid. On an earlier
   netlist (703c001) two bits of tfit_ffit_done stayed unknown in the gate
   simulation, because that netlist reset them through a term of the form
-  q AND NOT q. They are known on the 4bc5036 netlist.
+  q AND NOT q.
 - make formal: the window-FIFO exactly-once check of mrx_cp does not close
   without bound (an 8-step induction with the buffer-rate invariants did
   not finish), so it is bounded at depth 27 with one tracked bit and at 24
