@@ -162,6 +162,7 @@ Cycle  Step
 1      slot table entry registered, first pilot address presented to the
        wrappers
 2      queued and assembled words looked up
+3      lane sources decoded to one-hot selects
 4      bank words valid in the wrappers' output registers, lanes selected
        and merged with the queued copies on ls_hist_rd_data
 ====== ===================================================================

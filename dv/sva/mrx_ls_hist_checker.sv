@@ -29,7 +29,10 @@ module mrx_ls_hist_checker #(
     input logic [LEVEL_W-1:0] level_odd,
     input logic [  AGE_W-1:0] age_even,
     input logic [  AGE_W-1:0] age_odd,
-    input logic [  AGE_W-1:0] age_limit
+    input logic [  AGE_W-1:0] age_limit,
+    input logic               merge_valid,
+    input logic [       63:0] merge_select,
+    input logic [      127:0] merge_forward
 );
 
   // A read finds the table entry of its own slot, not of a later slot with
@@ -93,6 +96,17 @@ module mrx_ls_hist_checker #(
   a_ready_is_block :
   assert property (@(posedge free_clk) disable iff (!rst_n) rd_ready == !(block_even || block_odd));
 
+  // A merged lane takes at most one bank lane, and a forwarded copy only
+  // when it takes none
+  for (genvar lane = 0; lane < 4; lane++) begin : g_merge
+    a_merge_select_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merge_valid |-> $onehot0(merge_select[16*lane+:16]));
+    a_merge_forward_alone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merge_valid && merge_select[16*lane+:16] != 0 |-> merge_forward[32*lane+:32] == 0);
+  end
+
   // Cases the testbench must reach
   c_forward_even :
   cover property (@(posedge clk) disable iff (!rst_n) read_need[0] && forward_hit[0]);
@@ -132,5 +146,9 @@ bind mrx_ls_hist mrx_ls_hist_checker #(
     .level_odd     (g_bank[1].queue_level_reg),
     .age_even      (g_bank[0].queue_age_reg),
     .age_odd       (g_bank[1].queue_age_reg),
-    .age_limit     (AGE_LIMIT)
+    .age_limit     (AGE_LIMIT),
+    .merge_valid   (merge_valid_reg),
+    .merge_select  ({merge_select_reg[3], merge_select_reg[2], merge_select_reg[1],
+                     merge_select_reg[0]}),
+    .merge_forward (merge_forward_reg)
 );

@@ -315,23 +315,29 @@ module mrx_ls_hist #(
   // --------------------------------------------------------------------------
   // Lane selection and merge
   // --------------------------------------------------------------------------
-  // Lane i is pilot first + i. Its forwarded value waits beside the bank
-  // read, and the merge drives rd_data straight from the wrappers' output
-  // registers and the stage registers.
-  localparam integer STAGES = 2;
+  // Lane i is pilot first + i, taken from a bank lane or a forwarded copy.
+  // The source is decoded to a one-hot select a stage ahead of the merge, and
+  // whichever of select and copy is unused is cleared, so rd_data is a plain
+  // AND-OR of the wrappers' output registers and the stage registers. This
+  // keeps the output path within its port budget.
+  localparam integer SOURCES = 2 * LANES;
 
-  reg     [     3:0] position         [     0:3];
-  reg     [     3:0] lane_source      [     0:3];
-  reg     [     3:0] lane_hit;
-  reg     [    31:0] lane_forward     [     0:3];
-  reg     [STAGES:1] stage_valid_reg;
-  reg     [    15:0] stage_source_reg [1:STAGES];
-  reg     [     3:0] stage_hit_reg    [1:STAGES];
-  reg     [   127:0] stage_forward_reg[1:STAGES];
-  integer            lane;
-  integer            stage;
+  reg     [        3:0] position          [0:3];
+  reg     [        3:0] lane_source       [0:3];
+  reg     [        3:0] lane_hit;
+  reg     [       31:0] lane_forward      [0:3];
+  reg                   stage_valid_reg;
+  reg                   merge_valid_reg;
+  reg     [       15:0] stage_source_reg;
+  reg     [        3:0] stage_hit_reg;
+  reg     [      127:0] stage_forward_reg;
+  reg     [SOURCES-1:0] merge_select_next [0:3];
+  reg     [SOURCES-1:0] merge_select_reg  [0:3];
+  reg     [      127:0] merge_forward_reg;
+  integer               lane;
+  integer               source;
 
-  // The source of a lane is its bank and lane within the word
+  // Source of each lane
   always @(*) begin
     for (lane = 0; lane < 4; lane = lane + 1) begin
       position[lane]     = {1'b0, snap_lane_reg} + lane[3:0];
@@ -342,33 +348,53 @@ module mrx_ls_hist #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) stage_valid_reg <= {STAGES{1'b0}};
-    else stage_valid_reg <= {stage_valid_reg[STAGES-1:1], snap_reg};
+    if (!rst_n) begin
+      stage_valid_reg <= 1'b0;
+      merge_valid_reg <= 1'b0;
+    end else begin
+      stage_valid_reg <= snap_reg;
+      merge_valid_reg <= stage_valid_reg;
+    end
   end
 
   always @(posedge clk) begin
     if (snap_reg) begin
-      stage_source_reg[1]  <= {lane_source[3], lane_source[2], lane_source[1], lane_source[0]};
-      stage_hit_reg[1]     <= lane_hit;
-      stage_forward_reg[1] <= {lane_forward[3], lane_forward[2], lane_forward[1], lane_forward[0]};
+      stage_source_reg  <= {lane_source[3], lane_source[2], lane_source[1], lane_source[0]};
+      stage_hit_reg     <= lane_hit;
+      stage_forward_reg <= {lane_forward[3], lane_forward[2], lane_forward[1], lane_forward[0]};
     end
-    for (stage = 2; stage <= STAGES; stage = stage + 1) begin
-      if (stage_valid_reg[stage-1]) begin
-        stage_source_reg[stage]  <= stage_source_reg[stage-1];
-        stage_hit_reg[stage]     <= stage_hit_reg[stage-1];
-        stage_forward_reg[stage] <= stage_forward_reg[stage-1];
+  end
+
+  // One-hot select
+  always @(*) begin
+    for (lane = 0; lane < 4; lane = lane + 1) begin
+      for (source = 0; source < SOURCES; source = source + 1) begin
+        merge_select_next[lane][source] = !stage_hit_reg[lane] &&
+            (stage_source_reg[4*lane+:4] == source[3:0]);
       end
     end
   end
 
-  reg [3:0] merge_source;
+  always @(posedge clk) begin
+    if (stage_valid_reg) begin
+      for (lane = 0; lane < 4; lane = lane + 1) begin
+        merge_select_reg[lane] <= merge_select_next[lane];
+        merge_forward_reg[32*lane+:32] <= stage_hit_reg[lane] ?
+            stage_forward_reg[32*lane+:32] : 32'd0;
+      end
+    end
+  end
+
+  // AND-OR merge
+  wire [2*WORD_W-1:0] merge_word = {bank_rdata[1], bank_rdata[0]};
 
   always @(*) begin
     for (lane = 0; lane < 4; lane = lane + 1) begin
-      merge_source = stage_source_reg[STAGES][4*lane+:4];
-      if (stage_hit_reg[STAGES][lane])
-        rd_data[32*lane+:32] = stage_forward_reg[STAGES][32*lane+:32];
-      else rd_data[32*lane+:32] = bank_rdata[merge_source[3]][32*merge_source[2:0]+:32];
+      rd_data[32*lane+:32] = merge_forward_reg[32*lane+:32];
+      for (source = 0; source < SOURCES; source = source + 1) begin
+        rd_data[32*lane+:32] = rd_data[32*lane+:32] |
+            ({32{merge_select_reg[lane][source]}} & merge_word[32*source+:32]);
+      end
     end
   end
 
@@ -394,6 +420,6 @@ module mrx_ls_hist #(
   assign request = request_reg;
 
   // The wrappers write a cycle after the queue pops, which holds the gate open
-  assign busy = snap_reg | (|stage_valid_reg) | write_d1_reg | (|queue_pending);
+  assign busy = snap_reg | stage_valid_reg | merge_valid_reg | write_d1_reg | (|queue_pending);
 
 endmodule
