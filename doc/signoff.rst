@@ -410,12 +410,14 @@ TOP=<unit> BUILD=large, and the table below gives the figures it printed at
 the WC corner, with the commit each run was made on. Setup slack is the
 worst of every check other than latch borrowing, and internal slack is the
 worst register-to-register path. Flops counts every sequential cell, the
-clock-gate latches included. A negative slack is a miss. Every row except
-that of mrx_ls is timed with the port budgets of section 2.2. The mrx_ls
-row predates them (30 % of the period outside every data port, 40 % on
-rst_n and no bound on the pclk crossing) and its CPE block has changed
-since, so it is not known whether its outputs meet the 25 % of the period
-that an output now keeps.
+clock-gate latches included. A negative slack is a miss. Every row is
+timed with the port budgets of section 2.2. The mrx_ls row of 1dad59c has
+the one-hot lane selects of the history read and the registered history
+ready, but not the CPE decision of 10.6.4 of the interface datasheet as
+merged since. A run with that decision and without the lane selects
+(cd3a6ba) missed by 15.4 ps at ls_hist_rd_data with an internal slack of
++379.4 ps in the CPE normalization, so the merged unit has not been
+synthesized as one.
 
 ======== ======= ======== ========= ====== ====== ======== ========= ========
 Unit     Commit  Cells    Cell area Flops  Macros Macro    Setup     Internal
@@ -428,8 +430,8 @@ mrx_sync ae5339b 382030   48467     29679  10     27658    57.0      190.5
 mrx_cp   ae5339b 34498    4968      6631   21     55596    9.8       978.4
 mrx_fft  ae5339b 98781    13533     11744  14     40143    18.0      581.4
 mrx_map  1fb1ac1 41836    5502      5976   72     231438   222.6     693.4
-mrx_ls   4bc5036 133270   17494     17365  29     97628    438.7     483.2
-mrx_tfit 5ac4af7 361305   46818     39804  32     62799    -173.5    411.0
+mrx_ls   1dad59c 130102   17248     16986  29     97628    83.7      471.4
+mrx_tfit 4229e43 361557   46872     39876  32     62799    57.6      411.0
 mrx_ffit 1b90fc9 665628   81754     52683  37     113175   8.9       78.2
 mrx_eq   57c2c7f 244326   32424     20146  0      0        171.9     233.8
 mrx_llr  f50ae65 85373    11187     10116  2      562      16.6      520.1
@@ -455,9 +457,9 @@ mrx_fft  internal g_stage[2].g_twiddle.u_twiddle       g_stage[2].g_twiddle.u_tw
                   .operand_im_reg[6]
 mrx_map  setup    rst_n (port)                         map_fft_ready (port)
 mrx_map  internal u_front.front_desc[82]               u_output.u_context.storage[0][20]
-mrx_ls   setup    rst_n (port)                         gate_en (port)
-mrx_ls   internal u_cpe.n0_y_reg[0]                    u_cpe.n1_shift_reg[3]
-mrx_tfit setup    ls_hist_rd_ready (port)              tfit_hist_rd_en (port)
+mrx_ls   setup    u_cpe.u_out.read_ptr_reg[1]          ls_eq_cpe_phasor[10] (port)
+mrx_ls   internal u_cpe.n0_y_reg[0] (4bc5036)          u_cpe.n1_shift_reg[3]
+mrx_tfit setup    u_stream.read_position_reg[0][6]     tfit_ffit_rd_data[10] (port)
 mrx_tfit internal u_datapath.u_lanes                   u_datapath.u_lanes.square_q_reg[2][33]
                   .lane_center_q_reg[2][3]
 mrx_ffit setup    rst_n (port)                         ffit_tfit_ready (port)
@@ -474,8 +476,9 @@ ran two at a time and shared the machine with other simulation and layout
 jobs (a load average of 12 to 34 on 8 cores), as did the runs on 4bc5036
 (a load average of 4 to 24) and those on 57c2c7f, 1fb1ac1, 5ac4af7 and
 1b90fc9 (13 to 38, the mrx_ffit run with two cores), so their times are
-longer than on a quiet machine. Every run ended with exit status 0, so each passed the
-writable-array check of section 1.
+longer than on a quiet machine. The time and memory of the runs on 1dad59c and
+4229e43 were not recorded (n/r). Every run ended with exit status 0, so each
+passed the writable-array check of section 1.
 
 ======== ======= ====== ======
 Unit     Commit  Time   Peak
@@ -488,26 +491,31 @@ mrx_sync ae5339b 53     2.0
 mrx_cp   ae5339b 2      0.5
 mrx_fft  ae5339b 10     0.8
 mrx_map  1fb1ac1 3      0.5
-mrx_ls   4bc5036 10     0.9
-mrx_tfit 5ac4af7 43     2.0
+mrx_ls   1dad59c n/r    n/r
+mrx_tfit 4229e43 n/r    n/r
 mrx_ffit 1b90fc9 83     3.3
 mrx_eq   57c2c7f 38     1.4
 mrx_llr  f50ae65 7      0.7
 ======== ======= ====== ======
 
-One unit misses under the port budgets of section 2.2. Its failing end was
-listed with report_checks on the netlist that make synth wrote.
-
-* mrx_tfit misses by 173.5 ps on 5ac4af7 at tfit_hist_rd_en, a
-  feed-through from ls_hist_rd_ready. The pilot-history read rule of mrx_ls
-  (interface datasheet, section 10.6.3) forbids a request in a cycle where
-  that ready is low, so a registered request needs mrx_ls to announce its
-  ready one cycle ahead, a change of the link that has not been made. Its
-  sts_queue_level outputs, which missed by up to 80.2 ps from the tail
-  pointer through a subtraction on bc48144, now leave a counter register
-  and meet with +393.7 ps.
+No unit misses under the port budgets of section 2.2.
 
 The misses of earlier runs were mended as follows.
+
+* mrx_tfit missed by 173.5 ps on 5ac4af7 at tfit_hist_rd_en, a
+  feed-through from ls_hist_rd_ready, because the history read rule
+  forbade a request in a cycle in which that ready was low. mrx_ls now
+  registers a ready that grants the next cycle (interface datasheet,
+  section 10.6.3), and mrx_tfit registers its request. On 4229e43 the unit
+  meets with +57.6 ps, from a read position register of the stream buffer
+  to tfit_ffit_rd_data[10], and its history request leaves registers with
+  at least +399.2 ps.
+* mrx_ls missed by 28.7 ps at 128 ends on 4229e43 (15.7 ps on 8ae329c),
+  from the source registers of the history read to ls_hist_rd_data through
+  the lane merge. The lane sources are now decoded to one-hot selects a
+  stage earlier, so the last stage is an AND-OR of the wrapper outputs and
+  registers, and on 1dad59c the unit meets with +83.7 ps, from the CPE
+  output queue to ls_eq_cpe_phasor[10].
 
 * mrx_fe missed by 60.6 ps at 3 ends on 591567e, from the write pointer of
   a lane FIFO through the level and depth compare of the lane to

@@ -416,17 +416,18 @@ or a weakness found and not yet fixed. Main is not a release.
 - Timing, unit synthesis at 491.52 MHz (make synth, large, sign-off
   datasheet, sections 2.2 and 4.1). The port budgets compose across a unit
   link (an output keeps 25 % of the period, an input 70 %, no hold credit).
-  Under them mrx_tfit misses on 5ac4af7 by 173.5 ps at tfit_hist_rd_en, a
-  feed-through from ls_hist_rd_ready that the pilot-history read rule of
-  mrx_ls (interface datasheet, section 10.6.3) requires; a registered
-  request needs mrx_ls to announce its ready a cycle ahead. mrx_fe
-  (+239.9 ps) and mrx_eq (+171.9 ps) on 57c2c7f, mrx_map (+222.6 ps) on
-  1fb1ac1, mrx_ffit (+8.9 ps) on 1b90fc9, mrx_llr (+16.6 ps) on f50ae65,
-  mrx_ctl on ab963b8, and mrx_sync (+57.0 ps), mrx_cp (+9.8 ps) and
-  mrx_fft (+18.0 ps) on ae5339b meet, all before placement with an ideal
-  clock. The registers that mrx_eq gained for this add two clocks to its
-  latency. mrx_ls was not rerun under these budgets, and its CPE block has
-  changed since its run on 4bc5036, so its outputs may miss the 25 % share.
+  Under them every unit meets, all before placement with an ideal clock:
+  mrx_fe (+239.9 ps) and mrx_eq (+171.9 ps) on 57c2c7f, mrx_map
+  (+222.6 ps) on 1fb1ac1, mrx_ffit (+8.9 ps) on 1b90fc9, mrx_llr
+  (+16.6 ps) on f50ae65, mrx_ctl on ab963b8, mrx_sync (+57.0 ps), mrx_cp
+  (+9.8 ps) and mrx_fft (+18.0 ps) on ae5339b, mrx_tfit (+57.6 ps) on
+  4229e43 with its registered history request, and mrx_ls (+83.7 ps) on
+  1dad59c with the one-hot lane selects of its history read. The
+  registers that mrx_eq gained for this add two clocks to its latency.
+  The mrx_ls run predates the merge of the CPE decision of section 10.6.4
+  of the interface datasheet, and a run with that decision but without the
+  lane selects missed by 15.4 ps at ls_hist_rd_data, so the merged unit
+  has not been synthesized.
   The one-bit wider ML CPE sums of mrx_ffit (1c7d537) were not
   synthesized. No CDC tool has been run on the clk to pclk crossing, which
   is bounded by one period of the capturing clock.
