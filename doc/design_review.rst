@@ -449,7 +449,7 @@ VF-38  Port feed-throughs under the composed    missed       The chk_* words, th
        FIFO of mrx_eq, and tfit_hist_rd_en of                the request of the next cycle with a
        mrx_tfit                                              registered ls_hist_rd_ready (10.6.3)
 VF-39  A cut fit window at a burst's edge makes data         The first test also needs P_L >= 64 *    top_cpe:faded_turns_4096_edges,
-       the lower antennas' residual E_L small   corruption   E_L, which beats of pure noise pass only faded_turns_4096; ls:cpe_cut_window
+       the lower antennas' residual E_L small   corruption   E_L, which beats of pure noise pass only faded_turns_4096; ls:ls_cpe_cut_window
        (a sixth of their noise with three                    where the fit gives the own pilot a
        window terms), so the first CPE test                  weight of at least 64/65 (10.6.4)
        passed on faded antennas and the edge
@@ -457,7 +457,7 @@ VF-39  A cut fit window at a burst's edge makes data         The first test also
        the last symbol of a burst kept 1.97 of
        its 4 degrees of turn
 VF-40  A previous symbol without pilots has     data         P_L' and P_H' are those of the latest    top_cpe:pilot_free_rows_faded [both];
-       P_L' = P_H' = 0 and satisfied the second corruption   symbol with lower beats, and a chain     ls:cpe_pilot_free_chain; dv/model
+       P_L' = P_H' = 0 and satisfied the second corruption   symbol with lower beats, and a chain     ls:ls_cpe_pilot_free_chain; dv/model
        CPE test, so the symbol after a                       flag C carries the test across           test_chain_pilot_free_rows_chain_previous_sums
        pilot-free row stayed early even with                 pilot-free rows only while S holds
        the lower antennas faded                              (10.6.4)

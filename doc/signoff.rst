@@ -411,13 +411,7 @@ the WC corner, with the commit each run was made on. Setup slack is the
 worst of every check other than latch borrowing, and internal slack is the
 worst register-to-register path. Flops counts every sequential cell, the
 clock-gate latches included. A negative slack is a miss. Every row is
-timed with the port budgets of section 2.2. The mrx_ls row of 1dad59c has
-the one-hot lane selects of the history read and the registered history
-ready, but not the CPE decision of 10.6.4 of the interface datasheet as
-merged since. A run with that decision and without the lane selects
-(cd3a6ba) missed by 15.4 ps at ls_hist_rd_data with an internal slack of
-+379.4 ps in the CPE normalization, so the merged unit has not been
-synthesized as one.
+timed with the port budgets of section 2.2.
 
 ======== ======= ======== ========= ====== ====== ======== ========= ========
 Unit     Commit  Cells    Cell area Flops  Macros Macro    Setup     Internal
@@ -430,7 +424,7 @@ mrx_sync ae5339b 382030   48467     29679  10     27658    57.0      190.5
 mrx_cp   ae5339b 34498    4968      6631   21     55596    9.8       978.4
 mrx_fft  ae5339b 98781    13533     11744  14     40143    18.0      581.4
 mrx_map  1fb1ac1 41836    5502      5976   72     231438   222.6     693.4
-mrx_ls   1dad59c 130102   17248     16986  29     97628    83.7      471.4
+mrx_ls   500b397 128658   17088     16989  29     97628    83.7      474.4
 mrx_tfit 4229e43 361557   46872     39876  32     62799    57.6      411.0
 mrx_ffit 1b90fc9 665628   81754     52683  37     113175   8.9       78.2
 mrx_eq   57c2c7f 244326   32424     20146  0      0        171.9     233.8
@@ -458,7 +452,7 @@ mrx_fft  internal g_stage[2].g_twiddle.u_twiddle       g_stage[2].g_twiddle.u_tw
 mrx_map  setup    rst_n (port)                         map_fft_ready (port)
 mrx_map  internal u_front.front_desc[82]               u_output.u_context.storage[0][20]
 mrx_ls   setup    u_cpe.u_out.read_ptr_reg[1]          ls_eq_cpe_phasor[10] (port)
-mrx_ls   internal u_cpe.n0_y_reg[0] (4bc5036)          u_cpe.n1_shift_reg[3]
+mrx_ls   internal u_cpe.b0_fit_reg[21]                 u_cpe.product_qq_reg[31]
 mrx_tfit setup    u_stream.read_position_reg[0][6]     tfit_ffit_rd_data[10] (port)
 mrx_tfit internal u_datapath.u_lanes                   u_datapath.u_lanes.square_q_reg[2][33]
                   .lane_center_q_reg[2][3]
@@ -476,8 +470,9 @@ ran two at a time and shared the machine with other simulation and layout
 jobs (a load average of 12 to 34 on 8 cores), as did the runs on 4bc5036
 (a load average of 4 to 24) and those on 57c2c7f, 1fb1ac1, 5ac4af7 and
 1b90fc9 (13 to 38, the mrx_ffit run with two cores), so their times are
-longer than on a quiet machine. The time and memory of the runs on 1dad59c and
-4229e43 were not recorded (n/r). Every run ended with exit status 0, so each
+longer than on a quiet machine. The mrx_ls run on 500b397 used two cores beside
+a whole-block synthesis and the CI run (a load of 13 to 16), and the time
+and memory of the run on 4229e43 were not recorded (n/r). Every run ended with exit status 0, so each
 passed the writable-array check of section 1.
 
 ======== ======= ====== ======
@@ -491,7 +486,7 @@ mrx_sync ae5339b 53     2.0
 mrx_cp   ae5339b 2      0.5
 mrx_fft  ae5339b 10     0.8
 mrx_map  1fb1ac1 3      0.5
-mrx_ls   1dad59c n/r    n/r
+mrx_ls   500b397 21     0.9
 mrx_tfit 4229e43 n/r    n/r
 mrx_ffit 1b90fc9 83     3.3
 mrx_eq   57c2c7f 38     1.4
@@ -514,7 +509,8 @@ The misses of earlier runs were mended as follows.
   from the source registers of the history read to ls_hist_rd_data through
   the lane merge. The lane sources are now decoded to one-hot selects a
   stage earlier, so the last stage is an AND-OR of the wrapper outputs and
-  registers, and on 1dad59c the unit meets with +83.7 ps, from the CPE
+  registers, and on 500b397, with the CPE decision of section 10.6.4 of
+  the interface datasheet, the unit meets with +83.7 ps, from the CPE
   output queue to ls_eq_cpe_phasor[10].
 
 * mrx_fe missed by 60.6 ps at 3 ends on 591567e, from the write pointer of

@@ -422,12 +422,8 @@ or a weakness found and not yet fixed. Main is not a release.
   (+16.6 ps) on f50ae65, mrx_ctl on ab963b8, mrx_sync (+57.0 ps), mrx_cp
   (+9.8 ps) and mrx_fft (+18.0 ps) on ae5339b, mrx_tfit (+57.6 ps) on
   4229e43 with its registered history request, and mrx_ls (+83.7 ps) on
-  1dad59c with the one-hot lane selects of its history read. The
+  500b397 with the one-hot lane selects of its history read. The
   registers that mrx_eq gained for this add two clocks to its latency.
-  The mrx_ls run predates the merge of the CPE decision of section 10.6.4
-  of the interface datasheet, and a run with that decision but without the
-  lane selects missed by 15.4 ps at ls_hist_rd_data, so the merged unit
-  has not been synthesized.
   The one-bit wider ML CPE sums of mrx_ffit (1c7d537) were not
   synthesized. No CDC tool has been run on the clk to pclk crossing, which
   is bounded by one period of the capturing clock.
