@@ -510,6 +510,12 @@ module mrx_tfit_gate_checker (
   logic [19:0] done_last;
   logic [ 1:0] final_last;
 
+  // A model that starts from random state can see a clock edge at time zero,
+  // before the bench drives reset, so the checks wait for the first reset
+  logic        reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   always_ff @(posedge clk) begin
     done_last  <= tfit_ffit_done;
     final_last <= tfit_ffit_final;
@@ -520,14 +526,14 @@ module mrx_tfit_gate_checker (
   wire rise = (tfit_ffit_final & ~final_last) != 2'b00;
 
   a_busy_clocked :
-  assert property (@(posedge clk) disable iff (!rst_n) gate_busy |-> gate_enable);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) gate_busy |-> gate_enable);
 
   // A closed gate finds the reader done, or holding its last term for
   // pilots with no term, stream or word in flight
   a_closed_reader_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !gate_enable |-> reader_quiet || reader_parked);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !gate_enable |-> reader_quiet || reader_parked);
   a_progress_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n || !$past(rst_n))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || !$past(rst_n))
       tfit_ffit_progress == (step0 || step1 || rise));
 
   // A history read only in a cycle granted by the ready of the cycle before
@@ -539,7 +545,7 @@ module mrx_tfit_gate_checker (
   end
 
   a_hist_read_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) hist_rd_en |-> hist_ready_last);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) hist_rd_en |-> hist_ready_last);
 
 endmodule
 
