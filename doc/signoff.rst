@@ -1254,7 +1254,28 @@ large 703c001 hierarchical, area script  152 min 11.7 GB netlist and STA report 
                                                          writable-array check passed
 small 7c0e000 hierarchical, area script  109 min 8.1 GB  netlist and STA report written,
                                                          writable-array check passed
+large 28eb54a hierarchical, area script  143 min 6.9 GB  netlist and STA report written,
+                                                         writable-array check passed
 ===== ======= ========================== ======= ======= =====================================
+
+The large run on 28eb54a holds the final reset tree, the gate-hold module
+and every registered wake and port of section 4.1 except those merged
+after it: the CPE decision bounds of mrx_ls, the registered history
+request of mrx_tfit with the one-hot lane selects of the history read of
+mrx_ls, and the leading-zero count of mrx_eq_solve. Its memory is the
+peak of the Yosys step, with a machine shared by other synthesis and
+simulation jobs. It has 2,672,511 standard cells (324,351 um2), 210,228
+flops and latches and 222 macros (630,544 um2), and every path meets at
+WC before placement: the worst setup slack is +26.6 ps, from a read
+pointer of the output FIFO of mrx_llr to m_axis_llr_tdata[31], the worst
+internal path +32.2 ps, again from the tracking state of mrx_sync into a
+product register of its cross-correlator, the worst latch check +272.1 ps
+at the lane gate of mrx_fe, and check_setup reports nothing. The
+pclk-to-clk and clk-to-pclk crossings have +1,856.0 ps and +837.4 ps.
+The cells per unit were mrx_ffit 858,837, mrx_tfit 438,561, mrx_sync
+392,523, mrx_eq 352,054, mrx_ls 147,999, mrx_fft 137,186, mrx_llr 99,954,
+mrx_ctl 83,172, mrx_fe 78,608, mrx_map 45,317, mrx_cp 37,111 and the top
+and its reset wrappers 1,189.
 
 The two last runs hold the reset tree of section 2.5 and every registered
 clock-gate enable but those of the final commit. The large run on 703c001
@@ -1319,7 +1340,7 @@ delay line of the ML pass).
 The table below gives the macros of each unit in the large build, as
 counted in the make synth TOP=mrx_top BUILD=large netlists of section 4.4:
 on 41cf44e, before the memory changes of this release, and on 703c001,
-the current count. The last column is the estimate of the Malambo-RX
+the current count, which the run on 28eb54a repeats unit by unit. The last column is the estimate of the Malambo-RX
 Architecture, section 5.
 
 ======== ========== ========== ============ ==========================================

@@ -216,10 +216,10 @@ corner (sign-off datasheet).
 | ML pass, 512 points, large / small (bound 1104 clocks) | 347 / 741 clocks                 | make test  |
 | ML pass, 128 points, G = N/32, large / small (bound 336 clocks) | 147 / 325 clocks        | make test  |
 | CP fraction misses of a quarter subcarrier or more, 128 points, G = 4, 12 dB, 100 trials, CP_SYMBOLS = 1 / 8 | 37 / 0 | make test |
-| Macros, large build                             | 222 in the whole-block netlist of 703c001 (limit 250, sign-off datasheet, section 4.5) | make synth TOP=mrx_top BUILD=large |
-| Worst setup slack, whole block at WC before placement, large (491.52 MHz) | +58.0 ps on 703c001, every path met (sign-off datasheet, section 4.4) | make synth TOP=mrx_top BUILD=large |
+| Macros, large build                             | 222 in the whole-block netlist of 28eb54a (limit 250, sign-off datasheet, section 4.5) | make synth TOP=mrx_top BUILD=large |
+| Worst setup slack, whole block at WC before placement, large (491.52 MHz) | +26.6 ps on 28eb54a, every path met (sign-off datasheet, section 4.4) | make synth TOP=mrx_top BUILD=large |
 | Worst setup slack, whole block at WC before placement, small (245.76 MHz) | +1,032.9 ps on 7c0e000, every path met (sign-off datasheet, section 4.4) | make synth TOP=mrx_top BUILD=small |
-| Worst slack, unit synthesis at 491.52 MHz under the composed port budgets (sign-off datasheet, section 2.2) | mrx_fe misses by 60.6 ps (591567e, lane FIFO write pointer to s_axis_ant_tready[2]), mrx_eq by 315.8 ps (ae5339b, ffit_eq_sos to eq_ffit_ready) and mrx_ffit by 300.3 ps (87a1a06, ffit_tfit_ready); mrx_llr meets with +16.6 ps (f50ae65), mrx_ctl with +109.9 ps (ab963b8), mrx_cp +9.8 ps, mrx_fft +18.0 ps and mrx_sync +57.0 ps (ae5339b); the rows of mrx_map, mrx_ls and mrx_tfit predate these budgets (sign-off datasheet, section 4.1) | make synth |
+| Worst slack, unit synthesis at 491.52 MHz under the composed port budgets (sign-off datasheet, section 2.2) | every unit meets: mrx_fe +239.9 ps and mrx_eq +171.9 ps (57c2c7f), mrx_map +222.6 ps (1fb1ac1), mrx_ffit +8.9 ps (1b90fc9), mrx_llr +16.6 ps (f50ae65), mrx_ctl +109.9 ps (ab963b8), mrx_cp +9.8 ps, mrx_fft +18.0 ps and mrx_sync +57.0 ps (ae5339b), mrx_tfit +57.6 ps (4229e43), mrx_ls +83.7 ps (500b397) (sign-off datasheet, section 4.1) | make synth |
 | pclk at half the clk period, mrx_ctl | large: pclk domain +109.9 ps, crossing +1,830.1 / +831.9 ps (ab963b8); small: +363.5 ps, +3,865.1 / +1,849.4 ps (ab963b8) (sign-off datasheet, section 4.1) | make synth TOP=mrx_ctl |
 | Line and branch coverage of rtl/ (target 90 %)   | 98.8 % lines, 97.8 % branches; every unit at or above 90 %, the lowest mrx_fft at 91.9 % / 94.4 % (unit runs of make test) | make coverage code |
 | Cover points at the top level                   | 146 of 152 bins hit by 143 top-level runs of make test, the other 6 waived with reasons | make coverage points |
@@ -409,7 +409,7 @@ or a weakness found and not yet fixed. Main is not a release.
   the erased packets against the interface datasheet (erase flag, zero
   LLRs, event counts) rather than against a model.
 - Memories: the large build uses 222 macros (limit 250) in its
-  whole-block netlist on 703c001. mrx_tfit's partial
+  whole-block netlist on 28eb54a. mrx_tfit's partial
   noise sums (41 kbit) are still a 1R1W array over 16 kbit (8 macros), its
   weights take 8 fakeram7_2048x39 where packing would need 5, and mrx_map's
   data RE buffer takes 64.
@@ -428,12 +428,15 @@ or a weakness found and not yet fixed. Main is not a release.
   synthesized. No CDC tool has been run on the clk to pclk crossing, which
   is bounded by one period of the capturing clock.
 - mrx_fft's gate stays open while a finished frame waits for mrx_map.
-- Whole-block synthesis (make synth TOP=mrx_top, sign-off datasheet, section 4.4)
-  meets before placement in the large build on 703c001 (+58.0 ps at WC,
-  491.52 MHz) and in the small build on 7c0e000 (+1,032.9 ps at WC, 245.76 MHz). Both runs predate the final RTL (4bc5036:
-  the common gate-hold module, the registered fill flag of mrx_fifo and
-  the registered wakes of mrx_map and the report DMA), which has not been
-  synthesized as a whole block.
+- Whole-block synthesis (make synth TOP=mrx_top, sign-off datasheet,
+  section 4.4) meets before placement in the large build on 28eb54a
+  (+26.6 ps at WC, 491.52 MHz, 2,672,511 cells, 222 macros) and in the
+  small build on 7c0e000 (+1,032.9 ps at WC, 245.76 MHz). The large run
+  predates the CPE bounds and lane selects of mrx_ls, the registered
+  history request of mrx_tfit and the leading-zero count of mrx_eq_solve,
+  whose units meet on their own (section 4.1). The small build has not
+  been synthesized as a whole since 7c0e000, before the gate-hold module
+  and the registered wakes of mrx_map and the report DMA.
 - The top-level checker turns every assertion off until both reset trees
   are flushed after time zero, and the unit checkers bound at the top rely
   on that hold-off rather than a reset-seen flag of their own.
