@@ -222,10 +222,10 @@ corner (sign-off datasheet).
 | Worst slack, unit synthesis at 491.52 MHz under the composed port budgets (sign-off datasheet, section 2.2) | every unit meets: mrx_fe +239.9 ps and mrx_eq +171.9 ps (57c2c7f), mrx_map +222.6 ps (1fb1ac1), mrx_ffit +8.9 ps (1b90fc9), mrx_llr +16.6 ps (f50ae65), mrx_ctl +109.9 ps (ab963b8), mrx_cp +9.8 ps, mrx_fft +18.0 ps and mrx_sync +57.0 ps (ae5339b), mrx_tfit +57.6 ps (4229e43), mrx_ls +83.7 ps (500b397) (sign-off datasheet, section 4.1) | make synth |
 | pclk at half the clk period, mrx_ctl | large: pclk domain +109.9 ps, crossing +1,830.1 / +831.9 ps (ab963b8); small: +363.5 ps, +3,865.1 / +1,849.4 ps (ab963b8) (sign-off datasheet, section 4.1) | make synth TOP=mrx_ctl |
 | Line and branch coverage of rtl/ (target 90 %)   | 98.8 % lines, 97.8 % branches; every unit at or above 90 %, the lowest mrx_fft at 91.9 % / 94.4 % (unit runs of make test) | make coverage code |
-| Cover points at the top level                   | 146 of 152 bins hit by 143 top-level runs of make test, the other 6 waived with reasons | make coverage points |
-| Mutants                                         | 25 killed, 5 waived or proved equivalent, 0 survivors | make mutants |
+| Cover points at the top level                   | 146 of 152 bins hit by the top-level runs of make test (215 cover files), the other 6 waived with reasons | make coverage points |
+| Mutants                                         | 26 killed, 4 waived or proved equivalent, 0 survivors | make mutants |
 | Proofs                                          | 12 of 12 pass, 839 processor-seconds at two jobs | make formal-ci |
-| bash .ci/run on a clean clone, 8 cores, with no other job, on 56ed938 (later commits change documents only) | 36 min 38 s wall (aim 30 min), 271 processor-minutes (goal about 150); make test 601 passed, 14 expected failures; formal 12 passed; mutants 25 killed, 5 waived or proved equivalent; coverage 98.9 % of lines and 97.9 % of branches | .ci/run |
+| bash .ci/run on a clean clone, 8 cores, on 0e85bac (later commits change documents only) | 22 min 29 s wall (aim 30 min), 175 processor-minutes (goal about 150); make test 612 passed, 13 expected failures; formal 12 passed; mutants 26 killed, 4 waived or proved equivalent; coverage 98.9 % of lines and 97.9 % of branches, 146 of 152 cover bins | .ci/run |
 | Layout, mrx_fe large reduced set (707ab43, port budgets before the composed split) | 39,386 cells, every net routed, 0 router violations, WNS +350.4 / +494.1 ps and WHS +47.6 / +9.0 ps at WC / BC, meets sign-off, 79 min, 12.9 GB | make pnr |
 
 The 2048- and 4096-point latency figures were measured by make test-long
@@ -497,14 +497,20 @@ or a weakness found and not yet fixed. Main is not a release.
   of the schedule-table bench on a Yosys netlist. Neither Icarus nor
   Verilator shows the out-of-range read in RTL, and eqy finds the row not
   equivalent.
-- CI time: bash .ci/run on a clean clone took 271 processor-minutes on
-  56ed938 (36 min 38 s of wall time on 8 cores, with no other job), against a
-  goal of about 150. A two-core machine would need about 135 minutes,
-  past the limit of 120, so the run has to be cut before such a machine is
-  used. The 0 and 30 dB ML error-variance checks now run inside
-  test_ml_averaging, proofs and mutants run at the tests' priority with the
-  longest proofs first, and the top models compile their construction code
-  without optimization. In a trial, a Verilator access file that left only
-  the top-level inputs writable cut top-level simulations by 63 to 77 %,
-  but three top-level tests then failed with SINR mismatches on the eq to
-  llr link whose cause was not found, so it is not used.
+- CI time: bash .ci/run on a clean clone of 0e85bac took 175
+  processor-minutes (22 min 29 s of wall time on 8 cores, with no other
+  job), against a goal of about 150. A two-core machine would
+  need about 88 minutes, within the limit of 120. The Verilator models now
+  leave every signal read-only to VPI except the inputs of the toplevel,
+  which cut the top-level tests from 153 to 47 processor-minutes. With that
+  access two things failed that pass with every signal writable. A
+  leading-zero count instance (mrx_lzc) on an array register of
+  mrx_eq_solve lagged its input by a clock in the model, which gave wrong
+  SINR words on the eq to llr link, so mrx_eq_solve now counts the leading
+  zeros with a function inside its register stage. The cause in the
+  simulator was not found, a small model of the same pattern did not
+  reproduce it, and the six other users of mrx_lzc were not probed one by
+  one, although every test that reaches them passes. The gate checks of mrx_tfit
+  fired at time zero in the large-build unit benches, before reset, so they
+  now wait for the first reset, as the bridge checks of mrx_ctl already
+  did.
