@@ -1026,8 +1026,16 @@ failures in 29 min 56 s. On the next release candidate, with the top-level
 testbench changes and the -O2 top models above, it took 225
 processor-minutes (13,206 s user and 304 s system) and 47 min 46 s of wall
 time on a machine shared with two whole-block syntheses, with make test at
-440 passed and 3 expected failures. The estimate below, made part by part
-beforehand, is kept for the shares of the parts.
+440 passed and 3 expected failures. On a later candidate it took 271
+processor-minutes and 36 min 38 s with make test at 601 passed and 14
+expected failures, of which the top-level tests took 153. With the
+Verilator models built with every signal read-only to VPI except the
+toplevel inputs (dv/lib/mrx_runner.py), the run on 0e85bac took 175
+processor-minutes (10,137 s user and 341 s system) and 22 min 29 s of wall
+time on the quiet 8-core machine, with make test at 612 passed and 13
+expected failures and the top-level tests at 47 processor-minutes. Two
+cores would end it in about 88 minutes. The estimate below, made part by
+part beforehand, is kept for the shares of the parts.
 
 make ci aims at half an hour on 8 cores, and a run must end within 120
 minutes on a machine of 2 cores as well. On 2 cores that allows at most 240
