@@ -350,6 +350,11 @@ or a weakness found and not yet fixed. Main is not a release.
   64/65 still pass the first test, by design, and leave up to 1/65 of the
   symbol's phase turn. ML sums take every pilot of every antenna and leave
   after the highest antenna's frame has ended.
+- The top-level CPE checks start the bit-true chain's CPE state afresh
+  for every frame (the chain flag C of section 10.6.4 of the interface
+  datasheet clear). That matches the design only while the first symbol
+  of every frame breaks S, which every top-level case does; a burst that
+  continues into the next frame with the same ANT_MASK is not modelled.
 - ML smoothing (FIT_MODE 2): the noiseless EVM over every data RE is -24.4
   and -26.8 dB per layer in the large build and -30.3 dB in the small
   build (Q 4, K 12, roll-off 0.5, 512 points) against -40 dB, because the
