@@ -353,8 +353,10 @@ or a weakness found and not yet fixed. Main is not a release.
 - The top-level CPE checks start the bit-true chain's CPE state afresh
   for every frame (the chain flag C of section 10.6.4 of the interface
   datasheet clear). That matches the design only while the first symbol
-  of every frame breaks S, which every top-level case does; a burst that
-  continues into the next frame with the same ANT_MASK is not modelled.
+  of every frame breaks S. Every top-level case passes with it, but it was
+  not checked case by case that each frame starts a burst, and a burst
+  that continues into the next frame with the same ANT_MASK is not
+  modelled.
 - ML smoothing (FIT_MODE 2): the noiseless EVM over every data RE is -24.4
   and -26.8 dB per layer in the large build and -30.3 dB in the small
   build (Q 4, K 12, roll-off 0.5, 512 points) against -40 dB, because the
