@@ -209,31 +209,35 @@ def bit_errors(packets, stream_frame, symbols=None):
     return errors, count
 
 
+def layer0_points(equalizer, packets, stream_frame, index, mod_bits=None):
+    """Equalized layer-0 symbols of data symbol index on the eq_llr link and
+    the sent points, of the symbol's own modulation unless mod_bits is given."""
+    count = packets[0].frame_count
+    beats = equalizer.symbols.get((count, index), [])
+    design = np.array([complex(*layers[0][0]) / 4096 for _, layers, _ in beats])
+    if mod_bits is None:
+        mod_bits = MOD_BITS[stream_frame.frame.symbols[index].mod[0]]
+    sent = qam_map(stream_frame.signal.bits[index][0], mod_bits)
+    assert len(design) == len(sent), f"symbol {index}: {len(design)} equalizer beats for {len(sent)} REs"
+    return design, sent
+
+
 def rotations(equalizer, packets, stream_frame, symbols):
     """Mean turn in degrees of the equalized symbols on the eq_llr link
     against the sent QPSK points, per data symbol of layer 0."""
-    count = packets[0].frame_count
-    turns = {}
+    found = {}
     for index in sorted(symbols):
-        beats = equalizer.symbols.get((count, index), [])
-        design = np.array([complex(*layers[0][0]) / 4096 for _, layers, _ in beats])
-        sent = qam_map(stream_frame.signal.bits[index][0], 2)
-        assert len(design) == len(sent), f"symbol {index}: {len(design)} equalizer beats for {len(sent)} REs"
-        turns[index] = float(np.degrees(np.angle(np.vdot(sent, design))))
-    return turns
+        design, sent = layer0_points(equalizer, packets, stream_frame, index, mod_bits=2)
+        found[index] = float(np.degrees(np.angle(np.vdot(sent, design))))
+    return found
 
 
 def turns(equalizer, packets, stream_frame, symbols):
     """Mean turn in degrees of the equalized layer-0 symbols on the eq_llr
     link against the sent points of any modulation, per data symbol."""
-    frame = stream_frame.frame
-    count = packets[0].frame_count
     found = {}
     for index in sorted(symbols):
-        beats = equalizer.symbols.get((count, index), [])
-        design = np.array([complex(*layers[0][0]) / 4096 for _, layers, _ in beats])
-        sent = qam_map(stream_frame.signal.bits[index][0], MOD_BITS[frame.symbols[index].mod[0]])
-        assert len(design) == len(sent), f"symbol {index}: {len(design)} equalizer beats for {len(sent)} REs"
+        design, sent = layer0_points(equalizer, packets, stream_frame, index)
         found[index] = float(np.degrees(np.angle(np.vdot(sent, design))))
     return found
 
@@ -250,14 +254,9 @@ def float_turns(floating, stream_frame, symbols):
 def evm_db(equalizer, packets, stream_frame, symbols):
     """EVM in dB of the equalized layer-0 symbols on the eq_llr link against
     the sent points, per data symbol."""
-    frame = stream_frame.frame
-    count = packets[0].frame_count
     found = {}
     for index in sorted(symbols):
-        beats = equalizer.symbols.get((count, index), [])
-        design = np.array([complex(*layers[0][0]) / 4096 for _, layers, _ in beats])
-        sent = qam_map(stream_frame.signal.bits[index][0], MOD_BITS[frame.symbols[index].mod[0]])
-        assert len(design) == len(sent), f"symbol {index}: {len(design)} equalizer beats for {len(sent)} REs"
+        design, sent = layer0_points(equalizer, packets, stream_frame, index)
         found[index] = float(10 * np.log10(np.mean(np.abs(design - sent) ** 2)))
     return found
 
