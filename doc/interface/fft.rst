@@ -331,11 +331,9 @@ within 2T_old after the first small symbol has been received. In the
 2048 to 128 case at G = N/4 (T_old = 9,216, T' = 640) that leaves the FFT
 about 16,000 cycles for the large windows (8,192 samples) and for every
 small window that falls due meanwhile (512 samples for each of about 23
-symbols), about 19,950 samples in all. Only an FFT that transforms the
-windows while they are received would remove the backlog. With the four
-antennas interleaved sample by sample, such an FFT needs delay lines four
-times as long as those of 10.4.8, which this release does
-not have.
+symbols), about 19,950 samples in all. The same count holds for an FFT
+that transforms the windows while they are received, because the last large
+symbol's 4 N_old bins still leave one per clock after its last sample.
 
 10.4.7 Control and status words
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
