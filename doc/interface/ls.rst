@@ -197,126 +197,76 @@ after that symbol's CPE has been formed. A beat that arrives while no
 admitted data symbol is unretired is ignored, and the bound checker flags
 it as an error. Up to 256 admitted data symbols can wait.
 
-The lower antennas of a symbol are those of ANT_MASK below the highest.
-For every beat that is not empty, with fit f, raw estimate r and d = r - f,
-the unit forms the terms below. Every shift is arithmetic, so each term is
-rounded to nearest.
+For every beat that is not empty, with fit f and raw estimate r, the unit
+forms the terms below. Every shift is arithmetic, so each term is rounded to
+nearest.
 
 ::
 
     x = (rI*fI + rQ*fQ + 128) >> 8
     y = (rQ*fI - rI*fQ + 128) >> 8
     p = (fI*fI + fQ*fQ + 128) >> 8
-    e = (dI*dI + dQ*dQ + 128) >> 8
 
-Over the beats of the lower antennas it sums x and y into X and Y, p into
-P_L and e into E_L, and counts the beats that are not empty in n_L. Over
-the beats of the highest antenna it sums p into P_H. The table below gives
-the widths of the sums. At N_max = 4096 with the densest pilots every
-antenna sends at most 1024 beats that are not empty, so the lower antennas
-send at most 3072. Each x and y lies within +-2^23, each p is at most 2^23
-and each e is below 2^25. X and Y over the 4096 beats of four antennas
-therefore stay within +-2^35, P_L stays below 3 * 2^33, P_H is at most
-2^33 and E_L stays below 3 * 2^35, so none of them can overflow. The ML
-sums of mrx_ffit have the width of X and Y.
+When one antenna is active, X and Y sum x and y over every beat of it, and
+the CPE is formed at its last beat.
+
+Otherwise the lower antennas of a symbol are those of ANT_MASK below the
+highest. Over the beats of the lower antennas that are not empty the unit
+sums x and y into X_L and Y_L and p into P_L, and counts them in n_L. Over
+the first t beats of the highest antenna that are not empty it sums x, y and
+p into X_H, Y_H and P_H, and counts them in n_H. t is the number of pilots
+per cluster in the symbol's pattern row, which is the stride of its history
+slot (10.6.3), so these beats are the pilots of the highest antenna's first
+allocated cluster. mrx_tfit fits that cluster before mrx_ffit can offer the
+symbol's first H beat (10.7.11). The CPE is formed at the t-th beat of the
+highest antenna, or at its last beat if that comes first, from
+
+::
+
+    X = X_L + X_H,  Y = Y_L + Y_H    when 16 * n_H * P_L >= n_L * P_H
+    X = X_H,        Y = Y_H          otherwise
+
+The test compares the fit power per beat, so the lower antennas take part
+unless their fit power per beat is below 1/16 of that of the highest
+antenna's first cluster. A lower antenna without signal still shows a fit
+power of about w * s2 per beat, where s2 is its noise variance and w is the
+weight that its fit gives the symbol's own pilot (the intercept weight at
+t = 0, 10.7.3), because the fit follows the noise of that pilot. Those terms
+point at angle 0, and a sum over thousands of them would pull the CPE
+towards 0 against the few pilots of a healthy highest antenna. With
+antennas of similar power every antenna takes part, so at low SNR the CPE
+is not left to the highest antenna's first cluster. Where the lower
+antennas are left out, the CPE rests on at most t pilots, and its angle has
+a standard deviation near sqrt(s2 * n_H / (2 * P_H)) rad, where s2 is the
+highest antenna's noise variance.
+
+The sums have the widths below. At N_max = 4096 with the densest pilots
+every antenna sends at most 1024 beats that are not empty, so the lower
+antennas send at most 3072, and a row holds at most eight pilots per
+cluster. Each x and y lies within +-2^23 and each p is at most 2^23. X and
+Y over the 4096 beats of four antennas therefore stay within +-2^35, P_L
+stays below 3 * 2^33 and P_H is at most 2^26, so none of them can overflow.
+The ML sums of mrx_ffit have the width of X and Y.
 
 ======= ======== =================================
 Sum     Width    Kind
 ======= ======== =================================
 X, Y    37       signed
 P_L     35       unsigned
-P_H     34       unsigned
-E_L     37       unsigned
+P_H     27       unsigned
 n_L     12       unsigned
+n_H     4        unsigned
 ======= ======== =================================
 
-When one antenna is active, X and Y sum every beat of it and the CPE is
-formed at its last beat. Otherwise, when the first beat of the highest
-antenna arrives, after the last beat of every lower antenna, the unit
-decides between an early and a late CPE. It is early when
-
-::
-
-    n_L * P_L >= 4096 * E_L  and  P_L >= 64 * E_L
-                                     (the lower antennas carry enough fit power)
- or S and C and 2 * P_L' >= P_H'     (they carried enough in an earlier symbol)
-
-The first test bounds the angle noise of the lower antennas' sum: with a
-noise variance of E_L / n_L per beat, the angle of a sum of fit power P_L
-has a standard deviation near sqrt(E_L / (2 * n_L * P_L)), at most 0.011
-rad when it holds.
-
-The bound P_L >= 64 * E_L keeps lower antennas without signal from passing
-the first test through fits that follow their own pilots. Where the fit of
-a beat gives the symbol's own pilot the weight w (its intercept weight at
-t = 0, 10.7.3), a beat of pure noise of variance s2 has p near w * s2 and e
-near (1 - w) * s2. Such beats pass only where w >= 64/65. There the fit of
-every antenna already follows the symbol's own pilot, and the CPE still has
-to remove at most 1 - w = 1/65 of the symbol's phase turn against the rest
-of the window. The sum of pure noise through such fits points near angle
-0, so it misses at most that share. A window cut to three equally spaced
-terms at a burst's edge gives w = 5/6 at its ends, and there the residual
-of faded lower antennas alone leaves n_L * P_L >= 4096 * E_L true at 4,096
-points. Where every fit passes through its own pilot (w = 1, two window
-terms or one pilot), E_L is 0, both bounds hold, and the CPE of every
-antenna is 0 up to noise, early or late.
-
-S holds when the previous data symbol that mrx_ls admitted belongs to the
-same burst (no symbol with BURST_START has reached mrx_ls since it, this
-symbol included) and has the same ANT_MASK and FIT_MODE 0. P_L' and P_H'
-are the sums of the latest earlier data symbol with n_L > 0. C holds when
-the chain of symbols from that one to this one is unbroken: the unit sets
-C at the last beat of every symbol with n_L > 0, and at the last beat of a
-symbol with n_L = 0 (no pilot in its row, FIT_MODE 1 or 2, or one antenna)
-it keeps C only if that symbol was admitted with S, and clears it
-otherwise. C is clear after reset. So a symbol that follows a pilot-free
-row compares the sums of the row before that, and a pilot-free row never
-passes the second test on zero sums. The second test keeps a CPE early at
-low SNR while the lower antennas hold at least a third of the fit power, so
-that it is at most 4.8 dB noisier than a CPE of every antenna.
-
-The unit evaluates the first test as floor(n_L * P_L / 4096) >= E_L and
-floor(P_L / 64) >= E_L, which are the same tests for integer sums. It forms
-n_L * P_L from two products of at most 12 x 18 bits in the cycle in which
-the first beat of the highest antenna is presented, and registers the
-decision three cycles later, when that beat is summed. The sums of the lower
-antennas are complete 4 cycles after their last beat is presented, so the
-multiply waits for them when the first beat of the highest antenna arrives
-sooner. That beat then waits for the decision, at most 3 cycles, and the
-beats behind it wait as long in a queue of four entries that empties at the
-next gap between beats. The beats of mrx_tfit are never refused. The bound
-checker asserts that a beat waits at most 3 cycles, that the queue never
-holds more than three beats and that every decision is taken before the next
-one is known.
-
-P_L and P_H of a symbol with n_L > 0 are registered at its last beat, C is
-updated at the last beat of every symbol, and the comparison 2 * P_L' >=
-P_H' is made in the cycle of the next symbol's multiply. S is computed when
-the symbol is admitted and stored with it in the symbol queue. A symbol
-reaches mrx_ls with the START beat of its first antenna frame or with a
-MARKER beat, so the START beats of its other antennas, which carry the same
-BURST_START, do not break S for the symbol after it. In FIT_MODE 1 and 2
-every beat is empty, so the first test holds, and the CPE is formed at the
-first beat of the highest antenna without waiting for the decision.
-
-An early CPE adds the first beat of the highest antenna to X and Y and is
-formed at that beat. A late CPE adds every beat of the highest antenna and
-is formed at its last beat. The symbol is retired at the last beat of the
-highest active antenna in both cases. An empty beat adds nothing and still
-forms the CPE when it is the forming beat. A symbol whose row carries no
-pilot has only empty beats, so n_L = P_L = E_L = 0, the first test holds and
-the CPE is early (with X = Y = 0, so its angle is 0); every antenna then
-sends its one empty beat only after its whole fit, so that CPE waits for the
-fit of the highest antenna anyway.
-
-A CPE that waits for the highest antenna's whole fit delays the equalizer
-(10.7.11). At 128 points with pilot-free odd rows and G = N/32 mrx_ffit
-offers the first H beat of such a symbol 804 clocks after the reference
-sample in the large build and 540 in the small build, but mrx_eq takes it
-only once the CPE is known. The worst latency is then 2.275 and
-1.773 symbol periods (test_latency_sink_ready[large-7-pilots0] and
-[small-7-pilots0], make test). A late CPE of a symbol with pilots waits
-about as long.
+A symbol in FIT_MODE 0 or 1 whose first beat is empty has no pilot in its
+row or is in FIT_MODE 1. Its CPE is formed at that beat with X = Y = 0, and its later
+beats only retire it. Such a symbol's beats come only after each antenna's
+whole fit (10.7.5), but the first antenna's fit ends about one map pass per
+later antenna before the symbol's first H beat, so the CPE does not hold up
+the equalizer. A symbol is retired at the last beat of its highest active
+antenna, and every beat of it before that still belongs to it after its
+CPE has been formed. An empty beat adds nothing, and it still forms the CPE
+when it is the forming beat.
 
 When FIT_MODE is 1, or X and Y are both zero, the angle is 0 and the phasor
 is exactly 16384 + j0. Otherwise the pair is negated when X is negative,
@@ -329,15 +279,17 @@ direction. It starts at (16384/K, 0), where K is the gain of the 16
 micro-rotations and the start is rounded to 1/16, or at its negative after
 the half turn. It therefore ends at the phasor exp(-j*angle) in 2.14, and
 no second pass is needed. When no earlier CPE waits, the CPE is offered to
-mrx_eq 23 cycles after the beat that forms it, or for an early CPE 27 cycles
-after the last beat of the lower antennas if that is later. The ls_cpe_delay
-test (make test) checks both cases of an early CPE, a late CPE and one
+mrx_eq 23 cycles after the beat that forms it, or 27 cycles after the last
+beat of the lower antennas if that is later. The ls_cpe_delay test (make
+test) checks a CPE of every antenna, one of the highest antenna's first
+cluster alone, one formed at an empty first beat and one of a single
 antenna. The output queue holds eight CPEs.
 
 For a data symbol in FIT_MODE 2 the beats of mrx_tfit are empty, and X and
 Y are instead the sums that mrx_ffit sends for that symbol on the
 ffit_ls_cpe link (10.8.6.6), one pair per admitted data symbol in symbol
-order. Such a symbol's CPE waits for its pair, and the CPEs of later
+order. Such a symbol's CPE is formed at its first beat and waits there for
+its pair, and the CPEs of later
 symbols wait behind it, so they still leave in symbol order. Up to 256
 formed sums can wait for a pair.
 
@@ -345,32 +297,29 @@ The angle must be within 4 LSB of atan2(Y, X) * 2^16 / (2*pi), and each
 phasor component within 8 LSB of 16384 * cos(atan2(Y, X)) and
 -16384 * sin(atan2(Y, X)). The ls_cpe_float test (make test) checks both
 bounds on 60 random symbols per build, at angles in all four quadrants.
-The tests below (make test) check the sums, the decision and the beat that
-forms the CPE against the unit model. Every test in the table but
+The tests below (make test) check the sums, the choice of sums and the beat
+that forms the CPE against the unit model. Every test in the table but
 ls_cpe_one_antenna and ls_cpe_rounding holds the beats of the highest
-antenna, so that an early CPE must leave before its later beats and a late
-one must not leave before its last beat.
+antenna after its t-th beat, so that the CPE must leave before them.
 
 =========================== ==================================================
 Test                        Case
 =========================== ==================================================
-ls_cpe_early_healthy        healthy lower antennas at burst starts, early
-ls_cpe_faded_lower          lower antennas 40 dB down, late in every symbol
-ls_cpe_steady_burst         low SNR with balanced antennas, the first symbol
-                            late and the later ones early through S
-ls_cpe_steady_broken        S broken by BURST_START on a preamble, a marker
-                            and the symbol itself, by an ANT_MASK change and
-                            by FIT_MODE 1
-ls_cpe_pilot_free           symbols without pilots, early with a zero CPE,
-                            and a low-SNR symbol after one that starts a
-                            burst, late
-ls_cpe_pilot_free_chain     S and C across pilot-free rows, late after faded
-                            lower antennas, early at low SNR with balanced
-                            antennas and late after a row without S
+ls_cpe_every_antenna        healthy antennas of similar power, every antenna
+                            takes part
+ls_cpe_faded_lower          lower antennas 40 dB down, the highest antenna's
+                            first cluster alone
+ls_cpe_low_snr              antennas of similar power at low SNR, every
+                            antenna takes part
+ls_cpe_power_ratio          per-beat power ratios just above and below 16
 ls_cpe_cut_window           lower antennas of noise through fits with an own
                             weight of 5/6 (25/26 in the small build) at the
-                            densest pilots, late
-ls_cpe_empty_first_beat     empty lower or highest antennas
+                            densest pilots, left out
+ls_cpe_pilot_free           symbols without pilots and symbols in FIT_MODE 1,
+                            formed at the first beat with a zero CPE, between
+                            symbols with pilots
+ls_cpe_empty_first_beat     an empty highest antenna after lower antennas
+                            with pilots
 ls_cpe_bursts_dr02          two bursts with a phase error per symbol
 ls_cpe_one_antenna          one antenna, formed at its last beat
 ls_cpe_rounding             terms whose fraction decides the angle
