@@ -213,21 +213,28 @@ the CPE is formed at its last beat.
 Otherwise the lower antennas of a symbol are those of ANT_MASK below the
 highest. Over the beats of the lower antennas that are not empty the unit
 sums x and y into X_L and Y_L and p into P_L, and counts them in n_L. Over
-the first t beats of the highest antenna that are not empty it sums x, y and
-p into X_H, Y_H and P_H, and counts them in n_H. t is the number of pilots
-per cluster in the symbol's pattern row, which is the stride of its history
-slot (10.6.3), so these beats are the pilots of the highest antenna's first
-allocated cluster. mrx_tfit fits that cluster before mrx_ffit can offer the
-symbol's first H beat (10.7.11). The CPE is formed at the t-th beat of the
-highest antenna, or at its last beat if that comes first, from
+the beats of the highest antenna that are not empty it sums x, y, p and e
+into X_H, Y_H, P_H and E_H, and counts them in n_H, where d = r - f and
 
 ::
 
-    X = X_L + X_H,  Y = Y_L + Y_H    when 16 * n_H * P_L >= n_L * P_H
-    X = X_H,        Y = Y_H          otherwise
+    e = (dI*dI + dQ*dQ + 128) >> 8
 
-The test compares the fit power per beat, so the lower antennas take part
-unless their fit power per beat is below 1/16 of that of the highest
+t is the number of pilots per cluster in the symbol's pattern row, which is
+the stride of its history slot (10.6.3), so the first t beats of the highest
+antenna are the pilots of its first allocated cluster. mrx_tfit fits that
+cluster before mrx_ffit can offer the symbol's first H beat (10.7.11). At
+the t-th beat of the highest antenna, or at its last beat if that comes
+first, the unit chooses the sums of the CPE from the sums up to that beat:
+
+* When 16 * n_H * P_L >= n_L * P_H, every antenna takes part, and the CPE
+  is formed at that beat from X = X_L + X_H and Y = Y_L + Y_H.
+* Otherwise the lower antennas are left out. The CPE is formed from
+  X = X_H and Y = Y_H at the first beat of the highest antenna, from the
+  t-th on, after which n_H * P_H >= 1024 * E_H holds, or at its last beat.
+
+The first test compares the fit power per beat, so the lower antennas take
+part unless their fit power per beat is below 1/16 of that of the highest
 antenna's first cluster. A lower antenna without signal still shows a fit
 power of about w * s2 per beat, where s2 is its noise variance and w is the
 weight that its fit gives the symbol's own pilot (the intercept weight at
@@ -235,27 +242,38 @@ t = 0, 10.7.3), because the fit follows the noise of that pilot. Those terms
 point at angle 0, and a sum over thousands of them would pull the CPE
 towards 0 against the few pilots of a healthy highest antenna. With
 antennas of similar power every antenna takes part, so at low SNR the CPE
-is not left to the highest antenna's first cluster. Where the lower
-antennas are left out, the CPE rests on at most t pilots, and its angle has
-a standard deviation near sqrt(s2 * n_H / (2 * P_H)) rad, where s2 is the
-highest antenna's noise variance.
+is never left to the highest antenna's first cluster.
+
+The second test bounds the angle noise of the highest antenna's sum when it
+stands alone. With a noise variance of E_H / n_H per beat, the angle of a
+sum of fit power P_H has a standard deviation near
+sqrt(E_H / (2 * n_H * P_H)), at most 0.022 rad when the test holds, so a
+first cluster in a deep frequency-selective fade does not decide the CPE
+alone. A healthy highest antenna with four pilots per cluster passes it
+within its first cluster from about 25 dB pilot SNR and needs about eight
+pilots at 20 dB. Below that, a CPE without the lower antennas waits for
+later clusters of the highest antenna, and at 128 points it can then hold
+the equalizer past the latency target (10.7.11). This happens only while
+the lower antennas carry less than 1/16 of the highest antenna's fit power
+per beat.
 
 The sums have the widths below. At N_max = 4096 with the densest pilots
 every antenna sends at most 1024 beats that are not empty, so the lower
-antennas send at most 3072, and a row holds at most eight pilots per
-cluster. Each x and y lies within +-2^23 and each p is at most 2^23. X and
-Y over the 4096 beats of four antennas therefore stay within +-2^35, P_L
-stays below 3 * 2^33 and P_H is at most 2^26, so none of them can overflow.
-The ML sums of mrx_ffit have the width of X and Y.
+antennas send at most 3072. Each x and y lies within +-2^23, each p is at
+most 2^23 and each e is below 2^25. X and Y over the 4096 beats of four
+antennas therefore stay within +-2^35, P_L stays below 3 * 2^33, P_H is at
+most 2^33 and E_H stays below 2^35, so none of them can overflow. The ML
+sums of mrx_ffit have the width of X and Y.
 
 ======= ======== =================================
 Sum     Width    Kind
 ======= ======== =================================
 X, Y    37       signed
 P_L     35       unsigned
-P_H     27       unsigned
+P_H     34       unsigned
+E_H     35       unsigned
 n_L     12       unsigned
-n_H     4        unsigned
+n_H     11       unsigned
 ======= ======== =================================
 
 A symbol in FIT_MODE 0 or 1 whose first beat is empty has no pilot in its
@@ -309,6 +327,9 @@ ls_cpe_every_antenna        healthy antennas of similar power, every antenna
                             takes part
 ls_cpe_faded_lower          lower antennas 40 dB down, the highest antenna's
                             first cluster alone
+ls_cpe_notched_first        lower antennas left out and the highest
+                            antenna's first cluster 20 dB down, formed past
+                            the t-th beat by the second test
 ls_cpe_low_snr              antennas of similar power at low SNR, every
                             antenna takes part
 ls_cpe_power_ratio          per-beat power ratios just above and below 16
