@@ -211,67 +211,78 @@ When one antenna is active, X and Y sum x and y over every beat of it, and
 the CPE is formed at its last beat.
 
 Otherwise the lower antennas of a symbol are those of ANT_MASK below the
-highest. Over the beats of the lower antennas that are not empty the unit
-sums x and y into X_L and Y_L and p into P_L, and counts them in n_L. Over
-the beats of the highest antenna that are not empty it sums x, y, p and e
-into X_H, Y_H, P_H and E_H, and counts them in n_H, where d = r - f and
+highest. Two more terms are formed for every beat that is not empty, with
+d = r - f and u = x - p:
 
 ::
 
     e = (dI*dI + dQ*dQ + 128) >> 8
+    q = (u*u + 32768) >> 16
 
-t is the number of pilots per cluster in the symbol's pattern row, which is
-the stride of its history slot (10.6.3), so the first t beats of the highest
-antenna are the pilots of its first allocated cluster. mrx_tfit fits that
-cluster before mrx_ffit can offer the symbol's first H beat (10.7.11). At
-the t-th beat of the highest antenna, or at its last beat if that comes
-first, the unit chooses the sums of the CPE from the sums up to that beat:
+Over the beats of the lower antennas that are not empty the unit sums x and
+y into X_L and Y_L, p into P_L and e into E_L, and counts them in n_L. Over
+the beats of the highest antenna that are not empty it sums x, y, p and q
+into X_H, Y_H, P_H and Q_H, and counts them in n_H. t is the number of
+pilots per cluster in the symbol's pattern row, which is the stride of its
+history slot (10.6.3), so the first t beats of the highest antenna are the
+pilots of its first allocated cluster. mrx_tfit fits that cluster before
+mrx_ffit can offer the symbol's first H beat (10.7.11). At the t-th beat of
+the highest antenna, or at its last beat if that comes first, the unit
+chooses the sums of the CPE from the sums up to that beat:
 
-* When 16 * n_H * P_L >= n_L * P_H, every antenna takes part, and the CPE
-  is formed at that beat from X = X_L + X_H and Y = Y_L + Y_H.
+* When P_L >= 8 * E_L and 16 * n_H * P_L >= n_L * P_H, every antenna takes
+  part, and the CPE is formed at that beat from X = X_L + X_H and
+  Y = Y_L + Y_H.
 * Otherwise the lower antennas are left out. The CPE is formed from
   X = X_H and Y = Y_H at the first beat of the highest antenna, from the
-  t-th on, after which n_H * P_H >= 1024 * E_H holds, or at its last beat.
+  t-th on, after which P_H * P_H >= 2^28 * Q_H holds, or at its last beat.
 
-The first test compares the fit power per beat, so the lower antennas take
-part unless their fit power per beat is below 1/16 of that of the highest
-antenna's first cluster. A lower antenna without signal still shows a fit
-power of about w * s2 per beat, where s2 is its noise variance and w is the
-weight that its fit gives the symbol's own pilot (the intercept weight at
-t = 0, 10.7.3), because the fit follows the noise of that pilot. Those terms
-point at angle 0, and a sum over thousands of them would pull the CPE
-towards 0 against the few pilots of a healthy highest antenna. With
-antennas of similar power every antenna takes part, so at low SNR the CPE
-is never left to the highest antenna's first cluster.
+The first test takes the lower antennas only when they carry signal and at
+least 1/16 of the fit power per beat of the highest antenna's first
+cluster. A lower antenna without signal still shows a fit power of about
+w * s2 per beat, where s2 is its noise variance and w is the weight that its
+fit gives the symbol's own pilot (the intercept weight at t = 0, 10.7.3),
+because the fit follows the noise of that pilot. Those terms point at angle
+0, so a sum of them pulls the CPE towards 0. Its residual is about
+(1 - w) * s2 per beat, so P_L >= 8 * E_L leaves such antennas out wherever
+w is below 8/9, and only a window of two terms (w = 1, where every fit
+passes through its own pilot and the CPE of every antenna is 0 up to noise)
+gives more. Healthy lower antennas pass it from about 7 dB pilot SNR at
+w = 0.3, and the symbol's own turn lowers the ratio only beyond about 20
+degrees. With antennas of similar power every antenna takes part, so from
+that SNR on the CPE is not left to the highest antenna's first cluster.
 
 The second test bounds the angle noise of the highest antenna's sum when it
-stands alone. With a noise variance of E_H / n_H per beat, the angle of a
-sum of fit power P_H has a standard deviation near
-sqrt(E_H / (2 * n_H * P_H)), at most 0.022 rad when the test holds, so a
-first cluster in a deep frequency-selective fade does not decide the CPE
-alone. A healthy highest antenna with four pilots per cluster passes it
-within its first cluster from about 25 dB pilot SNR and needs about eight
-pilots at 20 dB. Below that, a CPE without the lower antennas waits for
-later clusters of the highest antenna, and at 128 points it can then hold
-the equalizer past the latency target (10.7.11). This happens only while
-the lower antennas carry less than 1/16 of the highest antenna's fit power
-per beat.
+stands alone. u is the part of the residual along the fit, which carries
+the noise but, unlike e, not the symbol's own turn (only in the second
+order). The angle of the sum therefore has a standard deviation near
+sqrt(Q_H * 2^16) / P_H, at most 1/64 rad when the test holds, so a first
+cluster in a deep frequency-selective fade does not decide the CPE alone.
+A healthy highest antenna with four pilots per cluster passes it within its
+first cluster from about 26 dB pilot SNR at w = 0.3 and needs about 15
+pilots at 20 dB.
+Below that, and for every symbol whose antennas are all below about 7 dB, a
+CPE without the lower antennas waits for later clusters of the highest
+antenna, and at 128 and 256 points it can then hold the equalizer past the
+latency target (10.7.11).
 
 The sums have the widths below. At N_max = 4096 with the densest pilots
 every antenna sends at most 1024 beats that are not empty, so the lower
 antennas send at most 3072. Each x and y lies within +-2^23, each p is at
-most 2^23 and each e is below 2^25. X and Y over the 4096 beats of four
-antennas therefore stay within +-2^35, P_L stays below 3 * 2^33, P_H is at
-most 2^33 and E_H stays below 2^35, so none of them can overflow. The ML
-sums of mrx_ffit have the width of X and Y.
+most 2^23, each e is below 2^25, u lies within +-2^24 and each q is at most
+2^32. X and Y over the 4096 beats of four antennas therefore stay within
++-2^35, P_L is at most 3 * 2^33, E_L stays below 3 * 2^35, P_H is at most
+2^33 and Q_H is at most 2^42, so none of them can overflow. The ML sums of
+mrx_ffit have the width of X and Y.
 
 ======= ======== =================================
 Sum     Width    Kind
 ======= ======== =================================
 X, Y    37       signed
 P_L     35       unsigned
+E_L     37       unsigned
 P_H     34       unsigned
-E_H     35       unsigned
+Q_H     43       unsigned
 n_L     12       unsigned
 n_H     11       unsigned
 ======= ======== =================================
@@ -318,7 +329,8 @@ bounds on 60 random symbols per build, at angles in all four quadrants.
 The tests below (make test) check the sums, the choice of sums and the beat
 that forms the CPE against the unit model. Every test in the table but
 ls_cpe_one_antenna and ls_cpe_rounding holds the beats of the highest
-antenna after its t-th beat, so that the CPE must leave before them.
+antenna after the beat that forms the CPE, so that the CPE must leave
+before them.
 
 =========================== ==================================================
 Test                        Case
@@ -330,9 +342,8 @@ ls_cpe_faded_lower          lower antennas 40 dB down, the highest antenna's
 ls_cpe_notched_first        lower antennas left out and the highest
                             antenna's first cluster 20 dB down, formed past
                             the t-th beat by the second test
-ls_cpe_low_snr              antennas of similar power at low SNR, every
-                            antenna takes part
-ls_cpe_power_ratio          per-beat power ratios just above and below 16
+ls_cpe_turned               healthy antennas with turns of 0 to 15 degrees,
+                            formed at the t-th beat
 ls_cpe_cut_window           lower antennas of noise through fits with an own
                             weight of 5/6 (25/26 in the small build) at the
                             densest pilots, left out
