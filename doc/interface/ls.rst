@@ -217,7 +217,7 @@ d = r - f and u = x - p:
 ::
 
     e = (dI*dI + dQ*dQ + 128) >> 8
-    q = (u*u + 32768) >> 16
+    q = u*u
 
 Over the beats of the lower antennas that are not empty the unit sums x and
 y into X_L and Y_L, p into P_L and e into E_L, and counts them in n_L. Over
@@ -235,7 +235,8 @@ chooses the sums of the CPE from the sums up to that beat:
   Y = Y_L + Y_H.
 * Otherwise the lower antennas are left out. The CPE is formed from
   X = X_H and Y = Y_H at the first beat of the highest antenna, from the
-  t-th on, after which P_H * P_H >= 2^28 * Q_H holds, or at its last beat.
+  t-th on, after which n_H >= 4 and P_H * P_H >= 2^12 * Q_H hold, or at its
+  last beat.
 
 The first test takes the lower antennas only when they carry signal and at
 least 1/16 of the fit power per beat of the highest antenna's first
@@ -245,34 +246,47 @@ fit gives the symbol's own pilot (the intercept weight at t = 0, 10.7.3),
 because the fit follows the noise of that pilot. Those terms point at angle
 0, so a sum of them pulls the CPE towards 0. Its residual is about
 (1 - w) * s2 per beat, so P_L >= 8 * E_L leaves such antennas out wherever
-w is below 8/9, and only a window of two terms (w = 1, where every fit
-passes through its own pilot and the CPE of every antenna is 0 up to noise)
-gives more. Healthy lower antennas pass it from about 7 dB pilot SNR at
-w = 0.3, and the symbol's own turn lowers the ratio only beyond about 20
-degrees. With antennas of similar power every antenna takes part, so from
-that SNR on the CPE is not left to the highest antenna's first cluster.
+w is below 8/9. A window of two terms gives w = 1, where every fit passes
+through its own pilot and the CPE of every antenna is 0 up to noise. The
+three-term windows (-3, -2, 0) and (0, 2, 3) of PERIOD 3 and (-4, -3, 0) and
+(0, 3, 4) of PERIOD 4, which occur at a burst's edges, give w = 13/14 and
+25/26, and there lower antennas without signal still take part. Healthy
+lower antennas pass the test from about 7 dB pilot SNR at w = 0.3 and about
+8.7 dB at w = 0.08 when the symbol has no turn of its own. A turn raises
+that SNR (to about 10 dB at 20 degrees and w = 0.3), and beyond about 29
+degrees at w = 0.3, or 22 degrees at w = 0.08, no SNR passes it. With
+antennas of similar power above that SNR every antenna takes part, so the
+CPE is not left to the highest antenna's first cluster.
 
 The second test bounds the angle noise of the highest antenna's sum when it
 stands alone. u is the part of the residual along the fit, which carries
 the noise but, unlike e, not the symbol's own turn (only in the second
 order). The angle of the sum therefore has a standard deviation near
-sqrt(Q_H * 2^16) / P_H, at most 1/64 rad when the test holds, so a first
-cluster in a deep frequency-selective fade does not decide the CPE alone.
+sqrt(Q_H) / P_H, at most 1/64 rad when the test holds, so a first cluster
+in a deep frequency-selective fade does not decide the CPE alone. q is
+kept exact, because a rounded square of the small u of such a cluster
+would be 0. Q_H has n_H degrees of freedom, so the test is taken only from
+four beats on.
 A healthy highest antenna with four pilots per cluster passes it within its
 first cluster from about 26 dB pilot SNR at w = 0.3 and needs about 15
 pilots at 20 dB.
-Below that, and for every symbol whose antennas are all below about 7 dB, a
-CPE without the lower antennas waits for later clusters of the highest
-antenna, and at 128 and 256 points it can then hold the equalizer past the
-latency target (10.7.11).
+Below that, with fewer than four pilots per cluster, and for every symbol
+whose antennas are all below the SNR of the first test, a CPE without the
+lower antennas waits for later clusters of the highest antenna, and at 128
+and 256 points it can then hold the equalizer past the latency target
+(10.7.11). Where lower antennas pass the first test with little signal
+(about 7 to 10 dB over a few pilots) and the highest antenna's first
+cluster is weak, every antenna takes part and the CPE carries the angle
+noise of those few pilots, several degrees at 128 points, although the
+highest antenna would decode the symbol alone.
 
 The sums have the widths below. At N_max = 4096 with the densest pilots
 every antenna sends at most 1024 beats that are not empty, so the lower
 antennas send at most 3072. Each x and y lies within +-2^23, each p is at
 most 2^23, each e is below 2^25, u lies within +-2^24 and each q is at most
-2^32. X and Y over the 4096 beats of four antennas therefore stay within
+2^48. X and Y over the 4096 beats of four antennas therefore stay within
 +-2^35, P_L is at most 3 * 2^33, E_L stays below 3 * 2^35, P_H is at most
-2^33 and Q_H is at most 2^42, so none of them can overflow. The ML sums of
+2^33 and Q_H is at most 2^58, so none of them can overflow. The ML sums of
 mrx_ffit have the width of X and Y.
 
 ======= ======== =================================
@@ -282,7 +296,7 @@ X, Y    37       signed
 P_L     35       unsigned
 E_L     37       unsigned
 P_H     34       unsigned
-Q_H     43       unsigned
+Q_H     59       unsigned
 n_L     12       unsigned
 n_H     11       unsigned
 ======= ======== =================================
