@@ -750,8 +750,11 @@ Earlier runs of mrx_cp, and the runs of this release that did not finish,
 are listed below. Runs 1 to 6 are of mrx_cp in the small build and predate
 this release; the first two also predate the port clock of section 2.2.
 Runs 7 and 8 are of mrx_cp in the large build, run 9 of mrx_fe, run 11 of
-mrx_cp with the reduced set and run 12 of mrx_map with the full set (run 10
-is the mrx_fe row of e7c240d above).
+mrx_cp with the reduced set, run 12 of mrx_map with the full set and run 13
+of mrx_cp with the full set (run 10 is the mrx_fe row of e7c240d above).
+The router's memory grew from 9.4 GB at 10 % of the first iteration to
+18.5 GB at 60 % and 21.5 GB in the second iteration, so on this 23 GB
+machine mrx_cp does not complete beside any other job.
 
 ===== ============================== ============== =============================================
 Run   Settings                       Stopped in     Cause
@@ -795,6 +798,14 @@ Run   Settings                       Stopped in     Cause
                                                     ps at 237 ends (worst
                                                     u_check.layer0_counts_reg) and hold met after
                                                     675 more hold buffers
+13    mrx_cp, large full, ac15798,   detailed route stopped by hand in the second iteration at
+      composed port budgets, derived                21.5 GB with 1 GB of the machine left, after
+      port clock, 4 threads                         CTS (5,145 hold buffers), global routing
+                                                    (setup -109.5 ps at 37 ends before repair,
+                                                    met after it, hold -1.2 ps at 4 ends after
+                                                    746 more hold buffers) and a first
+                                                    iteration that left 8,138 violations, about
+                                                    60 minutes after the start
 ===== ============================== ============== =============================================
 
 Clock tree. Run 7 (the settings of run 6 on the large build) showed where
