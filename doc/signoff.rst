@@ -753,8 +753,9 @@ Runs 7 and 8 are of mrx_cp in the large build, run 9 of mrx_fe, run 11 of
 mrx_cp with the reduced set, run 12 of mrx_map with the full set and run 13
 of mrx_cp with the full set (run 10 is the mrx_fe row of e7c240d above).
 The router's memory grew from 9.4 GB at 10 % of the first iteration to
-18.5 GB at 60 % and 21.5 GB in the second iteration, so on this 23 GB
-machine mrx_cp does not complete beside any other job.
+18.5 GB at 60 % and 21.5 GB in the second iteration, so on a 23 GB
+machine mrx_cp needs the machine to itself, and whether it then fits is
+not known.
 
 ===== ============================== ============== =============================================
 Run   Settings                       Stopped in     Cause
