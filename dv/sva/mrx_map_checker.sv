@@ -20,6 +20,8 @@ module mrx_map_checker #(
     input logic                    eq_rebuf_rd_en,
     input logic                    tbl_rsp_valid,
     input logic                    map_ls_valid,
+    input logic                    open_on_re,
+    input logic                    open_on_pilot,
     input logic [             1:0] map_ls_type,
     input logic                    drop_event,
     input logic                    stage_push,
@@ -104,6 +106,9 @@ module mrx_map_checker #(
   // Pulses and markers
   a_table_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) tbl_rsp_valid |=> !tbl_rsp_valid);
+  // A START beat carried by an RE leaves alone, so that RE is never a pilot
+  a_open_not_pilot :
+  assert property (@(posedge clk) disable iff (!rst_n) open_on_re |-> !open_on_pilot);
   a_drop_marker :
   assert property (@(posedge clk) disable iff (!rst_n)
       drop_event |-> map_ls_valid && map_ls_type == 2'd3);
@@ -138,11 +143,13 @@ bind mrx_map mrx_map_checker #(
     .map_fft_done    (map_fft_done),
     .map_fft_left    (map_fft_left),
     .map_fft_rd_en   (map_fft_rd_en),
-    .reading         (u_run.in_read),
+    .reading         (u_run.reading),
     .issue           (u_run.issue),
     .eq_rebuf_rd_en  (eq_rebuf_rd_en),
     .tbl_rsp_valid   (tbl_rsp_valid),
     .map_ls_valid    (map_ls_valid),
+    .open_on_re      (u_output.f_start),
+    .open_on_pilot   (u_output.f_pilot),
     .map_ls_type     (map_ls_type),
     .drop_event      (drop_event),
     .stage_push      (push_valid),

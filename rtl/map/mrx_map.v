@@ -240,6 +240,7 @@ module mrx_map #(
   // --------------------------------------------------------------------------
   wire        f_valid;
   wire        f_token;
+  wire        f_start;
   wire [ 1:0] f_kind;
   wire [ 2:0] f_seq;
   wire [31:0] f_data;
@@ -282,6 +283,7 @@ module mrx_map #(
       .seq_rd_data    (seq_rd_data),
       .f_valid        (f_valid),
       .f_token        (f_token),
+      .f_start        (f_start),
       .f_kind         (f_kind),
       .f_seq          (f_seq),
       .f_data         (f_data),
@@ -316,6 +318,7 @@ module mrx_map #(
       .ctx_rebuf_base(ctx_rebuf_base),
       .f_valid       (f_valid),
       .f_token       (f_token),
+      .f_start       (f_start),
       .f_kind        (f_kind),
       .f_seq         (f_seq),
       .f_data        (f_data),

@@ -64,6 +64,9 @@ module mrx_map_counter #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [9:0] last_cluster = start_num_clusters - 10'd1;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [3:0] start_last_word = last_cluster[8:5];
+  wire [31:0] start_map = start_bank ? cluster_both[543:512] : cluster_both[31:0];
+  wire [31:0] first_word = start_map & word_mask(start_num_clusters, 4'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -73,9 +76,9 @@ module mrx_map_counter #(
       total_valid_reg <= 1'b0;
       count_valid     <= 1'b0;
     end else begin
-      if (start) walking_reg <= 1'b1;
+      if (start) walking_reg <= (start_last_word != 4'd0);
       else if (walking_reg && walk_end) walking_reg <= 1'b0;
-      word_valid_reg <= walking_reg;
+      word_valid_reg <= start | walking_reg;
       sum_valid_reg  <= word_valid_reg;
 
       if (start) total_valid_reg <= 1'b0;
@@ -86,19 +89,22 @@ module mrx_map_counter #(
     end
   end
 
+  // Word 0 is loaded with the start, and the walk goes on from word 1
   always @(posedge clk) begin
     if (start) begin
       bank_reg         <= start_bank;
       num_clusters_reg <= start_num_clusters;
       cluster_size_reg <= start_cluster_size;
-      last_word_reg    <= last_cluster[8:5];
-      word_index_reg   <= 4'd0;
-    end else if (walking_reg) begin
-      word_index_reg <= word_index_reg + 4'd1;
+      last_word_reg    <= start_last_word;
+      word_index_reg   <= 4'd1;
+      word_reg         <= first_word;
+      walk_end_reg     <= (start_last_word == 4'd0);
+    end else begin
+      if (walking_reg) word_index_reg <= word_index_reg + 4'd1;
+      word_reg     <= cluster_map[word_index_reg*32+:32] & word_mask(num_clusters_reg, word_index_reg);
+      walk_end_reg <= walk_end;
     end
 
-    word_reg       <= cluster_map[word_index_reg*32+:32] & word_mask(num_clusters_reg, word_index_reg);
-    walk_end_reg   <= walk_end;
     word_count_reg <= popcount(word_reg);
     word_end_reg   <= walk_end_reg;
   end

@@ -19,6 +19,7 @@ module mrx_map_finder (
     output wire          m_tag,
     output wire [   2:0] level,
     output wire          scanning,
+    output wire          final_word,
     output wire          tag,
     output wire          idle
 );
@@ -157,6 +158,7 @@ module mrx_map_finder (
 
   assign level    = queue_level;
   assign scanning = scanning_reg | found_valid_reg;
+  assign final_word = scanning_reg & (word_index_reg == last_word_reg);
   assign tag      = tag_reg;
   assign idle     = ~scanning_reg & ~found_valid_reg & ~m_valid;
 

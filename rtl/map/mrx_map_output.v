@@ -24,6 +24,7 @@ module mrx_map_output #(
     // last pipeline stage
     input  wire                    f_valid,
     input  wire                    f_token,
+    input  wire                    f_start,
     input  wire [             1:0] f_kind,
     input  wire [             2:0] f_seq,
     input  wire [            31:0] f_data,
@@ -79,6 +80,10 @@ module mrx_map_output #(
   wire             token_end = f_valid & f_token & (f_kind == BEAT_END);
   wire             token_marker = f_valid & f_token & (f_kind == BEAT_MARKER);
 
+  // A frame opens on its START token, or on its first RE when that carries
+  // the START beat
+  wire             open_frame = token_start | f_start;
+
   mrx_fifo #(
       .DATA_W (CTX_W),
       .DEPTH  (CTX_DEPTH),
@@ -92,7 +97,7 @@ module mrx_map_output #(
         ctx_desc, ctx_ant, ctx_first, ctx_drop, ctx_slot, ctx_hist_base, ctx_stride, ctx_rebuf_base
       }),
       .m_valid(head_valid),
-      .m_ready(token_start | token_marker),
+      .m_ready(open_frame | token_marker),
       .m_data(head),
       .level(ctx_level)
   );
@@ -124,7 +129,7 @@ module mrx_map_output #(
   wire                   f_pilot = f_valid & ~f_token & f_kind[1];
 
   always @(posedge clk) begin
-    if (token_start) begin
+    if (open_frame) begin
       frame_desc_reg       <= head_desc;
       frame_ant_reg        <= head_ant;
       frame_first_reg      <= head_first;
@@ -133,9 +138,16 @@ module mrx_map_output #(
     end
   end
 
+  // An RE that opens its frame takes the context from the queue head
+  wire [RE_PTR_W-1:0] frame_base = f_start ? head_rebuf_base : frame_rebuf_base_reg;
+  wire [COUNT_W-1:0] frame_data_count = open_frame ? {COUNT_W{1'b0}} : data_count_reg;
+  wire [COUNT_W-1:0] frame_pilot_count = open_frame ? {COUNT_W{1'b0}} : pilot_count_reg;
+  wire [1:0] frame_ant = f_start ? head_ant : frame_ant_reg;
+  wire frame_hold = hold_valid_reg & ~f_start;
+
   // The word address drops the lane bit and the wrap bit of the pointer
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [RE_PTR_W-1:0] re_ptr = frame_rebuf_base_reg + {{(RE_PTR_W - COUNT_W) {1'b0}}, data_count_reg};
+  wire [RE_PTR_W-1:0] re_ptr = frame_base + {{(RE_PTR_W - COUNT_W) {1'b0}}, frame_data_count};
   /* verilator lint_on UNUSEDSIGNAL */
   wire re_lane = re_ptr[0];
 
@@ -143,8 +155,8 @@ module mrx_map_output #(
   // ends in lane 0 writes its last word with lane 1 zero, and the next symbol
   // rewrites that word with the same lane 0, kept per antenna.
   wire tail_word = token_end & hold_valid_reg;
-  wire [ANT_W-1:0] ant_index = frame_ant_reg[ANT_W-1:0];
-  wire [31:0] lane0_data = hold_valid_reg ? hold_data_reg : tail_data_reg[32*ant_index+:32];
+  wire [ANT_W-1:0] ant_index = frame_ant[ANT_W-1:0];
+  wire [31:0] lane0_data = frame_hold ? hold_data_reg : tail_data_reg[32*ant_index+:32];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -154,21 +166,16 @@ module mrx_map_output #(
       push_valid <= (f_data_re & re_lane) | tail_word;
       if (token_start) hold_valid_reg <= 1'b0;
       else if (f_data_re) hold_valid_reg <= ~re_lane;
-      else if (tail_word) hold_valid_reg <= 1'b0;
+      else if (tail_word | f_start) hold_valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (token_start) begin
-      data_count_reg  <= {COUNT_W{1'b0}};
-      pilot_count_reg <= {COUNT_W{1'b0}};
-    end else begin
-      if (f_data_re) data_count_reg <= data_count_reg + {{(COUNT_W - 1) {1'b0}}, 1'b1};
-      if (f_pilot) pilot_count_reg <= pilot_count_reg + {{(COUNT_W - 1) {1'b0}}, 1'b1};
-    end
+    data_count_reg  <= frame_data_count + {{(COUNT_W - 1) {1'b0}}, f_data_re};
+    pilot_count_reg <= frame_pilot_count + {{(COUNT_W - 1) {1'b0}}, f_pilot};
     if (f_data_re & ~re_lane) hold_data_reg <= f_data;
     if (tail_word) tail_data_reg[32*ant_index+:32] <= hold_data_reg;
-    push_ant  <= frame_ant_reg;
+    push_ant  <= frame_ant;
     push_addr <= re_ptr[M+2:1];
     push_data <= tail_word ? {32'd0, hold_data_reg} : {f_data, lane0_data};
   end
@@ -199,11 +206,11 @@ module mrx_map_output #(
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) map_ls_valid <= 1'b0;
-    else map_ls_valid <= f_pilot | token_start | token_end | token_marker;
+    else map_ls_valid <= f_pilot | open_frame | token_end | token_marker;
   end
 
   always @(posedge clk) begin
-    if (token_start) begin
+    if (open_frame) begin
       map_ls_type   <= BEAT_START;
       map_ls_ant    <= head_ant;
       map_ls_desc   <= head_desc;

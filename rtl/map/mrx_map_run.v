@@ -48,6 +48,7 @@ module mrx_map_run #(
     // last pipeline stage
     output wire                    f_valid,
     output wire                    f_token,
+    output wire                    f_start,
     output wire [             1:0] f_kind,
     output wire [             2:0] f_seq,
     output wire [            31:0] f_data,
@@ -89,6 +90,7 @@ module mrx_map_run #(
   wire        finder_tag;
   wire [ 2:0] finder_level;
   wire        finder_scanning;
+  wire        finder_final_word;
   wire        finder_scan_tag;
   wire        finder_idle;
   wire        run_needs_scan = (run_state_reg != R_IDLE) & run_map_reg & ~run_scan_reg;
@@ -115,6 +117,7 @@ module mrx_map_run #(
       .m_tag             (finder_tag),
       .level             (finder_level),
       .scanning          (finder_scanning),
+      .final_word        (finder_final_word),
       .tag               (finder_scan_tag),
       .idle              (finder_idle)
   );
@@ -128,10 +131,11 @@ module mrx_map_run #(
   // --------------------------------------------------------------------------
   // Run stage
   // --------------------------------------------------------------------------
-  // A frame's reads start once its queued clusters hold at least 32 reads or
-  // its scan has ended. The longest search, 15 empty words, then ends before
-  // the queue runs dry, so a frame is read without a gap and map_fft_left is
-  // exact.
+  // A frame's reads start once its queued clusters hold at least 32 reads,
+  // its scan has reached the last word or its scan has ended. The longest
+  // search, 15 empty words, then ends before the queue runs dry, and on the
+  // last word a cluster is found every cycle, so a frame is read without a gap
+  // and map_fft_left is exact.
   function [2:0] start_level;
     input [5:0] size;
     begin
@@ -151,24 +155,36 @@ module mrx_map_run #(
   reg         run_count_valid_reg;
   reg  [ M:0] run_reads_reg;
   reg  [ M:0] left_reg;
+  reg         start_pending_reg;
   reg         done_next;
 
   wire        in_idle = (run_state_reg == R_IDLE);
   wire        in_wait = (run_state_reg == R_WAIT);
   wire        in_read = (run_state_reg == R_READ);
   wire        in_end = (run_state_reg == R_END);
-  wire        run_scan_ended = run_scan_reg & ~(finder_scanning & (finder_scan_tag == run_tag_reg));
-  wire        clusters_ready = run_scan_ended | (finder_level >= start_level(run_size_reg));
+  wire        run_scan_ours = finder_scan_tag == run_tag_reg;
+  wire        run_scan_ended = run_scan_reg & ~(finder_scanning & run_scan_ours);
+  wire        run_scan_final = finder_final_word & run_scan_ours & (finder_level != 3'd0);
+  wire        clusters_ready = run_scan_ended | run_scan_final |
+      (finder_level >= start_level(run_size_reg));
   wire        count_known = run_count_valid_reg | run_count_take;
   wire [ M:0] reads_known = run_count_valid_reg ? run_reads_reg : count_reads;
-  wire        read_go = in_wait & count_known & run_scan_reg & clusters_ready;
   wire        no_reads = (reads_known == {(M + 1) {1'b0}});
+  wire        single_read = (reads_known == {{M{1'b0}}, 1'b1});
 
-  // A mapped frame is also taken in the END cycle of the frame before, and
-  // its START token then enters one cycle later, so frames are two cycles
-  // apart instead of three
+  // The START beat of a frame loaded behind another rides on its first read
+  // when that RE is not a pilot, so the frame follows one cycle after the END
+  // token. A pilot or a frame without reads gets a START token first.
+  wire        start_on_read = ~run_preamble & ~run_pattern_reg[1] & ~no_reads;
+  wire        go_ready = in_wait & count_known & run_scan_reg & clusters_ready;
+  wire        read_go = go_ready & (~start_pending_reg | start_on_read);
+  wire        first_issue = read_go & ~no_reads;
+  wire        reading = in_read | first_issue;
+  wire        last_issue = (in_read & (left_reg == {{M{1'b0}}, 1'b1})) | (first_issue & single_read);
+  wire        start_token_late = in_wait & start_pending_reg & ~read_go;
+
+  // A mapped frame is also taken in the END cycle of the frame before
   wire        load_early = in_end & front_valid & front_decided & front_map;
-  reg         start_late_reg;
 
   assign load_run = (in_idle & front_valid & front_decided) | load_early;
   assign run_count_take = (run_state_reg != R_IDLE) & run_map_reg & ~run_count_valid_reg & count_valid;
@@ -179,15 +195,17 @@ module mrx_map_run #(
       run_map_reg <= 1'b0;
       run_scan_reg <= 1'b0;
       run_count_valid_reg <= 1'b0;
-      start_late_reg <= 1'b0;
+      start_pending_reg <= 1'b0;
     end else begin
       case (run_state_reg)
         R_IDLE:  if (load_run && front_map) run_state_reg <= R_WAIT;
-        R_WAIT:  if (read_go) run_state_reg <= no_reads ? R_END : R_READ;
+        R_WAIT:  if (read_go) run_state_reg <= (no_reads | single_read) ? R_END : R_READ;
         R_READ:  if (left_reg == {{M{1'b0}}, 1'b1}) run_state_reg <= R_END;
         default: run_state_reg <= load_early ? R_WAIT : R_IDLE;
       endcase
-      start_late_reg <= load_early;
+
+      if (load_early) start_pending_reg <= 1'b1;
+      else if (start_token_late | first_issue) start_pending_reg <= 1'b0;
 
       if (load_run) begin
         run_map_reg         <= front_map;
@@ -217,7 +235,7 @@ module mrx_map_run #(
       run_tag_reg <= ~finder_scan_tag;
     end
     if (load_run | run_count_take) run_reads_reg <= count_reads;
-    if (read_go) left_reg <= reads_known;
+    if (first_issue) left_reg <= reads_known - {{M{1'b0}}, 1'b1};
     else if (in_read) left_reg <= left_reg - {{M{1'b0}}, 1'b1};
   end
 
@@ -226,7 +244,7 @@ module mrx_map_run #(
     done_next = 1'b0;
     if (load_run && !front_map && !front_marker) done_next = 1'b1;
     if (read_go && no_reads) done_next = 1'b1;
-    if (in_read && left_reg == {{M{1'b0}}, 1'b1}) done_next = 1'b1;
+    if (last_issue) done_next = 1'b1;
   end
 
   always @(posedge clk) begin
@@ -235,7 +253,7 @@ module mrx_map_run #(
       map_fft_left <= {(M + 1) {1'b0}};
     end else begin
       map_fft_done <= done_next;
-      map_fft_left <= in_read ? left_reg : {(M + 1) {1'b0}};
+      map_fft_left <= in_read ? left_reg : first_issue ? reads_known : {(M + 1) {1'b0}};
     end
   end
 
@@ -247,11 +265,11 @@ module mrx_map_run #(
   reg [4:0] cur_pos_reg;
 
   wire head_ours = finder_valid & (finder_tag == run_tag_reg);
-  wire issue_cur = in_read & cur_valid_reg;
+  wire issue_cur = reading & cur_valid_reg;
   wire cluster_end = (cur_pos_reg == run_size_reg[4:0] - 5'd1);
   wire issue = issue_head | issue_cur;
 
-  assign issue_head  = in_read & ~cur_valid_reg & head_ours;
+  assign issue_head  = reading & ~cur_valid_reg & head_ours;
   assign pop_cluster = issue_head | (issue_cur & cluster_end & head_ours);
 
   wire [11:0] issue_sc = issue_head ? finder_sc : cur_sc_reg;
@@ -305,6 +323,10 @@ module mrx_map_run #(
   // --------------------------------------------------------------------------
   reg a_valid_reg;
   reg a_token_reg;
+  reg a_start_reg;
+  reg b_start_reg;
+  reg c_start_reg;
+  reg d_start_reg;
   reg a_seq_read_reg;
   reg [SEQ_ADDR_W-1:0] a_seq_addr_reg;
   reg b_seq_read_reg;
@@ -332,7 +354,7 @@ module mrx_map_run #(
   reg [2:0] d_sc_low_reg;
 
   // START and MARKER tokens enter when a frame reaches the run stage, END after its last RE
-  wire inject_start = (in_idle & load_run & front_map) | start_late_reg;
+  wire inject_start = (in_idle & load_run & front_map) | start_token_late;
   wire inject_marker = load_run & front_emit;
   wire inject_end = in_end;
   wire inject = inject_start | inject_marker | inject_end;
@@ -354,6 +376,7 @@ module mrx_map_run #(
 
   always @(posedge clk) begin
     a_token_reg    <= inject;
+    a_start_reg    <= first_issue & start_pending_reg;
     a_kind_reg     <= inject ? inject_kind : issue_type;
     a_seq_read_reg <= issue & seq_fresh;
     if (issue) begin
@@ -375,6 +398,9 @@ module mrx_map_run #(
 
   always @(posedge clk) begin
     b_token_reg <= a_token_reg;
+    b_start_reg <= a_start_reg;
+    c_start_reg <= b_start_reg;
+    d_start_reg <= c_start_reg;
     b_kind_reg <= a_kind_reg;
     b_sc_low_reg <= a_sc_reg[2:0];
     c_token_reg <= b_token_reg;
@@ -394,6 +420,7 @@ module mrx_map_run #(
   assign f_data  = fft_map_rd_data;
   assign f_valid = d_valid_reg;
   assign f_token = d_token_reg;
+  assign f_start = d_valid_reg & ~d_token_reg & d_start_reg;
   assign f_kind  = d_kind_reg;
   assign f_seq   = seq_word[24*d_layer+3*d_sc_low_reg+:3];
 

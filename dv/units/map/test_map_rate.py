@@ -26,7 +26,7 @@ from test_map import (  # noqa: E402
 )
 
 SEED = int(os.environ.get("MRX_SEED", "1"))
-TAKE_TO_READ = 7
+TAKE_TO_READ = 5
 
 
 async def load_full_layout(bench, rng, log2n, bank):
