@@ -21,7 +21,7 @@ module mrx_llr_demap #(
     output wire             out_saturated
 );
 
-  localparam integer STAGES = 8;
+  localparam integer STAGES = 7;
   localparam integer GRID_W = 18;
   localparam integer METRIC_W = 25;
   localparam integer DELTA_W = 26;
@@ -129,10 +129,6 @@ module mrx_llr_demap #(
     mult_scale_product_reg   <= scale_product[27:12];
   end
 
-  reg signed  [GRID_W-1:0] grid_reg                                [0:1];
-  reg         [GRID_W-1:0] grid_magnitude_reg                      [0:1];
-  reg         [      15:0] grid_scale_reg;
-
   // Grid values keep 10 fraction bits and fit in 18 bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire        [      11:0] scale_product_low = scale_product[11:0];
@@ -141,24 +137,17 @@ module mrx_llr_demap #(
   assign grid_full[0] = mult_grid_product_reg[0] >>> 14;
   assign grid_full[1] = mult_grid_product_reg[1] >>> 14;
 
-  always @(posedge clk) begin : p_grid_value
-    integer axis;
+  wire signed [GRID_W-1:0] grid_value[0:1];
+  assign grid_value[0] = grid_full[0][GRID_W-1:0];
+  assign grid_value[1] = grid_full[1][GRID_W-1:0];
 
-    for (axis = 0; axis < 2; axis = axis + 1) begin
-      grid_reg[axis] <= grid_full[axis][GRID_W-1:0];
-      grid_magnitude_reg[axis] <= grid_full[axis][GRID_W-1] ? -grid_full[axis][GRID_W-1:0]
-          : grid_full[axis][GRID_W-1:0];
-    end
-    grid_scale_reg <= mult_scale_product_reg;
-  end
-
-  reg [15:0] scale_reg[3:STAGES-1];
+  reg [15:0] scale_reg[2:STAGES-1];
 
   always @(posedge clk) begin : p_scale_delay
     integer stage;
 
-    scale_reg[3] <= grid_scale_reg;
-    for (stage = 4; stage < STAGES; stage = stage + 1) scale_reg[stage] <= scale_reg[stage-1];
+    scale_reg[2] <= mult_scale_product_reg;
+    for (stage = 3; stage < STAGES; stage = stage + 1) scale_reg[stage] <= scale_reg[stage-1];
   end
 
   // --------------------------------------------------------------------------
@@ -170,7 +159,7 @@ module mrx_llr_demap #(
   reg [7:0] a3_levels;
 
   always @(*) begin
-    case (mod_reg[1])
+    case (mod_reg[0])
       2'd0: begin
         valid_levels = VALID_M1;
         a1_levels    = 8'd0;
@@ -210,7 +199,9 @@ module mrx_llr_demap #(
     end
   endfunction
 
-  // One metric per level and sign, shared by every tree that uses it
+  // One metric per level and sign, shared by every tree that uses it. The
+  // metric of |x| is that of +L for x >= 0 and that of -L below, so no
+  // magnitude is formed.
   wire signed [METRIC_W-1:0] metric_positive [0:1][0:LEVELS-1];
   wire signed [METRIC_W-1:0] metric_negative [0:1][0:LEVELS-1];
   wire signed [METRIC_W-1:0] metric_magnitude[0:1][0:LEVELS-1];
@@ -220,14 +211,13 @@ module mrx_llr_demap #(
     for (axis_index = 0; axis_index < 2; axis_index = axis_index + 1) begin : g_metric_axis
       for (level_index = 0; level_index < LEVELS; level_index = level_index + 1) begin : g_metric
         assign metric_positive[axis_index][level_index] = metric(
-            2 * level_index + 1, {grid_reg[axis_index][GRID_W-1], grid_reg[axis_index]}
+            2 * level_index + 1, {grid_value[axis_index][GRID_W-1], grid_value[axis_index]}
         );
         assign metric_negative[axis_index][level_index] = metric(
-            -(2 * level_index + 1), {grid_reg[axis_index][GRID_W-1], grid_reg[axis_index]}
+            -(2 * level_index + 1), {grid_value[axis_index][GRID_W-1], grid_value[axis_index]}
         );
-        assign metric_magnitude[axis_index][level_index] = metric(
-            2 * level_index + 1, {1'b0, grid_magnitude_reg[axis_index]}
-        );
+        assign metric_magnitude[axis_index][level_index] = grid_value[axis_index][GRID_W-1] ?
+            metric_negative[axis_index][level_index] : metric_positive[axis_index][level_index];
       end
     end
   endgenerate
@@ -353,11 +343,11 @@ module mrx_llr_demap #(
           - {min_value[bit_index%2][bit_index/2][0][METRIC_W-1],
              min_value[bit_index%2][bit_index/2][0]};
       split_high_reg[bit_index] <= $signed(
-          {1'b0, scale_reg[5]}
+          {1'b0, scale_reg[4]}
       ) * $signed(
           delta_reg[bit_index][DELTA_W-1:12]
       );
-      split_low_reg[bit_index] <= scale_reg[5] * delta_reg[bit_index][11:0];
+      split_low_reg[bit_index] <= scale_reg[4] * delta_reg[bit_index][11:0];
 
       product_reg[bit_index] <= {
         split_high_reg[bit_index][29:16] + {13'd0, low_sum[bit_index][28]}, low_sum[bit_index][27:0]
@@ -368,7 +358,7 @@ module mrx_llr_demap #(
   // --------------------------------------------------------------------------
   // Scaling by 2^(E + LLR_SHIFT - 30) and saturation
   // --------------------------------------------------------------------------
-  wire [5:0] scale_shift = 6'd30 - {2'b00, exp_reg[6]} - {2'b00, shift_reg[6]};
+  wire [5:0] scale_shift = 6'd30 - {2'b00, exp_reg[5]} - {2'b00, shift_reg[5]};
 
   // Returns {saturated, llr}
   function automatic [8:0] clamp_llr;
@@ -394,7 +384,7 @@ module mrx_llr_demap #(
   reg [ 7:0] used_bits;
 
   always @(*) begin
-    case (mod_reg[6])
+    case (mod_reg[5])
       2'd0: used_bits = 8'h03;
       2'd1: used_bits = 8'h0f;
       2'd2: used_bits = 8'h3f;
@@ -409,7 +399,7 @@ module mrx_llr_demap #(
   genvar out_index;
   generate
     for (out_index = 0; out_index < 8; out_index = out_index + 1) begin : g_clamp
-      assign clamped[out_index] = (erase_reg[6] || !used_bits[out_index]) ? 9'd0 : clamp_llr(
+      assign clamped[out_index] = (erase_reg[5] || !used_bits[out_index]) ? 9'd0 : clamp_llr(
           product_reg[out_index], scale_shift
       );
       assign saturated[out_index] = clamped[out_index][8];
@@ -421,7 +411,7 @@ module mrx_llr_demap #(
 
     for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1)
     final_llr_reg[8*bit_index+:8] <= clamped[bit_index][7:0];
-    final_count_reg     <= {mod_reg[6], 1'b0} + 4'd2;
+    final_count_reg     <= {mod_reg[5], 1'b0} + 4'd2;
     final_saturated_reg <= |saturated;
   end
 

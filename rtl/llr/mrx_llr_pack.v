@@ -34,18 +34,21 @@ module mrx_llr_pack (
   // --------------------------------------------------------------------------
   // Beat out
   // --------------------------------------------------------------------------
+  // An entry of eight LLRs that finds the buffer empty leaves as a beat in
+  // its own cycle, when the output can take it
   wire             full_beat = count_reg >= 5'd8;
   wire             emit = full_beat || (flush_reg && (count_reg != 5'd0));
   wire             emit_last = flush_reg && (count_reg <= 5'd8);
   wire [      3:0] emit_count = full_beat ? 4'd8 : count_reg[3:0];
   wire             fire = emit && out_ready;
+  wire             pass = in_valid && rst_n && (count_reg == 5'd0) && !flush_reg && (in_count == 4'd8) && out_ready;
 
-  assign out_valid = emit;
-  assign out_data  = buffer_reg[63:0];
-  assign out_keep  = full_beat ? 8'hff : ((8'd1 << emit_count) - 8'd1);
-  assign out_last  = emit_last;
-  assign out_user  = user_reg;
-  assign out_bank  = bank_reg;
+  assign out_valid = emit || pass;
+  assign out_data  = pass ? in_llr : buffer_reg[63:0];
+  assign out_keep  = (full_beat || pass) ? 8'hff : ((8'd1 << emit_count) - 8'd1);
+  assign out_last  = pass ? in_last : emit_last;
+  assign out_user  = pass ? in_user : user_reg;
+  assign out_bank  = pass ? in_bank : bank_reg;
 
   // --------------------------------------------------------------------------
   // Entry in
@@ -54,6 +57,7 @@ module mrx_llr_pack (
   wire             flush_after = flush_reg && !(fire && emit_last);
   wire [BUF_W-1:0] buffer_after = fire ? (buffer_reg >> 64) : buffer_reg;
   wire             take = in_valid && in_ready;
+  wire             store = take && !pass;
   wire [BUF_W-1:0] entry_shifted = {64'd0, in_llr} << {count_after[3:0], 3'b000};
 
   assign in_ready = rst_n && !flush_after && (count_after <= 5'd8);
@@ -64,14 +68,14 @@ module mrx_llr_pack (
       count_reg  <= 5'd0;
       flush_reg  <= 1'b0;
     end else begin
-      buffer_reg <= take ? (buffer_after | entry_shifted) : buffer_after;
-      count_reg  <= count_after + (take ? {1'b0, in_count} : 5'd0);
-      flush_reg  <= flush_after || (take && in_last);
+      buffer_reg <= store ? (buffer_after | entry_shifted) : buffer_after;
+      count_reg  <= count_after + (store ? {1'b0, in_count} : 5'd0);
+      flush_reg  <= flush_after || (store && in_last);
     end
   end
 
   always @(posedge clk) begin
-    if (take) begin
+    if (store) begin
       user_reg <= in_user;
       bank_reg <= in_bank;
     end
