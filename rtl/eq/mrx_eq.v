@@ -99,9 +99,12 @@ module mrx_eq #(
   // --------------------------------------------------------------------------
   // Intake register
   // --------------------------------------------------------------------------
-  // One beat waits here, so eq_ffit_ready leaves a flop. A beat taken in one
-  // clock moves on in the next at the earliest, and the link is free again in
-  // the clock after, which is the rate of one beat every two clocks.
+  // eq_ffit_ready leaves a flop. It is high while the intake register is
+  // empty, except in the clock after a take, so the link carries at most one
+  // beat every second clock. A beat taken in a clock that follows a clock
+  // without an accepted beat enters the pipeline at once when it can.
+  // Otherwise it waits in the intake register, so the pipeline also takes a
+  // beat at most every second clock.
   reg                    intake_valid_reg;
   reg                    intake_sos_reg;
   reg                    intake_eos_reg;
@@ -113,18 +116,28 @@ module mrx_eq #(
   reg  [     32*A*L-1:0] intake_h_reg;
   reg  [           31:0] intake_noise_reg;
   reg                    intake_erase_reg;
+  reg                    accepted_reg;
+  reg                    taken_reg;
   wire                   accept;
 
   wire                   take_beat = ffit_eq_valid && eq_ffit_ready;
+  wire                   hold_beat = take_beat && !accept;
 
   always @(posedge gated_clk) begin
-    if (!rst_n) intake_valid_reg <= 1'b0;
-    else if (take_beat) intake_valid_reg <= 1'b1;
-    else if (accept) intake_valid_reg <= 1'b0;
+    if (!rst_n) begin
+      intake_valid_reg <= 1'b0;
+      accepted_reg     <= 1'b0;
+      taken_reg        <= 1'b0;
+    end else begin
+      taken_reg <= take_beat;
+      if (hold_beat) intake_valid_reg <= 1'b1;
+      else if (accept) intake_valid_reg <= 1'b0;
+      accepted_reg <= accept;
+    end
   end
 
   always @(posedge gated_clk) begin
-    if (take_beat) begin
+    if (hold_beat) begin
       intake_sos_reg     <= ffit_eq_sos;
       intake_eos_reg     <= ffit_eq_eos;
       intake_marker_reg  <= ffit_eq_marker;
@@ -137,6 +150,19 @@ module mrx_eq #(
       intake_erase_reg   <= ffit_eq_erase;
     end
   end
+
+  // The beat offered to the pipeline, from the intake register or the link
+  wire                   beat_offered = intake_valid_reg || (ffit_eq_valid && !accepted_reg);
+  wire                   beat_sos = intake_valid_reg ? intake_sos_reg : ffit_eq_sos;
+  wire                   beat_eos = intake_valid_reg ? intake_eos_reg : ffit_eq_eos;
+  wire                   beat_marker = intake_valid_reg ? intake_marker_reg : ffit_eq_marker;
+  wire [`MRX_DESC_W-1:0] beat_desc = intake_valid_reg ? intake_desc_reg : ffit_eq_desc;
+  wire [            8:0] beat_cluster = intake_valid_reg ? intake_cluster_reg : ffit_eq_cluster;
+  wire                   beat_soc = intake_valid_reg ? intake_soc_reg : ffit_eq_soc;
+  wire                   beat_eoc = intake_valid_reg ? intake_eoc_reg : ffit_eq_eoc;
+  wire [     32*A*L-1:0] beat_h = intake_valid_reg ? intake_h_reg : ffit_eq_h;
+  wire [           31:0] beat_noise = intake_valid_reg ? intake_noise_reg : ffit_eq_noise;
+  wire                   beat_erase = intake_valid_reg ? intake_erase_reg : ffit_eq_erase;
 
   // --------------------------------------------------------------------------
   // Pipeline entry
@@ -151,25 +177,23 @@ module mrx_eq #(
   wire [LEVEL_W-1:0] fifo_level;
   wire desc_s_ready;
 
-  wire is_re = !intake_marker_reg;
-  wire needs_cpe = intake_sos_reg && !intake_desc_reg[`MRX_DESC_DROP]
-      && (intake_desc_reg[`MRX_DESC_KIND] == `MRX_KIND_DATA);
+  wire is_re = !beat_marker;
+  wire needs_cpe = beat_sos && !beat_desc[`MRX_DESC_DROP]
+      && (beat_desc[`MRX_DESC_KIND] == `MRX_KIND_DATA);
   wire cpe_ok = !needs_cpe || cpe_full_reg;
   wire [6:0] credit_used = {1'b0, inflight_reg} + {1'b0, fifo_level};
   wire credit_ok = credit_used < FIFO_DEPTH[6:0];
-  wire desc_ok = !intake_sos_reg || desc_s_ready;
+  wire desc_ok = !beat_sos || desc_s_ready;
   wire take_cpe = ls_eq_cpe_valid && eq_ls_cpe_ready;
 
-  assign accept          = rst_n && intake_valid_reg && cpe_ok && credit_ok && desc_ok;
-  assign eq_ffit_ready   = rst_n && !intake_valid_reg;
+  assign accept          = rst_n && beat_offered && cpe_ok && credit_ok && desc_ok;
+  assign eq_ffit_ready   = rst_n && !intake_valid_reg && !taken_reg;
   assign eq_ls_cpe_ready = rst_n && cpe_ready_reg;
 
-  wire [ 23:0] noise_floor = intake_sos_reg ? intake_desc_reg[`MRX_DESC_NOISE_FLOOR] : noise_floor_reg;
-  wire [3:0] desc_ant_mask = intake_desc_reg[`MRX_DESC_ANT_MASK];
-  wire [A-1:0] ant_mask = intake_sos_reg ? desc_ant_mask[A-1:0] : ant_mask_reg;
+  wire [ 23:0] noise_floor = beat_sos ? beat_desc[`MRX_DESC_NOISE_FLOOR] : noise_floor_reg;
+  wire [3:0] desc_ant_mask = beat_desc[`MRX_DESC_ANT_MASK];
+  wire [A-1:0] ant_mask = beat_sos ? desc_ant_mask[A-1:0] : ant_mask_reg;
   wire [31:0] phasor = needs_cpe ? cpe_phasor_reg : symbol_phasor_reg;
-  wire [31:0] noise_floor_wide = {8'd0, noise_floor};
-  wire [ 31:0] noise_power = (intake_noise_reg > noise_floor_wide) ? intake_noise_reg : noise_floor_wide;
 
   // CPE holding register
   reg cpe_full_next;
@@ -209,7 +233,7 @@ module mrx_eq #(
       ant_mask_reg      <= {A{1'b0}};
       symbol_phasor_reg <= 32'd0;
     end else begin
-      if (accept && intake_sos_reg) begin
+      if (accept && beat_sos) begin
         noise_floor_reg <= noise_floor;
         ant_mask_reg    <= ant_mask;
       end
@@ -253,15 +277,9 @@ module mrx_eq #(
   reg [31:0] beat_phasor_reg[0:READ_DELAY];
   reg [A-1:0] beat_mask_reg[0:READ_DELAY];
 
-  wire [A-1:0] beat_mask = intake_marker_reg ? {A{1'b0}} : ant_mask;
+  wire [A-1:0] beat_mask = beat_marker ? {A{1'b0}} : ant_mask;
   wire [TAG_W-1:0] beat_tag = {
-    intake_marker_reg,
-    intake_sos_reg,
-    intake_eos_reg,
-    intake_soc_reg,
-    intake_eoc_reg,
-    intake_erase_reg,
-    intake_cluster_reg
+    beat_marker, beat_sos, beat_eos, beat_soc, beat_eoc, beat_erase, beat_cluster
   };
 
   always @(posedge gated_clk) begin
@@ -272,7 +290,7 @@ module mrx_eq #(
   always @(posedge gated_clk) begin : p_beat_delay
     integer step;
 
-    beat_h_reg[0] <= intake_h_reg;
+    beat_h_reg[0] <= beat_h;
     beat_phasor_reg[0] <= phasor;
     beat_mask_reg[0] <= beat_mask;
     for (step = 1; step <= READ_DELAY; step = step + 1) begin
@@ -291,7 +309,7 @@ module mrx_eq #(
   generate
     for (ant = 0; ant < A; ant = ant + 1) begin : g_mask
       assign masked_h[32*L*ant+:32*L] = beat_mask[ant] ?
-          intake_h_reg[32*L*ant+:32*L] : {(32 * L) {1'b0}};
+          beat_h[32*L*ant+:32*L] : {(32 * L) {1'b0}};
       assign masked_y_h[32*L*ant+:32*L] = beat_mask_reg[READ_DELAY][ant] ?
           beat_h_reg[READ_DELAY][32*L*ant+:32*L] : {(32 * L) {1'b0}};
       assign masked_y[32*ant+:32] = beat_mask_reg[READ_DELAY][ant] ?
@@ -330,7 +348,8 @@ module mrx_eq #(
       .in_valid   (accept),
       .in_tag     (beat_tag),
       .in_h       (masked_h),
-      .in_noise   (noise_power),
+      .in_noise   (beat_noise),
+      .in_floor   (noise_floor),
       .in_y_valid (beat_valid_reg[READ_DELAY]),
       .in_y_h     (masked_y_h),
       .in_y       (masked_y),
@@ -472,9 +491,9 @@ module mrx_eq #(
   ) u_desc_fifo (
       .clk    (gated_clk),
       .rst_n  (rst_n),
-      .s_valid(accept && intake_sos_reg),
+      .s_valid(accept && beat_sos),
       .s_ready(desc_s_ready),
-      .s_data (intake_desc_reg),
+      .s_data (beat_desc),
       .m_valid(desc_m_valid),
       .m_ready(desc_pop),
       .m_data (desc_data),

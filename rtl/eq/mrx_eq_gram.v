@@ -16,6 +16,7 @@ module mrx_eq_gram #(
     input  wire [               TAG_W-1:0] in_tag,
     input  wire [32*NUM_ANT*NUM_LAYER-1:0] in_h,
     input  wire [                    31:0] in_noise,
+    input  wire [                    23:0] in_floor,
     input  wire                            in_y_valid,
     input  wire [32*NUM_ANT*NUM_LAYER-1:0] in_y_h,
     input  wire [          32*NUM_ANT-1:0] in_y,
@@ -113,6 +114,7 @@ module mrx_eq_gram #(
   // formed for half of the antennas in each of two phases.
   reg [32*A*L-1:0] in_h_reg;
   reg [      31:0] in_noise_reg;
+  reg [      23:0] in_floor_reg;
   reg              phase_reg;
   reg [32*A*L-1:0] in_y_h_reg;
   reg [  32*A-1:0] in_y_reg;
@@ -122,6 +124,7 @@ module mrx_eq_gram #(
     if (in_valid) begin
       in_h_reg     <= in_h;
       in_noise_reg <= in_noise;
+      in_floor_reg <= in_floor;
     end
     if (in_y_valid) begin
       in_y_h_reg <= in_y_h;
@@ -508,8 +511,11 @@ module mrx_eq_gram #(
   // --------------------------------------------------------------------------
   // Noise delay
   // --------------------------------------------------------------------------
+  // The noise power is the larger of the estimate and the floor
+  wire [31:0] floor_wide = {8'd0, in_floor_reg};
+
   always @(posedge clk) begin
-    product_noise_reg <= in_noise_reg;
+    product_noise_reg <= (in_noise_reg > floor_wide) ? in_noise_reg : floor_wide;
     antenna_noise_reg <= product_noise_reg;
     slot_noise_reg    <= antenna_noise_reg;
     join_noise_reg    <= accum_noise_reg;

@@ -30,7 +30,7 @@ module mrx_eq_solve #(
   localparam integer L = NUM_LAYER;
   localparam integer N_W = 34;
   localparam integer SHIFT_W = 7;
-  localparam integer STAGES = 10;
+  localparam integer STAGES = 9;
   localparam integer RECIP_LAT = 7;
   localparam integer ALIGN = RECIP_LAT - 3;
 
@@ -426,33 +426,33 @@ module mrx_eq_solve #(
     end
   endgenerate
 
-  reg [15:0] final_sinr_reg[0:L-1];
-  reg signed [15:0] final_sym_i_reg[0:L-1], final_sym_q_reg[0:L-1];
-  reg final_rank_reg;
+  // The rounded symbols and SINR words leave without a register of their
+  // own. mrx_eq loads them into its output register or output FIFO.
+  reg [15:0] final_sinr[0:L-1];
+  reg signed [15:0] final_sym_i[0:L-1], final_sym_q[0:L-1];
 
-  always @(posedge clk) begin : p_sinr
+  always @(*) begin : p_sinr
     integer lay;
 
-    final_rank_reg <= sym_rank_reg;
     for (lay = 0; lay < L; lay = lay + 1) begin
-      final_sym_i_reg[lay] <= force_zero[lay] ? 16'sd0 : saturate16(widen(sym_i_reg[lay]) >>> 16);
-      final_sym_q_reg[lay] <= force_zero[lay] ? 16'sd0 : saturate16(widen(sym_q_reg[lay]) >>> 16);
-      if (force_zero[lay]) final_sinr_reg[lay] <= 16'd0;
-      else if (sym_v_zero_reg[lay] || sinr_exp[lay] > 15) final_sinr_reg[lay] <= 16'hffff;
+      final_sym_i[lay] = force_zero[lay] ? 16'sd0 : saturate16(widen(sym_i_reg[lay]) >>> 16);
+      final_sym_q[lay] = force_zero[lay] ? 16'sd0 : saturate16(widen(sym_q_reg[lay]) >>> 16);
+      if (force_zero[lay]) final_sinr[lay] = 16'd0;
+      else if (sym_v_zero_reg[lay] || sinr_exp[lay] > 15) final_sinr[lay] = 16'hffff;
       else if (sinr_exp[lay] >= 0)
-        final_sinr_reg[lay] <= {sinr_exp[lay][3:0], sym_ratio_reg[lay][normal_shift[lay]+:12]};
-      else if (small_shift[lay] >= 32) final_sinr_reg[lay] <= 16'd0;
-      else final_sinr_reg[lay] <= {4'd0, small_value(sym_ratio_reg[lay], small_shift[lay][4:0])};
+        final_sinr[lay] = {sinr_exp[lay][3:0], sym_ratio_reg[lay][normal_shift[lay]+:12]};
+      else if (small_shift[lay] >= 32) final_sinr[lay] = 16'd0;
+      else final_sinr[lay] = {4'd0, small_value(sym_ratio_reg[lay], small_shift[lay][4:0])};
     end
   end
 
   generate
     for (layer = 0; layer < L; layer = layer + 1) begin : g_out
-      assign out_symbol[32*layer+:32] = {final_sym_q_reg[layer], final_sym_i_reg[layer]};
-      assign out_sinr[16*layer+:16]   = final_sinr_reg[layer];
+      assign out_symbol[32*layer+:32] = {final_sym_q[layer], final_sym_i[layer]};
+      assign out_sinr[16*layer+:16]   = final_sinr[layer];
     end
   endgenerate
 
-  assign out_rank = final_rank_reg;
+  assign out_rank = sym_rank_reg;
 
 endmodule
