@@ -41,20 +41,22 @@ eq_dma_sinr_pending out 1          wake of the report DMA gate (10.9.5)
 10.9.2 Operation
 ~~~~~~~~~~~~~~~~
 
-Beats from mrx_ffit are taken in order into an intake register, which
-passes each beat to the pipeline no earlier than the next clock.
-eq_ffit_ready is high while that register is empty, so the link carries at
-most one beat every second clock, and the products of each RE are formed
-for half of the antennas in each of two clocks. For a beat that carries an
-RE the next address of the data RE buffer is read in the clock after it
-enters the pipeline. The read address starts at 0 after reset and
+Beats from mrx_ffit are taken in order. eq_ffit_ready is high while the
+intake register is empty, except in the clock after a take, so the link
+carries at most one beat every second clock. A beat enters the pipeline in
+the clock of its take when the pipeline can accept it then and took no beat
+in the clock before. Otherwise it waits in the intake register and enters
+in a later clock, so the pipeline also takes at most one beat every second
+clock, and the products of each RE are formed for half of the antennas in
+each of two clocks. For a beat that carries an RE the next address of the
+data RE buffer is read in the clock after it enters the pipeline. The read address starts at 0 after reset and
 advances by one per RE, modulo 8 * N_max. The release pointer counts the REs
 whose data have returned, modulo 16 * N_max, so every RE before it is free.
 Marker beats take no read and pass through the pipeline in order with the
 REs.
 
 A data symbol (KIND data) whose descriptor has DROP clear consumes exactly
-one CPE phasor from mrx_ls. Its first beat is held in the intake register
+one CPE phasor from mrx_ls. Its first beat waits in the intake register
 until the phasor has arrived, and this applies also when the symbol arrives
 as a single marker beat because all its clusters were erased. Dropped symbols and preambles
 consume no phasor. The phasor rotates z of every RE of the symbol.
@@ -81,11 +83,13 @@ later, with its own copy of H, and it meets the channel terms after the
 rotation of step 4. The reciprocals of step 7 therefore start while z is
 still being formed. u(l) is formed in the adder tree of the squared minors,
 where s2' p'(l) takes the place of the two pairs that four antennas do not
-have. An RE leaves the pipeline 25 clocks after its beat is taken from
-mrx_ffit. It is loaded into the output register in that cycle when the
-output FIFO is empty and the register is free, and is presented to mrx_llr
-in the next. Otherwise it enters the FIFO. Every output of the link to
-mrx_llr, eq_ffit_ready and eq_ls_cpe_ready leaves a flop, masked only by
+have. An RE leaves the pipeline 23 clocks after it enters it, which is 23
+clocks after its take when it does not wait in the intake register. The
+last step of 10.9.3 (rounding, saturation and the SINR word) has no register
+of its own. Its result is loaded into the output register in that cycle when
+the output FIFO is empty and the register is free, and is presented to
+mrx_llr in the next. Otherwise it enters the FIFO. Every output of the link
+to mrx_llr, eq_ffit_ready and eq_ls_cpe_ready leaves a flop, masked only by
 rst_n.
 
 10.9.3 Arithmetic

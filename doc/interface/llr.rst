@@ -16,9 +16,9 @@ has no table and no control word.
 
 With two 256-QAM layers and one RE every two clocks the port carries one
 beat per clock. make test (dv/units/llr/test_llr.py, full_rate) measured
-0.979 beats per clock over 1024 REs of 32-RE clusters with the sink always
+0.980 beats per clock over 1024 REs of 32-RE clusters with the sink always
 ready, pipeline fill included. With the sink always ready, the last LLR beat
-of a symbol of 32-RE clusters left mrx_llr 72 clocks (large build) and 71
+of a symbol of 32-RE clusters left mrx_llr 69 clocks (large build) and 68
 clocks (small build) after mrx_eq took the symbol's last H beat, as measured
 by make test (dv/units/eq/test_eq_llr.py, latency).
 
@@ -132,10 +132,13 @@ The two-cluster buffer is a RAM with one read and one write port
 (mrx_ram_1r1w) of 64 words of 48 L bits. Cluster halves
 alternate from half 0 after reset, and RE i of a half is at word 32 h + i.
 Each half is read layer by layer in ascending RE order. A read returns three
-clocks after it is issued and passes the eight stages of the demapper into
+clocks after it is issued and passes the seven stages of the demapper into
 an entry FIFO of 32 entries ahead of the packer and the output FIFO. An entry
 that finds the entry FIFO empty goes to the packer in the same cycle, and
-enters the FIFO only when the packer does not take it there.
+enters the FIFO only when the packer does not take it there. An entry of
+eight LLRs that finds the packer empty is written into the output FIFO as a
+whole beat in that cycle, when the FIFO has room, and otherwise waits in the
+packer.
 
 A read is issued only while the entry FIFO has room for it and for every read
 still in flight, so an issued read is never held or repeated. When the sink

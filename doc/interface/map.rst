@@ -264,18 +264,23 @@ below NUM_CLUSTERS) and starts its cluster scan in the cycle of the
 decision, while the run stage still reads the frame before. The run stage
 starts a frame's reads once its RE count is known and the cluster queue
 holds at least 32 reads (one cluster for S = 32, two for S of 16 or more,
-three for S of 11 or more and four below) or its scan has ended. The
+three for S of 11 or more and four below), or holds one cluster while the
+scan is on its last word of 32 clusters, or its scan has ended. The
 longest search between two allocated clusters, 15 empty words, ends before
-those reads do, so every frame is read on consecutive cycles, one RE per
-clock, and map_fft_left counts down from the frame's RE count to one on
-its last read. When the mapper is idle and the clusters fit in one word,
-the first read request of a frame comes seven cycles after its take
-(test_map_take_to_read, make test). Between the last read of one
-frame and the first read of the next, two cycles pass. A mapped frame that
-waits is taken in the cycle of the END beat, and its START beat and start
-decision follow in the next cycle. A frame therefore takes its number of
-allocated REs plus two cycles when the next mapped frame is waiting, and
-plus three cycles when the next frame is a marker or is dropped. A first
+those reads do, and on the last word the scan queues a cluster every cycle,
+so every frame is read on consecutive cycles, one RE per clock, and
+map_fft_left counts down from the frame's RE count to one on its last read.
+The first read is issued in the cycle of the start decision. When the
+mapper is idle and the clusters fit in one word, the first read request of
+a frame comes five cycles after its take (test_map_take_to_read, make
+test). A mapped frame that waits is taken in the cycle of the END token of
+the frame before. When the first RE of the waiting frame is not a pilot
+(a data symbol whose pattern row has no pilot at position 0), its START
+beat leaves with that RE, and its first read follows the last read of the
+frame before after one cycle. Otherwise a START token takes the next cycle,
+and two cycles pass. A frame therefore takes its number of allocated REs
+plus one or two cycles when the next mapped frame is waiting, and plus
+three cycles when the next frame is a marker or is dropped. A first
 antenna frame whose previous symbol's first frame has not closed its counts
 waits for that close, which adds about ten cycles per frame when only one
 antenna is active, well inside the symbol period of 4(N + G) cycles per
@@ -284,14 +289,15 @@ clusters without an allocated one.
 
 The table below gives the cycles per frame measured by the map_frame_rate
 test (test_map_frame_rate, make test) at N = 128 with every subcarrier
-allocated, against the share of a symbol period that each frame may take
-with all antennas active.
+allocated and no pilot at position 0, against the share of a symbol period
+that each frame may take with all antennas active. A pilot at position 0
+adds one cycle per frame.
 
 ===== ================ =========== =========== =========== ===========
 Build Cycles per frame G = N/4     G = N/8     G = N/16    G = N/32
 ===== ================ =========== =========== =========== ===========
-Large 130              160         144         136         132
-Small 130              320         288         272         264
+Large 129              160         144         136         132
+Small 129              320         288         272         264
 ===== ================ =========== =========== =========== ===========
 
 10.5.11 Clock gating
@@ -325,8 +331,8 @@ through mrx_llr.
 =========== ==================
 Build       Enabled cycles
 =========== ==================
-Large       10.5 %
-Small       5.3 %
+Large       10.2 %
+Small       5.1 %
 =========== ==================
 
 The power_duty_continued test (make test) measures every gate of mrx_map

@@ -13,7 +13,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import mrx_runner  # noqa: E402
-from model_map import KIND_DATA  # noqa: E402
+from model_map import KIND_DATA, RE_DATA, RE_PILOT0  # noqa: E402
 from test_map import (  # noqa: E402
     CHECKERS,
     SOURCES,
@@ -31,13 +31,15 @@ TAKE_TO_READ = 5
 
 async def load_full_layout(bench, rng, log2n, bank):
     """Every 16-subcarrier cluster of an N-point frame allocated, with a
-    random one-row pattern, loaded into bank."""
+    random one-row pattern whose position 0 is not a pilot, loaded into bank."""
     n = 1 << log2n
     layout = random_layout(rng, bench.tables, bank, log2n, bench.num_layer, size=16, period=1)
     layout["num_clusters"] = n // 16
     layout["first_sc"] = 0
     bench.tables.cluster[bank] = 0
     bench.tables.cluster[bank, : n // 16] = 1
+    if bench.tables.pattern[bank, 0, 0] >= RE_PILOT0:
+        bench.tables.pattern[bank, 0, 0] = RE_DATA
     await bench.load_tables(bank)
     return layout
 
@@ -70,6 +72,8 @@ async def map_frame_rate(dut):
         dut._log.info(f"N={n}, G=N/{divider}: {per_frame:.1f} cycles per frame, budget {budget:.1f}")
     budget = 4 * (n + n // 32) / len(antennas(mask))
     assert per_frame <= budget, f"{per_frame:.1f} cycles per frame exceed {budget:.1f} at G=N/32"
+    # A frame whose first RE is not a pilot follows the frame before after one cycle
+    assert per_frame <= n + 1, f"{per_frame:.1f} cycles per frame, more than {n + 1}"
 
 
 @cocotb.test()
