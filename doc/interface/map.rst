@@ -349,13 +349,13 @@ set 15 % for every one of them.
 ===== ===== ============================= ========= =========
 N     G     Allocated clusters            Large     Small
 ===== ===== ============================= ========= =========
-128   N/32  1 of 10, 12 subcarriers       23.7 %    14.9 %
-256   N/8   1 of 16, 16 subcarriers       13.2 %    8.2 %
-512   N/8   3 of 32, 16 subcarriers       14.6 %    9.5 %
+128   N/32  1 of 10, 12 subcarriers       22.3 %    14.1 %
+256   N/8   1 of 16, 16 subcarriers       12.5 %    7.9 %
+512   N/8   3 of 32, 16 subcarriers       14.2 %    9.3 %
 ===== ===== ============================= ========= =========
 
-With one allocated cluster the MAP gate is open for 125 cycles per symbol
-period at 128 points and 152 at 256 points in the large build, nearly all
+With one allocated cluster the MAP gate is open for 118 cycles per symbol
+period at 128 points and 144 at 256 points in the large build, nearly all
 of it a fixed cost. Each antenna frame adds its admission and RE count, the
 read latency of the FFT slot and the write-back to its reads, and the data
 RE reads of mrx_eq keep the gate open for two cycles per data RE. The
