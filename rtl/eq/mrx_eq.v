@@ -152,17 +152,17 @@ module mrx_eq #(
   end
 
   // The beat offered to the pipeline, from the intake register or the link
-  wire                   beat_offered = intake_valid_reg || (ffit_eq_valid && !accepted_reg);
-  wire                   beat_sos = intake_valid_reg ? intake_sos_reg : ffit_eq_sos;
-  wire                   beat_eos = intake_valid_reg ? intake_eos_reg : ffit_eq_eos;
-  wire                   beat_marker = intake_valid_reg ? intake_marker_reg : ffit_eq_marker;
+  wire beat_offered = intake_valid_reg || (ffit_eq_valid && !accepted_reg);
+  wire beat_sos = intake_valid_reg ? intake_sos_reg : ffit_eq_sos;
+  wire beat_eos = intake_valid_reg ? intake_eos_reg : ffit_eq_eos;
+  wire beat_marker = intake_valid_reg ? intake_marker_reg : ffit_eq_marker;
   wire [`MRX_DESC_W-1:0] beat_desc = intake_valid_reg ? intake_desc_reg : ffit_eq_desc;
-  wire [            8:0] beat_cluster = intake_valid_reg ? intake_cluster_reg : ffit_eq_cluster;
-  wire                   beat_soc = intake_valid_reg ? intake_soc_reg : ffit_eq_soc;
-  wire                   beat_eoc = intake_valid_reg ? intake_eoc_reg : ffit_eq_eoc;
-  wire [     32*A*L-1:0] beat_h = intake_valid_reg ? intake_h_reg : ffit_eq_h;
-  wire [           31:0] beat_noise = intake_valid_reg ? intake_noise_reg : ffit_eq_noise;
-  wire                   beat_erase = intake_valid_reg ? intake_erase_reg : ffit_eq_erase;
+  wire [8:0] beat_cluster = intake_valid_reg ? intake_cluster_reg : ffit_eq_cluster;
+  wire beat_soc = intake_valid_reg ? intake_soc_reg : ffit_eq_soc;
+  wire beat_eoc = intake_valid_reg ? intake_eoc_reg : ffit_eq_eoc;
+  wire [32*A*L-1:0] beat_h = intake_valid_reg ? intake_h_reg : ffit_eq_h;
+  wire [31:0] beat_noise = intake_valid_reg ? intake_noise_reg : ffit_eq_noise;
+  wire beat_erase = intake_valid_reg ? intake_erase_reg : ffit_eq_erase;
 
   // --------------------------------------------------------------------------
   // Pipeline entry
@@ -190,7 +190,7 @@ module mrx_eq #(
   assign eq_ffit_ready   = rst_n && !intake_valid_reg && !taken_reg;
   assign eq_ls_cpe_ready = rst_n && cpe_ready_reg;
 
-  wire [ 23:0] noise_floor = beat_sos ? beat_desc[`MRX_DESC_NOISE_FLOOR] : noise_floor_reg;
+  wire [23:0] noise_floor = beat_sos ? beat_desc[`MRX_DESC_NOISE_FLOOR] : noise_floor_reg;
   wire [3:0] desc_ant_mask = beat_desc[`MRX_DESC_ANT_MASK];
   wire [A-1:0] ant_mask = beat_sos ? desc_ant_mask[A-1:0] : ant_mask_reg;
   wire [31:0] phasor = needs_cpe ? cpe_phasor_reg : symbol_phasor_reg;
@@ -308,8 +308,7 @@ module mrx_eq #(
   genvar ant;
   generate
     for (ant = 0; ant < A; ant = ant + 1) begin : g_mask
-      assign masked_h[32*L*ant+:32*L] = beat_mask[ant] ?
-          beat_h[32*L*ant+:32*L] : {(32 * L) {1'b0}};
+      assign masked_h[32*L*ant+:32*L] = beat_mask[ant] ? beat_h[32*L*ant+:32*L] : {(32 * L) {1'b0}};
       assign masked_y_h[32*L*ant+:32*L] = beat_mask_reg[READ_DELAY][ant] ?
           beat_h_reg[READ_DELAY][32*L*ant+:32*L] : {(32 * L) {1'b0}};
       assign masked_y[32*ant+:32] = beat_mask_reg[READ_DELAY][ant] ?

@@ -131,8 +131,8 @@ module mrx_llr_demap #(
 
   // Grid values keep 10 fraction bits and fit in 18 bits
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [      11:0] scale_product_low = scale_product[11:0];
-  wire signed [      31:0] grid_full                               [0:1];
+  wire        [11:0] scale_product_low = scale_product[11:0];
+  wire signed [31:0] grid_full                               [0:1];
   /* verilator lint_on UNUSEDSIGNAL */
   assign grid_full[0] = mult_grid_product_reg[0] >>> 14;
   assign grid_full[1] = mult_grid_product_reg[1] >>> 14;

@@ -25,22 +25,22 @@ module mrx_llr_pack (
   localparam integer BUF_W = 128;
 
   // Bytes at and above count are always zero, so new bytes are ORed in
-  reg  [BUF_W-1:0] buffer_reg;
-  reg  [      4:0] count_reg;
-  reg              flush_reg;
-  reg  [     31:0] user_reg;
-  reg              bank_reg;
+  reg [BUF_W-1:0] buffer_reg;
+  reg [4:0] count_reg;
+  reg flush_reg;
+  reg [31:0] user_reg;
+  reg bank_reg;
 
   // --------------------------------------------------------------------------
   // Beat out
   // --------------------------------------------------------------------------
   // An entry of eight LLRs that finds the buffer empty leaves as a beat in
   // its own cycle, when the output can take it
-  wire             full_beat = count_reg >= 5'd8;
-  wire             emit = full_beat || (flush_reg && (count_reg != 5'd0));
-  wire             emit_last = flush_reg && (count_reg <= 5'd8);
-  wire [      3:0] emit_count = full_beat ? 4'd8 : count_reg[3:0];
-  wire             fire = emit && out_ready;
+  wire full_beat = count_reg >= 5'd8;
+  wire emit = full_beat || (flush_reg && (count_reg != 5'd0));
+  wire emit_last = flush_reg && (count_reg <= 5'd8);
+  wire [3:0] emit_count = full_beat ? 4'd8 : count_reg[3:0];
+  wire fire = emit && out_ready;
   wire             pass = in_valid && rst_n && (count_reg == 5'd0) && !flush_reg && (in_count == 4'd8) && out_ready;
 
   assign out_valid = emit || pass;

@@ -156,10 +156,10 @@ module mrx_map_finder (
       .level  (queue_level)
   );
 
-  assign level    = queue_level;
-  assign scanning = scanning_reg | found_valid_reg;
+  assign level      = queue_level;
+  assign scanning   = scanning_reg | found_valid_reg;
   assign final_word = scanning_reg & (word_index_reg == last_word_reg);
-  assign tag      = tag_reg;
-  assign idle     = ~scanning_reg & ~found_valid_reg & ~m_valid;
+  assign tag        = tag_reg;
+  assign idle       = ~scanning_reg & ~found_valid_reg & ~m_valid;
 
 endmodule
