@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .float_ml import filter_taps
-from .frame import FIT_LINEAR, FIT_ML, FIT_TIME, KIND_DATA, KIND_PREAMBLE, KIND_SKIP, MOD_BITS, RE_DATA, RE_PILOT0
+from .frame import FIT_LINEAR, FIT_ML, FIT_TIME, KIND_DATA, KIND_PREAMBLE, MOD_BITS, RE_DATA, RE_PILOT0
 from .tx import bin_of, qam_points
 
 # ----------------------------------------------------------------------------
@@ -130,7 +130,7 @@ class SymbolResult:
     sinr: np.ndarray
     llr: dict = field(default_factory=dict)
     erased: set = field(default_factory=set)
-    cpe_early: bool = False
+    cpe_every_antenna: bool = True
     cpe_power: tuple = None
 
 
@@ -142,9 +142,6 @@ class FloatReceiver:
         self.spectra = {}
         self.raw = {}
         self.kept_noise = {}
-        self.previous = None
-        self.chain_power = None
-        self.chained = False
 
     # ------------------------------------------------------------------------
     # Front of the chain
@@ -300,7 +297,6 @@ class FloatReceiver:
                     else:
                         result = self.equalize_fit(segment, index, self.kept_noise)
                     results[index] = result
-                    self.retire(index, result)
         return results
 
     def data_positions(self, index, cluster):
@@ -317,46 +313,36 @@ class FloatReceiver:
         total = complex(sum(summed))
         return float(np.angle(total)) if total != 0 else 0.0
 
-    def same_burst(self, index):
-        """S of the early and late CPE rule, on one ANT_MASK per receiver."""
-        if self.previous is None or self.previous[1] != FIT_TIME:
-            return False
-        between = self.frame.symbols[self.previous[0] + 1 : index + 1]
-        return not any(symbol.burst_start for symbol in between if symbol.kind != KIND_SKIP)
-
-    def retire(self, index, result):
-        """Previous-symbol state after data symbol index: (P_L, P_H) of the
-        latest symbol with lower-antenna pilots and the chain flag C, which
-        a symbol without them keeps only when it has S."""
-        if result.cpe_power is not None and result.cpe_power[2] > 0:
-            self.chain_power = result.cpe_power
-            self.chained = True
-        else:
-            self.chained = self.chained and self.same_burst(index)
-        self.previous = (index, self.frame.fit_mode)
-
-    def fit_cpe(self, index, pairs):
-        """Angle, early flag and (P_L, P_H, n_L) of a time-fit symbol from
-        each antenna's (raw, fit) pairs in pilot order, by the early and late
-        rule in real arithmetic."""
-        highest = pairs[-1]
-        highest_power = float(sum(abs(fit) ** 2 for _, fit in highest))
+    def fit_cpe(self, pairs, stride):
+        """Angle, choice of sums and (P_L, n_L, P_H, E_H, n_H) of a time-fit
+        symbol from each antenna's (raw, fit) pairs in pilot order, in real
+        arithmetic. At the highest antenna's stride-th pair the lower
+        antennas take part unless their fit power per pair is below 1/16 of
+        that of the highest antenna's pairs so far. Without them the highest
+        antenna adds pairs until n_H * P_H >= 1024 * E_H or its pairs end.
+        One antenna sums every pair."""
+        if not pairs[0]:
+            return 0.0, True, None
         if self.num_ant == 1:
-            summed = [pair for ant in pairs for pair in ant]
-            power = (0.0, highest_power, 0)
-            early = False
+            summed = pairs[0]
+            every = True
+            power = None
         else:
             lower = [pair for ant in pairs[:-1] for pair in ant]
+            highest = pairs[-1]
             lower_power = float(sum(abs(fit) ** 2 for _, fit in lower))
-            lower_error = float(sum(abs(raw - fit) ** 2 for raw, fit in lower))
-            early = len(lower) * lower_power >= 4096 * lower_error and lower_power >= 64 * lower_error
-            if self.same_burst(index) and self.chained:
-                early = early or 2 * self.chain_power[0] >= self.chain_power[1]
-            summed = lower + (highest[:1] if early else highest)
-            power = (lower_power, highest_power, len(lower))
+            power_run = np.cumsum([0.0] + [abs(fit) ** 2 for _, fit in highest])
+            error_run = np.cumsum([0.0] + [abs(raw - fit) ** 2 for raw, fit in highest])
+            count = min(stride, len(highest))
+            every = 16 * count * lower_power >= len(lower) * power_run[count]
+            if not every:
+                precise = [n for n in range(count, len(highest) + 1) if n * power_run[n] >= 1024 * error_run[n]]
+                count = precise[0] if precise else len(highest)
+            summed = lower + highest[:count] if every else highest[:count]
+            power = (lower_power, len(lower), float(power_run[count]), float(error_run[count]), count)
         total = complex(sum(raw * np.conj(fit) for raw, fit in summed))
         angle = float(np.angle(total)) if total != 0 else 0.0
-        return angle, early, power
+        return angle, every, power
 
     def equalize_fit(self, segment, index, kept_noise):
         frame = self.frame
@@ -377,7 +363,7 @@ class FloatReceiver:
 
         # common phase error against the symbol's own fitted lines
         cpe = 0.0
-        early = False
+        every = True
         power = None
         if frame.fit_mode == FIT_TIME:
             pairs = [[] for _ in range(self.num_ant)]
@@ -394,7 +380,8 @@ class FloatReceiver:
                         if key in values:
                             raw = self.raw_pilot(index, ant, layer, scs[position])
                             pairs[ant].append((raw, values[key]))
-            cpe, early, power = self.fit_cpe(index, pairs)
+            stride = int(np.sum(layout.pattern[row, : layout.cluster_size] >= RE_PILOT0))
+            cpe, every, power = self.fit_cpe(pairs, stride)
 
         channel = {}
         erased = set()
@@ -410,7 +397,7 @@ class FloatReceiver:
                         matrix[ant, layer] = fitted
             channel[cluster] = matrix
         result = self.equalize(index, channel, noise, cpe, erased)
-        result.cpe_early = early
+        result.cpe_every_antenna = every
         result.cpe_power = power
         return result
 
@@ -484,6 +471,15 @@ class FloatReceiver:
 # ----------------------------------------------------------------------------
 # Figures of merit
 # ----------------------------------------------------------------------------
+def cpe_deviation(snr_db, boost, power):
+    """Standard deviation in radians of the angle of a CPE summed over raw
+    pilot estimates of summed channel power `power` (the pilot count for a
+    unit channel), at snr_db per RE against a unit channel: sqrt(s2 / (2 *
+    P)), where s2 = 10^(-snr_db/10) / boost^2 is the noise variance of one
+    raw estimate and P = power is the fit power of the sum."""
+    return float(np.sqrt(10 ** (-snr_db / 10) / boost**2 / (2 * power)))
+
+
 def evm_db(received, transmitted):
     error = np.mean(np.abs(np.asarray(received) - np.asarray(transmitted)) ** 2)
     power = np.mean(np.abs(np.asarray(transmitted)) ** 2)

@@ -13,15 +13,12 @@ from model.bittrue import eq, ffit, fft, llr, ls, map as mapper, tfit
 from model.bittrue.chain import BitTrueChain
 from model.channel import ChannelConfig
 from model.firmware import frame_fft_shift
-from model.float_rx import FloatReceiver, evm_db, maxlog_llr
+from model.float_rx import FloatReceiver, cpe_deviation, evm_db, maxlog_llr
 from model.frame import (
-    FIT_LINEAR,
     KIND_DATA,
-    KIND_PREAMBLE,
     RE_DATA,
     RE_PILOT0,
     Frame,
-    Symbol,
     comb_layout,
     data_burst,
     single_pilot_frame,
@@ -244,15 +241,22 @@ def test_cpe_terms_round_to_nearest():
 
 
 def test_cpe_antenna_set():
-    # pair (a, k) of antenna a and beat k gives X = 1000 a + k + 1 and Y = 0
+    # pair (a, k) of antenna a and beat k gives X = 1000 a + k + 1 and Y = 0,
+    # and every fit has the same power, so the lower antennas take part
     def beats(counts):
         return [[((1000 * a + k + 1, 0), (256, 0)) for k in range(count)] for a, count in enumerate(counts)]
 
-    assert ls.cpe_sums(ls.summed_pairs(beats([3, 2, 4, 5]))) == (1 + 2 + 3 + 1001 + 1002 + 2001 + 2002 + 2003 + 2004 + 3001, 0)
-    assert ls.cpe_sums(ls.summed_pairs(beats([3, 4]))) == (1 + 2 + 3 + 1001, 0)
-    assert ls.cpe_sums(ls.summed_pairs(beats([4]))) == (1 + 2 + 3 + 4, 0)
-    assert ls.cpe_sums(ls.summed_pairs(beats([2, 0]))) == (1 + 2, 0)
-    assert ls.cpe_sums(ls.summed_pairs(beats([0, 0, 3]))) == (2001, 0)
+    def sums(counts, stride):
+        choice = ls.cpe_choice(beats(counts), stride)
+        assert choice.every_antenna
+        return choice.x, choice.y
+
+    assert sums([3, 2, 4, 5], 2) == (1 + 2 + 3 + 1001 + 1002 + 2001 + 2002 + 2003 + 2004 + 3001 + 3002, 0)
+    assert sums([3, 4], 1) == (1 + 2 + 3 + 1001, 0)
+    assert sums([3, 4], 4) == (1 + 2 + 3 + 1001 + 1002 + 1003 + 1004, 0)
+    assert sums([4], 1) == (1 + 2 + 3 + 4, 0)
+    assert sums([2, 1], 3) == (1 + 2 + 1001, 0)
+    assert sums([2, 0], 2) == (1 + 2, 0)
 
 
 def test_cpe_power_terms_round_to_nearest():
@@ -267,11 +271,11 @@ def test_cpe_power_terms_round_to_nearest():
     assert ls.cpe_terms((0, 0), (12, 0))[2:] == (1, 1)
 
 
-def rule_beats(lower_error, lower_count=3, highest_count=4, antennas=4):
-    """Beats whose fit is (2048, 0) on every antenna, the lower antennas'
-    raw (2048 + lower_error, 0) and the highest antenna's raw (2048, k + 1)
-    at beat k, so each highest beat has its own Y."""
-    lower = [[((2048 + lower_error, 0), (2048, 0))] * lower_count for _ in range(antennas - 1)]
+def rule_beats(lower_fit, lower_count=3, highest_count=8, antennas=4):
+    """Beats whose raw is (2048, 0) on the lower antennas, with fit
+    (lower_fit, 0), and (2048, k + 1) at beat k of the highest antenna, with
+    fit (2048, 0), so each highest beat has its own Y."""
+    lower = [[((2048, 0), (lower_fit, 0))] * lower_count for _ in range(antennas - 1)]
     highest = [((2048, k + 1), (2048, 0)) for k in range(highest_count)]
     return lower + [highest]
 
@@ -282,146 +286,133 @@ def rule_y(count):
 
 
 def test_cpe_rule_threshold():
-    # p = 16384 per beat; e = 4 for an error of 30 to 33 and 5 from 34
-    for error, early in ((0, True), (30, True), (33, True), (34, False), (200, False)):
-        decision = ls.cpe_decision(rule_beats(error, lower_count=1, antennas=2))
-        e = nearest(error**2)
-        assert (decision.lower_power, decision.lower_error, decision.lower_count) == (16384, e, 1)
-        assert decision.early == (16384 >= 4096 * e), error
-        assert decision.early == early, error
-        summed = 1 if early else 4
-        assert decision.y == rule_y(summed), error
-        assert decision.x == nearest(2048 * (2048 + error)) + summed * nearest(2048 * 2048), error
-        assert decision.highest_power == 4 * 16384
+    # p = 16384 per highest beat, so the lower antennas take part from a
+    # fit power of 1024 per beat, a fit of 512 (p = 1024) and not 511
+    # (p = 1020)
+    for fit, every in ((2048, True), (512, True), (511, False), (0, False)):
+        for stride in (1, 2, 4):
+            choice = ls.cpe_choice(rule_beats(fit, lower_count=1, antennas=2), stride)
+            p = nearest(fit**2)
+            assert (choice.lower_power, choice.lower_beats) == (p, 1), fit
+            assert (choice.highest_power, choice.highest_beats) == (stride * 16384, stride), fit
+            assert choice.every_antenna == (16 * stride * p >= 16384 * stride) == every, (fit, stride)
+            assert choice.highest_sums == (stride * nearest(2048 * 2048), rule_y(stride))
+            assert choice.lower_sums == (nearest(2048 * fit), 0)
+            assert choice.y == rule_y(stride), (fit, stride)
+            assert choice.x == stride * nearest(2048 * 2048) + (nearest(2048 * fit) if every else 0), (fit, stride)
 
 
-def test_cpe_rule_counts_every_lower_beat():
-    # three lower antennas of three beats: n_L = 9, P_L = 9 * 16384, so E_L
-    # may reach 9 * 9 * 16384 / 4096 = 324, or e = 36 per beat, for an early CPE
-    for error, early in ((96, True), (97, False)):
-        decision = ls.cpe_decision(rule_beats(error))
-        assert decision.lower_count == 9 and decision.lower_power == 9 * 16384
-        assert decision.lower_error == 9 * nearest(error**2)
-        assert decision.early == (9 * decision.lower_power >= 4096 * decision.lower_error) == early, error
-        assert decision.y == rule_y(1 if early else 4)
+def test_cpe_rule_counts_beats():
+    # three lower antennas of three beats and a highest antenna of two or
+    # eight: n_L = 9, and n_H is the stride or the highest antenna's beats
+    for highest_count, stride, count in ((8, 4, 4), (2, 4, 2), (8, 1, 1)):
+        choice = ls.cpe_choice(rule_beats(600, highest_count=highest_count), stride)
+        assert (choice.lower_beats, choice.lower_power) == (9, 9 * nearest(600**2))
+        assert (choice.highest_beats, choice.highest_power) == (count, count * 16384)
+        assert choice.every_antenna and choice.y == rule_y(count)
+    # 9 beats of p = 1024 against 4 of 16384 sit exactly on the ratio
+    assert ls.cpe_choice(rule_beats(512), 4).every_antenna
+    assert not ls.cpe_choice(rule_beats(511), 4).every_antenna
 
 
-def test_cpe_rule_previous_symbol():
-    beats = rule_beats(200)
-    assert not ls.cpe_decision(beats).early
-    assert ls.cpe_decision(beats, previous=(5, 10)).early
-    assert ls.cpe_decision(beats, previous=(5, 11)).early is False
-    assert ls.cpe_decision(beats, previous=(0, 0)).early
-    assert ls.cpe_decision(beats, previous=(5, 10)).y == rule_y(1)
-    assert ls.cpe_decision(beats, previous=(5, 11)).y == rule_y(4)
+def precision_beats(errors, lower_count=3):
+    """Lower antennas with a zero fit, which never take part, and a highest
+    antenna whose beat k has fit (2048, 0) and raw (2048 + errors[k], k + 1)."""
+    lower = [[((2048, 0), (0, 0))] * lower_count for _ in range(3)]
+    return lower + [[((2048 + error, k + 1), (2048, 0)) for k, error in enumerate(errors)]]
 
 
-def test_cpe_rule_bias_bound():
-    # three lower antennas of 100 beats: n_L * P_L >= 4096 * E_L holds up to
-    # e = 1200 per beat, P_L >= 64 * E_L only up to e = 256
-    for error, early in ((256, True), (257, False), (500, False)):
-        decision = ls.cpe_decision(rule_beats(error, lower_count=100))
-        e = nearest(error**2)
-        assert (decision.lower_count, decision.lower_power, decision.lower_error) == (300, 300 * 16384, 300 * e)
-        assert decision.lower_count * decision.lower_power >= 4096 * decision.lower_error, error
-        assert decision.power_test == decision.early == early, error
-        assert decision.y == rule_y(1 if early else 4), error
-    # the second test still applies when the bound fails
-    assert ls.cpe_decision(rule_beats(257, lower_count=100), previous=(5, 10)).early
+def test_cpe_rule_precision():
+    # p = 16384 per beat, so n beats of e each pass n * P_H >= 1024 * E_H
+    # from 16 n >= e: e = 64 (an error of 128) passes at the fourth beat,
+    # e = 80 (143) at the fifth and e = 96 (157) at the sixth
+    for error, formed in ((0, 4), (128, 4), (143, 5), (157, 6), (400, 8)):
+        choice = ls.cpe_choice(precision_beats([error] * 8), 4)
+        errors = [nearest(error**2 + (k + 1) ** 2) for k in range(8)]
+        exact = next((n for n in range(4, 9) if n * n * 16384 >= 1024 * sum(errors[:n])), 8)
+        assert exact == formed, error
+        assert not choice.every_antenna and choice.lower_power == 0, error
+        assert (choice.highest_beats, choice.alone_beats) == (formed, formed), error
+        assert choice.highest_error == sum(errors[:formed]), error
+        assert choice.highest_power == formed * 16384, error
+        assert (choice.x, choice.y) == (formed * nearest(2048 * (2048 + error)), rule_y(formed)), error
+        assert choice.highest_sums == (choice.x, choice.y) == choice.alone_sums, error
+
+    # the test runs from the t-th beat on, on the sums up to each beat, so
+    # noisy first beats hold it back until quiet later ones bring it in
+    choice = ls.cpe_choice(precision_beats([300, 300, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0]), 2)
+    e = nearest(300**2 + 1) + nearest(300**2 + 4)
+    formed = next(n for n in range(2, 17) if n * n * 16384 >= 1024 * e)
+    assert choice.highest_beats == formed and choice.highest_error == e
+
+    # a highest antenna that ends first forms the CPE at its last beat
+    choice = ls.cpe_choice(precision_beats([400] * 3), 4)
+    assert (choice.highest_beats, choice.alone_beats) == (3, 3)
+
+    # with the power test the CPE is formed at the t-th beat, whatever E_H
+    beats = precision_beats([400] * 8)
+    beats[0] = [((2048, 0), (2048, 0))] * 3
+    choice = ls.cpe_choice(beats, 4)
+    assert choice.every_antenna and choice.highest_beats == 4 and choice.alone_beats == 8
+    assert (choice.x, choice.y) == choice.every_sums != choice.alone_sums
 
 
-def test_cpe_rule_floor_form():
-    # the unit's floor(n_L * P_L / 4096) >= E_L and floor(P_L / 64) >= E_L
-    # against the products, on random sums and at the edges of both bounds
+def test_cpe_rule_exact_ratio():
+    # the integer test against the ratio of powers per beat in exact
+    # fractions, on random sums up to the widths of the datasheet
     rng = np.random.default_rng(21)
-    cases = [(1, 4096, 1), (1, 4095, 1), (4096, 64, 1), (4096, 63, 1), (0, 0, 0), (12, 0, 1)]
-    for _ in range(2000):
-        count = int(rng.integers(0, 3073))
-        power = int(rng.integers(0, 3 * 2**33))
-        cases.append((count, power, int(rng.integers(0, max(1, power // 32)))))
-    for count, power, error in cases:
-        expected = count * power >= 4096 * error and power >= 64 * error
-        assert ls.power_test(count, power, error) == expected, (count, power, error)
+    cases = [(1, 1024, 1, 16384), (1, 1023, 1, 16384), (3072, 0, 8, 0), (0, 0, 1, 5), (12, 5, 0, 0)]
+    for _ in range(3000):
+        lower_beats = int(rng.integers(1, 3073))
+        highest_beats = int(rng.integers(1, 9))
+        highest_power = int(rng.integers(0, highest_beats * 2**23 + 1))
+        ratio = Fraction(int(rng.integers(1, 4000)), 4000 * 16)
+        lower_power = int(Fraction(highest_power * lower_beats, highest_beats) * ratio * 2)
+        cases.append((lower_beats, lower_power, highest_beats, highest_power))
+    chosen = 0
+    for lower_beats, lower_power, highest_beats, highest_power in cases:
+        got = ls.lower_take_part(lower_beats, lower_power, highest_beats, highest_power)
+        if lower_beats and highest_beats:
+            expected = 16 * Fraction(lower_power, lower_beats) >= Fraction(highest_power, highest_beats)
+        else:
+            expected = 16 * highest_beats * lower_power >= lower_beats * highest_power
+        assert got == expected, (lower_beats, lower_power, highest_beats, highest_power)
+        chosen += got
+    assert 0 < chosen < len(cases)
 
-
-def test_cpe_chain_flag():
-    state = {}
-    assert ls.previous_sums(state, True) is None
-    ls.retire(state, 0, 0, 0, True)
-    assert ls.previous_sums(state, True) is None
-
-    # a symbol with lower-antenna pilots loads the sums and sets C
-    ls.retire(state, 12, 100, 300, False)
-    assert ls.previous_sums(state, True) == (100, 300)
-    assert ls.previous_sums(state, False) is None
-
-    # a pilot-free symbol admitted with S keeps C and the sums
-    ls.retire(state, 0, 0, 0, True)
-    ls.retire(state, 0, 0, 0, True)
-    assert ls.previous_sums(state, True) == (100, 300)
-
-    # one admitted without S clears C until the next symbol with pilots
-    ls.retire(state, 0, 0, 0, False)
-    assert ls.previous_sums(state, True) is None
-    ls.retire(state, 0, 0, 0, True)
-    assert ls.previous_sums(state, True) is None
-    ls.retire(state, 6, 40, 50, True)
-    assert ls.previous_sums(state, True) == (40, 50)
+    # the precision test against the ratio of power to error per beat
+    passed = 0
+    for _ in range(3000):
+        beats = int(rng.integers(1, 2048))
+        power = int(rng.integers(0, 2**34))
+        error = int(rng.integers(0, max(1, beats * power // 512)))
+        got = ls.highest_precise(beats, power, error)
+        assert got == (Fraction(power) >= 1024 * Fraction(error, beats)), (beats, power, error)
+        passed += got
+    assert 0 < passed < 3000
+    assert ls.highest_precise(0, 0, 0)
 
 
 def test_cpe_rule_one_antenna_and_empty_beats():
-    one = ls.cpe_decision(rule_beats(200, antennas=1))
-    assert one.y == rule_y(4) and one.x == 4 * nearest(2048 * 2048) and not one.early
-    assert one.highest_power == 4 * 16384
-    empty = ls.cpe_decision([[], [], []])
-    assert (empty.x, empty.y, empty.early) == (0, 0, True)
-    # an empty first beat of the highest antenna adds nothing to an early CPE
-    first_empty = ls.cpe_decision(rule_beats(0)[:-1] + [[]])
-    assert first_empty.early and first_empty.y == 0
-    assert first_empty.x == 9 * nearest(2048 * 2048)
-    # lower antennas without pilots in the row pass the first test
-    no_lower = ls.cpe_decision([[], [], rule_beats(0)[-1]])
-    assert no_lower.early and no_lower.lower_count == 0 and no_lower.y == rule_y(1)
+    # one antenna sums every beat, whatever the stride
+    one = ls.cpe_choice(rule_beats(0, antennas=1), 2)
+    assert (one.x, one.y) == (8 * nearest(2048 * 2048), rule_y(8)) and one.every_antenna
+
+    # an empty first beat forms a zero CPE, also when later antennas have beats
+    for beats in ([[], [], []], [[]], [[], [], rule_beats(0)[-1]]):
+        choice = ls.cpe_choice(beats, 4)
+        assert (choice.x, choice.y, choice.empty_first) == (0, 0, True)
+
+    # an empty highest antenna after lower antennas with pilots: n_H = 0 and
+    # P_H = 0, so the lower antennas take part alone
+    choice = ls.cpe_choice(rule_beats(700)[:-1] + [[]], 4)
+    assert (choice.highest_beats, choice.highest_power) == (0, 0) and choice.every_antenna
+    assert (choice.x, choice.y) == (9 * nearest(2048 * 700), 0) and not choice.empty_first
 
 
 def burst_frame(symbols):
     layout = comb_layout(128, 6, 1)
     return Frame(fft_log2=7, guard=1, layout=layout, symbols=symbols, num_layer=1, lookback=4, lookahead=4)
-
-
-def test_chain_previous_symbol_of_same_burst():
-    frame = burst_frame(skip_symbols(1) + data_burst(3) + data_burst(3) + skip_symbols(1))
-    chain = BitTrueChain(frame, 4, fft_shift=4)
-    assert not chain.same_burst(1)
-    chain.admit(1)
-    assert chain.same_burst(2) and chain.same_burst(3)
-    chain.admit(3)
-    assert not chain.same_burst(4)
-    chain.admit(4)
-    assert chain.same_burst(5)
-
-    # another ANT_MASK, or a previous symbol outside FIT_MODE 0
-    masked = BitTrueChain(frame, 4, fft_shift=4, ant_mask=0xB, cpe_state=chain.cpe_state)
-    assert not masked.same_burst(5)
-    chain.cpe_state["fit_mode"] = FIT_LINEAR
-    assert not chain.same_burst(5)
-
-    # a preamble or a DROP marker with BURST_START reaches mrx_ls, a skip symbol does not
-    preamble = burst_frame(data_burst(2) + [Symbol(kind=KIND_PREAMBLE, burst_start=True)] + [Symbol(), Symbol()])
-    chain = BitTrueChain(preamble, 4, fft_shift=4)
-    chain.admit(1)
-    assert not chain.same_burst(3)
-    skipped = burst_frame(data_burst(2) + [Symbol(kind=0, burst_start=True)] + [Symbol()])
-    chain = BitTrueChain(skipped, 4, fft_shift=4)
-    chain.admit(1)
-    assert chain.same_burst(3)
-
-    # the state carries into the next frame, whose BURST_START breaks S
-    following = burst_frame(data_burst(2))
-    carried = BitTrueChain(following, 4, fft_shift=4, cpe_state=chain.cpe_state)
-    assert not carried.same_burst(0)
-    following.symbols[0].burst_start = False
-    assert carried.same_burst(0)
 
 
 def low_snr_link(bursts, snr_db=8, antennas=4, seed=4):
@@ -433,51 +424,50 @@ def low_snr_link(bursts, snr_db=8, antennas=4, seed=4):
     return frame, link
 
 
-def independent_sums(chain, frame, index, result, early):
+def independent_sums(chain, frame, index, result, every, count=None):
     """X and Y from the history and fits by exact fractions, with every beat
-    of the lower antennas and the first or every beat of the highest."""
+    of the lower antennas when every is true and the first count pilots of
+    the highest antenna, by default those of its first allocated cluster."""
     layout = frame.layout
     row = frame.burst_symbol_index()[index] % layout.period
+    if count is None:
+        count = int(np.sum(layout.pattern[row, : layout.cluster_size] >= RE_PILOT0))
     x = 0
     y = 0
     for ant in range(chain.num_ant):
-        count = 0
+        if ant < chain.num_ant - 1 and not every:
+            continue
+        taken = 0
         for ordinal, cluster in enumerate(layout.allocated_clusters()):
             scs = layout.cluster_scs(cluster)
             for number, (position, layer) in enumerate(chain.streams):
                 if layout.pattern[row, position] != RE_PILOT0 + layer:
                     continue
-                if ant == chain.num_ant - 1 and early and count:
+                if ant == chain.num_ant - 1 and taken == count:
                     continue
+                taken += 1
                 (ri, rq), (fi, fq) = chain.history[(index, ant)][scs[position]], result.values[(ant, ordinal, number)]
                 x += nearest(ri * fi + rq * fq)
                 y += nearest(rq * fi - ri * fq)
-                count += 1
     return x, y
 
 
 @pytest.mark.parametrize("bursts", [(6,), (5, 5)])
-def test_chain_low_snr_goes_late_then_early(bursts):
-    # balanced antennas at 8 dB: the lower antennas fail the first test, so
-    # the first CPE of a burst is late and S keeps the others early
+def test_chain_low_snr_every_antenna(bursts):
+    # balanced antennas at 8 dB: the lower antennas take part in every
+    # symbol, the first of a burst included, and the float receiver agrees
     frame, link = low_snr_link(bursts)
     chain = BitTrueChain(frame, 4, fft_shift=frame_fft_shift(frame))
     results = chain.run(link.received, link.window_start)
-    expected = []
-    for length in bursts:
-        expected += [False] + [True] * (length - 1)
-    assert [r.cpe_decision.early for _, r in sorted(results.items())] == expected
-    previous = None
-    for index, result in sorted(results.items()):
-        decision = result.cpe_decision
-        assert decision.lower_count * decision.lower_power < 4096 * decision.lower_error
-        if previous is not None and not frame.symbols[index].burst_start:
-            assert 2 * previous.lower_power >= previous.highest_power
-        assert result.cpe_sums == independent_sums(chain, frame, index, result, decision.early)
-        assert result.cpe_sums != independent_sums(chain, frame, index, result, not decision.early)
-        previous = decision
     floating = FloatReceiver(frame, 4).run(link.received, link.window_start)
-    assert [floating[i].cpe_early for i in sorted(results)] == expected
+    assert len(results) == sum(bursts)
+    for index, result in sorted(results.items()):
+        choice = result.cpe_choice
+        assert choice.every_antenna, f"symbol {index}"
+        assert (choice.lower_beats, choice.highest_beats) == (3 * 4 * 6, 4), f"symbol {index}"
+        assert result.cpe_sums == independent_sums(chain, frame, index, result, True)
+        assert result.cpe_sums != independent_sums(chain, frame, index, result, False)
+        assert floating[index].cpe_every_antenna, f"symbol {index}"
 
 
 def pilot_free_link(pattern_rows, bursts, snr_db, fade_db=None, turns=None, seed=4):
@@ -512,53 +502,27 @@ def pilot_free_link(pattern_rows, bursts, snr_db, fade_db=None, turns=None, seed
     return frame, link, received
 
 
-def test_chain_pilot_free_rows_chain_previous_sums():
-    # odd rows without pilots: their CPE is early with zero sums, and they
-    # keep C, so the next symbol compares the sums of the row before them
-    # and stays early through S and C at 2 dB on balanced antennas
-    frame, link, received = pilot_free_link((True, False), (7,), 2)
-    chain = BitTrueChain(frame, 4, fft_shift=frame_fft_shift(frame))
-    results = chain.run(received, link.window_start)
-    floating = FloatReceiver(frame, 4).run(received, link.window_start)
-    rows = frame.burst_symbol_index()
-    for index, result in sorted(results.items()):
-        decision = result.cpe_decision
-        if rows[index] % 2:
-            assert (decision.x, decision.y, decision.lower_count, decision.highest_power) == (0, 0, 0, 0)
-            assert decision.early, f"symbol {index}"
-        elif rows[index] > 0:
-            before = results[index - 2].cpe_decision
-            assert not decision.power_test, f"symbol {index}"
-            assert 2 * before.lower_power >= before.highest_power, f"symbol {index}"
-            assert decision.early, f"symbol {index}"
-        assert floating[index].cpe_early == decision.early, f"symbol {index}"
-
-
-def test_chain_pilot_free_burst_start_clears_chain():
-    # row 0 without pilots: the first symbol of each burst has no S, so it
-    # clears C, and the symbol after it, which fails the first test at 2 dB
-    # with three window pilots, has no earlier sums to compare and is late;
-    # the old zero sums would have made it early. Later pilot-free rows keep
-    # C.
+@pytest.mark.parametrize("pattern_rows", [(True, False), (False, True)])
+def test_chain_pilot_free_rows(pattern_rows):
+    # rows without pilots have an empty first beat and a zero CPE, and the
+    # rows with pilots at 2 dB on balanced antennas take every antenna,
+    # whatever came before them in the burst
     bursts = (7, 7)
-    frame, link, received = pilot_free_link((False, True), bursts, 2)
+    frame, link, received = pilot_free_link(pattern_rows, bursts, 2)
     chain = BitTrueChain(frame, 4, fft_shift=frame_fft_shift(frame))
     results = chain.run(received, link.window_start)
     floating = FloatReceiver(frame, 4).run(received, link.window_start)
-    expected = []
-    for length in bursts:
-        expected += [True, False] + [True] * (length - 2)
-    assert [results[i].cpe_decision.early for i in sorted(results)] == expected
-    assert [floating[i].cpe_early for i in sorted(results)] == expected
     rows = frame.burst_symbol_index()
+    assert len(results) == sum(bursts)
     for index, result in sorted(results.items()):
-        decision = result.cpe_decision
-        if rows[index] % 2:
-            assert not decision.power_test, f"symbol {index}"
-            assert result.cpe_sums == independent_sums(chain, frame, index, result, decision.early)
-            if rows[index] == 1:
-                beats = pilot_beats(chain, frame, index, result)
-                assert ls.cpe_decision(beats, previous=(0, 0)).early, f"symbol {index}"
+        choice = result.cpe_choice
+        if pattern_rows[rows[index] % 2]:
+            assert choice.every_antenna and not choice.empty_first, f"symbol {index}"
+            assert result.cpe_sums == independent_sums(chain, frame, index, result, True)
+            assert floating[index].cpe_every_antenna and floating[index].cpe_power is not None, f"symbol {index}"
+        else:
+            assert choice.empty_first and result.cpe_sums == (0, 0), f"symbol {index}"
+            assert floating[index].cpe == 0.0 and floating[index].cpe_power is None, f"symbol {index}"
 
 
 def pilot_beats(chain, frame, index, result):
@@ -578,51 +542,60 @@ def pilot_beats(chain, frame, index, result):
     return beats
 
 
-def test_chain_pilot_free_rows_faded_go_late():
+# A symbol whose CPE rests on pilots of known SNR must be turned back within
+# this many standard deviations of the angle of that CPE.
+TURN_SIGMAS = 4
+
+
+def test_chain_pilot_free_rows_faded_highest_alone():
     # odd rows without pilots, the lower antennas 40 dB down and 30 dB on
-    # the highest, with a common phase turn per symbol. Every symbol after a
-    # pilot-free row fails the first test and, through C, compares the sums
-    # of the row before the pilot-free one, so its CPE is late; the old zero
-    # sums would have made it early. The float receiver makes the same
-    # choices, and the symbols after a pilot-free row are turned back within
-    # a degree of the sent points.
+    # the highest, with a common phase turn per symbol. Every symbol with
+    # pilots leaves the lower antennas out and takes the highest antenna's
+    # pilots until its sum is precise, the float receiver chooses alike,
+    # and every such symbol is turned back onto the sent points within
+    # TURN_SIGMAS standard deviations of a CPE of those pilots.
     turns = (3.0, -4.0, 5.0, -2.5, 4.0, -3.0, 2.0)
-    frame, link, received = pilot_free_link((True, False), (7,), 30, fade_db=40, turns=turns, seed=5)
+    snr_db = 30
+    frame, link, received = pilot_free_link((True, False), (7,), snr_db, fade_db=40, turns=turns, seed=5)
     chain = BitTrueChain(frame, 4, fft_shift=frame_fft_shift(frame))
     results = chain.run(received, link.window_start)
     floating = FloatReceiver(frame, 4).run(received, link.window_start)
     rows = frame.burst_symbol_index()
-    after = [index for index in sorted(results) if rows[index] % 2 == 0 and rows[index] > 0]
-    assert len(after) == 3
-    for index in sorted(results):
-        assert floating[index].cpe_early == results[index].cpe_decision.early, f"symbol {index}"
-    for index in after:
+    piloted = [index for index in sorted(results) if rows[index] % 2 == 0]
+    assert len(piloted) == 4
+    for index in piloted:
         result = results[index]
-        decision = result.cpe_decision
-        assert not decision.power_test and not decision.early, f"symbol {index}"
-        assert ls.cpe_decision(pilot_beats(chain, frame, index, result), previous=(0, 0)).early, f"symbol {index}"
-        assert result.cpe_sums == independent_sums(chain, frame, index, result, False)
+        choice = result.cpe_choice
+        assert not choice.every_antenna and choice.highest_beats >= 4, f"symbol {index}"
+        assert choice.highest_beats * choice.highest_power >= 1024 * choice.highest_error, f"symbol {index}"
+        assert not floating[index].cpe_every_antenna, f"symbol {index}"
+        assert floating[index].cpe_power[4] == choice.highest_beats, f"symbol {index}"
+        assert ls.cpe_choice(pilot_beats(chain, frame, index, result), 4) == choice
+        assert result.cpe_sums == independent_sums(chain, frame, index, result, False, choice.highest_beats)
+        limit = TURN_SIGMAS * np.degrees(cpe_deviation(snr_db, frame.layout.boost[0], choice.highest_beats))
         sent = qam_map(link.signal.bits[index][0], 2)
         turn = np.degrees(np.angle(np.vdot(sent, result.symbols[:, 0])))
-        assert abs(turn) <= 1.0, f"symbol {index} turned by {turn:.2f} degrees"
+        assert abs(turn) <= limit, f"symbol {index} turned by {turn:.2f} degrees, limit {limit:.2f}"
 
 
-def test_chain_faded_lower_antennas_go_late():
+def test_chain_faded_lower_antennas_highest_alone():
+    # one pilot per cluster: the CPE rests on the highest antenna's first
+    # pilots. The first symbol's fit window holds two pilots, so its fit
+    # meets the raw pilot, E_H is zero and the CPE is formed at the first
+    # pilot with a zero angle.
     frame = single_pilot_frame(7, 6, seed=7)
     link, received = faded_link(frame, 4)
     chain = BitTrueChain(frame, 4, fft_shift=frame_fft_shift(frame))
     results = chain.run(received, link.window_start)
     floating = FloatReceiver(frame, 4).run(received, link.window_start)
-    # The first symbol's fit window holds two pilots, so its fit meets every
-    # raw pilot, E_L is zero, the CPE is early and its angle is zero anyway.
     for index, result in results.items():
-        decision = result.cpe_decision
-        late = decision.lower_error > 0
-        assert late == (index > 1), f"symbol {index}"
-        assert decision.early != late and floating[index].cpe_early != late, f"symbol {index}"
-        assert result.cpe_sums == independent_sums(chain, frame, index, result, not late)
-        if not late:
-            assert decision.y == 0
+        choice = result.cpe_choice
+        assert not choice.every_antenna, f"symbol {index}"
+        assert not floating[index].cpe_every_antenna, f"symbol {index}"
+        assert floating[index].cpe_power[4] == choice.highest_beats, f"symbol {index}"
+        assert result.cpe_sums == independent_sums(chain, frame, index, result, False, choice.highest_beats)
+        if index == 1:
+            assert (choice.highest_beats, choice.highest_error, choice.y) == (1, 0, 0)
 
 
 def faded_link(frame, antennas, snr_db=40, fade_db=40, seed=2):
@@ -643,17 +616,21 @@ def faded_link(frame, antennas, snr_db=40, fade_db=40, seed=2):
 @pytest.mark.parametrize("antennas", [2, 4])
 def test_cpe_with_faded_lower_antennas(antennas):
     # The lower antennas hold the signal near the noise, so the CPE must rest
-    # on the highest antenna's first beat.
+    # on the highest antenna's pilots, whose angle is within TURN_SIGMAS
+    # standard deviations of zero.
+    snr_db = 40
     frame = single_pilot_frame(7, 11, seed=7)
-    link, received = faded_link(frame, antennas)
+    link, received = faded_link(frame, antennas, snr_db=snr_db)
     chain = BitTrueChain(frame, antennas, fft_shift=frame_fft_shift(frame))
     results = chain.run(received, link.window_start)
     floating = FloatReceiver(frame, antennas).run(received, link.window_start)
     assert len(results) == 11
     for index, result in results.items():
+        assert not result.cpe_choice.every_antenna, f"symbol {index}"
+        limit = TURN_SIGMAS * cpe_deviation(snr_db, frame.layout.boost[0], result.cpe_choice.highest_beats)
         angle, _ = ls.cpe_reference(*result.cpe_sums)
-        assert min(angle, 65536 - angle) <= 3 * 65536 // 360, f"symbol {index}: CPE angle {angle}"
-        assert abs(floating[index].cpe) <= np.radians(3), f"symbol {index}: float CPE {floating[index].cpe}"
+        assert min(angle, 65536 - angle) <= limit * 65536 / (2 * np.pi), f"symbol {index}: CPE angle {angle}"
+        assert abs(floating[index].cpe) <= limit, f"symbol {index}: float CPE {floating[index].cpe}"
         hard = (result.llr[0] < 0).astype(int)
         assert np.array_equal(hard, link.signal.bits[index][0]), f"symbol {index}"
 
@@ -674,28 +651,31 @@ def test_cpe_one_antenna_sums_every_beat():
         assert len(pairs) == 6
 
 
-def test_cpe_highest_antenna_first_beat():
-    # the first beat is the first allocated cluster's lowest pilot position
+def test_cpe_highest_antenna_first_cluster():
+    # two layers with four pilots per cluster and row, balanced at 30 dB:
+    # every lower beat and the four pilots of the highest antenna's first
+    # allocated cluster, in position order
     frame = chain_frame(2, (1, 1), 3)
     link = run_link(frame, 4, ChannelConfig(profile="flat", snr_db=30, static=True, seed=10), backoff_db=12)
     chain = BitTrueChain(frame, 4, fft_shift=4)
     results = chain.run(link.received, link.window_start)
     layout = frame.layout
     rows = frame.burst_symbol_index()
+    first = layout.allocated_clusters()[0]
     for index, result in results.items():
         row = rows[index] % layout.period
         terms = []
         for ant in range(4):
             for ordinal, cluster in enumerate(layout.allocated_clusters()):
+                if ant == 3 and cluster != first:
+                    continue
                 scs = layout.cluster_scs(cluster)
-                for number, (position, layer) in enumerate(chain.streams):
-                    if layout.pattern[row, position] != RE_PILOT0 + layer:
-                        continue
-                    if ant == 3 and (ordinal, position) != (0, min(np.flatnonzero(layout.pattern[row] >= RE_PILOT0))):
-                        continue
+                for position in np.flatnonzero(layout.pattern[row] >= RE_PILOT0):
+                    number = chain.streams.index((position, layout.pattern[row, position] - RE_PILOT0))
                     (ri, rq), (fi, fq) = chain.history[(index, ant)][scs[position]], result.values[(ant, ordinal, number)]
                     terms.append((nearest(ri * fi + rq * fq), nearest(rq * fi - ri * fq)))
-        assert len(terms) == 3 * 4 * len(layout.allocated_clusters()) + 1
+        assert len(terms) == 3 * 4 * len(layout.allocated_clusters()) + 4
+        assert result.cpe_choice.every_antenna and result.cpe_choice.highest_beats == 4
         assert result.cpe_sums == (sum(t[0] for t in terms), sum(t[1] for t in terms))
 
 

@@ -6,7 +6,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from model.frame import FIT_TIME, KIND_DATA, KIND_SKIP, RE_DATA, RE_PILOT0
+from model.frame import FIT_TIME, KIND_DATA, RE_DATA, RE_PILOT0
 from model.tx import qam_points
 
 
@@ -24,7 +24,7 @@ class RefSymbol:
     symbols: np.ndarray
     sinr: np.ndarray
     llr: dict = field(default_factory=dict)
-    cpe_early: bool = False
+    cpe_every_antenna: bool = True
     cpe_power: tuple = None
 
 
@@ -74,9 +74,6 @@ class ReferenceReceiver:
         self.rows = frame.burst_symbol_index()
         self.spectrum = {}
         self.raw = {}
-        self.previous = None
-        self.chain_power = None
-        self.chained = False
 
     def row(self, index):
         return self.rows[index] % self.layout.period
@@ -138,56 +135,48 @@ class ReferenceReceiver:
 
     # Common phase error
     def fit_cpe(self, index, values):
-        """Angle, early flag and (P_L, P_H, n_L) of the CPE against the
-        symbol's own fitted lines, by the early and late rule in real
-        arithmetic."""
+        """Angle, choice of sums and (P_L, n_L, P_H, E_H, n_H) of the CPE
+        against the symbol's own fitted lines, in real arithmetic. The
+        lower antennas take part unless their fit power per pilot is below
+        1/16 of that of the highest antenna's first allocated cluster.
+        Without them the highest antenna's pilots are taken in order from
+        that cluster on until n_H * P_H >= 1024 * E_H or they end."""
         layout = self.layout
         row = self.row(index)
+        positions = np.flatnonzero(layout.pattern[row, : layout.cluster_size] >= RE_PILOT0)
+        if positions.size == 0:
+            return 0.0, True, None
         raw = []
         fitted = []
         for cluster in layout.allocated_clusters():
             scs = layout.cluster_scs(cluster)
-            for position in range(layout.cluster_size):
-                kind = layout.pattern[row, position]
-                if kind >= RE_PILOT0:
-                    raw.append(self.raw[index][scs[position]])
-                    fitted.append(values[(cluster, position, kind - RE_PILOT0)])
+            for position in positions:
+                raw.append(self.raw[index][scs[position]])
+                fitted.append(values[(cluster, position, layout.pattern[row, position] - RE_PILOT0)])
         raw = np.array(raw, dtype=complex).reshape(-1, self.num_ant)
         fitted = np.array(fitted, dtype=complex).reshape(-1, self.num_ant)
         terms = raw * np.conj(fitted)
-        highest_power = float(np.sum(np.abs(fitted[:, -1]) ** 2))
         if self.num_ant == 1:
             total = np.sum(terms)
-            early = False
-            power = (0.0, highest_power, 0)
+            every = True
+            power = None
         else:
-            count = raw[:, :-1].size
             lower_power = float(np.sum(np.abs(fitted[:, :-1]) ** 2))
-            lower_error = float(np.sum(np.abs(raw[:, :-1] - fitted[:, :-1]) ** 2))
-            early = count * lower_power >= 4096 * lower_error and lower_power >= 64 * lower_error
-            if self.same_burst(index) and self.chained:
-                early = early or 2 * self.chain_power[0] >= self.chain_power[1]
-            highest = terms[:1, -1] if early else terms[:, -1]
-            total = np.sum(terms[:, :-1]) + np.sum(highest)
-            power = (lower_power, highest_power, count)
+            lower_pilots = fitted[:, :-1].size
+            power_run = np.cumsum(np.abs(fitted[:, -1]) ** 2)
+            error_run = np.cumsum(np.abs(raw[:, -1] - fitted[:, -1]) ** 2)
+            counts = np.arange(1, len(power_run) + 1)
+            first = positions.size
+            every = 16 * first * lower_power >= lower_pilots * power_run[first - 1]
+            if every:
+                count = first
+            else:
+                precise = np.flatnonzero(counts[first - 1 :] * power_run[first - 1 :] >= 1024 * error_run[first - 1 :])
+                count = first + int(precise[0]) if precise.size else len(power_run)
+            total = np.sum(terms[:count, -1]) + (np.sum(terms[:, :-1]) if every else 0)
+            power = (lower_power, lower_pilots, float(power_run[count - 1]), float(error_run[count - 1]), count)
         cpe = float(np.angle(total)) if total != 0 else 0.0
-        return cpe, early, power
-
-    def retire(self, index, power):
-        """(P_L, P_H) of the latest symbol with lower-antenna pilots and the
-        chain flag C, which a symbol without them keeps only with S."""
-        if power[2] > 0:
-            self.chain_power = power
-            self.chained = True
-        else:
-            self.chained = self.chained and self.same_burst(index)
-        self.previous = (index,)
-
-    def same_burst(self, index):
-        if self.previous is None:
-            return False
-        between = self.frame.symbols[self.previous[0] + 1 : index + 1]
-        return not any(symbol.burst_start for symbol in between if symbol.kind != KIND_SKIP)
+        return cpe, every, power
 
     # Frequency fit
     def fit_frequency(self, values, cluster, positions):
@@ -216,7 +205,6 @@ class ReferenceReceiver:
                 if frame.symbols[index].kind != KIND_DATA:
                     continue
                 results[index] = self.symbol(segment, index, kept)
-                self.retire(index, results[index].cpe_power)
         return results
 
     def symbol(self, segment, index, kept):
@@ -233,7 +221,7 @@ class ReferenceReceiver:
                 kept[cluster] = float(np.mean(found))
             noise[cluster] = kept.get(cluster, self.noise_floor)
 
-        cpe, early, power = self.fit_cpe(index, values)
+        cpe, every, power = self.fit_cpe(index, values)
 
         # channel, MMSE and max-log
         positions = np.flatnonzero(layout.pattern[row] == RE_DATA)
@@ -269,7 +257,7 @@ class ReferenceReceiver:
             cpe=cpe,
             symbols=np.array(symbols),
             sinr=np.array(sinr),
-            cpe_early=early,
+            cpe_every_antenna=every,
             cpe_power=power,
         )
         for layer in range(layers):

@@ -10,7 +10,7 @@ from model.channel import ChannelConfig
 from model.firmware import frame_fft_shift
 from model.frame import Frame, comb_layout, data_burst, skip_symbols, two_layer_layout
 from model.link import run_link
-from model.tx import qam_map
+from model.tx import FULL_SCALE, qam_map, quantize
 
 from .ref_rx import ReferenceReceiver, lstsq_line
 from .stages import compare, tracking_stimulus
@@ -103,31 +103,43 @@ def test_stages_noise_and_sinr():
     assert figures["sign_differs"] <= 0.001 * figures["bits"]
 
 
-def balanced_link(snr_db):
+def balanced_link(snr_db, fade_db=None):
+    """Two bursts of five QPSK symbols at 128 points on a static flat
+    channel. With fade_db every antenna below the highest is fade_db weaker
+    than it, with the noise of the highest on every antenna."""
     layout = comb_layout(128, 6, 1)
     symbols = skip_symbols(1) + data_burst(5, mod=(0, 0)) + data_burst(5, mod=(0, 0)) + skip_symbols(1)
     frame = Frame(fft_log2=7, guard=1, layout=layout, symbols=symbols, num_layer=1, lookback=4, lookahead=4)
-    link = run_link(frame, 4, ChannelConfig(profile="flat", snr_db=snr_db, static=True, seed=4), backoff_db=12)
-    return frame, link
+    if fade_db is None:
+        link = run_link(frame, 4, ChannelConfig(profile="flat", snr_db=snr_db, static=True, seed=4), backoff_db=12)
+        return frame, link, link.received
+    link = run_link(frame, 4, ChannelConfig(profile="flat", static=True, seed=4))
+    gains = np.full(4, 10 ** (-fade_db / 20))
+    gains[-1] = 1.0
+    rng = np.random.default_rng(4)
+    noisy = link.received * gains[:, None]
+    sigma = np.sqrt(np.mean(np.abs(noisy[-1]) ** 2) * 10 ** (-snr_db / 10) / 2)
+    noisy = noisy + sigma * (rng.standard_normal(noisy.shape) + 1j * rng.standard_normal(noisy.shape))
+    received, _ = quantize(noisy, None, gain=FULL_SCALE * 10 ** (-12 / 20) / np.sqrt(np.mean(np.abs(noisy[-1]) ** 2)))
+    return frame, link, received
 
 
-@pytest.mark.parametrize("snr_db", [8, 30])
-def test_reference_cpe_follows_chain(snr_db):
-    """Two bursts of balanced antennas: at 8 dB the first CPE of each burst
-    is late and S keeps the others early, at 30 dB every one is early. The
-    reference makes the bit-true chain's choice, and its angle is within
-    0.05 degrees of atan2(Y, X)."""
-    frame, link = balanced_link(snr_db)
+@pytest.mark.parametrize("snr_db,fade_db,every", [(8, None, True), (30, None, True), (30, 40, False)])
+def test_reference_cpe_follows_chain(snr_db, fade_db, every):
+    """Two bursts on balanced antennas take every antenna in every symbol,
+    and with the lower antennas 40 dB down every symbol leaves them out. The
+    reference makes the bit-true chain's choice with the same pilot counts,
+    and its angle is within 0.05 degrees of atan2(Y, X)."""
+    frame, link, received = balanced_link(snr_db, fade_db)
     shift = frame_fft_shift(frame)
-    chain = BitTrueChain(frame, 4, shift).run(link.received, link.window_start)
-    reference = ReferenceReceiver(frame, 4, shift).run(link.received, link.window_start)
-    choices = [chain[i].cpe_decision.early for i in sorted(chain)]
-    if snr_db == 8:
-        assert choices == ([False] + [True] * 4) * 2
-    else:
-        assert all(choices)
+    chain = BitTrueChain(frame, 4, shift).run(received, link.window_start)
+    reference = ReferenceReceiver(frame, 4, shift).run(received, link.window_start)
+    assert len(chain) == 10
     for index, result in chain.items():
-        assert reference[index].cpe_early == result.cpe_decision.early, f"symbol {index}"
+        choice = result.cpe_choice
+        assert choice.every_antenna == every, f"symbol {index}"
+        assert reference[index].cpe_every_antenna == every, f"symbol {index}"
+        assert reference[index].cpe_power[1::3] == (choice.lower_beats, choice.highest_beats), f"symbol {index}"
         x, y = result.cpe_sums
         assert abs(np.degrees(reference[index].cpe - np.arctan2(y, x))) < 0.05, f"symbol {index}"
 
@@ -135,11 +147,9 @@ def test_reference_cpe_follows_chain(snr_db):
 @pytest.mark.parametrize("pilot_row", [0, 1])
 def test_reference_cpe_pilot_free_rows(pilot_row):
     """Two bursts of seven symbols at 2 dB whose rows alternate with rows
-    free of pilots. Every symbol with pilots fails the first test. The first
-    one of a burst has no S and is late. A pilot-free row admitted with S
-    keeps C, so the symbol after it is early through the sums of the row
-    before. One that starts a burst clears C, so the symbol after it is
-    late. The reference makes the bit-true chain's choice in every symbol."""
+    free of pilots. A row with pilots takes every antenna, also as the
+    first or second symbol of a burst, and a pilot-free row has a zero CPE.
+    The reference makes the bit-true chain's choice in every symbol."""
     layout = comb_layout(128, 6, 1)
     pilots = layout.pattern[0].copy()
     layout.period = 2
@@ -150,9 +160,15 @@ def test_reference_cpe_pilot_free_rows(pilot_row):
     shift = frame_fft_shift(frame)
     chain = BitTrueChain(frame, 4, shift).run(link.received, link.window_start)
     reference = ReferenceReceiver(frame, 4, shift).run(link.received, link.window_start)
-    choices = [chain[i].cpe_decision.early for i in sorted(chain)]
-    burst = [False] + [True] * 6 if pilot_row == 0 else [True, False] + [True] * 5
-    assert choices == burst * 2
-    assert not any(result.cpe_decision.power_test for result in chain.values() if result.cpe_decision.lower_count)
+    rows = frame.burst_symbol_index()
+    assert len(chain) == 14
     for index, result in chain.items():
-        assert reference[index].cpe_early == result.cpe_decision.early, f"symbol {index}"
+        choice = result.cpe_choice
+        if rows[index] % 2 == pilot_row:
+            assert choice.every_antenna and not choice.empty_first, f"symbol {index}"
+            assert reference[index].cpe_every_antenna and reference[index].cpe_power is not None, f"symbol {index}"
+            x, y = result.cpe_sums
+            assert abs(np.degrees(reference[index].cpe - np.arctan2(y, x))) < 0.05, f"symbol {index}"
+        else:
+            assert choice.empty_first and result.cpe_sums == (0, 0), f"symbol {index}"
+            assert reference[index].cpe == 0.0 and reference[index].cpe_power is None, f"symbol {index}"

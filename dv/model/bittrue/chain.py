@@ -6,7 +6,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from ..frame import FIT_LINEAR, FIT_ML, FIT_TIME, KIND_DATA, KIND_SKIP, RE_DATA
+from ..frame import FIT_LINEAR, FIT_ML, FIT_TIME, KIND_DATA, RE_DATA, RE_PILOT0
 from . import eq, ffit, fft, llr, ls, map as mapper, tfit
 
 
@@ -36,7 +36,7 @@ class ChainSymbol:
     channel: np.ndarray
     noise: dict
     cpe_sums: tuple
-    cpe_decision: ls.CpeDecision = None
+    cpe_choice: ls.CpeSums = None
     values: dict = field(default_factory=dict)
     data: dict = field(default_factory=dict)
     symbols: np.ndarray = None
@@ -47,9 +47,7 @@ class ChainSymbol:
 
 
 class BitTrueChain:
-    def __init__(
-        self, frame, num_ant, fft_shift, noise_floor=1, llr_shift=4, kept_noise=None, ant_mask=None, cpe_state=None
-    ):
+    def __init__(self, frame, num_ant, fft_shift, noise_floor=1, llr_shift=4, kept_noise=None):
         self.noise_floor = noise_floor
         self.llr_shift = llr_shift
         self.frame = frame
@@ -62,8 +60,6 @@ class BitTrueChain:
         self.data = {}
         self.exponent = {}
         self.kept_noise = {} if kept_noise is None else kept_noise
-        self.ant_mask = (1 << num_ant) - 1 if ant_mask is None else ant_mask
-        self.cpe_state = {} if cpe_state is None else cpe_state
         self.dropped = set()
         self.build_layers = None
         self.segment_spans = None
@@ -148,11 +144,12 @@ class BitTrueChain:
         return int(self.noise_floor)
 
     def cpe(self, index, values):
-        """CPE decision of data symbol index and its S. In FIT_MODE 1 every
-        beat is empty, so the sums are zero and n_L is 0."""
+        """CPE sums of data symbol index. In FIT_MODE 1 every beat is empty,
+        so the sums are zero."""
         frame = self.frame
         layout = frame.layout
         row = frame.burst_symbol_index()[index] % layout.period
+        stride = int(np.sum(layout.pattern[row, : layout.cluster_size] >= RE_PILOT0))
         beats = [[] for _ in range(self.num_ant)]
         for ant, pairs in enumerate(beats):
             if frame.fit_mode != FIT_TIME:
@@ -163,36 +160,7 @@ class BitTrueChain:
                     if layout.pattern[row, position] != 2 + layer:
                         continue
                     pairs.append((self.history[(index, ant)][scs[position]], values[(ant, ordinal, number)]))
-        same = self.same_burst(index)
-        return ls.cpe_decision(beats, ls.previous_sums(self.cpe_state, same)), same
-
-    # ------------------------------------------------------------------------
-    # Previous admitted data symbol
-    # ------------------------------------------------------------------------
-    def same_burst(self, index):
-        """S of data symbol index: the previous admitted data symbol has this
-        chain's ANT_MASK and FIT_MODE 0, and no symbol with BURST_START has
-        reached mrx_ls since it, this one included. Skip symbols never reach
-        mrx_ls, while preambles and DROP markers do."""
-        state = self.cpe_state
-        if not state or state["mask"] != self.ant_mask or state["fit_mode"] != FIT_TIME:
-            return False
-        if state["frame"] is self.frame:
-            between = self.frame.symbols[state["index"] + 1 : index + 1]
-        else:
-            between = state["frame"].symbols[state["index"] + 1 :] + self.frame.symbols[: index + 1]
-        return not any(symbol.burst_start for symbol in between if symbol.kind != KIND_SKIP)
-
-    def admit(self, index, decision=None, same=False):
-        """Retire data symbol index: its mask and fit mode for the S of the
-        next one, and P_L', P_H' and C as its last beat leaves them. A
-        symbol without a decision (FIT_MODE 2) has n_L = 0."""
-        state = self.cpe_state
-        if decision is None:
-            ls.retire(state, 0, 0, 0, same)
-        else:
-            ls.retire(state, decision.lower_count, decision.lower_power, decision.highest_power, same)
-        state.update(frame=self.frame, index=index, mask=self.ant_mask, fit_mode=self.frame.fit_mode)
+        return ls.cpe_choice(beats, stride)
 
     def frequency(self, index, values, present):
         frame = self.frame
@@ -238,10 +206,7 @@ class BitTrueChain:
         if frame.fit_mode == FIT_ML:
             from . import ml
 
-            results = ml.run_frame(self, self.dropped, self.build_layers)
-            for index in sorted(results):
-                self.admit(index, same=self.same_burst(index))
-            return results
+            return ml.run_frame(self, self.dropped, self.build_layers)
 
         results = {}
         spans = self.segment_spans if self.segment_spans is not None else self.segments(set(dropped))
@@ -252,15 +217,14 @@ class BitTrueChain:
                 values, present, noise = self.fit_symbol((first, last), index, self.kept_noise)
                 matrix = self.frequency(index, values, present)
                 data = {ant: self.data[(index, ant)] for ant in range(self.num_ant)}
-                decision, same = self.cpe(index, values)
-                self.admit(index, decision, same)
+                choice = self.cpe(index, values)
                 results[index] = ChainSymbol(
                     index=index,
                     data_sc=[sc for sc, _, _ in data[0]],
                     channel=matrix,
                     noise=noise,
-                    cpe_sums=(decision.x, decision.y),
-                    cpe_decision=decision,
+                    cpe_sums=(choice.x, choice.y),
+                    cpe_choice=choice,
                     values=values,
                     data=data,
                 )

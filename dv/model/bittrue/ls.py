@@ -27,17 +27,6 @@ def raw_estimate(yi, yq, seq, rboost):
     return ri, rq
 
 
-def summed_pairs(antennas):
-    """(raw, fit) pairs that enter the CPE sums. antennas holds the pairs of
-    every active antenna in ascending antenna order, each in beat order.
-    Every pair of the lower antennas is summed, and only the first pair of
-    the highest, unless it is the only antenna."""
-    antennas = [list(pairs) for pairs in antennas]
-    if len(antennas) == 1:
-        return antennas[0]
-    return [pair for pairs in antennas[:-1] for pair in pairs] + antennas[-1][:1]
-
-
 def cpe_terms(raw, fit):
     """x, y, p and e of one beat, each rounded to nearest."""
     (ri, rq), (fi, fq) = raw, fit
@@ -51,8 +40,7 @@ def cpe_terms(raw, fit):
 
 
 def cpe_sums(pairs):
-    """X and Y of the CPE from the summed (raw, fit) pairs, each term
-    rounded to nearest."""
+    """X and Y of the summed (raw, fit) pairs, each term rounded to nearest."""
     x = 0
     y = 0
     for raw, fit in pairs:
@@ -62,92 +50,95 @@ def cpe_sums(pairs):
     return x, y
 
 
-def power_sums(pairs):
-    """Summed p and e and the count of the (raw, fit) pairs."""
-    power = 0
-    error = 0
-    for raw, fit in pairs:
-        terms = cpe_terms(raw, fit)
-        power += terms[2]
-        error += terms[3]
-    return power, error, len(pairs)
+def power_sum(pairs):
+    """Summed p of the (raw, fit) pairs."""
+    return sum(cpe_terms(raw, fit)[2] for raw, fit in pairs)
 
 
 # ----------------------------------------------------------------------------
-# Early and late CPE
+# Choice of sums
 # ----------------------------------------------------------------------------
-EARLY_ERROR_SCALE = 4096
-EARLY_BIAS_SCALE = 64
+POWER_RATIO = 16
+PRECISION_RATIO = 1024
 
 
 @dataclass
-class CpeDecision:
+class CpeSums:
     x: int
     y: int
-    lower_power: int
-    lower_error: int
-    lower_count: int
-    highest_power: int
-    early: bool
-    early_sums: tuple = None
-    late_sums: tuple = None
-    power_test: bool = False
+    every_antenna: bool
+    lower_sums: tuple = (0, 0)
+    lower_power: int = 0
+    lower_beats: int = 0
+    highest_sums: tuple = (0, 0)
+    highest_power: int = 0
+    highest_error: int = 0
+    highest_beats: int = 0
+    every_sums: tuple = (0, 0)
+    alone_sums: tuple = (0, 0)
+    alone_beats: int = 0
+    empty_first: bool = False
 
 
-def power_test(lower_count, lower_power, lower_error):
-    """First test of the early rule, in the unit's form
-    floor(n_L * P_L / 4096) >= E_L and floor(P_L / 64) >= E_L."""
-    noise_bound = lower_count * lower_power // EARLY_ERROR_SCALE >= lower_error
-    bias_bound = lower_power // EARLY_BIAS_SCALE >= lower_error
-    return noise_bound and bias_bound
+def lower_take_part(lower_beats, lower_power, highest_beats, highest_power):
+    """16 * n_H * P_L >= n_L * P_H: the lower antennas' fit power per beat
+    is at least 1/16 of that of the highest antenna's first cluster."""
+    return POWER_RATIO * highest_beats * lower_power >= lower_beats * highest_power
 
 
-def cpe_decision(antennas, previous=None):
-    """CPE sums of one data symbol in FIT_MODE 0. antennas holds the (raw,
-    fit) pairs of every active antenna in ascending order, an antenna
-    without a pilot in the row holding none. previous is (P_L', P_H') of
-    the latest earlier symbol with n_L > 0 when S and C hold, else None.
-    One antenna sums every pair and reports early as False, since it has no
-    decision."""
+def highest_precise(highest_beats, highest_power, highest_error):
+    """n_H * P_H >= 1024 * E_H: the highest antenna's sum alone is precise."""
+    return highest_beats * highest_power >= PRECISION_RATIO * highest_error
+
+
+def cpe_choice(antennas, stride):
+    """CPE sums of one data symbol in FIT_MODE 0 or 1. antennas holds the
+    (raw, fit) pairs of every active antenna in ascending order, in beat
+    order, an antenna without a pilot in the row holding none. stride is
+    the pilots per cluster of the row (t).
+
+    A symbol whose first beat is empty has X = Y = 0, and one antenna sums
+    every pair. Otherwise the choice is made at the highest antenna's t-th
+    pair, or its last if that comes first: with the power test every
+    antenna takes part through that pair. Without it the highest antenna
+    stands alone through the first pair from there on whose running sums
+    pass the precision test, or through its last pair. highest_* hold the
+    running sums of the highest antenna at the forming pair, and
+    every_sums and alone_sums the X and Y of both choices."""
     antennas = [list(pairs) for pairs in antennas]
-    highest = antennas[-1]
-    highest_power = power_sums(highest)[0]
+    if not antennas[0]:
+        return CpeSums(0, 0, True, empty_first=True)
     if len(antennas) == 1:
-        sums = cpe_sums(highest)
-        return CpeDecision(*sums, 0, 0, 0, highest_power, False, sums, sums)
+        return CpeSums(*cpe_sums(antennas[0]), True)
     lower = [pair for pairs in antennas[:-1] for pair in pairs]
-    lower_power, lower_error, lower_count = power_sums(lower)
-    passed = power_test(lower_count, lower_power, lower_error)
-    early = passed
-    if previous is not None:
-        early = early or 2 * previous[0] >= previous[1]
-    early_sums = cpe_sums(lower + highest[:1])
-    late_sums = cpe_sums(lower + highest)
-    chosen = early_sums if early else late_sums
-    return CpeDecision(
-        *chosen, lower_power, lower_error, lower_count, highest_power, early, early_sums, late_sums, passed
+    lower_sums = cpe_sums(lower)
+    lower_power = power_sum(lower)
+
+    # running sums of the highest antenna, (n_H, X_H, Y_H, P_H, E_H)
+    running = [(0, 0, 0, 0, 0)]
+    for raw, fit in antennas[-1]:
+        x, y, p, e = cpe_terms(raw, fit)
+        count, sx, sy, sp, se = running[-1]
+        running.append((count + 1, sx + x, sy + y, sp + p, se + e))
+    first = running[min(stride, len(running) - 1)]
+    every = lower_take_part(len(lower), lower_power, first[0], first[3])
+    alone = next((sums for sums in running[first[0] :] if highest_precise(sums[0], sums[3], sums[4])), running[-1])
+    every_sums = (lower_sums[0] + first[1], lower_sums[1] + first[2])
+    formed = first if every else alone
+    return CpeSums(
+        *(every_sums if every else alone[1:3]),
+        every,
+        lower_sums,
+        lower_power,
+        len(lower),
+        formed[1:3],
+        formed[3],
+        formed[4],
+        formed[0],
+        every_sums,
+        alone[1:3],
+        alone[0],
     )
-
-
-# ----------------------------------------------------------------------------
-# Previous-symbol registers
-# ----------------------------------------------------------------------------
-def retire(state, lower_count, lower_power, highest_power, same_burst):
-    """P_L', P_H' and C after the last beat of a symbol, in the dict state
-    (keys sums and chained). A symbol with n_L > 0 loads the sums and sets
-    C, and any other keeps C only when it was admitted with S."""
-    if lower_count > 0:
-        state["sums"] = (lower_power, highest_power)
-        state["chained"] = True
-    else:
-        state["chained"] = bool(state.get("chained")) and same_burst
-
-
-def previous_sums(state, same_burst):
-    """(P_L', P_H') for the second test, or None when S or C fails."""
-    if same_burst and state.get("chained"):
-        return state["sums"]
-    return None
 
 
 def cpe_reference(x, y):
