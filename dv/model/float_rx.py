@@ -314,13 +314,15 @@ class FloatReceiver:
         return float(np.angle(total)) if total != 0 else 0.0
 
     def fit_cpe(self, pairs, stride):
-        """Angle, choice of sums and (P_L, n_L, P_H, E_H, n_H) of a time-fit
-        symbol from each antenna's (raw, fit) pairs in pilot order, in real
-        arithmetic. At the highest antenna's stride-th pair the lower
-        antennas take part unless their fit power per pair is below 1/16 of
+        """Angle, choice of sums and (P_L, E_L, n_L, P_H, Q_H, n_H) of a
+        time-fit symbol from each antenna's (raw, fit) pairs in pilot order,
+        in real arithmetic, with d = raw - fit and u = Re(d * conj(fit)).
+        At the highest antenna's stride-th pair the lower antennas take part
+        when P_L >= 8 * E_L and their fit power per pair is at least 1/16 of
         that of the highest antenna's pairs so far. Without them the highest
-        antenna adds pairs until n_H * P_H >= 1024 * E_H or its pairs end.
-        One antenna sums every pair."""
+        antenna adds pairs until P_H^2 >= 4096 * Q_H, the bit-true test
+        P_H^2 >= 2^28 * Q_H in these units, or its pairs end. One antenna
+        sums every pair."""
         if not pairs[0]:
             return 0.0, True, None
         if self.num_ant == 1:
@@ -331,15 +333,17 @@ class FloatReceiver:
             lower = [pair for ant in pairs[:-1] for pair in ant]
             highest = pairs[-1]
             lower_power = float(sum(abs(fit) ** 2 for _, fit in lower))
+            lower_error = float(sum(abs(raw - fit) ** 2 for raw, fit in lower))
             power_run = np.cumsum([0.0] + [abs(fit) ** 2 for _, fit in highest])
-            error_run = np.cumsum([0.0] + [abs(raw - fit) ** 2 for raw, fit in highest])
+            spread_run = np.cumsum([0.0] + [np.real((raw - fit) * np.conj(fit)) ** 2 for raw, fit in highest])
             count = min(stride, len(highest))
-            every = 16 * count * lower_power >= len(lower) * power_run[count]
+            carry = lower_power >= 8 * lower_error
+            every = carry and 16 * count * lower_power >= len(lower) * power_run[count]
             if not every:
-                precise = [n for n in range(count, len(highest) + 1) if n * power_run[n] >= 1024 * error_run[n]]
+                precise = [n for n in range(count, len(highest) + 1) if power_run[n] ** 2 >= 4096 * spread_run[n]]
                 count = precise[0] if precise else len(highest)
             summed = lower + highest[:count] if every else highest[:count]
-            power = (lower_power, len(lower), float(power_run[count]), float(error_run[count]), count)
+            power = (lower_power, lower_error, len(lower), float(power_run[count]), float(spread_run[count]), count)
         total = complex(sum(raw * np.conj(fit) for raw, fit in summed))
         angle = float(np.angle(total)) if total != 0 else 0.0
         return angle, every, power

@@ -241,22 +241,27 @@ def test_cpe_terms_round_to_nearest():
 
 
 def test_cpe_antenna_set():
-    # pair (a, k) of antenna a and beat k gives X = 1000 a + k + 1 and Y = 0,
-    # and every fit has the same power, so the lower antennas take part
+    # pair (a, k) of antenna a and beat k has raw and fit (256 + 16 * (4a + k), 0),
+    # so E_L is zero, the fit powers are close and the lower antennas take part
+    def value(a, k):
+        return 256 + 16 * (4 * a + k)
+
     def beats(counts):
-        return [[((1000 * a + k + 1, 0), (256, 0)) for k in range(count)] for a, count in enumerate(counts)]
+        return [[((value(a, k), 0), (value(a, k), 0)) for k in range(count)] for a, count in enumerate(counts)]
 
     def sums(counts, stride):
         choice = ls.cpe_choice(beats(counts), stride)
         assert choice.every_antenna
         return choice.x, choice.y
 
-    assert sums([3, 2, 4, 5], 2) == (1 + 2 + 3 + 1001 + 1002 + 2001 + 2002 + 2003 + 2004 + 3001 + 3002, 0)
-    assert sums([3, 4], 1) == (1 + 2 + 3 + 1001, 0)
-    assert sums([3, 4], 4) == (1 + 2 + 3 + 1001 + 1002 + 1003 + 1004, 0)
-    assert sums([4], 1) == (1 + 2 + 3 + 4, 0)
-    assert sums([2, 1], 3) == (1 + 2 + 1001, 0)
-    assert sums([2, 0], 2) == (1 + 2, 0)
+    def expected(counts, stride):
+        taken = [(a, k) for a, count in enumerate(counts[:-1]) for k in range(count)]
+        taken += [(len(counts) - 1, k) for k in range(min(stride, counts[-1]))]
+        return sum(nearest(value(a, k) ** 2) for a, k in taken), 0
+
+    for counts, stride in (([3, 2, 4, 5], 2), ([3, 4], 1), ([3, 4], 4), ([2, 1], 3), ([2, 0], 2)):
+        assert sums(counts, stride) == expected(counts, stride), (counts, stride)
+    assert sums([4], 1) == (sum(nearest(value(0, k) ** 2) for k in range(4)), 0)
 
 
 def test_cpe_power_terms_round_to_nearest():
@@ -264,18 +269,23 @@ def test_cpe_power_terms_round_to_nearest():
     for _ in range(500):
         raw = tuple(int(v) for v in rng.integers(-32768, 32768, 2))
         fit = tuple(int(v) for v in rng.integers(-32768, 32768, 2))
-        _, _, p, e = ls.cpe_terms(raw, fit)
+        x, _, p, e, q = ls.cpe_terms(raw, fit)
         assert p == nearest(fit[0] ** 2 + fit[1] ** 2)
         assert e == nearest((raw[0] - fit[0]) ** 2 + (raw[1] - fit[1]) ** 2)
-    assert ls.cpe_terms((0, 0), (11, 0))[2:] == (0, 0)
-    assert ls.cpe_terms((0, 0), (12, 0))[2:] == (1, 1)
+        assert q == math.floor(Fraction((x - p) ** 2, 65536) + Fraction(1, 2))
+    assert ls.cpe_terms((0, 0), (11, 0))[2:4] == (0, 0)
+    assert ls.cpe_terms((0, 0), (12, 0))[2:4] == (1, 1)
+    # u = x - p = 181 gives q = 0.4999, and 182 gives 0.5054
+    assert ls.cpe_terms((256 + 181, 0), (256, 0))[4] == 0
+    assert ls.cpe_terms((256 + 182, 0), (256, 0))[4] == 1
 
 
-def rule_beats(lower_fit, lower_count=3, highest_count=8, antennas=4):
-    """Beats whose raw is (2048, 0) on the lower antennas, with fit
-    (lower_fit, 0), and (2048, k + 1) at beat k of the highest antenna, with
-    fit (2048, 0), so each highest beat has its own Y."""
-    lower = [[((2048, 0), (lower_fit, 0))] * lower_count for _ in range(antennas - 1)]
+def rule_beats(lower_fit, lower_length=3, highest_count=8, antennas=4):
+    """Beats of the lower antennas with raw and fit (lower_fit, 0), so E_L is
+    zero, and of the highest antenna with raw (2048, k + 1) and fit
+    (2048, 0) at beat k, so each highest beat has its own Y and Q_H is
+    zero."""
+    lower = [[((lower_fit, 0), (lower_fit, 0))] * lower_length for _ in range(antennas - 1)]
     highest = [((2048, k + 1), (2048, 0)) for k in range(highest_count)]
     return lower + [highest]
 
@@ -285,21 +295,36 @@ def rule_y(count):
     return sum(nearest(2048 * (k + 1)) for k in range(count))
 
 
-def test_cpe_rule_threshold():
+def test_cpe_rule_power_ratio():
     # p = 16384 per highest beat, so the lower antennas take part from a
     # fit power of 1024 per beat, a fit of 512 (p = 1024) and not 511
     # (p = 1020)
     for fit, every in ((2048, True), (512, True), (511, False), (0, False)):
         for stride in (1, 2, 4):
-            choice = ls.cpe_choice(rule_beats(fit, lower_count=1, antennas=2), stride)
+            choice = ls.cpe_choice(rule_beats(fit, lower_length=1, antennas=2), stride)
             p = nearest(fit**2)
-            assert (choice.lower_power, choice.lower_beats) == (p, 1), fit
+            assert (choice.lower_power, choice.lower_error, choice.lower_beats) == (p, 0, 1), fit
             assert (choice.highest_power, choice.highest_beats) == (stride * 16384, stride), fit
             assert choice.every_antenna == (16 * stride * p >= 16384 * stride) == every, (fit, stride)
             assert choice.highest_sums == (stride * nearest(2048 * 2048), rule_y(stride))
-            assert choice.lower_sums == (nearest(2048 * fit), 0)
+            assert choice.lower_sums == (p, 0)
             assert choice.y == rule_y(stride), (fit, stride)
-            assert choice.x == stride * nearest(2048 * 2048) + (nearest(2048 * fit) if every else 0), (fit, stride)
+            assert choice.x == stride * nearest(2048 * 2048) + (p if every else 0), (fit, stride)
+
+
+def test_cpe_rule_signal():
+    # three lower beats of fit (2048, 0), p = 16384 each, with raw
+    # (2048 + d, 0): E_L = 3 * nearest(d^2) against P_L = 3 * 16384, so
+    # they take part up to e = 2048, an error d of 724 (e = 2048) and not
+    # 725 (e = 2053)
+    for error, every in ((0, True), (700, True), (724, True), (725, False), (2000, False)):
+        beats = rule_beats(2048, lower_length=1)
+        beats[:-1] = [[((2048 + error, 0), (2048, 0))] for _ in range(3)]
+        choice = ls.cpe_choice(beats, 4)
+        e = nearest(error**2)
+        assert (choice.lower_power, choice.lower_error) == (3 * 16384, 3 * e), error
+        assert choice.every_antenna == (16384 >= 8 * e) == every, error
+        assert choice.highest_beats == 4 and choice.y == rule_y(4), error
 
 
 def test_cpe_rule_counts_beats():
@@ -315,82 +340,92 @@ def test_cpe_rule_counts_beats():
     assert not ls.cpe_choice(rule_beats(511), 4).every_antenna
 
 
-def precision_beats(errors, lower_count=3):
+def precision_beats(errors, lower_length=3):
     """Lower antennas with a zero fit, which never take part, and a highest
-    antenna whose beat k has fit (2048, 0) and raw (2048 + errors[k], k + 1)."""
-    lower = [[((2048, 0), (0, 0))] * lower_count for _ in range(3)]
+    antenna whose beat k has fit (2048, 0) and raw (2048 + errors[k], k + 1),
+    so u = 8 * errors[k]."""
+    lower = [[((2048, 0), (0, 0))] * lower_length for _ in range(3)]
     return lower + [[((2048 + error, k + 1), (2048, 0)) for k, error in enumerate(errors)]]
 
 
+def formed_beat(errors, stride):
+    """The beat that forms a CPE of precision_beats' highest antenna alone,
+    from q = round((8 * error)^2 / 2^16) in exact fractions."""
+    spread = [math.floor(Fraction(64 * error**2, 65536) + Fraction(1, 2)) for error in errors]
+    first = min(stride, len(errors))
+    for count in range(first, len(errors) + 1):
+        if (count * 16384) ** 2 >= 2**28 * sum(spread[:count]):
+            return count, sum(spread[:count])
+    return len(errors), sum(spread)
+
+
 def test_cpe_rule_precision():
-    # p = 16384 per beat, so n beats of e each pass n * P_H >= 1024 * E_H
-    # from 16 n >= e: e = 64 (an error of 128) passes at the fourth beat,
-    # e = 80 (143) at the fifth and e = 96 (157) at the sixth
-    for error, formed in ((0, 4), (128, 4), (143, 5), (157, 6), (400, 8)):
+    # p = 16384 per beat and q = round(error^2 / 1024), so n beats of equal
+    # q pass P_H^2 >= 2^28 * Q_H from n >= q: an error of 64 (q = 4) passes
+    # at the fourth beat, 72 (q = 5) at the fifth and 78 (q = 6) at the sixth
+    for error, formed in ((0, 4), (64, 4), (72, 5), (78, 6), (200, 8)):
         choice = ls.cpe_choice(precision_beats([error] * 8), 4)
-        errors = [nearest(error**2 + (k + 1) ** 2) for k in range(8)]
-        exact = next((n for n in range(4, 9) if n * n * 16384 >= 1024 * sum(errors[:n])), 8)
-        assert exact == formed, error
+        assert formed_beat([error] * 8, 4) == (formed, choice.highest_spread), error
         assert not choice.every_antenna and choice.lower_power == 0, error
         assert (choice.highest_beats, choice.alone_beats) == (formed, formed), error
-        assert choice.highest_error == sum(errors[:formed]), error
         assert choice.highest_power == formed * 16384, error
         assert (choice.x, choice.y) == (formed * nearest(2048 * (2048 + error)), rule_y(formed)), error
         assert choice.highest_sums == (choice.x, choice.y) == choice.alone_sums, error
 
     # the test runs from the t-th beat on, on the sums up to each beat, so
     # noisy first beats hold it back until quiet later ones bring it in
-    choice = ls.cpe_choice(precision_beats([300, 300, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0]), 2)
-    e = nearest(300**2 + 1) + nearest(300**2 + 4)
-    formed = next(n for n in range(2, 17) if n * n * 16384 >= 1024 * e)
-    assert choice.highest_beats == formed and choice.highest_error == e
+    errors = [300, 300] + [0] * 30
+    choice = ls.cpe_choice(precision_beats(errors), 2)
+    assert (choice.highest_beats, choice.highest_spread) == formed_beat(errors, 2)
+    assert 2 < choice.highest_beats < len(errors)
 
     # a highest antenna that ends first forms the CPE at its last beat
-    choice = ls.cpe_choice(precision_beats([400] * 3), 4)
+    choice = ls.cpe_choice(precision_beats([200] * 3), 4)
     assert (choice.highest_beats, choice.alone_beats) == (3, 3)
 
-    # with the power test the CPE is formed at the t-th beat, whatever E_H
-    beats = precision_beats([400] * 8)
-    beats[0] = [((2048, 0), (2048, 0))] * 3
+    # with both lower-antenna tests the CPE is formed at the t-th beat, whatever Q_H
+    beats = precision_beats([200] * 8)
+    beats[:-1] = [[((2048, 0), (2048, 0))] * 3 for _ in range(3)]
     choice = ls.cpe_choice(beats, 4)
     assert choice.every_antenna and choice.highest_beats == 4 and choice.alone_beats == 8
     assert (choice.x, choice.y) == choice.every_sums != choice.alone_sums
 
 
 def test_cpe_rule_exact_ratio():
-    # the integer test against the ratio of powers per beat in exact
-    # fractions, on random sums up to the widths of the datasheet
+    # the integer tests against the ratios per beat in exact fractions, on
+    # random sums up to the widths of the datasheet
     rng = np.random.default_rng(21)
-    cases = [(1, 1024, 1, 16384), (1, 1023, 1, 16384), (3072, 0, 8, 0), (0, 0, 1, 5), (12, 5, 0, 0)]
+    cases = [(1, 1024, 0, 1, 16384), (1, 1023, 0, 1, 16384), (1, 1024, 129, 1, 16384), (3072, 0, 0, 8, 0), (12, 5, 0, 0, 0)]
     for _ in range(3000):
         lower_beats = int(rng.integers(1, 3073))
         highest_beats = int(rng.integers(1, 9))
         highest_power = int(rng.integers(0, highest_beats * 2**23 + 1))
         ratio = Fraction(int(rng.integers(1, 4000)), 4000 * 16)
         lower_power = int(Fraction(highest_power * lower_beats, highest_beats) * ratio * 2)
-        cases.append((lower_beats, lower_power, highest_beats, highest_power))
+        lower_error = int(rng.integers(0, max(1, lower_power // 4)))
+        cases.append((lower_beats, lower_power, lower_error, highest_beats, highest_power))
     chosen = 0
-    for lower_beats, lower_power, highest_beats, highest_power in cases:
-        got = ls.lower_take_part(lower_beats, lower_power, highest_beats, highest_power)
+    for lower_beats, lower_power, lower_error, highest_beats, highest_power in cases:
+        got = ls.lower_take_part(lower_beats, lower_power, lower_error, highest_beats, highest_power)
+        carry = Fraction(lower_power) >= 8 * Fraction(lower_error)
         if lower_beats and highest_beats:
-            expected = 16 * Fraction(lower_power, lower_beats) >= Fraction(highest_power, highest_beats)
+            share = 16 * Fraction(lower_power, lower_beats) >= Fraction(highest_power, highest_beats)
         else:
-            expected = 16 * highest_beats * lower_power >= lower_beats * highest_power
-        assert got == expected, (lower_beats, lower_power, highest_beats, highest_power)
+            share = 16 * highest_beats * lower_power >= lower_beats * highest_power
+        assert got == (carry and share), (lower_beats, lower_power, lower_error, highest_beats, highest_power)
         chosen += got
     assert 0 < chosen < len(cases)
 
-    # the precision test against the ratio of power to error per beat
+    # the precision test against an angle deviation of at most 1/64 rad
     passed = 0
     for _ in range(3000):
-        beats = int(rng.integers(1, 2048))
-        power = int(rng.integers(0, 2**34))
-        error = int(rng.integers(0, max(1, beats * power // 512)))
-        got = ls.highest_precise(beats, power, error)
-        assert got == (Fraction(power) >= 1024 * Fraction(error, beats)), (beats, power, error)
+        power = int(rng.integers(1, 2**34))
+        spread = int(rng.integers(0, max(1, power * power >> 27)))
+        got = ls.highest_precise(power, spread)
+        assert got == (Fraction(spread * 2**16, power * power) <= Fraction(1, 64**2)), (power, spread)
         passed += got
     assert 0 < passed < 3000
-    assert ls.highest_precise(0, 0, 0)
+    assert ls.highest_precise(0, 0)
 
 
 def test_cpe_rule_one_antenna_and_empty_beats():
@@ -404,10 +439,13 @@ def test_cpe_rule_one_antenna_and_empty_beats():
         assert (choice.x, choice.y, choice.empty_first) == (0, 0, True)
 
     # an empty highest antenna after lower antennas with pilots: n_H = 0 and
-    # P_H = 0, so the lower antennas take part alone
+    # P_H = 0, so the lower antennas take part alone when they carry signal
     choice = ls.cpe_choice(rule_beats(700)[:-1] + [[]], 4)
     assert (choice.highest_beats, choice.highest_power) == (0, 0) and choice.every_antenna
-    assert (choice.x, choice.y) == (9 * nearest(2048 * 700), 0) and not choice.empty_first
+    assert (choice.x, choice.y) == (9 * nearest(700 * 700), 0) and not choice.empty_first
+    # and otherwise the empty highest antenna forms a zero CPE
+    choice = ls.cpe_choice(precision_beats([]), 4)
+    assert not choice.every_antenna and (choice.x, choice.y, choice.highest_beats) == (0, 0, 0)
 
 
 def burst_frame(symbols):
@@ -502,27 +540,67 @@ def pilot_free_link(pattern_rows, bursts, snr_db, fade_db=None, turns=None, seed
     return frame, link, received
 
 
+def independent_choice(chain, frame, index, result):
+    """Whether every antenna takes part, from P_L, E_L and n_L over the lower
+    antennas and P_H and n_H over the highest antenna's first cluster,
+    summed from the history and fits with exact rounding."""
+    layout = frame.layout
+    row = frame.burst_symbol_index()[index] % layout.period
+    stride = int(np.sum(layout.pattern[row, : layout.cluster_size] >= RE_PILOT0))
+    sums = {"lower": [0, 0, 0], "highest": [0, 0, 0]}
+    for ant in range(chain.num_ant):
+        side = "highest" if ant == chain.num_ant - 1 else "lower"
+        for ordinal, cluster in enumerate(layout.allocated_clusters()):
+            scs = layout.cluster_scs(cluster)
+            for number, (position, layer) in enumerate(chain.streams):
+                if layout.pattern[row, position] != RE_PILOT0 + layer:
+                    continue
+                if side == "highest" and sums[side][2] == stride:
+                    continue
+                (ri, rq), (fi, fq) = chain.history[(index, ant)][scs[position]], result.values[(ant, ordinal, number)]
+                sums[side][0] += nearest(fi * fi + fq * fq)
+                sums[side][1] += nearest((ri - fi) ** 2 + (rq - fq) ** 2)
+                sums[side][2] += 1
+    (lower_power, lower_error, lower_beats), (highest_power, _, highest_beats) = sums["lower"], sums["highest"]
+    carry = Fraction(lower_power) >= 8 * Fraction(lower_error)
+    return carry and 16 * Fraction(lower_power, lower_beats) >= Fraction(highest_power, highest_beats)
+
+
 @pytest.mark.parametrize("pattern_rows", [(True, False), (False, True)])
-def test_chain_pilot_free_rows(pattern_rows):
-    # rows without pilots have an empty first beat and a zero CPE, and the
-    # rows with pilots at 2 dB on balanced antennas take every antenna,
-    # whatever came before them in the burst
+@pytest.mark.parametrize("snr_db", [12, 2])
+def test_chain_pilot_free_rows(pattern_rows, snr_db):
+    # rows without pilots have an empty first beat and a zero CPE, whatever
+    # came before them in the burst. The rows with pilots on balanced
+    # antennas take every antenna at 12 dB. At 2 dB the signal test leaves
+    # the lower antennas out where their fits give the own pilot a small
+    # weight, and the highest antenna then stands alone through the beat
+    # that the precision test or its last beat gives. The float receiver
+    # makes the same choices.
     bursts = (7, 7)
-    frame, link, received = pilot_free_link(pattern_rows, bursts, 2)
+    frame, link, received = pilot_free_link(pattern_rows, bursts, snr_db)
     chain = BitTrueChain(frame, 4, fft_shift=frame_fft_shift(frame))
     results = chain.run(received, link.window_start)
     floating = FloatReceiver(frame, 4).run(received, link.window_start)
     rows = frame.burst_symbol_index()
     assert len(results) == sum(bursts)
+    found = set()
     for index, result in sorted(results.items()):
         choice = result.cpe_choice
         if pattern_rows[rows[index] % 2]:
-            assert choice.every_antenna and not choice.empty_first, f"symbol {index}"
-            assert result.cpe_sums == independent_sums(chain, frame, index, result, True)
-            assert floating[index].cpe_every_antenna and floating[index].cpe_power is not None, f"symbol {index}"
+            every = independent_choice(chain, frame, index, result)
+            found.add(every)
+            assert choice.every_antenna == every and not choice.empty_first, f"symbol {index}"
+            assert floating[index].cpe_every_antenna == every, f"symbol {index}"
+            assert floating[index].cpe_power[5] == choice.highest_beats, f"symbol {index}"
+            beats = pilot_beats(chain, frame, index, result)
+            if not every:
+                precise = ls.highest_precise(choice.highest_power, choice.highest_spread)
+                assert precise or choice.highest_beats == len(beats[-1]), f"symbol {index}"
+            assert result.cpe_sums == independent_sums(chain, frame, index, result, every, choice.highest_beats)
         else:
             assert choice.empty_first and result.cpe_sums == (0, 0), f"symbol {index}"
             assert floating[index].cpe == 0.0 and floating[index].cpe_power is None, f"symbol {index}"
+    assert found == ({True} if snr_db == 12 else {True, False})
 
 
 def pilot_beats(chain, frame, index, result):
@@ -567,9 +645,9 @@ def test_chain_pilot_free_rows_faded_highest_alone():
         result = results[index]
         choice = result.cpe_choice
         assert not choice.every_antenna and choice.highest_beats >= 4, f"symbol {index}"
-        assert choice.highest_beats * choice.highest_power >= 1024 * choice.highest_error, f"symbol {index}"
+        assert ls.highest_precise(choice.highest_power, choice.highest_spread), f"symbol {index}"
         assert not floating[index].cpe_every_antenna, f"symbol {index}"
-        assert floating[index].cpe_power[4] == choice.highest_beats, f"symbol {index}"
+        assert floating[index].cpe_power[5] == choice.highest_beats, f"symbol {index}"
         assert ls.cpe_choice(pilot_beats(chain, frame, index, result), 4) == choice
         assert result.cpe_sums == independent_sums(chain, frame, index, result, False, choice.highest_beats)
         limit = TURN_SIGMAS * np.degrees(cpe_deviation(snr_db, frame.layout.boost[0], choice.highest_beats))
@@ -581,7 +659,7 @@ def test_chain_pilot_free_rows_faded_highest_alone():
 def test_chain_faded_lower_antennas_highest_alone():
     # one pilot per cluster: the CPE rests on the highest antenna's first
     # pilots. The first symbol's fit window holds two pilots, so its fit
-    # meets the raw pilot, E_H is zero and the CPE is formed at the first
+    # meets the raw pilot, Q_H is zero and the CPE is formed at the first
     # pilot with a zero angle.
     frame = single_pilot_frame(7, 6, seed=7)
     link, received = faded_link(frame, 4)
@@ -592,10 +670,10 @@ def test_chain_faded_lower_antennas_highest_alone():
         choice = result.cpe_choice
         assert not choice.every_antenna, f"symbol {index}"
         assert not floating[index].cpe_every_antenna, f"symbol {index}"
-        assert floating[index].cpe_power[4] == choice.highest_beats, f"symbol {index}"
+        assert floating[index].cpe_power[5] == choice.highest_beats, f"symbol {index}"
         assert result.cpe_sums == independent_sums(chain, frame, index, result, False, choice.highest_beats)
         if index == 1:
-            assert (choice.highest_beats, choice.highest_error, choice.y) == (1, 0, 0)
+            assert (choice.highest_beats, choice.highest_spread, choice.y) == (1, 0, 0)
 
 
 def faded_link(frame, antennas, snr_db=40, fade_db=40, seed=2):

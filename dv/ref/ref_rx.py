@@ -135,12 +135,13 @@ class ReferenceReceiver:
 
     # Common phase error
     def fit_cpe(self, index, values):
-        """Angle, choice of sums and (P_L, n_L, P_H, E_H, n_H) of the CPE
-        against the symbol's own fitted lines, in real arithmetic. The
-        lower antennas take part unless their fit power per pilot is below
+        """Angle, choice of sums and (P_L, E_L, n_L, P_H, Q_H, n_H) of the
+        CPE against the symbol's own fitted lines, in real arithmetic, with
+        d = raw - fit and u = Re(d * conj(fit)). The lower antennas take
+        part when P_L >= 8 * E_L and their fit power per pilot is at least
         1/16 of that of the highest antenna's first allocated cluster.
         Without them the highest antenna's pilots are taken in order from
-        that cluster on until n_H * P_H >= 1024 * E_H or they end."""
+        that cluster on until P_H^2 >= 4096 * Q_H or they end."""
         layout = self.layout
         row = self.row(index)
         positions = np.flatnonzero(layout.pattern[row, : layout.cluster_size] >= RE_PILOT0)
@@ -162,19 +163,20 @@ class ReferenceReceiver:
             power = None
         else:
             lower_power = float(np.sum(np.abs(fitted[:, :-1]) ** 2))
+            lower_error = float(np.sum(np.abs(raw[:, :-1] - fitted[:, :-1]) ** 2))
             lower_pilots = fitted[:, :-1].size
             power_run = np.cumsum(np.abs(fitted[:, -1]) ** 2)
-            error_run = np.cumsum(np.abs(raw[:, -1] - fitted[:, -1]) ** 2)
-            counts = np.arange(1, len(power_run) + 1)
+            spread_run = np.cumsum(np.real((raw[:, -1] - fitted[:, -1]) * np.conj(fitted[:, -1])) ** 2)
             first = positions.size
-            every = 16 * first * lower_power >= lower_pilots * power_run[first - 1]
+            carry = lower_power >= 8 * lower_error
+            every = carry and 16 * first * lower_power >= lower_pilots * power_run[first - 1]
             if every:
                 count = first
             else:
-                precise = np.flatnonzero(counts[first - 1 :] * power_run[first - 1 :] >= 1024 * error_run[first - 1 :])
+                precise = np.flatnonzero(power_run[first - 1 :] ** 2 >= 4096 * spread_run[first - 1 :])
                 count = first + int(precise[0]) if precise.size else len(power_run)
             total = np.sum(terms[:count, -1]) + (np.sum(terms[:, :-1]) if every else 0)
-            power = (lower_power, lower_pilots, float(power_run[count - 1]), float(error_run[count - 1]), count)
+            power = (lower_power, lower_error, lower_pilots, float(power_run[count - 1]), float(spread_run[count - 1]), count)
         cpe = float(np.angle(total)) if total != 0 else 0.0
         return cpe, every, power
 

@@ -139,36 +139,43 @@ def test_reference_cpe_follows_chain(snr_db, fade_db, every):
         choice = result.cpe_choice
         assert choice.every_antenna == every, f"symbol {index}"
         assert reference[index].cpe_every_antenna == every, f"symbol {index}"
-        assert reference[index].cpe_power[1::3] == (choice.lower_beats, choice.highest_beats), f"symbol {index}"
+        assert reference[index].cpe_power[2::3] == (choice.lower_beats, choice.highest_beats), f"symbol {index}"
         x, y = result.cpe_sums
         assert abs(np.degrees(reference[index].cpe - np.arctan2(y, x))) < 0.05, f"symbol {index}"
 
 
 @pytest.mark.parametrize("pilot_row", [0, 1])
-def test_reference_cpe_pilot_free_rows(pilot_row):
-    """Two bursts of seven symbols at 2 dB whose rows alternate with rows
-    free of pilots. A row with pilots takes every antenna, also as the
-    first or second symbol of a burst, and a pilot-free row has a zero CPE.
-    The reference makes the bit-true chain's choice in every symbol."""
+@pytest.mark.parametrize("snr_db", [12, 2])
+def test_reference_cpe_pilot_free_rows(pilot_row, snr_db):
+    """Two bursts of seven symbols whose rows alternate with rows free of
+    pilots. A row with pilots takes every antenna at 12 dB, also as the
+    first or second symbol of a burst, and at 2 dB leaves the lower
+    antennas out in some symbols. A pilot-free row has a zero CPE. The
+    reference makes the bit-true chain's choice in every symbol, through
+    the same beat of the highest antenna."""
     layout = comb_layout(128, 6, 1)
     pilots = layout.pattern[0].copy()
     layout.period = 2
     layout.pattern = np.vstack([pilots if row == pilot_row else np.zeros_like(pilots) for row in range(2)])
     symbols = skip_symbols(1) + data_burst(7, mod=(0, 0)) + data_burst(7, mod=(0, 0)) + skip_symbols(1)
     frame = Frame(fft_log2=7, guard=1, layout=layout, symbols=symbols, num_layer=1, lookback=4, lookahead=4)
-    link = run_link(frame, 4, ChannelConfig(profile="flat", snr_db=2, static=True, seed=4), backoff_db=12)
+    link = run_link(frame, 4, ChannelConfig(profile="flat", snr_db=snr_db, static=True, seed=4), backoff_db=12)
     shift = frame_fft_shift(frame)
     chain = BitTrueChain(frame, 4, shift).run(link.received, link.window_start)
     reference = ReferenceReceiver(frame, 4, shift).run(link.received, link.window_start)
     rows = frame.burst_symbol_index()
     assert len(chain) == 14
+    found = set()
     for index, result in chain.items():
         choice = result.cpe_choice
         if rows[index] % 2 == pilot_row:
-            assert choice.every_antenna and not choice.empty_first, f"symbol {index}"
-            assert reference[index].cpe_every_antenna and reference[index].cpe_power is not None, f"symbol {index}"
+            found.add(choice.every_antenna)
+            assert not choice.empty_first, f"symbol {index}"
+            assert reference[index].cpe_every_antenna == choice.every_antenna, f"symbol {index}"
+            assert reference[index].cpe_power[5] == choice.highest_beats, f"symbol {index}"
             x, y = result.cpe_sums
             assert abs(np.degrees(reference[index].cpe - np.arctan2(y, x))) < 0.05, f"symbol {index}"
         else:
             assert choice.empty_first and result.cpe_sums == (0, 0), f"symbol {index}"
             assert reference[index].cpe == 0.0 and reference[index].cpe_power is None, f"symbol {index}"
+    assert found == ({True} if snr_db == 12 else {True, False})

@@ -28,7 +28,7 @@ def raw_estimate(yi, yq, seq, rboost):
 
 
 def cpe_terms(raw, fit):
-    """x, y, p and e of one beat, each rounded to nearest."""
+    """x, y, p, e and q of one beat, each rounded to nearest."""
     (ri, rq), (fi, fq) = raw, fit
     di = ri - fi
     dq = rq - fq
@@ -36,7 +36,9 @@ def cpe_terms(raw, fit):
     y = (rq * fi - ri * fq + 128) >> 8
     p = (fi * fi + fq * fq + 128) >> 8
     e = (di * di + dq * dq + 128) >> 8
-    return x, y, p, e
+    u = x - p
+    q = (u * u + 32768) >> 16
+    return x, y, p, e, q
 
 
 def cpe_sums(pairs):
@@ -50,16 +52,12 @@ def cpe_sums(pairs):
     return x, y
 
 
-def power_sum(pairs):
-    """Summed p of the (raw, fit) pairs."""
-    return sum(cpe_terms(raw, fit)[2] for raw, fit in pairs)
-
-
 # ----------------------------------------------------------------------------
 # Choice of sums
 # ----------------------------------------------------------------------------
 POWER_RATIO = 16
-PRECISION_RATIO = 1024
+SIGNAL_RATIO = 8
+PRECISION_SHIFT = 28
 
 
 @dataclass
@@ -69,10 +67,11 @@ class CpeSums:
     every_antenna: bool
     lower_sums: tuple = (0, 0)
     lower_power: int = 0
+    lower_error: int = 0
     lower_beats: int = 0
     highest_sums: tuple = (0, 0)
     highest_power: int = 0
-    highest_error: int = 0
+    highest_spread: int = 0
     highest_beats: int = 0
     every_sums: tuple = (0, 0)
     alone_sums: tuple = (0, 0)
@@ -80,15 +79,17 @@ class CpeSums:
     empty_first: bool = False
 
 
-def lower_take_part(lower_beats, lower_power, highest_beats, highest_power):
-    """16 * n_H * P_L >= n_L * P_H: the lower antennas' fit power per beat
-    is at least 1/16 of that of the highest antenna's first cluster."""
-    return POWER_RATIO * highest_beats * lower_power >= lower_beats * highest_power
+def lower_take_part(lower_beats, lower_power, lower_error, highest_beats, highest_power):
+    """P_L >= 8 * E_L and 16 * n_H * P_L >= n_L * P_H: the lower antennas
+    carry signal and at least 1/16 of the fit power per beat of the
+    highest antenna's first cluster."""
+    carry = lower_power >= SIGNAL_RATIO * lower_error
+    return carry and POWER_RATIO * highest_beats * lower_power >= lower_beats * highest_power
 
 
-def highest_precise(highest_beats, highest_power, highest_error):
-    """n_H * P_H >= 1024 * E_H: the highest antenna's sum alone is precise."""
-    return highest_beats * highest_power >= PRECISION_RATIO * highest_error
+def highest_precise(highest_power, highest_spread):
+    """P_H * P_H >= 2^28 * Q_H: the highest antenna's sum alone is precise."""
+    return highest_power * highest_power >= (highest_spread << PRECISION_SHIFT)
 
 
 def cpe_choice(antennas, stride):
@@ -99,11 +100,11 @@ def cpe_choice(antennas, stride):
 
     A symbol whose first beat is empty has X = Y = 0, and one antenna sums
     every pair. Otherwise the choice is made at the highest antenna's t-th
-    pair, or its last if that comes first: with the power test every
-    antenna takes part through that pair. Without it the highest antenna
-    stands alone through the first pair from there on whose running sums
-    pass the precision test, or through its last pair. highest_* hold the
-    running sums of the highest antenna at the forming pair, and
+    pair, or its last if that comes first: with both lower-antenna tests
+    every antenna takes part through that pair. Without them the highest
+    antenna stands alone through the first pair from there on whose running
+    sums pass the precision test, or through its last pair. highest_* hold
+    the running sums of the highest antenna at the forming pair, and
     every_sums and alone_sums the X and Y of both choices."""
     antennas = [list(pairs) for pairs in antennas]
     if not antennas[0]:
@@ -111,18 +112,20 @@ def cpe_choice(antennas, stride):
     if len(antennas) == 1:
         return CpeSums(*cpe_sums(antennas[0]), True)
     lower = [pair for pairs in antennas[:-1] for pair in pairs]
-    lower_sums = cpe_sums(lower)
-    lower_power = power_sum(lower)
+    lower_terms = [cpe_terms(raw, fit) for raw, fit in lower]
+    lower_sums = (sum(t[0] for t in lower_terms), sum(t[1] for t in lower_terms))
+    lower_power = sum(t[2] for t in lower_terms)
+    lower_error = sum(t[3] for t in lower_terms)
 
-    # running sums of the highest antenna, (n_H, X_H, Y_H, P_H, E_H)
+    # running sums of the highest antenna, (n_H, X_H, Y_H, P_H, Q_H)
     running = [(0, 0, 0, 0, 0)]
     for raw, fit in antennas[-1]:
-        x, y, p, e = cpe_terms(raw, fit)
-        count, sx, sy, sp, se = running[-1]
-        running.append((count + 1, sx + x, sy + y, sp + p, se + e))
+        x, y, p, _, q = cpe_terms(raw, fit)
+        count, sx, sy, sp, sq = running[-1]
+        running.append((count + 1, sx + x, sy + y, sp + p, sq + q))
     first = running[min(stride, len(running) - 1)]
-    every = lower_take_part(len(lower), lower_power, first[0], first[3])
-    alone = next((sums for sums in running[first[0] :] if highest_precise(sums[0], sums[3], sums[4])), running[-1])
+    every = lower_take_part(len(lower), lower_power, lower_error, first[0], first[3])
+    alone = next((sums for sums in running[first[0] :] if highest_precise(sums[3], sums[4])), running[-1])
     every_sums = (lower_sums[0] + first[1], lower_sums[1] + first[2])
     formed = first if every else alone
     return CpeSums(
@@ -130,6 +133,7 @@ def cpe_choice(antennas, stride):
         every,
         lower_sums,
         lower_power,
+        lower_error,
         len(lower),
         formed[1:3],
         formed[3],
