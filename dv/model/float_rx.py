@@ -320,9 +320,8 @@ class FloatReceiver:
         At the highest antenna's stride-th pair the lower antennas take part
         when P_L >= 8 * E_L and their fit power per pair is at least 1/16 of
         that of the highest antenna's pairs so far. Without them the highest
-        antenna adds pairs until P_H^2 >= 4096 * Q_H, the bit-true test
-        P_H^2 >= 2^28 * Q_H in these units, or its pairs end. One antenna
-        sums every pair."""
+        antenna adds pairs until n_H >= 4 and P_H^2 >= 4096 * Q_H, or its
+        pairs end. One antenna sums every pair."""
         if not pairs[0]:
             return 0.0, True, None
         if self.num_ant == 1:
@@ -340,7 +339,7 @@ class FloatReceiver:
             carry = lower_power >= 8 * lower_error
             every = carry and 16 * count * lower_power >= len(lower) * power_run[count]
             if not every:
-                precise = [n for n in range(count, len(highest) + 1) if power_run[n] ** 2 >= 4096 * spread_run[n]]
+                precise = [n for n in range(max(count, 4), len(highest) + 1) if power_run[n] ** 2 >= 4096 * spread_run[n]]
                 count = precise[0] if precise else len(highest)
             summed = lower + highest[:count] if every else highest[:count]
             power = (lower_power, lower_error, len(lower), float(power_run[count]), float(spread_run[count]), count)

@@ -272,12 +272,10 @@ def test_cpe_power_terms_round_to_nearest():
         x, _, p, e, q = ls.cpe_terms(raw, fit)
         assert p == nearest(fit[0] ** 2 + fit[1] ** 2)
         assert e == nearest((raw[0] - fit[0]) ** 2 + (raw[1] - fit[1]) ** 2)
-        assert q == math.floor(Fraction((x - p) ** 2, 65536) + Fraction(1, 2))
+        assert q == (x - p) ** 2
     assert ls.cpe_terms((0, 0), (11, 0))[2:4] == (0, 0)
     assert ls.cpe_terms((0, 0), (12, 0))[2:4] == (1, 1)
-    # u = x - p = 181 gives q = 0.4999, and 182 gives 0.5054
-    assert ls.cpe_terms((256 + 181, 0), (256, 0))[4] == 0
-    assert ls.cpe_terms((256 + 182, 0), (256, 0))[4] == 1
+    assert ls.cpe_terms((256 + 1, 0), (256, 0))[4] == 1
 
 
 def rule_beats(lower_fit, lower_length=3, highest_count=8, antennas=4):
@@ -298,18 +296,20 @@ def rule_y(count):
 def test_cpe_rule_power_ratio():
     # p = 16384 per highest beat, so the lower antennas take part from a
     # fit power of 1024 per beat, a fit of 512 (p = 1024) and not 511
-    # (p = 1020)
+    # (p = 1020). Without them the highest antenna, whose Q_H is zero,
+    # forms the CPE at its fourth beat or the t-th if that is later.
     for fit, every in ((2048, True), (512, True), (511, False), (0, False)):
         for stride in (1, 2, 4):
             choice = ls.cpe_choice(rule_beats(fit, lower_length=1, antennas=2), stride)
             p = nearest(fit**2)
+            count = stride if every else max(stride, 4)
             assert (choice.lower_power, choice.lower_error, choice.lower_beats) == (p, 0, 1), fit
-            assert (choice.highest_power, choice.highest_beats) == (stride * 16384, stride), fit
+            assert (choice.highest_power, choice.highest_beats) == (count * 16384, count), fit
             assert choice.every_antenna == (16 * stride * p >= 16384 * stride) == every, (fit, stride)
-            assert choice.highest_sums == (stride * nearest(2048 * 2048), rule_y(stride))
+            assert choice.highest_sums == (count * nearest(2048 * 2048), rule_y(count))
             assert choice.lower_sums == (p, 0)
-            assert choice.y == rule_y(stride), (fit, stride)
-            assert choice.x == stride * nearest(2048 * 2048) + (p if every else 0), (fit, stride)
+            assert choice.y == rule_y(count), (fit, stride)
+            assert choice.x == count * nearest(2048 * 2048) + (p if every else 0), (fit, stride)
 
 
 def test_cpe_rule_signal():
@@ -350,20 +350,20 @@ def precision_beats(errors, lower_length=3):
 
 def formed_beat(errors, stride):
     """The beat that forms a CPE of precision_beats' highest antenna alone,
-    from q = round((8 * error)^2 / 2^16) in exact fractions."""
-    spread = [math.floor(Fraction(64 * error**2, 65536) + Fraction(1, 2)) for error in errors]
+    and Q_H there, from q = (8 * error)^2 in exact integers."""
+    spread = [64 * error**2 for error in errors]
     first = min(stride, len(errors))
     for count in range(first, len(errors) + 1):
-        if (count * 16384) ** 2 >= 2**28 * sum(spread[:count]):
+        if count >= 4 and (count * 16384) ** 2 >= 2**12 * sum(spread[:count]):
             return count, sum(spread[:count])
     return len(errors), sum(spread)
 
 
 def test_cpe_rule_precision():
-    # p = 16384 per beat and q = round(error^2 / 1024), so n beats of equal
-    # q pass P_H^2 >= 2^28 * Q_H from n >= q: an error of 64 (q = 4) passes
-    # at the fourth beat, 72 (q = 5) at the fifth and 78 (q = 6) at the sixth
-    for error, formed in ((0, 4), (64, 4), (72, 5), (78, 6), (200, 8)):
+    # p = 16384 per beat and q = 64 * error^2, so n beats of equal error
+    # pass P_H^2 >= 2^12 * Q_H from n >= error^2 / 1024: an error of 64
+    # passes at the fourth beat, 70 at the fifth and 78 at the sixth
+    for error, formed in ((0, 4), (64, 4), (70, 5), (78, 6), (200, 8)):
         choice = ls.cpe_choice(precision_beats([error] * 8), 4)
         assert formed_beat([error] * 8, 4) == (formed, choice.highest_spread), error
         assert not choice.every_antenna and choice.lower_power == 0, error
@@ -372,16 +372,21 @@ def test_cpe_rule_precision():
         assert (choice.x, choice.y) == (formed * nearest(2048 * (2048 + error)), rule_y(formed)), error
         assert choice.highest_sums == (choice.x, choice.y) == choice.alone_sums, error
 
+    # the test needs four beats, also at a stride of one or two
+    for stride in (1, 2):
+        assert ls.cpe_choice(precision_beats([0] * 8), stride).highest_beats == 4
+
     # the test runs from the t-th beat on, on the sums up to each beat, so
     # noisy first beats hold it back until quiet later ones bring it in
     errors = [300, 300] + [0] * 30
     choice = ls.cpe_choice(precision_beats(errors), 2)
     assert (choice.highest_beats, choice.highest_spread) == formed_beat(errors, 2)
-    assert 2 < choice.highest_beats < len(errors)
+    assert 4 < choice.highest_beats < len(errors)
 
     # a highest antenna that ends first forms the CPE at its last beat
-    choice = ls.cpe_choice(precision_beats([200] * 3), 4)
-    assert (choice.highest_beats, choice.alone_beats) == (3, 3)
+    for count in (2, 3):
+        choice = ls.cpe_choice(precision_beats([0] * count), 4)
+        assert (choice.highest_beats, choice.alone_beats) == (count, count)
 
     # with both lower-antenna tests the CPE is formed at the t-th beat, whatever Q_H
     beats = precision_beats([200] * 8)
@@ -417,15 +422,17 @@ def test_cpe_rule_exact_ratio():
     assert 0 < chosen < len(cases)
 
     # the precision test against an angle deviation of at most 1/64 rad
+    # from four beats on
     passed = 0
     for _ in range(3000):
+        beats = int(rng.integers(1, 2048))
         power = int(rng.integers(1, 2**34))
-        spread = int(rng.integers(0, max(1, power * power >> 27)))
-        got = ls.highest_precise(power, spread)
-        assert got == (Fraction(spread * 2**16, power * power) <= Fraction(1, 64**2)), (power, spread)
+        spread = int(rng.integers(0, max(1, power * power >> 11)))
+        got = ls.highest_precise(beats, power, spread)
+        assert got == (beats >= 4 and Fraction(spread, power * power) <= Fraction(1, 64**2)), (beats, power, spread)
         passed += got
     assert 0 < passed < 3000
-    assert ls.highest_precise(0, 0)
+    assert ls.highest_precise(4, 0, 0) and not ls.highest_precise(3, 0, 0)
 
 
 def test_cpe_rule_one_antenna_and_empty_beats():
@@ -594,7 +601,7 @@ def test_chain_pilot_free_rows(pattern_rows, snr_db):
             assert floating[index].cpe_power[5] == choice.highest_beats, f"symbol {index}"
             beats = pilot_beats(chain, frame, index, result)
             if not every:
-                precise = ls.highest_precise(choice.highest_power, choice.highest_spread)
+                precise = ls.highest_precise(choice.highest_beats, choice.highest_power, choice.highest_spread)
                 assert precise or choice.highest_beats == len(beats[-1]), f"symbol {index}"
             assert result.cpe_sums == independent_sums(chain, frame, index, result, every, choice.highest_beats)
         else:
@@ -645,7 +652,7 @@ def test_chain_pilot_free_rows_faded_highest_alone():
         result = results[index]
         choice = result.cpe_choice
         assert not choice.every_antenna and choice.highest_beats >= 4, f"symbol {index}"
-        assert ls.highest_precise(choice.highest_power, choice.highest_spread), f"symbol {index}"
+        assert ls.highest_precise(choice.highest_beats, choice.highest_power, choice.highest_spread), f"symbol {index}"
         assert not floating[index].cpe_every_antenna, f"symbol {index}"
         assert floating[index].cpe_power[5] == choice.highest_beats, f"symbol {index}"
         assert ls.cpe_choice(pilot_beats(chain, frame, index, result), 4) == choice
@@ -658,9 +665,9 @@ def test_chain_pilot_free_rows_faded_highest_alone():
 
 def test_chain_faded_lower_antennas_highest_alone():
     # one pilot per cluster: the CPE rests on the highest antenna's first
-    # pilots. The first symbol's fit window holds two pilots, so its fit
-    # meets the raw pilot, Q_H is zero and the CPE is formed at the first
-    # pilot with a zero angle.
+    # pilots, at least four. The first symbol's fit window holds two
+    # pilots, so its fits meet the raw pilots, Q_H is zero and the CPE is
+    # formed at the fourth pilot with a zero angle.
     frame = single_pilot_frame(7, 6, seed=7)
     link, received = faded_link(frame, 4)
     chain = BitTrueChain(frame, 4, fft_shift=frame_fft_shift(frame))
@@ -673,7 +680,7 @@ def test_chain_faded_lower_antennas_highest_alone():
         assert floating[index].cpe_power[5] == choice.highest_beats, f"symbol {index}"
         assert result.cpe_sums == independent_sums(chain, frame, index, result, False, choice.highest_beats)
         if index == 1:
-            assert (choice.highest_beats, choice.highest_spread, choice.y) == (1, 0, 0)
+            assert (choice.highest_beats, choice.highest_spread, choice.y) == (4, 0, 0)
 
 
 def faded_link(frame, antennas, snr_db=40, fade_db=40, seed=2):

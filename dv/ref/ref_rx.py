@@ -141,7 +141,7 @@ class ReferenceReceiver:
         part when P_L >= 8 * E_L and their fit power per pilot is at least
         1/16 of that of the highest antenna's first allocated cluster.
         Without them the highest antenna's pilots are taken in order from
-        that cluster on until P_H^2 >= 4096 * Q_H or they end."""
+        that cluster on until n_H >= 4 and P_H^2 >= 4096 * Q_H or they end."""
         layout = self.layout
         row = self.row(index)
         positions = np.flatnonzero(layout.pattern[row, : layout.cluster_size] >= RE_PILOT0)
@@ -173,8 +173,9 @@ class ReferenceReceiver:
             if every:
                 count = first
             else:
-                precise = np.flatnonzero(power_run[first - 1 :] ** 2 >= 4096 * spread_run[first - 1 :])
-                count = first + int(precise[0]) if precise.size else len(power_run)
+                counts = np.arange(1, len(power_run) + 1)
+                precise = (counts >= max(first, 4)) & (power_run**2 >= 4096 * spread_run)
+                count = int(np.flatnonzero(precise)[0]) + 1 if precise.any() else len(power_run)
             total = np.sum(terms[:count, -1]) + (np.sum(terms[:, :-1]) if every else 0)
             power = (lower_power, lower_error, lower_pilots, float(power_run[count - 1]), float(spread_run[count - 1]), count)
         cpe = float(np.angle(total)) if total != 0 else 0.0

@@ -28,7 +28,8 @@ def raw_estimate(yi, yq, seq, rboost):
 
 
 def cpe_terms(raw, fit):
-    """x, y, p, e and q of one beat, each rounded to nearest."""
+    """x, y, p, e and q of one beat. Every shift rounds to nearest, and q
+    is the exact square of u = x - p."""
     (ri, rq), (fi, fq) = raw, fit
     di = ri - fi
     dq = rq - fq
@@ -37,7 +38,7 @@ def cpe_terms(raw, fit):
     p = (fi * fi + fq * fq + 128) >> 8
     e = (di * di + dq * dq + 128) >> 8
     u = x - p
-    q = (u * u + 32768) >> 16
+    q = u * u
     return x, y, p, e, q
 
 
@@ -57,7 +58,8 @@ def cpe_sums(pairs):
 # ----------------------------------------------------------------------------
 POWER_RATIO = 16
 SIGNAL_RATIO = 8
-PRECISION_SHIFT = 28
+PRECISION_SHIFT = 12
+PRECISION_BEATS = 4
 
 
 @dataclass
@@ -87,9 +89,11 @@ def lower_take_part(lower_beats, lower_power, lower_error, highest_beats, highes
     return carry and POWER_RATIO * highest_beats * lower_power >= lower_beats * highest_power
 
 
-def highest_precise(highest_power, highest_spread):
-    """P_H * P_H >= 2^28 * Q_H: the highest antenna's sum alone is precise."""
-    return highest_power * highest_power >= (highest_spread << PRECISION_SHIFT)
+def highest_precise(highest_beats, highest_power, highest_spread):
+    """n_H >= 4 and P_H * P_H >= 2^12 * Q_H: the highest antenna's sum alone
+    is precise."""
+    enough = highest_beats >= PRECISION_BEATS
+    return enough and highest_power * highest_power >= (highest_spread << PRECISION_SHIFT)
 
 
 def cpe_choice(antennas, stride):
@@ -125,7 +129,7 @@ def cpe_choice(antennas, stride):
         running.append((count + 1, sx + x, sy + y, sp + p, sq + q))
     first = running[min(stride, len(running) - 1)]
     every = lower_take_part(len(lower), lower_power, lower_error, first[0], first[3])
-    alone = next((sums for sums in running[first[0] :] if highest_precise(sums[3], sums[4])), running[-1])
+    alone = next((sums for sums in running[first[0] :] if highest_precise(sums[0], sums[3], sums[4])), running[-1])
     every_sums = (lower_sums[0] + first[1], lower_sums[1] + first[2])
     formed = first if every else alone
     return CpeSums(
