@@ -67,6 +67,7 @@ ls/mrx_ls_raw.v
 ls/mrx_ls_hist.v
 ls/mrx_ls_queue.v
 ls/mrx_ls_acc.v
+ls/mrx_ls_norm.v
 ls/mrx_ls_cpe.v
 tfit/mrx_tfit_pattern.v
 tfit/mrx_tfit_tables.v

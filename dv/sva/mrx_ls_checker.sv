@@ -154,71 +154,184 @@ bind mrx_ls_cpe mrx_ls_operand_checker #(
 );
 
 bind mrx_ls_cpe mrx_ls_operand_checker #(
-    .WIDTH(47)
-) u_decide_operands (
+    .WIDTH(12)
+) u_count_operands (
     .clk(clk),
     .rst_n(rst_n),
-    .load(t_trigger),
-    .operands({decide_count_reg, decide_power_reg})
+    .load(count_load),
+    .operands(count_operand_reg)
 );
 
-// Early or late decision and the beats that wait for it
+bind mrx_ls_cpe mrx_ls_operand_checker #(
+    .WIDTH(24)
+) u_window_operands (
+    .clk(clk),
+    .rst_n(rst_n),
+    .load(window_load),
+    .operands(window_p_reg)
+);
+
+bind mrx_ls_cpe mrx_ls_operand_checker #(
+    .WIDTH(50)
+) u_high_operands (
+    .clk(clk),
+    .rst_n(rst_n),
+    .load(high_load),
+    .operands({high_p_reg, residual_reg})
+);
+
+bind mrx_ls_cpe mrx_ls_operand_checker #(
+    .WIDTH(34)
+) u_power_operands (
+    .clk(clk),
+    .rst_n(rst_n),
+    .load(power_load),
+    .operands(power_operand_reg)
+);
+
+// Both tests against the rule computed from terms and sums of its own
 module mrx_ls_cpe_checker (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       wait_push,
-    input logic       wait_ready,
-    input logic [2:0] wait_level,
-    input logic       beat_waits,
-    input logic       decision_set,
-    input logic       decision_valid,
-    input logic       decision_take,
-    input logic       lower_ready,
-    input logic       lower_done,
-    input logic       decide_start,
-    input logic [1:0] firsts_seen
+    input logic        clk,
+    input logic        rst_n,
+    input logic        retire,
+    input logic        d_form,
+    input logic        t_clear,
+    input logic        t_window,
+    input logic        t_high,
+    input logic        t_high_first,
+    input logic [24:0] term_x,
+    input logic        round_x,
+    input logic [23:0] term_p,
+    input logic        round_p,
+    input logic        count_load,
+    input logic [11:0] lower_count,
+    input logic [34:0] lower_power,
+    input logic [36:0] lower_error,
+    input logic        s_split,
+    input logic        every_antenna,
+    input logic        d_high,
+    input logic        precise,
+    input logic        emit_valid,
+    input logic        emit_ml,
+    input logic        emit_pop
 );
 
-  logic [2:0] wait_run;
+  logic                lower_final;
+  logic                lower_signal;
+  logic        [ 11:0] count_lower;
+  logic        [ 34:0] power_lower;
+  logic        [  3:0] count_window;
+  logic        [ 26:0] power_window;
+  logic        [ 33:0] power_high;
+  logic        [ 42:0] quality_high;
+  logic        [ 33:0] power_seen;
+  logic        [ 42:0] quality_seen;
+  logic signed [ 25:0] residual;
+  logic        [ 63:0] residual_square;
+  logic        [ 63:0] weighted_lower;
+  logic        [ 63:0] weighted_high;
+  logic        [127:0] power_square;
+  logic        [127:0] quality_scaled;
+  logic        [  3:0] retire_delay;
+  logic                formed;
 
+  // u = x - p of the beat at the terms stage
+  assign residual = $signed({term_x[24], term_x}) + $signed({25'd0, round_x}) - $signed({2'b00, term_p}) -
+      $signed({25'd0, round_p});
+  assign residual_square = 64'($signed(residual) * $signed(residual));
+
+  // n_L, P_L and E_L, and n_H, P_H and Q_H over the first t and over every
+  // beat of the highest antenna, as the rule defines them
   always_ff @(posedge clk) begin
-    if (!rst_n) wait_run <= 3'd0;
-    else if (!beat_waits) wait_run <= 3'd0;
-    else if (wait_run != 3'd7) wait_run <= wait_run + 3'd1;
+    if (!rst_n) begin
+      lower_final <= 1'b0;
+    end else if (count_load) begin
+      lower_final <= 1'b1;
+    end else if (t_clear) begin
+      lower_final <= 1'b0;
+    end
   end
 
-  // A beat waits at most three cycles, so at most three beats queue behind it
-  a_wait_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_push |-> wait_ready);
-  a_wait_level :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_level <= 3'd3);
-  a_wait_short :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_run <= 3'd3);
+  always_ff @(posedge clk) begin
+    if (count_load) begin
+      count_lower  <= lower_count;
+      power_lower  <= lower_power;
+      lower_signal <= 64'(lower_power) >= 64'(lower_error) * 64'd8;
+    end
+    if (t_window) begin
+      count_window <= (t_high_first ? 4'd0 : count_window) + 4'd1;
+      power_window <= (t_high_first ? 27'd0 : power_window) + {3'd0, term_p} + {26'd0, round_p};
+    end
+    if (t_high) begin
+      power_high   <= (t_high_first ? 34'd0 : power_high) + {10'd0, term_p} + {33'd0, round_p};
+      quality_high <= (t_high_first ? 43'd0 : quality_high) + 43'((residual_square + 64'd32768) >> 16);
+    end
+    power_seen   <= power_high;
+    quality_seen <= quality_high;
+  end
 
-  // A decision is taken by its symbol before the next one is known
-  a_decision_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) decision_set |-> !decision_valid || decision_take);
+  assign weighted_lower = 64'd16 * count_window * power_lower;
+  assign weighted_high  = count_lower * power_window;
+  assign power_square   = 128'(power_seen) * 128'(power_seen);
+  assign quality_scaled = 128'(quality_seen) << 28;
 
-  // The lower sums of one symbol wait at a time, and at most two first beats
-  a_lower_sums_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) lower_done && lower_ready |-> decide_start);
-  a_firsts_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) firsts_seen <= 2'd2);
+  // Every symbol is formed exactly once, by the time its retiring beat has
+  // passed the choice
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_delay <= 4'd0;
+      formed       <= 1'b0;
+    end else begin
+      retire_delay <= {retire_delay[2:0], retire};
+      if (retire_delay[3]) formed <= 1'b0;
+      else if (d_form) formed <= 1'b1;
+    end
+  end
+
+  a_formed_once :
+  assert property (@(posedge clk) disable iff (!rst_n) d_form |-> !formed);
+  a_formed_by_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_delay[3] |-> formed || d_form);
+
+  // The lower sums are final before the first term of the highest antenna
+  a_lower_final :
+  assert property (@(posedge clk) disable iff (!rst_n) t_window |-> lower_final);
+
+  // The running sums and products give the outcome of each test
+  a_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_split |-> every_antenna == (lower_signal && weighted_lower >= weighted_high));
+  a_precision :
+  assert property (@(posedge clk) disable iff (!rst_n) d_high |-> precise == (power_square >= quality_scaled));
+
+  // Only an ML symbol waiting for its sums holds the formed sums back
+  a_fitted_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) emit_valid && !emit_ml |-> emit_pop);
 
 endmodule
 
 bind mrx_ls_cpe mrx_ls_cpe_checker u_cpe_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .wait_push     (wait_push),
-    .wait_ready    (wait_ready),
-    .wait_level    (wait_level),
-    .beat_waits    (a_wait),
-    .decision_set  (decide3_valid_reg),
-    .decision_valid(decision_valid_reg),
-    .decision_take (decision_take),
-    .lower_ready   (lower_ready_reg),
-    .lower_done    (t_trigger),
-    .decide_start  (decide_start),
-    .firsts_seen   (firsts_seen_reg)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .retire       (retire),
+    .d_form       (d_form),
+    .t_clear      (t_clear),
+    .t_window     (t_window),
+    .t_high       (t_high),
+    .t_high_first (t_high_first),
+    .term_x       (term_x_reg),
+    .round_x      (round_x_reg),
+    .term_p       (term_p_reg),
+    .round_p      (round_p_reg),
+    .count_load   (count_load),
+    .lower_count  (lower_count_next),
+    .lower_power  (lower_power_next),
+    .lower_error  (lower_error_next),
+    .s_split      (s_valid_reg && s_flags_reg[FLAG_WINDOW_END] && s_flags_reg[FLAG_WINDOW]),
+    .every_antenna(every_antenna),
+    .d_high       (d_valid_reg && d_flags_reg[FLAG_HIGH]),
+    .precise      (precise),
+    .emit_valid   (emit_valid),
+    .emit_ml      (emit_ml),
+    .emit_pop     (emit_pop)
 );

@@ -362,37 +362,12 @@ module mrx_ls #(
   // --------------------------------------------------------------------------
   // Common phase error
   // --------------------------------------------------------------------------
-  // Same burst, ANT_MASK and FIT_MODE 0 as the previous admitted data symbol.
-  // Only first frames and markers count as BURST_START arrivals, because every
-  // antenna frame of a burst's first symbol carries the flag.
   wire symbol_admit = in_start & in_first_reg & in_data_symbol;
-  wire burst_arrival = ((in_start & in_first_reg) | in_marker) & in_desc_reg[`MRX_DESC_BURST_START];
   wire [3:0] symbol_mask = in_desc_reg[`MRX_DESC_ANT_MASK];
-  wire symbol_fitted = (in_desc_reg[`MRX_DESC_FIT_MODE] == `MRX_FIT_TIME);
 
-  reg prev_admitted_reg;
-  reg [3:0] prev_mask_reg;
-  reg prev_fitted_reg;
-  reg burst_since_reg;
-
-  wire symbol_steady = prev_admitted_reg & ~burst_since_reg & ~in_desc_reg[`MRX_DESC_BURST_START] &
-      prev_fitted_reg & (prev_mask_reg == symbol_mask);
-
-  always @(posedge gated_clk) begin
-    if (!rst_n) begin
-      prev_admitted_reg <= 1'b0;
-      prev_mask_reg     <= 4'd0;
-      prev_fitted_reg   <= 1'b0;
-      burst_since_reg   <= 1'b0;
-    end else if (symbol_admit) begin
-      prev_admitted_reg <= 1'b1;
-      prev_mask_reg     <= symbol_mask;
-      prev_fitted_reg   <= symbol_fitted;
-      burst_since_reg   <= 1'b0;
-    end else if (burst_arrival) begin
-      burst_since_reg <= 1'b1;
-    end
-  end
+  // The first cluster of the highest antenna spans the stride of the slot, as
+  // the slot table holds it
+  wire [2:0] symbol_window = (in_stride_reg > 6'd4) ? 3'd4 : in_stride_reg[2:0];
 
   wire [8:0] symbols_waiting;
   wire       cpe_busy;
@@ -409,7 +384,7 @@ module mrx_ls #(
       .symbol_mask   (symbol_mask),
       .symbol_linear (in_desc_reg[`MRX_DESC_FIT_MODE] == `MRX_FIT_LINEAR),
       .symbol_ml     (in_ml),
-      .symbol_steady (symbol_steady),
+      .symbol_window (symbol_window),
       .symbol_level  (symbols_waiting),
       .beat_valid    (tfit_ls_valid),
       .beat_ant      (tfit_ls_ant),

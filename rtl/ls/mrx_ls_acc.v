@@ -13,7 +13,8 @@ module mrx_ls_acc #(
     input  wire              add,
     input  wire [TERM_W-1:0] term,
     input  wire              carry,
-    output wire [ WIDTH-1:0] sum_next
+    output wire [ WIDTH-1:0] sum_next,
+    output wire [ WIDTH-1:0] sum
 );
 
   reg  [WIDTH-1:0] sum_reg;
@@ -24,6 +25,7 @@ module mrx_ls_acc #(
 
   // (v + 128) >> 8 is (v >> 8) plus bit 7 of v, which enters as the carry-in
   assign sum_next = base + addend + {{(WIDTH - 1) {1'b0}}, add & carry};
+  assign sum = sum_reg;
 
   always @(posedge clk) begin
     if (load) sum_reg <= sum_next;

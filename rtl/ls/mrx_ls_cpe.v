@@ -10,7 +10,7 @@ module mrx_ls_cpe (
     input  wire [ 3:0] symbol_mask,
     input  wire        symbol_linear,
     input  wire        symbol_ml,
-    input  wire        symbol_steady,
+    input  wire [ 2:0] symbol_window,
     output wire [ 8:0] symbol_level,
     // fitted lines from mrx_tfit
     input  wire        beat_valid,
@@ -41,35 +41,51 @@ module mrx_ls_cpe (
   localparam integer SYMBOL_DEPTH = 256;
   localparam integer OUT_DEPTH = 8;
 
-  // Fit power and residual sums
+  // Sums of the two tests
+  localparam integer WINDOW_W = 3;
   localparam integer POWER_TERM_W = 24;
   localparam integer ERROR_TERM_W = 25;
+  localparam integer HALF_W = 24;
+  localparam integer RESIDUAL_W = 26;
+  localparam integer SQUARE_W = 49;
+  localparam integer QUALITY_SHIFT = 16;
+  localparam integer QUALITY_TERM_W = SQUARE_W - QUALITY_SHIFT;
   localparam integer LOWER_POWER_W = 35;
+  localparam integer LOWER_ERROR_W = 37;
   localparam integer HIGH_POWER_W = 34;
-  localparam integer ERROR_W = 37;
+  localparam integer QUALITY_W = 43;
   localparam integer COUNT_W = 12;
-  localparam integer POWER_SPLIT = 18;
-  localparam integer TEST_SHIFT = 12;
-  localparam integer BOUND_SHIFT = 6;
-  localparam integer SCALED_W = LOWER_POWER_W;
+  localparam integer HIGH_COUNT_W = 11;
+  localparam integer CROSS_TERM_W = COUNT_W + POWER_TERM_W;
+  localparam integer SHARE_W = LOWER_POWER_W + 3;
+  localparam integer CROSS_W = CROSS_TERM_W + 3;
+  localparam integer POWER_SHIFT = 4;
+  localparam integer SPLIT_W = SHARE_W + POWER_SHIFT + 1;
+  localparam integer SIGNAL_SHIFT = 3;
+  localparam integer PART_W = 17;
+  localparam integer POWER_SQUARE_W = 2 * HIGH_POWER_W;
+  localparam integer PRECISION_SHIFT = 28;
+  localparam integer PRECISION_W = QUALITY_W + PRECISION_SHIFT + 1;
 
   // Beat flags
-  localparam integer FLAG_NONEMPTY = 0;
-  localparam integer FLAG_LOWER = 1;
-  localparam integer FLAG_FIRST = 2;
-  localparam integer FLAG_LAST = 3;
-  localparam integer FLAG_SINGLE = 4;
-  localparam integer FLAG_DECIDE = 5;
-  localparam integer FLAG_TRIGGER = 6;
-  localparam integer FLAG_LINEAR = 7;
-  localparam integer FLAG_ML = 8;
-  localparam integer FLAG_STEADY = 9;
-  localparam integer FLAGS_W = 10;
+  localparam integer FLAG_OPEN = 0;
+  localparam integer FLAG_SUM = 1;
+  localparam integer FLAG_LOWER = 2;
+  localparam integer FLAG_LOWER_END = 3;
+  localparam integer FLAG_WINDOW = 4;
+  localparam integer FLAG_HIGH = 5;
+  localparam integer FLAG_HIGH_FIRST = 6;
+  localparam integer FLAG_WINDOW_END = 7;
+  localparam integer FLAG_LAST = 8;
+  localparam integer FLAG_FORM = 9;
+  localparam integer FLAG_LINEAR = 10;
+  localparam integer FLAG_ML = 11;
+  localparam integer FLAGS_W = 12;
 
   // --------------------------------------------------------------------------
   // Symbol queue
   // --------------------------------------------------------------------------
-  localparam integer ENTRY_W = 7;
+  localparam integer ENTRY_W = 4 + 2 + WINDOW_W;
   localparam integer INDEX_W = 8;
 
   wire head_valid;
@@ -88,7 +104,7 @@ module mrx_ls_cpe (
       .rst_n  (rst_n),
       .s_valid(symbol_valid),
       .s_ready(symbol_ready),
-      .s_data ({symbol_steady, symbol_ml, symbol_linear, symbol_mask}),
+      .s_data ({symbol_window, symbol_ml, symbol_linear, symbol_mask}),
       .m_valid(head_valid),
       .m_ready(retire),
       .m_data (head_data),
@@ -111,32 +127,31 @@ module mrx_ls_cpe (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire        [ 3:0] head_mask = head_data[3:0];
-  wire               head_linear = head_data[4];
-  wire               head_ml = head_data[5];
-  wire               head_steady = head_data[6];
-  wire        [ 1:0] last_ant = highest(head_mask);
-  wire        [ 3:0] rest_mask = head_mask & ~(4'd1 << last_ant);
-  wire        [ 1:0] lower_top = highest(rest_mask);
-  wire               single = (rest_mask == 4'd0);
-  wire               decide = ~single & ~head_linear & ~head_ml;
+  wire        [         3:0] head_mask = head_data[3:0];
+  wire                       head_linear = head_data[4];
+  wire                       head_ml = head_data[5];
+  wire        [WINDOW_W-1:0] head_window = head_data[ENTRY_W-1-:WINDOW_W];
+  wire        [         1:0] last_ant = highest(head_mask);
+  wire        [         3:0] rest_mask = head_mask & ~(4'd1 << last_ant);
+  wire        [         1:0] lower_top = highest(rest_mask);
+  wire                       single = (rest_mask == 4'd0);
 
   // --------------------------------------------------------------------------
   // Beat decode
   // --------------------------------------------------------------------------
-  reg                b0_valid_reg;
-  reg         [ 1:0] b0_ant_reg;
-  reg         [31:0] b0_fit_reg;
-  reg         [31:0] b0_raw_reg;
-  reg signed  [16:0] b0_diff_i_reg;
-  reg signed  [16:0] b0_diff_q_reg;
-  reg                b0_last_reg;
-  reg                b0_empty_reg;
+  reg                        b0_valid_reg;
+  reg         [         1:0] b0_ant_reg;
+  reg         [        31:0] b0_fit_reg;
+  reg         [        31:0] b0_raw_reg;
+  reg signed  [        16:0] b0_diff_i_reg;
+  reg signed  [        16:0] b0_diff_q_reg;
+  reg                        b0_last_reg;
+  reg                        b0_empty_reg;
 
-  wire signed [16:0] port_raw_i = {beat_raw[15], beat_raw[15:0]};
-  wire signed [16:0] port_raw_q = {beat_raw[31], beat_raw[31:16]};
-  wire signed [16:0] port_fit_i = {beat_fit[15], beat_fit[15:0]};
-  wire signed [16:0] port_fit_q = {beat_fit[31], beat_fit[31:16]};
+  wire signed [        16:0] port_raw_i = {beat_raw[15], beat_raw[15:0]};
+  wire signed [        16:0] port_raw_q = {beat_raw[31], beat_raw[31:16]};
+  wire signed [        16:0] port_fit_i = {beat_fit[15], beat_fit[15:0]};
+  wire signed [        16:0] port_fit_q = {beat_fit[31], beat_fit[31:16]};
 
   always @(posedge clk) begin
     if (!rst_n) b0_valid_reg <= 1'b0;
@@ -155,33 +170,60 @@ module mrx_ls_cpe (
     end
   end
 
-  reg                highest_open_reg;
+  // Progress of the head symbol
+  reg open_reg;
+  reg zero_symbol_reg;
+  reg [HIGH_COUNT_W-1:0] high_count_reg;
 
-  wire               b0_known = b0_valid_reg & head_valid;
-  wire               b0_highest = b0_known & (b0_ant_reg == last_ant);
-  wire               b0_lower = ~single & ~b0_highest;
-  wire               b0_first = ~single & b0_highest & ~highest_open_reg;
-  wire               b0_trigger = decide & b0_lower & b0_last_reg & (b0_ant_reg == lower_top);
+  wire b0_known = b0_valid_reg & head_valid;
+  wire b0_highest = (b0_ant_reg == last_ant);
+  wire b0_nonempty = ~b0_empty_reg;
+  wire b0_open = ~open_reg;
+  wire [HIGH_COUNT_W-1:0] b0_window_wide = {{(HIGH_COUNT_W - WINDOW_W) {1'b0}}, head_window};
+  wire [HIGH_COUNT_W-1:0] b0_index = high_count_reg + 1'b1;
+
+  // A FIT_MODE 1 or 2 symbol, or one whose first beat is empty, is formed at
+  // that beat, and none of its beats are summed
+  wire b0_zero = b0_open & (head_linear | head_ml | b0_empty_reg);
+  wire b0_rule = ~zero_symbol_reg & ~b0_zero & ~single;
+  wire b0_window = b0_highest & (high_count_reg < b0_window_wide);
+
+  // The first test is made at the t-th beat of the highest antenna, or at its
+  // last beat when that comes first or t is 0
+  wire b0_window_end = b0_highest & ((b0_index == b0_window_wide) |
+      (b0_last_reg & ((high_count_reg < b0_window_wide) | (head_window == {WINDOW_W{1'b0}}))));
   wire [FLAGS_W-1:0] b0_flags;
 
-  assign retire = b0_highest & b0_last_reg;
+  assign retire = b0_known & b0_highest & b0_last_reg;
   assign orphan_beat = b0_valid_reg & ~head_valid;
 
-  assign b0_flags[FLAG_NONEMPTY] = ~b0_empty_reg;
-  assign b0_flags[FLAG_LOWER] = b0_lower;
-  assign b0_flags[FLAG_FIRST] = b0_first;
-  assign b0_flags[FLAG_LAST] = retire;
-  assign b0_flags[FLAG_SINGLE] = single;
-  assign b0_flags[FLAG_DECIDE] = decide;
-  assign b0_flags[FLAG_TRIGGER] = b0_trigger;
+  assign b0_flags[FLAG_OPEN] = b0_open;
+  assign b0_flags[FLAG_SUM] = ~zero_symbol_reg & ~b0_zero & b0_nonempty & (single | ~b0_highest | b0_window);
+  assign b0_flags[FLAG_LOWER] = b0_rule & b0_nonempty & ~b0_highest;
+  assign b0_flags[FLAG_LOWER_END] = b0_rule & ~b0_highest & b0_last_reg & (b0_ant_reg == lower_top);
+  assign b0_flags[FLAG_WINDOW] = b0_rule & b0_nonempty & b0_window;
+  assign b0_flags[FLAG_HIGH] = b0_rule & b0_nonempty & b0_highest;
+  assign b0_flags[FLAG_HIGH_FIRST] = b0_highest & (high_count_reg == {HIGH_COUNT_W{1'b0}});
+  assign b0_flags[FLAG_WINDOW_END] = b0_rule & b0_window_end;
+  assign b0_flags[FLAG_LAST] = b0_rule & b0_highest & b0_last_reg;
+  assign b0_flags[FLAG_FORM] = b0_zero | (~zero_symbol_reg & single & b0_last_reg);
   assign b0_flags[FLAG_LINEAR] = head_linear;
   assign b0_flags[FLAG_ML] = head_ml;
-  assign b0_flags[FLAG_STEADY] = head_steady;
 
   always @(posedge clk) begin
-    if (!rst_n) highest_open_reg <= 1'b0;
-    else if (retire) highest_open_reg <= 1'b0;
-    else if (b0_highest) highest_open_reg <= 1'b1;
+    if (!rst_n) begin
+      open_reg        <= 1'b0;
+      zero_symbol_reg <= 1'b0;
+      high_count_reg  <= {HIGH_COUNT_W{1'b0}};
+    end else if (retire) begin
+      open_reg        <= 1'b0;
+      zero_symbol_reg <= 1'b0;
+      high_count_reg  <= {HIGH_COUNT_W{1'b0}};
+    end else if (b0_known) begin
+      open_reg <= 1'b1;
+      if (b0_zero) zero_symbol_reg <= 1'b1;
+      if (b0_highest) high_count_reg <= b0_index;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -233,23 +275,23 @@ module mrx_ls_cpe (
   // --------------------------------------------------------------------------
   // Terms
   // --------------------------------------------------------------------------
-  reg t_valid_reg;
-  reg [FLAGS_W-1:0] t_flags_reg;
-  reg signed [TERM_W-1:0] term_x_reg;
-  reg signed [TERM_W-1:0] term_y_reg;
-  reg [POWER_TERM_W-1:0] term_p_reg;
-  reg [ERROR_TERM_W-1:0] term_e_reg;
-  reg round_x_reg;
-  reg round_y_reg;
-  reg round_p_reg;
-  reg round_e_reg;
+  reg                            t_valid_reg;
+  reg         [     FLAGS_W-1:0] t_flags_reg;
+  reg signed  [      TERM_W-1:0] term_x_reg;
+  reg signed  [      TERM_W-1:0] term_y_reg;
+  reg         [POWER_TERM_W-1:0] term_p_reg;
+  reg         [ERROR_TERM_W-1:0] term_e_reg;
+  reg                            round_x_reg;
+  reg                            round_y_reg;
+  reg                            round_p_reg;
+  reg                            round_e_reg;
 
   // Bit 7 rounds the term, the fraction bits below it are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [32:0] full_x = {product_ii_reg[31], product_ii_reg} + {product_qq_reg[31], product_qq_reg};
-  wire signed [32:0] full_y = {product_qi_reg[31], product_qi_reg} - {product_iq_reg[31], product_iq_reg};
-  wire [31:0] full_p = square_fi_reg + square_fq_reg;
-  wire [32:0] full_e = {1'b0, square_di_reg} + {1'b0, square_dq_reg};
+  wire signed [            32:0] full_x = {product_ii_reg[31], product_ii_reg} + {product_qq_reg[31], product_qq_reg};
+  wire signed [            32:0] full_y = {product_qi_reg[31], product_qi_reg} - {product_iq_reg[31], product_iq_reg};
+  wire        [            31:0] full_p = square_fi_reg + square_fq_reg;
+  wire        [            32:0] full_e = {1'b0, square_di_reg} + {1'b0, square_dq_reg};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -273,50 +315,156 @@ module mrx_ls_cpe (
     round_e_reg <= full_e[TERM_SHIFT-1];
   end
 
-  // --------------------------------------------------------------------------
-  // Fit power, residual and count
-  // --------------------------------------------------------------------------
-  reg                      stats_clear_reg;
+  // x and p are also formed whole beside the terms, each from the high parts
+  // of its two products and the carry of their low bytes, so that u = x - p
+  // is one sum of four parts and ready with the terms
+  wire signed [HALF_W-1:0] high_ii = product_ii_reg[31:TERM_SHIFT];
+  wire signed [HALF_W-1:0] high_qq = product_qq_reg[31:TERM_SHIFT];
+  wire [HALF_W-1:0] high_fi = square_fi_reg[31:TERM_SHIFT];
+  wire [HALF_W-1:0] high_fq = square_fq_reg[31:TERM_SHIFT];
+  // Only the carries of the low bytes count
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [9:0] low_x = {2'b00, product_ii_reg[TERM_SHIFT-1:0]} + {2'b00, product_qq_reg[TERM_SHIFT-1:0]} + 10'd128;
+  wire [9:0] low_p = {2'b00, square_fi_reg[TERM_SHIFT-1:0]} + {2'b00, square_fq_reg[TERM_SHIFT-1:0]} + 10'd128;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [RESIDUAL_W-1:0] whole_u = {{2{high_ii[HALF_W-1]}}, high_ii} + {{2{high_qq[HALF_W-1]}}, high_qq} -
+      {2'b00, high_fi} - {2'b00, high_fq} + {24'd0, low_x[9:8]} - {24'd0, low_p[9:8]};
+  wire [POWER_TERM_W-1:0] whole_p = high_fi + high_fq + {{(POWER_TERM_W - 2) {1'b0}}, low_p[9:8]};
 
-  wire                     t_term = t_valid_reg & t_flags_reg[FLAG_NONEMPTY];
-  wire                     lower_add = t_term & t_flags_reg[FLAG_LOWER];
-  wire                     high_add = t_term & ~t_flags_reg[FLAG_LOWER];
+  // Operands of the multipliers of the tests, which load only with a beat
+  // that each multiplier works on
+  wire window_load = p_valid_reg & p_flags_reg[FLAG_WINDOW];
+  wire high_load = p_valid_reg & p_flags_reg[FLAG_HIGH];
+  reg [POWER_TERM_W-1:0] window_p_reg;
+  reg [POWER_TERM_W-1:0] high_p_reg;
+  reg [RESIDUAL_W-1:0] residual_reg;
 
-  wire [LOWER_POWER_W-1:0] lower_power_next;
-  wire [      ERROR_W-1:0] lower_error_next;
-  wire [      COUNT_W-1:0] lower_count_next;
-  wire [ HIGH_POWER_W-1:0] high_power_next;
-
-  // The sums of a retired symbol stay in place until the next symbol's first beat
   always @(posedge clk) begin
-    if (!rst_n) stats_clear_reg <= 1'b1;
-    else if (t_valid_reg) stats_clear_reg <= t_flags_reg[FLAG_LAST];
+    if (window_load) window_p_reg <= whole_p;
+    if (high_load) begin
+      high_p_reg   <= whole_p;
+      residual_reg <= whole_u;
+    end
   end
 
+  // --------------------------------------------------------------------------
+  // Sums
+  // --------------------------------------------------------------------------
+  wire t_open = t_flags_reg[FLAG_OPEN];
+  wire t_high_first = t_flags_reg[FLAG_HIGH_FIRST];
+  wire t_sum = t_valid_reg & t_flags_reg[FLAG_SUM];
+  wire t_lower = t_valid_reg & t_flags_reg[FLAG_LOWER];
+  wire t_window = t_valid_reg & t_flags_reg[FLAG_WINDOW];
+  wire t_high = t_valid_reg & t_flags_reg[FLAG_HIGH];
+  wire t_clear = t_valid_reg & t_open;
+
+  wire [ACC_W-1:0] all_x;
+  wire [ACC_W-1:0] all_y;
+  wire [ACC_W-1:0] high_x;
+  wire [ACC_W-1:0] high_y;
+  wire [LOWER_POWER_W-1:0] lower_power;
+  wire [LOWER_ERROR_W-1:0] lower_error;
+  wire [COUNT_W-1:0] lower_count_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Each sum is read either as it is summed or from its register
+  wire [ACC_W-1:0] all_x_next;
+  wire [ACC_W-1:0] all_y_next;
+  wire [ACC_W-1:0] high_x_next;
+  wire [ACC_W-1:0] high_y_next;
+  wire [LOWER_POWER_W-1:0] lower_power_next;
+  wire [LOWER_ERROR_W-1:0] lower_error_next;
+  wire [COUNT_W-1:0] lower_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Every antenna, up to the t-th beat of the highest, or the one antenna
+  mrx_ls_acc #(
+      .WIDTH (ACC_W),
+      .TERM_W(TERM_W),
+      .SIGNED(1)
+  ) u_all_x (
+      .clk     (clk),
+      .load    (t_sum | t_clear),
+      .clear   (t_open),
+      .add     (t_sum),
+      .term    (term_x_reg),
+      .carry   (round_x_reg),
+      .sum_next(all_x_next),
+      .sum     (all_x)
+  );
+
+  mrx_ls_acc #(
+      .WIDTH (ACC_W),
+      .TERM_W(TERM_W),
+      .SIGNED(1)
+  ) u_all_y (
+      .clk     (clk),
+      .load    (t_sum | t_clear),
+      .clear   (t_open),
+      .add     (t_sum),
+      .term    (term_y_reg),
+      .carry   (round_y_reg),
+      .sum_next(all_y_next),
+      .sum     (all_y)
+  );
+
+  // The highest antenna, cleared at the symbol's first beat for an empty one
+  mrx_ls_acc #(
+      .WIDTH (ACC_W),
+      .TERM_W(TERM_W),
+      .SIGNED(1)
+  ) u_high_x (
+      .clk     (clk),
+      .load    (t_high | t_clear),
+      .clear   (t_open | t_high_first),
+      .add     (t_high),
+      .term    (term_x_reg),
+      .carry   (round_x_reg),
+      .sum_next(high_x_next),
+      .sum     (high_x)
+  );
+
+  mrx_ls_acc #(
+      .WIDTH (ACC_W),
+      .TERM_W(TERM_W),
+      .SIGNED(1)
+  ) u_high_y (
+      .clk     (clk),
+      .load    (t_high | t_clear),
+      .clear   (t_open | t_high_first),
+      .add     (t_high),
+      .term    (term_y_reg),
+      .carry   (round_y_reg),
+      .sum_next(high_y_next),
+      .sum     (high_y)
+  );
+
+  // Fit power, residual and count of the lower antennas
   mrx_ls_acc #(
       .WIDTH (LOWER_POWER_W),
       .TERM_W(POWER_TERM_W)
   ) u_lower_power (
       .clk     (clk),
-      .load    (t_valid_reg),
-      .clear   (stats_clear_reg),
-      .add     (lower_add),
+      .load    (t_lower | t_clear),
+      .clear   (t_open),
+      .add     (t_lower),
       .term    (term_p_reg),
       .carry   (round_p_reg),
-      .sum_next(lower_power_next)
+      .sum_next(lower_power_next),
+      .sum     (lower_power)
   );
 
   mrx_ls_acc #(
-      .WIDTH (ERROR_W),
+      .WIDTH (LOWER_ERROR_W),
       .TERM_W(ERROR_TERM_W)
   ) u_lower_error (
       .clk     (clk),
-      .load    (t_valid_reg),
-      .clear   (stats_clear_reg),
-      .add     (lower_add),
+      .load    (t_lower | t_clear),
+      .clear   (t_open),
+      .add     (t_lower),
       .term    (term_e_reg),
       .carry   (round_e_reg),
-      .sum_next(lower_error_next)
+      .sum_next(lower_error_next),
+      .sum     (lower_error)
   );
 
   mrx_ls_acc #(
@@ -324,295 +472,197 @@ module mrx_ls_cpe (
       .TERM_W(1)
   ) u_lower_count (
       .clk     (clk),
-      .load    (t_valid_reg),
-      .clear   (stats_clear_reg),
-      .add     (lower_add),
+      .load    (t_lower | t_clear),
+      .clear   (t_open),
+      .add     (t_lower),
       .term    (1'b1),
       .carry   (1'b0),
-      .sum_next(lower_count_next)
+      .sum_next(lower_count_next),
+      .sum     (lower_count)
   );
 
-  mrx_ls_acc #(
-      .WIDTH (HIGH_POWER_W),
-      .TERM_W(POWER_TERM_W)
-  ) u_high_power (
-      .clk     (clk),
-      .load    (t_valid_reg),
-      .clear   (stats_clear_reg),
-      .add     (high_add),
-      .term    (term_p_reg),
-      .carry   (round_p_reg),
-      .sum_next(high_power_next)
-  );
-
-  // Sums of the latest symbol with lower beats and the chain flag C, for the
-  // second test of a later symbol. A symbol without lower beats keeps C only
-  // when it was admitted with S, so a pilot-free row never compares zeros.
-  reg  [LOWER_POWER_W-1:0] prev_lower_power_reg;
-  reg  [ HIGH_POWER_W-1:0] prev_high_power_reg;
-  reg                      chain_reg;
-
-  wire                     t_retire = t_valid_reg & t_flags_reg[FLAG_LAST];
-  wire                     t_counted = (lower_count_next != {COUNT_W{1'b0}});
+  // --------------------------------------------------------------------------
+  // Products of the tests
+  // --------------------------------------------------------------------------
+  // 16 * n_H * P_L >= n_L * P_H over the first t beats of the highest antenna
+  // is kept as two running sums, share = n_H * P_L and cross = n_L * P_H.
+  // Those beats follow the last lower beat, so n_L and P_L are final before
+  // the first of them reaches the multiplier.
+  reg  [COUNT_W-1:0] count_operand_reg;
+  wire               count_load = t_valid_reg & t_flags_reg[FLAG_LOWER_END];
 
   always @(posedge clk) begin
-    if (t_retire & t_counted) begin
-      prev_lower_power_reg <= lower_power_next;
-      prev_high_power_reg  <= high_power_next;
+    if (count_load) count_operand_reg <= lower_count_next;
+  end
+
+  reg [CROSS_TERM_W-1:0] cross_term_reg;
+  reg [     CROSS_W-1:0] cross_reg;
+  reg [     SHARE_W-1:0] share_reg;
+
+  always @(posedge clk) begin
+    if (t_window) begin
+      cross_term_reg <= count_operand_reg * window_p_reg;
+      cross_reg <= t_high_first ? {CROSS_W{1'b0}} : cross_reg + {{(CROSS_W - CROSS_TERM_W) {1'b0}}, cross_term_reg};
+      share_reg <= (t_high_first ? {SHARE_W{1'b0}} : share_reg) + {{(SHARE_W - LOWER_POWER_W) {1'b0}}, lower_power};
     end
   end
 
+  // P_H * P_H grows by p * (2 * P_H + p) at each beat, from P_H before the
+  // beat. P_H is split so that each product stays within 24 x 17 bits.
+  reg  [HIGH_POWER_W-1:0] power_operand_reg;
+  wire                    power_load = t_high | t_clear;
+
   always @(posedge clk) begin
-    if (!rst_n) chain_reg <= 1'b0;
-    else if (t_retire) chain_reg <= t_counted | (chain_reg & t_flags_reg[FLAG_STEADY]);
+    if (power_load) begin
+      power_operand_reg <= t_high ? power_operand_reg + {{(HIGH_POWER_W - POWER_TERM_W) {1'b0}}, high_p_reg} :
+          {HIGH_POWER_W{1'b0}};
+    end
+  end
+
+  reg        [POWER_TERM_W+PART_W-1:0] power_low_reg;
+  reg        [POWER_TERM_W+PART_W-1:0] power_high_reg;
+  reg        [     2*POWER_TERM_W-1:0] power_own_reg;
+  reg signed [       2*RESIDUAL_W-1:0] residual_square_reg;
+
+  always @(posedge clk) begin
+    if (t_high) begin
+      power_low_reg       <= high_p_reg * power_operand_reg[PART_W-1:0];
+      power_high_reg      <= high_p_reg * power_operand_reg[HIGH_POWER_W-1:PART_W];
+      power_own_reg       <= high_p_reg * high_p_reg;
+      residual_square_reg <= $signed(residual_reg) * $signed(residual_reg);
+    end
   end
 
   // --------------------------------------------------------------------------
-  // Early or late decision
+  // Sums of the tests
   // --------------------------------------------------------------------------
-  // n_L * P_L >= 4096 * E_L is tested as floor(n_L * P_L / 4096) >= E_L, with
-  // P_L split in two so each multiplier stays within 12 x 18 bits.
-  // P_L >= 64 * E_L is tested as floor(P_L / 64) >= E_L beside the multiply.
-  reg lower_ready_reg;
-  reg [1:0] firsts_seen_reg;
-  reg decide_steady_reg;
-  reg [COUNT_W-1:0] decide_count_reg;
-  reg [LOWER_POWER_W-1:0] decide_power_reg;
-  reg [ERROR_W-1:0] decide_error_reg;
-
-  wire t_trigger = t_valid_reg & t_flags_reg[FLAG_TRIGGER];
-
-  // The multiply runs in the cycle in which the first beat of the highest
-  // antenna is presented, so the decision is ready when that beat reaches
-  // the accumulator, and the gate opens for it no longer than for the beat.
-  // When beats come back to back, the first beats of two symbols can arrive
-  // before the lower sums of the older one are ready, so they are counted.
-  wire port_first = beat_valid & head_valid & decide & (beat_ant == last_ant) & ~highest_open_reg & ~b0_highest;
-  wire decide_start = lower_ready_reg & (port_first | (firsts_seen_reg != 2'd0));
+  reg               s_valid_reg;
+  reg [FLAGS_W-1:0] s_flags_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      lower_ready_reg <= 1'b0;
-      firsts_seen_reg <= 2'd0;
+      s_valid_reg <= 1'b0;
+      s_flags_reg <= {FLAGS_W{1'b0}};
     end else begin
-      if (t_trigger) lower_ready_reg <= 1'b1;
-      else if (decide_start) lower_ready_reg <= 1'b0;
-      firsts_seen_reg <= firsts_seen_reg + {1'b0, port_first} - {1'b0, decide_start};
+      s_valid_reg <= t_valid_reg;
+      s_flags_reg <= t_flags_reg;
     end
   end
 
-  always @(posedge clk) begin
-    if (t_trigger) begin
-      decide_steady_reg <= t_flags_reg[FLAG_STEADY];
-      decide_count_reg  <= lower_count_next;
-      decide_power_reg  <= lower_power_next;
-      decide_error_reg  <= lower_error_next;
-    end
-  end
+  wire s_high = s_valid_reg & s_flags_reg[FLAG_HIGH];
+  wire s_high_first = s_flags_reg[FLAG_HIGH_FIRST];
 
-  localparam integer LOW_PRODUCT_W = COUNT_W + POWER_SPLIT;
-  localparam integer HIGH_PRODUCT_W = COUNT_W + LOWER_POWER_W - POWER_SPLIT;
-  localparam integer LOW_KEPT_W = LOW_PRODUCT_W - TEST_SHIFT;
-
-  // Bits 11:0 of the low product cannot change the outcome of the test
+  // Q_H, with q rounded by the carry
+  wire [QUALITY_W-1:0] quality;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [LOW_PRODUCT_W-1:0] low_product = decide_count_reg * decide_power_reg[POWER_SPLIT-1:0];
+  // Read from its register only, and u * u stays below 2^49
+  wire [QUALITY_W-1:0] quality_next;
+  wire [2*RESIDUAL_W-1:0] residual_square = residual_square_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [HIGH_PRODUCT_W-1:0] high_product = decide_count_reg * decide_power_reg[LOWER_POWER_W-1:POWER_SPLIT];
-  wire prev_strong = ({prev_lower_power_reg, 1'b0} >= {2'b00, prev_high_power_reg});
-  wire power_bound = ({{(ERROR_W - LOWER_POWER_W + BOUND_SHIFT) {1'b0}}, decide_power_reg[LOWER_POWER_W-1:BOUND_SHIFT]} >=
-      decide_error_reg);
 
-  reg decide2_valid_reg;
-  reg decide2_steady_reg;
-  reg decide2_bound_reg;
-  reg [LOW_KEPT_W-1:0] low_product_reg;
-  reg [HIGH_PRODUCT_W-1:0] high_product_reg;
-  reg [ERROR_W-1:0] decide2_error_reg;
+  mrx_ls_acc #(
+      .WIDTH (QUALITY_W),
+      .TERM_W(QUALITY_TERM_W)
+  ) u_high_quality (
+      .clk     (clk),
+      .load    (s_high),
+      .clear   (s_high_first),
+      .add     (1'b1),
+      .term    (residual_square[SQUARE_W-1:QUALITY_SHIFT]),
+      .carry   (residual_square[QUALITY_SHIFT-1]),
+      .sum_next(quality_next),
+      .sum     (quality)
+  );
+
+  localparam integer PART_SUM_W = POWER_TERM_W + PART_W + 1;
+
+  reg [POWER_SQUARE_W-1:0] power_square_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) decide2_valid_reg <= 1'b0;
-    else decide2_valid_reg <= decide_start;
-  end
-
-  // The start comes before this symbol's own sums can reach the previous ones
-  always @(posedge clk) begin
-    if (decide_start) begin
-      decide2_steady_reg <= decide_steady_reg & chain_reg & prev_strong;
-      decide2_bound_reg  <= power_bound;
-      low_product_reg    <= low_product[LOW_PRODUCT_W-1:TEST_SHIFT];
-      high_product_reg   <= high_product;
-      decide2_error_reg  <= decide_error_reg;
+    if (s_high) begin
+      power_square_reg <= (s_high_first ? {POWER_SQUARE_W{1'b0}} : power_square_reg) +
+          {{(POWER_SQUARE_W - PART_SUM_W - PART_W) {1'b0}}, power_high_reg, {(PART_W + 1) {1'b0}}} +
+          {{(POWER_SQUARE_W - PART_SUM_W) {1'b0}}, power_low_reg, 1'b0} +
+          {{(POWER_SQUARE_W - 2 * POWER_TERM_W) {1'b0}}, power_own_reg};
     end
   end
 
-  reg decide3_valid_reg;
-  reg decide3_steady_reg;
-  reg decide3_bound_reg;
-  reg [SCALED_W-1:0] scaled_power_reg;
-  reg [ERROR_W-1:0] decide3_error_reg;
-
-  wire [SCALED_W-1:0] scaled_power = {high_product_reg, {(POWER_SPLIT - TEST_SHIFT) {1'b0}}} +
-      {{(SCALED_W - LOW_KEPT_W) {1'b0}}, low_product_reg};
+  // P_L >= 8 * E_L, once the lower sums are complete
+  reg lower_signal_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) decide3_valid_reg <= 1'b0;
-    else decide3_valid_reg <= decide2_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    if (decide2_valid_reg) begin
-      decide3_steady_reg <= decide2_steady_reg;
-      decide3_bound_reg  <= decide2_bound_reg;
-      scaled_power_reg   <= scaled_power;
-      decide3_error_reg  <= decide2_error_reg;
+    if (s_valid_reg & s_flags_reg[FLAG_LOWER_END]) begin
+      lower_signal_reg <= ({{(LOWER_ERROR_W - LOWER_POWER_W) {1'b0}}, lower_power} >=
+          {lower_error[LOWER_ERROR_W-SIGNAL_SHIFT-1:0], {SIGNAL_SHIFT{1'b0}}}) &
+          (lower_error[LOWER_ERROR_W-1-:SIGNAL_SHIFT] == {SIGNAL_SHIFT{1'b0}});
     end
   end
 
-  reg  decision_valid_reg;
-  reg  decision_early_reg;
-  wire decision_take;
+  // The forming beat's own cross term joins the comparison here
+  wire [SPLIT_W-1:0] split_margin = {1'b0, share_reg, {POWER_SHIFT{1'b0}}} -
+      {{(SPLIT_W - CROSS_W) {1'b0}}, cross_reg} - {{(SPLIT_W - CROSS_TERM_W) {1'b0}}, cross_term_reg};
+  wire every_antenna = lower_signal_reg & (~s_flags_reg[FLAG_WINDOW] | ~split_margin[SPLIT_W-1]);
+  wire s_every = s_flags_reg[FLAG_FORM] | (s_flags_reg[FLAG_WINDOW_END] & every_antenna);
+  wire s_candidate = s_valid_reg & (s_flags_reg[FLAG_FORM] | s_flags_reg[FLAG_WINDOW_END] | s_flags_reg[FLAG_HIGH]);
+
+  // --------------------------------------------------------------------------
+  // Choice of sums
+  // --------------------------------------------------------------------------
+  // Every beat that can form the CPE offers its sums up to that beat here,
+  // and the tests decide in the next cycle whether it forms the CPE
+  reg d_valid_reg;
+  reg [FLAGS_W-1:0] d_flags_reg;
+  reg d_every_reg;
+  reg [ACC_W-1:0] d_x_reg;
+  reg [ACC_W-1:0] d_y_reg;
+  reg waiting_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      decision_valid_reg <= 1'b0;
-      decision_early_reg <= 1'b0;
-    end else if (decide3_valid_reg) begin
-      decision_valid_reg <= 1'b1;
-      decision_early_reg <= decide3_steady_reg |
-          (decide3_bound_reg & ({{(ERROR_W - SCALED_W) {1'b0}}, scaled_power_reg} >= decide3_error_reg));
-    end else if (decision_take) begin
-      decision_valid_reg <= 1'b0;
+      d_valid_reg <= 1'b0;
+      d_flags_reg <= {FLAGS_W{1'b0}};
+    end else begin
+      d_valid_reg <= s_candidate;
+      d_flags_reg <= s_candidate ? s_flags_reg : {FLAGS_W{1'b0}};
     end
   end
 
-  // --------------------------------------------------------------------------
-  // Beats waiting for the decision
-  // --------------------------------------------------------------------------
-  // The decision is known four cycles after the last lower beat leaves the
-  // terms stage. A first beat of the highest antenna that comes sooner waits
-  // here, and every beat behind it waits as long, at most three cycles.
-  localparam integer WAIT_W = FLAGS_W + 2 * TERM_W + 2;
-  localparam integer WAIT_DEPTH = 4;
-
-  wire [WAIT_W-1:0] t_entry = {t_flags_reg, term_x_reg, term_y_reg, round_x_reg, round_y_reg};
-  wire              wait_valid;
-  wire [WAIT_W-1:0] wait_head;
-  wire              wait_push;
-  wire              wait_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Observed by the bound checker only
-  wire              wait_ready;
-  wire [       2:0] wait_level;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  mrx_fifo #(
-      .DATA_W (WAIT_W),
-      .DEPTH  (WAIT_DEPTH),
-      .LEVEL_W(3)
-  ) u_wait (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(wait_push),
-      .s_ready(wait_ready),
-      .s_data (t_entry),
-      .m_valid(wait_valid),
-      .m_ready(wait_pop),
-      .m_data (wait_head),
-      .level  (wait_level)
-  );
-
-  wire a_valid = wait_valid | t_valid_reg;
-  wire [WAIT_W-1:0] a_entry = wait_valid ? wait_head : t_entry;
-  wire [FLAGS_W-1:0] a_flags = a_entry[WAIT_W-1-:FLAGS_W];
-  wire signed [TERM_W-1:0] a_term_x = a_entry[2*TERM_W+1:TERM_W+2];
-  wire signed [TERM_W-1:0] a_term_y = a_entry[TERM_W+1:2];
-  wire a_round_x = a_entry[1];
-  wire a_round_y = a_entry[0];
-
-  wire a_decided = a_flags[FLAG_FIRST] & a_flags[FLAG_DECIDE];
-  wire a_wait = a_valid & a_decided & ~decision_valid_reg;
-  wire a_take = a_valid & ~a_wait;
-
-  assign wait_push = t_valid_reg & (wait_valid | a_wait);
-  assign wait_pop = wait_valid & a_take;
-  assign decision_take = a_take & a_decided;
-
-  // --------------------------------------------------------------------------
-  // Accumulation
-  // --------------------------------------------------------------------------
-  // Lower beats and the first beat of the highest antenna are always summed,
-  // later beats of the highest antenna only for a late CPE
-  reg late_reg;
-
-  wire a_late = a_flags[FLAG_FIRST] ? a_decided & ~decision_early_reg : late_reg;
-  wire a_summed = a_flags[FLAG_NONEMPTY] &
-      (a_flags[FLAG_SINGLE] | a_flags[FLAG_LOWER] | a_flags[FLAG_FIRST] | late_reg);
-  wire a_sum = a_take & a_summed;
-  wire a_emit = a_take & (a_flags[FLAG_SINGLE] ? a_flags[FLAG_LAST] :
-      (a_flags[FLAG_FIRST] & ~a_late) | (a_flags[FLAG_LAST] & a_late));
-  wire a_linear = a_flags[FLAG_LINEAR];
-  wire a_ml = a_flags[FLAG_ML];
-
   always @(posedge clk) begin
-    if (!rst_n) late_reg <= 1'b0;
-    else if (a_take & a_flags[FLAG_LAST]) late_reg <= 1'b0;
-    else if (a_take & a_flags[FLAG_FIRST]) late_reg <= a_late;
-  end
-
-  reg              clear_reg;
-  wire [ACC_W-1:0] acc_x_next;
-  wire [ACC_W-1:0] acc_y_next;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      clear_reg <= 1'b1;
-    end else if (a_emit) begin
-      clear_reg <= 1'b1;
-    end else if (a_sum) begin
-      clear_reg <= 1'b0;
+    if (s_candidate) begin
+      d_every_reg <= s_every;
+      d_x_reg     <= s_every ? all_x : high_x;
+      d_y_reg     <= s_every ? all_y : high_y;
     end
   end
 
-  // The operands do not depend on the wait, which only enables the registers
-  mrx_ls_acc #(
-      .WIDTH (ACC_W),
-      .TERM_W(TERM_W),
-      .SIGNED(1)
-  ) u_acc_x (
-      .clk     (clk),
-      .load    (a_sum | a_emit),
-      .clear   (clear_reg),
-      .add     (a_summed),
-      .term    (a_term_x),
-      .carry   (a_round_x),
-      .sum_next(acc_x_next)
-  );
+  wire [PRECISION_W-1:0] precision_margin = {1'b0, {(PRECISION_W - POWER_SQUARE_W - 1) {1'b0}}, power_square_reg} -
+      {1'b0, quality, {PRECISION_SHIFT{1'b0}}};
+  wire precise = d_flags_reg[FLAG_HIGH] & ~precision_margin[PRECISION_W-1];
+  wire d_last = d_flags_reg[FLAG_LAST];
+  wire d_ruled = d_flags_reg[FLAG_WINDOW_END] ? d_every_reg | precise | d_last : waiting_reg & (precise | d_last);
+  wire d_form = d_valid_reg & (d_flags_reg[FLAG_FORM] | d_ruled);
+  wire d_linear = d_flags_reg[FLAG_LINEAR];
+  wire d_ml = d_flags_reg[FLAG_ML];
 
-  mrx_ls_acc #(
-      .WIDTH (ACC_W),
-      .TERM_W(TERM_W),
-      .SIGNED(1)
-  ) u_acc_y (
-      .clk     (clk),
-      .load    (a_sum | a_emit),
-      .clear   (clear_reg),
-      .add     (a_summed),
-      .term    (a_term_y),
-      .carry   (a_round_y),
-      .sum_next(acc_y_next)
-  );
+  // A CPE without the lower antennas waits for the second test
+  always @(posedge clk) begin
+    if (!rst_n) waiting_reg <= 1'b0;
+    else if (d_valid_reg & d_flags_reg[FLAG_WINDOW_END]) waiting_reg <= ~d_ruled;
+    else if (d_form) waiting_reg <= 1'b0;
+  end
 
   // --------------------------------------------------------------------------
   // Formed sums wait here, an ML symbol for its sums from mrx_ffit
   // --------------------------------------------------------------------------
   localparam integer EMIT_W = 2 + 2 * ACC_W;
 
-  // Sums of a fitted symbol that find the queue empty go straight to the
-  // normalization, which saves the queue's cycle on the path to mrx_eq
+  // Sums of a fitted symbol that find the queue and its output stage empty
+  // are normalized as they are decided, which saves two cycles on the path
+  // to mrx_eq
+  reg                n0_valid_reg;
   wire               emit_valid;
-  wire               emit_direct = a_emit & ~a_ml & ~emit_valid;
-  wire               emit_push = a_emit & ~emit_direct;
+  wire               emit_direct = d_form & ~d_ml & ~emit_valid & ~n0_valid_reg;
+  wire               emit_push = d_form & ~emit_direct;
 
   wire [ EMIT_W-1:0] emit_head;
   wire               emit_pop;
@@ -634,7 +684,7 @@ module mrx_ls_cpe (
       .rst_n  (rst_n),
       .s_valid(emit_push),
       .s_ready(emit_ready),
-      .s_data ({a_ml, a_linear, acc_x_next, acc_y_next}),
+      .s_data ({d_ml, d_linear, d_x_reg, d_y_reg}),
       .m_valid(emit_valid),
       .m_ready(emit_pop),
       .m_data (emit_head),
@@ -676,44 +726,63 @@ module mrx_ls_cpe (
   // --------------------------------------------------------------------------
   // Normalization
   // --------------------------------------------------------------------------
-  reg                    n0_valid_reg;
   reg                    n0_zero_reg;
   reg signed [ACC_W-1:0] n0_x_reg;
   reg signed [ACC_W-1:0] n0_y_reg;
 
   always @(posedge clk) begin
     if (!rst_n) n0_valid_reg <= 1'b0;
-    else n0_valid_reg <= emit_pop | emit_direct;
+    else n0_valid_reg <= emit_pop;
   end
 
   always @(posedge clk) begin
-    if (emit_direct) begin
-      n0_x_reg    <= acc_x_next;
-      n0_y_reg    <= acc_y_next;
-      n0_zero_reg <= a_linear;
-    end else if (emit_pop) begin
+    if (emit_pop) begin
       n0_x_reg    <= emit_sums[2*ACC_W-1:ACC_W];
       n0_y_reg    <= emit_sums[ACC_W-1:0];
       n0_zero_reg <= !emit_ml & emit_head[EMIT_W-2];
     end
   end
 
-  // A negative X turns the pair by half a turn, so the CORDIC starts with X >= 0
-  wire                    fold = n0_x_reg[ACC_W-1];
-  wire signed [ACC_W-1:0] negated_x = -n0_x_reg;
-  wire signed [ACC_W-1:0] negated_y = -n0_y_reg;
-  wire        [ACC_W-1:0] magnitude_x = fold ? negated_x : n0_x_reg;
-  wire        [ACC_W-1:0] magnitude_y = n0_y_reg[ACC_W-1] ? negated_y : n0_y_reg;
-  wire        [      5:0] leading_zeros;
-  wire                    magnitude_zero;
+  // One normalization for the sums as they are decided, one for the queue
+  wire             direct_fold;
+  wire             direct_zero;
+  wire             direct_left;
+  wire [      5:0] direct_shift;
+  wire [ACC_W-1:0] direct_x;
+  wire [ACC_W-1:0] direct_y;
+  wire             queued_fold;
+  wire             queued_zero;
+  wire             queued_left;
+  wire [      5:0] queued_shift;
+  wire [ACC_W-1:0] queued_x;
+  wire [ACC_W-1:0] queued_y;
 
-  mrx_lzc #(
-      .WIDTH  (ACC_W),
-      .COUNT_W(6)
-  ) u_lzc (
-      .value(magnitude_x | magnitude_y),
-      .count(leading_zeros),
-      .zero (magnitude_zero)
+  mrx_ls_norm #(
+      .WIDTH (ACC_W),
+      .NORM_W(NORM_W)
+  ) u_direct_norm (
+      .x       (d_x_reg),
+      .y       (d_y_reg),
+      .fold    (direct_fold),
+      .zero    (direct_zero),
+      .left    (direct_left),
+      .shift   (direct_shift),
+      .folded_x(direct_x),
+      .folded_y(direct_y)
+  );
+
+  mrx_ls_norm #(
+      .WIDTH (ACC_W),
+      .NORM_W(NORM_W)
+  ) u_queued_norm (
+      .x       (n0_x_reg),
+      .y       (n0_y_reg),
+      .fold    (queued_fold),
+      .zero    (queued_zero),
+      .left    (queued_left),
+      .shift   (queued_shift),
+      .folded_x(queued_x),
+      .folded_y(queued_y)
   );
 
   reg                    n1_valid_reg;
@@ -724,21 +793,26 @@ module mrx_ls_cpe (
   reg signed [ACC_W-1:0] n1_x_reg;
   reg signed [ACC_W-1:0] n1_y_reg;
 
-  wire       [      5:0] bit_length = ACC_W[5:0] - leading_zeros;
-
   always @(posedge clk) begin
     if (!rst_n) n1_valid_reg <= 1'b0;
-    else n1_valid_reg <= n0_valid_reg;
+    else n1_valid_reg <= emit_direct | n0_valid_reg;
   end
 
   always @(posedge clk) begin
-    if (n0_valid_reg) begin
-      n1_zero_reg  <= n0_zero_reg | magnitude_zero;
-      n1_fold_reg  <= fold;
-      n1_left_reg  <= (bit_length < NORM_W);
-      n1_shift_reg <= (bit_length > NORM_W) ? bit_length - NORM_W : NORM_W - bit_length;
-      n1_x_reg     <= magnitude_x;
-      n1_y_reg     <= fold ? negated_y : n0_y_reg;
+    if (emit_direct) begin
+      n1_zero_reg  <= d_linear | direct_zero;
+      n1_fold_reg  <= direct_fold;
+      n1_left_reg  <= direct_left;
+      n1_shift_reg <= direct_shift;
+      n1_x_reg     <= direct_x;
+      n1_y_reg     <= direct_y;
+    end else if (n0_valid_reg) begin
+      n1_zero_reg  <= n0_zero_reg | queued_zero;
+      n1_fold_reg  <= queued_fold;
+      n1_left_reg  <= queued_left;
+      n1_shift_reg <= queued_shift;
+      n1_x_reg     <= queued_x;
+      n1_y_reg     <= queued_y;
     end
   end
 
@@ -758,6 +832,7 @@ module mrx_ls_cpe (
   localparam signed [DATA_W-1:0] START_PLUS = {{(DATA_W - GAIN_W) {1'b0}}, GAIN};
   localparam signed [DATA_W-1:0] START_MINUS = -START_PLUS;
   localparam [Z_W-1:0] HALF_TURN = {1'b1, {(Z_W - 1) {1'b0}}};
+  localparam [Z_W-1:0] EIGHTH_TURN = atan_turn(0);
 
   // --------------------------------------------------------------------------
   // Angle and phasor
@@ -770,19 +845,35 @@ module mrx_ls_cpe (
   wire signed [ACC_W-1:0] shifted_y = n1_left_reg ? n1_y_reg <<< n1_shift_reg : n1_y_reg >>> n1_shift_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [STAGES:0] valid_bus;
-  wire [STAGES:0] zero_bus;
-  wire [(STAGES+1)*DATA_W-1:0] x_bus;
-  wire [(STAGES+1)*DATA_W-1:0] y_bus;
-  wire [(STAGES+1)*DATA_W-1:0] u_bus;
-  wire [(STAGES+1)*DATA_W-1:0] v_bus;
-  wire [(STAGES+1)*Z_W-1:0] z_bus;
+  wire signed [DATA_W-1:0] start_x = {
+    {(DATA_W - WIDTH - FRAC_W) {shifted_x[WIDTH-1]}}, shifted_x[WIDTH-1:0], {FRAC_W{1'b0}}
+  };
+  wire signed [DATA_W-1:0] start_y = {
+    {(DATA_W - WIDTH - FRAC_W) {shifted_y[WIDTH-1]}}, shifted_y[WIDTH-1:0], {FRAC_W{1'b0}}
+  };
+  wire signed [DATA_W-1:0] start_u = n1_fold_reg ? START_MINUS : START_PLUS;
+  wire [Z_W-1:0] start_z = n1_fold_reg ? HALF_TURN : {Z_W{1'b0}};
 
+  // The shift keeps the sign of y, so the first turn is known from the register
+  wire first_counter_clockwise = n1_y_reg[ACC_W-1];
+
+  // Slot k of each bus holds the vectors after micro-rotation k
+  wire [STAGES-1:0] valid_bus;
+  wire [STAGES-1:0] zero_bus;
+  wire [STAGES*DATA_W-1:0] x_bus;
+  wire [STAGES*DATA_W-1:0] y_bus;
+  wire [STAGES*DATA_W-1:0] u_bus;
+  wire [STAGES*DATA_W-1:0] v_bus;
+  wire [STAGES*Z_W-1:0] z_bus;
+
+  // Micro-rotation 0 is made in the shift stage. v starts at 0, so that turn
+  // leaves u as it is and sets v to u or -u.
   reg n2_valid_reg;
   reg n2_zero_reg;
   reg [DATA_W-1:0] n2_x_reg;
   reg [DATA_W-1:0] n2_y_reg;
   reg [DATA_W-1:0] n2_u_reg;
+  reg [DATA_W-1:0] n2_v_reg;
   reg [Z_W-1:0] n2_z_reg;
 
   always @(posedge clk) begin
@@ -793,10 +884,18 @@ module mrx_ls_cpe (
   always @(posedge clk) begin
     if (n1_valid_reg) begin
       n2_zero_reg <= n1_zero_reg;
-      n2_x_reg    <= {{(DATA_W - WIDTH - FRAC_W) {shifted_x[WIDTH-1]}}, shifted_x[WIDTH-1:0], {FRAC_W{1'b0}}};
-      n2_y_reg    <= {{(DATA_W - WIDTH - FRAC_W) {shifted_y[WIDTH-1]}}, shifted_y[WIDTH-1:0], {FRAC_W{1'b0}}};
-      n2_u_reg    <= n1_fold_reg ? START_MINUS : START_PLUS;
-      n2_z_reg    <= n1_fold_reg ? HALF_TURN : {Z_W{1'b0}};
+      n2_u_reg    <= start_u;
+      if (first_counter_clockwise) begin
+        n2_x_reg <= start_x - start_y;
+        n2_y_reg <= start_y + start_x;
+        n2_v_reg <= start_u;
+        n2_z_reg <= start_z - EIGHTH_TURN;
+      end else begin
+        n2_x_reg <= start_x + start_y;
+        n2_y_reg <= start_y - start_x;
+        n2_v_reg <= -start_u;
+        n2_z_reg <= start_z + EIGHTH_TURN;
+      end
     end
   end
 
@@ -805,19 +904,19 @@ module mrx_ls_cpe (
   assign x_bus[DATA_W-1:0] = n2_x_reg;
   assign y_bus[DATA_W-1:0] = n2_y_reg;
   assign u_bus[DATA_W-1:0] = n2_u_reg;
-  assign v_bus[DATA_W-1:0] = {DATA_W{1'b0}};
+  assign v_bus[DATA_W-1:0] = n2_v_reg;
   assign z_bus[Z_W-1:0]    = n2_z_reg;
 
   genvar stage;
   generate
-    for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
+    for (stage = 1; stage < STAGES; stage = stage + 1) begin : g_stage
       localparam [Z_W-1:0] ATAN = atan_turn(stage);
 
-      wire signed [DATA_W-1:0] x_now = x_bus[stage*DATA_W+:DATA_W];
-      wire signed [DATA_W-1:0] y_now = y_bus[stage*DATA_W+:DATA_W];
-      wire signed [DATA_W-1:0] u_now = u_bus[stage*DATA_W+:DATA_W];
-      wire signed [DATA_W-1:0] v_now = v_bus[stage*DATA_W+:DATA_W];
-      wire [Z_W-1:0] z_now = z_bus[stage*Z_W+:Z_W];
+      wire signed [DATA_W-1:0] x_now = x_bus[(stage-1)*DATA_W+:DATA_W];
+      wire signed [DATA_W-1:0] y_now = y_bus[(stage-1)*DATA_W+:DATA_W];
+      wire signed [DATA_W-1:0] u_now = u_bus[(stage-1)*DATA_W+:DATA_W];
+      wire signed [DATA_W-1:0] v_now = v_bus[(stage-1)*DATA_W+:DATA_W];
+      wire [Z_W-1:0] z_now = z_bus[(stage-1)*Z_W+:Z_W];
       wire counter_clockwise = y_now[DATA_W-1];
 
       reg valid_reg;
@@ -830,12 +929,12 @@ module mrx_ls_cpe (
 
       always @(posedge clk) begin
         if (!rst_n) valid_reg <= 1'b0;
-        else valid_reg <= valid_bus[stage];
+        else valid_reg <= valid_bus[stage-1];
       end
 
       always @(posedge clk) begin
-        if (valid_bus[stage]) begin
-          zero_reg <= zero_bus[stage];
+        if (valid_bus[stage-1]) begin
+          zero_reg <= zero_bus[stage-1];
           if (counter_clockwise) begin
             x_reg <= x_now - (y_now >>> stage);
             y_reg <= y_now + (x_now >>> stage);
@@ -852,32 +951,33 @@ module mrx_ls_cpe (
         end
       end
 
-      assign valid_bus[stage+1]              = valid_reg;
-      assign zero_bus[stage+1]               = zero_reg;
-      assign x_bus[(stage+1)*DATA_W+:DATA_W] = x_reg;
-      assign y_bus[(stage+1)*DATA_W+:DATA_W] = y_reg;
-      assign u_bus[(stage+1)*DATA_W+:DATA_W] = u_reg;
-      assign v_bus[(stage+1)*DATA_W+:DATA_W] = v_reg;
-      assign z_bus[(stage+1)*Z_W+:Z_W]       = z_reg;
+      assign valid_bus[stage]            = valid_reg;
+      assign zero_bus[stage]             = zero_reg;
+      assign x_bus[stage*DATA_W+:DATA_W] = x_reg;
+      assign y_bus[stage*DATA_W+:DATA_W] = y_reg;
+      assign u_bus[stage*DATA_W+:DATA_W] = u_reg;
+      assign v_bus[stage*DATA_W+:DATA_W] = v_reg;
+      assign z_bus[stage*Z_W+:Z_W]       = z_reg;
     end
   endgenerate
 
   // Rounding
   localparam [DATA_W-1:0] DATA_HALF = {{(DATA_W - FRAC_W) {1'b0}}, 1'b1, {(FRAC_W - 1) {1'b0}}};
   localparam [Z_W-1:0] Z_HALF = {{(Z_W - FRAC_W) {1'b0}}, 1'b1, {(FRAC_W - 1) {1'b0}}};
+  localparam integer LAST = STAGES - 1;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The vector's length is not needed, and the phasor stays within 16 bits
-  wire [DATA_W-1:0] last_x = x_bus[STAGES*DATA_W+:DATA_W];
-  wire [DATA_W-1:0] last_y = y_bus[STAGES*DATA_W+:DATA_W];
-  wire [DATA_W-1:0] rounded_u = u_bus[STAGES*DATA_W+:DATA_W] + DATA_HALF;
-  wire [DATA_W-1:0] rounded_v = v_bus[STAGES*DATA_W+:DATA_W] + DATA_HALF;
-  wire [Z_W-1:0] rounded_z = z_bus[STAGES*Z_W+:Z_W] + Z_HALF;
+  wire [DATA_W-1:0] last_x = x_bus[LAST*DATA_W+:DATA_W];
+  wire [DATA_W-1:0] last_y = y_bus[LAST*DATA_W+:DATA_W];
+  wire [DATA_W-1:0] rounded_u = u_bus[LAST*DATA_W+:DATA_W] + DATA_HALF;
+  wire [DATA_W-1:0] rounded_v = v_bus[LAST*DATA_W+:DATA_W] + DATA_HALF;
+  wire [Z_W-1:0] rounded_z = z_bus[LAST*Z_W+:Z_W] + Z_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // An exact zero bypasses the rotation error
-  wire phasor_valid = valid_bus[STAGES];
-  wire phasor_zero = zero_bus[STAGES];
+  wire phasor_valid = valid_bus[LAST];
+  wire phasor_zero = zero_bus[LAST];
   wire [15:0] angle_value = phasor_zero ? 16'd0 : rounded_z[Z_W-1:FRAC_W];
   wire [31:0] phasor_value = phasor_zero ? 32'd16384 :
       {rounded_v[FRAC_W+WIDTH-1:FRAC_W], rounded_u[FRAC_W+WIDTH-1:FRAC_W]};
@@ -910,8 +1010,7 @@ module mrx_ls_cpe (
   // --------------------------------------------------------------------------
   // Activity
   // --------------------------------------------------------------------------
-  assign busy = b0_valid_reg | p_valid_reg | t_valid_reg | wait_valid | decide2_valid_reg | decide3_valid_reg |
-      emit_valid | ml_head_valid | n0_valid_reg | n1_valid_reg | (|valid_bus) |
-      symbol_busy | sums_busy;
+  assign busy = b0_valid_reg | p_valid_reg | t_valid_reg | s_valid_reg | d_valid_reg | emit_valid | ml_head_valid |
+      n0_valid_reg | n1_valid_reg | (|valid_bus) | symbol_busy | sums_busy;
 
 endmodule

@@ -77,83 +77,83 @@ class History:
 # ----------------------------------------------------------------------------
 # Common phase error
 # ----------------------------------------------------------------------------
-FIT_TIME, FIT_LINEAR = 0, 1
-EARLY_SHIFT = 12
-BOUND_SHIFT = 6
+FIT_TIME, FIT_LINEAR, FIT_ML = 0, 1, 2
+POWER_SCALE = 16
+SIGNAL_SCALE = 8
+PRECISION_SHIFT = 28
 
 
 def beat_terms(fit, raw):
-    """x, y, p and e of one beat that is not empty."""
+    """x, y, p, e and q of one beat that is not empty."""
     ri, rq = unpack_iq(raw)
     fi, fq = unpack_iq(fit)
     di, dq = ri - fi, rq - fq
-    return ((ri * fi + rq * fq + 128) >> 8, (rq * fi - ri * fq + 128) >> 8,
-            (fi * fi + fq * fq + 128) >> 8, (di * di + dq * dq + 128) >> 8)
+    x = (ri * fi + rq * fq + 128) >> 8
+    p = (fi * fi + fq * fq + 128) >> 8
+    u = x - p
+    return (x, (rq * fi - ri * fq + 128) >> 8, p, (di * di + dq * dq + 128) >> 8, (u * u + 32768) >> 16)
 
 
-class CpeRule:
-    """Early or late CPE of the admitted data symbols of one run, in admission
-    order. Beats are (ant, fit, raw) in arrival order, and an antenna whose
-    only beat is empty has none."""
-
-    def __init__(self):
-        self.previous = None
-        self.burst_since = False
-        # P_L' and P_H' of the latest symbol with lower beats, and the chain flag C
-        self.previous_sums = None
-        self.chain = False
-
-    def arrival(self, burst_start):
-        """A symbol that is not admitted (preamble or marker) reached the unit."""
-        if burst_start:
-            self.burst_since = True
-
-    def steady(self, mask, burst_start):
-        if self.previous is None or self.burst_since or burst_start:
-            return False
-        prev_mask, prev_mode = self.previous
-        return prev_mask == mask and prev_mode == FIT_TIME
-
-    def symbol(self, beats, mask, fit_mode=FIT_TIME, burst_start=False):
-        """Sums (X, Y), whether the CPE is late, and the outcomes of the two
-        bounds of the first test, of S and of C."""
-        active = [a for a in range(4) if mask >> a & 1]
-        lower = [beat_terms(f, r) for a, f, r in beats if a in active[:-1]]
-        high = [beat_terms(f, r) for a, f, r in beats if a == active[-1]]
-        lower_power = sum(t[2] for t in lower)
-        lower_error = sum(t[3] for t in lower)
-        high_power = sum(t[2] for t in high)
-        count = len(lower)
-        steady = self.steady(mask, burst_start)
-        noise_test = count * lower_power >= (lower_error << EARLY_SHIFT)
-        bound_test = lower_power >= (lower_error << BOUND_SHIFT)
-        first_test = noise_test and bound_test
-        chain = self.chain
-        strong = chain and 2 * self.previous_sums[0] >= self.previous_sums[1]
-        if len(active) == 1:
-            late = False
-            summed = high
-        elif fit_mode != FIT_TIME:
-            late = False
-            summed = lower + high[:1]
-        else:
-            late = not (first_test or (steady and strong))
-            summed = lower + (high if late else high[:1])
-        self.previous = (mask, fit_mode)
-        self.burst_since = False
-        if count:
-            self.previous_sums = (lower_power, high_power)
-            self.chain = True
-        else:
-            self.chain = chain and steady
-        sums = (sum(t[0] for t in summed), sum(t[1] for t in summed))
-        return sums, late, {"first_test": first_test, "noise_test": noise_test, "bound_test": bound_test,
-                            "steady": steady, "chain": chain}
+def symbol_beats(beats_by_ant, mask):
+    """The tfit beats of a symbol in the order mrx_tfit sends them, as
+    (ant, fit, raw, empty). An antenna without beats sends one empty beat."""
+    sequence = []
+    for ant in [a for a in range(4) if mask >> a & 1]:
+        beats = beats_by_ant.get(ant, [])
+        if not beats:
+            sequence.append((ant, 0, 0, True))
+        sequence += [(ant, fit, raw, False) for fit, raw in beats]
+    return sequence
 
 
-def cpe_sums(beats, mask, fit_mode=FIT_TIME):
-    """X and Y of a symbol with no steady predecessor."""
-    return CpeRule().symbol(beats, mask, fit_mode)[0]
+def _totals(terms):
+    """X, Y, P, E, Q and the count of a list of terms."""
+    return tuple(sum(t[i] for t in terms) for i in range(5)) + (len(terms),)
+
+
+def cpe_symbol(beats_by_ant, mask, window, fit_mode=FIT_TIME):
+    """The CPE rule for one admitted data symbol. window is t, the pilots per
+    cluster of its row. Returns a dict with the sums (X, Y), the position of
+    the forming beat in symbol_beats order, whether every antenna takes part
+    (None where the rule makes no choice), the lower sums and the highest
+    antenna's sums at the first test (X, Y, P, E, Q, n), the highest
+    antenna's sums at the forming beat, and whether the CPE is forced to zero."""
+    sequence = symbol_beats(beats_by_ant, mask)
+    active = [a for a in range(4) if mask >> a & 1]
+    result = {"form": len(sequence) - 1, "every": None, "lower": None, "high": None, "formed": None,
+              "zero": fit_mode == FIT_LINEAR}
+    if fit_mode != FIT_TIME or sequence[0][3]:
+        # FIT_MODE 1 or 2, or an empty first beat: formed at once from nothing
+        result.update(form=0, sums=(0, 0))
+        return result
+    if len(active) == 1:
+        x, y = _totals([beat_terms(f, r) for _, f, r, empty in sequence if not empty])[:2]
+        result["sums"] = (x, y)
+        return result
+    top = active[-1]
+    lower = _totals([beat_terms(f, r) for a, f, r, empty in sequence if a != top and not empty])
+    positions = [i for i, beat in enumerate(sequence) if beat[0] == top]
+    terms = [beat_terms(sequence[i][1], sequence[i][2]) for i in positions if not sequence[i][3]]
+    # the first test is made at the t-th beat, or at the last if it comes first or t is 0
+    first = min(window, len(positions)) if window else len(positions)
+    high = _totals(terms[:min(window, len(terms))])
+    signal = lower[2] >= SIGNAL_SCALE * lower[3]
+    every = signal and POWER_SCALE * high[5] * lower[2] >= lower[5] * high[2]
+    result.update(every=every, lower=lower, high=high, signal=signal)
+    if every:
+        result.update(form=positions[first - 1], sums=(lower[0] + high[0], lower[1] + high[1]), formed=high)
+        return result
+    for beat in range(first, len(positions) + 1):
+        sums = _totals(terms[:beat])
+        if sums[2] * sums[2] >= (sums[4] << PRECISION_SHIFT) or beat == len(positions):
+            result.update(form=positions[beat - 1], sums=(sums[0], sums[1]), formed=sums)
+            return result
+    raise AssertionError("no forming beat")
+
+
+def cpe_sums(beats_by_ant, mask, window, fit_mode=FIT_TIME):
+    """X and Y of a symbol by the rule."""
+    return cpe_symbol(beats_by_ant, mask, window, fit_mode)["sums"]
 
 
 def cpe_reference(x, y, linear):

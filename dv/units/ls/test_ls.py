@@ -24,13 +24,15 @@ import mrx_bench  # noqa: E402
 import mrx_runner  # noqa: E402
 from model_ls import (  # noqa: E402
     FIT_LINEAR,
-    CpeRule,
     History,
     angle_error,
     cpe_reference,
     cpe_sums,
+    cpe_symbol,
     pack_iq,
     raw_estimate,
+    signed,
+    symbol_beats,
     unpack_iq,
 )
 from model_map import KIND_DATA, KIND_PREAMBLE, desc_field, pack_desc, with_drop  # noqa: E402
@@ -40,7 +42,6 @@ BEAT_PILOT, BEAT_START, BEAT_END, BEAT_MARKER = 0, 1, 2, 3
 ANGLE_BOUND = 4
 PHASOR_BOUND = 8
 CPE_DELAY = 23
-DECISION_DELAY = 4
 
 
 # ----------------------------------------------------------------------------
@@ -72,7 +73,7 @@ class LsBench:
         self.ml_sums = []
         self.watchdog_cycles = watchdog_cycles
         self.clock_started = False
-        self.rule = CpeRule()
+        self.forms = []
 
     def idle_inputs(self):
         dut = self.dut
@@ -221,6 +222,11 @@ class LsBench:
             if int(dut.ls_tfit_valid.value):
                 self.notes.append(notice)
                 self.events.append(("end",) + notice)
+            cpe = dut.u_cpe
+            if int(cpe.d_form.value):
+                self.forms.append({"ml": bool(int(cpe.d_ml.value)), "x": signed(int(cpe.d_x_reg.value), 37),
+                                   "y": signed(int(cpe.d_y_reg.value), 37),
+                                   "every": bool(int(cpe.d_every_reg.value))})
             if int(dut.ls_ffit_valid.value):
                 kind = int(dut.ls_ffit_type.value)
                 beat = (kind, int(dut.ls_ffit_ant.value))
@@ -384,34 +390,46 @@ def lanes_match(lanes, want):
     return all(value is None or got == value for got, value in zip(lanes, want))
 
 
-async def send_symbol_beats(bench, mask, beats_by_ant, rng, hold_last_until=None):
-    """tfit beats of one symbol, antennas ascending. The beats of the last
-    antenna after its first may wait for a CPE."""
-    active = antennas(mask)
+async def send_symbol_beats(bench, mask, beats_by_ant, rng):
+    """tfit beats of one symbol, antennas ascending, once the map link is idle."""
     bench.tfit.append(lambda: not bench.link)
-    for ant in active:
-        beats = beats_by_ant[ant]
-        if not beats:
-            bench.tfit.append((ant, 0, 0, True, True))
-            continue
-        for index, (fit, raw) in enumerate(beats):
-            bench.tfit.append((ant, fit, raw, index == len(beats) - 1, False))
-            if hold_last_until is not None and ant == active[-1] and len(active) > 1 and index == 0:
-                bench.tfit.append(hold_last_until)
+    for ant, fit, raw, last, empty in tfit_entries(beats_by_ant, mask):
+        bench.tfit.append((ant, fit, raw, last, empty))
 
 
-def admit_symbols(bench, rng, descs):
+def tfit_entries(beats_by_ant, mask):
+    """The tfit beats of a symbol as (ant, fit, raw, last, empty)."""
+    sequence = symbol_beats(beats_by_ant, mask)
+    entries = []
+    for position, (ant, fit, raw, empty) in enumerate(sequence):
+        last = position == len(sequence) - 1 or sequence[position + 1][0] != ant
+        entries.append((ant, fit, raw, last, empty))
+    return entries
+
+
+def admit_symbols(bench, rng, descs, window=0):
+    """Frames without pilots that admit each symbol, with t as their stride."""
     for desc in descs:
         mask = desc_field(desc, "ANT_MASK")
         for index, ant in enumerate(antennas(mask)):
-            bench.frame(desc, ant, index == 0, 0, 0, 0, [])
+            bench.frame(desc, ant, index == 0, 0, 0, window, [])
 
 
-def expect_symbol(bench, desc, beats_by_ant):
-    """Sums and early or late CPE of an admitted data symbol by the unit model."""
-    mask = desc_field(desc, "ANT_MASK")
-    flat = [(ant, fit, raw) for ant in antennas(mask) for fit, raw in beats_by_ant.get(ant, [])]
-    return bench.rule.symbol(flat, mask, desc_field(desc, "FIT_MODE"), desc_field(desc, "BURST_START"))
+def expect_symbol(desc, beats_by_ant, window):
+    """The unit model's CPE of an admitted data symbol."""
+    return cpe_symbol(beats_by_ant, desc_field(desc, "ANT_MASK"), window, desc_field(desc, "FIT_MODE"))
+
+
+def check_forms(forms, results):
+    """Sums and choice at every formed CPE of a fitted symbol against the
+    model, in symbol order. A symbol without a choice takes every antenna."""
+    forms = [form for form in forms if not form["ml"]]
+    assert len(forms) == len(results), f"{len(forms)} CPEs formed, {len(results)} expected"
+    for number, (form, result) in enumerate(zip(forms, results)):
+        assert (form["x"], form["y"]) == result["sums"], \
+            f"symbol {number}: sums ({form['x']}, {form['y']}), model {result['sums']}"
+        every = True if result["every"] is None else result["every"]
+        assert form["every"] == every, f"symbol {number}: every antenna {form['every']}, model {every}"
 
 
 def check_cpe(observed, sums, linear):
@@ -434,23 +452,32 @@ async def ls_cpe_float(dut):
     bench, rng = await open_bench(dut, 800000, 2)
     bench.ready_rate = 0.5
     full_mask = bench.full_mask
-    descs = []
     expected = []
+    results = []
     worst = 0.0
     for symbol in range(60):
         mask = rng.randint(1, full_mask)
         linear = symbol % 11 == 5
+        window = rng.randint(1, 4)
         desc = symbol_desc(rng, symbol, mask, fit_mode=1 if linear else 0)
-        descs.append(desc)
-        scale = rng.choice([30, 400, 8000, 32767])
         beats_by_ant = {}
+        count = 0 if (symbol % 13 == 7 or linear) else rng.randint(1, 40)
+        coherent = symbol % 2 == 0
+        turn = rng.uniform(-math.pi, math.pi) if symbol % 4 else rng.uniform(-0.2, 0.2)
         for ant in antennas(mask):
-            count = 0 if (symbol % 13 == 7) else rng.randint(0, 40)
-            beats_by_ant[ant] = [(pack_iq(rng.randint(-scale, scale), rng.randint(-scale, scale)),
-                                  pack_iq(rng.randint(-scale, scale), rng.randint(-scale, scale)))
-                                 for _ in range(count)]
-        expected.append((expect_symbol(bench, desc, beats_by_ant)[0], linear))
-        admit_symbols(bench, rng, [desc])
+            # scales of each antenna apart, and raw estimates that follow
+            # their fits or not, so both choices are made
+            scale = rng.choice([30, 400, 8000, 32767])
+            if coherent:
+                beats_by_ant[ant] = channel_beats(rng, count, scale * 0.7, turn, scale * 0.02)
+            else:
+                beats_by_ant[ant] = [(pack_iq(rng.randint(-scale, scale), rng.randint(-scale, scale)),
+                                      pack_iq(rng.randint(-scale, scale), rng.randint(-scale, scale)))
+                                     for _ in range(count)]
+        result = expect_symbol(desc, beats_by_ant, window)
+        results.append(result)
+        expected.append((result["sums"], linear))
+        admit_symbols(bench, rng, [desc], window)
         await send_symbol_beats(bench, mask, beats_by_ant, rng)
         # mrx_map admits at most 15 symbols ahead of the fits
         if symbol % 12 == 11:
@@ -461,16 +488,23 @@ async def ls_cpe_float(dut):
     await bench.settle()
     assert int(dut.sts_cpes.value) == len(expected)
     assert len(bench.cpes) == len(expected), f"{len(bench.cpes)} CPEs for {len(expected)} symbols"
+    check_forms(bench.forms, results)
     for observed, (sums, linear) in zip(bench.cpes, expected):
         worst = max(worst, check_cpe(observed, sums, linear))
     dut._log.info(f"largest CPE angle error {worst:.2f} LSB of 2^16 per turn")
     quadrants = {(x >= 0, y >= 0) for (x, y), linear in expected if not linear and (x, y) != (0, 0)}
     assert len(quadrants) == 4, f"CPE sums in quadrants {sorted(quadrants)} only"
+    choices = {result["every"] for result in results}
+    assert choices >= {True, False}, f"random symbols made the choices {choices} only"
 
 
 def signed_angle(angle):
     """Angle word in radians, in (-pi, pi]."""
     return (angle if angle < 32768 else angle - 65536) * 2 * math.pi / 65536
+
+
+def phase_error(angle, phase):
+    return abs(cmath.phase(cmath.exp(1j * (signed_angle(angle) - phase))))
 
 
 def wait_for_cpe(bench, number, faults, limit=300):
@@ -483,13 +517,13 @@ def wait_for_cpe(bench, number, faults, limit=300):
             return True
         left[0] -= 1
         if left[0] <= 0:
-            faults.append(f"CPE {number} did not leave while later beats of the highest antenna waited")
+            faults.append(f"CPE {number} did not leave while the beats after its forming beat waited")
             return True
         return False
     return done
 
 
-def hold_without_cpe(bench, number, faults, cycles=100):
+def hold_without_cpe(bench, number, faults, cycles=60):
     """A tfit entry that holds the beats behind it for some cycles and notes a
     fault when CPE number is taken meanwhile."""
     left = [cycles]
@@ -499,272 +533,264 @@ def hold_without_cpe(bench, number, faults, cycles=100):
         if left[0] > 0:
             return False
         if len(bench.cpes) >= number:
-            faults.append(f"CPE {number} left before the last beat of the highest antenna")
+            faults.append(f"CPE {number} left before its forming beat")
         return True
     return done
 
 
-def send_checked_beats(bench, mask, beats_by_ant, late, number, faults):
-    """tfit beats of one symbol that show where its CPE is formed. For an early
-    CPE the beats of the highest antenna after its first wait until CPE number
-    has left, and for a late CPE its last beat waits 100 cycles, in which the
-    CPE must not leave."""
-    active = antennas(mask)
+def send_checked_beats(bench, mask, beats_by_ant, form, number, faults):
+    """tfit beats of one symbol that show where its CPE is formed. The beat
+    before the forming one is followed by 60 cycles in which the CPE must not
+    leave, and the beats after the forming one wait until it has left."""
     bench.tfit.append(lambda: not bench.link)
-    for ant in active:
-        beats = beats_by_ant.get(ant, [])
-        if not beats:
-            if late and ant == active[-1] and len(active) > 1:
-                bench.tfit.append(hold_without_cpe(bench, number, faults))
-            bench.tfit.append((ant, 0, 0, True, True))
-            continue
-        for index, (fit, raw) in enumerate(beats):
-            last = index == len(beats) - 1
-            if late and last and ant == active[-1] and len(active) > 1:
-                bench.tfit.append(hold_without_cpe(bench, number, faults))
-            bench.tfit.append((ant, fit, raw, last, False))
-            if not late and index == 0 and not last and ant == active[-1] and len(active) > 1:
-                bench.tfit.append(wait_for_cpe(bench, number, faults))
+    entries = tfit_entries(beats_by_ant, mask)
+    for position, entry in enumerate(entries):
+        if position == form and position:
+            bench.tfit.append(hold_without_cpe(bench, number, faults))
+        bench.tfit.append(entry)
+        if position == form and position < len(entries) - 1:
+            bench.tfit.append(wait_for_cpe(bench, number, faults))
 
 
-def channel_beats(rng, count, gain, phase, noise, offset_after_first=0.0):
+def channel_beats(rng, count, gain, phase, noise, offset_after=None, offset=0.0):
     """Fitted line h and raw estimate h*exp(j*phase) plus noise for each pilot.
-    The beats after the first can carry an extra phase offset."""
+    The beats from index offset_after on carry an extra phase offset."""
     beats = []
     for index in range(count):
         h = cmath.rect(rng.uniform(0.7, 1.0) * gain, rng.uniform(-math.pi, math.pi))
-        offset = offset_after_first if index else 0.0
-        raw = h * cmath.exp(1j * (phase + offset)) + complex(rng.gauss(0, noise), rng.gauss(0, noise))
+        turn = offset if offset_after is not None and index >= offset_after else 0.0
+        raw = h * cmath.exp(1j * (phase + turn)) + complex(rng.gauss(0, noise), rng.gauss(0, noise))
         beats.append((pack_iq(round(h.real), round(h.imag)),
                       pack_iq(max(-32768, min(32767, round(raw.real))), max(-32768, min(32767, round(raw.imag))))))
     return beats
 
 
 async def run_checked_symbols(bench, rng, plan):
-    """Admit and fit each (desc, beats_by_ant) of the plan in turn, with the
-    beats held to show the forming beat that the model gives. Returns the
-    model's late flags, its sums and the faults seen."""
+    """Admit and fit each (desc, beats_by_ant, t) of the plan in turn, with the
+    beats held around the forming beat that the model gives. Checks the sums
+    and choice of every symbol and returns the model's results and the
+    faults seen."""
     faults = []
     results = []
-    for desc, beats_by_ant in plan:
+    first_form = len(bench.forms)
+    for desc, beats_by_ant, window in plan:
         mask = desc_field(desc, "ANT_MASK")
-        sums, late, terms = expect_symbol(bench, desc, beats_by_ant)
-        admit_symbols(bench, rng, [desc])
+        result = expect_symbol(desc, beats_by_ant, window)
+        admit_symbols(bench, rng, [desc], window)
         number = len(bench.cpes) + 1
-        send_checked_beats(bench, mask, beats_by_ant, late, number, faults)
+        send_checked_beats(bench, mask, beats_by_ant, result["form"], number, faults)
         await bench.settle()
         if len(bench.cpes) != number:
             faults.append(f"{len(bench.cpes)} CPEs where {number} were due")
-        results.append((sums, late, terms))
-    return results, faults
+        results.append(result)
+    assert not faults, faults
+    check_forms(bench.forms[first_form:], results)
+    return results
+
+
+def alternative_sums(result):
+    """The sums of the choice that the rule did not make."""
+    lower, high = result["lower"], result["high"]
+    if result["every"]:
+        return high[0], high[1]
+    return lower[0] + high[0], lower[1] + high[1]
+
+
+def assert_choice_shown(result, observed, margin=64):
+    """The CPE must lie far enough from the angle of the other choice that
+    the check of its value also shows the choice."""
+    other, _ = cpe_reference(*alternative_sums(result), False)
+    assert angle_error(observed[0], other) > margin, "the stimulus does not separate the two choices"
+
+
+def split_phase_symbol(rng, active, window, clusters, gains, phase, spread, noise):
+    """Lower antennas turned by phase + spread, the highest antenna's first
+    cluster by phase - spread and its later pilots by a wrong phase, so that
+    each choice and each forming beat gives another angle."""
+    beats_by_ant = {ant: channel_beats(rng, window * clusters, gains[ant], phase + spread, noise)
+                    for ant in active[:-1]}
+    beats_by_ant[active[-1]] = channel_beats(rng, window * clusters, gains[active[-1]], phase - spread, noise,
+                                             offset_after=window, offset=2.5)
+    return beats_by_ant
 
 
 @cocotb.test()
-async def ls_cpe_bursts_dr02(dut):
-    """Back-to-back bursts of two users with their own channels and a
-    per-symbol phase error. The first symbol of each burst is early only when
-    its own lower antennas pass the first test, the others are early through
-    the previous symbol, and every CPE follows the symbol's phase."""
-    bench, rng = await open_bench(dut, 800000, 3)
-    full_mask, active = bench.full_mask, bench.active
-    symbol = 0
-    for burst in range(2):
-        # skip symbols before the burst leave the unit idle
-        await ClockCycles(dut.clk, 300)
-        gains = {ant: rng.uniform(2000, 9000) for ant in active}
-        for position in range(4):
-            phase = rng.uniform(-0.6, 0.6)
-            desc = symbol_desc(rng, symbol, full_mask, burst_start=position == 0)
-            beats_by_ant = {ant: channel_beats(rng, 24, gains[ant], phase, 30) for ant in active}
-            results, faults = await run_checked_symbols(bench, rng, [(desc, beats_by_ant)])
-            assert not faults, faults
-            (sums, _, _), = results
-            check_cpe(bench.cpes[-1], sums, False)
-            measured = signed_angle(bench.cpes[-1][0])
-            assert abs(measured - phase) < 0.05, f"burst {burst} symbol {position}: {measured:.3f} vs {phase:.3f}"
-            symbol += 1
-
-
-@cocotb.test()
-async def ls_cpe_early_healthy(dut):
-    """Healthy lower antennas at the start of each burst: the first test holds,
-    so the CPE leaves from the lower antennas and the first beat of the
-    highest antenna while its later beats, which carry a wrong phase, wait."""
+async def ls_cpe_every_antenna(dut):
+    """Healthy antennas of similar power with one to four pilots per cluster:
+    every antenna takes part, and the CPE leaves from the highest antenna's
+    first cluster while its later pilots, which carry a wrong phase, wait."""
     bench, rng = await open_bench(dut, 400000, 12)
     full_mask, active = bench.full_mask, bench.active
     plan = []
-    phases = []
     for symbol in range(6):
-        phase = rng.uniform(-0.03, 0.03)
-        desc = symbol_desc(rng, symbol, full_mask, burst_start=True)
-        beats_by_ant = {ant: channel_beats(rng, 16, 6000, phase, 5, 2.5 if ant == active[-1] else 0.0)
-                        for ant in active}
-        plan.append((desc, beats_by_ant))
-        phases.append(phase)
-    results, faults = await run_checked_symbols(bench, rng, plan)
-    assert not faults, faults
-    assert all(terms["first_test"] for _, _, terms in results), "the model made a healthy symbol fail the first test"
-    for observed, (sums, _, _), phase in zip(bench.cpes, results, phases):
-        check_cpe(observed, sums, False)
-        assert abs(signed_angle(observed[0]) - phase) < 0.01, f"CPE {signed_angle(observed[0]):.4f} vs {phase:.4f}"
+        window = [1, 2, 4][symbol % 3]
+        gains = {ant: rng.uniform(5000, 7000) for ant in active}
+        beats_by_ant = split_phase_symbol(rng, active, window, 6, gains, rng.uniform(-0.2, 0.2), 0.02, 5)
+        plan.append((symbol_desc(rng, symbol, full_mask, burst_start=symbol == 0), beats_by_ant, window))
+    results = await run_checked_symbols(bench, rng, plan)
+    assert all(result["every"] for result in results), "the model left out a healthy lower antenna"
+    for observed, result in zip(bench.cpes, results):
+        check_cpe(observed, result["sums"], False)
+        assert_choice_shown(result, observed)
 
 
-def faded_symbol(rng, active, count=12):
-    """Noise on every antenna below the highest, fitted apart from its raw
-    estimates, and a strong highest antenna. Returns its phase and beats."""
-    phase = rng.uniform(-math.pi, math.pi)
-    beats_by_ant = {}
-    for ant in active[:-1]:
-        beats_by_ant[ant] = [(pack_iq(round(rng.gauss(0, 60)), round(rng.gauss(0, 60))),
-                              pack_iq(round(rng.gauss(0, 60)), round(rng.gauss(0, 60)))) for _ in range(count)]
-    beats_by_ant[active[-1]] = channel_beats(rng, count, 9000, phase, 30)
-    return phase, beats_by_ant
+@cocotb.test()
+async def ls_cpe_turned(dut):
+    """Healthy antennas of similar power whose symbols turn by 0 to 15
+    degrees against their fits: every antenna takes part, the CPE is formed
+    at the t-th beat of the highest antenna and follows the turn."""
+    bench, rng = await open_bench(dut, 400000, 19)
+    full_mask, active = bench.full_mask, bench.active
+    plan = []
+    turns = []
+    for symbol, degrees in enumerate([0, 3, 6, 9, 12, 15, -15, -8]):
+        window = [4, 2, 1][symbol % 3]
+        turn = math.radians(degrees)
+        gains = {ant: rng.uniform(5000, 7000) for ant in active}
+        beats_by_ant = {ant: channel_beats(rng, window * 6, gains[ant], turn, 20) for ant in active}
+        plan.append((symbol_desc(rng, symbol, full_mask, burst_start=symbol == 0), beats_by_ant, window))
+        turns.append(turn)
+    results = await run_checked_symbols(bench, rng, plan)
+    first_high = (len(active) - 1) * 6
+    for (_, _, window), result in zip(plan, results):
+        assert result["every"], "the model left out a healthy lower antenna"
+        assert result["form"] == first_high * window + window - 1, "not formed at the t-th beat"
+    for observed, result, turn in zip(bench.cpes, results, turns):
+        check_cpe(observed, result["sums"], False)
+        assert phase_error(observed[0], turn) < 0.01, f"CPE {signed_angle(observed[0]):.4f} vs {turn:.4f}"
 
 
 @cocotb.test()
 async def ls_cpe_faded_lower(dut):
-    """Every antenna below the highest is 40 dB down and carries only noise,
-    so the CPE is late: it waits for the last beat of the highest antenna and
-    sums every beat of every antenna, in every symbol of the burst."""
+    """Every antenna below the highest is 40 dB down and carries only noise
+    through fits that follow its own pilots, so the CPE is formed from the
+    highest antenna's first cluster alone. That cluster is precise enough,
+    so the CPE leaves at its t-th beat and follows its phase."""
     bench, rng = await open_bench(dut, 400000, 7)
     full_mask, active = bench.full_mask, bench.active
+    weights = line_fit_weights((0, 1, 2))
     plan = []
     phases = []
     for symbol in range(8):
-        phase, beats_by_ant = faded_symbol(rng, active)
-        plan.append((symbol_desc(rng, symbol, full_mask, burst_start=symbol == 0), beats_by_ant))
+        window = [2, 4][symbol % 2]
+        # a CPE that the first cluster measures precisely enough for the second test
+        phase = rng.uniform(-0.03, 0.03)
+        beats_by_ant = {ant: window_noise_beats(rng, window * 8, 90, weights) for ant in active[:-1]}
+        beats_by_ant[active[-1]] = channel_beats(rng, window * 8, 9000, phase, 30, offset_after=window, offset=2.5)
+        plan.append((symbol_desc(rng, symbol, full_mask, burst_start=symbol == 0), beats_by_ant, window))
         phases.append(phase)
-    results, faults = await run_checked_symbols(bench, rng, plan)
-    assert not faults, faults
-    assert all(late for _, late, _ in results), "the model kept a faded symbol early"
-    for (desc, beats_by_ant), observed, (sums, _, _), phase in zip(plan, bench.cpes, results, phases):
-        early_sums = cpe_sums([(a, f, r) for a in active for f, r in beats_by_ant[a]], full_mask, FIT_LINEAR)
-        assert sums != early_sums, "the late sums must differ from the early ones"
-        check_cpe(observed, sums, False)
-        error = abs(cmath.phase(cmath.exp(1j * (signed_angle(observed[0]) - phase))))
-        assert error < 0.05, f"CPE {signed_angle(observed[0]):.3f} vs {phase:.3f}"
-
-
-def noisy_symbol(rng, active, noise):
-    """Balanced antennas whose noise fails the first test."""
-    phase = rng.uniform(-0.3, 0.3)
-    return phase, {ant: channel_beats(rng, 12, 3000, phase, noise) for ant in active}
+    results = await run_checked_symbols(bench, rng, plan)
+    assert not any(result["every"] for result in results), "the model kept a faded lower antenna"
+    for (_, beats_by_ant, window), result in zip(plan, results):
+        assert result["form"] == len(active[:-1]) * window * 8 + window - 1, "not formed at the t-th beat"
+    for observed, result, phase in zip(bench.cpes, results, phases):
+        check_cpe(observed, result["sums"], False)
+        assert phase_error(observed[0], phase) < 0.02, f"CPE {signed_angle(observed[0]):.3f} vs {phase:.3f}"
 
 
 @cocotb.test()
-async def ls_cpe_steady_burst(dut):
-    """Low SNR with balanced antennas over a burst: the first symbol is late,
-    and every later one is early because the previous symbol's lower antennas
-    held at least a third of its fit power."""
+async def ls_cpe_notched_first(dut):
+    """Lower antennas 40 dB down are left out, and the highest antenna's first
+    cluster is 20 dB below its later ones, as in a deep frequency-selective
+    fade. The second test fails at the t-th beat, so the CPE takes the beats
+    of the second cluster until n_H * P_H >= 1024 * E_H holds and is formed
+    there, while the beats after it, which carry a wrong phase, wait."""
+    bench, rng = await open_bench(dut, 400000, 18)
+    full_mask, active = bench.full_mask, bench.active
+    weights = line_fit_weights((0, 1, 2))
+    window = 4
+    plan = []
+    phases = []
+    for symbol in range(6):
+        phase = rng.uniform(-0.02, 0.02)
+        beats_by_ant = {ant: window_noise_beats(rng, window * 6, 90, weights) for ant in active[:-1]}
+        high = channel_beats(rng, window, 900, phase, 150)
+        high += channel_beats(rng, window, 9000, phase, 30)
+        high += channel_beats(rng, window * 4, 9000, phase + 2.5, 30)
+        beats_by_ant[active[-1]] = high
+        plan.append((symbol_desc(rng, symbol, full_mask, burst_start=symbol == 0), beats_by_ant, window))
+        phases.append(phase)
+    results = await run_checked_symbols(bench, rng, plan)
+    first_high = len(active[:-1]) * window * 6
+    for result in results:
+        assert not result["every"], "the model kept a faded lower antenna"
+        beat = result["form"] - first_high + 1
+        assert window < beat <= 2 * window, f"formed at beat {beat} of the highest antenna, not in its second cluster"
+    for observed, result, phase in zip(bench.cpes, results, phases):
+        check_cpe(observed, result["sums"], False)
+        assert phase_error(observed[0], phase) < 0.02, f"CPE {signed_angle(observed[0]):.3f} vs {phase:.3f}"
+
+
+@cocotb.test()
+async def ls_cpe_low_snr(dut):
+    """Antennas of similar fit power whose raw estimates are 13 dB above the
+    noise: the lower antennas pass P_L >= 8 * E_L, every antenna takes part,
+    and the CPE still leaves from the highest antenna's first cluster."""
     bench, rng = await open_bench(dut, 400000, 13)
     full_mask, active = bench.full_mask, bench.active
     plan = []
     for symbol in range(6):
-        _, beats_by_ant = noisy_symbol(rng, active, 600)
-        plan.append((symbol_desc(rng, symbol, full_mask, burst_start=symbol == 0), beats_by_ant))
-    results, faults = await run_checked_symbols(bench, rng, plan)
-    assert not faults, faults
-    assert [late for _, late, _ in results] == [True] + [False] * 5, [late for _, late, _ in results]
-    assert not any(terms["first_test"] for _, _, terms in results), "a noisy symbol passed the first test"
-    assert all(terms["steady"] for _, _, terms in results[1:]), "S must hold after the first symbol"
-    for observed, (sums, _, _) in zip(bench.cpes, results):
-        check_cpe(observed, sums, False)
+        window = [2, 4, 1][symbol % 3]
+        gains = {ant: rng.uniform(2800, 3200) for ant in active}
+        beats_by_ant = split_phase_symbol(rng, active, window, 6, gains, rng.uniform(-0.2, 0.2), 0.05, 400)
+        plan.append((symbol_desc(rng, symbol, full_mask, burst_start=symbol == 0), beats_by_ant, window))
+    results = await run_checked_symbols(bench, rng, plan)
+    assert all(result["every"] for result in results), "the model left out a lower antenna of similar power"
+    for observed, result in zip(bench.cpes, results):
+        check_cpe(observed, result["sums"], False)
+
+
+def exact_beats(count, amplitude, turn):
+    """Beats with fit (amplitude, 0), so p is exact, and a raw estimate turned
+    by the given angle."""
+    raw = cmath.rect(amplitude, turn)
+    return [(pack_iq(amplitude, 0), pack_iq(round(raw.real), round(raw.imag)))] * count
+
+
+def offset_beats(count, amplitude, offset):
+    """Beats with fit (amplitude, 0) and raw estimate (amplitude, offset), so
+    that p and e are exact."""
+    return [(pack_iq(amplitude, 0), pack_iq(amplitude, offset))] * count
 
 
 @cocotb.test()
-async def ls_cpe_steady_broken(dut):
-    """The previous symbol stops counting after a BURST_START on a preamble, a
-    marker or the symbol itself, after a change of ANT_MASK (through a symbol
-    of one antenna) and after a symbol in FIT_MODE 1. Each low-SNR symbol after
-    such a break is late, and the one after it early again."""
-    bench, rng = await open_bench(dut, 600000, 14)
+async def ls_cpe_power_ratio(dut):
+    """Both bounds of the first test: fit power per beat of the highest
+    antenna's first cluster at, just above and just below 16 times that of
+    the lower antennas, and P_L at and just below 8 * E_L. The lower antennas
+    have several lengths, the highest antenna is once shorter than t, and its
+    strong later beats must not enter the test."""
+    bench, rng = await open_bench(dut, 400000, 17)
     full_mask, active = bench.full_mask, bench.active
-    expected_late = []
-    faults = []
-    results = []
-    number = 0
-
-    async def fitted(mask, burst_start=False, fit_mode=0, late=None):
-        nonlocal number
-        desc = symbol_desc(rng, number, mask, fit_mode=fit_mode, burst_start=burst_start)
-        _, beats_by_ant = noisy_symbol(rng, antennas(mask), 600)
-        sums, model_late, _ = expect_symbol(bench, desc, beats_by_ant)
-        admit_symbols(bench, rng, [desc])
-        number += 1
-        send_checked_beats(bench, mask, beats_by_ant, model_late, number, faults)
-        await bench.settle()
-        results.append((sums, fit_mode == 1))
-        expected_late.append((late, model_late))
-
-    await fitted(full_mask, burst_start=True, late=True)
-    await fitted(full_mask, late=False)
-    # a preamble that starts a burst
-    bench.rule.arrival(True)
-    admit_symbols(bench, rng, [symbol_desc(rng, 50, full_mask, kind=KIND_PREAMBLE, burst_start=True)])
-    await fitted(full_mask, late=True)
-    await fitted(full_mask, late=False)
-    # a dropped symbol that starts a burst
-    bench.rule.arrival(True)
-    bench.marker(symbol_desc(rng, 51, full_mask, burst_start=True), 0)
-    await fitted(full_mask, late=True)
-    await fitted(full_mask, late=False)
-    # the symbol itself starts a burst
-    await fitted(full_mask, burst_start=True, late=True)
-    await fitted(full_mask, late=False)
-    # one antenna, then all again
-    await fitted(1, late=False)
-    await fitted(full_mask, late=True)
-    await fitted(full_mask, late=False)
-    # FIT_MODE 1
-    await fitted(full_mask, fit_mode=1, late=False)
-    await fitted(full_mask, late=True)
-    await fitted(full_mask, late=False)
-    assert not faults, faults
-    assert len(bench.cpes) == len(results), f"{len(bench.cpes)} CPEs for {len(results)} symbols"
-    assert all(want == got for want, got in expected_late), expected_late
-    for observed, (sums, linear) in zip(bench.cpes, results):
-        check_cpe(observed, sums, linear)
-
-
-@cocotb.test()
-async def ls_cpe_pilot_free(dut):
-    """Symbols whose row carries no pilot have one empty beat per antenna, so
-    the first test holds with zeros and the CPE, an exact zero, leaves at the
-    highest antenna's beat. They sit between symbols with a phase, in and at
-    the start of a burst. The low-SNR symbol after the row that starts a burst
-    is late, because that row clears C."""
-    bench, rng = await open_bench(dut, 400000, 15)
-    full_mask, active = bench.full_mask, bench.active
+    # (lower amplitude and offset, highest amplitude, t, lower count, highest count, every antenna)
+    cases = [
+        (256, 64, 1024, 2, 24, 12, True),    # p of 256 and 4096, exactly 16
+        (255, 64, 1024, 2, 24, 12, False),   # p of 254, just above 16
+        (257, 64, 1024, 4, 24, 12, True),    # p of 258, just below 16
+        (255, 64, 1024, 4, 9, 12, False),
+        (256, 64, 1024, 4, 40, 3, True),     # highest antenna shorter than t
+        (255, 64, 1024, 4, 40, 3, False),
+        (256, 91, 512, 2, 24, 12, True),     # e of 32, P_L exactly 8 * E_L
+        (256, 92, 512, 2, 24, 12, False),    # e of 33
+        (256, 64, 1024, 1, 5, 9, True),
+        (255, 64, 1024, 1, 5, 9, False),
+    ]
     plan = []
-    for symbol in range(6):
-        if symbol in (1, 3):
-            beats_by_ant = {}
-        elif symbol == 4:
-            _, beats_by_ant = noisy_symbol(rng, active, 600)
-        else:
-            beats_by_ant = {ant: channel_beats(rng, 16, 6000, 0.05, 5) for ant in active}
-        plan.append((symbol_desc(rng, symbol, full_mask, burst_start=symbol in (0, 3)), beats_by_ant))
-    # hold the highest antenna's empty beat: the CPE must not leave before it
-    faults = []
-    results = []
-    for number, (desc, beats_by_ant) in enumerate(plan, 1):
-        sums, late, _ = expect_symbol(bench, desc, beats_by_ant)
-        admit_symbols(bench, rng, [desc])
-        if not beats_by_ant:
-            bench.tfit.append(lambda: not bench.link)
-            for ant in active[:-1]:
-                bench.tfit.append((ant, 0, 0, True, True))
-            bench.tfit.append(hold_without_cpe(bench, number, faults))
-            bench.tfit.append((active[-1], 0, 0, True, True))
-        else:
-            send_checked_beats(bench, full_mask, beats_by_ant, late, number, faults)
-        await bench.settle()
-        results.append((sums, late))
-    assert not faults, faults
-    assert [late for _, late in results] == [False] * 4 + [True, False], [late for _, late in results]
-    assert results[1][0] == (0, 0) and results[3][0] == (0, 0)
-    for observed, (sums, _) in zip(bench.cpes, results):
-        check_cpe(observed, sums, False)
+    for symbol, (amplitude, offset, high_amplitude, window, lower_count, high_count, _) in enumerate(cases):
+        beats_by_ant = {}
+        for index, ant in enumerate(active[:-1]):
+            beats_by_ant[ant] = offset_beats(lower_count + index, amplitude, offset)
+        # raw equal to fit: u and Q_H are 0, so the second test holds at the t-th beat
+        high = offset_beats(min(window, high_count), high_amplitude, 0)
+        high += exact_beats(high_count - len(high), 8000, 2.0)
+        beats_by_ant[active[-1]] = high
+        plan.append((symbol_desc(rng, symbol, full_mask), beats_by_ant, window))
+    results = await run_checked_symbols(bench, rng, plan)
+    assert [result["every"] for result in results] == [case[-1] for case in cases], \
+        [result["every"] for result in results]
+    for observed, result in zip(bench.cpes, results):
+        check_cpe(observed, result["sums"], False)
+        assert_choice_shown(result, observed)
 
 
 def line_fit_weights(times):
@@ -784,88 +810,115 @@ def window_noise_beats(rng, count, noise, weights):
     return beats
 
 
-def phase_error(angle, phase):
-    return abs(cmath.phase(cmath.exp(1j * (signed_angle(angle) - phase))))
-
-
 @cocotb.test()
 async def ls_cpe_cut_window(dut):
     """Lower antennas of pure noise through fits that give the own pilot the
     weight w, with a strong highest antenna and the densest pilots of the
-    build's largest symbol. Their residual is only (1 - w) of the noise, so
-    n_L * P_L >= 4096 * E_L holds, but P_L < 64 * E_L keeps both symbols of
-    the burst late. The large build uses three equally spaced window terms
-    (w = 5/6) at 1024 beats per antenna. The small build has one lower
-    antenna of at most 512 beats, which that window cannot bring past the
-    first bound, so it uses terms at t = 0, 3 and 4 (w = 25/26). A third
-    symbol whose fits pass through their own pilots (w = 1) has E_L = 0 and
-    is early."""
+    build's largest symbol (four per cluster). The fits follow the noise of
+    their own pilots, so every lower term points near angle 0, but their fit
+    power per beat is far below 1/16 of the highest antenna's, so they are
+    left out. The large build uses three equally spaced window terms
+    (w = 5/6), the small build terms at t = 0, 3 and 4 (w = 25/26)."""
     bench, rng = await open_bench(dut, 600000, 16)
     full_mask, active = bench.full_mask, bench.active
     count = 1 << (bench.log2_max - 2)
+    window = 4
     times = (0, 1, 2) if bench.num_ant == 4 else (0, 3, 4)
     weights = line_fit_weights(times)
     plan = []
     phases = []
-    for symbol in range(3):
-        phase = rng.uniform(-math.pi, math.pi)
-        beats_by_ant = {ant: window_noise_beats(rng, count, 200, weights if symbol < 2 else [1.0])
-                        for ant in active[:-1]}
+    for symbol in range(2):
+        phase = rng.uniform(-0.03, 0.03)
+        beats_by_ant = {ant: window_noise_beats(rng, count, 200, weights) for ant in active[:-1]}
         beats_by_ant[active[-1]] = channel_beats(rng, count, 9000, phase, 30)
-        plan.append((symbol_desc(rng, symbol, full_mask, burst_start=symbol == 0), beats_by_ant))
+        plan.append((symbol_desc(rng, symbol, full_mask, burst_start=symbol == 0), beats_by_ant, window))
         phases.append(phase)
-    results, faults = await run_checked_symbols(bench, rng, plan)
-    assert not faults, faults
-    assert [late for _, late, _ in results] == [True, True, False], [late for _, late, _ in results]
-    for _, _, terms in results[:2]:
-        assert terms["noise_test"] and not terms["bound_test"], f"the window does not isolate the bound: {terms}"
-    assert results[2][2]["first_test"]
-    assert len(bench.cpes) == len(results)
-    for observed, (sums, _, _) in zip(bench.cpes, results):
-        check_cpe(observed, sums, False)
-    for observed, phase in zip(bench.cpes[:2], phases):
-        error = phase_error(observed[0], phase)
-        assert error < 0.05, f"CPE {signed_angle(observed[0]):.3f} vs {phase:.3f}"
+    results = await run_checked_symbols(bench, rng, plan)
+    assert not any(result["every"] for result in results), "the model kept the noise of the lower antennas"
+    for observed, result, phase in zip(bench.cpes, results, phases):
+        lower_x = result["lower"][0]
+        assert lower_x > 0, f"the lower terms sum to X = {lower_x}, not towards angle 0"
+        check_cpe(observed, result["sums"], False)
+        assert phase_error(observed[0], phase) < 0.02, f"CPE {signed_angle(observed[0]):.3f} vs {phase:.3f}"
 
 
 @cocotb.test()
-async def ls_cpe_pilot_free_chain(dut):
-    """Pilot-free rows inside bursts, where S and C carry the sums of the last
-    symbol with pilots across them. With faded lower antennas the symbol after
-    the row is late. With balanced low-SNR antennas it is early through C,
-    also after two such rows. A pilot-free row that starts a burst is admitted
-    without S and clears C, so the symbol after it is late."""
-    bench, rng = await open_bench(dut, 600000, 17)
+async def ls_cpe_pilot_free(dut):
+    """Symbols whose row carries no pilot and symbols in FIT_MODE 1 send one
+    empty beat per antenna. Their CPE, an exact zero, is formed at the first
+    of them, so it must leave while the empty beats of the other antennas
+    wait. They sit between symbols with pilots and a phase."""
+    bench, rng = await open_bench(dut, 400000, 15)
     full_mask, active = bench.full_mask, bench.active
     plan = []
-    phases = {}
-    # (kind, BURST_START, late)
-    script = [
-        ("faded", True, True), ("free", False, False), ("faded", False, True),
-        ("noisy", True, True), ("free", False, False), ("free", False, False), ("noisy", False, False),
-        ("noisy", True, True), ("noisy", False, False), ("free", True, False), ("noisy", False, True),
-        ("noisy", False, False),
-    ]
-    for symbol, (kind, burst_start, _) in enumerate(script):
-        if kind == "faded":
-            phases[symbol], beats_by_ant = faded_symbol(rng, active)
-        elif kind == "noisy":
-            _, beats_by_ant = noisy_symbol(rng, active, 600)
+    kinds = ["pilots", "free", "pilots", "linear", "free", "pilots", "linear"]
+    for symbol, kind in enumerate(kinds):
+        if kind == "pilots":
+            gains = {ant: 6000 for ant in active}
+            beats_by_ant = split_phase_symbol(rng, active, 2, 8, gains, 0.05, 0.0, 5)
+            window = 2
         else:
             beats_by_ant = {}
-        plan.append((symbol_desc(rng, symbol, full_mask, burst_start=burst_start), beats_by_ant))
-    results, faults = await run_checked_symbols(bench, rng, plan)
-    assert not faults, faults
-    assert [late for _, late, _ in results] == [late for _, _, late in script], [late for _, late, _ in results]
-    chains = [terms["steady"] and terms["chain"] for _, _, terms in results]
-    assert chains[2] and chains[6] and not chains[10], chains
-    assert not any(terms["first_test"] for (kind, _, _), (_, _, terms) in zip(script, results) if kind != "free")
-    assert len(bench.cpes) == len(results)
-    for observed, (sums, _, _) in zip(bench.cpes, results):
-        check_cpe(observed, sums, False)
-    for symbol, phase in phases.items():
-        error = phase_error(bench.cpes[symbol][0], phase)
-        assert error < 0.05, f"symbol {symbol}: CPE {signed_angle(bench.cpes[symbol][0]):.3f} vs {phase:.3f}"
+            window = 0 if kind == "free" else 2
+        desc = symbol_desc(rng, symbol, full_mask, fit_mode=1 if kind == "linear" else 0, burst_start=symbol == 3)
+        plan.append((desc, beats_by_ant, window))
+    results = await run_checked_symbols(bench, rng, plan)
+    for kind, result in zip(kinds, results):
+        assert (result["form"] == 0) == (kind != "pilots"), f"{kind}: formed at beat {result['form']}"
+    for observed, result, kind in zip(bench.cpes, results, kinds):
+        check_cpe(observed, result["sums"], kind == "linear")
+        if kind != "pilots":
+            assert observed == (0, 16384), f"{kind}: CPE {observed}"
+
+
+@cocotb.test()
+async def ls_cpe_empty_first_beat(dut):
+    """An empty highest antenna after lower antennas with pilots forms the
+    CPE of the lower antennas at its empty beat. An empty lowest antenna is
+    the symbol's first beat, so it forms a zero CPE at once, and an empty
+    antenna between others leaves the rule to the rest."""
+    bench, rng = await open_bench(dut, 200000, 10)
+    full_mask, active = bench.full_mask, bench.active
+    strong = [(fit, raw) for fit, raw in channel_beats(rng, 3, 8000, 0.1, 20)]
+    plan = [
+        (symbol_desc(rng, 0, full_mask), {ant: ([] if ant == active[-1] else strong) for ant in active}, 2),
+        (symbol_desc(rng, 1, full_mask), {ant: ([] if ant == active[0] else strong) for ant in active}, 2),
+        (symbol_desc(rng, 2, full_mask), {ant: ([] if ant == active[0] else strong) for ant in active}, 1),
+    ]
+    if len(active) > 2:
+        plan.append((symbol_desc(rng, 3, full_mask), {ant: ([] if ant == active[1] else strong) for ant in active}, 2))
+    results = await run_checked_symbols(bench, rng, plan)
+    assert results[0]["every"] and results[0]["high"][5] == 0 and results[0]["sums"] != (0, 0)
+    assert results[0]["form"] == len(active) * len(strong) - len(strong)
+    assert results[1]["form"] == 0 and results[1]["sums"] == (0, 0)
+    for observed, result in zip(bench.cpes, results):
+        check_cpe(observed, result["sums"], False)
+
+
+@cocotb.test()
+async def ls_cpe_bursts_dr02(dut):
+    """Back-to-back bursts of two users with their own channels and a phase
+    error per symbol. Every CPE follows the symbol's phase, whether the
+    model lets every antenna take part or not."""
+    bench, rng = await open_bench(dut, 800000, 3)
+    full_mask, active = bench.full_mask, bench.active
+    symbol = 0
+    for burst in range(2):
+        # skip symbols before the burst leave the unit idle
+        await ClockCycles(dut.clk, 300)
+        gains = {ant: rng.uniform(2000, 9000) for ant in active}
+        if burst:
+            gains[active[0]] = 150
+        for position in range(4):
+            phase = rng.uniform(-0.25, 0.25)
+            window = 2
+            desc = symbol_desc(rng, symbol, full_mask, burst_start=position == 0)
+            beats_by_ant = {ant: channel_beats(rng, 24, gains[ant], phase, 30) for ant in active}
+            (result,) = await run_checked_symbols(bench, rng, [(desc, beats_by_ant, window)])
+            check_cpe(bench.cpes[-1], result["sums"], False)
+            measured = signed_angle(bench.cpes[-1][0])
+            assert abs(measured - phase) < 0.05, f"burst {burst} symbol {position}: {measured:.3f} vs {phase:.3f}"
+            symbol += 1
 
 
 @cocotb.test()
@@ -881,29 +934,31 @@ async def ls_cpe_rounding(dut):
         [(pack_iq(0, 150), pack_iq(-1, 1))] * 3 + [(pack_iq(75, 0), pack_iq(2, 2))] * 2,
     ]
     expected = []
+    top = bench.num_ant - 1
     for symbol, beats in enumerate(cases):
-        mask = 1 << (bench.num_ant - 1)
-        admit_symbols(bench, rng, [symbol_desc(rng, symbol, mask)])
-        await send_symbol_beats(bench, mask, {bench.num_ant - 1: beats}, rng)
-        expected.append(cpe_sums([(bench.num_ant - 1, fit, raw) for fit, raw in beats], mask))
+        mask = 1 << top
+        admit_symbols(bench, rng, [symbol_desc(rng, symbol, mask)], 2)
+        await send_symbol_beats(bench, mask, {top: beats}, rng)
+        expected.append(cpe_sums({top: beats}, mask, 2))
     await bench.settle()
     assert expected[0] == (6, 6) and expected[1] == (6, -6) and expected[2] == (5, 0), expected
     assert len(bench.cpes) == len(expected), f"{len(bench.cpes)} CPEs for {len(expected)} symbols"
+    assert [(form["x"], form["y"]) for form in bench.forms] == expected
     for observed, sums in zip(bench.cpes, expected):
         check_cpe(observed, sums, False)
 
 
 @cocotb.test()
 async def ls_cpe_one_antenna(dut):
-    """One active antenna, each in turn: every beat is summed and the CPE
-    leaves at its last beat. The terms are small, so each one counts."""
+    """One active antenna, each in turn: every beat is summed, past t too, and
+    the CPE leaves at its last beat. The terms are small, so each one counts."""
     bench, rng = await open_bench(dut, 200000, 9)
     expected = []
     for symbol, ant in enumerate(range(bench.num_ant)):
         mask = 1 << ant
         beats = [(pack_iq(rng.randint(100, 200), rng.randint(-200, 200)), pack_iq(rng.randint(-2, 2), rng.randint(-2, 2)))
                  for _ in range(rng.randint(10, 30))]
-        admit_symbols(bench, rng, [symbol_desc(rng, symbol, mask)])
+        admit_symbols(bench, rng, [symbol_desc(rng, symbol, mask)], 2)
         count_before = len(bench.cpes)
         bench.tfit.append(lambda: not bench.link)
         for fit, raw in beats[:-1]:
@@ -914,33 +969,17 @@ async def ls_cpe_one_antenna(dut):
         bench.tfit.append((ant, last_fit, last_raw, True, False))
         await bench.settle()
         assert len(bench.cpes) == count_before + 1, f"no CPE after the last beat of antenna {ant}"
-        expected.append(cpe_sums([(ant, fit, raw) for fit, raw in beats], mask))
+        result = cpe_symbol({ant: beats}, mask, 2)
+        assert result["form"] == len(beats) - 1
+        expected.append(result["sums"])
+    assert [(form["x"], form["y"]) for form in bench.forms] == expected
     for observed, sums in zip(bench.cpes, expected):
         check_cpe(observed, sums, False)
 
 
-@cocotb.test()
-async def ls_cpe_empty_first_beat(dut):
-    """An empty highest antenna forms the CPE of the lower antennas, and an
-    empty lower antenna leaves the highest antenna's beats to the rule."""
-    bench, rng = await open_bench(dut, 200000, 10)
-    full_mask, active = bench.full_mask, bench.active
-    strong = [(pack_iq(8000, 1000), pack_iq(3000, 7000)), (pack_iq(5000, -4000), pack_iq(-6000, 2000))]
-    plan = [
-        (symbol_desc(rng, 0, full_mask), {ant: ([] if ant == active[-1] else strong) for ant in active}),
-        (symbol_desc(rng, 1, full_mask), {ant: ([] if ant != active[-1] else strong) for ant in active}),
-        (symbol_desc(rng, 2, full_mask), {ant: ([] if ant == active[0] else strong) for ant in active}),
-    ]
-    results, faults = await run_checked_symbols(bench, rng, plan)
-    assert not faults, faults
-    assert results[1][0] != (0, 0) and not results[1][1], "the highest antenna's first beat must carry the CPE"
-    for observed, (sums, _, _) in zip(bench.cpes, results):
-        check_cpe(observed, sums, False)
-
-
 async def beat_and_cpe_cycles(dut, events, limit):
-    """Cycle of every tfit beat (antenna, last) and of every rise of
-    ls_eq_cpe_valid, a beat counted in the cycle in which it is presented."""
+    """Cycle of every tfit beat and of every rise of ls_eq_cpe_valid, a beat
+    counted in the cycle in which it is presented."""
     cycle = 0
     previous = 0
     for _ in range(limit):
@@ -948,7 +987,7 @@ async def beat_and_cpe_cycles(dut, events, limit):
         await ReadOnly()
         cycle += 1
         if int(dut.tfit_ls_valid.value):
-            events.append(("beat", cycle - 1, int(dut.tfit_ls_ant.value), int(dut.tfit_ls_last.value)))
+            events.append(("beat", cycle - 1))
         valid = int(dut.ls_eq_cpe_valid.value)
         if valid and not previous:
             events.append(("cpe", cycle))
@@ -958,56 +997,68 @@ async def beat_and_cpe_cycles(dut, events, limit):
 @cocotb.test()
 async def ls_cpe_delay(dut):
     """The cycle in which the CPE is offered, counted from the beat that forms
-    it: an early CPE whose first highest beat comes well after the lower
-    antennas, an early one whose beat follows the last lower beat at once and
-    waits for the decision, a late one, and one antenna."""
+    it: a CPE of every antenna and one of the highest antenna's first cluster
+    alone, each with its highest antenna's beats right behind the last lower
+    beat and 20 cycles later, one formed past the first cluster by the second
+    test, one formed at an empty first beat and one of a single antenna."""
     bench, rng = await open_bench(dut, 100000, 11)
     full_mask, active = bench.full_mask, bench.active
     events = []
-    cocotb.start_soon(beat_and_cpe_cycles(dut, events, 20000))
+    cocotb.start_soon(beat_and_cpe_cycles(dut, events, 40000))
+    weights = line_fit_weights((0, 1, 2))
     cases = []
 
-    def beats_of(beats_by_ant, mask, gap):
-        entries = []
-        for ant in antennas(mask):
-            if ant == antennas(mask)[-1] and gap:
-                left = [gap]
+    def entries_with_gap(beats_by_ant, mask, gap):
+        """The tfit beats with gap idle cycles before the highest antenna's first."""
+        entries = tfit_entries(beats_by_ant, mask)
+        if gap:
+            left = [gap]
 
-                def done(left=left):
-                    left[0] -= 1
-                    return left[0] <= 0
-                entries.append(done)
-            beats = beats_by_ant[ant]
-            entries += [(ant, fit, raw, index == len(beats) - 1, False) for index, (fit, raw) in enumerate(beats)]
+            def done():
+                left[0] -= 1
+                return left[0] <= 0
+            top = antennas(mask)[-1]
+            entries.insert(next(i for i, entry in enumerate(entries) if entry[0] == top), done)
         return entries
 
-    for name, mask, noise, gap in [("early after a gap", full_mask, 5, 20), ("early at once", full_mask, 5, 0),
-                                   ("late", full_mask, 600, 20), ("one antenna", 1, 600, 0)]:
-        desc = symbol_desc(rng, len(cases), mask, burst_start=True)
-        beats_by_ant = {ant: channel_beats(rng, 6, 3000, 0.02, noise) for ant in antennas(mask)}
-        sums, late, _ = expect_symbol(bench, desc, beats_by_ant)
-        admit_symbols(bench, rng, [desc])
+    healthy = {ant: channel_beats(rng, 8, 6000, 0.1, 5) for ant in active}
+    faded = {ant: window_noise_beats(rng, 8, 90, weights) for ant in active[:-1]}
+    faded[active[-1]] = channel_beats(rng, 8, 9000, 0.01, 30)
+    notched = dict(faded)
+    notched[active[-1]] = channel_beats(rng, 2, 900, 0.01, 150) + channel_beats(rng, 6, 9000, 0.01, 30)
+    # (name, mask, beats, t, gap, every antenna, beat of the highest antenna that forms)
+    plan = [("every antenna at once", full_mask, healthy, 1, 0, True, 1),
+            ("every antenna after a gap", full_mask, healthy, 2, 20, True, 2),
+            ("first cluster at once", full_mask, faded, 4, 0, False, 4),
+            ("first cluster after a gap", full_mask, faded, 2, 20, False, 2),
+            ("past the first cluster", full_mask, notched, 2, 0, False, None),
+            ("empty first beat", full_mask, {}, 0, 0, None, None),
+            ("one antenna", 1, {0: channel_beats(rng, 12, 6000, -0.5, 5)}, 2, 0, None, None)]
+    for symbol, (name, mask, beats_by_ant, window, gap, every, beat) in enumerate(plan):
+        desc = symbol_desc(rng, symbol, mask, burst_start=True)
+        result = expect_symbol(desc, beats_by_ant, window)
+        assert result["every"] == every, f"{name}: the model chose {result['every']}"
+        first_high = sum(len(beats_by_ant.get(ant, [])) for ant in antennas(mask)[:-1])
+        if beat is not None:
+            assert result["form"] == first_high + beat - 1, f"{name}: formed at {result['form']}"
+        if name == "past the first cluster":
+            assert result["form"] > first_high + window - 1, f"{name}: formed within the first cluster"
+        admit_symbols(bench, rng, [desc], window)
         await bench.settle()
         first = len(events)
-        bench.tfit += beats_of(beats_by_ant, mask, gap)
+        bench.tfit += entries_with_gap(beats_by_ant, mask, gap)
         await bench.settle()
-        cases.append((name, mask, late, events[first:]))
-        check_cpe(bench.cpes[-1], sums, False)
+        cases.append((name, result, events[first:]))
+        check_cpe(bench.cpes[-1], result["sums"], False)
 
-    for name, mask, late, seen in cases:
-        beats = [event for event in seen if event[0] == "beat"]
+    for name, result, seen in cases:
+        beats = [event[1] for event in seen if event[0] == "beat"]
         rises = [event[1] for event in seen if event[0] == "cpe"]
         assert len(rises) == 1, f"{name}: {len(rises)} CPEs offered"
-        top = antennas(mask)[-1]
-        high = [event[1] for event in beats if event[2] == top]
-        lower = [event[1] for event in beats if event[2] != top]
-        forming = high[-1] if (late or len(antennas(mask)) == 1) else high[0]
-        ready = forming + CPE_DELAY
-        if lower and not late:
-            ready = max(ready, lower[-1] + CPE_DELAY + DECISION_DELAY)
+        forming = beats[result["form"]]
         dut._log.info(f"{name}: CPE offered {rises[0] - forming} cycles after its forming beat")
-        assert rises[0] == ready, f"{name}: CPE offered at {rises[0] - forming} cycles, {ready - forming} expected"
-    assert [late for _, _, late, _ in cases] == [False, False, True, False]
+        assert rises[0] == forming + CPE_DELAY, \
+            f"{name}: CPE offered {rises[0] - forming} cycles after its forming beat, {CPE_DELAY} expected"
 
 
 @cocotb.test()
@@ -1034,7 +1085,7 @@ async def ls_reset_under_traffic(dut):
     await bench.settle()
     assert bench.notes == expected
     assert len(bench.cpes) == 1
-    check_cpe(bench.cpes[0], cpe_sums([(0, f, r) for f, r in beats], 1), False)
+    check_cpe(bench.cpes[0], cpe_sums({0: beats}, 1, 2), False)
     bench.reads = [(0, 3, c) for c in range(5)]
     await bench.settle()
     for request, lanes in bench.read_results:
@@ -1092,7 +1143,6 @@ async def ls_ml_cpe(dut):
                                                                       for _ in range(8)])
         if ml_mode:
             await send_symbol_beats(bench, full_mask, {a: [] for a in antennas(full_mask)}, rng)
-            expect_symbol(bench, desc, {})
             sums = (rng.randint(-(1 << 34), 1 << 34), rng.randint(-(1 << 34), 1 << 34)) if symbol else (0, 0)
             if symbol == 4:
                 # X of every pilot of four antennas at full scale, beyond 36 bits
@@ -1106,7 +1156,7 @@ async def ls_ml_cpe(dut):
                           pack_iq(rng.randint(-4000, 4000), rng.randint(-4000, 4000))) for _ in range(3)]
                      for a in antennas(full_mask)}
             await send_symbol_beats(bench, full_mask, beats, rng)
-            expected.append(expect_symbol(bench, desc, beats)[0])
+            expected.append(expect_symbol(desc, beats, 2)["sums"])
     await bench.settle()
     assert len(bench.cpes) == len(expected), f"{len(bench.cpes)} CPEs, {len(expected)} expected"
     for observed, sums in zip(bench.cpes, expected):
@@ -1118,7 +1168,7 @@ async def ls_ml_cpe(dut):
 # ----------------------------------------------------------------------------
 QUEUE_DEPTH = 256
 CPE_IDLE = {
-    "symbol_valid": 0, "symbol_mask": 0, "symbol_linear": 0, "symbol_ml": 0, "symbol_steady": 0, "beat_valid": 0, "beat_ant": 0,
+    "symbol_valid": 0, "symbol_mask": 0, "symbol_linear": 0, "symbol_ml": 0, "symbol_window": 0, "beat_valid": 0, "beat_ant": 0,
     "beat_fit": 0, "beat_raw": 0, "beat_last": 0, "beat_empty": 0, "ml_valid": 0, "ml_x": 0, "ml_y": 0,
     "cpe_ready": 1,
 }
@@ -1131,11 +1181,12 @@ async def collect_cpes(dut, cpes):
             cpes.append((int(dut.cpe_angle.value), int(dut.cpe_phasor.value)))
 
 
-async def push_symbol(dut, mask, linear, ml):
+async def push_symbol(dut, mask, linear, ml, window=2):
     """One admitted data symbol, returning the overflow flag and level seen with the push."""
     await FallingEdge(dut.clk)
     dut.symbol_valid.value = 1
     dut.symbol_mask.value = mask
+    dut.symbol_window.value = window
     dut.symbol_linear.value = int(linear)
     dut.symbol_ml.value = int(ml)
     await Timer(1, "ps")
@@ -1209,9 +1260,10 @@ async def ls_queues_full_depth(dut):
             beats_by_ant[ant] = [(pack_iq(rng.randint(-9000, 9000), rng.randint(-9000, 9000)),
                                   pack_iq(rng.randint(-9000, 9000), rng.randint(-9000, 9000)))
                                  for _ in range(count)]
-        flat = [(ant, fit, raw) for ant in antennas(mask) for fit, raw in beats_by_ant[ant]]
-        symbols.append((mask, linear, beats_by_ant, cpe_sums(flat, mask)))
-        overflow, level = await push_symbol(dut, mask, linear, False)
+        # the window of the symbol is part of its queue entry
+        window = rng.randint(1, 4)
+        symbols.append((mask, linear, beats_by_ant, cpe_sums(beats_by_ant, mask, window, FIT_LINEAR if linear else 0)))
+        overflow, level = await push_symbol(dut, mask, linear, False, window)
         assert not overflow and level == number, f"push {number}: overflow {overflow}, level {level}"
     await ClockCycles(dut.clk, 8)
     assert int(dut.symbol_level.value) == QUEUE_DEPTH, f"level {int(dut.symbol_level.value)} when full"

@@ -98,7 +98,7 @@ async def ls_links_wake_idle_unit(dut):
     await asleep(dut, "the fitted beats")
     beats = random_beats(rng, mask, 5)
     await send_symbol_beats(bench, mask, beats, rng)
-    expected_cpes.append(cpe_sums([(ant, fit, raw) for ant in beats for fit, raw in beats[ant]], mask))
+    expected_cpes.append(cpe_sums(beats, mask, 2))
     await bench.settle()
     assert len(bench.cpes) == 1, f"{len(bench.cpes)} CPEs after the fitted beats"
 
@@ -222,8 +222,7 @@ async def ls_cpe_held_for_equalizer(dut):
     beats_by_ant = {ant: [(pack_iq(rng.randint(-9000, 9000), rng.randint(-9000, 9000)),
                            pack_iq(rng.randint(-9000, 9000), rng.randint(-9000, 9000)))
                           for _ in range(12)] for ant in antennas(mask)}
-    flat = [(ant, fit, raw) for ant in antennas(mask) for fit, raw in beats_by_ant[ant]]
-    admit_symbols(bench, rng, [desc])
+    admit_symbols(bench, rng, [desc], 2)
     await send_symbol_beats(bench, mask, beats_by_ant, rng)
     await bench.settle()
     for _ in range(2000):
@@ -238,7 +237,7 @@ async def ls_cpe_held_for_equalizer(dut):
     for _ in range(100):
         await FallingEdge(dut.clk)
     assert len(bench.cpes) == 1, f"{len(bench.cpes)} CPEs taken"
-    check_cpe(bench.cpes[0], cpe_sums(flat, mask), False)
+    check_cpe(bench.cpes[0], cpe_sums(beats_by_ant, mask, 2), False)
     opened = await open_cycles(dut, 100)
     assert opened == 0, f"gate open on {opened} of 100 cycles after the CPE left"
 
