@@ -223,9 +223,11 @@ module mrx_ls_cpe_checker (
   logic        [  3:0] count_window;
   logic        [ 26:0] power_window;
   logic        [ 33:0] power_high;
-  logic        [ 42:0] quality_high;
+  logic        [ 58:0] quality_high;
+  logic        [ 10:0] count_high;
+  logic        [ 10:0] count_seen;
   logic        [ 33:0] power_seen;
-  logic        [ 42:0] quality_seen;
+  logic        [ 58:0] quality_seen;
   logic signed [ 25:0] residual;
   logic        [ 63:0] residual_square;
   logic        [ 63:0] weighted_lower;
@@ -264,16 +266,18 @@ module mrx_ls_cpe_checker (
     end
     if (t_high) begin
       power_high   <= (t_high_first ? 34'd0 : power_high) + {10'd0, term_p} + {33'd0, round_p};
-      quality_high <= (t_high_first ? 43'd0 : quality_high) + 43'((residual_square + 64'd32768) >> 16);
+      quality_high <= (t_high_first ? 59'd0 : quality_high) + 59'(residual_square);
+      count_high   <= (t_high_first ? 11'd0 : count_high) + 11'd1;
     end
     power_seen   <= power_high;
     quality_seen <= quality_high;
+    count_seen   <= count_high;
   end
 
   assign weighted_lower = 64'd16 * count_window * power_lower;
   assign weighted_high  = count_lower * power_window;
   assign power_square   = 128'(power_seen) * 128'(power_seen);
-  assign quality_scaled = 128'(quality_seen) << 28;
+  assign quality_scaled = 128'(quality_seen) << 12;
 
   // Every symbol is formed exactly once, by the time its retiring beat has
   // passed the choice
@@ -302,7 +306,7 @@ module mrx_ls_cpe_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       s_split |-> every_antenna == (lower_signal && weighted_lower >= weighted_high));
   a_precision :
-  assert property (@(posedge clk) disable iff (!rst_n) d_high |-> precise == (power_square >= quality_scaled));
+  assert property (@(posedge clk) disable iff (!rst_n) d_high |-> precise == (count_seen >= 11'd4 && power_square >= quality_scaled));
 
   // Only an ML symbol waiting for its sums holds the formed sums back
   a_fitted_no_wait :

@@ -48,12 +48,10 @@ module mrx_ls_cpe (
   localparam integer HALF_W = 24;
   localparam integer RESIDUAL_W = 26;
   localparam integer SQUARE_W = 49;
-  localparam integer QUALITY_SHIFT = 16;
-  localparam integer QUALITY_TERM_W = SQUARE_W - QUALITY_SHIFT;
   localparam integer LOWER_POWER_W = 35;
   localparam integer LOWER_ERROR_W = 37;
   localparam integer HIGH_POWER_W = 34;
-  localparam integer QUALITY_W = 43;
+  localparam integer QUALITY_W = 59;
   localparam integer COUNT_W = 12;
   localparam integer HIGH_COUNT_W = 11;
   localparam integer CROSS_TERM_W = COUNT_W + POWER_TERM_W;
@@ -64,7 +62,8 @@ module mrx_ls_cpe (
   localparam integer SIGNAL_SHIFT = 3;
   localparam integer PART_W = 17;
   localparam integer POWER_SQUARE_W = 2 * HIGH_POWER_W;
-  localparam integer PRECISION_SHIFT = 28;
+  localparam integer PRECISION_SHIFT = 12;
+  localparam integer PRECISION_COUNT = 4;
   localparam integer PRECISION_W = QUALITY_W + PRECISION_SHIFT + 1;
 
   // Beat flags
@@ -80,7 +79,8 @@ module mrx_ls_cpe (
   localparam integer FLAG_FORM = 9;
   localparam integer FLAG_LINEAR = 10;
   localparam integer FLAG_ML = 11;
-  localparam integer FLAGS_W = 12;
+  localparam integer FLAG_ENOUGH = 12;
+  localparam integer FLAGS_W = 13;
 
   // --------------------------------------------------------------------------
   // Symbol queue
@@ -209,6 +209,7 @@ module mrx_ls_cpe (
   assign b0_flags[FLAG_FORM] = b0_zero | (~zero_symbol_reg & single & b0_last_reg);
   assign b0_flags[FLAG_LINEAR] = head_linear;
   assign b0_flags[FLAG_ML] = head_ml;
+  assign b0_flags[FLAG_ENOUGH] = (b0_index >= PRECISION_COUNT[HIGH_COUNT_W-1:0]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -552,7 +553,7 @@ module mrx_ls_cpe (
   wire s_high = s_valid_reg & s_flags_reg[FLAG_HIGH];
   wire s_high_first = s_flags_reg[FLAG_HIGH_FIRST];
 
-  // Q_H, with q rounded by the carry
+  // Q_H of the exact squares
   wire [QUALITY_W-1:0] quality;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read from its register only, and u * u stays below 2^49
@@ -562,14 +563,14 @@ module mrx_ls_cpe (
 
   mrx_ls_acc #(
       .WIDTH (QUALITY_W),
-      .TERM_W(QUALITY_TERM_W)
+      .TERM_W(SQUARE_W)
   ) u_high_quality (
       .clk     (clk),
       .load    (s_high),
       .clear   (s_high_first),
       .add     (1'b1),
-      .term    (residual_square[SQUARE_W-1:QUALITY_SHIFT]),
-      .carry   (residual_square[QUALITY_SHIFT-1]),
+      .term    (residual_square[SQUARE_W-1:0]),
+      .carry   (1'b0),
       .sum_next(quality_next),
       .sum     (quality)
   );
@@ -637,7 +638,7 @@ module mrx_ls_cpe (
 
   wire [PRECISION_W-1:0] precision_margin = {1'b0, {(PRECISION_W - POWER_SQUARE_W - 1) {1'b0}}, power_square_reg} -
       {1'b0, quality, {PRECISION_SHIFT{1'b0}}};
-  wire precise = d_flags_reg[FLAG_HIGH] & ~precision_margin[PRECISION_W-1];
+  wire precise = d_flags_reg[FLAG_HIGH] & d_flags_reg[FLAG_ENOUGH] & ~precision_margin[PRECISION_W-1];
   wire d_last = d_flags_reg[FLAG_LAST];
   wire d_ruled = d_flags_reg[FLAG_WINDOW_END] ? d_every_reg | precise | d_last : waiting_reg & (precise | d_last);
   wire d_form = d_valid_reg & (d_flags_reg[FLAG_FORM] | d_ruled);

@@ -80,7 +80,8 @@ class History:
 FIT_TIME, FIT_LINEAR, FIT_ML = 0, 1, 2
 POWER_SCALE = 16
 SIGNAL_SCALE = 8
-PRECISION_SHIFT = 28
+PRECISION_SHIFT = 12
+PRECISION_COUNT = 4
 
 
 def beat_terms(fit, raw):
@@ -91,7 +92,7 @@ def beat_terms(fit, raw):
     x = (ri * fi + rq * fq + 128) >> 8
     p = (fi * fi + fq * fq + 128) >> 8
     u = x - p
-    return (x, (rq * fi - ri * fq + 128) >> 8, p, (di * di + dq * dq + 128) >> 8, (u * u + 32768) >> 16)
+    return (x, (rq * fi - ri * fq + 128) >> 8, p, (di * di + dq * dq + 128) >> 8, u * u)
 
 
 def symbol_beats(beats_by_ant, mask):
@@ -145,7 +146,8 @@ def cpe_symbol(beats_by_ant, mask, window, fit_mode=FIT_TIME):
         return result
     for beat in range(first, len(positions) + 1):
         sums = _totals(terms[:beat])
-        if sums[2] * sums[2] >= (sums[4] << PRECISION_SHIFT) or beat == len(positions):
+        precise = sums[5] >= PRECISION_COUNT and sums[2] * sums[2] >= (sums[4] << PRECISION_SHIFT)
+        if precise or beat == len(positions):
             result.update(form=positions[beat - 1], sums=(sums[0], sums[1]), formed=sums)
             return result
     raise AssertionError("no forming beat")

@@ -664,8 +664,8 @@ async def ls_cpe_turned(dut):
 async def ls_cpe_faded_lower(dut):
     """Every antenna below the highest is 40 dB down and carries only noise
     through fits that follow its own pilots, so the CPE is formed from the
-    highest antenna's first cluster alone. That cluster is precise enough,
-    so the CPE leaves at its t-th beat and follows its phase."""
+    highest antenna alone. Its pilots are precise enough, so the CPE leaves
+    at its t-th beat, or at its fourth when t is 2, and follows its phase."""
     bench, rng = await open_bench(dut, 400000, 7)
     full_mask, active = bench.full_mask, bench.active
     weights = line_fit_weights((0, 1, 2))
@@ -676,13 +676,15 @@ async def ls_cpe_faded_lower(dut):
         # a CPE that the first cluster measures precisely enough for the second test
         phase = rng.uniform(-0.03, 0.03)
         beats_by_ant = {ant: window_noise_beats(rng, window * 8, 90, weights) for ant in active[:-1]}
-        beats_by_ant[active[-1]] = channel_beats(rng, window * 8, 9000, phase, 30, offset_after=window, offset=2.5)
+        beats_by_ant[active[-1]] = channel_beats(rng, window * 8, 9000, phase, 30, offset_after=max(window, 4),
+                                                 offset=2.5)
         plan.append((symbol_desc(rng, symbol, full_mask, burst_start=symbol == 0), beats_by_ant, window))
         phases.append(phase)
     results = await run_checked_symbols(bench, rng, plan)
     assert not any(result["every"] for result in results), "the model kept a faded lower antenna"
     for (_, beats_by_ant, window), result in zip(plan, results):
-        assert result["form"] == len(active[:-1]) * window * 8 + window - 1, "not formed at the t-th beat"
+        beat = max(window, 4)
+        assert result["form"] == len(active[:-1]) * window * 8 + beat - 1, f"not formed at beat {beat}"
     for observed, result, phase in zip(bench.cpes, results, phases):
         check_cpe(observed, result["sums"], False)
         assert phase_error(observed[0], phase) < 0.02, f"CPE {signed_angle(observed[0]):.3f} vs {phase:.3f}"
@@ -780,8 +782,8 @@ async def ls_cpe_power_ratio(dut):
         beats_by_ant = {}
         for index, ant in enumerate(active[:-1]):
             beats_by_ant[ant] = offset_beats(lower_count + index, amplitude, offset)
-        # raw equal to fit: u and Q_H are 0, so the second test holds at the t-th beat
-        high = offset_beats(min(window, high_count), high_amplitude, 0)
+        # raw equal to fit: u and Q_H are 0, so the second test holds from the fourth beat
+        high = offset_beats(min(max(window, 4), high_count), high_amplitude, 0)
         high += exact_beats(high_count - len(high), 8000, 2.0)
         beats_by_ant[active[-1]] = high
         plan.append((symbol_desc(rng, symbol, full_mask), beats_by_ant, window))
@@ -1030,7 +1032,7 @@ async def ls_cpe_delay(dut):
     plan = [("every antenna at once", full_mask, healthy, 1, 0, True, 1),
             ("every antenna after a gap", full_mask, healthy, 2, 20, True, 2),
             ("first cluster at once", full_mask, faded, 4, 0, False, 4),
-            ("first cluster after a gap", full_mask, faded, 2, 20, False, 2),
+            ("first cluster after a gap", full_mask, faded, 2, 20, False, 4),
             ("past the first cluster", full_mask, notched, 2, 0, False, None),
             ("empty first beat", full_mask, {}, 0, 0, None, None),
             ("one antenna", 1, {0: channel_beats(rng, 12, 6000, -0.5, 5)}, 2, 0, None, None)]
