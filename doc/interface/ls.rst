@@ -301,6 +301,35 @@ n_L     12       unsigned
 n_H     11       unsigned
 ======= ======== =================================
 
+t is taken from the stride of the START beat that opens the symbol's first
+antenna frame, and a stride above 4 counts as 4, as in the slot table. The
+unit keeps the sums of every antenna up to the t-th beat of the highest
+antenna and those of the highest antenna alone side by side, so the choice
+only selects one pair. It evaluates the tests on running sums and holds
+neither n_H * P_L, n_L * P_H nor P_H * P_H as a product of two sums. The
+first test adds P_L and the product n_L * p (12 x 24 bits) at every beat of
+the highest antenna's first cluster, with n_L and P_L as they stand after
+the last lower beat. The highest antenna's beats follow that beat, so the
+lower sums are complete before the first product needs them, and no beat
+waits for a test. P_L >= 8 * E_L is evaluated once, in the cycle after the
+last lower beat is summed. The second test adds p * (2 * P_H + p), with P_H
+from before the beat, to P_H * P_H, from three products of at most 24 x 17
+bits, and u * u (26 x 26 bits) to Q_H. u and p are formed whole from the
+high parts of the products and the carries of their low bytes, in the
+cycle of the terms. Every multiplier takes its operands from registers that
+load only with a beat it works on.
+
+Every beat that can form the CPE (the first beat for a forced zero, the
+last beat of a single antenna, and every beat of the highest antenna from
+the t-th on) offers the chosen sums up to that beat one cycle after the
+beat is summed. The first test has chosen between the two pairs by then,
+and the second test decides in the next cycle whether the beat forms the
+CPE. The bound checker asserts that n_L and P_L are complete before every
+product, that each test equals its rule evaluated on n_L, P_L, E_L, n_H,
+P_H and Q_H summed apart from the unit's own sums, that every symbol is
+formed exactly once and by its retiring beat, and that formed sums wait only
+for the ML sums of their symbol.
+
 A symbol in FIT_MODE 0 or 1 whose first beat is empty has no pilot in its
 row or is in FIT_MODE 1. Its CPE is formed at that beat with X = Y = 0, and its later
 beats only retire it. Such a symbol's beats come only after each antenna's
@@ -321,12 +350,35 @@ atan2(Y, X). Every micro-rotation also turns a second vector in the same
 direction. It starts at (16384/K, 0), where K is the gain of the 16
 micro-rotations and the start is rounded to 1/16, or at its negative after
 the half turn. It therefore ends at the phasor exp(-j*angle) in 2.14, and
-no second pass is needed. When no earlier CPE waits, the CPE is offered to
-mrx_eq 23 cycles after the beat that forms it, or 27 cycles after the last
-beat of the lower antennas if that is later. The ls_cpe_delay test (make
-test) checks a CPE of every antenna, one of the highest antenna's first
-cluster alone, one formed at an empty first beat and one of a single
-antenna. The output queue holds eight CPEs.
+no second pass is needed.
+
+When no earlier CPE waits, the CPE is offered to mrx_eq 23 cycles after the
+beat that forms it, whichever sums are chosen and however soon that beat
+follows the last lower beat. The table below gives the work of each cycle,
+counted from the cycle in which the beat is presented.
+
+======== ==================================================================
+Cycle    Work
+======== ==================================================================
+1        products of raw estimate and fit, and of the difference
+2        terms x, y, p and e, and u and p whole
+3        sums, and the products of both tests
+4        P_L >= 8 * E_L, the first test, the sums of the second test, and
+         the chosen sums offered
+5        second test, and the sign fold and bit length of the offered sums
+6        shift to 14 bits and micro-rotation 0
+7 to 21  micro-rotations 1 to 15
+22       rounding, into the output queue
+23       CPE offered to mrx_eq
+======== ==================================================================
+
+Formed sums that find an earlier CPE in the queue wait there and take one
+more cycle for the sign fold after they leave it. The ls_cpe_delay test
+(make test) checks a CPE of every antenna and one of the highest antenna
+alone, each with the highest antenna's beats directly after the last lower
+beat and 20 cycles later, one formed past the first cluster by the second
+test, one formed at an empty first beat and one of a single antenna. The
+output queue holds eight CPEs.
 
 For a data symbol in FIT_MODE 2 the beats of mrx_tfit are empty, and X and
 Y are instead the sums that mrx_ffit sends for that symbol on the
@@ -358,6 +410,10 @@ ls_cpe_notched_first        lower antennas left out and the highest
                             the t-th beat by the second test
 ls_cpe_turned               healthy antennas with turns of 0 to 15 degrees,
                             formed at the t-th beat
+ls_cpe_power_ratio          per-beat power ratios at, just above and just
+                            below 16, and P_L at and just below 8 * E_L
+ls_cpe_low_snr              antennas of similar power 13 dB above the noise,
+                            every antenna takes part
 ls_cpe_cut_window           lower antennas of noise through fits with an own
                             weight of 5/6 (25/26 in the small build) at the
                             densest pilots, left out
