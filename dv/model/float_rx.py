@@ -339,7 +339,8 @@ class FloatReceiver:
             carry = lower_power >= 8 * lower_error
             every = carry and 16 * count * lower_power >= len(lower) * power_run[count]
             if not every:
-                precise = [n for n in range(max(count, 4), len(highest) + 1) if power_run[n] ** 2 >= 4096 * spread_run[n]]
+                candidates = range(max(count, 4), len(highest) + 1)
+                precise = [n for n in candidates if power_run[n] ** 2 >= 4096 * spread_run[n]]
                 count = precise[0] if precise else len(highest)
             summed = lower + highest[:count] if every else highest[:count]
             power = (lower_power, lower_error, len(lower), float(power_run[count]), float(spread_run[count]), count)

@@ -177,7 +177,8 @@ class ReferenceReceiver:
                 precise = (counts >= max(first, 4)) & (power_run**2 >= 4096 * spread_run)
                 count = int(np.flatnonzero(precise)[0]) + 1 if precise.any() else len(power_run)
             total = np.sum(terms[:count, -1]) + (np.sum(terms[:, :-1]) if every else 0)
-            power = (lower_power, lower_error, lower_pilots, float(power_run[count - 1]), float(spread_run[count - 1]), count)
+            highest = (float(power_run[count - 1]), float(spread_run[count - 1]), count)
+            power = (lower_power, lower_error, lower_pilots) + highest
         cpe = float(np.angle(total)) if total != 0 else 0.0
         return cpe, every, power
 

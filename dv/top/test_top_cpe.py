@@ -42,7 +42,7 @@ FADE_DB = 40
 PROBE_INTERVAL = 3
 PROBE_PERIOD = 4
 
-# Names of the three choices of sums of 10.6.4
+# Names of the three choices of sums of the CPE rule
 EVERY = "every antenna"
 ALONE = "highest alone"
 ZERO = "zero"
@@ -58,10 +58,9 @@ PRECISION_SLACK = 1.1
 # power P_H.
 TURN_SIGMAS = 4
 
-# An ML CPE sums every pilot of every antenna, as before the first-cluster
-# rule, and the turn left on an ML symbol at 40 dB comes from the smoothing
-# error near the allocation edges rather than from the noise of its CPE,
-# so it keeps a fixed bound.
+# An ML CPE sums every pilot of every antenna, and the turn left on an ML
+# symbol at 40 dB comes from the smoothing error near the allocation edges
+# rather than from the noise of its CPE, so it has a fixed bound.
 ML_TURN_LIMIT_DEG = 3.0
 
 # A whole 256-QAM symbol turned by more than the angle at which its corner
@@ -83,9 +82,9 @@ TURNS_SNR_DB = 20
 # fixed-point error of the sums, far below this.
 TURN_AGREEMENT_DEG = 0.5
 
-# Fixed turn limit of the faded cases from before the CPE could rest on the
-# highest antenna's first cluster alone. Four pilots at 20 or 30 dB cannot
-# meet it at TURN_SIGMAS, so it is checked by the xfail entries only.
+# Fixed turn limit of the faded cases. The few pilots of a CPE of the
+# highest antenna alone at 20 or 30 dB cannot meet it at TURN_SIGMAS, so
+# only the xfail entries check it.
 FIXED_TURN_LIMIT_DEG = 1.0
 
 # Balanced antennas at this SNR, QPSK, LA 4, above the pilot SNR of about
@@ -1080,7 +1079,7 @@ async def pilot_free_rows_latency(dut):
 FIXED_LIMIT_MISS = (
     "known issue of the CPE rule: a CPE of the highest antenna alone rests on the few pilots that pass its "
     "precision test, whose angle has a standard deviation of about 0.5 degrees for four pilots at 30 dB and "
-    "1.0 to 1.5 degrees for nine to four pilots at 20 dB, so a fixed limit of one degree lies within about two "
+    "1.0 to 1.5 degrees for ten to four pilots at 20 dB, so a fixed limit of one degree lies within about two "
     "standard deviations"
 )
 
