@@ -1079,7 +1079,7 @@ async def pilot_free_rows_latency(dut):
 FIXED_LIMIT_MISS = (
     "known issue of the CPE rule: a CPE of the highest antenna alone rests on the few pilots that pass its "
     "precision test, whose angle has a standard deviation of about 0.5 degrees for four pilots at 30 dB and "
-    "1.0 to 1.5 degrees for ten to four pilots at 20 dB, so a fixed limit of one degree lies within about two "
+    "0.8 to 1.5 degrees for fifteen to four pilots at 20 dB, so a fixed limit of one degree lies within about two "
     "standard deviations"
 )
 
