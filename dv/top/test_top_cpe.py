@@ -1074,8 +1074,8 @@ async def pilot_free_rows_latency(dut):
 # pytest entries
 # ----------------------------------------------------------------------------
 # The fixed limits of these entries lie below TURN_SIGMAS standard deviations
-# of the angle of a CPE of the highest antenna alone, so the rule fails them
-# whatever the design does.
+# of the angle of a CPE of the highest antenna alone, so the rule does not
+# guarantee them, whatever the design does.
 FIXED_LIMIT_MISS = (
     "known issue of the CPE rule: a CPE of the highest antenna alone rests on the few pilots that pass its "
     "precision test, whose angle has a standard deviation of about 0.5 degrees for four pilots at 30 dB and "
