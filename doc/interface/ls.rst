@@ -313,11 +313,11 @@ the last lower beat. The highest antenna's beats follow that beat, so the
 lower sums are complete before the first product needs them, and no beat
 waits for a test. P_L >= 8 * E_L is evaluated once, in the cycle after the
 last lower beat is summed. The second test adds p * (2 * P_H + p), with P_H
-from before the beat, to P_H * P_H, from three products of at most 24 x 17
-bits, and u * u (26 x 26 bits) to Q_H. u and p are formed whole from the
-high parts of the products and the carries of their low bytes, in the
-cycle of the terms. Every multiplier takes its operands from registers that
-load only with a beat it works on.
+from before the beat, to P_H * P_H, from two products of 24 x 17 bits and
+the square of p, and u * u (26 x 26 bits) to Q_H. u and p are formed whole
+from the high parts of the products and the carries of their low bytes, in
+the cycle of the terms. Every multiplier takes its operands from registers
+that load only with a beat it works on.
 
 Every beat that can form the CPE (the first beat for a forced zero, the
 last beat of a single antenna, and every beat of the highest antenna from
