@@ -45,8 +45,9 @@ dv/top/test_top_edges.py       ML bursts cut by a frame end, one active antenna,
 dv/top/test_top_rules.py       RANK event and irq, PATTERN positions at or above
                                S, frames ending in a skip symbol
 dv/top/test_top_cpe.py         CPE with the lower antennas faded, in the fitted
-                               and ML modes and under antenna selection, and
-                               the early and late CPE of the fitted mode
+                               and ML modes and under antenna selection, the
+                               choice of the CPE sums of the fitted mode and
+                               the latency of pilot-free rows
 dv/top/test_top_cpe_ml.py      ML CPE of every antenna with the lower antennas
                                faded
 dv/top/test_top_ml_span.py     ML smoothing of a two-path channel across the
@@ -243,36 +244,49 @@ F33  Latency at a burst end, counted from     top_latency::test_burst_end,      
      the burst's last symbol (an N_max burst  top_latency::test_worst_allocation_burst_end
      with LA 6 followed by a 128-point frame,
      and 256 points at the worst allocation)
-F34  CPE with every antenna below the         top_cpe::test_faded_lower_antennas,                  runs
-     highest 40 dB down: CPE angle equal to   top_cpe::test_faded_probe,
-     the model's, no bit error, equalized     top_cpe::test_faded_lower_antennas_ml
-     symbols within 3 degrees of the sent
-     points (fitted, probe and ML symbols)
+F34  CPE with every antenna below the highest top_cpe::test_faded_lower_antennas,                  runs
+     40 dB down: CPE angle equal to the       top_cpe::test_faded_probe,
+     model's, no bit error, equalized symbols top_cpe::test_faded_lower_antennas_ml
+     within 4 standard deviations of the CPE
+     angle noise of the pilots summed (3
+     degrees for ML) of the sent points
+     (fitted, probe and ML symbols)
 F35  ML smoothing of two paths N/(4Q) apart,  top_ml_span::test_ml_span                            runs
      centred by RAMP, within -40 dB of the
      true channel in centre subcarriers, on
      the snapshot and on the ffit_eq link
-F36  Early and late CPE (10.6.4): a notch on  top_cpe::test_notched_highest_antenna,               runs
-     the highest antenna's first pilot, a     top_cpe::test_faded_turns_4096,
-     per-symbol turn at 4096 points, low SNR  top_cpe::test_low_snr_one_burst,
-     over a burst, a new burst and an         top_cpe::test_low_snr_new_burst,
-     ANT_MASK change; LLRs equal to the       top_cpe::test_low_snr_mask_change
+F36  Choice of the CPE sums (10.6.4: every    top_cpe::test_notched_highest_antenna,               runs
+     antenna, the highest antenna alone until top_cpe::test_faded_turns_4096,
+     its sum is precise, or zero): a notch on top_cpe::test_low_snr_one_burst,
+     the highest antenna's first cluster, a   top_cpe::test_low_snr_new_burst,
+     per-symbol turn at 4096 points, low SNR  top_cpe::test_low_snr_mask_change
+     over a burst, a new burst and an
+     ANT_MASK change; the same choice in the
+     bit-true model and the float and
+     reference receivers, LLRs equal to the
      model, errors and turns against the
      float receiver
-F37  CPE at the edges of a burst on faded     top_cpe::test_faded_turns_4096_edges                 runs
-     antennas, turned back within 1 degree
+F37  CPE at the edges of a burst on faded     top_cpe::test_faded_turns_4096_edges                 xfail
+     antennas, turned back within 1 degree,
+     which a few pilots of the highest
+     antenna meet only by chance
 F38  ML CPE of every antenna with the lower   top_cpe_ml::test_ml_cpe_faded_edge,                  runs
      antennas faded: centre EVM at or below   top_cpe_ml::test_ml_cpe_rotation,
      -40 dB with the first pilot at the       top_cpe_ml::test_ml_cpe_faded_sums_large,
      allocation edge, no bit error where the  top_cpe_ml::test_ml_cpe_model_against_float
      float receiver is sure
-F39  CPE after pilot-free rows with the       top_cpe::test_pilot_free_rows_faded                  runs
-     lower antennas faded: LLRs equal to the
-     model, turns against the float receiver
-     (both builds)
-F40  Latency of a burst's first symbol whose  top_cpe::test_late_first_symbol_latency              runs
-     CPE goes late at 10 dB (128 points, LA
-     4, large build)
+F39  CPE after pilot-free rows with the lower top_cpe::test_pilot_free_rows_faded,                 runs,
+     antennas faded: LLRs equal to the model, top_cpe::test_pilot_free_rows_faded_fixed_limit      xfail
+     turns against the float receiver (both
+     builds), and turns within 1 degree,
+     which a few pilots of the highest
+     antenna meet only by chance
+F40  Latency of a burst's first symbol at 10  top_cpe::test_late_first_symbol_latency              runs
+     dB, every antenna taking part (128
+     points, LA 4, large build)
+F41  Latency of pilot-free rows, whose CPE is top_cpe::test_pilot_free_rows_latency                runs
+     formed at the first beat (128 points, G
+     = N/32, large build)
 ==== ======================================== ==================================================== ========
 
 The cases of F27 to F30 run at 128 points in both builds and take their

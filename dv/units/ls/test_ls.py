@@ -695,7 +695,7 @@ async def ls_cpe_notched_first(dut):
     """Lower antennas 40 dB down are left out, and the highest antenna's first
     cluster is 20 dB below its later ones, as in a deep frequency-selective
     fade. The second test fails at the t-th beat, so the CPE takes the beats
-    of the second cluster until n_H * P_H >= 1024 * E_H holds and is formed
+    of the second cluster until P_H * P_H >= 2^12 * Q_H holds and is formed
     there, while the beats after it, which carry a wrong phase, wait."""
     bench, rng = await open_bench(dut, 400000, 18)
     full_mask, active = bench.full_mask, bench.active
