@@ -184,18 +184,18 @@ sections only, and worked the cases by floating-point computation.
 ====== ======================================== ============ ======================================== ========================================
 ID     Failing case                             Severity     Fix                                      Covered by
 ====== ======================================== ============ ======================================== ========================================
-MR-04  The lower antennas faded and the first   data         The CPE stays early only while the       see section 2
-       pilot of the highest antenna in a        corruption   lower antennas' sum has an angle noise
-       frequency-selective fade (4 pilots per                below 0.011 rad or held a third of the
-       row at 128 points, 256-QAM at 30 dB).                 fit power in the previous symbol of the
-       The CPE rests on that one pilot, 2.7                  burst. Otherwise it waits for every beat
-       degrees rms with a 10 dB fade and 5.8                 of the highest antenna (10.6.4)
+MR-04  The lower antennas faded and the first   data         Faded lower antennas fail P_L >= 8 * E_L see section 2
+       pilot of the highest antenna in a        corruption   and are left out, and a CPE of the
+       frequency-selective fade (4 pilots per                highest antenna alone waits until P_H *
+       row at 128 points, 256-QAM at 30 dB).                 P_H >= 2^12 * Q_H holds from its fourth
+       The CPE rests on that one pilot, 2.7                  beat on (10.6.4, review FR-01 to FR-05)
+       degrees rms with a 10 dB fade and 5.8
        with 20 dB, so whole symbols turn past
        the 256-QAM decision angle with
        confident LLRs
-MR-05  The lower antennas faded at 4,096 points data         As for MR-04, and the first test also    see section 2
-       with 20 dB on the highest antenna. Each  corruption   needs P_L >= 64 * E_L, so the symbols at
-       of the 3,072 faded terms carries a real               a burst's edges go late too (VF-39)
+MR-05  The lower antennas faded at 4,096 points data         The faded lower antennas fail P_L >= 8 * see section 2
+       with 20 dB on the highest antenna. Each  corruption   E_L, so they are left out (10.6.4)
+       of the 3,072 faded terms carries a real
        bias from the symbol's own pilot in its
        fit, which scales the CPE angle by 0.37
        (0.85 at 30 dB)
@@ -215,6 +215,65 @@ MR-08  One vectoring CORDIC pass that also      lesser       The fold for a nega
        degrees or more off for angles beyond
        about 100 degrees unless the half-turn
        fold is applied to the phasor too
+====== ======================================== ============ ======================================== ========================================
+
+The table below lists the cases of the review of the first-cluster CPE
+rule, which forms the CPE from the highest antenna's first cluster instead
+of waiting for its whole fit (VF-43). Two reviews each read the
+requirements and the amended datasheet sections only, and worked the cases
+with a floating-point model of the rule by Monte Carlo runs. The second
+review read the text that answered the first.
+
+====== ======================================== ============ ======================================== ========================================
+ID     Failing case                             Severity     Fix                                      Covered by
+====== ======================================== ============ ======================================== ========================================
+FR-01  Lower antennas at the noise level and    data         Every antenna takes part only when the   see section 2
+       the highest antenna's first cluster 25   corruption   lower antennas also pass P_L >= 8 * E_L,
+       dB down (128 points, one pilot per                    which noise through fits of own weight
+       cluster, 30 dB): a test of fit power per              below 8/9 fails
+       beat alone took every antenna, and 65 %
+       of the symbols turned past the 256-QAM
+       decision angle (9.6 degrees rms)
+FR-02  The precision test of a CPE without the  missed       The test uses Q_H, the squares of the    see section 2
+       lower antennas used the full residual,   requirement  residual along the fit, which the turn
+       which holds the symbol's own turn, so a               reaches only in the second order. Turns
+       turn of 6 degrees or more kept the CPE                beyond about 11 to 27 degrees (one to
+       waiting for later clusters (latency)                  four pilots) still defeat it (FR-08)
+FR-03  The test table held the beats after the  lesser       The tests hold the beats after the       see section 2
+       t-th, which a CPE formed later can never              forming beat, 10.6.4 gives the cycle of
+       pass, 10.7.11 still described the old                 each step, and 10.7.11 was rewritten
+       wait, and the timing of the tests was
+       not given
+FR-04  q was rounded by 16 bits, so the small   data         q = u * u is kept exact (Q_H 59 bits)    see section 2
+       residual of a notched first cluster gave corruption
+       Q_H = 0 and passed the precision test in
+       93 % of symbols (64 % past the decision
+       angle at a 25 dB notch)
+FR-05  Q_H has n_H degrees of freedom, so with  data         The test is taken from the fourth beat   see section 2
+       one or two pilots the precision test     corruption   on. With four beats the reviews found at
+       passed by chance (7 % of symbols past                 most 0.5 % of symbols past the decision
+       the decision angle at 20 dB with one                  angle
+       pilot)
+FR-06  P_L >= 8 * E_L tests for signal, not     data         None (known issue). A precision test on  found by review, not tested
+       precision. A lower antenna at 10 dB over corruption   every antenna made antennas of similar
+       nine pilots with a weak first cluster of              power at 7 to 11 dB wait for the whole
+       the highest antenna gives 3.3 degrees                 fit at 128 points
+       rms, 24 % of symbols past the decision
+       angle (small build, 128 points)
+FR-07  The three-term edge windows of PERIOD 3  data         None (known issue). 10.6.4 names the     found by review, not tested
+       and 4 give own weights of 13/14 and      corruption   windows
+       25/26, above 8/9, so noise lower
+       antennas pass the first test there (5 to
+       25 % of symbols past the decision angle
+       with a notched first cluster)
+FR-08  A CPE that waits for later clusters of   missed       None (known issue, 10.6.4). Waiting      found by review, arithmetic on 10.7.11
+       the highest antenna holds the equalizer  requirement  gives nothing at low SNR, but there the
+       past the latency target at 128 and 256                lower antennas cannot be told from noise
+       points: every antenna below about 7 to 9
+       dB, turns beyond about 20 to 29 degrees
+       for the first test, and the highest
+       antenna alone below about 26 dB with
+       four pilots
 ====== ======================================== ============ ======================================== ========================================
 
 2 Covering tests
@@ -263,11 +322,16 @@ CR-05  ffit:ml_pass_time and ml_pass_time_128 in both builds (325 of 336 clocks 
 MR-01  ctl:test_second_reset_during_echo (a second reset of one or two cycles at every clk offset from the clear of the first indication until the echo is seen low, pclk 20, 10.07, 5.3 and 1 ns); checker assertions a_indication_owed, a_indication_rise_on_echo_low, a_no_accept_while_owed, a_ack_low_while_owed and a_withdrawn_not_performed
 MR-02  ctl:test_first_access_after_short_reset (setup phase at every clk offset of the first three pclk cycles after a reset of one or two cycles, same pclk periods); top_review:first_access_after_reset; top_reset:apb_write_at_core_reset
 MR-03  cp:test_open_burst_end_queue_63_one_skip, _64_one_skip, _63_two_skips, _64_two_skips and test_open_burst_end_fit_mode_change; checker assertions open_burst_leaves_entry, open_burst_symbol_taken and marker_only_for_open_burst
-MR-04  top_cpe:notched_highest_antenna (both builds, bit errors equal to the float receiver's); ls:ls_cpe_faded_lower
-MR-05  top_cpe:faded_turns_4096 (late symbols turned back within 1 degree), faded_turns_4096_edges (first and last symbols of the burst); ls:ls_cpe_cut_window
+MR-04  top_cpe:notched_highest_antenna (both builds, bit errors equal to the float receiver's, no symbol past the decision angle); ls:ls_cpe_faded_lower, ls_cpe_notched_first
+MR-05  top_cpe:faded_turns_4096 (turns within 4 standard deviations of the CPE angle noise), faded_turns_4096_edges (within 1 degree, expected failure); ls:ls_cpe_cut_window
 MR-06  top_cpe_ml:ml_cpe_faded_edge (centre EVM at or below -40 dB), ml_cpe_rotation, ml_cpe_faded_sums_large; ffit:ml_cpe_faded_lower
 MR-07  ls:ls_cpe_faded_lower, ls_cpe_bursts_dr02; top_cpe:faded_lower_antennas
 MR-08  ls:ls_cpe_float (sums in all four quadrants)
+FR-01  ls:ls_cpe_faded_lower, ls_cpe_cut_window, ls_cpe_power_ratio (both bounds of the first test); top_cpe:notched_highest_antenna, faded_lower_antennas
+FR-02  ls:ls_cpe_turned (every antenna, turns up to 15 degrees), ls_cpe_notched_first (highest antenna alone, turns below 2 degrees only)
+FR-03  ls:ls_cpe_delay (23 cycles from the forming beat for every choice, a CPE formed past the t-th beat included)
+FR-04  ls:ls_cpe_notched_first (first cluster 20 dB down); checker assertion a_precision on sums kept by the checker
+FR-05  ls:ls_cpe_faded_lower (two pilots per cluster, formed at the fourth beat)
 ====== ========================================================================
 
 3 Faults found in verification
@@ -415,14 +479,15 @@ VF-33  The sampled SRRC taps, cut at plus and   missed       Firmware corrects t
        dB, and the acceptance was measured                   every data RE still misses -40 dB at the ml_noiseless_evm,
        against the noiseless smoothing, which                allocation edges (known issue)           ml_noiseless_evm_every_re (expected
        hid it                                                                                         failure)
-VF-34  The CPE summed only the antennas below   data         Terms are rounded. The CPE is early      ls:ls_cpe_faded_lower,
-       the highest, each term floored. With     corruption   (lower antennas and the highest          ls_cpe_steady_burst,
-       those antennas 40 dB down the CPE was                 antenna's first beat) only when the      ls_cpe_steady_broken, ls_cpe_delay;
-       the angle of noise and of the floor                   lower antennas carry enough fit power,   top_cpe:faded_lower_antennas,
-       bias, and whole symbols decoded wrong at              and late (every beat of every antenna)   faded_probe, faded_lower_antennas_ml,
-       full confidence, also for a weak probe                otherwise. ML sums take every pilot of   low_snr_one_burst, low_snr_new_burst,
-       beside a strong antenna                               every antenna. One CORDIC pass           low_snr_mask_change
-                                                             (reviewed, MR-04 to MR-08)
+VF-34  The CPE summed only the antennas below   data         Terms are rounded. The highest antenna's ls:ls_cpe_faded_lower,
+       the highest, each term floored. With     corruption   first cluster always takes part, the     ls_cpe_notched_first,
+       those antennas 40 dB down the CPE was                 lower antennas only when they pass P_L   ls_cpe_power_ratio, ls_cpe_delay;
+       the angle of noise and of the floor                   >= 8 * E_L and hold 1/16 of its fit      top_cpe:faded_lower_antennas,
+       bias, and whole symbols decoded wrong at              power per beat, and a CPE without them   faded_probe, faded_lower_antennas_ml,
+       full confidence, also for a weak probe                waits until its sum is precise (10.6.4). low_snr_one_burst, low_snr_new_burst,
+       beside a strong antenna                               ML sums take every pilot of every        low_snr_mask_change
+                                                             antenna. One CORDIC pass (reviewed,
+                                                             MR-04 to MR-08 and FR-01 to FR-08)
 VF-35  ML sets with K = 2Q reproduced two paths missed       R8 accepts K up to 3Q with five branch   ffit:ml_rule_r8_long_sets,
        N/(4Q) apart only to -34.8 dB            requirement  moments, firmware loads them for Q up to ml_long_filter; firmware:test_ml_taps_re
                                                              13, and 10.8.6.1 gives the served span   produce_the_span; top_ml_span:ml_span
@@ -448,26 +513,26 @@ VF-38  Port feed-throughs under the composed    missed       The chk_* words, th
        mrx_ffit, eq_ffit_ready and the output                mrx_tfit come from flops. mrx_ls grants
        FIFO of mrx_eq, and tfit_hist_rd_en of                the request of the next cycle with a
        mrx_tfit                                              registered ls_hist_rd_ready (10.6.3)
-VF-39  A cut fit window at a burst's edge makes data         The first test also needs P_L >= 64 *    top_cpe:faded_turns_4096_edges,
-       the lower antennas' residual E_L small   corruption   E_L, which beats of pure noise pass only faded_turns_4096; ls:ls_cpe_cut_window
-       (a sixth of their noise with three                    where the fit gives the own pilot a
-       window terms), so the first CPE test                  weight of at least 64/65 (10.6.4)
-       passed on faded antennas and the edge
+VF-39  A cut fit window at a burst's edge makes data         Noise lower antennas pass P_L >= 8 * E_L top_cpe:faded_turns_4096_edges (expected
+       the lower antennas' residual E_L small   corruption   only where the own weight is 8/9 or      failure of its 1 degree limit),
+       (a sixth of their noise with three                    more, so at w = 5/6 they are left out.   faded_turns_4096;
+       window terms), so the first CPE test                  The edge windows of PERIOD 3 and 4 with  ls:ls_cpe_cut_window
+       passed on faded antennas and the edge                 w of 13/14 and 25/26 remain (FR-07)
        symbols stayed early. At 4,096 points
        the last symbol of a burst kept 1.97 of
        its 4 degrees of turn
-VF-40  A previous symbol without pilots has     data         P_L' and P_H' are those of the latest    top_cpe:pilot_free_rows_faded [both];
-       P_L' = P_H' = 0 and satisfied the second corruption   symbol with lower beats, and a chain     ls:ls_cpe_pilot_free_chain; dv/model
-       CPE test, so the symbol after a                       flag C carries the test across           test_chain_pilot_free_rows_chain_previous_sums
-       pilot-free row stayed early even with                 pilot-free rows only while S holds
-       the lower antennas faded                              (10.6.4)
-VF-41  The residual d = r - f carries the       lesser       None (known issue). At 128 points, LA 4  top_cpe:late_first_symbol_latency (128
-       symbol's own CPE and any fit error, and               and 10 dB such a symbol leaves after     points only)
-       with the bound of VF-39 healthy lower                 1.996 symbol periods; larger sizes were
-       antennas pass the first test only from                not measured at the top level
-       about 17 dB pilot SNR at 4,096 points,
+VF-40  A previous symbol without pilots has     data         No CPE state crosses symbols any more:   top_cpe:pilot_free_rows_faded [both];
+       P_L' = P_H' = 0 and satisfied the second corruption   every symbol chooses from its own sums,  ls:ls_cpe_pilot_free
+       CPE test, so the symbol after a pilot-                and a pilot-free row is formed at its
+       free row stayed early even with the                   first beat with a zero CPE (10.6.4)
+       lower antennas faded
+VF-41  The residual d = r - f carries the       lesser       The first test needs P_L >= 8 * E_L,     top_cpe:late_first_symbol_latency (128
+       symbol's own CPE and any fit error, and               which healthy antennas pass from about 7 points, 10 dB, every antenna);
+       with the bound of VF-39 healthy lower                 dB at w = 0.3 and turns below about 20   ls:ls_cpe_low_snr, ls_cpe_turned
+       antennas passed the first test only from              degrees. Below that the CPE still waits
+       about 17 dB pilot SNR at 4,096 points,                (FR-08, known issue)
        so at moderate SNR the first symbol of a
-       burst waits for the whole fit of the
+       burst waited for the whole fit of the
        highest antenna
 VF-42  With every antenna in the ML sums, four  data         The ML sums and the ffit_ls_cpe link are found by reasoning; ffit and ls unit
        antennas of 1,024 pilots at full scale   corruption   37 bits wide, as are X and Y of mrx_ls   models use the 37-bit width

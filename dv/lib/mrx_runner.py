@@ -210,6 +210,12 @@ def build(toplevel, sources, build_name, parameters=None, checkers=(), extra_arg
         "--timescale",
         "1ns/1ps",
         "-O2",
+        # Verilator 5.052 multiplies two 9- to 16-bit array elements in C++
+        # int without a cast, and GCC folds later tests of the product on the
+        # strength of the signed overflow being undefined. Wrapping keeps the
+        # model to the RTL.
+        "-CFLAGS",
+        "-fwrapv",
     ]
     args += list(extra_args)
     if coverage_enabled(toplevel, srcs):
