@@ -216,6 +216,7 @@ module mrx_eq_solve #(
   wire recip_u_valid[0:L-1];
   wire recip_v_valid[0:L-1];
   wire [15:0] recip_v_norm[0:L-1];
+  wire ratio_zero[0:L-1];
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar layer;
@@ -353,24 +354,20 @@ module mrx_eq_solve #(
   reg sym_u_zero_reg[0:L-1], sym_v_zero_reg[0:L-1];
   reg sym_rank_reg;
 
-  // Leading zeros of the ratio, counted by a function inside the register
-  // stage. An mrx_lzc instance on the array element lagged its input in a
-  // model built by Verilator with read-only signal access.
-  function automatic [5:0] leading_zeros;
-    input [31:0] value;
-    integer index;
-    reg found;
-    begin
-      leading_zeros = 6'd32;
-      found = 1'b0;
-      for (index = 31; index >= 0; index = index - 1) begin
-        if (!found && value[index]) begin
-          leading_zeros = 6'd31 - index[5:0];
-          found = 1'b1;
-        end
-      end
+  wire [5:0] ratio_lz[0:L-1];
+
+  generate
+    for (layer = 0; layer < L; layer = layer + 1) begin : g_ratio_lzc
+      mrx_lzc #(
+          .WIDTH  (32),
+          .COUNT_W(6)
+      ) u_ratio_lzc (
+          .value(scale_ratio_reg[layer]),
+          .count(ratio_lz[layer]),
+          .zero (ratio_zero[layer])
+      );
     end
-  endfunction
+  endgenerate
 
   always @(posedge clk) begin : p_products
     integer lay;
@@ -380,7 +377,7 @@ module mrx_eq_solve #(
       sym_i_reg[lay]    <= scale_num_i_reg[lay] * $signed({1'b0, scale_recip_reg[lay]});
       sym_q_reg[lay]    <= scale_num_q_reg[lay] * $signed({1'b0, scale_recip_reg[lay]});
       sym_ratio_reg[lay]    <= scale_ratio_reg[lay];
-      sym_ratio_lz_reg[lay] <= leading_zeros(scale_ratio_reg[lay]);
+      sym_ratio_lz_reg[lay] <= ratio_lz[lay];
       sym_exp_diff_reg[lay] <= scale_exp_diff_reg[lay];
       sym_u_zero_reg[lay]   <= scale_u_zero_reg[lay];
       sym_v_zero_reg[lay]   <= scale_v_zero_reg[lay];

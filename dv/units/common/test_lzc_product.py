@@ -6,7 +6,6 @@ import os
 import random
 
 import cocotb
-import pytest
 from cocotb.triggers import FallingEdge
 
 import mrx_bench
@@ -110,15 +109,5 @@ def test_lzc_product_plain():
     run("plain_lane_count")
 
 
-@pytest.mark.xfail(
-    strict=True,
-    reason=(
-        "Verilator 5.052 multiplies two 16-bit array elements as C++ int without a cast, so a product "
-        "of 2^31 or more is a signed overflow. GCC at -O1 and above then takes the product as below "
-        "2^31 in the code that follows in the same function, which drops its bit 31 from the count and "
-        "sign-extends it into the next lane of the product port. A plain register gets the cast and "
-        "counts right. The model compiled with -fwrapv passes, and so does one with every signal writable."
-    ),
-)
 def test_lzc_product_array():
     run("array_lane_count")
