@@ -111,11 +111,13 @@ Every item below is exercised by `make test` unless it says otherwise.
   noise estimate in the same pass, noise kept per cluster when a window has no
   residual, release of tail fits at segment ends, absent streams and linear
   fallback; frequency line fit by present-stream mask.
-- Common phase error per data symbol from the raw and fitted pilots, early
-  from the lower antennas and the highest antenna's first beat when they
-  carry enough fit power and late from every antenna otherwise, in one
-  vectoring CORDIC pass that also gives the phasor; in ML mode from every
-  pilot of every antenna.
+- Common phase error per data symbol from the raw and fitted pilots, formed
+  at the highest antenna's first allocated cluster from every antenna when
+  the lower antennas carry signal and a sixteenth of that cluster's fit
+  power per beat, and otherwise from the highest antenna alone once its sum
+  is precise, in one vectoring CORDIC pass that also gives the phasor.
+  Pilot-free rows and FIT_MODE 1 give a zero CPE at the symbol's first
+  beat, and ML mode takes every pilot of every antenna.
 - MMSE 4x2 and 2x1 with a table-seeded reciprocal and one Newton step,
   SINR per RE, absent layers, and zero SINR on a rank-deficient channel.
 - Max-log demapping of QPSK to 256-QAM, packets per layer and cluster with
@@ -350,13 +352,6 @@ or a weakness found and not yet fixed. Main is not a release.
   64/65 still pass the first test, by design, and leave up to 1/65 of the
   symbol's phase turn. ML sums take every pilot of every antenna and leave
   after the highest antenna's frame has ended.
-- The top-level CPE checks start the bit-true chain's CPE state afresh
-  for every frame (the chain flag C of section 10.6.4 of the interface
-  datasheet clear). That matches the design only while the first symbol
-  of every frame breaks S. Every top-level case passes with it, but it was
-  not checked case by case that each frame starts a burst, and a burst
-  that continues into the next frame with the same ANT_MASK is not
-  modelled.
 - ML smoothing (FIT_MODE 2): the noiseless EVM over every data RE is -24.4
   and -26.8 dB per layer in the large build and -30.3 dB in the small
   build (Q 4, K 12, roll-off 0.5, 512 points) against -40 dB, because the
@@ -512,12 +507,15 @@ or a weakness found and not yet fixed. Main is not a release.
   which cut the top-level tests from 153 to 47 processor-minutes. With that
   access two things failed that pass with every signal writable. A
   leading-zero count instance (mrx_lzc) on an array register of
-  mrx_eq_solve lagged its input by a clock in the model, which gave wrong
-  SINR words on the eq to llr link, so mrx_eq_solve now counts the leading
-  zeros with a function inside its register stage. The cause in the
-  simulator was not found, a small model of the same pattern did not
-  reproduce it, and the six other users of mrx_lzc were not probed one by
-  one, although every test that reaches them passes. The gate checks of mrx_tfit
+  mrx_eq_solve lagged its input by a clock in the model. Verilator 5.052
+  forms the product of two 9- to 16-bit array elements in C++ int without
+  a cast, and GCC folded later tests of a product of 2^31 or more on the
+  strength of signed overflow being undefined, so the models are now
+  compiled with -fwrapv (common:test_lzc_product). The other users of
+  mrx_lzc gave the same outputs cycle by cycle with read-only and with
+  writable access in their unit tests, and a scan of the generated C++
+  found the pattern only in mrx_eq, but the scan matched plain operand
+  names only. The gate checks of mrx_tfit
   fired at time zero in the large-build unit benches, before reset, so they
   now wait for the first reset, as the bridge checks of mrx_ctl already
   did.
