@@ -329,29 +329,32 @@ or a weakness found and not yet fixed. Main is not a release.
   the finisher and residual drain of mrx_tfit (about 20 cycles per antenna
   job) and the pipelines of mrx_map and mrx_ls (interface datasheet,
   sections 10.5.11, 10.6.7 and 10.7.9).
-- The CPE of a data symbol is formed early, from the antennas below the
-  highest and the highest antenna's first beat, only when the lower
-  antennas' sum passes one of two tests of fit power, and otherwise late,
-  from every beat of every antenna (interface datasheet, section 10.6.4).
-  The first test compares the fit power with the residual r - f, which
-  carries the symbol's own CPE and any fit error, and its bound
-  P_L >= 64 * E_L needs a pilot SNR of about 17 dB on healthy lower
-  antennas at 4096 points (estimated with the unit model, not measured at
-  the top level). Below that, the first symbol of a burst goes late and
-  waits for the highest antenna's whole fit. At 128 points, LA 4 and
-  10 dB it still meets the latency target with 1.996 symbol periods
-  (test_late_first_symbol_latency, make test); larger sizes were not
-  measured. A symbol whose row carries no pilot waits for the highest
-  antenna's whole fit too, which gives the 128-data-RE latency case
-  2.275 symbol periods in the large build and 1.773 in the small build
-  (test_latency_sink_ready[large-7-pilots0] and [small-7-pilots0], make
-  test). Its CPE angle is 0, so a pilot-free row keeps whatever phase turn
-  the time fit does not follow (5.7 to 8.0 degrees in
-  test_pilot_free_rows_faded, whose checks leave those rows out). Beats of
-  pure noise through fits that give the own pilot a weight of at least
-  64/65 still pass the first test, by design, and leave up to 1/65 of the
-  symbol's phase turn. ML sums take every pilot of every antenna and leave
-  after the highest antenna's frame has ended.
+- The CPE of a data symbol is chosen at the highest antenna's t-th beat
+  (t pilots per cluster of the row) and never from its whole fit unless
+  it has to wait (interface datasheet, section 10.6.4). Two reviews of the
+  rule, by floating-point Monte Carlo runs and not by simulation of the
+  design, left the cases below open (design review, FR-06 to FR-08).
+  Where the lower antennas pass P_L >= 8 * E_L with little signal (about
+  7 to 10 dB over a few pilots) and the highest antenna's first cluster is
+  weak, every antenna takes part and the CPE carries the angle noise of
+  those pilots: 3.3 degrees rms and 24 % of 256-QAM symbols past the
+  decision angle in the small build at 128 points with nine pilots, while
+  the highest antenna alone would decode them. The three-term edge windows
+  of PERIOD 3 and 4 give the own pilot a weight of 13/14 or 25/26, above
+  the 8/9 that the first test rejects, so noise lower antennas take part
+  there. A CPE without the lower antennas waits for later clusters of the
+  highest antenna until its sum is precise, and that wait holds the
+  equalizer past the latency target at 128 and 256 points: when every
+  antenna is below about 7 to 9 dB, when the symbol's own turn exceeds
+  about 20 to 29 degrees, and for the highest antenna alone below about
+  26 dB with four pilots per cluster or with fewer than four pilots. The
+  fixed 1-degree turn limits of test_faded_turns_4096_edges and
+  test_pilot_free_rows_faded_fixed_limit (make test, expected failures
+  that pass on the current seeds) cannot be met by the few pilots of the
+  highest antenna's first cluster. A pilot-free row has a zero CPE, so it
+  keeps whatever phase turn the time fit does not follow. ML sums take
+  every pilot of every antenna and leave after the highest antenna's frame
+  has ended.
 - ML smoothing (FIT_MODE 2): the noiseless EVM over every data RE is -24.4
   and -26.8 dB per layer in the large build and -30.3 dB in the small
   build (Q 4, K 12, roll-off 0.5, 512 points) against -40 dB, because the
