@@ -238,15 +238,29 @@ module mrx_tfit_datapath #(
   end
 
   wire [3:0] stream_span = job_pair_reg ? {job_streams_reg[2:0], 1'b0} : job_streams_reg;
-  wire [3:0] slot_count = (job_terms_reg > stream_span) ? job_terms_reg :
-      (stream_span != 4'd0) ? stream_span : 4'd1;
   wire reading = (read_state_reg == READ_CLUSTER) & !read_hold;
   wire read_last = reading & (read_term_reg == read_count_reg - 4'd1);
   wire term_read = reading & (read_term_reg < job_terms_reg);
 
+  // A single cluster in pair mode also takes the slots of a pair, so the
+  // finisher has let go of the previous pair before its snapshot
+  wire [3:0] slot_count = (job_terms_reg > stream_span) ? job_terms_reg :
+      (stream_span != 4'd0) ? stream_span : 4'd1;
+
+  // Split pair
+  // A pair whose second cluster has no pilots of the open frame yet is read
+  // as two single clusters, so the first one is fitted as soon as its own
+  // pilots are in and does not wait a cluster's map pass for its partner.
+  reg        split_pending_reg;
+  reg  [8:0] split_cluster_reg;
+  wire [FILL_W-1:0] group_start = read_last ? group_end : read_pilot_reg;
+  wire [FILL_W-1:0] pair_end = group_start + {job_stride_reg[FILL_W-2:0], 1'b0};
+  wire split = walk_has_second & job_wait_reg & !fill_end & (fill_now < pair_end);
+  wire take_second = walk_has_second & !split;
+
   // The next cluster is taken on the last slot of the current one
   // In pair mode a walk entry carries two clusters
-  wire chain = read_last & walk_valid & !walk_end;
+  wire chain = read_last & walk_valid & !walk_end & !split_pending_reg;
   wire [3:0] group_streams = read_has_second_reg ? stream_span : job_streams_reg;
 
   assign walk_ready = ((read_state_reg == READ_IDLE) & walk_valid) | chain;
@@ -262,11 +276,14 @@ module mrx_tfit_datapath #(
       read_ordinal_reg    <= {CLUSTER_W{1'b0}};
       read_base_reg       <= {BASE_W{1'b0}};
       read_pilot_reg      <= {FILL_W{1'b0}};
+      split_pending_reg   <= 1'b0;
+      split_cluster_reg   <= 9'd0;
     end else if (run_start) begin
-      read_state_reg   <= READ_IDLE;
-      read_ordinal_reg <= {CLUSTER_W{1'b0}};
-      read_base_reg    <= {BASE_W{1'b0}};
-      read_pilot_reg   <= {FILL_W{1'b0}};
+      read_state_reg    <= READ_IDLE;
+      read_ordinal_reg  <= {CLUSTER_W{1'b0}};
+      read_base_reg     <= {BASE_W{1'b0}};
+      read_pilot_reg    <= {FILL_W{1'b0}};
+      split_pending_reg <= 1'b0;
     end else begin
       case (read_state_reg)
         READ_IDLE: begin
@@ -278,7 +295,9 @@ module mrx_tfit_datapath #(
               read_count_reg      <= slot_count;
               read_cluster_reg    <= walk_cluster;
               read_second_reg     <= walk_second;
-              read_has_second_reg <= walk_has_second;
+              read_has_second_reg <= take_second;
+              split_pending_reg   <= split;
+              split_cluster_reg   <= walk_second;
             end
           end
         end
@@ -289,12 +308,20 @@ module mrx_tfit_datapath #(
                 {{(CLUSTER_W - 2) {1'b0}}, read_has_second_reg, !read_has_second_reg};
             read_base_reg <= read_base_reg + {{(BASE_W - 4) {1'b0}}, group_streams};
             read_pilot_reg <= group_end;
-            if (chain) begin
+            if (split_pending_reg) begin
+              read_term_reg       <= 4'd0;
+              read_count_reg      <= slot_count;
+              read_cluster_reg    <= split_cluster_reg;
+              read_has_second_reg <= 1'b0;
+              split_pending_reg   <= 1'b0;
+            end else if (chain) begin
               read_term_reg       <= 4'd0;
               read_count_reg      <= slot_count;
               read_cluster_reg    <= walk_cluster;
               read_second_reg     <= walk_second;
-              read_has_second_reg <= walk_has_second;
+              read_has_second_reg <= take_second;
+              split_pending_reg   <= split;
+              split_cluster_reg   <= walk_second;
             end else begin
               read_state_reg <= READ_IDLE;
             end
