@@ -381,7 +381,7 @@ module mrx_tfit_datapath #(
   // Term tags, aligned with the history data
   // --------------------------------------------------------------------------
   localparam integer CORE_W = 1 + 1 + 1 + 1 + 4 + 9 + CLUSTER_W + BASE_W;
-  localparam integer TAG_W = CORE_W + 15;
+  localparam integer TAG_W = CORE_W + 16;
 
   reg [TAG_W-1:0] tag_reg[1:ACC_DELAY];
   wire end_now = (read_state_reg == READ_IDLE) & walk_valid & walk_end;
@@ -392,6 +392,7 @@ module mrx_tfit_datapath #(
     job_last_ant_reg,
     read_has_second_reg,
     read_second_reg,
+    split_pending_reg,
     reading,
     term_read,
     read_term_reg == 4'd0,
@@ -419,6 +420,7 @@ module mrx_tfit_datapath #(
   `define TAG_LAST_ANT(t) t[TAG_W-5]
   `define TAG_SECOND(t) t[TAG_W-6]
   `define TAG_CLUSTER2(t) t[TAG_W-7-:9]
+  `define TAG_MORE(t) t[TAG_W-16]
   `define TAG_SLOT(t) t[CORE_W-1]
   `define TAG_TERM_VALID(t) t[CORE_W-2]
   `define TAG_FIRST(t) t[CORE_W-3]
@@ -612,6 +614,7 @@ module mrx_tfit_datapath #(
       .tag_second       (`TAG_SECOND(tag_acc)),
       .tag_cluster2     (`TAG_CLUSTER2(tag_acc)),
       .tag_end          (`TAG_END(tag_acc)),
+      .tag_more         (`TAG_MORE(tag_acc)),
       .job_mode_fit     (job_mode_fit_reg),
       .job_pair         (job_pair_reg),
       .job_streams      (job_streams_reg),
@@ -697,6 +700,7 @@ module mrx_tfit_datapath #(
   `undef TAG_LAST_ANT
   `undef TAG_SECOND
   `undef TAG_CLUSTER2
+  `undef TAG_MORE
   `undef TAG_SLOT
   `undef TAG_TERM_VALID
   `undef TAG_FIRST

@@ -30,6 +30,7 @@ module mrx_tfit_finish #(
     input  wire                           tag_second,
     input  wire [                    8:0] tag_cluster2,
     input  wire                           tag_end,
+    input  wire                           tag_more,
     // job parameters
     input  wire                           job_mode_fit,
     input  wire                           job_pair,
@@ -97,6 +98,7 @@ module mrx_tfit_finish #(
   reg                     snap_last_ant_reg;
   reg                     snap_second_reg;
   reg     [          8:0] snap_cluster2_reg;
+  reg                     snap_more_reg;
   reg                     finish_active_reg;
   reg     [          2:0] finish_stream_reg;
   wire    [          2:0] fs = finish_stream_reg;
@@ -115,6 +117,7 @@ module mrx_tfit_finish #(
       snap_last_ant_reg  <= tag_last_ant;
       snap_second_reg    <= tag_second;
       snap_cluster2_reg  <= tag_cluster2;
+      snap_more_reg      <= tag_more;
     end
   end
 
@@ -174,6 +177,7 @@ module mrx_tfit_finish #(
   reg f0_valid_reg;
   reg f0_write_reg;
   reg f0_beat_reg;
+  reg f0_more_reg;
   reg f0_first_reg;
   reg f0_last_reg;
   reg f0_residual_reg;
@@ -210,10 +214,12 @@ module mrx_tfit_finish #(
       f0_valid_reg <= 1'b0;
       f0_write_reg <= 1'b0;
       f0_beat_reg  <= 1'b0;
+      f0_more_reg  <= 1'b0;
     end else begin
       f0_valid_reg <= finish_active_reg;
       f0_write_reg <= finish_active_reg & ({1'b0, fs} < stream_total);
       f0_beat_reg  <= finish_active_reg & job_mode_fit & in_row & ({1'b0, fs} < stream_total);
+      f0_more_reg  <= finish_last & snap_more_reg;
     end
     f0_first_reg     <= (fs_local == 3'd0);
     f0_last_reg      <= stream_end;
@@ -339,21 +345,32 @@ module mrx_tfit_finish #(
   // --------------------------------------------------------------------------
   // Fitted line to mrx_ls, one beat held back to mark the last
   // --------------------------------------------------------------------------
+  // The held beat leaves early after the first cluster of a split pair,
+  // because the second cluster's beats follow it. The CPE of mrx_ls is
+  // formed from the highest antenna's first cluster and waits for it.
   reg        pending_valid_reg;
+  reg        more_reg;
   reg [31:0] pending_fit_reg;
   reg [31:0] pending_raw_reg;
   reg [ 1:0] pending_ant_reg;
+  wire       pending_flush = more_reg & pending_valid_reg & !f0_beat_reg & !f0_end_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pending_valid_reg <= 1'b0;
+      more_reg          <= 1'b0;
       tfit_ls_valid     <= 1'b0;
       tfit_ls_last      <= 1'b0;
       tfit_ls_empty     <= 1'b0;
     end else begin
+      more_reg      <= f0_more_reg;
       tfit_ls_valid <= 1'b0;
       tfit_ls_last  <= 1'b0;
       tfit_ls_empty <= 1'b0;
+      if (pending_flush) begin
+        pending_valid_reg <= 1'b0;
+        tfit_ls_valid     <= 1'b1;
+      end
       if (f0_beat_reg) begin
         pending_valid_reg <= 1'b1;
         if (pending_valid_reg) tfit_ls_valid <= 1'b1;
@@ -370,7 +387,7 @@ module mrx_tfit_finish #(
       pending_raw_reg <= f0_raw_reg;
       pending_ant_reg <= f0_ant_reg;
     end
-    if (f0_beat_reg || f0_end_reg) begin
+    if (f0_beat_reg || f0_end_reg || pending_flush) begin
       tfit_ls_fit <= pending_valid_reg ? pending_fit_reg : 32'd0;
       tfit_ls_raw <= pending_valid_reg ? pending_raw_reg : 32'd0;
       tfit_ls_ant <= f0_end_reg ? f0_end_ant_reg : pending_ant_reg;
@@ -378,6 +395,6 @@ module mrx_tfit_finish #(
   end
 
   assign busy = finish_active_reg | end_wait_reg | f0_valid_reg | f0_end_reg | stream_wr_en | residual_busy |
-      tfit_ls_valid;
+      tfit_ls_valid | f0_more_reg | more_reg;
 
 endmodule
