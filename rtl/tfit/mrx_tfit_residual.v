@@ -484,10 +484,6 @@ module mrx_tfit_residual #(
   reg [8:0] n3_cluster_reg;
   reg [CLUSTER_W-1:0] n2_ordinal_reg;
   reg [CLUSTER_W-1:0] n3_ordinal_reg;
-  reg n4_valid_reg;
-  reg [31:0] n4_noise_reg;
-  reg [8:0] n4_cluster_reg;
-  reg [CLUSTER_W-1:0] n4_ordinal_reg;
 
   // Rounded estimate, pair sums line up with n3
   /* verilator lint_off UNUSEDSIGNAL */
@@ -505,18 +501,14 @@ module mrx_tfit_residual #(
   wire [31:0] noise_kept = n3_known ? n3_last_reg : noise_floor;
   wire [31:0] noise_final = !run_mode_fit ? noise_floor : n3_fitted ? noise_fitted : noise_kept;
   wire [31:0] noise_stored = run_mode_fit ? noise_final : n3_last_reg;
-  reg [31:0] n4_stored_reg;
-  reg n4_fitted_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       n2_valid_reg <= 1'b0;
       n3_valid_reg <= 1'b0;
-      n4_valid_reg <= 1'b0;
     end else begin
       n2_valid_reg <= n1_valid_reg;
       n3_valid_reg <= n2_valid_reg;
-      n4_valid_reg <= n3_valid_reg;
     end
     n2_count_reg    <= n1_count_reg;
     n3_count_reg    <= n2_count_reg;
@@ -526,17 +518,12 @@ module mrx_tfit_residual #(
     n3_cluster_reg  <= n2_cluster_reg;
     n2_ordinal_reg  <= n1_ordinal_reg;
     n3_ordinal_reg  <= n2_ordinal_reg;
-    n4_noise_reg    <= noise_final;
-    n4_stored_reg   <= noise_stored;
-    n4_fitted_reg   <= n3_fitted;
-    n4_cluster_reg  <= n3_cluster_reg;
-    n4_ordinal_reg  <= n3_ordinal_reg;
   end
 
   // Writes: partial for earlier antennas, estimate for the last one, which
   // alone enters n1. The two never coincide, because every cluster of an
   // earlier antenna is ahead of the last antenna's clusters in the pipeline.
-  wire final_write = n4_valid_reg;
+  wire final_write = n3_valid_reg;
   wire partial_write = n0_valid_reg & !n0_last_ant_reg;
 
   always @(posedge clk) begin
@@ -549,15 +536,15 @@ module mrx_tfit_residual #(
       cluster_wr_en <= final_write;
       progress_inc  <= final_write;
     end
-    partial_wr_addr <= final_write ? n4_cluster_reg[CLUSTER_W-1:0] : n0_cluster_reg[CLUSTER_W-1:0];
-    partial_wr_data <= final_write ? {n4_stored_reg, 49'd0} : {n0_last_reg, n0_sum_reg, n0_count_reg};
-    cluster_wr_addr <= {run_slot, n4_ordinal_reg};
+    partial_wr_addr <= final_write ? n3_index : n0_cluster_reg[CLUSTER_W-1:0];
+    partial_wr_data <= final_write ? {noise_stored, 49'd0} : {n0_last_reg, n0_sum_reg, n0_count_reg};
+    cluster_wr_addr <= {run_slot, n3_ordinal_reg};
   end
 
   always @(posedge clk) begin
     if (!rst_n) estimate_known_reg <= {(1 << CLUSTER_W) {1'b0}};
-    else if (final_write & n4_fitted_reg) estimate_known_reg[n4_cluster_reg[CLUSTER_W-1:0]] <= 1'b1;
-    cluster_wr_data <= {n4_cluster_reg, n4_noise_reg};
+    else if (final_write & n3_fitted) estimate_known_reg[n3_index] <= 1'b1;
+    cluster_wr_data <= {n3_cluster_reg, noise_final};
   end
 
   // --------------------------------------------------------------------------
@@ -597,7 +584,7 @@ module mrx_tfit_residual #(
                    meta_reg[7][META_W-3], meta_reg[8][META_W-3], meta_reg[9][META_W-3],
                    meta_reg[10][META_W-3], meta_reg[11][META_W-3], meta_reg[12][META_W-3],
                    meta_reg[13][META_W-3], meta_reg[14][META_W-3], meta_reg[15][META_W-3]}) |
-      n0_valid_reg | n1_valid_reg | n2_valid_reg | n3_valid_reg | n4_valid_reg | partial_wr_en |
+      n0_valid_reg | n1_valid_reg | n2_valid_reg | n3_valid_reg | partial_wr_en |
       cluster_wr_en | snr_busy;
 
   `undef META_ANT
