@@ -308,10 +308,17 @@ module mrx_ffit_gate_checker (
     input logic       record_pop,
     input logic       rd_en,
     input logic       crd_en,
+    input logic       crd_slot,
+    input logic [8:0] crd_addr,
+    input logic [19:0] tfit_done,
+    input logic       slot_released,
     input logic       coef_reading,
     input logic [3:0] coef_step,
     input logic [3:0] info_streams
 );
+
+  // Cycles from a cluster's count to the first read of its cluster word
+  localparam int NOISE_LAG = 17;
 
   a_beat_clocked :
   assert property (@(posedge clk) disable iff (!rst_n) ffit_eq_valid |-> gate_enable);
@@ -333,9 +340,21 @@ module mrx_ffit_gate_checker (
   a_read_registered :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_en == (coef_reading && coef_step < info_streams));
-  a_cluster_read_registered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      crd_en == (coef_reading && coef_step == 4'd0));
+  // A cluster word is read no earlier than NOISE_LAG cycles after its count
+  logic [9:0] done_past[0:1][0:NOISE_LAG-1];
+  always @(posedge clk) begin
+    for (int slot = 0; slot < 2; slot++) begin
+      done_past[slot][0] <= rst_n ? tfit_done[slot*10+:10] : 10'd0;
+      for (int age = 1; age < NOISE_LAG; age++) done_past[slot][age] <= done_past[slot][age-1];
+    end
+  end
+
+  logic [NOISE_LAG-1:0] reset_past = '0;
+  always @(posedge clk) reset_past <= {reset_past[NOISE_LAG-2:0], !rst_n};
+
+  a_cluster_read_lag :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_past != '0)
+      crd_en && !slot_released |-> {1'b0, crd_addr} < done_past[crd_slot][NOISE_LAG-1]);
 
 endmodule
 
@@ -353,6 +372,10 @@ bind mrx_ffit mrx_ffit_gate_checker u_gate_checker (
     .record_pop    (ml_record_pop),
     .rd_en         (ffit_tfit_rd_en),
     .crd_en        (ffit_tfit_crd_en),
+    .crd_slot      (ffit_tfit_crd_slot),
+    .crd_addr      ({{(12 - FFT_LOG2_MAX) {1'b0}}, ffit_tfit_crd_addr}),
+    .tfit_done     (tfit_ffit_done),
+    .slot_released (slot_released),
     .coef_reading  (u_coef.coef_reading),
     .coef_step     (u_coef.coef_step_reg),
     .info_streams  (u_coef.info_streams)

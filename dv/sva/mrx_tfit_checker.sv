@@ -392,7 +392,9 @@ module mrx_tfit_stream_checker #(
     input logic                    direct_write,
     input logic                    cluster_pop,
     input logic                    rd_en,
-    input logic                    crd_en
+    input logic                    crd_en,
+    input logic                    close_push,
+    input logic                    close_ready
 );
 
   // The write queues never overflow, because the datapath cannot wait
@@ -400,6 +402,8 @@ module mrx_tfit_stream_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) stream_push |-> stream_ready);
   a_cluster_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) cluster_push |-> cluster_ready);
+  a_close_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) close_push |-> close_ready);
 
   // Values of a pass come in ascending address order, so a word opens at its low value
   a_word_opens_low :
@@ -424,13 +428,15 @@ bind mrx_tfit_stream mrx_tfit_stream_checker #(
     .write_same    (write_same),
     .stream_push   (stream_push),
     .stream_ready  (stream_q_ready),
-    .cluster_push  (cluster_wr_en),
+    .cluster_push  (cluster_push),
     .cluster_ready (cluster_q_ready),
     .stream_pop    (stream_pop),
     .direct_write  (direct_write),
     .cluster_pop   (cluster_pop),
     .rd_en         (ffit_tfit_rd_en),
-    .crd_en        (ffit_tfit_crd_en)
+    .crd_en        (ffit_tfit_crd_en),
+    .close_push    (stream_close),
+    .close_ready   (close_q_ready)
 );
 
 // ============================================================================
@@ -561,4 +567,57 @@ bind mrx_tfit mrx_tfit_gate_checker u_gate_checker (
     .tfit_ffit_progress(tfit_ffit_progress),
     .hist_rd_en        (tfit_hist_rd_en),
     .hist_rd_ready     (ls_hist_rd_ready)
+);
+
+// ============================================================================
+// Cluster word lag
+// ============================================================================
+// Counted on the free-running clock, because the lag is in cycles of clk
+
+module mrx_tfit_lag_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        word_write,
+    input logic        word_slot,
+    input logic        slot_reset,
+    input logic        slot_reset_index,
+    input logic [19:0] done
+);
+
+  // Cycles that mrx_ffit waits after a count before it reads the cluster word
+  localparam int NOISE_LAG = 17;
+
+  // The word of a counted cluster is offered by the cycle NOISE_LAG - 1
+  // after the count, so a read NOISE_LAG cycles after it finds the word in
+  // its RAM or in the write queue
+  logic [9:0] words[0:1];
+  logic [9:0] done_past[0:1][1:NOISE_LAG];
+  logic [NOISE_LAG:0] clear_past[0:1];
+
+  always @(posedge clk) begin
+    for (int slot = 0; slot < 2; slot++) begin
+      if (!rst_n || (slot_reset && slot_reset_index == slot)) words[slot] <= 10'd0;
+      else if (word_write && word_slot == slot) words[slot] <= words[slot] + 10'd1;
+      done_past[slot][1] <= done[slot*10+:10];
+      for (int age = 2; age <= NOISE_LAG; age++) done_past[slot][age] <= done_past[slot][age-1];
+      clear_past[slot] <= {clear_past[slot][NOISE_LAG-1:0], !rst_n || (slot_reset && slot_reset_index == slot)};
+    end
+  end
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_word_lag
+    a_word_within_lag :
+    assert property (@(posedge clk) disable iff (!rst_n || clear_past[slot] != '0)
+        words[slot] >= done_past[slot][NOISE_LAG]);
+  end
+
+endmodule
+
+bind mrx_tfit mrx_tfit_lag_checker u_lag_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .word_write      (u_stream.cluster_wr_en),
+    .word_slot       (u_stream.cluster_wr_addr[FFT_LOG2_MAX-3]),
+    .slot_reset      (u_stream.slot_reset),
+    .slot_reset_index(u_stream.slot_reset_index),
+    .done            (tfit_ffit_done)
 );

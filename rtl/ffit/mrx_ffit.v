@@ -80,6 +80,8 @@ module mrx_ffit #(
   localparam integer PAIRS = NUM_ANT * NUM_LAYER;
   localparam integer CLUSTER_W = FFT_LOG2_MAX - 3;
   localparam integer COEF_W = 128 * PAIRS;
+  // Cycles from a cluster's count in tfit_ffit_done to the first read of its word
+  localparam integer NOISE_LAG = 17;
 
   wire gated_clk;
 
@@ -189,12 +191,39 @@ module mrx_ffit #(
   wire                   slot_released;
   wire [            9:0] released_count;
   wire [            9:0] slot_done;
+  wire [            9:0] noise_done;
   wire                   slot_final;
+  wire [           19:0] lag_done;
 
   // Once the slot is freed, mrx_tfit can give it to a later symbol and clear its progress
   // while the last clusters are still sent. The count held at the free is used instead.
   assign slot_done  = slot_released ? released_count : link_done;
+  assign noise_done = slot_released ? released_count : info_slot ? lag_done[19:10] : lag_done[9:0];
   assign slot_final = slot_released | link_final;
+
+  // Counts of NOISE_LAG - 1 cycles ago
+  // A stage keeps the least count seen over its span, so a slot cleared for
+  // a later symbol reads zero at once and the lag is never shortened.
+  genvar lag_slot;
+  generate
+    for (lag_slot = 0; lag_slot < 2; lag_slot = lag_slot + 1) begin : g_lag
+      wire [9:0] done_now = tfit_ffit_done[lag_slot*10+:10];
+      reg  [9:0] stage_reg [1:NOISE_LAG-1];
+      integer    stage;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          for (stage = 1; stage < NOISE_LAG; stage = stage + 1) stage_reg[stage] <= 10'd0;
+        end else begin
+          stage_reg[1] <= done_now;
+          for (stage = 2; stage < NOISE_LAG; stage = stage + 1)
+            stage_reg[stage] <= (stage_reg[stage-1] < done_now) ? stage_reg[stage-1] : done_now;
+        end
+      end
+
+      assign lag_done[lag_slot*10+:10] = stage_reg[NOISE_LAG-1];
+    end
+  endgenerate
 
   // Progress levels of mrx_tfit
   // The levels are registered on the free-running clock, because they carry
@@ -449,6 +478,7 @@ module mrx_ffit #(
       .info_streams      (info_streams),
       .info_slot         (info_slot),
       .slot_done         (slot_done),
+      .noise_done        (noise_done),
       .slot_final        (slot_final),
       .weights           (weights),
       .first_sc          (desc_reg[`MRX_DESC_FIRST_SC]),

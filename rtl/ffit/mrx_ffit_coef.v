@@ -17,6 +17,7 @@ module mrx_ffit_coef #(
     input  wire [                      3:0] info_streams,
     input  wire                             info_slot,
     input  wire [                      9:0] slot_done,
+    input  wire [                      9:0] noise_done,
     input  wire                             slot_final,
     input  wire [                   1023:0] weights,
     input  wire [                     11:0] first_sc,
@@ -72,6 +73,7 @@ module mrx_ffit_coef #(
   // The count is one bit wider than the cluster index so it can reach a full cluster count
   wire [       10:0] ordinal_wide = {{(11 - COUNT_W) {1'b0}}, coef_ordinal_reg};
   wire               cluster_ready = (ordinal_wide < {1'b0, slot_done});
+  wire               noise_ready = (ordinal_wide < {1'b0, noise_done});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -130,13 +132,22 @@ module mrx_ffit_coef #(
   reg  stream_read_reg;
   reg  cluster_read_reg;
 
+  // Cluster word read
+  // mrx_tfit counts a cluster once its streams are written, and its cluster
+  // word follows within the lag of noise_done. The word is read with the
+  // first stream when the lag has passed, and otherwise as soon as it has.
+  reg  noise_wait_reg;
+  wire noise_need = coef_running & (read_enter | noise_wait_reg);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       stream_read_reg  <= 1'b0;
       cluster_read_reg <= 1'b0;
+      noise_wait_reg   <= 1'b0;
     end else begin
       stream_read_reg  <= (read_enter | read_stay) & (info_streams != 4'd0);
-      cluster_read_reg <= read_enter;
+      cluster_read_reg <= noise_need & noise_ready;
+      noise_wait_reg   <= noise_need & !noise_ready;
     end
   end
 
@@ -171,10 +182,18 @@ module mrx_ffit_coef #(
     end
   end
 
-  // Read data arrive with read_tag_reg[VALUE_STAGE]
+  // Cluster word tags, bit k-1 is the read of k cycles ago and the data
+  // arrive with bit VALUE_STAGE-1
+  reg [VALUE_STAGE:0] word_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) word_tag_reg <= {(VALUE_STAGE + 1) {1'b0}};
+    else word_tag_reg <= {word_tag_reg[VALUE_STAGE-1:0], cluster_read_reg};
+  end
+
   reg [40:0] cluster_word_reg;
   always @(posedge clk) begin
-    if (read_tag_reg[VALUE_STAGE][6] && read_tag_reg[VALUE_STAGE][5]) cluster_word_reg <= tfit_ffit_crd_data;
+    if (word_tag_reg[VALUE_STAGE-1]) cluster_word_reg <= tfit_ffit_crd_data;
   end
 
   // Products of every antenna and layer, valid with read_tag_reg[SUM_STAGE]
@@ -273,13 +292,30 @@ module mrx_ffit_coef #(
   endgenerate
 
   // Sums complete the cycle after the last stream leaves read_tag_reg[SUM_STAGE]
+  // The cluster is written once its sums and its cluster word are both in.
+  // The sum registers hold until then, because no stream of the next
+  // cluster is read before the write.
   reg sums_ready_reg;
+  reg sums_held_reg;
+  reg word_held_reg;
+
   always @(posedge clk) begin
-    if (!rst_n) sums_ready_reg <= 1'b0;
-    else sums_ready_reg <= read_tag_reg[SUM_STAGE][6] & read_tag_reg[SUM_STAGE][4];
+    if (!rst_n) begin
+      sums_ready_reg <= 1'b0;
+      sums_held_reg  <= 1'b0;
+      word_held_reg  <= 1'b0;
+    end else if (!run) begin
+      sums_ready_reg <= 1'b0;
+      sums_held_reg  <= 1'b0;
+      word_held_reg  <= 1'b0;
+    end else begin
+      sums_ready_reg <= read_tag_reg[SUM_STAGE][6] & read_tag_reg[SUM_STAGE][4];
+      sums_held_reg  <= (sums_held_reg | sums_ready_reg) & !coef_write;
+      word_held_reg  <= (word_held_reg | word_tag_reg[VALUE_STAGE]) & !coef_write;
+    end
   end
 
-  assign coef_write = sums_ready_reg;
+  assign coef_write = (coef_state_reg == COEF_DRAIN) & (sums_ready_reg | sums_held_reg) & word_held_reg;
 
   function automatic signed [31:0] round_coefficient(input signed [50:0] sum);
     reg signed [51:0] rounded;
@@ -316,11 +352,10 @@ module mrx_ffit_coef #(
     end
   end
 
-  // The word is read with the first stream, so the start is ready long before the sums
+  // First subcarrier of the cluster, ready with word_held_reg
   reg [11:0] cluster_sc_reg;
   always @(posedge clk) begin
-    if (read_tag_reg[VALUE_STAGE+1][6] && read_tag_reg[VALUE_STAGE+1][5])
-      cluster_sc_reg <= first_sc + cluster_word_reg[40:32] * {6'd0, cluster_size};
+    if (word_tag_reg[VALUE_STAGE]) cluster_sc_reg <= first_sc + cluster_word_reg[40:32] * {6'd0, cluster_size};
   end
 
   always @(posedge clk) begin
@@ -377,7 +412,7 @@ module mrx_ffit_coef #(
   integer flight;
 
   always @(*) begin
-    reads_in_flight = sums_ready_reg;
+    reads_in_flight = sums_ready_reg | (word_tag_reg != {(VALUE_STAGE + 1) {1'b0}});
     for (flight = 1; flight <= SUM_STAGE; flight = flight + 1)
       reads_in_flight = reads_in_flight | read_tag_reg[flight][6];
   end

@@ -461,7 +461,7 @@ module mrx_tfit #(
   wire                    cluster_wr_en;
   wire [FFT_LOG2_MAX-3:0] cluster_wr_addr;
   wire [            40:0] cluster_wr_data;
-  wire                    progress_inc;
+  wire                    stream_close;
 
   mrx_tfit_datapath #(
       .FFT_LOG2_MAX(FFT_LOG2_MAX),
@@ -523,7 +523,7 @@ module mrx_tfit #(
       .cluster_wr_en       (cluster_wr_en),
       .cluster_wr_addr     (cluster_wr_addr),
       .cluster_wr_data     (cluster_wr_data),
-      .progress_inc        (progress_inc),
+      .stream_close        (stream_close),
       .tfit_ls_valid       (tfit_ls_valid),
       .tfit_ls_ant         (tfit_ls_ant),
       .tfit_ls_fit         (tfit_ls_fit),
@@ -553,7 +553,7 @@ module mrx_tfit #(
       .cluster_wr_en     (cluster_wr_en),
       .cluster_wr_addr   (cluster_wr_addr),
       .cluster_wr_data   (cluster_wr_data),
-      .progress_inc      (progress_inc),
+      .stream_close      (stream_close),
       .symbol_complete   (symbol_complete),
       .tail_slot         (tail_slot),
       .slot_reset        (slot_reset),

@@ -83,7 +83,7 @@ module mrx_tfit_datapath #(
     output wire                           cluster_wr_en,
     output wire [       FFT_LOG2_MAX-3:0] cluster_wr_addr,
     output wire [                   40:0] cluster_wr_data,
-    output wire                           progress_inc,
+    output wire                           stream_close,
     // fitted line to mrx_ls
     output wire                           tfit_ls_valid,
     output wire [                    1:0] tfit_ls_ant,
@@ -649,7 +649,7 @@ module mrx_tfit_datapath #(
       .cluster_wr_en    (cluster_wr_en),
       .cluster_wr_addr  (cluster_wr_addr),
       .cluster_wr_data  (cluster_wr_data),
-      .progress_inc     (progress_inc),
+      .stream_close     (stream_close),
       .tfit_ls_valid    (tfit_ls_valid),
       .tfit_ls_ant      (tfit_ls_ant),
       .tfit_ls_fit      (tfit_ls_fit),

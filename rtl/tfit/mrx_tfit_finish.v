@@ -69,7 +69,7 @@ module mrx_tfit_finish #(
     output wire                           cluster_wr_en,
     output wire [       FFT_LOG2_MAX-3:0] cluster_wr_addr,
     output wire [                   40:0] cluster_wr_data,
-    output wire                           progress_inc,
+    output reg                            stream_close,
     // fitted line to mrx_ls
     output reg                            tfit_ls_valid,
     output reg  [                    1:0] tfit_ls_ant,
@@ -256,10 +256,15 @@ module mrx_tfit_finish #(
     end
   end
 
-  // Stream buffer write
+  // Stream buffer write, closing a cluster with the last stream of its last antenna
   always @(posedge clk) begin
-    if (!rst_n) stream_wr_en <= 1'b0;
-    else stream_wr_en <= f0_write_reg;
+    if (!rst_n) begin
+      stream_wr_en <= 1'b0;
+      stream_close <= 1'b0;
+    end else begin
+      stream_wr_en <= f0_write_reg;
+      stream_close <= f0_valid_reg & f0_last_reg & f0_last_ant_reg;
+    end
     stream_wr_ant  <= f0_ant_reg;
     stream_wr_addr <= {job_slot, f0_base_reg + {{(BASE_W - 3) {1'b0}}, f0_stream_reg}};
     stream_wr_data <= {f0_value_q_reg, f0_value_i_reg};
@@ -334,7 +339,6 @@ module mrx_tfit_finish #(
       .cluster_wr_en    (cluster_wr_en),
       .cluster_wr_addr  (cluster_wr_addr),
       .cluster_wr_data  (cluster_wr_data),
-      .progress_inc     (progress_inc),
       .tfit_snr_valid   (tfit_snr_valid),
       .tfit_snr_ant     (tfit_snr_ant),
       .tfit_snr_signal  (tfit_snr_signal),
@@ -394,7 +398,7 @@ module mrx_tfit_finish #(
     end
   end
 
-  assign busy = finish_active_reg | end_wait_reg | f0_valid_reg | f0_end_reg | stream_wr_en | residual_busy |
+  assign busy = finish_active_reg | end_wait_reg | f0_valid_reg | f0_end_reg | stream_wr_en | stream_close | residual_busy |
       tfit_ls_valid | f0_more_reg | more_reg;
 
 endmodule

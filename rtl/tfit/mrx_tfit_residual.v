@@ -46,7 +46,6 @@ module mrx_tfit_residual #(
     output reg                     cluster_wr_en,
     output reg  [FFT_LOG2_MAX-3:0] cluster_wr_addr,
     output reg  [            40:0] cluster_wr_data,
-    output reg                     progress_inc,
     // antenna SNR to mrx_ctl
     output wire                    tfit_snr_valid,
     output wire [             1:0] tfit_snr_ant,
@@ -530,11 +529,9 @@ module mrx_tfit_residual #(
     if (!rst_n) begin
       partial_wr_en <= 1'b0;
       cluster_wr_en <= 1'b0;
-      progress_inc  <= 1'b0;
     end else begin
       partial_wr_en <= final_write | partial_write;
       cluster_wr_en <= final_write;
-      progress_inc  <= final_write;
     end
     partial_wr_addr <= final_write ? n3_index : n0_cluster_reg[CLUSTER_W-1:0];
     partial_wr_data <= final_write ? {noise_stored, 49'd0} : {n0_last_reg, n0_sum_reg, n0_count_reg};

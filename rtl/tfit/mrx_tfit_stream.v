@@ -16,7 +16,7 @@ module mrx_tfit_stream #(
     input  wire                    cluster_wr_en,
     input  wire [FFT_LOG2_MAX-3:0] cluster_wr_addr,
     input  wire [            40:0] cluster_wr_data,
-    input  wire                    progress_inc,
+    input  wire                    stream_close,
     input  wire                    symbol_complete,
     input  wire                    tail_slot,
     input  wire                    slot_reset,
@@ -45,7 +45,8 @@ module mrx_tfit_stream #(
   localparam integer CLUSTER_ADDR_W = FFT_LOG2_MAX - 2;
   localparam integer MARK_W = 6;
   localparam integer STREAM_ENTRY_W = 2 + WORD_ADDR_W + WORD_W;
-  localparam integer CLUSTER_ENTRY_W = MARK_W + 1 + CLUSTER_ADDR_W + 41;
+  localparam integer CLUSTER_ENTRY_W = CLUSTER_ADDR_W + 41;
+  localparam integer CLOSE_ENTRY_W = 1 + MARK_W;
 
   // --------------------------------------------------------------------------
   // Write combining
@@ -82,9 +83,10 @@ module mrx_tfit_stream #(
   wire [STREAM_ENTRY_W-1:0] stream_q_data;
   wire [2:0] stream_q_level;
   wire cluster_q_valid;
+  wire close_q_valid;
   wire [1:0] final_wait;
 
-  wire need_flush = cluster_q_valid | (final_wait != 2'b00);
+  wire need_flush = close_q_valid | cluster_q_valid | (final_wait != 2'b00);
   wire stream_pop = stream_q_valid & !ffit_tfit_rd_en;
   wire direct_write = !stream_q_valid & !ffit_tfit_rd_en & dirty_reg & need_flush;
   wire stream_push = stream_wr_en & !write_same & dirty_reg & !direct_write;
@@ -138,31 +140,105 @@ module mrx_tfit_stream #(
     else written_reg <= written_next;
   end
 
-  wire cluster_q_ready;
-  wire [CLUSTER_ENTRY_W-1:0] cluster_q_data;
-  wire [3:0] cluster_q_level;
-  wire [MARK_W-1:0] cluster_q_mark = cluster_q_data[CLUSTER_ENTRY_W-1-:MARK_W];
-  wire cluster_q_progress = cluster_q_data[CLUSTER_ADDR_W+41];
-  wire [CLUSTER_ADDR_W-1:0] cluster_q_addr = cluster_q_data[41+:CLUSTER_ADDR_W];
-  wire [40:0] cluster_q_word = cluster_q_data[40:0];
-  wire [MARK_W-1:0] cluster_q_behind = written_next - cluster_q_mark;
-  wire cluster_pop = cluster_q_valid & !ffit_tfit_crd_en & !cluster_q_behind[MARK_W-1];
+  // Cluster counts
+  // A cluster counts once the stream values of its last antenna, and every
+  // value before them, have reached the banks. Its cluster word follows from
+  // the noise stages and is written within the lag that mrx_ffit allows.
+  wire                     close_q_ready;
+  wire [CLOSE_ENTRY_W-1:0] close_q_data;
+  wire [              4:0] close_q_level;
+  wire                     close_q_slot = close_q_data[MARK_W];
+  wire [       MARK_W-1:0] close_q_mark = close_q_data[MARK_W-1:0];
+  wire [       MARK_W-1:0] close_q_behind = written_next - close_q_mark;
+  wire                     close_pop = close_q_valid & !close_q_behind[MARK_W-1];
 
   mrx_fifo #(
-      .DATA_W (CLUSTER_ENTRY_W),
-      .DEPTH  (8),
-      .LEVEL_W(4)
-  ) u_cluster_queue (
+      .DATA_W (CLOSE_ENTRY_W),
+      .DEPTH  (16),
+      .LEVEL_W(5)
+  ) u_close_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(cluster_wr_en),
-      .s_ready(cluster_q_ready),
-      .s_data ({outstanding_mark, progress_inc, cluster_wr_addr, cluster_wr_data}),
-      .m_valid(cluster_q_valid),
-      .m_ready(cluster_pop),
-      .m_data (cluster_q_data),
-      .level  (cluster_q_level)
+      .s_valid(stream_close),
+      .s_ready(close_q_ready),
+      .s_data ({stream_wr_addr[FFT_LOG2_MAX-1], outstanding_mark}),
+      .m_valid(close_q_valid),
+      .m_ready(close_pop),
+      .m_data (close_q_data),
+      .level  (close_q_level)
   );
+
+  // Cluster words
+  // A word goes to its RAM at once when the port is free and no older word
+  // waits, and otherwise through the queue. A read of a word still in the
+  // queue is answered from the queue, so a word is readable from the cycle
+  // after cluster_wr_en whatever the reads in between.
+  localparam integer WORD_QUEUE = 8;
+
+  reg  [CLUSTER_ENTRY_W-1:0] word_q_reg       [0:WORD_QUEUE-1];
+  reg  [     WORD_QUEUE-1:0] word_q_valid_reg;
+  reg  [                2:0] word_q_head_reg;
+  reg  [                2:0] word_q_tail_reg;
+  wire                       cluster_q_ready = !word_q_valid_reg[word_q_tail_reg];
+  wire [CLUSTER_ENTRY_W-1:0] cluster_q_data = word_q_reg[word_q_head_reg];
+  wire [ CLUSTER_ADDR_W-1:0] cluster_q_addr = cluster_q_data[41+:CLUSTER_ADDR_W];
+  wire [               40:0] cluster_q_word = cluster_q_data[40:0];
+  wire                       cluster_pop = cluster_q_valid & !ffit_tfit_crd_en;
+  wire                       cluster_direct = cluster_wr_en & !cluster_q_valid & !ffit_tfit_crd_en;
+  wire                       cluster_push = cluster_wr_en & !cluster_direct;
+
+  assign cluster_q_valid = word_q_valid_reg[word_q_head_reg];
+  integer                    entry;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      word_q_valid_reg <= {WORD_QUEUE{1'b0}};
+      word_q_head_reg  <= 3'd0;
+      word_q_tail_reg  <= 3'd0;
+    end else begin
+      if (cluster_pop) begin
+        word_q_valid_reg[word_q_head_reg] <= 1'b0;
+        word_q_head_reg <= word_q_head_reg + 3'd1;
+      end
+      if (cluster_push) begin
+        word_q_valid_reg[word_q_tail_reg] <= 1'b1;
+        word_q_tail_reg <= word_q_tail_reg + 3'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cluster_push) word_q_reg[word_q_tail_reg] <= {cluster_wr_addr, cluster_wr_data};
+  end
+
+  // Forwarding, lined up with the read data of the RAM
+  wire [CLUSTER_ADDR_W-1:0] read_cluster = {ffit_tfit_crd_slot, ffit_tfit_crd_addr};
+  reg                       forward_hit;
+  reg  [              40:0] forward_word;
+  reg  [               2:0] forward_hit_reg;
+  reg  [              40:0] forward_word_reg [0:2];
+  wire [              40:0] cluster_rdata;
+
+  always @(*) begin
+    forward_hit  = 1'b0;
+    forward_word = 41'd0;
+    for (entry = 0; entry < WORD_QUEUE; entry = entry + 1) begin
+      if (word_q_valid_reg[entry] && (word_q_reg[entry][41+:CLUSTER_ADDR_W] == read_cluster)) begin
+        forward_hit  = 1'b1;
+        forward_word = forward_word | word_q_reg[entry][40:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) forward_hit_reg <= 3'b000;
+    else forward_hit_reg <= {forward_hit_reg[1:0], ffit_tfit_crd_en & forward_hit};
+    if (ffit_tfit_crd_en) forward_word_reg[0] <= forward_word;
+    forward_word_reg[1] <= forward_word_reg[0];
+    forward_word_reg[2] <= forward_word_reg[1];
+  end
+
+  assign tfit_ffit_crd_data = forward_hit_reg[2] ? forward_word_reg[2] : cluster_rdata;
 
   // --------------------------------------------------------------------------
   // Stream banks, one per antenna
@@ -214,11 +290,12 @@ module mrx_tfit_stream #(
       .ADDR_W(CLUSTER_ADDR_W)
   ) u_cluster_ram (
       .clk   (clk),
-      .enable(ffit_tfit_crd_en | cluster_pop),
+      .enable(ffit_tfit_crd_en | cluster_pop | cluster_direct),
       .write (!ffit_tfit_crd_en),
-      .addr  (ffit_tfit_crd_en ? {ffit_tfit_crd_slot, ffit_tfit_crd_addr} : cluster_q_addr),
-      .wdata (cluster_q_word),
-      .rdata (tfit_ffit_crd_data)
+      .addr  (ffit_tfit_crd_en ? {ffit_tfit_crd_slot, ffit_tfit_crd_addr} :
+              cluster_pop ? cluster_q_addr : cluster_wr_addr),
+      .wdata (cluster_pop ? cluster_q_word : cluster_wr_data),
+      .rdata (cluster_rdata)
   );
 
   // --------------------------------------------------------------------------
@@ -236,9 +313,10 @@ module mrx_tfit_stream #(
 
   wire [MARK_W-1:0] cluster_pushed_next = cluster_pushed_reg +
       {{(MARK_W - 1) {1'b0}}, cluster_wr_en};
-  wire [MARK_W-1:0] cluster_popped_next = cluster_popped_reg + {{(MARK_W - 1) {1'b0}}, cluster_pop};
-  wire progress_slot = cluster_q_addr[CLUSTER_ADDR_W-1];
-  wire progress_now = cluster_pop & cluster_q_progress;
+  wire [MARK_W-1:0] cluster_popped_next = cluster_popped_reg +
+      {{(MARK_W - 1) {1'b0}}, cluster_pop | cluster_direct};
+  wire progress_slot = close_q_slot;
+  wire progress_now = close_pop;
   wire [MARK_W-1:0] words_behind_0 = written_next - final_words_reg[0];
   wire [MARK_W-1:0] words_behind_1 = written_next - final_words_reg[1];
   wire [MARK_W-1:0] cluster_behind_0 = cluster_popped_next - final_cluster_reg[0];
@@ -301,11 +379,11 @@ module mrx_tfit_stream #(
 
   assign tfit_ffit_done  = {done_reg[1], done_reg[0]};
   assign tfit_ffit_final = final_reg;
-  assign busy            = stream_q_valid | cluster_q_valid | (final_wait_reg != 2'b00);
+  assign busy            = stream_q_valid | close_q_valid | cluster_q_valid | (final_wait_reg != 2'b00);
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker only
-  wire unused_queue = ^{stream_q_ready, stream_q_level, cluster_q_ready, cluster_q_level};
+  wire unused_queue = ^{stream_q_ready, stream_q_level, close_q_ready, close_q_level, cluster_q_ready};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -34,6 +34,10 @@ from model_tfit import (  # noqa: E402
 )
 
 READ_LATENCY = 3
+# A cluster word is read no earlier than NOISE_LAG cycles after its count, and
+# the first RE beat leaves TRAIL_AFTER_WORD cycles after that read at the earliest
+NOISE_LAG = 17
+TRAIL_AFTER_WORD = 9
 EVENT_ERASE = 7
 
 
@@ -659,7 +663,8 @@ async def backpressure(dut):
 
 @cocotb.test()
 async def trailing_latency(dut):
-    """Clusters start as soon as they are written, and the latency is measured."""
+    """Clusters start as soon as they are counted, their words are read once
+    the lag has passed, and the latency is measured."""
     num_ant, num_layer, _ = env_params()
     pattern = worked_pattern()
     harness, model = await setup(dut, pattern, layer_masks(num_layer, [0b1111]))
@@ -672,7 +677,7 @@ async def trailing_latency(dut):
     ready = [cycle for cycle, slot, done in harness.progress_log]
     latency = [first - written for first, written in zip(firsts, ready)]
     cocotb.log.warning(f"cluster written to first RE beat: {latency} cycles")
-    assert max(latency) <= 16, f"latency {latency}"
+    assert max(latency) <= NOISE_LAG + TRAIL_AFTER_WORD, f"latency {latency}"
     gaps = [firsts[k + 1] - firsts[k] for k in range(len(firsts) - 1)]
     assert min(gaps) >= 50, "a cluster started before it was written"
 
@@ -708,7 +713,7 @@ async def progress_with_link_idle(dut):
     written = [cycle for cycle, slot, done in harness.progress_log]
     assert len(firsts) == len(written) == record["ordinals"], f"{len(firsts)} clusters, {len(written)} written"
     latency = [first - cycle for first, cycle in zip(firsts, written)]
-    assert max(latency) <= 16, f"latency {latency}"
+    assert max(latency) <= NOISE_LAG + TRAIL_AFTER_WORD, f"latency {latency}"
 
 
 @cocotb.test()

@@ -30,6 +30,8 @@ READ_LATENCY = 3
 # Read runs of the stream buffer link: at most READ_RUN reads, then at least READ_GAP idle cycles
 READ_RUN = 8
 READ_GAP = 4
+# A cluster word is read no earlier than NOISE_LAG cycles after tfit_ffit_done counts its cluster
+NOISE_LAG = 17
 HISTORY_SLOTS = 15
 
 
@@ -172,6 +174,7 @@ class TfitHarness:
         self.idle_inputs()
         await mrx_bench.start(self.dut, watchdog_cycles, reset_cycles=5)
         cocotb.start_soon(self.cycle_counter())
+        cocotb.start_soon(self.count_monitor())
         cocotb.start_soon(self.history_responder())
         cocotb.start_soon(self.monitor())
         cocotb.start_soon(self.consumer())
@@ -208,6 +211,22 @@ class TfitHarness:
         while True:
             await RisingEdge(self.dut.clk)
             self.cycle += 1
+
+    async def count_monitor(self):
+        """Falling edge at which tfit_ffit_done first counted each ordinal of
+        each slot, forgotten when the slot is cleared."""
+        self.falling = 0
+        self.counted = [{}, {}]
+        while True:
+            await FallingEdge(self.dut.clk)
+            self.falling += 1
+            done = int(self.dut.tfit_ffit_done.value)
+            for slot in range(2):
+                count = (done >> (10 * slot)) & 0x3FF
+                if count < len(self.counted[slot]):
+                    self.counted[slot] = {}
+                for ordinal in range(len(self.counted[slot]), count):
+                    self.counted[slot][ordinal] = self.falling
 
     async def watchdog(self, bound):
         start = self.cycle
@@ -472,11 +491,17 @@ class TfitHarness:
 
     async def read_slot_early(self, record):
         """Reads each cluster as soon as tfit_ffit_done covers it, as mrx_ffit
-        does at the equalizer's pace: the cluster word and the NS streams in one
-        run, then a random gap, until the slot is final and fully read."""
+        does at the equalizer's pace: the NS streams in one run, then the
+        cluster word NOISE_LAG or NOISE_LAG + 1 cycles after the count, the
+        earliest that the link allows, then a random gap, until the slot is
+        final and fully read."""
         dut = self.dut
         slot, streams = record["slot"], record["ns"]
         values, clusters = {}, []
+
+        async def edge():
+            await FallingEdge(dut.clk)
+
         ordinal = 0
         while True:
             done = (int(dut.tfit_ffit_done.value) >> (10 * slot)) & 0x3FF
@@ -484,29 +509,33 @@ class TfitHarness:
             if ordinal >= done:
                 if final:
                     break
-                await FallingEdge(dut.clk)
+                await edge()
                 continue
-            steps = max(streams, 1)
-            for step in range(steps + READ_LATENCY - 1):
+            for step in range(streams + READ_LATENCY - 1):
                 dut.ffit_tfit_rd_en.value = int(step < streams)
                 dut.ffit_tfit_rd_slot.value = slot
                 dut.ffit_tfit_rd_addr.value = ordinal * streams + min(step, max(streams - 1, 0))
-                dut.ffit_tfit_crd_en.value = int(step == 0)
-                dut.ffit_tfit_crd_slot.value = slot
-                dut.ffit_tfit_crd_addr.value = ordinal
-                await FallingEdge(dut.clk)
+                await edge()
                 issued = step - READ_LATENCY + 1
                 if 0 <= issued < streams:
                     word = int(dut.tfit_ffit_rd_data.value)
                     for ant in range(self.num_ant):
                         values[(ant, ordinal, issued)] = complex(*unpack_iq((word >> (32 * ant)) & 0xFFFFFFFF))
-                if issued == 0:
-                    word = int(dut.tfit_ffit_crd_data.value)
-                    clusters.append((word >> 32, word & 0xFFFFFFFF))
             dut.ffit_tfit_rd_en.value = 0
+            # The monitor may not have counted this edge yet, which only delays the read
+            while ordinal not in self.counted[slot] or self.falling < self.counted[slot][ordinal] + NOISE_LAG:
+                await edge()
+            dut.ffit_tfit_crd_en.value = 1
+            dut.ffit_tfit_crd_slot.value = slot
+            dut.ffit_tfit_crd_addr.value = ordinal
+            await edge()
             dut.ffit_tfit_crd_en.value = 0
+            for _ in range(READ_LATENCY - 1):
+                await edge()
+            word = int(dut.tfit_ffit_crd_data.value)
+            clusters.append((word >> 32, word & 0xFFFFFFFF))
             for _ in range(max(0, READ_GAP - READ_LATENCY + 1) + int(self.rng.integers(0, self.extra_gap + 1))):
-                await FallingEdge(dut.clk)
+                await edge()
             ordinal += 1
         record["done"] = ordinal
         record["values"] = values
