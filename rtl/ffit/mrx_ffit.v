@@ -217,7 +217,7 @@ module mrx_ffit #(
         end else begin
           stage_reg[1] <= done_now;
           for (stage = 2; stage < NOISE_LAG; stage = stage + 1)
-            stage_reg[stage] <= (stage_reg[stage-1] < done_now) ? stage_reg[stage-1] : done_now;
+          stage_reg[stage] <= (stage_reg[stage-1] < done_now) ? stage_reg[stage-1] : done_now;
         end
       end
 

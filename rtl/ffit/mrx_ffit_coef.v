@@ -355,7 +355,8 @@ module mrx_ffit_coef #(
   // First subcarrier of the cluster, ready with word_held_reg
   reg [11:0] cluster_sc_reg;
   always @(posedge clk) begin
-    if (word_tag_reg[VALUE_STAGE]) cluster_sc_reg <= first_sc + cluster_word_reg[40:32] * {6'd0, cluster_size};
+    if (word_tag_reg[VALUE_STAGE])
+      cluster_sc_reg <= first_sc + cluster_word_reg[40:32] * {6'd0, cluster_size};
   end
 
   always @(posedge clk) begin

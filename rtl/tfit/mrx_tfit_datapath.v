@@ -251,8 +251,8 @@ module mrx_tfit_datapath #(
   // A pair whose second cluster has no pilots of the open frame yet is read
   // as two single clusters, so the first one is fitted as soon as its own
   // pilots are in and does not wait a cluster's map pass for its partner.
-  reg        split_pending_reg;
-  reg  [8:0] split_cluster_reg;
+  reg split_pending_reg;
+  reg [8:0] split_cluster_reg;
   wire [FILL_W-1:0] group_start = read_last ? group_end : read_pilot_reg;
   wire [FILL_W-1:0] pair_end = group_start + {job_stride_reg[FILL_W-2:0], 1'b0};
   wire split = walk_has_second & job_wait_reg & !fill_end & (fill_now < pair_end);

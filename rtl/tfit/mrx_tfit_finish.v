@@ -352,12 +352,12 @@ module mrx_tfit_finish #(
   // The held beat leaves early after the first cluster of a split pair,
   // because the second cluster's beats follow it. The CPE of mrx_ls is
   // formed from the highest antenna's first cluster and waits for it.
-  reg        pending_valid_reg;
-  reg        more_reg;
-  reg [31:0] pending_fit_reg;
-  reg [31:0] pending_raw_reg;
-  reg [ 1:0] pending_ant_reg;
-  wire       pending_flush = more_reg & pending_valid_reg & !f0_beat_reg & !f0_end_reg;
+  reg         pending_valid_reg;
+  reg         more_reg;
+  reg  [31:0] pending_fit_reg;
+  reg  [31:0] pending_raw_reg;
+  reg  [ 1:0] pending_ant_reg;
+  wire        pending_flush = more_reg & pending_valid_reg & !f0_beat_reg & !f0_end_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

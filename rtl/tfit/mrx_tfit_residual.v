@@ -509,14 +509,14 @@ module mrx_tfit_residual #(
       n2_valid_reg <= n1_valid_reg;
       n3_valid_reg <= n2_valid_reg;
     end
-    n2_count_reg    <= n1_count_reg;
-    n3_count_reg    <= n2_count_reg;
-    n2_last_reg     <= n1_last_reg;
-    n3_last_reg     <= n2_last_reg;
-    n2_cluster_reg  <= n1_cluster_reg;
-    n3_cluster_reg  <= n2_cluster_reg;
-    n2_ordinal_reg  <= n1_ordinal_reg;
-    n3_ordinal_reg  <= n2_ordinal_reg;
+    n2_count_reg   <= n1_count_reg;
+    n3_count_reg   <= n2_count_reg;
+    n2_last_reg    <= n1_last_reg;
+    n3_last_reg    <= n2_last_reg;
+    n2_cluster_reg <= n1_cluster_reg;
+    n3_cluster_reg <= n2_cluster_reg;
+    n2_ordinal_reg <= n1_ordinal_reg;
+    n3_ordinal_reg <= n2_ordinal_reg;
   end
 
   // Writes: partial for earlier antennas, estimate for the last one, which

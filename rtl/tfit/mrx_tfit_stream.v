@@ -175,20 +175,20 @@ module mrx_tfit_stream #(
   // after cluster_wr_en whatever the reads in between.
   localparam integer WORD_QUEUE = 8;
 
-  reg  [CLUSTER_ENTRY_W-1:0] word_q_reg       [0:WORD_QUEUE-1];
-  reg  [     WORD_QUEUE-1:0] word_q_valid_reg;
-  reg  [                2:0] word_q_head_reg;
-  reg  [                2:0] word_q_tail_reg;
-  wire                       cluster_q_ready = !word_q_valid_reg[word_q_tail_reg];
+  reg [CLUSTER_ENTRY_W-1:0] word_q_reg[0:WORD_QUEUE-1];
+  reg [WORD_QUEUE-1:0] word_q_valid_reg;
+  reg [2:0] word_q_head_reg;
+  reg [2:0] word_q_tail_reg;
+  wire cluster_q_ready = !word_q_valid_reg[word_q_tail_reg];
   wire [CLUSTER_ENTRY_W-1:0] cluster_q_data = word_q_reg[word_q_head_reg];
-  wire [ CLUSTER_ADDR_W-1:0] cluster_q_addr = cluster_q_data[41+:CLUSTER_ADDR_W];
-  wire [               40:0] cluster_q_word = cluster_q_data[40:0];
-  wire                       cluster_pop = cluster_q_valid & !ffit_tfit_crd_en;
-  wire                       cluster_direct = cluster_wr_en & !cluster_q_valid & !ffit_tfit_crd_en;
-  wire                       cluster_push = cluster_wr_en & !cluster_direct;
+  wire [CLUSTER_ADDR_W-1:0] cluster_q_addr = cluster_q_data[41+:CLUSTER_ADDR_W];
+  wire [40:0] cluster_q_word = cluster_q_data[40:0];
+  wire cluster_pop = cluster_q_valid & !ffit_tfit_crd_en;
+  wire cluster_direct = cluster_wr_en & !cluster_q_valid & !ffit_tfit_crd_en;
+  wire cluster_push = cluster_wr_en & !cluster_direct;
 
   assign cluster_q_valid = word_q_valid_reg[word_q_head_reg];
-  integer                    entry;
+  integer entry;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -216,7 +216,7 @@ module mrx_tfit_stream #(
   reg                       forward_hit;
   reg  [              40:0] forward_word;
   reg  [               2:0] forward_hit_reg;
-  reg  [              40:0] forward_word_reg [0:2];
+  reg  [              40:0] forward_word_reg                                        [0:2];
   wire [              40:0] cluster_rdata;
 
   always @(*) begin
@@ -289,13 +289,13 @@ module mrx_tfit_stream #(
       .DEPTH (1 << CLUSTER_ADDR_W),
       .ADDR_W(CLUSTER_ADDR_W)
   ) u_cluster_ram (
-      .clk   (clk),
+      .clk(clk),
       .enable(ffit_tfit_crd_en | cluster_pop | cluster_direct),
-      .write (!ffit_tfit_crd_en),
+      .write(!ffit_tfit_crd_en),
       .addr  (ffit_tfit_crd_en ? {ffit_tfit_crd_slot, ffit_tfit_crd_addr} :
               cluster_pop ? cluster_q_addr : cluster_wr_addr),
-      .wdata (cluster_pop ? cluster_q_word : cluster_wr_data),
-      .rdata (cluster_rdata)
+      .wdata(cluster_pop ? cluster_q_word : cluster_wr_data),
+      .rdata(cluster_rdata)
   );
 
   // --------------------------------------------------------------------------
@@ -377,9 +377,9 @@ module mrx_tfit_stream #(
     end
   end
 
-  assign tfit_ffit_done  = {done_reg[1], done_reg[0]};
+  assign tfit_ffit_done = {done_reg[1], done_reg[0]};
   assign tfit_ffit_final = final_reg;
-  assign busy            = stream_q_valid | close_q_valid | cluster_q_valid | (final_wait_reg != 2'b00);
+  assign busy = stream_q_valid | close_q_valid | cluster_q_valid | (final_wait_reg != 2'b00);
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker only
