@@ -8,10 +8,11 @@
 mrx_ffit fits a line along frequency through the stream values of each
 allocated cluster, separately for every antenna and layer, and delivers the
 channel matrix of every data RE to mrx_eq in symbol, cluster and subcarrier
-order. It starts a cluster as soon as mrx_tfit has written that cluster for
-every active antenna, so the equalizer trails the last antenna's fit. It
-reads the stream buffer of mrx_tfit through the link of 10.7.6, frees each
-stream slot after its last read, and runs on the FFIT gate.
+order. It starts a cluster as soon as mrx_tfit has written that cluster's
+stream values for every active antenna, so the equalizer trails the last
+antenna's fit. It reads the stream buffer of mrx_tfit through the link of
+10.7.6, frees each stream slot after its last read, and runs on the FFIT
+gate.
 
 10.8.1 Weight sets
 ~~~~~~~~~~~~~~~~~~
@@ -89,13 +90,19 @@ the free on, the unit therefore ends the symbol on the number of clusters it
 has read and ignores the progress of that slot. This holds for any sequence of
 FFT sizes and cluster counts, including a small symbol after a large one.
 
-The latency from the cycle a cluster's word is written for the last antenna
-to its first RE beat is 16 cycles with four streams and the equalizer ready
-(make test, trailing_latency). It includes the input register of
-tfit_ffit_done and tfit_ffit_final, one read cycle per stream, the
-three-cycle read of the stream buffer and the operand register in front of
-the weight multipliers. When the coefficient buffer is empty, the first RE
-of a cluster is issued in the cycle its sums complete.
+The stream values of a cluster are read as soon as tfit_ffit_done counts
+it, and its cluster word, which carries the noise estimate and the cluster
+index, NOISE_LAG (17) cycles after the count, the earliest cycle that
+10.7.6 allows. A delay line of the counts on the free-running clock gives
+the count of NOISE_LAG - 1 cycles before, so the read leaves from a flop in
+that cycle. The cluster's coefficients are written once its sums and its
+word are both in, and the sums hold until then. With four streams and the
+equalizer ready the first RE beat leaves 26 cycles after the count, 9
+cycles after the word is read (make test, trailing_latency). Without the
+lag the sums would allow the beat 16 cycles after the count, so the word
+sets the start of a cluster that mrx_ffit reads as soon as it is counted.
+When the coefficient buffer is empty, the first RE of a cluster is issued
+in the cycle its coefficients are written.
 
 No output of the unit depends combinationally on a data input, except
 gate_en (10.8.5). The RE pipeline stalls on the spare register of a two-beat
@@ -144,9 +151,11 @@ is used, so the latency above holds. A beat held for mrx_eq keeps the gate
 open, because eq_ffit_ready is not registered. ffit_tfit_rd_en and
 ffit_tfit_crd_en leave from flops that are set from the next state of the
 coefficient reader, so they can enter the enable of mrx_tfit and keep the
-timing of the reads. The bound checker
-asserts on the free-running clock that every busy cycle has the gate open
-and that both read enables equal the decode of the reader's state.
+timing of the reads. A cluster whose word waits for the lag keeps the gate
+open, which costs at most NOISE_LAG cycles per cluster. The bound checker
+asserts on the free-running clock that every busy cycle has the gate open,
+that ffit_tfit_rd_en equals the decode of the reader's state, and that no
+cluster word is read earlier than NOISE_LAG cycles after its count.
 
 The idle_before_fit test (make test) takes a record, holds the unit with no
 cluster written for 2,000 cycles with the gate closed, then writes every

@@ -188,7 +188,12 @@ pilots and NS is at most four, the unit runs in pair mode. It then reads
 ordinals 0, 2, 4 and so on, and takes the pilots of cluster o + 1 from the
 lanes past the stride of each window symbol, so one read carries four window
 terms also for two-pilot rows. The last cluster of an odd count is read
-alone. Lanes past the pilots of the clusters being fitted are ignored.
+alone. A pair of a fit that waits for the pilots of its open frame
+(10.7.1) is read as two single clusters, o and then o + 1, when the pilot
+count of that frame does not yet cover cluster o + 1 as the pair's reads
+begin, so cluster o is fitted as soon as its own pilots are written. The
+pairs after it keep their ordinals. Lanes past the pilots of the clusters
+being fitted are ignored.
 
 The read request leaves from registers (tfit_hist_rd_en, tfit_hist_rd_ant,
 tfit_hist_rd_slot and tfit_hist_rd_cluster). The reader decides a read in a
@@ -207,7 +212,10 @@ pilot order, with the stream value v as tfit_ls_fit and the raw pilot at t = 0
 as tfit_ls_raw. tfit_ls_last marks the antenna's last beat. An antenna with
 no pilot in the row, and every antenna of a symbol in FIT_MODE 1 or 2, sends
 one beat with tfit_ls_empty and tfit_ls_last set. The beats of one antenna
-never interleave with those of another. The link has no ready, and
+never interleave with those of another. The unit holds each beat until the
+next one is known, so that it can mark the last. After the first cluster
+of a pair read as two single clusters the held beat leaves at once,
+because the second cluster's beats follow it. The link has no ready, and
 tfit_hist_rd_cluster is 9 bits wide.
 
 One tfit_hist_free pulse is sent for every symbol that arrived with a history
@@ -231,9 +239,18 @@ The table below lists the link signals. FL is FFT_LOG2_MAX. Both read ports
 return data three cycles after the request, and a read is never refused or
 delayed. Each port must see its reads in runs of at most eight consecutive
 cycles, and every run must be followed by at least four cycles without a
-read on that port. mrx_ffit reads NS streams of one cluster and one cluster
-word per run and then waits for its own pipeline, so it keeps to this rule.
-The writes of the fit use the cycles between the runs (section 10.7.12).
+read on that port. mrx_ffit reads NS streams of one cluster in one run and
+one cluster word per cluster, and then waits for its own pipeline, so it
+keeps to this rule. The writes of the fit use the cycles between the runs
+(section 10.7.12).
+
+A cluster counts in tfit_ffit_done once the stream values of every active
+antenna are in the stream buffer. Its cluster word comes from the noise
+stages of 10.7.4 and follows at most 16 cycles after the count. A cluster
+word may therefore be read only from the 17th cycle (NOISE_LAG) after the
+first cycle in which tfit_ffit_done counts its cluster, and a read at or
+after that cycle always returns it. The stream values of a counted cluster
+can be read at once.
 
 ===================== ======== ================================================
 Signal                Width    Meaning
@@ -242,9 +259,11 @@ tfit_ffit_valid       1        a symbol record is offered
 ffit_tfit_ready       1        the record is taken
 tfit_ffit_desc        176      descriptor
 tfit_ffit_info        25       record fields, see the next table
-tfit_ffit_done        2x10     per slot, cluster ordinals written for every
-                               active antenna (slot 1 in bits 19:10)
-tfit_ffit_final       2        per slot, every cluster of the symbol is written
+tfit_ffit_done        2x10     per slot, clusters whose stream values are
+                               written for every active antenna (slot 1 in
+                               bits 19:10)
+tfit_ffit_final       2        per slot, every stream value and cluster word
+                               of the symbol is written
 tfit_ffit_progress    1        high for one cycle whenever a count of
                                tfit_ffit_done steps or a bit of
                                tfit_ffit_final rises
@@ -296,8 +315,9 @@ hold, and both open the gate, so the gate is closed while the fit waits.
 
 The bound checker asserts on the free-running clock that every cycle with a
 busy term has the gate open, that a closed gate finds the reader either done
-or held in this way, and that tfit_ffit_progress marks exactly the cycles in
-which a count steps or a final flag rises.
+or held in this way, that tfit_ffit_progress marks exactly the cycles in
+which a count steps or a final flag rises, and that the cluster word of
+every counted cluster is offered within NOISE_LAG - 1 cycles of its count.
 
 The reads_wake_idle_unit test (make test) sends three symbols as notices
 alone and three more as frames opened and written pilot by pilot, with 20
@@ -354,8 +374,11 @@ One history read is issued per clock in every cycle that ls_hist_rd_ready
 grants, so the registered request of 10.7.5 keeps a run of reads back to
 back. The operands of every multiplier
 hold in the cycles that carry no window term or stream through its stage. A
-cluster, or a pair of clusters in pair mode, takes max(W, k*NS, 1) read
-cycles per antenna, where k is the number of clusters read together. The
+cluster takes max(W, NS, 1) read cycles per antenna, and in pair mode a
+pair, or a cluster read alone, takes max(W, 2*NS, 1), so that the finisher
+has let go of the previous pair. A pair is read as two single clusters
+only while the fit waits for the pilots of its open frame (10.7.5), when
+the reads keep pace with the map pass rather than with the read slots. The
 cluster walk looks at the allocation flags of eight clusters per cycle, so a
 group of eight without an allocated cluster costs one cycle, and it hands
 over both clusters of a pair at once. The walk of a job starts as soon as
@@ -409,9 +432,9 @@ the power_duty_continued test (make test) described in section 10.5.11.
 ===== ===== ========= =========
 N     G     Large     Small
 ===== ===== ========= =========
-128   N/32  42.9 %    20.5 %
-256   N/8   20.2 %    9.6 %
-512   N/8   13.7 %    6.6 %
+128   N/32  41.4 %    19.9 %
+256   N/8   19.6 %    9.3 %
+512   N/8   14.7 %    6.8 %
 ===== ===== ========= =========
 
 With one allocated cluster the gate is open for about 227 cycles per symbol
@@ -422,9 +445,10 @@ counts and the END notice. The reads, the read tags and the residual
 pipeline then keep it open for about 45 cycles per antenna, of which about
 20 follow the last read (the finisher, the residual stages up to the write
 of the partial noise sum, and the held cycle). Symbols whose window is not
-in the weight cache add the weight setup of about 43 cycles. The large
-build misses the target of 15 % at 128 and 256 points, and the small build
-at 128 points.
+in the weight cache add the weight setup of about 43 cycles. These cycle
+counts were measured before a waiting fit read the first cluster of a pair
+alone (10.7.5) and were not measured again. The large build misses the
+target of 15 % at 128 and 256 points, and the small build at 128 points.
 
 10.7.10 Symbol queue
 ~~~~~~~~~~~~~~~~~~~~
@@ -467,70 +491,69 @@ markers arrive, and checks that the queue reaches at least 248 entries.
 The fit of symbol n for antenna a runs while mrx_map maps antenna a of
 symbol n + LA. The equalizer takes the first H beat of symbol n once
 mrx_ffit has it, which needs the symbol's first cluster fitted for every
-antenna, and once the symbol's CPE is known. The table below gives where the
-clocks go between the last sample of symbol n + LA and the last LLR of
-symbol n, for the worst symbol at 128 points and G = N/32 (T = 528, target
-2T = 1056) with four antennas, every 16-subcarrier cluster allocated, two
-256-QAM layers, LA = 1 and the sink always ready. The pattern has PERIOD 2
-and four, two or one pilots per cluster and row, which leaves 96, 112 or
-120 data REs per symbol. With four pilots both layers have two on every
-row, and with one or two, layer 0 takes the even rows and layer 1 the odd
-rows. The three clock columns are headed by the data RE count. Every row
-is reported by test_latency_sink_ready[large-7],
-[large-7-pilots2] and [large-7-pilots1] (make test) from the unit
-handshakes at the top level. The last column gives the interval of the
-timeline of the Malambo-RX Architecture, section 5, which leaves out
-pipeline delays.
+antenna and its cluster word, and once the symbol's CPE is known. The table
+below gives where the clocks go between the last sample of symbol n + LA and
+the last LLR of symbol n, for the worst symbol at 128 points and G = N/32
+(T = 528, target 2T = 1056) with four antennas, every 16-subcarrier cluster
+allocated, two 256-QAM layers, LA = 1 and the sink always ready. The pattern
+has PERIOD 2 and four, two or one pilots per cluster and row, which leaves
+96, 112 or 120 data REs per symbol. With four pilots both layers have two on
+every row, and with one or two, layer 0 takes the even rows and layer 1 the
+odd rows, so the fit runs in pair mode. The three clock columns are headed
+by the data RE count. Every row is reported by
+test_latency_sink_ready[large-7], [large-7-pilots2] and [large-7-pilots1]
+(make test) from the unit handshakes at the top level. The last column gives
+the interval of the timeline of the Malambo-RX Architecture, section 5,
+which leaves out pipeline delays.
 
 ================================================ ===== ===== ===== ===========
 Event                                            96    112   120   Timeline
 ================================================ ===== ===== ===== ===========
 mrx_map takes the FFT frame of antenna 0, n + LA 321   321   321
 mrx_map starts antenna 0 of n + LA               328   328   328   256
-mrx_map starts antenna 3 of n + LA               724   724   724   640
-first pilot of antenna 3 of n + LA in history    735   737   741
-history read of the last window term, cluster 0  748   762   758
-last tfit_ls beat of antenna 2 for n             755   753   741
-first cluster of n fitted for every antenna      793   803   793
-CPE of n offered to mrx_eq                       805   803   791   about 640
-first H beat of n offered and taken by mrx_eq    813   819   807   from 640
-mrx_map ends antenna 3 of n + LA                 853   853   853   768
-every cluster of n fitted                        907   905   893
-last RE of n enters mrx_eq                       1003  1041  1045
-last RE of n leaves mrx_eq                       1027  1065  1069
-last LLR of n leaves mrx_llr                     1053  1093  1098  1056 at most
+mrx_map starts antenna 3 of n + LA               721   721   721   640
+first pilot of antenna 3 of n + LA in history    732   734   738
+history read of the last window term, cluster 0  745   743   739
+last tfit_ls beat of antenna 2 for n             752   746   736
+first cluster of n counted in tfit_ffit_done     771   765   755
+cluster word of the first cluster offered        787   781   771
+CPE of n offered to mrx_eq                       787   785   777   about 640
+first H beat of n offered and taken by mrx_eq    797   791   781   from 640
+mrx_map ends antenna 3 of n + LA                 850   850   850   768
+every cluster of n fitted                        903   897   887
+last RE of n enters mrx_eq                       987   1013  1019
+last RE of n leaves mrx_eq                       1013  1039  1045
+last LLR of n leaves mrx_llr                     1039  1067  1074  1056 at most
 ================================================ ===== ===== ===== ===========
 
 The first window of symbol n + LA enters the FFT about 42 clocks after its
 last sample, and the FFT presents it to mrx_map 152 clocks after its last
 window sample. mrx_map then reads its frames back to back, at 130 clocks
-per frame against the FFT's 129, so the last antenna's map pass starts 84
+per frame against the FFT's 129, so the last antenna's map pass starts 81
 clocks after 5N. The fit of cluster 0 reads its last window term once the
-cluster's pilots are in the history, and the cluster counts as fitted for
-every antenna 35 to 45 clocks after that read. The count waits for the
-cluster word, which carries the noise estimate of 10.7.4. mrx_ffit offers
-its first H beat 14 to 20 clocks later. The CPE is known 8 to 16 clocks
-before that beat, so the fit and mrx_ffit, not the CPE, set the start of the
-equalizer. From there the equalizer pass of 2 clocks per data RE sets the
-end, followed by 24 clocks in mrx_eq and 26 to 29 in mrx_llr (measured
-before mrx_eq gained its intake and output registers, which add 2), which sends
-the beats of the last cluster's second layer (12 to 15) after that
-cluster's last RE.
+cluster's own pilots are in the history. In pair mode the first cluster is
+read alone (10.7.5), which saves the 16 clocks of cluster 1's map pass. The
+cluster counts 16 to 26 clocks after the first read of cluster 0, once the
+last antenna's stream values are written, and its cluster word, which
+carries the noise estimate of 10.7.4, follows 16 clocks later. mrx_ffit reads the streams on the count
+and the word at the lag of 10.7.6, and offers the first H beat 10 clocks
+after the word is offered. The CPE is known 4 to 10 clocks before that beat, so the
+cluster word and mrx_ffit, not the CPE, set the start of the equalizer.
+From there the equalizer pass of 2 clocks per data RE sets the end,
+followed by 26 clocks in mrx_eq and 26 to 29 in mrx_llr, which sends the
+beats of the last cluster's second layer after that cluster's last RE.
 
-The table was measured before mrx_map started its reads 3 clocks earlier,
-mrx_ffit offered a cluster 1 clock earlier, mrx_eq registered its link
-ports and the CPE took its current form (10.6.4). On the current design the last LLR leaves 1052, 1092 and
-1097 clocks after the reference sample with 96, 112 and 120 data REs
-(1.992, 2.068 and 2.078 symbol periods, test_latency_sink_ready, make
-test). The target is met with 96 data REs and missed with 112 and 120. With two
-256-QAM layers the LLR port carries two beats per data RE, so it is busy for
-as long as the equalizer pass (10.9.6). The last LLR therefore leaves at
-least 2D + 39 clocks after the first H beat (26 clocks in mrx_eq, 14 in
-mrx_llr to its first beat, then 2D beats), whatever the rate of the pass.
-With the first H beats above that is 1082 clocks at 112 data REs and 1086
-at 120, so the target at these allocations needs the first H beat at least
-26 and 30 clocks earlier. A symbol of a row without pilots (128 data REs,
-first H beat at 807) needs it 46 clocks earlier.
+The last LLR leaves 1039, 1067 and 1074 clocks after the reference sample
+with 96, 112 and 120 data REs (1.968, 2.021 and 2.034 symbol periods). The
+target is met with 96 data REs and missed by 11 and 18 clocks with 112 and
+120. With two 256-QAM layers the LLR port carries two beats per data RE, so
+it is busy for as long as the equalizer pass (10.9.6), and the last LLR
+leaves 2D + 52 to 2D + 53 clocks after the first H beat in both cases. The
+target at these allocations therefore needs the first H beat 11 and 18
+clocks earlier, or as many clocks less between the first H beat and the
+last LLR. A symbol of a row without pilots (128 data REs) offers its first
+H beat at 781 clocks, but its CPE waits for the fit of the highest antenna
+(10.6.4) and is known only at 889 clocks.
 
 The table below gives the largest latency of any symbol, in symbol periods
 after the last sample of symbol n + LA, measured by test_latency_sink_ready
@@ -538,24 +561,24 @@ with four frames at G = N/4 to N/32 and the sink always ready. The layouts
 are those of the table above with four pilots per cluster and row in the
 large build, and 14-subcarrier clusters with two pilots per row in the small
 build. The target is 2 at every size and guard. At 128 points in the large
-build the four guards give 1.644, 1.828, 1.932 and 1.992, so the margin at
-G = N/32 is 4 clocks. The registered history request of 10.7.5 adds no
-clock to these figures, because the read of the last window term, which
-starts the fit of the worst symbol's first cluster, leaves in the cycle
-after its pilot count. The 2048- and 4096-point entries run in make
-test-long and the others in make test.
+build the four guards give 1.623, 1.806, 1.908 and 1.968, so the margin at
+G = N/32 is 17 clocks. The entries up to 1024 points run in make test. The
+2048- and 4096-point entries run in make test-long. They were measured
+before the first cluster of a pair was read alone and the cluster word was
+read at the lag of 10.7.6, changes that made every entry measured since
+then earlier.
 
 ======= ======= ============== ==============
 Build   N       G = N/4        G = N/32
 ======= ======= ============== ==============
-large   128     1.644          1.992
-large   256     1.473          1.786
-large   512     1.388          1.682
-large   1024    1.344          1.630
+large   128     1.623          1.968
+large   256     1.462          1.773
+large   512     1.382          1.676
+large   1024    1.342          1.627
 large   2048    1.323          1.604
 large   4096    1.312          1.590
-small   128     1.272          1.545
-small   512     1.024          1.241
+small   128     1.236          1.502
+small   512     1.015          1.230
 small   2048    0.964          1.169
 ======= ======= ============== ==============
 
@@ -566,26 +589,27 @@ rows carry none, so that its odd symbols have 128 data REs. They are
 measured by test_latency_sink_ready[large-7-pilots2], [large-7-pilots1],
 [large-7-pilots0] and the same entries of the small build (make test). The
 large build misses the target at G = N/32 with all three and at G = N/16
-with 120 and 128 data REs. The 128-data-RE rows are those of the pilot-free
-odd symbols, whose CPE waits for the fit of the highest antenna (10.6.4).
+with 128 data REs. The 128-data-RE rows are those of the pilot-free odd
+symbols, whose CPE waits for the fit of the highest antenna (10.6.4).
 
 ======= ======== ======== ======== ========
 Build   Data REs G = N/4  G = N/16 G = N/32
 ======= ======== ======== ======== ========
-large   112      1.706    2.006    2.068
-large   120      1.714    2.015    2.078
-large   128      1.873    2.206    2.275
-small   112      1.292    1.520    1.570
-small   120      1.300    1.529    1.580
-small   128      1.464    1.719    1.773
+large   112      1.667    1.960    2.021
+large   120      1.678    1.972    2.034
+large   128      1.870    2.202    2.271
+small   112      1.253    1.474    1.523
+small   120      1.264    1.487    1.536
+small   128      1.461    1.715    1.769
 ======= ======== ======== ======== ========
 
 With the worst allocation, every subcarrier in 32-subcarrier clusters with
 one pilot per row (N - N/32 data REs), 256-QAM on every layer, LB 4, LA 1
-and G = N/32, the largest latency is 1.932, 1.809, 1.746, 1.714 and 1.698
-at 256 to 4096 points in the large build, and 1.438, 1.320, 1.259 and 1.228
-at 256 to 2048 points in the small build (test_worst_allocation, make test
-up to 1024 points and make test-long above).
+and G = N/32, the largest latency is 1.894, 1.790 and 1.736 at 256 to 1024
+points in the large build, and 1.401, 1.301 and 1.249 in the small build
+(test_worst_allocation, make test). The make test-long entries gave 1.714
+and 1.698 at 2048 and 4096 points in the large build and 1.228 at 2048
+points in the small build, measured before the changes named above.
 
 After a decrease of the FFT size the latency exceeds the target for as long
 as the windows of the smaller frame wait for the FFT (section 10.4.6). The
@@ -603,20 +627,21 @@ many of the burst's symbols exceed the target. The LA 1 rows come from
 test_worst_allocation (make test up to 1024 points, make test-long above)
 and the LA 6 rows from test_burst_end (make test-long), in which an
 eight-symbol burst at G = N/8 with every cluster of 16 allocated and four
-pilots per row is followed by a 128-point frame.
+pilots per row is followed by a 128-point frame. The make test-long rows
+were measured before the changes named above.
 
 ======= ======= === ================ ================ ==========
 Build   N       LA  Allocation       Late symbols     Last symbol
 ======= ======= === ================ ================ ==========
-large   256     1   worst, N/32      last 1 of 6      2.453
-large   512     1   worst, N/32      last 1 of 6      2.305
-large   1024    1   worst, N/32      last 1 of 6      2.228
+large   256     1   worst, N/32      last 1 of 6      2.414
+large   512     1   worst, N/32      last 1 of 6      2.286
+large   1024    1   worst, N/32      last 1 of 6      2.219
 large   2048    1   worst, N/32      last 1 of 3      2.189
 large   4096    1   worst, N/32      last 1 of 3      2.170
 large   4096    6   four pilots, N/8 last 6 of 8      4.265
-small   256     1   worst, N/32      none of 6        1.948
-small   512     1   worst, N/32      none of 6        1.809
-small   1024    1   worst, N/32      none of 6        1.738
+small   256     1   worst, N/32      none of 6        1.909
+small   512     1   worst, N/32      none of 6        1.789
+small   1024    1   worst, N/32      none of 6        1.728
 small   2048    1   worst, N/32      none of 3        1.701
 small   2048    6   four pilots, N/8 last 4 of 8      3.052
 ======= ======= === ================ ================ ==========
@@ -654,12 +679,16 @@ each holding both slots in words of eight stream values (addresses 8w to
 address order into an open word, which is written to its bank when the next
 word starts, or earlier when a finished cluster or symbol waits for it. A
 word that leaves before it is written waits in a queue of four words. The
-cluster words have a single-port RAM of their own with a queue of eight
-words. Reads of mrx_ffit always take the port, and queued writes take the
-cycles between read runs. A cluster counts in tfit_ffit_done, and a slot
-sets tfit_ffit_final, only once every value and cluster word written before
-it has reached its RAM, so a read that the link allows always finds its
-data.
+cluster words have a single-port RAM of their own. A cluster word is
+written in the cycle it is offered when the port is free and no older word
+waits, and otherwise it waits in a queue of eight words in flops. Reads of
+mrx_ffit always take the ports, and queued writes take the cycles between
+reads. A read of a cluster word that is still queued is answered from the
+queue, so a word can be read from the cycle after it is offered. A cluster
+counts in tfit_ffit_done once every value written up to the last value of
+its last antenna has reached its bank, and a slot sets tfit_ffit_final only
+once every value and cluster word of the symbol has reached its RAM, so a
+read that the link allows always finds its data.
 
 The table below lists the arrays of the unit and the macros they take in the
 large build. Arrays of 4,096 bits or less stay in flops.
