@@ -712,12 +712,16 @@ The partial noise sums (41 kbit) are still a 1R1W array, against the rule
 of the Malambo-RX Architecture, section 5, because each cluster reads and
 writes its word within a few cycles of the next cluster's read.
 
-make synth TOP=mrx_tfit BUILD=large gives 361,557 standard cells of
-46,872 um2, 39,876 registers and the 32 macros above (62,799 um2). The
+make synth TOP=mrx_tfit BUILD=large gives 363,114 standard cells of
+47,071 um2, 40,007 registers and the 32 macros above (62,799 um2). The
 worst setup slack at the WC corner is +57.6 ps, on the path from a read
 position register of the stream buffer to the tfit_ffit_rd_data output,
-and no endpoint fails. The worst internal path has +411.0 ps, from a lane
-centre register to a square register, and the worst input path +143.0 ps,
+and no endpoint fails. The worst internal path has +372.5 ps, from a read
+tag register to a lane centre register, and the worst input path +143.0 ps,
 from ls_tfit_open to the gate latch. The history request outputs
 (tfit_hist_rd_en and its fields of 10.7.5) leave from registers with at
-least +399.2 ps, and the paths from ls_hist_rd_ready have +826.9 ps.
+least +399.2 ps, and the paths from ls_hist_rd_ready have +878.9 ps. The
+cluster word read address reaches the forwarding compare of 10.7.12 with
++995.5 ps, and tfit_ffit_crd_data leaves its output select with +277.6 ps.
+These port figures are the worst paths from or to each port in the same
+synthesized netlist, reported by OpenSTA at the WC corner.
