@@ -213,9 +213,11 @@ as tfit_ls_raw. tfit_ls_last marks the antenna's last beat. An antenna with
 no pilot in the row, and every antenna of a symbol in FIT_MODE 1 or 2, sends
 one beat with tfit_ls_empty and tfit_ls_last set. The beats of one antenna
 never interleave with those of another. The unit holds each beat until the
-next one is known, so that it can mark the last. After the first cluster
-of a pair read as two single clusters the held beat leaves at once,
-because the second cluster's beats follow it. The link has no ready, and
+next one is known, so that it can mark the last. When a later cluster of the
+same antenna is already known as a cluster's reads end (the second cluster
+of a split pair, or the next entry of the cluster walk), the held beat
+leaves two cycles after that cluster's finisher pass instead, because the
+later cluster's beats follow it. The link has no ready, and
 tfit_hist_rd_cluster is 9 bits wide.
 
 One tfit_hist_free pulse is sent for every symbol that arrived with a history

@@ -384,6 +384,8 @@ module mrx_tfit_datapath #(
   localparam integer TAG_W = CORE_W + 16;
 
   reg [TAG_W-1:0] tag_reg[1:ACC_DELAY];
+  // Another group of the job follows, so its beats follow this group's
+  wire more_groups = split_pending_reg | (walk_valid & !walk_end);
   wire end_now = (read_state_reg == READ_IDLE) & walk_valid & walk_end;
   wire [TAG_W-1:0] tag_now = {
     end_now,
@@ -392,7 +394,7 @@ module mrx_tfit_datapath #(
     job_last_ant_reg,
     read_has_second_reg,
     read_second_reg,
-    split_pending_reg,
+    more_groups,
     reading,
     term_read,
     read_term_reg == 4'd0,

@@ -349,9 +349,9 @@ module mrx_tfit_finish #(
   // --------------------------------------------------------------------------
   // Fitted line to mrx_ls, one beat held back to mark the last
   // --------------------------------------------------------------------------
-  // The held beat leaves early after the first cluster of a split pair,
-  // because the second cluster's beats follow it. The CPE of mrx_ls is
-  // formed from the highest antenna's first cluster and waits for it.
+  // The held beat leaves early after a group that another group of the job
+  // follows, because that group's beats come after it. The CPE of mrx_ls is
+  // formed from the highest antenna's first clusters and waits for them.
   reg         pending_valid_reg;
   reg         more_reg;
   reg  [31:0] pending_fit_reg;
