@@ -318,7 +318,7 @@ module mrx_ffit_gate_checker (
 );
 
   // Cycles from a cluster's count to the first read of its cluster word
-  localparam int NOISE_LAG = 17;
+  localparam int NOISE_LAG = 16;
 
   a_beat_clocked :
   assert property (@(posedge clk) disable iff (!rst_n) ffit_eq_valid |-> gate_enable);

@@ -585,11 +585,11 @@ module mrx_tfit_lag_checker (
 );
 
   // Cycles that mrx_ffit waits after a count before it reads the cluster word
-  localparam int NOISE_LAG = 17;
+  localparam int NOISE_LAG = 16;
 
-  // The word of a counted cluster is offered by the cycle NOISE_LAG - 1
-  // after the count, so a read NOISE_LAG cycles after it finds the word in
-  // its RAM or in the write queue
+  // The word of a counted cluster is offered by the cycle NOISE_LAG after
+  // the count, so a read NOISE_LAG cycles after it finds the word in its
+  // RAM, in the write queue or on the write port
   logic [9:0] words[0:1];
   logic [9:0] done_past[0:1][1:NOISE_LAG];
   logic [NOISE_LAG:0] clear_past[0:1];
@@ -607,7 +607,7 @@ module mrx_tfit_lag_checker (
   for (genvar slot = 0; slot < 2; slot++) begin : g_word_lag
     a_word_within_lag :
     assert property (@(posedge clk) disable iff (!rst_n || clear_past[slot] != '0)
-        words[slot] >= done_past[slot][NOISE_LAG]);
+        words[slot] + 10'(word_write && word_slot == slot) >= done_past[slot][NOISE_LAG]);
   end
 
 endmodule

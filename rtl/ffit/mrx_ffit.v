@@ -81,7 +81,7 @@ module mrx_ffit #(
   localparam integer CLUSTER_W = FFT_LOG2_MAX - 3;
   localparam integer COEF_W = 128 * PAIRS;
   // Cycles from a cluster's count in tfit_ffit_done to the first read of its word
-  localparam integer NOISE_LAG = 17;
+  localparam integer NOISE_LAG = 16;
 
   wire gated_clk;
 

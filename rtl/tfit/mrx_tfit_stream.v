@@ -170,9 +170,9 @@ module mrx_tfit_stream #(
 
   // Cluster words
   // A word goes to its RAM at once when the port is free and no older word
-  // waits, and otherwise through the queue. A read of a word still in the
-  // queue is answered from the queue, so a word is readable from the cycle
-  // after cluster_wr_en whatever the reads in between.
+  // waits, and otherwise through the queue. A read of a word that is offered
+  // in the same cycle or still queued is answered from there, so a word is
+  // readable from the cycle of its cluster_wr_en whatever the reads.
   localparam integer WORD_QUEUE = 8;
 
   reg [CLUSTER_ENTRY_W-1:0] word_q_reg[0:WORD_QUEUE-1];
@@ -220,8 +220,8 @@ module mrx_tfit_stream #(
   wire [              40:0] cluster_rdata;
 
   always @(*) begin
-    forward_hit  = 1'b0;
-    forward_word = 41'd0;
+    forward_hit  = cluster_wr_en && (cluster_wr_addr == read_cluster);
+    forward_word = forward_hit ? cluster_wr_data : 41'd0;
     for (entry = 0; entry < WORD_QUEUE; entry = entry + 1) begin
       if (word_q_valid_reg[entry] && (word_q_reg[entry][41+:CLUSTER_ADDR_W] == read_cluster)) begin
         forward_hit  = 1'b1;

@@ -36,7 +36,7 @@ from model_tfit import (  # noqa: E402
 READ_LATENCY = 3
 # A cluster word is read no earlier than NOISE_LAG cycles after its count, and
 # the first RE beat leaves TRAIL_AFTER_WORD cycles after that read at the earliest
-NOISE_LAG = 17
+NOISE_LAG = 16
 TRAIL_AFTER_WORD = 9
 EVENT_ERASE = 7
 

@@ -31,7 +31,7 @@ READ_LATENCY = 3
 READ_RUN = 8
 READ_GAP = 4
 # A cluster word is read no earlier than NOISE_LAG cycles after tfit_ffit_done counts its cluster
-NOISE_LAG = 17
+NOISE_LAG = 16
 HISTORY_SLOTS = 15
 
 
