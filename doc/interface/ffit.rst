@@ -92,12 +92,12 @@ FFT sizes and cluster counts, including a small symbol after a large one.
 
 The stream values of a cluster are read as soon as tfit_ffit_done counts
 it, and its cluster word, which carries the noise estimate and the cluster
-index, NOISE_LAG (17) cycles after the count, the earliest cycle that
+index, NOISE_LAG (16) cycles after the count, the earliest cycle that
 10.7.6 allows. A delay line of the counts on the free-running clock gives
 the count of NOISE_LAG - 1 cycles before, so the read leaves from a flop in
 that cycle. The cluster's coefficients are written once its sums and its
 word are both in, and the sums hold until then. With four streams and the
-equalizer ready the first RE beat leaves 26 cycles after the count, 9
+equalizer ready the first RE beat leaves 25 cycles after the count, 9
 cycles after the word is read (make test, trailing_latency). Without the
 lag the sums would allow the beat 16 cycles after the count, so the word
 sets the start of a cluster that mrx_ffit reads as soon as it is counted.

@@ -248,10 +248,10 @@ keeps to this rule. The writes of the fit use the cycles between the runs
 
 A cluster counts in tfit_ffit_done once the stream values of every active
 antenna are in the stream buffer. Its cluster word comes from the noise
-stages of 10.7.4 and follows at most 16 cycles after the count. A cluster
-word may therefore be read only from the 17th cycle (NOISE_LAG) after the
-first cycle in which tfit_ffit_done counts its cluster, and a read at or
-after that cycle always returns it. The stream values of a counted cluster
+stages of 10.7.4 and is offered at most 16 cycles after the count. A
+cluster word may therefore be read only from the 16th cycle (NOISE_LAG)
+after the first cycle in which tfit_ffit_done counts its cluster, and a read
+at or after that cycle always returns it. The stream values of a counted cluster
 can be read at once.
 
 ===================== ======== ================================================
@@ -319,7 +319,7 @@ The bound checker asserts on the free-running clock that every cycle with a
 busy term has the gate open, that a closed gate finds the reader either done
 or held in this way, that tfit_ffit_progress marks exactly the cycles in
 which a count steps or a final flag rises, and that the cluster word of
-every counted cluster is offered within NOISE_LAG - 1 cycles of its count.
+every counted cluster is offered within NOISE_LAG cycles of its count.
 
 The reads_wake_idle_unit test (make test) sends three symbols as notices
 alone and three more as frames opened and written pilot by pilot, with 20
@@ -520,12 +520,12 @@ last tfit_ls beat of antenna 2 for n             752   746   736
 first cluster of n counted in tfit_ffit_done     771   765   755
 cluster word of the first cluster offered        787   781   771
 CPE of n offered to mrx_eq                       787   785   777   about 640
-first H beat of n offered and taken by mrx_eq    797   791   781   from 640
+first H beat of n offered and taken by mrx_eq    796   790   780   from 640
 mrx_map ends antenna 3 of n + LA                 850   850   850   768
 every cluster of n fitted                        903   897   887
-last RE of n enters mrx_eq                       987   1013  1019
-last RE of n leaves mrx_eq                       1013  1039  1045
-last LLR of n leaves mrx_llr                     1039  1067  1074  1056 at most
+last RE of n enters mrx_eq                       986   1012  1018
+last RE of n leaves mrx_eq                       1012  1038  1044
+last LLR of n leaves mrx_llr                     1038  1066  1073  1056 at most
 ================================================ ===== ===== ===== ===========
 
 The first window of symbol n + LA enters the FFT about 42 clocks after its
@@ -538,23 +538,23 @@ read alone (10.7.5), which saves the 16 clocks of cluster 1's map pass. The
 cluster counts 16 to 26 clocks after the first read of cluster 0, once the
 last antenna's stream values are written, and its cluster word, which
 carries the noise estimate of 10.7.4, follows 16 clocks later. mrx_ffit reads the streams on the count
-and the word at the lag of 10.7.6, and offers the first H beat 10 clocks
-after the word is offered. The CPE is known 4 to 10 clocks before that beat, so the
+and the word at the lag of 10.7.6, and offers the first H beat 9 clocks
+after the word is offered. The CPE is known 3 to 9 clocks before that beat, so the
 cluster word and mrx_ffit, not the CPE, set the start of the equalizer.
 From there the equalizer pass of 2 clocks per data RE sets the end,
 followed by 26 clocks in mrx_eq and 26 to 29 in mrx_llr, which sends the
 beats of the last cluster's second layer after that cluster's last RE.
 
-The last LLR leaves 1039, 1067 and 1074 clocks after the reference sample
-with 96, 112 and 120 data REs (1.968, 2.021 and 2.034 symbol periods). The
-target is met with 96 data REs and missed by 11 and 18 clocks with 112 and
+The last LLR leaves 1038, 1066 and 1073 clocks after the reference sample
+with 96, 112 and 120 data REs (1.966, 2.019 and 2.032 symbol periods). The
+target is met with 96 data REs and missed by 10 and 17 clocks with 112 and
 120. With two 256-QAM layers the LLR port carries two beats per data RE, so
 it is busy for as long as the equalizer pass (10.9.6), and the last LLR
 leaves 2D + 52 to 2D + 53 clocks after the first H beat in both cases. The
-target at these allocations therefore needs the first H beat 11 and 18
+target at these allocations therefore needs the first H beat 10 and 17
 clocks earlier, or as many clocks less between the first H beat and the
 last LLR. A symbol of a row without pilots (128 data REs) offers its first
-H beat at 781 clocks, but its CPE waits for the fit of the highest antenna
+H beat at 780 clocks, but its CPE waits for the fit of the highest antenna
 (10.6.4) and is known only at 889 clocks.
 
 The table below gives the largest latency of any symbol, in symbol periods
@@ -563,8 +563,8 @@ with four frames at G = N/4 to N/32 and the sink always ready. The layouts
 are those of the table above with four pilots per cluster and row in the
 large build, and 14-subcarrier clusters with two pilots per row in the small
 build. The target is 2 at every size and guard. At 128 points in the large
-build the four guards give 1.623, 1.806, 1.908 and 1.968, so the margin at
-G = N/32 is 17 clocks. The entries up to 1024 points run in make test. The
+build the four guards give 1.622, 1.804, 1.906 and 1.966, so the margin at
+G = N/32 is 18 clocks. The entries up to 1024 points run in make test. The
 2048- and 4096-point entries run in make test-long. They were measured
 before the first cluster of a pair was read alone and the cluster word was
 read at the lag of 10.7.6, changes that made every entry measured since
@@ -573,14 +573,14 @@ then earlier.
 ======= ======= ============== ==============
 Build   N       G = N/4        G = N/32
 ======= ======= ============== ==============
-large   128     1.623          1.968
-large   256     1.462          1.773
-large   512     1.382          1.676
-large   1024    1.342          1.627
+large   128     1.622          1.966
+large   256     1.461          1.772
+large   512     1.382          1.675
+large   1024    1.341          1.626
 large   2048    1.323          1.604
 large   4096    1.312          1.590
-small   128     1.236          1.502
-small   512     1.015          1.230
+small   128     1.234          1.500
+small   512     1.014          1.230
 small   2048    0.964          1.169
 ======= ======= ============== ==============
 
@@ -597,18 +597,18 @@ symbols, whose CPE waits for the fit of the highest antenna (10.6.4).
 ======= ======== ======== ======== ========
 Build   Data REs G = N/4  G = N/16 G = N/32
 ======= ======== ======== ======== ========
-large   112      1.667    1.960    2.021
-large   120      1.678    1.972    2.034
+large   112      1.666    1.958    2.019
+large   120      1.677    1.971    2.032
 large   128      1.870    2.202    2.271
-small   112      1.253    1.474    1.523
-small   120      1.264    1.487    1.536
+small   112      1.252    1.472    1.521
+small   120      1.262    1.485    1.534
 small   128      1.461    1.715    1.769
 ======= ======== ======== ======== ========
 
 With the worst allocation, every subcarrier in 32-subcarrier clusters with
 one pilot per row (N - N/32 data REs), 256-QAM on every layer, LB 4, LA 1
-and G = N/32, the largest latency is 1.894, 1.790 and 1.736 at 256 to 1024
-points in the large build, and 1.401, 1.301 and 1.249 in the small build
+and G = N/32, the largest latency is 1.893, 1.789 and 1.736 at 256 to 1024
+points in the large build, and 1.400, 1.300 and 1.249 in the small build
 (test_worst_allocation, make test). The make test-long entries gave 1.714
 and 1.698 at 2048 and 4096 points in the large build and 1.228 at 2048
 points in the small build, measured before the changes named above.
@@ -635,13 +635,13 @@ were measured before the changes named above.
 ======= ======= === ================ ================ ==========
 Build   N       LA  Allocation       Late symbols     Last symbol
 ======= ======= === ================ ================ ==========
-large   256     1   worst, N/32      last 1 of 6      2.414
-large   512     1   worst, N/32      last 1 of 6      2.286
-large   1024    1   worst, N/32      last 1 of 6      2.219
+large   256     1   worst, N/32      last 1 of 6      2.413
+large   512     1   worst, N/32      last 1 of 6      2.285
+large   1024    1   worst, N/32      last 1 of 6      2.218
 large   2048    1   worst, N/32      last 1 of 3      2.189
 large   4096    1   worst, N/32      last 1 of 3      2.170
 large   4096    6   four pilots, N/8 last 6 of 8      4.265
-small   256     1   worst, N/32      none of 6        1.909
+small   256     1   worst, N/32      none of 6        1.908
 small   512     1   worst, N/32      none of 6        1.789
 small   1024    1   worst, N/32      none of 6        1.728
 small   2048    1   worst, N/32      none of 3        1.701
@@ -685,8 +685,9 @@ cluster words have a single-port RAM of their own. A cluster word is
 written in the cycle it is offered when the port is free and no older word
 waits, and otherwise it waits in a queue of eight words in flops. Reads of
 mrx_ffit always take the ports, and queued writes take the cycles between
-reads. A read of a cluster word that is still queued is answered from the
-queue, so a word can be read from the cycle after it is offered. A cluster
+reads. A read of a cluster word that is offered in the same cycle or still
+queued is answered from the write port or the queue, so a word can be read
+from the cycle in which it is offered. A cluster
 counts in tfit_ffit_done once every value written up to the last value of
 its last antenna has reached its bank, and a slot sets tfit_ffit_final only
 once every value and cluster word of the symbol has reached its RAM, so a
