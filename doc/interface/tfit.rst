@@ -727,4 +727,8 @@ least +399.2 ps, and the paths from ls_hist_rd_ready have +878.9 ps. The
 cluster word read address reaches the forwarding compare of 10.7.12 with
 +995.5 ps, and tfit_ffit_crd_data leaves its output select with +277.6 ps.
 These port figures are the worst paths from or to each port in the same
-synthesized netlist, reported by OpenSTA at the WC corner.
+synthesized netlist, reported by OpenSTA at the WC corner. The netlist is
+that of the design before the write port forwarding of 10.7.12 and the
+early tfit_ls beat after any cluster that a later one follows (10.7.5),
+which add a 9-bit compare on the read address and one gate on a read tag,
+and the synthesis was not run again after them.
