@@ -83,7 +83,7 @@ module mrx_tfit_datapath #(
     output wire                           cluster_wr_en,
     output wire [       FFT_LOG2_MAX-3:0] cluster_wr_addr,
     output wire [                   40:0] cluster_wr_data,
-    output wire                           progress_inc,
+    output wire                           stream_close,
     // fitted line to mrx_ls
     output wire                           tfit_ls_valid,
     output wire [                    1:0] tfit_ls_ant,
@@ -238,15 +238,29 @@ module mrx_tfit_datapath #(
   end
 
   wire [3:0] stream_span = job_pair_reg ? {job_streams_reg[2:0], 1'b0} : job_streams_reg;
-  wire [3:0] slot_count = (job_terms_reg > stream_span) ? job_terms_reg :
-      (stream_span != 4'd0) ? stream_span : 4'd1;
   wire reading = (read_state_reg == READ_CLUSTER) & !read_hold;
   wire read_last = reading & (read_term_reg == read_count_reg - 4'd1);
   wire term_read = reading & (read_term_reg < job_terms_reg);
 
+  // A single cluster in pair mode also takes the slots of a pair, so the
+  // finisher has let go of the previous pair before its snapshot
+  wire [3:0] slot_count = (job_terms_reg > stream_span) ? job_terms_reg :
+      (stream_span != 4'd0) ? stream_span : 4'd1;
+
+  // Split pair
+  // A pair whose second cluster has no pilots of the open frame yet is read
+  // as two single clusters, so the first one is fitted as soon as its own
+  // pilots are in and does not wait a cluster's map pass for its partner.
+  reg split_pending_reg;
+  reg [8:0] split_cluster_reg;
+  wire [FILL_W-1:0] group_start = read_last ? group_end : read_pilot_reg;
+  wire [FILL_W-1:0] pair_end = group_start + {job_stride_reg[FILL_W-2:0], 1'b0};
+  wire split = walk_has_second & job_wait_reg & !fill_end & (fill_now < pair_end);
+  wire take_second = walk_has_second & !split;
+
   // The next cluster is taken on the last slot of the current one
   // In pair mode a walk entry carries two clusters
-  wire chain = read_last & walk_valid & !walk_end;
+  wire chain = read_last & walk_valid & !walk_end & !split_pending_reg;
   wire [3:0] group_streams = read_has_second_reg ? stream_span : job_streams_reg;
 
   assign walk_ready = ((read_state_reg == READ_IDLE) & walk_valid) | chain;
@@ -262,11 +276,14 @@ module mrx_tfit_datapath #(
       read_ordinal_reg    <= {CLUSTER_W{1'b0}};
       read_base_reg       <= {BASE_W{1'b0}};
       read_pilot_reg      <= {FILL_W{1'b0}};
+      split_pending_reg   <= 1'b0;
+      split_cluster_reg   <= 9'd0;
     end else if (run_start) begin
-      read_state_reg   <= READ_IDLE;
-      read_ordinal_reg <= {CLUSTER_W{1'b0}};
-      read_base_reg    <= {BASE_W{1'b0}};
-      read_pilot_reg   <= {FILL_W{1'b0}};
+      read_state_reg    <= READ_IDLE;
+      read_ordinal_reg  <= {CLUSTER_W{1'b0}};
+      read_base_reg     <= {BASE_W{1'b0}};
+      read_pilot_reg    <= {FILL_W{1'b0}};
+      split_pending_reg <= 1'b0;
     end else begin
       case (read_state_reg)
         READ_IDLE: begin
@@ -278,7 +295,9 @@ module mrx_tfit_datapath #(
               read_count_reg      <= slot_count;
               read_cluster_reg    <= walk_cluster;
               read_second_reg     <= walk_second;
-              read_has_second_reg <= walk_has_second;
+              read_has_second_reg <= take_second;
+              split_pending_reg   <= split;
+              split_cluster_reg   <= walk_second;
             end
           end
         end
@@ -289,12 +308,20 @@ module mrx_tfit_datapath #(
                 {{(CLUSTER_W - 2) {1'b0}}, read_has_second_reg, !read_has_second_reg};
             read_base_reg <= read_base_reg + {{(BASE_W - 4) {1'b0}}, group_streams};
             read_pilot_reg <= group_end;
-            if (chain) begin
+            if (split_pending_reg) begin
+              read_term_reg       <= 4'd0;
+              read_count_reg      <= slot_count;
+              read_cluster_reg    <= split_cluster_reg;
+              read_has_second_reg <= 1'b0;
+              split_pending_reg   <= 1'b0;
+            end else if (chain) begin
               read_term_reg       <= 4'd0;
               read_count_reg      <= slot_count;
               read_cluster_reg    <= walk_cluster;
               read_second_reg     <= walk_second;
-              read_has_second_reg <= walk_has_second;
+              read_has_second_reg <= take_second;
+              split_pending_reg   <= split;
+              split_cluster_reg   <= walk_second;
             end else begin
               read_state_reg <= READ_IDLE;
             end
@@ -354,9 +381,11 @@ module mrx_tfit_datapath #(
   // Term tags, aligned with the history data
   // --------------------------------------------------------------------------
   localparam integer CORE_W = 1 + 1 + 1 + 1 + 4 + 9 + CLUSTER_W + BASE_W;
-  localparam integer TAG_W = CORE_W + 15;
+  localparam integer TAG_W = CORE_W + 16;
 
   reg [TAG_W-1:0] tag_reg[1:ACC_DELAY];
+  // Another group of the job follows, so its beats follow this group's
+  wire more_groups = split_pending_reg | (walk_valid & !walk_end);
   wire end_now = (read_state_reg == READ_IDLE) & walk_valid & walk_end;
   wire [TAG_W-1:0] tag_now = {
     end_now,
@@ -365,6 +394,7 @@ module mrx_tfit_datapath #(
     job_last_ant_reg,
     read_has_second_reg,
     read_second_reg,
+    more_groups,
     reading,
     term_read,
     read_term_reg == 4'd0,
@@ -392,6 +422,7 @@ module mrx_tfit_datapath #(
   `define TAG_LAST_ANT(t) t[TAG_W-5]
   `define TAG_SECOND(t) t[TAG_W-6]
   `define TAG_CLUSTER2(t) t[TAG_W-7-:9]
+  `define TAG_MORE(t) t[TAG_W-16]
   `define TAG_SLOT(t) t[CORE_W-1]
   `define TAG_TERM_VALID(t) t[CORE_W-2]
   `define TAG_FIRST(t) t[CORE_W-3]
@@ -585,6 +616,7 @@ module mrx_tfit_datapath #(
       .tag_second       (`TAG_SECOND(tag_acc)),
       .tag_cluster2     (`TAG_CLUSTER2(tag_acc)),
       .tag_end          (`TAG_END(tag_acc)),
+      .tag_more         (`TAG_MORE(tag_acc)),
       .job_mode_fit     (job_mode_fit_reg),
       .job_pair         (job_pair_reg),
       .job_streams      (job_streams_reg),
@@ -619,7 +651,7 @@ module mrx_tfit_datapath #(
       .cluster_wr_en    (cluster_wr_en),
       .cluster_wr_addr  (cluster_wr_addr),
       .cluster_wr_data  (cluster_wr_data),
-      .progress_inc     (progress_inc),
+      .stream_close     (stream_close),
       .tfit_ls_valid    (tfit_ls_valid),
       .tfit_ls_ant      (tfit_ls_ant),
       .tfit_ls_fit      (tfit_ls_fit),
@@ -670,6 +702,7 @@ module mrx_tfit_datapath #(
   `undef TAG_LAST_ANT
   `undef TAG_SECOND
   `undef TAG_CLUSTER2
+  `undef TAG_MORE
   `undef TAG_SLOT
   `undef TAG_TERM_VALID
   `undef TAG_FIRST
