@@ -216,7 +216,7 @@ module mrx_ffit #(
       always @(posedge clk) begin
         stage_reg[1] <= done_now;
         for (stage = 2; stage < NOISE_LAG; stage = stage + 1)
-        stage_reg[stage] <= (stage_reg[stage-1] < done_now) ? stage_reg[stage-1] : done_now;
+          stage_reg[stage] <= (stage_reg[stage-1] < done_now) ? stage_reg[stage-1] : done_now;
       end
 
       assign lag_done[lag_slot*10+:10] = stage_reg[NOISE_LAG-1];
