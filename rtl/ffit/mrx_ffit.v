@@ -203,20 +203,22 @@ module mrx_ffit #(
 
   // Counts of NOISE_LAG - 1 cycles ago
   // A stage keeps the least count seen over its span, so a slot cleared for
-  // a later symbol reads zero at once and the lag is never shortened. Reset
-  // clears every stage through the count input in one cycle, which keeps the
-  // load on rst_n to one gate per count bit.
+  // a later symbol reads zero at once and the lag is never shortened.
   genvar lag_slot;
   generate
     for (lag_slot = 0; lag_slot < 2; lag_slot = lag_slot + 1) begin : g_lag
-      wire [9:0] done_now = tfit_ffit_done[lag_slot*10+:10] & {10{rst_n}};
+      wire [9:0] done_now = tfit_ffit_done[lag_slot*10+:10];
       reg  [9:0] stage_reg [1:NOISE_LAG-1];
       integer    stage;
 
       always @(posedge clk) begin
-        stage_reg[1] <= done_now;
-        for (stage = 2; stage < NOISE_LAG; stage = stage + 1)
+        if (!rst_n) begin
+          for (stage = 1; stage < NOISE_LAG; stage = stage + 1) stage_reg[stage] <= 10'd0;
+        end else begin
+          stage_reg[1] <= done_now;
+          for (stage = 2; stage < NOISE_LAG; stage = stage + 1)
           stage_reg[stage] <= (stage_reg[stage-1] < done_now) ? stage_reg[stage-1] : done_now;
+        end
       end
 
       assign lag_done[lag_slot*10+:10] = stage_reg[NOISE_LAG-1];
