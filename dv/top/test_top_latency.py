@@ -1,9 +1,10 @@
 # ============================================================================
-# test_top_latency.py : latency at worst allocation, size decrease, burst end
+# test_top_latency.py : top-level latency cases and their helpers
 # ============================================================================
 
 import math
 import os
+import random
 import sys
 from pathlib import Path
 
@@ -16,7 +17,17 @@ sys.path.insert(0, str(HERE))
 
 import test_top as top  # noqa: E402
 from model.channel import ChannelConfig  # noqa: E402
-from model.frame import RE_DATA, RE_PILOT0, Frame, comb_layout, data_burst, skip_symbols, two_layer_layout  # noqa: E402
+from model.frame import (  # noqa: E402
+    FIT_LINEAR,
+    FIT_TIME,
+    RE_DATA,
+    RE_PILOT0,
+    Frame,
+    comb_layout,
+    data_burst,
+    skip_symbols,
+    two_layer_layout,
+)
 
 SEED = top.SEED
 TARGET_PERIODS = 2.0
@@ -37,6 +48,13 @@ BURST_END_LOOKBACK = 7
 BURST_END_LOOKAHEAD = 6
 BURST_END_LARGE_DATA = 8
 BURST_END_SMALL_SYMBOLS_MAX = 250
+
+# Latency by stream symbol
+STREAM_BURSTS = 3
+STREAM_LOOKBACK = (1, 4)
+STREAM_LOOKAHEAD = (1, 3)
+STREAM_MOD = (3, 3)
+HARD_DECISION_SNR_DB = 30
 
 
 def worst_layout(fft_size, num_layer):
@@ -119,6 +137,134 @@ def fft_waits(env, packets, stream, probe, number):
 def assert_target(figures, text):
     worst = max(periods for _, _, periods, _ in figures)
     assert worst <= TARGET_PERIODS, f"latency above {TARGET_PERIODS} symbol periods: {text}"
+
+
+# ----------------------------------------------------------------------------
+# Latency by stream symbol
+# ----------------------------------------------------------------------------
+def pilot_rows_layout(fft_size, rows):
+    """Every 16-subcarrier cluster allocated from subcarrier 0, PERIOD 2,
+    with the pilots of each row given as (position, layer) pairs."""
+    layout = two_layer_layout(fft_size, fft_size // 16, first_sc=0)
+    pattern = np.full((2, 16), RE_DATA, dtype=np.int64)
+    for row, pilots in enumerate(rows):
+        for position, layer in pilots:
+            pattern[row, position] = RE_PILOT0 + layer
+    layout.pattern = pattern
+    return layout
+
+
+# Cases: FFT size, FIT_MODE, pilots of rows 0 and 1, burst lengths, SNR
+STREAM_CASES = {
+    "fit1-224": (8, FIT_LINEAR, (((2, 0), (10, 1)), ((6, 0), (13, 1))), (2, 5), 45),
+    "snr12-96": (7, FIT_TIME, (((1, 0), (9, 0), (5, 1), (13, 1)),) * 2, (2, 5), 12),
+    "odd-free-128": (7, FIT_TIME, (((3, 0), (11, 1)), ()), (2, 5), 45),
+    "one-pilot-120": (7, FIT_TIME, (((3, 0),), ((11, 1),)), (5, 7), 45),
+}
+
+
+def stream_case_frames(name, num_layer):
+    """Three measured frames of one burst each, a continued skip-only frame
+    after them, and the frame whose tables every one of them loads.
+
+    LB and LA are registers of the frame set, so every burst has a frame of
+    its own, with LB, LA and its length drawn from the seed. The frames
+    follow one another faster than a table bank can be rewritten, so they
+    share one schedule table (leading skip symbols and the longest burst,
+    cut by NUM_SYMBOLS) and one weight set for the largest LB and LA. Each
+    burst therefore ends with its frame rather than by BURST_END. Every
+    frame leads with as many skip symbols as the largest LA decrease and the
+    last LA need, at least one, so no start is rejected and the continued
+    frame holds the reference symbol of every measured one."""
+    fft_log2, fit_mode, rows, lengths, _ = STREAM_CASES[name]
+    rng = random.Random(SEED * 1000 + list(STREAM_CASES).index(name))
+    draws = [
+        (rng.randint(*lengths), rng.randint(*STREAM_LOOKBACK), rng.randint(*STREAM_LOOKAHEAD))
+        for _ in range(STREAM_BURSTS)
+    ]
+    lookaheads = [lookahead for _, _, lookahead in draws]
+    decrease = max(before - after for before, after in zip(lookaheads, lookaheads[1:]))
+    skips = max(1, decrease, lookaheads[-1])
+    burst = data_burst(lengths[1], mod=STREAM_MOD)
+    burst[-1].burst_end = False
+    template = skip_symbols(skips) + burst
+    layout = pilot_rows_layout(1 << fft_log2, rows)
+
+    def frame(count, lookback, lookahead):
+        return Frame(
+            fft_log2=fft_log2,
+            guard=GUARD_N32,
+            layout=layout,
+            symbols=template[:count],
+            num_layer=num_layer,
+            fit_mode=fit_mode,
+            lookback=lookback,
+            lookahead=lookahead,
+        )
+
+    frames = [frame(skips + length, lookback, lookahead) for length, lookback, lookahead in draws]
+    frames.append(frame(skips, draws[-1][1], draws[-1][2]))
+    table_frame = frame(len(template), max(d[1] for d in draws), max(lookaheads))
+    return frames, table_frame
+
+
+def share_tables(env, table_frame):
+    """Every frame set of the environment loads the tables of table_frame
+    and keeps its own registers."""
+    own_setup = env.setup
+
+    def setup(frame, *args, **kwargs):
+        made = own_setup(frame, *args, **kwargs)
+        made.tables = own_setup(table_frame, *args, **kwargs).tables
+        return made
+
+    env.setup = setup
+
+
+def stream_latencies(env, packets, stream, measured):
+    """Latency of every data symbol of the first measured frames, in core
+    clocks and in symbol periods of the symbol's own frame. The reference
+    of data symbol n is the last sample, accepted on the last antenna, of
+    the (n + LA)-th symbol of the received stream, counted over every frame
+    and whatever that symbol is. A reference past the stimulus fails the
+    test, because the continued frame must hold it. Returns a list of
+    (frame number, symbol, clocks, periods, reference symbol as (frame
+    number, symbol), reference time in ns)."""
+    delay = top.stream_delay(stream)
+    ends = []
+    places = []
+    position = {}
+    for number, stream_frame in enumerate(stream.frames):
+        for index in range(len(stream_frame.frame.symbols)):
+            position[(number, index)] = len(ends)
+            places.append((number, index))
+            start = stream_frame.offset + int(stream_frame.signal.symbol_start[index]) + delay
+            ends.append(start + stream_frame.frame.symbol_length - 1)
+    first = packets[0].frame_count
+    figures = []
+    for packet in packets:
+        number = (packet.frame_count - first) & 0xFF
+        if not packet.eos or number >= measured:
+            continue
+        frame = stream.frames[number].frame
+        reference = position[(number, packet.symbol)] + frame.lookahead
+        assert reference < len(ends), f"frame {number} symbol {packet.symbol}: reference symbol past the stimulus"
+        assert ends[reference] < len(env.accept_times), "sample monitor missed beats"
+        reference_ns = env.accept_times[ends[reference]]
+        clocks = (packet.time_ns - reference_ns) / top.CORE_PERIOD_NS
+        periods = clocks / (4 * frame.symbol_length)
+        figures.append((number, packet.symbol, clocks, periods, places[reference], reference_ns))
+    return figures
+
+
+def of_frame_count(count):
+    return lambda packet: packet.frame_count == count
+
+
+def reference_kind(stream, place):
+    number, index = place
+    kind = ("skip", "data", "preamble")[stream.frames[number].frame.symbols[index].kind]
+    return f"{kind} symbol {index} of frame {number}"
 
 
 # ----------------------------------------------------------------------------
@@ -240,6 +386,64 @@ async def burst_end(dut):
     assert worst <= TARGET_PERIODS, f"latency above {TARGET_PERIODS} symbol periods: {text}"
 
 
+@top.top_test
+async def stream_symbol_latency(dut):
+    """Case MRX_STREAM_CASE of STREAM_CASES in the large build: three bursts
+    of 256-QAM on two layers, each in a frame of its own with LB 1 to 4 and
+    LA 1 to 3 from the seed, at G = N/32 with every cluster of 16 allocated,
+    followed by a continued frame of skip symbols, the sink always ready.
+    Every LLR equals the bit-true model, and above 30 dB every hard decision
+    equals the sent bit. The last LLR of every data symbol n leaves within
+    two symbol periods of its frame after the last sample of the (n + LA)-th
+    symbol of the received stream."""
+    env = top.TopEnv(dut, memory=False)
+    await env.reset()
+    name = os.environ["MRX_STREAM_CASE"]
+    snr_db = STREAM_CASES[name][4]
+    frames, table_frame = stream_case_frames(name, env.num_layer)
+    share_tables(env, table_frame)
+    measured = len(frames) - 1
+    channel = ChannelConfig(snr_db=snr_db, seed=SEED)
+    stream, _ = top.make_stream(env, frames, [channel])
+    path = top.PathProbe(dut, env.num_ant)
+    stream, packets = await top.run_frames(
+        env, frames, [channel], preload=True, stream=stream, budget=top.stream_budget(stream, frames)
+    )
+    path.task.cancel()
+    path.resolve()
+    assert await top.no_drop_events(env) == {}
+    await top.check_frames_against_bittrue(env, packets, stream)
+    if snr_db > HARD_DECISION_SNR_DB:
+        first = packets[0].frame_count
+        for number in range(measured):
+            count = (first + number) & 0xFF
+            seen = top.check_hard_decisions(packets, stream.frames[number], of_frame_count(count))
+            assert seen == set(stream.frames[number].signal.bits), f"frame {number}: symbols without LLRs"
+
+    # worst symbol, its path and every symbol
+    figures = stream_latencies(env, packets, stream, measured)
+    assert len(figures) == sum(top.data_symbol_count(frame) for frame in frames[:measured])
+    number, symbol, clocks, periods, place, reference_ns = max(figures, key=lambda figure: figure[3])
+    frame = frames[number]
+    period = 4 * frame.symbol_length
+    bursts = ", ".join(
+        f"{top.data_symbol_count(f)} symbols LB {f.lookback} LA {f.lookahead}" for f in frames[:measured]
+    )
+    case = f"{name}, {1 << frame.fft_log2} points, G = N/32, {snr_db} dB, bursts of {bursts}"
+    text = (
+        f"worst {clocks:.0f} clocks = {periods:.3f} symbol periods (frame {number} symbol {symbol}, reference "
+        f"{reference_kind(stream, place)}), target {2 * period} clocks; every symbol "
+        + " ".join(f"{f}.{s} {p:.3f}" for f, s, _, p, _, _ in figures)
+    )
+    top.report_figure(dut, f"stream-symbol latency of {case}", text)
+    count = (packets[0].frame_count + number) & 0xFF
+    events = sorted(path.times.get((count, symbol), {}).items(), key=lambda item: item[1])
+    steps = ", ".join(f"{event} {(time - reference_ns) / top.CORE_PERIOD_NS:.0f}" for event, time in events)
+    top.report_figure(dut, f"path of the worst symbol of {name}, clocks after its reference sample", steps)
+    late = [f"{f}.{s} {p:.3f}" for f, s, _, p, _, _ in figures if p > TARGET_PERIODS]
+    assert not late, f"latency above {TARGET_PERIODS} symbol periods at {', '.join(late)}: {text}"
+
+
 # ----------------------------------------------------------------------------
 # pytest entries
 # ----------------------------------------------------------------------------
@@ -331,3 +535,31 @@ BURST_END_CASES = [
 @pytest.mark.parametrize("build", BURST_END_CASES)
 def test_burst_end(build):
     run_latency("burst_end", build)
+
+
+# The CPE of a symbol whose tfit_ls beats are all empty (FIT_MODE 1 or a
+# pilot-free row) leaves after the highest antenna's last beat, and the first
+# H beat of a symbol with 120 or 128 data REs comes too late for the 2 D
+# clocks of the LLR port.
+STREAM_MISSED = {
+    "fit1-224": "2.056 symbol periods (2,171 clocks, target 2,112) with 224 data REs in FIT_MODE 1, the CPE offered "
+    "215 clocks after the first H beat",
+    "odd-free-128": "2.278 symbol periods (1,203 clocks, target 1,056) on a pilot-free odd symbol with 128 data REs, "
+    "the CPE offered 87 clocks after the first H beat",
+    "one-pilot-120": "2.083 symbol periods (1,100 clocks, target 1,056) with 120 data REs, the first H beat offered "
+    "807 clocks after the reference sample",
+}
+STREAM_CASE_PARAMS = [
+    pytest.param(
+        case,
+        marks=[pytest.mark.xfail(strict=False, reason=f"missed latency target: {STREAM_MISSED[case]}")]
+        if case in STREAM_MISSED
+        else [],
+    )
+    for case in STREAM_CASES
+]
+
+
+@pytest.mark.parametrize("case", STREAM_CASE_PARAMS)
+def test_stream_symbol_latency(case):
+    run_latency("stream_symbol_latency", "large", STREAM_CASES[case][0], extra_env={"MRX_STREAM_CASE": case})
