@@ -412,7 +412,9 @@ async def stream_symbol_latency(dut):
     path.task.cancel()
     path.resolve()
     assert await top.no_drop_events(env) == {}
+    assert await env.firmware.event_count(top.EVT_REJECT) == 0, "a frame start was rejected"
     await top.check_frames_against_bittrue(env, packets, stream)
+    assert await env.firmware.event_count(top.EVT_FRAME_START) == len(frames), "the continued frame did not start"
     if snr_db > HARD_DECISION_SNR_DB:
         first = packets[0].frame_count
         for number in range(measured):
