@@ -411,18 +411,9 @@ async def stream_symbol_latency(dut):
     )
     path.task.cancel()
     path.resolve()
-    assert await top.no_drop_events(env) == {}
-    assert await env.firmware.event_count(top.EVT_REJECT) == 0, "a frame start was rejected"
-    await top.check_frames_against_bittrue(env, packets, stream)
-    assert await env.firmware.event_count(top.EVT_FRAME_START) == len(frames), "the continued frame did not start"
-    if snr_db > HARD_DECISION_SNR_DB:
-        first = packets[0].frame_count
-        for number in range(measured):
-            count = (first + number) & 0xFF
-            seen = top.check_hard_decisions(packets, stream.frames[number], of_frame_count(count))
-            assert seen == set(stream.frames[number].signal.bits), f"frame {number}: symbols without LLRs"
 
-    # worst symbol, its path and every symbol
+    # worst symbol, its path and every symbol, reported ahead of the checks
+    await env.feeding_done()
     figures = stream_latencies(env, packets, stream, measured)
     assert len(figures) == sum(top.data_symbol_count(frame) for frame in frames[:measured])
     number, symbol, clocks, periods, place, reference_ns = max(figures, key=lambda figure: figure[3])
@@ -442,6 +433,18 @@ async def stream_symbol_latency(dut):
     events = sorted(path.times.get((count, symbol), {}).items(), key=lambda item: item[1])
     steps = ", ".join(f"{event} {(time - reference_ns) / top.CORE_PERIOD_NS:.0f}" for event, time in events)
     top.report_figure(dut, f"path of the worst symbol of {name}, clocks after its reference sample", steps)
+
+    # drops, frame starts, LLRs and hard decisions
+    assert await top.no_drop_events(env) == {}
+    assert await env.firmware.event_count(top.EVT_REJECT) == 0, "a frame start was rejected"
+    await top.check_frames_against_bittrue(env, packets, stream)
+    assert await env.firmware.event_count(top.EVT_FRAME_START) == len(frames), "the continued frame did not start"
+    if snr_db > HARD_DECISION_SNR_DB:
+        first = packets[0].frame_count
+        for index in range(measured):
+            count = (first + index) & 0xFF
+            seen = top.check_hard_decisions(packets, stream.frames[index], of_frame_count(count))
+            assert seen == set(stream.frames[index].signal.bits), f"frame {index}: symbols without LLRs"
     late = [f"{f}.{s} {p:.3f}" for f, s, _, p, _, _ in figures if p > TARGET_PERIODS]
     assert not late, f"latency above {TARGET_PERIODS} symbol periods at {', '.join(late)}: {text}"
 
