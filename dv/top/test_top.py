@@ -1242,9 +1242,9 @@ LATENCY_CASES += [pytest.param(build, size, None, id=f"{build}-{size}", marks=py
 # and the first H beat of the worst symbol comes too late for that
 # (Malambo-RX Interface Datasheet, section 10.7.11).
 DENSE_MISS = {
-    0: "missed latency target: 2.275 symbol periods at G = N/32 with 128 data REs (1,201 clocks, target 1,056)",
-    1: "missed latency target: 2.078 symbol periods at G = N/32 with 120 data REs (1,097 clocks, target 1,056)",
-    2: "missed latency target: 2.068 symbol periods at G = N/32 with 112 data REs (1,092 clocks, target 1,056)",
+    0: "missed latency target: 2.047 symbol periods at G = N/32 with 128 data REs (1,081 clocks, target 1,056)",
+    1: "missed latency target: 2.015 symbol periods at G = N/32 with 120 data REs (1,064 clocks, target 1,056)",
+    2: "missed latency target: 2.002 symbol periods at G = N/32 with 112 data REs (1,057 clocks, target 1,056)",
 }
 LATENCY_CASES += [pytest.param("large", 7, pilots, id=f"large-7-pilots{pilots}",
                                marks=pytest.mark.xfail(strict=True, reason=DENSE_MISS[pilots]))

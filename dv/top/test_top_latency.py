@@ -542,22 +542,17 @@ def test_burst_end(build):
     run_latency("burst_end", build)
 
 
-# The CPE of a symbol whose tfit_ls beats are all empty (FIT_MODE 1 or a
-# pilot-free row) leaves after the highest antenna's last beat, and the first
-# H beat of a symbol with 120 or 128 data REs comes too late for the 2 D
-# clocks of the LLR port.
+# The first H beat of a symbol with 120 or 128 data REs comes too late for
+# the 2 D clocks of the LLR port (Malambo-RX Interface Datasheet, section
+# 10.7.11).
 STREAM_MISSED = {
-    "fit1-224": "2.056 symbol periods (2,171 clocks, target 2,112) with 224 data REs in FIT_MODE 1, the CPE offered "
-    "215 clocks after the first H beat",
-    "odd-free-128": "2.278 symbol periods (1,203 clocks, target 1,056) on a pilot-free odd symbol with 128 data REs, "
-    "the CPE offered 87 clocks after the first H beat",
-    "one-pilot-120": "2.083 symbol periods (1,100 clocks, target 1,056) with 120 data REs, the first H beat offered "
-    "807 clocks after the reference sample",
+    "odd-free-128": "2.051 symbol periods (1,083 clocks, target 1,056) on a pilot-free odd symbol with 128 data REs",
+    "one-pilot-120": "2.021 symbol periods (1,067 clocks, target 1,056) with 120 data REs",
 }
 STREAM_CASE_PARAMS = [
     pytest.param(
         case,
-        marks=[pytest.mark.xfail(strict=False, reason=f"missed latency target: {STREAM_MISSED[case]}")]
+        marks=[pytest.mark.xfail(strict=True, reason=f"missed latency target: {STREAM_MISSED[case]}")]
         if case in STREAM_MISSED
         else [],
     )

@@ -921,9 +921,9 @@ DUTY_CASES = {
 # cost per antenna frame and per symbol, so their share passes 15% as the
 # symbol period shrinks.
 DUTY_MISSES = {
-    ("large", 7): "MAP 23.8%, LS 28.2%, TFIT 42.3% and FFIT 15.6% at 128 points, G = N/32",
-    ("large", 8): "TFIT 20.0% at 256 points with one of 16 clusters",
-    ("small", 7): "TFIT 20.3% at 128 points, G = N/32",
+    ("large", 7): "MAP 22.5%, LS 28.2%, TFIT 40.1% and FFIT 17.2% at 128 points, G = N/32",
+    ("large", 8): "TFIT 19.0% at 256 points with one of 16 clusters",
+    ("small", 7): "TFIT 19.6% at 128 points, G = N/32",
 }
 
 
