@@ -469,7 +469,7 @@ def test_worst_allocation(build, fft_log2):
     strict=True,
     reason=(
         "latency target missed by the last symbol of a burst, counted from its own last sample, at 256 points "
-        "with the worst allocation (G = N/32, LB 4, LA 1, every antenna): 2.453 symbol periods"
+        "with the worst allocation (G = N/32, LB 4, LA 1, every antenna): 2.413 symbol periods"
     ),
 )
 def test_worst_allocation_burst_end():

@@ -196,21 +196,21 @@ corner (sign-off datasheet).
 | ML M-symbol averaging against 1/M, M = 2 / 4, 0 and 30 dB | -0.07 to -0.08 / -0.16 to -0.17 dB (limit 0.3) | make test |
 | ML noiseless EVM, centre subcarriers / every data RE, large (worst layer); small | -60.2 / -23.8 dB; -62.7 / -30.3 dB (target -40) | make test |
 | Throughput case latency (4096 points, N/8, 70% sink) | 1.60 symbol periods                | make test  |
-| Latency, large build, 128 points, G = N/4 to N/32, 96 data REs | 1.645 / 1.830 / 1.934 / 1.994 symbol periods (target 2) | make test |
-| Latency, 128 points, G = N/32, 112 / 120 / 128 data REs, large; small | 2.070 / 2.080 / 2.112 (missed); 1.572 / 1.581 / 1.610 symbol periods | make test |
+| Latency, large build, 128 points, G = N/4 / N/16 / N/32, 96 data REs | 1.608 / 1.890 / 1.949 symbol periods (target 2) | make test |
+| Latency, 128 points, G = N/32, 112 / 120 / 128 data REs, large; small | 2.002 / 2.015 / 2.047 (missed); at most 1.521 symbol periods | make test |
 | Latency at the worst allocation (N - N/32 data REs, G = N/32), 256 / 512 / 1024 points, large; small | 1.932 / 1.809 / 1.746; 1.438 / 1.320 / 1.259 symbol periods | make test |
 | Latency at the worst allocation, 2048 / 4096 points large, 2048 small | 1.714 / 1.698, 1.228 symbol periods | make test-long |
 | Latency after a size decrease, 2048 to 128 points (G = N/4), large / small | worst 15.19 / 7.99 symbol periods, first 69 / 11 of 96 symbols late (missed) | make test |
 | Latency after a size decrease, 4096 to 128 points (G = N/32), large | worst 38.45 symbol periods, all 96 symbols late (missed) | make test-long |
 | Latency of a burst's last symbols from the burst's last sample, N_max, LA 6, large / small | 4.265 / 3.052 symbol periods, 6 / 4 of 8 late (missed) | make test-long |
-| Latency of the last symbol of a burst, worst allocation, LA 1, 256 to 4096 points, large | 2.453 to 2.170 symbol periods (missed); small 1.948 at most | make test, make test-long |
+| Latency of the last symbol of a burst, worst allocation, LA 1, 256 to 4096 points, large | 2.413 at 256 points (missed; 512 to 4096 points not rerun since this release's latency changes, 2.170 at 4096 before them); small 1.908 at most | make test, make test-long |
 | Latency, large build, 256 points, G = N/4 / N/32 | 1.473 / 1.786 symbol periods            | make test  |
 | Latency, large build, 512 and 1024 points, worst | 1.682 symbol periods                    | make test  |
 | Latency, small build, 128 and 512 points, worst  | 1.545 symbol periods                    | make test  |
 | Latency, 2048 and 4096 points, worst (large / small) | 1.604 / 1.169 symbol periods        | make test-long |
 | Gate duty at 10% allocation, 512 points, MAP / LS / TFIT | 9.9 / 11.4 / 11.7 % (target 15) | make test (test_sparse_allocation_bittrue) |
-| Gate duty of continued sparse frames, MAP / LS / TFIT, large: 512 points (3 of 32 clusters), 256 (1 of 16), 128 at G = N/32 (1 of 10) | 14.9 / 14.6 / 15.9 %, 13.5 / 16.4 / 23.4 %, 24.5 / 33.8 / 47.7 % (FFIT 15.9 %) (missed, target 15) | make test (test_power_duty_continued) |
-| Gate duty of continued sparse frames, MAP / LS / TFIT, small: 512, 256, 128 points | 9.6 / 6.4 / 7.4 %, 8.4 / 8.8 / 11.8 %, 15.3 / 19.0 / 24.6 % (128 missed) | make test (test_power_duty_continued) |
+| Gate duty of continued sparse frames, MAP / LS / TFIT, large: 512 points (3 of 32 clusters), 256 (1 of 16), 128 at G = N/32 (1 of 10) | 512 points meets; 256 points TFIT 19.0 %; 128 points 22.5 / 28.2 / 40.1 % (FFIT 17.2 %) (missed, target 15) | make test (test_power_duty_continued) |
+| Gate duty of continued sparse frames, MAP / LS / TFIT, small: 512, 256, 128 points | 512 and 256 points meet; 128 points TFIT 19.6 % (missed) | make test (test_power_duty_continued) |
 | Gate duty at 10% allocation, 4096 points, same gates | 5.6 / 4.7 / 2.9 / 1.6 / 1.6 / 1.6 %, before the registered enables; the case asserts the target | make test  |
 | FFT rate at 128 points                          | 129.0 clocks per window (budget 132)    | make test  |
 | mrx_map rate at 128 points, G = N/32            | 130 clocks per frame (budget 132)       | make test  |
@@ -284,17 +284,21 @@ Each item is a missed target, a failing test kept as an expected failure,
 or a weakness found and not yet fixed. Main is not a release.
 
 - Latency at 128 points in the large build misses the target of 2 symbol
-  periods when a symbol carries more than 96 data REs: at G = N/32 2.068
-  with 112 and 2.078 with 120 data REs, and 2.275 with 128 data REs on
-  pilot-free rows, whose CPE waits for the highest antenna's whole fit
+  periods when a symbol carries more than 96 data REs: at G = N/32 2.002
+  with 112, 2.015 with 120 and 2.047 with 128 data REs on pilot-free rows
   (test_latency_sink_ready[large-7-pilots2], [large-7-pilots1] and
-  [large-7-pilots0], make test, expected failures). With 96 data REs it
-  meets the target (1.992). With two 256-QAM layers the LLR port carries
-  two beats per data RE, so the last LLR leaves at least 2D + 39 clocks
-  after the first H beat, which comes about 803 to 815 clocks after the
-  reference sample; mrx_tfit counts a cluster as fitted 35 to 45 clocks
-  after its last window read, which was not shortened. The small build
-  meets it (1.773 at most).
+  [large-7-pilots0], and test_stream_symbol_latency[one-pilot-120] and
+  [odd-free-128] at 2.021 and 2.051 over bursts with LB 1 to 4 and LA 1
+  to 3, make test, expected failures). With 96 data REs it meets the
+  target (1.949). mrx_map now reads a frame in 129 clocks and starts 5
+  after the FFT hands it over, mrx_tfit reads the first cluster of a pair
+  alone and counts a cluster once its streams are written, with the
+  cluster word 16 clocks later, and mrx_eq and mrx_llr each lost two
+  stages, which together took 26 to 33 clocks out. With two 256-QAM layers
+  the LLR port carries two beats per data RE, and the equalizer takes two
+  clocks per RE, so the last LLR still leaves about 2D + 50 clocks after
+  the first H beat (interface datasheet, section 10.7.11). The small build
+  meets it (1.521 at most).
 - Latency after an FFT-size decrease misses the target, because the windows
   of the smaller frame wait for the one FFT shared across the antennas,
   which drains the backlog only by the guard samples of each symbol. From
@@ -307,28 +311,36 @@ or a weakness found and not yet fixed. Main is not a release.
   measured drain about 1,400 symbols would be. Less the wait for the FFT,
   every symbol leaves within 0.83 symbol periods (interface datasheet,
   section 10.4.6).
-- At the end of a burst the fit has no lookahead past the burst, so the
-  latency of the burst's last LA symbols is counted from the last sample
-  of the burst's last symbol, and it misses the target. An N_max burst with
-  LA 6 (G = N/8, four pilots per cluster of 16) followed by a 128-point
-  frame ends with 6 of 8 symbols late in the large build (4.265 symbol
-  periods for the last) and 4 of 8 in the small build (3.052), in
-  test_burst_end (make test-long, expected failure). At the worst
-  allocation with LA 1 the last symbol of a large-build burst takes 2.453
-  symbol periods at 256 points down to 2.170 at 4096 points
-  (test_worst_allocation_burst_end, make test, expected failure). The tail
-  fits run one after another once the burst end is known (interface
-  datasheet, section 10.7.11).
+- The last symbols of a burst miss the latency target. An N_max burst
+  with LA 6 (G = N/8, four pilots per cluster of 16, eight data symbols)
+  followed by a 128-point frame left symbols 5, 6 and 7 at 2.19, 2.61 and
+  3.04 symbol periods after the last sample of symbol n + LA, which past
+  the burst lies in the 128-point frame, in the large build, and symbol 7
+  at 2.11 in the small build (test_burst_end, make test-long, expected
+  failure, measured before this release's latency changes and not rerun).
+  The fit of every tail symbol needs the burst's last symbol on every
+  antenna, which the shared FFT finishes about 4N clocks after the burst,
+  and each tail symbol then takes 2D clocks of the LLR port with two
+  256-QAM layers, or of the equalizer at two clocks per RE. In this case
+  that bound already exceeds the target for the fourth to sixth tail
+  symbols (interface datasheet, section 10.7.11), so no schedule can meet
+  it there. The tail fits also run one after another, about 8,370 clocks
+  apart against the 6,144 of the bound. At the worst allocation with LA 1
+  the last symbol of a large-build burst takes 2.413 symbol periods at 256
+  points, counted from its own last sample
+  (test_worst_allocation_burst_end, make test, expected failure).
 - The power target is missed in steady operation of continued sparse
   frames at 256 points and below: test_power_duty_continued (make test) is
-  an expected failure in the large build at 128 points, G = N/32 (MAP 23.8,
-  LS 28.2, TFIT 42.3, FFIT 15.6 %) and 256 points (TFIT 20.0 %), and in
-  the small build at 128 points (TFIT 20.3 %). 512 points now meets in
-  both builds (large MAP 14.6, LS 12.8, TFIT 13.4 %). The enabled cycles
-  left are nearly all a fixed cost per antenna job and per symbol, mainly
-  the finisher and residual drain of mrx_tfit (about 20 cycles per antenna
-  job) and the pipelines of mrx_map and mrx_ls (interface datasheet,
-  sections 10.5.11, 10.6.7 and 10.7.9).
+  an expected failure in the large build at 128 points, G = N/32 (MAP 22.5,
+  LS 28.2, TFIT 40.1, FFIT 17.2 %) and 256 points (TFIT 19.0 %), and in
+  the small build at 128 points (TFIT 19.6 %). 512 points meets in both
+  builds. The enabled cycles left are nearly all a fixed cost per antenna
+  job and per symbol, mainly the finisher and residual drain of mrx_tfit
+  (about 20 cycles per antenna job) and the pipelines of mrx_map and
+  mrx_ls (interface datasheet, sections 10.5.11, 10.6.7 and 10.7.9), so
+  the target at these sizes needs the antenna jobs of a symbol to share
+  one drain, which was not attempted after the two rounds of changes that
+  brought 512 points within it.
 - The CPE of a data symbol is chosen at the highest antenna's t-th beat
   (t pilots per cluster of the row) and never from its whole fit unless
   it has to wait (interface datasheet, section 10.6.4). Two reviews of the
