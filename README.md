@@ -221,7 +221,7 @@ corner (sign-off datasheet).
 | Macros, large build                             | 222 in the whole-block netlist of 28eb54a (limit 250, sign-off datasheet, section 4.5) | make synth TOP=mrx_top BUILD=large |
 | Worst setup slack, whole block at WC before placement, large (491.52 MHz) | +26.6 ps on 28eb54a, every path met (sign-off datasheet, section 4.4) | make synth TOP=mrx_top BUILD=large |
 | Worst setup slack, whole block at WC before placement, small (245.76 MHz) | +1,032.9 ps on 7c0e000, every path met (sign-off datasheet, section 4.4) | make synth TOP=mrx_top BUILD=small |
-| Worst slack, unit synthesis at 491.52 MHz under the composed port budgets (sign-off datasheet, section 2.2) | every unit meets: mrx_fe +239.9 ps and mrx_eq +171.9 ps (57c2c7f), mrx_map +222.6 ps (1fb1ac1), mrx_ffit +8.9 ps (1b90fc9), mrx_llr +16.6 ps (f50ae65), mrx_ctl +109.9 ps (ab963b8), mrx_cp +9.8 ps, mrx_fft +18.0 ps and mrx_sync +57.0 ps (ae5339b), mrx_tfit +57.6 ps (4229e43), mrx_ls +83.7 ps (500b397) (sign-off datasheet, section 4.1) | make synth |
+| Worst slack, unit synthesis at 491.52 MHz under the composed port budgets (sign-off datasheet, section 2.2) | mrx_ffit misses by 39.4 ps (rst_n to ffit_tfit_ready, 77684d6); the others meet: mrx_fe +239.9 ps (57c2c7f), mrx_eq +99.7 ps (091b778), mrx_map +225.7 ps (65a0698), mrx_llr +28.2 ps (a2a86f7), mrx_ctl +109.9 ps (ab963b8), mrx_cp +9.8 ps, mrx_fft +18.0 ps and mrx_sync +57.0 ps (ae5339b), mrx_tfit +57.6 ps (before its last two commits), mrx_ls +84.7 ps (b3d4c45) (sign-off datasheet, section 4.1) | make synth |
 | pclk at half the clk period, mrx_ctl | large: pclk domain +109.9 ps, crossing +1,830.1 / +831.9 ps (ab963b8); small: +363.5 ps, +3,865.1 / +1,849.4 ps (ab963b8) (sign-off datasheet, section 4.1) | make synth TOP=mrx_ctl |
 | Line and branch coverage of rtl/ (target 90 %)   | 98.8 % lines, 97.8 % branches; every unit at or above 90 %, the lowest mrx_fft at 91.9 % / 94.4 % (unit runs of make test) | make coverage code |
 | Cover points at the top level                   | 146 of 152 bins hit by the top-level runs of make test (215 cover files), the other 6 waived with reasons | make coverage points |
@@ -433,7 +433,14 @@ or a weakness found and not yet fixed. Main is not a release.
 - Timing, unit synthesis at 491.52 MHz (make synth, large, sign-off
   datasheet, sections 2.2 and 4.1). The port budgets compose across a unit
   link (an output keeps 25 % of the period, an input 70 %, no hold credit).
-  Under them every unit meets, all before placement with an ideal clock:
+  mrx_ffit now misses by 39.4 ps on the feed-through from rst_n to
+  ffit_tfit_ready, whose AND gate synthesis placed behind a seven-buffer
+  tree on rst_n, after the count delay line of the cluster-word lag was
+  added; it met with +8.9 ps before. It is not mended: a reset taken
+  through a local register for the unit's flops would leave rst_n with few
+  loads, but it was not tried. mrx_tfit was not synthesized after its
+  last two commits (a compare and a gate). Under the budgets the other
+  units meet, all before placement with an ideal clock:
   mrx_fe (+239.9 ps) and mrx_eq (+171.9 ps) on 57c2c7f, mrx_map
   (+222.6 ps) on 1fb1ac1, mrx_ffit (+8.9 ps) on 1b90fc9, mrx_llr
   (+16.6 ps) on f50ae65, mrx_ctl on ab963b8, mrx_sync (+57.0 ps), mrx_cp
@@ -478,7 +485,11 @@ or a weakness found and not yet fixed. Main is not a release.
   the enable paths of the clock gates behind a gated tree of 1.75 ns and a
   gate that placement had cloned (sign-off datasheet, section 4.2). A run of mrx_cp with the reduced set on 15a69f9 was
   stopped at 40 % of the first detailed-route iteration, where the router
-  held 18.0 GB, to keep memory for the test runs, and the units above
+  held 18.0 GB, to keep memory for the test runs. A run of mrx_cp with
+  the full large set on ac15798 passed CTS and global routing (setup met,
+  hold -1.2 ps at 4 ends) and was stopped in the second detailed-route
+  iteration at 21.5 GB with 1 GB of the machine left and 8,138 violations
+  after the first (run 13), and the units above
   about 50,000 cells still exceed one run even with the reduced set
   (mrx_ls, mrx_eq, mrx_tfit, mrx_sync, mrx_ffit and mrx_llr). make pnr has
   therefore not run on the release's units as the requirements ask.
