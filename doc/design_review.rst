@@ -538,4 +538,27 @@ VF-42  With every antenna in the ML sums, four  data         The ML sums and the
        antennas of 1,024 pilots at full scale   corruption   37 bits wide, as are X and Y of mrx_ls   models use the 37-bit width
        give X = 2^35, one past a 36-bit signed
        sum
+VF-43  The CPE waited for the highest antenna's missed       The CPE is chosen at the highest         top_latency:stream_symbol_latency[fit1-
+       whole fit in FIT_MODE 1, on pilot-free   requirement  antenna's first cluster (10.6.4), and a  224] (1.819), [snr12-96];
+       rows and when it went late, and missed                symbol whose first beat is empty is      top_cpe:pilot_free_rows_latency;
+       the latency target where the design had               formed at that beat with a zero CPE      ls:ls_cpe_pilot_free, ls_cpe_delay
+       met it (2.056 symbol periods at 256                   (reviewed, FR-01 to FR-08)
+       points in FIT_MODE 1, 2.278 on pilot-
+       free rows at 128 points)
+VF-44  Latency at 128 points with 112 to 128    missed       mrx_map reads a frame in 129 clocks and  top:latency_sink_ready
+       data REs, and of the last symbols of an  requirement  starts 5 after the take, mrx_tfit reads  [large-7-pilots*];
+       N_max burst                                           a pair's first cluster alone and counts  top_latency:stream_symbol_latency [one-
+                                                             a cluster on its streams, mrx_eq and     pilot-120, odd-free-128], burst_end
+                                                             mrx_llr lost two stages each: 2.002,     (expected failures); map:take_to_read
+                                                             2.015 and 2.047 symbol periods remain
+                                                             (known issue). The burst tail is bound
+                                                             by the shared FFT and the LLR port
+                                                             (10.7.11)
+VF-45  Gate duty above 15 % with 10 % of the    missed       None in this release. The fixed cost per top_power:power_duty_continued (expected
+       clusters at 256 and 128 points           requirement  antenna job remains (known issue)        failures)
+VF-46  Verilator 5.052 multiplies two 9- to     lesser       The models are compiled with -fwrapv,    common:test_lzc_product (array and plain
+       16-bit array elements in C++ int without              and mrx_eq_solve uses mrx_lzc again      lanes)
+       a cast, and GCC folded later tests of a
+       product of 2^31 or more, so a leading-
+       zero count lagged in the model
 ====== ======================================== ============ ======================================== ========================================
