@@ -545,17 +545,17 @@ From there the equalizer pass of 2 clocks per data RE sets the end,
 followed by 26 clocks in mrx_eq and 26 to 29 in mrx_llr, which sends the
 beats of the last cluster's second layer after that cluster's last RE.
 
-The last LLR leaves 1038, 1066 and 1073 clocks after the reference sample
-with 96, 112 and 120 data REs (1.966, 2.019 and 2.032 symbol periods). The
-target is met with 96 data REs and missed by 10 and 17 clocks with 112 and
-120. With two 256-QAM layers the LLR port carries two beats per data RE, so
-it is busy for as long as the equalizer pass (10.9.6), and the last LLR
-leaves 2D + 52 to 2D + 53 clocks after the first H beat in both cases. The
-target at these allocations therefore needs the first H beat 10 and 17
-clocks earlier, or as many clocks less between the first H beat and the
-last LLR. A symbol of a row without pilots (128 data REs) offers its first
-H beat at 780 clocks, but its CPE waits for the fit of the highest antenna
-(10.6.4) and is known only at 889 clocks.
+The table was measured before mrx_map read a frame in 129 clocks and
+started 5 clocks after the take, and before mrx_eq and mrx_llr lost two
+stages each. With those, the last LLR leaves 1029, 1057, 1064 and 1081
+clocks after the reference sample with 96, 112, 120 and 128 data REs
+(1.949, 2.002, 2.015 and 2.047 symbol periods, test_latency_sink_ready,
+make test), so the target is met with 96 data REs and missed by 1, 8 and
+25 clocks. With two 256-QAM layers the LLR port carries two beats per data
+RE, so it is busy for as long as the equalizer pass (10.9.6), and the last
+LLR leaves about 2D + 50 clocks after the first H beat. A symbol of a row
+without pilots (128 data REs) has its CPE from the first beat (10.6.4), so
+its first H beat sets its start as for the others.
 
 The table below gives the largest latency of any symbol, in symbol periods
 after the last sample of symbol n + LA, measured by test_latency_sink_ready
