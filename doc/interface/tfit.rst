@@ -619,12 +619,16 @@ first 128-point symbol after a 2048-point frame at G = N/4 is late by 13.19
 symbol periods in the large build and 5.99 in the small build, and after a
 4096-point frame at G = N/32 by 36.45.
 
-At the end of a burst the fit has no lookahead symbol past the burst, so the
-latency of the burst's last LA symbols is counted from the last sample of
-the burst's last symbol. Their fits run one after another once the burst
-end is known, so each of these symbols leaves later against that sample
-than the one before, and the last ones exceed the target. The table below
-gives the latency of the last symbol of a burst counted this way, and how
+At the end of a burst the fit has no lookahead symbol past the burst. The
+reference sample of the burst's last LA symbols is still the last sample of
+symbol n + LA, which past the burst lies in the following symbols. Counted
+so, the test_burst_end case below left symbols 5, 6 and 7 at 2.19, 2.61 and
+3.04 symbol periods in the large build and symbol 7 at 2.11 in the small
+build. Counted from the last sample of the burst's last symbol, which is
+stricter, the tail fits run one after another once the burst end is known,
+so each of these symbols leaves later against that sample than the one
+before, and the last ones exceed the target. The table below gives the
+latency of the last symbol of a burst counted this stricter way, and how
 many of the burst's symbols exceed the target. The LA 1 rows come from
 test_worst_allocation (make test up to 1024 points, make test-long above)
 and the LA 6 rows from test_burst_end (make test-long), in which an
