@@ -423,13 +423,23 @@ mrx_fe   57c2c7f 62824    8096      6459   0      0        239.9     587.2
 mrx_sync ae5339b 382030   48467     29679  10     27658    57.0      190.5
 mrx_cp   ae5339b 34498    4968      6631   21     55596    9.8       978.4
 mrx_fft  ae5339b 98781    13533     11744  14     40143    18.0      581.4
-mrx_map  1fb1ac1 41836    5502      5976   72     231438   222.6     693.4
-mrx_ls   500b397 128658   17088     16989  29     97628    83.7      474.4
+mrx_map  65a0698 42984    5586      5980   72     231438   225.7     692.3
+mrx_ls   b3d4c45 148265   19400     17590  29     97628    84.7      376.2
 mrx_tfit 4229e43 361557   46872     39876  32     62799    57.6      411.0
 mrx_ffit 1b90fc9 665628   81754     52683  37     113175   8.9       78.2
-mrx_eq   57c2c7f 244326   32424     20146  0      0        171.9     233.8
-mrx_llr  f50ae65 85373    11187     10116  2      562      16.6      520.1
+mrx_eq   091b778 245059   32447     20058  0      0        99.7      176.0
+mrx_llr  a2a86f7 82800    10884     10065  2      562      28.2      408.4
 ======== ======= ======== ========= ====== ====== ======== ========= ========
+
+mrx_ffit was synthesized again on 77684d6, after the count delay line of
+its cluster-word lag (10.7.6 of the interface datasheet) was added, and
+misses by 39.4 ps on the feed-through from rst_n to ffit_tfit_ready, whose
+AND gate sits behind a tree of seven buffers on rst_n. Its row above is
+that of 1b90fc9, which met. mrx_tfit was synthesized on the split pairs
+and the cluster-word forwarding (363,114 cells, +57.6 ps) but not after
+its last two commits. The paths of the rows above that changed were not
+entered in the path table below, which keeps the paths of the earlier
+runs.
 
 Every clock-gate latch reports zero slack, which means it borrows time
 within its limit. The table below names the worst path behind each slack
