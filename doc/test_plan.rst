@@ -287,6 +287,14 @@ F40  Latency of a burst's first symbol at 10  top_cpe::test_late_first_symbol_la
 F41  Latency of pilot-free rows, whose CPE is top_cpe::test_pilot_free_rows_latency                runs
      formed at the first beat (128 points, G
      = N/32, large build)
+F42  Latency of every data symbol from the    top_latency::test_stream_symbol_latency              runs,
+     last sample of the (n + LA)-th stream    [fit1-224], [snr12-96],                              runs,
+     symbol over three bursts with LB and LA  [one-pilot-120], [odd-free-128]                      xfail
+     from the seed and a continued skip
+     frame, LLRs against the bit-true model:
+     FIT_MODE 1 at 256 points, 12 dB, one
+     pilot per row with 120 data REs, pilot-
+     free odd rows
 ==== ======================================== ==================================================== ========
 
 The cases of F27 to F30 run at 128 points in both builds and take their
