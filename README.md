@@ -227,7 +227,7 @@ corner (sign-off datasheet).
 | Cover points at the top level                   | 146 of 152 bins hit by the top-level runs of make test (215 cover files), the other 6 waived with reasons | make coverage points |
 | Mutants                                         | 26 killed, 4 waived or proved equivalent, 0 survivors | make mutants |
 | Proofs                                          | 12 of 12 pass, 839 processor-seconds at two jobs | make formal-ci |
-| bash .ci/run on a clean clone, 8 cores, on 0e85bac (later commits change documents and, in 590a9d0, the shared helpers of dv/top/test_top_cpe.py, after which every test that calls them was rerun and passed) | 22 min 29 s wall (aim 30 min), 175 processor-minutes (goal about 150); make test 612 passed, 13 expected failures; formal 12 passed; mutants 26 killed, 4 waived or proved equivalent; coverage 98.9 % of lines and 97.9 % of branches, 146 of 152 cover bins | .ci/run |
+| bash .ci/run on a clean clone, 8 cores, on e425a86 (later commits change documents and the reason text of one expected failure only) | 10 min 39 s wall (aim 30 min), 83 processor-minutes; make test 619 passed, 15 expected failures, 3 unexpected passes of non-strict expected failures (the fixed 1-degree turn limits of the CPE); formal 12 passed; mutants 26 killed, 4 waived or proved equivalent; coverage 98.9 % of lines and 98.0 % of branches, cover points PASS | .ci/run |
 | Layout, mrx_fe large reduced set (707ab43, port budgets before the composed split) | 39,386 cells, every net routed, 0 router violations, WNS +350.4 / +494.1 ps and WHS +47.6 / +9.0 ps at WC / BC, meets sign-off, 79 min, 12.9 GB | make pnr |
 
 The 2048- and 4096-point latency figures were measured by make test-long
@@ -525,10 +525,9 @@ or a weakness found and not yet fixed. Main is not a release.
   of the schedule-table bench on a Yosys netlist. Neither Icarus nor
   Verilator shows the out-of-range read in RTL, and eqy finds the row not
   equivalent.
-- CI time: bash .ci/run on a clean clone of 0e85bac took 175
-  processor-minutes (22 min 29 s of wall time on 8 cores, with no other
-  job), against a goal of about 150. A two-core machine would
-  need about 88 minutes, within the limit of 120. The Verilator models now
+- CI time: bash .ci/run on a clean clone of e425a86 took 83
+  processor-minutes (10 min 39 s of wall time on 8 cores), so a two-core
+  machine would need about 42 minutes, within the limit of 120. The Verilator models now
   leave every signal read-only to VPI except the inputs of the toplevel,
   which cut the top-level tests from 153 to 47 processor-minutes. With that
   access two things failed that pass with every signal writable. A
