@@ -1020,6 +1020,21 @@ def report_latency(dut, env, packets, stream, name):
     return max(periods for _, periods in values), text
 
 
+async def run_latency_frame(dut, env, frame, lookahead, snr_db, label, expected, name):
+    """Run one frame of balanced antennas at snr_db with skip symbols for its
+    lookahead, check every LLR against the bit-true model and the choice of
+    CPE sums against expected, and assert the latency target."""
+    frame.guard = LATENCY_GUARD
+    frame.symbols += skip_symbols(lookahead)
+    stream, _ = shaped_stream(env, [frame], snr_db, np.full(env.num_ant, 0.5))
+    stream, packets = await top.run_frames(env, [frame], None, stream=stream, budget=top.stream_budget(stream, [frame]))
+    assert await top.no_drop_events(env) == {}
+    chains = await top.check_frames_against_bittrue(env, packets, stream)
+    check_choices(dut, label, chains[0][1], expected, {})
+    worst, text = report_latency(dut, env, packets, stream, name)
+    assert worst <= LATENCY_TARGET_PERIODS, f"latency above {LATENCY_TARGET_PERIODS} symbol periods: {text}"
+
+
 @top.top_test
 async def late_first_symbol_latency(dut):
     """One burst of 256-QAM symbols on balanced antennas at
@@ -1031,17 +1046,9 @@ async def late_first_symbol_latency(dut):
     env = top.TopEnv(dut, memory=False)
     await env.reset()
     frame = comb_frame(FFT_LOG2, (FIRST_SYMBOL_COUNT,), 3, lookahead=FIRST_SYMBOL_LOOKAHEAD)
-    frame.guard = LATENCY_GUARD
-    frame.symbols += skip_symbols(FIRST_SYMBOL_LOOKAHEAD)
-    stream, _ = shaped_stream(env, [frame], FIRST_SYMBOL_SNR_DB, np.full(env.num_ant, 0.5))
-    stream, packets = await top.run_frames(env, [frame], None, stream=stream, budget=top.stream_budget(stream, [frame]))
-    assert await top.no_drop_events(env) == {}
-    chains = await top.check_frames_against_bittrue(env, packets, stream)
-    check_choices(dut, "low-SNR first symbol", chains[0][1], lambda index: EVERY, {})
-
     name = "latency of a low-SNR first symbol at 128 points, G = N/32, LA 4"
-    worst, text = report_latency(dut, env, packets, stream, name)
-    assert worst <= LATENCY_TARGET_PERIODS, f"latency above {LATENCY_TARGET_PERIODS} symbol periods: {text}"
+    await run_latency_frame(dut, env, frame, FIRST_SYMBOL_LOOKAHEAD, FIRST_SYMBOL_SNR_DB, "low-SNR first symbol",
+                            lambda index: EVERY, name)
 
 
 @top.top_test
@@ -1056,18 +1063,10 @@ async def pilot_free_rows_latency(dut):
     env = top.TopEnv(dut, memory=False)
     await env.reset()
     frame = pilot_free_frame(ROW_LATENCY_SYMBOLS, 3, lookahead=ROW_LATENCY_LOOKAHEAD, clusters=ROW_LATENCY_CLUSTERS)
-    frame.guard = LATENCY_GUARD
-    frame.symbols += skip_symbols(ROW_LATENCY_LOOKAHEAD)
-    stream, _ = shaped_stream(env, [frame], ROW_LATENCY_SNR_DB, np.full(env.num_ant, 0.5))
-    stream, packets = await top.run_frames(env, [frame], None, stream=stream, budget=top.stream_budget(stream, [frame]))
-    assert await top.no_drop_events(env) == {}
-    chains = await top.check_frames_against_bittrue(env, packets, stream)
     rows = frame.burst_symbol_index()
-    check_choices(dut, "pilot-free rows", chains[0][1], lambda index: ZERO if rows[index] % 2 else EVERY, {})
-
     name = f"latency with pilot-free rows at 128 points, G = N/32, {ROW_LATENCY_CLUSTERS} clusters, LA 1"
-    worst, text = report_latency(dut, env, packets, stream, name)
-    assert worst <= LATENCY_TARGET_PERIODS, f"latency above {LATENCY_TARGET_PERIODS} symbol periods: {text}"
+    await run_latency_frame(dut, env, frame, ROW_LATENCY_LOOKAHEAD, ROW_LATENCY_SNR_DB, "pilot-free rows",
+                            lambda index: ZERO if rows[index] % 2 else EVERY, name)
 
 
 # ----------------------------------------------------------------------------
